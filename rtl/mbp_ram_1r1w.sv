@@ -1,0 +1,92 @@
+// Register-file wrapper, one read and one write port
+
+module mbp_ram_1r1w #(
+    parameter int unsigned Depth = 128,
+    parameter int unsigned Width = 64,
+    localparam int unsigned AddrWidth = $clog2(Depth)
+) (
+    input  logic                 clk_i,
+    input  logic                 re_i,
+    input  logic [AddrWidth-1:0] raddr_i,
+    output logic [    Width-1:0] rdata_o,
+    input  logic                 we_i,
+    input  logic [AddrWidth-1:0] waddr_i,
+    input  logic [    Width-1:0] wdata_i
+);
+
+  localparam int unsigned Bits = Depth * Width;
+  localparam bit UseMacro = Bits > 4096;
+  localparam int unsigned MacroWidth = (Depth == 32) ? 46 : (Depth == 64 || Depth == 128) ? 64 : 0;
+  localparam int unsigned Tiles = (MacroWidth == 0) ? 1 : (Width + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned PadWidth = Tiles * MacroWidth;
+
+  if (!UseMacro) begin : g_flops
+    logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) mem_q[waddr_i] <= wdata_i;
+    end
+
+    // Read before write on the same address
+    always_ff @(posedge clk_i) begin
+      if (re_i) rdata_q <= mem_q[raddr_i];
+    end
+
+    assign rdata_o = rdata_q;
+  end else begin : g_macro
+    logic [PadWidth-1:0] wdata_pad;
+    logic [PadWidth-1:0] rdata_pad;
+
+    assign wdata_pad = PadWidth'(wdata_i);
+    assign rdata_o   = rdata_pad[Width-1:0];
+
+    for (genvar tile = 0; tile < Tiles; tile++) begin : g_tile
+      if (Depth == 32) begin : g_32x46
+        fakeregfile_32x46 u_macro (
+            .rclk     (clk_i),
+            .ren_in   (re_i),
+            .raddr_in (raddr_i),
+            .rdata_out(rdata_pad[tile*MacroWidth+:MacroWidth]),
+            .wclk     (clk_i),
+            .wen_in   (we_i),
+            .waddr_in (waddr_i),
+            .wdata_in (wdata_pad[tile*MacroWidth+:MacroWidth]),
+            .wmask_in ({MacroWidth{1'b1}})
+        );
+      end else if (Depth == 64) begin : g_64x64
+        fakeregfile_64x64 u_macro (
+            .rclk     (clk_i),
+            .ren_in   (re_i),
+            .raddr_in (raddr_i),
+            .rdata_out(rdata_pad[tile*MacroWidth+:MacroWidth]),
+            .wclk     (clk_i),
+            .wen_in   (we_i),
+            .waddr_in (waddr_i),
+            .wdata_in (wdata_pad[tile*MacroWidth+:MacroWidth]),
+            .wmask_in ({MacroWidth{1'b1}})
+        );
+      end else begin : g_128x64
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk_i),
+            .ren_in   (re_i),
+            .raddr_in (raddr_i),
+            .rdata_out(rdata_pad[tile*MacroWidth+:MacroWidth]),
+            .wclk     (clk_i),
+            .wen_in   (we_i),
+            .waddr_in (waddr_i),
+            .wdata_in (wdata_pad[tile*MacroWidth+:MacroWidth]),
+            .wmask_in ({MacroWidth{1'b1}})
+        );
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  initial begin : p_geometry
+    assert (!UseMacro || MacroWidth != 0)
+    else $fatal(1, "mbp_ram_1r1w: no register file of depth %0d", Depth);
+  end
+`endif
+
+endmodule

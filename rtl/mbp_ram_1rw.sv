@@ -1,0 +1,143 @@
+// Single-port RAM wrapper
+
+module mbp_ram_1rw #(
+    parameter int unsigned Depth = 256,
+    parameter int unsigned Width = 32,
+    localparam int unsigned AddrWidth = $clog2(Depth)
+) (
+    input  logic                 clk_i,
+    input  logic                 req_i,
+    input  logic                 we_i,
+    input  logic [AddrWidth-1:0] addr_i,
+    input  logic [    Width-1:0] wdata_i,
+    output logic [    Width-1:0] rdata_o
+);
+
+  // Arrays up to 4,096 bits stay in flops, larger ones map to macros.
+  localparam int unsigned Bits = Depth * Width;
+  localparam bit UseMacro = Bits > 4096;
+
+  // Pick the macro of matching depth
+  localparam int unsigned MacroWidth =
+      (Depth == 64)   ? ((Width <= 21) ? 21 : (Width <= 25) ? 25 : (Width <= 28) ? 28 : 256) :
+      (Depth == 128)  ? 64 :
+      (Depth == 256)  ? ((Width <= 32) ? 32 : (Width <= 34) ? 34 : 256) :
+      (Depth == 2048) ? 39 : 0;
+  localparam int unsigned Tiles = (MacroWidth == 0) ? 1 : (Width + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned PadWidth = Tiles * MacroWidth;
+
+  if (!UseMacro) begin : g_flops
+    logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (req_i && we_i) mem_q[addr_i] <= wdata_i;
+    end
+
+    // Read data holds until the next read
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) rdata_q <= mem_q[addr_i];
+    end
+
+    assign rdata_o = rdata_q;
+  end else begin : g_macro
+    logic [PadWidth-1:0] wdata_pad;
+    logic [PadWidth-1:0] rdata_pad;
+
+    assign wdata_pad = PadWidth'(wdata_i);
+    assign rdata_o   = rdata_pad[Width-1:0];
+
+    for (genvar tile = 0; tile < Tiles; tile++) begin : g_tile
+      if (Depth == 64 && MacroWidth == 21) begin : g_64x21
+        fakeram7_64x21 u_macro (
+            .clk    (clk_i),
+            .ce_in  (req_i),
+            .we_in  (we_i),
+            .addr_in(addr_i),
+            .wd_in  (wdata_pad[tile*MacroWidth+:MacroWidth]),
+            .rd_out (rdata_pad[tile*MacroWidth+:MacroWidth])
+        );
+      end else if (Depth == 64 && MacroWidth == 25) begin : g_64x25
+        fakeram7_64x25 u_macro (
+            .clk    (clk_i),
+            .ce_in  (req_i),
+            .we_in  (we_i),
+            .addr_in(addr_i),
+            .wd_in  (wdata_pad[tile*MacroWidth+:MacroWidth]),
+            .rd_out (rdata_pad[tile*MacroWidth+:MacroWidth])
+        );
+      end else if (Depth == 64 && MacroWidth == 28) begin : g_64x28
+        fakeram7_64x28 u_macro (
+            .clk    (clk_i),
+            .ce_in  (req_i),
+            .we_in  (we_i),
+            .addr_in(addr_i),
+            .wd_in  (wdata_pad[tile*MacroWidth+:MacroWidth]),
+            .rd_out (rdata_pad[tile*MacroWidth+:MacroWidth])
+        );
+      end else if (Depth == 64) begin : g_64x256
+        fakeram7_64x256 u_macro (
+            .clk    (clk_i),
+            .ce_in  (req_i),
+            .we_in  (we_i),
+            .addr_in(addr_i),
+            .wd_in  (wdata_pad[tile*MacroWidth+:MacroWidth]),
+            .rd_out (rdata_pad[tile*MacroWidth+:MacroWidth])
+        );
+      end else if (Depth == 128) begin : g_128x64
+        fakeram7_128x64 u_macro (
+            .clk    (clk_i),
+            .ce_in  (req_i),
+            .we_in  (we_i),
+            .addr_in(addr_i),
+            .wd_in  (wdata_pad[tile*MacroWidth+:MacroWidth]),
+            .rd_out (rdata_pad[tile*MacroWidth+:MacroWidth])
+        );
+      end else if (Depth == 256 && MacroWidth == 32) begin : g_256x32
+        fakeram7_256x32 u_macro (
+            .clk    (clk_i),
+            .ce_in  (req_i),
+            .we_in  (we_i),
+            .addr_in(addr_i),
+            .wd_in  (wdata_pad[tile*MacroWidth+:MacroWidth]),
+            .rd_out (rdata_pad[tile*MacroWidth+:MacroWidth])
+        );
+      end else if (Depth == 256 && MacroWidth == 34) begin : g_256x34
+        fakeram7_256x34 u_macro (
+            .clk    (clk_i),
+            .ce_in  (req_i),
+            .we_in  (we_i),
+            .addr_in(addr_i),
+            .wd_in  (wdata_pad[tile*MacroWidth+:MacroWidth]),
+            .rd_out (rdata_pad[tile*MacroWidth+:MacroWidth])
+        );
+      end else if (Depth == 256) begin : g_256x256
+        fakeram7_256x256 u_macro (
+            .clk    (clk_i),
+            .ce_in  (req_i),
+            .we_in  (we_i),
+            .addr_in(addr_i),
+            .wd_in  (wdata_pad[tile*MacroWidth+:MacroWidth]),
+            .rd_out (rdata_pad[tile*MacroWidth+:MacroWidth])
+        );
+      end else begin : g_2048x39
+        fakeram7_2048x39 u_macro (
+            .clk    (clk_i),
+            .ce_in  (req_i),
+            .we_in  (we_i),
+            .addr_in(addr_i),
+            .wd_in  (wdata_pad[tile*MacroWidth+:MacroWidth]),
+            .rd_out (rdata_pad[tile*MacroWidth+:MacroWidth])
+        );
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  initial begin : p_geometry
+    assert (!UseMacro || MacroWidth != 0)
+    else $fatal(1, "mbp_ram_1rw: no macro of depth %0d", Depth);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,14 @@
++incdir+rtl
+rtl/mbp_pkg.sv
+rtl/mbp_ram_1rw.sv
+rtl/mbp_ram_1r1w.sv
+rtl/mbp_ctrl.sv
+rtl/mbp_hist.sv
+rtl/mbp_ras.sv
+rtl/mbp_ubtb.sv
+rtl/mbp_fetch_gen.sv
+rtl/mbp_btb.sv
+rtl/mbp_tage.sv
+rtl/mbp_ftq.sv
+rtl/mbp_train.sv
+rtl/mbp_top.sv

@@ -1,0 +1,236 @@
+// Maracay-BPU top level
+
+module mbp_top
+  import mbp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Reset vector
+    input pc_t reset_pc_i,
+
+    // Fetch target to the I-cache
+    output logic          fetch_valid_o,
+    input  logic          fetch_ready_i,
+    output fetch_target_t fetch_o,
+
+    // Merge-point hint to rename
+    output mp_hint_t [NumSlots-1:0] hint_o,
+
+    // Predecode correction from the decoder
+    input predecode_t predecode_i,
+
+    // Back end
+    input resolve_t     [ResolveWidth-1:0] resolve_i,
+    input retire_t      [ RetireWidth-1:0] retire_i,
+    input mp_stream_t                      mp_stream_i,
+    input be_redirect_t                    be_redirect_i,
+
+    // Register bus
+    input  apb_req_t apb_i,
+    output apb_rsp_t apb_o,
+
+    // Performance events
+    output events_t events_o
+);
+
+  localparam int unsigned NumEventSources = 3;
+
+  // Control
+  cfg_t                                   cfg;
+  logic                                   pred_hold;
+  logic                                   context_flush;
+  logic                                   flush_req;
+  logic                                   commit_pending;
+  logic                                   train_idle;
+  logic                                   init_busy;
+  events_t          [NumEventSources-1:0] unit_events;
+
+  // Prediction pipeline
+  lookup_req_t                            lookup;
+  btb_set_t                               btb_lookup_rsp;
+  bim_row_t                               bim_lookup_row;
+  tage_slots_t                            tage_slots;
+  tage_pred_t       [       NumSlots-1:0] tage_pred;
+  hist_ckpt_t                             hist_ckpt;
+  hist_upd_t                              hist_upd;
+  hist_restore_t                          hist_restore;
+  ras_ckpt_t                              ras_ckpt;
+  ras_upd_t                               ras_upd;
+  ras_restore_t                           ras_restore;
+  ftq_enq_t                               ftq_enq;
+  logic                                   ftq_enq_ready;
+  restart_t                               restart;
+
+  // Training
+  logic                                   commit_valid;
+  logic                                   commit_ready;
+  ftq_commit_t                            commit;
+  bank_steal_t                            steal;
+  btb_addr_t                              btb_train_rd;
+  btb_set_t                               btb_train_rd_data;
+  btb_wr_t                                btb_train_wr;
+  btb_useful_wr_t                         btb_useful_wr;
+  bim_addr_t                              bim_train_rd;
+  bim_row_t                               bim_train_rd_data;
+  bim_wr_t                                bim_train_wr;
+  tage_addr_t       [      NumTagged-1:0] tag_train_rd;
+  tage_row_t        [      NumTagged-1:0] tag_train_rd_data;
+  tage_wr_t         [      NumTagged-1:0] tag_train_wr;
+  tage_addr_t       [      NumTagged-1:0] tag_useful_rd;
+  tage_useful_row_t [      NumTagged-1:0] tag_useful_rd_data;
+  tage_useful_wr_t  [      NumTagged-1:0] tag_useful_wr;
+  use_alt_upd_t                           use_alt_upd;
+  logic                                   tage_age;
+
+  mbp_ctrl #(
+      .NumEventSources(NumEventSources)
+  ) u_ctrl (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .apb_i           (apb_i),
+      .apb_o           (apb_o),
+      .cfg_o           (cfg),
+      .init_busy_i     (init_busy),
+      .flush_req_i     (flush_req),
+      .commit_pending_i(commit_pending),
+      .train_idle_i    (train_idle),
+      .pred_hold_o     (pred_hold),
+      .flush_o         (context_flush),
+      .unit_events_i   (unit_events),
+      .events_o        (events_o)
+  );
+
+  mbp_fetch_gen u_fetch_gen (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg),
+      .reset_pc_i     (reset_pc_i),
+      .init_busy_i    (init_busy),
+      .hold_i         (pred_hold),
+      .flush_i        (context_flush),
+      .restart_i      (restart),
+      .steal_i        (steal),
+      .lookup_o       (lookup),
+      .btb_rsp_i      (btb_lookup_rsp),
+      .bim_row_i      (bim_lookup_row),
+      .tage_slots_o   (tage_slots),
+      .tage_pred_i    (tage_pred),
+      .hist_ckpt_i    (hist_ckpt),
+      .hist_upd_o     (hist_upd),
+      .hist_restore_o (hist_restore),
+      .ras_ckpt_i     (ras_ckpt),
+      .ras_upd_o      (ras_upd),
+      .ras_restore_o  (ras_restore),
+      .ftq_enq_o      (ftq_enq),
+      .ftq_enq_ready_i(ftq_enq_ready),
+      .events_o       (unit_events[0])
+  );
+
+  mbp_hist u_hist (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .upd_i    (hist_upd),
+      .restore_i(hist_restore),
+      .ckpt_o   (hist_ckpt)
+  );
+
+  mbp_ras u_ras (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .flush_i  (context_flush),
+      .upd_i    (ras_upd),
+      .restore_i(ras_restore),
+      .ckpt_o   (ras_ckpt)
+  );
+
+  mbp_btb u_btb (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (context_flush),
+      .lookup_i       (lookup),
+      .lookup_rsp_o   (btb_lookup_rsp),
+      .train_rd_i     (btb_train_rd),
+      .train_rd_data_o(btb_train_rd_data),
+      .train_wr_i     (btb_train_wr),
+      .useful_wr_i    (btb_useful_wr)
+  );
+
+  mbp_tage u_tage (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg),
+      .init_busy_o     (init_busy),
+      .lookup_i        (lookup),
+      .bim_row_o       (bim_lookup_row),
+      .slots_i         (tage_slots),
+      .pred_o          (tage_pred),
+      .bim_rd_i        (bim_train_rd),
+      .bim_rd_data_o   (bim_train_rd_data),
+      .bim_wr_i        (bim_train_wr),
+      .tag_rd_i        (tag_train_rd),
+      .tag_rd_data_o   (tag_train_rd_data),
+      .tag_wr_i        (tag_train_wr),
+      .useful_rd_i     (tag_useful_rd),
+      .useful_rd_data_o(tag_useful_rd_data),
+      .useful_wr_i     (tag_useful_wr),
+      .use_alt_upd_i   (use_alt_upd),
+      .age_i           (tage_age)
+  );
+
+  mbp_ftq u_ftq (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg),
+      .init_busy_i     (init_busy),
+      .enq_i           (ftq_enq),
+      .enq_ready_o     (ftq_enq_ready),
+      .fetch_valid_o   (fetch_valid_o),
+      .fetch_ready_i   (fetch_ready_i),
+      .fetch_o         (fetch_o),
+      .predecode_i     (predecode_i),
+      .resolve_i       (resolve_i),
+      .retire_i        (retire_i),
+      .be_redirect_i   (be_redirect_i),
+      .restart_o       (restart),
+      .commit_valid_o  (commit_valid),
+      .commit_o        (commit),
+      .commit_ready_i  (commit_ready),
+      .commit_pending_o(commit_pending),
+      .flush_req_o     (flush_req),
+      .events_o        (unit_events[1])
+  );
+
+  mbp_train u_train (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cfg_i           (cfg),
+      .init_busy_i     (init_busy),
+      .commit_valid_i  (commit_valid),
+      .commit_i        (commit),
+      .commit_ready_o  (commit_ready),
+      .lookup_i        (lookup),
+      .steal_o         (steal),
+      .btb_rd_o        (btb_train_rd),
+      .btb_rd_data_i   (btb_train_rd_data),
+      .btb_wr_o        (btb_train_wr),
+      .btb_useful_wr_o (btb_useful_wr),
+      .bim_rd_o        (bim_train_rd),
+      .bim_rd_data_i   (bim_train_rd_data),
+      .bim_wr_o        (bim_train_wr),
+      .tag_rd_o        (tag_train_rd),
+      .tag_rd_data_i   (tag_train_rd_data),
+      .tag_wr_o        (tag_train_wr),
+      .useful_rd_o     (tag_useful_rd),
+      .useful_rd_data_i(tag_useful_rd_data),
+      .useful_wr_o     (tag_useful_wr),
+      .use_alt_upd_o   (use_alt_upd),
+      .age_o           (tage_age),
+      .idle_o          (train_idle),
+      .events_o        (unit_events[2])
+  );
+
+  // Merge-point units are not built yet, so no hint is sent and the stream is not read.
+  assign hint_o = '0;
+
+endmodule
