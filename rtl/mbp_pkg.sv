@@ -447,6 +447,7 @@ package mbp_pkg;
     bank_t                                  bank;
     logic [BtbSetWidth-1:0]                 set;
     logic [BtbWays-1:0]                     mask;
+    logic                                   inc;     // saturating increment instead of a write
     logic [BtbWays-1:0][BtbUsefulWidth-1:0] useful;
   } btb_useful_wr_t;
 
@@ -542,6 +543,7 @@ package mbp_pkg;
     logic                   pred_taken;
     logic                   btb_hit;
     logic [BtbWayWidth-1:0] btb_way;
+    logic                   false_hit;  // predecode found no such branch
   } ftq_rec_t;
 
   typedef struct packed {

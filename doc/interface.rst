@@ -1,0 +1,636 @@
+Maracay-BPU interface
+=====================
+
+Maracay-BPU predicts one fetch block per cycle and places it in a 128-entry
+fetch target queue (FTQ). The I-cache takes blocks from the FTQ through the
+fetch-target port. The decoder corrects blocks through the predecode port, and
+the back end reports branch outcomes, retirements, wrong-path instructions and
+redirects. The unit trains its tables only from retired blocks.
+
+This document gives everything that is seen at the ports and registers. The
+rules inside the unit (block formation, hashes, table updates) are in the
+microarchitecture guide. Port payloads are packed structs of ``mbp_pkg``, and
+field names below are the struct members.
+
+Conventions
+-----------
+
+A PC is carried as ``pc_t``, which holds Sv48 virtual address bits 47:1, so
+``pc_t`` bit *i* is address bit *i+1*. A region is a 32-byte aligned block of
+addresses. ``region_t`` is ``pc[46:4]`` and ``offset_t`` is ``pc[3:0]``, the
+halfword inside the region. A register index is 0 to 31 for x0 to x31 and 32
+to 63 for f0 to f31. An FTQ index is 7 bits.
+
+Every transfer is sampled on the rising edge of ``clk_i``. Valid-only ports
+carry a transfer in every cycle whose valid bit is set. The fetch-target port
+is the only port with flow control.
+
+Clock and reset
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - The only clock, 400 MHz.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Active-low asynchronous reset, released synchronously by the
+       integrator.
+   * - ``reset_pc_i``
+     - in
+     - 47
+     - Static reset vector. Prediction starts here after the initialization
+       walk.
+
+While ``rst_ni`` is low no port accepts a transfer and ``fetch_valid_o`` is
+low. Reset clears every control register to its reset value and every valid
+bit, usefulness counter, confidence counter, latency average and return-stack
+entry. The initialization walk then writes zero to every row of the bimodal
+and tagged-table RAMs, which takes 128 cycles with all banks in parallel.
+``STATUS.INIT`` reads 1 and ``fetch_valid_o`` stays low until the walk ends.
+The first block starts at ``reset_pc_i`` with ASID 0 in machine mode
+(privilege 3).
+
+Inputs that arrive during the walk are handled as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - During the walk
+   * - Back-end redirect
+     - Held. The latest PC, ASID and privilege win and flush kinds accumulate.
+       The held redirect is applied in the cycle the walk ends, so prediction
+       starts at its PC instead of the reset vector.
+   * - Register bus
+     - Accepted normally. ``pready`` is always 1.
+   * - Resolve, retire, predecode, mispredict stream
+     - Ignored. The FTQ is empty, so a legal back end sends none.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Flow control
+   * - ``fetch_valid_o``, ``fetch_ready_i``, ``fetch_o``
+     - out, in, out
+     - ``fetch_target_t``
+     - valid/ready
+   * - ``hint_o``
+     - out
+     - ``mp_hint_t [2]``
+     - valid only, in the cycle of the block's fetch-target transfer
+   * - ``predecode_i``
+     - in
+     - ``predecode_t``
+     - valid only, one per cycle
+   * - ``resolve_i``
+     - in
+     - ``resolve_t [2]``
+     - valid only, two lanes
+   * - ``retire_i``
+     - in
+     - ``retire_t [8]``
+     - valid only, never back-pressured
+   * - ``mp_stream_i``
+     - in
+     - ``mp_stream_t``
+     - valid only
+   * - ``be_redirect_i``
+     - in
+     - ``be_redirect_t``
+     - valid only
+   * - ``apb_i``, ``apb_o``
+     - in, out
+     - ``apb_req_t``, ``apb_rsp_t``
+     - APB4, ``pready`` always 1
+   * - ``events_o``
+     - out
+     - ``events_t``
+     - one-cycle pulses
+
+Fetch target
+~~~~~~~~~~~~
+
+A block is transferred when ``fetch_valid_o`` and ``fetch_ready_i`` are both
+high. Blocks leave in FTQ order, and each live block is sent exactly once. A
+block that a repair truncates after it was sent is not sent again, because
+its instructions up to the new exit were already requested. ``fetch_valid_o``
+never depends combinationally on ``fetch_ready_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``ftq_idx``
+     - 7
+     - FTQ entry of the block. The decoder and back end quote it.
+   * - ``start_pc``
+     - 47
+     - First halfword of the block. A block can start at any halfword.
+   * - ``end_offset``
+     - 4
+     - Last halfword of the block in its region.
+   * - ``straddle``
+     - 1
+     - The exit is a taken 32-bit instruction at offset 15. The I-cache must
+       also deliver the first halfword of the next region.
+   * - ``exit_kind``
+     - 2
+     - ``ExitTaken`` or ``ExitFall``.
+   * - ``exit_slot``
+     - 2
+     - Record of the exit branch: ``RecSlot0`` or ``RecSlot1``, ``RecCorr``
+       for an exit that a repair added before the block was sent, or
+       ``RecNone`` when the block ends without a branch.
+   * - ``exit_offset``
+     - 4
+     - Offset of the exit branch, or ``end_offset`` when there is none.
+   * - ``target``
+     - 47
+     - Start PC of the next block: the predicted target of a taken exit, or
+       the fall-through address.
+   * - ``asid``, ``priv``
+     - 16, 2
+     - Translation context of the block.
+
+A block ends at the first of these: its first predicted-taken branch, the
+halfword before a third branch that the BTB knows in the region, or the end of
+its 32-byte region. It therefore holds at most two predicted branches.
+
+Merge-point hint
+~~~~~~~~~~~~~~~~
+
+``hint_o[s]`` describes slot *s* of the block that is transferred on the
+fetch-target port in the same cycle. A hint is valid only for a conditional
+slot whose confidence-cost decision selects merge-point prediction, whose
+merge-point table entry hits, and whose confidence is at or above
+``HINT.CONF``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``valid``
+     - 1
+     - The slot carries a hint.
+   * - ``ftq_idx``
+     - 7
+     - FTQ entry, equal to ``fetch_o.ftq_idx``.
+   * - ``offset``
+     - 4
+     - Offset of the branch in its region.
+   * - ``merge_pc``
+     - 47
+     - Predicted merge point.
+   * - ``distance``
+     - 7
+     - Predicted merge distance in instructions, 1 to 100.
+   * - ``reg_vec``
+     - 64
+     - Registers that may be written before the merge point (bit *r* is
+       register index *r*).
+
+Predecode correction
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``valid``
+     - 1
+     - A correction is presented.
+   * - ``ftq_idx``, ``offset``
+     - 7, 4
+     - Block and halfword of the instruction concerned.
+   * - ``kind``
+     - 2
+     - ``CorrMissedJump``, ``CorrMissedRet``, ``CorrFalseHit`` or
+       ``CorrWrongTarget``.
+   * - ``br_type``
+     - 3
+     - Decoded branch type (``br_type_e``).
+   * - ``rvc``
+     - 1
+     - The instruction is 16 bits long.
+   * - ``target``
+     - 47
+     - Decoded target. For a false hit, the restart PC: the first
+       instruction boundary after the falsely predicted instruction.
+
+The kinds have these effects on the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Effect
+   * - Missed jump
+     - A direct jump or call at ``offset`` that the block did not predict
+       becomes its taken exit with ``target``.
+   * - Missed return
+     - A return at ``offset`` becomes the taken exit. Its target is the
+       return-stack top saved with the block.
+   * - False hit
+     - The predicted branch at ``offset`` is removed, and the block ends with
+       a fall-through exit just before ``target``. Prediction restarts at
+       ``target``.
+   * - Wrong direct target
+     - Applies only when the branch at ``offset`` is the block's taken exit.
+       Its target is replaced by ``target``. Otherwise the correction is
+       ignored.
+
+Resolve
+~~~~~~~
+
+Two lanes, each with the fields below. A branch can be resolved more than
+once and in any order, including branches on the wrong path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``valid``
+     - 1
+     - A branch is resolved.
+   * - ``ftq_idx``, ``offset``
+     - 7, 4
+     - Block and halfword of the branch.
+   * - ``br_type``, ``rvc``
+     - 3, 1
+     - Branch type and length.
+   * - ``taken``, ``target``
+     - 1, 47
+     - Outcome. ``target`` is meaningful when ``taken`` is set.
+   * - ``mispredict``
+     - 1
+     - The block's shape was wrong at this branch (direction, or target of a
+       taken exit, or a taken branch that the block did not predict).
+
+Every resolve of a live block records the branch's resolve latency, the
+cycles from the block's enqueue to the resolve, saturated at 255. A resolve
+with ``mispredict`` set repairs the block as described under *Repair*.
+
+Retire
+~~~~~~
+
+Eight lanes in program order, lane 0 oldest. Lanes need not be contiguous.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``valid``
+     - 1
+     - An instruction retires.
+   * - ``pc``
+     - 47
+     - Its PC.
+   * - ``ftq_idx``
+     - 7
+     - Its block.
+   * - ``last``
+     - 1
+     - It is the last instruction of its block, so the block commits.
+   * - ``rd_valid``, ``rd``
+     - 1, 6
+     - Destination register written, if any.
+
+Up to eight blocks commit per cycle. Retirement is never back-pressured.
+
+Mispredict stream
+~~~~~~~~~~~~~~~~~
+
+After a mispredicted conditional branch the back end streams the squashed
+wrong-path instructions, oldest first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``valid``
+     - 1
+     - A beat is presented.
+   * - ``start``
+     - 1
+     - Start beat. Only ``br_pc``, ``ftq_idx``, ``cond`` and ``last`` are
+       read.
+   * - ``last``
+     - 1
+     - Last beat of the stream. A start beat with ``last`` set has no
+       instructions.
+   * - ``br_pc``, ``ftq_idx``, ``cond``
+     - 47, 7, 1
+     - Mispredicted branch, its block, and whether it is conditional.
+   * - ``insn[i]``
+     - 8 x 55
+     - Data beat: ``valid``, ``pc``, ``rd_valid``, ``rd`` of up to eight
+       wrong-path instructions in program order.
+
+Back-end redirect
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``valid``
+     - 1
+     - A trap, interrupt, fence refetch or ``satp`` write redirects fetch.
+   * - ``pc``
+     - 47
+     - Restart PC.
+   * - ``asid``, ``priv``
+     - 16, 2
+     - Context from the restart on.
+   * - ``flush``
+     - 2
+     - ``FlushNone``, ``FlushSfence`` (SFENCE.VMA of any form) or
+       ``FlushFencei``.
+
+Port rules
+----------
+
+The I-cache, decoder and back end must obey three rules. The testbench
+asserts each of them.
+
+1. No port carries an instruction or branch that a mispredict, correction or
+   redirect presented in an earlier cycle has squashed.
+2. The wrong-path stream of a mispredict starts with the squash, and its last
+   beat arrives before any instruction younger than the branch retires. If
+   the rule is broken, the unit abandons the merge-point episode and counts
+   ``episode_abandoned``.
+3. A back-end redirect takes effect after every retirement presented up to
+   and including its own cycle. It carries no FTQ position, because the FTQ
+   knows the last retired instruction.
+
+Repair
+------
+
+A repair is started by a resolve with ``mispredict`` set, by a predecode
+correction or by a back-end redirect. It squashes every younger FTQ entry and
+the pipeline, restores the history and return stack from the block's
+checkpoint, corrects the block and restarts prediction. The corrected next
+block reaches the first pipeline stage in the third cycle after the request.
+
+A resolve or correction at offset *o* truncates its block at *o*:
+
+- Taken: the branch becomes the taken exit with the resolved or decoded
+  target.
+- Not taken: the block ends just after the branch with a fall-through exit,
+  and the next block starts at the branch's PC plus its length.
+
+Predicted branches after *o* are removed from the block. A branch that was
+not one of the two predicted slots is kept in a third record of the entry, so
+every branch of the block still trains once.
+
+A back-end redirect cuts the block that holds the last retired instruction
+*L* just after *L*. That block commits with an interrupted exit, and only its
+branches up to *L* train. The history and return stack return to the state
+before the block. If *L* was the last instruction of its block, that block
+has already committed. It is neither committed nor trained again, and the
+history and return stack return to the state after its exit. In both cases
+every uncommitted block younger than the cut is removed and prediction
+restarts at the redirect PC. The FTQ keeps the block that holds the last
+retired instruction until a younger instruction retires, so the state of that
+block is always available.
+
+Requests that meet
+------------------
+
+Where requests can meet on one FTQ entry, table row, register or episode, the
+outcome is fixed as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Back-end redirect and any resolve or correction in one cycle
+     - The redirect wins. The others are dropped.
+   * - Two resolves and a correction that all mispredict in one cycle
+     - The oldest by FTQ age wins, then the lowest offset. Lane order does
+       not matter. The others are dropped, and the back end resolves them
+       again if they are still live.
+   * - A repair for a younger branch, then one for an older branch
+     - The older one repairs again and squashes the younger repair's work.
+   * - A request naming an entry that is not live
+     - Ignored.
+   * - A request whose offset lies beyond the entry's current end offset
+     - Ignored.
+   * - Resolve with ``mispredict`` clear
+     - Records latency only. The shape is unchanged.
+   * - Commit of a block and a repair of a younger block in one cycle
+     - Both take effect.
+   * - Training write and lookup of the same table row in one cycle
+     - The lookup sees the value before the write.
+   * - Training read and lookup of the same row in one cycle
+     - Both get the same data from one access.
+   * - Training and lookup need the same bank
+     - The lookup wins until a training operation has waited
+       ``TRAIN.STARVE`` cycles. That operation then takes the bank for one
+       cycle and the lookup repeats one cycle later (``lookup_replay``,
+       ``train_starve``).
+   * - Two committed instances of one branch before either trains
+     - Both train. Each update is computed from the row as it is read at
+       training time.
+   * - A training queue is full
+     - The new operation is dropped and ``train_drop`` is counted.
+   * - Merge insert and confidence update on one merge-point entry
+     - The insert wins. The update is dropped and ``update_drop`` is
+       counted.
+   * - A start beat while an episode is live
+     - The old episode ends and the new branch starts a new one.
+   * - Context flush requested while training is in flight
+     - Prediction is held until every block committed before the flush has
+       trained and its writes have landed, then the tables are cleared.
+   * - Software flush and a back-end flush together
+     - Merged into one flush.
+   * - Register write and a counter increment in one cycle
+     - Counters are read-only. A write to them is refused with ``pslverr``.
+
+Context flush
+-------------
+
+A back-end redirect with a flush kind other than ``FlushNone``, or a write of
+1 to ``CTRL.FLUSH``, requests a context flush. Prediction is held, the unit
+waits until every block committed before the request has trained and its
+writes have landed, and then in one cycle it clears every valid bit of the
+main BTB, micro-BTB and merge-point table, resets the return stack, ends the
+merge-point episode and clears the update list. ``STATUS.FLUSH`` reads 1
+while the flush is in progress. An ASID-selective SFENCE.VMA flushes
+everything, because the ASID tags already separate contexts.
+
+Registers
+---------
+
+The register bus is APB4 with 32-bit data and a 12-bit byte address. Every
+access completes in one cycle (``pready`` is always 1). ``pstrb`` selects the
+bytes written. An access to an unmapped address, or a write to a read-only
+register, returns ``pslverr`` and changes nothing. ``sw/mbp_regs.h`` gives
+the same map for software.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields (reset value)
+   * - 0x000
+     - ``CTRL``
+     - RW
+     - [0] ``UBTB_EN`` (1), [1] ``TAGE_EN`` (1), [2] ``VPC_EN`` (1),
+       [3] ``RAS_EN`` (1), [4] ``MPP_EN`` (1), [5] ``UPDATE_MAX`` (0),
+       [8] ``FLUSH`` (write 1 to request a context flush, reads 0)
+   * - 0x004
+     - ``LATENCY``
+     - RW
+     - [11:0] ``THRESHOLD`` (0x280, 40.0 cycles in 8.4 fixed point),
+       [19:16] ``WEIGHT`` (3)
+   * - 0x008
+     - ``HINT``
+     - RW
+     - [2:0] ``CONF`` (4), the lowest merge-point confidence that sends a
+       hint
+   * - 0x00C
+     - ``TRAIN``
+     - RW
+     - [7:0] ``STARVE`` (16), cycles a training operation waits before it
+       takes a bank from the lookup
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - [0] ``INIT`` initialization walk in progress, [1] ``FLUSH`` context
+       flush in progress
+   * - 0x100 + 4 *i*
+     - ``EVENT[i]``
+     - RO
+     - 32-bit count of event *i*, wrapping. Reset 0.
+
+Unlisted bits read 0 and ignore writes. A disabled feature falls back as
+follows: without the micro-BTB, the first stage predicts sequential blocks;
+without TAGE, the bimodal table gives every direction; without the return
+stack, returns take the BTB target; without VPC, indirect jumps take the BTB
+target; without merge-point prediction, no hint is sent and no episode
+starts.
+
+Events
+------
+
+``events_o`` pulses one bit per occurrence and ``EVENT[i]`` counts event *i*.
+Event 0 is the most significant bit of ``events_t``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - *i*
+     - Field
+     - Counted when
+   * - 0
+     - ``block_enq``
+     - A block is written into the FTQ.
+   * - 1
+     - ``fetch_sent``
+     - A fetch-target transfer takes place.
+   * - 2
+     - ``ubtb_hit``
+     - The micro-BTB hits in the first stage.
+   * - 3
+     - ``s2_override``
+     - The second stage overrides the first.
+   * - 4
+     - ``s3_override``
+     - The third stage overrides an earlier stage.
+   * - 5
+     - ``remainder``
+     - The second stage builds a remainder block.
+   * - 6
+     - ``lookup_replay``
+     - A lookup repeats because training took its bank.
+   * - 7
+     - ``mispredict``
+     - A resolve repairs a block.
+   * - 8
+     - ``correction``
+     - A predecode correction repairs a block.
+   * - 9
+     - ``be_redirect``
+     - A back-end redirect is applied.
+   * - 10
+     - ``context_flush``
+     - A context flush clears the tables.
+   * - 11
+     - ``block_commit``
+     - A block commits.
+   * - 12
+     - ``train_drop``
+     - A training operation is dropped.
+   * - 13
+     - ``train_starve``
+     - Training takes a bank from the lookup.
+   * - 14
+     - ``vpc_walk``
+     - A VPC walk starts.
+   * - 15
+     - ``vpc_new_target``
+     - VPC training writes a new target.
+   * - 16
+     - ``hint_sent``
+     - A merge-point hint is sent.
+   * - 17
+     - ``merge_found``
+     - A merge point is found and inserted.
+   * - 18
+     - ``episode_abandoned``
+     - An episode ends because the port rule was broken.
+   * - 19
+     - ``update_drop``
+     - An update-list candidate or confidence update is dropped.
+   * - 20
+     - ``mp_conf_up``
+     - A merge-point confidence counter rises.
+   * - 21
+     - ``mp_conf_down``
+     - A merge-point confidence counter falls.
+
+Reference model synchronization
+-------------------------------
+
+A transaction-level model can follow the unit at two points. The first is the
+cycle in which each block's lookup is issued (the block leaves the first
+stage). At that point the model's history and return stack must equal the
+unit's, and the model computes the block's shape, metadata and hints from its
+own tables. The second is each table write as it reaches its RAM or flops.
+The model applies its own update for the same committed block to its copy of
+the row and compares the written value bit for bit. Lookups that read a row
+in the cycle of a write see the value before the write, and the model must
+order its copy the same way.

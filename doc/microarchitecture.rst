@@ -1,0 +1,637 @@
+Maracay-BPU microarchitecture
+=============================
+
+This guide gives the rules inside the unit exactly enough to build a
+reference model from them. The ports, registers and the outcome of requests
+that meet are in the interface guide. Every width, hash and constant named
+here is defined once in ``rtl/mbp_pkg.sv``, and the formulas below are the
+definitions that the package implements.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Modules
+     - Contents
+   * - Fetch target generator
+     - ``mbp_fetch_gen``, ``mbp_ubtb``
+     - Three-stage pipeline, next-PC select, 64-entry micro-BTB, overrides
+   * - FTQ
+     - ``mbp_ftq``
+     - 128 entries, pointers, repair, commit, commit reader
+   * - Main BTB
+     - ``mbp_btb``
+     - 4,096 entries in macros, valid and usefulness flops
+   * - TAGE
+     - ``mbp_tage``
+     - Bimodal and eight tagged tables, provider selection, init walk
+   * - History manager
+     - ``mbp_hist``
+     - Global history ring, path history, folded registers
+   * - Return stack
+     - ``mbp_ras``
+     - 32 entries with pointer-and-top checkpoints
+   * - VPC indirect unit
+     - ``mbp_vpc``
+     - Virtual-branch walk and training walk
+   * - Confidence and cost
+     - ``mbp_conf``
+     - JRS table, branch latency table, six-bucket decision
+   * - Wrong-path buffer
+     - ``mbp_wpb``
+     - Episode capture and merge detection
+   * - Merge-point table and update list
+     - ``mbp_mpt``
+     - 128-entry table, 8-entry update list, hints
+   * - Training arbiter
+     - ``mbp_train``
+     - Per-RAM read-modify-write queues and bank arbitration
+   * - Control and events
+     - ``mbp_ctrl``
+     - Registers, context flush, counters
+
+``mbp_top`` instantiates the units and holds no logic. The README lists which
+units are built.
+
+Fetch blocks
+------------
+
+A fetch block starts at any halfword of a 32-byte region and ends at the
+first of these:
+
+1. its first predicted-taken branch,
+2. the halfword before a third branch that the BTB knows in the region, after
+   two not-taken known branches,
+3. the last halfword of the region.
+
+The first two known branches at or after the start offset are slot 0 and
+slot 1. A region with two or fewer known branches is never split. A 32-bit
+branch at offset 15 that is taken sets ``straddle``, and its block still ends
+at offset 15.
+
+When a block ends before a third known branch (rule 2), the rest of the
+region is a remainder block that starts at the third branch. The second stage
+builds it from the same BTB, bimodal and tagged-table reads in the next cycle
+while the first stage holds and repeats its read, so the FTQ still receives
+one block per cycle. Not-taken branches do not change the history, so the
+remainder's rows are the same as the first block's.
+
+Prediction pipeline
+-------------------
+
+Next-PC select feeds the first stage (s1). Its priority, highest first:
+
+1. initialization walk (nothing is issued),
+2. restart from the FTQ (repair or back-end redirect),
+3. s3 override,
+4. s2 override,
+5. s1 micro-BTB prediction,
+6. sequential, the base of the next region.
+
+**s1** holds the block's start PC. The micro-BTB returns the block's cached
+shape. A return or coroutine exit takes the return-stack top as its target
+instead of the cached one. History and return stack are updated at the end of
+s1 from this shape, so the next block's s1 already sees them. The lookup is
+issued in s1: ``lookup_o`` carries the region, start offset, bank, the history
+checkpoint before the block, ASID and privilege, and every table registers
+its RAM address at the end of s1. If training has announced that it takes the
+block's bank in this cycle, the lookup is not issued and s1 repeats in the
+next cycle (``lookup_replay``).
+
+**s2** receives the four BTB ways and the bimodal row. A way hits when it is
+valid, its tag equals ``btb_tag_of(region)``, its ASID and privilege equal the
+block's, its type is not ``BrVirt`` and its offset is at or after the start
+offset. Hits are ordered by offset (ways with the same offset: lowest way),
+and the first two become slots 0 and 1. A conditional slot is taken when bit
+1 of its bimodal counter is set, and every other type is always taken. The
+exit is the first taken slot. Targets are the BTB target for direct types,
+the return-stack top for ``BrRet`` and ``BrCoret`` when ``CTRL.RAS_EN`` is
+set, and the BTB target for indirect types. If the s2 shape differs from the
+one s1 used, s2 overrides: the s1 block is squashed, history and return stack
+are restored from the s2 block's checkpoint with the s2 exit applied, and the
+next PC comes from s2.
+
+**s3** receives the TAGE prediction for each conditional slot and forms the
+final shape with the same exit rule. If it differs from the s2 shape, s3
+overrides s2 and s1 in the same way. s3 writes the block, its metadata and
+its checkpoint into the FTQ, and writes the micro-BTB when the final shape
+differs from the one s1 used. When the FTQ is full, s3 holds and the
+pipeline behind it stalls.
+
+A taken branch therefore costs no bubble on a micro-BTB hit, one on a main-BTB
+hit and two on a TAGE override. ``hold`` from the control unit and the
+initialization walk stop s1 from issuing.
+
+Two shapes are equal when end offset, straddle, exit kind, exit branch,
+exit offset, exit type, exit RVC bit and target are all equal.
+
+Micro-BTB
+---------
+
+The micro-BTB holds 64 entries in flops, fully associative, tagged by the full
+start PC, each with a block shape. A block whose final shape differs from the
+one s1 used (a miss counts as differing) is written at s3: a hitting entry is
+overwritten in place, otherwise the lowest invalid entry is taken, otherwise
+the entry named by a 6-bit round-robin pointer, which then advances. A
+context flush clears every valid bit. With ``CTRL.UBTB_EN`` clear, s1
+predicts a sequential block and nothing is written.
+
+Main BTB
+--------
+
+The BTB holds 4,096 entries as four banks of 256 sets of four ways. For a
+region *r* (``region_t``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Definition
+   * - Bank
+     - ``r[1:0] ^ r[3:2] ^ r[5:4] ^ {1'b0, vparity}``, where ``vparity`` is 0
+       for ordinary lookups and the virtual-slot parity for VPC
+   * - Set
+     - ``r[9:2]``
+   * - Tag (20 bits)
+     - ``r[29:10] ^ {7'b0, r[42:30]}``
+
+An entry holds tag, ASID (16 bits), privilege (2 bits), offset, type, RVC bit
+and target (47 bits), 93 bits in all. Valid bits and 2-bit usefulness
+counters are flops, so a context flush clears the valid bits in one cycle.
+The macros have no write mask, so every write is a read-modify-write of the
+whole set.
+
+The same bank function serves the bimodal and tagged tables, so one lookup
+uses one bank of every table. Sequential blocks walk through all four banks,
+and a loop whose blocks all have PC bit 5 clear still spreads over them.
+
+History
+-------
+
+The global history records taken branches only. A taken exit with branch PC
+*b* and target *t* (both ``pc_t``) appends a 2-bit footprint::
+
+  fp = b[1:0] ^ b[3:2] ^ b[5:4] ^ t[2:1] ^ t[4:3]
+
+``fp[1]`` is appended first and ``fp[0]`` second, so after the exit the newest
+history bit ``h[0]`` is ``fp[0]`` and ``h[1]`` is ``fp[1]``. The 16-bit path
+history shifts left by one and takes ``b[1]`` at bit 0. A not-taken exit
+changes neither.
+
+The history is kept in a 1,024-bit ring with a write pointer. An appended bit
+is written at the pointer, which then advances. At most 131 taken exits are
+speculative, so at most 902 bits are live and the oldest 640 are never
+overwritten while needed.
+
+Each tagged table *t* has a history length *L* (5, 10, 20, 40, 80, 160, 320,
+640) and a tag width *T* (8, 9, 9, 10, 10, 11, 11, 12). It keeps three folded
+registers, of widths 7, *T* and *T* - 1. A folded register of length *L* and
+width *W* is defined as::
+
+  F = XOR over i < L of  h[i] << (i mod W)
+
+When a bit *x* is appended, the register changes to
+``rotl(F, 1) ^ x ^ (h[L-1] << (L mod W))``, where ``h[L-1]`` is taken before
+the append and leaves the window.
+
+A history checkpoint (``hist_ckpt_t``) holds the ring pointer, path history
+and the 24 folded registers. Unused upper bits of the packed tag folds are
+zero. A restore loads a checkpoint and applies the given exit in the same
+cycle. Because the ring bits behind the pointer are never overwritten by
+younger blocks before the pointer returns, the restored history equals the
+committed path's.
+
+After every repair, the history equals the footprint sequence of the taken
+branches on the committed path up to and including the repaired branch.
+
+TAGE
+----
+
+Bimodal table
+~~~~~~~~~~~~~
+
+8,192 2-bit counters as four banks of 128 rows of 16 counters, one counter per
+halfword of a region. Row ``r[8:2]`` in the region's bank. A counter predicts
+taken when bit 1 is set.
+
+Tagged tables
+~~~~~~~~~~~~~
+
+Eight tables of 1,024 entries as four banks of 128 sets of two ways. An entry
+holds a tag of *T* bits and a 3-bit counter, which predicts taken at 4 or
+above. Each entry has a 2-bit usefulness counter in flops. For table *t*,
+region *r*, history checkpoint *H* and branch offset *o*::
+
+  set = r[8:2] ^ r[15:9] ^ r[22:16] ^ H.fold_idx[t] ^ P(t)
+  tag = (r[21:10] ^ H.fold_tag0[t] ^ (H.fold_tag1[t] << 1) ^ o) mod 2^T
+
+``P(t)`` folds the newest ``min(L, 16)`` path bits onto seven bits, bit *i* at
+position *i* mod 7. The bank is the region's bank. The set does not depend on
+the offset, so one set read serves both slots.
+
+Prediction
+~~~~~~~~~~
+
+For each conditional slot, the provider is the longest-history table with a
+tag hit in either way (way 0 first), and the alternate is the next longest
+hit, or the bimodal table. The provider prediction is weak and new
+(``weak_new``) when the provider is tagged, its counter is 3 or 4 and its
+usefulness is 0. The final direction is the alternate's when ``weak_new`` is
+set and the 4-bit use-alternate counter is 8 or more, and the provider's
+otherwise. With ``CTRL.TAGE_EN`` clear, the bimodal table is the provider for
+every slot.
+
+Update
+~~~~~~
+
+Every conditional branch of a committed block trains once, with the outcome
+*T* and the provider, alternate and predictions recorded in the FTQ
+metadata:
+
+1. A tagged provider's counter moves one step toward *T* (saturating at 0 and
+   7). A bimodal provider's counter moves one step toward *T* (saturating at 0
+   and 3).
+2. If the provider was ``weak_new`` and the provider and alternate
+   predictions differ, the use-alternate counter moves one step toward the
+   alternate being right (+1 when the alternate prediction equals *T*, -1
+   otherwise, saturating at 0 and 15). It resets to 8.
+3. If the provider and alternate predictions differ, the provider's
+   usefulness rises by one when the provider was right and falls by one when
+   it was wrong (saturating at 0 and 3).
+4. If the final direction was wrong and the provider is below table 8, one
+   entry is allocated in the shortest table above the provider whose indexed
+   set has a way with usefulness 0 (the lowest such way). The new entry gets
+   the branch's tag, counter 4 when *T* is taken and 3 otherwise, and
+   usefulness 0. If no such table exists, the usefulness of both ways of the
+   indexed set in every table above the provider falls by one.
+5. An 18-bit counter counts trained conditional branches. Each time it wraps,
+   one usefulness bit plane of every table is cleared, the high plane first
+   and the low plane the next time.
+
+The set and tag used in training come from the block's region and the history
+checkpoint stored with the block, so training never reads the live history.
+A counter update looks for the entry by tag in the row as read at training
+time. If the entry was replaced since the prediction, the update is skipped.
+
+Return stack
+------------
+
+The return stack has 32 entries in flops and a 5-bit top pointer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Exit type
+     - Action
+   * - ``BrCall``, ``BrICall``
+     - Push: the pointer advances and the entry at the new pointer gets the
+       link address (branch PC plus 2 or 4 bytes, by the RVC bit).
+   * - ``BrRet``
+     - Pop: the target is the top entry and the pointer moves back.
+   * - ``BrCoret``
+     - Pop then push: the target is the top entry, which is then overwritten
+       with the link address. The pointer is unchanged.
+
+A block has at most one return-stack action, its taken exit. A checkpoint is
+the top pointer and the top entry before the block. A repair restores both
+and then applies the corrected exit's action. Overflow wraps and overwrites
+the oldest entry.
+
+The checkpoint does not restore an entry below the top that a wrong path
+overwrote after popping down to it. For example, with entries A, B, C
+(C on top), a wrong path that returns twice and then calls overwrites B.
+After the repair the top is C again, but the next return after C predicts the
+wrong-path link address instead of B. This limit is deliberate, and the
+reference model has it too.
+
+FTQ
+---
+
+The FTQ has 128 entries and four pointers: enqueue (s3 writes), fetch (the
+fetch-target port reads), commit (retirement) and train (the commit reader).
+Each pointer carries a wrap bit. The block fields (``ftq_block_t``) and the
+per-record resolve information are flops. The metadata (``ftq_meta_t``) and
+checkpoints (``ckpt_t``) are in 1R1W RAMs.
+
+An entry holds three branch records. Records 0 and 1 are the predicted slots
+up to the exit. Record 2 holds an exit that a repair added outside both
+slots. A record carries offset, type, RVC bit, predicted direction, whether
+it hit the BTB and in which way, and a false-hit flag. Each record also has
+a resolved flag, a mispredict flag (set by any repair at that record) and the
+resolve latency.
+
+A block commits when a retiring instruction with ``last`` set names it. The
+commit reader then reads the block's metadata and checkpoint, one block per
+cycle, and hands the committed block to training. The entry is freed when the
+training arbiter accepts it, except that the entry holding the last retired
+instruction is kept until a younger instruction retires.
+
+Repair in detail
+~~~~~~~~~~~~~~~~
+
+The winning request of a cycle is registered, its checkpoint is read in the
+next cycle, and the restart reaches s1 in the cycle after that. The new shape
+of the entry is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Exit
+     - End offset
+     - Next PC
+   * - Resolve, taken
+     - ``ExitTaken`` at *o*
+     - *o*, or *o* + 1 for a 32-bit branch (offset 15: 15 and ``straddle``)
+     - resolved target
+   * - Resolve, not taken
+     - ``ExitFall`` at *o*
+     - as above
+     - branch PC plus its length
+   * - Missed jump
+     - ``ExitTaken`` at *o*
+     - as above
+     - decoded target
+   * - Missed return
+     - ``ExitTaken`` at *o*
+     - as above
+     - top of the block's return-stack checkpoint
+   * - False hit
+     - ``ExitFall``, no exit branch
+     - the halfword before the restart PC (15 when it is in the next region)
+     - restart PC
+   * - Wrong direct target
+     - unchanged
+     - unchanged
+     - decoded target
+   * - Back-end redirect, block not committed
+     - ``ExitIntr``
+     - offset of the last retired instruction
+     - redirect PC
+
+The exit branch's record is the slot with offset *o* when one exists, and
+record 2 otherwise. Records beyond *o* are invalidated. The history is
+restored from the block's checkpoint with the new exit applied (a
+fall-through or interrupted exit applies nothing), and the return stack from
+its checkpoint with the new exit's action.
+
+Training
+--------
+
+The training arbiter accepts one committed block per cycle and turns it into
+operations on each RAM. Every valid record that is not a false hit trains
+once. A conditional record trains taken when it is the exit record and the
+exit kind is ``ExitTaken``, and not taken otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Operations per committed block
+   * - Bimodal
+     - One read-modify-write of the block's row when a conditional record has
+       the bimodal table as provider.
+   * - Tagged table *t*
+     - One read-modify-write of the block's set per record whose provider is
+       *t* or which allocates in *t*. Two records on one set merge.
+   * - BTB
+     - One read-modify-write of the block's set per record that is a false
+       hit (invalidate), that did not hit the BTB (allocate), or that is a
+       repaired taken exit of a type other than ``BrRet`` and ``BrCoret``
+       (update the target).
+   * - Usefulness flops
+     - Direct writes: tagged usefulness, and +1 for the BTB way of a taken
+       exit that hit with the right target.
+
+A BTB operation looks for an entry with the same tag, ASID, privilege and
+offset in the row as read. If it finds one whose type, RVC bit and target
+already match, nothing is written. Otherwise the entry is updated in place,
+or a new entry is placed in the lowest invalid way, or else in the way with
+the lowest usefulness (lowest way on ties) with usefulness 0.
+
+Each RAM has a four-entry queue. Operations on the same row merge into one
+read-modify-write. An operation that has read its row and waits to write
+forwards its data to later operations on that row. A training read of the row
+that the lookup reads in the same cycle shares the lookup's access. Otherwise
+training reads and writes only in banks the lookup does not use, one read and
+one write per table per cycle in different banks. An operation that has
+waited ``TRAIN.STARVE`` cycles takes its bank for one cycle, announced one
+cycle ahead, and the lookup repeats. A full queue drops the new operation and
+counts ``train_drop``. Whether a write is needed is decided from the row as
+read, never from the prediction-time metadata, so two instances of one
+branch in flight both train.
+
+VPC indirect unit
+-----------------
+
+An indirect jump or indirect call is predicted as up to eight virtual
+branches. Virtual slot *k* (0 to 7, slot 1 to 8 in the plan's numbering)
+uses the virtual region ``r ^ {k * 37'h0_9e37_79b9, 6'b0}``, truncated to the
+region width, at the branch's own offset. The salt leaves ``r[5:0]`` alone,
+so the bank of slot *k* is the block's bank with ``vparity = k[0]``, and the
+two virtual branches of a pair always use different banks. Each virtual
+branch is looked up in the BTB (entries of type ``BrVirt`` only) and in TAGE
+with the block's history. The first slot that TAGE predicts taken and that
+hits in the BTB gives the target. If none does, slot 0's BTB target is used
+if it hit, and the fall-through otherwise.
+
+With ``CTRL.VPC_EN`` set, every lookup also reads virtual slot 1 in the other
+bank of the pair, so a block whose indirect exit is found only at s2 still has
+slots 0 and 1 decided in cycle 3. Slots 2 and 3 are read at the end of s2,
+4 and 5 a cycle later, then 6 and 7. Counting the block's s1 cycle as
+cycle 1, slot *k* is decided in cycle ``ceil((k+1)/2) + 2`` whether the
+micro-BTB hit or not. The block stays in s3 until the walk decides, and
+enters the FTQ with its final target. A target that differs from the one s1
+used is an override. While the walk reads, s1 is held and training takes no
+bank. The walk aborts on any restart.
+
+Training is at retire. A correct prediction from slot *k* trains TAGE taken
+for slot *k* and not taken for the slots before it, and raises slot *k*'s
+usefulness. A misprediction starts a training walk that reads the eight
+virtual entries. One walk is in flight at a time, and later walks wait and
+see its writes. If the correct target is in slot *j*, that slot is trained as
+for a correct prediction. Otherwise the target replaces the slot with the
+lowest usefulness (ties go to the highest slot), and that slot is trained.
+When all eight are useful, the least useful is still replaced and the others'
+usefulness falls by one.
+
+Confidence and cost
+-------------------
+
+The JRS table has 1,024 4-bit resetting counters in flops, indexed by
+``pc[9:0] ^ pc[19:10] ^ {3'b0, H.fold_idx[3]}`` for branch PC ``pc`` and the
+block's history checkpoint *H*. At training, a conditional whose final
+direction was right increments its counter (saturating at 15), and a wrong one
+clears it.
+
+The branch latency table has 256 entries of a 12-bit average in 8.4 fixed
+point, indexed by ``pc[7:0] ^ pc[15:8]``. At training, a conditional with a
+recorded latency *s* updates its entry as
+``avg += ((s << 4) - avg) >>> LATENCY.WEIGHT`` (arithmetic shift).
+
+Confidence is low when the provider counter is weak (tagged 3 or 4, bimodal 1
+or 2), high when the JRS counter is 15, and medium otherwise. Latency is high
+when the average is at or above ``LATENCY.THRESHOLD``. Merge-point prediction
+is chosen for low confidence, and for medium confidence with high latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Confidence
+     - Latency low
+     - Latency high
+   * - Low
+     - merge point
+     - merge point
+   * - Medium
+     - branch
+     - merge point
+   * - High
+     - branch
+     - branch
+
+Merge-point structures
+----------------------
+
+The mechanism follows *Dynamic Merge Point Prediction* (Pruett et al., 2020),
+sections 1 to 3.
+
+Wrong-path buffer
+~~~~~~~~~~~~~~~~~
+
+The buffer holds one episode, tagged by the mispredicted conditional branch's
+PC and FTQ index. A start beat with ``cond`` set clears the buffer and starts
+a new episode. Wrong-path instructions are numbered 1 to 100 in stream order,
+and later ones are ignored. Each PC is inserted into a 32-set, 4-way tag
+array in flops (set ``pc[4:0] ^ pc[9:5]``) with its number. A PC already in
+the array keeps its first number. When a set is full, the oldest insert is
+evicted. The destination of each instruction and the running union of
+destinations are kept by number.
+
+Probing starts when the branch itself retires. Each later retiring
+instruction, in retire order, counts one correct-path step *c* and adds its
+destination to the correct-path set. The first retiring PC that hits in the
+tag array, with number *w*, is the merge point. The table then receives the
+merge PC, the distance ``max(w, c)`` and the union of the destinations of
+wrong-path instructions 1 to *w* - 1 and correct-path steps 1 to *c* - 1. A
+merge at exactly 100 is kept.
+
+An episode ends at a merge, at the 101st correct-path step, when the branch
+PC retires again, when the branch's FTQ entry is squashed, on a context flush,
+at a new start beat, and when an instruction younger than the branch retires
+while the stream is still open (counted as ``episode_abandoned``).
+
+Merge-point table
+~~~~~~~~~~~~~~~~~
+
+128 entries in 32 sets of four ways, in flops. Set ``pc[4:0] ^ pc[9:5]`` and
+12-bit tag ``pc[21:10] ^ pc[33:22]`` of the branch PC. An entry holds the tag,
+merge PC, distance, register vector, 3-bit confidence and a 3-bit generation.
+An insert into a hitting entry replaces its payload, keeps its confidence if
+the merge PC is unchanged and clears it otherwise. With ``CTRL.UPDATE_MAX``
+set, the stored distance becomes the larger of the stored and new distances.
+An insert that misses takes the lowest invalid way, or else the way with the
+lowest confidence (lowest way on ties), with confidence 0. Every insert and
+payload change advances the generation.
+
+The table is read at s2 with each slot's PC. At s3 a conditional slot whose
+decision is merge point and whose entry hits records ``used``, the set, way
+and generation in the FTQ metadata. If its confidence is at or above
+``HINT.CONF`` and ``CTRL.MPP_EN`` is set, a hint is sent with the block.
+
+Update list
+~~~~~~~~~~~
+
+Eight fully associative entries. At the retirement of a branch whose
+metadata has ``used`` set, an entry is allocated if the table entry's
+generation still equals the recorded one, up to four per cycle in retire
+order. It copies the merge PC, distance and register vector and counts the
+following retirements. The merge PC retiring at count *n* no greater than the
+distance, with no register outside the vector written before it, raises the
+entry's confidence by one (saturating at 7). Anything else lowers it by one
+(saturating at 0). The list entry is freed as soon as the outcome is known.
+If a merge insert and a confidence update reach one table entry in the same
+cycle, the insert wins and the update is dropped. A changed generation, a
+full list and a fifth candidate in one cycle each drop the candidate. Every
+drop is counted as ``update_drop``.
+
+Context flush and reset
+-----------------------
+
+A context flush holds prediction until the FTQ's commit reader has passed
+every block committed before the request and every training queue is empty
+with no write in flight. It then clears, in one cycle, the valid bits of the
+BTB, micro-BTB and merge-point table, resets the return stack, ends the
+episode and clears the update list, and releases prediction in the next
+cycle.
+
+Reset is described in the interface guide. The initialization walk writes row
+*i* of every bank of the bimodal and tagged tables in cycle *i*, for *i* from
+0 to 127.
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size
+     - Kind
+   * - BTB ways
+     - 4 banks x 256 sets x 372 bits
+     - 1RW macros (two ``fakeram7_256x256`` per bank)
+   * - Bimodal
+     - 4 banks x 128 rows x 32 bits
+     - 1RW, in flops (4,096 bits per bank)
+   * - Tagged tables
+     - 8 x 4 banks x 128 sets x 2 ways x 11 to 15 bits
+     - 1RW, in flops (at most 3,840 bits per bank)
+   * - FTQ metadata and checkpoints
+     - 128 entries
+     - 1R1W register-file macros (``fakeregfile_128x64``)
+   * - Micro-BTB, usefulness, JRS, latency table, return stack, merge-point
+       structures
+     - various
+     - flops
+
+The wrappers ``mbp_ram_1rw`` and ``mbp_ram_1r1w`` place arrays of more than
+4,096 bits in macros and smaller ones in flops. Read data appears in the
+cycle after the read and holds until the next read. A 1R1W read of an
+address written in the same cycle returns the old word.
+
+Deviations from the plan
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Reason
+   * - Four banks per table instead of two, with the bank hashed from six
+       region bits
+     - With two banks selected by PC bit 5, a loop whose blocks all have bit
+       5 clear reads one bank in every cycle, so training finds no free
+       cycle and either drops updates or halves the fetch rate.
+   * - Bimodal and tagged tables in flops
+     - Four banks bring every bank to 4,096 bits or less, which the RAM rule
+       places in flops. The wrappers still give one access per bank per
+       cycle.
+   * - A third branch record per FTQ entry
+     - A repair can make an unknown branch the exit of a block that already
+       holds two not-taken slots, and all three must train once.
+   * - ``straddle`` on the fetch-target port
+     - A taken 32-bit branch at offset 15 needs the next region's first
+       halfword, which no fetch target would otherwise request.
+   * - The entry holding the last retired instruction is kept
+     - A back-end redirect right after a block commits must restore that
+       block's history and must not commit or train it again.
+   * - VPC reads virtual slot 1 with every lookup
+     - Without it, a dispatch block that misses in the micro-BTB finds its
+       indirect exit only at s2 and misses the latency bound by one cycle.
+   * - Control registers reset to working defaults instead of zero
+     - A zero starvation limit, weight or threshold would make the unit
+       misbehave before software programs it.
