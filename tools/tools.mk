@@ -1,0 +1,42 @@
+# Tool commands
+
+# Versions
+tool_versions = \
+  echo "simulator:  $$(poppy --version 2>&1 | head -n 1)"; \
+  echo "synthesis:  $$(gatesyn --version 2>&1 | head -n 1)"; \
+  echo "router:     $$(laypnr -version 2>&1 | head -n 1)"; \
+  echo "equivalence: $$(eqcheck --version 2>&1 | head -n 1)"; \
+  echo "verilator:  $$(verilator --version 2>&1 | head -n 1)"; \
+  echo "slang:      $$(slang --version 2>&1 | head -n 1)"
+
+# Lint
+# $(call lint_verilator,FILE_LISTS,TOP,WAIVER_FILE)
+lint_verilator = verilator --lint-only -Wall --top-module $(2) $(3) $(addprefix -f ,$(1))
+
+# $(call lint_slang,FILE_LISTS,TOP,WAIVER_FILE)
+lint_slang = slang -Wextra -Werror --error-limit=0 --top $(2) -f $(3) $(addprefix -f ,$(1))
+
+# Elaboration with the chip rules of synthesis
+# $(call elab_chip,FILE_LIST,TOP,MACRO_FILES,MACRO_MODULES)
+elab_chip = gatesyn lint --top $(2) --rules chip --no-latches \
+  $(addprefix --ours ,$(3)) $(addprefix --blackbox ,$(4)) -f $(1)
+
+# Tests under the simulator
+# The build step only compiles, so a mutant that breaks the source is told
+# apart from one that fails its test.
+# $(call test_build_sim,DIR,FILE_LIST,TOP,RANDOM_START_MODULE)
+test_build_sim = poppy sim --lint-only -f $(2) --top $(3)
+
+# $(call test_run_sim,DIR,FILE_LIST,TOP,SEED,PLUSARGS,RANDOM_START_MODULE)
+test_run_sim = poppy sim -f $(2) --top $(3) --seed $(4) \
+  $(if $(6),--two-state=random:$(4) --two-state-module $(6)) $(5)
+
+# Tests under Verilator
+# $(call test_build_verilator,DIR,FILE_LIST,TOP,RANDOM_START_MODULE)
+test_build_verilator = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  $(if $(4),--x-initial unique --x-assign unique) \
+  --top-module $(3) -f $(2) --Mdir $(1)/obj -o $(3)
+
+# $(call test_run_verilator,DIR,FILE_LIST,TOP,SEED,PLUSARGS,RANDOM_START_MODULE)
+test_run_verilator = $(1)/obj/$(3) +verilator+seed+$(4) \
+  $(if $(6),+verilator+rand+reset+2) $(5)
