@@ -44,7 +44,10 @@ module mbp_ram_1rw #(
     logic [PadWidth-1:0] wdata_pad;
     logic [PadWidth-1:0] rdata_pad;
 
-    assign wdata_pad = PadWidth'(wdata_i);
+    always_comb begin
+      wdata_pad = '0;
+      wdata_pad[Width-1:0] = wdata_i;
+    end
     assign rdata_o   = rdata_pad[Width-1:0];
 
     for (genvar tile = 0; tile < Tiles; tile++) begin : g_tile

@@ -1,0 +1,332 @@
+#!/usr/bin/env python3
+# RTL mutation testing
+
+import argparse
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+from pathlib import Path
+
+HEADER = [
+    "# Deliberate test bugs. Each row is a one-line fault that dv/mutants/mutate.py",
+    "# applies to a copy of rtl/ under the build folder, never to rtl/ itself.",
+    "# Rows are only added. A row leaves the table only if it does not build or its",
+    "# line is gone.",
+]
+MAKEFILE = Path(__file__).resolve().parents[2] / "Makefile"
+COLUMNS = ["id", "file", "line", "old", "new", "test", "kind"]
+
+DECLARATION = re.compile(
+    r"^\s*(import|parameter|localparam|input|output|inout|logic|wire|reg|bit|int|integer|"
+    r"typedef|genvar|function|task|for|assert|assume|cover|`)\b"
+    r"|^\s*[A-Za-z_]\w*(::\w+)?_t\b"
+)
+GENERATE = re.compile(r"\bbegin\s*:\s*g_\w*")
+LOGIC = re.compile(r"\bif\s*\(|\bcase[zx]?\s*\(|[^=!<>]=[^=]|<=")
+CONTROL = re.compile(r"\b(if|case|unique|priority)\b|valid|ready|state|flush|squash|"
+                     r"stall|hold|_en\b|enable|busy|full|empty|hit")
+
+
+def invert_condition(text):
+    match = re.search(r"\bif\s*\((.*)\)", text)
+    if not match:
+        return None
+    return text[:match.start(1)] + "!(" + match.group(1) + ")" + text[match.end(1):]
+
+
+def swap_and_or(text):
+    if "&&" in text:
+        return text.replace("&&", "||", 1)
+    if "||" in text:
+        return text.replace("||", "&&", 1)
+    return None
+
+
+def equal_to_unequal(text):
+    if "==" in text and "===" not in text:
+        return text.replace("==", "!=", 1)
+    if "!=" in text and "!==" not in text:
+        return text.replace("!=", "==", 1)
+    return None
+
+
+def plus_to_minus(text):
+    if " + " not in text:
+        return None
+    return text.replace(" + ", " - ", 1)
+
+
+def constant_off_by_one(text):
+    match = re.search(r"(?<![\w'.])(\d+)'d(\d+)\b|(?<![\w'.\[:])(\d+)(?![\w'.])", text)
+    if not match:
+        return None
+    if match.group(1):
+        value = int(match.group(2)) + 1
+        return text[:match.start()] + f"{match.group(1)}'d{value}" + text[match.end():]
+    value = int(match.group(3))
+    value = value - 1 if value > 0 else 1
+    return text[:match.start()] + str(value) + text[match.end():]
+
+
+def drop_or_term(text):
+    match = re.search(r"\s*(\|\||\|)\s*[\w.\[\]:]+(\([^()]*\))?", text)
+    if not match:
+        return None
+    return text[:match.start()] + text[match.end():]
+
+
+def swap_next_and_registered(text):
+    if re.search(r"\w_q\b", text):
+        return re.sub(r"(\w)_q\b", r"\1_d", text, count=1)
+    if re.search(r"\w_d\b", text):
+        return re.sub(r"(\w)_d\b", r"\1_q", text, count=1)
+    return None
+
+
+def tie_valid_low(text):
+    match = re.match(r"^(\s*(assign\s+)?[\w.\[\]]*valid\w*(\[[^]]*\])*\s*(<=|=)\s*)(.*);", text)
+    if not match:
+        return None
+    return match.group(1) + "1'b0;"
+
+
+OPERATORS = [
+    invert_condition,
+    swap_and_or,
+    equal_to_unequal,
+    plus_to_minus,
+    constant_off_by_one,
+    drop_or_term,
+    swap_next_and_registered,
+    tie_valid_low,
+]
+
+
+def read_table(path):
+    rows = []
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if not line or line.startswith("#") or line.startswith("id\t"):
+                continue
+            rows.append(dict(zip(COLUMNS, line.split("\t"))))
+    return rows
+
+
+def write_rows(path, rows):
+    new_table = not path.exists()
+    with path.open("a") as table:
+        if new_table:
+            table.write("\n".join(HEADER) + "\n" + "\t".join(COLUMNS) + "\n")
+        for row in rows:
+            table.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
+
+
+def escape(text):
+    return text.replace("\\", "\\\\").replace("\t", "\\t")
+
+
+def unescape(text):
+    return text.replace("\\t", "\t").replace("\\\\", "\\")
+
+
+def strip_comment(text):
+    return text.split("//", 1)[0].rstrip()
+
+
+def candidate_lines(path, kind):
+    candidates = []
+    in_block_comment = False
+    in_declaration = False
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        code = line
+        if in_block_comment:
+            if "*/" not in code:
+                continue
+            code = code.split("*/", 1)[1]
+            in_block_comment = False
+        if "/*" in code:
+            in_block_comment = "*/" not in code.split("/*", 1)[1]
+            code = code.split("/*", 1)[0]
+        code = strip_comment(code)
+
+        # Skip declarations, also where they run over several lines
+        if in_declaration or DECLARATION.search(code):
+            in_declaration = not code.rstrip().endswith(";")
+            continue
+        if not LOGIC.search(code) or GENERATE.search(code):
+            continue
+        line_kind = "control" if CONTROL.search(code) else "data"
+        if kind and line_kind != kind:
+            continue
+        candidates.append((number, line_kind))
+    return candidates
+
+
+def shuffle(items, seed):
+    # Feed shuf a byte stream made from the seed, so a draw can be repeated.
+    stream = b"".join(hashlib.sha256(f"{seed}:{block}".encode()).digest()
+                      for block in range(4096))
+    with tempfile.NamedTemporaryFile() as random_source:
+        random_source.write(stream)
+        random_source.flush()
+        shuffled = subprocess.run(["shuf", f"--random-source={random_source.name}"],
+                                  input="\n".join(items) + "\n", text=True,
+                                  capture_output=True, check=True).stdout
+    return shuffled.split()
+
+
+def draw(args):
+    table = Path(args.table)
+    source = Path(os.path.relpath(args.file))
+    rows = read_table(table)
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    lines = source.read_text().splitlines()
+
+    # Pick lines and the first operator, in a drawn order, that changes each
+    candidates = {str(number): kind for number, kind in candidate_lines(source, args.kind)
+                  if (str(source), str(number)) not in taken}
+    drawn = []
+    for number in shuffle(sorted(candidates), args.seed):
+        if len(drawn) == args.count:
+            break
+        old = lines[int(number) - 1]
+        operator_order = shuffle([str(index) for index in range(len(OPERATORS))],
+                                 f"{args.seed}:{number}")
+        for index in operator_order:
+            new = OPERATORS[int(index)](strip_comment(old))
+            if new is not None and new.strip() != strip_comment(old).strip():
+                break
+        else:
+            continue
+        drawn.append({"id": f"m{next_id:03d}", "file": str(source), "line": number,
+                      "old": escape(old.strip()), "new": escape(new.strip()),
+                      "test": args.test, "kind": candidates[number]})
+        print(f"draw: m{next_id:03d} {source}:{number} ({candidates[number]}, "
+              f"{OPERATORS[int(index)].__name__})")
+        next_id += 1
+
+    if len(drawn) < args.count:
+        print(f"draw: only {len(drawn)} of {args.count} lines could be mutated", file=sys.stderr)
+    if not args.dry_run:
+        write_rows(table, drawn)
+    else:
+        for row in drawn:
+            print("\t".join(str(row[column]) for column in COLUMNS))
+    return 0 if len(drawn) == args.count else 1
+
+
+def make_copy(root, work, row):
+    # Mirror the tree with links and give the mutant its own rtl/ and build/
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    for entry in root.iterdir():
+        if entry.name not in ("rtl", "build", ".git"):
+            (work / entry.name).symlink_to(entry.resolve())
+    shutil.copytree(root / "rtl", work / "rtl")
+    (work / "build").mkdir()
+    if (root / "build" / "traces").exists():
+        (work / "build" / "traces").symlink_to((root / "build" / "traces").resolve())
+    if row is None:
+        return "copied"
+
+    target = work / row["file"]
+    if not row["file"].startswith("rtl/") or not target.exists():
+        return "line-gone"
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    old = unescape(row["old"])
+    if number > len(lines) or lines[number - 1].strip() != old:
+        return "line-gone"
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + unescape(row["new"]) + "\n"
+    target.write_text("".join(lines))
+    return "applied"
+
+
+def run_test(work, test, timeout):
+    command = ["make", "--no-print-directory", "-f", str(MAKEFILE), "-C", str(work),
+               "test", f"SELECT={test}", "KNOWN_FAIL=", f"TEST_TIMEOUT={timeout}"]
+    with (work / "make.log").open("w") as log:
+        subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
+    status = work / "build" / "test" / test / "status"
+    return status.read_text().strip() if status.exists() else "no-status"
+
+
+def run(args):
+    root = Path(args.root).resolve()
+    build = Path(args.build).resolve()
+    table = Path(args.table)
+    if not table.exists():
+        print(f"run: no mutant table at {table}", file=sys.stderr)
+        return 1
+    rows = [row for row in read_table(table) if not args.ids or row["id"] in args.ids]
+    if not rows:
+        print("run: the mutant table has no rows to run", file=sys.stderr)
+        return 1
+
+    # Check that each named test passes without a mutant
+    baseline = {}
+    for test in sorted({row["test"] for row in rows}):
+        print(f"run: baseline {test}", flush=True)
+        make_copy(root, build / "baseline" / test, None)
+        baseline[test] = run_test(build / "baseline" / test, test, args.timeout)
+        print(f"run: baseline {test} {baseline[test]}", flush=True)
+
+    # Apply each row to its own copy and run its test
+    verdicts = {}
+    for row in rows:
+        work = build / row["id"]
+        if baseline[row["test"]] != "pass":
+            verdict = "baseline-fail"
+        elif make_copy(root, work, row) != "applied":
+            verdict = "line-gone"
+        else:
+            result = run_test(work, row["test"], args.timeout)
+            verdict = {"pass": "survived", "fail": "killed", "no-verdict": "killed",
+                       "no-build": "no-build", "timeout": "timeout"}.get(result, result)
+        verdicts[row["id"]] = verdict
+        print(f"run: {row['id']} {row['file']}:{row['line']} {row['test']} {verdict}", flush=True)
+
+    report = build / "report.tsv"
+    report.write_text("id\tfile\tline\ttest\tkind\tverdict\n" + "".join(
+        f"{row['id']}\t{row['file']}\t{row['line']}\t{row['test']}\t{row['kind']}\t"
+        f"{verdicts[row['id']]}\n" for row in rows))
+    counts = {}
+    for verdict in verdicts.values():
+        counts[verdict] = counts.get(verdict, 0) + 1
+    print("run: " + ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())))
+    return 0 if set(verdicts.values()) <= {"killed"} else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Draw and run one-line RTL mutants.")
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    draw_parser = commands.add_parser("draw", help="add mutants of one RTL file to the table")
+    draw_parser.add_argument("file", help="RTL file, relative to the repository root")
+    draw_parser.add_argument("--test", required=True, help="registered test that should kill them")
+    draw_parser.add_argument("--count", type=int, default=1)
+    draw_parser.add_argument("--kind", choices=["control", "data"])
+    draw_parser.add_argument("--seed", default="1")
+    draw_parser.add_argument("--dry-run", action="store_true", help="print the rows only")
+
+    run_parser = commands.add_parser("run", help="apply each row to a copy and run its test")
+    run_parser.add_argument("ids", nargs="*", help="row ids; all rows when none")
+    run_parser.add_argument("--root", default=".")
+    run_parser.add_argument("--build", default="build/mutants")
+    run_parser.add_argument("--timeout", type=int, default=900,
+                            help="wall-clock seconds per test; a time-out is no kill")
+
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
