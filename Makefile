@@ -13,7 +13,7 @@ BUILD ?= build
 include $(ROOT)/tools/tools.mk
 include dv/tests.mk
 -include dv/known_issues.mk
--include dv/traces.mk
+include dv/traces.mk
 
 # Design
 TOP := mbp_top
