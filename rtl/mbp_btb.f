@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/mbp_pkg.sv
+rtl/mbp_ram_1rw.sv
+rtl/mbp_btb.sv

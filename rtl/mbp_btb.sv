@@ -1,0 +1,168 @@
+// Main BTB
+
+module mbp_btb
+  import mbp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic flush_i,
+
+    // Only the bank and region of a lookup select the set
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lookup_req_t lookup_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output btb_set_t    lookup_rsp_o,
+
+    input  btb_addr_t      train_rd_i,
+    output btb_set_t       train_rd_data_o,
+    input  btb_wr_t        train_wr_i,
+    input  btb_useful_wr_t useful_wr_i
+);
+
+  `include "mbp_assert.svh"
+
+  localparam int unsigned EntryWidth = $bits(btb_entry_t);
+  localparam int unsigned WordWidth = BtbWays * EntryWidth;
+
+  typedef logic [BtbSetWidth-1:0] btb_set_idx_t;
+  typedef logic [BtbWays-1:0] way_valid_t;
+  typedef logic [BtbWays-1:0][BtbUsefulWidth-1:0] way_useful_t;
+
+  btb_set_idx_t lookup_set;
+  assign lookup_set = btb_set_of(lookup_i.region);
+
+  // Valid and usefulness flops
+  way_valid_t  [NumBanks-1:0][BtbSetsPerBank-1:0] valid_q;
+  way_useful_t [NumBanks-1:0][BtbSetsPerBank-1:0] useful_q;
+
+  // Per-bank read data and the flop bits sampled with it
+  logic        [NumBanks-1:0][     WordWidth-1:0] bank_rdata;
+  way_valid_t  [NumBanks-1:0]                     bank_valid_q;
+  way_useful_t [NumBanks-1:0]                     bank_useful_q;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    logic         lookup_hit;
+    logic         read_hit;
+    logic         write_hit;
+    logic         req;
+    btb_set_idx_t addr;
+
+    assign lookup_hit = lookup_i.valid && (lookup_i.bank == bank_t'(bank));
+    assign read_hit = train_rd_i.valid && (train_rd_i.bank == bank_t'(bank));
+    assign write_hit = train_wr_i.valid && (train_wr_i.bank == bank_t'(bank));
+    assign req = lookup_hit || read_hit || write_hit;
+
+    // Select the bank address, write first
+    always_comb begin
+      if (write_hit) addr = train_wr_i.set;
+      else if (lookup_hit) addr = lookup_set;
+      else addr = train_rd_i.set;
+    end
+
+    mbp_ram_1rw #(
+        .Depth(BtbSetsPerBank),
+        .Width(WordWidth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (req),
+        .we_i   (write_hit),
+        .addr_i (addr),
+        .wdata_i(train_wr_i.way),
+        .rdata_o(bank_rdata[bank])
+    );
+
+    // Sample valid and usefulness with the RAM read, before this cycle's updates
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_valid_q[bank]  <= '0;
+        bank_useful_q[bank] <= '0;
+      end else if (req && !write_hit) begin
+        bank_valid_q[bank]  <= valid_q[bank][addr];
+        bank_useful_q[bank] <= useful_q[bank][addr];
+      end
+    end
+
+    // Clear on flush, which wins over a write in the same cycle
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[bank] <= '0;
+      end else if (flush_i) begin
+        valid_q[bank] <= '0;
+      end else if (write_hit) begin
+        valid_q[bank][train_wr_i.set] <= train_wr_i.way_valid;
+      end
+    end
+
+    // Update usefulness of masked ways
+    way_useful_t useful_next;
+
+    for (genvar way = 0; way < BtbWays; way++) begin : g_way
+      logic [BtbUsefulWidth-1:0] useful_cur;
+      logic [BtbUsefulWidth-1:0] useful_inc;
+
+      // Increment saturates at the top count
+      assign useful_cur = useful_q[bank][useful_wr_i.set][way];
+      assign useful_inc = (useful_cur == '1) ? useful_cur : useful_cur + 1'b1;
+
+      always_comb begin
+        if (!useful_wr_i.mask[way]) useful_next[way] = useful_cur;
+        else if (useful_wr_i.inc) useful_next[way] = useful_inc;
+        else useful_next[way] = useful_wr_i.useful[way];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        useful_q[bank] <= '0;
+      end else if (useful_wr_i.valid && (useful_wr_i.bank == bank_t'(bank))) begin
+        useful_q[bank][useful_wr_i.set] <= useful_next;
+      end
+    end
+  end
+
+  // Remember which bank each reader used
+  bank_t lookup_bank_q;
+  bank_t read_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_bank_q <= '0;
+      read_bank_q   <= '0;
+    end else begin
+      if (lookup_i.valid) lookup_bank_q <= lookup_i.bank;
+      if (train_rd_i.valid) read_bank_q <= train_rd_i.bank;
+    end
+  end
+
+  // Return whole sets
+  assign lookup_rsp_o.way = bank_rdata[lookup_bank_q];
+  assign lookup_rsp_o.valid = bank_valid_q[lookup_bank_q];
+  assign lookup_rsp_o.useful = bank_useful_q[lookup_bank_q];
+
+  assign train_rd_data_o.way = bank_rdata[read_bank_q];
+  assign train_rd_data_o.valid = bank_valid_q[read_bank_q];
+  assign train_rd_data_o.useful = bank_useful_q[read_bank_q];
+
+  // Check port rules
+  `MBP_ASSERT_NEVER(LookupWriteSameBank,
+                    lookup_i.valid && train_wr_i.valid && (lookup_i.bank == train_wr_i.bank),
+                    clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(ReadWriteSameBank,
+                    train_rd_i.valid && train_wr_i.valid && (train_rd_i.bank == train_wr_i.bank),
+                    clk_i, rst_ni)
+  `MBP_ASSERT(
+      SharedReadSameSet,
+      lookup_i.valid && train_rd_i.valid && (lookup_i.bank == train_rd_i.bank) |-> (train_rd_i.set == lookup_set),
+      clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(LookupValidKnown, lookup_i.valid, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(TrainRdValidKnown, train_rd_i.valid, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(TrainWrValidKnown, train_wr_i.valid, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(UsefulWrValidKnown, useful_wr_i.valid, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(FlushKnown, flush_i, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(LookupAddrKnown, lookup_i.valid ? {lookup_i.bank, lookup_set} : '0, clk_i,
+                    rst_ni)
+  `MBP_ASSERT_KNOWN(TrainWrAddrKnown, train_wr_i.valid ? {train_wr_i.bank, train_wr_i.set} : '0,
+                    clk_i, rst_ni)
+
+endmodule
