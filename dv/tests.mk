@@ -21,3 +21,9 @@
 TEST_NEEDS_TRACES := 0
 
 TESTS :=
+
+TESTS += tage_unit
+tage_unit_TOP := tb_tage
+tage_unit_FILES := dv/unit/tage/tb.f
+tage_unit_SEED := 1
+tage_unit_RANDOM_START := mbp_tage

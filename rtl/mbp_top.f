@@ -8,6 +8,7 @@ rtl/mbp_ras.sv
 rtl/mbp_ubtb.sv
 rtl/mbp_fetch_gen.sv
 rtl/mbp_btb.sv
+rtl/mbp_tage_table.sv
 rtl/mbp_tage.sv
 rtl/mbp_ftq.sv
 rtl/mbp_train.sv

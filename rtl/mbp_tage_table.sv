@@ -1,0 +1,245 @@
+// TAGE tagged table
+
+module mbp_tage_table
+  import mbp_pkg::*;
+#(
+    parameter int unsigned Table = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Initialization walk
+    input logic                    init_i,
+    input logic [TageSetWidth-1:0] init_set_i,
+
+    // Lookup at s1, slots at s2, hits at s3
+    // Only the region, bank and history of a lookup reach this table
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  lookup_req_t                                     lookup_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  tage_slots_t                                     slots_i,
+    output logic        [NumSlots-1:0]                      hit_o,
+    output logic        [NumSlots-1:0][   TageCtrWidth-1:0] ctr_o,
+    output logic        [NumSlots-1:0][TageUsefulWidth-1:0] useful_o,
+
+    // Training
+    input  tage_addr_t       rd_i,
+    output tage_row_t        rd_data_o,
+    input  tage_wr_t         wr_i,
+    // Usefulness reads are combinational and ignore the valid bit
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tage_addr_t       useful_rd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output tage_useful_row_t useful_rd_data_o,
+    input  tage_useful_wr_t  useful_wr_i,
+
+    // Aging clears one usefulness bit plane
+    input logic age_i,
+    input logic age_plane_i
+);
+
+  `include "mbp_assert.svh"
+
+  localparam int unsigned TagWidth = tage_tag_width(Table);
+  localparam int unsigned WayWidth = TagWidth + TageCtrWidth;
+  localparam int unsigned WordWidth = TageWays * WayWidth;
+  localparam logic [TageTagMaxWidth-1:0] TagMask = TageTagMaxWidth'((1 << TagWidth) - 1);
+
+  typedef logic [TageSetWidth-1:0] set_idx_t;
+  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [TageCtrWidth-1:0] ctr_t;
+
+  typedef struct packed {
+    tag_t tag;
+    ctr_t ctr;
+  } way_word_t;
+
+  typedef way_word_t [TageWays-1:0] row_word_t;
+
+  // Hash the lookup set and the offset-free tag at s1
+  set_idx_t lookup_set;
+  tag_t     lookup_tag_base;
+
+  assign lookup_set = tage_set_of(lookup_i.region, lookup_i.hist, Table);
+  assign lookup_tag_base = tag_t'(tage_tag_of(lookup_i.region, lookup_i.hist, '0, Table));
+
+  // Narrow the training write to the stored tag width
+  row_word_t wr_word;
+  logic      wr_tag_wide;
+
+  always_comb begin
+    wr_tag_wide = 1'b0;
+    for (int way = 0; way < TageWays; way++) begin
+      wr_word[way].tag = tag_t'(wr_i.data[way].tag);
+      wr_word[way].ctr = wr_i.data[way].ctr;
+      wr_tag_wide |= (wr_i.data[way].tag & ~TagMask) != '0;
+    end
+  end
+
+  // Usefulness flops
+  tage_useful_row_t [       NumBanks-1:0][TageSetsPerBank-1:0] useful_q;
+  logic                                                        useful_write;
+  logic             [TageUsefulWidth-1:0]                      age_keep;
+
+  assign useful_write = useful_wr_i.valid && !init_i;
+  assign age_keep = age_i ? ~(TageUsefulWidth'(1) << age_plane_i) : '1;
+
+  // Banks
+  row_word_t [NumBanks-1:0] bank_rdata;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    logic      lookup_hit;
+    logic      read_hit;
+    logic      write_hit;
+    logic      req;
+    logic      we;
+    set_idx_t  addr;
+    row_word_t wdata;
+
+    assign lookup_hit = lookup_i.valid && (lookup_i.bank == bank_t'(bank));
+    assign read_hit = rd_i.valid && (rd_i.bank == bank_t'(bank));
+    assign write_hit = wr_i.valid && (wr_i.bank == bank_t'(bank));
+
+    // Give the walk every bank and refuse other accesses meanwhile
+    assign req = init_i || lookup_hit || read_hit || write_hit;
+    assign we = init_i || write_hit;
+    assign wdata = init_i ? '0 : wr_word;
+
+    always_comb begin
+      if (init_i) addr = init_set_i;
+      else if (write_hit) addr = wr_i.set;
+      else if (lookup_hit) addr = lookup_set;
+      else addr = rd_i.set;
+    end
+
+    mbp_ram_1rw #(
+        .Depth(TageSetsPerBank),
+        .Width(WordWidth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .req_i  (req),
+        .we_i   (we),
+        .addr_i (addr),
+        .wdata_i(wdata),
+        .rdata_o(bank_rdata[bank])
+    );
+
+    // Write masked usefulness, then clear the aged plane
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        useful_q[bank] <= '0;
+      end else begin
+        for (int set = 0; set < TageSetsPerBank; set++) begin
+          for (int way = 0; way < TageWays; way++) begin
+            if (useful_write && (useful_wr_i.bank == bank_t'(bank)) &&
+                (useful_wr_i.set == set_idx_t'(set)) && useful_wr_i.mask[way]) begin
+              useful_q[bank][set][way] <= useful_wr_i.useful[way] & age_keep;
+            end else if (age_i) begin
+              useful_q[bank][set][way] <= useful_q[bank][set][way] & age_keep;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Register the s1 state that s2 needs. Usefulness is sampled with the RAM read, so a
+  // write or aging pulse in the lookup cycle is not seen, as for the RAM itself.
+  logic             lookup_valid_q;
+  bank_t            lookup_bank_q;
+  tag_t             tag_base_q;
+  tage_useful_row_t lookup_useful_q;
+  bank_t            read_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_valid_q  <= 1'b0;
+      lookup_bank_q   <= '0;
+      tag_base_q      <= '0;
+      lookup_useful_q <= '0;
+      read_bank_q     <= '0;
+    end else begin
+      lookup_valid_q <= lookup_i.valid && !init_i;
+      if (lookup_i.valid && !init_i) begin
+        lookup_bank_q   <= lookup_i.bank;
+        tag_base_q      <= lookup_tag_base;
+        lookup_useful_q <= useful_q[lookup_i.bank][lookup_set];
+      end
+      if (rd_i.valid && !init_i) read_bank_q <= rd_i.bank;
+    end
+  end
+
+  // Compare stored tags against each slot offset at s2
+  row_word_t                                     lookup_row;
+  logic      [NumSlots-1:0]                      slot_hit;
+  ctr_t      [NumSlots-1:0]                      slot_ctr;
+  logic      [NumSlots-1:0][TageUsefulWidth-1:0] slot_useful;
+
+  assign lookup_row = bank_rdata[lookup_bank_q];
+
+  always_comb begin
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      slot_hit[slot]    = 1'b0;
+      slot_ctr[slot]    = '0;
+      slot_useful[slot] = '0;
+      // Take the lowest matching way
+      for (int way = TageWays - 1; way >= 0; way--) begin
+        if (slots_i.valid[slot] &&
+            ((lookup_row[way].tag ^ tag_base_q) == tag_t'(slots_i.offset[slot]))) begin
+          slot_hit[slot]    = 1'b1;
+          slot_ctr[slot]    = lookup_row[way].ctr;
+          slot_useful[slot] = lookup_useful_q[way];
+        end
+      end
+    end
+  end
+
+  // Hold the s2 result for selection at s3
+  logic [NumSlots-1:0]                      hit_q;
+  ctr_t [NumSlots-1:0]                      ctr_q;
+  logic [NumSlots-1:0][TageUsefulWidth-1:0] useful_sel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_q        <= '0;
+      ctr_q        <= '0;
+      useful_sel_q <= '0;
+    end else if (lookup_valid_q) begin
+      hit_q        <= slot_hit;
+      ctr_q        <= slot_ctr;
+      useful_sel_q <= slot_useful;
+    end
+  end
+
+  assign hit_o    = hit_q;
+  assign ctr_o    = ctr_q;
+  assign useful_o = useful_sel_q;
+
+  // Return training reads with the tag zero-extended
+  always_comb begin
+    for (int way = 0; way < TageWays; way++) begin
+      rd_data_o[way].tag = TageTagMaxWidth'(bank_rdata[read_bank_q][way].tag);
+      rd_data_o[way].ctr = bank_rdata[read_bank_q][way].ctr;
+    end
+  end
+
+  assign useful_rd_data_o = useful_q[useful_rd_i.bank][useful_rd_i.set];
+
+  // Check port rules
+  `MBP_ASSERT_NEVER(LookupWriteSameBank,
+                    lookup_i.valid && wr_i.valid && (lookup_i.bank == wr_i.bank), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(ReadWriteSameBank, rd_i.valid && wr_i.valid && (rd_i.bank == wr_i.bank), clk_i,
+                    rst_ni)
+  `MBP_ASSERT(
+      SharedReadSameSet,
+      lookup_i.valid && rd_i.valid && (lookup_i.bank == rd_i.bank) |-> (rd_i.set == lookup_set),
+      clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(WriteTagTooWide, wr_i.valid && wr_tag_wide, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(LookupHashKnown, lookup_i.valid ? {lookup_set, lookup_tag_base} : '0, clk_i,
+                    rst_ni)
+  `MBP_ASSERT_KNOWN(WriteAddrKnown, wr_i.valid ? {wr_i.bank, wr_i.set} : '0, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(UsefulWriteKnown,
+                    useful_wr_i.valid ? {useful_wr_i.bank, useful_wr_i.set, useful_wr_i.mask} : '0,
+                    clk_i, rst_ni)
+
+endmodule
