@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/mbp_pkg.sv
+rtl/mbp_hist_fold.sv
+rtl/mbp_hist.sv
