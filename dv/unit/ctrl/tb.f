@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/mbp_pkg.sv
+rtl/mbp_ctrl.sv
+dv/unit/ctrl/tb_ctrl.sv

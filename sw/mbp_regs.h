@@ -1,0 +1,81 @@
+/* Maracay-BPU register map */
+
+#ifndef MBP_REGS_H
+#define MBP_REGS_H
+
+/* Register offsets from the block base, 32-bit registers */
+#define MBP_CTRL_OFFSET 0x000u
+#define MBP_LATENCY_OFFSET 0x004u
+#define MBP_HINT_OFFSET 0x008u
+#define MBP_TRAIN_OFFSET 0x00Cu
+#define MBP_STATUS_OFFSET 0x010u
+#define MBP_COUNTER_BASE_OFFSET 0x100u
+#define MBP_COUNTER_OFFSET(index) (MBP_COUNTER_BASE_OFFSET + 4u * (unsigned)(index))
+
+/* CTRL */
+#define MBP_CTRL_UBTB_EN_SHIFT 0u
+#define MBP_CTRL_UBTB_EN_MASK 0x00000001u
+#define MBP_CTRL_TAGE_EN_SHIFT 1u
+#define MBP_CTRL_TAGE_EN_MASK 0x00000002u
+#define MBP_CTRL_VPC_EN_SHIFT 2u
+#define MBP_CTRL_VPC_EN_MASK 0x00000004u
+#define MBP_CTRL_RAS_EN_SHIFT 3u
+#define MBP_CTRL_RAS_EN_MASK 0x00000008u
+#define MBP_CTRL_MPP_EN_SHIFT 4u
+#define MBP_CTRL_MPP_EN_MASK 0x00000010u
+#define MBP_CTRL_UPDATE_MAX_SHIFT 5u
+#define MBP_CTRL_UPDATE_MAX_MASK 0x00000020u
+/* Writing 1 requests a context flush. The bit always reads as 0. */
+#define MBP_CTRL_SW_FLUSH_SHIFT 8u
+#define MBP_CTRL_SW_FLUSH_MASK 0x00000100u
+#define MBP_CTRL_RESET 0x0000001Fu
+
+/* LATENCY, threshold in cycles as 8.4 fixed point */
+#define MBP_LATENCY_THRESHOLD_SHIFT 0u
+#define MBP_LATENCY_THRESHOLD_MASK 0x00000FFFu
+#define MBP_LATENCY_WEIGHT_SHIFT 16u
+#define MBP_LATENCY_WEIGHT_MASK 0x000F0000u
+#define MBP_LATENCY_RESET 0x00030280u
+
+/* HINT */
+#define MBP_HINT_CONF_SHIFT 0u
+#define MBP_HINT_CONF_MASK 0x00000007u
+#define MBP_HINT_RESET 0x00000004u
+
+/* TRAIN */
+#define MBP_TRAIN_STARVE_LIMIT_SHIFT 0u
+#define MBP_TRAIN_STARVE_LIMIT_MASK 0x000000FFu
+#define MBP_TRAIN_RESET 0x00000010u
+
+/* STATUS, read-only. INIT_BUSY is set from reset until the initialization walk ends. */
+#define MBP_STATUS_INIT_BUSY_SHIFT 0u
+#define MBP_STATUS_INIT_BUSY_MASK 0x00000001u
+#define MBP_STATUS_FLUSH_BUSY_SHIFT 1u
+#define MBP_STATUS_FLUSH_BUSY_MASK 0x00000002u
+
+/* Event counters, read-only, 32 bits, wrapping, reset to 0 */
+#define MBP_EVENT_BLOCK_ENQ 0u
+#define MBP_EVENT_FETCH_SENT 1u
+#define MBP_EVENT_UBTB_HIT 2u
+#define MBP_EVENT_S2_OVERRIDE 3u
+#define MBP_EVENT_S3_OVERRIDE 4u
+#define MBP_EVENT_REMAINDER 5u
+#define MBP_EVENT_LOOKUP_REPLAY 6u
+#define MBP_EVENT_MISPREDICT 7u
+#define MBP_EVENT_CORRECTION 8u
+#define MBP_EVENT_BE_REDIRECT 9u
+#define MBP_EVENT_CONTEXT_FLUSH 10u
+#define MBP_EVENT_BLOCK_COMMIT 11u
+#define MBP_EVENT_TRAIN_DROP 12u
+#define MBP_EVENT_TRAIN_STARVE 13u
+#define MBP_EVENT_VPC_WALK 14u
+#define MBP_EVENT_VPC_NEW_TARGET 15u
+#define MBP_EVENT_HINT_SENT 16u
+#define MBP_EVENT_MERGE_FOUND 17u
+#define MBP_EVENT_EPISODE_ABANDONED 18u
+#define MBP_EVENT_UPDATE_DROP 19u
+#define MBP_EVENT_MP_CONF_UP 20u
+#define MBP_EVENT_MP_CONF_DOWN 21u
+#define MBP_NUM_EVENTS 22u
+
+#endif /* MBP_REGS_H */
