@@ -27,3 +27,21 @@ tage_unit_TOP := tb_tage
 tage_unit_FILES := dv/unit/tage/tb.f
 tage_unit_SEED := 1
 tage_unit_RANDOM_START := mbp_tage
+
+TESTS += hist_unit
+hist_unit_TOP := tb_hist
+hist_unit_FILES := dv/unit/hist/tb.f
+hist_unit_SEED := 1
+hist_unit_RANDOM_START := mbp_hist
+
+TESTS += ras_unit
+ras_unit_TOP := tb_ras
+ras_unit_FILES := dv/unit/ras/tb.f
+ras_unit_SEED := 1
+ras_unit_RANDOM_START := mbp_ras
+
+TESTS += ctrl_unit
+ctrl_unit_TOP := tb_ctrl
+ctrl_unit_FILES := dv/unit/ctrl/tb.f
+ctrl_unit_SEED := 1
+ctrl_unit_RANDOM_START := mbp_ctrl

@@ -3,6 +3,7 @@ rtl/mbp_pkg.sv
 rtl/mbp_ram_1rw.sv
 rtl/mbp_ram_1r1w.sv
 rtl/mbp_ctrl.sv
+rtl/mbp_hist_fold.sv
 rtl/mbp_hist.sv
 rtl/mbp_ras.sv
 rtl/mbp_ubtb.sv
