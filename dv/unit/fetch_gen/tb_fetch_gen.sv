@@ -1,0 +1,1064 @@
+// Fetch target generator unit testbench
+
+module tb_fetch_gen;
+  import mbp_pkg::*;
+
+  localparam int unsigned MaxCycles = 400000;
+  localparam int unsigned StallLimit = 2000;
+  localparam int unsigned RecentBlocks = 16;
+  localparam int unsigned CodeRegions = 40;
+  localparam region_t CodeBase = region_t'('h1000);
+  localparam region_t DirectedBase = region_t'('h2400);
+  localparam asid_t MainAsid = asid_t'(0);
+  localparam asid_t AltAsid = asid_t'(5);
+  localparam priv_t MachinePriv = priv_t'(3);
+  localparam pc_t ResetPc = {CodeBase, 4'd0};
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and ports
+  // ---------------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  cfg_t                         cfg;
+  logic                         init_busy;
+  logic                         hold;
+  logic                         flush;
+  restart_t                     restart;
+  bank_steal_t                  steal;
+  lookup_req_t                  lookup;
+  btb_set_t                     btb_rsp;
+  bim_row_t                     bim_row;
+  tage_slots_t                  tage_slots;
+  tage_pred_t    [NumSlots-1:0] tage_pred;
+  hist_ckpt_t                   hist_ckpt;
+  hist_upd_t                    hist_upd;
+  hist_restore_t                hist_restore;
+  ras_ckpt_t                    ras_ckpt;
+  ras_upd_t                     ras_upd;
+  ras_restore_t                 ras_restore;
+  ftq_enq_t                     ftq_enq;
+  logic                         ftq_ready;
+  events_t                      events;
+
+  mbp_fetch_gen dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .reset_pc_i     (ResetPc),
+      .init_busy_i    (init_busy),
+      .hold_i         (hold),
+      .flush_i        (flush),
+      .restart_i      (restart),
+      .steal_i        (steal),
+      .lookup_o       (lookup),
+      .btb_rsp_i      (btb_rsp),
+      .bim_row_i      (bim_row),
+      .tage_slots_o   (tage_slots),
+      .tage_pred_i    (tage_pred),
+      .hist_ckpt_i    (hist_ckpt),
+      .hist_upd_o     (hist_upd),
+      .hist_restore_o (hist_restore),
+      .ras_ckpt_i     (ras_ckpt),
+      .ras_upd_o      (ras_upd),
+      .ras_restore_o  (ras_restore),
+      .ftq_enq_o      (ftq_enq),
+      .ftq_enq_ready_i(ftq_ready),
+      .events_o       (events)
+  );
+
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+  int unsigned blocks = 0;
+  string       phase = "reset";
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("[%0d] ERROR (%s): %s", cycle, phase, msg);
+    if (errors >= 20) begin
+      $display("FAIL: too many errors, first ones shown above");
+      $fatal(1);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Table models
+  // ---------------------------------------------------------------------------
+
+  btb_entry_t  btb_way           [NumBanks][BtbSetsPerBank] [BtbWays];
+  logic        btb_valid         [NumBanks][BtbSetsPerBank] [BtbWays];
+  bim_row_t    bim               [NumBanks][BimRowsPerBank];
+  logic        forced_dir        [region_t][      offset_t];
+  int unsigned tage_flip_mod = 8;
+
+  function automatic logic bim_taken(input region_t region, input offset_t offset);
+    bim_row_t row;
+    row = bim[bank_of(region, 1'b0)][bim_row_of(region)];
+    return row[offset][1];
+  endfunction
+
+  // Direction and provider fields of the tagged-table model
+  function automatic tage_pred_t tage_model(input region_t region, input hist_ckpt_t hist,
+                                            input offset_t offset);
+    tage_pred_t pred;
+    logic [31:0] key;
+    key  = region[31:0] * 32'h9e37_79b1 ^ {hist.path, 6'd0, hist.ptr} ^ (32'(offset) << 20);
+    key  = key ^ (key >> 15);
+    key  = key * 32'h85eb_ca6b;
+    key  = key ^ (key >> 13);
+    pred = '0;
+    if (forced_dir.exists(region) && forced_dir[region].exists(offset)) begin
+      pred.taken = forced_dir[region][offset];
+    end else begin
+      pred.taken = bim_taken(region, offset) ^ ((key % tage_flip_mod) == 0);
+    end
+    pred.provider       = ProviderWidth'(key[7:4] % 9);
+    pred.alt            = ProviderWidth'(key[11:8] % 9);
+    pred.provider_taken = pred.taken;
+    pred.alt_taken      = key[12];
+    pred.provider_ctr   = key[15:13];
+    pred.weak_new       = key[16];
+    pred.used_alt       = key[17];
+    return pred;
+  endfunction
+
+  // History model: any exact function of the taken exits serves
+  function automatic hist_ckpt_t hist_apply(input hist_ckpt_t hist, input hist_exit_t exit_info);
+    hist_ckpt_t result;
+    logic [1:0] fp;
+    result = hist;
+    if (exit_info.taken) begin
+      fp = footprint(exit_info.br_pc, exit_info.target);
+      result.ptr = hist.ptr + 2'd2;
+      result.path = {hist.path[PathWidth-2:0], path_bit(exit_info.br_pc)};
+      for (int t = 0; t < NumTagged; t++) begin
+        result.fold_idx[t] = {hist.fold_idx[t][5:0], hist.fold_idx[t][6]} ^ {5'd0, fp};
+        result.fold_tag0[t] = {hist.fold_tag0[t][10:0], hist.fold_tag0[t][11]}
+            ^ exit_info.target[11:0];
+        result.fold_tag1[t] = hist.fold_tag1[t] ^ exit_info.br_pc[10:0];
+      end
+    end
+    return result;
+  endfunction
+
+  // Return-stack model, pointer-and-top checkpoint
+  typedef struct {
+    logic [RasPtrWidth-1:0] tos;
+    pc_t                    entry[RasDepth];
+    logic                   known[RasDepth];
+  } ras_model_t;
+
+  function automatic void ras_reset(ref ras_model_t ras);
+    ras.tos = '0;
+    for (int i = 0; i < RasDepth; i++) begin
+      ras.entry[i] = '0;
+      ras.known[i] = 1'b1;
+    end
+  endfunction
+
+  function automatic void ras_apply(ref ras_model_t ras, input ras_action_t act);
+    case (act.op)
+      RasPush: begin
+        ras.tos = ras.tos + 1'b1;
+        ras.entry[ras.tos] = act.push_addr;
+        ras.known[ras.tos] = 1'b1;
+      end
+      RasPop:  ras.tos = ras.tos - 1'b1;
+      RasPopPush: begin
+        ras.entry[ras.tos] = act.push_addr;
+        ras.known[ras.tos] = 1'b1;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void ras_restore_model(ref ras_model_t ras, input ras_ckpt_t ckpt,
+                                            input ras_action_t act);
+    ras.tos = ckpt.tos;
+    ras.entry[ras.tos] = ckpt.top;
+    ras.known[ras.tos] = 1'b1;
+    ras_apply(ras, act);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stand-ins for the BTB, tagged tables, history and return stack
+  // ---------------------------------------------------------------------------
+
+  logic        tage_lookup_valid_q;
+  lookup_req_t tage_lookup_q;
+  hist_ckpt_t  hist_q;
+  ras_model_t  ras_unit;
+
+  // Read data is only defined in the cycle after a lookup, so junk stands in otherwise.
+  always @(posedge clk) begin
+    btb_set_t set;
+    bim_row_t row;
+    if (lookup.valid) begin
+      for (int w = 0; w < BtbWays; w++) begin
+        set.way[w]    = btb_way[lookup.bank][btb_set_of(lookup.region)][w];
+        set.valid[w]  = btb_valid[lookup.bank][btb_set_of(lookup.region)][w];
+        set.useful[w] = BtbUsefulWidth'($urandom);
+      end
+      row = bim[lookup.bank][bim_row_of(lookup.region)];
+    end else begin
+      for (int i = 0; i < $bits(set); i++) set[i] = 1'($urandom);
+      row = {$urandom, $urandom};
+    end
+    btb_rsp <= set;
+    bim_row <= row;
+  end
+
+  always @(posedge clk) begin
+    tage_pred_t [NumSlots-1:0] pred;
+    for (int k = 0; k < NumSlots; k++) begin
+      if (tage_lookup_valid_q && tage_slots.valid[k]) begin
+        pred[k] = tage_model(tage_lookup_q.region, tage_lookup_q.hist, tage_slots.offset[k]);
+      end else begin
+        pred[k] = tage_pred_t'($urandom);
+      end
+    end
+    tage_pred <= pred;
+    tage_lookup_valid_q <= lookup.valid;
+    tage_lookup_q <= lookup;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_q <= '0;
+    end else if (hist_restore.valid) begin
+      hist_q <= hist_apply(hist_restore.ckpt, hist_restore.exit);
+    end else if (hist_upd.valid) begin
+      hist_q <= hist_apply(hist_q, hist_upd.exit);
+    end
+  end
+  assign hist_ckpt = hist_q;
+
+  // Update through a copy so that the design samples the state before this edge
+  always @(posedge clk or negedge rst_n) begin
+    ras_model_t next;
+    next = ras_unit;
+    if (!rst_n || flush) begin
+      ras_reset(next);
+    end else if (ras_restore.valid) begin
+      ras_restore_model(next, ras_restore.ckpt, ras_restore.act);
+    end else if (ras_upd.valid) begin
+      ras_apply(next, ras_upd.act);
+    end
+    ras_unit <= next;
+  end
+  assign ras_ckpt.tos = ras_unit.tos;
+  assign ras_ckpt.top = ras_unit.entry[ras_unit.tos];
+
+  // Initialization walk of the tagged tables
+  int unsigned init_count;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) init_count <= InitWalkCycles;
+    else if (init_count != 0) init_count <= init_count - 1;
+  end
+  assign init_busy = !rst_n || (init_count != 0);
+
+  // ---------------------------------------------------------------------------
+  // Reference model of the block stream
+  // ---------------------------------------------------------------------------
+
+  pc_t         model_pc;
+  asid_t       model_asid;
+  priv_t       model_priv;
+  hist_ckpt_t  model_hist;
+  ras_model_t  model_ras;
+  logic        model_live;
+
+  ftq_enq_t    recent       [RecentBlocks];
+  int unsigned recent_count;
+  int unsigned recent_next;
+
+  // Expected FTQ entry for the block at model_pc, from the block-formation rules
+  function automatic ftq_enq_t expected_block(input pc_t top);
+    ftq_enq_t                enq;
+    region_t                 region;
+    offset_t                 start;
+    bank_t                   bank;
+    int                      hit_way   [$];
+    int                      order     [$];
+    int                      exit_slot;
+    int                      num_slots;
+    logic     [NumSlots-1:0] dir;
+
+    region = region_of(model_pc);
+    start  = offset_of(model_pc);
+    bank   = bank_of(region, 1'b0);
+
+    // Collect matching entries at or after the start
+    for (int w = 0; w < BtbWays; w++) begin
+      btb_entry_t e;
+      e = btb_way[bank][btb_set_of(region)][w];
+      if (btb_valid[bank][btb_set_of(
+              region
+          )][w] && e.tag == btb_tag_of(
+              region
+          ) && e.asid == model_asid && e.priv == model_priv && e.btype != BrVirt &&
+              e.offset >= start) begin
+        hit_way.push_back(w);
+      end
+    end
+
+    // Sort by offset
+    while (hit_way.size() > 0) begin
+      int best;
+      best = 0;
+      for (int i = 1; i < hit_way.size(); i++) begin
+        if (btb_way[bank][btb_set_of(
+                region
+            )][hit_way[i]].offset < btb_way[bank][btb_set_of(
+                region
+            )][hit_way[best]].offset) begin
+          best = i;
+        end
+      end
+      order.push_back(hit_way[best]);
+      hit_way.delete(best);
+    end
+
+    enq = '0;
+    enq.valid = 1'b1;
+    enq.block.start_pc = model_pc;
+    enq.block.asid = model_asid;
+    enq.block.priv = model_priv;
+    enq.block.exit_rec = RecNone;
+    enq.ckpt.hist = model_hist;
+    enq.ckpt.ras.tos = model_ras.tos;
+    enq.ckpt.ras.top = top;
+    enq.meta.conf[0] = ConfNone;
+    enq.meta.conf[1] = ConfNone;
+
+    num_slots = (order.size() < NumSlots) ? order.size() : NumSlots;
+    exit_slot = -1;
+    for (int k = 0; k < num_slots; k++) begin
+      btb_entry_t e;
+      e = btb_way[bank][btb_set_of(region)][order[k]];
+      if (e.btype != BrCond) dir[k] = 1'b1;
+      else if (cfg.tage_en) dir[k] = tage_model(region, model_hist, e.offset).taken;
+      else dir[k] = bim_taken(region, e.offset);
+      if (exit_slot < 0) begin
+        enq.block.rec[k].valid = 1'b1;
+        enq.block.rec[k].offset = e.offset;
+        enq.block.rec[k].btype = e.btype;
+        enq.block.rec[k].rvc = e.rvc;
+        enq.block.rec[k].pred_taken = dir[k];
+        enq.block.rec[k].btb_hit = 1'b1;
+        enq.block.rec[k].btb_way = BtbWayWidth'(order[k]);
+        if (e.btype == BrCond) begin
+          enq.meta.tage[k] = tage_model(region, model_hist, e.offset);
+          enq.meta.tage[k].taken = dir[k];
+        end
+        if (dir[k]) exit_slot = k;
+      end
+    end
+
+    if (exit_slot >= 0) begin
+      btb_entry_t e;
+      e = btb_way[bank][btb_set_of(region)][order[exit_slot]];
+      enq.block.exit_kind = ExitTaken;
+      enq.block.exit_rec = (exit_slot == 0) ? RecSlot0 : RecSlot1;
+      enq.block.end_offset = (e.rvc || e.offset == 15) ? e.offset : e.offset + 1;
+      enq.block.straddle = !e.rvc && (e.offset == 15);
+      if (cfg.ras_en && (e.btype == BrRet || e.btype == BrCoret)) enq.block.target = top;
+      else enq.block.target = e.target;
+    end else if (order.size() > NumSlots) begin
+      offset_t third;
+      third = btb_way[bank][btb_set_of(region)][order[NumSlots]].offset;
+      enq.block.exit_kind = ExitFall;
+      enq.block.end_offset = third - 1;
+      enq.block.target = {region, third};
+    end else begin
+      enq.block.exit_kind = ExitFall;
+      enq.block.end_offset = 15;
+      enq.block.target = {region + 1'b1, 4'd0};
+    end
+    return enq;
+  endfunction
+
+  task automatic model_reset();
+    model_pc   = ResetPc;
+    model_asid = MainAsid;
+    model_priv = MachinePriv;
+    model_hist = '0;
+    ras_reset(model_ras);
+  endtask
+
+  // Check one FTQ write and move the model past it
+  task automatic model_check(input ftq_enq_t got);
+    ftq_enq_t    want;
+    pc_t         top;
+    int unsigned exit_idx;
+    hist_exit_t  hexit;
+    ras_action_t act;
+
+    // Entries that a squashed wrong path may have overwritten are taken as found
+    if (model_ras.known[model_ras.tos]) begin
+      top = model_ras.entry[model_ras.tos];
+    end else begin
+      top = got.ckpt.ras.top;
+      model_ras.entry[model_ras.tos] = top;
+      model_ras.known[model_ras.tos] = 1'b1;
+    end
+
+    want = expected_block(top);
+    if (got !== want) begin
+      fail($sformatf(
+           "block %0d at pc %h: got start %h end %0d exit %0d rec %0d target %h",
+           blocks,
+           {
+             model_pc, 1'b0
+           },
+           {
+             got.block.start_pc, 1'b0
+           },
+           got.block.end_offset,
+           got.block.exit_kind,
+           got.block.exit_rec,
+           {
+             got.block.target, 1'b0
+           }
+           ));
+      $display("      want start %h end %0d exit %0d rec %0d target %h straddle %b/%b", {
+               want.block.start_pc, 1'b0}, want.block.end_offset, want.block.exit_kind,
+               want.block.exit_rec, {want.block.target, 1'b0}, got.block.straddle,
+               want.block.straddle);
+      if (got.block.rec !== want.block.rec) $display("      records differ");
+      if (got.meta !== want.meta) $display("      metadata differs");
+      if (got.ckpt.hist !== want.ckpt.hist) $display("      history checkpoint differs");
+      if (got.ckpt.ras !== want.ckpt.ras) begin
+        $display("      return-stack checkpoint differs: got %0d/%h want %0d/%h", got.ckpt.ras.tos,
+                 got.ckpt.ras.top, want.ckpt.ras.tos, want.ckpt.ras.top);
+      end
+    end
+    blocks++;
+
+    // Advance along the expected exit
+    exit_idx = (want.block.exit_rec == RecSlot1) ? 1 : 0;
+    hexit.taken = want.block.exit_kind == ExitTaken;
+    hexit.br_pc = {region_of(model_pc), want.block.rec[exit_idx].offset};
+    hexit.target = want.block.target;
+    act.op = hexit.taken ? ras_op_of(want.block.rec[exit_idx].btype) : RasNone;
+    act.push_addr = link_addr(hexit.br_pc, want.block.rec[exit_idx].rvc);
+    model_hist = hist_apply(model_hist, hexit);
+    ras_apply(model_ras, act);
+    model_pc = want.block.target;
+
+    recent[recent_next] = want;
+    recent_next = (recent_next + 1) % RecentBlocks;
+    if (recent_count < RecentBlocks) recent_count++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Checker
+  // ---------------------------------------------------------------------------
+
+  int unsigned since_write;
+  int unsigned write_cycle      [$];
+  int unsigned s2_overrides;
+  int unsigned s3_overrides;
+  int unsigned remainders;
+  int unsigned ubtb_hits;
+  int unsigned replays;
+  logic        restart_pending;
+  pc_t         restart_pc;
+  int unsigned watch_ubtb_flush;
+
+  logic        trace;
+  initial trace = $test$plusargs("trace");
+
+  // Print the port activity of every cycle
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      $display(
+          "[%0d] lk %b %h rs %b hr %b ru %b/%0d rr %b/%0d/%0d enq %b %h rdy %b st %b/%0d hold %b fl %b tos %0d",
+          cycle + 1, lookup.valid, {lookup.region, lookup.start_offset, 1'b0}, restart.valid,
+          hist_restore.valid, ras_upd.valid, ras_upd.act.op, ras_restore.valid,
+          ras_restore.ckpt.tos, ras_restore.act.op, ftq_enq.valid, {ftq_enq.block.start_pc, 1'b0},
+          ftq_ready, steal.valid, steal.bank, hold, flush, ras_unit.tos);
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n && !init_busy) begin
+      since_write++;
+      if (ftq_enq.valid) begin
+        if (!ftq_ready) fail("FTQ write while the FTQ is full");
+        if (restart.valid) fail("FTQ write in a restart cycle");
+        model_check(ftq_enq);
+        write_cycle.push_back(cycle);
+        since_write = 0;
+      end
+      if (events.s2_override) s2_overrides++;
+      if (events.s3_override) s3_overrides++;
+      if (events.remainder) remainders++;
+      if (events.lookup_replay) replays++;
+      // No block predicted after a flush reaches s3 within three cycles, so no hit is possible
+      if (events.ubtb_hit) begin
+        ubtb_hits++;
+        if (watch_ubtb_flush != 0) fail("micro-BTB hit right after a flush");
+      end
+      if (watch_ubtb_flush != 0) watch_ubtb_flush--;
+      if (events.block_enq != ftq_enq.valid) fail("block_enq event differs from the FTQ write");
+
+      // Check the first lookup after a restart
+      if (restart_pending) begin
+        restart_pending = 1'b0;
+        if (!hold && ftq_ready && !(steal.valid && steal.bank == bank_of(
+                region_of(restart_pc), 0
+            )) && !restart.valid && !flush) begin
+          if (!lookup.valid || {lookup.region, lookup.start_offset} != restart_pc) begin
+            fail($sformatf("restart pc %h not looked up in the next cycle", {restart_pc, 1'b0}));
+          end
+        end
+      end
+
+      // Apply flush and restart to the model
+      if (ras_restore.valid) begin
+        for (int i = 0; i < RasDepth; i++) model_ras.known[i] = 1'b0;
+      end
+      if (flush) begin
+        ras_reset(model_ras);
+        watch_ubtb_flush = 3;
+      end
+      if (restart.valid) begin
+        model_pc   = restart.pc;
+        model_asid = restart.asid;
+        model_priv = restart.priv;
+        model_hist = hist_apply(restart.hist, restart.hist_exit);
+        if (!flush) ras_restore_model(model_ras, restart.ras, restart.ras_act);
+        restart_pending = 1'b1;
+        restart_pc = restart.pc;
+      end
+      if (since_write > StallLimit) begin
+        $display("FAIL: watchdog, no FTQ write for %0d cycles", StallLimit);
+        $fatal(1);
+      end
+    end else begin
+      since_write = 0;
+    end
+    if (cycle > MaxCycles) begin
+      $display("FAIL: watchdog, cycle limit %0d reached", MaxCycles);
+      $fatal(1);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Program generation
+  // ---------------------------------------------------------------------------
+
+  function automatic pc_t code_pc();
+    return {CodeBase + region_t'($urandom_range(CodeRegions - 1)), offset_t'($urandom)};
+  endfunction
+
+  function automatic void clear_tables();
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int s = 0; s < BtbSetsPerBank; s++) begin
+        for (int w = 0; w < BtbWays; w++) begin
+          btb_valid[b][s][w] = 1'b0;
+          btb_way[b][s][w]   = btb_entry_t'({$urandom, $urandom, $urandom});
+        end
+      end
+      for (int r = 0; r < BimRowsPerBank; r++) bim[b][r] = {$urandom, $urandom};
+    end
+    forced_dir.delete();
+  endfunction
+
+  // Place an entry in the lowest free way of its set
+  function automatic logic add_branch(input region_t region, input btb_entry_t e);
+    bank_t bank;
+    bank = bank_of(region, 1'b0);
+    for (int w = 0; w < BtbWays; w++) begin
+      if (!btb_valid[bank][btb_set_of(region)][w]) begin
+        btb_valid[bank][btb_set_of(region)][w] = 1'b1;
+        btb_way[bank][btb_set_of(region)][w]   = e;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic btb_entry_t make_entry(input region_t region, input offset_t offset,
+                                            input br_type_e btype, input logic rvc,
+                                            input pc_t target, input asid_t asid);
+    btb_entry_t e;
+    e.tag = btb_tag_of(region);
+    e.asid = asid;
+    e.priv = MachinePriv;
+    e.offset = offset;
+    e.btype = btype;
+    e.rvc = rvc;
+    e.target = target;
+    return e;
+  endfunction
+
+  function automatic br_type_e random_type();
+    int unsigned pick;
+    pick = $urandom_range(99);
+    if (pick < 50) return BrCond;
+    if (pick < 62) return BrJump;
+    if (pick < 74) return BrCall;
+    if (pick < 86) return BrRet;
+    if (pick < 91) return BrInd;
+    if (pick < 96) return BrICall;
+    return BrCoret;
+  endfunction
+
+  task automatic gen_program();
+    clear_tables();
+    for (int r = 0; r < CodeRegions; r++) begin
+      region_t region;
+      int unsigned count;
+      logic [15:0] used;
+      region = CodeBase + region_t'(r);
+      count  = $urandom_range(4);
+      used   = '0;
+      for (int i = 0; i < count; i++) begin
+        offset_t offset;
+        asid_t   asid;
+        offset = offset_t'($urandom);
+        if (used[offset]) continue;
+        used[offset] = 1'b1;
+        asid = ($urandom_range(7) == 0) ? AltAsid : MainAsid;
+        void'(add_branch(
+            region, make_entry(region, offset, random_type(), 1'($urandom), code_pc(), asid)
+        ));
+      end
+
+      // Add entries that must never match
+      if ($urandom_range(2) == 0) begin
+        btb_entry_t e;
+        e = make_entry(region, offset_t'($urandom), BrJump, 1'b1, code_pc(), MainAsid);
+        case ($urandom_range(
+            3
+        ))
+          0: e.tag = e.tag ^ 1;
+          1: e.asid = e.asid ^ 16'h0100;
+          2: e.priv = priv_t'(1);
+          default: e.btype = BrVirt;
+        endcase
+        void'(add_branch(region, e));
+      end
+
+      // Bias the counters toward strong states
+      for (int o = 0; o < RegionHalfwords; o++) begin
+        int unsigned pick;
+        pick = $urandom_range(9);
+        bim[bank_of(region, 1'b0)][bim_row_of(region)][o] = (pick < 4) ?
+            2'd0 : (pick < 5) ? 2'd1 : (pick < 6) ? 2'd2 : 2'd3;
+      end
+    end
+
+    // Keep the stream inside the code window
+    void'(add_branch(
+        CodeBase + CodeRegions - 1,
+        make_entry(
+            CodeBase + CodeRegions - 1, 4'd15, BrJump, 1'b1, ResetPc, MainAsid)
+    ));
+    void'(add_branch(
+        CodeBase + CodeRegions - 1,
+        make_entry(
+            CodeBase + CodeRegions - 1, 4'd15, BrJump, 1'b1, ResetPc, AltAsid)
+    ));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+
+  logic        random_stim;
+  int unsigned ready_pct;
+  int unsigned steal_pct;
+  int unsigned restart_permille;
+  int unsigned hold_permille;
+  int unsigned hold_left;
+  logic        hold_flush;
+  logic        stall_burst;
+
+  // Restart from a recent block with a random exit
+  function automatic restart_t random_restart();
+    restart_t r;
+    ftq_enq_t b;
+    b = recent[$urandom_range(recent_count-1)];
+    r = '0;
+    r.valid = 1'b1;
+    r.pc = code_pc();
+    r.asid = b.block.asid;
+    r.priv = b.block.priv;
+    if ($urandom_range(9) == 0) r.asid = (r.asid == MainAsid) ? AltAsid : MainAsid;
+    r.hist = b.ckpt.hist;
+    r.hist_exit.taken = 1'($urandom);
+    r.hist_exit.br_pc = {region_of(b.block.start_pc), offset_t'($urandom)};
+    r.hist_exit.target = r.pc;
+    r.ras = b.ckpt.ras;
+    case ($urandom_range(
+        9
+    ))
+      0: r.ras_act.op = RasPush;
+      1: r.ras_act.op = RasPop;
+      2: r.ras_act.op = RasPopPush;
+      default: r.ras_act.op = RasNone;
+    endcase
+    r.ras_act.push_addr = link_addr(r.hist_exit.br_pc, 1'($urandom));
+    return r;
+  endfunction
+
+  // Restart at pc with the model's own state
+  function automatic restart_t plain_restart(input pc_t pc, input asid_t asid);
+    restart_t r;
+    r = '0;
+    r.valid = 1'b1;
+    r.pc = pc;
+    r.asid = asid;
+    r.priv = MachinePriv;
+    r.hist = model_hist;
+    r.ras.tos = model_ras.tos;
+    r.ras.top = model_ras.entry[model_ras.tos];
+    return r;
+  endfunction
+
+  logic change_req;
+
+  // The tasks below drive these ports while random stimulus is off
+  always @(negedge clk) begin
+    if (random_stim && rst_n) begin
+      restart = '0;
+      flush   = 1'b0;
+      if ($urandom_range(99) < 3) stall_burst = !stall_burst;
+      ftq_ready   = !stall_burst && ($urandom_range(99) < ready_pct);
+      steal.valid = $urandom_range(99) < steal_pct;
+      steal.bank  = bank_t'($urandom);
+      if (hold_left != 0) begin
+        hold_left--;
+        hold  = 1'b1;
+        flush = hold_flush && (hold_left == 0);
+      end else if (!init_busy && $urandom_range(999) < hold_permille) begin
+        hold_left = $urandom_range(1, 6);
+        hold_flush = 1'($urandom);
+        hold = 1'b1;
+        flush = hold_flush && (hold_left == 0);
+      end else begin
+        hold = 1'b0;
+      end
+      if (!init_busy && recent_count != 0 && $urandom_range(999) < restart_permille) begin
+        restart = random_restart();
+      end
+
+      // Change tables and modes only together with a restart, which squashes every block in
+      // flight.
+      if (change_req && !init_busy && hold_left == 0 && recent_count != 0) begin
+        change_req = 1'b0;
+        gen_program();
+        cfg.ubtb_en = $urandom_range(3) != 0;
+        cfg.tage_en = $urandom_range(3) != 0;
+        cfg.ras_en = $urandom_range(3) != 0;
+        tage_flip_mod = $urandom_range(3, 12);
+        hold = 1'b0;
+        restart = random_restart();
+        $display("[%0d] %s: new program, ubtb %0b tage %0b ras %0b", cycle, phase, cfg.ubtb_en,
+                 cfg.tage_en, cfg.ras_en);
+      end
+    end
+  end
+
+  task automatic wait_cycles(input int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic quiet_stimulus();
+    random_stim = 1'b0;
+    @(negedge clk);
+    restart = '0;
+    flush = 1'b0;
+    ftq_ready = 1'b1;
+    steal = '0;
+    hold = 1'b0;
+    hold_left = 0;
+    stall_burst = 1'b0;
+    change_req = 1'b0;
+  endtask
+
+  // Clear the micro-BTB the way the control unit does
+  task automatic context_flush();
+    @(negedge clk);
+    hold = 1'b1;
+    @(negedge clk);
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    hold  = 1'b0;
+  endtask
+
+  task automatic restart_at(input pc_t pc);
+    @(negedge clk);
+    restart   = plain_restart(pc, MainAsid);
+    ftq_ready = 1'b1;
+    @(negedge clk);
+    restart = '0;
+  endtask
+
+  // Keep every block out of the FTQ so that the tables can change before a restart
+  task automatic freeze();
+    @(negedge clk);
+    ftq_ready = 1'b0;
+    wait_cycles(4);
+  endtask
+
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    restart = '0;
+    flush = 1'b0;
+    hold = 1'b0;
+    steal = '0;
+    ftq_ready = 1'b1;
+    repeat (3) @(negedge clk);
+    model_reset();
+    recent_count = 0;
+    recent_next = 0;
+    rst_n = 1'b1;
+    wait (!init_busy);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed bubble checks
+  // ---------------------------------------------------------------------------
+
+  // Measure the gaps between FTQ writes over the next n writes
+  task automatic measure_gaps(input int unsigned n, output int unsigned min_gap,
+                              output int unsigned max_gap);
+    int unsigned start;
+    start = write_cycle.size();
+    while (write_cycle.size() < start + n + 1) @(posedge clk);
+    min_gap = '1;
+    max_gap = 0;
+    for (int i = start + 1; i <= start + n; i++) begin
+      int unsigned gap;
+      gap = write_cycle[i] - write_cycle[i-1];
+      if (gap < min_gap) min_gap = gap;
+      if (gap > max_gap) max_gap = gap;
+    end
+  endtask
+
+  // Two regions that jump to each other
+  task automatic setup_jump_loop(input br_type_e btype);
+    region_t a;
+    region_t b;
+    clear_tables();
+    a = DirectedBase;
+    b = DirectedBase + 9;
+    void'(add_branch(a, make_entry(a, 4'd5, btype, 1'b1, {b, 4'd2}, MainAsid)));
+    void'(add_branch(b, make_entry(b, 4'd11, btype, 1'b0, {a, 4'd0}, MainAsid)));
+    bim[bank_of(a, 1'b0)][bim_row_of(a)] = '0;
+    bim[bank_of(b, 1'b0)][bim_row_of(b)] = '0;
+    forced_dir[a][4'd5] = 1'b1;
+    forced_dir[b][4'd11] = 1'b1;
+  endtask
+
+  task automatic expect_gaps(input string what, input int unsigned gap);
+    int unsigned min_gap;
+    int unsigned max_gap;
+    measure_gaps(24, min_gap, max_gap);
+    if (min_gap != gap || max_gap != gap) begin
+      fail($sformatf("%s: FTQ write gap %0d..%0d cycles, expected %0d", what, min_gap, max_gap, gap
+           ));
+    end else begin
+      $display("[%0d] %s: one block every %0d cycles (%0d bubbles)", cycle, what, gap, gap - 1);
+    end
+  endtask
+
+  task automatic directed_bubbles();
+    int unsigned before_hits;
+    int unsigned before_s2;
+    int unsigned before_s3;
+    int unsigned before_rem;
+    int unsigned min_gap;
+    int unsigned max_gap;
+    quiet_stimulus();
+
+    // Taken jumps, warm micro-BTB
+    phase = "ubtb-hit";
+    cfg.ubtb_en = 1'b1;
+    freeze();
+    setup_jump_loop(BrJump);
+    context_flush();
+    restart_at({DirectedBase, 4'd0});
+    wait_cycles(30);
+    before_hits = ubtb_hits;
+    expect_gaps("taken jump on a micro-BTB hit", 1);
+    if (ubtb_hits - before_hits < 24) fail("loop did not hit in the micro-BTB");
+
+    // Flush clears the micro-BTB
+    phase = "flush";
+    context_flush();
+    wait_cycles(40);
+    expect_gaps("taken jump after warming again", 1);
+
+    // Taken jumps found by the main BTB
+    phase = "btb-hit";
+    cfg.ubtb_en = 1'b0;
+    restart_at({DirectedBase, 4'd0});
+    wait_cycles(10);
+    before_s2 = s2_overrides;
+    expect_gaps("taken jump on a main-BTB hit", 2);
+    if (s2_overrides - before_s2 < 24) fail("main-BTB hits did not override at s2");
+
+    // Taken conditionals that only the tagged tables predict
+    phase = "tage-override";
+    freeze();
+    setup_jump_loop(BrCond);
+    restart_at({DirectedBase, 4'd0});
+    wait_cycles(10);
+    before_s3 = s3_overrides;
+    expect_gaps("taken conditional on a TAGE override", 3);
+    if (s3_overrides - before_s3 < 24) fail("TAGE did not override at s3");
+    cfg.ubtb_en = 1'b1;
+    restart_at({DirectedBase, 4'd0});
+    wait_cycles(30);
+    expect_gaps("taken conditional on a micro-BTB hit", 1);
+
+    // Four not-taken conditionals in one region
+    phase = "remainder";
+    freeze();
+    clear_tables();
+    cfg.ubtb_en = 1'b0;
+    for (int r = 0; r < 3; r++) begin
+      region_t region;
+      region = DirectedBase + 20 + r;
+      bim[bank_of(region, 1'b0)][bim_row_of(region)] = '0;
+      for (int i = 0; i < 4; i++) begin
+        void'(add_branch(
+            region, make_entry(region, offset_t'(2 + 3 * i), BrCond, 1'b0, code_pc(), MainAsid)
+        ));
+        forced_dir[region][offset_t'(2+3*i)] = 1'b0;
+      end
+    end
+    void'(add_branch(
+        DirectedBase + 23,
+        make_entry(
+            DirectedBase + 23, 4'd0, BrJump, 1'b1, {DirectedBase + 20, 4'd0}, MainAsid)
+    ));
+    restart_at({DirectedBase + 20, 4'd0});
+    wait_cycles(10);
+    before_rem = remainders;
+    before_s2  = s2_overrides;
+    measure_gaps(28, min_gap, max_gap);
+
+    // A pass is seven blocks with three remainders, and only its closing jump costs a bubble
+    if (remainders - before_rem < 11) fail("split blocks did not build a remainder");
+    if (s2_overrides - before_s2 > 5) fail("remainders caused extra overrides");
+    if (min_gap != 1 || max_gap != 2) begin
+      fail($sformatf("remainder stream gaps %0d..%0d cycles, expected 1..2", min_gap, max_gap));
+    end
+    $display("[%0d] remainder: %0d remainders, gaps %0d..%0d cycles", cycle,
+             remainders - before_rem, min_gap, max_gap);
+    cfg.ubtb_en = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random traffic
+  // ---------------------------------------------------------------------------
+
+  task automatic random_traffic(input int unsigned n);
+    int unsigned last_report;
+    int unsigned target;
+    target = blocks + n;
+    last_report = blocks;
+    random_stim = 1'b1;
+    while (blocks < target) begin
+      @(posedge clk);
+      if (blocks >= last_report + 2000) begin
+        last_report = blocks;
+        $display("[%0d] %s: %0d blocks, %0d s2 and %0d s3 overrides, %0d remainders, %0d ubtb hits",
+                 cycle, phase, blocks, s2_overrides, s3_overrides, remainders, ubtb_hits);
+      end
+
+      if ($urandom_range(2999) == 0) change_req = 1'b1;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int unsigned traffic;
+    traffic = 20000;
+    void'($value$plusargs("blocks=%d", traffic));
+    $display("tb_fetch_gen: %0d random blocks", traffic);
+
+    cfg = '0;
+    cfg.ubtb_en = 1'b1;
+    cfg.tage_en = 1'b1;
+    cfg.vpc_en = 1'b1;
+    cfg.ras_en = 1'b1;
+    random_stim = 1'b0;
+    ready_pct = 85;
+    steal_pct = 10;
+    restart_permille = 8;
+    hold_permille = 3;
+    hold_left = 0;
+    stall_burst = 1'b0;
+    restart_pending = 1'b0;
+    watch_ubtb_flush = 0;
+    change_req = 1'b0;
+    steal = '0;
+    ftq_ready = 1'b1;
+
+    // Start from reset and run a short program
+    gen_program();
+    apply_reset();
+    phase = "start";
+    $display("[%0d] reset done", cycle);
+    wait_cycles(200);
+    if (blocks == 0) fail("no block after reset");
+
+    directed_bubbles();
+
+    // Random traffic with backpressure, steals, restarts and flushes
+    phase = "random";
+    freeze();
+    gen_program();
+    restart_at(ResetPc);
+    random_traffic(traffic / 2);
+
+    // Reset in mid-traffic, then restart in the first cycle the walk is over
+    phase = "mid-reset";
+    $display("[%0d] reset in mid-traffic", cycle);
+    quiet_stimulus();
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    model_reset();
+    recent_count = 0;
+    recent_next = 0;
+    rst_n = 1'b1;
+    ftq_ready = 1'b1;
+    steal = '0;
+    hold = 1'b0;
+    hold_left = 0;
+    wait (!init_busy);
+    @(negedge clk);
+    restart = plain_restart(code_pc(), MainAsid);
+    @(negedge clk);
+    restart = '0;
+    phase   = "random";
+    random_traffic(traffic / 2);
+    quiet_stimulus();
+    wait_cycles(20);
+
+    $display("tb_fetch_gen: %0d blocks, %0d s2 overrides, %0d s3 overrides, %0d remainders",
+             blocks, s2_overrides, s3_overrides, remainders);
+    $display("tb_fetch_gen: %0d micro-BTB hits, %0d lookup replays", ubtb_hits, replays);
+    if (errors == 0) $display("PASS");
+    else begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule

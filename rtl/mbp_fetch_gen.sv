@@ -1,0 +1,638 @@
+// Fetch target generator
+
+module mbp_fetch_gen
+  import mbp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    // Only the micro-BTB, TAGE and return-stack enables are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input pc_t  reset_pc_i,
+    input logic init_busy_i,
+    input logic hold_i,
+    input logic flush_i,
+
+    // Restart from the FTQ
+    input restart_t restart_i,
+
+    // Table lookup
+    input  bank_steal_t                steal_i,
+    output lookup_req_t                lookup_o,
+    // The usefulness counters in the response are read by training only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  btb_set_t                   btb_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  bim_row_t                   bim_row_i,
+    output tage_slots_t                tage_slots_o,
+    input  tage_pred_t  [NumSlots-1:0] tage_pred_i,
+
+    // History and return stack
+    input  hist_ckpt_t    hist_ckpt_i,
+    output hist_upd_t     hist_upd_o,
+    output hist_restore_t hist_restore_o,
+    input  ras_ckpt_t     ras_ckpt_i,
+    output ras_upd_t      ras_upd_o,
+    output ras_restore_t  ras_restore_o,
+
+    // FTQ write
+    output ftq_enq_t ftq_enq_o,
+    input  logic     ftq_enq_ready_i,
+
+    output events_t events_o
+);
+
+  `include "mbp_assert.svh"
+
+  localparam priv_t ResetPriv = priv_t'(3);
+
+  // Exit of a shape as the history sees it
+  function automatic hist_exit_t hist_exit_of(input pc_t start_pc, input exit_kind_e kind,
+                                              input offset_t offset, input pc_t target);
+    hist_exit_t result;
+    result.taken  = kind == ExitTaken;
+    result.br_pc  = {region_of(start_pc), offset};
+    result.target = target;
+    return result;
+  endfunction
+
+  // Return-stack action of a shape. The push address adds only to the offset and picks the
+  // next region on a carry, so no 47-bit adder follows the micro-BTB read at s1.
+  function automatic ras_action_t ras_action_of(input pc_t start_pc, input exit_kind_e kind,
+                                                input offset_t offset, input br_type_e btype,
+                                                input logic rvc);
+    ras_action_t                 result;
+    logic        [OffsetWidth:0] sum;
+    sum = {1'b0, offset} + (OffsetWidth + 1)'(rvc ? 1 : 2);
+    result.op = (kind == ExitTaken) ? ras_op_of(btype) : RasNone;
+    result.push_addr = {
+      sum[OffsetWidth] ? region_of(start_pc) + 1'b1 : region_of(start_pc), sum[OffsetWidth-1:0]
+    };
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pipeline registers
+  // ---------------------------------------------------------------------------
+
+  logic                       s1_valid_q;
+  logic                       s1_valid_d;
+  pc_t                        s1_pc_q;
+  pc_t                        s1_pc_d;
+  asid_t                      s1_asid_q;
+  asid_t                      s1_asid_d;
+  priv_t                      s1_priv_q;
+  priv_t                      s1_priv_d;
+
+  logic                       s2_valid_q;
+  logic                       s2_valid_d;
+  pc_t                        s2_pc_q;
+  pc_t                        s2_pc_d;
+  asid_t                      s2_asid_q;
+  asid_t                      s2_asid_d;
+  priv_t                      s2_priv_q;
+  priv_t                      s2_priv_d;
+  blk_shape_t                 s2_pred_shape_q;  // shape the younger stream follows
+  blk_shape_t                 s2_pred_shape_d;
+  logic                       s2_pred_hit_q;  // micro-BTB gave that shape for this PC
+  logic                       s2_pred_hit_d;
+  ckpt_t                      s2_ckpt_q;
+  ckpt_t                      s2_ckpt_d;
+  lookup_req_t                s2_lookup_q;
+  lookup_req_t                s2_lookup_d;
+
+  logic                       s3_valid_q;
+  logic                       s3_valid_d;
+  pc_t                        s3_pc_q;
+  asid_t                      s3_asid_q;
+  priv_t                      s3_priv_q;
+  blk_shape_t                 s3_pred_shape_q;
+  logic                       s3_pred_hit_q;
+  blk_shape_t                 s3_s2_shape_q;
+  ckpt_t                      s3_ckpt_q;
+  ftq_rec_t    [NumSlots-1:0] s3_slot_q;
+  pc_t         [NumSlots-1:0] s3_slot_target_q;
+  logic                       s3_third_valid_q;
+  offset_t                    s3_third_offset_q;
+
+  // ---------------------------------------------------------------------------
+  // s1: micro-BTB prediction
+  // ---------------------------------------------------------------------------
+
+  logic                       ubtb_hit;
+  blk_shape_t                 ubtb_shape;
+  logic                       ubtb_wr_valid;
+  logic                       s1_hit;
+  blk_shape_t                 s1_shape;
+  region_t                    s1_region;
+  bank_t                      s1_bank;
+  lookup_req_t                s1_lookup;
+
+  assign s1_region = region_of(s1_pc_q);
+  assign s1_bank   = bank_of(s1_region, 1'b0);
+  assign s1_hit    = cfg_i.ubtb_en && ubtb_hit;
+
+  // Use the cached shape on a hit, else fall through to the next region
+  always_comb begin
+    if (s1_hit) begin
+      s1_shape = ubtb_shape;
+      if (cfg_i.ras_en && (ubtb_shape.exit_kind == ExitTaken)
+          && (ubtb_shape.exit_type inside {BrRet, BrCoret})) begin
+        s1_shape.target = ras_ckpt_i.top;
+      end
+    end else begin
+      s1_shape            = '0;
+      s1_shape.exit_kind  = ExitFall;
+      s1_shape.end_offset = offset_t'(RegionHalfwords - 1);
+      s1_shape.target     = region_base(s1_region + 1'b1);
+    end
+  end
+
+  always_comb begin
+    s1_lookup              = '0;
+    s1_lookup.valid        = 1'b1;
+    s1_lookup.region       = s1_region;
+    s1_lookup.start_offset = offset_of(s1_pc_q);
+    s1_lookup.bank         = s1_bank;
+    s1_lookup.hist         = hist_ckpt_i;
+    s1_lookup.asid         = s1_asid_q;
+    s1_lookup.priv         = s1_priv_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // s2: block from the BTB set and the bimodal row
+  // ---------------------------------------------------------------------------
+
+  ftq_rec_t   [NumSlots-1:0] s2_slot;
+  ftq_rec_t   [NumSlots-1:0] s2_slot_dir;
+  pc_t        [NumSlots-1:0] s2_slot_target;
+  logic                      s2_third_valid;
+  offset_t                   s2_third_offset;
+  blk_shape_t                s2_shape;
+  exit_rec_e                 s2_exit_rec;
+  logic                      s2_split;
+  logic                      s2_differs;
+
+  mbp_fetch_s2 u_s2 (
+      .start_pc_i    (s2_pc_q),
+      .asid_i        (s2_asid_q),
+      .priv_i        (s2_priv_q),
+      .btb_set_i     (btb_rsp_i),
+      .bim_row_i     (bim_row_i),
+      .ras_top_i     (s2_ckpt_q.ras.top),
+      .ras_en_i      (cfg_i.ras_en),
+      .slot_o        (s2_slot),
+      .slot_target_o (s2_slot_target),
+      .third_valid_o (s2_third_valid),
+      .third_offset_o(s2_third_offset)
+  );
+
+  // On a micro-BTB hit, conditional directions come from the s1 shape, which holds the final
+  // TAGE outcome. Bimodal directions would undo that outcome at s2 and cost two overrides.
+  always_comb begin
+    for (int k = 0; k < NumSlots; k++) begin
+      s2_slot_dir[k] = s2_slot[k];
+      if (s2_pred_hit_q && (s2_slot[k].btype == BrCond)) begin
+        s2_slot_dir[k].pred_taken = (s2_pred_shape_q.exit_kind == ExitTaken)
+            && (s2_pred_shape_q.exit_offset == s2_slot[k].offset);
+      end
+    end
+  end
+
+  mbp_fetch_shape u_s2_shape (
+      .start_pc_i    (s2_pc_q),
+      .slot_i        (s2_slot_dir),
+      .slot_target_i (s2_slot_target),
+      .third_valid_i (s2_third_valid),
+      .third_offset_i(s2_third_offset),
+      .shape_o       (s2_shape),
+      .exit_rec_o    (s2_exit_rec),
+      .split_o       (s2_split)
+  );
+
+  assign s2_differs = s2_shape != s2_pred_shape_q;
+
+  // Tagged tables compare their tags on the s2 data with these offsets
+  always_comb begin
+    for (int k = 0; k < NumSlots; k++) begin
+      tage_slots_o.valid[k]  = s2_valid_q && s2_slot[k].valid && (s2_slot[k].btype == BrCond);
+      tage_slots_o.offset[k] = s2_slot[k].offset;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // s3: final shape from the tagged-table directions
+  // ---------------------------------------------------------------------------
+
+  ftq_rec_t   [NumSlots-1:0] s3_slot;
+  blk_shape_t                s3_shape;
+  exit_rec_e                 s3_exit_rec;
+  logic                      s3_split;
+  logic                      s3_differs;
+
+  always_comb begin
+    for (int k = 0; k < NumSlots; k++) begin
+      s3_slot[k] = s3_slot_q[k];
+      if (cfg_i.tage_en && s3_slot_q[k].valid && (s3_slot_q[k].btype == BrCond)) begin
+        s3_slot[k].pred_taken = tage_pred_i[k].taken;
+      end
+    end
+  end
+
+  mbp_fetch_shape u_s3_shape (
+      .start_pc_i    (s3_pc_q),
+      .slot_i        (s3_slot),
+      .slot_target_i (s3_slot_target_q),
+      .third_valid_i (s3_third_valid_q),
+      .third_offset_i(s3_third_offset_q),
+      .shape_o       (s3_shape),
+      .exit_rec_o    (s3_exit_rec),
+      .split_o       (s3_split)
+  );
+
+  assign s3_differs = s3_shape != s3_s2_shape_q;
+
+  mbp_ubtb u_ubtb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .lookup_pc_i(s1_pc_q),
+      .hit_o      (ubtb_hit),
+      .shape_o    (ubtb_shape),
+      .wr_valid_i (ubtb_wr_valid),
+      .wr_pc_i    (s3_pc_q),
+      .wr_shape_i (s3_shape)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage control
+  // ---------------------------------------------------------------------------
+
+  logic       restart;
+  logic       flush_replay;
+  logic       s3_act;
+  logic       s3_replay;
+  logic       s3_write;
+  logic       s3_override;
+  logic       s2_act;
+  logic       s2_remainder;
+  logic       s2_override;
+  logic       s1_act;
+  logic       s1_stolen;
+  logic       s1_advance;
+  logic       repeat_stolen;
+  pc_t        oldest_pc;
+  asid_t      oldest_asid;
+  priv_t      oldest_priv;
+  hist_ckpt_t oldest_hist;
+
+  // A restart during the initialization walk is held by the FTQ, so it is ignored here.
+  assign restart = restart_i.valid && !init_busy_i;
+
+  // A context flush replays the blocks in s2 and s3 so that none writes a stale shape into the
+  // cleared micro-BTB.
+  assign flush_replay = flush_i && !restart && (s2_valid_q || s3_valid_q);
+
+  // s3 writes the FTQ, or replays from s1 when the FTQ is full
+  assign s3_act = s3_valid_q && !restart && !flush_i;
+  assign s3_replay = s3_act && !ftq_enq_ready_i;
+  assign s3_write = s3_act && ftq_enq_ready_i;
+  assign s3_override = s3_write && s3_differs;
+
+  // s2 overrides, or builds the remainder next cycle from a repeat of its own read
+  assign s2_act = s2_valid_q && !restart && !flush_i && !s3_replay && !s3_override;
+  assign repeat_stolen = steal_i.valid && (steal_i.bank == s2_lookup_q.bank);
+  assign s2_remainder = s2_act && s2_differs && s2_split && !hold_i && !repeat_stolen;
+  assign s2_override = s2_act && s2_differs && !s2_remainder;
+
+  // s1 issues its lookup unless held, squashed or its bank is stolen
+  assign s1_act = s1_valid_q && !init_busy_i && !hold_i && !flush_i && ftq_enq_ready_i
+      && !restart && !s3_replay && !s3_override && !s2_override && !s2_remainder;
+  assign s1_stolen = steal_i.valid && (steal_i.bank == s1_bank);
+  assign s1_advance = s1_act && !s1_stolen;
+
+  // Pick the oldest block in flight for a flush replay
+  always_comb begin
+    if (s3_valid_q) begin
+      oldest_pc   = s3_pc_q;
+      oldest_asid = s3_asid_q;
+      oldest_priv = s3_priv_q;
+      oldest_hist = s3_ckpt_q.hist;
+    end else begin
+      oldest_pc   = s2_pc_q;
+      oldest_asid = s2_asid_q;
+      oldest_priv = s2_priv_q;
+      oldest_hist = s2_ckpt_q.hist;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Next-PC select
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    s1_valid_d = s1_valid_q;
+    s1_pc_d    = s1_pc_q;
+    s1_asid_d  = s1_asid_q;
+    s1_priv_d  = s1_priv_q;
+    if (init_busy_i) begin
+      s1_valid_d = 1'b0;
+      s1_pc_d    = reset_pc_i;
+      s1_asid_d  = '0;
+      s1_priv_d  = ResetPriv;
+    end else if (restart) begin
+      s1_valid_d = 1'b1;
+      s1_pc_d    = restart_i.pc;
+      s1_asid_d  = restart_i.asid;
+      s1_priv_d  = restart_i.priv;
+    end else if (!s1_valid_q) begin
+      s1_valid_d = 1'b1;
+      s1_pc_d    = reset_pc_i;
+      s1_asid_d  = '0;
+      s1_priv_d  = ResetPriv;
+    end else if (flush_replay) begin
+      s1_pc_d   = oldest_pc;
+      s1_asid_d = oldest_asid;
+      s1_priv_d = oldest_priv;
+    end else if (s3_replay) begin
+      s1_pc_d   = s3_pc_q;
+      s1_asid_d = s3_asid_q;
+      s1_priv_d = s3_priv_q;
+    end else if (s3_override) begin
+      s1_pc_d   = s3_shape.target;
+      s1_asid_d = s3_asid_q;
+      s1_priv_d = s3_priv_q;
+    end else if (s2_override) begin
+      s1_pc_d   = s2_shape.target;
+      s1_asid_d = s2_asid_q;
+      s1_priv_d = s2_priv_q;
+    end else if (s1_advance) begin
+      s1_pc_d = s1_shape.target;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // History and return stack
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    hist_upd_o.valid = s1_advance;
+    hist_upd_o.exit =
+        hist_exit_of(s1_pc_q, s1_shape.exit_kind, s1_shape.exit_offset, s1_shape.target);
+    ras_upd_o.valid = s1_advance;
+    ras_upd_o.act = ras_action_of(s1_pc_q, s1_shape.exit_kind, s1_shape.exit_offset,
+                                  s1_shape.exit_type, s1_shape.exit_rvc);
+  end
+
+  // Restore the checkpoint of the block that redirects, with its exit applied
+  always_comb begin
+    hist_restore_o = '0;
+    ras_restore_o  = '0;
+    if (restart) begin
+      hist_restore_o.valid = 1'b1;
+      hist_restore_o.ckpt  = restart_i.hist;
+      hist_restore_o.exit  = restart_i.hist_exit;
+      ras_restore_o.valid  = 1'b1;
+      ras_restore_o.ckpt   = restart_i.ras;
+      ras_restore_o.act    = restart_i.ras_act;
+    end else if (flush_replay) begin
+      hist_restore_o.valid = 1'b1;
+      hist_restore_o.ckpt  = oldest_hist;
+    end else if (s3_replay) begin
+      hist_restore_o.valid = 1'b1;
+      hist_restore_o.ckpt  = s3_ckpt_q.hist;
+      ras_restore_o.valid  = 1'b1;
+      ras_restore_o.ckpt   = s3_ckpt_q.ras;
+    end else if (s3_override) begin
+      hist_restore_o.valid = 1'b1;
+      hist_restore_o.ckpt = s3_ckpt_q.hist;
+      hist_restore_o.exit =
+          hist_exit_of(s3_pc_q, s3_shape.exit_kind, s3_shape.exit_offset, s3_shape.target);
+      ras_restore_o.valid = 1'b1;
+      ras_restore_o.ckpt = s3_ckpt_q.ras;
+      ras_restore_o.act = ras_action_of(s3_pc_q, s3_shape.exit_kind, s3_shape.exit_offset,
+                                        s3_shape.exit_type, s3_shape.exit_rvc);
+    end else if (s2_override) begin
+      hist_restore_o.valid = 1'b1;
+      hist_restore_o.ckpt = s2_ckpt_q.hist;
+      hist_restore_o.exit =
+          hist_exit_of(s2_pc_q, s2_shape.exit_kind, s2_shape.exit_offset, s2_shape.target);
+      ras_restore_o.valid = 1'b1;
+      ras_restore_o.ckpt = s2_ckpt_q.ras;
+      ras_restore_o.act = ras_action_of(s2_pc_q, s2_shape.exit_kind, s2_shape.exit_offset,
+                                        s2_shape.exit_type, s2_shape.exit_rvc);
+    end
+
+    // The return stack resets on a context flush, so nothing is restored in that cycle.
+    if (flush_i) ras_restore_o = '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lookup
+  // ---------------------------------------------------------------------------
+
+  // A remainder repeats the s2 read in place of the s1 lookup
+  always_comb begin
+    if (s2_remainder) begin
+      lookup_o              = s2_lookup_q;
+      lookup_o.start_offset = s2_third_offset;
+    end else begin
+      lookup_o       = s1_lookup;
+      lookup_o.valid = s1_advance;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage registers
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    s2_valid_d      = 1'b0;
+    s2_pc_d         = s2_pc_q;
+    s2_asid_d       = s2_asid_q;
+    s2_priv_d       = s2_priv_q;
+    s2_pred_shape_d = s2_pred_shape_q;
+    s2_pred_hit_d   = s2_pred_hit_q;
+    s2_ckpt_d       = s2_ckpt_q;
+    s2_lookup_d     = s2_lookup_q;
+    if (s2_remainder) begin
+      // The remainder keeps the checkpoint because its not-taken slots leave history unchanged.
+      // It was never looked up in the micro-BTB, so s3 always writes its shape.
+      s2_valid_d    = 1'b1;
+      s2_pc_d       = {region_of(s2_pc_q), s2_third_offset};
+      s2_pred_hit_d = 1'b0;
+      s2_lookup_d   = lookup_o;
+    end else if (s1_advance) begin
+      s2_valid_d      = 1'b1;
+      s2_pc_d         = s1_pc_q;
+      s2_asid_d       = s1_asid_q;
+      s2_priv_d       = s1_priv_q;
+      s2_pred_shape_d = s1_shape;
+      s2_pred_hit_d   = s1_hit;
+      s2_ckpt_d.hist  = hist_ckpt_i;
+      s2_ckpt_d.ras   = ras_ckpt_i;
+      s2_lookup_d     = s1_lookup;
+    end
+  end
+
+  assign s3_valid_d = s2_act;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= s1_valid_d;
+      s2_valid_q <= s2_valid_d;
+      s3_valid_q <= s3_valid_d;
+    end
+  end
+
+  // Block payloads need no reset because their valid bits qualify them
+  always_ff @(posedge clk_i) begin
+    s1_pc_q         <= s1_pc_d;
+    s1_asid_q       <= s1_asid_d;
+    s1_priv_q       <= s1_priv_d;
+    s2_pc_q         <= s2_pc_d;
+    s2_asid_q       <= s2_asid_d;
+    s2_priv_q       <= s2_priv_d;
+    s2_pred_shape_q <= s2_pred_shape_d;
+    s2_pred_hit_q   <= s2_pred_hit_d;
+    s2_ckpt_q       <= s2_ckpt_d;
+    s2_lookup_q     <= s2_lookup_d;
+    if (s2_act) begin
+      s3_pc_q           <= s2_pc_q;
+      s3_asid_q         <= s2_asid_q;
+      s3_priv_q         <= s2_priv_q;
+      s3_pred_shape_q   <= s2_pred_shape_q;
+      s3_pred_hit_q     <= s2_pred_hit_q;
+      s3_s2_shape_q     <= s2_shape;
+      s3_ckpt_q         <= s2_ckpt_q;
+      s3_slot_q         <= s2_slot;
+      s3_slot_target_q  <= s2_slot_target;
+      s3_third_valid_q  <= s2_third_valid;
+      s3_third_offset_q <= s2_third_offset;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Micro-BTB update and FTQ write
+  // ---------------------------------------------------------------------------
+
+  // A miss counts as a different shape
+  assign ubtb_wr_valid = s3_act && cfg_i.ubtb_en && (!s3_pred_hit_q || (s3_shape != s3_pred_shape_q));
+
+  always_comb begin
+    ftq_enq_o                  = '0;
+    ftq_enq_o.valid            = s3_write;
+    ftq_enq_o.block.start_pc   = s3_pc_q;
+    ftq_enq_o.block.end_offset = s3_shape.end_offset;
+    ftq_enq_o.block.straddle   = s3_shape.straddle;
+    ftq_enq_o.block.exit_kind  = s3_shape.exit_kind;
+    ftq_enq_o.block.exit_rec   = s3_exit_rec;
+    ftq_enq_o.block.target     = s3_shape.target;
+    ftq_enq_o.block.asid       = s3_asid_q;
+    ftq_enq_o.block.priv       = s3_priv_q;
+
+    // Keep the slots up to the exit
+    for (int k = 0; k < NumSlots; k++) begin
+      if ((s3_exit_rec == RecSlot0) && (k > 0)) begin
+        ftq_enq_o.block.rec[k] = '0;
+      end else begin
+        ftq_enq_o.block.rec[k] = s3_slot[k];
+      end
+    end
+
+    // Confidence, merge-point and VPC units are not built yet, so every slot carries ConfNone and
+    // empty merge-point and VPC metadata.
+    for (int k = 0; k < NumSlots; k++) begin
+      ftq_enq_o.meta.conf[k] = ConfNone;
+      if (ftq_enq_o.block.rec[k].valid && (s3_slot[k].btype == BrCond)) begin
+        ftq_enq_o.meta.tage[k]       = tage_pred_i[k];
+        ftq_enq_o.meta.tage[k].taken = s3_slot[k].pred_taken;
+      end
+    end
+
+    ftq_enq_o.ckpt = s3_ckpt_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    events_o               = '0;
+    events_o.block_enq     = s3_write;
+    events_o.ubtb_hit      = s1_advance && s1_hit;
+    events_o.s2_override   = s2_override;
+    events_o.s3_override   = s3_override;
+    events_o.remainder     = s2_remainder;
+    events_o.lookup_replay = s1_act && s1_stolen;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  logic lookup_issued_q;
+  logic chain_valid_q;
+  pc_t  chain_pc_q;
+
+  // Track the start PC that the next FTQ block must have
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_issued_q <= 1'b0;
+      chain_valid_q   <= 1'b0;
+      chain_pc_q      <= '0;
+    end else begin
+      lookup_issued_q <= lookup_o.valid;
+      if (init_busy_i) begin
+        chain_valid_q <= 1'b0;
+      end else if (restart) begin
+        chain_valid_q <= 1'b1;
+        chain_pc_q    <= restart_i.pc;
+      end else if (!s1_valid_q) begin
+        chain_valid_q <= 1'b1;
+        chain_pc_q    <= reset_pc_i;
+      end else if (ftq_enq_o.valid) begin
+        chain_pc_q <= ftq_enq_o.block.target;
+      end
+    end
+  end
+
+  `MBP_ASSERT(EnqChainsToPrevious,
+              ftq_enq_o.valid |-> chain_valid_q && (ftq_enq_o.block.start_pc == chain_pc_q), clk_i,
+              rst_ni)
+`endif
+
+  `MBP_ASSERT_NEVER(EnqWhileFull, ftq_enq_o.valid && !ftq_enq_ready_i, clk_i, rst_ni)
+  `MBP_ASSERT(EnqOnlyFromS3, ftq_enq_o.valid |-> s3_valid_q, clk_i, rst_ni)
+  `MBP_ASSERT(EnqEndAfterStart, ftq_enq_o.valid |-> ftq_enq_o.block.end_offset >= offset_of(s3_pc_q
+                                ), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(HistUpdateAndRestore, hist_upd_o.valid && hist_restore_o.valid, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(RasUpdateAndRestore, ras_upd_o.valid && ras_restore_o.valid, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(RasRestoreInFlush, ras_restore_o.valid && flush_i, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(LookupInStolenBank,
+                    lookup_o.valid && steal_i.valid && (steal_i.bank == lookup_o.bank), clk_i,
+                    rst_ni)
+  `MBP_ASSERT_NEVER(LookupWhileHeld, lookup_o.valid && (hold_i || init_busy_i), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(RestartDuringInit, restart_i.valid && init_busy_i, clk_i, rst_ni)
+  `MBP_ASSERT(OneRedirect, $onehot0({flush_replay, s3_replay, s3_override, s2_override}), clk_i,
+              rst_ni)
+  `MBP_ASSERT(S2ExitIsTaken,
+              s2_valid_q && (s2_exit_rec != RecNone) |-> s2_shape.exit_kind == ExitTaken, clk_i,
+              rst_ni)
+  `MBP_ASSERT(RemainderOnlyOnSplit, s2_remainder |-> s2_split && s2_slot[1].valid, clk_i, rst_ni)
+  `MBP_ASSERT(SplitEndsAtThird, s3_valid_q && s3_split |-> s3_shape.target == {region_of(s3_pc_q
+                                ), s3_third_offset_q}, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(ValidsKnown, {lookup_o.valid, ftq_enq_o.valid, hist_upd_o.valid,
+                                  hist_restore_o.valid, ras_upd_o.valid, ras_restore_o.valid},
+                    clk_i, rst_ni)
+`ifndef SYNTHESIS
+  `MBP_ASSERT(S2DataFromRead, s2_valid_q |-> lookup_issued_q, clk_i, rst_ni)
+`endif
+
+endmodule
