@@ -73,10 +73,12 @@ branch at offset 15 that is taken sets ``straddle``, and its block still ends
 at offset 15.
 
 When a block ends before a third known branch (rule 2), the rest of the
-region is a remainder block that starts at the third branch. The second stage
-builds it from the same BTB, bimodal and tagged-table reads in the next cycle
-while the first stage holds and repeats its read, so the FTQ still receives
-one block per cycle. Not-taken branches do not change the history, so the
+region is a remainder block that starts at the third branch. If s1 already
+holds that block, nothing special happens. Otherwise s2 repeats the block's
+own lookup in the same cycle and builds the remainder from the repeated read
+in the next cycle, while s1 holds its block and issues one cycle later, so the
+FTQ still receives one block per cycle. If training takes that bank or
+prediction is held, the remainder becomes an ordinary s2 override instead. Not-taken branches do not change the history, so the
 remainder's rows are the same as the first block's.
 
 Prediction pipeline
@@ -105,8 +107,12 @@ next cycle (``lookup_replay``).
 valid, its tag equals ``btb_tag_of(region)``, its ASID and privilege equal the
 block's, its type is not ``BrVirt`` and its offset is at or after the start
 offset. Hits are ordered by offset (ways with the same offset: lowest way),
-and the first two become slots 0 and 1. A conditional slot is taken when bit
-1 of its bimodal counter is set, and every other type is always taken. The
+and the first two become slots 0 and 1. When s1 used a micro-BTB shape, a
+conditional slot is taken exactly when that shape's exit is taken at the
+slot's offset, because the cached shape already holds the final TAGE outcome
+and the bimodal counter would only undo it. When the micro-BTB missed, a
+conditional slot is taken when bit 1 of its bimodal counter is set. Every
+other type is always taken. The
 exit is the first taken slot. Targets are the BTB target for direct types,
 the return-stack top for ``BrRet`` and ``BrCoret`` when ``CTRL.RAS_EN`` is
 set, and the BTB target for indirect types. If the s2 shape differs from the
@@ -118,8 +124,10 @@ next PC comes from s2.
 final shape with the same exit rule. If it differs from the s2 shape, s3
 overrides s2 and s1 in the same way. s3 writes the block, its metadata and
 its checkpoint into the FTQ, and writes the micro-BTB when the final shape
-differs from the one s1 used. When the FTQ is full, s3 holds and the
-pipeline behind it stalls.
+differs from the one s1 used. While the FTQ is full, s1 issues no lookup. A
+block that reaches s3 while the FTQ is full is squashed and predicted again
+from its own start PC and checkpoint, because the TAGE result at s3 is valid
+for one cycle only.
 
 A taken branch therefore costs no bubble on a micro-BTB hit, one on a main-BTB
 hit and two on a TAGE override. ``hold`` from the control unit and the

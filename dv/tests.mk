@@ -45,3 +45,16 @@ ctrl_unit_TOP := tb_ctrl
 ctrl_unit_FILES := dv/unit/ctrl/tb.f
 ctrl_unit_SEED := 1
 ctrl_unit_RANDOM_START := mbp_ctrl
+
+TESTS += fetch_gen_unit
+fetch_gen_unit_TOP := tb_fetch_gen
+fetch_gen_unit_FILES := dv/unit/fetch_gen/tb.f
+fetch_gen_unit_SEED := 1
+fetch_gen_unit_ARGS := +blocks=20000
+
+TESTS += fetch_gen_unit_random
+fetch_gen_unit_random_TOP := tb_fetch_gen
+fetch_gen_unit_random_FILES := dv/unit/fetch_gen/tb.f
+fetch_gen_unit_random_SEED := 2
+fetch_gen_unit_random_ARGS := +blocks=20000
+fetch_gen_unit_random_RANDOM_START := mbp_fetch_gen

@@ -7,6 +7,8 @@ rtl/mbp_hist_fold.sv
 rtl/mbp_hist.sv
 rtl/mbp_ras.sv
 rtl/mbp_ubtb.sv
+rtl/mbp_fetch_shape.sv
+rtl/mbp_fetch_s2.sv
 rtl/mbp_fetch_gen.sv
 rtl/mbp_btb.sv
 rtl/mbp_tage_table.sv
