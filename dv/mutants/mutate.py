@@ -79,11 +79,20 @@ def drop_or_term(text):
     return text[:match.start()] + text[match.end():]
 
 
+# Identifiers of the file being drawn from, so a swap names a signal that exists
+FILE_NAMES = set()
+
+
 def swap_next_and_registered(text):
-    if re.search(r"\w_q\b", text):
-        return re.sub(r"(\w)_q\b", r"\1_d", text, count=1)
-    if re.search(r"\w_d\b", text):
-        return re.sub(r"(\w)_d\b", r"\1_q", text, count=1)
+    # Swap a read on the right-hand side only, so the mutant still builds
+    match = re.search(r"(<=|(?<![<>=!])=(?!=))", text)
+    if not match:
+        return None
+    head, tail = text[:match.end()], text[match.end():]
+    for name in re.findall(r"\b(\w+)_([qd])\b", tail):
+        other = f"{name[0]}_{'d' if name[1] == 'q' else 'q'}"
+        if other in FILE_NAMES:
+            return head + re.sub(rf"\b{name[0]}_{name[1]}\b", other, tail, count=1)
     return None
 
 
@@ -186,6 +195,7 @@ def draw(args):
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
     lines = source.read_text().splitlines()
+    FILE_NAMES.update(re.findall(r"\b\w+\b", source.read_text()))
 
     # Pick lines and the first operator, in a drawn order, that changes each
     candidates = {str(number): kind for number, kind in candidate_lines(source, args.kind)
