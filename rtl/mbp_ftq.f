@@ -1,0 +1,6 @@
++incdir+rtl
+rtl/mbp_pkg.sv
+rtl/mbp_ram_1r1w.sv
+rtl/mbp_ftq_repair.sv
+rtl/mbp_ftq_reader.sv
+rtl/mbp_ftq.sv

@@ -1,0 +1,427 @@
+// Fetch target queue
+
+`include "mbp_assert.svh"
+
+module mbp_ftq
+  import mbp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+    input logic init_busy_i,
+
+    // Enqueue from s3
+    input  ftq_enq_t enq_i,
+    output logic     enq_ready_o,
+
+    // Fetch targets to the I-cache
+    output logic          fetch_valid_o,
+    input  logic          fetch_ready_i,
+    output fetch_target_t fetch_o,
+
+    // Decoder and back end
+    input predecode_t                      predecode_i,
+    input resolve_t     [ResolveWidth-1:0] resolve_i,
+    input retire_t      [ RetireWidth-1:0] retire_i,
+    input be_redirect_t                    be_redirect_i,
+
+    // Prediction restart
+    output restart_t restart_o,
+
+    // Committed blocks to training
+    output logic        commit_valid_o,
+    output ftq_commit_t commit_o,
+    input  logic        commit_ready_i,
+    output logic        commit_pending_o,
+
+    output logic    flush_req_o,
+    output events_t events_o
+);
+
+  localparam int unsigned RetireCountWidth = $clog2(RetireWidth + 1);
+
+  typedef logic [RetireCountWidth-1:0] retire_count_t;
+
+  function automatic offset_t exit_offset_of(input exit_rec_e exit_rec,
+                                             input ftq_rec_t [NumRecords-1:0] rec,
+                                             input offset_t end_offset);
+    case (exit_rec)
+      RecSlot0: return rec[0].offset;
+      RecSlot1: return rec[1].offset;
+      RecCorr:  return rec[2].offset;
+      default:  return end_offset;
+    endcase
+  endfunction
+
+  // Pointers
+  ftq_ptr_t                                             enq_ptr_q;
+  ftq_ptr_t                                             enq_ptr_d;
+  ftq_ptr_t                                             fetch_ptr_q;
+  ftq_ptr_t                                             fetch_ptr_d;
+  ftq_ptr_t                                             commit_ptr_q;
+  ftq_ptr_t                                             commit_ptr_d;
+  ftq_ptr_t                                             train_ptr;
+  ftq_ptr_t                                             tail_ptr;
+  ftq_ptr_t                                             used;
+  logic                                                 full;
+  logic                                                 active_q;
+
+  // Entries
+  ftq_block_t        [    FtqDepth-1:0]                 block_q;
+  ftq_resolve_info_t [    FtqDepth-1:0][NumRecords-1:0] info_q;
+  latency_t          [    FtqDepth-1:0]                 stamp_q;
+  logic              [    FtqDepth-1:0]                 aged_q;
+  latency_t                                             cycle_q;
+  latency_t          [ResolveWidth-1:0]                 resolve_latency;
+
+  // Last retired instruction
+  logic                                                 last_valid_q;
+  logic                                                 last_done_q;
+  offset_t                                              last_offset_q;
+  logic                                                 held;
+
+  // Retire
+  retire_count_t                                        retire_commits;
+  logic                                                 retire_any;
+  logic                                                 retire_last_done;
+  offset_t                                              retire_last_offset;
+  retire_count_t     [ RetireWidth-1:0]                 retire_before;
+
+  // Handshakes
+  logic                                                 enq_fire;
+  logic                                                 fetch_fire;
+  ftq_block_t                                           fetch_block;
+
+  // Repair
+  logic                                                 repair_busy;
+  logic                                                 upd_valid;
+  ftq_idx_t                                             upd_idx;
+  offset_t                                              upd_end_offset;
+  logic                                                 upd_straddle;
+  exit_kind_e                                           upd_exit_kind;
+  exit_rec_e                                            upd_exit_rec;
+  logic                                                 upd_target_we;
+  pc_t                                                  upd_target;
+  ftq_rec_t          [  NumRecords-1:0]                 upd_rec;
+  logic              [  NumRecords-1:0]                 upd_info_we;
+  ftq_resolve_info_t [  NumRecords-1:0]                 upd_info;
+  logic              [ResolveWidth-1:0]                 info_we;
+  ftq_idx_t          [ResolveWidth-1:0]                 info_idx;
+  exit_rec_e         [ResolveWidth-1:0]                 info_rec;
+  ftq_resolve_info_t [ResolveWidth-1:0]                 info_new;
+  logic                                                 late_we;
+  ftq_idx_t                                             late_idx;
+  pc_t                                                  late_target;
+  logic                                                 squash;
+  ftq_ptr_t                                             squash_ptr;
+  logic                                                 cut;
+  logic                                                 repair_ckpt_re;
+  ftq_idx_t                                             repair_ckpt_raddr;
+  logic                                                 repair_mispredict;
+  logic                                                 repair_correction;
+  logic                                                 repair_redirect;
+
+  // RAM ports
+  logic                                                 reader_re;
+  ftq_idx_t                                             reader_raddr;
+  ftq_meta_t                                            meta_rdata;
+  ckpt_t                                                ckpt_rdata;
+  logic                                                 ckpt_re;
+  ftq_idx_t                                             ckpt_raddr;
+
+  events_t                                              events_d;
+  events_t                                              events_q;
+
+  // No queue behaviour depends on the configuration, and retire payloads
+  // other than the PC offset and block end belong to other units.
+  logic                                                 unused_inputs;
+  assign unused_inputs = ^{cfg_i, retire_i};
+
+  // Leave reset one cycle before any port accepts a transfer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) active_q <= 1'b0;
+    else active_q <= 1'b1;
+  end
+
+  // Count block ends in retire order
+  always_comb begin
+    retire_commits = '0;
+    retire_any = 1'b0;
+    retire_last_done = 1'b0;
+    retire_last_offset = '0;
+    for (int lane = 0; lane < RetireWidth; lane++) begin
+      retire_before[lane] = retire_commits;
+      if (retire_i[lane].valid) begin
+        retire_any = 1'b1;
+        retire_last_done = retire_i[lane].last;
+        retire_last_offset = offset_of(retire_i[lane].pc);
+        if (retire_i[lane].last) retire_commits = retire_commits + retire_count_t'(1);
+      end
+    end
+  end
+
+  // Track the last retired instruction
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q  <= 1'b0;
+      last_done_q   <= 1'b0;
+      last_offset_q <= '0;
+    end else if (cut) begin
+      last_done_q <= 1'b1;
+    end else if (retire_any) begin
+      last_valid_q  <= 1'b1;
+      last_done_q   <= retire_last_done;
+      last_offset_q <= retire_last_offset;
+    end
+  end
+
+  // Keep the entry of the last retired instruction until a younger one retires
+  assign held = last_valid_q && last_done_q && train_ptr == commit_ptr_q;
+  assign tail_ptr = held ? commit_ptr_q - ftq_ptr_t'(1) : train_ptr;
+  assign used = enq_ptr_q - tail_ptr;
+  assign full = used == ftq_ptr_t'(FtqDepth);
+
+  // Accept a block from s3
+  assign enq_ready_o = active_q && !init_busy_i && !full && !repair_busy;
+  assign enq_fire = enq_i.valid && enq_ready_o;
+
+  // Send fetch targets in queue order
+  assign fetch_block = block_q[fetch_ptr_q[FtqIdxWidth-1:0]];
+  assign fetch_valid_o = active_q && !repair_busy && fetch_ptr_q != enq_ptr_q;
+  assign fetch_fire = fetch_valid_o && fetch_ready_i;
+
+  always_comb begin
+    fetch_o.ftq_idx = fetch_ptr_q[FtqIdxWidth-1:0];
+    fetch_o.start_pc = fetch_block.start_pc;
+    fetch_o.end_offset = fetch_block.end_offset;
+    fetch_o.straddle = fetch_block.straddle;
+    fetch_o.exit_kind = fetch_block.exit_kind;
+    fetch_o.exit_slot = fetch_block.exit_rec;
+    fetch_o.exit_offset = exit_offset_of(fetch_block.exit_rec, fetch_block.rec,
+                                        fetch_block.end_offset);
+    fetch_o.target = fetch_block.target;
+    fetch_o.asid = fetch_block.asid;
+    fetch_o.priv = fetch_block.priv;
+  end
+
+  // Move the pointers
+  assign enq_ptr_d = squash ? squash_ptr : enq_ptr_q + ftq_ptr_t'(enq_fire);
+  assign fetch_ptr_d = squash ? squash_ptr : fetch_ptr_q + ftq_ptr_t'(fetch_fire);
+  assign commit_ptr_d = commit_ptr_q + ftq_ptr_t'(retire_commits) + ftq_ptr_t'(cut);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enq_ptr_q <= '0;
+      fetch_ptr_q <= '0;
+      commit_ptr_q <= '0;
+      cycle_q <= '0;
+    end else begin
+      enq_ptr_q <= enq_ptr_d;
+      fetch_ptr_q <= fetch_ptr_d;
+      commit_ptr_q <= commit_ptr_d;
+      cycle_q <= cycle_q + latency_t'(1);
+    end
+  end
+
+  // Write entries. A repair overrides the late target of the repair before it.
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < FtqDepth; entry++) begin
+      if (enq_fire && enq_ptr_q[FtqIdxWidth-1:0] == ftq_idx_t'(entry)) begin
+        block_q[entry] <= enq_i.block;
+        info_q[entry]  <= '0;
+        stamp_q[entry] <= cycle_q;
+      end else begin
+        for (int lane = 0; lane < ResolveWidth; lane++) begin
+          if (info_we[lane] && info_idx[lane] == ftq_idx_t'(entry)) begin
+            info_q[entry][info_rec[lane]] <= info_new[lane];
+          end
+        end
+        if (late_we && late_idx == ftq_idx_t'(entry)) begin
+          block_q[entry].target <= late_target;
+        end
+        if (upd_valid && upd_idx == ftq_idx_t'(entry)) begin
+          block_q[entry].end_offset <= upd_end_offset;
+          block_q[entry].straddle <= upd_straddle;
+          block_q[entry].exit_kind <= upd_exit_kind;
+          block_q[entry].exit_rec <= upd_exit_rec;
+          block_q[entry].rec <= upd_rec;
+          if (upd_target_we) block_q[entry].target <= upd_target;
+          for (int r = 0; r < NumRecords; r++) begin
+            if (upd_info_we[r]) info_q[entry][r] <= upd_info[r];
+          end
+        end
+      end
+    end
+  end
+
+  // Saturate the age of an entry once 255 cycles have passed since its enqueue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aged_q <= '0;
+    end else begin
+      for (int entry = 0; entry < FtqDepth; entry++) begin
+        if (enq_fire && enq_ptr_q[FtqIdxWidth-1:0] == ftq_idx_t'(entry)) aged_q[entry] <= 1'b0;
+        else if (stamp_q[entry] == cycle_q + latency_t'(1)) aged_q[entry] <= 1'b1;
+      end
+    end
+  end
+
+  // Measure resolve latency in the cycle of the resolve
+  for (genvar lane = 0; lane < ResolveWidth; lane++) begin : g_latency
+    ftq_idx_t idx;
+    assign idx = resolve_i[lane].ftq_idx;
+    assign resolve_latency[lane] = aged_q[idx] ? '1 : cycle_q - stamp_q[idx];
+  end
+
+  // Repair and redirect
+  mbp_ftq_repair u_repair (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_busy_i     (init_busy_i),
+      .blocks_i        (block_q),
+      .commit_ptr_i    (commit_ptr_q),
+      .fetch_ptr_i     (fetch_ptr_q),
+      .last_valid_i    (last_valid_q),
+      .last_done_i     (last_done_q),
+      .last_offset_i   (last_offset_q),
+      .predecode_i     (predecode_i),
+      .resolve_i       (resolve_i),
+      .latency_i       (resolve_latency),
+      .be_redirect_i   (be_redirect_i),
+      .upd_valid_o     (upd_valid),
+      .upd_idx_o       (upd_idx),
+      .upd_end_offset_o(upd_end_offset),
+      .upd_straddle_o  (upd_straddle),
+      .upd_exit_kind_o (upd_exit_kind),
+      .upd_exit_rec_o  (upd_exit_rec),
+      .upd_target_we_o (upd_target_we),
+      .upd_target_o    (upd_target),
+      .upd_rec_o       (upd_rec),
+      .upd_info_we_o   (upd_info_we),
+      .upd_info_o      (upd_info),
+      .info_we_o       (info_we),
+      .info_idx_o      (info_idx),
+      .info_rec_o      (info_rec),
+      .info_o          (info_new),
+      .late_we_o       (late_we),
+      .late_idx_o      (late_idx),
+      .late_target_o   (late_target),
+      .squash_o        (squash),
+      .squash_ptr_o    (squash_ptr),
+      .cut_o           (cut),
+      .ckpt_re_o       (repair_ckpt_re),
+      .ckpt_raddr_o    (repair_ckpt_raddr),
+      .ckpt_rdata_i    (ckpt_rdata),
+      .busy_o          (repair_busy),
+      .restart_o       (restart_o),
+      .flush_req_o     (flush_req_o),
+      .mispredict_o    (repair_mispredict),
+      .correction_o    (repair_correction),
+      .redirect_o      (repair_redirect)
+  );
+
+  // Commit reader
+  mbp_ftq_reader u_reader (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .blocks_i      (block_q),
+      .info_i        (info_q),
+      .commit_ptr_i  (commit_ptr_q),
+      .stall_i       (repair_busy),
+      .train_ptr_o   (train_ptr),
+      .re_o          (reader_re),
+      .raddr_o       (reader_raddr),
+      .meta_i        (meta_rdata),
+      .ckpt_i        (ckpt_rdata),
+      .ckpt_taken_i  (repair_ckpt_re),
+      .commit_valid_o(commit_valid_o),
+      .commit_o      (commit_o),
+      .commit_ready_i(commit_ready_i)
+  );
+
+  assign commit_pending_o = train_ptr != commit_ptr_q;
+
+  // Metadata and checkpoint arrays, repair first on the checkpoint read port
+  assign ckpt_re = repair_ckpt_re || reader_re;
+  assign ckpt_raddr = repair_ckpt_re ? repair_ckpt_raddr : reader_raddr;
+
+  mbp_ram_1r1w #(
+      .Depth(FtqDepth),
+      .Width($bits(ftq_meta_t))
+  ) u_meta_ram (
+      .clk_i  (clk_i),
+      .re_i   (reader_re),
+      .raddr_i(reader_raddr),
+      .rdata_o(meta_rdata),
+      .we_i   (enq_fire),
+      .waddr_i(enq_ptr_q[FtqIdxWidth-1:0]),
+      .wdata_i(enq_i.meta)
+  );
+
+  mbp_ram_1r1w #(
+      .Depth(FtqDepth),
+      .Width($bits(ckpt_t))
+  ) u_ckpt_ram (
+      .clk_i  (clk_i),
+      .re_i   (ckpt_re),
+      .raddr_i(ckpt_raddr),
+      .rdata_o(ckpt_rdata),
+      .we_i   (enq_fire),
+      .waddr_i(enq_ptr_q[FtqIdxWidth-1:0]),
+      .wdata_i(enq_i.ckpt)
+  );
+
+  // Register the events
+  always_comb begin
+    events_d = '0;
+    events_d.fetch_sent = fetch_fire;
+    events_d.mispredict = repair_mispredict;
+    events_d.correction = repair_correction;
+    events_d.be_redirect = repair_redirect;
+    events_d.block_commit = commit_valid_o && commit_ready_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) events_q <= '0;
+    else events_q <= events_d;
+  end
+
+  assign events_o = events_q;
+
+  // Checks
+  ftq_ptr_t commit_span;
+  ftq_ptr_t fetch_span;
+  ftq_ptr_t enq_span;
+  ftq_ptr_t live_span;
+  assign commit_span = commit_ptr_q - train_ptr;
+  assign fetch_span = fetch_ptr_q - train_ptr;
+  assign enq_span = enq_ptr_q - train_ptr;
+  assign live_span = fetch_ptr_q - commit_ptr_q;
+
+  `MBP_ASSERT(
+      PointerOrder_A,
+      commit_span <= fetch_span && fetch_span <= enq_span && enq_span <= ftq_ptr_t'(FtqDepth),
+      clk_i, rst_ni)
+  `MBP_ASSERT(Occupancy_A, used <= ftq_ptr_t'(FtqDepth), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(EnqueueFull_A, enq_fire && full, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(FetchDead_A, fetch_fire && fetch_ptr_q == enq_ptr_q, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(RetireAfterRedirect_A, cut && retire_any, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(EnqReadyKnown_A, enq_ready_o, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(FetchValidKnown_A, fetch_valid_o, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(FetchKnown_A, fetch_valid_o ? fetch_o : '0, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(CommitPendingKnown_A, commit_pending_o, clk_i, rst_ni)
+
+  // Every retire lane names a fetched, uncommitted entry, in queue order
+  for (genvar lane = 0; lane < RetireWidth; lane++) begin : g_retire_check
+    ftq_idx_t expected;
+    ftq_idx_t distance;
+    assign expected = commit_ptr_q[FtqIdxWidth-1:0] + ftq_idx_t'(retire_before[lane]);
+    assign distance = retire_i[lane].ftq_idx - commit_ptr_q[FtqIdxWidth-1:0];
+
+    `MBP_ASSERT(RetireLive_A, retire_i[lane].valid |-> ftq_ptr_t'(distance) < live_span, clk_i,
+                rst_ni)
+    `MBP_ASSERT(RetireOrder_A, retire_i[lane].valid |-> retire_i[lane].ftq_idx == expected, clk_i,
+                rst_ni)
+  end
+
+endmodule
