@@ -58,3 +58,16 @@ fetch_gen_unit_random_FILES := dv/unit/fetch_gen/tb.f
 fetch_gen_unit_random_SEED := 2
 fetch_gen_unit_random_ARGS := +blocks=20000
 fetch_gen_unit_random_RANDOM_START := mbp_fetch_gen
+
+TESTS += ftq_unit
+ftq_unit_TOP := tb_ftq
+ftq_unit_FILES := dv/unit/ftq/tb.f
+ftq_unit_SEED := 1
+ftq_unit_ARGS := +cycles=20000
+
+TESTS += ftq_unit_random
+ftq_unit_random_TOP := tb_ftq
+ftq_unit_random_FILES := dv/unit/ftq/tb.f
+ftq_unit_random_SEED := 5
+ftq_unit_random_ARGS := +cycles=20000
+ftq_unit_random_RANDOM_START := mbp_ftq

@@ -13,6 +13,8 @@ rtl/mbp_fetch_gen.sv
 rtl/mbp_btb.sv
 rtl/mbp_tage_table.sv
 rtl/mbp_tage.sv
+rtl/mbp_ftq_repair.sv
+rtl/mbp_ftq_reader.sv
 rtl/mbp_ftq.sv
 rtl/mbp_train.sv
 rtl/mbp_top.sv
