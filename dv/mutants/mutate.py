@@ -98,7 +98,7 @@ def swap_next_and_registered(text):
 
 def tie_valid_low(text):
     match = re.match(r"^(\s*(assign\s+)?[\w.\[\]]*valid\w*(\[[^]]*\])*\s*(<=|=)\s*)(.*);", text)
-    if not match:
+    if not match or re.fullmatch(r"\s*('0|\d*'[bdh]0+|0)\s*", match.group(5)):
         return None
     return match.group(1) + "1'b0;"
 
