@@ -233,7 +233,12 @@ module mbp_ftq
       end else begin
         for (int lane = 0; lane < ResolveWidth; lane++) begin
           if (info_we[lane] && info_idx[lane] == ftq_idx_t'(entry)) begin
-            info_q[entry][info_rec[lane]] <= info_new[lane];
+            // Keep the mispredict flag of an earlier repair at this record
+            info_q[entry][info_rec[lane]] <= '{
+                resolved: info_new[lane].resolved,
+                mispredict: info_new[lane].mispredict | info_q[entry][info_rec[lane]].mispredict,
+                latency: info_new[lane].latency
+            };
           end
         end
         if (late_we && late_idx == ftq_idx_t'(entry)) begin

@@ -307,6 +307,7 @@ module mbp_ftq_repair
         // Keep the false slot, so training can invalidate its BTB entry
         shape_rec[c][exit_rec].false_hit = 1'b1;
         shape_info_we[c][exit_rec] = 1'b1;
+        shape_info[c][exit_rec].mispredict = 1'b1;
         shape_end[c] = next_region ? LastOffset : restart_offset - offset_t'(1);
         shape_straddle[c] = next_region && restart_offset != '0;
         shape_kind[c] = ExitFall;
@@ -329,8 +330,10 @@ module mbp_ftq_repair
               mispredict: 1'b1,
               latency: lane_latency_q[c]
           };
-        end else if (!(|match)) begin
+        end else begin
+          // A correction marks its record and clears any resolve seen before it
           shape_info_we[c][exit_rec] = 1'b1;
+          shape_info[c][exit_rec].mispredict = 1'b1;
         end
         shape_end[c] = (cand_rvc[c] || cand_offset[c] == LastOffset) ? cand_offset[c]
                                                                       : cand_offset[c] + offset_t'(1);

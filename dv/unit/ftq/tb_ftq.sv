@@ -490,7 +490,7 @@ module tb_ftq;
     if (req.false_hit) begin
       k = find_record(e.block, req.offset, 0, NumSlots - 1);
       e.block.rec[k].false_hit = 1'b1;
-      e.info[k] = '0;
+      e.info[k] = '{resolved: 1'b0, mispredict: 1'b1, latency: '0};
       e.block.exit_kind = ExitFall;
       e.block.exit_rec = RecNone;
       if (region_of(req.target) != region_of(e.block.start_pc)) begin
@@ -507,7 +507,6 @@ module tb_ftq;
       if (k < 0) begin
         k = 2;
         e.block.rec[k] = '0;
-        if (!req.from_resolve) e.info[k] = '0;
       end else if (k == 2) begin
         e.block.rec[k].pred_taken = 1'b0;
         e.block.rec[k].btb_hit = 1'b0;
@@ -518,8 +517,8 @@ module tb_ftq;
       e.block.rec[k].offset = req.offset;
       e.block.rec[k].btype = req.btype;
       e.block.rec[k].rvc = req.rvc;
-      if (req.from_resolve)
-        e.info[k] = '{resolved: 1'b1, mispredict: 1'b1, latency: req.latency};
+      if (req.from_resolve) e.info[k] = '{resolved: 1'b1, mispredict: 1'b1, latency: req.latency};
+      else e.info[k] = '{resolved: 1'b0, mispredict: 1'b1, latency: '0};
       e.block.exit_rec   = exit_rec_e'(k);
       e.block.straddle   = !req.rvc && req.offset == LastOffset;
       e.block.end_offset = (req.rvc || req.offset == LastOffset) ? req.offset : req.offset + 1;
@@ -626,7 +625,8 @@ module tb_ftq;
       if (info_ok[lane]) begin
         entry[lanes[lane].ftq_idx].info[info_rec[lane]] = '{
             resolved: 1'b1,
-            mispredict: lanes[lane].mispredict,
+            mispredict: lanes[lane].mispredict
+                | entry[lanes[lane].ftq_idx].info[info_rec[lane]].mispredict,
             latency: latency_of(lanes[lane].ftq_idx)
         };
         n_info++;
