@@ -1,0 +1,121 @@
+Maracay-BPU verification
+========================
+
+Reference model
+---------------
+
+The transaction-level reference model (``dv/model/mbp_model_pkg.sv``) is
+written from the interface and microarchitecture guides alone. It keeps its
+own copy of every table of the built units: micro-BTB, main BTB with valid
+bits and usefulness, bimodal table, the eight tagged tables with usefulness,
+the use-alternate counter and the aging counter. The speculative history is a
+plain bit queue, newest bit first, with the path history beside it. Every
+folded register is computed from its definition, the XOR of ``h[i] << (i mod
+W)`` over the table's history length, and never updated incrementally. The
+model also keeps the return stack, a copy of the FTQ with the repair rules,
+and the training rules for each committed block.
+
+The checker module ``mbp_model_check`` is bound into ``mbp_top`` by
+``dv/model/mbp_model_bind.sv``. Its ports carry the names of the top-level
+ports and internal nets, so any testbench that instantiates ``mbp_top`` and
+compiles the bind file gets the checks. The testbench calls
+``u_model_check.finish()`` at the end of a test. It runs the end-of-test check
+and returns the number of errors.
+
+Synchronization
+~~~~~~~~~~~~~~~
+
+The model follows the unit at the two points given in the interface guide
+(*Reference model synchronization*).
+
+At each lookup issue (``lookup.valid`` with no bank steal) the model reads
+its own BTB set, bimodal row, the eight tagged rows at the sets given by the
+lookup's history, their usefulness and the use-alternate counter. The
+snapshot is taken before the writes of the same cycle. When the block is
+written into the FTQ (``ftq_enq``), the model forms its final shape from that
+snapshot and compares it with the written block. A remainder block is formed
+from the snapshot of the block before it.
+
+At each table write the model finds the committed block that caused it and
+applies its own update to its copy of the row. Operations on one row are
+kept in commit order. A write must equal the model's row after some prefix
+of the pending operations, because the arbiter can merge several operations
+into one read-modify-write and can skip an operation that changes nothing.
+At the end of the test every operation still pending must leave its row
+unchanged, or be covered by a ``train_drop`` event.
+
+Checks
+~~~~~~
+
+Each group can be switched off with ``+model_off_<name>`` and on with
+``+model_on_<name>``. The checker prints the enabled and disabled groups at
+the start of every run. More than 50 errors stop the simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Compares
+   * - ``enq``
+     - Every FTQ write: start PC, context, end offset, straddle, exit, target,
+       the three records and the TAGE metadata of each conditional slot,
+       and the return-stack checkpoint.
+   * - ``hist``
+     - The history checkpoint of every FTQ write against the model's queue,
+       and the checkpoint of every committed block against the footprints of
+       the committed path. After a restart this is the committed path plus
+       the corrected exit.
+   * - ``fetch``
+     - Every fetch-target transfer against the model's FTQ entry, in FTQ
+       order. A transfer up to two cycles after a repair of the same entry
+       may still carry the old shape.
+   * - ``ubtb``
+     - The history and return-stack update at lookup issue against the
+       model's micro-BTB prediction.
+   * - ``restart``
+     - Every restart (PC, context, checkpoint, exit, return-stack action)
+       against the model's repair of the winning request, within three
+       cycles of the request.
+   * - ``commit``
+     - The block, metadata, checkpoint and mispredict flags handed to
+       training, and commit order.
+   * - ``btb``, ``bim``, ``tag``, ``tag_useful``
+     - Every write to the BTB set, BTB usefulness, bimodal row, tagged row
+       and tagged usefulness, bit for bit. Invalid BTB ways are not
+       compared.
+   * - ``use_alt``, ``age``
+     - Each use-alternate update and aging pulse against the expected
+       sequence.
+   * - ``end``
+     - Pending training, use-alternate updates and aging pulses at the end
+       of the test.
+   * - ``conf``, ``vpc``, ``merge``
+     - Disabled, see below.
+
+The model does not compare the predicted-direction bit of a record after a
+repair, the resolve latency or the resolved flag, because the specification
+does not fix their value after a repair or the exact cycle count.
+
+Disabled checks
+~~~~~~~~~~~~~~~
+
+The confidence-cost unit, the VPC unit and the merge-point units are not
+built yet, so the ``conf``, ``vpc`` and ``merge`` groups start disabled. The
+model already holds their rules: the JRS and latency-table indexes and
+updates, the confidence level and six-bucket decision, the virtual region and
+bank of each virtual slot with its decision cycle, the merge-point insert
+rule and the update-list outcome. The metadata fields ``conf``, ``mp`` and
+``vpc`` are not compared while their groups are disabled, and an indirect
+exit takes the BTB target. The ``merge`` group, when enabled, only checks
+that no hint is sent.
+
+Self-test
+~~~~~~~~~
+
+``tb_model`` drives ``mbp_top`` through its ports with a small program of
+32-bit instructions: reset, a few sequential blocks, a loop of two direct
+jumps that the unit learns from predecode corrections, a conditional that
+mispredicts on the last trip, and a back-end redirect in mid-block. It ends
+with ``PASS`` when the model reports no error and the last trips of the loop
+needed no repair other than the exit. Run it with ``make test
+SELECT=model_selftest``.

@@ -1,0 +1,174 @@
+// Reference model checker
+
+module mbp_model_check
+  import mbp_pkg::*;
+  import mbp_model_pkg::*;
+#(
+    parameter int unsigned MaxErrors = 50
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input pc_t  reset_pc_i,
+
+    // Ports
+    input logic                           fetch_valid_o,
+    input logic                           fetch_ready_i,
+    input fetch_target_t                  fetch_o,
+    input mp_hint_t      [    NumSlots-1:0] hint_o,
+    input predecode_t                     predecode_i,
+    input resolve_t      [ResolveWidth-1:0] resolve_i,
+    input retire_t       [ RetireWidth-1:0] retire_i,
+    input be_redirect_t                   be_redirect_i,
+    input events_t                        events_o,
+
+    // Control
+    input cfg_t cfg,
+    input logic init_busy,
+    input logic context_flush,
+
+    // Prediction pipeline
+    input lookup_req_t   lookup,
+    input bank_steal_t   steal,
+    input hist_upd_t     hist_upd,
+    input hist_restore_t hist_restore,
+    input ras_upd_t      ras_upd,
+    input ftq_enq_t      ftq_enq,
+    input logic          ftq_enq_ready,
+    input restart_t      restart,
+
+    // Training
+    input logic                                 commit_valid,
+    input ftq_commit_t                          commit,
+    input logic                                 commit_ready,
+    input btb_wr_t                              btb_train_wr,
+    input btb_useful_wr_t                       btb_useful_wr,
+    input bim_wr_t                              bim_train_wr,
+    input tage_wr_t        [NumTagged-1:0]      tag_train_wr,
+    input tage_useful_wr_t [NumTagged-1:0]      tag_useful_wr,
+    input use_alt_upd_t                         use_alt_upd,
+    input logic                                 tage_age
+);
+
+  mbp_model model;
+  bit       walking;
+  bit       finished;
+
+  // Select check groups
+  initial begin
+    string on_list;
+    string off_list;
+    model    = new();
+    walking  = 1'b1;
+    finished = 1'b0;
+    model.verbose = $test$plusargs("model_verbose");
+    on_list  = "";
+    off_list = "";
+    for (int i = 0; i < NumChecks; i++) begin
+      string name;
+      name = check_name(check_e'(i));
+      if ($test$plusargs({"model_off_", name})) model.enabled[i] = 1'b0;
+      if ($test$plusargs({"model_on_", name})) model.enabled[i] = 1'b1;
+      if (model.enabled[i]) on_list = {on_list, " ", name};
+      else off_list = {off_list, " ", name};
+    end
+    $display("model: checks enabled:%s", on_list);
+    $display("model: checks disabled:%s", (off_list == "") ? " none" : off_list);
+  end
+
+  // Follow the unit once per cycle
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model.reset();
+      walking <= 1'b1;
+    end else begin
+      model_snap snap;
+      model.cycle++;
+      model.cfg = cfg;
+      snap      = null;
+
+      if (init_busy) begin
+        model.on_requests(resolve_i, predecode_i, be_redirect_i, 1'b1);
+      end else begin
+        if (walking) begin
+          model.walk_done(reset_pc_i);
+          walking <= 1'b0;
+        end
+
+        // Ports first, so requests of this cycle squash this cycle's writes
+        if (fetch_valid_o && fetch_ready_i) model.on_fetch(fetch_o);
+        model.on_retire(retire_i);
+        model.on_requests(resolve_i, predecode_i, be_redirect_i, 1'b0);
+
+        // Lookup issue, FTQ write and restart
+        if (lookup.valid && !(steal.valid && steal.bank == lookup.bank))
+          snap = model.on_lookup(lookup, hist_upd, ras_upd, hist_restore.valid || restart.valid);
+        if (ftq_enq.valid && ftq_enq_ready) model.on_enq(ftq_enq);
+        if (restart.valid) model.on_restart(restart);
+        if (snap != null) model.keep_lookup(snap);
+
+        // Unknown control bits hide transfers from the model, reported once each
+        unknown_once(0, ChkEnq, $isunknown({lookup.valid, ftq_enq.valid, ftq_enq_ready}),
+                     "lookup or FTQ write valid");
+        unknown_once(1, ChkRestart, $isunknown(restart.valid), "restart valid");
+        unknown_once(2, ChkCommit, $isunknown({commit_valid, commit_ready}), "commit handshake");
+        unknown_once(3, ChkBtb, $isunknown(btb_train_wr.valid), "BTB write valid");
+        unknown_once(4, ChkBtb, $isunknown(btb_useful_wr.valid), "BTB usefulness write valid");
+        unknown_once(5, ChkBim, $isunknown(bim_train_wr.valid), "bimodal write valid");
+        for (int t = 0; t < NumTagged; t++) begin
+          unknown_once(6, ChkTag, $isunknown(tag_train_wr[t].valid), "tagged write valid");
+          unknown_once(7, ChkTagUseful, $isunknown(tag_useful_wr[t].valid),
+                       "tagged usefulness write valid");
+        end
+        unknown_once(8, ChkUseAlt, $isunknown({use_alt_upd.valid, tage_age}),
+                     "use-alternate or aging pulse");
+
+        // Commit and table writes
+        if (commit_valid && commit_ready) model.on_commit(commit);
+        if (btb_train_wr.valid) model.on_btb_write(btb_train_wr);
+        if (btb_useful_wr.valid) model.on_btb_useful(btb_useful_wr);
+        if (bim_train_wr.valid) model.on_bim_write(bim_train_wr);
+        for (int t = 0; t < NumTagged; t++) begin
+          if (tag_useful_wr[t].valid) model.on_tag_useful(t, tag_useful_wr[t]);
+        end
+        for (int t = 0; t < NumTagged; t++) begin
+          if (tag_train_wr[t].valid) model.on_tag_write(t, tag_train_wr[t]);
+        end
+        if (use_alt_upd.valid) model.on_use_alt(use_alt_upd.inc);
+        if (tage_age) model.on_age();
+        if (events_o.train_drop) model.drop_credit++;
+        if (context_flush) model.context_flush();
+
+        // Hints stay off until the merge-point units exist
+        for (int s = 0; s < NumSlots; s++) begin
+          if (hint_o[s].valid) model.report(ChkMerge, $sformatf("hint on slot %0d", s));
+        end
+      end
+
+      if (model.error_total >= MaxErrors) begin
+        model.summary();
+        $fatal(1, "model: stopped after %0d errors", model.error_total);
+      end
+    end
+  end
+
+  bit unknown_seen[9];
+
+  function automatic void unknown_once(int index, check_e group, bit unknown, string what);
+    if (!unknown || unknown_seen[index]) return;
+    unknown_seen[index] = 1'b1;
+    model.report(group, $sformatf("%s is unknown (reported once)", what));
+  endfunction
+
+  // End-of-test check, called by the testbench
+  function automatic int unsigned finish();
+    model.final_check();
+    model.summary();
+    finished = 1'b1;
+    return model.error_total;
+  endfunction
+
+  final begin
+    if (!finished) model.summary();
+  end
+
+endmodule

@@ -1,0 +1,2082 @@
+// Maracay-BPU reference model
+
+package mbp_model_pkg;
+
+  import mbp_pkg::*;
+
+  // Check groups
+  typedef enum int unsigned {
+    ChkEnq,
+    ChkFetch,
+    ChkUbtb,
+    ChkRestart,
+    ChkHist,
+    ChkCommit,
+    ChkBtb,
+    ChkBim,
+    ChkTag,
+    ChkTagUseful,
+    ChkUseAlt,
+    ChkAge,
+    ChkEnd,
+    ChkConf,
+    ChkVpc,
+    ChkMerge
+  } check_e;
+
+  localparam int unsigned NumChecks = 16;
+
+  function automatic string check_name(check_e group);
+    case (group)
+      ChkEnq:       return "enq";
+      ChkFetch:     return "fetch";
+      ChkUbtb:      return "ubtb";
+      ChkRestart:   return "restart";
+      ChkHist:      return "hist";
+      ChkCommit:    return "commit";
+      ChkBtb:       return "btb";
+      ChkBim:       return "bim";
+      ChkTag:       return "tag";
+      ChkTagUseful: return "tag_useful";
+      ChkUseAlt:    return "use_alt";
+      ChkAge:       return "age";
+      ChkEnd:       return "end";
+      ChkConf:      return "conf";
+      ChkVpc:       return "vpc";
+      default:      return "merge";
+    endcase
+  endfunction
+
+  // Groups whose units are not built start disabled
+  function automatic bit check_default(check_e group);
+    return !(group inside {ChkConf, ChkVpc, ChkMerge});
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Geometry and hashes
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned hist_len(int unsigned t);
+    return 5 << t;
+  endfunction
+
+  function automatic int unsigned tag_width(int unsigned t);
+    return 8 + (t + 1) / 2;
+  endfunction
+
+  function automatic region_t pc_region(pc_t pc);
+    return pc[PcWidth-1:OffsetWidth];
+  endfunction
+
+  function automatic offset_t pc_offset(pc_t pc);
+    return pc[OffsetWidth-1:0];
+  endfunction
+
+  function automatic pc_t make_pc(region_t region, offset_t offset);
+    return {region, offset};
+  endfunction
+
+  function automatic bank_t model_bank(region_t r, logic vparity);
+    bank_t bank;
+    bank = r[1:0] ^ r[3:2] ^ r[5:4];
+    bank[0] = bank[0] ^ vparity;
+    return bank;
+  endfunction
+
+  function automatic logic [BtbSetWidth-1:0] model_btb_set(region_t r);
+    return r[9:2];
+  endfunction
+
+  function automatic logic [BtbTagWidth-1:0] model_btb_tag(region_t r);
+    logic [BtbTagWidth-1:0] upper;
+    upper = '0;
+    upper[12:0] = r[42:30];
+    return r[29:10] ^ upper;
+  endfunction
+
+  function automatic logic [BimRowWidth-1:0] model_bim_row(region_t r);
+    return r[8:2];
+  endfunction
+
+  function automatic logic [1:0] model_footprint(pc_t b, pc_t t);
+    return b[1:0] ^ b[3:2] ^ b[5:4] ^ t[2:1] ^ t[4:3];
+  endfunction
+
+  // Newest min(L, 16) path bits, bit i at position i mod 7
+  function automatic logic [TageSetWidth-1:0] model_path_fold(logic [PathWidth-1:0] path,
+                                                              int unsigned t);
+    logic [TageSetWidth-1:0] folded;
+    int unsigned             count;
+    folded = '0;
+    count  = (hist_len(t) < PathWidth) ? hist_len(t) : PathWidth;
+    for (int unsigned i = 0; i < count; i++) folded[i%TageSetWidth] ^= path[i];
+    return folded;
+  endfunction
+
+  function automatic logic [TageSetWidth-1:0] model_tage_set(region_t r, hist_ckpt_t h,
+                                                             int unsigned t);
+    return r[8:2] ^ r[15:9] ^ r[22:16] ^ h.fold_idx[t] ^ model_path_fold(h.path, t);
+  endfunction
+
+  function automatic logic [TageTagMaxWidth-1:0] model_tage_tag(region_t r, hist_ckpt_t h,
+                                                                offset_t o, int unsigned t);
+    logic [TageTagMaxWidth-1:0] sum;
+    logic [TageTagMaxWidth-1:0] shifted;
+    logic [TageTagMaxWidth-1:0] mask;
+    shifted = {h.fold_tag1[t], 1'b0};
+    sum     = r[21:10] ^ h.fold_tag0[t] ^ shifted ^ TageTagMaxWidth'(o);
+    mask    = '0;
+    for (int unsigned i = 0; i < tag_width(t); i++) mask[i] = 1'b1;
+    return sum & mask;
+  endfunction
+
+  // Link address in halfwords: 2 or 4 bytes past the branch
+  function automatic pc_t model_link(pc_t pc, logic rvc);
+    return rvc ? pc + pc_t'(1) : pc + pc_t'(2);
+  endfunction
+
+  function automatic ras_op_e model_ras_op(br_type_e btype);
+    case (btype)
+      BrCall, BrICall: return RasPush;
+      BrRet:           return RasPop;
+      BrCoret:         return RasPopPush;
+      default:         return RasNone;
+    endcase
+  endfunction
+
+  function automatic region_t model_vpc_region(region_t r, int unsigned k);
+    logic [RegionWidth-7:0] salt;
+    logic [RegionWidth-7:0] constant;
+    constant = 37'h0_9e37_79b9;
+    salt     = (RegionWidth - 6)'(k) * constant;
+    return r ^ {salt, 6'd0};
+  endfunction
+
+  function automatic logic [JrsIdxWidth-1:0] model_jrs_idx(pc_t pc, hist_ckpt_t h);
+    logic [JrsIdxWidth-1:0] fold;
+    fold = '0;
+    fold[TageSetWidth-1:0] = h.fold_idx[3];
+    return pc[9:0] ^ pc[19:10] ^ fold;
+  endfunction
+
+  function automatic logic [BltIdxWidth-1:0] model_blt_idx(pc_t pc);
+    return pc[7:0] ^ pc[15:8];
+  endfunction
+
+  function automatic logic [MptSetWidth-1:0] model_mpt_set(pc_t pc);
+    return pc[4:0] ^ pc[9:5];
+  endfunction
+
+  function automatic logic [MptTagWidth-1:0] model_mpt_tag(pc_t pc);
+    return pc[21:10] ^ pc[33:22];
+  endfunction
+
+  function automatic logic [BimCtrWidth-1:0] bim_step(logic [BimCtrWidth-1:0] ctr, logic taken);
+    if (taken) return (ctr == 2'd3) ? ctr : ctr + 2'd1;
+    return (ctr == 2'd0) ? ctr : ctr - 2'd1;
+  endfunction
+
+  function automatic logic [TageCtrWidth-1:0] tag_step(logic [TageCtrWidth-1:0] ctr,
+                                                       logic taken);
+    if (taken) return (ctr == 3'd7) ? ctr : ctr + 3'd1;
+    return (ctr == 3'd0) ? ctr : ctr - 3'd1;
+  endfunction
+
+  function automatic logic [1:0] useful_step(logic [1:0] value, logic up);
+    if (up) return (value == 2'd3) ? value : value + 2'd1;
+    return (value == 2'd0) ? value : value - 2'd1;
+  endfunction
+
+  // Block end for an exit at offset o (32-bit at 15 straddles)
+  function automatic void exit_end(offset_t o, logic rvc, output offset_t end_offset,
+                                   output logic straddle);
+    straddle   = 1'b0;
+    end_offset = o;
+    if (!rvc) begin
+      if (o == 4'd15) straddle = 1'b1;
+      else end_offset = o + 4'd1;
+    end
+  endfunction
+
+  function automatic string hex(logic [511:0] value);
+    return $sformatf("%0h", value);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Speculative history as a bit row_ops, newest first
+  // ---------------------------------------------------------------------------
+
+  class model_hist;
+    localparam int unsigned Keep = 2 * GhistBits;
+
+    bit                   bits  [$];
+    longint unsigned      count;
+    logic [PathWidth-1:0] path;
+    local hist_ckpt_t     cached;
+    local bit             cached_ok;
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      bits.delete();
+      count     = 0;
+      path      = '0;
+      cached_ok = 1'b0;
+    endfunction
+
+    function void push(bit value);
+      bits.push_front(value);
+      count++;
+      if (bits.size() > Keep) void'(bits.pop_back());
+      cached_ok = 1'b0;
+    endfunction
+
+    function void apply_exit(pc_t br_pc, pc_t target);
+      logic [1:0] fp;
+      fp = model_footprint(br_pc, target);
+      push(fp[1]);
+      push(fp[0]);
+      path      = {path[PathWidth-2:0], br_pc[1]};
+      cached_ok = 1'b0;
+    endfunction
+
+    // Returns 0 when the checkpoint lies outside the kept bits
+    function bit restore(longint unsigned to_count, logic [PathWidth-1:0] to_path);
+      if (to_count > count || count - to_count >= bits.size() + 1) return 1'b0;
+      while (count > to_count) begin
+        void'(bits.pop_front());
+        count--;
+      end
+      path      = to_path;
+      cached_ok = 1'b0;
+      return 1'b1;
+    endfunction
+
+    function bit at(int unsigned i);
+      return (i < bits.size()) ? bits[i] : 1'b0;
+    endfunction
+
+    // Folds straight from F = XOR h[i] << (i mod W)
+    function hist_ckpt_t ckpt();
+      hist_ckpt_t c;
+      if (cached_ok) return cached;
+      c      = '0;
+      c.ptr  = GhistPtrWidth'(count);
+      c.path = path;
+      for (int unsigned t = 0; t < NumTagged; t++) begin
+        int unsigned length;
+        int unsigned width;
+        length = hist_len(t);
+        width  = tag_width(t);
+        if (length > bits.size()) length = bits.size();
+        for (int unsigned i = 0; i < length; i++) begin
+          if (bits[i]) begin
+            c.fold_idx[t][i%TageSetWidth] ^= 1'b1;
+            c.fold_tag0[t][i%width] ^= 1'b1;
+            c.fold_tag1[t][i%(width-1)] ^= 1'b1;
+          end
+        end
+      end
+      cached    = c;
+      cached_ok = 1'b1;
+      return c;
+    endfunction
+
+    function model_hist copy();
+      model_hist other;
+      other       = new();
+      other.bits  = bits;
+      other.count = count;
+      other.path  = path;
+      return other;
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Return stack
+  // ---------------------------------------------------------------------------
+
+  class model_ras;
+    pc_t                    entry[RasDepth];
+    logic [RasPtrWidth-1:0] tos;
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (entry[i]) entry[i] = '0;
+      tos = '0;
+    endfunction
+
+    function ras_ckpt_t ckpt();
+      ras_ckpt_t c;
+      c.tos = tos;
+      c.top = entry[tos];
+      return c;
+    endfunction
+
+    function void restore(ras_ckpt_t c);
+      tos        = c.tos;
+      entry[tos] = c.top;
+    endfunction
+
+    function void apply(ras_action_t act);
+      case (act.op)
+        RasPush: begin
+          tos        = tos + 1'b1;
+          entry[tos] = act.push_addr;
+        end
+        RasPop:     tos = tos - 1'b1;
+        RasPopPush: entry[tos] = act.push_addr;
+        default:    ;
+      endcase
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Lookup snapshot and predicted block
+  // ---------------------------------------------------------------------------
+
+  class model_snap;
+    longint unsigned  cycle;
+    lookup_req_t      req;
+    btb_set_t         btb;
+    bim_row_t         bim;
+    tage_row_t        tag_row   [NumTagged];
+    tage_useful_row_t useful_row[NumTagged];
+    logic [UseAltWidth-1:0] use_alt;
+    logic             ubtb_hit;
+    blk_shape_t       s1_shape;
+  endclass
+
+  typedef struct packed {
+    ftq_block_t                block;
+    tage_pred_t [NumSlots-1:0] tage;
+    blk_shape_t                shape;
+    logic                      remainder;
+    offset_t                   remainder_start;
+  } block_pred_t;
+
+  // Model FTQ entry
+  class model_entry;
+    longint unsigned   ptr;
+    longint unsigned   enq_cycle;
+    ftq_block_t        block;
+    ftq_block_t        block_sent;
+    tage_pred_t [NumSlots-1:0] tage;
+    hist_ckpt_t        hist;
+    longint unsigned   hist_count;
+    logic [PathWidth-1:0] hist_path;
+    ras_ckpt_t         ras;
+    ftq_resolve_info_t resolve[NumRecords];
+    longint unsigned   repair_cycle;
+    bit                repaired;
+    bit                sent;
+    bit                committed;
+  endclass
+
+  // Expected restart
+  class model_restart;
+    longint unsigned req_cycle;
+    restart_t        value;
+    bit              hist_after;   // hist already holds the exit (committed redirect)
+    hist_ckpt_t      hist_applied;
+    string           why;
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // Training operations
+  // ---------------------------------------------------------------------------
+
+  typedef enum int unsigned {
+    OpBim,
+    OpTagCtr,
+    OpTagAlloc,
+    OpUseful,
+    OpUsefulDecBoth,
+    OpBtbEntry,
+    OpBtbInval,
+    OpBtbUsefulInc,
+    OpBtbUsefulZero
+  } op_kind_e;
+
+  // RAM numbers for the pending lists
+  localparam int unsigned RamBim = 0;
+  localparam int unsigned RamTag = 1;  // 1 to 8
+  localparam int unsigned RamTagUseful = 9;  // 9 to 16
+  localparam int unsigned RamBtb = 17;
+  localparam int unsigned RamBtbUseful = 18;
+
+  typedef logic [383:0] row_bits_t;
+
+  class train_op;
+    op_kind_e        kind;
+    int unsigned     ram;
+    int unsigned     key;
+    longint unsigned block_ptr;
+    offset_t         offsets[$];
+    bit              takens [$];
+    logic [TageTagMaxWidth-1:0] tag;
+    logic            taken;
+    logic            up;
+    int unsigned     way;
+    btb_entry_t      entry;
+    logic            keep_target;
+
+    function string describe();
+      return $sformatf("%s ram %0d row %0h block %0d", kind.name(), ram, key, block_ptr);
+    endfunction
+  endclass
+
+  class op_queue;
+    train_op ops[$];
+  endclass
+
+  // ---------------------------------------------------------------------------
+  // The model
+  // ---------------------------------------------------------------------------
+
+  class mbp_model;
+    // Options
+    bit              enabled      [NumChecks];
+    int unsigned     errors       [NumChecks];
+    int unsigned     error_total;
+    bit              vpc_built;
+    bit              verbose;
+    longint unsigned cycle;
+
+    // Tables
+    btb_set_t         btb       [NumBanks][BtbSetsPerBank];
+    bim_row_t         bim       [NumBanks][BimRowsPerBank];
+    tage_row_t        tag       [NumTagged][NumBanks][TageSetsPerBank];
+    tage_useful_row_t useful    [NumTagged][NumBanks][TageSetsPerBank];
+    logic [UseAltWidth-1:0] use_alt;
+    logic [AgePeriodWidth-1:0] age_count;
+    bit               age_low_plane;
+    logic             ubtb_valid[UbtbEntries];
+    pc_t              ubtb_pc   [UbtbEntries];
+    blk_shape_t       ubtb_shape[UbtbEntries];
+    logic [UbtbIdxWidth-1:0] ubtb_rr;
+    logic [JrsCtrWidth-1:0]  jrs[JrsEntries];
+    logic [BltAvgWidth-1:0]  blt[BltEntries];
+
+    // Speculative state at the FTQ tail
+    model_hist spec_hist;
+    model_ras  spec_ras;
+    pc_t       next_pc;
+    asid_t     next_asid;
+    priv_t     next_priv;
+    bit        remainder_due;
+    model_snap remainder_snap;
+    offset_t   remainder_start;
+
+    // Committed path
+    model_hist commit_hist;
+
+    // FTQ
+    model_entry      ftq[FtqDepth];
+    longint unsigned enq_ptr;
+    longint unsigned fetch_ptr;
+    longint unsigned commit_ptr;
+    longint unsigned train_ptr;
+    bit              last_valid;
+    pc_t             last_pc;
+    ftq_idx_t        last_idx;
+    bit              last_was_end;
+
+    // Pipeline sync
+    model_snap       lookups[$];
+    model_restart    restarts[$];
+    bit              held_valid;
+    be_redirect_t    held;
+    bit              start_due;
+
+    // Training
+    op_queue         pending[longint];
+    bit              use_alt_due[$];
+    int unsigned     age_due;
+    int unsigned     drop_credit;
+    int unsigned     stat_blocks;
+    int unsigned     stat_commits;
+    int unsigned     stat_trained;
+    int unsigned     stat_writes;
+    int unsigned     stat_restarts;
+    int unsigned     stat_squashed_enq;
+
+    cfg_t            cfg;
+
+    function new();
+      foreach (enabled[i]) enabled[i] = check_default(check_e'(i));
+      foreach (errors[i]) errors[i] = 0;
+      error_total = 0;
+      vpc_built   = 1'b0;
+      verbose     = 1'b0;
+      cycle       = 0;
+      spec_hist   = new();
+      spec_ras    = new();
+      commit_hist = new();
+      foreach (ftq[i]) ftq[i] = null;
+      reset();
+    endfunction
+
+    function void report(check_e group, string text);
+      errors[group]++;
+      if (!enabled[group]) return;
+      error_total++;
+      $error("model %s: %s (cycle %0d)", check_name(group), text, cycle);
+    endfunction
+
+    function void note(string text);
+      if (verbose) $display("model: %s (cycle %0d)", text, cycle);
+    endfunction
+
+    // Reset and the initialization walk leave every table at zero
+    function void reset();
+      foreach (btb[b, s]) btb[b][s] = '0;
+      foreach (bim[b, r]) bim[b][r] = '0;
+      foreach (tag[t, b, s]) tag[t][b][s] = '0;
+      foreach (useful[t, b, s]) useful[t][b][s] = '0;
+      use_alt       = 4'd8;
+      age_count     = '0;
+      age_low_plane = 1'b0;
+      foreach (ubtb_valid[i]) begin
+        ubtb_valid[i] = 1'b0;
+        ubtb_pc[i]    = '0;
+        ubtb_shape[i] = '0;
+      end
+      ubtb_rr = '0;
+      foreach (jrs[i]) jrs[i] = '0;
+      foreach (blt[i]) blt[i] = '0;
+      spec_hist.clear();
+      spec_ras.clear();
+      commit_hist.clear();
+      remainder_due = 1'b0;
+      enq_ptr       = 0;
+      fetch_ptr     = 0;
+      commit_ptr    = 0;
+      train_ptr     = 0;
+      last_valid    = 1'b0;
+      last_was_end  = 1'b0;
+      lookups.delete();
+      restarts.delete();
+      held_valid  = 1'b0;
+      held        = '0;
+      start_due   = 1'b1;
+      pending.delete();
+      use_alt_due.delete();
+      age_due     = 0;
+      drop_credit = 0;
+    endfunction
+
+    // Clear BTB and micro-BTB valid bits and the return stack
+    function void context_flush();
+      longint unsigned open;
+      open = 0;
+      foreach (pending[key]) begin
+        if ((key >> 32) == RamBtb && pending[key].ops.size() != 0) open++;
+      end
+      if (open != 0) report(ChkBtb, $sformatf("context flush with %0d BTB rows still to train", open));
+      foreach (btb[b, s]) btb[b][s].valid = '0;
+      foreach (ubtb_valid[i]) ubtb_valid[i] = 1'b0;
+      spec_ras.clear();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Prediction
+    // -------------------------------------------------------------------------
+
+    function model_snap take_snapshot(lookup_req_t req);
+      model_snap snap;
+      bank_t     bank;
+      snap          = new();
+      snap.cycle    = cycle;
+      snap.req      = req;
+      bank          = model_bank(req.region, 1'b0);
+      snap.btb      = btb[bank][model_btb_set(req.region)];
+      snap.bim      = bim[bank][model_bim_row(req.region)];
+      for (int unsigned t = 0; t < NumTagged; t++) begin
+        logic [TageSetWidth-1:0] set;
+        set                = model_tage_set(req.region, req.hist, t);
+        snap.tag_row[t]    = tag[t][bank][set];
+        snap.useful_row[t] = useful[t][bank][set];
+      end
+      snap.use_alt  = use_alt;
+      snap.ubtb_hit = 1'b0;
+      snap.s1_shape = sequential_shape(req.region);
+      if (cfg.ubtb_en) begin
+        for (int unsigned i = 0; i < UbtbEntries; i++) begin
+          if (ubtb_valid[i] && ubtb_pc[i] == make_pc(req.region, req.start_offset)) begin
+            snap.ubtb_hit = 1'b1;
+            snap.s1_shape = ubtb_shape[i];
+          end
+        end
+      end
+      return snap;
+    endfunction
+
+    function blk_shape_t sequential_shape(region_t region);
+      blk_shape_t shape;
+      shape             = '0;
+      shape.end_offset  = 4'd15;
+      shape.exit_kind   = ExitFall;
+      shape.exit_offset = 4'd15;
+      shape.target      = make_pc(region + 1'b1, 4'd0);
+      return shape;
+    endfunction
+
+    function tage_pred_t tage_predict(model_snap snap, offset_t o);
+      tage_pred_t                 p;
+      logic [BimCtrWidth-1:0]     bim_ctr;
+      int                         provider;
+      int                         alternate;
+      int unsigned                provider_way;
+      logic [TageCtrWidth-1:0]    provider_ctr;
+      logic                       alt_taken;
+      bim_ctr            = snap.bim[o];
+      p                  = '0;
+      p.provider_taken   = bim_ctr[1];
+      p.alt_taken        = bim_ctr[1];
+      p.provider_ctr     = {1'b0, bim_ctr};
+      p.taken            = bim_ctr[1];
+      if (!cfg.tage_en) return p;
+      provider  = -1;
+      alternate = -1;
+      alt_taken = bim_ctr[1];
+      for (int t = NumTagged - 1; t >= 0; t--) begin
+        logic [TageTagMaxWidth-1:0] want;
+        int                         hit_way;
+        want    = model_tage_tag(snap.req.region, snap.req.hist, o, t);
+        hit_way = -1;
+        for (int w = TageWays - 1; w >= 0; w--) begin
+          if (snap.tag_row[t][w].tag == want) hit_way = w;
+        end
+        if (hit_way >= 0) begin
+          if (provider < 0) begin
+            provider     = t;
+            provider_way = hit_way;
+            provider_ctr = snap.tag_row[t][hit_way].ctr;
+          end else if (alternate < 0) begin
+            alternate = t;
+            alt_taken = snap.tag_row[t][hit_way].ctr[2];
+          end
+        end
+      end
+      if (provider < 0) return p;
+      p.provider       = ProviderWidth'(provider + 1);
+      p.alt            = (alternate < 0) ? '0 : ProviderWidth'(alternate + 1);
+      p.provider_taken = provider_ctr[2];
+      p.alt_taken      = alt_taken;
+      p.provider_ctr   = provider_ctr;
+      p.weak_new       = (provider_ctr == 3'd3 || provider_ctr == 3'd4) &&
+                         snap.useful_row[provider][provider_way] == 2'd0;
+      p.used_alt       = p.weak_new && snap.use_alt >= 4'd8;
+      p.taken          = p.used_alt ? p.alt_taken : p.provider_taken;
+      return p;
+    endfunction
+
+    // Block from a BTB set and bimodal row, final shape when use_tage is set
+    function block_pred_t form_block(model_snap snap, offset_t start, pc_t ras_top, bit use_tage);
+      block_pred_t r;
+      int unsigned hit_way[$];
+      int unsigned count;
+      int          exit_slot;
+      region_t     region;
+      logic [BtbTagWidth-1:0] want_tag;
+      region   = snap.req.region;
+      want_tag = model_btb_tag(region);
+      r        = '0;
+
+      // Collect and order the hits
+      for (int unsigned w = 0; w < BtbWays; w++) begin
+        btb_entry_t e;
+        e = snap.btb.way[w];
+        if (snap.btb.valid[w] && e.tag == want_tag && e.asid == snap.req.asid &&
+            e.priv == snap.req.priv && e.btype != BrVirt && e.offset >= start) begin
+          int unsigned pos;
+          pos = hit_way.size();
+          for (int unsigned i = 0; i < hit_way.size(); i++) begin
+            if (snap.btb.way[hit_way[i]].offset > e.offset) begin
+              pos = i;
+              break;
+            end
+          end
+          hit_way.insert(pos, w);
+        end
+      end
+      count = (hit_way.size() < NumSlots) ? hit_way.size() : NumSlots;
+
+      // Slot directions and the exit
+      exit_slot = -1;
+      for (int unsigned s = 0; s < count; s++) begin
+        btb_entry_t e;
+        logic       taken;
+        e           = snap.btb.way[hit_way[s]];
+        r.tage[s]   = tage_predict(snap, e.offset);
+        if (e.btype == BrCond) taken = use_tage ? r.tage[s].taken : snap.bim[e.offset][1];
+        else taken = 1'b1;
+        r.block.rec[s].valid      = 1'b1;
+        r.block.rec[s].offset     = e.offset;
+        r.block.rec[s].btype      = e.btype;
+        r.block.rec[s].rvc        = e.rvc;
+        r.block.rec[s].pred_taken = taken;
+        r.block.rec[s].btb_hit    = 1'b1;
+        r.block.rec[s].btb_way    = BtbWayWidth'(hit_way[s]);
+        if (taken && exit_slot < 0) exit_slot = s;
+      end
+
+      r.block.start_pc = make_pc(region, start);
+      r.block.asid     = snap.req.asid;
+      r.block.priv     = snap.req.priv;
+      if (exit_slot >= 0) begin
+        btb_entry_t e;
+        e = snap.btb.way[hit_way[exit_slot]];
+        if (exit_slot == 0) r.block.rec[1] = '0;
+        exit_end(e.offset, e.rvc, r.block.end_offset, r.block.straddle);
+        r.block.exit_kind = ExitTaken;
+        r.block.exit_rec  = exit_rec_e'(exit_slot);
+        if ((e.btype == BrRet || e.btype == BrCoret) && cfg.ras_en) r.block.target = ras_top;
+        else r.block.target = e.target;
+        r.shape.exit_branch = 1'b1;
+        r.shape.exit_offset = e.offset;
+        r.shape.exit_type   = e.btype;
+        r.shape.exit_rvc    = e.rvc;
+      end else if (hit_way.size() > NumSlots) begin
+        offset_t third;
+        third               = snap.btb.way[hit_way[NumSlots]].offset;
+        r.block.end_offset  = third - 4'd1;
+        r.block.exit_kind   = ExitFall;
+        r.block.exit_rec    = RecNone;
+        r.block.target      = make_pc(region, third);
+        r.remainder         = 1'b1;
+        r.remainder_start   = third;
+        r.shape.exit_offset = r.block.end_offset;
+      end else begin
+        r.block.end_offset  = 4'd15;
+        r.block.exit_kind   = ExitFall;
+        r.block.exit_rec    = RecNone;
+        r.block.target      = make_pc(region + 1'b1, 4'd0);
+        r.shape.exit_offset = 4'd15;
+      end
+      r.shape.end_offset = r.block.end_offset;
+      r.shape.straddle   = r.block.straddle;
+      r.shape.exit_kind  = r.block.exit_kind;
+      r.shape.target     = r.block.target;
+      return r;
+    endfunction
+
+    function bit shapes_equal(blk_shape_t a, blk_shape_t b);
+      blk_shape_t x;
+      blk_shape_t y;
+      x = a;
+      y = b;
+      // A return target comes from the return stack at s1, not the cached shape
+      if (x.exit_branch && y.exit_branch && x.exit_type == y.exit_type &&
+          (x.exit_type == BrRet || x.exit_type == BrCoret)) begin
+        x.target = '0;
+        y.target = '0;
+      end
+      return x == y;
+    endfunction
+
+    function ras_action_t exit_action(ftq_block_t blk);
+      ras_action_t act;
+      ftq_rec_t    rec;
+      act = '0;
+      if (blk.exit_kind != ExitTaken || blk.exit_rec == RecNone) return act;
+      rec           = blk.rec[blk.exit_rec];
+      act.op        = model_ras_op(rec.btype);
+      act.push_addr = model_link(make_pc(pc_region(blk.start_pc), rec.offset), rec.rvc);
+      return act;
+    endfunction
+
+    function hist_exit_t exit_hist(ftq_block_t blk);
+      hist_exit_t ex;
+      ex = '0;
+      if (blk.exit_kind != ExitTaken || blk.exit_rec == RecNone) return ex;
+      ex.taken  = 1'b1;
+      ex.br_pc  = make_pc(pc_region(blk.start_pc), blk.rec[blk.exit_rec].offset);
+      ex.target = blk.target;
+      return ex;
+    endfunction
+
+    // Update the micro-BTB copy when the final shape differs from s1's
+    function void ubtb_write(model_snap snap, blk_shape_t final_shape, pc_t start_pc);
+      int slot;
+      if (!cfg.ubtb_en) return;
+      if (snap.ubtb_hit && shapes_equal(snap.s1_shape, final_shape)) return;
+      slot = -1;
+      for (int i = 0; i < UbtbEntries; i++) begin
+        if (ubtb_valid[i] && ubtb_pc[i] == start_pc) slot = i;
+      end
+      if (slot < 0) begin
+        for (int i = UbtbEntries - 1; i >= 0; i--) if (!ubtb_valid[i]) slot = i;
+      end
+      if (slot < 0) begin
+        slot    = ubtb_rr;
+        ubtb_rr = ubtb_rr + 1'b1;
+      end
+      ubtb_valid[slot] = 1'b1;
+      ubtb_pc[slot]    = start_pc;
+      ubtb_shape[slot] = final_shape;
+    endfunction
+
+    // s1 prediction check against the history and return-stack updates
+    function void check_s1(model_snap snap, hist_upd_t hist_upd, ras_upd_t ras_upd);
+      blk_shape_t shape;
+      pc_t        br_pc;
+      shape = snap.s1_shape;
+      br_pc = make_pc(snap.req.region, shape.exit_offset);
+      if (shape.exit_kind == ExitTaken && shape.exit_branch) begin
+        bit return_exit;
+        return_exit = shape.exit_type == BrRet || shape.exit_type == BrCoret;
+        if (!hist_upd.valid || !hist_upd.exit.taken || hist_upd.exit.br_pc != br_pc ||
+            (!return_exit && hist_upd.exit.target != shape.target))
+          report(ChkUbtb, $sformatf("s1 of %h: expected history update taken %h->%h, seen valid %0b taken %0b %h->%h",
+                                    make_pc(snap.req.region, snap.req.start_offset), br_pc,
+                                    shape.target, hist_upd.valid, hist_upd.exit.taken,
+                                    hist_upd.exit.br_pc, hist_upd.exit.target));
+        if (model_ras_op(shape.exit_type) != RasNone &&
+            (!ras_upd.valid || ras_upd.act.op != model_ras_op(shape.exit_type)))
+          report(ChkUbtb, $sformatf("s1 of %h: expected return-stack %s, seen valid %0b op %s",
+                                    make_pc(snap.req.region, snap.req.start_offset),
+                                    model_ras_op(shape.exit_type).name(), ras_upd.valid,
+                                    ras_upd.act.op.name()));
+      end else if (hist_upd.valid && hist_upd.exit.taken) begin
+        report(ChkUbtb, $sformatf("s1 of %h: expected no taken exit, seen history update %h->%h",
+                                  make_pc(snap.req.region, snap.req.start_offset),
+                                  hist_upd.exit.br_pc, hist_upd.exit.target));
+      end
+    endfunction
+
+    // Sampled before this cycle's writes, kept after this cycle's restart
+    function model_snap on_lookup(lookup_req_t req, hist_upd_t hist_upd, ras_upd_t ras_upd,
+                                  bit restoring);
+      model_snap snap;
+      snap = take_snapshot(req);
+      if (!restoring) check_s1(snap, hist_upd, ras_upd);
+      return snap;
+    endfunction
+
+    function void keep_lookup(model_snap snap);
+      lookups.push_back(snap);
+      if (lookups.size() > 16) void'(lookups.pop_front());
+    endfunction
+
+    function model_snap find_lookup(pc_t start_pc, hist_ckpt_t hist, asid_t asid, priv_t priv);
+      for (int i = lookups.size() - 1; i >= 0; i--) begin
+        model_snap s;
+        s = lookups[i];
+        if (s.req.region == pc_region(start_pc) && s.req.start_offset == pc_offset(start_pc) &&
+            s.req.hist == hist && s.req.asid == asid && s.req.priv == priv) begin
+          return s;
+        end
+      end
+      return null;
+    endfunction
+
+    function void drop_lookups_upto(model_snap snap);
+      while (lookups.size() != 0) begin
+        model_snap s;
+        s = lookups.pop_front();
+        if (s == snap) break;
+      end
+    endfunction
+
+    // Sync point (a): a block written into the FTQ
+    function void on_enq(ftq_enq_t enq);
+      model_snap   snap;
+      block_pred_t pred;
+      hist_ckpt_t  want_hist;
+      ras_ckpt_t   want_ras;
+      pc_t         want_pc;
+      model_entry  entry;
+      offset_t     start;
+      bit          from_remainder;
+      int unsigned mismatches;
+      stat_blocks++;
+
+      // Blocks written while a repair is on its way are squashed by it
+      if (restarts.size() != 0) begin
+        stat_squashed_enq++;
+        snap = find_lookup(enq.block.start_pc, enq.ckpt.hist, enq.block.asid, enq.block.priv);
+        if (snap != null) begin
+          pred = form_block(snap, pc_offset(enq.block.start_pc), enq.ckpt.ras.top, 1'b1);
+          ubtb_write(snap, pred.shape, enq.block.start_pc);
+        end
+        return;
+      end
+
+      want_hist = spec_hist.ckpt();
+      want_ras  = spec_ras.ckpt();
+      want_pc   = remainder_due ? make_pc(remainder_snap.req.region, remainder_start) : next_pc;
+      if (enq.block.start_pc != want_pc)
+        report(ChkEnq, $sformatf("block %0d: expected start %h, seen %h", enq_ptr, want_pc,
+                                 enq.block.start_pc));
+      if (enq.block.asid != next_asid || enq.block.priv != next_priv)
+        report(ChkEnq, $sformatf("block %0d: expected context %h/%0d, seen %h/%0d", enq_ptr,
+                                 next_asid, next_priv, enq.block.asid, enq.block.priv));
+      if (enq.ckpt.hist != want_hist)
+        report(ChkHist, $sformatf("block %0d at %h: expected history %h, seen %h", enq_ptr,
+                                  enq.block.start_pc, want_hist, enq.ckpt.hist));
+      if (enq.ckpt.ras != want_ras)
+        report(ChkEnq, $sformatf("block %0d: expected return-stack checkpoint %h, seen %h",
+                                 enq_ptr, want_ras, enq.ckpt.ras));
+
+      // Shape from the lookup that issued this block, or the remainder's shared read
+      from_remainder = 1'b0;
+      snap = find_lookup(want_pc, want_hist, next_asid, next_priv);
+      if (remainder_due && (snap == null || snap.cycle <= remainder_snap.cycle)) begin
+        snap           = remainder_snap;
+        from_remainder = 1'b1;
+      end
+      if (snap == null)
+        snap = find_lookup(enq.block.start_pc, enq.ckpt.hist, enq.block.asid, enq.block.priv);
+      if (snap == null) begin
+        report(ChkEnq, $sformatf("block %0d at %h: no lookup was issued for it", enq_ptr,
+                                 enq.block.start_pc));
+        pred.block = enq.block;
+        pred.tage  = enq.meta.tage;
+        pred.remainder = 1'b0;
+      end else begin
+        if (!from_remainder) drop_lookups_upto(snap);
+        start = pc_offset(enq.block.start_pc);
+        pred  = form_block(snap, start, want_ras.top, 1'b1);
+        if (!from_remainder) ubtb_write(snap, pred.shape, enq.block.start_pc);
+        mismatches = errors[ChkEnq];
+        compare_block(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, enq.block, 1'b1);
+        compare_tage(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, pred.tage,
+                     enq.meta.tage);
+
+        // Follow the unit's block after a mismatch so one fault is reported once
+        if (errors[ChkEnq] != mismatches) begin
+          pred.block     = enq.block;
+          pred.tage      = enq.meta.tage;
+          pred.remainder = 1'b0;
+        end
+      end
+
+      // Record the entry
+      entry            = new();
+      entry.ptr        = enq_ptr;
+      entry.enq_cycle  = cycle;
+      entry.block      = pred.block;
+      entry.block_sent = pred.block;
+      entry.tage       = pred.tage;
+      entry.hist       = want_hist;
+      entry.hist_count = spec_hist.count;
+      entry.hist_path  = spec_hist.path;
+      entry.ras        = want_ras;
+      foreach (entry.resolve[i]) entry.resolve[i] = '0;
+      ftq[enq_ptr%FtqDepth] = entry;
+      enq_ptr++;
+
+      // Advance the speculative state
+      remainder_due = pred.remainder;
+      if (pred.remainder) begin
+        remainder_snap  = snap;
+        remainder_start = pred.remainder_start;
+      end
+      advance(pred.block);
+    endfunction
+
+    function void advance(ftq_block_t blk);
+      hist_exit_t ex;
+      ex = exit_hist(blk);
+      if (ex.taken) spec_hist.apply_exit(ex.br_pc, ex.target);
+      spec_ras.apply(exit_action(blk));
+      next_pc   = blk.target;
+      next_asid = blk.asid;
+      next_priv = blk.priv;
+    endfunction
+
+    function void compare_block(check_e group, string name, ftq_block_t want, ftq_block_t seen,
+                                bit with_prediction);
+      string diff;
+      diff = "";
+      if (want.start_pc != seen.start_pc)
+        diff = {diff, $sformatf(" start %h/%h", want.start_pc, seen.start_pc)};
+      if (want.end_offset != seen.end_offset)
+        diff = {diff, $sformatf(" end %0d/%0d", want.end_offset, seen.end_offset)};
+      if (want.straddle != seen.straddle)
+        diff = {diff, $sformatf(" straddle %0b/%0b", want.straddle, seen.straddle)};
+      if (want.exit_kind != seen.exit_kind)
+        diff = {diff, $sformatf(" exit %s/%s", want.exit_kind.name(), seen.exit_kind.name())};
+      if (want.exit_rec != seen.exit_rec)
+        diff = {diff, $sformatf(" exit_rec %s/%s", want.exit_rec.name(), seen.exit_rec.name())};
+      if (want.target != seen.target)
+        diff = {diff, $sformatf(" target %h/%h", want.target, seen.target)};
+      if (want.asid != seen.asid || want.priv != seen.priv)
+        diff = {diff, $sformatf(" context %h,%0d/%h,%0d", want.asid, want.priv, seen.asid,
+                                seen.priv)};
+      for (int unsigned i = 0; i < NumRecords; i++) begin
+        ftq_rec_t a;
+        ftq_rec_t b;
+        a = want.rec[i];
+        b = seen.rec[i];
+        if (a.valid != b.valid) begin
+          diff = {diff, $sformatf(" rec%0d.valid %0b/%0b", i, a.valid, b.valid)};
+        end else if (a.valid) begin
+          // A record added by a repair has no prediction to compare
+          if (!with_prediction || i == NumRecords - 1) begin
+            a.pred_taken = 1'b0;
+            b.pred_taken = 1'b0;
+          end
+          if (a != b) diff = {diff, $sformatf(" rec%0d %h/%h", i, a, b)};
+        end
+      end
+      if (diff != "") report(group, $sformatf("%s at %h: expected/seen%s", name, want.start_pc, diff));
+    endfunction
+
+    function void compare_tage(check_e group, string name, ftq_block_t blk,
+                               tage_pred_t [NumSlots-1:0] want, tage_pred_t [NumSlots-1:0] seen);
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        if (blk.rec[s].valid && blk.rec[s].btype == BrCond && want[s] != seen[s])
+          report(group, $sformatf("%s slot %0d: expected TAGE %h, seen %h", name, s, want[s],
+                                  seen[s]));
+      end
+    endfunction
+
+    // Fetch-target transfer
+    function void on_fetch(fetch_target_t fetch);
+      model_entry   entry;
+      ftq_block_t   blk;
+      fetch_target_t want;
+      if (fetch_ptr >= enq_ptr) begin
+        report(ChkFetch, $sformatf("block %0d sent at %h but the model FTQ holds no unsent block",
+                                   fetch.ftq_idx, fetch.start_pc));
+        return;
+      end
+      entry = ftq[fetch_ptr%FtqDepth];
+      blk   = entry.block;
+      want  = fetch_of(entry, blk);
+      if (fetch != want) begin
+        // A repair may overtake the transfer by a cycle or two
+        if (!(entry.repaired && cycle - entry.repair_cycle <= 2 &&
+              fetch == fetch_of(entry, entry.block_sent)))
+          report(ChkFetch, $sformatf("fetch of block %0d: expected/seen%s", fetch_ptr,
+                                     fetch_diff(want, fetch)));
+      end
+      entry.sent = 1'b1;
+      fetch_ptr++;
+    endfunction
+
+    function string fetch_diff(fetch_target_t a, fetch_target_t b);
+      string text;
+      text = "";
+      if (a.ftq_idx != b.ftq_idx) text = {text, $sformatf(" idx %0d/%0d", a.ftq_idx, b.ftq_idx)};
+      if (a.start_pc != b.start_pc) text = {text, $sformatf(" start %h/%h", a.start_pc, b.start_pc)};
+      if (a.end_offset != b.end_offset)
+        text = {text, $sformatf(" end %0d/%0d", a.end_offset, b.end_offset)};
+      if (a.straddle != b.straddle) text = {text, $sformatf(" straddle %0b/%0b", a.straddle, b.straddle)};
+      if (a.exit_kind != b.exit_kind)
+        text = {text, $sformatf(" exit %s/%s", a.exit_kind.name(), b.exit_kind.name())};
+      if (a.exit_slot != b.exit_slot)
+        text = {text, $sformatf(" exit_slot %s/%s", a.exit_slot.name(), b.exit_slot.name())};
+      if (a.exit_offset != b.exit_offset)
+        text = {text, $sformatf(" exit_offset %0d/%0d", a.exit_offset, b.exit_offset)};
+      if (a.target != b.target) text = {text, $sformatf(" target %h/%h", a.target, b.target)};
+      if (a.asid != b.asid || a.priv != b.priv)
+        text = {text, $sformatf(" context %h,%0d/%h,%0d", a.asid, a.priv, b.asid, b.priv)};
+      return {text, $sformatf(" (start %h)", a.start_pc)};
+    endfunction
+
+    function fetch_target_t fetch_of(model_entry entry, ftq_block_t blk);
+      fetch_target_t f;
+      f             = '0;
+      f.ftq_idx     = ftq_idx_t'(entry.ptr);
+      f.start_pc    = blk.start_pc;
+      f.end_offset  = blk.end_offset;
+      f.straddle    = blk.straddle;
+      f.exit_kind   = blk.exit_kind;
+      f.exit_slot   = blk.exit_rec;
+      f.exit_offset = (blk.exit_rec == RecNone) ? blk.end_offset : blk.rec[blk.exit_rec].offset;
+      f.target      = blk.target;
+      f.asid        = blk.asid;
+      f.priv        = blk.priv;
+      return f;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Repair
+    // -------------------------------------------------------------------------
+
+    function bit live_ptr(ftq_idx_t idx, output longint unsigned ptr);
+      longint unsigned distance;
+      distance = (longint'(idx) - commit_ptr) & (FtqDepth - 1);
+      ptr      = commit_ptr + distance;
+      return ptr < enq_ptr;
+    endfunction
+
+    function int find_record(ftq_block_t blk, offset_t o);
+      for (int i = 0; i < NumRecords; i++) begin
+        if (blk.rec[i].valid && !blk.rec[i].false_hit && blk.rec[i].offset == o) return i;
+      end
+      return -1;
+    endfunction
+
+    // Decide whether a request is live and applies to its block
+    function bit request_applies(ftq_idx_t idx, offset_t o, bit is_corr, corr_kind_e kind,
+                                 output longint unsigned ptr);
+      ftq_block_t blk;
+      int         rec;
+      if (!live_ptr(idx, ptr)) return 1'b0;
+      blk = ftq[ptr%FtqDepth].block;
+      if (o > blk.end_offset) return 1'b0;
+      if (is_corr && kind == CorrWrongTarget) begin
+        rec = find_record(blk, o);
+        if (rec < 0 || blk.exit_kind != ExitTaken || blk.exit_rec != exit_rec_e'(rec)) return 1'b0;
+      end
+      if (is_corr && kind == CorrFalseHit && find_record(blk, o) < 0) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    function void squash_after(longint unsigned ptr);
+      squash_from(ptr + 1);
+    endfunction
+
+    function void squash_from(longint unsigned ptr);
+      enq_ptr = ptr;
+      if (fetch_ptr > enq_ptr) fetch_ptr = enq_ptr;
+      remainder_due = 1'b0;
+      lookups.delete();
+    endfunction
+
+    function void expect_restart(model_entry entry, ftq_block_t blk, pc_t pc, string why);
+      model_restart r;
+      hist_exit_t   ex;
+      r                   = new();
+      r.req_cycle         = cycle;
+      r.why               = why;
+      r.value             = '0;
+      r.value.valid       = 1'b1;
+      r.value.pc          = pc;
+      r.value.asid        = blk.asid;
+      r.value.priv        = blk.priv;
+      r.value.hist        = entry.hist;
+      r.value.hist_exit   = exit_hist(blk);
+      r.value.ras         = entry.ras;
+      r.value.ras_act     = exit_action(blk);
+      restarts.push_back(r);
+      stat_restarts++;
+
+      // Speculative state restarts after the corrected block
+      if (!spec_hist.restore(entry.hist_count, entry.hist_path))
+        report(ChkHist, $sformatf("history of block %0d is no longer held", entry.ptr));
+      spec_ras.restore(entry.ras);
+      ex = r.value.hist_exit;
+      if (ex.taken) spec_hist.apply_exit(ex.br_pc, ex.target);
+      spec_ras.apply(r.value.ras_act);
+      next_pc   = pc;
+      next_asid = blk.asid;
+      next_priv = blk.priv;
+      note($sformatf("restart expected at %h after block %0d (%s)", pc, entry.ptr, why));
+    endfunction
+
+    // Truncate a block at offset o with a resolved or decoded exit
+    function void repair_at(longint unsigned ptr, offset_t o, logic taken, pc_t target,
+                            br_type_e btype, logic rvc, bit false_hit, string why);
+      model_entry entry;
+      ftq_block_t blk;
+      int         rec;
+      pc_t        br_pc;
+      pc_t        next;
+      entry = ftq[ptr%FtqDepth];
+      blk   = entry.block;
+      br_pc = make_pc(pc_region(blk.start_pc), o);
+      rec   = find_record(blk, o);
+
+      // Records past the request go
+      for (int i = 0; i < NumRecords; i++) begin
+        if (blk.rec[i].valid && blk.rec[i].offset > o) blk.rec[i] = '0;
+      end
+      blk.straddle = 1'b0;
+
+      if (false_hit) begin
+        blk.rec[rec].false_hit = 1'b1;
+        entry.resolve[rec].mispredict = 1'b1;
+        blk.exit_kind          = ExitFall;
+        blk.exit_rec           = RecNone;
+        blk.target             = target;
+        if (pc_region(target) != pc_region(blk.start_pc)) blk.end_offset = 4'd15;
+        else blk.end_offset = pc_offset(target) - 4'd1;
+        next = target;
+      end else begin
+        if (rec < 0) begin
+          rec                 = NumRecords - 1;
+          blk.rec[rec]        = '0;
+          blk.rec[rec].valid  = 1'b1;
+          blk.rec[rec].offset = o;
+          blk.rec[rec].btype  = btype;
+          blk.rec[rec].rvc    = rvc;
+          blk.rec[rec].pred_taken = taken;
+        end
+        exit_end(o, blk.rec[rec].rvc, blk.end_offset, blk.straddle);
+        blk.exit_rec  = exit_rec_e'(rec);
+        blk.exit_kind = taken ? ExitTaken : ExitFall;
+        next          = taken ? target : model_link(br_pc, blk.rec[rec].rvc);
+        blk.target    = next;
+        entry.resolve[rec].mispredict = 1'b1;
+      end
+      if (!entry.repaired) entry.block_sent = entry.block;
+      entry.block        = blk;
+      entry.repaired     = 1'b1;
+      entry.repair_cycle = cycle;
+      squash_after(ptr);
+      expect_restart(entry, blk, next, why);
+    endfunction
+
+    function void on_requests(resolve_t [ResolveWidth-1:0] resolve, predecode_t predecode,
+                              be_redirect_t redirect, bit walking);
+      longint unsigned best_ptr;
+      int              best_offset;
+      int              best_lane;
+      longint unsigned ptr;
+
+      // Latency and resolved flags
+      for (int lane = 0; lane < ResolveWidth; lane++) begin
+        if (resolve[lane].valid && live_ptr(resolve[lane].ftq_idx, ptr)) begin
+          int rec;
+          rec = find_record(ftq[ptr%FtqDepth].block, resolve[lane].offset);
+          if (rec >= 0) begin
+            longint unsigned wait_cycles;
+            wait_cycles = cycle - ftq[ptr%FtqDepth].enq_cycle;
+            ftq[ptr%FtqDepth].resolve[rec].resolved = 1'b1;
+            ftq[ptr%FtqDepth].resolve[rec].latency  = (wait_cycles > 255) ? 8'd255 : 8'(wait_cycles);
+          end
+        end
+      end
+
+      // Redirects during the walk are held
+      if (redirect.valid && walking) begin
+        held_valid = 1'b1;
+        held.valid = 1'b1;
+        held.pc    = redirect.pc;
+        held.asid  = redirect.asid;
+        held.priv  = redirect.priv;
+        held.flush = flush_kind_e'(held.flush | redirect.flush);
+        return;
+      end
+      if (walking) return;
+
+      if (redirect.valid) begin
+        on_redirect(redirect);
+        return;
+      end
+
+      // Oldest by FTQ age, then lowest offset
+      best_lane   = -1;
+      best_ptr    = 0;
+      best_offset = 0;
+      for (int lane = 0; lane <= ResolveWidth; lane++) begin
+        bit      valid;
+        offset_t o;
+        ftq_idx_t idx;
+        if (lane < ResolveWidth) begin
+          valid = resolve[lane].valid && resolve[lane].mispredict;
+          o     = resolve[lane].offset;
+          idx   = resolve[lane].ftq_idx;
+          if (valid) valid = request_applies(idx, o, 1'b0, CorrMissedJump, ptr);
+        end else begin
+          valid = predecode.valid;
+          o     = predecode.offset;
+          idx   = predecode.ftq_idx;
+          if (valid) valid = request_applies(idx, o, 1'b1, predecode.kind, ptr);
+        end
+        if (valid && (best_lane < 0 || ptr < best_ptr || (ptr == best_ptr && o < best_offset))) begin
+          best_lane   = lane;
+          best_ptr    = ptr;
+          best_offset = o;
+        end
+      end
+      if (best_lane < 0) return;
+
+      if (best_lane < ResolveWidth) begin
+        resolve_t r;
+        r = resolve[best_lane];
+        repair_at(best_ptr, r.offset, r.taken, r.target, r.br_type, r.rvc, 1'b0,
+                  $sformatf("resolve lane %0d", best_lane));
+      end else begin
+        case (predecode.kind)
+          CorrMissedJump:
+            repair_at(best_ptr, predecode.offset, 1'b1, predecode.target, predecode.br_type,
+                      predecode.rvc, 1'b0, "missed jump");
+          CorrMissedRet:
+            repair_at(best_ptr, predecode.offset, 1'b1, ftq[best_ptr%FtqDepth].ras.top,
+                      predecode.br_type, predecode.rvc, 1'b0, "missed return");
+          CorrFalseHit:
+            repair_at(best_ptr, predecode.offset, 1'b0, predecode.target, predecode.br_type,
+                      predecode.rvc, 1'b1, "false hit");
+          default: begin
+            model_entry entry;
+            entry = ftq[best_ptr%FtqDepth];
+            if (!entry.repaired) entry.block_sent = entry.block;
+            entry.block.target = predecode.target;
+            entry.resolve[entry.block.exit_rec].mispredict = 1'b1;
+            entry.repaired     = 1'b1;
+            entry.repair_cycle = cycle;
+            squash_after(best_ptr);
+            expect_restart(entry, entry.block, predecode.target, "wrong target");
+          end
+        endcase
+      end
+    endfunction
+
+    // Back-end redirect: cut the block of the last retired instruction
+    function void on_redirect(be_redirect_t redirect);
+      model_entry   entry;
+      model_restart r;
+      longint unsigned ptr;
+      if (!last_valid) begin
+        squash_from(commit_ptr);
+        r               = new();
+        r.req_cycle     = cycle;
+        r.why           = "redirect before any retirement";
+        r.value         = '0;
+        r.value.valid   = 1'b1;
+        r.value.pc      = redirect.pc;
+        r.value.asid    = redirect.asid;
+        r.value.priv    = redirect.priv;
+        r.value.hist    = spec_hist.ckpt();
+        r.value.ras     = spec_ras.ckpt();
+        restarts.push_back(r);
+        next_pc   = redirect.pc;
+        next_asid = redirect.asid;
+        next_priv = redirect.priv;
+        return;
+      end
+      if (last_was_end) begin
+        ptr   = commit_ptr - 1;
+        entry = ftq[ptr%FtqDepth];
+        squash_after(ptr);
+        expect_restart(entry, entry.block, redirect.pc, "redirect after a committed block");
+      end else begin
+        ftq_block_t blk;
+        offset_t    o;
+        if (!live_ptr(last_idx, ptr)) begin
+          report(ChkRestart, $sformatf("redirect: block %0d of the last retired instruction is not live",
+                                       last_idx));
+          return;
+        end
+        entry = ftq[ptr%FtqDepth];
+        blk   = entry.block;
+        o     = pc_offset(last_pc);
+        for (int i = 0; i < NumRecords; i++) if (blk.rec[i].valid && blk.rec[i].offset > o) blk.rec[i] = '0;
+        blk.end_offset = o;
+        blk.straddle   = 1'b0;
+        blk.exit_kind  = ExitIntr;
+        blk.exit_rec   = RecNone;
+        blk.target     = redirect.pc;
+        if (!entry.repaired) entry.block_sent = entry.block;
+        entry.block    = blk;
+        entry.repaired = 1'b1;
+        entry.repair_cycle = cycle;
+        squash_after(ptr);
+        expect_restart(entry, blk, redirect.pc, "redirect in mid-block");
+        commit_entry(ptr);
+      end
+      restarts[$].value.asid = redirect.asid;
+      restarts[$].value.priv = redirect.priv;
+      next_asid = redirect.asid;
+      next_priv = redirect.priv;
+    endfunction
+
+    // The walk ended: start at the reset vector or the held redirect
+    function void walk_done(pc_t reset_pc);
+      start_due = 1'b0;
+      next_pc   = reset_pc;
+      next_asid = '0;
+      next_priv = 2'd3;
+      if (held_valid) begin
+        next_pc   = held.pc;
+        next_asid = held.asid;
+        next_priv = held.priv;
+      end
+    endfunction
+
+    function void on_restart(restart_t seen);
+      model_restart want;
+      if (restarts.size() == 0) begin
+        // The walk's end may restart at the held redirect or the reset vector
+        if ((held_valid && seen.pc == held.pc) || (enq_ptr == 0 && seen.pc == next_pc)) begin
+          held_valid = 1'b0;
+          return;
+        end
+        report(ChkRestart, $sformatf("unexpected restart at %h", seen.pc));
+        return;
+      end
+
+      // A later request can supersede an earlier one
+      while (restarts.size() > 1 && !restart_matches(restarts[0], seen)) void'(restarts.pop_front());
+      want = restarts.pop_front();
+      if (!restart_matches(want, seen))
+        report(ChkRestart, $sformatf("%s: expected restart %h, seen %h", want.why, want.value, seen));
+      else if (cycle - want.req_cycle > 3)
+        report(ChkRestart, $sformatf("%s: restart %0d cycles after the request", want.why,
+                                     cycle - want.req_cycle));
+      lookups.delete();
+    endfunction
+
+    function bit restart_matches(model_restart want, restart_t seen);
+      restart_t a;
+      restart_t b;
+      a = want.value;
+      b = seen;
+      if (!a.hist_exit.taken) begin
+        a.hist_exit = '0;
+        b.hist_exit.br_pc  = '0;
+        b.hist_exit.target = '0;
+      end
+      if (!(a.ras_act.op inside {RasPush, RasPopPush})) begin
+        a.ras_act.push_addr = '0;
+        b.ras_act.push_addr = '0;
+      end
+      return a == b;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Retirement, commit and training
+    // -------------------------------------------------------------------------
+
+    function void on_retire(retire_t [RetireWidth-1:0] retire);
+      for (int lane = 0; lane < RetireWidth; lane++) begin
+        longint unsigned ptr;
+        if (!retire[lane].valid) continue;
+        last_valid   = 1'b1;
+        last_pc      = retire[lane].pc;
+        last_idx     = retire[lane].ftq_idx;
+        last_was_end = retire[lane].last;
+        if (!retire[lane].last) continue;
+        if (!live_ptr(retire[lane].ftq_idx, ptr) || ptr != commit_ptr) begin
+          report(ChkCommit, $sformatf("retire of %h names block %0d, expected block %0d",
+                                      retire[lane].pc, retire[lane].ftq_idx, commit_ptr));
+          continue;
+        end
+        commit_entry(ptr);
+      end
+    endfunction
+
+    function void commit_entry(longint unsigned ptr);
+      ftq[ptr%FtqDepth].committed = 1'b1;
+      commit_ptr = ptr + 1;
+    endfunction
+
+    // The commit reader hands a block to training
+    function void on_commit(ftq_commit_t seen);
+      model_entry entry;
+      hist_ckpt_t committed;
+      if (train_ptr >= commit_ptr) begin
+        report(ChkCommit, $sformatf("commit reader hands over block %0d before it committed",
+                                    seen.idx));
+        return;
+      end
+      entry = ftq[train_ptr%FtqDepth];
+      if (seen.idx != ftq_idx_t'(entry.ptr))
+        report(ChkCommit, $sformatf("commit reader: expected block %0d, seen %0d",
+                                    ftq_idx_t'(entry.ptr), seen.idx));
+      compare_block(ChkCommit, $sformatf("committed block %0d", entry.ptr), entry.block,
+                    seen.block, 1'b0);
+      compare_tage(ChkCommit, $sformatf("committed block %0d", entry.ptr), entry.block,
+                   entry.tage, seen.meta.tage);
+      if (seen.ckpt.hist != entry.hist || seen.ckpt.ras != entry.ras)
+        report(ChkCommit, $sformatf("committed block %0d: expected checkpoint %h, seen %h",
+                                    entry.ptr, {entry.hist, entry.ras}, seen.ckpt));
+      for (int i = 0; i < NumRecords; i++) begin
+        if (entry.block.rec[i].valid && seen.resolve[i].mispredict != entry.resolve[i].mispredict)
+          report(ChkCommit, $sformatf("committed block %0d rec%0d: expected mispredict %0b, seen %0b",
+                                      entry.ptr, i, entry.resolve[i].mispredict,
+                                      seen.resolve[i].mispredict));
+      end
+
+      // History invariant on the committed path
+      committed = commit_hist.ckpt();
+      if (committed != entry.hist)
+        report(ChkHist, $sformatf("block %0d: committed-path history %h, block checkpoint %h",
+                                  entry.ptr, committed, entry.hist));
+      begin
+        hist_exit_t h;
+        h = exit_hist(entry.block);
+        if (h.taken) commit_hist.apply_exit(h.br_pc, h.target);
+      end
+
+      train_block(entry);
+      train_ptr++;
+      stat_commits++;
+    endfunction
+
+    function string op_key_text(int unsigned ram, int unsigned key);
+      return $sformatf("ram %0d bank %0d row %0d", ram, key >> 8, key & 255);
+    endfunction
+
+    function void add_op(train_op op);
+      longint id;
+      id = (longint'(op.ram) << 32) | op.key;
+      if (!pending.exists(id)) pending[id] = new();
+      pending[id].ops.push_back(op);
+    endfunction
+
+    function train_op new_op(op_kind_e kind, int unsigned ram, int unsigned key,
+                             longint unsigned block_ptr);
+      train_op op;
+      op           = new();
+      op.kind      = kind;
+      op.ram       = ram;
+      op.key       = key;
+      op.block_ptr = block_ptr;
+      return op;
+    endfunction
+
+    // Training operations of one committed block
+    function void train_block(model_entry entry);
+      ftq_block_t blk;
+      region_t    region;
+      bank_t      bank;
+      int unsigned btb_key;
+      train_op    bim_op;
+      int         order[$];
+      blk     = entry.block;
+      region  = pc_region(blk.start_pc);
+      bank    = model_bank(region, 1'b0);
+      btb_key = (int'(bank) << 8) | model_btb_set(region);
+      bim_op  = null;
+
+      // Records in offset order
+      for (int i = 0; i < NumRecords; i++) begin
+        int pos;
+        if (!blk.rec[i].valid) continue;
+        pos = order.size();
+        for (int j = 0; j < order.size(); j++) begin
+          if (blk.rec[order[j]].offset > blk.rec[i].offset) begin
+            pos = j;
+            break;
+          end
+        end
+        order.insert(pos, i);
+      end
+
+      foreach (order[n]) begin
+        int         i;
+        ftq_rec_t   rec;
+        logic       is_exit;
+        logic       outcome;
+        tage_pred_t p;
+        i       = order[n];
+        rec     = blk.rec[i];
+        is_exit = blk.exit_rec == exit_rec_e'(i);
+        stat_trained++;
+
+        // Main BTB
+        if (rec.false_hit) begin
+          train_op op;
+          op             = new_op(OpBtbInval, RamBtb, btb_key, entry.ptr);
+          op.entry       = btb_entry_of(blk, rec, 1'b0);
+          add_op(op);
+          continue;
+        end
+        if (!rec.btb_hit ||
+            (is_exit && blk.exit_kind == ExitTaken && !(rec.btype inside {BrRet, BrCoret}) &&
+             entry.resolve[i].mispredict)) begin
+          train_op op;
+          op             = new_op(OpBtbEntry, RamBtb, btb_key, entry.ptr);
+          op.entry       = btb_entry_of(blk, rec, is_exit && blk.exit_kind == ExitTaken);
+          op.keep_target = !(is_exit && blk.exit_kind == ExitTaken);
+          add_op(op);
+        end
+        if (rec.btb_hit && is_exit && blk.exit_kind == ExitTaken && !entry.resolve[i].mispredict) begin
+          train_op op;
+          op     = new_op(OpBtbUsefulInc, RamBtbUseful, btb_key, entry.ptr);
+          op.way = rec.btb_way;
+          add_op(op);
+        end
+
+        // Direction
+        if (rec.btype != BrCond) continue;
+        outcome = is_exit && blk.exit_kind == ExitTaken;
+        p       = (i < NumSlots) ? entry.tage[i] : '0;
+        if (p.provider == 0) begin
+          if (bim_op == null) begin
+            bim_op = new_op(OpBim, RamBim, (int'(bank) << 8) | model_bim_row(region), entry.ptr);
+            add_op(bim_op);
+          end
+          bim_op.offsets.push_back(rec.offset);
+          bim_op.takens.push_back(outcome);
+        end else begin
+          train_op op;
+          int unsigned t;
+          t         = p.provider - 1;
+          op        = new_op(OpTagCtr, RamTag + t, tag_key(region, entry.hist, t), entry.ptr);
+          op.tag    = model_tage_tag(region, entry.hist, rec.offset, t);
+          op.taken  = outcome;
+          add_op(op);
+          if (p.provider_taken != p.alt_taken) begin
+            train_op u;
+            u       = new_op(OpUseful, RamTagUseful + t, op.key, entry.ptr);
+            u.tag   = op.tag;
+            u.up    = p.provider_taken == outcome;
+            add_op(u);
+          end
+          if (p.weak_new && p.provider_taken != p.alt_taken) use_alt_due.push_back(p.alt_taken == outcome);
+        end
+        if (p.taken != outcome && p.provider < NumTagged) allocate(entry, region, rec.offset, p.provider, outcome);
+
+        // Usefulness aging
+        age_count = age_count + 1'b1;
+        if (age_count == 0) age_due++;
+      end
+    endfunction
+
+    function int unsigned tag_key(region_t region, hist_ckpt_t h, int unsigned t);
+      return (int'(model_bank(region, 1'b0)) << 8) | model_tage_set(region, h, t);
+    endfunction
+
+    function btb_entry_t btb_entry_of(ftq_block_t blk, ftq_rec_t rec, logic taken_exit);
+      btb_entry_t e;
+      e        = '0;
+      e.tag    = model_btb_tag(pc_region(blk.start_pc));
+      e.asid   = blk.asid;
+      e.priv   = blk.priv;
+      e.offset = rec.offset;
+      e.btype  = rec.btype;
+      e.rvc    = rec.rvc;
+      e.target = taken_exit ? blk.target :
+                 model_link(make_pc(pc_region(blk.start_pc), rec.offset), rec.rvc);
+      return e;
+    endfunction
+
+    // Allocation decided on usefulness with earlier operations applied
+    function void allocate(model_entry entry, region_t region, offset_t o,
+                           logic [ProviderWidth-1:0] provider, logic outcome);
+      for (int unsigned t = provider; t < NumTagged; t++) begin
+        int unsigned      key;
+        tage_useful_row_t row;
+        key = tag_key(region, entry.hist, t);
+        row = row_bits_t'(projected(RamTagUseful + t, key));
+        for (int unsigned w = 0; w < TageWays; w++) begin
+          if (row[w] == 2'd0) begin
+            train_op op;
+            op       = new_op(OpTagAlloc, RamTag + t, key, entry.ptr);
+            op.way   = w;
+            op.tag   = model_tage_tag(region, entry.hist, o, t);
+            op.taken = outcome;
+            add_op(op);
+            return;
+          end
+        end
+      end
+      for (int unsigned t = provider; t < NumTagged; t++) begin
+        train_op op;
+        op = new_op(OpUsefulDecBoth, RamTagUseful + t, tag_key(region, entry.hist, t), entry.ptr);
+        add_op(op);
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Rows and their updates
+    // -------------------------------------------------------------------------
+
+    function row_bits_t get_row(int unsigned ram, int unsigned key);
+      int unsigned b;
+      int unsigned s;
+      b = key >> 8;
+      s = key & 255;
+      if (ram == RamBim) return row_bits_t'(bim[b][s]);
+      if (ram >= RamTag && ram < RamTag + NumTagged) return row_bits_t'(tag[ram-RamTag][b][s]);
+      if (ram >= RamTagUseful && ram < RamTagUseful + NumTagged)
+        return row_bits_t'(useful[ram-RamTagUseful][b][s]);
+      if (ram == RamBtb) return row_bits_t'({btb[b][s].way, btb[b][s].valid});
+      return row_bits_t'(btb[b][s].useful);
+    endfunction
+
+    function void set_row(int unsigned ram, int unsigned key, row_bits_t value);
+      int unsigned b;
+      int unsigned s;
+      b = key >> 8;
+      s = key & 255;
+      if (ram == RamBim) bim[b][s] = value[$bits(bim_row_t)-1:0];
+      else if (ram >= RamTag && ram < RamTag + NumTagged)
+        tag[ram-RamTag][b][s] = value[$bits(tage_row_t)-1:0];
+      else if (ram >= RamTagUseful && ram < RamTagUseful + NumTagged)
+        useful[ram-RamTagUseful][b][s] = value[$bits(tage_useful_row_t)-1:0];
+      else if (ram == RamBtb) {btb[b][s].way, btb[b][s].valid} = value[BtbWays*($bits(btb_entry_t)+1)-1:0];
+      else btb[b][s].useful = value[BtbWays*BtbUsefulWidth-1:0];
+    endfunction
+
+    // A row with every pending operation applied
+    function row_bits_t projected(int unsigned ram, int unsigned key);
+      row_bits_t value;
+      longint    id;
+      value = get_row(ram, key);
+      id    = (longint'(ram) << 32) | key;
+      if (pending.exists(id)) begin
+        foreach (pending[id].ops[i]) value = apply_op(pending[id].ops[i], value);
+      end
+      return value;
+    endfunction
+
+    function row_bits_t apply_op(train_op op, row_bits_t value);
+      int unsigned b;
+      int unsigned s;
+      b = op.key >> 8;
+      s = op.key & 255;
+      case (op.kind)
+        OpBim: begin
+          bim_row_t row;
+          row = value[$bits(bim_row_t)-1:0];
+          foreach (op.offsets[i]) row[op.offsets[i]] = bim_step(row[op.offsets[i]], op.takens[i]);
+          return row_bits_t'(row);
+        end
+        OpTagCtr: begin
+          tage_row_t row;
+          row = value[$bits(tage_row_t)-1:0];
+          for (int w = 0; w < TageWays; w++) begin
+            if (row[w].tag == op.tag) begin
+              row[w].ctr = tag_step(row[w].ctr, op.taken);
+              break;
+            end
+          end
+          return row_bits_t'(row);
+        end
+        OpTagAlloc: begin
+          tage_row_t row;
+          row             = value[$bits(tage_row_t)-1:0];
+          row[op.way].tag = op.tag;
+          row[op.way].ctr = op.taken ? 3'd4 : 3'd3;
+          return row_bits_t'(row);
+        end
+        OpUseful: begin
+          tage_useful_row_t row;
+          tage_row_t        tags;
+          row  = value[$bits(tage_useful_row_t)-1:0];
+          tags = tag[op.ram-RamTagUseful][b][s];
+          for (int w = 0; w < TageWays; w++) begin
+            if (tags[w].tag == op.tag) begin
+              row[w] = useful_step(row[w], op.up);
+              break;
+            end
+          end
+          return row_bits_t'(row);
+        end
+        OpUsefulDecBoth: begin
+          tage_useful_row_t row;
+          row = value[$bits(tage_useful_row_t)-1:0];
+          for (int w = 0; w < TageWays; w++) row[w] = useful_step(row[w], 1'b0);
+          return row_bits_t'(row);
+        end
+        OpBtbEntry, OpBtbInval: return apply_btb(op, value);
+        OpBtbUsefulInc: begin
+          logic [BtbWays-1:0][BtbUsefulWidth-1:0] row;
+          row         = value[BtbWays*BtbUsefulWidth-1:0];
+          row[op.way] = useful_step(row[op.way], 1'b1);
+          return row_bits_t'(row);
+        end
+        default: begin
+          logic [BtbWays-1:0][BtbUsefulWidth-1:0] row;
+          row         = value[BtbWays*BtbUsefulWidth-1:0];
+          row[op.way] = '0;
+          return row_bits_t'(row);
+        end
+      endcase
+    endfunction
+
+    // BTB set read-modify-write; allocation records its way in op.way
+    function row_bits_t apply_btb(train_op op, row_bits_t value);
+      btb_entry_t [BtbWays-1:0] ways;
+      logic [BtbWays-1:0]       valid;
+      logic [BtbWays-1:0][BtbUsefulWidth-1:0] use_count;
+      int                       match;
+      {ways, valid} = value[BtbWays*($bits(btb_entry_t)+1)-1:0];
+      use_count     = row_bits_t'(projected(RamBtbUseful, op.key));
+      match         = -1;
+      for (int w = 0; w < BtbWays; w++) begin
+        if (match < 0 && valid[w] && ways[w].tag == op.entry.tag && ways[w].asid == op.entry.asid &&
+            ways[w].priv == op.entry.priv && ways[w].offset == op.entry.offset &&
+            ways[w].btype != BrVirt)
+          match = w;
+      end
+      op.way = BtbWays;
+      if (op.kind == OpBtbInval) begin
+        if (match >= 0) valid[match] = 1'b0;
+      end else if (match >= 0) begin
+        btb_entry_t e;
+        e = op.entry;
+        if (op.keep_target) e.target = ways[match].target;
+        ways[match] = e;
+      end else begin
+        int victim;
+        victim = -1;
+        for (int w = BtbWays - 1; w >= 0; w--) if (!valid[w]) victim = w;
+        if (victim < 0) begin
+          victim = 0;
+          for (int w = 1; w < BtbWays; w++) if (use_count[w] < use_count[victim]) victim = w;
+        end
+        ways[victim]  = op.entry;
+        valid[victim] = 1'b1;
+        op.way        = victim;
+      end
+      return row_bits_t'({ways, valid});
+    endfunction
+
+    // Rows equal as the RAM sees them; invalid BTB ways are free
+    function bit rows_equal(int unsigned ram, row_bits_t a, row_bits_t b);
+      if (ram == RamBtb) begin
+        btb_entry_t [BtbWays-1:0] wa;
+        btb_entry_t [BtbWays-1:0] wb;
+        logic [BtbWays-1:0]       va;
+        logic [BtbWays-1:0]       vb;
+        {wa, va} = a[BtbWays*($bits(btb_entry_t)+1)-1:0];
+        {wb, vb} = b[BtbWays*($bits(btb_entry_t)+1)-1:0];
+        if (va != vb) return 1'b0;
+        for (int w = 0; w < BtbWays; w++) if (va[w] && wa[w] != wb[w]) return 1'b0;
+        return 1'b1;
+      end
+      return a === b;
+    endfunction
+
+    function check_e ram_group(int unsigned ram);
+      if (ram == RamBim) return ChkBim;
+      if (ram >= RamTag && ram < RamTag + NumTagged) return ChkTag;
+      if (ram >= RamTagUseful && ram < RamTagUseful + NumTagged) return ChkTagUseful;
+      return ChkBtb;
+    endfunction
+
+    // Sync point (b): a write reaches a table
+    function void on_write(int unsigned ram, int unsigned key, row_bits_t seen, string what);
+      longint    id;
+      row_bits_t prior;
+      row_bits_t value;
+      int        matched;
+      int        skipped;
+      op_queue   row_ops;
+      stat_writes++;
+      id     = (longint'(ram) << 32) | key;
+      prior = get_row(ram, key);
+      if (!pending.exists(id) || pending[id].ops.size() == 0) begin
+        if (!rows_equal(ram, prior, seen))
+          report(ram_group(ram), $sformatf("%s %s: no training pending, row %s written over %s",
+                                           what, op_key_text(ram, key), hex(seen), hex(prior)));
+        set_row(ram, key, seen);
+        return;
+      end
+      row_ops = pending[id];
+
+      // The write covers some prefix of the pending operations
+      matched = -1;
+      skipped = 0;
+      for (int skip = 0; skip <= 1 && matched < 0; skip++) begin
+        if (skip == 1 && (drop_credit == 0 || row_ops.ops.size() < 2)) break;
+        value = prior;
+        for (int k = skip; k < row_ops.ops.size(); k++) begin
+          value = apply_op(row_ops.ops[k], value);
+          if (rows_equal(ram, value, seen)) begin
+            matched = k;
+            skipped = skip;
+            break;
+          end
+        end
+      end
+
+      if (matched < 0) begin
+        value = apply_op(row_ops.ops[0], prior);
+        report(ram_group(ram), $sformatf("%s %s for %s: expected %s, seen %s", what,
+                                         op_key_text(ram, key), row_ops.ops[0].describe(),
+                                         hex(value), hex(seen)));
+        matched = 0;
+      end
+      if (skipped != 0) drop_credit--;
+      note($sformatf("%s %s covers %0d operation(s) from block %0d", what, op_key_text(ram, key),
+                     matched + 1, row_ops.ops[0].block_ptr));
+
+      // Replay the matched operations for their side effects
+      value = prior;
+      for (int k = 0; k <= matched; k++) begin
+        train_op op;
+        op = row_ops.ops.pop_front();
+        if (k < skipped) continue;
+        value = apply_op(op, value);
+        if ((op.kind == OpBtbEntry) && op.way < BtbWays) begin
+          logic [BtbWays-1:0][BtbUsefulWidth-1:0] use_count;
+          use_count = row_bits_t'(projected(RamBtbUseful, key));
+          if (use_count[op.way] != 0) begin
+            train_op z;
+            z     = new_op(OpBtbUsefulZero, RamBtbUseful, key, op.block_ptr);
+            z.way = op.way;
+            add_op(z);
+          end
+        end
+      end
+      set_row(ram, key, seen);
+    endfunction
+
+    function void on_btb_write(btb_wr_t w);
+      on_write(RamBtb, (int'(w.bank) << 8) | w.set, row_bits_t'({w.way, w.way_valid}), "BTB write");
+    endfunction
+
+    function void on_btb_useful(btb_useful_wr_t w);
+      logic [BtbWays-1:0][BtbUsefulWidth-1:0] row;
+      int unsigned key;
+      key = (int'(w.bank) << 8) | w.set;
+      row = btb[w.bank][w.set].useful;
+      for (int i = 0; i < BtbWays; i++) begin
+        if (w.mask[i]) row[i] = w.inc ? useful_step(row[i], 1'b1) : w.useful[i];
+      end
+      on_write(RamBtbUseful, key, row_bits_t'(row), "BTB usefulness write");
+    endfunction
+
+    function void on_bim_write(bim_wr_t w);
+      on_write(RamBim, (int'(w.bank) << 8) | w.row, row_bits_t'(w.data), "bimodal write");
+    endfunction
+
+    function void on_tag_write(int unsigned t, tage_wr_t w);
+      on_write(RamTag + t, (int'(w.bank) << 8) | w.set, row_bits_t'(w.data),
+               $sformatf("table %0d write", t));
+    endfunction
+
+    function void on_tag_useful(int unsigned t, tage_useful_wr_t w);
+      tage_useful_row_t row;
+      row = useful[t][w.bank][w.set];
+      for (int i = 0; i < TageWays; i++) if (w.mask[i]) row[i] = w.useful[i];
+      on_write(RamTagUseful + t, (int'(w.bank) << 8) | w.set, row_bits_t'(row),
+               $sformatf("table %0d usefulness write", t));
+    endfunction
+
+    function void on_use_alt(logic inc);
+      if (use_alt_due.size() == 0) begin
+        report(ChkUseAlt, $sformatf("unexpected use-alternate update inc %0b", inc));
+      end else begin
+        bit want;
+        want = use_alt_due.pop_front();
+        if (want != inc)
+          report(ChkUseAlt, $sformatf("use-alternate update: expected inc %0b, seen %0b", want, inc));
+      end
+      if (inc) use_alt = (use_alt == 4'd15) ? use_alt : use_alt + 4'd1;
+      else use_alt = (use_alt == 4'd0) ? use_alt : use_alt - 4'd1;
+    endfunction
+
+    function void on_age();
+      if (age_due == 0) report(ChkAge, "usefulness aging without a counter wrap");
+      else age_due--;
+      foreach (useful[t, b, s]) begin
+        for (int w = 0; w < TageWays; w++) useful[t][b][s][w][age_low_plane ? 0 : 1] = 1'b0;
+      end
+      age_low_plane = !age_low_plane;
+    endfunction
+
+    // Every expected update happened or was counted as dropped
+    function void final_check();
+      int unsigned missing;
+      missing = 0;
+      foreach (pending[id]) begin
+        row_bits_t value;
+        row_bits_t prior;
+        int unsigned ram;
+        int unsigned key;
+        ram    = id >> 32;
+        key    = id & 32'hffff_ffff;
+        prior = get_row(ram, key);
+        value  = prior;
+        foreach (pending[id].ops[i]) begin
+          row_bits_t next;
+          next = apply_op(pending[id].ops[i], value);
+          if (!rows_equal(ram, next, value)) begin
+            if (drop_credit != 0) drop_credit--;
+            else begin
+              missing++;
+              report(ChkEnd, $sformatf("update never written: %s, row %s would become %s",
+                                       pending[id].ops[i].describe(), hex(value), hex(next)));
+            end
+          end
+          value = next;
+        end
+      end
+      if (use_alt_due.size() != 0)
+        report(ChkEnd, $sformatf("%0d use-alternate updates never arrived", use_alt_due.size()));
+      if (age_due != 0) report(ChkEnd, $sformatf("%0d aging pulses never arrived", age_due));
+      if (train_ptr != commit_ptr)
+        report(ChkEnd, $sformatf("%0d committed blocks never reached training", commit_ptr - train_ptr));
+    endfunction
+
+    function void summary();
+      string disabled;
+      $display("model: %0d blocks, %0d committed, %0d records trained, %0d table writes, %0d restarts, %0d squashed writes",
+               stat_blocks, stat_commits, stat_trained, stat_writes, stat_restarts,
+               stat_squashed_enq);
+      disabled = "";
+      for (int i = 0; i < NumChecks; i++) begin
+        if (!enabled[i]) disabled = {disabled, " ", check_name(check_e'(i)),
+                                     $sformatf("(%0d)", errors[i])};
+      end
+      if (disabled != "") $display("model: disabled groups with their would-be errors:%s", disabled);
+      begin
+        int unsigned open_ops;
+        open_ops = 0;
+        foreach (pending[id]) open_ops += pending[id].ops.size();
+        $display("model: %0d training operations still pending, %0d drops counted", open_ops,
+                 drop_credit);
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Confidence, VPC and merge-point rules (checks disabled)
+    // -------------------------------------------------------------------------
+
+    function conf_e confidence(tage_pred_t p, pc_t br_pc, hist_ckpt_t h);
+      bit is_weak;
+      if (p.provider == 0) is_weak = p.provider_ctr[1:0] == 2'd1 || p.provider_ctr[1:0] == 2'd2;
+      else is_weak = p.provider_ctr == 3'd3 || p.provider_ctr == 3'd4;
+      if (is_weak) return ConfLow;
+      if (jrs[model_jrs_idx(br_pc, h)] == 4'd15) return ConfHigh;
+      return ConfMed;
+    endfunction
+
+    function bit use_merge_point(conf_e level, pc_t br_pc);
+      bit slow;
+      slow = blt[model_blt_idx(br_pc)] >= cfg.lat_threshold;
+      return level == ConfLow || (level == ConfMed && slow);
+    endfunction
+
+    function void train_confidence(pc_t br_pc, hist_ckpt_t h, bit right, latency_t sample,
+                                   bit has_sample);
+      logic [JrsIdxWidth-1:0] j;
+      logic [BltIdxWidth-1:0] k;
+      j = model_jrs_idx(br_pc, h);
+      if (right) jrs[j] = (jrs[j] == 4'd15) ? jrs[j] : jrs[j] + 4'd1;
+      else jrs[j] = '0;
+      if (has_sample) begin
+        int signed delta;
+        k      = model_blt_idx(br_pc);
+        delta  = (int'(sample) <<< 4) - int'(blt[k]);
+        blt[k] = BltAvgWidth'(int'(blt[k]) + (delta >>> cfg.lat_weight));
+      end
+    endfunction
+
+    // Virtual slot k of an indirect branch: its region and bank
+    function void vpc_slot(region_t r, int unsigned k, output region_t vr, output bank_t bank);
+      vr   = model_vpc_region(r, k);
+      bank = model_bank(vr, k[0]);
+    endfunction
+
+    // Cycle in which slot k (0 to 7) decides, counting s1 as 1
+    function int unsigned vpc_decide_cycle(int unsigned k);
+      return (k + 2) / 2 + 2;
+    endfunction
+
+    // Merge-point insert outcome for a hitting entry
+    function void mpt_insert_payload(input pc_t old_merge, input dist_t old_distance,
+                                     input logic [MptConfWidth-1:0] old_conf,
+                                     input pc_t merge_pc, input dist_t distance,
+                                     output dist_t new_distance,
+                                     output logic [MptConfWidth-1:0] new_conf);
+      new_conf     = (merge_pc == old_merge) ? old_conf : '0;
+      new_distance = (cfg.update_max && old_distance > distance) ? old_distance : distance;
+    endfunction
+
+    // Update-list outcome: 1 raises confidence, 0 lowers it
+    function bit update_outcome(int unsigned count, dist_t distance, reg_vec_t predicted,
+                                reg_vec_t written);
+      return count <= distance && (written & ~predicted) == '0;
+    endfunction
+  endclass
+
+endpackage
