@@ -71,7 +71,7 @@ Inputs that arrive during the walk are handled as follows.
        The held redirect is applied in the cycle the walk ends, so prediction
        starts at its PC instead of the reset vector.
    * - Register bus
-     - Accepted normally. ``pready`` is always 1.
+     - Accepted normally, with zero wait states.
    * - Resolve, retire, predecode, mispredict stream
      - Ignored. The FTQ is empty, so a legal back end sends none.
 
@@ -116,7 +116,7 @@ Ports
    * - ``apb_i``, ``apb_o``
      - in, out
      - ``apb_req_t``, ``apb_rsp_t``
-     - APB4, ``pready`` always 1
+     - APB4, zero wait states
    * - ``events_o``
      - out
      - ``events_t``
@@ -493,7 +493,9 @@ Registers
 ---------
 
 The register bus is APB4 with 32-bit data and a 12-bit byte address. Every
-access completes in one cycle (``pready`` is always 1). ``pstrb`` selects the
+access completes in its access phase with ``pready`` high. ``pready`` is low
+only while ``rst_ni`` is low and in the first cycle after it rises. A
+misaligned address counts as unmapped, and ``pprot`` is ignored. ``pstrb`` selects the
 bytes written. An access to an unmapped address, or a write to a read-only
 register, returns ``pslverr`` and changes nothing. ``sw/mbp_regs.h`` gives
 the same map for software.

@@ -7,3 +7,4 @@
 #   KNOWN_FAIL += ftq_full_flush  # FTQ drops the flush while full
 
 KNOWN_FAIL :=
+KNOWN_FAIL += model_selftest  # the training arbiter is not yet in the top-level build

@@ -71,3 +71,9 @@ ftq_unit_random_FILES := dv/unit/ftq/tb.f
 ftq_unit_random_SEED := 5
 ftq_unit_random_ARGS := +cycles=20000
 ftq_unit_random_RANDOM_START := mbp_ftq
+
+# Reference model self-test through mbp_top
+TESTS += model_selftest
+model_selftest_TOP   := tb_model
+model_selftest_FILES := dv/model/tb_model.f
+model_selftest_SEED  := 1
