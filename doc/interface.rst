@@ -148,8 +148,10 @@ never depends combinationally on ``fetch_ready_i``.
      - Last halfword of the block in its region.
    * - ``straddle``
      - 1
-     - The exit is a taken 32-bit instruction at offset 15. The I-cache must
-       also deliver the first halfword of the next region.
+     - The block's last instruction is a 32-bit instruction at offset 15
+       (a predicted-taken exit, or a branch that a repair made the block's
+       end). The I-cache must also deliver the first halfword of the next
+       region.
    * - ``exit_kind``
      - 2
      - ``ExitTaken`` or ``ExitFall``.

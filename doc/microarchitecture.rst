@@ -103,6 +103,10 @@ its RAM address at the end of s1. If training has announced that it takes the
 block's bank in this cycle, the lookup is not issued and s1 repeats in the
 next cycle (``lookup_replay``).
 
+Every table returns its state as of the lookup cycle: a training write,
+usefulness change, aging pulse or use-alternate update in that cycle is not
+seen by the lookup.
+
 **s2** receives the four BTB ways and the bimodal row. A way hits when it is
 valid, its tag equals ``btb_tag_of(region)``, its ASID and privilege equal the
 block's, its type is not ``BrVirt`` and its offset is at or after the start
@@ -144,6 +148,8 @@ start PC, each with a block shape. A block whose final shape differs from the
 one s1 used (a miss counts as differing) is written at s3: a hitting entry is
 overwritten in place, otherwise the lowest invalid entry is taken, otherwise
 the entry named by a 6-bit round-robin pointer, which then advances. A
+remainder block built by s2 was never looked up in the micro-BTB, so it
+counts as a miss and is always written. A
 context flush clears every valid bit. With ``CTRL.UBTB_EN`` clear, s1
 predicts a sequential block and nothing is written.
 
@@ -279,6 +285,12 @@ metadata:
    one usefulness bit plane of every table is cleared, the high plane first
    and the low plane the next time.
 
+A bimodal provider has the bimodal table as its alternate too, with the same
+prediction. Record 2 of an FTQ entry has no TAGE metadata, because no lookup
+predicted it. It trains as a branch whose provider and alternate are the
+bimodal table and whose final prediction was not taken, so a taken record 2
+allocates from tagged table 1 upward.
+
 The set and tag used in training come from the block's region and the history
 checkpoint stored with the block, so training never reads the live history.
 A counter update looks for the entry by tag in the row as read at training
@@ -327,9 +339,14 @@ checkpoints (``ckpt_t``) are in 1R1W RAMs.
 An entry holds three branch records. Records 0 and 1 are the predicted slots
 up to the exit. Record 2 holds an exit that a repair added outside both
 slots. A record carries offset, type, RVC bit, predicted direction, whether
-it hit the BTB and in which way, and a false-hit flag. Each record also has
-a resolved flag, a mispredict flag (set by any repair at that record) and the
-resolve latency.
+it hit the BTB and in which way, and a false-hit flag. A false-hit record
+stays valid so that training can remove its BTB entry, but it is not a
+branch: requests at its offset are treated as requests at an offset without
+a record. Each record also has a resolved flag, a mispredict flag and the
+resolve latency. A resolve sets the resolved flag and latency, and a
+mispredicting resolve also sets the mispredict flag, which later resolves
+never clear. A correction sets the mispredict flag and clears the resolved
+flag and latency.
 
 A block commits when a retiring instruction with ``last`` set names it. The
 commit reader then reads the block's metadata and checkpoint, one block per
@@ -412,7 +429,7 @@ exit kind is ``ExitTaken``, and not taken otherwise.
        (update the target).
    * - Usefulness flops
      - Direct writes: tagged usefulness, and +1 for the BTB way of a taken
-       exit that hit with the right target.
+       exit that hit the BTB and whose mispredict flag is clear.
 
 A BTB operation looks for an entry with the same tag, ASID, privilege and
 offset in the row as read. If it finds one whose type, RVC bit and target
