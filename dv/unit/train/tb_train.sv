@@ -1,0 +1,1206 @@
+// Training arbiter unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_train;
+  import mbp_pkg::*;
+
+  // Aging every 128 trained conditionals keeps the plane clears in reach of a short run
+  localparam int unsigned AgeWidth = 7;
+  localparam int unsigned NumRegions = 48;
+  localparam int unsigned NumHists = 6;
+  localparam int unsigned NumQueueSlots = NumTagged + 2;
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned IdleBound = 3000;
+
+  // -------------------------------------------------------------------------
+  // Design under test with the real BTB and TAGE
+  // -------------------------------------------------------------------------
+
+  logic                             clk;
+  logic                             rst_n;
+  cfg_t                             cfg;
+  logic                             init_busy;
+  logic                             commit_valid;
+  logic                             commit_ready;
+  ftq_commit_t                      commit;
+  lookup_req_t                      lookup;
+  bank_steal_t                      steal;
+  btb_addr_t                        btb_rd;
+  btb_set_t                         btb_rd_data;
+  btb_wr_t                          btb_wr;
+  btb_useful_wr_t                   btb_useful_wr;
+  bim_addr_t                        bim_rd;
+  bim_row_t                         bim_rd_data;
+  bim_wr_t                          bim_wr;
+  tage_addr_t       [NumTagged-1:0] tag_rd;
+  tage_row_t        [NumTagged-1:0] tag_rd_data;
+  tage_wr_t         [NumTagged-1:0] tag_wr;
+  tage_addr_t       [NumTagged-1:0] useful_rd;
+  tage_useful_row_t [NumTagged-1:0] useful_rd_data;
+  tage_useful_wr_t  [NumTagged-1:0] useful_wr;
+  use_alt_upd_t                     use_alt_upd;
+  logic                             age;
+  logic                             idle;
+  events_t                          events;
+  btb_set_t                         btb_lookup_rsp;
+  bim_row_t                         bim_lookup_row;
+  tage_pred_t       [ NumSlots-1:0] tage_pred;
+
+  mbp_train #(
+      .AgeWidth(AgeWidth)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .init_busy_i     (init_busy),
+      .commit_valid_i  (commit_valid),
+      .commit_i        (commit),
+      .commit_ready_o  (commit_ready),
+      .lookup_i        (lookup),
+      .steal_o         (steal),
+      .btb_rd_o        (btb_rd),
+      .btb_rd_data_i   (btb_rd_data),
+      .btb_wr_o        (btb_wr),
+      .btb_useful_wr_o (btb_useful_wr),
+      .bim_rd_o        (bim_rd),
+      .bim_rd_data_i   (bim_rd_data),
+      .bim_wr_o        (bim_wr),
+      .tag_rd_o        (tag_rd),
+      .tag_rd_data_i   (tag_rd_data),
+      .tag_wr_o        (tag_wr),
+      .useful_rd_o     (useful_rd),
+      .useful_rd_data_i(useful_rd_data),
+      .useful_wr_o     (useful_wr),
+      .use_alt_upd_o   (use_alt_upd),
+      .age_o           (age),
+      .idle_o          (idle),
+      .events_o        (events)
+  );
+
+  mbp_btb u_btb (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .flush_i        (1'b0),
+      .lookup_i       (lookup),
+      .lookup_rsp_o   (btb_lookup_rsp),
+      .train_rd_i     (btb_rd),
+      .train_rd_data_o(btb_rd_data),
+      .train_wr_i     (btb_wr),
+      .useful_wr_i    (btb_useful_wr)
+  );
+
+  mbp_tage u_tage (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .init_busy_o     (init_busy),
+      .lookup_i        (lookup),
+      .bim_row_o       (bim_lookup_row),
+      .slots_i         ('0),
+      .pred_o          (tage_pred),
+      .bim_rd_i        (bim_rd),
+      .bim_rd_data_o   (bim_rd_data),
+      .bim_wr_i        (bim_wr),
+      .tag_rd_i        (tag_rd),
+      .tag_rd_data_o   (tag_rd_data),
+      .tag_wr_i        (tag_wr),
+      .useful_rd_i     (useful_rd),
+      .useful_rd_data_o(useful_rd_data),
+      .useful_wr_i     (useful_wr),
+      .use_alt_upd_i   (use_alt_upd),
+      .age_i           (age)
+  );
+
+  // -------------------------------------------------------------------------
+  // Clock, watchdog and verdict
+  // -------------------------------------------------------------------------
+
+  int unsigned cycle;
+  int unsigned errors;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL: watchdog after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  function automatic void fail(input string msg);
+    errors++;
+    $display("ERROR at cycle %0d: %s", cycle, msg);
+    if (errors > 20) begin
+      $display("FAIL: too many errors, last: %s", msg);
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Reference model of the tables, written from the training rules
+  // -------------------------------------------------------------------------
+
+  typedef struct packed {
+    btb_entry_t [BtbWays-1:0] way;
+    logic [BtbWays-1:0]       valid;
+  } btb_canon_t;
+
+  typedef logic [BtbWays-1:0][BtbUsefulWidth-1:0] btb_useful_t;
+
+  bim_row_t         m_bim           [ NumBanks] [BimRowsPerBank];
+  tage_row_t        m_tag           [NumTagged] [      NumBanks] [TageSetsPerBank];
+  tage_useful_row_t m_tuse          [NumTagged] [      NumBanks] [TageSetsPerBank];
+  btb_canon_t       m_btb           [ NumBanks] [BtbSetsPerBank];
+  btb_useful_t      m_buse          [ NumBanks] [BtbSetsPerBank];
+  int unsigned      m_use_alt;
+  int unsigned      m_age_count;
+  bit               m_age_low;
+
+  // Rows as written through the ports
+  bim_row_t         o_bim           [ NumBanks] [BimRowsPerBank];
+  tage_row_t        o_tag           [NumTagged] [      NumBanks] [TageSetsPerBank];
+  tage_useful_row_t o_tuse          [NumTagged] [      NumBanks] [TageSetsPerBank];
+  btb_canon_t       o_btb           [ NumBanks] [BtbSetsPerBank];
+  btb_useful_t      o_buse          [ NumBanks] [BtbSetsPerBank];
+
+  // Every value a row takes in commit order; each write must match one at or after the last match
+  bim_row_t         h_bim           [int]       [             $];
+  tage_row_t        h_tag           [int]       [             $];
+  tage_useful_row_t h_tuse          [int]       [             $];
+  btb_canon_t       h_btb           [int]       [             $];
+  btb_useful_t      h_buse          [int]       [             $];
+  int               p_bim           [int];
+  int               p_tag           [int];
+  int               p_tuse          [int];
+  int               p_btb           [int];
+  int               p_buse          [int];
+
+  bit               exp_alt         [        $];
+  int unsigned      exp_age_block   [        $];
+
+  // Counters
+  int unsigned      blocks_accepted;
+  int unsigned      ops_total;
+  int unsigned      drops_seen;
+  int unsigned      drop_events;
+  int unsigned      steal_events;
+  int unsigned      shared_reads;
+  int unsigned      merges_possible;
+  int unsigned      lookups_valid;
+  int unsigned      bim_writes;
+  int unsigned      conds_trained;
+  int unsigned      ages_seen;
+
+  function automatic btb_canon_t canon(input btb_canon_t value);
+    btb_canon_t c;
+    c = value;
+    for (int w = 0; w < BtbWays; w++) if (!c.valid[w]) c.way[w] = '0;
+    return c;
+  endfunction
+
+  function automatic void model_clear();
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int r = 0; r < BimRowsPerBank; r++) begin
+        m_bim[b][r] = '0;
+        o_bim[b][r] = '0;
+      end
+      for (int s = 0; s < BtbSetsPerBank; s++) begin
+        m_btb[b][s]  = '0;
+        o_btb[b][s]  = '0;
+        m_buse[b][s] = '0;
+        o_buse[b][s] = '0;
+      end
+      for (int t = 0; t < NumTagged; t++) begin
+        for (int s = 0; s < TageSetsPerBank; s++) begin
+          m_tag[t][b][s]  = '0;
+          o_tag[t][b][s]  = '0;
+          m_tuse[t][b][s] = '0;
+          o_tuse[t][b][s] = '0;
+        end
+      end
+    end
+    h_bim.delete();
+    h_tag.delete();
+    h_tuse.delete();
+    h_btb.delete();
+    h_buse.delete();
+    p_bim.delete();
+    p_tag.delete();
+    p_tuse.delete();
+    p_btb.delete();
+    p_buse.delete();
+    exp_alt.delete();
+    exp_age_block.delete();
+    m_use_alt   = 8;
+    m_age_count = 0;
+    m_age_low   = 1'b0;
+  endfunction
+
+  // Record a model row change
+  function automatic void set_bim(input int b, input int r, input bim_row_t value);
+    int key = b * BimRowsPerBank + r;
+    if (!h_bim.exists(key)) begin
+      h_bim[key].push_back(m_bim[b][r]);
+      p_bim[key] = 0;
+    end
+    m_bim[b][r] = value;
+    h_bim[key].push_back(value);
+  endfunction
+
+  function automatic void set_tag(input int t, input int b, input int s, input tage_row_t value);
+    int key = (t * NumBanks + b) * TageSetsPerBank + s;
+    if (!h_tag.exists(key)) begin
+      h_tag[key].push_back(m_tag[t][b][s]);
+      p_tag[key] = 0;
+    end
+    m_tag[t][b][s] = value;
+    h_tag[key].push_back(value);
+  endfunction
+
+  function automatic void set_tuse(input int t, input int b, input int s,
+                                   input tage_useful_row_t value);
+    int key = (t * NumBanks + b) * TageSetsPerBank + s;
+    if (!h_tuse.exists(key)) begin
+      h_tuse[key].push_back(m_tuse[t][b][s]);
+      p_tuse[key] = 0;
+    end
+    m_tuse[t][b][s] = value;
+    h_tuse[key].push_back(value);
+  endfunction
+
+  function automatic void set_btb(input int b, input int s, input btb_canon_t value);
+    int key = b * BtbSetsPerBank + s;
+    if (!h_btb.exists(key)) begin
+      h_btb[key].push_back(m_btb[b][s]);
+      p_btb[key] = 0;
+    end
+    m_btb[b][s] = canon(value);
+    h_btb[key].push_back(canon(value));
+  endfunction
+
+  function automatic void set_buse(input int b, input int s, input btb_useful_t value);
+    int key = b * BtbSetsPerBank + s;
+    if (!h_buse.exists(key)) begin
+      h_buse[key].push_back(m_buse[b][s]);
+      p_buse[key] = 0;
+    end
+    m_buse[b][s] = value;
+    h_buse[key].push_back(value);
+  endfunction
+
+  function automatic int unsigned sat_step(input int unsigned value, input bit up,
+                                           input int unsigned max);
+    if (up) return (value == max) ? value : value + 1;
+    return (value == 0) ? 0 : value - 1;
+  endfunction
+
+  // Apply one committed block in commit order, skipping the queues that dropped its operation
+  function automatic void model_apply(input ftq_commit_t c, input logic [NumQueueSlots-1:0] drop);
+    ftq_block_t blk = c.block;
+    region_t region = region_of(blk.start_pc);
+    int bank = int'(bank_of(region, 1'b0));
+    bit has_exit = blk.exit_rec != RecNone;
+    int xi = has_exit ? int'(blk.exit_rec) : 0;
+    bit intr = blk.exit_kind == ExitIntr;
+    bit trained[NumRecords];
+    bit outcome[NumRecords];
+    bit cond[NumRecords];
+    int prov[NumRecords];
+    bim_row_t brow;
+    int alloc_rec;
+    int nconds;
+
+    nconds = 0;
+    alloc_rec = -1;
+    for (int r = 0; r < NumRecords; r++) begin
+      bit inside_block;
+      if (intr) inside_block = blk.rec[r].offset <= blk.end_offset;
+      else if (has_exit) inside_block = blk.rec[r].offset <= blk.rec[xi].offset;
+      else inside_block = 1'b1;
+      trained[r] = blk.rec[r].valid && !blk.rec[r].false_hit && inside_block;
+      outcome[r] = !intr && has_exit && xi == r && blk.exit_kind == ExitTaken;
+      cond[r] = trained[r] && blk.rec[r].btype == BrCond;
+      prov[r] = (r < NumSlots) ? int'(c.meta.tage[r].provider) : 0;
+      if (cond[r]) nconds++;
+      if (cond[r] && blk.rec[r].pred_taken != outcome[r] && prov[r] < NumTagged) alloc_rec = r;
+    end
+
+    // Main BTB
+    for (int r = 0; r < NumRecords; r++) begin
+      bit taken_hit = trained[r] && outcome[r] && blk.rec[r].btb_hit;
+      bit op = blk.rec[r].false_hit || (trained[r] && !blk.rec[r].btb_hit) ||
+          (taken_hit && c.resolve[r].mispredict && !(blk.rec[r].btype inside {BrRet, BrCoret}));
+      int set = int'(btb_set_of(region));
+      if (op) ops_total++;
+      if (op && !drop[0]) begin
+        btb_canon_t row = m_btb[bank][set];
+        btb_useful_t uvec = m_buse[bank][set];
+        int hit = -1;
+        for (int w = BtbWays - 1; w >= 0; w--) begin
+          if (row.valid[w] && row.way[w].tag == btb_tag_of(
+                  region
+              ) && row.way[w].asid == blk.asid && row.way[w].priv == blk.priv &&
+                  row.way[w].offset == blk.rec[r].offset && row.way[w].btype != BrVirt)
+            hit = w;
+        end
+        if (blk.rec[r].false_hit) begin
+          if (hit >= 0) row.valid[hit] = 1'b0;
+        end else if (hit >= 0) begin
+          row.way[hit].btype  = blk.rec[r].btype;
+          row.way[hit].rvc    = blk.rec[r].rvc;
+          row.way[hit].target = blk.target;
+        end else begin
+          int victim = -1;
+          for (int w = BtbWays - 1; w >= 0; w--) if (!row.valid[w]) victim = w;
+          if (victim < 0) begin
+            victim = 0;
+            for (int w = 1; w < BtbWays; w++) if (uvec[w] < uvec[victim]) victim = w;
+          end
+          row.way[victim] = '{
+              tag: btb_tag_of(region),
+              asid: blk.asid,
+              priv: blk.priv,
+              offset: blk.rec[r].offset,
+              btype: blk.rec[r].btype,
+              rvc: blk.rec[r].rvc,
+              target: blk.target
+          };
+          row.valid[victim] = 1'b1;
+          uvec[victim] = '0;
+        end
+        if (canon(row) != m_btb[bank][set]) set_btb(bank, set, row);
+        if (uvec != m_buse[bank][set]) set_buse(bank, set, uvec);
+      end
+      if (taken_hit && !c.resolve[r].mispredict) begin
+        btb_useful_t uvec = m_buse[bank][set];
+        uvec[blk.rec[r].btb_way] = sat_step(uvec[blk.rec[r].btb_way], 1'b1, 3);
+        if (uvec != m_buse[bank][set]) set_buse(bank, set, uvec);
+      end
+    end
+
+    // Bimodal
+    brow = m_bim[bank][bim_row_of(region)];
+    for (int r = 0; r < NumRecords; r++) begin
+      if (cond[r] && prov[r] == 0) begin
+        brow[blk.rec[r].offset] = sat_step(brow[blk.rec[r].offset], outcome[r], 3);
+      end
+    end
+    if ((cond[0] && prov[0] == 0) || (cond[1] && prov[1] == 0) || cond[2]) begin
+      ops_total++;
+      if (!drop[1] && brow != m_bim[bank][bim_row_of(region)]) begin
+        set_bim(bank, bim_row_of(region), brow);
+      end
+    end
+
+    // Tagged providers, uvec-alternate and usefulness
+    for (int t = 0; t < NumTagged; t++) begin
+      int set = int'(tage_set_of(region, c.ckpt.hist, t));
+      tage_row_t row = m_tag[t][bank][set];
+      tage_useful_row_t uvec = m_tuse[t][bank][set];
+      bit any = 1'b0;
+      for (int s = 0; s < NumSlots; s++) begin
+        if (cond[s] && prov[s] == t + 1) begin
+          logic [TageTagMaxWidth-1:0] tag = tage_tag_of(region, c.ckpt.hist, blk.rec[s].offset, t);
+          bit disagree = c.meta.tage[s].provider_taken != c.meta.tage[s].alt_taken;
+          any = 1'b1;
+          for (int w = 0; w < TageWays; w++) begin
+            if (row[w].tag == tag) begin
+              row[w].ctr = sat_step(row[w].ctr, outcome[s], 7);
+              if (disagree)
+                uvec[w] = sat_step(uvec[w], c.meta.tage[s].provider_taken == outcome[s], 3);
+              break;
+            end
+          end
+        end
+      end
+      if (any) ops_total++;
+      if (any && !drop[t+2]) begin
+        if (row != m_tag[t][bank][set]) set_tag(t, bank, set, row);
+        if (uvec != m_tuse[t][bank][set]) set_tuse(t, bank, set, uvec);
+      end
+    end
+    for (int s = 0; s < NumSlots; s++) begin
+      if (cond[s] && prov[s] != 0 && c.meta.tage[s].weak_new &&
+          c.meta.tage[s].provider_taken != c.meta.tage[s].alt_taken) begin
+        bit inc = c.meta.tage[s].alt_taken == outcome[s];
+        exp_alt.push_back(inc);
+        m_use_alt = sat_step(m_use_alt, inc, 15);
+      end
+    end
+
+    // Allocation in the shortest table above the provider with a free way
+    if (alloc_rec >= 0) begin
+      bit placed = 1'b0;
+      for (int t = prov[alloc_rec]; t < NumTagged && !placed; t++) begin
+        int set = int'(tage_set_of(region, c.ckpt.hist, t));
+        for (int w = 0; w < TageWays && !placed; w++) begin
+          if (m_tuse[t][bank][set][w] == 0) begin
+            tage_row_t row = m_tag[t][bank][set];
+            row[w].tag = tage_tag_of(region, c.ckpt.hist, blk.rec[alloc_rec].offset, t);
+            row[w].ctr = outcome[alloc_rec] ? 3'd4 : 3'd3;
+            placed = 1'b1;
+            ops_total++;
+            if (row != m_tag[t][bank][set]) set_tag(t, bank, set, row);
+          end
+        end
+      end
+      if (!placed) begin
+        for (int t = prov[alloc_rec]; t < NumTagged; t++) begin
+          int set = int'(tage_set_of(region, c.ckpt.hist, t));
+          tage_useful_row_t uvec = m_tuse[t][bank][set];
+          for (int w = 0; w < TageWays; w++) uvec[w] = sat_step(uvec[w], 1'b0, 3);
+          if (uvec != m_tuse[t][bank][set]) set_tuse(t, bank, set, uvec);
+        end
+      end
+    end
+
+    // Aging after the block that wraps the count
+    conds_trained += nconds;
+    m_age_count += nconds;
+    if (m_age_count >= (1 << AgeWidth)) begin
+      m_age_count -= (1 << AgeWidth);
+      for (int t = 0; t < NumTagged; t++)
+      for (int b = 0; b < NumBanks; b++)
+      for (int s = 0; s < TageSetsPerBank; s++)
+      for (int w = 0; w < TageWays; w++) m_tuse[t][b][s][w][m_age_low?0 : 1] = 1'b0;
+      m_age_low = !m_age_low;
+      exp_age_block.push_back(blocks_accepted);
+      // Rows with pending history take the aged value as their next state
+      foreach (h_tuse[key]) begin
+        int t = key / (NumBanks * TageSetsPerBank);
+        int b = (key / TageSetsPerBank) % NumBanks;
+        int s = key % TageSetsPerBank;
+        h_tuse[key].push_back(m_tuse[t][b][s]);
+      end
+    end
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Observe the write ports
+  // -------------------------------------------------------------------------
+
+  function automatic void check_bim(input int b, input int r);
+    int key = b * BimRowsPerBank + r;
+    int found = -1;
+    if (!h_bim.exists(key)) begin
+      if (o_bim[b][r] != m_bim[b][r])
+        fail($sformatf("bimodal bank %0d row %0d unexpected write", b, r));
+      return;
+    end
+    for (int i = p_bim[key]; i < h_bim[key].size(); i++) begin
+      if (h_bim[key][i] == o_bim[b][r]) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0)
+      fail($sformatf(
+           "bimodal bank %0d row %0d wrote %h, expected one of the values after step %0d",
+           b,
+           r,
+           o_bim[b][r],
+           p_bim[key]
+           ));
+    else p_bim[key] = found;
+  endfunction
+
+  function automatic void check_tag(input int t, input int b, input int s);
+    int key = (t * NumBanks + b) * TageSetsPerBank + s;
+    int found = -1;
+    if (!h_tag.exists(key)) begin
+      if (o_tag[t][b][s] != m_tag[t][b][s])
+        fail($sformatf("table %0d bank %0d set %0d unexpected write", t, b, s));
+      return;
+    end
+    for (int i = p_tag[key]; i < h_tag[key].size(); i++) begin
+      if (h_tag[key][i] == o_tag[t][b][s]) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) fail($sformatf("table %0d bank %0d set %0d wrote %h", t, b, s, o_tag[t][b][s]));
+    else p_tag[key] = found;
+  endfunction
+
+  function automatic void check_tuse(input int t, input int b, input int s);
+    int key = (t * NumBanks + b) * TageSetsPerBank + s;
+    int found = -1;
+    if (!h_tuse.exists(key)) begin
+      if (o_tuse[t][b][s] != m_tuse[t][b][s])
+        fail($sformatf(
+             "usefulness table %0d bank %0d set %0d unexpected write %h, model %h",
+             t,
+             b,
+             s,
+             o_tuse[t][b][s],
+             m_tuse[t][b][s]
+             ));
+      return;
+    end
+    for (int i = p_tuse[key]; i < h_tuse[key].size(); i++) begin
+      if (h_tuse[key][i] == o_tuse[t][b][s]) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0)
+      fail($sformatf("usefulness table %0d bank %0d set %0d wrote %h", t, b, s, o_tuse[t][b][s]));
+    else p_tuse[key] = found;
+  endfunction
+
+  function automatic void check_btb(input int b, input int s);
+    int key = b * BtbSetsPerBank + s;
+    int found = -1;
+    if (!h_btb.exists(key)) begin
+      if (o_btb[b][s] != m_btb[b][s])
+        fail($sformatf(
+             "BTB bank %0d set %0d unexpected write %p, model %p", b, s, o_btb[b][s], m_btb[b][s]));
+      return;
+    end
+    for (int i = p_btb[key]; i < h_btb[key].size(); i++) begin
+      if (h_btb[key][i] == o_btb[b][s]) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) fail($sformatf("BTB bank %0d set %0d wrote a set no block produced", b, s));
+    else p_btb[key] = found;
+  endfunction
+
+  function automatic void check_buse(input int b, input int s);
+    int key = b * BtbSetsPerBank + s;
+    int found = -1;
+    if (!h_buse.exists(key)) begin
+      if (o_buse[b][s] != m_buse[b][s])
+        fail($sformatf("BTB usefulness bank %0d set %0d unexpected write", b, s));
+      return;
+    end
+    for (int i = p_buse[key]; i < h_buse[key].size(); i++) begin
+      if (h_buse[key][i] == o_buse[b][s]) begin
+        found = i;
+        break;
+      end
+    end
+    if (found < 0) fail($sformatf("BTB usefulness bank %0d set %0d became %h", b, s, o_buse[b][s]));
+    else p_buse[key] = found;
+  endfunction
+
+  // Compare every row once training is idle
+  function automatic void compare_all(input string phase);
+    int bad = 0;
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int r = 0; r < BimRowsPerBank; r++) if (o_bim[b][r] != m_bim[b][r]) bad++;
+      for (int s = 0; s < BtbSetsPerBank; s++) begin
+        if (o_btb[b][s] != m_btb[b][s]) bad++;
+        if (o_buse[b][s] != m_buse[b][s]) bad++;
+      end
+      for (int t = 0; t < NumTagged; t++) begin
+        for (int s = 0; s < TageSetsPerBank; s++) begin
+          if (o_tag[t][b][s] != m_tag[t][b][s]) bad++;
+          if (o_tuse[t][b][s] != m_tuse[t][b][s]) bad++;
+        end
+      end
+    end
+    if (bad != 0) fail($sformatf("%s: %0d rows differ from the model when idle", phase, bad));
+    if (exp_alt.size() != 0)
+      fail($sformatf("%s: %0d uvec-alternate updates missing", phase, exp_alt.size()));
+    $display("[%0d] %s: tables match the model (%0d blocks, %0d operations, %0d dropped)", cycle,
+             phase, blocks_accepted, ops_total, drops_seen);
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Stimulus: regions, branches and history checkpoints
+  // -------------------------------------------------------------------------
+
+  typedef struct {
+    region_t  region;
+    int       count;
+    offset_t  offset[2];
+    br_type_e btype[2];
+    bit       rvc[2];
+    int       bias[2];     // percent taken for conditionals
+    pc_t      target[2];
+    pc_t      alt_target;
+  } region_info_t;
+
+  region_info_t regions          [NumRegions];
+  hist_ckpt_t   hists            [  NumHists];
+  asid_t        block_asid;
+  bit           allow_odd_shapes;
+
+  function automatic void make_regions();
+    for (int i = 0; i < NumRegions; i++) begin
+      regions[i].region = region_t'({$urandom(), $urandom()});
+      regions[i].count = 1 + ($urandom_range(0, 99) < 60);
+      regions[i].offset[0] = offset_t'($urandom_range(0, 6));
+      regions[i].offset[1] = offset_t'($urandom_range(8, 15));
+      for (int j = 0; j < 2; j++) begin
+        int kind = $urandom_range(0, 99);
+        regions[i].btype[j] = kind < 70 ? BrCond : kind < 80 ? BrJump : kind < 88 ? BrCall :
+                              kind < 94 ? BrInd : BrRet;
+        regions[i].rvc[j] = $urandom_range(0, 1);
+        regions[i].bias[j] = $urandom_range(0, 2) == 0 ? 50 : ($urandom_range(0, 1) ? 95 : 5);
+        regions[i].target[j] = pc_t'({$urandom(), $urandom()});
+      end
+      regions[i].alt_target = pc_t'({$urandom(), $urandom()});
+    end
+    // A few regions share BTB sets and bimodal rows with others
+    for (int i = 40; i < NumRegions; i++) begin
+      regions[i].region[9:0] = regions[i-40].region[9:0];
+    end
+    for (int h = 0; h < NumHists; h++) begin
+      hists[h] = hist_ckpt_t'({
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom(),
+        $urandom()
+      });
+    end
+  endfunction
+
+  // Predict a conditional from the model tables, as s3 would have recorded it
+  function automatic tage_pred_t predict(input region_t region, input hist_ckpt_t hist,
+                                         input offset_t offset);
+    tage_pred_t p = '0;
+    int bank = int'(bank_of(region, 1'b0));
+    int hit_t[$];
+    int hit_w[$];
+    bit bim_taken = m_bim[bank][bim_row_of(region)][offset][1];
+    for (int t = NumTagged - 1; t >= 0; t--) begin
+      int set = int'(tage_set_of(region, hist, t));
+      logic [TageTagMaxWidth-1:0] tag = tage_tag_of(region, hist, offset, t);
+      for (int w = 0; w < TageWays; w++) begin
+        if (m_tag[t][bank][set][w].tag == tag) begin
+          hit_t.push_back(t);
+          hit_w.push_back(w);
+          break;
+        end
+      end
+    end
+    if (hit_t.size() == 0) begin
+      p.provider = '0;
+      p.provider_taken = bim_taken;
+      p.alt_taken = bim_taken;
+      p.taken = bim_taken;
+      return p;
+    end
+    begin
+      int t = hit_t[0];
+      int set = int'(tage_set_of(region, hist, t));
+      logic [2:0] ctr = m_tag[t][bank][set][hit_w[0]].ctr;
+      p.provider = ProviderWidth'(t + 1);
+      p.provider_ctr = ctr;
+      p.provider_taken = ctr >= 4;
+      if (hit_t.size() > 1) begin
+        int set2 = int'(tage_set_of(region, hist, hit_t[1]));
+        p.alt = ProviderWidth'(hit_t[1] + 1);
+        p.alt_taken = m_tag[hit_t[1]][bank][set2][hit_w[1]].ctr >= 4;
+      end else begin
+        p.alt_taken = bim_taken;
+      end
+      p.weak_new = (ctr == 3 || ctr == 4) && m_tuse[t][bank][set][hit_w[0]] == 0;
+      p.used_alt = p.weak_new && m_use_alt >= 8;
+      p.taken = p.used_alt ? p.alt_taken : p.provider_taken;
+    end
+    return p;
+  endfunction
+
+  function automatic int btb_way_of(input region_t region, input offset_t offset);
+    int bank = int'(bank_of(region, 1'b0));
+    int set = int'(btb_set_of(region));
+    for (int w = 0; w < BtbWays; w++) begin
+      if (m_btb[bank][set].valid[w] && m_btb[bank][set].way[w].tag == btb_tag_of(
+              region
+          ) && m_btb[bank][set].way[w].asid == block_asid && m_btb[bank][set].way[w].priv == 2'd3 &&
+              m_btb[bank][set].way[w].offset == offset && m_btb[bank][set].way[w].btype != BrVirt)
+        return w;
+    end
+    return -1;
+  endfunction
+
+  // Build the committed block of one pass through a region
+  function automatic ftq_commit_t make_block(input int ri, input int hi, input int force_taken);
+    ftq_commit_t c = '0;
+    region_info_t g = regions[ri];
+    int slot = 0;
+    bit ended = 1'b0;
+    c.block.start_pc = region_base(g.region);
+    c.block.asid = block_asid;
+    c.block.priv = 2'd3;
+    c.block.exit_rec = RecNone;
+    c.block.exit_kind = ExitFall;
+    c.block.end_offset = 4'd15;
+    c.block.target = region_base(g.region + region_t'(1));
+    c.ckpt.hist = hists[hi];
+    for (int j = 0; j < g.count && !ended; j++) begin
+      int way = btb_way_of(g.region, g.offset[j]);
+      bit actual;
+      bit pred;
+      pc_t target = (g.btype[j] == BrInd && $urandom_range(0, 3) == 0) ? g.alt_target : g.target[j];
+      if (g.btype[j] == BrCond) begin
+        actual = force_taken >= 0 ? force_taken[0] : ($urandom_range(0, 99) < g.bias[j]);
+      end else begin
+        actual = 1'b1;
+      end
+      if (way >= 0 && slot < NumSlots) begin
+        ftq_rec_t rec = '0;
+        rec.valid = 1'b1;
+        rec.offset = g.offset[j];
+        rec.btype = g.btype[j];
+        rec.rvc = g.rvc[j];
+        rec.btb_hit = 1'b1;
+        rec.btb_way = BtbWayWidth'(way);
+        if (g.btype[j] == BrCond) begin
+          c.meta.tage[slot] = predict(g.region, hists[hi], g.offset[j]);
+          pred = c.meta.tage[slot].taken;
+        end else begin
+          pred = 1'b1;
+        end
+        rec.pred_taken = pred;
+        // An occasional false hit ends the block before the slot
+        if (allow_odd_shapes && $urandom_range(0, 99) < 2) begin
+          rec.valid = 1'b0;
+          rec.false_hit = 1'b1;
+          rec.pred_taken = 1'b0;
+          c.block.rec[slot] = rec;
+          c.meta.tage[slot] = '0;
+          c.block.end_offset = g.offset[j];
+          c.block.target = region_base(g.region) + pc_t'(g.offset[j]) + pc_t'(1);
+          ended = 1'b1;
+          break;
+        end
+        c.block.rec[slot] = rec;
+        if (pred != actual || actual) begin
+          c.block.exit_rec = exit_rec_e'(slot);
+          c.block.exit_kind = actual ? ExitTaken : ExitFall;
+          c.block.end_offset = g.offset[j];
+          c.block.target = actual ? target : region_base(g.region) + pc_t'(g.offset[j]) + pc_t'(1);
+          c.resolve[slot].mispredict = pred != actual ||
+              (actual &&
+               m_btb[bank_of(g.region, 1'b0)][btb_set_of(g.region)].way[way].target != target);
+          c.resolve[slot].resolved = 1'b1;
+          ended = 1'b1;
+        end
+        slot++;
+      end else if (actual) begin
+        ftq_rec_t rec = '0;
+        rec.valid = 1'b1;
+        rec.offset = g.offset[j];
+        rec.btype = g.btype[j];
+        rec.rvc = g.rvc[j];
+        c.block.rec[RecCorr] = rec;
+        c.block.exit_rec = RecCorr;
+        c.block.exit_kind = ExitTaken;
+        c.block.end_offset = g.offset[j];
+        c.block.target = target;
+        c.resolve[RecCorr].mispredict = 1'b1;
+        ended = 1'b1;
+      end
+    end
+    // An occasional back-end redirect cuts the block before its exit
+    if (allow_odd_shapes && ended && c.block.exit_rec != RecNone && $urandom_range(0, 99) < 3) begin
+      offset_t cut = c.block.end_offset == 0 ? 4'd0 : c.block.end_offset - 4'd1;
+      for (int r = 0; r < NumRecords; r++) begin
+        if (c.block.rec[r].offset > cut) begin
+          c.block.rec[r] = '0;
+          c.resolve[r]   = '0;
+          if (r < NumSlots) c.meta.tage[r] = '0;
+        end
+      end
+      c.block.exit_kind  = ExitIntr;
+      c.block.exit_rec   = RecNone;
+      c.block.end_offset = cut;
+    end
+    return c;
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Drivers
+  // -------------------------------------------------------------------------
+
+  ftq_commit_t pending_blocks                                 [$];
+  ftq_commit_t issued_block;
+  bit          issue_next;
+  int unsigned accepted_now;
+  int          lookup_mode;  // 0 none, 1 random, 2 one region
+  int          lookup_percent;
+  int          hammer_region;
+  bit          gen_random;
+  int          random_left;
+
+  // Pick the next lookup, repeating one whose bank training took
+  lookup_req_t next_lookup;
+
+  always @(negedge clk) begin
+    automatic lookup_req_t l = '0;
+    if (rst_n && !init_busy && lookup_mode != 0 && $urandom_range(0, 99) < lookup_percent) begin
+      automatic int ri = lookup_mode == 2 ? hammer_region : $urandom_range(0, NumRegions - 1);
+      l.valid  = 1'b1;
+      l.region = regions[ri].region;
+      l.bank   = bank_of(l.region, 1'b0);
+      l.hist   = hists[$urandom_range(0, NumHists-1)];
+      l.asid   = block_asid;
+      l.priv   = 2'd3;
+    end
+    if (l.valid && steal.valid && steal.bank == l.bank) l.valid = 1'b0;
+    lookup <= l;
+
+    if (rst_n && !init_busy && gen_random && random_left > 0 && pending_blocks.size() < 2) begin
+      pending_blocks.push_back(make_block(
+                               $urandom_range(
+                                   0, NumRegions - 1
+                               ),
+                               $urandom_range(
+                                   0, 2
+                               ) == 0 ? $urandom_range(
+                                   0, NumHists - 1
+                               ) : 0,
+                               -1
+                               ));
+      random_left--;
+    end
+    commit_valid <= rst_n && pending_blocks.size() > 0;
+    if (pending_blocks.size() > 0) commit <= pending_blocks[0];
+  end
+
+  // Check each cycle at the rising edge, model first
+  always @(posedge clk) begin
+    if (rst_n) begin
+      automatic logic [NumQueueSlots-1:0] drop = dut.queue_drop;
+
+      // Apply the block issued this cycle
+      if (issue_next) begin
+        model_apply(issued_block, drop);
+        drops_seen += $countones(drop);
+      end
+      issue_next   = 1'b0;
+      accepted_now = commit_valid && commit_ready;
+      if (commit_valid && commit_ready) begin
+        issued_block = pending_blocks.pop_front();
+        issue_next   = 1'b1;
+        blocks_accepted++;
+      end
+      if (drop != '0 && !(drop_possible(drop))) fail("a queue dropped while not full");
+
+      // Writes to the lookup's bank need a stolen bank
+      if (lookup.valid) begin
+        lookups_valid++;
+        if (btb_wr.valid && btb_wr.bank == lookup.bank) fail("BTB write in the lookup's bank");
+        if (bim_wr.valid && bim_wr.bank == lookup.bank) fail("bimodal write in the lookup's bank");
+        for (int t = 0; t < NumTagged; t++) begin
+          if (tag_wr[t].valid && tag_wr[t].bank == lookup.bank)
+            fail("tagged write in the lookup's bank");
+          if (tag_rd[t].valid && tag_rd[t].bank == lookup.bank) begin
+            if (tag_rd[t].set != tage_set_of(lookup.region, lookup.hist, t))
+              fail("tagged read in the lookup's bank");
+            else shared_reads++;
+          end
+        end
+        if (bim_rd.valid && bim_rd.bank == lookup.bank) begin
+          if (bim_rd.row != bim_row_of(lookup.region)) fail("bimodal read in the lookup's bank");
+          else shared_reads++;
+        end
+        if (btb_rd.valid && btb_rd.bank == lookup.bank) begin
+          if (btb_rd.set != btb_set_of(lookup.region)) fail("BTB read in the lookup's bank");
+          else shared_reads++;
+        end
+      end
+      if (steal.valid) steal_events++;
+      if (events.train_drop) drop_events++;
+
+      // Follow every write into the observed tables
+      if (bim_wr.valid) begin
+        bim_writes++;
+        o_bim[bim_wr.bank][bim_wr.row] = bim_wr.data;
+        check_bim(bim_wr.bank, bim_wr.row);
+      end
+      for (int t = 0; t < NumTagged; t++) begin
+        if (tag_wr[t].valid) begin
+          o_tag[t][tag_wr[t].bank][tag_wr[t].set] = tag_wr[t].data;
+          check_tag(t, tag_wr[t].bank, tag_wr[t].set);
+        end
+        if (useful_wr[t].valid) begin
+          for (int w = 0; w < TageWays; w++) begin
+            if (useful_wr[t].mask[w])
+              o_tuse[t][useful_wr[t].bank][useful_wr[t].set][w] = useful_wr[t].useful[w];
+          end
+          if (!age) check_tuse(t, useful_wr[t].bank, useful_wr[t].set);
+        end
+      end
+      if (btb_wr.valid) begin
+        btb_canon_t v;
+        v.way = btb_wr.way;
+        v.valid = btb_wr.way_valid;
+        o_btb[btb_wr.bank][btb_wr.set] = canon(v);
+        check_btb(btb_wr.bank, btb_wr.set);
+      end
+      if (btb_useful_wr.valid) begin
+        for (int w = 0; w < BtbWays; w++) begin
+          if (btb_useful_wr.mask[w]) begin
+            if (btb_useful_wr.inc)
+              o_buse[btb_useful_wr.bank][btb_useful_wr.set][w] = sat_step(
+                o_buse[btb_useful_wr.bank][btb_useful_wr.set][w], 1'b1, 3
+              );
+            else o_buse[btb_useful_wr.bank][btb_useful_wr.set][w] = btb_useful_wr.useful[w];
+          end
+        end
+        check_buse(btb_useful_wr.bank, btb_useful_wr.set);
+      end
+
+      // Use-alternate updates arrive in commit order
+      if (use_alt_upd.valid) begin
+        if (exp_alt.size() == 0) fail("unexpected uvec-alternate update");
+        else if (exp_alt.pop_front() != use_alt_upd.inc)
+          fail("uvec-alternate update in the wrong direction");
+      end
+
+      // Aging comes after the wrapping block and before the next one
+      if (age) begin
+        ages_seen++;
+        for (int t = 0; t < NumTagged; t++)
+        for (int b = 0; b < NumBanks; b++)
+        for (int s = 0; s < TageSetsPerBank; s++)
+        for (int w = 0; w < TageWays; w++) o_tuse[t][b][s][w][(ages_seen%2)==0?0 : 1] = 1'b0;
+        if (exp_age_block.size() == 0) fail("aging without a wrap");
+        else if (exp_age_block.pop_front() != blocks_accepted - accepted_now)
+          fail("aging out of place");
+        for (int t = 0; t < NumTagged; t++)
+        for (int b = 0; b < NumBanks; b++)
+        for (int s = 0; s < TageSetsPerBank; s++)
+        if (o_tuse[t][b][s] != m_tuse[t][b][s])
+          fail($sformatf("usefulness after aging differs in table %0d", t));
+        h_tuse.delete();
+        p_tuse.delete();
+      end
+    end
+  end
+
+  // A drop needs its queue full, seen from the design's own occupancy
+  function automatic bit drop_possible(input logic [NumQueueSlots-1:0] drop);
+    return (!drop[0] || (&dut.u_btb_queue.valid_q)) && (!drop[1] || (&dut.u_bim_queue.valid_q));
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Sequences
+  // -------------------------------------------------------------------------
+
+  task automatic wait_idle(input string phase);
+    int unsigned start = cycle;
+    while (!(idle && pending_blocks.size() == 0 && !issue_next)) begin
+      @(posedge clk);
+      if (cycle - start > IdleBound) begin
+        $display("FAIL: %s: training not idle after %0d cycles", phase, IdleBound);
+        $fatal(1, "idle bound");
+      end
+    end
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic do_reset(input int cycles);
+    rst_n = 1'b0;
+    pending_blocks.delete();
+    issue_next = 1'b0;
+    repeat (cycles) @(posedge clk);
+    model_clear();
+    @(negedge clk);
+    rst_n = 1'b1;
+    ages_seen = 0;
+    while (init_busy !== 1'b0) @(posedge clk);
+  endtask
+
+  task automatic run_random(input int count, input string phase);
+    gen_random  = 1'b1;
+    random_left = count;
+    while (random_left > 0) @(posedge clk);
+    gen_random = 1'b0;
+    wait_idle(phase);
+    compare_all(phase);
+  endtask
+
+  int unsigned bim_before;
+
+  initial begin
+    int seed;
+    int unsigned start_cycle;
+    int unsigned ops_start;
+    int unsigned drops_start;
+    int unsigned blocks_start;
+
+    // The simulator's seed drives $urandom unless +seed overrides it
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    cfg = '0;
+    cfg.tage_en = 1'b1;
+    cfg.starve_limit = 8'd16;
+    rst_n = 1'b0;
+    commit_valid = 1'b0;
+    lookup = '0;
+    lookup_mode = 0;
+    lookup_percent = 0;
+    gen_random = 1'b0;
+    block_asid = 16'h0012;
+    allow_odd_shapes = 1'b1;
+    make_regions();
+    model_clear();
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    while (init_busy !== 1'b0) @(posedge clk);
+    $display("[%0d] init walk done", cycle);
+
+    // Random traffic with half the cycles looking up
+    lookup_mode = 1;
+    lookup_percent = 50;
+    run_random(3000, "random, half lookup load");
+
+    // Two in-flight instances of one conditional one step from saturation
+    begin
+      automatic int ri = 0;
+      int bank;
+      int row;
+      ftq_commit_t c;
+      while (!(regions[ri].btype[0] == BrCond)) ri++;
+      regions[ri].count = 1;
+      bank = int'(bank_of(regions[ri].region, 1'b0));
+      row = int'(bim_row_of(regions[ri].region));
+      // Bring the counter to 2 through the bimodal table
+      allow_odd_shapes = 1'b0;
+      for (
+          int tries = 0; tries < 20 && m_bim[bank][row][regions[ri].offset[0]] != 2'd2; tries++
+      ) begin
+        c = make_block(ri, 0, m_bim[bank][row][regions[ri].offset[0]] < 2);
+        c.meta.tage[0].provider = '0;
+        c.meta.tage[1] = '0;
+        pending_blocks.push_back(c);
+        wait_idle("counter set-up");
+      end
+      for (int pair = 0; pair < 2; pair++) begin
+        automatic ftq_commit_t first = make_block(ri, 0, 1);
+        automatic ftq_commit_t second = make_block(ri, 0, pair == 0);
+        first.meta.tage[0].provider  = '0;
+        second.meta.tage[0].provider = '0;
+        pending_blocks.push_back(first);
+        pending_blocks.push_back(second);
+        wait_idle("in-flight pair");
+        // From 2: taken then taken gives 3; taken then not taken gives 2
+        if (o_bim[bank][row][regions[ri].offset[0]] != (pair == 0 ? 2'd3 : 2'd2)) begin
+          fail($sformatf(
+               "in-flight pair %0d left counter %0d", pair, o_bim[bank][row][regions[ri].offset[0]]
+               ));
+        end
+        if (pair == 0) begin
+          // Bring it back to 2 for the second pair
+          c = make_block(ri, 0, 0);
+          c.meta.tage[0].provider = '0;
+          pending_blocks.push_back(c);
+          wait_idle("counter set-up");
+        end
+      end
+      compare_all("in-flight pair");
+      allow_odd_shapes = 1'b1;
+    end
+
+    // One region in every lookup, so training must steal its bank
+    lookup_mode = 2;
+    lookup_percent = 100;
+    hammer_region = 3;
+    begin
+      automatic int unsigned steals_before = steal_events;
+      for (int i = 0; i < 60; i++) pending_blocks.push_back(make_block(3, i % NumHists, -1));
+      wait_idle("starvation steal");
+      compare_all("starvation steal");
+      if (steal_events == steals_before) fail("no steal while the lookup held the bank");
+      $display("[%0d] starvation: %0d steals", cycle, steal_events - steals_before);
+    end
+
+    // Same-row merging: one region back to back
+    lookup_mode = 1;
+    lookup_percent = 50;
+    bim_before = bim_writes;
+    allow_odd_shapes = 1'b0;
+    begin
+      automatic int ri = 5;
+      automatic int sent = 0;
+      regions[ri].btype[0] = BrCond;
+      regions[ri].bias[0] = 50;
+      regions[ri].count = 1;
+      for (int i = 0; i < 40; i++) begin
+        automatic ftq_commit_t c = make_block(ri, 0, i % 2);
+        c.meta.tage[0].provider = '0;
+        pending_blocks.push_back(c);
+        sent++;
+      end
+      wait_idle("same-row merging");
+      compare_all("same-row merging");
+      if (bim_writes - bim_before >= sent) fail("same-row operations did not merge");
+      $display("[%0d] merging: %0d blocks, %0d bimodal writes", cycle, sent,
+               bim_writes - bim_before);
+    end
+
+    // A burst of single-jump blocks, then idle
+    begin
+      automatic int unsigned start = cycle;
+      for (int i = 0; i < NumRegions; i++) begin
+        regions[i].count = 1;
+        regions[i].btype[0] = BrJump;
+        regions[i].offset[0] = offset_t'(i % 16);
+        regions[i].region = region_t'({$urandom(), $urandom()});
+        pending_blocks.push_back(make_block(i, 0, -1));
+      end
+      wait_idle("jump burst");
+      compare_all("jump burst");
+      $display("[%0d] jump burst: idle after %0d cycles", cycle, cycle - start);
+      make_regions();
+      allow_odd_shapes = 1'b1;
+    end
+
+    // Reset in mid-traffic, then traffic again from a clean table state
+    gen_random  = 1'b1;
+    random_left = 1000;
+    repeat (400) @(posedge clk);
+    $display("[%0d] reset in mid-traffic", cycle);
+    do_reset(4);
+    gen_random = 1'b0;
+    run_random(1500, "after reset");
+
+    // Full prediction load: a lookup every cycle, a block offered every cycle
+    lookup_mode = 1;
+    lookup_percent = 100;
+    ops_start = ops_total;
+    drops_start = drops_seen;
+    blocks_start = blocks_accepted;
+    start_cycle = cycle;
+    run_random(6000, "full lookup load");
+    begin
+      automatic real rate = 100.0 * real'(drops_seen - drops_start) / real'(ops_total - ops_start);
+      $display("[%0d] full load: %0d blocks in %0d cycles, %0d operations, %0d dropped (%0.3f%%)",
+               cycle, blocks_accepted - blocks_start, cycle - start_cycle, ops_total - ops_start,
+               drops_seen - drops_start, rate);
+      if (rate >= 1.0) fail($sformatf("drop rate %0.3f%% is not under 1%%", rate));
+    end
+
+    // Summary checks
+    repeat (300) @(posedge clk);
+    if (drop_events != drops_seen)
+      fail($sformatf("%0d drop events for %0d drops", drop_events, drops_seen));
+    if (shared_reads == 0) fail("no training read shared the lookup's access");
+    if (ages_seen == 0) fail("aging never happened");
+    $display("[%0d] shared reads %0d, steals %0d, ages %0d, conditionals %0d", cycle, shared_reads,
+             steal_events, ages_seen, conds_trained);
+    if (errors == 0) begin
+      $display("PASS");
+      $finish;
+    end else begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1, "errors");
+    end
+  end
+
+endmodule

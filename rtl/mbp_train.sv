@@ -1,0 +1,511 @@
+// Training arbiter
+
+`include "mbp_assert.svh"
+
+module mbp_train
+  import mbp_pkg::*;
+  import mbp_train_pkg::*;
+#(
+    parameter int unsigned AgeWidth = AgePeriodWidth
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input cfg_t cfg_i,
+    input logic init_busy_i,
+
+    // Committed blocks from the FTQ
+    input  logic        commit_valid_i,
+    input  ftq_commit_t commit_i,
+    output logic        commit_ready_o,
+
+    // Lookup of this cycle and the bank taken from it
+    input  lookup_req_t lookup_i,
+    output bank_steal_t steal_o,
+
+    // Main BTB
+    output btb_addr_t      btb_rd_o,
+    input  btb_set_t       btb_rd_data_i,
+    output btb_wr_t        btb_wr_o,
+    output btb_useful_wr_t btb_useful_wr_o,
+
+    // Bimodal table
+    output bim_addr_t bim_rd_o,
+    input  bim_row_t  bim_rd_data_i,
+    output bim_wr_t   bim_wr_o,
+
+    // Tagged tables
+    output tage_addr_t       [NumTagged-1:0] tag_rd_o,
+    input  tage_row_t        [NumTagged-1:0] tag_rd_data_i,
+    output tage_wr_t         [NumTagged-1:0] tag_wr_o,
+    output tage_addr_t       [NumTagged-1:0] useful_rd_o,
+    input  tage_useful_row_t [NumTagged-1:0] useful_rd_data_i,
+    output tage_useful_wr_t  [NumTagged-1:0] useful_wr_o,
+    output use_alt_upd_t                     use_alt_upd_o,
+    output logic                             age_o,
+
+    output logic    idle_o,
+    output events_t events_o
+);
+
+  // Part 0 of every row is in a banked RAM, part 1 in flops without bank limits
+  localparam logic [NumParts-1:0] RamPartOnly = NumParts'(1 << PartRam);
+
+  logic enable;
+  logic hold;
+
+  // The lookup's start offset, context and request valid-only fields are not needed here
+  logic unused_lookup;
+
+  assign unused_lookup = ^{lookup_i.start_offset, lookup_i.asid, lookup_i.priv};
+
+  // Training follows the recorded providers, so only the starvation limit matters here
+  logic unused_cfg;
+
+  assign unused_cfg = ^{cfg_i.ubtb_en, cfg_i.tage_en, cfg_i.vpc_en, cfg_i.ras_en, cfg_i.mpp_en, cfg_i.update_max,
+                        cfg_i.lat_threshold, cfg_i.lat_weight, cfg_i.hint_conf};
+
+  assign enable = !init_busy_i;
+
+  // Lookup rows of every table
+  logic [BtbSetWidth-1:0]                   lookup_btb_set;
+  logic [BimRowWidth-1:0]                   lookup_bim_row;
+  logic [  NumTagged-1:0][TageSetWidth-1:0] lookup_tag_set;
+
+  assign lookup_btb_set = btb_set_of(lookup_i.region);
+  assign lookup_bim_row = bim_row_of(lookup_i.region);
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTagged; t++) begin
+      lookup_tag_set[t] = tage_set_of(lookup_i.region, lookup_i.hist, t);
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Operation generator
+  // -------------------------------------------------------------------------
+
+  bank_t                                               ins_bank;
+  logic                                                btb_ins_valid;
+  logic            [BtbSetWidth-1:0]                   btb_ins_row;
+  btb_op_t                                             btb_ins_op;
+  logic                                                bim_ins_valid;
+  logic            [BimRowWidth-1:0]                   bim_ins_row;
+  bim_op_t                                             bim_ins_op;
+  logic            [  NumTagged-1:0]                   tag_ins_valid;
+  logic            [  NumTagged-1:0][TageSetWidth-1:0] tag_ins_row;
+  tag_op_t         [  NumTagged-1:0]                   tag_ins_op;
+  logic            [  NumTagged-1:0]                   tag_empty;
+  tage_addr_t      [  NumTagged-1:0]                   gen_useful_rd;
+  tage_useful_wr_t [  NumTagged-1:0]                   gen_useful_wr;
+  logic                                                gen_busy;
+  logic                                                unused_bim_probe;
+  logic                                                btb_set_busy;
+  logic                                                btb_useful_busy;
+  btb_useful_wr_t                                      btb_inc;
+
+  mbp_train_gen #(
+      .AgeWidth(AgeWidth)
+  ) u_gen (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .enable_i         (enable),
+      .hold_i           (hold),
+      .commit_valid_i   (commit_valid_i),
+      .commit_i         (commit_i),
+      .commit_ready_o   (commit_ready_o),
+      .ins_bank_o       (ins_bank),
+      .btb_ins_valid_o  (btb_ins_valid),
+      .btb_ins_row_o    (btb_ins_row),
+      .btb_ins_op_o     (btb_ins_op),
+      .bim_ins_valid_o  (bim_ins_valid),
+      .bim_ins_row_o    (bim_ins_row),
+      .bim_ins_op_o     (bim_ins_op),
+      .tag_ins_valid_o  (tag_ins_valid),
+      .tag_ins_row_o    (tag_ins_row),
+      .tag_ins_op_o     (tag_ins_op),
+      .tag_empty_i      (tag_empty),
+      .btb_set_busy_i   (btb_set_busy),
+      .btb_useful_busy_i(btb_useful_busy),
+      .btb_inc_o        (btb_inc),
+      .useful_rd_o      (gen_useful_rd),
+      .useful_rd_data_i (useful_rd_data_i),
+      .useful_wr_o      (gen_useful_wr),
+      .use_alt_upd_o    (use_alt_upd_o),
+      .age_o            (age_o),
+      .busy_o           (gen_busy)
+  );
+
+  // -------------------------------------------------------------------------
+  // Queues
+  // -------------------------------------------------------------------------
+
+  logic        [  NumQueues-1:0] queue_drop;
+  logic        [  NumQueues-1:0] queue_empty;
+  bank_steal_t [  NumQueues-1:0] queue_starve;
+  bank_steal_t                   steal_q;
+  bank_steal_t                   steal_d;
+
+  // Main BTB
+  logic                          btb_rd_valid;
+  bank_t                         btb_rd_bank;
+  logic        [BtbSetWidth-1:0] btb_rd_set;
+  logic                          btb_wr_valid;
+  bank_t                         btb_wr_bank;
+  logic        [BtbSetWidth-1:0] btb_wr_set;
+  btb_set_t                      btb_wr_data;
+  logic        [   NumParts-1:0] btb_wr_parts;
+  btb_op_t                       btb_apply_op;
+  btb_set_t                      btb_apply_in;
+  btb_set_t                      btb_apply_out;
+  logic        [   NumParts-1:0] btb_apply_changed;
+
+  mbp_train_queue #(
+      .op_t        (btb_op_t),
+      .row_t       (btb_set_t),
+      .RowAddrWidth(BtbSetWidth),
+      .BankedParts (RamPartOnly)
+  ) u_btb_queue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (enable),
+      .ins_valid_i    (btb_ins_valid),
+      .ins_bank_i     (ins_bank),
+      .ins_row_i      (btb_ins_row),
+      .ins_op_i       (btb_ins_op),
+      .ins_drop_o     (queue_drop[0]),
+      .empty_o        (queue_empty[0]),
+      .probe_bank_i   (ins_bank),
+      .probe_row_i    (btb_ins_row),
+      .probe_hit_o    (btb_set_busy),
+      .lookup_valid_i (lookup_i.valid),
+      .lookup_bank_i  (lookup_i.bank),
+      .lookup_row_i   (lookup_btb_set),
+      .steal_i        (steal_q),
+      .starve_limit_i (cfg_i.starve_limit),
+      .starve_o       (queue_starve[0]),
+      .rd_valid_o     (btb_rd_valid),
+      .rd_bank_o      (btb_rd_bank),
+      .rd_row_o       (btb_rd_set),
+      .rd_data_i      (btb_rd_data_i),
+      .wr_valid_o     (btb_wr_valid),
+      .wr_bank_o      (btb_wr_bank),
+      .wr_row_o       (btb_wr_set),
+      .wr_data_o      (btb_wr_data),
+      .wr_parts_o     (btb_wr_parts),
+      .apply_op_o     (btb_apply_op),
+      .apply_row_o    (btb_apply_in),
+      .apply_row_i    (btb_apply_out),
+      .apply_changed_i(btb_apply_changed)
+  );
+
+  mbp_train_btb_apply u_btb_apply (
+      .op_i     (btb_apply_op),
+      .row_i    (btb_apply_in),
+      .row_o    (btb_apply_out),
+      .changed_o(btb_apply_changed)
+  );
+
+  assign btb_rd_o.valid     = btb_rd_valid;
+  assign btb_rd_o.bank      = btb_rd_bank;
+  assign btb_rd_o.set       = btb_rd_set;
+  assign btb_wr_o.valid     = btb_wr_valid && btb_wr_parts[PartRam];
+  assign btb_wr_o.bank      = btb_wr_bank;
+  assign btb_wr_o.set       = btb_wr_set;
+  assign btb_wr_o.way       = btb_wr_data.way;
+  assign btb_wr_o.way_valid = btb_wr_data.valid;
+
+  // The queue's usefulness write wins over the generator's increment, which waits
+  assign btb_useful_busy    = btb_wr_valid && btb_wr_parts[PartFlop];
+
+  always_comb begin
+    btb_useful_wr_o = btb_inc;
+    if (btb_useful_busy) begin
+      btb_useful_wr_o        = '0;
+      btb_useful_wr_o.valid  = 1'b1;
+      btb_useful_wr_o.bank   = btb_wr_bank;
+      btb_useful_wr_o.set    = btb_wr_set;
+      btb_useful_wr_o.mask   = '1;
+      btb_useful_wr_o.useful = btb_wr_data.useful;
+    end
+  end
+
+  // Bimodal table
+  logic                    bim_wr_valid;
+  logic     [NumParts-1:0] bim_wr_parts;
+  bim_op_t                 bim_apply_op;
+  bim_row_t                bim_apply_in;
+  bim_row_t                bim_apply_out;
+  logic     [NumParts-1:0] bim_apply_changed;
+
+  mbp_train_queue #(
+      .op_t        (bim_op_t),
+      .row_t       (bim_row_t),
+      .RowAddrWidth(BimRowWidth),
+      .BankedParts (RamPartOnly)
+  ) u_bim_queue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (enable),
+      .ins_valid_i    (bim_ins_valid),
+      .ins_bank_i     (ins_bank),
+      .ins_row_i      (bim_ins_row),
+      .ins_op_i       (bim_ins_op),
+      .ins_drop_o     (queue_drop[1]),
+      .empty_o        (queue_empty[1]),
+      .probe_bank_i   ('0),
+      .probe_row_i    ('0),
+      .probe_hit_o    (unused_bim_probe),
+      .lookup_valid_i (lookup_i.valid),
+      .lookup_bank_i  (lookup_i.bank),
+      .lookup_row_i   (lookup_bim_row),
+      .steal_i        (steal_q),
+      .starve_limit_i (cfg_i.starve_limit),
+      .starve_o       (queue_starve[1]),
+      .rd_valid_o     (bim_rd_o.valid),
+      .rd_bank_o      (bim_rd_o.bank),
+      .rd_row_o       (bim_rd_o.row),
+      .rd_data_i      (bim_rd_data_i),
+      .wr_valid_o     (bim_wr_valid),
+      .wr_bank_o      (bim_wr_o.bank),
+      .wr_row_o       (bim_wr_o.row),
+      .wr_data_o      (bim_wr_o.data),
+      .wr_parts_o     (bim_wr_parts),
+      .apply_op_o     (bim_apply_op),
+      .apply_row_o    (bim_apply_in),
+      .apply_row_i    (bim_apply_out),
+      .apply_changed_i(bim_apply_changed)
+  );
+
+  mbp_train_bim_apply u_bim_apply (
+      .op_i     (bim_apply_op),
+      .row_i    (bim_apply_in),
+      .row_o    (bim_apply_out),
+      .changed_o(bim_apply_changed)
+  );
+
+  assign bim_wr_o.valid = bim_wr_valid && bim_wr_parts[PartRam];
+
+  // Tagged tables
+  for (genvar t = 0; t < NumTagged; t++) begin : g_tag
+    logic                                rd_valid;
+    bank_t                               rd_bank;
+    logic             [TageSetWidth-1:0] rd_set;
+    tag_row_t                            rd_data;
+    logic                                wr_valid;
+    bank_t                               wr_bank;
+    logic             [TageSetWidth-1:0] wr_set;
+    tag_row_t                            wr_data;
+    logic             [    NumParts-1:0] wr_parts;
+    tag_op_t                             apply_op;
+    tag_row_t                            apply_in;
+    tag_row_t                            apply_out;
+    logic             [    NumParts-1:0] apply_changed;
+
+    logic                                unused_probe;
+
+    // Usefulness flops answer at once, so hold them until the row arrives
+    tage_useful_row_t                    useful_q;
+
+    always_ff @(posedge clk_i) begin
+      if (rd_valid) useful_q <= useful_rd_data_i[t];
+    end
+
+    assign rd_data.data   = tag_rd_data_i[t];
+    assign rd_data.useful = useful_q;
+
+    mbp_train_queue #(
+        .op_t        (tag_op_t),
+        .row_t       (tag_row_t),
+        .RowAddrWidth(TageSetWidth),
+        .BankedParts (RamPartOnly)
+    ) u_queue (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .enable_i       (enable),
+        .ins_valid_i    (tag_ins_valid[t]),
+        .ins_bank_i     (ins_bank),
+        .ins_row_i      (tag_ins_row[t]),
+        .ins_op_i       (tag_ins_op[t]),
+        .ins_drop_o     (queue_drop[t+2]),
+        .empty_o        (queue_empty[t+2]),
+        .probe_bank_i   ('0),
+        .probe_row_i    ('0),
+        .probe_hit_o    (unused_probe),
+        .lookup_valid_i (lookup_i.valid),
+        .lookup_bank_i  (lookup_i.bank),
+        .lookup_row_i   (lookup_tag_set[t]),
+        .steal_i        (steal_q),
+        .starve_limit_i (cfg_i.starve_limit),
+        .starve_o       (queue_starve[t+2]),
+        .rd_valid_o     (rd_valid),
+        .rd_bank_o      (rd_bank),
+        .rd_row_o       (rd_set),
+        .rd_data_i      (rd_data),
+        .wr_valid_o     (wr_valid),
+        .wr_bank_o      (wr_bank),
+        .wr_row_o       (wr_set),
+        .wr_data_o      (wr_data),
+        .wr_parts_o     (wr_parts),
+        .apply_op_o     (apply_op),
+        .apply_row_o    (apply_in),
+        .apply_row_i    (apply_out),
+        .apply_changed_i(apply_changed)
+    );
+
+    mbp_train_tag_apply u_apply (
+        .op_i     (apply_op),
+        .row_i    (apply_in),
+        .row_o    (apply_out),
+        .changed_o(apply_changed)
+    );
+
+    assign tag_empty[t] = queue_empty[t+2];
+
+    assign tag_rd_o[t].valid = rd_valid;
+    assign tag_rd_o[t].bank = rd_bank;
+    assign tag_rd_o[t].set = rd_set;
+    assign tag_wr_o[t].valid = wr_valid && wr_parts[PartRam];
+    assign tag_wr_o[t].bank = wr_bank;
+    assign tag_wr_o[t].set = wr_set;
+    assign tag_wr_o[t].data = wr_data.data;
+
+    // Usefulness is read with every row, or by the allocation sample while the queue is empty
+    assign useful_rd_o[t] = gen_useful_rd[t].valid ? gen_useful_rd[t] : tag_rd_o[t];
+
+    always_comb begin
+      useful_wr_o[t] = gen_useful_wr[t];
+      if (wr_valid && wr_parts[PartFlop]) begin
+        useful_wr_o[t].valid  = 1'b1;
+        useful_wr_o[t].bank   = wr_bank;
+        useful_wr_o[t].set    = wr_set;
+        useful_wr_o[t].mask   = {TageWays{1'b1}};
+        useful_wr_o[t].useful = wr_data.useful;
+      end
+    end
+
+    // The allocation's own read may coincide with its queue reading the same set
+    `MBP_ASSERT_NEVER(TrainUsefulReadShared,
+                      rd_valid && gen_useful_rd[t].valid &&
+                      (rd_bank != gen_useful_rd[t].bank || rd_set != gen_useful_rd[t].set),
+                      clk_i, rst_ni)
+    `MBP_ASSERT_NEVER(TrainUsefulWriteShared,
+                      wr_valid && wr_parts[PartFlop] && gen_useful_wr[t].valid, clk_i, rst_ni)
+    `MBP_ASSERT_NEVER(TrainTagReadLookupBank,
+                      tag_rd_o[t].valid && lookup_i.valid && tag_rd_o[t].bank == lookup_i.bank &&
+                      tag_rd_o[t].set != lookup_tag_set[t] &&
+                      !(steal_q.valid && steal_q.bank == tag_rd_o[t].bank),
+                      clk_i, rst_ni)
+    `MBP_ASSERT_NEVER(TrainTagWriteLookupBank,
+                      tag_wr_o[t].valid && lookup_i.valid && tag_wr_o[t].bank == lookup_i.bank &&
+                      !(steal_q.valid && steal_q.bank == tag_wr_o[t].bank),
+                      clk_i, rst_ni)
+    `MBP_ASSERT_NEVER(
+        TrainTagReadWriteBank,
+        tag_rd_o[t].valid && tag_wr_o[t].valid && tag_rd_o[t].bank == tag_wr_o[t].bank, clk_i,
+        rst_ni)
+  end
+
+  // -------------------------------------------------------------------------
+  // Bank steal
+  // -------------------------------------------------------------------------
+
+  // Take the bank of the first starving queue, never the same bank twice in a row
+  always_comb begin
+    steal_d = '0;
+    for (int q = NumQueues - 1; q >= 0; q--) begin
+      if (queue_starve[q].valid) steal_d = queue_starve[q];
+    end
+    if (!enable) steal_d.valid = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) steal_q <= '0;
+    else steal_q <= steal_d;
+  end
+
+  assign steal_o = steal_q;
+
+  // -------------------------------------------------------------------------
+  // Drop accounting
+  // -------------------------------------------------------------------------
+
+  // Queue one event pulse per dropped operation; commits wait before the count could saturate.
+  localparam int unsigned DropHoldLevel = (1 << DropCountWidth) - 1 - NumQueues;
+
+  logic [DropCountWidth-1:0] drop_backlog_q;
+  logic [DropCountWidth-1:0] drop_count;
+
+  always_comb begin
+    drop_count = '0;
+    for (int unsigned q = 0; q < NumQueues; q++) drop_count += DropCountWidth'(queue_drop[q]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_backlog_q <= '0;
+    end else begin
+      drop_backlog_q <= drop_backlog_q + drop_count - DropCountWidth'(drop_backlog_q != '0);
+    end
+  end
+
+  assign hold = drop_backlog_q >= DropCountWidth'(DropHoldLevel);
+
+  always_comb begin
+    events_o              = '0;
+    events_o.train_drop   = drop_backlog_q != '0;
+    events_o.train_starve = steal_q.valid;
+  end
+
+  assign idle_o = !gen_busy && (&queue_empty) && !commit_valid_i;
+
+  // -------------------------------------------------------------------------
+  // Checks
+  // -------------------------------------------------------------------------
+
+  logic [NumTagged-1:0] tag_access;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTagged; t++) begin
+      tag_access[t] = tag_rd_o[t].valid || tag_wr_o[t].valid || useful_rd_o[t].valid ||
+          useful_wr_o[t].valid;
+    end
+  end
+
+  `MBP_ASSERT_NEVER(TrainStolenBankLooked,
+                    steal_q.valid && lookup_i.valid && lookup_i.bank == steal_q.bank, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(
+      TrainAccessDuringInit,
+      init_busy_i && (btb_rd_o.valid || btb_wr_o.valid || btb_useful_wr_o.valid || bim_rd_o.valid || bim_wr_o.valid || (|tag_access) || steal_o.valid),
+      clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(
+      TrainBtbReadLookupBank,
+      btb_rd_o.valid && lookup_i.valid && btb_rd_o.bank == lookup_i.bank && btb_rd_o.set != lookup_btb_set && !(steal_q.valid && steal_q.bank == btb_rd_o.bank),
+      clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(
+      TrainBtbWriteLookupBank,
+      btb_wr_o.valid && lookup_i.valid && btb_wr_o.bank == lookup_i.bank && !(steal_q.valid && steal_q.bank == btb_wr_o.bank),
+      clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(TrainBtbReadWriteBank,
+                    btb_rd_o.valid && btb_wr_o.valid && btb_rd_o.bank == btb_wr_o.bank, clk_i,
+                    rst_ni)
+  `MBP_ASSERT_NEVER(
+      TrainBimReadLookupBank,
+      bim_rd_o.valid && lookup_i.valid && bim_rd_o.bank == lookup_i.bank && bim_rd_o.row != lookup_bim_row && !(steal_q.valid && steal_q.bank == bim_rd_o.bank),
+      clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(
+      TrainBimWriteLookupBank,
+      bim_wr_o.valid && lookup_i.valid && bim_wr_o.bank == lookup_i.bank && !(steal_q.valid && steal_q.bank == bim_wr_o.bank),
+      clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(TrainBimReadWriteBank,
+                    bim_rd_o.valid && bim_wr_o.valid && bim_rd_o.bank == bim_wr_o.bank, clk_i,
+                    rst_ni)
+  `MBP_ASSERT_NEVER(
+      TrainDropBacklogWrap,
+      {1'b0, drop_backlog_q} + {1'b0, drop_count} > (DropCountWidth + 1)'((1 << DropCountWidth) - 1),
+      clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(TrainIdleBusy, idle_o && !(&queue_empty), clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(TrainKnownOutputs, {commit_ready_o, steal_o, btb_rd_o.valid, btb_wr_o.valid,
+                                        bim_rd_o.valid, bim_wr_o.valid, idle_o, events_o}, clk_i,
+                    rst_ni)
+
+endmodule

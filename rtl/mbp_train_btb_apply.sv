@@ -1,0 +1,87 @@
+// Main BTB set update
+
+module mbp_train_btb_apply
+  import mbp_pkg::*;
+  import mbp_train_pkg::*;
+(
+    input  btb_op_t                 op_i,
+    input  btb_set_t                row_i,
+    output btb_set_t                row_o,
+    output logic     [NumParts-1:0] changed_o
+);
+
+  logic [    BtbWays-1:0] match;
+  logic                   hit;
+  logic [BtbWayWidth-1:0] hit_way;
+  logic                   differs;
+  logic                   any_invalid;
+  logic [BtbWayWidth-1:0] invalid_way;
+  logic [BtbWayWidth-1:0] useful_way;
+  logic [BtbWayWidth-1:0] victim;
+
+  // Match tag, context and offset, never a virtual entry
+  always_comb begin
+    for (int unsigned w = 0; w < BtbWays; w++) begin
+      match[w] = row_i.valid[w] && row_i.way[w].tag == op_i.tag &&
+          row_i.way[w].asid == op_i.asid && row_i.way[w].priv == op_i.priv &&
+          row_i.way[w].offset == op_i.offset && row_i.way[w].btype != BrVirt;
+    end
+  end
+
+  always_comb begin
+    hit_way = '0;
+    for (int w = BtbWays - 1; w >= 0; w--) begin
+      if (match[w]) hit_way = BtbWayWidth'(w);
+    end
+  end
+
+  assign hit = |match;
+  assign differs = row_i.way[hit_way].btype != op_i.btype || row_i.way[hit_way].rvc != op_i.rvc ||
+      row_i.way[hit_way].target != op_i.target;
+
+  // Victim: lowest invalid way, else lowest usefulness with the lowest index
+  always_comb begin
+    any_invalid = 1'b0;
+    invalid_way = '0;
+    for (int w = BtbWays - 1; w >= 0; w--) begin
+      if (!row_i.valid[w]) begin
+        any_invalid = 1'b1;
+        invalid_way = BtbWayWidth'(w);
+      end
+    end
+    useful_way = '0;
+    for (int unsigned w = 1; w < BtbWays; w++) begin
+      if (row_i.useful[w] < row_i.useful[useful_way]) useful_way = BtbWayWidth'(w);
+    end
+  end
+
+  assign victim = any_invalid ? invalid_way : useful_way;
+
+  always_comb begin
+    row_o = row_i;
+    if (op_i.invalidate) begin
+      if (hit) row_o.valid[hit_way] = 1'b0;
+    end else if (hit) begin
+      if (differs) begin
+        row_o.way[hit_way].btype  = op_i.btype;
+        row_o.way[hit_way].rvc    = op_i.rvc;
+        row_o.way[hit_way].target = op_i.target;
+      end
+    end else begin
+      row_o.way[victim].tag    = op_i.tag;
+      row_o.way[victim].asid   = op_i.asid;
+      row_o.way[victim].priv   = op_i.priv;
+      row_o.way[victim].offset = op_i.offset;
+      row_o.way[victim].btype  = op_i.btype;
+      row_o.way[victim].rvc    = op_i.rvc;
+      row_o.way[victim].target = op_i.target;
+      row_o.valid[victim]      = 1'b1;
+      row_o.useful[victim]     = '0;
+    end
+  end
+
+  // Placing a new entry always changes the set, because no way matched it
+  assign changed_o[PartRam]  = op_i.invalidate ? hit : (!hit || differs);
+  assign changed_o[PartFlop] = row_o.useful != row_i.useful;
+
+endmodule

@@ -1,0 +1,488 @@
+// Training read-modify-write queue
+
+`include "mbp_assert.svh"
+
+module mbp_train_queue
+  import mbp_pkg::*;
+  import mbp_train_pkg::*;
+#(
+    parameter type op_t = logic,
+    parameter type row_t = logic,
+    parameter int unsigned RowAddrWidth = 7,
+    parameter logic [NumParts-1:0] BankedParts = '1,
+    parameter int unsigned Depth = TrainQueueDepth,
+    localparam int unsigned IdxWidth = $clog2(Depth)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enable_i,
+
+    // New operation
+    input  logic                     ins_valid_i,
+    input  bank_t                    ins_bank_i,
+    input  logic  [RowAddrWidth-1:0] ins_row_i,
+    input  op_t                      ins_op_i,
+    output logic                     ins_drop_o,
+    output logic                     empty_o,
+
+    // Whether any operation holds a row
+    input  bank_t                    probe_bank_i,
+    input  logic  [RowAddrWidth-1:0] probe_row_i,
+    output logic                     probe_hit_o,
+
+    // Lookup of this cycle and the bank taken from it
+    input  logic                           lookup_valid_i,
+    input  bank_t                          lookup_bank_i,
+    input  logic        [RowAddrWidth-1:0] lookup_row_i,
+    input  bank_steal_t                    steal_i,
+    input  logic        [             7:0] starve_limit_i,
+    output bank_steal_t                    starve_o,
+
+    // RAM read, data the cycle after
+    output logic                     rd_valid_o,
+    output bank_t                    rd_bank_o,
+    output logic  [RowAddrWidth-1:0] rd_row_o,
+    input  row_t                     rd_data_i,
+
+    // RAM and flop write
+    output logic                     wr_valid_o,
+    output bank_t                    wr_bank_o,
+    output logic  [RowAddrWidth-1:0] wr_row_o,
+    output row_t                     wr_data_o,
+    output logic  [    NumParts-1:0] wr_parts_o,
+
+    // Update function of the table
+    output op_t                 apply_op_o,
+    output row_t                apply_row_o,
+    input  row_t                apply_row_i,
+    input  logic [NumParts-1:0] apply_changed_i
+);
+
+  // Entries
+  logic         [       Depth-1:0]            valid_q;
+  logic         [       Depth-1:0]            valid_d;
+  entry_state_e                               state_q      [Depth];
+  entry_state_e                               state_d      [Depth];
+  bank_t                                      bank_q       [Depth];
+  bank_t                                      bank_d       [Depth];
+  logic         [RowAddrWidth-1:0]            addr_q       [Depth];
+  logic         [RowAddrWidth-1:0]            addr_d       [Depth];
+  op_t                                        op_q         [Depth];
+  op_t                                        op_d         [Depth];
+  row_t                                       data_q       [Depth];
+  row_t                                       data_d       [Depth];
+  logic         [    NumParts-1:0]            dirty_q      [Depth];
+  logic         [    NumParts-1:0]            dirty_d      [Depth];
+  logic         [       Depth-1:0]            chained_q;
+  logic         [       Depth-1:0]            chained_d;
+  logic         [    IdxWidth-1:0]            pred_q       [Depth];
+  logic         [    IdxWidth-1:0]            pred_d       [Depth];
+  logic         [       Depth-1:0]            succ_q;
+  logic         [       Depth-1:0]            succ_d;
+  logic         [   WaitWidth-1:0]            wait_q       [Depth];
+  logic         [   WaitWidth-1:0]            wait_d       [Depth];
+  // older_q[j][i] is set when entry j is older than entry i
+  logic         [       Depth-1:0][Depth-1:0] older_q;
+  logic         [       Depth-1:0][Depth-1:0] older_d;
+
+  // Apply stage input
+  logic                                       ain_valid_q;
+  logic                                       ain_valid_d;
+  logic         [    IdxWidth-1:0]            ain_idx_q;
+  logic         [    IdxWidth-1:0]            ain_idx_d;
+  logic                                       ain_ram_q;
+  logic                                       ain_ram_d;
+  row_t                                       ain_data_q;
+  row_t                                       ain_data_d;
+  logic         [    NumParts-1:0]            ain_dirty_q;
+  logic         [    NumParts-1:0]            ain_dirty_d;
+
+  logic         [    NumParts-1:0]            result_dirty;
+
+  function automatic logic [Depth-1:0] pick_oldest(input logic [Depth-1:0] cand,
+                                                   input logic [Depth-1:0][Depth-1:0] older);
+    logic [Depth-1:0] grant;
+    grant = '0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int unsigned j = 0; j < Depth; j++) begin
+        if (j != i && cand[j] && older[j][i]) beaten = 1'b1;
+      end
+      grant[i] = cand[i] && !beaten;
+    end
+    return grant;
+  endfunction
+
+  function automatic logic [IdxWidth-1:0] encode(input logic [Depth-1:0] onehot);
+    logic [IdxWidth-1:0] idx;
+    idx = '0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      if (onehot[i]) idx = IdxWidth'(i);
+    end
+    return idx;
+  endfunction
+
+  // Mark banks the lookup leaves free or that were stolen from it
+  logic [NumBanks-1:0] bank_open;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      bank_open[b] = !lookup_valid_i || lookup_bank_i != bank_t'(b) ||
+          (steal_i.valid && steal_i.bank == bank_t'(b));
+    end
+  end
+
+  // Apply the entry whose row arrived
+  assign apply_op_o   = op_q[ain_idx_q];
+  assign apply_row_o  = ain_ram_q ? rd_data_i : ain_data_q;
+  assign result_dirty = ain_dirty_q | apply_changed_i;
+
+  // The new operation links behind the tail of its row, which then skips its write
+  logic [Depth-1:0] ins_link;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      ins_link[i] = ins_valid_i && !(&valid_q) && valid_q[i] && !succ_q[i] &&
+          bank_q[i] == ins_bank_i && addr_q[i] == ins_row_i;
+    end
+  end
+
+  // Select the oldest write
+  logic [   Depth-1:0] wr_cand;
+  logic [   Depth-1:0] wr_grant;
+  logic [IdxWidth-1:0] wr_idx;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      wr_cand[i] = enable_i && valid_q[i] && state_q[i] == EntryHeld && !succ_q[i] && !ins_link[i] &&
+          (|dirty_q[i]) && (((dirty_q[i] & BankedParts) == '0) || bank_open[bank_q[i]]);
+    end
+  end
+
+  assign wr_grant   = pick_oldest(wr_cand, older_q);
+  assign wr_idx     = encode(wr_grant);
+  assign wr_valid_o = |wr_grant;
+  assign wr_bank_o  = bank_q[wr_idx];
+  assign wr_row_o   = addr_q[wr_idx];
+  assign wr_data_o  = data_q[wr_idx];
+  assign wr_parts_o = dirty_q[wr_idx];
+
+  // Open banks for reads, which share the lookup's access on the same row
+  logic [NumBanks-1:0] read_bank_ok;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      read_bank_ok[b] = enable_i && bank_open[b] && !(wr_valid_o && wr_bank_o == bank_t'(b));
+    end
+  end
+
+  function automatic logic read_ok(input logic [NumBanks-1:0] bank_ok, input bank_t bank,
+                                   input logic [RowAddrWidth-1:0] addr, input logic share_bank,
+                                   input logic [RowAddrWidth-1:0] share_row);
+    return bank_ok[bank] || (share_bank && share_row == addr);
+  endfunction
+
+  // Reads may share the lookup's bank unless this cycle's write is in it
+  logic share_ok;
+
+  assign share_ok = enable_i && lookup_valid_i && !(wr_valid_o && wr_bank_o == lookup_bank_i);
+
+  // Find the tail of the new operation's row
+  logic                full;
+  logic                ins_fire;
+  logic [   Depth-1:0] free_vec;
+  logic [   Depth-1:0] ins_onehot;
+  logic [IdxWidth-1:0] ins_idx;
+  logic [   Depth-1:0] ins_tail;
+  logic                ins_chained;
+  logic [IdxWidth-1:0] ins_pred;
+  logic                ins_pred_ready;
+  logic                ins_cand;
+
+  assign full       = &valid_q;
+  assign ins_fire   = ins_valid_i && !full;
+  assign ins_drop_o = ins_valid_i && full;
+  assign free_vec   = ~valid_q;
+  assign ins_onehot = free_vec & ~(free_vec - Depth'(1));
+  assign ins_idx    = encode(ins_onehot);
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      ins_tail[i] = valid_q[i] && !succ_q[i] && bank_q[i] == ins_bank_i && addr_q[i] == ins_row_i;
+    end
+  end
+
+  assign ins_chained = |ins_tail;
+  assign ins_pred = encode(ins_tail);
+  assign ins_pred_ready = state_q[ins_pred] == EntryHeld || (ain_valid_q && ain_idx_q == ins_pred);
+  assign ins_cand = ins_fire && enable_i && (ins_chained ? ins_pred_ready : read_ok(
+      read_bank_ok, ins_bank_i, ins_row_i, share_ok && ins_bank_i == lookup_bank_i, lookup_row_i
+  ));
+
+  // Forwards go first and never depend on the lookup, reads take the slot otherwise
+  logic [    Depth-1:0] fw_cand;
+  logic [    Depth-1:0] rd_cand;
+  logic [    Depth-1:0] fw_grant;
+  logic [    Depth-1:0] rd_grant;
+  logic                 fw_new;
+  logic                 rd_new;
+  logic                 sel_entry;
+  logic                 sel_new;
+  logic                 sel_any;
+  logic [ IdxWidth-1:0] sel_idx;
+  logic                 sel_fw;
+  logic [ IdxWidth-1:0] sel_pred;
+  logic                 fw_from_apply;
+  row_t                 fw_data;
+  logic [ NumParts-1:0] fw_dirty;
+  logic [WaitWidth-1:0] fw_wait;
+  logic [    Depth-1:0] superseded;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      logic pred_ready;
+      pred_ready = state_q[pred_q[i]] == EntryHeld || (ain_valid_q && ain_idx_q == pred_q[i]);
+      fw_cand[i] = enable_i && valid_q[i] && state_q[i] == EntryWait && chained_q[i] && pred_ready;
+      rd_cand[i] = valid_q[i] && state_q[i] == EntryWait && !chained_q[i] && read_ok(
+          read_bank_ok, bank_q[i], addr_q[i], share_ok && bank_q[i] == lookup_bank_i, lookup_row_i);
+    end
+  end
+
+  assign fw_grant = pick_oldest(fw_cand, older_q);
+  assign rd_grant = pick_oldest(rd_cand, older_q);
+  assign fw_new = ins_fire && enable_i && ins_chained && ins_pred_ready;
+  assign rd_new = ins_cand && !ins_chained;
+  assign sel_fw = (|fw_cand) || fw_new;
+  assign sel_entry = (|fw_cand) || (!fw_new && (|rd_cand));
+  assign sel_new = !sel_entry && (fw_new || rd_new);
+  assign sel_any = sel_entry || sel_new;
+  assign sel_idx = (|fw_cand) ? encode(
+      fw_grant
+  ) : (fw_new ? ins_idx : ((|rd_cand) ? encode(
+      rd_grant
+  ) : ins_idx));
+  assign sel_pred = (|fw_cand) ? pred_q[encode(fw_grant)] : ins_pred;
+
+  assign rd_valid_o = sel_any && !sel_fw;
+  assign rd_bank_o = sel_entry ? bank_q[sel_idx] : ins_bank_i;
+  assign rd_row_o = sel_entry ? addr_q[sel_idx] : ins_row_i;
+
+  // Forward the predecessor's row, straight from the apply stage when it is applied now
+  assign fw_from_apply = ain_valid_q && ain_idx_q == sel_pred;
+  assign fw_data = fw_from_apply ? apply_row_i : data_q[sel_pred];
+  assign fw_dirty = fw_from_apply ? result_dirty : dirty_q[sel_pred];
+  assign fw_wait = wait_q[sel_pred];
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      superseded[i] = sel_any && sel_fw && sel_pred == IdxWidth'(i);
+    end
+  end
+
+  // Release a clean result that nobody follows
+  logic apply_free;
+  logic apply_gets_succ;
+
+  assign apply_gets_succ = ins_fire && ins_chained && ins_pred == ain_idx_q;
+  assign apply_free = ain_valid_q && result_dirty == '0 && !succ_q[ain_idx_q] && !apply_gets_succ;
+
+  // Count cycles an entry loses its bank to the lookup
+  logic [Depth-1:0] needs_bank;
+  logic [Depth-1:0] blocked;
+  logic [Depth-1:0] starving;
+  logic [Depth-1:0] starve_grant;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      logic stolen;
+      logic same_row;
+      stolen = steal_i.valid && steal_i.bank == bank_q[i];
+      same_row = lookup_row_i == addr_q[i] && state_q[i] == EntryWait;
+      needs_bank[i] = valid_q[i] && ((state_q[i] == EntryWait && !chained_q[i]) ||
+          (state_q[i] == EntryHeld && !succ_q[i] && (|(dirty_q[i] & BankedParts))));
+      blocked[i] = needs_bank[i] && enable_i && lookup_valid_i && lookup_bank_i == bank_q[i] &&
+          !stolen && !same_row;
+      starving[i] = needs_bank[i] && enable_i && wait_q[i] >= starve_limit_i && !stolen;
+    end
+  end
+
+  assign starve_grant   = pick_oldest(starving, older_q);
+  assign starve_o.valid = |starving;
+  assign starve_o.bank  = bank_q[encode(starve_grant)];
+
+  // Next state of every entry
+  always_comb begin
+    valid_d   = valid_q;
+    chained_d = chained_q;
+    succ_d    = succ_q;
+    older_d   = older_q;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      state_d[i] = state_q[i];
+      bank_d[i]  = bank_q[i];
+      addr_d[i]  = addr_q[i];
+      op_d[i]    = op_q[i];
+      data_d[i]  = data_q[i];
+      dirty_d[i] = dirty_q[i];
+      pred_d[i]  = pred_q[i];
+      wait_d[i]  = wait_q[i];
+
+      // Count starvation
+      if (blocked[i] && wait_q[i] != '1) wait_d[i] = wait_q[i] + WaitWidth'(1);
+
+      // Take the applied row
+      if (ain_valid_q && ain_idx_q == IdxWidth'(i)) begin
+        state_d[i] = EntryHeld;
+        data_d[i]  = apply_row_i;
+        dirty_d[i] = result_dirty;
+      end
+
+      // Start the read or the forward
+      if (sel_entry && sel_idx == IdxWidth'(i)) begin
+        state_d[i]   = EntryInput;
+        chained_d[i] = 1'b0;
+        wait_d[i]    = sel_fw ? fw_wait : '0;
+      end
+
+      // Leave after the write, the forward or a clean apply
+      if (wr_grant[i] || superseded[i] || (apply_free && ain_idx_q == IdxWidth'(i))) begin
+        valid_d[i] = 1'b0;
+        succ_d[i]  = 1'b0;
+      end
+
+      // Link the new operation behind its row's tail
+      if (ins_fire && ins_chained && ins_pred == IdxWidth'(i)) succ_d[i] = 1'b1;
+    end
+
+    // Insert the new operation
+    if (ins_fire) begin
+      valid_d[ins_idx]   = 1'b1;
+      state_d[ins_idx]   = sel_new ? EntryInput : EntryWait;
+      bank_d[ins_idx]    = ins_bank_i;
+      addr_d[ins_idx]    = ins_row_i;
+      op_d[ins_idx]      = ins_op_i;
+      dirty_d[ins_idx]   = '0;
+      chained_d[ins_idx] = ins_chained && !sel_new;
+      pred_d[ins_idx]    = ins_pred;
+      succ_d[ins_idx]    = 1'b0;
+      wait_d[ins_idx]    = (sel_new && sel_fw) ? fw_wait : '0;
+      for (int unsigned j = 0; j < Depth; j++) begin
+        older_d[j][ins_idx] = IdxWidth'(j) != ins_idx;
+        older_d[ins_idx][j] = 1'b0;
+      end
+    end
+  end
+
+  // Next apply input
+  always_comb begin
+    ain_valid_d = sel_any;
+    ain_idx_d   = sel_idx;
+    ain_ram_d   = !sel_fw;
+    ain_data_d  = ain_data_q;
+    ain_dirty_d = '0;
+    if (sel_any && sel_fw) begin
+      ain_data_d  = fw_data;
+      ain_dirty_d = fw_dirty;
+    end
+  end
+
+  // Control state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q     <= '0;
+      chained_q   <= '0;
+      succ_q      <= '0;
+      older_q     <= '0;
+      ain_valid_q <= 1'b0;
+      ain_idx_q   <= '0;
+      ain_ram_q   <= 1'b0;
+      ain_dirty_q <= '0;
+      for (int unsigned i = 0; i < Depth; i++) begin
+        state_q[i] <= EntryWait;
+        dirty_q[i] <= '0;
+        pred_q[i]  <= '0;
+        wait_q[i]  <= '0;
+      end
+    end else begin
+      valid_q     <= valid_d;
+      chained_q   <= chained_d;
+      succ_q      <= succ_d;
+      older_q     <= older_d;
+      ain_valid_q <= ain_valid_d;
+      ain_idx_q   <= ain_idx_d;
+      ain_ram_q   <= ain_ram_d;
+      ain_dirty_q <= ain_dirty_d;
+      for (int unsigned i = 0; i < Depth; i++) begin
+        state_q[i] <= state_d[i];
+        dirty_q[i] <= dirty_d[i];
+        pred_q[i]  <= pred_d[i];
+        wait_q[i]  <= wait_d[i];
+      end
+    end
+  end
+
+  // Addresses, operations and rows
+  always_ff @(posedge clk_i) begin
+    ain_data_q <= ain_data_d;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      bank_q[i] <= bank_d[i];
+      addr_q[i] <= addr_d[i];
+      op_q[i]   <= op_d[i];
+      data_q[i] <= data_d[i];
+    end
+  end
+
+  assign empty_o = ~|valid_q;
+
+  always_comb begin
+    probe_hit_o = 1'b0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      if (valid_q[i] && bank_q[i] == probe_bank_i && addr_q[i] == probe_row_i) probe_hit_o = 1'b1;
+    end
+  end
+
+  // Checks
+  `MBP_ASSERT_INIT(QueueDepthPow2, Depth == (1 << IdxWidth))
+  `MBP_ASSERT(QueueOneWrite, $onehot0(wr_grant), clk_i, rst_ni)
+  `MBP_ASSERT(QueueOneRead, $onehot0(rd_grant) && $onehot0(fw_grant), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(QueueReadWriteSameBank, rd_valid_o && wr_valid_o && rd_bank_o == wr_bank_o,
+                    clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(
+      QueueReadLookupBank,
+      rd_valid_o && lookup_valid_i && rd_bank_o == lookup_bank_i && rd_row_o != lookup_row_i && !(steal_i.valid && steal_i.bank == rd_bank_o),
+      clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(
+      QueueWriteLookupBank,
+      wr_valid_o && (|(wr_parts_o & BankedParts)) && lookup_valid_i && wr_bank_o == lookup_bank_i && !(steal_i.valid && steal_i.bank == wr_bank_o),
+      clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(QueueDropNotFull, ins_drop_o && !(&valid_q), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(QueueInsertOverValid, ins_fire && valid_q[ins_idx], clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(QueueApplyState,
+                    ain_valid_q && !(valid_q[ain_idx_q] && state_q[ain_idx_q] == EntryInput),
+                    clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(QueueAccessWhileDisabled, !enable_i && (rd_valid_o || wr_valid_o), clk_i,
+                    rst_ni)
+  `MBP_ASSERT_KNOWN(QueueKnownOutputs, {rd_valid_o, wr_valid_o, ins_drop_o, empty_o, starve_o.valid
+                    }, clk_i, rst_ni)
+
+  for (genvar i = 0; i < Depth; i++) begin : g_entry_checks
+    // Every entry is applied exactly once and leaves only after that
+    `MBP_ASSERT_NEVER(QueueFreeBeforeApply, valid_q[i] && !valid_d[i] && state_q[i] == EntryWait,
+                      clk_i, rst_ni)
+    `MBP_ASSERT_NEVER(QueueHeldIdle,
+                      valid_q[i] && state_q[i] == EntryHeld && dirty_q[i] == '0 && !succ_q[i],
+                      clk_i, rst_ni)
+    `MBP_ASSERT_NEVER(QueueBrokenChain,
+                      valid_q[i] && state_q[i] == EntryWait && chained_q[i] &&
+                      !(valid_q[pred_q[i]] && succ_q[pred_q[i]] &&
+                        bank_q[pred_q[i]] == bank_q[i] && addr_q[pred_q[i]] == addr_q[i]),
+                      clk_i, rst_ni)
+    for (genvar j = i + 1; j < Depth; j++) begin : g_pair
+      `MBP_ASSERT_NEVER(QueueTwoTails,
+                        valid_q[i] && valid_q[j] && !succ_q[i] && !succ_q[j] &&
+                        bank_q[i] == bank_q[j] && addr_q[i] == addr_q[j],
+                        clk_i, rst_ni)
+    end
+  end
+
+endmodule
