@@ -42,9 +42,8 @@ module mbp_ftq
 
   typedef logic [RetireCountWidth-1:0] retire_count_t;
 
-  function automatic offset_t exit_offset_of(input exit_rec_e exit_rec,
-                                             input ftq_rec_t [NumRecords-1:0] rec,
-                                             input offset_t end_offset);
+  function automatic offset_t exit_offset_of(
+      input exit_rec_e exit_rec, input ftq_rec_t [NumRecords-1:0] rec, input offset_t end_offset);
     case (exit_rec)
       RecSlot0: return rec[0].offset;
       RecSlot1: return rec[1].offset;
@@ -197,8 +196,8 @@ module mbp_ftq
     fetch_o.straddle = fetch_block.straddle;
     fetch_o.exit_kind = fetch_block.exit_kind;
     fetch_o.exit_slot = fetch_block.exit_rec;
-    fetch_o.exit_offset = exit_offset_of(fetch_block.exit_rec, fetch_block.rec,
-                                        fetch_block.end_offset);
+    fetch_o.exit_offset =
+        exit_offset_of(fetch_block.exit_rec, fetch_block.rec, fetch_block.end_offset);
     fetch_o.target = fetch_block.target;
     fetch_o.asid = fetch_block.asid;
     fetch_o.priv = fetch_block.priv;
@@ -223,6 +222,20 @@ module mbp_ftq
     end
   end
 
+  // Read the mispredict flag that a lane's resolve keeps
+  logic [ResolveWidth-1:0] info_old_mispredict;
+
+  always_comb begin
+    for (int lane = 0; lane < ResolveWidth; lane++) begin
+      info_old_mispredict[lane] = 1'b0;
+      for (int r = 0; r < NumRecords; r++) begin
+        if (info_rec[lane] == r[1:0]) begin
+          info_old_mispredict[lane] = info_q[info_idx[lane]][r].mispredict;
+        end
+      end
+    end
+  end
+
   // Write entries. A repair overrides the late target of the repair before it.
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < FtqDepth; entry++) begin
@@ -236,7 +249,7 @@ module mbp_ftq
             // Keep the mispredict flag of an earlier repair at this record
             info_q[entry][info_rec[lane]] <= '{
                 resolved: info_new[lane].resolved,
-                mispredict: info_new[lane].mispredict | info_q[entry][info_rec[lane]].mispredict,
+                mispredict: info_new[lane].mispredict | info_old_mispredict[lane],
                 latency: info_new[lane].latency
             };
           end
