@@ -7,4 +7,3 @@
 #   KNOWN_FAIL += ftq_full_flush  # FTQ drops the flush while full
 
 KNOWN_FAIL :=
-KNOWN_FAIL += model_selftest  # the training arbiter is not yet in the top-level build

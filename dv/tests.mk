@@ -77,3 +77,9 @@ TESTS += model_selftest
 model_selftest_TOP   := tb_model
 model_selftest_FILES := dv/model/tb_model.f
 model_selftest_SEED  := 1
+
+TESTS += train_unit
+train_unit_TOP := tb_train
+train_unit_FILES := dv/unit/train/tb.f
+train_unit_SEED := 1
+train_unit_RANDOM_START := mbp_train

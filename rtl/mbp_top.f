@@ -16,5 +16,11 @@ rtl/mbp_tage.sv
 rtl/mbp_ftq_repair.sv
 rtl/mbp_ftq_reader.sv
 rtl/mbp_ftq.sv
+rtl/mbp_train_pkg.sv
+rtl/mbp_train_queue.sv
+rtl/mbp_train_btb_apply.sv
+rtl/mbp_train_bim_apply.sv
+rtl/mbp_train_tag_apply.sv
+rtl/mbp_train_gen.sv
 rtl/mbp_train.sv
 rtl/mbp_top.sv
