@@ -288,6 +288,12 @@ def run(args):
         baseline[test] = run_test(build / "baseline" / test, test, args.timeout)
         print(f"run: baseline {test} {baseline[test]}", flush=True)
 
+    # Survivors proved equal to the original by make mutants-equiv
+    proved_equal = set()
+    if EQUIVALENT.exists():
+        proved_equal = {line.split("\t")[0] for line in EQUIVALENT.read_text().splitlines()
+                        if line and not line.startswith(("#", "id\t"))}
+
     # Apply each row to its own copy and run its test
     verdicts = {}
     for row in rows:
@@ -300,6 +306,9 @@ def run(args):
             result = run_test(work, row["test"], args.timeout)
             verdict = {"pass": "survived", "fail": "killed", "no-verdict": "killed",
                        "no-build": "no-build", "timeout": "timeout"}.get(result, result)
+            if verdict == "survived" and row["id"] in proved_equal:
+                verdict = "equivalent"
+
         verdicts[row["id"]] = verdict
         print(f"run: {row['id']} {row['file']}:{row['line']} {row['test']} {verdict}", flush=True)
 
@@ -311,7 +320,51 @@ def run(args):
     for verdict in verdicts.values():
         counts[verdict] = counts.get(verdict, 0) + 1
     print("run: " + ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())))
-    return 0 if set(verdicts.values()) <= {"killed"} else 1
+    return 0 if set(verdicts.values()) <= {"killed", "equivalent"} else 1
+
+
+EQUIVALENT = Path("dv/mutants/equivalent.tsv")
+
+
+def design_files(root, file_list):
+    files = []
+    for line in (root / file_list).read_text().splitlines():
+        line = line.strip()
+        if line.endswith(".sv") or line.endswith(".v"):
+            files.append(line)
+    return files
+
+
+def equiv(args):
+    # Prove a surviving mutant equal to the original with eqy
+    root = Path(args.root).resolve()
+    rows = {row["id"]: row for row in read_table(Path(args.table))}
+    if args.id not in rows:
+        print(f"equiv: no row {args.id}", file=sys.stderr)
+        return 1
+    row = rows[args.id]
+    work = Path(args.build).resolve() / (args.id + "-equiv")
+    if make_copy(root, work, row) != "applied":
+        print(f"equiv: {args.id} line-gone", file=sys.stderr)
+        return 1
+    module = re.search(r"^\s*module\s+(\w+)", (root / row["file"]).read_text(), re.M).group(1)
+    files = design_files(root, "rtl/mbp_top.f") + design_files(root, "rtl/macros_sim.f")
+    sides = {"gold": root, "gate": work}
+    config = []
+    for side, base in sides.items():
+        paths = " ".join(str(base / name) for name in files)
+        config += [f"[{side}]",
+                   f"read_slang -D SYNTHESIS -I {base / 'rtl'} {paths} --top {module}",
+                   f"prep -top {module}", "async2sync", ""]
+    config += ["[strategy simple]", "use sat", f"depth {args.depth}", ""]
+    (work / "equiv.eqy").write_text("\n".join(config))
+    print(f"equiv: {args.id} {module} with depth {args.depth}", flush=True)
+    result = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=work, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True, timeout=args.timeout)
+    (work / "equiv.log").write_text(result.stdout)
+    proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+    print(f"equiv: {args.id} {'equivalent' if proved else 'not proved'}")
+    return 0 if proved else 1
 
 
 def main():
@@ -334,8 +387,15 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=900,
                             help="wall-clock seconds per test; a time-out is no kill")
 
+    equiv_parser = commands.add_parser("equiv", help="prove a surviving row equal with eqy")
+    equiv_parser.add_argument("id")
+    equiv_parser.add_argument("--root", default=".")
+    equiv_parser.add_argument("--build", default="build/mutants")
+    equiv_parser.add_argument("--depth", type=int, default=5)
+    equiv_parser.add_argument("--timeout", type=int, default=1800)
+
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "equiv": equiv}[args.command](args)
 
 
 if __name__ == "__main__":
