@@ -40,3 +40,21 @@ test_build_verilator = verilator --binary --timing --assert -Wno-fatal -Wno-lint
 # $(call test_run_verilator,DIR,FILE_LIST,TOP,SEED,PLUSARGS,RANDOM_START_MODULE)
 test_run_verilator = $(1)/obj/$(3) +verilator+seed+$(4) \
   $(if $(6),+verilator+rand+reset+2) $(5)
+
+# Synthesis
+# $(call synthesize,FILE_LIST,TOP,SDC,OUT_DIR,LIBERTY,LEF,DONT_USE,RESET,EXCLUDED_FILES)
+synthesize = gatesyn $(ROOT)/tools/synth.tcl -top $(2) -f $(1) -sdc $(3) -out $(4) \
+  -threads $$(nproc) $(addprefix -lib ,$(5)) $(addprefix -lef ,$(6)) -dont_use '$(strip $(7))' \
+  $(if $(8),-reset $(8)) $(addprefix -exclude ,$(9))
+
+# Slack in ps of the layout estimate that synthesis prints at its end
+# $(call synth_estimate,LOG)
+synth_estimate = sed -n \
+  -e 's/.*\[FLOW-040\].* is met with \([0-9.]*\) ps to spare.*/\1/p' \
+  -e 's/.*\[FLOW-040\].* is missed by \([0-9.]*\) ps.*/-\1/p' $(1) | head -n 1
+
+# Place and route with the layout flow, the router standing in for OpenROAD
+# $(call place_and_route,DIR,CONFIG,DESIGN,NETLIST,TARGET)
+place_and_route = $(MAKE) --no-print-directory -C $(1) -f $$FLOW_HOME/Makefile \
+  DESIGN_CONFIG=$(abspath $(2)) DESIGN_NAME=$(3) SYNTH_NETLIST_FILES=$(abspath $(4)) \
+  OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$$(nproc) $(5)
