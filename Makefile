@@ -184,6 +184,106 @@ test-verilator: $(RUN_TESTS:%=$(VERILATOR_TEST_OUT)/%/status)
 mutants:
 	@python3 $(ROOT)/dv/mutants/mutate.py --table dv/mutants/mutants.tsv run --build $(BUILD)/mutants
 
+# Synthesis
+# Every build is synthesized against the ASAP7 slow corner (RVT, NLDM) with
+# the macros as black boxes from their Liberty models. The cell Liberty files
+# come first because the first file sets the time unit.
+ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
+CELL_LIBERTY = $(addprefix $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+MACRO_LIBERTY = $(MACRO_MODULES:%=$(ASAP7_DIR)/lib/NLDM/%.lib)
+CELL_LEF = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+MACRO_LEF = $(MACRO_MODULES:%=$(ASAP7_DIR)/lef/%.lef)
+# The layout flow keeps these cells out on ASAP7 to ease routing.
+DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+CONSTRAINTS := syn/mbp_top.sdc
+RESET_INPUT := rst_ni
+SYNTH_OUT := $(BUILD)/syn
+SYNTH_BUILDS := $(TOP) $(basename $(notdir $(UNIT_FILE_LISTS)))
+
+.PHONY: synth pnr
+
+synth:
+	@failed=""; \
+	for build in $(SYNTH_BUILDS); do \
+	  $(MAKE) --no-print-directory synth-$$build || failed="$$failed $$build"; \
+	done; \
+	echo "synth: summary at 2.5 ns, slow corner"; \
+	printf 'synth: %-14s %8s %10s %12s %12s  %s\n' build cells 'area um2' 'slack ps' 'estimate ps' 'worst path'; \
+	for build in $(SYNTH_BUILDS); do \
+	  summary=$(SYNTH_OUT)/$$build/summary.txt; \
+	  if [ -s $$summary ]; then \
+	    IFS=$$'\t' read -r name cells area slack estimate start end < $$summary; \
+	    printf 'synth: %-14s %8s %10s %12s %12s  %s -> %s\n' \
+	      $$build $$cells $$area $$slack $$estimate "$$start" "$$end"; \
+	  else \
+	    printf 'synth: %-14s FAILED\n' $$build; \
+	  fi; \
+	done; \
+	if [ -n "$$failed" ]; then echo "synth: failed:$$failed"; exit 1; fi
+
+synth-%: FORCE
+	@rm -rf $(SYNTH_OUT)/$*
+	@mkdir -p $(SYNTH_OUT)/$*
+	@if [ ! -f rtl/$*.f ]; then echo "synth: $* has no file list rtl/$*.f"; exit 1; fi
+	@echo "synth: $* started"
+	@start=$$(date +%s); code=0; \
+	$(call synthesize,rtl/$*.f,$*,$(CONSTRAINTS),$(SYNTH_OUT)/$*,$(CELL_LIBERTY) $(MACRO_LIBERTY), \
+	  $(CELL_LEF) $(MACRO_LEF),$(DONT_USE_CELLS),$(RESET_INPUT),$(MACRO_FILES)) \
+	  > $(SYNTH_OUT)/$*/synth.log 2>&1 || code=$$?; \
+	grep '^synth:' $(SYNTH_OUT)/$*/synth.log || true; \
+	estimate=$$($(call synth_estimate,$(SYNTH_OUT)/$*/synth.log)); \
+	if [ $$code -ne 0 ] || [ ! -s $(SYNTH_OUT)/$*/summary.txt ] || [ -z "$$estimate" ]; then \
+	  rm -f $(SYNTH_OUT)/$*/summary.txt; \
+	  tail -n 30 $(SYNTH_OUT)/$*/synth.log | sed 's/^/  $*: /'; \
+	  echo "synth: $* FAILED after $$(( $$(date +%s) - start )) s"; \
+	  exit 1; \
+	fi; \
+	sed -i "s/\t/\t$$estimate\t/4" $(SYNTH_OUT)/$*/summary.txt; \
+	echo "synth: $* slack by the layout estimate $$estimate ps"; \
+	echo "synth: $* done after $$(( $$(date +%s) - start )) s, reports in $(SYNTH_OUT)/$*"
+
+# Place and route
+# The whole design is past 40,000 cells, so the release run takes the units
+# one by one, each from the same flow settings and constraints. A unit passes
+# with every net routed, no router DRC violation and no negative setup or hold
+# slack at either corner.
+PNR_OUT := $(BUILD)/pnr
+PNR_BUILDS ?= $(basename $(notdir $(UNIT_FILE_LISTS)))
+
+pnr:
+	@failed=""; \
+	for build in $(PNR_BUILDS); do \
+	  $(MAKE) --no-print-directory pnr-$$build || failed="$$failed $$build"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+
+pnr-%: synth-%
+	@rm -rf $(PNR_OUT)/$*
+	@mkdir -p $(PNR_OUT)/$*
+	@echo "pnr: $* started"
+	@start=$$(date +%s); code=0; \
+	$(call place_and_route,$(PNR_OUT)/$*,syn/config.mk,$*,$(SYNTH_OUT)/$*/$*.v,finish) \
+	  2>&1 | tee $(PNR_OUT)/$*/pnr.log | { grep --line-buffered -E '^(Running|pnr:)' || true; } || code=$$?; \
+	signoff=$(PNR_OUT)/$*/reports/asap7/$*/base/signoff.txt; \
+	drc=$$(sed -n 's/.*"detailedroute__route__drc_errors": *\([0-9]*\).*/\1/p' \
+	  $(PNR_OUT)/$*/logs/asap7/$*/base/5_2_route.json 2>/dev/null); \
+	if [ $$code -ne 0 ] || [ ! -s $$signoff ] || [ -z "$$drc" ]; then \
+	  tail -n 30 $(PNR_OUT)/$*/pnr.log | sed 's/^/  $*: /'; \
+	  echo "pnr: $* FAILED after $$(( $$(date +%s) - start )) s"; \
+	  exit 1; \
+	fi; \
+	echo "pnr: $* router DRC violations $$drc"; \
+	echo -e "router DRC violations\t$$drc" >> $$signoff; \
+	if awk -F'\t' '$$2 !~ /^-?[0-9.]+$$/ { bad = 1 } /slack/ && $$2 < 0 { bad = 1 } \
+	    /unrouted|DRC/ && $$2 > 0 { bad = 1 } END { exit !bad }' $$signoff; then \
+	  echo "pnr: $* FAILED sign-off after $$(( $$(date +%s) - start )) s, see $$signoff"; \
+	  exit 1; \
+	fi; \
+	echo "pnr: $* passed after $$(( $$(date +%s) - start )) s, results in $(PNR_OUT)/$*"
+
 # Show a variable, as in make print-TEST_NEEDS_TRACES
 print-%: FORCE
 	@echo '$($*)'

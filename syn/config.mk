@@ -1,0 +1,37 @@
+# Maracay-BPU layout flow settings
+
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+# Design
+# One block per run: mbp_top, or a unit alone where the top is too large.
+export DESIGN_NAME ?= mbp_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export PLATFORM = asap7
+export SYNTH_NETLIST_FILES ?= $(abspath $(SYN_DIR)/../build/syn/$(DESIGN_NAME)/$(DESIGN_NAME).v)
+export SDC_FILE = $(SYN_DIR)/mbp_top.sdc
+
+# Macros
+# Only the macros that the netlist instantiates are read.
+MACROS := $(sort $(shell grep -o '\bfake\(ram7\|regfile\)_[0-9]*x[0-9]*\b' $(SYNTH_NETLIST_FILES) 2>/dev/null))
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+# The macros have no layout of their own in the platform.
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+# The macro models have one corner, so both corners read the same ones.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+
+# Time the reset from clock tree synthesis on
+export PRE_CTS_TCL = $(SYN_DIR)/time_reset.tcl
+
+# Report setup and hold at each corner after extraction
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/report_layout.tcl
