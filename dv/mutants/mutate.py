@@ -2,6 +2,7 @@
 # RTL mutation testing
 
 import argparse
+import concurrent.futures
 import hashlib
 import os
 import re
@@ -295,8 +296,7 @@ def run(args):
                         if line and not line.startswith(("#", "id\t"))}
 
     # Apply each row to its own copy and run its test
-    verdicts = {}
-    for row in rows:
+    def judge(row):
         work = build / row["id"]
         if baseline[row["test"]] != "pass":
             verdict = "baseline-fail"
@@ -308,9 +308,11 @@ def run(args):
                        "no-build": "no-build", "timeout": "timeout"}.get(result, result)
             if verdict == "survived" and row["id"] in proved_equal:
                 verdict = "equivalent"
-
-        verdicts[row["id"]] = verdict
         print(f"run: {row['id']} {row['file']}:{row['line']} {row['test']} {verdict}", flush=True)
+        return verdict
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = dict(zip([row["id"] for row in rows], pool.map(judge, rows)))
 
     report = build / "report.tsv"
     report.write_text("id\tfile\tline\ttest\tkind\tverdict\n" + "".join(
@@ -384,6 +386,7 @@ def main():
     run_parser.add_argument("ids", nargs="*", help="row ids; all rows when none")
     run_parser.add_argument("--root", default=".")
     run_parser.add_argument("--build", default="build/mutants")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     run_parser.add_argument("--timeout", type=int, default=900,
                             help="wall-clock seconds per test; a time-out is no kill")
 
