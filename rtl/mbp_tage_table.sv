@@ -26,10 +26,8 @@ module mbp_tage_table
     input  tage_addr_t       rd_i,
     output tage_row_t        rd_data_o,
     input  tage_wr_t         wr_i,
-    // Usefulness reads are combinational and ignore the valid bit
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Usefulness read, data the cycle after
     input  tage_addr_t       useful_rd_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output tage_useful_row_t useful_rd_data_o,
     input  tage_useful_wr_t  useful_wr_i,
 
@@ -223,7 +221,22 @@ module mbp_tage_table
     end
   end
 
-  assign useful_rd_data_o = useful_q[useful_rd_i.bank][useful_rd_i.set];
+  // Register the usefulness read address. The data shows every write up to the cycle
+  // before it, the read cycle included.
+  bank_t    useful_rd_bank_q;
+  set_idx_t useful_rd_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      useful_rd_bank_q <= '0;
+      useful_rd_set_q  <= '0;
+    end else if (useful_rd_i.valid) begin
+      useful_rd_bank_q <= useful_rd_i.bank;
+      useful_rd_set_q  <= useful_rd_i.set;
+    end
+  end
+
+  assign useful_rd_data_o = useful_q[useful_rd_bank_q][useful_rd_set_q];
 
   // Check port rules
   `MBP_ASSERT_NEVER(LookupWriteSameBank,

@@ -64,7 +64,11 @@ module mbp_train
   assign unused_cfg = ^{cfg_i.ubtb_en, cfg_i.tage_en, cfg_i.vpc_en, cfg_i.ras_en, cfg_i.mpp_en, cfg_i.update_max,
                         cfg_i.lat_threshold, cfg_i.lat_weight, cfg_i.hint_conf};
 
-  assign enable = !init_busy_i;
+  // Register the enable, because every queue choice depends on it and the port comes late
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) enable <= 1'b0;
+    else enable <= !init_busy_i;
+  end
 
   // Lookup rows of every table
   logic [BtbSetWidth-1:0]                   lookup_btb_set;
@@ -96,6 +100,7 @@ module mbp_train
   tag_op_t         [  NumTagged-1:0]                   tag_ins_op;
   logic            [  NumTagged-1:0]                   tag_empty;
   tage_addr_t      [  NumTagged-1:0]                   gen_useful_rd;
+  logic            [  NumTagged-1:0]                   gen_useful_sample;
   tage_useful_wr_t [  NumTagged-1:0]                   gen_useful_wr;
   logic                                                gen_busy;
   logic                                                unused_bim_probe;
@@ -129,6 +134,7 @@ module mbp_train
       .btb_inc_o        (btb_inc),
       .useful_rd_o      (gen_useful_rd),
       .useful_rd_data_i (useful_rd_data_i),
+      .useful_sample_o  (gen_useful_sample),
       .useful_wr_o      (gen_useful_wr),
       .use_alt_upd_o    (use_alt_upd_o),
       .age_o            (age_o),
@@ -287,31 +293,26 @@ module mbp_train
 
   // Tagged tables
   for (genvar t = 0; t < NumTagged; t++) begin : g_tag
-    logic                                rd_valid;
-    bank_t                               rd_bank;
-    logic             [TageSetWidth-1:0] rd_set;
-    tag_row_t                            rd_data;
-    logic                                wr_valid;
-    bank_t                               wr_bank;
-    logic             [TageSetWidth-1:0] wr_set;
-    tag_row_t                            wr_data;
-    logic             [    NumParts-1:0] wr_parts;
-    tag_op_t                             apply_op;
-    tag_row_t                            apply_in;
-    tag_row_t                            apply_out;
-    logic             [    NumParts-1:0] apply_changed;
+    logic                        rd_valid;
+    bank_t                       rd_bank;
+    logic     [TageSetWidth-1:0] rd_set;
+    tag_row_t                    rd_data;
+    logic                        wr_valid;
+    bank_t                       wr_bank;
+    logic     [TageSetWidth-1:0] wr_set;
+    tag_row_t                    wr_data;
+    logic     [    NumParts-1:0] wr_parts;
+    tag_op_t                     apply_op;
+    tag_row_t                    apply_in;
+    tag_row_t                    apply_out;
+    logic     [    NumParts-1:0] apply_changed;
 
-    logic                                unused_probe;
+    logic                        unused_probe;
+    logic                        useful_gen_q;
 
-    // Usefulness flops answer at once, so hold them until the row arrives
-    tage_useful_row_t                    useful_q;
-
-    always_ff @(posedge clk_i) begin
-      if (rd_valid) useful_q <= useful_rd_data_i[t];
-    end
-
+    // Usefulness arrives with the row, both a cycle after the read
     assign rd_data.data   = tag_rd_data_i[t];
-    assign rd_data.useful = useful_q;
+    assign rd_data.useful = useful_rd_data_i[t];
 
     mbp_train_queue #(
         .op_t        (tag_op_t),
@@ -369,8 +370,13 @@ module mbp_train
     assign tag_wr_o[t].set = wr_set;
     assign tag_wr_o[t].data = wr_data.data;
 
-    // Usefulness is read with every row, or by the allocation sample while the queue is empty
-    assign useful_rd_o[t] = gen_useful_rd[t].valid ? gen_useful_rd[t] : tag_rd_o[t];
+    // Read usefulness with every row, or for the allocation sample while the queue is quiet
+    assign useful_rd_o[t] = rd_valid ? tag_rd_o[t] : gen_useful_rd[t];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) useful_gen_q <= 1'b0;
+      else useful_gen_q <= !rd_valid && gen_useful_rd[t].valid;
+    end
 
     always_comb begin
       useful_wr_o[t] = gen_useful_wr[t];
@@ -383,11 +389,17 @@ module mbp_train
       end
     end
 
-    // The allocation's own read may coincide with its queue reading the same set
-    `MBP_ASSERT_NEVER(TrainUsefulReadShared,
-                      rd_valid && gen_useful_rd[t].valid &&
-                      (rd_bank != gen_useful_rd[t].bank || rd_set != gen_useful_rd[t].set),
+    // The allocation sample needs its own address on the port in the cycle before
+    `MBP_ASSERT_NEVER(TrainUsefulSampleAddress, gen_useful_sample[t] && !useful_gen_q, clk_i,
+                      rst_ni)
+
+    // Usefulness is returned as of the cycle after the read, so nothing may write the set
+    // in the read cycle
+    `MBP_ASSERT_NEVER(TrainUsefulReadWrite,
+                      rd_valid && useful_wr_o[t].valid && useful_wr_o[t].bank == rd_bank &&
+                      useful_wr_o[t].set == rd_set,
                       clk_i, rst_ni)
+    `MBP_ASSERT_NEVER(TrainUsefulReadAge, rd_valid && age_o, clk_i, rst_ni)
     `MBP_ASSERT_NEVER(TrainUsefulWriteShared,
                       wr_valid && wr_parts[PartFlop] && gen_useful_wr[t].valid, clk_i, rst_ni)
     `MBP_ASSERT_NEVER(TrainTagReadLookupBank,

@@ -36,9 +36,10 @@ module mbp_train_gen
     input  logic           btb_useful_busy_i,
     output btb_useful_wr_t btb_inc_o,
 
-    // Usefulness for allocation
+    // Usefulness for allocation, data the cycle after the address
     output tage_addr_t       [NumTagged-1:0] useful_rd_o,
     input  tage_useful_row_t [NumTagged-1:0] useful_rd_data_i,
+    output logic             [NumTagged-1:0] useful_sample_o,
     output tage_useful_wr_t  [NumTagged-1:0] useful_wr_o,
 
     output use_alt_upd_t use_alt_upd_o,
@@ -273,8 +274,9 @@ module mbp_train_gen
   end
 
   // Sample usefulness once those queues are empty, so every older change has landed, and
-  // decide in the next cycle from the sampled rows. Registering the rows keeps the queue
-  // insert of the allocation off the combinational usefulness read.
+  // decide in the next cycle from the sampled rows. The read address is presented from the
+  // issue cycle on, so the data of the sample cycle is already there. A queue that read in
+  // the cycle before is not empty yet, so it never holds the port then.
   logic                             sample;
   logic                             sampled_q;
   tage_useful_row_t [NumTagged-1:0] useful_rows_q;
@@ -434,10 +436,11 @@ module mbp_train_gen
     end
   end
 
-  // Read usefulness in the sample cycle, decay it when no table has a free way
+  // Read usefulness ahead of the sample, decay it when no table has a free way
   always_comb begin
     for (int unsigned t = 0; t < NumTagged; t++) begin
-      useful_rd_o[t].valid = sample && above[t];
+      useful_rd_o[t].valid = blk_valid_q && alloc_req_q && above[t];
+      useful_sample_o[t]   = sample && above[t];
       useful_rd_o[t].bank  = bank_q;
       useful_rd_o[t].set   = tag_sets_q[t];
       useful_wr_o[t].valid = decide && free_table == '0 && above[t];

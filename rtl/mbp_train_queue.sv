@@ -123,16 +123,6 @@ module mbp_train_queue
     return idx;
   endfunction
 
-  // Mark banks the lookup leaves free or that were stolen from it
-  logic [NumBanks-1:0] bank_open;
-
-  always_comb begin
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      bank_open[b] = !lookup_valid_i || lookup_bank_i != bank_t'(b) ||
-          (steal_i.valid && steal_i.bank == bank_t'(b));
-    end
-  end
-
   // Apply the entry whose row arrived
   assign apply_op_o   = op_q[ain_idx_q];
   assign apply_row_o  = ain_ram_q ? rd_data_i : ain_data_q;
@@ -148,45 +138,170 @@ module mbp_train_queue
     end
   end
 
-  // Select the oldest write
-  logic [   Depth-1:0] wr_cand;
-  logic [   Depth-1:0] wr_grant;
-  logic [IdxWidth-1:0] wr_idx;
+  // Lookup cases, one per bank the lookup can use and one without a lookup
+  localparam int unsigned NumCases = NumBanks + 1;
+  localparam int unsigned NoLookup = NumBanks;
+
+  logic [NumCases-1:0] lookup_case;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumBanks; c++) begin
+      lookup_case[c] = lookup_valid_i && lookup_bank_i == bank_t'(c);
+    end
+    lookup_case[NoLookup] = !lookup_valid_i;
+  end
+
+  // Rank writes and reads for every case from registered state, so the late lookup only
+  // selects among them. A read in the lookup's bank still needs the lookup's own row, which
+  // enters last through row_hit.
+  logic  [   Depth-1:0]                   wr_ready;
+  logic  [   Depth-1:0]                   waiting;
+  logic  [NumCases-1:0][       Depth-1:0] case_wr_grant;
+  logic  [NumCases-1:0][       Depth-1:0] case_rd_open;
+  logic  [NumCases-1:0][       Depth-1:0] case_rd_share;
+  logic  [NumCases-1:0][       Depth-1:0] case_share_first;
+  logic  [NumCases-1:0]                   case_open_any;
+  bank_t [NumCases-1:0]                   case_open_bank;
+  logic  [NumCases-1:0][RowAddrWidth-1:0] case_open_row;
+  logic  [NumCases-1:0]                   case_ins_open;
+  logic  [NumCases-1:0]                   case_ins_share;
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
-      wr_cand[i] = enable_i && valid_q[i] && state_q[i] == EntryHeld && !succ_q[i] && !ins_link[i] &&
-          (|dirty_q[i]) && (((dirty_q[i] & BankedParts) == '0) || bank_open[bank_q[i]]);
+      wr_ready[i] = enable_i && valid_q[i] && state_q[i] == EntryHeld && !succ_q[i] &&
+          !ins_link[i] && (|dirty_q[i]);
+      waiting[i] = valid_q[i] && state_q[i] == EntryWait && !chained_q[i];
     end
   end
 
-  assign wr_grant   = pick_oldest(wr_cand, older_q);
-  assign wr_idx     = encode(wr_grant);
-  assign wr_valid_o = |wr_grant;
-  assign wr_bank_o  = bank_q[wr_idx];
-  assign wr_row_o   = addr_q[wr_idx];
-  assign wr_data_o  = data_q[wr_idx];
-  assign wr_parts_o = dirty_q[wr_idx];
+  for (genvar c = 0; c < NumCases; c++) begin : g_case
+    logic  [NumBanks-1:0] bank_open;
+    logic  [   Depth-1:0] wr_cand;
+    logic                 wr_any;
+    bank_t                wr_bank;
+    logic  [NumBanks-1:0] read_bank_ok;
+    logic                 share_ok;
+    logic  [   Depth-1:0] open_grant;
+    logic  [IdxWidth-1:0] open_idx;
 
-  // Open banks for reads, which share the lookup's access on the same row
-  logic [NumBanks-1:0] read_bank_ok;
+    // Open the banks the lookup leaves free or that were stolen from it
+    always_comb begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        bank_open[b] = c == NoLookup || c != b || (steal_i.valid && steal_i.bank == bank_t'(b));
+      end
+    end
+
+    // Take the oldest write
+    always_comb begin
+      for (int unsigned i = 0; i < Depth; i++) begin
+        wr_cand[i] = wr_ready[i] && (((dirty_q[i] & BankedParts) == '0) || bank_open[bank_q[i]]);
+      end
+    end
+
+    assign case_wr_grant[c] = pick_oldest(wr_cand, older_q);
+    assign wr_any           = |wr_cand;
+    assign wr_bank          = bank_q[encode(case_wr_grant[c])];
+
+    // Read in open banks the write leaves alone, or share the lookup's row
+    always_comb begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        read_bank_ok[b] = enable_i && bank_open[b] && !(wr_any && wr_bank == bank_t'(b));
+      end
+    end
+
+    assign share_ok = enable_i && c != NoLookup && !(wr_any && wr_bank == bank_t'(c));
+
+    always_comb begin
+      for (int unsigned i = 0; i < Depth; i++) begin
+        case_rd_open[c][i]  = waiting[i] && read_bank_ok[bank_q[i]];
+        case_rd_share[c][i] = waiting[i] && share_ok && bank_q[i] == bank_t'(c);
+      end
+    end
+
+    assign case_ins_open[c]  = read_bank_ok[ins_bank_i];
+    assign case_ins_share[c] = share_ok && ins_bank_i == bank_t'(c);
+
+    // Find the oldest open read, and the shared reads that would beat it
+    assign open_grant        = pick_oldest(case_rd_open[c], older_q);
+    assign open_idx          = encode(open_grant);
+    assign case_open_any[c]  = |case_rd_open[c];
+    assign case_open_bank[c] = case_open_any[c] ? bank_q[open_idx] : ins_bank_i;
+    assign case_open_row[c]  = case_open_any[c] ? addr_q[open_idx] : ins_row_i;
+
+    always_comb begin
+      for (int unsigned i = 0; i < Depth; i++) begin
+        logic beaten;
+        beaten = 1'b0;
+        for (int unsigned j = 0; j < Depth; j++) begin
+          if (j != i && case_rd_open[c][j] && older_q[j][i]) beaten = 1'b1;
+        end
+        case_share_first[c][i] = case_rd_share[c][i] && !beaten;
+      end
+    end
+  end
+
+  // Select the lookup's case
+  logic  [       Depth-1:0] wr_grant;
+  logic  [       Depth-1:0] rd_open;
+  logic  [       Depth-1:0] rd_share;
+  logic  [       Depth-1:0] share_first;
+  logic                     open_any;
+  bank_t                    open_bank;
+  logic  [RowAddrWidth-1:0] open_row;
+  logic                     ins_open;
+  logic                     ins_share;
 
   always_comb begin
-    for (int unsigned b = 0; b < NumBanks; b++) begin
-      read_bank_ok[b] = enable_i && bank_open[b] && !(wr_valid_o && wr_bank_o == bank_t'(b));
+    wr_grant    = '0;
+    rd_open     = '0;
+    rd_share    = '0;
+    share_first = '0;
+    open_any    = 1'b0;
+    open_bank   = '0;
+    open_row    = '0;
+    ins_open    = 1'b0;
+    ins_share   = 1'b0;
+    for (int unsigned c = 0; c < NumCases; c++) begin
+      wr_grant |= case_wr_grant[c] & {Depth{lookup_case[c]}};
+      rd_open |= case_rd_open[c] & {Depth{lookup_case[c]}};
+      rd_share |= case_rd_share[c] & {Depth{lookup_case[c]}};
+      share_first |= case_share_first[c] & {Depth{lookup_case[c]}};
+      open_any |= case_open_any[c] && lookup_case[c];
+      open_bank |= case_open_bank[c] & {BankWidth{lookup_case[c]}};
+      open_row |= case_open_row[c] & {RowAddrWidth{lookup_case[c]}};
+      ins_open |= case_ins_open[c] && lookup_case[c];
+      ins_share |= case_ins_share[c] && lookup_case[c];
     end
   end
 
-  function automatic logic read_ok(input logic [NumBanks-1:0] bank_ok, input bank_t bank,
-                                   input logic [RowAddrWidth-1:0] addr, input logic share_bank,
-                                   input logic [RowAddrWidth-1:0] share_row);
-    return bank_ok[bank] || (share_bank && share_row == addr);
-  endfunction
+  // Drive the write from the granted entry
+  logic [$bits(row_t)-1:0] wr_bits;
 
-  // Reads may share the lookup's bank unless this cycle's write is in it
-  logic share_ok;
+  always_comb begin
+    wr_bank_o  = '0;
+    wr_row_o   = '0;
+    wr_parts_o = '0;
+    wr_bits    = '0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      wr_bank_o |= bank_q[i] & {BankWidth{wr_grant[i]}};
+      wr_row_o |= addr_q[i] & {RowAddrWidth{wr_grant[i]}};
+      wr_parts_o |= dirty_q[i] & {NumParts{wr_grant[i]}};
+      wr_bits |= data_q[i] & {$bits(row_t) {wr_grant[i]}};
+    end
+  end
 
-  assign share_ok = enable_i && lookup_valid_i && !(wr_valid_o && wr_bank_o == lookup_bank_i);
+  assign wr_valid_o = |wr_grant;
+  assign wr_data_o  = row_t'(wr_bits);
+
+  // Match the lookup's row, the latest input of the read choice
+  logic [Depth-1:0] row_hit;
+  logic             ins_row_hit;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) row_hit[i] = lookup_row_i == addr_q[i];
+  end
+
+  assign ins_row_hit = lookup_row_i == ins_row_i;
 
   // Find the tail of the new operation's row
   logic                full;
@@ -216,9 +331,8 @@ module mbp_train_queue
   assign ins_chained = |ins_tail;
   assign ins_pred = encode(ins_tail);
   assign ins_pred_ready = state_q[ins_pred] == EntryHeld || (ain_valid_q && ain_idx_q == ins_pred);
-  assign ins_cand = ins_fire && enable_i && (ins_chained ? ins_pred_ready : read_ok(
-      read_bank_ok, ins_bank_i, ins_row_i, share_ok && ins_bank_i == lookup_bank_i, lookup_row_i
-  ));
+  assign ins_cand = ins_fire && enable_i &&
+      (ins_chained ? ins_pred_ready : (ins_open || (ins_share && ins_row_hit)));
 
   // Forwards go first and never depend on the lookup, reads take the slot otherwise
   logic [    Depth-1:0] fw_cand;
@@ -244,8 +358,7 @@ module mbp_train_queue
       logic pred_ready;
       pred_ready = state_q[pred_q[i]] == EntryHeld || (ain_valid_q && ain_idx_q == pred_q[i]);
       fw_cand[i] = enable_i && valid_q[i] && state_q[i] == EntryWait && chained_q[i] && pred_ready;
-      rd_cand[i] = valid_q[i] && state_q[i] == EntryWait && !chained_q[i] && read_ok(
-          read_bank_ok, bank_q[i], addr_q[i], share_ok && bank_q[i] == lookup_bank_i, lookup_row_i);
+      rd_cand[i] = rd_open[i] || (rd_share[i] && row_hit[i]);
     end
   end
 
@@ -264,9 +377,14 @@ module mbp_train_queue
   ) : ins_idx));
   assign sel_pred = (|fw_cand) ? pred_q[encode(fw_grant)] : ins_pred;
 
-  assign rd_valid_o = sel_any && !sel_fw;
-  assign rd_bank_o = sel_entry ? bank_q[sel_idx] : ins_bank_i;
-  assign rd_row_o = sel_entry ? addr_q[sel_idx] : ins_row_i;
+  // Address the read from the case's oldest open read unless a shared read beats it. Every
+  // shared read that matches is on the lookup's row, so the row hit only switches to it.
+  logic share_hit;
+
+  assign share_hit = |(share_first & row_hit);
+  assign rd_valid_o = !sel_fw && ((|rd_cand) || rd_new);
+  assign rd_bank_o = share_hit ? lookup_bank_i : open_bank;
+  assign rd_row_o = share_hit ? lookup_row_i : open_row;
 
   // Forward the predecessor's row, straight from the apply stage when it is applied now
   assign fw_from_apply = ain_valid_q && ain_idx_q == sel_pred;
@@ -276,7 +394,7 @@ module mbp_train_queue
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
-      superseded[i] = sel_any && sel_fw && sel_pred == IdxWidth'(i);
+      superseded[i] = sel_fw && sel_pred == IdxWidth'(i);
     end
   end
 
@@ -380,7 +498,7 @@ module mbp_train_queue
     ain_ram_d   = !sel_fw;
     ain_data_d  = ain_data_q;
     ain_dirty_d = '0;
-    if (sel_any && sel_fw) begin
+    if (sel_fw) begin
       ain_data_d  = fw_data;
       ain_dirty_d = fw_dirty;
     end
@@ -445,6 +563,13 @@ module mbp_train_queue
   `MBP_ASSERT_INIT(QueueDepthPow2, Depth == (1 << IdxWidth))
   `MBP_ASSERT(QueueOneWrite, $onehot0(wr_grant), clk_i, rst_ni)
   `MBP_ASSERT(QueueOneRead, $onehot0(rd_grant) && $onehot0(fw_grant), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(
+      QueueReadAddress,
+      rd_valid_o && sel_entry && (rd_bank_o != bank_q[sel_idx] || rd_row_o != addr_q[sel_idx]),
+      clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(QueueReadNewAddress,
+                    rd_valid_o && sel_new && (rd_bank_o != ins_bank_i || rd_row_o != ins_row_i),
+                    clk_i, rst_ni)
   `MBP_ASSERT_NEVER(QueueReadWriteSameBank, rd_valid_o && wr_valid_o && rd_bank_o == wr_bank_o,
                     clk_i, rst_ni)
   `MBP_ASSERT_NEVER(

@@ -64,11 +64,27 @@ module tb_tage;
   // Reference model of the tables
   // ---------------------------------------------------------------------------
 
-  bim_row_t         model_bim      [ NumBanks][BimRowsPerBank];
-  tage_row_t        model_tag      [NumTagged][      NumBanks] [TageSetsPerBank];
-  tage_useful_row_t model_useful   [NumTagged][      NumBanks] [TageSetsPerBank];
-  int unsigned      model_use_alt;
-  logic             model_age_high;
+  bim_row_t                         model_bim   [ NumBanks][BimRowsPerBank];
+  tage_row_t                        model_tag   [NumTagged][      NumBanks] [TageSetsPerBank];
+  tage_useful_row_t                 model_useful[NumTagged][      NumBanks] [TageSetsPerBank];
+
+  // Usefulness reads answer a cycle later from the last valid address, as of that cycle
+  tage_addr_t       [NumTagged-1:0] useful_last;
+  logic             [NumTagged-1:0] useful_seen;
+
+  always @(posedge clk) begin
+    for (int t = 0; t < NumTagged; t++) begin
+      if (!rst_n) begin
+        useful_last[t] <= '0;
+        useful_seen[t] <= 1'b1;
+      end else if (useful_rd[t].valid) begin
+        useful_last[t] <= useful_rd[t];
+        useful_seen[t] <= 1'b1;
+      end
+    end
+  end
+  int unsigned model_use_alt;
+  logic        model_age_high;
 
   function automatic tag_t tag_mask(int unsigned t);
     return tag_t'((1 << tage_tag_width(t)) - 1);
@@ -277,6 +293,19 @@ module tb_tage;
           fail($sformatf("table %0d read %h, expected %h", t, tag_rd_data[t], tag_rd_expect[t]));
         end
       end
+      if (useful_seen[t]) begin
+        reads_checked++;
+        if (useful_rd_data[t] !== model_useful[t][useful_last[t].bank][useful_last[t].set]) begin
+          fail($sformatf(
+               "table %0d usefulness %b at bank %0d set %0d, expected %b",
+               t,
+               useful_rd_data[t],
+               useful_last[t].bank,
+               useful_last[t].set,
+               model_useful[t][useful_last[t].bank][useful_last[t].set]
+               ));
+        end
+      end
     end
   endtask
 
@@ -427,18 +456,6 @@ module tb_tage;
     end
     age = $urandom_range(199, 0) == 0;
 
-    // Check combinational usefulness reads against the model
-    #1;
-    for (int t = 0; t < NumTagged; t++) begin
-      if (useful_rd_data[t] !== model_useful[t][useful_rd[t].bank][useful_rd[t].set]) begin
-        fail($sformatf(
-             "table %0d usefulness read %b, expected %b",
-             t,
-             useful_rd_data[t],
-             model_useful[t][useful_rd[t].bank][useful_rd[t].set]
-             ));
-      end
-    end
 
     // Apply this cycle's writes to the model
     if (bim_wr.valid) model_bim[bim_wr.bank][bim_wr.row] = bim_wr.data;
@@ -543,19 +560,6 @@ module tb_tage;
           useful_rd[t].valid = 1'b1;
           useful_rd[t].bank  = tag_rd[t].bank;
           useful_rd[t].set   = tag_rd[t].set;
-        end
-        #1;
-        for (int t = 0; t < NumTagged; t++) begin
-          if (useful_rd_data[t] !== model_useful[t][useful_rd[t].bank][useful_rd[t].set]) begin
-            fail($sformatf(
-                 "table %0d usefulness %b at bank %0d set %0d, expected %b",
-                 t,
-                 useful_rd_data[t],
-                 useful_rd[t].bank,
-                 useful_rd[t].set,
-                 model_useful[t][useful_rd[t].bank][useful_rd[t].set]
-                 ));
-          end
         end
       end
       shift_pipeline(1'b0, none);
@@ -688,7 +692,8 @@ module tb_tage;
         useful_rd[t].bank  = Bank;
         useful_rd[t].set   = TageSetWidth'(Set);
       end
-      #1;
+      @(negedge clk);
+      drive_idle();
       for (int t = 0; t < NumTagged; t++) begin
         for (int w = 0; w < TageWays; w++) begin
           if (useful_rd_data[t][w] !== want[pulse]) begin

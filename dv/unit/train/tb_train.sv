@@ -12,6 +12,8 @@ module tb_train;
   localparam int unsigned NumQueueSlots = NumTagged + 2;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned IdleBound = 3000;
+  localparam int unsigned StarveLimit = 16;
+  localparam int unsigned StarveSlack = 4;
 
   // -------------------------------------------------------------------------
   // Design under test with the real BTB and TAGE
@@ -1038,7 +1040,7 @@ module tb_train;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     cfg = '0;
     cfg.tage_en = 1'b1;
-    cfg.starve_limit = 8'd16;
+    cfg.starve_limit = 8'(StarveLimit);
     rst_n = 1'b0;
     commit_valid = 1'b0;
     lookup = '0;
@@ -1184,6 +1186,91 @@ module tb_train;
                cycle, blocks_accepted - blocks_start, cycle - start_cycle, ops_total - ops_start,
                drops_seen - drops_start, rate);
       if (rate >= 1.0) fail($sformatf("drop rate %0.3f%% is not under 1%%", rate));
+    end
+
+    // Starvation bound: a BTB operation on another row of the lookup's bank
+    lookup_mode = 0;
+    allow_odd_shapes = 1'b0;
+    wait_idle("starvation bound set-up");
+    begin
+      automatic int ri = 0;
+      automatic int rl = 1;
+      automatic bank_t bank;
+      automatic bit accepted = 1'b0;
+      automatic bit stolen = 1'b0;
+      automatic int unsigned lost = 0;
+      automatic int unsigned waited = 0;
+      regions[ri].region    = region_t'({$urandom(), $urandom()});
+      regions[ri].count     = 1;
+      regions[ri].btype[0]  = BrJump;
+      regions[ri].offset[0] = 4'd3;
+      // Flip a set bit above the bank bits, so the lookup keeps the bank on another set
+      regions[rl]           = regions[ri];
+      regions[rl].region[7] = !regions[ri].region[7];
+      bank                  = bank_of(regions[ri].region, 1'b0);
+      if (btb_way_of(regions[ri].region, 4'd3) >= 0) fail("starvation bound: region already known");
+      hammer_region  = rl;
+      lookup_mode    = 2;
+      lookup_percent = 100;
+      repeat (2) @(posedge clk);
+      pending_blocks.push_back(make_block(ri, 0, -1));
+
+      // Count the cycles the lookup holds the bank from the issue to the first steal
+      while (!stolen && waited < StarveLimit + 3 * StarveSlack) begin
+        @(posedge clk);
+        if (!accepted) begin
+          accepted = commit_valid && commit_ready;
+        end else if (steal.valid && steal.bank == bank) begin
+          stolen = 1'b1;
+        end else begin
+          if (lookup.valid && lookup.bank == bank) lost++;
+          waited++;
+        end
+      end
+      if (!stolen) begin
+        fail($sformatf("starvation bound: no steal after %0d cycles of lost bank access", lost));
+      end else if (lost < StarveLimit) begin
+        fail($sformatf("starvation bound: steal after only %0d lost cycles", lost));
+      end else begin
+        if (lost > StarveLimit + StarveSlack) begin
+          fail($sformatf("starvation bound: steal after %0d lost cycles", lost));
+        end
+        $display("[%0d] starvation bound: first steal after %0d lost cycles, limit %0d", cycle,
+                 lost, StarveLimit);
+      end
+      lookup_mode = 0;
+      wait_idle("starvation bound");
+      compare_all("starvation bound");
+    end
+
+    // Same row: the read shares the lookup's access and the clean result writes nothing
+    begin
+      automatic int ri = 2;
+      automatic ftq_commit_t c;
+      automatic int unsigned steals_before;
+      automatic int unsigned shared_before;
+      regions[ri].region    = region_t'({$urandom(), $urandom()});
+      regions[ri].count     = 1;
+      regions[ri].btype[0]  = BrJump;
+      regions[ri].offset[0] = 4'd9;
+      c                     = make_block(ri, 0, -1);
+      pending_blocks.push_back(c);
+      wait_idle("same-row set-up");
+      hammer_region  = ri;
+      lookup_mode    = 2;
+      lookup_percent = 100;
+      repeat (2) @(posedge clk);
+      steals_before = steal_events;
+      shared_before = shared_reads;
+      pending_blocks.push_back(c);
+      wait_idle("same-row share");
+      if (steal_events != steals_before) begin
+        fail($sformatf("same-row share: %0d steals", steal_events - steals_before));
+      end
+      if (shared_reads == shared_before) fail("same-row share: the read did not share the lookup");
+      lookup_mode = 0;
+      compare_all("same-row share");
+      $display("[%0d] same-row share: done without a steal", cycle);
     end
 
     // Summary checks
