@@ -253,7 +253,11 @@ def make_copy(root, work, row):
     number = int(row["line"])
     old = unescape(row["old"])
     if number > len(lines) or lines[number - 1].strip() != old:
-        return "line-gone"
+        # Follow a line that moved with its text unchanged, if it is unique
+        matches = [index + 1 for index, line in enumerate(lines) if line.strip() == old]
+        if len(matches) != 1:
+            return "line-gone"
+        number = matches[0]
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + unescape(row["new"]) + "\n"
     target.write_text("".join(lines))
