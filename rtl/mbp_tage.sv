@@ -189,16 +189,20 @@ module mbp_tage
   // Pick the bimodal counter of each slot at s2
   logic [NumSlots-1:0][BimCtrWidth-1:0] s3_bim_ctr_q;
   logic                                 s3_use_alt_q;
+  // Registered so that a control write never reaches the prediction in the same cycle
+  logic                                 s3_tage_en_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s3_bim_ctr_q <= '0;
       s3_use_alt_q <= 1'b0;
+      s3_tage_en_q <= 1'b0;
     end else if (s2_valid_q) begin
       for (int slot = 0; slot < NumSlots; slot++) begin
         s3_bim_ctr_q[slot] <= bim_row_o[slots_i.offset[slot]];
       end
       s3_use_alt_q <= s2_use_alt_q;
+      s3_tage_en_q <= cfg_i.tage_en;
     end
   end
 
@@ -224,7 +228,7 @@ module mbp_tage
 
       // Scan from the longest history down
       for (int t = NumTagged - 1; t >= 0; t--) begin
-        if (cfg_i.tage_en && table_hit[t][slot]) begin
+        if (s3_tage_en_q && table_hit[t][slot]) begin
           if (!provider_found) begin
             provider_found   = 1'b1;
             provider         = provider_t'(t + 1);
