@@ -99,8 +99,6 @@ module mbp_fetch_gen
   logic                       s2_pred_hit_d;
   ckpt_t                      s2_ckpt_q;
   ckpt_t                      s2_ckpt_d;
-  lookup_req_t                s2_lookup_q;
-  lookup_req_t                s2_lookup_d;
 
   logic                       s3_valid_q;
   logic                       s3_valid_d;
@@ -164,16 +162,19 @@ module mbp_fetch_gen
   // s2: block from the BTB set and the bimodal row
   // ---------------------------------------------------------------------------
 
-  ftq_rec_t   [NumSlots-1:0] s2_slot;
-  ftq_rec_t   [NumSlots-1:0] s2_slot_dir;
-  pc_t        [NumSlots-1:0] s2_slot_target;
-  logic                      s2_third_valid;
-  offset_t                   s2_third_offset;
-  blk_shape_t                s2_shape;
-  exit_rec_e                 s2_exit_rec;
-  logic                      s2_split;
-  logic                      s2_differs;
+  ftq_rec_t    [NumSlots-1:0] s2_slot;
+  pc_t         [NumSlots-1:0] s2_slot_target;
+  logic                       s2_third_valid;
+  offset_t                    s2_third_offset;
+  blk_shape_t                 s2_shape;
+  logic                       s2_split;
+  logic                       s2_differs;
+  hist_exit_t                 s2_hist_exit;
+  ras_action_t                s2_ras_act;
+  logic        [ BtbWays-1:0] s2_exit_sel;
+  logic        [ BtbWays-1:0] s2_split_sel;
 
+  // Every exit candidate is formed from the ways in parallel, and the BTB hits only pick one
   mbp_fetch_s2 u_s2 (
       .start_pc_i    (s2_pc_q),
       .asid_i        (s2_asid_q),
@@ -182,36 +183,20 @@ module mbp_fetch_gen
       .bim_row_i     (bim_row_i),
       .ras_top_i     (s2_ckpt_q.ras.top),
       .ras_en_i      (cfg_i.ras_en),
+      .pred_hit_i    (s2_pred_hit_q),
+      .pred_shape_i  (s2_pred_shape_q),
       .slot_o        (s2_slot),
       .slot_target_o (s2_slot_target),
       .third_valid_o (s2_third_valid),
-      .third_offset_o(s2_third_offset)
-  );
-
-  // On a micro-BTB hit, conditional directions come from the s1 shape, which holds the final
-  // TAGE outcome. Bimodal directions would undo that outcome at s2 and cost two overrides.
-  always_comb begin
-    for (int k = 0; k < NumSlots; k++) begin
-      s2_slot_dir[k] = s2_slot[k];
-      if (s2_pred_hit_q && (s2_slot[k].btype == BrCond)) begin
-        s2_slot_dir[k].pred_taken = (s2_pred_shape_q.exit_kind == ExitTaken)
-            && (s2_pred_shape_q.exit_offset == s2_slot[k].offset);
-      end
-    end
-  end
-
-  mbp_fetch_shape u_s2_shape (
-      .start_pc_i    (s2_pc_q),
-      .slot_i        (s2_slot_dir),
-      .slot_target_i (s2_slot_target),
-      .third_valid_i (s2_third_valid),
-      .third_offset_i(s2_third_offset),
+      .third_offset_o(s2_third_offset),
       .shape_o       (s2_shape),
-      .exit_rec_o    (s2_exit_rec),
-      .split_o       (s2_split)
+      .split_o       (s2_split),
+      .differs_o     (s2_differs),
+      .hist_exit_o   (s2_hist_exit),
+      .ras_act_o     (s2_ras_act),
+      .exit_sel_o    (s2_exit_sel),
+      .split_sel_o   (s2_split_sel)
   );
-
-  assign s2_differs = s2_shape != s2_pred_shape_q;
 
   // Tagged tables compare their tags on the s2 data with these offsets
   always_comb begin
@@ -225,33 +210,72 @@ module mbp_fetch_gen
   // s3: final shape from the tagged-table directions
   // ---------------------------------------------------------------------------
 
-  ftq_rec_t   [NumSlots-1:0] s3_slot;
-  blk_shape_t                s3_shape;
-  exit_rec_e                 s3_exit_rec;
-  logic                      s3_split;
-  logic                      s3_differs;
+  localparam int unsigned NumExits = NumSlots + 1;
 
+  ftq_rec_t   [NumSlots-1:0]               s3_slot;
+  logic       [NumSlots-1:0]               s3_taken;
+  ftq_rec_t   [NumExits-1:0][NumSlots-1:0] s3_cand_slot;
+  blk_shape_t [NumExits-1:0]               s3_cand_shape;
+  exit_rec_e  [NumExits-1:0]               s3_cand_rec;
+  logic       [NumExits-1:0]               s3_cand_split;
+  logic       [NumExits-1:0]               s3_cand_differs;
+  logic       [NumExits-1:0]               s3_pick;
+  blk_shape_t                              s3_shape;
+  exit_rec_e                               s3_exit_rec;
+  logic                                    s3_split;
+  logic                                    s3_differs;
+
+  // Apply the tagged-table directions
   always_comb begin
     for (int k = 0; k < NumSlots; k++) begin
       s3_slot[k] = s3_slot_q[k];
       if (cfg_i.tage_en && s3_slot_q[k].valid && (s3_slot_q[k].btype == BrCond)) begin
         s3_slot[k].pred_taken = tage_pred_i[k].taken;
       end
+      s3_taken[k] = s3_slot[k].valid && s3_slot[k].pred_taken;
     end
   end
 
-  mbp_fetch_shape u_s3_shape (
-      .start_pc_i    (s3_pc_q),
-      .slot_i        (s3_slot),
-      .slot_target_i (s3_slot_target_q),
-      .third_valid_i (s3_third_valid_q),
-      .third_offset_i(s3_third_offset_q),
-      .shape_o       (s3_shape),
-      .exit_rec_o    (s3_exit_rec),
-      .split_o       (s3_split)
-  );
+  // Form the shape for an exit at slot 0, at slot 1 and for none from registers alone, so the
+  // late TAGE directions only pick one of them.
+  for (genvar e = 0; e < NumExits; e++) begin : g_s3_cand
+    always_comb begin
+      for (int k = 0; k < NumSlots; k++) begin
+        s3_cand_slot[e][k]            = s3_slot_q[k];
+        s3_cand_slot[e][k].pred_taken = k == e;
+      end
+    end
 
-  assign s3_differs = s3_shape != s3_s2_shape_q;
+    mbp_fetch_shape u_shape (
+        .start_pc_i    (s3_pc_q),
+        .slot_i        (s3_cand_slot[e]),
+        .slot_target_i (s3_slot_target_q),
+        .third_valid_i (s3_third_valid_q),
+        .third_offset_i(s3_third_offset_q),
+        .shape_o       (s3_cand_shape[e]),
+        .exit_rec_o    (s3_cand_rec[e]),
+        .split_o       (s3_cand_split[e])
+    );
+
+    assign s3_cand_differs[e] = s3_cand_shape[e] != s3_s2_shape_q;
+  end
+
+  // Pick the first taken slot
+  always_comb begin
+    s3_pick[0] = s3_taken[0];
+    s3_pick[1] = !s3_taken[0] && s3_taken[1];
+    s3_pick[2] = !s3_taken[0] && !s3_taken[1];
+    s3_shape    = '0;
+    s3_exit_rec = RecSlot0;
+    s3_split    = 1'b0;
+    s3_differs  = 1'b0;
+    for (int e = 0; e < NumExits; e++) begin
+      s3_shape |= s3_pick[e] ? s3_cand_shape[e] : '0;
+      s3_exit_rec = s3_pick[e] ? s3_cand_rec[e] : s3_exit_rec;
+      s3_split |= s3_pick[e] && s3_cand_split[e];
+      s3_differs |= s3_pick[e] && s3_cand_differs[e];
+    end
+  end
 
   mbp_ubtb u_ubtb (
       .clk_i      (clk_i),
@@ -281,6 +305,9 @@ module mbp_fetch_gen
   logic       s1_act;
   logic       s1_stolen;
   logic       s1_advance;
+  logic       early_restore;
+  region_t    s2_region;
+  bank_t      s2_bank;
   logic       repeat_stolen;
   pc_t        oldest_pc;
   asid_t      oldest_asid;
@@ -302,8 +329,11 @@ module mbp_fetch_gen
 
   // s2 overrides, or builds the remainder next cycle from a repeat of its own read
   assign s2_act = s2_valid_q && !restart && !flush_i && !s3_replay && !s3_override;
-  assign repeat_stolen = steal_i.valid && (steal_i.bank == s2_lookup_q.bank);
-  assign s2_remainder = s2_act && s2_differs && s2_split && !hold_i && !repeat_stolen;
+  assign s2_region = region_of(s2_pc_q);
+  assign s2_bank = bank_of(s2_region, 1'b0);
+  assign repeat_stolen = steal_i.valid && (steal_i.bank == s2_bank);
+  assign s2_remainder = s2_act && s2_differs && s2_split && !hold_i && !repeat_stolen
+      && (s2_pred_shape_q.exit_kind != ExitTaken);
   assign s2_override = s2_act && s2_differs && !s2_remainder;
 
   // s1 issues its lookup unless held, squashed or its bank is stolen
@@ -385,43 +415,39 @@ module mbp_fetch_gen
                                   s1_shape.exit_type, s1_shape.exit_rvc);
   end
 
-  // Restore the checkpoint of the block that redirects, with its exit applied
+  // Restore the checkpoint of the block that redirects, with its exit applied. The s2 override
+  // takes the last leg of the mux and its payload is driven whenever nothing older restores, so
+  // the BTB data pass one mux and only the valid bits wait for the override decision.
+  assign early_restore = restart || flush_replay || s3_replay || s3_override;
+
   always_comb begin
-    hist_restore_o = '0;
-    ras_restore_o  = '0;
+    hist_restore_o.valid = early_restore || s2_override;
+    hist_restore_o.ckpt  = s2_ckpt_q.hist;
+    hist_restore_o.exit  = s2_hist_exit;
+    ras_restore_o.valid  = early_restore || s2_override;
+    ras_restore_o.ckpt   = s2_ckpt_q.ras;
+    ras_restore_o.act    = s2_ras_act;
     if (restart) begin
-      hist_restore_o.valid = 1'b1;
-      hist_restore_o.ckpt  = restart_i.hist;
-      hist_restore_o.exit  = restart_i.hist_exit;
-      ras_restore_o.valid  = 1'b1;
-      ras_restore_o.ckpt   = restart_i.ras;
-      ras_restore_o.act    = restart_i.ras_act;
+      hist_restore_o.ckpt = restart_i.hist;
+      hist_restore_o.exit = restart_i.hist_exit;
+      ras_restore_o.ckpt  = restart_i.ras;
+      ras_restore_o.act   = restart_i.ras_act;
     end else if (flush_replay) begin
-      hist_restore_o.valid = 1'b1;
-      hist_restore_o.ckpt  = oldest_hist;
+      hist_restore_o.ckpt = oldest_hist;
+      hist_restore_o.exit = '0;
+      ras_restore_o.valid = 1'b0;
     end else if (s3_replay) begin
-      hist_restore_o.valid = 1'b1;
-      hist_restore_o.ckpt  = s3_ckpt_q.hist;
-      ras_restore_o.valid  = 1'b1;
-      ras_restore_o.ckpt   = s3_ckpt_q.ras;
+      hist_restore_o.ckpt = s3_ckpt_q.hist;
+      hist_restore_o.exit = '0;
+      ras_restore_o.ckpt  = s3_ckpt_q.ras;
+      ras_restore_o.act   = '0;
     end else if (s3_override) begin
-      hist_restore_o.valid = 1'b1;
       hist_restore_o.ckpt = s3_ckpt_q.hist;
       hist_restore_o.exit =
           hist_exit_of(s3_pc_q, s3_shape.exit_kind, s3_shape.exit_offset, s3_shape.target);
-      ras_restore_o.valid = 1'b1;
       ras_restore_o.ckpt = s3_ckpt_q.ras;
       ras_restore_o.act = ras_action_of(s3_pc_q, s3_shape.exit_kind, s3_shape.exit_offset,
                                         s3_shape.exit_type, s3_shape.exit_rvc);
-    end else if (s2_override) begin
-      hist_restore_o.valid = 1'b1;
-      hist_restore_o.ckpt = s2_ckpt_q.hist;
-      hist_restore_o.exit =
-          hist_exit_of(s2_pc_q, s2_shape.exit_kind, s2_shape.exit_offset, s2_shape.target);
-      ras_restore_o.valid = 1'b1;
-      ras_restore_o.ckpt = s2_ckpt_q.ras;
-      ras_restore_o.act = ras_action_of(s2_pc_q, s2_shape.exit_kind, s2_shape.exit_offset,
-                                        s2_shape.exit_type, s2_shape.exit_rvc);
     end
 
     // The return stack resets on a context flush, so nothing is restored in that cycle.
@@ -432,14 +458,18 @@ module mbp_fetch_gen
   // Lookup
   // ---------------------------------------------------------------------------
 
-  // A remainder repeats the s2 read in place of the s1 lookup
+  // A remainder repeats the s2 read in place of the s1 lookup. It is taken only when s1 used a
+  // not-taken shape, so the history is still the block's own and only the region, bank and
+  // start offset wait for the BTB data.
   always_comb begin
+    lookup_o       = s1_lookup;
+    lookup_o.valid = s1_advance || s2_remainder;
     if (s2_remainder) begin
-      lookup_o              = s2_lookup_q;
+      lookup_o.region       = s2_region;
       lookup_o.start_offset = s2_third_offset;
-    end else begin
-      lookup_o       = s1_lookup;
-      lookup_o.valid = s1_advance;
+      lookup_o.bank         = s2_bank;
+      lookup_o.asid         = s2_asid_q;
+      lookup_o.priv         = s2_priv_q;
     end
   end
 
@@ -455,14 +485,12 @@ module mbp_fetch_gen
     s2_pred_shape_d = s2_pred_shape_q;
     s2_pred_hit_d   = s2_pred_hit_q;
     s2_ckpt_d       = s2_ckpt_q;
-    s2_lookup_d     = s2_lookup_q;
     if (s2_remainder) begin
       // The remainder keeps the checkpoint because its not-taken slots leave history unchanged.
       // It was never looked up in the micro-BTB, so s3 always writes its shape.
       s2_valid_d    = 1'b1;
-      s2_pc_d       = {region_of(s2_pc_q), s2_third_offset};
+      s2_pc_d       = {s2_region, s2_third_offset};
       s2_pred_hit_d = 1'b0;
-      s2_lookup_d   = lookup_o;
     end else if (s1_advance) begin
       s2_valid_d      = 1'b1;
       s2_pc_d         = s1_pc_q;
@@ -472,7 +500,6 @@ module mbp_fetch_gen
       s2_pred_hit_d   = s1_hit;
       s2_ckpt_d.hist  = hist_ckpt_i;
       s2_ckpt_d.ras   = ras_ckpt_i;
-      s2_lookup_d     = s1_lookup;
     end
   end
 
@@ -501,7 +528,6 @@ module mbp_fetch_gen
     s2_pred_shape_q <= s2_pred_shape_d;
     s2_pred_hit_q   <= s2_pred_hit_d;
     s2_ckpt_q       <= s2_ckpt_d;
-    s2_lookup_q     <= s2_lookup_d;
     if (s2_act) begin
       s3_pc_q           <= s2_pc_q;
       s3_asid_q         <= s2_asid_q;
@@ -622,10 +648,18 @@ module mbp_fetch_gen
   `MBP_ASSERT_NEVER(RestartDuringInit, restart_i.valid && init_busy_i, clk_i, rst_ni)
   `MBP_ASSERT(OneRedirect, $onehot0({flush_replay, s3_replay, s3_override, s2_override}), clk_i,
               rst_ni)
-  `MBP_ASSERT(S2ExitIsTaken,
-              s2_valid_q && (s2_exit_rec != RecNone) |-> s2_shape.exit_kind == ExitTaken, clk_i,
-              rst_ni)
+  `MBP_ASSERT(S2OneCandidate, s2_valid_q |-> $onehot0({s2_exit_sel, s2_split_sel}), clk_i, rst_ni)
+  `MBP_ASSERT(S2ExitIsTaken, s2_valid_q && (|s2_exit_sel) |-> s2_shape.exit_kind == ExitTaken,
+              clk_i, rst_ni)
+  `MBP_ASSERT(
+      S2SplitAfterTwoSlots,
+      s2_valid_q && s2_split |-> s2_slot[1].valid && s2_third_valid && (s2_shape.target == {region_of(
+      s2_pc_q), s2_third_offset}), clk_i, rst_ni)
   `MBP_ASSERT(RemainderOnlyOnSplit, s2_remainder |-> s2_split && s2_slot[1].valid, clk_i, rst_ni)
+  `MBP_ASSERT(RemainderSameCheckpoint,
+              s2_remainder |-> (hist_ckpt_i == s2_ckpt_q.hist) && (ras_ckpt_i == s2_ckpt_q.ras),
+              clk_i, rst_ni)
+  `MBP_ASSERT(S3OnePick, s3_valid_q |-> $onehot(s3_pick), clk_i, rst_ni)
   `MBP_ASSERT(SplitEndsAtThird, s3_valid_q && s3_split |-> s3_shape.target == {region_of(s3_pc_q
                                 ), s3_third_offset_q}, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(ValidsKnown, {lookup_o.valid, ftq_enq_o.valid, hist_upd_o.valid,

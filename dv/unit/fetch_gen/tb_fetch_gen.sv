@@ -956,6 +956,15 @@ module tb_fetch_gen;
     end
     $display("[%0d] remainder: %0d remainders, gaps %0d..%0d cycles", cycle,
              remainders - before_rem, min_gap, max_gap);
+
+    // Once the micro-BTB holds the split shapes, the same loop runs at one block per cycle
+    phase = "remainder-warm";
+    cfg.ubtb_en = 1'b1;
+    restart_at({DirectedBase + 20, 4'd0});
+    wait_cycles(40);
+    before_rem = remainders;
+    expect_gaps("split blocks on micro-BTB hits", 1);
+    if (remainders != before_rem) fail("warm split blocks still redirected at s2");
     cfg.ubtb_en = 1'b1;
   endtask
 
