@@ -74,12 +74,17 @@ at offset 15.
 
 When a block ends before a third known branch (rule 2), the rest of the
 region is a remainder block that starts at the third branch. If s1 already
-holds that block, nothing special happens. Otherwise s2 repeats the block's
+holds that block, nothing special happens. When s1 used a not-taken shape for
+the block (a micro-BTB miss or a cached fall-through), s2 repeats the block's
 own lookup in the same cycle and builds the remainder from the repeated read
 in the next cycle, while s1 holds its block and issues one cycle later, so the
-FTQ still receives one block per cycle. If training takes that bank or
-prediction is held, the remainder becomes an ordinary s2 override instead. Not-taken branches do not change the history, so the
-remainder's rows are the same as the first block's.
+FTQ still receives one block per cycle. The repeated lookup carries the
+history that s1 sees, which equals the block's own because a not-taken shape
+changes nothing. When s1 used a taken shape, when training takes the bank or
+when prediction is held, the split is an ordinary s2 override to the third
+branch instead, and the remainder costs one bubble. Not-taken branches do not
+change the history, so the remainder's rows are the same as the first
+block's.
 
 Prediction pipeline
 -------------------
@@ -448,6 +453,15 @@ cycle ahead, and the lookup repeats. A full queue drops the new operation and
 counts ``train_drop``. Whether a write is needed is decided from the row as
 read, never from the prediction-time metadata, so two instances of one
 branch in flight both train.
+
+Tagged-table usefulness is read through a registered address. The value
+arrives in the cycle after the read, beside the RAM row, and includes every
+usefulness write up to and including the read cycle. You can rely on
+training never writing or aging a set in the cycle it reads that set, so the
+value equals the one at the time of the read. The allocation sample keeps its
+address on the port from the block's issue on, which lets it use the value in
+the cycle it samples. Training accepts its first committed block one cycle
+after the initialization walk ends.
 
 VPC indirect unit
 -----------------
