@@ -18,7 +18,7 @@
 # make test SELECT="ftq_smoke btb_smoke".
 
 # Set to 1 once a top-level test reads the program traces
-TEST_NEEDS_TRACES := 0
+TEST_NEEDS_TRACES := 1
 
 TESTS :=
 
@@ -83,3 +83,6 @@ train_unit_TOP := tb_train
 train_unit_FILES := dv/unit/train/tb.f
 train_unit_SEED := 1
 train_unit_RANDOM_START := mbp_train
+
+# Top-level tests
+include dv/tb/tests.mk

@@ -232,7 +232,8 @@ def draw(args):
 
 
 def make_copy(root, work, row):
-    # Mirror the tree with links and give the mutant its own rtl/ and build/
+    # Mirror the tree with links and give the mutant its own rtl/ and build/. The copy
+    # links the traces that the caller built, so its tests never rebuild them.
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
@@ -266,7 +267,8 @@ def make_copy(root, work, row):
 
 def run_test(work, test, timeout):
     command = ["make", "--no-print-directory", "-f", str(MAKEFILE), "-C", str(work),
-               "test", f"SELECT={test}", "KNOWN_FAIL=", f"TEST_TIMEOUT={timeout}"]
+               "test", f"SELECT={test}", "KNOWN_FAIL=", f"TEST_TIMEOUT={timeout}",
+               "TEST_NEEDS_TRACES=0"]
     with (work / "make.log").open("w") as log:
         subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
     status = work / "build" / "test" / test / "status"
