@@ -1,0 +1,375 @@
+// Checks and measurements
+
+module mbp_tb_monitor
+  import mbp_pkg::*;
+  import mbp_tb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni
+);
+
+  localparam int RestartCycles = 3;
+  localparam int UntimedLimit = 5000;
+
+
+  // Lookups and requests of the recent past
+  typedef struct packed {
+    longint     at;
+    addr_t      pc;
+    hist_ckpt_t hist;
+  } lookup_entry_t;
+
+  lookup_entry_t lookups[$];
+  longint        requests[$];
+  longint        replays[$];
+  tb_restart_t   checks[$];
+
+  // Blocks by FTQ index
+  logic          block_live[FtqDepth];
+  addr_t         block_start[FtqDepth];
+  logic          block_done[FtqDepth];
+  logic          block_cut[FtqDepth];
+  offset_t       block_cut_offset[FtqDepth];
+  logic          block_committed[FtqDepth];
+  tb_insn_t      block_retired[FtqDepth][$];
+  logic          commit_seen;
+  ftq_idx_t      commit_last;
+
+  logic          verbose = 1'b0;
+
+  // Counters
+  longint        request_count = 0;
+  longint        history_checks = 0;
+  longint        history_superseded = 0;
+  longint        done_blocks = 0;
+  longint        committed_blocks = 0;
+  longint        trained_records = 0;
+  longint        three_record_blocks = 0;
+  longint        cut_commits = 0;
+  longint        cut_trained = 0;
+  longint        event_count[string];
+
+  // One bimodal counter under watch, with the model of its value
+  addr_t         watch_pc = '1;
+  int            watch_model = 0;
+  int            watch_trained = 0;
+  int            watch_written = -1;
+  int            watch_writes = 0;
+
+  function automatic void reset_state();
+    lookups.delete();
+    requests.delete();
+    replays.delete();
+    checks.delete();
+    for (int i = 0; i < FtqDepth; i++) begin
+      block_live[i] = 1'b0;
+      block_done[i] = 1'b0;
+      block_cut[i] = 1'b0;
+      block_committed[i] = 1'b0;
+      block_retired[i].delete();
+    end
+    commit_seen = 1'b0;
+    done_blocks = committed_blocks;
+    event_count.delete();
+  endfunction
+
+  initial reset_state();
+
+  function automatic void count_event(input string name);
+    if (event_count.exists(name)) event_count[name]++;
+    else event_count[name] = 1;
+  endfunction
+
+  function automatic longint events_of(input string name);
+    return event_count.exists(name) ? event_count[name] : 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Blocks, retirement and commit
+  // ---------------------------------------------------------------------------
+
+  function automatic void note_block(input tb_block_t block);
+    ftq_idx_t idx;
+    idx = block.ft.ftq_idx;
+    if (block_live[idx] && block_done[idx] && !block_committed[idx])
+      tb_error($sformatf("FTQ entry %0d was reused before its commit", idx));
+    block_live[idx] = 1'b1;
+    block_start[idx] = byte_address(block.ft.start_pc);
+    block_done[idx] = 1'b0;
+    block_cut[idx] = 1'b0;
+    block_committed[idx] = 1'b0;
+    block_retired[idx].delete();
+  endfunction
+
+  function automatic void note_retire(input tb_insn_t x);
+    block_retired[x.ftq_idx].push_back(x);
+    if (block_done[x.ftq_idx])
+      tb_error($sformatf("%h retired in entry %0d after the entry completed", x.pc, x.ftq_idx));
+    if (x.last) begin
+      block_done[x.ftq_idx] = 1'b1;
+      done_blocks++;
+    end
+  endfunction
+
+  function automatic void note_cut(input ftq_idx_t idx, input offset_t offset);
+    if (block_done[idx]) tb_error($sformatf("entry %0d cut after it completed", idx));
+    block_done[idx] = 1'b1;
+    block_cut[idx] = 1'b1;
+    block_cut_offset[idx] = offset;
+    done_blocks++;
+  endfunction
+
+  // Apply the training rule to a committed block and match it with what retired
+  function automatic void check_commit(input ftq_commit_t c);
+    ftq_idx_t idx;
+    ftq_block_t b;
+    logic trained[NumRecords];
+    offset_t limit;
+    int count;
+    logic found;
+    tb_insn_t x;
+    tb_insn_t final_insn;
+
+    idx = c.idx;
+    b = c.block;
+    if (commit_seen && idx != commit_last + 1'b1)
+      tb_error($sformatf("commit of entry %0d follows entry %0d", idx, commit_last));
+    commit_seen = 1'b1;
+    commit_last = idx;
+    committed_blocks++;
+    if (!block_live[idx]) begin
+      tb_error($sformatf("commit of entry %0d, which was never fetched", idx));
+      return;
+    end
+    if (!block_done[idx])
+      tb_error($sformatf("commit of entry %0d before its last instruction retired", idx));
+    if (block_committed[idx]) tb_error($sformatf("entry %0d committed twice", idx));
+    block_committed[idx] = 1'b1;
+    if (byte_address(b.start_pc) != block_start[idx])
+      tb_error($sformatf("commit of entry %0d starts at %h, fetched at %h", idx,
+                         byte_address(b.start_pc), block_start[idx]));
+
+    // Every valid record that is not a false hit trains, and none lies past the exit
+    limit = 4'hf;
+    case (b.exit_kind)
+      ExitIntr: limit = b.end_offset;
+      ExitTaken, ExitFall: if (b.exit_rec != RecNone) limit = b.rec[b.exit_rec].offset;
+      default: tb_error($sformatf("commit of entry %0d with exit kind %0d", idx, b.exit_kind));
+    endcase
+    if (b.exit_kind == ExitTaken && b.exit_rec == RecNone)
+      tb_error($sformatf("commit of entry %0d: taken exit without a record", idx));
+    count = 0;
+    for (int r = 0; r < NumRecords; r++) begin
+      trained[r] = b.rec[r].valid && !b.rec[r].false_hit;
+      if (!trained[r]) continue;
+      if (b.rec[r].offset > limit)
+        tb_error($sformatf("commit of entry %0d: record %0d at offset %0d lies past the exit at %0d",
+                           idx, r, b.rec[r].offset, limit));
+      count++;
+      for (int q = 0; q < r; q++)
+        if (trained[q] && b.rec[q].offset == b.rec[r].offset)
+          tb_error($sformatf("commit of entry %0d trains offset %0d twice", idx,
+                             b.rec[r].offset));
+      found = 1'b0;
+      for (int i = 0; i < block_retired[idx].size(); i++)
+        if (block_retired[idx][i].offset == b.rec[r].offset && block_retired[idx][i].dec.branch)
+          found = 1'b1;
+      if (!found)
+        tb_error($sformatf("commit of entry %0d trains record %0d at offset %0d, where no branch retired",
+                           idx, r, b.rec[r].offset));
+      if (b.rec[r].valid && watch_pc != '1 &&
+          block_start[idx] - (block_start[idx] & 31) + 2 * addr_t'(b.rec[r].offset) == watch_pc) begin
+        watch_trained++;
+        if (b.exit_kind == ExitTaken && r == int'(b.exit_rec)) begin
+          if (watch_model < 3) watch_model++;
+        end else if (watch_model > 0) watch_model--;
+      end
+    end
+    trained_records += count;
+    if (count >= 3) three_record_blocks++;
+
+    // Every retired taken, mispredicted or corrected branch is trained once
+    for (int i = 0; i < block_retired[idx].size(); i++) begin
+      x = block_retired[idx][i];
+      if (!x.dec.branch) continue;
+      found = 1'b0;
+      for (int r = 0; r < NumRecords; r++) if (trained[r] && b.rec[r].offset == x.offset) found = 1'b1;
+      if ((x.taken || x.mispredict || x.corrected) && !found)
+        tb_error($sformatf("branch %h retired in entry %0d but does not train", x.pc, idx));
+      if (x.taken && !(b.exit_kind == ExitTaken && b.exit_rec != RecNone &&
+                       b.rec[b.exit_rec].offset == x.offset))
+        tb_error($sformatf("taken branch %h is not the exit of entry %0d", x.pc, idx));
+    end
+
+    // Exit and target
+    if (block_cut[idx]) begin
+      cut_commits++;
+      if (count != 0) cut_trained++;
+      if (b.exit_kind != ExitIntr || b.end_offset != block_cut_offset[idx])
+        tb_error($sformatf("entry %0d cut after offset %0d commits with exit %0d end %0d", idx,
+                           block_cut_offset[idx], b.exit_kind, b.end_offset));
+    end else if (block_retired[idx].size() != 0) begin
+      final_insn = block_retired[idx][$];
+      if (b.exit_kind == ExitIntr)
+        tb_error($sformatf("entry %0d commits as interrupted without a redirect", idx));
+      if (final_insn.taken && byte_address(b.target) != final_insn.next)
+        tb_error($sformatf("entry %0d commits with target %h, the branch went to %h", idx,
+                           byte_address(b.target), final_insn.next));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // History after each repair
+  // ---------------------------------------------------------------------------
+
+  function automatic void note_request(input longint at);
+    if (verbose) $display("request: cycle %0d", at);
+    request_count++;
+    if (requests.size() == 0 || requests[$] != at) requests.push_back(at);
+    while (requests.size() > 64) void'(requests.pop_front());
+  endfunction
+
+  function automatic void add_check(input tb_restart_t r);
+    if (r.valid && r.check_history) checks.push_back(r);
+  endfunction
+
+  function automatic longint next_request(input longint at);
+    foreach (requests[i]) if (requests[i] > at) return requests[i];
+    return -1;
+  endfunction
+
+  function automatic int replay_slack(input longint at);
+    int n;
+    n = 0;
+    foreach (replays[i]) if (replays[i] > at && replays[i] <= at + RestartCycles + n) n++;
+    return n;
+  endfunction
+
+  // Decide a check once its window has been seen, and return 1 when done
+  function automatic logic evaluate(input tb_restart_t r);
+    longint last;
+    longint superseded;
+    hist_ckpt_t expected;
+    logic seen;
+    logic match;
+    lookup_entry_t first;
+    string late;
+
+    superseded = next_request(r.request);
+    if (r.timed) last = r.request + RestartCycles + replay_slack(r.request);
+    else last = r.request + UntimedLimit;
+    if (superseded >= 0 && superseded < last) last = superseded;
+
+    // Wait until every lookup of the window has been seen, or an untimed restart showed
+    seen = 1'b0;
+    match = 1'b0;
+    expected = history_after(r.taken, r.first);
+    foreach (lookups[i]) begin
+      if (lookups[i].at > r.request && lookups[i].at <= last && lookups[i].pc == r.pc) begin
+        if (!seen) first = lookups[i];
+        seen = 1'b1;
+        if (lookups[i].hist == expected) match = 1'b1;
+      end
+    end
+    if (cycle - 1 <= last + (r.timed ? 4 : 0) && !(seen && !r.timed)) return 1'b0;
+
+    history_checks++;
+    if (verbose)
+      $display("check: request %0d pc %h window to %0d seen %0d match %0d lookups %0d", r.request,
+               r.pc, last, seen, match, lookups.size());
+    if (!seen) begin
+      if (superseded >= 0 && (superseded <= r.request + RestartCycles || !r.timed))
+        history_superseded++;
+      else if (r.timed) begin
+        late = "";
+        foreach (lookups[i]) begin
+          if (late == "" && lookups[i].at > last && lookups[i].pc == r.pc)
+            late = $sformatf(" (it came in cycle %0d with %s history)", lookups[i].at,
+                             lookups[i].hist == expected ? "the expected" : "a wrong");
+        end
+        tb_error($sformatf("restart at %h requested in cycle %0d did not reach s1 by cycle %0d%s",
+                           r.pc, r.request, r.request + RestartCycles, late));
+      end
+      else tb_error($sformatf("restart at %h requested in cycle %0d never came", r.pc, r.request));
+    end else if (!match) begin
+      tb_error($sformatf("history after the repair in cycle %0d (restart %h): %s, expected %s",
+                         r.request, r.pc, history_text(first.hist), history_text(expected)));
+    end
+    return 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sampling
+  // ---------------------------------------------------------------------------
+
+  task automatic sample(input lookup_req_t lookup, input logic commit_valid, input logic commit_ready,
+                        input ftq_commit_t commit, input events_t ev, input bim_wr_t bim_wr);
+    lookup_entry_t e;
+    addr_t region;
+
+    if (lookup.valid) begin
+      if (verbose)
+        $display("lookup: cycle %0d pc %h %s", cycle - 1,
+                 {16'd0, lookup.region, lookup.start_offset, 1'b0}, history_text(lookup.hist));
+      e.at = cycle - 1;
+      e.pc = {16'd0, lookup.region, lookup.start_offset, 1'b0};
+      e.hist = lookup.hist;
+      lookups.push_back(e);
+    end
+    while (lookups.size() != 0 && lookups[0].at < cycle - UntimedLimit - 8)
+      void'(lookups.pop_front());
+    while (lookups.size() > 4096) void'(lookups.pop_front());
+    // A lookup that training displaced repeats one cycle later
+    if (ev.lookup_replay) begin
+      replays.push_back(cycle - 1);
+      if (verbose) $display("replay: cycle %0d", cycle - 1);
+    end
+    while (replays.size() > 32) void'(replays.pop_front());
+
+    for (int i = checks.size() - 1; i >= 0; i--) if (evaluate(checks[i])) checks.delete(i);
+
+    if (commit_valid && commit_ready) check_commit(commit);
+
+    // Events
+    if (ev.block_enq) count_event("block_enq");
+    if (ev.fetch_sent) count_event("fetch_sent");
+    if (ev.ubtb_hit) count_event("ubtb_hit");
+    if (ev.s2_override) count_event("s2_override");
+    if (ev.s3_override) count_event("s3_override");
+    if (ev.remainder) count_event("remainder");
+    if (ev.lookup_replay) count_event("lookup_replay");
+    if (ev.mispredict) count_event("mispredict");
+    if (ev.correction) count_event("correction");
+    if (ev.be_redirect) count_event("be_redirect");
+    if (ev.context_flush) count_event("context_flush");
+    if (ev.block_commit) count_event("block_commit");
+    if (ev.train_drop) count_event("train_drop");
+    if (ev.train_starve) count_event("train_starve");
+
+    // Watched bimodal counter
+    if (bim_wr.valid && watch_pc != '1) begin
+      region = watch_pc >> 5;
+      if (bim_wr.bank == (region[1:0] ^ region[3:2] ^ region[5:4]) && bim_wr.row == region[8:2]) begin
+        watch_written = bim_wr.data[watch_pc[4:1]];
+        watch_writes++;
+      end
+    end
+  endtask
+
+  // Every block that completed has committed once
+  function automatic void final_checks();
+    longint pending;
+    if (checks.size() != 0)
+      tb_error($sformatf("%0d history checks still open at the end", checks.size()));
+    pending = done_blocks - committed_blocks;
+    if (pending != 0) begin
+      for (int i = 0; i < FtqDepth; i++)
+        if (block_live[i] && block_done[i] && !block_committed[i])
+          $display("uncommitted: entry %0d at %h%s", i, block_start[i],
+                   block_cut[i] ? " cut by a redirect" : "");
+      tb_error($sformatf("%0d blocks completed but %0d committed", done_blocks,
+                         committed_blocks));
+    end
+  endfunction
+
+endmodule

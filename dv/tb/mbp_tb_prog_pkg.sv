@@ -1,0 +1,540 @@
+// Synthetic programs for the top-level tests
+
+package mbp_tb_prog_pkg;
+  import mbp_pkg::*;
+  import mbp_tb_pkg::*;
+
+  // Direction of each conditional branch on the true path, by branch address
+  string cond_prefix[addr_t];
+  string cond_pattern[addr_t];
+  int    cond_visits[addr_t];
+  int    cond_taken_percent = 50;
+
+  // Targets of indirect jumps that are not returns
+  addr_t indirect_targets[addr_t][$];
+
+  // Labels that tests look up after building
+  addr_t label[string];
+
+  // Where the last walk stopped, and a second image that replaces the first one
+  addr_t walk_next;
+  logic [15:0] image_patched[];
+
+  // ---------------------------------------------------------------------------
+  // Encoders
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [31:0] enc_addi(input int rd, input int rs1, input int imm);
+    logic [11:0] i;
+    i = 12'(imm);
+    return {i, 5'(rs1), 3'b000, 5'(rd), 7'h13};
+  endfunction
+
+  function automatic logic [31:0] enc_c_addi(input int rd, input int imm);
+    logic [5:0] i;
+    i = 6'(imm);
+    return {16'd0, 3'b000, i[5], 5'(rd), i[4:0], 2'b01};
+  endfunction
+
+  function automatic logic [31:0] enc_branch(input int funct3, input int rs1, input int rs2,
+                                             input addr_t pc, input addr_t target);
+    logic [12:0] o;
+    o = 13'(target - pc);
+    return {o[12], o[10:5], 5'(rs2), 5'(rs1), 3'(funct3), o[4:1], o[11], 7'h63};
+  endfunction
+
+  function automatic logic [31:0] enc_jal(input int rd, input addr_t pc, input addr_t target);
+    logic [20:0] o;
+    o = 21'(target - pc);
+    return {o[20], o[10:1], o[11], o[19:12], 5'(rd), 7'h6f};
+  endfunction
+
+  function automatic logic [31:0] enc_jalr(input int rd, input int rs1);
+    return {12'd0, 5'(rs1), 3'b000, 5'(rd), 7'h67};
+  endfunction
+
+  function automatic logic [31:0] enc_c_j(input addr_t pc, input addr_t target);
+    logic [11:0] o;
+    o = 12'(target - pc);
+    return {16'd0, 3'b101, o[11], o[4], o[9:8], o[10], o[6], o[7], o[3:1], o[5], 2'b01};
+  endfunction
+
+  function automatic logic [31:0] enc_c_beqz(input int rs1, input addr_t pc, input addr_t target);
+    logic [8:0] o;
+    o = 9'(target - pc);
+    return {16'd0, 3'b110, o[8], o[4:3], 3'(rs1 - 8), o[7:6], o[2:1], o[5], 2'b01};
+  endfunction
+
+  function automatic logic [31:0] enc_c_jr(input int rs1);
+    return {16'd0, 4'b1000, 5'(rs1), 5'd0, 2'b10};
+  endfunction
+
+  localparam logic [31:0] FenceI = 32'h0000_100f;
+
+  // ---------------------------------------------------------------------------
+  // Writers that advance a cursor
+  // ---------------------------------------------------------------------------
+
+  addr_t cursor;
+
+  function automatic void put32(input logic [31:0] word);
+    image_put(cursor, word, 4);
+    cursor += 4;
+  endfunction
+
+  function automatic void put16(input logic [31:0] word);
+    image_put(cursor, word, 2);
+    cursor += 2;
+  endfunction
+
+  function automatic void put_addi(input int rd);
+    put32(enc_addi(rd, rd, 1));
+  endfunction
+
+  function automatic void fill_addi_to(input addr_t stop, input int rd);
+    while (cursor + 4 <= stop) put_addi(rd);
+    if (cursor < stop) put16(enc_c_addi(rd, 1));
+  endfunction
+
+  function automatic void program_begin(input addr_t base, input int unsigned bytes);
+    image_clear(base, bytes);
+    path_clear();
+    cond_prefix.delete();
+    cond_pattern.delete();
+    cond_visits.delete();
+    indirect_targets.delete();
+    label.delete();
+    cond_taken_percent = 50;
+    cursor = base;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // True-path walk
+  // ---------------------------------------------------------------------------
+
+  function automatic logic cond_outcome(input addr_t pc);
+    int visit;
+    string prefix;
+    string pattern;
+    visit = cond_visits.exists(pc) ? cond_visits[pc] : 0;
+    cond_visits[pc] = visit + 1;
+    prefix = cond_prefix.exists(pc) ? cond_prefix[pc] : "";
+    if (visit < prefix.len()) return prefix[visit] == "T";
+    if (cond_pattern.exists(pc)) begin
+      pattern = cond_pattern[pc];
+      return pattern[(visit-prefix.len())%pattern.len()] == "T";
+    end
+    return $urandom_range(99) < cond_taken_percent;
+  endfunction
+
+  // Walk the image from entry and record count instructions of the true path
+  function automatic void program_walk(input addr_t entry, input int count);
+    addr_t pc;
+    addr_t next;
+    addr_t calls[$];
+    logic [31:0] insn;
+    int len;
+    decoded_t d;
+    pc = entry;
+    for (int n = 0; n < count; n++) begin
+      len = insn_length(image_hw(pc));
+      insn = (len == 4) ? image_word(pc) : {16'd0, image_hw(pc)};
+      d = decode(pc, insn);
+      next = pc + addr_t'(len);
+      if (d.branch) begin
+        case (d.btype)
+          BrCond: if (cond_outcome(pc)) next = d.target;
+          BrJump: next = d.target;
+          BrCall: begin
+            calls.push_back(pc + addr_t'(len));
+            next = d.target;
+          end
+          BrRet: begin
+            if (calls.size() == 0) $fatal(1, "program walk: return at %h with no call", pc);
+            next = calls.pop_back();
+          end
+          BrCoret: begin
+            next = calls.pop_back();
+            calls.push_back(pc + addr_t'(len));
+          end
+          default: begin
+            if (!indirect_targets.exists(pc)) $fatal(1, "program walk: no targets at %h", pc);
+            next = indirect_targets[pc][$urandom_range(indirect_targets[pc].size()-1)];
+            if (d.btype == BrICall) calls.push_back(pc + addr_t'(len));
+          end
+        endcase
+      end
+      path_pc.push_back(pc);
+      path_insn.push_back(insn);
+      path_len.push_back(byte'(len));
+      path_rd.push_back(d.rd_valid ? int'(d.rd) : -1);
+      pc = next;
+    end
+    walk_next = pc;
+    path_finish();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Programs
+  // ---------------------------------------------------------------------------
+
+  function automatic addr_t region(input int k);
+    return ProgramBase + addr_t'(32 * k);
+  endfunction
+
+  // Straight-line code of 4-byte instructions closed by one jump back
+  function automatic void build_straight(input int regions, input int count);
+    program_begin(ProgramBase, 64 * 1024);
+    fill_addi_to(region(regions) - 4, 10);
+    put32(enc_jal(0, cursor, ProgramBase));
+    program_walk(ProgramBase, count);
+  endfunction
+
+  // Loops of one to four regions, each closed by a backward conditional
+  function automatic void build_loops(input int count);
+    addr_t start;
+    program_begin(ProgramBase, 64 * 1024);
+    for (int l = 0; l < 8; l++) begin
+      start = region(8 * l);
+      cursor = start;
+      fill_addi_to(region(8 * l + (l % 4)) + 24, 11);
+      cond_pattern[cursor] = {{31{"T"}}, "N"};
+      put32(enc_branch(1, 11, 0, cursor, start));
+      put32(enc_jal(0, cursor, region(8 * ((l + 1) % 8))));
+    end
+    program_walk(ProgramBase, count);
+  endfunction
+
+  // Regions with two and with three conditionals that were taken once and are never again
+  function automatic void build_branchy(input int regions, input int count);
+    addr_t branch;
+    program_begin(ProgramBase, 64 * 1024);
+    for (int k = 0; k < regions; k++) begin
+      cursor = region(k);
+      for (int b = 0; b < 2 + (k % 2); b++) begin
+        branch = cursor;
+        cond_prefix[branch] = "TT";
+        cond_pattern[branch] = "N";
+        put32(enc_branch(0, 12, 0, branch, branch + 8));
+        put_addi(12);
+      end
+      fill_addi_to(region(k + 1) - ((k == regions - 1) ? 4 : 0), 12);
+    end
+    put32(enc_jal(0, cursor, ProgramBase));
+    program_walk(ProgramBase, count);
+  endfunction
+
+  // A ring of regions that each hold only a jump to the next one
+  function automatic void build_jump_ring(input int regions, input int count);
+    program_begin(ProgramBase, 64 * 1024);
+    for (int k = 0; k < regions; k++) begin
+      cursor = region(k);
+      put32(enc_jal(0, cursor, region((k + 1) % regions)));
+    end
+    program_walk(ProgramBase, count);
+  endfunction
+
+  // Slot 0 not taken, instructions after it, a jump at the region end
+  function automatic void build_dr01(input int count);
+    program_begin(ProgramBase, 64 * 1024);
+    cursor = region(0);
+    fill_addi_to(region(1), 13);
+    cursor = region(1);
+    label["slot0"] = cursor;
+    cond_prefix[cursor] = "TT";
+    cond_pattern[cursor] = "N";
+    put32(enc_branch(0, 13, 0, cursor, cursor + 8));
+    label["after"] = cursor;
+    put_addi(13);
+    fill_addi_to(region(2) - 4, 13);
+    put32(enc_jal(0, cursor, region(3)));
+    cursor = region(3);
+    fill_addi_to(region(4) - 4, 13);
+    put32(enc_jal(0, cursor, region(0)));
+    program_walk(ProgramBase, count);
+  endfunction
+
+  // Slot 0 mostly not taken and slot 1 mostly taken in one region
+  function automatic void build_dr02(input int count);
+    program_begin(ProgramBase, 64 * 1024);
+    cursor = region(0);
+    fill_addi_to(region(1), 14);
+    cursor = region(1);
+    label["slot0"] = cursor;
+    cond_prefix[cursor] = "TTNNNNNN";
+    cond_pattern[cursor] = "NNNNNNNT";
+    put32(enc_branch(0, 14, 0, cursor, region(4)));
+    put_addi(14);
+    label["slot1"] = cursor;
+    cond_pattern[cursor] = "T";
+    put32(enc_branch(1, 14, 0, cursor, region(2)));
+    fill_addi_to(region(2), 14);
+    cursor = region(2);
+    fill_addi_to(region(3) - 4, 14);
+    put32(enc_jal(0, cursor, region(0)));
+    cursor = region(4);
+    fill_addi_to(region(5) - 4, 14);
+    put32(enc_jal(0, cursor, region(2)));
+    program_walk(ProgramBase, count);
+  endfunction
+
+  // A chain of single-jump regions, then FENCE.I, then the chain again
+  function automatic void build_dr04(input int chain, input int count);
+    program_begin(ProgramBase, 64 * 1024);
+    for (int k = 0; k < chain; k++) begin
+      cursor = region(2 * k);
+      put_addi(15);
+      put32(enc_jal(0, cursor, region(2 * k + 2)));
+    end
+    cursor = region(2 * chain);
+    label["fence"] = cursor;
+    put32(FenceI);
+    fill_addi_to(region(2 * chain) + 28, 15);
+    put32(enc_jal(0, cursor, region(0)));
+    program_walk(ProgramBase, count);
+  endfunction
+
+  // Nested calls where a wrong path pops twice and calls again
+  function automatic void build_dr07(input int count);
+    addr_t main_loop;
+    addr_t func_a;
+    addr_t func_b;
+    addr_t func_c;
+    program_begin(ProgramBase, 64 * 1024);
+    main_loop = region(0);
+    func_a = region(2);
+    func_b = region(4);
+    func_c = region(6);
+
+    cursor = main_loop;
+    put32(enc_jal(1, cursor, func_a));
+    label["call_c"] = cursor;
+    put32(enc_jal(1, cursor, func_c));
+    label["after_c"] = cursor;
+    put32(enc_jal(0, cursor, main_loop));
+
+    cursor = func_a;
+    put32(enc_jal(1, cursor, func_b));
+    label["ret_a"] = cursor;
+    put32(enc_jalr(0, 1));
+
+    cursor = func_b;
+    label["branch"] = cursor;
+    cond_prefix[cursor] = {{20{"T"}}, "N"};
+    cond_pattern[cursor] = {{9{"T"}}, "N"};
+    put32(enc_branch(0, 16, 0, cursor, func_b + 16));
+    put_addi(16);
+    put_addi(16);
+    put32(enc_jalr(0, 1));
+    label["ret_b"] = cursor;
+    put32(enc_jalr(0, 1));
+
+    // Keep the wrong path inside the callee until the branch resolves
+    cursor = func_c;
+    label["callee"] = func_c;
+    label["callee_end"] = func_c + 32 * 24;
+    fill_addi_to(func_c + 32 * 24 - 4, 17);
+    put32(enc_jalr(0, 1));
+    label["main"] = main_loop;
+    program_walk(ProgramBase, count);
+  endfunction
+
+  // A conditional one step from saturation with back-to-back instances
+  function automatic void build_dr08(input int count);
+    program_begin(ProgramBase, 64 * 1024);
+    cursor = region(0);
+    label["branch"] = cursor;
+    cond_pattern[cursor] = "TTTTTTTTNTTTTTTTTNNTTTTTTTTTTTTNTNTTTTTT";
+    put32(enc_branch(0, 18, 0, cursor, cursor + 8));
+    put_addi(18);
+    put32(enc_jal(0, cursor, region(0)));
+    program_walk(ProgramBase, count);
+  endfunction
+
+  // A taken 32-bit jump at halfword 15 and a 32-bit instruction across a region edge
+  function automatic void build_straddle(input int count);
+    program_begin(ProgramBase, 64 * 1024);
+    cursor = region(0);
+    for (int i = 0; i < 15; i++) put16(enc_c_addi(19, 1));
+    label["jump"] = cursor;
+    put32(enc_jal(0, cursor, region(2)));
+    cursor = region(2);
+    for (int i = 0; i < 15; i++) put16(enc_c_addi(19, 1));
+    label["cross"] = cursor;
+    put_addi(19);
+    fill_addi_to(region(3) + 30, 19);
+    label["cond"] = cursor;
+    cond_pattern[cursor] = "TTTN";
+    put32(enc_branch(1, 19, 0, cursor, region(0)));
+    fill_addi_to(region(5) - 4, 19);
+    put32(enc_jal(0, cursor, region(0)));
+    program_walk(ProgramBase, count);
+  endfunction
+
+  // Two known not-taken slots and a third conditional that is taken late
+  function automatic void build_three(input int count);
+    addr_t branch;
+    program_begin(ProgramBase, 64 * 1024);
+    cursor = region(0);
+    fill_addi_to(region(1), 20);
+    cursor = region(1);
+    for (int b = 0; b < 2; b++) begin
+      branch = cursor;
+      cond_prefix[branch] = "TT";
+      cond_pattern[branch] = "N";
+      put32(enc_branch(0, 20, 0, branch, branch + 8));
+      put_addi(20);
+    end
+    label["third"] = cursor;
+    cond_prefix[cursor] = {{12{"N"}}, "T"};
+    cond_pattern[cursor] = {{7{"N"}}, "T"};
+    put32(enc_branch(1, 20, 0, cursor, region(3)));
+    fill_addi_to(region(2), 20);
+    cursor = region(2);
+    fill_addi_to(region(3) - 4, 20);
+    put32(enc_jal(0, cursor, region(0)));
+    cursor = region(3);
+    fill_addi_to(region(4) - 4, 20);
+    put32(enc_jal(0, cursor, region(0)));
+    program_walk(ProgramBase, count);
+  endfunction
+
+  // Instruction placed by the random generator
+  typedef struct {
+    addr_t pc;
+    int    kind;
+    int    len;
+  } slot_t;
+
+  // Two routines that hand control back and forth through coroutine jumps
+  function automatic void build_coroutine(input int count);
+    addr_t routine;
+    program_begin(ProgramBase, 64 * 1024);
+    routine = region(4);
+    cursor = region(0);
+    put_addi(23);
+    put32(enc_jal(5, cursor, routine));
+    label["resume"] = cursor;
+    put32(enc_jalr(5, 1));
+    put_addi(23);
+    put16(enc_c_addi(23, 1));
+    put32(enc_jal(0, cursor, region(0)));
+
+    cursor = routine;
+    put32(enc_jalr(1, 5));
+    put_addi(24);
+    put16(enc_c_jr(5));
+    program_walk(ProgramBase, count);
+  endfunction
+
+  // A ring of jumps that is rewritten in place after the predictor learned it, so that stale
+  // entries give false hits and wrong direct targets
+  function automatic void build_patch(input int first, input int count);
+    logic [15:0] original[];
+    program_begin(ProgramBase, 64 * 1024);
+    for (int k = 0; k < 8; k++) begin
+      cursor = region(k);
+      put_addi(25);
+      label[$sformatf("jump%0d", k)] = cursor;
+      put32(enc_jal(0, cursor, region((k + 1) % 8)));
+      if (k == 3) begin
+        label["cond"] = cursor;
+        cond_pattern[cursor] = "T";
+        put32(enc_branch(0, 25, 0, cursor, region(4)));
+      end
+    end
+    program_walk(ProgramBase, first);
+    original = image;
+
+    // Turn one jump into a plain instruction, retarget another and move a branch target
+    image_put(label["jump2"], enc_addi(25, 25, 1), 4);
+    image_put(label["jump5"], enc_jal(0, label["jump5"], region(7)), 4);
+    image_put(label["jump3"], enc_branch(0, 25, 0, label["jump3"], region(6)), 4);
+    program_walk(walk_next, count - first);
+    image_patched = image;
+    image = original;
+    label["patch_record"] = first;
+  endfunction
+
+  // Random code: mixed lengths, forward conditionals, calls, returns and indirect jumps
+  function automatic void build_random(input int regions, input int count);
+    slot_t slots[$];
+    addr_t starts[$];
+    addr_t functions[4];
+    addr_t stop;
+    int pick;
+    int kind;
+    int len;
+    addr_t target;
+
+    program_begin(ProgramBase, 128 * 1024);
+
+    // Lay out instruction kinds: 0 plain, 1 cond, 2 c.beqz, 3 jal, 4 c.j, 5 call, 6 indirect
+    stop = region(regions) - 4;
+    while (cursor < stop) begin
+      pick = $urandom_range(99);
+      if (pick < 60) kind = 0;
+      else if (pick < 75) kind = 1;
+      else if (pick < 82) kind = 2;
+      else if (pick < 86) kind = 3;
+      else if (pick < 89) kind = 4;
+      else if (pick < 96) kind = 5;
+      else kind = 6;
+      len = (kind inside {2, 4, 6} || (kind == 0 && $urandom_range(1))) ? 2 : 4;
+      if (cursor + addr_t'(len) > stop) break;
+      starts.push_back(cursor);
+      slots.push_back('{cursor, kind, len});
+      cursor += addr_t'(len);
+    end
+    while (cursor < stop) begin
+      starts.push_back(cursor);
+      slots.push_back('{cursor, 0, 2});
+      cursor += 2;
+    end
+    starts.push_back(cursor);
+    put32(enc_jal(0, cursor, ProgramBase));
+
+    // Place the callees after the main loop
+    for (int f = 0; f < 4; f++) begin
+      functions[f] = region(regions + 2 + 2 * f);
+      cursor = functions[f];
+      for (int i = 0; i < 1 + f; i++) put_addi(21);
+      if (f % 2) put16(enc_c_jr(1));
+      else put32(enc_jalr(0, 1));
+    end
+
+    // Encode with forward targets
+    foreach (slots[i]) begin
+      cursor = slots[i].pc;
+      case (slots[i].kind)
+        0: if (slots[i].len == 4) put_addi(22);
+           else put16(enc_c_addi(22, 1));
+        1, 2, 3, 4: begin
+          pick = i + 1 + $urandom_range(slots[i].kind == 2 ? 6 : 12);
+          if (pick >= starts.size()) pick = starts.size() - 1;
+          target = starts[pick];
+          if (slots[i].kind == 2 && target - slots[i].pc > 250) target = starts[i+1];
+          if (slots[i].kind == 1) begin
+            if ($urandom_range(1)) cond_pattern[cursor] = "TTTN";
+            put32(enc_branch($urandom_range(1), 8, 9, cursor, target));
+          end else if (slots[i].kind == 2) put16(enc_c_beqz(8, cursor, target));
+          else if (slots[i].kind == 3) put32(enc_jal(0, cursor, target));
+          else put16(enc_c_j(cursor, target));
+        end
+        5: put32(enc_jal(1, cursor, functions[$urandom_range(3)]));
+        6: begin
+          put16(enc_c_jr(6));
+          for (int t = 0; t < 3; t++) begin
+            pick = i + 1 + $urandom_range(20);
+            if (pick >= starts.size()) pick = starts.size() - 1;
+            indirect_targets[slots[i].pc].push_back(starts[pick]);
+          end
+        end
+        default: ;
+      endcase
+    end
+    cond_taken_percent = 40;
+    program_walk(ProgramBase, count);
+  endfunction
+
+endpackage

@@ -1,0 +1,742 @@
+// Maracay-BPU top-level testbench
+
+module tb_top;
+  import mbp_pkg::*;
+  import mbp_tb_pkg::*;
+  import mbp_tb_prog_pkg::*;
+
+  localparam int StallLimit = 4000;
+  localparam int DrainCycles = 400;
+  localparam logic [ApbAddrWidth-1:0] RegCtrl = 12'h000;
+  localparam logic [ApbAddrWidth-1:0] RegStatus = 12'h010;
+  localparam logic [ApbAddrWidth-1:0] RegEvent = 12'h100;
+
+  // Clock and reset
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b1;
+  always #5 clk_i = ~clk_i;
+
+  // Start with a falling reset edge so that asynchronous resets take effect at once
+  initial #1 rst_ni = 1'b0;
+
+  // Ports
+  pc_t                                   reset_pc;
+  logic                                  fetch_valid;
+  logic                                  fetch_ready;
+  fetch_target_t                         fetch;
+  mp_hint_t      [      NumSlots-1:0]    hint;
+  predecode_t                            predecode;
+  resolve_t      [  ResolveWidth-1:0]    resolve;
+  retire_t       [   RetireWidth-1:0]    retire;
+  mp_stream_t                            mp_stream;
+  be_redirect_t                          be_redirect;
+  apb_req_t                              apb_req = '0;
+  apb_rsp_t                              apb_rsp;
+  events_t                               events;
+
+  mbp_top dut (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .reset_pc_i   (reset_pc),
+      .fetch_valid_o(fetch_valid),
+      .fetch_ready_i(fetch_ready),
+      .fetch_o      (fetch),
+      .hint_o       (hint),
+      .predecode_i  (predecode),
+      .resolve_i    (resolve),
+      .retire_i     (retire),
+      .mp_stream_i  (mp_stream),
+      .be_redirect_i(be_redirect),
+      .apb_i        (apb_req),
+      .apb_o        (apb_rsp),
+      .events_o     (events)
+  );
+
+  mbp_tb_icache u_icache (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .fetch_valid_i(fetch_valid),
+      .fetch_i      (fetch),
+      .fetch_ready_o(fetch_ready)
+  );
+
+  mbp_tb_decoder u_decoder (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .predecode_o(predecode)
+  );
+
+  mbp_tb_backend u_backend (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .resolve_o    (resolve),
+      .retire_o     (retire),
+      .mp_stream_o  (mp_stream),
+      .be_redirect_o(be_redirect)
+  );
+
+  mbp_tb_monitor u_monitor (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni)
+  );
+
+  // Nothing transfers while reset is asserted
+  property p_idle_in_reset;
+    @(posedge clk_i) !rst_ni |-> !fetch_valid;
+  endproperty
+  a_idle_in_reset :
+  assert property (p_idle_in_reset)
+  else tb_error("fetch target offered during reset");
+
+  // A hint describes the block transferred in its own cycle
+  for (genvar s = 0; s < NumSlots; s++) begin : g_hint
+    a_hint_with_transfer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        hint[s].valid |-> fetch_valid && fetch_ready && hint[s].ftq_idx == fetch.ftq_idx)
+    else tb_error($sformatf("hint on slot %0d without its block's transfer", s));
+  end
+
+  // Run state
+  string  test_name;
+  logic   running = 1'b0;
+  logic   frozen = 1'b0;
+  longint reset_release = 0;
+  longint first_fetch = -1;
+
+  // Test-specific state
+  addr_t  chain_start[$];
+  logic   chain_seen[addr_t];
+  int     flush_epoch = 0;
+  logic   ras_checked = 1'b0;
+  longint ras_shown = 0;
+  int     ras_armed = 0;
+  addr_t  ras_exits[$];
+  longint ras_requests = 0;
+  longint ras_skipped = 0;
+
+  // ---------------------------------------------------------------------------
+  // One cycle of the models
+  // ---------------------------------------------------------------------------
+
+  // Back end first, so its squashes reach the decoder and I-cache in the same cycle
+  task automatic step_models();
+    predecode_t corr;
+    tb_block_t head;
+    logic head_valid;
+    logic stale;
+
+    // Back end
+    head_valid = u_icache.ready.size() != 0;
+    if (head_valid) head = u_icache.ready[0];
+    u_backend.step();
+    if (u_backend.squash_now.valid) begin
+      u_icache.squash(u_backend.squash_now);
+      u_decoder.squash(u_backend.squash_now);
+    end
+    if (u_backend.restart_now.valid) begin
+      u_icache.expect_next(u_backend.restart_now.idx_valid, u_backend.restart_now.idx,
+                           u_backend.restart_now.pc_valid, u_backend.restart_now.pc);
+      u_icache.expect_context(u_backend.asid, u_backend.priv);
+      u_monitor.note_request(cycle);
+      u_monitor.add_check(u_backend.restart_now);
+    end
+    foreach (u_backend.retired_now[i]) u_monitor.note_retire(u_backend.retired_now[i]);
+    if (u_backend.record_redirect_now) begin
+      image = image_patched;
+      $display("patch: code rewritten in place at cycle %0d", cycle);
+    end
+    if (u_backend.cut_now) u_monitor.note_cut(u_backend.cut_idx, u_backend.cut_offset);
+    foreach (u_backend.late_checks[i]) u_monitor.add_check(u_backend.late_checks[i]);
+
+    // Decoder
+    u_decoder.step(u_icache.ready, u_backend.in_q.size(), corr, u_icache.restart_pc_valid,
+                   u_icache.restart_pc);
+    if (u_backend.squash_now.valid && head_valid && !corr.valid &&
+        u_decoder.stale_percent != 0 && $urandom_range(99) < u_decoder.stale_percent &&
+        (u_backend.squash_now.all || head.seq > u_backend.squash_now.block_seq))
+      u_decoder.stale_correction(head, stale);
+    if (u_decoder.squash_now.valid) begin
+      u_icache.squash(u_decoder.squash_now);
+      u_icache.expect_next(u_decoder.restart_now.idx_valid, u_decoder.restart_now.idx,
+                           u_decoder.restart_now.pc_valid, u_decoder.restart_now.pc);
+      u_monitor.note_request(cycle);
+    end
+    while (u_decoder.out.size() != 0) u_backend.in_q.push_back(u_decoder.out.pop_front());
+
+    // I-cache
+    u_icache.step();
+  endtask
+
+  always @(posedge clk_i) begin
+    tb_block_t block;
+    logic took;
+    cycle++;
+    if (!rst_ni) begin
+      u_icache.hold_reset();
+      u_decoder.hold_reset();
+      u_backend.hold_reset();
+    end else if (running) begin
+      if (fetch_valid && first_fetch < 0) begin
+        first_fetch = cycle - 1;
+        if (first_fetch - reset_release < InitWalkCycles)
+          tb_error($sformatf("fetch target %0d cycles after reset, before the walk ends",
+                             first_fetch - reset_release));
+      end
+
+      u_monitor.sample(dut.lookup, dut.commit_valid, dut.commit_ready, dut.commit, events,
+                       dut.bim_train_wr);
+      u_icache.sample(took, block);
+      if (took) begin
+        u_monitor.note_block(block);
+        fetch_hooks(block);
+      end
+      if (frozen) begin
+        u_icache.hold_reset();
+        u_decoder.hold_reset();
+        u_backend.hold_reset();
+      end else begin
+        step_models();
+      end
+
+      // Watchdog
+      if (cycle - u_backend.last_retire_cycle > StallLimit && u_backend.retire_enable) begin
+        tb_error($sformatf("no retirement for %0d cycles", StallLimit));
+        u_backend.last_retire_cycle = cycle;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register bus
+  // ---------------------------------------------------------------------------
+
+  task automatic apb_write(input logic [ApbAddrWidth-1:0] address, input logic [31:0] data);
+    apb_req_t r;
+    r = '0;
+    r.psel = 1'b1;
+    r.pwrite = 1'b1;
+    r.paddr = address;
+    r.pwdata = data;
+    r.pstrb = '1;
+    @(posedge clk_i);
+    apb_req <= r;
+    r.penable = 1'b1;
+    @(posedge clk_i);
+    apb_req <= r;
+    do @(posedge clk_i); while (!apb_rsp.pready);
+    if (apb_rsp.pslverr) tb_error($sformatf("register write to %03h answered with an error", address));
+    apb_req <= '0;
+  endtask
+
+  task automatic apb_read(input logic [ApbAddrWidth-1:0] address, output logic [31:0] data);
+    apb_req_t r;
+    r = '0;
+    r.psel = 1'b1;
+    r.paddr = address;
+    @(posedge clk_i);
+    apb_req <= r;
+    r.penable = 1'b1;
+    @(posedge clk_i);
+    apb_req <= r;
+    do @(posedge clk_i); while (!apb_rsp.pready);
+    data = apb_rsp.prdata;
+    if (apb_rsp.pslverr) tb_error($sformatf("register read of %03h answered with an error", address));
+    apb_req <= '0;
+  endtask
+
+  // Compare the event counters with the pulses seen since reset
+  task automatic check_counters();
+    string names[14] = '{"block_enq", "fetch_sent", "ubtb_hit", "s2_override", "s3_override",
+                         "remainder", "lookup_replay", "mispredict", "correction", "be_redirect",
+                         "context_flush", "block_commit", "train_drop", "train_starve"};
+    logic [31:0] value;
+    foreach (names[i]) begin
+      apb_read(RegEvent + 12'(4 * i), value);
+      if (value != 32'(u_monitor.events_of(names[i])))
+        tb_error($sformatf("EVENT[%0d] (%s) reads %0d, %0d pulses seen", i, names[i], value,
+                           u_monitor.events_of(names[i])));
+    end
+    $display("counters: EVENT[0..13] read back, %0d blocks enqueued, %0d commits",
+             u_monitor.events_of("block_enq"), u_monitor.events_of("block_commit"));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+
+  // Hold reset for some cycles, then restart every model at the next unretired instruction
+  task automatic apply_reset(input int cycles, input logic first_requests, input addr_t redirect_pc,
+                             input addr_t start_pc);
+    int record;
+    tb_restart_t held;
+    logic [31:0] status;
+    running = 1'b0;
+    @(negedge clk_i);
+    rst_ni = 1'b0;
+    repeat (cycles) @(negedge clk_i);
+    record = u_backend.retire_next;
+    reset_pc = pc_of(start_pc);
+    u_backend.reset_state(record);
+    u_icache.reset_state(pc_of(first_requests ? redirect_pc : start_pc));
+    u_decoder.reset_state();
+    u_monitor.reset_state();
+    first_fetch = -1;
+    rst_ni = 1'b1;
+    reset_release = cycle;
+    u_backend.walk_end = cycle + InitWalkCycles + 2;
+    running = 1'b1;
+    if (first_requests) begin
+      // Nothing is fetched yet, so no retirement can be offered in this cycle
+      u_backend.first_cycle_requests(redirect_pc, 16'h1234, 2'd1);
+      u_decoder.predecode_q = '{valid: 1'b1, ftq_idx: ftq_idx_t'($urandom), offset: '0,
+                                kind: CorrMissedJump, br_type: BrJump, rvc: 1'b0,
+                                target: pc_of(redirect_pc + 128)};
+      u_icache.ready_q = 1'b1;
+      u_icache.expect_context(16'h1234, 2'd1);
+      u_monitor.note_request(cycle + 1);
+      held = '0;
+      held.valid = 1'b1;
+      held.request = cycle + 1;
+      held.pc = redirect_pc;
+      held.check_history = 1'b1;
+      held.taken = u_backend.epoch_taken;
+      held.first = u_backend.epoch_taken;
+      u_monitor.add_check(held);
+      $display("reset: requests on every port in the first cycle, redirect to %h", redirect_pc);
+
+      // Read STATUS with the setup phase in the first cycle
+      apb_req = '{psel: 1'b1, penable: 1'b0, pwrite: 1'b0, paddr: RegStatus, pwdata: '0,
+                  pstrb: '0, pprot: '0};
+      @(posedge clk_i);
+      apb_req <= '{psel: 1'b1, penable: 1'b1, pwrite: 1'b0, paddr: RegStatus, pwdata: '0,
+                   pstrb: '0, pprot: '0};
+      do @(posedge clk_i); while (!apb_rsp.pready);
+      status = apb_rsp.prdata;
+      apb_req <= '0;
+      $display("reset: STATUS %08h in the first cycles after reset", status);
+      if (!status[0]) tb_error("STATUS.INIT is clear during the initialization walk");
+    end
+    $display("reset: released in cycle %0d, restart at record %0d", cycle, record);
+  endtask
+
+  function automatic addr_t next_record_pc();
+    return path_pc[u_backend.retire_next];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Running
+  // ---------------------------------------------------------------------------
+
+  task automatic run_until(input int records, input longint max_cycles);
+    longint start;
+    longint last_report;
+    start = cycle;
+    last_report = cycle;
+    while (u_backend.retire_next < records && cycle - start < max_cycles &&
+           u_backend.retire_next < path_pc.size() - 1) begin
+      @(posedge clk_i);
+      if (cycle - last_report >= 20000) begin
+        last_report = cycle;
+        $display("progress: cycle %0d, %0d of %0d instructions retired, %0d errors", cycle,
+                 u_backend.retire_next, records, error_count);
+      end
+    end
+    if (u_backend.retire_next < records && u_backend.retire_next < path_pc.size() - 1)
+      tb_error($sformatf("watchdog: %0d of %0d instructions retired after %0d cycles",
+                         u_backend.retire_next, records, max_cycles));
+  endtask
+
+  // Stop the models, let training settle and close the open checks
+  task automatic drain();
+    u_backend.retire_enable = 1'b0;
+    frozen = 1'b1;
+    repeat (DrainCycles) @(posedge clk_i);
+    u_monitor.final_checks();
+    check_counters();
+  endtask
+
+  // Close the reference model, which compares every prediction and table write
+  task automatic close_model();
+    int unsigned mismatches;
+    mismatches = dut.u_model_check.finish();
+    $display("model: %0d mismatches", mismatches);
+    if (mismatches != 0) tb_error($sformatf("reference model reports %0d mismatches", mismatches));
+  endtask
+
+  task automatic fast_models();
+    u_icache.stall_percent = 0;
+    u_icache.latency = 2;
+    u_backend.resolve_min = 2;
+    u_backend.resolve_max = 6;
+    u_backend.execute_max = 1;
+  endtask
+
+  // Fetch blocks per cycle over a window of cycles
+  task automatic measure_rate(input int cycles, output real rate);
+    longint start_blocks;
+    start_blocks = u_icache.accepted;
+    repeat (cycles) @(posedge clk_i);
+    rate = real'(u_icache.accepted - start_blocks) / real'(cycles);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Checks on fetched blocks for single tests
+  // ---------------------------------------------------------------------------
+
+  function automatic void fetch_hooks(input tb_block_t block);
+    addr_t start;
+    addr_t exit_pc;
+    start = byte_address(block.ft.start_pc);
+    exit_pc = region_address(block.ft.start_pc) + 2 * addr_t'(block.ft.exit_offset);
+
+    // No old jump may hit after a fence
+    if (test_name == "dr04_fence" && chain_seen.exists(start)) begin
+      if (!chain_seen[start] && block.ft.exit_kind == ExitTaken)
+        tb_error($sformatf("block at %h predicts its jump after FENCE.I", start));
+      chain_seen[start] = 1'b1;
+    end
+
+    // After the branch repaired, the caller's return shows the pointer-and-top limit. The
+    // check needs a clean wrong path: two returns, the second call, then only the callee.
+    if (test_name == "dr07_ras_limit") begin
+      if (u_backend.path_repairs_at.exists(label["branch"]) &&
+          u_backend.path_repairs_at[label["branch"]] > ras_armed) begin
+        ras_armed = u_backend.path_repairs_at[label["branch"]];
+        ras_checked = ras_exits.size() == 3 && ras_exits[0] == label["ret_b"] &&
+                      ras_exits[1] == label["ret_a"] && ras_exits[2] == label["call_c"] &&
+                      u_monitor.request_count == ras_requests + 1;
+        if (!ras_checked) ras_skipped++;
+        if (u_monitor.verbose)
+          $display("dr07: wrong path %p, %0d requests", ras_exits,
+                   u_monitor.request_count - ras_requests);
+        ras_exits.delete();
+      end
+      if (start == label["branch"] && block.ft.exit_kind == ExitTaken) begin
+        ras_exits.delete();
+        ras_requests = u_monitor.request_count;
+      end else if (block.ft.exit_kind == ExitTaken) begin
+        ras_exits.push_back(exit_pc);
+      end else if (start < label["callee"] || start >= label["callee_end"]) begin
+        ras_exits.push_back(start);
+      end
+      if (ras_checked == 1 && block.ft.exit_kind == ExitTaken && exit_pc == label["ret_a"]) begin
+        ras_checked = 0;
+        ras_shown++;
+        $display("dr07: return at %h predicted to %h after the repair (limit gives %h)", exit_pc,
+                 byte_address(block.ft.target), label["after_c"]);
+        if (byte_address(block.ft.target) != label["after_c"])
+          tb_error($sformatf("return at %h predicted to %h, the pointer-and-top limit gives %h",
+                             exit_pc, byte_address(block.ft.target), label["after_c"]));
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  task automatic start_program(input logic first_requests);
+    reset_pc = pc_of(path_pc[0]);
+    u_backend.retire_next = 0;
+    apply_reset(10, first_requests, path_pc[0], first_requests ? region(200) : path_pc[0]);
+  endtask
+
+  task automatic test_throughput(input string kind);
+    real rate;
+    longint mispredicts;
+    fast_models();
+    case (kind)
+      "straight": build_straight(256, 80000);
+      "loops": build_loops(80000);
+      default: build_branchy(64, 80000);
+    endcase
+    start_program(1'b0);
+    $display("%s: warming up", test_name);
+    run_until(40000, 200000);
+    mispredicts = u_backend.path_mispredicts;
+    measure_rate(4000, rate);
+    $display("%s: %.3f fetch blocks per cycle on warm %s code (target at least 0.95)", test_name,
+             rate, kind);
+    $display("%s: %0d mispredicts on the true path in the window", test_name,
+             u_backend.path_mispredicts - mispredicts);
+    $display("%s: remainder blocks %0d, micro-BTB hits %0d, s2 overrides %0d, s3 overrides %0d",
+             test_name, u_monitor.events_of("remainder"), u_monitor.events_of("ubtb_hit"),
+             u_monitor.events_of("s2_override"), u_monitor.events_of("s3_override"));
+    if (rate < 0.95) tb_error($sformatf("%.3f fetch blocks per cycle, below 0.95", rate));
+    drain();
+  endtask
+
+  task automatic test_bubbles();
+    real rate;
+    real bubbles;
+    fast_models();
+    build_jump_ring(16, 60000);
+    start_program(1'b0);
+    run_until(2000, 50000);
+    measure_rate(2000, rate);
+    bubbles = 1.0 / rate - 1.0;
+    $display("bubbles: %.3f bubbles per taken branch on micro-BTB hits (target 0)", bubbles);
+    if (bubbles > 0.05) tb_error($sformatf("%.3f bubbles per taken micro-BTB hit", bubbles));
+
+    $display("bubbles: micro-BTB disabled");
+    apb_write(RegCtrl, 32'h0000_001e);
+    run_until(u_backend.retire_next + 2000, 50000);
+    measure_rate(2000, rate);
+    bubbles = 1.0 / rate - 1.0;
+    $display("bubbles: %.3f bubbles per taken branch on main-BTB hits (target 1)", bubbles);
+    if (bubbles > 1.05) tb_error($sformatf("%.3f bubbles per taken main-BTB hit", bubbles));
+    drain();
+  endtask
+
+  task automatic test_dr01();
+    build_dr01(30000);
+    u_backend.hook_pc = label["after"];
+    u_backend.hook_every = 7;
+    start_program(1'b0);
+    run_until(25000, 200000);
+    drain();
+    $display("dr01: %0d redirects after slot 0, %0d interrupted commits, %0d of them trained slot 0",
+             u_backend.hook_fired, u_monitor.cut_commits, u_monitor.cut_trained);
+    if (u_backend.hook_fired < 10) tb_error("dr01: too few mid-block redirects");
+    if (u_monitor.cut_trained < u_backend.hook_fired - 2)
+      tb_error("dr01: interrupted blocks did not train slot 0");
+  endtask
+
+  task automatic test_dr02();
+    build_dr02(30000);
+    u_backend.pair_mode = 1'b1;
+    u_backend.wrong_flip_percent = 100;
+    u_backend.late_resolve_percent = 30;
+    u_decoder.stale_percent = 100;
+    start_program(1'b0);
+    run_until(25000, 200000);
+    drain();
+    $display("dr02: %0d same-cycle mispredict pairs, %0d late resolves beyond the exit",
+             u_backend.same_cycle_pairs, u_backend.late_sent);
+    if (u_backend.same_cycle_pairs < 4) tb_error("dr02: too few same-cycle pairs");
+    if (u_backend.late_sent < 2) tb_error("dr02: too few late resolves");
+  endtask
+
+  task automatic test_dr03();
+    build_loops(40000);
+    start_program(1'b1);
+    run_until(5000, 50000);
+    for (int r = 0; r < 3; r++) begin
+      repeat ($urandom_range(300, 20)) @(posedge clk_i);
+      apply_reset($urandom_range(5, 1), r != 1, next_record_pc(), next_record_pc());
+      run_until(u_backend.retire_next + 5000, 50000);
+    end
+    drain();
+  endtask
+
+  task automatic test_dr04();
+    build_dr04(24, 10000);
+    for (int k = 0; k < 24; k++) chain_start.push_back(region(2 * k));
+    start_program(1'b0);
+    while (u_backend.retire_next < 8000) begin
+      @(posedge clk_i);
+      if (u_backend.redirect_q.valid && u_backend.redirect_q.flush == FlushFencei) begin
+        foreach (chain_start[k]) chain_seen[chain_start[k]] = 1'b0;
+        flush_epoch++;
+      end
+    end
+    drain();
+    $display("dr04: %0d FENCE.I redirects, %0d context flushes", flush_epoch,
+             u_monitor.events_of("context_flush"));
+    if (flush_epoch < 3) tb_error("dr04: too few fences");
+  endtask
+
+  task automatic test_dr07();
+    build_dr07(20000);
+    u_backend.resolve_latency_at[label["branch"]] = 40;
+    start_program(1'b0);
+    run_until(15000, 200000);
+    drain();
+    $display("dr07: limit shown %0d times, %0d repairs after another wrong path skipped",
+             ras_shown, ras_skipped);
+    if (ras_shown < 1) tb_error("dr07: the wrong path never overwrote the caller's entry");
+  endtask
+
+  task automatic test_dr08();
+    build_dr08(20000);
+    u_monitor.watch_pc = label["branch"];
+    start_program(1'b0);
+    apb_write(RegCtrl, 32'h0000_001d);
+    run_until(15000, 200000);
+    drain();
+    $display("dr08: branch trained %0d times, counter model %0d, last write %0d (%0d writes)",
+             u_monitor.watch_trained, u_monitor.watch_model, u_monitor.watch_written,
+             u_monitor.watch_writes);
+    if (u_monitor.watch_trained < 100) tb_error("dr08: too few trainings of the branch");
+    if (u_monitor.watch_written != u_monitor.watch_model)
+      tb_error($sformatf("dr08: bimodal counter last written %0d, training model gives %0d",
+                         u_monitor.watch_written, u_monitor.watch_model));
+  endtask
+
+  task automatic test_after_commit();
+    build_dr01(30000);
+    u_backend.hook_pc = region(2) - 4;
+    u_backend.hook_every = 5;
+    start_program(1'b0);
+    run_until(25000, 200000);
+    drain();
+    $display("after_commit: %0d redirects right after a committed taken exit",
+             u_backend.hook_fired);
+    if (u_backend.hook_fired < 10) tb_error("after_commit: too few redirects");
+  endtask
+
+  task automatic test_straddle();
+    build_straddle(30000);
+    start_program(1'b0);
+    run_until(25000, 200000);
+    drain();
+    $display("straddle: %0d straddling fetch targets", u_icache.straddles);
+    if (u_icache.straddles < 50) tb_error("straddle: too few straddling blocks");
+  endtask
+
+  task automatic test_three();
+    build_three(20000);
+    start_program(1'b0);
+    run_until(15000, 200000);
+    drain();
+    $display("three: %0d committed blocks trained three records", u_monitor.three_record_blocks);
+    if (u_monitor.three_record_blocks < 1) tb_error("three: no block trained three records");
+  endtask
+
+  task automatic test_coroutine();
+    build_coroutine(20000);
+    start_program(1'b0);
+    run_until(15000, 200000);
+    drain();
+    $display("coroutine: %0d mispredicts on the true path, %0d missed returns corrected",
+             u_backend.path_mispredicts, u_decoder.corrections[CorrMissedRet]);
+  endtask
+
+  task automatic test_patch();
+    build_patch(4000, 12000);
+    u_backend.redirect_at_record = int'(label["patch_record"]);
+    start_program(1'b0);
+    run_until(11000, 200000);
+    drain();
+    $display("patch: %0d false hits and %0d wrong direct targets corrected",
+             u_decoder.corrections[CorrFalseHit], u_decoder.corrections[CorrWrongTarget]);
+    if (u_decoder.corrections[CorrFalseHit] == 0 || u_decoder.corrections[CorrWrongTarget] == 0)
+      tb_error("patch: stale entries gave no false hit or no wrong direct target");
+  endtask
+
+  task automatic test_random();
+    int records;
+    int resets;
+    if (!$value$plusargs("records=%d", records)) records = 15000;
+    if (!$value$plusargs("resets=%d", resets)) resets = 2;
+    build_random(48, records + 10000);
+    u_icache.stall_percent = 30;
+    u_icache.latency = 1 + $urandom_range(2);
+    u_backend.resolve_min = 1;
+    u_backend.resolve_max = 24;
+    u_backend.trap_per_mille = 4;
+    u_backend.asid_change_percent = 25;
+    u_backend.flush_percent = 10;
+    u_decoder.stale_percent = 50;
+    u_backend.sparse_lanes = 1'b1;
+    u_backend.redirect_resolve_percent = 50;
+    start_program(1'b0);
+    for (int r = 0; r < resets; r++) begin
+      run_until((r + 1) * records / (resets + 1), 400000);
+      apply_reset($urandom_range(4, 1), r % 2 == 0, next_record_pc(), next_record_pc());
+    end
+    run_until(records, 400000);
+    drain();
+  endtask
+
+  task automatic test_trace();
+    string trace_file;
+    string image_file;
+    int records;
+    int count;
+    real drop;
+    if (!$value$plusargs("trace=%s", trace_file) || !$value$plusargs("image=%s", image_file)) begin
+      tb_error("trace test needs +trace= and +image=");
+      return;
+    end
+    count = load_trace(trace_file, image_file);
+    if (count == 0) begin
+      tb_error($sformatf("cannot read %s or %s", trace_file, image_file));
+      return;
+    end
+    if (!$value$plusargs("records=%d", records) || records > count - 1) records = count - 1;
+    $display("trace: %s, %0d records, image %0d bytes at %h", program_name, count,
+             2 * image.size(), image_base);
+    start_program(1'b0);
+    run_until(records, 40 * records);
+    drain();
+    drop = (u_monitor.trained_records == 0) ? 0.0 :
+           100.0 * real'(u_monitor.events_of("train_drop")) / real'(u_monitor.trained_records);
+    $display("trace: %s: %0d instructions in %0d cycles, %0d mispredicts on the true path",
+             program_name, u_backend.retired_total, cycle, u_backend.path_mispredicts);
+    $display("trace: %s: %0d training drops for %0d trained records (%.3f%%, target below 1%%)",
+             program_name, u_monitor.events_of("train_drop"), u_monitor.trained_records, drop);
+    if ($test$plusargs("drop_target") && drop >= 1.0)
+      tb_error($sformatf("%.3f%% of training updates dropped, target below 1%%", drop));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int seed;
+    reset_pc = pc_of(ProgramBase);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    u_monitor.verbose = $test$plusargs("verbose");
+    u_icache.verbose = u_monitor.verbose;
+    u_backend.verbose = u_monitor.verbose;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    $display("test: %s", test_name);
+    u_backend.hold_reset();
+    u_decoder.hold_reset();
+    u_icache.hold_reset();
+
+    case (test_name)
+      "straight": test_throughput("straight");
+      "loops": test_throughput("loops");
+      "dr11_branchy": test_throughput("branchy");
+      "bubbles": test_bubbles();
+      "dr01_mid_redirect": test_dr01();
+      "dr02_same_cycle": test_dr02();
+      "dr03_reset": test_dr03();
+      "dr04_fence": test_dr04();
+      "dr07_ras_limit": test_dr07();
+      "dr08_two_instances": test_dr08();
+      "after_commit": test_after_commit();
+      "straddle": test_straddle();
+      "three_branches": test_three();
+      "coroutine": test_coroutine();
+      "patch": test_patch();
+      "random": test_random();
+      "trace": test_trace();
+      default: tb_error($sformatf("unknown test %s", test_name));
+    endcase
+
+    close_model();
+    $display("summary: %0d cycles, %0d retired, %0d fetch blocks (%0d dropped), %0d mispredicts on the true path, %0d on wrong paths",
+             cycle, u_backend.retired_total, u_icache.accepted, u_icache.dropped,
+             u_backend.path_mispredicts, u_backend.wrong_mispredicts);
+    $display("summary: corrections %0d missed jump, %0d missed return, %0d false hit, %0d wrong target, %0d under an older repair",
+             u_decoder.corrections[0], u_decoder.corrections[1], u_decoder.corrections[2],
+             u_decoder.corrections[3], u_decoder.stale_sent);
+    $display("summary: %0d redirects, %0d streams, %0d history checks (%0d superseded), %0d blocks committed, %0d records trained",
+             u_backend.redirects, u_backend.streams, u_monitor.history_checks,
+             u_monitor.history_superseded, u_monitor.committed_blocks,
+             u_monitor.trained_records);
+    if (u_backend.retired_total == 0) tb_error("nothing retired");
+    if (error_count == 0) begin
+      $display("PASS: %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL: %s: %s (%0d errors)", test_name, first_error, error_count);
+      $fatal(1, "test failed");
+    end
+  end
+
+endmodule

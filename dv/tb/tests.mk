@@ -1,0 +1,148 @@
+# Top-level tests
+
+TESTS += top_straight
+top_straight_TOP := tb_top
+top_straight_FILES := dv/tb/tb.f
+top_straight_SEED := 1
+top_straight_ARGS := +test=straight
+
+TESTS += top_loops
+top_loops_TOP := tb_top
+top_loops_FILES := dv/tb/tb.f
+top_loops_SEED := 1
+top_loops_ARGS := +test=loops
+
+TESTS += top_dr11_branchy
+top_dr11_branchy_TOP := tb_top
+top_dr11_branchy_FILES := dv/tb/tb.f
+top_dr11_branchy_SEED := 1
+top_dr11_branchy_ARGS := +test=dr11_branchy
+
+TESTS += top_bubbles
+top_bubbles_TOP := tb_top
+top_bubbles_FILES := dv/tb/tb.f
+top_bubbles_SEED := 1
+top_bubbles_ARGS := +test=bubbles
+
+TESTS += top_dr01_mid_redirect
+top_dr01_mid_redirect_TOP := tb_top
+top_dr01_mid_redirect_FILES := dv/tb/tb.f
+top_dr01_mid_redirect_SEED := 1
+top_dr01_mid_redirect_ARGS := +test=dr01_mid_redirect
+
+TESTS += top_dr02_same_cycle
+top_dr02_same_cycle_TOP := tb_top
+top_dr02_same_cycle_FILES := dv/tb/tb.f
+top_dr02_same_cycle_SEED := 1
+top_dr02_same_cycle_ARGS := +test=dr02_same_cycle
+
+TESTS += top_dr03_reset
+top_dr03_reset_TOP := tb_top
+top_dr03_reset_FILES := dv/tb/tb.f
+top_dr03_reset_SEED := 1
+top_dr03_reset_ARGS := +test=dr03_reset
+
+TESTS += top_dr03_random_start
+top_dr03_random_start_TOP := tb_top
+top_dr03_random_start_FILES := dv/tb/tb.f
+top_dr03_random_start_SEED := 11
+top_dr03_random_start_ARGS := +test=random +records=20000 +resets=2
+top_dr03_random_start_RANDOM_START := mbp_top
+
+TESTS += top_dr04_fence
+top_dr04_fence_TOP := tb_top
+top_dr04_fence_FILES := dv/tb/tb.f
+top_dr04_fence_SEED := 1
+top_dr04_fence_ARGS := +test=dr04_fence
+
+TESTS += top_dr07_ras_limit
+top_dr07_ras_limit_TOP := tb_top
+top_dr07_ras_limit_FILES := dv/tb/tb.f
+top_dr07_ras_limit_SEED := 1
+top_dr07_ras_limit_ARGS := +test=dr07_ras_limit
+
+TESTS += top_dr08_two_instances
+top_dr08_two_instances_TOP := tb_top
+top_dr08_two_instances_FILES := dv/tb/tb.f
+top_dr08_two_instances_SEED := 1
+top_dr08_two_instances_ARGS := +test=dr08_two_instances
+
+TESTS += top_after_commit
+top_after_commit_TOP := tb_top
+top_after_commit_FILES := dv/tb/tb.f
+top_after_commit_SEED := 1
+top_after_commit_ARGS := +test=after_commit
+
+TESTS += top_straddle
+top_straddle_TOP := tb_top
+top_straddle_FILES := dv/tb/tb.f
+top_straddle_SEED := 1
+top_straddle_ARGS := +test=straddle
+
+TESTS += top_three_branches
+top_three_branches_TOP := tb_top
+top_three_branches_FILES := dv/tb/tb.f
+top_three_branches_SEED := 1
+top_three_branches_ARGS := +test=three_branches
+
+TESTS += top_coroutine
+top_coroutine_TOP := tb_top
+top_coroutine_FILES := dv/tb/tb.f
+top_coroutine_SEED := 1
+top_coroutine_ARGS := +test=coroutine
+
+TESTS += top_patch
+top_patch_TOP := tb_top
+top_patch_FILES := dv/tb/tb.f
+top_patch_SEED := 1
+top_patch_ARGS := +test=patch
+
+TESTS += top_random_1
+top_random_1_TOP := tb_top
+top_random_1_FILES := dv/tb/tb.f
+top_random_1_SEED := 1
+top_random_1_ARGS := +test=random
+
+TESTS += top_random_2
+top_random_2_TOP := tb_top
+top_random_2_FILES := dv/tb/tb.f
+top_random_2_SEED := 2
+top_random_2_ARGS := +test=random
+
+TESTS += top_random_3
+top_random_3_TOP := tb_top
+top_random_3_FILES := dv/tb/tb.f
+top_random_3_SEED := 3
+top_random_3_ARGS := +test=random
+
+# Trace-driven runs, which need make traces first
+
+TESTS += top_trace_switch_interp
+top_trace_switch_interp_TOP := tb_top
+top_trace_switch_interp_FILES := dv/tb/tb.f
+top_trace_switch_interp_SEED := 1
+top_trace_switch_interp_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex
+
+TESTS += top_trace_threaded_interp
+top_trace_threaded_interp_TOP := tb_top
+top_trace_threaded_interp_FILES := dv/tb/tb.f
+top_trace_threaded_interp_SEED := 1
+top_trace_threaded_interp_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +drop_target
+
+TESTS += top_trace_sort
+top_trace_sort_TOP := tb_top
+top_trace_sort_FILES := dv/tb/tb.f
+top_trace_sort_SEED := 1
+top_trace_sort_ARGS := +test=trace +trace=$(BUILD)/traces/sort.trace +image=$(BUILD)/traces/sort.hex
+
+TESTS += top_trace_hash_probe
+top_trace_hash_probe_TOP := tb_top
+top_trace_hash_probe_FILES := dv/tb/tb.f
+top_trace_hash_probe_SEED := 1
+top_trace_hash_probe_ARGS := +test=trace +trace=$(BUILD)/traces/hash_probe.trace +image=$(BUILD)/traces/hash_probe.hex
+
+TESTS += top_trace_binary_search
+top_trace_binary_search_TOP := tb_top
+top_trace_binary_search_FILES := dv/tb/tb.f
+top_trace_binary_search_SEED := 1
+top_trace_binary_search_ARGS := +test=trace +trace=$(BUILD)/traces/binary_search.trace +image=$(BUILD)/traces/binary_search.hex
