@@ -173,7 +173,9 @@ never depends combinationally on ``fetch_ready_i``.
 
 A block ends at the first of these: its first predicted-taken branch, the
 halfword before a third branch that the BTB knows in the region, or the end of
-its 32-byte region. It therefore holds at most two predicted branches.
+its 32-byte region. It therefore holds at most two predicted branches. A
+32-bit instruction that crosses a region boundary belongs to the block that
+holds its first halfword, and retires with that block's FTQ index.
 
 Merge-point hint
 ~~~~~~~~~~~~~~~~
@@ -328,7 +330,9 @@ Mispredict stream
 ~~~~~~~~~~~~~~~~~
 
 After a mispredicted conditional branch the back end streams the squashed
-wrong-path instructions, oldest first.
+wrong-path instructions, oldest first. The start beat can arrive in the cycle
+of the mispredicting resolve or later, and always before the first data beat
+of its stream.
 
 .. list-table::
    :header-rows: 1
@@ -633,7 +637,9 @@ A transaction-level model can follow the unit at two points. The first is the
 cycle in which each block's lookup is issued (the block leaves the first
 stage). At that point the model's history and return stack must equal the
 unit's, and the model computes the block's shape, metadata and hints from its
-own tables. The second is each table write as it reaches its RAM or flops.
+own tables. The history checkpoint that the lookup carries (the ``lookup``
+net of ``mbp_top``, field ``hist``) is the place where a testbench observes
+the speculative history. The second is each table write as it reaches its RAM or flops.
 The model applies its own update for the same committed block to its copy of
 the row and compares the written value bit for bit. Lookups that read a row
 in the cycle of a write see the value before the write, and the model must
