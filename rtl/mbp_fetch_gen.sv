@@ -548,7 +548,7 @@ module mbp_fetch_gen
   // ---------------------------------------------------------------------------
 
   // A miss counts as a different shape
-  assign ubtb_wr_valid = s3_act && cfg_i.ubtb_en && (!s3_pred_hit_q || (s3_shape != s3_pred_shape_q));
+  assign ubtb_wr_valid = s3_write && cfg_i.ubtb_en && (!s3_pred_hit_q || (s3_shape != s3_pred_shape_q));
 
   always_comb begin
     ftq_enq_o                  = '0;
