@@ -83,6 +83,8 @@ module mbp_ftq_repair
   logic                                                 redirect_go;
   ftq_ptr_t                                             live_span;
   logic              [             1:0]                 flush_union;
+  logic              [    NumCands-1:0]                 open_d;
+  logic              [    NumCands-1:0]                 open_q;
 
   // Candidate view
   logic              [    NumCands-1:0]                 cand_valid;
@@ -202,6 +204,30 @@ module mbp_ftq_repair
     end
   end
 
+  // Screen each request against its entry as it arrives. A request that names a dead entry or
+  // an offset past the end holds nothing in the next cycle, so it cannot delay the restart of
+  // an older repair.
+  for (genvar c = 0; c < NumCands; c++) begin : g_open
+    logic     valid;
+    ftq_idx_t idx;
+    offset_t  offset;
+    ftq_idx_t age;
+
+    if (c < CorrCand) begin : g_lane_in
+      assign valid  = resolve_i[c].valid && resolve_i[c].mispredict;
+      assign idx    = resolve_i[c].ftq_idx;
+      assign offset = resolve_i[c].offset;
+    end else begin : g_corr_in
+      assign valid  = predecode_i.valid;
+      assign idx    = predecode_i.ftq_idx;
+      assign offset = predecode_i.offset;
+    end
+
+    assign age = idx - commit_ptr_i[FtqIdxWidth-1:0];
+    assign open_d[c] = valid && (ftq_ptr_t'(age) < live_span)
+                       && (offset <= blocks_i[idx].end_offset);
+  end
+
   // Register the requests
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -209,11 +235,13 @@ module mbp_ftq_repair
       lane_latency_q <= '0;
       corr_q <= '0;
       redirect_q <= '0;
+      open_q <= '0;
     end else begin
       lane_q <= resolve_i;
       lane_latency_q <= latency_i;
       corr_q <= predecode_i;
       redirect_q <= redirect_d;
+      open_q <= open_d;
     end
   end
 
@@ -285,7 +313,8 @@ module mbp_ftq_repair
       end
     end
 
-    assign cand_ok[c] = cand_valid[c] && cand_live[c] && cand_inside[c] && kind_ok && !redirect_go;
+    assign cand_ok[c] = cand_valid[c] && open_q[c] && cand_live[c] && cand_inside[c] && kind_ok
+                        && !redirect_go;
 
     // Find the end of a false-hit block from the restart PC
     assign restart_offset = offset_of(cand_target[c]);
@@ -521,6 +550,13 @@ module mbp_ftq_repair
       restart_priv_d = redirect_q.priv;
       restart_exit_d = '{taken: held_taken, br_pc: link_pc, target: repair_target};
       restart_act_d  = '{op: held_taken ? ras_op_of(held_type) : RasNone, push_addr: link_target};
+
+      // Clear the exit of a redirect before any retirement, because no block holds it and the
+      // entry it would be read from may never have been written since reset
+      if (!last_valid_i) begin
+        restart_exit_d = '0;
+        restart_act_d  = '0;
+      end
     end else begin
       restart_pc_d   = (win_taken || win_false_hit) ? win_target : link_target;
       restart_asid_d = repair_asid;
@@ -583,7 +619,7 @@ module mbp_ftq_repair
   assign redirect_o = restart_valid_q && restart_redirect_q;
 
   // Hold off fetch, enqueue and the commit reader while a request is open
-  assign busy_o = (|cand_valid) || redirect_q.valid || restart_valid_q;
+  assign busy_o = (|open_q) || redirect_q.valid || restart_valid_q;
 
   // Checks
   `MBP_ASSERT(OneWinner_A, $onehot0(cand_win), clk_i, rst_ni)
@@ -594,5 +630,6 @@ module mbp_ftq_repair
       restart_o.valid ? {restart_o.pc, restart_o.asid, restart_o.priv, restart_o.hist_exit.taken, restart_o.ras_act.op} : '0,
       clk_i, rst_ni)
   `MBP_ASSERT_NEVER(HeldEntryLive_A, cut && commit_ptr_i == fetch_ptr_i, clk_i, rst_ni)
+  `MBP_ASSERT(WinnerWasOpen_A, any_win |-> busy_o, clk_i, rst_ni)
 
 endmodule

@@ -445,6 +445,12 @@ module tb_ftq;
     return -1;
   endfunction
 
+  // A request holds the queue for a cycle only if its entry is live and its offset inside
+  function automatic logic request_open(input logic valid, input ftq_idx_t idx,
+                                        input offset_t offset);
+    return valid && is_live(idx) && offset <= entry[idx].block.end_offset;
+  endfunction
+
   function automatic logic request_applies(input request_t req);
     ftq_block_t block;
     int k;
@@ -1094,9 +1100,13 @@ module tb_ftq;
         if (retire[lane].valid) last_retire_done = retire[lane].last;
       end
 
-      requested = be_redirect.valid || predecode.valid;
+      requested = be_redirect.valid
+                  || request_open(predecode.valid, predecode.ftq_idx, predecode.offset);
       for (int lane = 0; lane < ResolveWidth; lane++) begin
-        if (resolve[lane].valid && resolve[lane].mispredict) requested = 1'b1;
+        if (request_open(resolve[lane].valid && resolve[lane].mispredict, resolve[lane].ftq_idx,
+                         resolve[lane].offset)) begin
+          requested = 1'b1;
+        end
       end
 
       // A redirect waits for the initialization walk, latest first
