@@ -80,7 +80,8 @@ own lookup in the same cycle and builds the remainder from the repeated read
 in the next cycle, while s1 holds its block and issues one cycle later, so the
 FTQ still receives one block per cycle. The repeated lookup carries the
 history that s1 sees, which equals the block's own because a not-taken shape
-changes nothing. When s1 used a taken shape, when training takes the bank or
+changes nothing. The repeated lookup itself updates neither the history nor
+the return stack. When s1 used a taken shape, when training takes the bank or
 when prediction is held, the split is an ordinary s2 override to the third
 branch instead, and the remainder costs one bubble. Not-taken branches do not
 change the history, so the remainder's rows are the same as the first
@@ -133,7 +134,9 @@ next PC comes from s2.
 final shape with the same exit rule. If it differs from the s2 shape, s3
 overrides s2 and s1 in the same way. s3 writes the block, its metadata and
 its checkpoint into the FTQ, and writes the micro-BTB when the final shape
-differs from the one s1 used. While the FTQ is full, s1 issues no lookup. A
+differs from the one s1 used. A block that s3 writes into the FTQ after a repair request and
+before its restart also writes the micro-BTB, even though the repair then
+squashes its entry. While the FTQ is full, s1 issues no lookup. A
 block that reaches s3 while the FTQ is full is squashed and predicted again
 from its own start PC and checkpoint, because the TAGE result at s3 is valid
 for one cycle only.
@@ -440,7 +443,9 @@ A BTB operation looks for an entry with the same tag, ASID, privilege and
 offset in the row as read. If it finds one whose type, RVC bit and target
 already match, nothing is written. Otherwise the entry is updated in place,
 or a new entry is placed in the lowest invalid way, or else in the way with
-the lowest usefulness (lowest way on ties) with usefulness 0.
+the lowest usefulness (lowest way on ties) with usefulness 0. Valid bits and
+usefulness are sampled with the set read, so a usefulness change made after
+the read never affects the victim.
 
 Each RAM has a four-entry queue. Operations on the same row merge into one
 read-modify-write. An operation that has read its row and waits to write
