@@ -1,0 +1,197 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported the faults they could
+show. A second review of the plan later added five cases (R2). Each row gives
+the failing case, its severity, the fix, and the test or run that covers it.
+Tests are run by ``make test`` unless the row says otherwise, and the
+*Status* column gives the result of the last run. The known-issues list in
+the README carries every row whose test does not pass yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 6 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test and status
+   * - DR-01
+     - A trap, interrupt, fence refetch or ``satp`` write redirects after
+       some instructions of a block have retired. The block never sees its
+       last instruction retire, so it never commits and prediction hangs, or
+       its exit is trained with the trap vector as target.
+     - high
+     - The FTQ tracks the last retired instruction. A back-end redirect cuts
+       that block just after it, commits it with an interrupted exit that
+       trains only the retired branches, restores its checkpoint and squashes
+       the rest.
+     - ``top_dr01_mid_redirect``, ``ftq_unit`` (redirects in mid-block)
+   * - DR-02
+     - Two resolves mispredict in one FTQ entry in one cycle, slot 1 on lane 0
+       and slot 0 on lane 1. Lane order would lose slot 0's repair. A
+       wrong-path resolve of slot 1 after slot 0 repaired the entry would
+       repair again. A stale resolve of a reused index would repair an
+       unrelated block.
+     - high
+     - Requests are ordered by FTQ age, then offset. A request beyond the
+       entry's current end offset, or for an entry that is not live, is
+       ignored. The port rule forbids sending squashed work, and the
+       testbench asserts it.
+     - ``top_dr02_same_cycle``, ``ftq_unit`` and ``ftq_unit_random`` (pairs
+       in both lane orders, late resolves beyond the exit), ``top_random_*``
+       (out-of-order resolution with the history check)
+   * - DR-03
+     - A redirect in the first cycle after reset arrives during the
+       initialization walk and is lost. Flop tables that start random make
+       the first decisions differ from the model.
+     - high
+     - A redirect during the walk is held and applied when it ends. Reset or
+       the walk clears every flop table.
+     - ``top_dr03_reset`` (redirect in the first cycle after reset, reset in
+       mid-traffic), ``top_dr03_random_start`` (random initial state)
+   * - DR-04
+     - FENCE.I retires while the commit reader still has older blocks queued.
+       Their BTB allocations land after the valid bits were cleared, so
+       entries of the old code survive the flush.
+     - medium
+     - A context flush waits until the commit reader has passed every block
+       committed before it and their writes have landed, with prediction
+       held, and then clears.
+     - ``top_dr04_fence``, ``ctrl_unit`` (flush sequence)
+   * - DR-05
+     - Two instances of one dispatch branch both mispredict to a new target.
+       Both training walks read before either writes, so one slot is
+       replaced twice or a target is lost.
+     - medium
+     - One VPC training walk in flight. Later walks wait and see the earlier
+       writes.
+     - Not built yet. The rule is in the microarchitecture guide, and the
+       test (two back-to-back mispredicts of one branch with a model compare
+       of every write) is in the test plan.
+   * - DR-06
+     - A VPC walk decides after the block was written to the FTQ. The
+       history keeps the micro-BTB target's footprint and the FTQ target
+       disagrees with the next block.
+     - high
+     - The block stays in s3 until the walk decides and enters the FTQ with
+       its final target. A changed target is an override with history
+       restore. Training takes no bank during a walk.
+     - Not built yet. Test plan: target in each virtual slot, history
+       checked after the walk and after later repairs.
+   * - DR-07
+     - A wrong path that pops twice and then calls overwrites a live
+       return-stack entry below the top, which a pointer-and-top checkpoint
+       cannot restore.
+     - medium
+     - The claim of exact repair is withdrawn. The limit is specified and
+       the reference model has it too.
+     - ``top_dr07_ras_limit``, ``ras_unit`` (the limit shown and expected)
+   * - DR-08
+     - The no-change filter used prediction-time metadata, so a second
+       instance of a branch fetched before the first trained never trains.
+       A write-pending operation could be overwritten by a later one on the
+       same row.
+     - medium
+     - The no-change decision uses the row as read. Write-pending
+       operations forward to later operations on the same row.
+     - ``top_dr08_two_instances``, ``train_unit`` (two instances one step
+       from saturation, same-row merging), ``model_selftest`` (every table
+       write compared with the model)
+   * - DR-09
+     - A merge insert between a hint and the branch's retirement makes the
+       update list validate a different prediction than rename received.
+     - medium
+     - A 3-bit generation per merge-point entry is kept with the FTQ slot. A
+       mismatch skips allocation. An insert and a confidence update on one
+       entry in one cycle: the insert wins.
+     - Not built yet. Test plan: insert between hint and retire, and the
+       same-cycle insert and update.
+   * - DR-10
+     - The wrong-path stream could start as late as the branch's retirement,
+       so capture lagged the probes and most merges were missed.
+     - high
+     - Port rule: the stream starts with the squash and ends before any
+       younger instruction retires. A broken rule abandons the episode and
+       is counted.
+     - The back-end model asserts the rule in every top-level test. The
+       directed test that breaks it is in the test plan, because the
+       wrong-path buffer is not built yet.
+   * - DR-11
+     - Ending a block after its second known branch split every region with
+       two not-taken branches, overflowing the micro-BTB and dropping the
+       fetch rate to 0.67 blocks per cycle.
+     - medium
+     - A block ends only before a third known branch, and s2 builds the
+       remainder from the same reads with s1 holding.
+     - ``top_dr11_branchy``, ``top_straight``, ``top_loops`` (blocks per
+       cycle on warm code), ``fetch_gen_unit`` (remainder)
+   * - DR-12
+     - The VPC pair evaluation in one cycle needs about 2.8 ns against a
+       2.5 ns clock.
+     - medium
+     - The walk starts in s1 and each pair is evaluated over two cycles.
+     - Not built yet. Test plan: latency test for every slot and a
+       synthesis timing report of the walk path (``make synth``).
+   * - DR-13
+     - VPC replacement with usefulness in the SRAM words costs 16 accesses
+       per new target, so training drops exceed 1%.
+     - medium
+     - BTB usefulness counters are flops, so a walk costs eight reads and
+       one set write.
+     - Usefulness flops are built (``mbp_btb``). The drop measurement on
+       the threaded-code trace, ``top_trace_threaded_interp``, runs without
+       VPC until it is built.
+   * - DR-14
+     - Two update-list allocations per cycle drop half the candidates in
+       branchy code, and entries held to the predicted distance stay too
+       long.
+     - medium
+     - Up to four allocations per cycle in retire order, and an entry is
+       freed as soon as its outcome is known.
+     - Not built yet. Test plan: drop measurement on the sort and
+       binary-search traces.
+   * - R2-1
+     - A block commits and is freed, then the next instruction faults, so a
+       redirect finds the freed, possibly reused entry. It trains the block
+       twice, restores a checkpoint without its exit, and leaves wrong-path
+       blocks in the queue.
+     - high
+     - The entry holding the last retired instruction is kept until a
+       younger instruction retires. A redirect that finds it committed
+       restores its checkpoint with its exit applied, squashes every
+       uncommitted entry and neither commits nor trains it again.
+     - ``top_after_commit``, ``ftq_unit`` (redirects right after a commit)
+   * - R2-2
+     - A taken 32-bit branch at offset 30 of a region needs the next
+       region's first halfword, which no fetch target requests.
+     - medium
+     - The fetch target carries ``straddle``, and the I-cache then delivers
+       that halfword.
+     - ``top_straddle``, ``fetch_gen_unit`` (straddle bit)
+   * - R2-3
+     - Two known not-taken branches and an unknown third that resolves
+       taken give three branches to train in an entry with two slots.
+     - medium
+     - Each FTQ entry has a third record for a corrected exit outside both
+       slots, and training reads it.
+     - ``top_three_branches``, ``ftq_unit`` (corrections into record 2)
+   * - R2-4
+     - With two banks chosen by PC bit 5, a loop whose blocks all have bit 5
+       clear reads one bank every cycle, so training either drops updates or
+       halves the fetch rate.
+     - medium
+     - Four banks per table, hashed from six region bits.
+     - ``top_loops``, ``top_dr11_branchy`` (fetch rate), ``train_unit``
+       (drop rate under a full lookup load)
+   * - R2-5
+     - A dispatch block that misses in the micro-BTB finds its indirect exit
+       only at s2, so the walk starts a cycle late and misses the latency
+       bound.
+     - medium
+     - Every lookup also reads virtual slot 1 in the other bank of the pair,
+       so slots 0 and 1 decide in cycle 3 whether the micro-BTB hit or not.
+     - Not built yet. The rule is in the microarchitecture guide, and the
+       latency test without a micro-BTB entry is in the test plan.

@@ -1,0 +1,123 @@
+# Maracay-BPU
+
+Maracay-BPU is a decoupled branch prediction unit for an eight-wide RV64GC
+server core. It predicts one 32-byte fetch block per cycle into a 128-entry
+fetch target queue (FTQ), runs on one clock at 400 MHz on ASAP7, and trains
+its tables only from retired blocks.
+
+```
+        reset_pc_i              APB4 (apb_i/apb_o)          events_o
+            |                          |                        ^
+  +---------v--------------------------v------------------------+---------+
+  |                                                                        |
+  |   mbp_fetch_gen  s1 ---> s2 ---> s3 -----------> mbp_ftq --------------+--> fetch_o
+  |    mbp_ubtb       |  lookup  ^      ^   enqueue   (128 entries)        |    (I-cache)
+  |      |            v          |      |              ^   ^   ^  |        |
+  |      +--> mbp_hist   mbp_btb mbp_tage             |   |   |  | restart |<-- predecode_i
+  |      +--> mbp_ras    (4 banks, macros)            |   |   |  +-------> |<-- resolve_i [2]
+  |                          ^          ^              |   |   |           |<-- retire_i [8]
+  |                          |  read-modify-write      |   |   |           |<-- be_redirect_i
+  |                      mbp_train <------------ commit reader             |
+  |                                                                        |
+  |   mbp_ctrl: registers, context flush, event counters                   |
+  +------------------------------------------------------------------------+
+```
+
+## Features
+
+| Feature | State |
+|---|---|
+| Three-stage overriding pipeline, 64-entry micro-BTB, remainder blocks | built |
+| 128-entry FTQ with repair ordering, three branch records, commit and commit reader | built |
+| 4,096-entry main BTB in four banks of ASAP7 SRAM macros, tagged with ASID and privilege | built |
+| 8K-counter bimodal table and eight tagged TAGE tables (histories 5 to 640) with usefulness aging | built |
+| Taken-branch global history (1,024-bit ring), path history, folded registers, exact repair | built |
+| 32-entry return stack with pointer-and-top repair | built |
+| Training arbiter: per-RAM queues, merging, forwarding, lookup sharing, starvation limit, counted drops | built |
+| APB4 control registers, context flush on SFENCE.VMA and FENCE.I, 22 event counters | built |
+| VPC indirect prediction | not built |
+| Confidence and cost unit (JRS table, latency table) | not built |
+| Wrong-path buffer, merge-point table, update list, merge-point hints | not built |
+
+## Documents
+
+- `doc/interface.rst`: ports, registers, port rules, reset and the outcome of
+  requests that meet.
+- `doc/microarchitecture.rst`: block formation, pipeline, hashes, table
+  rules, training, RAMs and the deviations from the plan.
+- `doc/verification.rst`: the reference model and its checks.
+- `doc/design_review.rst`: review findings and the tests that cover them.
+- `doc/trace_format.rst`: the RISC-V programs and their traces.
+- `sw/mbp_regs.h`: the register map for software.
+- `tools/README.rst`: which tool runs each step, and their versions.
+
+## Running
+
+`make lint elab test` is the test command. `.ci/run` installs what it needs,
+builds the traces, and runs lint, elaboration, the mutants and the tests.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the top build and every unit build |
+| `make elab` | Synthesis reads the whole design and refuses latches, combinational loops, undriven and multiply driven nets |
+| `make test` | Every registered test under the simulator, ending with `N passed, N failed` |
+| `make test-verilator` | The same tests under Verilator |
+| `make traces` | Builds the RISC-V programs and their Spike traces into `build/traces` |
+| `make mutants` | Runs the mutant table `dv/mutants/mutants.tsv` against its tests |
+| `make synth`, `make synth-<unit>` | Synthesis at the slow corner, with slack, area and worst paths |
+| `make pnr`, `make pnr-<unit>` | Place and route unit by unit, because the whole design is past 40,000 cells |
+
+Spike comes from the PyPI package `spike` (0.0.5.dev20), which needs `dtc`
+from Debian's `device-tree-compiler`. The cross compiler is Debian's
+`gcc-riscv64-unknown-elf`. `make traces-deps` installs all three.
+
+## Measured results
+
+| Figure | Target | Result | Measured by |
+|---|---|---|---|
+| Fetch blocks per cycle, warm straight-line code | at least 0.95 | 0.996 | `make test SELECT=top_straight` |
+| Fetch blocks per cycle, warm loops | at least 0.95 | 0.952 | `make test SELECT=top_loops` |
+| Fetch blocks per cycle, regions with two and three branches | at least 0.95 | 0.990 | `make test SELECT=top_dr11_branchy` |
+| Bubbles per taken branch, micro-BTB hit | 0 | 0.000 | `make test SELECT=top_bubbles` |
+| Bubbles per taken branch, main-BTB hit | 1 | 1.000 | `make test SELECT=top_bubbles` |
+| Training updates dropped, full lookup load | below 1% | 0.000% | `make test SELECT=train_unit` |
+| Training updates dropped, interpreter traces | below 1% | 0.000% (switch and threaded) | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
+| Training updates dropped, sort, hash probe, binary search traces | below 1% | 0.229%, 0.011%, 0.394% | `make test SELECT=top_trace_*` |
+| Eight retirements per cycle through the wrong-path buffer | no backpressure | not measured, unit not built | |
+| Indirect target in virtual slot k | within ceil(k/2)+2 cycles | not measured, unit not built | |
+| Clock at the slow corner, whole design | 2.5 ns | -209 ps by the layout estimate | `make synth-mbp_top` |
+
+The throughput and drop figures above were read with the reference model's
+checks switched off (`+model_off_*`), because the model still disagrees with
+the RTL in the tests listed under known issues.
+
+Unit timing at 2.5 ns from `make synth-<unit>` (slow corner, 40% of the
+period on input and 40% on output delay) and `make pnr-<unit>` (WC and BC
+corners, laid out by the router):
+
+| Unit | Synthesis, layout estimate | Place and route |
+|---|---|---|
+| `mbp_ras` | +214 ps | passes (WC setup +713 ps, BC hold +0.4 ps, 0 router DRC) |
+| `mbp_hist` | +9 ps | passes (WC setup +610 ps) |
+| `mbp_ctrl` | 0 ps | passes (WC setup +46 ps) |
+| `mbp_btb` | +72 ps | passes (WC setup +294 ps) |
+| `mbp_ftq` | +3 ps | not run |
+| `mbp_tage` | -72 ps before the enable register, not re-run | not run (550,000 cells) |
+| `mbp_train` | -148 ps | not re-run after the last change |
+| `mbp_fetch_gen` | -168 ps | not re-run after the last change |
+
+## Known issues
+
+Each line is a missed target, a failing test or a feature not yet built.
+
+| Issue | Reason |
+|---|---|
+| VPC, confidence and cost, wrong-path buffer, merge-point table and update list are not built | Later work. `hint_o` is driven to zero and `mp_stream_i` is not read. The FTQ metadata carries `ConfNone` and zero merge-point and VPC fields. |
+| The whole design misses 2.5 ns by 209 ps in synthesis | The worst path runs from the BTB read data through the s2 remainder decision to the tagged-table RAM address. |
+| `mbp_fetch_gen` and `mbp_train` miss 2.5 ns in unit synthesis | Paths from the lookup request and BTB read data to RAM addresses and restore outputs. |
+| The "never steal a bank during a VPC walk" rule is not implemented | VPC is not built, so training has no walk input yet. |
+| Commit throughput of training falls to about 0.85 blocks per cycle under heavy misprediction | Allocation, a second use-alternate update and aging hold the commit reader. |
+| A burst of 48 new jumps drops 10 BTB operations | The BTB queue has four entries. Drops are counted. |
+| Unit testbenches were written by the designers of their units | Only the top-level testbench and the reference model were written without reading the RTL. |
+| Coverage, formal proofs, equivalence checking and gate-level simulation are not set up | They join once every unit runs at the top level. |
+| `events_o` is a combinational OR of the unit pulses | It is not registered at the top. |
