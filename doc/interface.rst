@@ -261,7 +261,8 @@ The kinds have these effects on the block.
        ``target``.
    * - Wrong direct target
      - Applies only when the branch at ``offset`` is the block's taken exit.
-       Its target is replaced by ``target``. Otherwise the correction is
+       Its target, type and RVC bit are replaced by the decoded ones, so
+       training rewrites the whole BTB entry. Otherwise the correction is
        ignored.
 
 Resolve

@@ -157,7 +157,10 @@ one s1 used (a miss counts as differing) is written at s3: a hitting entry is
 overwritten in place, otherwise the lowest invalid entry is taken, otherwise
 the entry named by a 6-bit round-robin pointer, which then advances. A
 remainder block built by s2 was never looked up in the micro-BTB, so it
-counts as a miss and is always written. A
+counts as a miss and is always written. The micro-BTB is written in the
+cycle the block is written into the FTQ, and only then, so a block squashed
+at s3 because the FTQ is full writes nothing. A write at s3 is not seen by an
+s1 lookup in the same cycle. A
 context flush clears every valid bit. With ``CTRL.UBTB_EN`` clear, s1
 predicts a sequential block and nothing is written.
 
@@ -406,7 +409,8 @@ of the entry is:
      - redirect PC
 
 The exit branch's record is the slot with offset *o* when one exists, and
-record 2 otherwise. Records beyond *o* are invalidated. The history is
+record 2 otherwise. A wrong-direct-target correction keeps the record's BTB
+hit flag and way, and replaces its type and RVC bit with the decoded ones. Records beyond *o* are invalidated. The history is
 restored from the block's checkpoint with the new exit applied (a
 fall-through or interrupted exit applies nothing), and the return stack from
 its checkpoint with the new exit's action.

@@ -30,26 +30,50 @@ The model follows the unit at the two points given in the interface guide
 
 At each lookup issue (``lookup.valid`` with no bank steal) the model reads
 its own BTB set, bimodal row, the eight tagged rows at the sets given by the
-lookup's history, their usefulness and the use-alternate counter. The
-snapshot is taken before the writes of the same cycle. When the block is
-written into the FTQ (``ftq_enq``), the model forms its final shape from that
-snapshot and compares it with the written block. A remainder block is formed
-from the snapshot of the block before it.
+lookup's history, their usefulness, the use-alternate counter and its
+micro-BTB. The snapshot is taken before the writes of the same cycle. When
+the block is written into the FTQ (``ftq_enq``), the model forms its final
+shape from the newest snapshot with the block's start PC and history that is
+at least two cycles old, and compares it with the written block. A remainder
+block is formed from the snapshot of the block before it.
+
+Snapshots are kept across repairs, because a block that reaches the FTQ in
+the cycle of a repair request is still written and still writes the
+micro-BTB. The model writes its micro-BTB only with an FTQ write, so a block
+squashed at s3 by a full FTQ writes nothing. A remainder block is always
+written.
+
+The return stack has one entry array and two pointers. The front pointer
+follows the first stage: every issued lookup applies the action of the
+model's own micro-BTB shape, and every ``ras_restore`` of the unit (override,
+restart) reloads the pointer and top entry it carries. Blocks that are later
+squashed in the pipeline therefore overwrite entries as they do in the unit,
+which is the checkpoint limit of the microarchitecture guide. The tail
+pointer follows the FTQ writes and the model's own repairs. The checkpoint of
+each FTQ write is the tail pointer with the top entry as the block's lookup
+saw it, and the model reports a lookup whose front pointer differs from the
+tail pointer. The restore values are taken from the unit, and they are
+checked later through the checkpoints of the blocks that follow.
 
 At each table write the model finds the committed block that caused it and
 applies its own update to its copy of the row. Operations on one row are
 kept in commit order. A write must equal the model's row after some prefix
 of the pending operations, because the arbiter can merge several operations
 into one read-modify-write and can skip an operation that changes nothing.
-At the end of the test every operation still pending must leave its row
-unchanged, or be covered by a ``train_drop`` event.
+Operations that the arbiter merged into a write that changed nothing stay on
+the model's list. At a context flush, and at the end of the test, the
+operations still listed for a row must together leave it unchanged. At the
+end of the test a row that they would change must be covered by a
+``train_drop`` event.
 
 Checks
 ~~~~~~
 
 Each group can be switched off with ``+model_off_<name>`` and on with
 ``+model_on_<name>``. The checker prints the enabled and disabled groups at
-the start of every run. More than 50 errors stop the simulation.
+the start of every run. It counts every mismatch and prints the first 50
+with ``$display``, and it never stops the simulation, so the run always
+reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
 
 .. list-table::
    :header-rows: 1
@@ -71,7 +95,7 @@ the start of every run. More than 50 errors stop the simulation.
        may still carry the old shape.
    * - ``ubtb``
      - The history and return-stack update at lookup issue against the
-       model's micro-BTB prediction.
+       model's micro-BTB prediction, with the link address of a push.
    * - ``restart``
      - Every restart (PC, context, checkpoint, exit, return-stack action)
        against the model's repair of the winning request, within three
