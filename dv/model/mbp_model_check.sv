@@ -4,7 +4,7 @@ module mbp_model_check
   import mbp_pkg::*;
   import mbp_model_pkg::*;
 #(
-    parameter int unsigned MaxErrors = 50
+    parameter int unsigned PrintedErrors = 50
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,6 +32,7 @@ module mbp_model_check
     input hist_upd_t     hist_upd,
     input hist_restore_t hist_restore,
     input ras_upd_t      ras_upd,
+    input ras_restore_t  ras_restore,
     input ftq_enq_t      ftq_enq,
     input logic          ftq_enq_ready,
     input restart_t      restart,
@@ -58,6 +59,7 @@ module mbp_model_check
     string on_list;
     string off_list;
     model    = new();
+    model.print_limit = PrintedErrors;
     walking  = 1'b1;
     finished = 1'b0;
     model.verbose = $test$plusargs("model_verbose");
@@ -100,6 +102,7 @@ module mbp_model_check
         model.on_requests(resolve_i, predecode_i, be_redirect_i, 1'b0);
 
         // Lookup issue, FTQ write and restart
+        if (ras_restore.valid) model.on_ras_restore(ras_restore);
         if (lookup.valid && !(steal.valid && steal.bank == lookup.bank))
           snap = model.on_lookup(lookup, hist_upd, ras_upd, hist_restore.valid || restart.valid);
         if (ftq_enq.valid && ftq_enq_ready) model.on_enq(ftq_enq);
@@ -144,10 +147,6 @@ module mbp_model_check
         end
       end
 
-      if (model.error_total >= MaxErrors) begin
-        model.summary();
-        $fatal(1, "model: stopped after %0d errors", model.error_total);
-      end
     end
   end
 

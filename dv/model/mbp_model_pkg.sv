@@ -298,9 +298,13 @@ package mbp_model_pkg;
   // Return stack
   // ---------------------------------------------------------------------------
 
+  // One entry array with two pointers. The front pointer follows the first
+  // stage, which writes the entries, and the tail pointer follows the FTQ.
+  // Blocks squashed in the pipeline still write entries, as the unit does.
   class model_ras;
     pc_t                    entry[RasDepth];
     logic [RasPtrWidth-1:0] tos;
+    logic [RasPtrWidth-1:0] front;
 
     function new();
       clear();
@@ -308,7 +312,8 @@ package mbp_model_pkg;
 
     function void clear();
       foreach (entry[i]) entry[i] = '0;
-      tos = '0;
+      tos   = '0;
+      front = '0;
     endfunction
 
     function ras_ckpt_t ckpt();
@@ -318,21 +323,38 @@ package mbp_model_pkg;
       return c;
     endfunction
 
-    function void restore(ras_ckpt_t c);
-      tos        = c.tos;
-      entry[tos] = c.top;
+    function ras_ckpt_t front_ckpt();
+      ras_ckpt_t c;
+      c.tos = front;
+      c.top = entry[front];
+      return c;
     endfunction
 
-    function void apply(ras_action_t act);
+    // Tail pointer only
+    function void move(ras_op_e op);
+      case (op)
+        RasPush: tos = tos + 1'b1;
+        RasPop:  tos = tos - 1'b1;
+        default: ;
+      endcase
+    endfunction
+
+    function void front_apply(ras_action_t act);
       case (act.op)
         RasPush: begin
-          tos        = tos + 1'b1;
-          entry[tos] = act.push_addr;
+          front        = front + 1'b1;
+          entry[front] = act.push_addr;
         end
-        RasPop:     tos = tos - 1'b1;
-        RasPopPush: entry[tos] = act.push_addr;
+        RasPop:     front = front - 1'b1;
+        RasPopPush: entry[front] = act.push_addr;
         default:    ;
       endcase
+    endfunction
+
+    function void front_restore(ras_ckpt_t c, ras_action_t act);
+      front        = c.tos;
+      entry[front] = c.top;
+      front_apply(act);
     endfunction
   endclass
 
@@ -350,6 +372,7 @@ package mbp_model_pkg;
     logic [UseAltWidth-1:0] use_alt;
     logic             ubtb_hit;
     blk_shape_t       s1_shape;
+    ras_ckpt_t        ras;
   endclass
 
   typedef struct packed {
@@ -444,6 +467,7 @@ package mbp_model_pkg;
     bit              enabled      [NumChecks];
     int unsigned     errors       [NumChecks];
     int unsigned     error_total;
+    int unsigned     print_limit;
     bit              vpc_built;
     bit              verbose;
     longint unsigned cycle;
@@ -472,6 +496,9 @@ package mbp_model_pkg;
     bit        remainder_due;
     model_snap remainder_snap;
     offset_t   remainder_start;
+    model_snap squashed_remainder_snap;
+    offset_t   squashed_remainder_start;
+    longint unsigned squashed_remainder_cycle;
 
     // Committed path
     model_hist commit_hist;
@@ -512,6 +539,7 @@ package mbp_model_pkg;
       foreach (enabled[i]) enabled[i] = check_default(check_e'(i));
       foreach (errors[i]) errors[i] = 0;
       error_total = 0;
+      print_limit = 50;
       vpc_built   = 1'b0;
       verbose     = 1'b0;
       cycle       = 0;
@@ -522,11 +550,16 @@ package mbp_model_pkg;
       reset();
     endfunction
 
+    // Count every mismatch and print the first ones. Verilator stops at the
+    // first $error, so the run would end without its verdict.
     function void report(check_e group, string text);
       errors[group]++;
       if (!enabled[group]) return;
       error_total++;
-      $error("model %s: %s (cycle %0d)", check_name(group), text, cycle);
+      if (error_total <= print_limit)
+        $display("ERROR: model %s: %s (cycle %0d)", check_name(group), text, cycle);
+      if (error_total == print_limit)
+        $display("model: %0d errors printed, later ones are only counted", print_limit);
     endfunction
 
     function void note(string text);
@@ -554,6 +587,8 @@ package mbp_model_pkg;
       spec_ras.clear();
       commit_hist.clear();
       remainder_due = 1'b0;
+      squashed_remainder_snap  = null;
+      squashed_remainder_cycle = '1;
       enq_ptr       = 0;
       fetch_ptr     = 0;
       commit_ptr    = 0;
@@ -572,13 +607,21 @@ package mbp_model_pkg;
     endfunction
 
     // Clear BTB and micro-BTB valid bits and the return stack
+    // Operations still listed for a row after the flush has drained training
+    // were merged into writes that changed nothing, so they must cancel out.
     function void context_flush();
       longint unsigned open;
       open = 0;
       foreach (pending[key]) begin
-        if ((key >> 32) == RamBtb && pending[key].ops.size() != 0) open++;
+        if ((key >> 32) != RamBtb || pending[key].ops.size() == 0) continue;
+        if (!pending_cancel(key)) begin
+          open++;
+          report(ChkBtb, $sformatf("context flush before %s trained (%0d operations)",
+                                   pending[key].ops[0].describe(), pending[key].ops.size()));
+        end
+        pending[key].ops.delete();
       end
-      if (open != 0) report(ChkBtb, $sformatf("context flush with %0d BTB rows still to train", open));
+      note($sformatf("context flush, %0d BTB rows with training left", open));
       foreach (btb[b, s]) btb[b][s].valid = '0;
       foreach (ubtb_valid[i]) ubtb_valid[i] = 1'b0;
       spec_ras.clear();
@@ -803,10 +846,11 @@ package mbp_model_pkg;
     endfunction
 
     // Update the micro-BTB copy when the final shape differs from s1's
-    function void ubtb_write(model_snap snap, blk_shape_t final_shape, pc_t start_pc);
+    function void ubtb_write(model_snap snap, blk_shape_t final_shape, pc_t start_pc,
+                             bit remainder);
       int slot;
       if (!cfg.ubtb_en) return;
-      if (snap.ubtb_hit && shapes_equal(snap.s1_shape, final_shape)) return;
+      if (!remainder && snap.ubtb_hit && shapes_equal(snap.s1_shape, final_shape)) return;
       slot = -1;
       for (int i = 0; i < UbtbEntries; i++) begin
         if (ubtb_valid[i] && ubtb_pc[i] == start_pc) slot = i;
@@ -821,6 +865,8 @@ package mbp_model_pkg;
       ubtb_valid[slot] = 1'b1;
       ubtb_pc[slot]    = start_pc;
       ubtb_shape[slot] = final_shape;
+      note($sformatf("micro-BTB entry %0d: %h exit %s at %0d to %h", slot, start_pc,
+                     final_shape.exit_kind.name(), final_shape.exit_offset, final_shape.target));
     endfunction
 
     // s1 prediction check against the history and return-stack updates
@@ -839,7 +885,9 @@ package mbp_model_pkg;
                                     shape.target, hist_upd.valid, hist_upd.exit.taken,
                                     hist_upd.exit.br_pc, hist_upd.exit.target));
         if (model_ras_op(shape.exit_type) != RasNone &&
-            (!ras_upd.valid || ras_upd.act.op != model_ras_op(shape.exit_type)))
+            (!ras_upd.valid || ras_upd.act.op != model_ras_op(shape.exit_type) ||
+             (ras_upd.act.op inside {RasPush, RasPopPush} &&
+              ras_upd.act.push_addr != s1_action(snap).push_addr)))
           report(ChkUbtb, $sformatf("s1 of %h: expected return-stack %s, seen valid %0b op %s",
                                     make_pc(snap.req.region, snap.req.start_offset),
                                     model_ras_op(shape.exit_type).name(), ras_upd.valid,
@@ -856,8 +904,34 @@ package mbp_model_pkg;
                                   bit restoring);
       model_snap snap;
       snap = take_snapshot(req);
-      if (!restoring) check_s1(snap, hist_upd, ras_upd);
+      note($sformatf("lookup %h ptr %0d%s, micro-BTB %s, history update %0b %0b %h->%h",
+                     make_pc(req.region, req.start_offset), req.hist.ptr,
+                     restoring ? " while restoring" : "", snap.ubtb_hit ? "hit" : "miss",
+                     hist_upd.valid, hist_upd.exit.taken, hist_upd.exit.br_pc,
+                     hist_upd.exit.target));
+      snap.ras = spec_ras.front_ckpt();
+      if (!restoring) begin
+        check_s1(snap, hist_upd, ras_upd);
+        spec_ras.front_apply(s1_action(snap));
+      end
       return snap;
+    endfunction
+
+    // Return-stack action of the shape s1 used
+    function ras_action_t s1_action(model_snap snap);
+      ras_action_t act;
+      blk_shape_t  shape;
+      act   = '0;
+      shape = snap.s1_shape;
+      if (shape.exit_kind != ExitTaken || !shape.exit_branch) return act;
+      act.op        = model_ras_op(shape.exit_type);
+      act.push_addr = model_link(make_pc(snap.req.region, shape.exit_offset), shape.exit_rvc);
+      return act;
+    endfunction
+
+    // Overrides and restarts reload the return stack from a checkpoint
+    function void on_ras_restore(ras_restore_t restore);
+      spec_ras.front_restore(restore.ckpt, restore.act);
     endfunction
 
     function void keep_lookup(model_snap snap);
@@ -869,6 +943,7 @@ package mbp_model_pkg;
       for (int i = lookups.size() - 1; i >= 0; i--) begin
         model_snap s;
         s = lookups[i];
+        if (s.cycle + 2 > cycle) continue;
         if (s.req.region == pc_region(start_pc) && s.req.start_offset == pc_offset(start_pc) &&
             s.req.hist == hist && s.req.asid == asid && s.req.priv == priv) begin
           return s;
@@ -887,6 +962,10 @@ package mbp_model_pkg;
 
     // Sync point (a): a block written into the FTQ
     function void on_enq(ftq_enq_t enq);
+      note($sformatf("FTQ write %h ptr %0d exit %s at %0d to %h%s", enq.block.start_pc,
+                     enq.ckpt.hist.ptr, enq.block.exit_kind.name(),
+                     exit_offset_of(enq.block),
+                     enq.block.target, restarts.size() != 0 ? " under a repair" : ""));
       model_snap   snap;
       block_pred_t pred;
       hist_ckpt_t  want_hist;
@@ -904,14 +983,38 @@ package mbp_model_pkg;
         snap = find_lookup(enq.block.start_pc, enq.ckpt.hist, enq.block.asid, enq.block.priv);
         if (snap != null) begin
           pred = form_block(snap, pc_offset(enq.block.start_pc), enq.ckpt.ras.top, 1'b1);
-          ubtb_write(snap, pred.shape, enq.block.start_pc);
+          ubtb_write(snap, pred.shape, enq.block.start_pc, 1'b0);
+        end else if (squashed_remainder_cycle == cycle && squashed_remainder_snap != null &&
+                     enq.block.start_pc == make_pc(squashed_remainder_snap.req.region,
+                                                   squashed_remainder_start)) begin
+          pred = form_block(squashed_remainder_snap, squashed_remainder_start, enq.ckpt.ras.top,
+                            1'b1);
+          ubtb_write(squashed_remainder_snap, pred.shape, enq.block.start_pc, 1'b1);
         end
         return;
       end
 
       want_hist = spec_hist.ckpt();
-      want_ras  = spec_ras.ckpt();
       want_pc   = remainder_due ? make_pc(remainder_snap.req.region, remainder_start) : next_pc;
+
+      // Shape from the lookup that issued this block, or the remainder's shared read
+      from_remainder = 1'b0;
+      snap = find_lookup(want_pc, want_hist, next_asid, next_priv);
+      if (remainder_due && (snap == null || snap.cycle <= remainder_snap.cycle)) begin
+        snap           = remainder_snap;
+        from_remainder = 1'b1;
+      end
+      if (snap == null)
+        snap = find_lookup(enq.block.start_pc, enq.ckpt.hist, enq.block.asid, enq.block.priv);
+
+      // Return-stack top as the first stage saw it
+      want_ras = spec_ras.ckpt();
+      if (snap != null) begin
+        if (snap.ras.tos != want_ras.tos)
+          report(ChkEnq, $sformatf("block %0d: return-stack pointer %0d at its lookup, %0d after the blocks before it",
+                                   enq_ptr, snap.ras.tos, want_ras.tos));
+        want_ras.top = snap.ras.top;
+      end
       if (enq.block.start_pc != want_pc)
         report(ChkEnq, $sformatf("block %0d: expected start %h, seen %h", enq_ptr, want_pc,
                                  enq.block.start_pc));
@@ -925,15 +1028,6 @@ package mbp_model_pkg;
         report(ChkEnq, $sformatf("block %0d: expected return-stack checkpoint %h, seen %h",
                                  enq_ptr, want_ras, enq.ckpt.ras));
 
-      // Shape from the lookup that issued this block, or the remainder's shared read
-      from_remainder = 1'b0;
-      snap = find_lookup(want_pc, want_hist, next_asid, next_priv);
-      if (remainder_due && (snap == null || snap.cycle <= remainder_snap.cycle)) begin
-        snap           = remainder_snap;
-        from_remainder = 1'b1;
-      end
-      if (snap == null)
-        snap = find_lookup(enq.block.start_pc, enq.ckpt.hist, enq.block.asid, enq.block.priv);
       if (snap == null) begin
         report(ChkEnq, $sformatf("block %0d at %h: no lookup was issued for it", enq_ptr,
                                  enq.block.start_pc));
@@ -944,7 +1038,7 @@ package mbp_model_pkg;
         if (!from_remainder) drop_lookups_upto(snap);
         start = pc_offset(enq.block.start_pc);
         pred  = form_block(snap, start, want_ras.top, 1'b1);
-        if (!from_remainder) ubtb_write(snap, pred.shape, enq.block.start_pc);
+        ubtb_write(snap, pred.shape, enq.block.start_pc, from_remainder);
         mismatches = errors[ChkEnq];
         compare_block(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, enq.block, 1'b1);
         compare_tage(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, pred.tage,
@@ -986,7 +1080,7 @@ package mbp_model_pkg;
       hist_exit_t ex;
       ex = exit_hist(blk);
       if (ex.taken) spec_hist.apply_exit(ex.br_pc, ex.target);
-      spec_ras.apply(exit_action(blk));
+      spec_ras.move(exit_action(blk).op);
       next_pc   = blk.target;
       next_asid = blk.asid;
       next_priv = blk.priv;
@@ -1083,6 +1177,10 @@ package mbp_model_pkg;
       return {text, $sformatf(" (start %h)", a.start_pc)};
     endfunction
 
+    function offset_t exit_offset_of(ftq_block_t blk);
+      return (blk.exit_rec == RecNone) ? blk.end_offset : blk.rec[blk.exit_rec].offset;
+    endfunction
+
     function fetch_target_t fetch_of(model_entry entry, ftq_block_t blk);
       fetch_target_t f;
       f             = '0;
@@ -1092,7 +1190,7 @@ package mbp_model_pkg;
       f.straddle    = blk.straddle;
       f.exit_kind   = blk.exit_kind;
       f.exit_slot   = blk.exit_rec;
-      f.exit_offset = (blk.exit_rec == RecNone) ? blk.end_offset : blk.rec[blk.exit_rec].offset;
+      f.exit_offset = exit_offset_of(blk);
       f.target      = blk.target;
       f.asid        = blk.asid;
       f.priv        = blk.priv;
@@ -1140,8 +1238,12 @@ package mbp_model_pkg;
     function void squash_from(longint unsigned ptr);
       enq_ptr = ptr;
       if (fetch_ptr > enq_ptr) fetch_ptr = enq_ptr;
+      if (remainder_due) begin
+        squashed_remainder_snap  = remainder_snap;
+        squashed_remainder_start = remainder_start;
+        squashed_remainder_cycle = cycle;
+      end
       remainder_due = 1'b0;
-      lookups.delete();
     endfunction
 
     function void expect_restart(model_entry entry, ftq_block_t blk, pc_t pc, string why);
@@ -1165,10 +1267,10 @@ package mbp_model_pkg;
       // Speculative state restarts after the corrected block
       if (!spec_hist.restore(entry.hist_count, entry.hist_path))
         report(ChkHist, $sformatf("history of block %0d is no longer held", entry.ptr));
-      spec_ras.restore(entry.ras);
+      spec_ras.tos = entry.ras.tos;
+      spec_ras.move(r.value.ras_act.op);
       ex = r.value.hist_exit;
       if (ex.taken) spec_hist.apply_exit(ex.br_pc, ex.target);
-      spec_ras.apply(r.value.ras_act);
       next_pc   = pc;
       next_asid = blk.asid;
       next_priv = blk.priv;
@@ -1416,7 +1518,6 @@ package mbp_model_pkg;
       else if (cycle - want.req_cycle > 3)
         report(ChkRestart, $sformatf("%s: restart %0d cycles after the request", want.why,
                                      cycle - want.req_cycle));
-      lookups.delete();
     endfunction
 
     function bit restart_matches(model_restart want, restart_t seen);
@@ -1963,32 +2064,36 @@ package mbp_model_pkg;
       age_low_plane = !age_low_plane;
     endfunction
 
-    // Every expected update happened or was counted as dropped
+    // Pending operations of a row leave it as it is
+    function bit pending_cancel(longint id);
+      row_bits_t   value;
+      row_bits_t   prior;
+      int unsigned ram;
+      ram   = id >> 32;
+      prior = get_row(ram, id & 32'hffff_ffff);
+      value = prior;
+      foreach (pending[id].ops[i]) value = apply_op(pending[id].ops[i], value);
+      return rows_equal(ram, value, prior);
+    endfunction
+
+    // Every expected update happened, merged into no change, or was dropped
     function void final_check();
-      int unsigned missing;
-      missing = 0;
       foreach (pending[id]) begin
-        row_bits_t value;
-        row_bits_t prior;
+        row_bits_t   value;
+        row_bits_t   prior;
         int unsigned ram;
-        int unsigned key;
-        ram    = id >> 32;
-        key    = id & 32'hffff_ffff;
-        prior = get_row(ram, key);
-        value  = prior;
-        foreach (pending[id].ops[i]) begin
-          row_bits_t next;
-          next = apply_op(pending[id].ops[i], value);
-          if (!rows_equal(ram, next, value)) begin
-            if (drop_credit != 0) drop_credit--;
-            else begin
-              missing++;
-              report(ChkEnd, $sformatf("update never written: %s, row %s would become %s",
-                                       pending[id].ops[i].describe(), hex(value), hex(next)));
-            end
-          end
-          value = next;
+        if (pending[id].ops.size() == 0 || pending_cancel(id)) continue;
+        if (drop_credit != 0) begin
+          drop_credit--;
+          continue;
         end
+        ram   = id >> 32;
+        prior = get_row(ram, id & 32'hffff_ffff);
+        value = prior;
+        foreach (pending[id].ops[i]) value = apply_op(pending[id].ops[i], value);
+        report(ChkEnd, $sformatf("update never written: %s and %0d later, row %s would become %s",
+                                 pending[id].ops[0].describe(), pending[id].ops.size() - 1,
+                                 hex(prior), hex(value)));
       end
       if (use_alt_due.size() != 0)
         report(ChkEnd, $sformatf("%0d use-alternate updates never arrived", use_alt_due.size()));
