@@ -9,9 +9,10 @@ written from the interface and microarchitecture guides alone. It keeps its
 own copy of every table of the built units: micro-BTB, main BTB with valid
 bits and usefulness, bimodal table, the eight tagged tables with usefulness,
 the use-alternate counter and the aging counter. The speculative history is a
-plain bit queue, newest bit first, with the path history beside it. Every
+2,048-bit vector, newest bit at bit 0, with the path history beside it. Every
 folded register is computed from its definition, the XOR of ``h[i] << (i mod
-W)`` over the table's history length, and never updated incrementally. The
+W)`` over the table's history length, taken one *W*-bit chunk at a time, and
+never updated incrementally. The
 model also keeps the return stack, a copy of the FTQ with the repair rules,
 and the training rules for each committed block.
 
@@ -34,8 +35,17 @@ lookup's history, their usefulness, the use-alternate counter and its
 micro-BTB. The snapshot is taken before the writes of the same cycle. When
 the block is written into the FTQ (``ftq_enq``), the model forms its final
 shape from the newest snapshot with the block's start PC and history that is
-at least two cycles old, and compares it with the written block. A remainder
-block is formed from the snapshot of the block before it.
+at least two cycles old, and compares it with the written block.
+
+A lookup is taken as the repeated lookup of a remainder when it follows the
+lookup of the block before it by one cycle with the same region, history and
+context, that block's first-stage shape was not taken and did not lead to the
+remainder, and the second-stage shape of that block (bimodal directions, or
+the micro-BTB exit on a hit) ends before a third branch at the new start
+offset. The repeated lookup must not update the history or the return stack,
+the remainder is formed from its snapshot, and it always writes the
+micro-BTB. Without a repeated lookup, a remainder is formed from the snapshot
+of the block before it.
 
 Snapshots are kept across repairs, because a block that reaches the FTQ in
 the cycle of a repair request is still written and still writes the
@@ -65,6 +75,21 @@ the model's list. At a context flush, and at the end of the test, the
 operations still listed for a row must together leave it unchanged. At the
 end of the test a row that they would change must be covered by a
 ``train_drop`` event.
+
+The BTB victim and the way of a tagged-table allocation depend on the
+usefulness sampled with the set read, and that cycle is not visible at the
+ports. The model keeps the last 32 usefulness values of every set, and
+accepts a write when the rule gives it for the value the set held at the
+hand-over of the oldest listed operation or at any later usefulness write.
+The table that an allocation uses is still chosen at hand-over from the
+usefulness with the listed operations applied, and aging pulses are not
+logged, so neither is covered by that tolerance.
+
+A wrong-direct-target correction replaces the type and RVC bit of the exit
+record with the decoded ones and keeps its BTB hit flag and way. After a
+back-end redirect cuts a block, the last retired instruction is the last of
+that block, so a second redirect before the next retirement restores the
+state after the cut block without committing it again.
 
 Checks
 ~~~~~~

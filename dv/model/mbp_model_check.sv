@@ -84,6 +84,8 @@ module mbp_model_check
       walking <= 1'b1;
     end else begin
       model_snap snap;
+      logic [NumTagged-1:0] tag_valid;
+      logic [NumTagged-1:0] useful_valid;
       model.cycle++;
       model.cfg = cfg;
       snap      = null;
@@ -110,20 +112,29 @@ module mbp_model_check
         if (snap != null) model.keep_lookup(snap);
 
         // Unknown control bits hide transfers from the model, reported once each
-        unknown_once(0, ChkEnq, $isunknown({lookup.valid, ftq_enq.valid, ftq_enq_ready}),
-                     "lookup or FTQ write valid");
-        unknown_once(1, ChkRestart, $isunknown(restart.valid), "restart valid");
-        unknown_once(2, ChkCommit, $isunknown({commit_valid, commit_ready}), "commit handshake");
-        unknown_once(3, ChkBtb, $isunknown(btb_train_wr.valid), "BTB write valid");
-        unknown_once(4, ChkBtb, $isunknown(btb_useful_wr.valid), "BTB usefulness write valid");
-        unknown_once(5, ChkBim, $isunknown(bim_train_wr.valid), "bimodal write valid");
         for (int t = 0; t < NumTagged; t++) begin
-          unknown_once(6, ChkTag, $isunknown(tag_train_wr[t].valid), "tagged write valid");
-          unknown_once(7, ChkTagUseful, $isunknown(tag_useful_wr[t].valid),
-                       "tagged usefulness write valid");
+          tag_valid[t]    = tag_train_wr[t].valid;
+          useful_valid[t] = tag_useful_wr[t].valid;
         end
-        unknown_once(8, ChkUseAlt, $isunknown({use_alt_upd.valid, tage_age}),
-                     "use-alternate or aging pulse");
+        if ($isunknown({lookup.valid, ftq_enq.valid, ftq_enq_ready, restart.valid, commit_valid,
+                        commit_ready, btb_train_wr.valid, btb_useful_wr.valid,
+                        bim_train_wr.valid, use_alt_upd.valid, tage_age, tag_valid,
+                        useful_valid})) begin
+          unknown_once(0, ChkEnq, $isunknown({lookup.valid, ftq_enq.valid, ftq_enq_ready}),
+                       "lookup or FTQ write valid");
+          unknown_once(1, ChkRestart, $isunknown(restart.valid), "restart valid");
+          unknown_once(2, ChkCommit, $isunknown({commit_valid, commit_ready}), "commit handshake");
+          unknown_once(3, ChkBtb, $isunknown(btb_train_wr.valid), "BTB write valid");
+          unknown_once(4, ChkBtb, $isunknown(btb_useful_wr.valid), "BTB usefulness write valid");
+          unknown_once(5, ChkBim, $isunknown(bim_train_wr.valid), "bimodal write valid");
+          for (int t = 0; t < NumTagged; t++) begin
+            unknown_once(6, ChkTag, $isunknown(tag_train_wr[t].valid), "tagged write valid");
+            unknown_once(7, ChkTagUseful, $isunknown(tag_useful_wr[t].valid),
+                         "tagged usefulness write valid");
+          end
+          unknown_once(8, ChkUseAlt, $isunknown({use_alt_upd.valid, tage_age}),
+                       "use-alternate or aging pulse");
+        end
 
         // Commit and table writes
         if (commit_valid && commit_ready) model.on_commit(commit);

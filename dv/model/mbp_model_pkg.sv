@@ -203,13 +203,28 @@ package mbp_model_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Speculative history as a bit row_ops, newest first
+  // Speculative history, newest bit at bit 0
   // ---------------------------------------------------------------------------
 
-  class model_hist;
-    localparam int unsigned Keep = 2 * GhistBits;
+  localparam int unsigned HistKeep = 2 * GhistBits;
+  localparam int unsigned LongestHist = 640;
+  localparam int unsigned FoldWindow = LongestHist + TageTagMaxWidth;
 
-    bit                   bits  [$];
+  typedef bit [FoldWindow-1:0] fold_window_t;
+
+  // F = XOR over i < L of h[i] << (i mod W), one W-bit chunk at a time
+  function automatic logic [TageTagMaxWidth-1:0] fold_of(fold_window_t window, int unsigned width);
+    bit [TageTagMaxWidth-1:0] folded;
+    bit [TageTagMaxWidth-1:0] mask;
+    folded = '0;
+    mask   = (TageTagMaxWidth'(1) << width) - 1'b1;
+    for (int unsigned k = 0; k < LongestHist; k += width) folded ^= window[k+:TageTagMaxWidth] & mask;
+    return folded;
+  endfunction
+
+  class model_hist;
+    bit [HistKeep-1:0]    bits;
+    int unsigned          size;
     longint unsigned      count;
     logic [PathWidth-1:0] path;
     local hist_ckpt_t     cached;
@@ -220,16 +235,17 @@ package mbp_model_pkg;
     endfunction
 
     function void clear();
-      bits.delete();
+      bits      = '0;
+      size      = 0;
       count     = 0;
       path      = '0;
       cached_ok = 1'b0;
     endfunction
 
     function void push(bit value);
-      bits.push_front(value);
+      bits = {bits[HistKeep-2:0], value};
+      if (size < HistKeep) size++;
       count++;
-      if (bits.size() > Keep) void'(bits.pop_back());
       cached_ok = 1'b0;
     endfunction
 
@@ -244,21 +260,18 @@ package mbp_model_pkg;
 
     // Returns 0 when the checkpoint lies outside the kept bits
     function bit restore(longint unsigned to_count, logic [PathWidth-1:0] to_path);
-      if (to_count > count || count - to_count >= bits.size() + 1) return 1'b0;
-      while (count > to_count) begin
-        void'(bits.pop_front());
-        count--;
-      end
+      longint unsigned dropped;
+      if (to_count > count || count - to_count > size) return 1'b0;
+      dropped   = count - to_count;
+      bits      = bits >> dropped;
+      size      = size - int'(dropped);
+      count     = to_count;
       path      = to_path;
       cached_ok = 1'b0;
       return 1'b1;
     endfunction
 
-    function bit at(int unsigned i);
-      return (i < bits.size()) ? bits[i] : 1'b0;
-    endfunction
-
-    // Folds straight from F = XOR h[i] << (i mod W)
+    // Folds straight from their definition, never updated incrementally
     function hist_ckpt_t ckpt();
       hist_ckpt_t c;
       if (cached_ok) return cached;
@@ -266,31 +279,22 @@ package mbp_model_pkg;
       c.ptr  = GhistPtrWidth'(count);
       c.path = path;
       for (int unsigned t = 0; t < NumTagged; t++) begin
-        int unsigned length;
-        int unsigned width;
+        fold_window_t window;
+        int unsigned  length;
+        logic [TageTagMaxWidth-1:0] tag1;
         length = hist_len(t);
-        width  = tag_width(t);
-        if (length > bits.size()) length = bits.size();
-        for (int unsigned i = 0; i < length; i++) begin
-          if (bits[i]) begin
-            c.fold_idx[t][i%TageSetWidth] ^= 1'b1;
-            c.fold_tag0[t][i%width] ^= 1'b1;
-            c.fold_tag1[t][i%(width-1)] ^= 1'b1;
-          end
-        end
+        if (length > size) length = size;
+        window = '0;
+        window[LongestHist-1:0] = bits[LongestHist-1:0];
+        if (length < LongestHist) window &= (fold_window_t'(1) << length) - 1'b1;
+        c.fold_idx[t]  = TageSetWidth'(fold_of(window, TageSetWidth));
+        c.fold_tag0[t] = fold_of(window, tag_width(t));
+        tag1           = fold_of(window, tag_width(t) - 1);
+        c.fold_tag1[t] = tag1[TageTagMaxWidth-2:0];
       end
       cached    = c;
       cached_ok = 1'b1;
       return c;
-    endfunction
-
-    function model_hist copy();
-      model_hist other;
-      other       = new();
-      other.bits  = bits;
-      other.count = count;
-      other.path  = path;
-      return other;
     endfunction
   endclass
 
@@ -373,6 +377,7 @@ package mbp_model_pkg;
     logic             ubtb_hit;
     blk_shape_t       s1_shape;
     ras_ckpt_t        ras;
+    bit               repeated;
   endclass
 
   typedef struct packed {
@@ -433,13 +438,12 @@ package mbp_model_pkg;
   localparam int unsigned RamBtb = 17;
   localparam int unsigned RamBtbUseful = 18;
 
-  typedef logic [383:0] row_bits_t;
-
   class train_op;
     op_kind_e        kind;
     int unsigned     ram;
     int unsigned     key;
     longint unsigned block_ptr;
+    longint unsigned cycle;
     offset_t         offsets[$];
     bit              takens [$];
     logic [TageTagMaxWidth-1:0] tag;
@@ -457,6 +461,15 @@ package mbp_model_pkg;
   class op_queue;
     train_op ops[$];
   endclass
+
+  typedef logic [BtbWays-1:0][BtbUsefulWidth-1:0] btb_useful_row_t;
+
+  typedef logic [383:0] row_bits_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    row_bits_t       replaced;
+  } useful_log_t;
 
   // ---------------------------------------------------------------------------
   // The model
@@ -516,6 +529,7 @@ package mbp_model_pkg;
 
     // Pipeline sync
     model_snap       lookups[$];
+    model_snap       last_lookup;
     model_restart    restarts[$];
     bit              held_valid;
     be_redirect_t    held;
@@ -526,6 +540,9 @@ package mbp_model_pkg;
     bit              use_alt_due[$];
     int unsigned     age_due;
     int unsigned     drop_credit;
+    useful_log_t     useful_log[longint][$];
+    bit              victim_fixed;
+    row_bits_t       victim_useful;
     int unsigned     stat_blocks;
     int unsigned     stat_commits;
     int unsigned     stat_trained;
@@ -596,6 +613,7 @@ package mbp_model_pkg;
       last_valid    = 1'b0;
       last_was_end  = 1'b0;
       lookups.delete();
+      last_lookup = null;
       restarts.delete();
       held_valid  = 1'b0;
       held        = '0;
@@ -604,6 +622,8 @@ package mbp_model_pkg;
       use_alt_due.delete();
       age_due     = 0;
       drop_credit = 0;
+      useful_log.delete();
+      victim_fixed = 1'b0;
     endfunction
 
     // Clear BTB and micro-BTB valid bits and the return stack
@@ -621,7 +641,7 @@ package mbp_model_pkg;
         end
         pending[key].ops.delete();
       end
-      note($sformatf("context flush, %0d BTB rows with training left", open));
+      if (verbose) note($sformatf("context flush, %0d BTB rows with training left", open));
       foreach (btb[b, s]) btb[b][s].valid = '0;
       foreach (ubtb_valid[i]) ubtb_valid[i] = 1'b0;
       spec_ras.clear();
@@ -758,8 +778,11 @@ package mbp_model_pkg;
         logic       taken;
         e           = snap.btb.way[hit_way[s]];
         r.tage[s]   = tage_predict(snap, e.offset);
-        if (e.btype == BrCond) taken = use_tage ? r.tage[s].taken : snap.bim[e.offset][1];
-        else taken = 1'b1;
+        if (e.btype != BrCond) taken = 1'b1;
+        else if (use_tage) taken = r.tage[s].taken;
+        else if (snap.ubtb_hit)
+          taken = snap.s1_shape.exit_kind == ExitTaken && snap.s1_shape.exit_offset == e.offset;
+        else taken = snap.bim[e.offset][1];
         r.block.rec[s].valid      = 1'b1;
         r.block.rec[s].offset     = e.offset;
         r.block.rec[s].btype      = e.btype;
@@ -865,7 +888,7 @@ package mbp_model_pkg;
       ubtb_valid[slot] = 1'b1;
       ubtb_pc[slot]    = start_pc;
       ubtb_shape[slot] = final_shape;
-      note($sformatf("micro-BTB entry %0d: %h exit %s at %0d to %h", slot, start_pc,
+      if (verbose) note($sformatf("micro-BTB entry %0d: %h exit %s at %0d to %h", slot, start_pc,
                      final_shape.exit_kind.name(), final_shape.exit_offset, final_shape.target));
     endfunction
 
@@ -904,17 +927,43 @@ package mbp_model_pkg;
                                   bit restoring);
       model_snap snap;
       snap = take_snapshot(req);
-      note($sformatf("lookup %h ptr %0d%s, micro-BTB %s, history update %0b %0b %h->%h",
+      if (verbose) note($sformatf("lookup %h ptr %0d%s, micro-BTB %s, history update %0b %0b %h->%h",
                      make_pc(req.region, req.start_offset), req.hist.ptr,
                      restoring ? " while restoring" : "", snap.ubtb_hit ? "hit" : "miss",
                      hist_upd.valid, hist_upd.exit.taken, hist_upd.exit.br_pc,
                      hist_upd.exit.target));
-      snap.ras = spec_ras.front_ckpt();
+      snap.ras      = spec_ras.front_ckpt();
+      snap.repeated = repeats_lookup(snap);
+      last_lookup   = snap;
+      if (snap.repeated) begin
+        if (verbose) note("repeated lookup for a remainder");
+        if (hist_upd.valid || ras_upd.valid)
+          report(ChkUbtb, $sformatf("repeated lookup at %h updates the history (%0b) or return stack (%0b)",
+                                    make_pc(req.region, req.start_offset), hist_upd.valid,
+                                    ras_upd.valid));
+        return snap;
+      end
       if (!restoring) begin
         check_s1(snap, hist_upd, ras_upd);
         spec_ras.front_apply(s1_action(snap));
       end
       return snap;
+    endfunction
+
+    // s2 repeats the lookup of the block before when it splits off a remainder
+    // that s1 does not hold
+    function bit repeats_lookup(model_snap snap);
+      model_snap   prior;
+      block_pred_t s2;
+      prior = last_lookup;
+      if (prior == null || prior.repeated || prior.cycle + 1 != snap.cycle) return 1'b0;
+      if (prior.req.region != snap.req.region || prior.req.hist != snap.req.hist ||
+          prior.req.asid != snap.req.asid || prior.req.priv != snap.req.priv)
+        return 1'b0;
+      if (prior.s1_shape.exit_kind == ExitTaken) return 1'b0;
+      s2 = form_block(prior, prior.req.start_offset, prior.ras.top, 1'b0);
+      return s2.remainder && s2.remainder_start == snap.req.start_offset &&
+             prior.s1_shape.target != make_pc(snap.req.region, snap.req.start_offset);
     endfunction
 
     // Return-stack action of the shape s1 used
@@ -962,10 +1011,6 @@ package mbp_model_pkg;
 
     // Sync point (a): a block written into the FTQ
     function void on_enq(ftq_enq_t enq);
-      note($sformatf("FTQ write %h ptr %0d exit %s at %0d to %h%s", enq.block.start_pc,
-                     enq.ckpt.hist.ptr, enq.block.exit_kind.name(),
-                     exit_offset_of(enq.block),
-                     enq.block.target, restarts.size() != 0 ? " under a repair" : ""));
       model_snap   snap;
       block_pred_t pred;
       hist_ckpt_t  want_hist;
@@ -975,6 +1020,10 @@ package mbp_model_pkg;
       offset_t     start;
       bit          from_remainder;
       int unsigned mismatches;
+      if (verbose)
+        note($sformatf("FTQ write %h ptr %0d exit %s at %0d to %h%s", enq.block.start_pc,
+                       enq.ckpt.hist.ptr, enq.block.exit_kind.name(), exit_offset_of(enq.block),
+                       enq.block.target, restarts.size() != 0 ? " under a repair" : ""));
       stat_blocks++;
 
       // Blocks written while a repair is on its way are squashed by it
@@ -983,7 +1032,7 @@ package mbp_model_pkg;
         snap = find_lookup(enq.block.start_pc, enq.ckpt.hist, enq.block.asid, enq.block.priv);
         if (snap != null) begin
           pred = form_block(snap, pc_offset(enq.block.start_pc), enq.ckpt.ras.top, 1'b1);
-          ubtb_write(snap, pred.shape, enq.block.start_pc, 1'b0);
+          ubtb_write(snap, pred.shape, enq.block.start_pc, snap.repeated);
         end else if (squashed_remainder_cycle == cycle && squashed_remainder_snap != null &&
                      enq.block.start_pc == make_pc(squashed_remainder_snap.req.region,
                                                    squashed_remainder_start)) begin
@@ -1038,7 +1087,7 @@ package mbp_model_pkg;
         if (!from_remainder) drop_lookups_upto(snap);
         start = pc_offset(enq.block.start_pc);
         pred  = form_block(snap, start, want_ras.top, 1'b1);
-        ubtb_write(snap, pred.shape, enq.block.start_pc, from_remainder);
+        ubtb_write(snap, pred.shape, enq.block.start_pc, from_remainder || snap.repeated);
         mismatches = errors[ChkEnq];
         compare_block(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, enq.block, 1'b1);
         compare_tage(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, pred.tage,
@@ -1274,7 +1323,7 @@ package mbp_model_pkg;
       next_pc   = pc;
       next_asid = blk.asid;
       next_priv = blk.priv;
-      note($sformatf("restart expected at %h after block %0d (%s)", pc, entry.ptr, why));
+      if (verbose) note($sformatf("restart expected at %h after block %0d (%s)", pc, entry.ptr, why));
     endfunction
 
     // Truncate a block at offset o with a resolved or decoded exit
@@ -1416,6 +1465,10 @@ package mbp_model_pkg;
             entry = ftq[best_ptr%FtqDepth];
             if (!entry.repaired) entry.block_sent = entry.block;
             entry.block.target = predecode.target;
+
+            // Keep the hit flag and way, take the decoded type and length
+            entry.block.rec[entry.block.exit_rec].btype = predecode.br_type;
+            entry.block.rec[entry.block.exit_rec].rvc   = predecode.rvc;
             entry.resolve[entry.block.exit_rec].mispredict = 1'b1;
             entry.repaired     = 1'b1;
             entry.repair_cycle = cycle;
@@ -1478,6 +1531,9 @@ package mbp_model_pkg;
         squash_after(ptr);
         expect_restart(entry, blk, redirect.pc, "redirect in mid-block");
         commit_entry(ptr);
+
+        // The cut block now ends at the last retired instruction
+        last_was_end = 1'b1;
       end
       restarts[$].value.asid = redirect.asid;
       restarts[$].value.priv = redirect.priv;
@@ -1618,6 +1674,17 @@ package mbp_model_pkg;
       pending[id].ops.push_back(op);
     endfunction
 
+    // Place an operation behind those of its own and older blocks
+    function void add_op_in_order(train_op op);
+      longint id;
+      int     pos;
+      id = (longint'(op.ram) << 32) | op.key;
+      if (!pending.exists(id)) pending[id] = new();
+      pos = pending[id].ops.size();
+      while (pos > 0 && pending[id].ops[pos-1].block_ptr > op.block_ptr) pos--;
+      pending[id].ops.insert(pos, op);
+    endfunction
+
     function train_op new_op(op_kind_e kind, int unsigned ram, int unsigned key,
                              longint unsigned block_ptr);
       train_op op;
@@ -1626,6 +1693,7 @@ package mbp_model_pkg;
       op.ram       = ram;
       op.key       = key;
       op.block_ptr = block_ptr;
+      op.cycle     = cycle;
       return op;
     endfunction
 
@@ -1798,10 +1866,35 @@ package mbp_model_pkg;
       if (ram == RamBim) bim[b][s] = value[$bits(bim_row_t)-1:0];
       else if (ram >= RamTag && ram < RamTag + NumTagged)
         tag[ram-RamTag][b][s] = value[$bits(tage_row_t)-1:0];
-      else if (ram >= RamTagUseful && ram < RamTagUseful + NumTagged)
-        useful[ram-RamTagUseful][b][s] = value[$bits(tage_useful_row_t)-1:0];
       else if (ram == RamBtb) {btb[b][s].way, btb[b][s].valid} = value[BtbWays*($bits(btb_entry_t)+1)-1:0];
-      else btb[b][s].useful = value[BtbWays*BtbUsefulWidth-1:0];
+      else log_useful(ram, key);
+      if (ram >= RamTagUseful && ram < RamTagUseful + NumTagged)
+        useful[ram-RamTagUseful][b][s] = value[$bits(tage_useful_row_t)-1:0];
+      else if (ram == RamBtbUseful) btb[b][s].useful = value[BtbWays*BtbUsefulWidth-1:0];
+    endfunction
+
+    function void log_useful(int unsigned ram, int unsigned key);
+      longint      id;
+      useful_log_t change;
+      id              = (longint'(ram) << 32) | key;
+      change.cycle    = cycle;
+      change.replaced = get_row(ram, key);
+      useful_log[id].push_back(change);
+      if (useful_log[id].size() > 32) void'(useful_log[id].pop_front());
+    endfunction
+
+    // Usefulness values a set held from the hand-over of an operation until now
+    function void useful_candidates(int unsigned ram, int unsigned key, longint unsigned since,
+                                    ref row_bits_t values[$]);
+      longint id;
+      id = (longint'(ram) << 32) | key;
+      values.delete();
+      values.push_back(get_row(ram, key));
+      if (!useful_log.exists(id)) return;
+      for (int i = useful_log[id].size() - 1; i >= 0; i--) begin
+        if (useful_log[id][i].cycle < since) break;
+        values.push_back(useful_log[id][i].replaced);
+      end
     endfunction
 
     // A row with every pending operation applied
@@ -1840,10 +1933,17 @@ package mbp_model_pkg;
           return row_bits_t'(row);
         end
         OpTagAlloc: begin
-          tage_row_t row;
-          row             = value[$bits(tage_row_t)-1:0];
-          row[op.way].tag = op.tag;
-          row[op.way].ctr = op.taken ? 3'd4 : 3'd3;
+          tage_row_t        row;
+          tage_useful_row_t sample;
+          int unsigned      way;
+          row    = value[$bits(tage_row_t)-1:0];
+          sample = victim_useful[$bits(tage_useful_row_t)-1:0];
+          way    = op.way;
+          if (victim_fixed) begin
+            for (int w = TageWays - 1; w >= 0; w--) if (sample[w] == 2'd0) way = w;
+          end
+          row[way].tag = op.tag;
+          row[way].ctr = op.taken ? 3'd4 : 3'd3;
           return row_bits_t'(row);
         end
         OpUseful: begin
@@ -1888,7 +1988,8 @@ package mbp_model_pkg;
       logic [BtbWays-1:0][BtbUsefulWidth-1:0] use_count;
       int                       match;
       {ways, valid} = value[BtbWays*($bits(btb_entry_t)+1)-1:0];
-      use_count     = row_bits_t'(projected(RamBtbUseful, op.key));
+      use_count     = victim_fixed ? victim_useful[BtbWays*BtbUsefulWidth-1:0] :
+                                     btb[op.key>>8][op.key&255].useful;
       match         = -1;
       for (int w = 0; w < BtbWays; w++) begin
         if (match < 0 && valid[w] && ways[w].tag == op.entry.tag && ways[w].asid == op.entry.asid &&
@@ -1950,6 +2051,8 @@ package mbp_model_pkg;
       int        matched;
       int        skipped;
       op_queue   row_ops;
+      row_bits_t       victims[$];
+      bit              sampled;
       stat_writes++;
       id     = (longint'(ram) << 32) | key;
       prior = get_row(ram, key);
@@ -1962,31 +2065,44 @@ package mbp_model_pkg;
       end
       row_ops = pending[id];
 
+      // Try each usefulness value the set held since the oldest operation was handed over
+      sampled = ram == RamBtb || (ram >= RamTag && ram < RamTag + NumTagged);
+      if (ram == RamBtb) useful_candidates(RamBtbUseful, key, row_ops.ops[0].cycle, victims);
+      else if (sampled) useful_candidates(ram - RamTag + RamTagUseful, key, row_ops.ops[0].cycle, victims);
+      else victims = '{'0};
+
       // The write covers some prefix of the pending operations
       matched = -1;
       skipped = 0;
-      for (int skip = 0; skip <= 1 && matched < 0; skip++) begin
-        if (skip == 1 && (drop_credit == 0 || row_ops.ops.size() < 2)) break;
-        value = prior;
-        for (int k = skip; k < row_ops.ops.size(); k++) begin
-          value = apply_op(row_ops.ops[k], value);
-          if (rows_equal(ram, value, seen)) begin
-            matched = k;
-            skipped = skip;
-            break;
+      foreach (victims[v]) begin
+        victim_fixed  = sampled;
+        victim_useful = victims[v];
+        for (int skip = 0; skip <= 1 && matched < 0; skip++) begin
+          if (skip == 1 && (drop_credit == 0 || row_ops.ops.size() < 2)) break;
+          value = prior;
+          for (int k = skip; k < row_ops.ops.size(); k++) begin
+            value = apply_op(row_ops.ops[k], value);
+            if (rows_equal(ram, value, seen)) begin
+              matched = k;
+              skipped = skip;
+              break;
+            end
           end
         end
+        if (matched >= 0) break;
       end
 
       if (matched < 0) begin
-        value = apply_op(row_ops.ops[0], prior);
-        report(ram_group(ram), $sformatf("%s %s for %s: expected %s, seen %s", what,
-                                         op_key_text(ram, key), row_ops.ops[0].describe(),
-                                         hex(value), hex(seen)));
+        victim_fixed  = sampled;
+        victim_useful = victims[0];
+        value         = apply_op(row_ops.ops[0], prior);
+        report(ram_group(ram), $sformatf("%s %s for %s (%0d pending): expected %s, seen %s, row before %s",
+                                         what, op_key_text(ram, key), row_ops.ops[0].describe(),
+                                         row_ops.ops.size(), hex(value), hex(seen), hex(prior)));
         matched = 0;
       end
       if (skipped != 0) drop_credit--;
-      note($sformatf("%s %s covers %0d operation(s) from block %0d", what, op_key_text(ram, key),
+      if (verbose) note($sformatf("%s %s covers %0d operation(s) from block %0d", what, op_key_text(ram, key),
                      matched + 1, row_ops.ops[0].block_ptr));
 
       // Replay the matched operations for their side effects
@@ -2003,10 +2119,11 @@ package mbp_model_pkg;
             train_op z;
             z     = new_op(OpBtbUsefulZero, RamBtbUseful, key, op.block_ptr);
             z.way = op.way;
-            add_op(z);
+            add_op_in_order(z);
           end
         end
       end
+      victim_fixed = 1'b0;
       set_row(ram, key, seen);
     endfunction
 
