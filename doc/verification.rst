@@ -168,3 +168,108 @@ mispredicts on the last trip, and a back-end redirect in mid-block. It ends
 with ``PASS`` when the model reports no error and the last trips of the loop
 needed no repair other than the exit. Run it with ``make test
 SELECT=model_selftest``.
+
+Testbench
+---------
+
+The top-level testbench (``dv/tb``) is module-based SystemVerilog. It
+instantiates ``mbp_top`` with the reference model bound in, and drives it with
+three bus-functional models:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - What it does
+   * - I-cache (``mbp_tb_icache``)
+     - Takes fetch targets with random backpressure and latency and reads the
+       block's halfwords from the program image, plus the next region's first
+       halfword when ``straddle`` is set.
+   * - Decoder (``mbp_tb_decoder``)
+     - Predecodes RV64GC, compressed instructions and region-crossing 32-bit
+       instructions, classifies branches by the link-register hints and sends
+       all four correction kinds.
+   * - Back end (``mbp_tb_backend``)
+     - Follows the true path from a trace or a synthetic program, walks wrong
+       paths through the image with the unit's own predictions, keeps a
+       512-entry ROB, resolves two branches per cycle out of order with random
+       latency, streams wrong paths, retires up to eight per cycle, and sends
+       traps, fence refetches with both flush kinds and context changes.
+
+A monitor checks the history after every repair and redirect against the
+footprints of the committed path, the restart latency of three cycles, the
+training of each committed block (every retired branch trains exactly once),
+commit order and the event counters. It also measures the figures that the
+README reports. Each test ends with a ``PASS`` or ``FAIL: reason`` line, and a
+cycle watchdog ends a hung test as a failure.
+
+The unit testbenches in ``dv/unit`` were written by the designers of their
+units from the same specification. They are not independent of the RTL, and
+the top-level tests and the reference model are the sign-off checks.
+
+Test plan
+---------
+
+Tests are registered in ``dv/tests.mk`` and ``dv/tb/tests.mk`` and run with
+fixed seeds by ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``top_straight``, ``top_loops``, ``top_dr11_branchy``
+     - Blocks per cycle on warm straight-line code, loops, and regions with
+       two and three branches (target at least 0.95)
+   * - ``top_bubbles``
+     - Bubbles per taken branch on micro-BTB and main-BTB hits
+   * - ``top_dr01_mid_redirect``
+     - Redirect in mid-block after a retired not-taken slot 0
+   * - ``top_dr02_same_cycle``
+     - Same-cycle mispredicts in one entry in both lane orders, late resolves
+       beyond the exit
+   * - ``top_dr03_reset``, ``top_dr03_random_start``
+     - Reset alone, reset in mid-traffic, a request on every port in the
+       first cycle after reset, random initial state
+   * - ``top_dr04_fence``
+     - FENCE.I with training in flight, no hit for any block of the old code
+   * - ``top_dr07_ras_limit``, ``top_coroutine``
+     - The pointer-and-top limit of the return stack, coroutine returns
+   * - ``top_dr08_two_instances``
+     - Two in-flight instances of one branch one step from saturation
+   * - ``top_after_commit``
+     - Redirect right after a block committed
+   * - ``top_straddle``, ``top_three_branches``
+     - Taken 32-bit branch at offset 30, three branches to train in one block
+   * - ``top_patch``
+     - Code rewritten after the BTB learned it (false hits and wrong targets)
+   * - ``top_random_1`` to ``top_random_3``
+     - Random programs with backpressure, redirects, flushes, context changes
+       and resets under traffic
+   * - ``top_trace_*``
+     - The five RISC-V programs, with the training drop rate
+   * - ``model_selftest``
+     - The reference model through a short directed sequence
+   * - ``*_unit``
+     - Unit testbenches of the FTQ, fetch generator, history, return stack,
+       TAGE, training arbiter and control unit
+
+The corner cases of the requirements map to tests as follows. An older
+branch mispredicting while a younger repair is under way is reached by
+``top_dr02_same_cycle`` and the random tests. A training write to the set
+that the lookup reads in the same cycle is reached by ``train_unit`` and
+checked at the top by the model's table-write group. An ASID change in
+mid-stream is sent by the back end in the random tests. A full set of eight
+useful virtual slots, a merge distance that saturates at 100, and an older
+mispredict while the wrong-path buffer fills wait for the VPC and merge-point
+units.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds one-line faults, each a deliberate test bug
+applied to a copy of ``rtl/`` and run against the named test (``make
+mutants``). A unit's share joins the table when its own tests first pass.
+Survivors get a new test, or are proved equal to the original with
+``python3 dv/mutants/mutate.py equiv ID`` and listed in
+``dv/mutants/equivalent.tsv``.
