@@ -555,7 +555,9 @@ starts.
 Events
 ------
 
-``events_o`` pulses one bit per occurrence and ``EVENT[i]`` counts event *i*.
+``events_o`` pulses one bit per occurrence, registered, so a pulse appears in
+the cycle after its event. ``EVENT[i]`` counts event *i* in the cycle of the
+event.
 Event 0 is the most significant bit of ``events_t``.
 
 .. list-table::

@@ -281,7 +281,18 @@ module mbp_ctrl
     events.context_flush = events.context_flush | flush_o;
   end
 
-  assign events_o = events;
+  // Register the event outputs so that no unit path reaches a top-level port
+  events_t events_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= '0;
+    end else begin
+      events_q <= events;
+    end
+  end
+
+  assign events_o = events_q;
 
   // Count events. Counter 0 is the first field of events_t, its top bit.
   for (genvar i = 0; i < NumEvents; i++) begin : g_counter

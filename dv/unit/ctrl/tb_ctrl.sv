@@ -192,12 +192,12 @@ module tb_ctrl;
     @(negedge clk);
     check("flush pulse", 32'(flush), 1);
     check("hold during flush", 32'(pred_hold), 1);
-    check("flush event", 32'(events.context_flush), 1);
     expected_count[ContextFlushCounter]++;
     // A request in the flush cycle joins it too
     flush_req = 1'b1;
     @(negedge clk);
     flush_req = 1'b0;
+    check("flush event a cycle later", 32'(events.context_flush), 1);
     check("flush lasts one cycle", 32'(flush), 0);
     check("hold released", 32'(pred_hold), 0);
     repeat (3) begin
@@ -209,6 +209,7 @@ module tb_ctrl;
   initial begin
     logic    [31:0] rdata;
     events_t        merged;
+    events_t        previous;
 
     cycle = 0;
     checks = 0;
@@ -308,6 +309,7 @@ module tb_ctrl;
     $display("tb_ctrl: pslverr on unmapped addresses and read-only writes");
 
     // Event counters and the event OR
+    previous = '0;
     for (int unsigned n = 0; n < EventCycles; n++) begin
       merged = '0;
       for (int unsigned s = 0; s < NumSources; s++) begin
@@ -317,7 +319,8 @@ module tb_ctrl;
         merged = merged | unit_events[s];
       end
       #1;
-      check("events OR", 32'(events), 32'(merged));
+      check("events OR of the previous cycle", 32'(events), 32'(previous));
+      previous = merged;
       for (int unsigned i = 0; i < NumEvents; i++) begin
         if (merged[NumEvents-1-i]) expected_count[i]++;
       end
