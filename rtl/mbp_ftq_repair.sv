@@ -147,7 +147,6 @@ module mbp_ftq_repair
   exit_kind_e                                           repair_exit_kind;
   exit_rec_e                                            repair_exit_rec;
   ftq_rec_t          [  NumRecords-1:0]                 repair_rec;
-  logic                                                 unused_straddle;
   offset_t                                              held_offset;
   br_type_e                                             held_type;
   logic                                                 held_rvc;
@@ -179,14 +178,6 @@ module mbp_ftq_repair
   logic                                                 restart_lane_q;
   logic                                                 restart_corr_q;
   logic                                                 restart_redirect_q;
-
-  // Straddle is rewritten, never read, by a repair
-  always_comb begin
-    unused_straddle = 1'b0;
-    for (int entry = 0; entry < FtqDepth; entry++) begin
-      unused_straddle ^= blocks_i[entry].straddle;
-    end
-  end
 
   // Hold a redirect through the initialization walk, latest first
   assign redirect_go = redirect_q.valid && !init_busy_i;
@@ -271,6 +262,8 @@ module mbp_ftq_repair
   // Check each candidate against its entry and form its new shape
   for (genvar c = 0; c < NumCands; c++) begin : g_cand
     offset_t                     end_offset;
+    logic                        straddle;
+    logic                        new_target;
     exit_kind_e                  exit_kind;
     exit_rec_e                   old_exit_rec;
     ftq_rec_t   [NumRecords-1:0] rec;
@@ -281,6 +274,7 @@ module mbp_ftq_repair
     logic                        next_region;
 
     assign end_offset = blocks_i[cand_idx[c]].end_offset;
+    assign straddle = blocks_i[cand_idx[c]].straddle;
     assign exit_kind = blocks_i[cand_idx[c]].exit_kind;
     assign old_exit_rec = blocks_i[cand_idx[c]].exit_rec;
     assign rec = blocks_i[cand_idx[c]].rec;
@@ -298,6 +292,12 @@ module mbp_ftq_repair
       if (match[0]) exit_rec = RecSlot0;
       else if (match[1]) exit_rec = RecSlot1;
       else exit_rec = RecCorr;
+    end
+
+    if (c == CorrCand) begin : g_new_target
+      assign new_target = corr_q.kind == CorrWrongTarget;
+    end else begin : g_no_new_target
+      assign new_target = 1'b0;
     end
 
     // A false hit needs a slot at the offset, a new target needs the taken exit there
@@ -367,6 +367,12 @@ module mbp_ftq_repair
         shape_end[c] = (cand_rvc[c] || cand_offset[c] == LastOffset) ? cand_offset[c]
                                                                       : cand_offset[c] + offset_t'(1);
         shape_straddle[c] = !cand_rvc[c] && cand_offset[c] == LastOffset;
+
+        // Keep the end of a retargeted exit even when the decoded length differs
+        if (new_target) begin
+          shape_end[c] = end_offset;
+          shape_straddle[c] = straddle;
+        end
         shape_kind[c] = cand_taken[c] ? ExitTaken : ExitFall;
         shape_exit_rec[c] = exit_rec;
       end

@@ -525,9 +525,13 @@ module tb_ftq;
       e.block.rec[k].rvc = req.rvc;
       if (req.from_resolve) e.info[k] = '{resolved: 1'b1, mispredict: 1'b1, latency: req.latency};
       else e.info[k] = '{resolved: 1'b0, mispredict: 1'b1, latency: '0};
-      e.block.exit_rec   = exit_rec_e'(k);
-      e.block.straddle   = !req.rvc && req.offset == LastOffset;
-      e.block.end_offset = (req.rvc || req.offset == LastOffset) ? req.offset : req.offset + 1;
+      e.block.exit_rec = exit_rec_e'(k);
+
+      // Keep the end of a retargeted exit, whatever length the decoder reports
+      if (!req.wrong_target) begin
+        e.block.straddle   = !req.rvc && req.offset == LastOffset;
+        e.block.end_offset = (req.rvc || req.offset == LastOffset) ? req.offset : req.offset + 1;
+      end
       if (req.taken) begin
         e.block.exit_kind = ExitTaken;
         e.block.target = req.missed_ret ? e.ckpt.ras.top : req.target;
