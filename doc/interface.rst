@@ -258,7 +258,8 @@ The kinds have these effects on the block.
    * - False hit
      - The predicted branch at ``offset`` is removed, and the block ends with
        a fall-through exit just before ``target``. Prediction restarts at
-       ``target``.
+       ``target``. A restart PC at offset 1 of the next region sets
+       ``straddle``.
    * - Wrong direct target
      - Applies only when the branch at ``offset`` is the block's taken exit.
        Its target, type and RVC bit are replaced by the decoded ones, so
@@ -479,6 +480,12 @@ outcome is fixed as follows.
    * - Context flush requested while training is in flight
      - Prediction is held until every block committed before the flush has
        trained and its writes have landed, then the tables are cleared.
+   * - A repair or redirect while a context flush holds prediction
+     - It takes effect, and its block reaches the first stage in the cycle
+       after the flush releases prediction.
+   * - A request in the cycle after a repair of the same entry
+     - It is checked against the entry as it stood at the start of its
+       arrival cycle.
    * - Software flush and a back-end flush together
      - Merged into one flush.
    * - Register write and a counter increment in one cycle

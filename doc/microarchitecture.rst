@@ -300,7 +300,10 @@ A bimodal provider has the bimodal table as its alternate too, with the same
 prediction. Record 2 of an FTQ entry has no TAGE metadata, because no lookup
 predicted it. It trains as a branch whose provider and alternate are the
 bimodal table and whose final prediction was not taken, so a taken record 2
-allocates from tagged table 1 upward.
+allocates from tagged table 1 upward. A slot that was not conditional when
+it was predicted also has zero TAGE metadata. If a correction makes it
+conditional, it trains with the bimodal table as provider and alternate, and
+its final prediction is the direction that the block used.
 
 The set and tag used in training come from the block's region and the history
 checkpoint stored with the block, so training never reads the live history.
@@ -409,8 +412,10 @@ of the entry is:
      - redirect PC
 
 The exit branch's record is the slot with offset *o* when one exists, and
-record 2 otherwise. A wrong-direct-target correction keeps the record's BTB
-hit flag and way, and replaces its type and RVC bit with the decoded ones. Records beyond *o* are invalidated. The history is
+record 2 otherwise. Every repair at an offset with a record writes the
+request's type and RVC bit into it. A wrong-direct-target correction keeps
+the record's BTB hit flag and way, and leaves the end offset and
+``straddle`` as they were. Records beyond *o* are invalidated. The history is
 restored from the block's checkpoint with the new exit applied (a
 fall-through or interrupted exit applies nothing), and the return stack from
 its checkpoint with the new exit's action.
