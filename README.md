@@ -85,15 +85,17 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 | Training updates dropped, sort, hash probe, binary search traces | below 1% | 0.229%, 0.011%, 0.394% | `make test SELECT=top_trace_*` |
 | Eight retirements per cycle through the wrong-path buffer | no backpressure | not measured, unit not built | |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | not measured, unit not built | |
-| Clock at the slow corner, whole design | 2.5 ns | -209 ps by the layout estimate | `make synth-mbp_top` |
+| Clock at the slow corner, whole design | 2.5 ns | -251 ps by the layout estimate (best seen -154 ps) | `make synth-mbp_top` |
 
-The throughput and drop figures above were read with the reference model's
-checks switched off (`+model_off_*`), because the model still disagrees with
-the RTL in the tests listed under known issues.
+The figures from tests were read from the logs of the named tests. The
+fetch-rate, bubble and drop figures were first read with the reference
+model's checks switched off (`+model_off_*`), and the same tests pass with
+the model on.
 
 Unit timing at 2.5 ns from `make synth-<unit>` (slow corner, 40% of the
-period on input and 40% on output delay) and `make pnr-<unit>` (WC and BC
-corners, laid out by the router):
+period on input and 40% on output delay, so a path from an input to an
+output has about 0.45 ns) and `make pnr-<unit>` (WC and BC corners, laid out
+by the router):
 
 | Unit | Synthesis, layout estimate | Place and route |
 |---|---|---|
@@ -101,10 +103,10 @@ corners, laid out by the router):
 | `mbp_hist` | +9 ps | passes (WC setup +610 ps) |
 | `mbp_ctrl` | 0 ps | passes (WC setup +46 ps) |
 | `mbp_btb` | +72 ps | passes (WC setup +294 ps) |
-| `mbp_ftq` | +3 ps | not run |
-| `mbp_tage` | -72 ps before the enable register, not re-run | not run (550,000 cells) |
-| `mbp_train` | -148 ps | not re-run after the last change |
-| `mbp_fetch_gen` | -168 ps | not re-run after the last change |
+| `mbp_ftq` | +35 ps | not run |
+| `mbp_tage` | +83 ps | not run (550,000 cells, most of them table flops) |
+| `mbp_train` | -148 ps | fails setup at WC (-422 ps, before the last timing change) |
+| `mbp_fetch_gen` | -185 ps | fails setup at WC (-720 ps, before the last timing change) |
 
 ## Known issues
 
@@ -113,11 +115,10 @@ Each line is a missed target, a failing test or a feature not yet built.
 | Issue | Reason |
 |---|---|
 | VPC, confidence and cost, wrong-path buffer, merge-point table and update list are not built | Later work. `hint_o` is driven to zero and `mp_stream_i` is not read. The FTQ metadata carries `ConfNone` and zero merge-point and VPC fields. |
-| The whole design misses 2.5 ns by 209 ps in synthesis | The worst path runs from the BTB read data through the s2 remainder decision to the tagged-table RAM address. |
-| `mbp_fetch_gen` and `mbp_train` miss 2.5 ns in unit synthesis | Paths from the lookup request and BTB read data to RAM addresses and restore outputs. |
+| The whole design misses 2.5 ns, -251 ps by the layout estimate of `make synth-mbp_top` | Two rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads) brought it from -1,047 ps. The worst paths now run from the FTQ commit pointer through the training arbiter's commit acceptance and BTB queue state to the BTB usefulness flops, and from the BTB read data through the s2 remainder decision to the lookup request. |
+| `mbp_fetch_gen` and `mbp_train` miss 2.5 ns in unit synthesis (-185 ps and -148 ps) | Paths from BTB read data to the restore outputs and the lookup request, and from the lookup request to the training read addresses. |
 | The "never steal a bank during a VPC walk" rule is not implemented | VPC is not built, so training has no walk input yet. |
 | Commit throughput of training falls to about 0.85 blocks per cycle under heavy misprediction | Allocation, a second use-alternate update and aging hold the commit reader. |
 | A burst of 48 new jumps drops 10 BTB operations | The BTB queue has four entries. Drops are counted. |
 | Unit testbenches were written by the designers of their units | Only the top-level testbench and the reference model were written without reading the RTL. |
 | Coverage, formal proofs, equivalence checking and gate-level simulation are not set up | They join once every unit runs at the top level. |
-| `events_o` is a combinational OR of the unit pulses | It is not registered at the top. |
