@@ -76,6 +76,23 @@ operations still listed for a row must together leave it unchanged. At the
 end of the test a row that they would change must be covered by a
 ``train_drop`` event.
 
+A provider's usefulness change belongs to the read-modify-write of its set.
+When the model retires the counter update, it takes the way from the row as
+that update read it. If the tag is no longer in that row, the usefulness
+change is removed from the list and changes nothing, and it never counts in a
+later allocation decision. A usefulness write that arrives before the row
+write is checked against the model's current row, which is the row as read.
+
+The ports show a dropped operation only as a ``train_drop`` pulse. The pulse
+names no queue, row or committed block, and it comes zero to two cycles
+after the hand-over of the block that it belongs to, so the model cannot tell
+which operation was refused. Each pulse lets the model skip one operation at
+the head of a row's list when a write matches no prefix otherwise. A skipped
+counter update takes its usefulness change with it. An allocation decision
+still counts every listed usefulness change, including one that was dropped,
+so a run with drops can report allocation mismatches that are not faults of
+the unit (see *Known limits*).
+
 The BTB victim and the way of a tagged-table allocation depend on the
 usefulness sampled with the set read, and that cycle is not visible at the
 ports. The model keeps the last 32 usefulness values of every set, and
@@ -85,8 +102,21 @@ The table that an allocation uses is still chosen at hand-over from the
 usefulness with the listed operations applied, and aging pulses are not
 logged, so neither is covered by that tolerance.
 
-A wrong-direct-target correction replaces the type and RVC bit of the exit
-record with the decoded ones and keeps its BTB hit flag and way. After a
+Every repair at an offset with a record writes the request's type and RVC bit
+into that record, except a false hit, whose record keeps the type and RVC bit
+that the BTB gave it. A false hit whose restart PC lies at offset 1 of the
+next region sets ``straddle``. A wrong-direct-target correction replaces the
+type and RVC bit of the exit record with the decoded ones, keeps its BTB hit
+flag and way, and leaves the end offset and ``straddle`` as they were.
+
+A slot that was not conditional when it was predicted has zero TAGE
+metadata, and the model compares that at the FTQ write and at commit. If a
+correction makes such a slot conditional, it trains with the bimodal table as
+provider and alternate, and its final prediction is the direction that the
+block used for it (taken, because a slot of another type is always the taken
+exit).
+
+After a
 back-end redirect cuts a block, the last retired instruction is the last of
 that block, so a second redirect before the next retirement restores the
 state after the cut block without committing it again.
@@ -158,6 +188,17 @@ rule and the update-list outcome. The metadata fields ``conf``, ``mp`` and
 exit takes the BTB target. The ``merge`` group, when enabled, only checks
 that no hint is sent.
 
+Known limits
+~~~~~~~~~~~~
+
+Because a ``train_drop`` pulse does not identify the refused operation, the
+model cannot follow a run with many drops exactly. ``top_trace_binary_search``
+drops about 0.5% of its operations, and the model reports counter and
+allocation mismatches on the rows that those drops touch. The test stays in
+the suite as a known failure. To check such a run bit for bit, the unit must
+show, in the cycle of each refusal, the queue, the row and the FTQ index of
+the block whose operation it refused.
+
 Self-test
 ~~~~~~~~~
 
@@ -197,11 +238,20 @@ three bus-functional models:
        traps, fence refetches with both flush kinds and context changes.
 
 A monitor checks the history after every repair and redirect against the
-footprints of the committed path, the restart latency of three cycles, the
+footprints of the committed path, the restart latency, the
 training of each committed block (every retired branch trains exactly once),
 commit order and the event counters. It also measures the figures that the
 README reports. Each test ends with a ``PASS`` or ``FAIL: reason`` line, and a
 cycle watchdog ends a hung test as a failure.
+
+A restart must reach s1 in the third cycle after its request, one cycle later
+for each lookup that training displaced in that window. While a context flush
+holds prediction, the restart of every repair or redirect, including the
+redirect that requested the flush, must reach s1 in the cycle after the flush
+clears the tables, and not earlier. The monitor takes the cycle of the clear
+from the ``context_flush`` pulse and the cycle of a displaced lookup from the
+``lookup_replay`` pulse. Both outputs are registered, so each event is dated
+one cycle before its pulse.
 
 The unit testbenches in ``dv/unit`` were written by the designers of their
 units from the same specification. They are not independent of the RTL, and

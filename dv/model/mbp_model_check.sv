@@ -149,7 +149,10 @@ module mbp_model_check
         end
         if (use_alt_upd.valid) model.on_use_alt(use_alt_upd.inc);
         if (tage_age) model.on_age();
-        if (events_o.train_drop) model.drop_credit++;
+        if (events_o.train_drop) begin
+          model.drop_credit++;
+          model.note("training drop pulse");
+        end
         if (context_flush) model.context_flush();
 
         // Hints stay off until the merge-point units exist

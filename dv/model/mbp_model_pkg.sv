@@ -452,6 +452,8 @@ package mbp_model_pkg;
     int unsigned     way;
     btb_entry_t      entry;
     logic            keep_target;
+    train_op         useful_op;
+    bit              pinned;
 
     function string describe();
       return $sformatf("%s ram %0d row %0h block %0d", kind.name(), ram, key, block_ptr);
@@ -777,7 +779,7 @@ package mbp_model_pkg;
         btb_entry_t e;
         logic       taken;
         e           = snap.btb.way[hit_way[s]];
-        r.tage[s]   = tage_predict(snap, e.offset);
+        if (e.btype == BrCond) r.tage[s] = tage_predict(snap, e.offset);
         if (e.btype != BrCond) taken = 1'b1;
         else if (use_tage) taken = r.tage[s].taken;
         else if (snap.ubtb_hit)
@@ -1345,6 +1347,13 @@ package mbp_model_pkg;
       end
       blk.straddle = 1'b0;
 
+      // Take the request's type and length into an existing record. A false hit names
+      // no branch, so its record keeps what the BTB gave it.
+      if (rec >= 0 && !false_hit) begin
+        blk.rec[rec].btype = btype;
+        blk.rec[rec].rvc   = rvc;
+      end
+
       if (false_hit) begin
         blk.rec[rec].false_hit = 1'b1;
         entry.resolve[rec].mispredict = 1'b1;
@@ -1353,6 +1362,10 @@ package mbp_model_pkg;
         blk.target             = target;
         if (pc_region(target) != pc_region(blk.start_pc)) blk.end_offset = 4'd15;
         else blk.end_offset = pc_offset(target) - 4'd1;
+
+        // A restart at offset 1 of the next region follows a 32-bit instruction at offset 15
+        blk.straddle = pc_region(target) == pc_region(blk.start_pc) + 1'b1 &&
+                       pc_offset(target) == 4'd1;
         next = target;
       end else begin
         if (rec < 0) begin
@@ -1672,6 +1685,7 @@ package mbp_model_pkg;
       id = (longint'(op.ram) << 32) | op.key;
       if (!pending.exists(id)) pending[id] = new();
       pending[id].ops.push_back(op);
+      if (verbose) note($sformatf("training operation %s", op.describe()));
     endfunction
 
     // Place an operation behind those of its own and older blocks
@@ -1764,6 +1778,12 @@ package mbp_model_pkg;
         if (rec.btype != BrCond) continue;
         outcome = is_exit && blk.exit_kind == ExitTaken;
         p       = (i < NumSlots) ? entry.tage[i] : '0;
+
+        // Train a slot that a correction made conditional with the direction the block used
+        if (i < NumSlots && entry.block_sent.rec[i].btype != BrCond) begin
+          p       = '0;
+          p.taken = entry.block_sent.rec[i].pred_taken;
+        end
         if (p.provider == 0) begin
           if (bim_op == null) begin
             bim_op = new_op(OpBim, RamBim, (int'(bank) << 8) | model_bim_row(region), entry.ptr);
@@ -1785,6 +1805,7 @@ package mbp_model_pkg;
             u.tag   = op.tag;
             u.up    = p.provider_taken == outcome;
             add_op(u);
+            op.useful_op = u;
           end
           if (p.weak_new && p.provider_taken != p.alt_taken) use_alt_due.push_back(p.alt_taken == outcome);
         end
@@ -1951,6 +1972,10 @@ package mbp_model_pkg;
           tage_row_t        tags;
           row  = value[$bits(tage_useful_row_t)-1:0];
           tags = tag[op.ram-RamTagUseful][b][s];
+          if (op.pinned) begin
+            row[op.way] = useful_step(row[op.way], op.up);
+            return row_bits_t'(row);
+          end
           for (int w = 0; w < TageWays; w++) begin
             if (tags[w].tag == op.tag) begin
               row[w] = useful_step(row[w], op.up);
@@ -2110,7 +2135,11 @@ package mbp_model_pkg;
       for (int k = 0; k <= matched; k++) begin
         train_op op;
         op = row_ops.ops.pop_front();
-        if (k < skipped) continue;
+        if (k < skipped) begin
+          if (op.kind == OpTagCtr && op.useful_op != null) drop_useful(op.useful_op);
+          continue;
+        end
+        if (op.kind == OpTagCtr && op.useful_op != null) settle_useful(op.useful_op, value);
         value = apply_op(op, value);
         if ((op.kind == OpBtbEntry) && op.way < BtbWays) begin
           logic [BtbWays-1:0][BtbUsefulWidth-1:0] use_count;
@@ -2125,6 +2154,44 @@ package mbp_model_pkg;
       end
       victim_fixed = 1'b0;
       set_row(ram, key, seen);
+    endfunction
+
+    // The usefulness change of a counter update takes its way from the row that the
+    // update read, and changes nothing when the tag has left that row
+    function void settle_useful(train_op u, row_bits_t read_row);
+      longint    id;
+      tage_row_t row;
+      int        way;
+      id = (longint'(u.ram) << 32) | u.key;
+      if (!pending.exists(id)) return;
+      row = read_row[$bits(tage_row_t)-1:0];
+      way = -1;
+      for (int w = TageWays - 1; w >= 0; w--) if (row[w].tag == u.tag) way = w;
+      foreach (pending[id].ops[i]) begin
+        if (pending[id].ops[i] != u) continue;
+        if (way < 0) begin
+          pending[id].ops.delete(i);
+          if (verbose) note($sformatf("%s: tag gone from the row as read, no usefulness change",
+                                      u.describe()));
+        end else begin
+          u.pinned = 1'b1;
+          u.way    = way;
+        end
+        return;
+      end
+    endfunction
+
+    // A dropped counter update takes its usefulness change with it
+    function void drop_useful(train_op u);
+      longint id;
+      id = (longint'(u.ram) << 32) | u.key;
+      if (!pending.exists(id)) return;
+      foreach (pending[id].ops[i]) begin
+        if (pending[id].ops[i] == u) begin
+          pending[id].ops.delete(i);
+          return;
+        end
+      end
     endfunction
 
     function void on_btb_write(btb_wr_t w);

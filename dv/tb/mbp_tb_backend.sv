@@ -379,7 +379,8 @@ module mbp_tb_backend
     restart_now.check_history = 1'b1;
     restart_now.taken = taken_before(retire_next);
     restart_now.first = epoch_taken;
-    restart_now.timed = flush == FlushNone && cycle > walk_end;
+    restart_now.timed = cycle > walk_end;
+    restart_now.flush = flush != FlushNone;
 
     // A cut block has committed, so a second redirect before the next retirement cuts nothing
     cut_now = last_valid && !last_last;

@@ -22,6 +22,8 @@ module mbp_tb_monitor
   lookup_entry_t lookups[$];
   longint        requests[$];
   longint        replays[$];
+  longint        flush_requests[$];
+  longint        flush_clears[$];
   tb_restart_t   checks[$];
 
   // Blocks by FTQ index
@@ -60,6 +62,8 @@ module mbp_tb_monitor
     lookups.delete();
     requests.delete();
     replays.delete();
+    flush_requests.delete();
+    flush_clears.delete();
     checks.delete();
     for (int i = 0; i < FtqDepth; i++) begin
       block_live[i] = 1'b0;
@@ -230,6 +234,8 @@ module mbp_tb_monitor
   endfunction
 
   function automatic void add_check(input tb_restart_t r);
+    if (r.valid && r.flush) flush_requests.push_back(r.request);
+    while (flush_requests.size() > 64) void'(flush_requests.pop_front());
     if (r.valid && r.check_history) checks.push_back(r);
   endfunction
 
@@ -238,17 +244,30 @@ module mbp_tb_monitor
     return -1;
   endfunction
 
-  function automatic int replay_slack(input longint at);
+  function automatic int replay_slack(input longint after, input longint deadline);
     int n;
     n = 0;
-    foreach (replays[i]) if (replays[i] > at && replays[i] <= at + RestartCycles + n) n++;
+    foreach (replays[i]) if (replays[i] > after && replays[i] <= deadline + n) n++;
     return n;
+  endfunction
+
+  // Cycle in which the context flush holding a request cleared the tables, -1 while it
+  // still holds, -2 when no flush was requested up to and including the request
+  function automatic longint flush_clear_for(input longint at);
+    longint started;
+    started = -1;
+    foreach (flush_requests[i]) if (flush_requests[i] <= at) started = flush_requests[i];
+    if (started < 0) return -2;
+    foreach (flush_clears[i]) if (flush_clears[i] >= started) return flush_clears[i];
+    return -1;
   endfunction
 
   // Decide a check once its window has been seen, and return 1 when done
   function automatic logic evaluate(input tb_restart_t r);
     longint last;
     longint superseded;
+    longint clear;
+    longint held_until;
     hist_ckpt_t expected;
     logic seen;
     logic match;
@@ -256,8 +275,25 @@ module mbp_tb_monitor
     string late;
 
     superseded = next_request(r.request);
-    if (r.timed) last = r.request + RestartCycles + replay_slack(r.request);
+    if (r.timed) last = r.request + RestartCycles + replay_slack(r.request, r.request + RestartCycles);
     else last = r.request + UntimedLimit;
+
+    // A request under a context flush reaches s1 in the cycle after the flush clears the tables
+    held_until = -1;
+    if (r.timed) begin
+      clear = flush_clear_for(r.request);
+      if (clear == -1) begin
+        if (cycle - 1 <= r.request + UntimedLimit) return 1'b0;
+        history_checks++;
+        tb_error($sformatf("context flush holding the restart at %h requested in cycle %0d never cleared",
+                           r.pc, r.request));
+        return 1'b1;
+      end
+      if (clear >= 0 && clear + 1 > last) begin
+        held_until = clear;
+        last = held_until + 1 + replay_slack(held_until, held_until + 1);
+      end
+    end
     if (superseded >= 0 && superseded < last) last = superseded;
 
     // Wait until every lookup of the window has been seen, or an untimed restart showed
@@ -278,7 +314,8 @@ module mbp_tb_monitor
       $display("check: request %0d pc %h window to %0d seen %0d match %0d lookups %0d", r.request,
                r.pc, last, seen, match, lookups.size());
     if (!seen) begin
-      if (superseded >= 0 && (superseded <= r.request + RestartCycles || !r.timed))
+      if (superseded >= 0 &&
+          (superseded <= (held_until >= 0 ? held_until + 1 : r.request + RestartCycles) || !r.timed))
         history_superseded++;
       else if (r.timed) begin
         late = "";
@@ -287,10 +324,14 @@ module mbp_tb_monitor
             late = $sformatf(" (it came in cycle %0d with %s history)", lookups[i].at,
                              lookups[i].hist == expected ? "the expected" : "a wrong");
         end
-        tb_error($sformatf("restart at %h requested in cycle %0d did not reach s1 by cycle %0d%s",
-                           r.pc, r.request, r.request + RestartCycles, late));
+        tb_error($sformatf("restart at %h requested in cycle %0d did not reach s1 by cycle %0d%s%s",
+                           r.pc, r.request, last, late,
+                           held_until >= 0 ? $sformatf(", the flush cleared the tables in cycle %0d", held_until) : ""));
       end
       else tb_error($sformatf("restart at %h requested in cycle %0d never came", r.pc, r.request));
+    end else if (held_until >= 0 && first.at <= held_until) begin
+      tb_error($sformatf("restart at %h requested in cycle %0d reached s1 in cycle %0d, while the flush held prediction until cycle %0d",
+                         r.pc, r.request, first.at, held_until));
     end else if (!match) begin
       tb_error($sformatf("history after the repair in cycle %0d (restart %h): %s, expected %s",
                          r.request, r.pc, history_text(first.hist), history_text(expected)));
@@ -319,12 +360,20 @@ module mbp_tb_monitor
     while (lookups.size() != 0 && lookups[0].at < cycle - UntimedLimit - 8)
       void'(lookups.pop_front());
     while (lookups.size() > 4096) void'(lookups.pop_front());
-    // A lookup that training displaced repeats one cycle later
+    // A lookup that training displaced repeats one cycle later. The event output is
+    // registered, so the pulse sampled now belongs to the cycle before the lookup's.
     if (ev.lookup_replay) begin
-      replays.push_back(cycle - 1);
-      if (verbose) $display("replay: cycle %0d", cycle - 1);
+      replays.push_back(cycle - 2);
+      if (verbose) $display("replay: cycle %0d", cycle - 2);
     end
     while (replays.size() > 32) void'(replays.pop_front());
+
+    // Record each table clear, which the registered pulse shows one cycle late
+    if (ev.context_flush) begin
+      flush_clears.push_back(cycle - 2);
+      if (verbose) $display("flush clear: cycle %0d", cycle - 2);
+    end
+    while (flush_clears.size() > 64) void'(flush_clears.pop_front());
 
     for (int i = checks.size() - 1; i >= 0; i--) if (evaluate(checks[i])) checks.delete(i);
 

@@ -69,6 +69,7 @@ package mbp_tb_pkg;
     int       taken;       // taken branches of the committed path behind the restart
     int       first;       // taken branches before the last reset
     logic     timed;       // restart must reach s1 within three cycles
+    logic     flush;       // the request starts a context flush
   } tb_restart_t;
 
   // Squash broadcast from the back end or the decoder
