@@ -413,7 +413,8 @@ of the entry is:
 
 The exit branch's record is the slot with offset *o* when one exists, and
 record 2 otherwise. Every repair at an offset with a record writes the
-request's type and RVC bit into it. A wrong-direct-target correction keeps
+request's type and RVC bit into it, except a false hit, which keeps the
+record's type and RVC bit for training to find the BTB entry. A wrong-direct-target correction keeps
 the record's BTB hit flag and way, and leaves the end offset and
 ``straddle`` as they were. Records beyond *o* are invalidated. The history is
 restored from the block's checkpoint with the new exit applied (a
@@ -464,7 +465,9 @@ training reads and writes only in banks the lookup does not use, one read and
 one write per table per cycle in different banks. An operation that has
 waited ``TRAIN.STARVE`` cycles takes its bank for one cycle, announced one
 cycle ahead, and the lookup repeats. A full queue drops the new operation and
-counts ``train_drop``. Whether a write is needed is decided from the row as
+counts ``train_drop``. A dropped tagged-table operation drops its usefulness
+change too. Each refused operation gives one ``train_drop`` pulse, and
+several refusals in one cycle give pulses in consecutive cycles. Whether a write is needed is decided from the row as
 read, never from the prediction-time metadata, so two instances of one
 branch in flight both train.
 
