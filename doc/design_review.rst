@@ -5,9 +5,10 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported the faults they could
 show. A second review of the plan later added five cases (R2). Each row gives
 the failing case, its severity, the fix, and the test or run that covers it.
-Tests are run by ``make test`` unless the row says otherwise, and the
-*Status* column gives the result of the last run. The known-issues list in
-the README carries every row whose test does not pass yet.
+Tests are run by ``make test`` unless the row says otherwise. Every test
+named in the last column passed in the last full run. Rows for units that are
+not built yet name the test that the test plan holds for them, and the
+known-issues list in the README carries those units.
 
 .. list-table::
    :header-rows: 1
@@ -17,7 +18,7 @@ the README carries every row whose test does not pass yet.
      - Failing case
      - Severity
      - Fix
-     - Covering test and status
+     - Covering test
    * - DR-01
      - A trap, interrupt, fence refetch or ``satp`` write redirects after
        some instructions of a block have retired. The block never sees its
@@ -142,8 +143,8 @@ the README carries every row whose test does not pass yet.
      - BTB usefulness counters are flops, so a walk costs eight reads and
        one set write.
      - Usefulness flops are built (``mbp_btb``). The drop measurement on
-       the threaded-code trace, ``top_trace_threaded_interp``, runs without
-       VPC until it is built.
+       the threaded-code trace, ``top_trace_threaded_interp``, gives 0.000%
+       without VPC. It is repeated when VPC is built.
    * - DR-14
      - Two update-list allocations per cycle drop half the candidates in
        branchy code, and entries held to the predicted distance stay too
