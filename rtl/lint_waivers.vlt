@@ -24,3 +24,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/mbp_pkg.sv" -match "*'Wpb*'*"
 lint_off -rule UNUSEDPARAM -file "*rtl/mbp_pkg.sv" -match "*'Mpt*'*"
 lint_off -rule UNUSEDPARAM -file "*rtl/mbp_pkg.sv" -match "*'UpdateList*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mbp_top.sv" -match "*'mp_stream_i'*"
+
+// The training drop net is read only by the reference model, which is bound
+// into the top level in simulation.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mbp_top.sv" -match "*'train_drop'*"

@@ -598,6 +598,12 @@ package mbp_pkg;
     ras_action_t ras_act;
   } restart_t;
 
+  // Training operations refused by full queues, for the reference model
+  typedef struct packed {
+    logic [NumTagged+1:0] valid;    // per queue: 0 BTB, 1 bimodal, 2 + t tagged table t
+    ftq_idx_t             ftq_idx;  // block whose operations were refused
+  } train_drop_t;
+
   // ---------------------------------------------------------------------------
   // Merge-point structures
   // ---------------------------------------------------------------------------

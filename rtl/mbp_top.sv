@@ -82,6 +82,7 @@ module mbp_top
   tage_useful_wr_t  [      NumTagged-1:0] tag_useful_wr;
   use_alt_upd_t                           use_alt_upd;
   logic                                   tage_age;
+  train_drop_t                            train_drop;
 
   mbp_ctrl #(
       .NumEventSources(NumEventSources)
@@ -227,6 +228,7 @@ module mbp_top
       .use_alt_upd_o   (use_alt_upd),
       .age_o           (tage_age),
       .idle_o          (train_idle),
+      .drop_o          (train_drop),
       .events_o        (unit_events[2])
   );
 

@@ -43,8 +43,9 @@ module mbp_train
     output use_alt_upd_t                     use_alt_upd_o,
     output logic                             age_o,
 
-    output logic    idle_o,
-    output events_t events_o
+    output logic        idle_o,
+    output train_drop_t drop_o,
+    output events_t     events_o
 );
 
   // Part 0 of every row is in a banked RAM, part 1 in flops without bank limits
@@ -103,6 +104,7 @@ module mbp_train
   logic            [  NumTagged-1:0]                   gen_useful_sample;
   tage_useful_wr_t [  NumTagged-1:0]                   gen_useful_wr;
   logic                                                gen_busy;
+  ftq_idx_t                                            gen_block_idx;
   logic                                                unused_bim_probe;
   logic                                                btb_set_busy;
   logic                                                btb_useful_busy;
@@ -138,6 +140,7 @@ module mbp_train
       .useful_wr_o      (gen_useful_wr),
       .use_alt_upd_o    (use_alt_upd_o),
       .age_o            (age_o),
+      .block_idx_o      (gen_block_idx),
       .busy_o           (gen_busy)
   );
 
@@ -164,6 +167,7 @@ module mbp_train
   btb_set_t                      btb_apply_in;
   btb_set_t                      btb_apply_out;
   logic        [   NumParts-1:0] btb_apply_changed;
+  btb_set_t                      btb_rd_data;
 
   mbp_train_queue #(
       .op_t        (btb_op_t),
@@ -192,7 +196,7 @@ module mbp_train
       .rd_valid_o     (btb_rd_valid),
       .rd_bank_o      (btb_rd_bank),
       .rd_row_o       (btb_rd_set),
-      .rd_data_i      (btb_rd_data_i),
+      .rd_data_i      (btb_rd_data),
       .wr_valid_o     (btb_wr_valid),
       .wr_bank_o      (btb_wr_bank),
       .wr_row_o       (btb_wr_set),
@@ -223,15 +227,58 @@ module mbp_train
   // The queue's usefulness write wins over the generator's increment, which waits
   assign btb_useful_busy    = btb_wr_valid && btb_wr_parts[PartFlop];
 
+  btb_useful_wr_t                                   btb_useful_wr;
+  btb_useful_wr_t                                   btb_useful_wr_q;
+  logic           [BtbWays-1:0]                     btb_forward_mask_q;
+  logic                                             btb_forward_inc_q;
+  logic           [BtbWays-1:0][BtbUsefulWidth-1:0] btb_forward_useful_q;
+  logic                                             btb_forward_valid_q;
+
   always_comb begin
-    btb_useful_wr_o = btb_inc;
+    btb_useful_wr = btb_inc;
     if (btb_useful_busy) begin
-      btb_useful_wr_o        = '0;
-      btb_useful_wr_o.valid  = 1'b1;
-      btb_useful_wr_o.bank   = btb_wr_bank;
-      btb_useful_wr_o.set    = btb_wr_set;
-      btb_useful_wr_o.mask   = '1;
-      btb_useful_wr_o.useful = btb_wr_data.useful;
+      btb_useful_wr        = '0;
+      btb_useful_wr.valid  = 1'b1;
+      btb_useful_wr.bank   = btb_wr_bank;
+      btb_useful_wr.set    = btb_wr_set;
+      btb_useful_wr.mask   = '1;
+      btb_useful_wr.useful = btb_wr_data.useful;
+    end
+  end
+
+  // Register the usefulness write, because the write choice follows the late lookup and the
+  // flops sit behind a wide set decode. A read in the cycle the write lands samples the old
+  // counts, so the write is replayed onto that read's data in the next cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      btb_useful_wr_q     <= '0;
+      btb_forward_valid_q <= 1'b0;
+    end else begin
+      btb_useful_wr_q <= btb_useful_wr;
+      btb_forward_valid_q <= btb_useful_wr_q.valid && btb_rd_valid &&
+          btb_rd_bank == btb_useful_wr_q.bank && btb_rd_set == btb_useful_wr_q.set;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    btb_forward_mask_q   <= btb_useful_wr_q.mask;
+    btb_forward_inc_q    <= btb_useful_wr_q.inc;
+    btb_forward_useful_q <= btb_useful_wr_q.useful;
+  end
+
+  assign btb_useful_wr_o = btb_useful_wr_q;
+
+  // Replay the landed write onto the set read
+  always_comb begin
+    btb_rd_data = btb_rd_data_i;
+    for (int unsigned w = 0; w < BtbWays; w++) begin
+      if (btb_forward_valid_q && btb_forward_mask_q[w]) begin
+        if (!btb_forward_inc_q) begin
+          btb_rd_data.useful[w] = btb_forward_useful_q[w];
+        end else if (btb_rd_data_i.useful[w] != '1) begin
+          btb_rd_data.useful[w] = btb_rd_data_i.useful[w] + BtbUsefulWidth'(1);
+        end
+      end
     end
   end
 
@@ -460,6 +507,10 @@ module mbp_train
     end
   end
 
+  // Name each refusal in its own cycle, from the queues' insert ports
+  assign drop_o.valid = queue_drop;
+  assign drop_o.ftq_idx = gen_block_idx;
+
   assign hold = drop_backlog_q >= DropCountWidth'(DropHoldLevel);
 
   always_comb begin
@@ -468,7 +519,7 @@ module mbp_train
     events_o.train_starve = steal_q.valid;
   end
 
-  assign idle_o = !gen_busy && (&queue_empty) && !commit_valid_i;
+  assign idle_o = !gen_busy && (&queue_empty) && !commit_valid_i && !btb_useful_wr_q.valid;
 
   // -------------------------------------------------------------------------
   // Checks
@@ -516,8 +567,11 @@ module mbp_train
       {1'b0, drop_backlog_q} + {1'b0, drop_count} > (DropCountWidth + 1)'((1 << DropCountWidth) - 1),
       clk_i, rst_ni)
   `MBP_ASSERT_NEVER(TrainIdleBusy, idle_o && !(&queue_empty), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(TrainDropWithoutBlock, drop_o.valid != '0 && !gen_busy, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(TrainKnownDropIndex, drop_o.valid != '0 ? drop_o.ftq_idx : ftq_idx_t'(0),
+                    clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(TrainKnownOutputs, {commit_ready_o, steal_o, btb_rd_o.valid, btb_wr_o.valid,
-                                        bim_rd_o.valid, bim_wr_o.valid, idle_o, events_o}, clk_i,
-                    rst_ni)
+                                        bim_rd_o.valid, bim_wr_o.valid, idle_o, drop_o.valid,
+                                        events_o}, clk_i, rst_ni)
 
 endmodule

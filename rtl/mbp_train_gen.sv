@@ -44,6 +44,7 @@ module mbp_train_gen
 
     output use_alt_upd_t use_alt_upd_o,
     output logic         age_o,
+    output ftq_idx_t     block_idx_o,
     output logic         busy_o
 );
 
@@ -222,44 +223,45 @@ module mbp_train_gen
     end
   end
 
-  // The FTQ index, latencies and prediction-only metadata train nothing here
+  // Latencies and prediction-only metadata train nothing here
   logic unused_commit;
 
-  assign unused_commit = ^{commit_i.idx, commit_i.resolve, commit_i.meta.conf, commit_i.meta.mp,
+  assign unused_commit = ^{commit_i.resolve, commit_i.meta.conf, commit_i.meta.mp,
                            commit_i.meta.vpc, commit_i.ckpt.ras, block.straddle, block.rec};
 
   // -------------------------------------------------------------------------
   // Block stage
   // -------------------------------------------------------------------------
 
-  logic                                             blk_valid_q;
-  logic                                             issue_q;
-  bank_t                                            bank_q;
-  logic                                             btb_valid_q;
-  logic    [  BtbSetWidth-1:0]                      btb_set_q;
-  btb_op_t                                          btb_op_q;
-  logic                                             btb_inc_q;
-  logic    [  BtbWayWidth-1:0]                      btb_inc_way_q;
-  logic                                             bim_valid_q;
-  logic    [  BimRowWidth-1:0]                      bim_row_q;
-  bim_op_t                                          bim_op_q;
-  logic    [    NumTagged-1:0]                      tag_valid_q;
-  logic    [    NumTagged-1:0][   TageSetWidth-1:0] tag_sets_q;
-  tag_op_t [    NumTagged-1:0]                      tag_op_q;
-  logic    [     NumSlots-1:0]                      alt_valid_q;
-  logic    [     NumSlots-1:0]                      alt_inc_q;
-  logic                                             alloc_req_q;
-  logic                                             alloc_wait_q;
-  logic    [ProviderWidth-1:0]                      alloc_provider_q;
-  logic                                             alloc_taken_q;
-  logic    [    NumTagged-1:0][TageTagMaxWidth-1:0] alloc_tags_q;
-  logic    [   NumRecords-1:0]                      cond_q;
-  logic                                             age_pending_q;
-  logic    [     AgeWidth-1:0]                      age_count_q;
+  logic                                              blk_valid_q;
+  logic                                              issue_q;
+  ftq_idx_t                                          block_idx_q;
+  bank_t                                             bank_q;
+  logic                                              btb_valid_q;
+  logic     [  BtbSetWidth-1:0]                      btb_set_q;
+  btb_op_t                                           btb_op_q;
+  logic                                              btb_inc_q;
+  logic     [  BtbWayWidth-1:0]                      btb_inc_way_q;
+  logic                                              bim_valid_q;
+  logic     [  BimRowWidth-1:0]                      bim_row_q;
+  bim_op_t                                           bim_op_q;
+  logic     [    NumTagged-1:0]                      tag_valid_q;
+  logic     [    NumTagged-1:0][   TageSetWidth-1:0] tag_sets_q;
+  tag_op_t  [    NumTagged-1:0]                      tag_op_q;
+  logic     [     NumSlots-1:0]                      alt_valid_q;
+  logic     [     NumSlots-1:0]                      alt_inc_q;
+  logic                                              alloc_req_q;
+  logic                                              alloc_wait_q;
+  logic     [ProviderWidth-1:0]                      alloc_provider_q;
+  logic                                              alloc_taken_q;
+  logic     [    NumTagged-1:0][TageTagMaxWidth-1:0] alloc_tags_q;
+  logic     [   NumRecords-1:0]                      cond_q;
+  logic                                              age_pending_q;
+  logic     [     AgeWidth-1:0]                      age_count_q;
 
-  logic                                             issue;
-  logic                                             accept;
-  logic                                             done;
+  logic                                              issue;
+  logic                                              accept;
+  logic                                              done;
 
   assign issue = blk_valid_q && issue_q;
 
@@ -393,6 +395,7 @@ module mbp_train_gen
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
+      block_idx_q      <= commit_i.idx;
       bank_q           <= bank_of(region, 1'b0);
       btb_set_q        <= btb_set_of(region);
       btb_op_q         <= btb_op;
@@ -412,6 +415,7 @@ module mbp_train_gen
   // Outputs
   // -------------------------------------------------------------------------
 
+  assign block_idx_o     = block_idx_q;
   assign ins_bank_o      = bank_q;
   assign btb_ins_valid_o = issue && btb_valid_q;
   assign btb_ins_row_o   = btb_set_q;

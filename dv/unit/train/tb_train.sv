@@ -44,6 +44,7 @@ module tb_train;
   use_alt_upd_t                     use_alt_upd;
   logic                             age;
   logic                             idle;
+  train_drop_t                      train_drop;
   events_t                          events;
   btb_set_t                         btb_lookup_rsp;
   bim_row_t                         bim_lookup_row;
@@ -77,6 +78,7 @@ module tb_train;
       .use_alt_upd_o   (use_alt_upd),
       .age_o           (age),
       .idle_o          (idle),
+      .drop_o          (train_drop),
       .events_o        (events)
   );
 
@@ -314,9 +316,11 @@ module tb_train;
     bim_row_t brow;
     int alloc_rec;
     int nconds;
+    logic [NumQueueSlots-1:0] ops;
 
     nconds = 0;
     alloc_rec = -1;
+    ops = '0;
     for (int r = 0; r < NumRecords; r++) begin
       bit inside_block;
       if (intr) inside_block = blk.rec[r].offset <= blk.end_offset;
@@ -337,6 +341,7 @@ module tb_train;
           (taken_hit && c.resolve[r].mispredict && !(blk.rec[r].btype inside {BrRet, BrCoret}));
       int set = int'(btb_set_of(region));
       if (op) ops_total++;
+      if (op) ops[0] = 1'b1;
       if (op && !drop[0]) begin
         btb_canon_t row = m_btb[bank][set];
         btb_useful_t uvec = m_buse[bank][set];
@@ -392,6 +397,7 @@ module tb_train;
     end
     if ((cond[0] && prov[0] == 0) || (cond[1] && prov[1] == 0) || cond[2]) begin
       ops_total++;
+      ops[1] = 1'b1;
       if (!drop[1] && brow != m_bim[bank][bim_row_of(region)]) begin
         set_bim(bank, bim_row_of(region), brow);
       end
@@ -419,6 +425,7 @@ module tb_train;
         end
       end
       if (any) ops_total++;
+      if (any) ops[t+2] = 1'b1;
       if (any && !drop[t+2]) begin
         if (row != m_tag[t][bank][set]) set_tag(t, bank, set, row);
         if (uvec != m_tuse[t][bank][set]) set_tuse(t, bank, set, uvec);
@@ -431,6 +438,11 @@ module tb_train;
         exp_alt.push_back(inc);
         m_use_alt = sat_step(m_use_alt, inc, 15);
       end
+    end
+
+    // Check that every refusal names an operation of this block
+    if ((drop & ~ops) != '0) begin
+      fail($sformatf("refusal %b outside the operations %b of block %0d", drop, ops, c.idx));
     end
 
     // Allocation in the shortest table above the provider with a free way
@@ -728,6 +740,9 @@ module tb_train;
     return -1;
   endfunction
 
+  // Number blocks as the FTQ would, wrapping at its depth
+  ftq_idx_t next_block_idx = '0;
+
   // Build the committed block of one pass through a region
   function automatic ftq_commit_t make_block(input int ri, input int hi, input int force_taken);
     ftq_commit_t c = '0;
@@ -742,6 +757,8 @@ module tb_train;
     c.block.end_offset = 4'd15;
     c.block.target = region_base(g.region + region_t'(1));
     c.ckpt.hist = hists[hi];
+    c.idx = next_block_idx;
+    next_block_idx++;
     for (int j = 0; j < g.count && !ended; j++) begin
       int way = btb_way_of(g.region, g.offset[j]);
       bit actual;
@@ -876,7 +893,13 @@ module tb_train;
   // Check each cycle at the rising edge, model first
   always @(posedge clk) begin
     if (rst_n) begin
-      automatic logic [NumQueueSlots-1:0] drop = dut.queue_drop;
+      automatic logic [NumQueueSlots-1:0] drop = train_drop.valid;
+
+      // Check that refusals come with the issued block and carry its FTQ index
+      if (drop != '0 && !issue_next) fail($sformatf("refusal %b without an issued block", drop));
+      if (drop != '0 && issue_next && train_drop.ftq_idx != issued_block.idx) begin
+        fail($sformatf("refusal names block %0d, not %0d", train_drop.ftq_idx, issued_block.idx));
+      end
 
       // Apply the block issued this cycle
       if (issue_next) begin
