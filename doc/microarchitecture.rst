@@ -455,7 +455,10 @@ already match, nothing is written. Otherwise the entry is updated in place,
 or a new entry is placed in the lowest invalid way, or else in the way with
 the lowest usefulness (lowest way on ties) with usefulness 0. Valid bits and
 usefulness are sampled with the set read, so a usefulness change made after
-the read never affects the victim.
+the read never affects the victim. A BTB usefulness write reaches the flops
+one cycle after training decides it, and a training read of the same set in
+that cycle gets the write applied to the usefulness it returns. A lookup in
+that cycle sees the value before the write.
 
 Each RAM has a four-entry queue. Operations on the same row merge into one
 read-modify-write. An operation that has read its row and waits to write
@@ -467,7 +470,11 @@ waited ``TRAIN.STARVE`` cycles takes its bank for one cycle, announced one
 cycle ahead, and the lookup repeats. A full queue drops the new operation and
 counts ``train_drop``. A dropped tagged-table operation drops its usefulness
 change too. Each refused operation gives one ``train_drop`` pulse, and
-several refusals in one cycle give pulses in consecutive cycles. Whether a write is needed is decided from the row as
+several refusals in one cycle give pulses in consecutive cycles. The
+``mbp_top`` net ``train_drop`` (``train_drop_t``) shows each refusal in the
+cycle it happens, with one valid bit per queue (0 the BTB, 1 the bimodal
+table, 2 + *t* tagged table *t*) and the FTQ index of the block whose
+operation was refused. It drives nothing and serves the reference model. Whether a write is needed is decided from the row as
 read, never from the prediction-time metadata, so two instances of one
 branch in flight both train.
 

@@ -72,9 +72,7 @@ of the pending operations, because the arbiter can merge several operations
 into one read-modify-write and can skip an operation that changes nothing.
 Operations that the arbiter merged into a write that changed nothing stay on
 the model's list. At a context flush, and at the end of the test, the
-operations still listed for a row must together leave it unchanged. At the
-end of the test a row that they would change must be covered by a
-``train_drop`` event.
+operations still listed for a row must together leave it unchanged.
 
 A provider's usefulness change belongs to the read-modify-write of its set.
 When the model retires the counter update, it takes the way from the row as
@@ -82,16 +80,6 @@ that update read it. If the tag is no longer in that row, the usefulness
 change is removed from the list and changes nothing, and it never counts in a
 later allocation decision. A usefulness write that arrives before the row
 write is checked against the model's current row, which is the row as read.
-
-The ports show a dropped operation only as a ``train_drop`` pulse. The pulse
-names no queue, row or committed block, and it comes zero to two cycles
-after the hand-over of the block that it belongs to, so the model cannot tell
-which operation was refused. Each pulse lets the model skip one operation at
-the head of a row's list when a write matches no prefix otherwise. A skipped
-counter update takes its usefulness change with it. An allocation decision
-still counts every listed usefulness change, including one that was dropped,
-so a run with drops can report allocation mismatches that are not faults of
-the unit (see *Known limits*).
 
 The BTB victim and the way of a tagged-table allocation depend on the
 usefulness sampled with the set read, and that cycle is not visible at the
@@ -120,6 +108,59 @@ After a
 back-end redirect cuts a block, the last retired instruction is the last of
 that block, so a second redirect before the next retirement restores the
 state after the cut block without committing it again.
+
+Training drops
+~~~~~~~~~~~~~~
+
+The model follows refused operations through the ``train_drop`` net of
+``mbp_top``, which the bind connects to the checker by name. In each cycle
+the net shows one valid bit per training queue and the FTQ index of the
+block whose operations were refused. The model looks the index up among the
+last 16 blocks handed to training and takes the newest match.
+
+For every valid bit the model removes that block's operations for the queue
+from its row list, so later writes are compared without them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Operations removed
+   * - 0 (BTB)
+     - Every invalidate, allocate and target update of the block
+   * - 1 (bimodal)
+     - The block's one read-modify-write of its row
+   * - 2 + *t* (tagged table *t*)
+     - Every counter update and allocation of the block in table *t*, with
+       the usefulness change of each counter update
+
+A block has at most one operation in the bimodal queue and in each tagged
+queue, because every record of a block addresses the same row and two
+records on one set merge. The BTB queue is the one case where a block can
+have several operations, one per record that needs a write. They address one
+set and reach the queue in the cycle the block is accepted, so the model
+takes one valid bit to refuse all of them as one queue operation. The net
+cannot show a refusal of only part of them. If the unit ever refuses part of
+a block's BTB operations, the later BTB writes will not match, and the net
+will need a mask of refused records to be followed. Usefulness decrements
+after a failed allocation and the BTB usefulness increment are direct flop
+writes, so no refusal removes them.
+
+Each valid bit counts one refused operation. Every ``train_drop`` event pulse
+must match a refusal in the same or an earlier cycle, oldest first, and the
+pulses for the refusals of one cycle must come in consecutive cycles. The
+specification fixes no pulse latency, so that is not checked. At the end of
+the test every refusal must have had its pulse. The ``drop`` group reports a
+refusal that names no recent block or a queue in which the block has no
+listed operation, a pulse with nothing refused, a gap in the pulses of one
+cycle and refusals left without a pulse.
+
+A refusal can be shown in a cycle after the hand-over of its block, and the
+model chooses an allocation table at hand-over. A block handed over between
+the two has then chosen its table with the refused usefulness change still counted.
+The model does not redo that choice, so a refusal followed by an allocation
+on the same set can be reported as an allocation mismatch that is not a
+fault of the unit.
 
 Checks
 ~~~~~~
@@ -168,6 +209,9 @@ reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
    * - ``end``
      - Pending training, use-alternate updates and aging pulses at the end
        of the test.
+   * - ``drop``
+     - Every refusal on the ``train_drop`` net against the model's listed
+       operations, and the ``train_drop`` event pulses against the refusals.
    * - ``conf``, ``vpc``, ``merge``
      - Disabled, see below.
 
@@ -187,17 +231,6 @@ rule and the update-list outcome. The metadata fields ``conf``, ``mp`` and
 ``vpc`` are not compared while their groups are disabled, and an indirect
 exit takes the BTB target. The ``merge`` group, when enabled, only checks
 that no hint is sent.
-
-Known limits
-~~~~~~~~~~~~
-
-Because a ``train_drop`` pulse does not identify the refused operation, the
-model cannot follow a run with many drops exactly. ``top_trace_binary_search``
-drops about 0.5% of its operations, and the model reports counter and
-allocation mismatches on the rows that those drops touch. The test stays in
-the suite as a known failure. To check such a run bit for bit, the unit must
-show, in the cycle of each refusal, the queue, the row and the FTQ index of
-the block whose operation it refused.
 
 Self-test
 ~~~~~~~~~

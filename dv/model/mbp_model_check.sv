@@ -47,7 +47,8 @@ module mbp_model_check
     input tage_wr_t        [NumTagged-1:0]      tag_train_wr,
     input tage_useful_wr_t [NumTagged-1:0]      tag_useful_wr,
     input use_alt_upd_t                         use_alt_upd,
-    input logic                                 tage_age
+    input logic                                 tage_age,
+    input train_drop_t                          train_drop
 );
 
   mbp_model model;
@@ -119,7 +120,7 @@ module mbp_model_check
         if ($isunknown({lookup.valid, ftq_enq.valid, ftq_enq_ready, restart.valid, commit_valid,
                         commit_ready, btb_train_wr.valid, btb_useful_wr.valid,
                         bim_train_wr.valid, use_alt_upd.valid, tage_age, tag_valid,
-                        useful_valid})) begin
+                        useful_valid, train_drop.valid, events_o.train_drop})) begin
           unknown_once(0, ChkEnq, $isunknown({lookup.valid, ftq_enq.valid, ftq_enq_ready}),
                        "lookup or FTQ write valid");
           unknown_once(1, ChkRestart, $isunknown(restart.valid), "restart valid");
@@ -134,10 +135,13 @@ module mbp_model_check
           end
           unknown_once(8, ChkUseAlt, $isunknown({use_alt_upd.valid, tage_age}),
                        "use-alternate or aging pulse");
+          unknown_once(9, ChkDrop, $isunknown({train_drop.valid, events_o.train_drop}),
+                       "queue refusal or train_drop pulse");
         end
 
-        // Commit and table writes
+        // Commit, refusals and table writes
         if (commit_valid && commit_ready) model.on_commit(commit);
+        model.on_train_drop(train_drop, events_o.train_drop);
         if (btb_train_wr.valid) model.on_btb_write(btb_train_wr);
         if (btb_useful_wr.valid) model.on_btb_useful(btb_useful_wr);
         if (bim_train_wr.valid) model.on_bim_write(bim_train_wr);
@@ -149,10 +153,6 @@ module mbp_model_check
         end
         if (use_alt_upd.valid) model.on_use_alt(use_alt_upd.inc);
         if (tage_age) model.on_age();
-        if (events_o.train_drop) begin
-          model.drop_credit++;
-          model.note("training drop pulse");
-        end
         if (context_flush) model.context_flush();
 
         // Hints stay off until the merge-point units exist
@@ -164,7 +164,7 @@ module mbp_model_check
     end
   end
 
-  bit unknown_seen[9];
+  bit unknown_seen[10];
 
   function automatic void unknown_once(int index, check_e group, bit unknown, string what);
     if (!unknown || unknown_seen[index]) return;

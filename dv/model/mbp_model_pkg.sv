@@ -19,12 +19,13 @@ package mbp_model_pkg;
     ChkUseAlt,
     ChkAge,
     ChkEnd,
+    ChkDrop,
     ChkConf,
     ChkVpc,
     ChkMerge
   } check_e;
 
-  localparam int unsigned NumChecks = 16;
+  localparam int unsigned NumChecks = 17;
 
   function automatic string check_name(check_e group);
     case (group)
@@ -41,6 +42,7 @@ package mbp_model_pkg;
       ChkUseAlt:    return "use_alt";
       ChkAge:       return "age";
       ChkEnd:       return "end";
+      ChkDrop:      return "drop";
       ChkConf:      return "conf";
       ChkVpc:       return "vpc";
       default:      return "merge";
@@ -464,6 +466,28 @@ package mbp_model_pkg;
     train_op ops[$];
   endclass
 
+  // Training queues as numbered by the refusal net
+  localparam int unsigned QueueBtb = 0;
+  localparam int unsigned QueueBim = 1;
+  localparam int unsigned QueueTag = 2;  // 2 to 9
+  localparam int unsigned NumQueues = NumTagged + 2;
+
+  // Handed-over blocks that a refusal may still name
+  localparam int unsigned RefusalWindow = 16;
+
+  // Queued operations of one handed-over block, kept until a refusal could no longer name it
+  class block_ops;
+    longint unsigned ptr;
+    longint unsigned cycle;
+    op_queue         queue[NumQueues];
+
+    function new(longint unsigned block_ptr, longint unsigned handover_cycle);
+      ptr   = block_ptr;
+      cycle = handover_cycle;
+      foreach (queue[q]) queue[q] = new();
+    endfunction
+  endclass
+
   typedef logic [BtbWays-1:0][BtbUsefulWidth-1:0] btb_useful_row_t;
 
   typedef logic [383:0] row_bits_t;
@@ -541,7 +565,14 @@ package mbp_model_pkg;
     op_queue         pending[longint];
     bit              use_alt_due[$];
     int unsigned     age_due;
-    int unsigned     drop_credit;
+    block_ops        handed[$];
+    block_ops        handing;
+    int unsigned     drop_owed;
+    int unsigned     drop_groups[$];
+    bit              drop_group_started;
+    int unsigned     stat_refusals;
+    int unsigned     stat_refused_ops;
+    int unsigned     stat_drop_pulses;
     useful_log_t     useful_log[longint][$];
     bit              victim_fixed;
     row_bits_t       victim_useful;
@@ -623,7 +654,11 @@ package mbp_model_pkg;
       pending.delete();
       use_alt_due.delete();
       age_due     = 0;
-      drop_credit = 0;
+      handed.delete();
+      handing         = null;
+      drop_owed       = 0;
+      drop_groups.delete();
+      drop_group_started = 1'b0;
       useful_log.delete();
       victim_fixed = 1'b0;
     endfunction
@@ -1685,7 +1720,18 @@ package mbp_model_pkg;
       id = (longint'(op.ram) << 32) | op.key;
       if (!pending.exists(id)) pending[id] = new();
       pending[id].ops.push_back(op);
+      if (handing != null && queue_of(op) >= 0) handing.queue[queue_of(op)].ops.push_back(op);
       if (verbose) note($sformatf("training operation %s", op.describe()));
+    endfunction
+
+    // Training queue that holds an operation, or -1 for direct usefulness writes
+    function int queue_of(train_op op);
+      case (op.kind)
+        OpBtbEntry, OpBtbInval: return QueueBtb;
+        OpBim:                  return QueueBim;
+        OpTagCtr, OpTagAlloc:   return QueueTag + op.ram - RamTag;
+        default:                return -1;
+      endcase
     endfunction
 
     // Place an operation behind those of its own and older blocks
@@ -1724,6 +1770,11 @@ package mbp_model_pkg;
       bank    = model_bank(region, 1'b0);
       btb_key = (int'(bank) << 8) | model_btb_set(region);
       bim_op  = null;
+
+      // Keep the block's queued operations for a refusal
+      handing = new(entry.ptr, cycle);
+      handed.push_back(handing);
+      if (handed.size() > RefusalWindow) void'(handed.pop_front());
 
       // Records in offset order
       for (int i = 0; i < NumRecords; i++) begin
@@ -1815,6 +1866,7 @@ package mbp_model_pkg;
         age_count = age_count + 1'b1;
         if (age_count == 0) age_due++;
       end
+      handing = null;
     endfunction
 
     function int unsigned tag_key(region_t region, hist_ckpt_t h, int unsigned t);
@@ -2074,7 +2126,6 @@ package mbp_model_pkg;
       row_bits_t prior;
       row_bits_t value;
       int        matched;
-      int        skipped;
       op_queue   row_ops;
       row_bits_t       victims[$];
       bit              sampled;
@@ -2098,20 +2149,15 @@ package mbp_model_pkg;
 
       // The write covers some prefix of the pending operations
       matched = -1;
-      skipped = 0;
       foreach (victims[v]) begin
         victim_fixed  = sampled;
         victim_useful = victims[v];
-        for (int skip = 0; skip <= 1 && matched < 0; skip++) begin
-          if (skip == 1 && (drop_credit == 0 || row_ops.ops.size() < 2)) break;
-          value = prior;
-          for (int k = skip; k < row_ops.ops.size(); k++) begin
-            value = apply_op(row_ops.ops[k], value);
-            if (rows_equal(ram, value, seen)) begin
-              matched = k;
-              skipped = skip;
-              break;
-            end
+        value         = prior;
+        for (int k = 0; k < row_ops.ops.size(); k++) begin
+          value = apply_op(row_ops.ops[k], value);
+          if (rows_equal(ram, value, seen)) begin
+            matched = k;
+            break;
           end
         end
         if (matched >= 0) break;
@@ -2126,7 +2172,6 @@ package mbp_model_pkg;
                                          row_ops.ops.size(), hex(value), hex(seen), hex(prior)));
         matched = 0;
       end
-      if (skipped != 0) drop_credit--;
       if (verbose) note($sformatf("%s %s covers %0d operation(s) from block %0d", what, op_key_text(ram, key),
                      matched + 1, row_ops.ops[0].block_ptr));
 
@@ -2135,10 +2180,6 @@ package mbp_model_pkg;
       for (int k = 0; k <= matched; k++) begin
         train_op op;
         op = row_ops.ops.pop_front();
-        if (k < skipped) begin
-          if (op.kind == OpTagCtr && op.useful_op != null) drop_useful(op.useful_op);
-          continue;
-        end
         if (op.kind == OpTagCtr && op.useful_op != null) settle_useful(op.useful_op, value);
         value = apply_op(op, value);
         if ((op.kind == OpBtbEntry) && op.way < BtbWays) begin
@@ -2181,16 +2222,93 @@ package mbp_model_pkg;
       end
     endfunction
 
-    // A dropped counter update takes its usefulness change with it
-    function void drop_useful(train_op u);
+    // Take an operation off its row's list; false when it is no longer listed
+    function bit remove_pending(train_op op);
       longint id;
-      id = (longint'(u.ram) << 32) | u.key;
-      if (!pending.exists(id)) return;
+      id = (longint'(op.ram) << 32) | op.key;
+      if (!pending.exists(id)) return 1'b0;
       foreach (pending[id].ops[i]) begin
-        if (pending[id].ops[i] == u) begin
+        if (pending[id].ops[i] == op) begin
           pending[id].ops.delete(i);
-          return;
+          return 1'b1;
         end
+      end
+      return 1'b0;
+    endfunction
+
+    function string queue_name(int unsigned q);
+      if (q == QueueBtb) return "BTB";
+      if (q == QueueBim) return "bimodal";
+      return $sformatf("table %0d", q - QueueTag);
+    endfunction
+
+    // Sync point (c): a full queue refuses the operations of a handed-over block
+    function void on_refusal(train_drop_t drop);
+      block_ops blk;
+      blk = null;
+      for (int i = handed.size() - 1; i >= 0; i--) begin
+        if (ftq_idx_t'(handed[i].ptr) == drop.ftq_idx) begin
+          blk = handed[i];
+          break;
+        end
+      end
+
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        if (!drop.valid[q]) continue;
+        stat_refusals++;
+        drop_owed++;
+        if (blk == null) begin
+          report(ChkDrop, $sformatf("%s queue refuses block %0d, which was not handed over lately",
+                                    queue_name(q), drop.ftq_idx));
+          continue;
+        end
+        if (blk.queue[q].ops.size() == 0) begin
+          report(ChkDrop, $sformatf("%s queue refuses block %0d, which has no operation for it",
+                                    queue_name(q), blk.ptr));
+          continue;
+        end
+        if (verbose) note($sformatf("%s queue refuses %0d operation(s) of block %0d, handed over in cycle %0d",
+                                    queue_name(q), blk.queue[q].ops.size(), blk.ptr, blk.cycle));
+
+        // Remove the refused operations with their usefulness changes
+        foreach (blk.queue[q].ops[i]) begin
+          train_op op;
+          op = blk.queue[q].ops[i];
+          if (remove_pending(op)) stat_refused_ops++;
+          else report(ChkDrop, $sformatf("refused %s was already written", op.describe()));
+          if (op.kind == OpTagCtr && op.useful_op != null && !remove_pending(op.useful_op))
+            report(ChkDrop, $sformatf("usefulness change of refused %s was already written",
+                                      op.describe()));
+        end
+        blk.queue[q].ops.delete();
+      end
+    endfunction
+
+    // Count refusals against the train_drop pulses, oldest cycle first
+    // Only the refusals of one cycle pulse back to back. The pulse latency is
+    // free, so a later cycle's refusals may wait behind them.
+    function void on_train_drop(train_drop_t drop, logic pulse);
+      int unsigned refused;
+      refused = drop_owed;
+      if (drop.valid != '0) on_refusal(drop);
+      if (drop_owed != refused) drop_groups.push_back(drop_owed - refused);
+
+      // Match a pulse to the oldest refusal still owed
+      if (pulse) begin
+        stat_drop_pulses++;
+        if (verbose) note($sformatf("train_drop pulse, %0d refused operation(s) owed", drop_owed));
+        if (drop_groups.size() == 0) begin
+          report(ChkDrop, "train_drop pulse without a refused operation");
+        end else begin
+          drop_owed--;
+          drop_groups[0]--;
+          drop_group_started = drop_groups[0] != 0;
+          if (drop_groups[0] == 0) void'(drop_groups.pop_front());
+        end
+      end else if (drop_group_started) begin
+        report(ChkDrop, $sformatf("train_drop pulses of one cycle's refusals stop with %0d still owed",
+                                  drop_groups[0]));
+        drop_group_started = 1'b0;
       end
     endfunction
 
@@ -2267,10 +2385,6 @@ package mbp_model_pkg;
         row_bits_t   prior;
         int unsigned ram;
         if (pending[id].ops.size() == 0 || pending_cancel(id)) continue;
-        if (drop_credit != 0) begin
-          drop_credit--;
-          continue;
-        end
         ram   = id >> 32;
         prior = get_row(ram, id & 32'hffff_ffff);
         value = prior;
@@ -2282,6 +2396,8 @@ package mbp_model_pkg;
       if (use_alt_due.size() != 0)
         report(ChkEnd, $sformatf("%0d use-alternate updates never arrived", use_alt_due.size()));
       if (age_due != 0) report(ChkEnd, $sformatf("%0d aging pulses never arrived", age_due));
+      if (drop_owed != 0)
+        report(ChkDrop, $sformatf("%0d refused operations never gave a train_drop pulse", drop_owed));
       if (train_ptr != commit_ptr)
         report(ChkEnd, $sformatf("%0d committed blocks never reached training", commit_ptr - train_ptr));
     endfunction
@@ -2301,8 +2417,9 @@ package mbp_model_pkg;
         int unsigned open_ops;
         open_ops = 0;
         foreach (pending[id]) open_ops += pending[id].ops.size();
-        $display("model: %0d training operations still pending, %0d drops counted", open_ops,
-                 drop_credit);
+        $display("model: %0d training operations still pending", open_ops);
+        $display("model: %0d queue refusals removed %0d operations, %0d train_drop pulses",
+                 stat_refusals, stat_refused_ops, stat_drop_pulses);
       end
     endfunction
 
