@@ -82,15 +82,14 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 | Bubbles per taken branch, main-BTB hit | 1 | 1.000 | `make test SELECT=top_bubbles` |
 | Training updates dropped, full lookup load | below 1% | 0.000% | `make test SELECT=train_unit` |
 | Training updates dropped, interpreter traces | below 1% | 0.000% (switch and threaded) | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
-| Training updates dropped, sort, hash probe, binary search traces | below 1% | 0.229%, 0.011%, 0.394% | `make test SELECT=top_trace_*` |
+| Training updates dropped, sort, hash probe, binary search traces | below 1% | 0.218%, 0.016%, 0.502% | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
 | Eight retirements per cycle through the wrong-path buffer | no backpressure | not measured, unit not built | |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | not measured, unit not built | |
-| Clock at the slow corner, whole design | 2.5 ns | -251 ps by the layout estimate (best seen -154 ps) | `make synth-mbp_top` |
+| Clock at the slow corner, whole design | 2.5 ns | -185 ps by the layout estimate, -340 ps in synthesis | `make synth-mbp_top` |
 
-The figures from tests were read from the logs of the named tests. The
-fetch-rate, bubble and drop figures were first read with the reference
-model's checks switched off (`+model_off_*`), and the same tests pass with
-the model on.
+The figures from tests were read from the logs of the named tests in the
+last full `make test` run, in which every test passed with the reference
+model's checks on.
 
 Unit timing at 2.5 ns from `make synth-<unit>` (slow corner, 40% of the
 period on input and 40% on output delay, so a path from an input to an
@@ -105,8 +104,8 @@ by the router):
 | `mbp_btb` | +72 ps | passes (WC setup +294 ps) |
 | `mbp_ftq` | +35 ps | not run |
 | `mbp_tage` | +83 ps | not run (550,000 cells, most of them table flops) |
-| `mbp_train` | -148 ps | fails setup at WC (-422 ps, before the last timing change) |
-| `mbp_fetch_gen` | -185 ps | fails setup at WC (-720 ps, before the last timing change) |
+| `mbp_train` | -147 ps | fails setup at WC (-422 ps, before the last two timing changes) |
+| `mbp_fetch_gen` | -185 ps | fails setup at WC (-720 ps, before the last two timing changes) |
 
 ## Known issues
 
@@ -115,10 +114,12 @@ Each line is a missed target, a failing test or a feature not yet built.
 | Issue | Reason |
 |---|---|
 | VPC, confidence and cost, wrong-path buffer, merge-point table and update list are not built | Later work. `hint_o` is driven to zero and `mp_stream_i` is not read. The FTQ metadata carries `ConfNone` and zero merge-point and VPC fields. |
-| The whole design misses 2.5 ns, -251 ps by the layout estimate of `make synth-mbp_top` | Two rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads) brought it from -1,047 ps. The worst paths now run from the FTQ commit pointer through the training arbiter's commit acceptance and BTB queue state to the BTB usefulness flops, and from the BTB read data through the s2 remainder decision to the lookup request. |
-| `mbp_fetch_gen` and `mbp_train` miss 2.5 ns in unit synthesis (-185 ps and -148 ps) | Paths from BTB read data to the restore outputs and the lookup request, and from the lookup request to the training read addresses. |
+| The whole design misses 2.5 ns, -185 ps by the layout estimate of `make synth-mbp_top` | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) brought it from -1,047 ps. The worst path now runs from the BTB's registered bank select through the s2 remainder decision to the tagged-table RAM address. |
+| `mbp_fetch_gen` and `mbp_train` miss 2.5 ns in unit synthesis (-185 ps and -147 ps) | Paths from BTB read data to the restore outputs and the lookup request, and from the lookup request to the training read addresses. |
 | The "never steal a bank during a VPC walk" rule is not implemented | VPC is not built, so training has no walk input yet. |
 | Commit throughput of training falls to about 0.85 blocks per cycle under heavy misprediction | Allocation, a second use-alternate update and aging hold the commit reader. |
 | A burst of 48 new jumps drops 10 BTB operations | The BTB queue has four entries. Drops are counted. |
+| `make test-verilator SELECT=model_selftest` fails on the FTQ assertion `RetireOrder_A` | Not investigated yet. The same test passes under the simulator, and `test-verilator` is not in CI. |
+| The training unit testbench never fills the bimodal queue and does not detect a missing usefulness replay | The top-level reference model catches the missing replay. |
 | Unit testbenches were written by the designers of their units | Only the top-level testbench and the reference model were written without reading the RTL. |
 | Coverage, formal proofs, equivalence checking and gate-level simulation are not set up | They join once every unit runs at the top level. |
