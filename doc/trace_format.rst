@@ -80,7 +80,9 @@ written to ``build/traces``:
      - Instruction and branch counts
 
 The target fails if the compiler, Spike or ``dtc`` is missing, if a program
-exits with a non-zero code, or if a converter check fails.
+exits with a non-zero code, or if a converter check fails. The traces are
+generated files and are never committed. ``make test`` builds them first, and
+so does every CI run, from the sources in ``dv/tests/cases/programs``.
 
 Program environment
 -------------------
