@@ -203,6 +203,7 @@ module mbp_ftq_repair
     ftq_idx_t idx;
     offset_t  offset;
     ftq_idx_t age;
+    offset_t  end_offset;
 
     if (c < CorrCand) begin : g_lane_in
       assign valid  = resolve_i[c].valid && resolve_i[c].mispredict;
@@ -214,9 +215,12 @@ module mbp_ftq_repair
       assign offset = predecode_i.offset;
     end
 
+    // Take the end offset that this cycle's repair writes, because a repair can move the end
+    // past the old one and the winner check in the next cycle sees the new entry.
+    assign end_offset = (upd_valid_o && upd_idx_o == idx) ? upd_end_offset_o
+                                                          : blocks_i[idx].end_offset;
     assign age = idx - commit_ptr_i[FtqIdxWidth-1:0];
-    assign open_d[c] = valid && (ftq_ptr_t'(age) < live_span)
-                       && (offset <= blocks_i[idx].end_offset);
+    assign open_d[c] = valid && (ftq_ptr_t'(age) < live_span) && (offset <= end_offset);
   end
 
   // Register the requests
