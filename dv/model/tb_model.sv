@@ -93,16 +93,16 @@ module tb_model;
     if (rst_n && fetch_valid && fetch_ready && cycle >= drop_until) blocks.push_back(fetch);
   end
 
-  // Drive helpers
+  // Drive tasks
   task automatic idle_ports();
-    predecode   <= '0;
-    resolve     <= '0;
-    retire      <= '0;
-    be_redirect <= '0;
+    predecode   = '0;
+    resolve     = '0;
+    retire      = '0;
+    be_redirect = '0;
   endtask
 
   task automatic next_block(output fetch_target_t blk);
-    while (blocks.size() == 0) @(posedge clk);
+    while (blocks.size() == 0) @(posedge clk) #1;
     blk = blocks.pop_front();
   endtask
 
@@ -124,9 +124,9 @@ module tb_model;
       lanes[lane].last    = last && (pc == last_pc);
       lane++;
     end
-    retire <= lanes;
-    @(posedge clk);
-    retire <= '0;
+    retire = lanes;
+    @(posedge clk) #1;
+    retire = '0;
   endtask
 
   // Execute one block on the true path; returns the next PC
@@ -154,13 +154,13 @@ module tb_model;
       // Back-end redirect in mid-block after the loop
       if (redirect_pending && pc == pc_of(AfterLoop) + 2) begin
         $display("tb: redirect to %h after retiring %h", TrapAddr, (pc - 2) << 1);
-        be_redirect.valid <= 1'b1;
-        be_redirect.pc    <= pc_of(TrapAddr);
-        be_redirect.asid  <= '0;
-        be_redirect.priv  <= 2'd3;
-        be_redirect.flush <= FlushNone;
+        be_redirect.valid = 1'b1;
+        be_redirect.pc    = pc_of(TrapAddr);
+        be_redirect.asid  = '0;
+        be_redirect.priv  = 2'd3;
+        be_redirect.flush = FlushNone;
         retire_upto(blk, pc, 1'b0);
-        be_redirect <= '0;
+        be_redirect = '0;
         squash();
         redirect_pending = 1'b0;
         true_pc = pc_of(TrapAddr);
@@ -169,10 +169,10 @@ module tb_model;
 
       // Predecode: a predicted branch that is not there, or a missed jump
       if (predicted && !branches.exists(pc)) begin
-        predecode <= '{valid: 1'b1, ftq_idx: blk.ftq_idx, offset: o, kind: CorrFalseHit,
+        predecode = '{valid: 1'b1, ftq_idx: blk.ftq_idx, offset: o, kind: CorrFalseHit,
                        br_type: BrJump, rvc: 1'b0, target: pc + 2};
-        @(posedge clk);
-        predecode <= '0;
+        @(posedge clk) #1;
+        predecode = '0;
         squash();
         repairs++;
         retire_upto(blk, pc, 1'b1);
@@ -182,10 +182,10 @@ module tb_model;
       if (!branches.exists(pc)) continue;
       if (branches[pc].btype == BrJump && !predicted) begin
         $display("tb: missed jump at %h", pc << 1);
-        predecode <= '{valid: 1'b1, ftq_idx: blk.ftq_idx, offset: o, kind: CorrMissedJump,
+        predecode = '{valid: 1'b1, ftq_idx: blk.ftq_idx, offset: o, kind: CorrMissedJump,
                        br_type: BrJump, rvc: 1'b0, target: target};
-        @(posedge clk);
-        predecode <= '0;
+        @(posedge clk) #1;
+        predecode = '0;
         squash();
         repairs++;
         loop_repairs++;
@@ -198,10 +198,10 @@ module tb_model;
       begin
         bit wrong;
         wrong = (taken != predicted) || (taken && target != blk.target);
-        resolve[0] <= '{valid: 1'b1, ftq_idx: blk.ftq_idx, offset: o, br_type: branches[pc].btype,
+        resolve[0] = '{valid: 1'b1, ftq_idx: blk.ftq_idx, offset: o, br_type: branches[pc].btype,
                         rvc: 1'b0, taken: taken, target: target, mispredict: wrong};
-        @(posedge clk);
-        resolve <= '0;
+        @(posedge clk) #1;
+        resolve = '0;
         if (wrong) begin
           $display("tb: mispredict at %h, taken %0b", pc << 1, taken);
           squash();
@@ -240,8 +240,8 @@ module tb_model;
     idle_ports();
 
     $display("tb: reset");
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
+    repeat (4) @(posedge clk) #1;
+    rst_n = 1'b1;
     true_pc = pc_of(ResetAddr);
 
     // Sequential blocks up to the loop
