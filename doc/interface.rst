@@ -484,8 +484,9 @@ outcome is fixed as follows.
      - It takes effect, and its block reaches the first stage in the cycle
        after the flush releases prediction.
    * - A request in the cycle after a repair of the same entry
-     - It is checked against the entry as it stood at the start of its
-       arrival cycle.
+     - It is checked against the entry as that repair leaves it, because a
+       repair requested in an earlier cycle has taken effect by the start of
+       the request's arrival cycle.
    * - Software flush and a back-end flush together
      - Merged into one flush.
    * - Register write and a counter increment in one cycle
