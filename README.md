@@ -119,7 +119,7 @@ Each line is a missed target, a failing test or a feature not yet built.
 | The "never steal a bank during a VPC walk" rule is not implemented | VPC is not built, so training has no walk input yet. |
 | Commit throughput of training falls to about 0.85 blocks per cycle under heavy misprediction | Allocation, a second use-alternate update and aging hold the commit reader. |
 | A burst of 48 new jumps drops 10 BTB operations | The BTB queue has four entries. Drops are counted. |
-| `make test-verilator SELECT=model_selftest` fails on the FTQ assertion `RetireOrder_A` | Not investigated yet. The same test passes under the simulator, and `test-verilator` is not in CI. |
+| Not every test has been run under Verilator | `test-verilator` is not in CI. The unit tests, `model_selftest`, `top_straight` and `top_dr01_mid_redirect` pass under it. Stimulus that assigns one variable twice in a time step with non-blocking assignments inside a loop hits a Verilator scheduling fault, so testbenches drive ports with blocking assignments after the clock edge. |
 | The training unit testbench never fills the bimodal queue and does not detect a missing usefulness replay | The top-level reference model catches the missing replay. |
 | Unit testbenches were written by the designers of their units | Only the top-level testbench and the reference model were written without reading the RTL. |
 | Coverage, formal proofs, equivalence checking and gate-level simulation are not set up | They join once every unit runs at the top level. |
