@@ -222,20 +222,6 @@ module mbp_ftq
     end
   end
 
-  // Read the mispredict flag that a lane's resolve keeps
-  logic [ResolveWidth-1:0] info_old_mispredict;
-
-  always_comb begin
-    for (int lane = 0; lane < ResolveWidth; lane++) begin
-      info_old_mispredict[lane] = 1'b0;
-      for (int r = 0; r < NumRecords; r++) begin
-        if (info_rec[lane] == r[1:0]) begin
-          info_old_mispredict[lane] = info_q[info_idx[lane]][r].mispredict;
-        end
-      end
-    end
-  end
-
   // Write entries. A repair overrides the late target of the repair before it.
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < FtqDepth; entry++) begin
@@ -245,13 +231,16 @@ module mbp_ftq
         stamp_q[entry] <= cycle_q;
       end else begin
         for (int lane = 0; lane < ResolveWidth; lane++) begin
-          if (info_we[lane] && info_idx[lane] == ftq_idx_t'(entry)) begin
-            // Keep the mispredict flag of an earlier repair at this record
-            info_q[entry][info_rec[lane]] <= '{
-                resolved: info_new[lane].resolved,
-                mispredict: info_new[lane].mispredict | info_old_mispredict[lane],
-                latency: info_new[lane].latency
-            };
+          // Keep the mispredict flag of an earlier repair at this record
+          for (int r = 0; r < NumRecords; r++) begin
+            if (info_we[lane] && info_idx[lane] == ftq_idx_t'(entry) && info_rec[lane] == r[1:0])
+            begin
+              info_q[entry][r] <= '{
+                  resolved: info_new[lane].resolved,
+                  mispredict: info_new[lane].mispredict | info_q[entry][r].mispredict,
+                  latency: info_new[lane].latency
+              };
+            end
           end
         end
         if (late_we && late_idx == ftq_idx_t'(entry)) begin
