@@ -576,7 +576,15 @@ package mbp_pkg;
     ftq_block_t block;
     ftq_meta_t  meta;
     ckpt_t      ckpt;
+    mp_hint_t [NumSlots-1:0] hint;  // ftq_idx is filled in by the FTQ
   } ftq_enq_t;
+
+  // Entries squashed in one cycle, from the first up to but excluding the old enqueue pointer
+  typedef struct packed {
+    logic     valid;
+    ftq_ptr_t first;
+    ftq_ptr_t last;
+  } ftq_squash_t;
 
   typedef struct packed {
     ftq_idx_t                           idx;
@@ -597,6 +605,26 @@ package mbp_pkg;
     ras_ckpt_t   ras;
     ras_action_t ras_act;
   } restart_t;
+
+  // Virtual-branch read of a VPC walk. Lane 0 reads an even virtual slot in the block's bank and
+  // lane 1 an odd one in the other bank of the pair, so the two lanes never share a bank.
+  typedef struct packed {
+    logic [1:0]                   valid;
+    logic [1:0][VpcSlotWidth-1:0] slot;
+    region_t                      region;  // region of the real branch
+    offset_t                      offset;  // offset of the real branch
+    bank_t                        bank;    // bank of the real branch
+    hist_ckpt_t                   hist;
+    asid_t                        asid;
+    priv_t                        priv;
+  } vpc_lookup_t;
+
+  // Training outcome of each record of a committed block
+  typedef struct packed {
+    logic [NumRecords-1:0] trained;  // valid, not a false hit, and inside the retired part
+    logic [NumRecords-1:0] cond;     // trained conditional
+    logic [NumRecords-1:0] taken;    // the record is the taken exit
+  } rec_train_t;
 
   // Training operations refused by full queues, for the reference model
   typedef struct packed {
@@ -759,6 +787,32 @@ package mbp_pkg;
 
   function automatic logic [MptTagWidth-1:0] mpt_tag_of(input pc_t br_pc);
     return br_pc[21:10] ^ br_pc[33:22];
+  endfunction
+
+  // Records of a committed block that train, and their outcomes
+  function automatic rec_train_t rec_train_of(input ftq_block_t block);
+    rec_train_t result;
+    logic       has_exit;
+    logic       interrupted;
+    offset_t    exit_offset;
+    has_exit    = block.exit_rec != RecNone;
+    interrupted = block.exit_kind == ExitIntr;
+    case (block.exit_rec)
+      RecSlot1: exit_offset = block.rec[1].offset;
+      RecCorr:  exit_offset = block.rec[2].offset;
+      default:  exit_offset = block.rec[0].offset;
+    endcase
+    for (int unsigned r = 0; r < NumRecords; r++) begin
+      logic in_block;
+      if (interrupted) in_block = block.rec[r].offset <= block.end_offset;
+      else if (has_exit) in_block = block.rec[r].offset <= exit_offset;
+      else in_block = 1'b1;
+      result.trained[r] = block.rec[r].valid && !block.rec[r].false_hit && in_block;
+      result.cond[r]    = result.trained[r] && (block.rec[r].btype == BrCond);
+      result.taken[r]   = !interrupted && has_exit && (block.exit_rec == exit_rec_e'(r))
+          && (block.exit_kind == ExitTaken);
+    end
+    return result;
   endfunction
 
   function automatic logic [4:0] wpb_set_of(input pc_t pc);

@@ -54,10 +54,7 @@ module mbp_train_gen
 
   ftq_block_t                                     block;
   region_t                                        region;
-  logic                                           has_exit;
-  logic       [           1:0]                    exit_idx;
-  offset_t                                        exit_offset;
-  logic                                           interrupted;
+  rec_train_t                                     rec_train;
   logic       [NumRecords-1:0]                    false_hit;
   logic       [NumRecords-1:0]                    trained;
   logic       [NumRecords-1:0]                    outcome;
@@ -65,33 +62,17 @@ module mbp_train_gen
   logic       [NumRecords-1:0][ProviderWidth-1:0] provider;
   logic       [NumRecords-1:0]                    mispredict;
 
-  assign block       = commit_i.block;
-  assign region      = region_of(block.start_pc);
-  assign has_exit    = block.exit_rec != RecNone;
-  assign exit_idx    = has_exit ? block.exit_rec : 2'd0;
-  assign interrupted = block.exit_kind == ExitIntr;
+  assign block     = commit_i.block;
+  assign region    = region_of(block.start_pc);
+  assign rec_train = rec_train_of(block);
+  assign trained   = rec_train.trained;
+  assign outcome   = rec_train.taken;
+  assign cond      = rec_train.cond;
 
-  always_comb begin
-    case (exit_idx)
-      2'd1: exit_offset = block.rec[1].offset;
-      2'd2: exit_offset = block.rec[2].offset;
-      default: exit_offset = block.rec[0].offset;
-    endcase
-  end
-
-  // Select the trained records and their outcomes
+  // Select the providers of the trained records
   always_comb begin
     for (int unsigned r = 0; r < NumRecords; r++) begin
-      logic in_block;
-      logic is_exit;
-      if (interrupted) in_block = block.rec[r].offset <= block.end_offset;
-      else if (has_exit) in_block = block.rec[r].offset <= exit_offset;
-      else in_block = 1'b1;
-      is_exit = !interrupted && has_exit && exit_idx == 2'(r);
       false_hit[r] = block.rec[r].false_hit;
-      trained[r] = block.rec[r].valid && !block.rec[r].false_hit && in_block;
-      outcome[r] = is_exit && block.exit_kind == ExitTaken;
-      cond[r] = trained[r] && block.rec[r].btype == BrCond;
       mispredict[r] = cond[r] && block.rec[r].pred_taken != outcome[r];
       // The corrected exit had no slot, so the bimodal table stands as its provider.
       provider[r] = '0;
