@@ -61,10 +61,12 @@ module mbp_btb
     end
 
     mbp_ram_1rw #(
+        .Macro(1'b1),
         .Depth(BtbSetsPerBank),
         .Width(WordWidth)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (req),
         .we_i   (write_hit),
         .addr_i (addr),

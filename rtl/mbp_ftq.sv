@@ -353,10 +353,12 @@ module mbp_ftq
   assign ckpt_raddr = repair_ckpt_re ? repair_ckpt_raddr : reader_raddr;
 
   mbp_ram_1r1w #(
+      .Macro(1'b1),
       .Depth(FtqDepth),
       .Width($bits(ftq_meta_t))
   ) u_meta_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (reader_re),
       .raddr_i(reader_raddr),
       .rdata_o(meta_rdata),
@@ -366,10 +368,12 @@ module mbp_ftq
   );
 
   mbp_ram_1r1w #(
+      .Macro(1'b1),
       .Depth(FtqDepth),
       .Width($bits(ckpt_t))
   ) u_ckpt_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (ckpt_re),
       .raddr_i(ckpt_raddr),
       .rdata_o(ckpt_rdata),

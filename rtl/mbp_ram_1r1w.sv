@@ -1,11 +1,13 @@
 // Register-file wrapper, one read and one write port
 
 module mbp_ram_1r1w #(
+    parameter bit Macro,
     parameter int unsigned Depth = 128,
     parameter int unsigned Width = 64,
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
     input  logic                 clk_i,
+    input  logic                 rst_ni,
     input  logic                 re_i,
     input  logic [AddrWidth-1:0] raddr_i,
     output logic [    Width-1:0] rdata_o,
@@ -14,13 +16,13 @@ module mbp_ram_1r1w #(
     input  logic [    Width-1:0] wdata_i
 );
 
-  localparam int unsigned Bits = Depth * Width;
-  localparam bit UseMacro = Bits > 4096;
+  `include "mbp_assert.svh"
+
   localparam int unsigned MacroWidth = (Depth == 32) ? 46 : (Depth == 64 || Depth == 128) ? 64 : 0;
   localparam int unsigned Tiles = (MacroWidth == 0) ? 1 : (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned PadWidth = Tiles * MacroWidth;
 
-  if (!UseMacro) begin : g_flops
+  if (!Macro) begin : g_flops
     logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;
 
@@ -37,12 +39,26 @@ module mbp_ram_1r1w #(
   end else begin : g_macro
     logic [PadWidth-1:0] wdata_pad;
     logic [PadWidth-1:0] rdata_pad;
+    logic                read_q;
+    logic [   Width-1:0] hold_q;
 
     always_comb begin
       wdata_pad = '0;
       wdata_pad[Width-1:0] = wdata_i;
     end
-    assign rdata_o   = rdata_pad[Width-1:0];
+
+    // The macro output is undefined after a cycle without a read, so the
+    // wrapper keeps the last read word itself.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) read_q <= 1'b0;
+      else read_q <= re_i;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (read_q) hold_q <= rdata_pad[Width-1:0];
+    end
+
+    assign rdata_o = read_q ? rdata_pad[Width-1:0] : hold_q;
 
     for (genvar tile = 0; tile < Tiles; tile++) begin : g_tile
       if (Depth == 32) begin : g_32x46
@@ -85,11 +101,9 @@ module mbp_ram_1r1w #(
     end
   end
 
-`ifndef SYNTHESIS
-  initial begin : p_geometry
-    assert (!UseMacro || MacroWidth != 0)
-    else $fatal(1, "mbp_ram_1r1w: no register file of depth %0d", Depth);
-  end
-`endif
+  // Check the geometry and the ports
+  `MBP_ASSERT_INIT(MacroExists, !Macro || MacroWidth != 0)
+  `MBP_ASSERT_KNOWN(ReadKnown, {re_i, re_i ? raddr_i : '0}, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(WriteKnown, {we_i, we_i ? waddr_i : '0}, clk_i, rst_ni)
 
 endmodule

@@ -1,11 +1,13 @@
 // Single-port RAM wrapper
 
 module mbp_ram_1rw #(
+    parameter bit Macro,
     parameter int unsigned Depth = 256,
     parameter int unsigned Width = 32,
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
     input  logic                 clk_i,
+    input  logic                 rst_ni,
     input  logic                 req_i,
     input  logic                 we_i,
     input  logic [AddrWidth-1:0] addr_i,
@@ -13,9 +15,7 @@ module mbp_ram_1rw #(
     output logic [    Width-1:0] rdata_o
 );
 
-  // Arrays up to 4,096 bits stay in flops, larger ones map to macros.
-  localparam int unsigned Bits = Depth * Width;
-  localparam bit UseMacro = Bits > 4096;
+  `include "mbp_assert.svh"
 
   // Pick the macro of matching depth
   localparam int unsigned MacroWidth =
@@ -26,7 +26,7 @@ module mbp_ram_1rw #(
   localparam int unsigned Tiles = (MacroWidth == 0) ? 1 : (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned PadWidth = Tiles * MacroWidth;
 
-  if (!UseMacro) begin : g_flops
+  if (!Macro) begin : g_flops
     logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;
 
@@ -43,12 +43,26 @@ module mbp_ram_1rw #(
   end else begin : g_macro
     logic [PadWidth-1:0] wdata_pad;
     logic [PadWidth-1:0] rdata_pad;
+    logic                read_q;
+    logic [   Width-1:0] hold_q;
 
     always_comb begin
       wdata_pad = '0;
       wdata_pad[Width-1:0] = wdata_i;
     end
-    assign rdata_o   = rdata_pad[Width-1:0];
+
+    // The macro output is undefined after a write or an idle cycle, so the
+    // wrapper keeps the last read word itself.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) read_q <= 1'b0;
+      else read_q <= req_i && !we_i;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (read_q) hold_q <= rdata_pad[Width-1:0];
+    end
+
+    assign rdata_o = read_q ? rdata_pad[Width-1:0] : hold_q;
 
     for (genvar tile = 0; tile < Tiles; tile++) begin : g_tile
       if (Depth == 64 && MacroWidth == 21) begin : g_64x21
@@ -136,11 +150,8 @@ module mbp_ram_1rw #(
     end
   end
 
-`ifndef SYNTHESIS
-  initial begin : p_geometry
-    assert (!UseMacro || MacroWidth != 0)
-    else $fatal(1, "mbp_ram_1rw: no macro of depth %0d", Depth);
-  end
-`endif
+  // Check the geometry and the port
+  `MBP_ASSERT_INIT(MacroExists, !Macro || MacroWidth != 0)
+  `MBP_ASSERT_KNOWN(RequestKnown, {req_i, req_i ? {we_i, addr_i} : '0}, clk_i, rst_ni)
 
 endmodule

@@ -97,10 +97,12 @@ module mbp_tage
     end
 
     mbp_ram_1rw #(
+        .Macro(1'b0),
         .Depth(BimRowsPerBank),
         .Width(BimRowBits)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (req),
         .we_i   (we),
         .addr_i (addr),

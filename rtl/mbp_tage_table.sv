@@ -111,10 +111,12 @@ module mbp_tage_table
     end
 
     mbp_ram_1rw #(
+        .Macro(1'b0),
         .Depth(TageSetsPerBank),
         .Width(WordWidth)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .req_i  (req),
         .we_i   (we),
         .addr_i (addr),

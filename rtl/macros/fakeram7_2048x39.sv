@@ -11,10 +11,16 @@ module fakeram7_2048x39 (
 
   logic [38:0] mem[2048];
 
-  // Write, or read with the output held until the next read
+  // The macro reads on every enabled cycle, a write included, and its output
+  // is undefined after an idle one. Drive unknown data then, so that a user
+  // relying on the output holding fails in simulation.
   always_ff @(posedge clk) begin
-    if (ce_in && we_in) mem[addr_in] <= wd_in;
-    if (ce_in && !we_in) rd_out <= mem[addr_in];
+    if (ce_in) begin
+      if (we_in) mem[addr_in] <= wd_in;
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
   end
 
 endmodule

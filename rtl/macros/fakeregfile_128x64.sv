@@ -14,9 +14,11 @@ module fakeregfile_128x64 (
 
   logic [63:0] mem[128];
 
-  // Read returns the old word when a write hits the same address
+  // A read returns the old word when a write hits the same address. The output
+  // is undefined after a cycle without a read, so drive unknown data then.
   always_ff @(posedge rclk) begin
     if (ren_in) rdata_out <= mem[raddr_in];
+    else rdata_out <= 'x;
   end
 
   always_ff @(posedge wclk) begin
