@@ -97,7 +97,7 @@ module mbp_tage
     end
 
     mbp_ram_1rw #(
-        .Macro(1'b0),
+        .Macro(1'b1),
         .Depth(BimRowsPerBank),
         .Width(BimRowBits)
     ) u_ram (

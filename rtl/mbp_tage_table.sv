@@ -111,7 +111,7 @@ module mbp_tage_table
     end
 
     mbp_ram_1rw #(
-        .Macro(1'b0),
+        .Macro(1'b1),
         .Depth(TageSetsPerBank),
         .Width(WordWidth)
     ) u_ram (
