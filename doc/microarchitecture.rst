@@ -649,22 +649,34 @@ RAMs
      - 1RW macros (two ``fakeram7_256x256`` per bank)
    * - Bimodal
      - 4 banks x 128 rows x 32 bits
-     - 1RW, in flops (4,096 bits per bank)
+     - 1RW macros (one ``fakeram7_128x64`` per bank)
    * - Tagged tables
      - 8 x 4 banks x 128 sets x 2 ways x 11 to 15 bits
-     - 1RW, in flops (at most 3,840 bits per bank)
+     - 1RW macros (one ``fakeram7_128x64`` per bank)
    * - FTQ metadata and checkpoints
      - 128 entries
      - 1R1W register-file macros (``fakeregfile_128x64``)
-   * - Micro-BTB, usefulness, JRS, latency table, return stack, merge-point
-       structures
+   * - BTB valid bits and usefulness, tagged-table usefulness, micro-BTB, JRS,
+       latency table, return stack, merge-point structures
      - various
      - flops
 
-The wrappers ``mbp_ram_1rw`` and ``mbp_ram_1r1w`` place arrays of more than
-4,096 bits in macros and smaller ones in flops. Read data appears in the
-cycle after the read and holds until the next read. A 1R1W read of an
-address written in the same cycle returns the old word.
+Each instance of ``mbp_ram_1rw`` and ``mbp_ram_1r1w`` states with its
+``Macro`` parameter whether its array is a macro. An array that is read by
+index through one port and written a whole word at a time goes in a macro
+whenever one of its depth exists, because the macro costs a fraction of the
+area of flops and their read multiplexer (a ``fakeram7_128x64`` takes
+344 square microns, the flops alone of a 3,840-bit bank about 1,120). An array
+that is written per entry, cleared in one cycle or read by more than one port
+stays in flops, because the single-port macros have no write mask, no macro
+can be cleared in one cycle, and each has one read port. A bank narrower than
+its macro leaves the upper bits unused.
+
+Read data appears in the cycle after the read and holds until the next read.
+A macro output is undefined after a write or an idle cycle, so the wrapper
+keeps the last word read in a register and selects it in every cycle that
+follows no read. A 1R1W read of an address written in the same cycle returns
+the old word.
 
 Deviations from the plan
 ------------------------
@@ -679,10 +691,12 @@ Deviations from the plan
      - With two banks selected by PC bit 5, a loop whose blocks all have bit
        5 clear reads one bank in every cycle, so training finds no free
        cycle and either drops updates or halves the fetch rate.
-   * - Bimodal and tagged tables in flops
-     - Four banks bring every bank to 4,096 bits or less, which the RAM rule
-       places in flops. The wrappers still give one access per bank per
-       cycle.
+   * - Bimodal and tagged-table banks of 128 rows, each in a 128 x 64 macro
+     - Four banks halve the rows of every bank, and the only single-port
+       macro of 128 rows is 64 bits wide. A bimodal bank uses 32 of its bits
+       and a tagged-table bank 22 to 30, so the 36 macros take twice the area
+       of the 18 ``fakeram7_256x32`` that the planned 256-row banks would
+       use.
    * - A third branch record per FTQ entry
      - A repair can make an unknown branch the exit of a block that already
        holds two not-taken slots, and all three must train once.
