@@ -30,6 +30,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
+# Repair hold with 10 ps in hand. Detailed routing took about 1.5 ps from the
+# hold paths that global routing had just met.
+export HOLD_SLACK_MARGIN ?= 10
+
 # Time the reset from clock tree synthesis on
 export PRE_CTS_TCL = $(SYN_DIR)/time_reset.tcl
 
