@@ -667,10 +667,10 @@ index through one port and written a whole word at a time goes in a macro
 whenever one of its depth exists, because the macro costs a fraction of the
 area of flops and their read multiplexer (a ``fakeram7_128x64`` takes
 344 square microns, the flops alone of a 3,840-bit bank about 1,120). An array
-that is written per entry, cleared in one cycle or read by more than one port
-stays in flops, because the single-port macros have no write mask, no macro
-can be cleared in one cycle, and each has one read port. A bank narrower than
-its macro leaves the upper bits unused.
+that is written in parts of a word (the usefulness counters), cleared in one
+cycle or read by more than one port stays in flops, because the single-port
+macros have no write mask, no macro can be cleared in one cycle and each has
+one read port. A bank narrower than its macro leaves the upper bits unused.
 
 Read data appears in the cycle after the read and holds until the next read.
 A macro output is undefined after a write or an idle cycle, so the wrapper
