@@ -30,7 +30,7 @@ its tables only from retired blocks.
 | Three-stage overriding pipeline, 64-entry micro-BTB, remainder blocks | built |
 | 128-entry FTQ with repair ordering, three branch records, commit and commit reader | built |
 | 4,096-entry main BTB in four banks of ASAP7 SRAM macros, tagged with ASID and privilege | built |
-| 8K-counter bimodal table and eight tagged TAGE tables (histories 5 to 640) with usefulness aging | built |
+| 8K-counter bimodal table and eight tagged TAGE tables (histories 5 to 640) in banks of ASAP7 SRAM macros, with usefulness aging | built |
 | Taken-branch global history (1,024-bit ring), path history, folded registers, exact repair | built |
 | 32-entry return stack with pointer-and-top repair | built |
 | Training arbiter: per-RAM queues, merging, forwarding, lookup sharing, starvation limit, counted drops | built |
@@ -85,7 +85,7 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 | Training updates dropped, sort, hash probe, binary search traces | below 1% | 0.218%, 0.016%, 0.502% | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
 | Eight retirements per cycle through the wrong-path buffer | no backpressure | not measured, unit not built | |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | not measured, unit not built | |
-| Clock at the slow corner, whole design | 2.5 ns | -185 ps by the layout estimate, -340 ps in synthesis | `make synth-mbp_top` |
+| Clock at the slow corner, whole design | 2.5 ns | +23 ps by the layout estimate, -168 ps in synthesis | `make synth-mbp_top` |
 
 The figures from tests were read from the logs of the named tests in the
 last full `make test` run, in which every test passed with the reference
@@ -101,9 +101,9 @@ by the router):
 | `mbp_ras` | +214 ps | passes (WC setup +713 ps, BC hold +0.4 ps, 0 router DRC) |
 | `mbp_hist` | +9 ps | passes (WC setup +610 ps) |
 | `mbp_ctrl` | 0 ps | passes (WC setup +46 ps) |
-| `mbp_btb` | +72 ps | passes (WC setup +294 ps) |
-| `mbp_ftq` | +35 ps | not run |
-| `mbp_tage` | +83 ps | not run (550,000 cells, most of them table flops) |
+| `mbp_btb` | +65 ps | passes (WC setup +317 ps, BC hold +6.4 ps, 0 router DRC) |
+| `mbp_ftq` | +23 ps | not run |
+| `mbp_tage` | +72 ps | passes (WC setup +30 ps, WC hold +19.5 ps, BC hold +7.9 ps, 0 router DRC, 0 unrouted nets) |
 | `mbp_train` | -147 ps | fails setup at WC (-422 ps, before the last two timing changes) |
 | `mbp_fetch_gen` | -185 ps | fails setup at WC (-720 ps, before the last two timing changes) |
 
@@ -114,7 +114,8 @@ Each line is a missed target, a failing test or a feature not yet built.
 | Issue | Reason |
 |---|---|
 | VPC, confidence and cost, wrong-path buffer, merge-point table and update list are not built | Later work. `hint_o` is driven to zero and `mp_stream_i` is not read. The FTQ metadata carries `ConfNone` and zero merge-point and VPC fields. |
-| The whole design misses 2.5 ns, -185 ps by the layout estimate of `make synth-mbp_top` | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) brought it from -1,047 ps. The worst path now runs from the BTB's registered bank select through the s2 remainder decision to the tagged-table RAM address. |
+| The whole design misses 2.5 ns in synthesis by 168 ps (`make synth-mbp_top`), though the layout estimate meets it with 23 ps | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) and the TAGE banks in macros brought it from -1,047 ps. The worst path in synthesis runs inside the FTQ from the repair lane register to the block fields (-168 ps). The next runs from the BTB's registered bank select through the BTB response, the s2 decision and the next lookup request to the BTB's valid and usefulness sample (-166 ps), and the layout estimate's worst path ends there too. |
+| Place and route of `mbp_tage` inserts about 48,000 hold buffers (`make pnr-mbp_tage`) | The constraints apply the 50 ps clock uncertainty to hold as well, so at the fast corner a flop whose output returns to its input through one gate, as every usefulness flop's does, misses hold without a delay cell. |
 | `mbp_fetch_gen` and `mbp_train` miss 2.5 ns in unit synthesis (-185 ps and -147 ps) | Paths from BTB read data to the restore outputs and the lookup request, and from the lookup request to the training read addresses. |
 | The "never steal a bank during a VPC walk" rule is not implemented | VPC is not built, so training has no walk input yet. |
 | Commit throughput of training falls to about 0.85 blocks per cycle under heavy misprediction | Allocation, a second use-alternate update and aging hold the commit reader. |
