@@ -105,5 +105,6 @@ module mbp_ram_1r1w #(
   `MBP_ASSERT_INIT(MacroExists, !Macro || MacroWidth != 0)
   `MBP_ASSERT_KNOWN(ReadKnown, {re_i, re_i ? raddr_i : '0}, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(WriteKnown, {we_i, we_i ? waddr_i : '0}, clk_i, rst_ni)
+  `MBP_ASSERT(ReadDataHeld, !$past(re_i) |-> (rdata_o === $past(rdata_o)), clk_i, rst_ni)
 
 endmodule

@@ -153,5 +153,6 @@ module mbp_ram_1rw #(
   // Check the geometry and the port
   `MBP_ASSERT_INIT(MacroExists, !Macro || MacroWidth != 0)
   `MBP_ASSERT_KNOWN(RequestKnown, {req_i, req_i ? {we_i, addr_i} : '0}, clk_i, rst_ni)
+  `MBP_ASSERT(ReadDataHeld, !$past(req_i && !we_i) |-> (rdata_o === $past(rdata_o)), clk_i, rst_ni)
 
 endmodule
