@@ -336,6 +336,10 @@ fixed seeds by ``make test``.
    * - ``*_unit``
      - Unit testbenches of the FTQ, fetch generator, history, return stack,
        TAGE, training arbiter and control unit
+   * - ``ram_unit``
+     - Both RAM wrappers in macros and in flops, against a reference array:
+       read data in the next cycle and held through writes and idle cycles,
+       and the old word on a same-cycle 1R1W read and write
 
 The corner cases of the requirements map to tests as follows. An older
 branch mispredicting while a younger repair is under way is reached by

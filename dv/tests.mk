@@ -22,6 +22,11 @@ TEST_NEEDS_TRACES := 1
 
 TESTS :=
 
+TESTS += ram_unit
+ram_unit_TOP := tb_ram
+ram_unit_FILES := dv/unit/ram/tb.f
+ram_unit_SEED := 1
+
 TESTS += tage_unit
 tage_unit_TOP := tb_tage
 tage_unit_FILES := dv/unit/tage/tb.f
