@@ -14,6 +14,12 @@ module mbp_btb
     /* verilator lint_on UNUSEDSIGNAL */
     output btb_set_t    lookup_rsp_o,
 
+    // Only the lanes, slots, region and bank of a walk read select the sets
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  vpc_lookup_t       vpc_lookup_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output btb_set_t    [1:0] vpc_rsp_o,
+
     input  btb_addr_t      train_rd_i,
     output btb_set_t       train_rd_data_o,
     input  btb_wr_t        train_wr_i,
@@ -32,6 +38,17 @@ module mbp_btb
   btb_set_idx_t lookup_set;
   assign lookup_set = btb_set_of(lookup_i.region);
 
+  // Hash the virtual-branch sets, lane 1 in the other bank of the pair
+  btb_set_idx_t [1:0] vpc_set;
+  bank_t        [1:0] vpc_bank;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      vpc_set[lane]  = btb_set_of(vpc_region(vpc_lookup_i.region, vpc_lookup_i.slot[lane]));
+      vpc_bank[lane] = vpc_lookup_i.bank ^ bank_t'(lane);
+    end
+  end
+
   // Valid and usefulness flops
   way_valid_t  [NumBanks-1:0][BtbSetsPerBank-1:0] valid_q;
   way_useful_t [NumBanks-1:0][BtbSetsPerBank-1:0] useful_q;
@@ -42,21 +59,26 @@ module mbp_btb
   way_useful_t [NumBanks-1:0]                     bank_useful_q;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    logic         lookup_hit;
-    logic         read_hit;
-    logic         write_hit;
-    logic         req;
-    btb_set_idx_t addr;
+    logic               lookup_hit;
+    logic         [1:0] vpc_hit;
+    logic               read_hit;
+    logic               write_hit;
+    logic               req;
+    btb_set_idx_t       addr;
 
     assign lookup_hit = lookup_i.valid && (lookup_i.bank == bank_t'(bank));
+    assign vpc_hit[0] = vpc_lookup_i.valid[0] && (vpc_bank[0] == bank_t'(bank));
+    assign vpc_hit[1] = vpc_lookup_i.valid[1] && (vpc_bank[1] == bank_t'(bank));
     assign read_hit = train_rd_i.valid && (train_rd_i.bank == bank_t'(bank));
     assign write_hit = train_wr_i.valid && (train_wr_i.bank == bank_t'(bank));
-    assign req = lookup_hit || read_hit || write_hit;
+    assign req = lookup_hit || (|vpc_hit) || read_hit || write_hit;
 
     // Select the bank address, write first
     always_comb begin
       if (write_hit) addr = train_wr_i.set;
       else if (lookup_hit) addr = lookup_set;
+      else if (vpc_hit[0]) addr = vpc_set[0];
+      else if (vpc_hit[1]) addr = vpc_set[1];
       else addr = train_rd_i.set;
     end
 
@@ -122,16 +144,21 @@ module mbp_btb
   end
 
   // Remember which bank each reader used
-  bank_t lookup_bank_q;
-  bank_t read_bank_q;
+  bank_t       lookup_bank_q;
+  bank_t       read_bank_q;
+  bank_t [1:0] vpc_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup_bank_q <= '0;
       read_bank_q   <= '0;
+      vpc_bank_q    <= '0;
     end else begin
       if (lookup_i.valid) lookup_bank_q <= lookup_i.bank;
       if (train_rd_i.valid) read_bank_q <= train_rd_i.bank;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (vpc_lookup_i.valid[lane]) vpc_bank_q[lane] <= vpc_bank[lane];
+      end
     end
   end
 
@@ -139,6 +166,12 @@ module mbp_btb
   assign lookup_rsp_o.way = bank_rdata[lookup_bank_q];
   assign lookup_rsp_o.valid = bank_valid_q[lookup_bank_q];
   assign lookup_rsp_o.useful = bank_useful_q[lookup_bank_q];
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_vpc_rsp
+    assign vpc_rsp_o[lane].way = bank_rdata[vpc_bank_q[lane]];
+    assign vpc_rsp_o[lane].valid = bank_valid_q[vpc_bank_q[lane]];
+    assign vpc_rsp_o[lane].useful = bank_useful_q[vpc_bank_q[lane]];
+  end
 
   assign train_rd_data_o.way = bank_rdata[read_bank_q];
   assign train_rd_data_o.valid = bank_valid_q[read_bank_q];
@@ -155,6 +188,23 @@ module mbp_btb
       SharedReadSameSet,
       lookup_i.valid && train_rd_i.valid && (lookup_i.bank == train_rd_i.bank) |-> (train_rd_i.set == lookup_set),
       clk_i, rst_ni)
+  // Walk reads use banks that neither the lookup nor training touches in that cycle
+  logic [1:0] vpc_meets_lookup;
+  logic [1:0] vpc_meets_train;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      vpc_meets_lookup[lane] = vpc_lookup_i.valid[lane] && lookup_i.valid
+          && (vpc_bank[lane] == lookup_i.bank);
+      vpc_meets_train[lane] = vpc_lookup_i.valid[lane]
+          && ((train_rd_i.valid && (vpc_bank[lane] == train_rd_i.bank))
+          || (train_wr_i.valid && (vpc_bank[lane] == train_wr_i.bank)));
+    end
+  end
+
+  `MBP_ASSERT_NEVER(VpcLookupSameBank, |vpc_meets_lookup, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(VpcTrainSameBank, |vpc_meets_train, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(VpcValidKnown, vpc_lookup_i.valid, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(LookupValidKnown, lookup_i.valid, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(TrainRdValidKnown, train_rd_i.valid, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(TrainWrValidKnown, train_wr_i.valid, clk_i, rst_ni)

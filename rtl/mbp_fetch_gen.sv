@@ -5,7 +5,7 @@ module mbp_fetch_gen
 (
     input logic clk_i,
     input logic rst_ni,
-    // Only the micro-BTB, TAGE and return-stack enables are read here.
+    // Only the micro-BTB, TAGE, VPC and return-stack enables are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -39,6 +39,15 @@ module mbp_fetch_gen
     // FTQ write
     output ftq_enq_t ftq_enq_o,
     input  logic     ftq_enq_ready_i,
+
+    // VPC walk
+    output logic        vpc_s1_read_o,
+    output offset_t     vpc_s1_offset_o,
+    output vpc_start_t  vpc_start_o,
+    output logic        vpc_start_act_o,
+    output logic        vpc_wait_o,
+    input  logic        vpc_busy_i,
+    input  vpc_result_t vpc_result_i,
 
     output events_t events_o
 );
@@ -113,6 +122,11 @@ module mbp_fetch_gen
   pc_t         [NumSlots-1:0] s3_slot_target_q;
   logic                       s3_third_valid_q;
   offset_t                    s3_third_offset_q;
+  logic                       s3_walk_q;
+  logic                       s3_walk_slot_q;
+  logic                       s3_walk_abort_q;
+  logic                       s3_tage_held_q;
+  tage_pred_t  [NumSlots-1:0] s3_tage_q;
 
   // ---------------------------------------------------------------------------
   // s1: micro-BTB prediction
@@ -130,6 +144,12 @@ module mbp_fetch_gen
   assign s1_region = region_of(s1_pc_q);
   assign s1_bank   = bank_of(s1_region, 1'b0);
   assign s1_hit    = cfg_i.ubtb_en && ubtb_hit;
+
+  // Note a cached indirect exit, which makes virtual slot 1 worth reading with the lookup
+  logic s1_indirect;
+
+  assign s1_indirect = s1_hit && (ubtb_shape.exit_kind == ExitTaken)
+      && (ubtb_shape.exit_type inside {BrInd, BrICall});
 
   // Use the cached shape on a hit, else fall through to the next region
   always_comb begin
@@ -183,6 +203,7 @@ module mbp_fetch_gen
       .bim_row_i     (bim_row_i),
       .ras_top_i     (s2_ckpt_q.ras.top),
       .ras_en_i      (cfg_i.ras_en),
+      .vpc_en_i      (cfg_i.vpc_en),
       .pred_hit_i    (s2_pred_hit_q),
       .pred_shape_i  (s2_pred_shape_q),
       .slot_o        (s2_slot),
@@ -198,12 +219,28 @@ module mbp_fetch_gen
       .split_sel_o   (s2_split_sel)
   );
 
-  // Tagged tables compare their tags on the s2 data with these offsets
+  // Tagged tables compare their tags on the s2 data with these offsets. An indirect jump or call
+  // is predicted too, as virtual slot 0 of its walk.
   always_comb begin
     for (int k = 0; k < NumSlots; k++) begin
-      tage_slots_o.valid[k]  = s2_valid_q && s2_slot[k].valid && (s2_slot[k].btype == BrCond);
+      tage_slots_o.valid[k] = s2_valid_q && s2_slot[k].valid && ((s2_slot[k].btype == BrCond)
+          || (cfg_i.vpc_en && (s2_slot[k].btype inside {BrInd, BrICall})));
       tage_slots_o.offset[k] = s2_slot[k].offset;
     end
+  end
+
+  // Start a walk for an indirect jump or call that can be the exit
+  logic [NumSlots-1:0] s2_indirect;
+  logic                s2_walk;
+  logic                s2_walk_slot;
+
+  always_comb begin
+    for (int k = 0; k < NumSlots; k++) begin
+      s2_indirect[k] = s2_slot[k].valid && (s2_slot[k].btype inside {BrInd, BrICall});
+    end
+    s2_walk_slot = !s2_indirect[0];
+    s2_walk = s2_valid_q && cfg_i.vpc_en && (s2_indirect[0]
+        || (s2_slot[0].valid && (s2_slot[0].btype == BrCond) && s2_indirect[1]));
   end
 
   // ---------------------------------------------------------------------------
@@ -225,12 +262,21 @@ module mbp_fetch_gen
   logic                                    s3_split;
   logic                                    s3_differs;
 
+  tage_pred_t [NumSlots-1:0]               s3_tage;
+  blk_shape_t [NumSlots-1:0]               s3_cand_bare;
+  logic       [NumSlots-1:0]               s3_cand_bare_differs;
+  blk_shape_t                              s3_s2_bare;
+  logic                                    s3_walk_exit;
+
+  // The TAGE result lasts one cycle, so a block that waits on its walk uses a copy
+  assign s3_tage = s3_tage_held_q ? s3_tage_q : tage_pred_i;
+
   // Apply the tagged-table directions
   always_comb begin
     for (int k = 0; k < NumSlots; k++) begin
       s3_slot[k] = s3_slot_q[k];
       if (cfg_i.tage_en && s3_slot_q[k].valid && (s3_slot_q[k].btype == BrCond)) begin
-        s3_slot[k].pred_taken = tage_pred_i[k].taken;
+        s3_slot[k].pred_taken = s3_tage[k].taken;
       end
       s3_taken[k] = s3_slot[k].valid && s3_slot[k].pred_taken;
     end
@@ -260,6 +306,17 @@ module mbp_fetch_gen
     assign s3_cand_differs[e] = s3_cand_shape[e] != s3_s2_shape_q;
   end
 
+  // Compare the slot exits without the target, which a walk replaces late in the cycle
+  always_comb begin
+    s3_s2_bare        = s3_s2_shape_q;
+    s3_s2_bare.target = '0;
+    for (int k = 0; k < NumSlots; k++) begin
+      s3_cand_bare[k]         = s3_cand_shape[k];
+      s3_cand_bare[k].target  = '0;
+      s3_cand_bare_differs[k] = s3_cand_bare[k] != s3_s2_bare;
+    end
+  end
+
   // Pick the first taken slot
   always_comb begin
     s3_pick[0] = s3_taken[0];
@@ -274,6 +331,14 @@ module mbp_fetch_gen
       s3_exit_rec = s3_pick[e] ? s3_cand_rec[e] : s3_exit_rec;
       s3_split |= s3_pick[e] && s3_cand_split[e];
       s3_differs |= s3_pick[e] && s3_cand_differs[e];
+    end
+
+    // Take the walk target when the walk's branch is the exit
+    s3_walk_exit = s3_walk_q && (s3_walk_slot_q ? s3_pick[1] : s3_pick[0]);
+    if (s3_walk_exit) begin
+      s3_shape.target = vpc_result_i.target;
+      s3_differs = (s3_walk_slot_q ? s3_cand_bare_differs[1] : s3_cand_bare_differs[0])
+          || vpc_result_i.differs;
     end
   end
 
@@ -296,6 +361,8 @@ module mbp_fetch_gen
   logic       restart;
   logic       flush_replay;
   logic       s3_act;
+  logic       s3_walk_abort;
+  logic       s3_wait;
   logic       s3_replay;
   logic       s3_write;
   logic       s3_override;
@@ -321,10 +388,13 @@ module mbp_fetch_gen
   // cleared micro-BTB.
   assign flush_replay = flush_i && !restart && (s2_valid_q || s3_valid_q);
 
-  // s3 writes the FTQ, or replays from s1 when the FTQ is full
+  // s3 waits for its walk, writes the FTQ, or replays from s1 when the FTQ is full. A hold
+  // aborts a walk, and the block is predicted again once prediction resumes.
   assign s3_act = s3_valid_q && !restart && !flush_i;
-  assign s3_replay = s3_act && !ftq_enq_ready_i;
-  assign s3_write = s3_act && ftq_enq_ready_i;
+  assign s3_walk_abort = s3_walk_q && (hold_i || s3_walk_abort_q);
+  assign s3_wait = s3_act && s3_walk_exit && !s3_walk_abort && !vpc_result_i.valid;
+  assign s3_replay = s3_act && (s3_walk_abort || (!s3_wait && !ftq_enq_ready_i));
+  assign s3_write = s3_act && !s3_walk_abort && !s3_wait && ftq_enq_ready_i;
   assign s3_override = s3_write && s3_differs;
 
   // s2 overrides, or builds the remainder next cycle from a repeat of its own read
@@ -338,7 +408,8 @@ module mbp_fetch_gen
 
   // s1 issues its lookup unless held, squashed or its bank is stolen
   assign s1_act = s1_valid_q && !init_busy_i && !hold_i && !flush_i && ftq_enq_ready_i
-      && !restart && !s3_replay && !s3_override && !s2_override && !s2_remainder;
+      && !restart && !s3_replay && !s3_override && !s2_override && !s2_remainder
+      && !s2_walk && !vpc_busy_i;
   assign s1_stolen = steal_i.valid && (steal_i.bank == s1_bank);
   assign s1_advance = s1_act && !s1_stolen;
 
@@ -503,17 +574,19 @@ module mbp_fetch_gen
     end
   end
 
-  assign s3_valid_d = s2_act;
+  assign s3_valid_d = s2_act || s3_wait;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s2_valid_q <= 1'b0;
-      s3_valid_q <= 1'b0;
+      s1_valid_q     <= 1'b0;
+      s2_valid_q     <= 1'b0;
+      s3_valid_q     <= 1'b0;
+      s3_tage_held_q <= 1'b0;
     end else begin
-      s1_valid_q <= s1_valid_d;
-      s2_valid_q <= s2_valid_d;
-      s3_valid_q <= s3_valid_d;
+      s1_valid_q     <= s1_valid_d;
+      s2_valid_q     <= s2_valid_d;
+      s3_valid_q     <= s3_valid_d;
+      s3_tage_held_q <= s3_wait;
     end
   end
 
@@ -540,8 +613,38 @@ module mbp_fetch_gen
       s3_slot_target_q  <= s2_slot_target;
       s3_third_valid_q  <= s2_third_valid;
       s3_third_offset_q <= s2_third_offset;
+      s3_walk_q         <= s2_walk;
+      s3_walk_slot_q    <= s2_walk_slot;
+      s3_walk_abort_q   <= s2_walk && hold_i;
     end
+    if (s3_wait && !s3_tage_held_q) s3_tage_q <= tage_pred_i;
   end
+
+  // ---------------------------------------------------------------------------
+  // VPC walk
+  // ---------------------------------------------------------------------------
+
+  // Read virtual slot 1 beside the lookup when the block may end in an indirect jump
+  assign vpc_s1_read_o = cfg_i.vpc_en && s1_advance && (!s1_hit || s1_indirect)
+      && !(steal_i.valid && (steal_i.bank == (s1_bank ^ 2'b01)));
+  assign vpc_s1_offset_o = s1_hit ? ubtb_shape.exit_offset : '0;
+
+  always_comb begin
+    vpc_start_o            = '0;
+    vpc_start_o.valid      = s2_walk;
+    vpc_start_o.region     = s2_region;
+    vpc_start_o.offset     = s2_slot[s2_walk_slot].offset;
+    vpc_start_o.bank       = s2_bank;
+    vpc_start_o.hist       = s2_ckpt_q.hist;
+    vpc_start_o.asid       = s2_asid_q;
+    vpc_start_o.priv       = s2_priv_q;
+    vpc_start_o.slot       = s2_walk_slot;
+    vpc_start_o.btb_target = btb_rsp_i.way[s2_slot[s2_walk_slot].btb_way].target;
+    vpc_start_o.s2_target  = s2_shape.target;
+  end
+
+  assign vpc_start_act_o = s2_walk && s2_act && !hold_i;
+  assign vpc_wait_o = s3_wait;
 
   // ---------------------------------------------------------------------------
   // Micro-BTB update and FTQ write
@@ -571,15 +674,16 @@ module mbp_fetch_gen
       end
     end
 
-    // Confidence, merge-point and VPC units are not built yet, so every slot carries ConfNone and
-    // empty merge-point and VPC metadata.
+    // Confidence and merge-point units are not built yet, so every slot carries ConfNone and
+    // empty merge-point metadata.
     for (int k = 0; k < NumSlots; k++) begin
       ftq_enq_o.meta.conf[k] = ConfNone;
       if (ftq_enq_o.block.rec[k].valid && (s3_slot[k].btype == BrCond)) begin
-        ftq_enq_o.meta.tage[k]       = tage_pred_i[k];
+        ftq_enq_o.meta.tage[k]       = s3_tage[k];
         ftq_enq_o.meta.tage[k].taken = s3_slot[k].pred_taken;
       end
     end
+    ftq_enq_o.meta.vpc = s3_walk_exit ? vpc_result_i.meta : '0;
 
     ftq_enq_o.ckpt = s3_ckpt_q;
   end
@@ -596,6 +700,7 @@ module mbp_fetch_gen
     events_o.s3_override   = s3_override;
     events_o.remainder     = s2_remainder;
     events_o.lookup_replay = s1_act && s1_stolen;
+    events_o.vpc_walk      = vpc_start_act_o;
   end
 
   // ---------------------------------------------------------------------------
@@ -660,6 +765,15 @@ module mbp_fetch_gen
               s2_remainder |-> (hist_ckpt_i == s2_ckpt_q.hist) && (ras_ckpt_i == s2_ckpt_q.ras),
               clk_i, rst_ni)
   `MBP_ASSERT(S3OnePick, s3_valid_q |-> $onehot(s3_pick), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(S2BusyDuringWalk, s2_valid_q && vpc_busy_i, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(LookupDuringWalk, lookup_o.valid && (s2_walk || vpc_busy_i), clk_i, rst_ni)
+  `MBP_ASSERT(WaitOnlyOnWalkExit, s3_wait |-> s3_walk_exit && !ftq_enq_o.valid, clk_i, rst_ni)
+  `MBP_ASSERT(WalkMetaOnWalkExit,
+              ftq_enq_o.valid && ftq_enq_o.meta.vpc.valid |-> s3_walk_exit && vpc_result_i.valid,
+              clk_i, rst_ni)
+  `MBP_ASSERT(WalkExitIsIndirect,
+              s3_valid_q && s3_walk_exit |-> s3_shape.exit_type inside {BrInd, BrICall}, clk_i,
+              rst_ni)
   `MBP_ASSERT(SplitEndsAtThird, s3_valid_q && s3_split |-> s3_shape.target == {region_of(s3_pc_q
                                 ), s3_third_offset_q}, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(ValidsKnown, {lookup_o.valid, ftq_enq_o.valid, hist_upd_o.valid,

@@ -13,6 +13,7 @@ module mbp_fetch_s2
     input bim_row_t   bim_row_i,
     input pc_t        ras_top_i,    // return-stack top ahead of the block
     input logic       ras_en_i,
+    input logic       vpc_en_i,
     input logic       pred_hit_i,   // s1 used a micro-BTB shape
     input blk_shape_t pred_shape_i, // shape s1 used
 
@@ -78,8 +79,13 @@ module mbp_fetch_s2
         taken[w] = bim_taken[w];
       end
 
+      // A cached indirect exit holds the last walk target, which s3 checks
       if (ras_en_i && (btb_set_i.way[w].btype inside {BrRet, BrCoret})) begin
         target[w] = ras_top_i;
+      end else if (vpc_en_i && pred_hit_i && (btb_set_i.way[w].btype inside {BrInd, BrICall})
+          && (pred_shape_i.exit_kind == ExitTaken)
+          && (pred_shape_i.exit_offset == btb_set_i.way[w].offset)) begin
+        target[w] = pred_shape_i.target;
       end else begin
         target[w] = btb_set_i.way[w].target;
       end

@@ -658,6 +658,28 @@ package mbp_pkg;
   // VPC indirect unit
   // ---------------------------------------------------------------------------
 
+  // Walk request from s2 for a block whose indirect jump or call can be its exit
+  typedef struct packed {
+    logic       valid;
+    region_t    region;
+    offset_t    offset;      // offset of the indirect branch
+    bank_t      bank;
+    hist_ckpt_t hist;
+    asid_t      asid;
+    priv_t      priv;
+    logic       slot;        // block slot that holds the branch
+    pc_t        btb_target;  // target of the branch's own BTB entry, virtual slot 0
+    pc_t        s2_target;   // target of the s2 shape, which an override is judged against
+  } vpc_start_t;
+
+  // Walk decision, valid in the cycle the block leaves s3
+  typedef struct packed {
+    logic      valid;
+    pc_t       target;
+    logic      differs;  // target differs from the s2 shape target
+    vpc_meta_t meta;
+  } vpc_result_t;
+
   // ---------------------------------------------------------------------------
   // Confidence and cost
   // ---------------------------------------------------------------------------

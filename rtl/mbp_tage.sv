@@ -22,6 +22,11 @@ module mbp_tage
     input  tage_slots_t                slots_i,
     output tage_pred_t  [NumSlots-1:0] pred_o,
 
+    // VPC walk reads, with the branch offset for the compare in the data cycle
+    input  vpc_lookup_t       vpc_lookup_i,
+    input  offset_t           vpc_offset_i,
+    output tage_pred_t  [1:0] vpc_pred_o,
+
     // Bimodal training
     input  bim_addr_t bim_rd_i,
     output bim_row_t  bim_rd_data_o,
@@ -49,6 +54,61 @@ module mbp_tage
   typedef logic [TageCtrWidth-1:0] ctr_t;
   typedef logic [ProviderWidth-1:0] provider_t;
 
+  // Provider and alternate from the tagged hits, longest history first
+  function automatic tage_pred_t select_pred(
+      input logic tage_en, input logic [NumTagged-1:0] hit, input ctr_t [NumTagged-1:0] ctr,
+      input logic [NumTagged-1:0][TageUsefulWidth-1:0] useful,
+      input logic [BimCtrWidth-1:0] bim_ctr, input logic use_alt);
+    tage_pred_t pred;
+    logic       provider_found;
+    logic       alt_found;
+    provider_t  provider;
+    provider_t  alt;
+    ctr_t       provider_ctr;
+    ctr_t       alt_ctr;
+    logic       provider_useless;
+    logic       bim_taken;
+
+    provider_found   = 1'b0;
+    alt_found        = 1'b0;
+    provider         = '0;
+    alt              = '0;
+    provider_ctr     = '0;
+    alt_ctr          = '0;
+    provider_useless = 1'b0;
+
+    // Scan from the longest history down
+    for (int t = NumTagged - 1; t >= 0; t--) begin
+      if (tage_en && hit[t]) begin
+        if (!provider_found) begin
+          provider_found   = 1'b1;
+          provider         = provider_t'(t + 1);
+          provider_ctr     = ctr[t];
+          provider_useless = useful[t] == '0;
+        end else if (!alt_found) begin
+          alt_found = 1'b1;
+          alt       = provider_t'(t + 1);
+          alt_ctr   = ctr[t];
+        end
+      end
+    end
+
+    bim_taken = bim_ctr[BimCtrWidth-1];
+
+    pred.provider = provider;
+    pred.alt = alt;
+    pred.provider_taken = provider_found ? provider_ctr[TageCtrWidth-1] : bim_taken;
+    pred.alt_taken = alt_found ? alt_ctr[TageCtrWidth-1] : bim_taken;
+    pred.provider_ctr = provider_found ? provider_ctr : ctr_t'(bim_ctr);
+
+    // Counters 3 and 4 are the two weakest states of a tagged entry
+    pred.weak_new = provider_found && provider_useless &&
+        ((provider_ctr == ctr_t'(3)) || (provider_ctr == ctr_t'(4)));
+    pred.used_alt = pred.weak_new && use_alt;
+    pred.taken = pred.used_alt ? pred.alt_taken : pred.provider_taken;
+    return pred;
+  endfunction
+
   // Initialization walk over every row, all banks at once
   logic     init_busy_q;
   set_idx_t init_row_q;
@@ -71,21 +131,35 @@ module mbp_tage
 
   assign lookup_bim_row = bim_row_of(lookup_i.region);
 
+  // Walk rows, lane 1 in the other bank of the pair
+  bim_idx_t [1:0] vpc_bim_row;
+  bank_t    [1:0] vpc_bank;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      vpc_bim_row[lane] = bim_row_of(vpc_region(vpc_lookup_i.region, vpc_lookup_i.slot[lane]));
+      vpc_bank[lane]    = vpc_lookup_i.bank ^ bank_t'(lane);
+    end
+  end
+
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bim_bank
-    logic     lookup_hit;
-    logic     read_hit;
-    logic     write_hit;
-    logic     req;
-    logic     we;
-    bim_idx_t addr;
-    bim_row_t wdata;
+    logic           lookup_hit;
+    logic     [1:0] vpc_hit;
+    logic           read_hit;
+    logic           write_hit;
+    logic           req;
+    logic           we;
+    bim_idx_t       addr;
+    bim_row_t       wdata;
 
     assign lookup_hit = lookup_i.valid && (lookup_i.bank == bank_t'(bank));
+    assign vpc_hit[0] = vpc_lookup_i.valid[0] && (vpc_bank[0] == bank_t'(bank));
+    assign vpc_hit[1] = vpc_lookup_i.valid[1] && (vpc_bank[1] == bank_t'(bank));
     assign read_hit = bim_rd_i.valid && (bim_rd_i.bank == bank_t'(bank));
     assign write_hit = bim_wr_i.valid && (bim_wr_i.bank == bank_t'(bank));
 
     // Give the walk every bank and refuse other accesses meanwhile
-    assign req = init_busy_q || lookup_hit || read_hit || write_hit;
+    assign req = init_busy_q || lookup_hit || (|vpc_hit) || read_hit || write_hit;
     assign we = init_busy_q || write_hit;
     assign wdata = init_busy_q ? '0 : bim_wr_i.data;
 
@@ -93,6 +167,8 @@ module mbp_tage
       if (init_busy_q) addr = bim_idx_t'(init_row_q);
       else if (write_hit) addr = bim_wr_i.row;
       else if (lookup_hit) addr = lookup_bim_row;
+      else if (vpc_hit[0]) addr = vpc_bim_row[0];
+      else if (vpc_hit[1]) addr = vpc_bim_row[1];
       else addr = bim_rd_i.row;
     end
 
@@ -113,6 +189,9 @@ module mbp_tage
   logic [NumTagged-1:0][NumSlots-1:0]                      table_hit;
   ctr_t [NumTagged-1:0][NumSlots-1:0]                      table_ctr;
   logic [NumTagged-1:0][NumSlots-1:0][TageUsefulWidth-1:0] table_useful;
+  logic [NumTagged-1:0][         1:0]                      vpc_table_hit;
+  ctr_t [NumTagged-1:0][         1:0]                      vpc_table_ctr;
+  logic [NumTagged-1:0][         1:0][TageUsefulWidth-1:0] vpc_table_useful;
   logic                                                    age;
   logic                                                    age_high_q;
 
@@ -131,6 +210,11 @@ module mbp_tage
         .hit_o           (table_hit[t]),
         .ctr_o           (table_ctr[t]),
         .useful_o        (table_useful[t]),
+        .vpc_lookup_i    (vpc_lookup_i),
+        .vpc_offset_i    (vpc_offset_i),
+        .vpc_hit_o       (vpc_table_hit[t]),
+        .vpc_ctr_o       (vpc_table_ctr[t]),
+        .vpc_useful_o    (vpc_table_useful[t]),
         .rd_i            (tag_rd_i[t]),
         .rd_data_o       (tag_rd_data_o[t]),
         .wr_i            (tag_wr_i[t]),
@@ -209,58 +293,77 @@ module mbp_tage
   // Select provider and alternate at s3
   always_comb begin
     for (int slot = 0; slot < NumSlots; slot++) begin
-      logic      provider_found;
-      logic      alt_found;
-      provider_t provider;
-      provider_t alt;
-      ctr_t      provider_ctr;
-      ctr_t      alt_ctr;
-      logic      provider_useless;
-      logic      bim_taken;
+      logic [NumTagged-1:0]                      hit;
+      ctr_t [NumTagged-1:0]                      ctr;
+      logic [NumTagged-1:0][TageUsefulWidth-1:0] useful;
+      for (int t = 0; t < NumTagged; t++) begin
+        hit[t]    = table_hit[t][slot];
+        ctr[t]    = table_ctr[t][slot];
+        useful[t] = table_useful[t][slot];
+      end
+      pred_o[slot] = select_pred(s3_tage_en_q, hit, ctr, useful, s3_bim_ctr_q[slot], s3_use_alt_q);
+    end
+  end
 
-      provider_found   = 1'b0;
-      alt_found        = 1'b0;
-      provider         = '0;
-      alt              = '0;
-      provider_ctr     = '0;
-      alt_ctr          = '0;
-      provider_useless = 1'b0;
+  // Carry the walk reads through the data cycle, as the lookup
+  logic  [1:0]                  vpc_valid_q;
+  bank_t [1:0]                  vpc_bank_q;
+  logic  [1:0]                  vpc_use_alt_q;
+  logic  [1:0][BimCtrWidth-1:0] vpc_bim_ctr_q;
+  logic  [1:0]                  vpc_use_alt_sel_q;
+  logic  [1:0]                  vpc_tage_en_q;
 
-      // Scan from the longest history down
-      for (int t = NumTagged - 1; t >= 0; t--) begin
-        if (s3_tage_en_q && table_hit[t][slot]) begin
-          if (!provider_found) begin
-            provider_found   = 1'b1;
-            provider         = provider_t'(t + 1);
-            provider_ctr     = table_ctr[t][slot];
-            provider_useless = table_useful[t][slot] == '0;
-          end else if (!alt_found) begin
-            alt_found = 1'b1;
-            alt       = provider_t'(t + 1);
-            alt_ctr   = table_ctr[t][slot];
-          end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vpc_valid_q       <= '0;
+      vpc_bank_q        <= '0;
+      vpc_use_alt_q     <= '0;
+      vpc_bim_ctr_q     <= '0;
+      vpc_use_alt_sel_q <= '0;
+      vpc_tage_en_q     <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        vpc_valid_q[lane] <= vpc_lookup_i.valid[lane] && !init_busy_q;
+        if (vpc_lookup_i.valid[lane] && !init_busy_q) begin
+          vpc_bank_q[lane]    <= vpc_bank[lane];
+          vpc_use_alt_q[lane] <= use_alt_q[UseAltWidth-1];
+        end
+        if (vpc_valid_q[lane]) begin
+          vpc_bim_ctr_q[lane]     <= bim_rdata[vpc_bank_q[lane]][vpc_offset_i];
+          vpc_use_alt_sel_q[lane] <= vpc_use_alt_q[lane];
+          vpc_tage_en_q[lane]     <= cfg_i.tage_en;
         end
       end
+    end
+  end
 
-      bim_taken = s3_bim_ctr_q[slot][BimCtrWidth-1];
-
-      pred_o[slot].provider = provider;
-      pred_o[slot].alt = alt;
-      pred_o[slot].provider_taken = provider_found ? provider_ctr[TageCtrWidth-1] : bim_taken;
-      pred_o[slot].alt_taken = alt_found ? alt_ctr[TageCtrWidth-1] : bim_taken;
-      pred_o[slot].provider_ctr = provider_found ? provider_ctr : ctr_t'(s3_bim_ctr_q[slot]);
-
-      // Counters 3 and 4 are the two weakest states of a tagged entry
-      pred_o[slot].weak_new = provider_found && provider_useless &&
-          ((provider_ctr == ctr_t'(3)) || (provider_ctr == ctr_t'(4)));
-      pred_o[slot].used_alt = pred_o[slot].weak_new && s3_use_alt_q;
-      pred_o[slot].taken = pred_o[slot].used_alt ? pred_o[slot].alt_taken :
-          pred_o[slot].provider_taken;
+  // Select provider and alternate for each walk lane
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      logic [NumTagged-1:0]                      hit;
+      ctr_t [NumTagged-1:0]                      ctr;
+      logic [NumTagged-1:0][TageUsefulWidth-1:0] useful;
+      for (int t = 0; t < NumTagged; t++) begin
+        hit[t]    = vpc_table_hit[t][lane];
+        ctr[t]    = vpc_table_ctr[t][lane];
+        useful[t] = vpc_table_useful[t][lane];
+      end
+      vpc_pred_o[lane] = select_pred(vpc_tage_en_q[lane], hit, ctr, useful, vpc_bim_ctr_q[lane],
+                                     vpc_use_alt_sel_q[lane]);
     end
   end
 
   // Check port rules
   `MBP_ASSERT_NEVER(LookupDuringInit, init_busy_q && lookup_i.valid, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(VpcReadDuringInit, init_busy_q && (vpc_lookup_i.valid != '0), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(
+      VpcBimWriteSameBank,
+      bim_wr_i.valid && ((vpc_lookup_i.valid[0] && (vpc_bank[0] == bim_wr_i.bank)) || (vpc_lookup_i.valid[1] && (vpc_bank[1] == bim_wr_i.bank))),
+      clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(
+      VpcBimReadSameBank,
+      bim_rd_i.valid && ((vpc_lookup_i.valid[0] && (vpc_bank[0] == bim_rd_i.bank)) || (vpc_lookup_i.valid[1] && (vpc_bank[1] == bim_rd_i.bank))),
+      clk_i, rst_ni)
   `MBP_ASSERT_NEVER(BimAccessDuringInit, init_busy_q && (bim_rd_i.valid || bim_wr_i.valid), clk_i,
                     rst_ni)
   logic [NumTagged-1:0] tag_access;
@@ -288,5 +391,6 @@ module mbp_tage
   `MBP_ASSERT_KNOWN(LookupValidKnown, lookup_i.valid, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(SlotsKnown, s2_valid_q ? slots_i : '0, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(PredKnown, pred_o, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(VpcValidKnown, vpc_lookup_i.valid, clk_i, rst_ni)
 
 endmodule

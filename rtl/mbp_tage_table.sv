@@ -22,6 +22,16 @@ module mbp_tage_table
     output logic        [NumSlots-1:0][   TageCtrWidth-1:0] ctr_o,
     output logic        [NumSlots-1:0][TageUsefulWidth-1:0] useful_o,
 
+    // Walk reads, with the branch offset for the tag compare in the data cycle
+    // The ASID, privilege and read-time offset of a walk read play no part here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  vpc_lookup_t                            vpc_lookup_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  offset_t                                vpc_offset_i,
+    output logic        [1:0]                      vpc_hit_o,
+    output logic        [1:0][   TageCtrWidth-1:0] vpc_ctr_o,
+    output logic        [1:0][TageUsefulWidth-1:0] vpc_useful_o,
+
     // Training
     input  tage_addr_t       rd_i,
     output tage_row_t        rd_data_o,
@@ -61,6 +71,21 @@ module mbp_tage_table
   assign lookup_set = tage_set_of(lookup_i.region, lookup_i.hist, Table);
   assign lookup_tag_base = tag_t'(tage_tag_of(lookup_i.region, lookup_i.hist, '0, Table));
 
+  // Hash the virtual-branch sets and tags, lane 1 in the other bank of the pair
+  set_idx_t [1:0] vpc_set;
+  tag_t     [1:0] vpc_tag_base;
+  bank_t    [1:0] vpc_bank;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      region_t vregion;
+      vregion            = vpc_region(vpc_lookup_i.region, vpc_lookup_i.slot[lane]);
+      vpc_set[lane]      = tage_set_of(vregion, vpc_lookup_i.hist, Table);
+      vpc_tag_base[lane] = tag_t'(tage_tag_of(vregion, vpc_lookup_i.hist, '0, Table));
+      vpc_bank[lane]     = vpc_lookup_i.bank ^ bank_t'(lane);
+    end
+  end
+
   // Narrow the training write to the stored tag width
   row_word_t wr_word;
   logic      wr_tag_wide;
@@ -86,20 +111,23 @@ module mbp_tage_table
   row_word_t [NumBanks-1:0] bank_rdata;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    logic      lookup_hit;
-    logic      read_hit;
-    logic      write_hit;
-    logic      req;
-    logic      we;
-    set_idx_t  addr;
-    row_word_t wdata;
+    logic            lookup_hit;
+    logic      [1:0] vpc_hit;
+    logic            read_hit;
+    logic            write_hit;
+    logic            req;
+    logic            we;
+    set_idx_t        addr;
+    row_word_t       wdata;
 
     assign lookup_hit = lookup_i.valid && (lookup_i.bank == bank_t'(bank));
+    assign vpc_hit[0] = vpc_lookup_i.valid[0] && (vpc_bank[0] == bank_t'(bank));
+    assign vpc_hit[1] = vpc_lookup_i.valid[1] && (vpc_bank[1] == bank_t'(bank));
     assign read_hit = rd_i.valid && (rd_i.bank == bank_t'(bank));
     assign write_hit = wr_i.valid && (wr_i.bank == bank_t'(bank));
 
     // Give the walk every bank and refuse other accesses meanwhile
-    assign req = init_i || lookup_hit || read_hit || write_hit;
+    assign req = init_i || lookup_hit || (|vpc_hit) || read_hit || write_hit;
     assign we = init_i || write_hit;
     assign wdata = init_i ? '0 : wr_word;
 
@@ -107,6 +135,8 @@ module mbp_tage_table
       if (init_i) addr = init_set_i;
       else if (write_hit) addr = wr_i.set;
       else if (lookup_hit) addr = lookup_set;
+      else if (vpc_hit[0]) addr = vpc_set[0];
+      else if (vpc_hit[1]) addr = vpc_set[1];
       else addr = rd_i.set;
     end
 
@@ -213,6 +243,63 @@ module mbp_tage_table
   assign ctr_o    = ctr_q;
   assign useful_o = useful_sel_q;
 
+  // Register the walk reads, sampling usefulness with the RAM as for the lookup
+  logic             [1:0] vpc_valid_q;
+  bank_t            [1:0] vpc_bank_q;
+  tag_t             [1:0] vpc_tag_base_q;
+  tage_useful_row_t [1:0] vpc_useful_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vpc_valid_q      <= '0;
+      vpc_bank_q       <= '0;
+      vpc_tag_base_q   <= '0;
+      vpc_useful_row_q <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        vpc_valid_q[lane] <= vpc_lookup_i.valid[lane] && !init_i;
+        if (vpc_lookup_i.valid[lane] && !init_i) begin
+          vpc_bank_q[lane]       <= vpc_bank[lane];
+          vpc_tag_base_q[lane]   <= vpc_tag_base[lane];
+          vpc_useful_row_q[lane] <= useful_q[vpc_bank[lane]][vpc_set[lane]];
+        end
+      end
+    end
+  end
+
+  // Compare the walk rows against the branch offset and hold the result a cycle
+  logic [1:0]                      vpc_hit_q;
+  ctr_t [1:0]                      vpc_ctr_q;
+  logic [1:0][TageUsefulWidth-1:0] vpc_useful_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vpc_hit_q    <= '0;
+      vpc_ctr_q    <= '0;
+      vpc_useful_q <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (vpc_valid_q[lane]) begin
+          vpc_hit_q[lane]    <= 1'b0;
+          vpc_ctr_q[lane]    <= '0;
+          vpc_useful_q[lane] <= '0;
+          for (int way = TageWays - 1; way >= 0; way--) begin
+            if ((bank_rdata[vpc_bank_q[lane]][way].tag ^ vpc_tag_base_q[lane])
+                == tag_t'(vpc_offset_i)) begin
+              vpc_hit_q[lane]    <= 1'b1;
+              vpc_ctr_q[lane]    <= bank_rdata[vpc_bank_q[lane]][way].ctr;
+              vpc_useful_q[lane] <= vpc_useful_row_q[lane][way];
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign vpc_hit_o    = vpc_hit_q;
+  assign vpc_ctr_o    = vpc_ctr_q;
+  assign vpc_useful_o = vpc_useful_q;
+
   // Return training reads with the tag zero-extended
   always_comb begin
     for (int way = 0; way < TageWays; way++) begin
@@ -246,6 +333,18 @@ module mbp_tage_table
   `MBP_ASSERT(
       SharedReadSameSet,
       lookup_i.valid && rd_i.valid && (lookup_i.bank == rd_i.bank) |-> (rd_i.set == lookup_set),
+      clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(
+      VpcLookupSameBank,
+      lookup_i.valid && ((vpc_lookup_i.valid[0] && (vpc_bank[0] == lookup_i.bank)) || (vpc_lookup_i.valid[1] && (vpc_bank[1] == lookup_i.bank))),
+      clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(
+      VpcWriteSameBank,
+      wr_i.valid && ((vpc_lookup_i.valid[0] && (vpc_bank[0] == wr_i.bank)) || (vpc_lookup_i.valid[1] && (vpc_bank[1] == wr_i.bank))),
+      clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(
+      VpcReadSameBank,
+      rd_i.valid && ((vpc_lookup_i.valid[0] && (vpc_bank[0] == rd_i.bank)) || (vpc_lookup_i.valid[1] && (vpc_bank[1] == rd_i.bank))),
       clk_i, rst_ni)
   `MBP_ASSERT_NEVER(WriteTagTooWide, wr_i.valid && wr_tag_wide, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(LookupHashKnown, lookup_i.valid ? {lookup_set, lookup_tag_base} : '0, clk_i,

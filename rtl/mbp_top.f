@@ -10,6 +10,7 @@ rtl/mbp_ubtb.sv
 rtl/mbp_fetch_shape.sv
 rtl/mbp_fetch_s2.sv
 rtl/mbp_fetch_gen.sv
+rtl/mbp_vpc.sv
 rtl/mbp_btb.sv
 rtl/mbp_tage_table.sv
 rtl/mbp_tage.sv

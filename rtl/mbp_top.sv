@@ -62,6 +62,20 @@ module mbp_top
   logic                                   ftq_enq_ready;
   restart_t                               restart;
 
+  // VPC walk
+  logic                                   vpc_s1_read;
+  offset_t                                vpc_s1_offset;
+  vpc_start_t                             vpc_start;
+  logic                                   vpc_start_act;
+  logic                                   vpc_wait;
+  logic                                   vpc_busy;
+  vpc_result_t                            vpc_result;
+  vpc_lookup_t                            vpc_lookup;
+  offset_t                                vpc_offset;
+  btb_set_t         [                1:0] btb_vpc_rsp;
+  tage_pred_t       [                1:0] tage_vpc_pred;
+  logic                                   vpc_active;
+
   // Training
   logic                                   commit_valid;
   logic                                   commit_ready;
@@ -125,7 +139,34 @@ module mbp_top
       .ras_restore_o  (ras_restore),
       .ftq_enq_o      (ftq_enq),
       .ftq_enq_ready_i(ftq_enq_ready),
+      .vpc_s1_read_o  (vpc_s1_read),
+      .vpc_s1_offset_o(vpc_s1_offset),
+      .vpc_start_o    (vpc_start),
+      .vpc_start_act_o(vpc_start_act),
+      .vpc_wait_o     (vpc_wait),
+      .vpc_busy_i     (vpc_busy),
+      .vpc_result_i   (vpc_result),
       .events_o       (unit_events[0])
+  );
+
+  mbp_vpc u_vpc (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .s1_read_i   (vpc_s1_read),
+      .lookup_i    (lookup),
+      .s1_offset_i (vpc_s1_offset),
+      .start_i     (vpc_start),
+      .start_act_i (vpc_start_act),
+      .wait_i      (vpc_wait),
+      .tage_pred_i (tage_pred),
+      .steal_i     (steal),
+      .busy_o      (vpc_busy),
+      .result_o    (vpc_result),
+      .vpc_lookup_o(vpc_lookup),
+      .vpc_offset_o(vpc_offset),
+      .btb_rsp_i   (btb_vpc_rsp),
+      .vpc_pred_i  (tage_vpc_pred),
+      .active_o    (vpc_active)
   );
 
   mbp_hist u_hist (
@@ -151,6 +192,8 @@ module mbp_top
       .flush_i        (context_flush),
       .lookup_i       (lookup),
       .lookup_rsp_o   (btb_lookup_rsp),
+      .vpc_lookup_i   (vpc_lookup),
+      .vpc_rsp_o      (btb_vpc_rsp),
       .train_rd_i     (btb_train_rd),
       .train_rd_data_o(btb_train_rd_data),
       .train_wr_i     (btb_train_wr),
@@ -166,6 +209,9 @@ module mbp_top
       .bim_row_o       (bim_lookup_row),
       .slots_i         (tage_slots),
       .pred_o          (tage_pred),
+      .vpc_lookup_i    (vpc_lookup),
+      .vpc_offset_i    (vpc_offset),
+      .vpc_pred_o      (tage_vpc_pred),
       .bim_rd_i        (bim_train_rd),
       .bim_rd_data_o   (bim_train_rd_data),
       .bim_wr_i        (bim_train_wr),
