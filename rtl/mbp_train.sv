@@ -22,6 +22,10 @@ module mbp_train
     input  lookup_req_t lookup_i,
     output bank_steal_t steal_o,
 
+    // VPC prediction walk: banks read this cycle, and whether a walk is in progress
+    input vpc_lookup_t vpc_lookup_i,
+    input logic        vpc_active_i,
+
     // Main BTB
     output btb_addr_t      btb_rd_o,
     input  btb_set_t       btb_rd_data_i,
@@ -57,13 +61,24 @@ module mbp_train
   // The lookup's start offset, context and request valid-only fields are not needed here
   logic unused_lookup;
 
-  assign unused_lookup = ^{lookup_i.start_offset, lookup_i.asid, lookup_i.priv};
+  assign unused_lookup = ^{lookup_i.start_offset, lookup_i.asid, lookup_i.priv, vpc_lookup_i.slot,
+                           vpc_lookup_i.region, vpc_lookup_i.offset, vpc_lookup_i.hist,
+                           vpc_lookup_i.asid, vpc_lookup_i.priv};
 
-  // Training follows the recorded providers, so only the starvation limit matters here
+  // Training follows the recorded providers, so only the VPC enable and starvation limit matter
   logic unused_cfg;
 
-  assign unused_cfg = ^{cfg_i.ubtb_en, cfg_i.tage_en, cfg_i.vpc_en, cfg_i.ras_en, cfg_i.mpp_en, cfg_i.update_max,
+  assign unused_cfg = ^{cfg_i.ubtb_en, cfg_i.tage_en, cfg_i.ras_en, cfg_i.mpp_en, cfg_i.update_max,
                         cfg_i.lat_threshold, cfg_i.lat_weight, cfg_i.hint_conf};
+
+  // Banks a VPC prediction walk reads, closed to training reads and writes
+  logic [NumBanks-1:0] walk_banks;
+
+  always_comb begin
+    walk_banks = '0;
+    if (vpc_lookup_i.valid[0]) walk_banks[vpc_lookup_i.bank] = 1'b1;
+    if (vpc_lookup_i.valid[1]) walk_banks[vpc_lookup_i.bank^bank_t'(1)] = 1'b1;
+  end
 
   // Register the enable, because every queue choice depends on it and the port comes late
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -89,6 +104,22 @@ module mbp_train
   // Operation generator
   // -------------------------------------------------------------------------
 
+  logic                                                gen_valid;
+  ftq_commit_t                                         gen_commit;
+  logic                                                gen_vparity;
+  logic            [ NumRecords-1:0]                   gen_btb_skip;
+  logic                                                gen_ready;
+  logic                                                walk_busy;
+  logic                                                walk_new_target;
+  logic                                                walk_ins_valid;
+  bank_t                                               walk_ins_bank;
+  logic            [BtbSetWidth-1:0]                   walk_ins_row;
+  btb_op_t                                             walk_ins_op;
+  logic                                                walk_ins_ready;
+  logic                                                btb_queue_full;
+  logic                                                btb_apply_valid;
+  btb_op_t                                             btb_apply_op;
+  btb_set_t                                            btb_apply_in;
   bank_t                                               ins_bank;
   logic                                                btb_ins_valid;
   logic            [BtbSetWidth-1:0]                   btb_ins_row;
@@ -110,6 +141,31 @@ module mbp_train
   logic                                                btb_useful_busy;
   btb_useful_wr_t                                      btb_inc;
 
+  mbp_train_vpc u_vpc (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .vpc_en_i       (cfg_i.vpc_en),
+      .commit_valid_i (commit_valid_i),
+      .commit_i       (commit_i),
+      .commit_ready_o (commit_ready_o),
+      .gen_valid_o    (gen_valid),
+      .gen_commit_o   (gen_commit),
+      .gen_vparity_o  (gen_vparity),
+      .gen_btb_skip_o (gen_btb_skip),
+      .gen_ready_i    (gen_ready),
+      .gen_busy_i     (gen_busy),
+      .btb_ins_valid_o(walk_ins_valid),
+      .btb_ins_bank_o (walk_ins_bank),
+      .btb_ins_row_o  (walk_ins_row),
+      .btb_ins_op_o   (walk_ins_op),
+      .btb_ins_ready_i(walk_ins_ready),
+      .probe_valid_i  (btb_apply_valid),
+      .probe_op_i     (btb_apply_op),
+      .probe_row_i    (btb_apply_in),
+      .new_target_o   (walk_new_target),
+      .busy_o         (walk_busy)
+  );
+
   mbp_train_gen #(
       .AgeWidth(AgeWidth)
   ) u_gen (
@@ -117,9 +173,11 @@ module mbp_train
       .rst_ni           (rst_ni),
       .enable_i         (enable),
       .hold_i           (hold),
-      .commit_valid_i   (commit_valid_i),
-      .commit_i         (commit_i),
-      .commit_ready_o   (commit_ready_o),
+      .commit_valid_i   (gen_valid),
+      .commit_i         (gen_commit),
+      .vparity_i        (gen_vparity),
+      .btb_skip_i       (gen_btb_skip),
+      .commit_ready_o   (gen_ready),
       .ins_bank_o       (ins_bank),
       .btb_ins_valid_o  (btb_ins_valid),
       .btb_ins_row_o    (btb_ins_row),
@@ -163,26 +221,39 @@ module mbp_train
   logic        [BtbSetWidth-1:0] btb_wr_set;
   btb_set_t                      btb_wr_data;
   logic        [   NumParts-1:0] btb_wr_parts;
-  btb_op_t                       btb_apply_op;
-  btb_set_t                      btb_apply_in;
   btb_set_t                      btb_apply_out;
   logic        [   NumParts-1:0] btb_apply_changed;
   btb_set_t                      btb_rd_data;
+
+  // Queue the walk's operations in cycles the generator leaves free. They wait for a free entry
+  // instead of being refused, because the walk already holds the commit reader.
+  logic                          btb_queue_ins_valid;
+  bank_t                         btb_queue_ins_bank;
+  logic        [BtbSetWidth-1:0] btb_queue_ins_row;
+  btb_op_t                       btb_queue_ins_op;
+
+  assign walk_ins_ready      = !btb_ins_valid && !btb_queue_full;
+  assign btb_queue_ins_valid = btb_ins_valid || walk_ins_valid;
+  assign btb_queue_ins_bank  = btb_ins_valid ? ins_bank : walk_ins_bank;
+  assign btb_queue_ins_row   = btb_ins_valid ? btb_ins_row : walk_ins_row;
+  assign btb_queue_ins_op    = btb_ins_valid ? btb_ins_op : walk_ins_op;
 
   mbp_train_queue #(
       .op_t        (btb_op_t),
       .row_t       (btb_set_t),
       .RowAddrWidth(BtbSetWidth),
-      .BankedParts (RamPartOnly)
+      .BankedParts (RamPartOnly),
+      .Depth       (BtbQueueDepth)
   ) u_btb_queue (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .enable_i       (enable),
-      .ins_valid_i    (btb_ins_valid),
-      .ins_bank_i     (ins_bank),
-      .ins_row_i      (btb_ins_row),
-      .ins_op_i       (btb_ins_op),
+      .ins_valid_i    (btb_queue_ins_valid),
+      .ins_bank_i     (btb_queue_ins_bank),
+      .ins_row_i      (btb_queue_ins_row),
+      .ins_op_i       (btb_queue_ins_op),
       .ins_drop_o     (queue_drop[0]),
+      .full_o         (btb_queue_full),
       .empty_o        (queue_empty[0]),
       .probe_bank_i   (ins_bank),
       .probe_row_i    (btb_ins_row),
@@ -191,6 +262,7 @@ module mbp_train
       .lookup_bank_i  (lookup_i.bank),
       .lookup_row_i   (lookup_btb_set),
       .steal_i        (steal_q),
+      .walk_banks_i   (walk_banks),
       .starve_limit_i (cfg_i.starve_limit),
       .starve_o       (queue_starve[0]),
       .rd_valid_o     (btb_rd_valid),
@@ -202,6 +274,7 @@ module mbp_train
       .wr_row_o       (btb_wr_set),
       .wr_data_o      (btb_wr_data),
       .wr_parts_o     (btb_wr_parts),
+      .apply_valid_o  (btb_apply_valid),
       .apply_op_o     (btb_apply_op),
       .apply_row_o    (btb_apply_in),
       .apply_row_i    (btb_apply_out),
@@ -284,6 +357,8 @@ module mbp_train
 
   // Bimodal table
   logic                    bim_wr_valid;
+  logic                    unused_bim_apply;
+  logic                    unused_bim_full;
   logic     [NumParts-1:0] bim_wr_parts;
   bim_op_t                 bim_apply_op;
   bim_row_t                bim_apply_in;
@@ -304,6 +379,7 @@ module mbp_train
       .ins_row_i      (bim_ins_row),
       .ins_op_i       (bim_ins_op),
       .ins_drop_o     (queue_drop[1]),
+      .full_o         (unused_bim_full),
       .empty_o        (queue_empty[1]),
       .probe_bank_i   ('0),
       .probe_row_i    ('0),
@@ -312,6 +388,7 @@ module mbp_train
       .lookup_bank_i  (lookup_i.bank),
       .lookup_row_i   (lookup_bim_row),
       .steal_i        (steal_q),
+      .walk_banks_i   (walk_banks),
       .starve_limit_i (cfg_i.starve_limit),
       .starve_o       (queue_starve[1]),
       .rd_valid_o     (bim_rd_o.valid),
@@ -323,6 +400,7 @@ module mbp_train
       .wr_row_o       (bim_wr_o.row),
       .wr_data_o      (bim_wr_o.data),
       .wr_parts_o     (bim_wr_parts),
+      .apply_valid_o  (unused_bim_apply),
       .apply_op_o     (bim_apply_op),
       .apply_row_o    (bim_apply_in),
       .apply_row_i    (bim_apply_out),
@@ -355,6 +433,8 @@ module mbp_train
     logic     [    NumParts-1:0] apply_changed;
 
     logic                        unused_probe;
+    logic                        unused_apply;
+    logic                        unused_full;
     logic                        useful_gen_q;
 
     // Usefulness arrives with the row, both a cycle after the read
@@ -375,6 +455,7 @@ module mbp_train
         .ins_row_i      (tag_ins_row[t]),
         .ins_op_i       (tag_ins_op[t]),
         .ins_drop_o     (queue_drop[t+2]),
+        .full_o         (unused_full),
         .empty_o        (queue_empty[t+2]),
         .probe_bank_i   ('0),
         .probe_row_i    ('0),
@@ -383,6 +464,7 @@ module mbp_train
         .lookup_bank_i  (lookup_i.bank),
         .lookup_row_i   (lookup_tag_set[t]),
         .steal_i        (steal_q),
+        .walk_banks_i   (walk_banks),
         .starve_limit_i (cfg_i.starve_limit),
         .starve_o       (queue_starve[t+2]),
         .rd_valid_o     (rd_valid),
@@ -394,6 +476,7 @@ module mbp_train
         .wr_row_o       (wr_set),
         .wr_data_o      (wr_data),
         .wr_parts_o     (wr_parts),
+        .apply_valid_o  (unused_apply),
         .apply_op_o     (apply_op),
         .apply_row_o    (apply_in),
         .apply_row_i    (apply_out),
@@ -474,7 +557,7 @@ module mbp_train
     for (int q = NumQueues - 1; q >= 0; q--) begin
       if (queue_starve[q].valid) steal_d = queue_starve[q];
     end
-    if (!enable) steal_d.valid = 1'b0;
+    if (!enable || vpc_active_i) steal_d.valid = 1'b0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -514,12 +597,14 @@ module mbp_train
   assign hold = drop_backlog_q >= DropCountWidth'(DropHoldLevel);
 
   always_comb begin
-    events_o              = '0;
-    events_o.train_drop   = drop_backlog_q != '0;
-    events_o.train_starve = steal_q.valid;
+    events_o                = '0;
+    events_o.train_drop     = drop_backlog_q != '0;
+    events_o.train_starve   = steal_q.valid;
+    events_o.vpc_new_target = walk_new_target;
   end
 
-  assign idle_o = !gen_busy && (&queue_empty) && !commit_valid_i && !btb_useful_wr_q.valid;
+  assign idle_o = !gen_busy && !walk_busy && (&queue_empty) && !commit_valid_i &&
+      !btb_useful_wr_q.valid;
 
   // -------------------------------------------------------------------------
   // Checks
@@ -534,6 +619,16 @@ module mbp_train
     end
   end
 
+  `MBP_ASSERT_NEVER(
+      TrainBtbWalkBank,
+      (btb_rd_o.valid && walk_banks[btb_rd_o.bank]) || (btb_wr_o.valid && walk_banks[btb_wr_o.bank]),
+      clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(
+      TrainBimWalkBank,
+      (bim_rd_o.valid && walk_banks[bim_rd_o.bank]) || (bim_wr_o.valid && walk_banks[bim_wr_o.bank]),
+      clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(TrainStealDuringWalk, steal_d.valid && vpc_active_i, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(TrainWalkRefused, walk_ins_valid && queue_drop[0], clk_i, rst_ni)
   `MBP_ASSERT_NEVER(TrainStolenBankLooked,
                     steal_q.valid && lookup_i.valid && lookup_i.bank == steal_q.bank, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(

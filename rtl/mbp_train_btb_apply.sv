@@ -10,6 +10,11 @@ module mbp_train_btb_apply
     output logic     [NumParts-1:0] changed_o
 );
 
+  localparam logic [BtbUsefulWidth-1:0] UsefulMax = '1;
+  localparam logic [BtbUsefulWidth-1:0] UsefulTrained = BtbUsefulWidth'(1);
+
+  logic                   virt;
+  logic                   walk;
   logic [    BtbWays-1:0] match;
   logic                   hit;
   logic [BtbWayWidth-1:0] hit_way;
@@ -19,12 +24,15 @@ module mbp_train_btb_apply
   logic [BtbWayWidth-1:0] useful_way;
   logic [BtbWayWidth-1:0] victim;
 
-  // Match tag, context and offset, never a virtual entry
+  // Match tag, context and offset, and a virtual entry only for virtual slots 1 to 7
+  assign walk = op_i.kind != BtbOpRecord;
+  assign virt = walk && op_i.slot != '0;
+
   always_comb begin
     for (int unsigned w = 0; w < BtbWays; w++) begin
       match[w] = row_i.valid[w] && row_i.way[w].tag == op_i.tag &&
           row_i.way[w].asid == op_i.asid && row_i.way[w].priv == op_i.priv &&
-          row_i.way[w].offset == op_i.offset && row_i.way[w].btype != BrVirt;
+          row_i.way[w].offset == op_i.offset && ((row_i.way[w].btype == BrVirt) == virt);
     end
   end
 
@@ -57,9 +65,45 @@ module mbp_train_btb_apply
 
   assign victim = any_invalid ? invalid_way : useful_way;
 
+  logic holds_target;
+
+  assign holds_target = hit && row_i.way[hit_way].target == op_i.target;
+
   always_comb begin
     row_o = row_i;
-    if (op_i.invalidate) begin
+    if (walk) begin
+      case (op_i.kind)
+        BtbOpRaise: begin
+          if (holds_target && row_i.useful[hit_way] != UsefulMax) begin
+            row_o.useful[hit_way] = row_i.useful[hit_way] + BtbUsefulWidth'(1);
+          end
+        end
+        BtbOpDecay: begin
+          if (hit && row_i.useful[hit_way] != '0) begin
+            row_o.useful[hit_way] = row_i.useful[hit_way] - BtbUsefulWidth'(1);
+          end
+        end
+        BtbOpReplace: begin
+          if (hit) begin
+            row_o.way[hit_way].btype  = op_i.btype;
+            row_o.way[hit_way].rvc    = op_i.rvc;
+            row_o.way[hit_way].target = op_i.target;
+            row_o.useful[hit_way]     = UsefulTrained;
+          end else begin
+            row_o.way[victim].tag    = op_i.tag;
+            row_o.way[victim].asid   = op_i.asid;
+            row_o.way[victim].priv   = op_i.priv;
+            row_o.way[victim].offset = op_i.offset;
+            row_o.way[victim].btype  = op_i.btype;
+            row_o.way[victim].rvc    = op_i.rvc;
+            row_o.way[victim].target = op_i.target;
+            row_o.valid[victim]      = 1'b1;
+            row_o.useful[victim]     = UsefulTrained;
+          end
+        end
+        default: ;
+      endcase
+    end else if (op_i.invalidate) begin
       if (hit) row_o.valid[hit_way] = 1'b0;
     end else if (hit) begin
       if (differs) begin
@@ -81,7 +125,11 @@ module mbp_train_btb_apply
   end
 
   // Placing a new entry always changes the set, because no way matched it
-  assign changed_o[PartRam]  = op_i.invalidate ? hit : (!hit || differs);
+  always_comb begin
+    if (!walk) changed_o[PartRam] = op_i.invalidate ? hit : (!hit || differs);
+    else changed_o[PartRam] = op_i.kind == BtbOpReplace && (!hit || differs);
+  end
+
   assign changed_o[PartFlop] = row_o.useful != row_i.useful;
 
 endmodule

@@ -13,10 +13,13 @@ module mbp_train_gen
     input logic enable_i,
     input logic hold_i,
 
-    // Committed block
-    input  logic        commit_valid_i,
-    input  ftq_commit_t commit_i,
-    output logic        commit_ready_o,
+    // Committed block, with the virtual-slot parity of its bank and the records whose BTB
+    // steps a VPC walk takes instead
+    input  logic                         commit_valid_i,
+    input  ftq_commit_t                  commit_i,
+    input  logic                         vparity_i,
+    input  logic        [NumRecords-1:0] btb_skip_i,
+    output logic                         commit_ready_o,
 
     // Operations, all in the block's bank
     output bank_t                                       ins_bank_o,
@@ -72,10 +75,10 @@ module mbp_train_gen
   // Select the providers of the trained records
   always_comb begin
     for (int unsigned r = 0; r < NumRecords; r++) begin
-      false_hit[r] = block.rec[r].false_hit;
+      false_hit[r]  = block.rec[r].false_hit;
       mispredict[r] = cond[r] && block.rec[r].pred_taken != outcome[r];
       // The corrected exit had no slot, so the bimodal table stands as its provider.
-      provider[r] = '0;
+      provider[r]   = '0;
       if (r < NumSlots && commit_i.meta.tage[r].provider <= ProviderWidth'(NumTagged)) begin
         provider[r] = commit_i.meta.tage[r].provider;
       end
@@ -170,10 +173,10 @@ module mbp_train_gen
     for (int unsigned r = 0; r < NumRecords; r++) begin
       logic taken_hit;
       taken_hit = trained[r] && outcome[r] && block.rec[r].btb_hit;
-      btb_cand[r] = false_hit[r] || (trained[r] && !block.rec[r].btb_hit) ||
+      btb_cand[r] = !btb_skip_i[r] && (false_hit[r] || (trained[r] && !block.rec[r].btb_hit) ||
           (taken_hit && commit_i.resolve[r].mispredict &&
-           !(block.rec[r].btype inside {BrRet, BrCoret}));
-      btb_right[r] = taken_hit && !commit_i.resolve[r].mispredict;
+           !(block.rec[r].btype inside {BrRet, BrCoret})));
+      btb_right[r] = !btb_skip_i[r] && taken_hit && !commit_i.resolve[r].mispredict;
     end
   end
 
@@ -377,7 +380,7 @@ module mbp_train_gen
   always_ff @(posedge clk_i) begin
     if (accept) begin
       block_idx_q      <= commit_i.idx;
-      bank_q           <= bank_of(region, 1'b0);
+      bank_q           <= bank_of(region, vparity_i);
       btb_set_q        <= btb_set_of(region);
       btb_op_q         <= btb_op;
       btb_inc_way_q    <= btb_inc_way;

@@ -6,6 +6,7 @@ package mbp_train_pkg;
 
   // Update queues
   localparam int unsigned TrainQueueDepth = 4;
+  localparam int unsigned BtbQueueDepth = VpcSlots;  // holds every probe of one walk
   localparam int unsigned WaitWidth = 8;
   localparam int unsigned NumQueues = NumTagged + 2;
   localparam int unsigned DropCountWidth = 8;
@@ -21,16 +22,27 @@ package mbp_train_pkg;
     EntryHeld  = 2'd2   // applied, holds the row until it is written or passed on
   } entry_state_e;
 
-  // Main BTB operation, one action on the block's exit record
+  // Main BTB operation kinds: a record's own update, and the steps of a VPC training walk
+  typedef enum logic [2:0] {
+    BtbOpRecord  = 3'd0,  // invalidate, place or retarget a real branch
+    BtbOpProbe   = 3'd1,  // read a virtual slot for the walk, change nothing
+    BtbOpRaise   = 3'd2,  // usefulness +1 for the slot entry that holds the target
+    BtbOpReplace = 3'd3,  // write the target into the slot entry, usefulness 1
+    BtbOpDecay   = 3'd4   // usefulness -1 for the slot entry
+  } btb_op_kind_e;
+
+  // Main BTB operation, one action on the block's exit record or one virtual slot
   typedef struct packed {
-    logic [BtbTagWidth-1:0] tag;
-    asid_t                  asid;
-    priv_t                  priv;
-    logic                   invalidate;  // false hit
-    offset_t                offset;
-    br_type_e               btype;
-    logic                   rvc;
-    pc_t                    target;
+    btb_op_kind_e            kind;
+    logic [VpcSlotWidth-1:0] slot;        // virtual slot, 0 for a record
+    logic [BtbTagWidth-1:0]  tag;
+    asid_t                   asid;
+    priv_t                   priv;
+    logic                    invalidate;  // false hit
+    offset_t                 offset;
+    br_type_e                btype;
+    logic                    rvc;
+    pc_t                     target;
   } btb_op_t;
 
   // Bimodal operation, one counter step per trained halfword
@@ -55,6 +67,13 @@ package mbp_train_pkg;
     logic [TageTagMaxWidth-1:0] alloc_tag;
     logic                       alloc_taken;
   } tag_op_t;
+
+  // Summary of one virtual slot as its probe read it
+  typedef struct packed {
+    logic                      hit;     // an entry of the slot exists
+    logic                      match;   // and holds the committed target
+    logic [BtbUsefulWidth-1:0] useful;  // 0 without an entry
+  } vpc_probe_t;
 
   // Tagged-table row with its usefulness flops
   typedef struct packed {

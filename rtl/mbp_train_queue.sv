@@ -23,6 +23,7 @@ module mbp_train_queue
     input  logic  [RowAddrWidth-1:0] ins_row_i,
     input  op_t                      ins_op_i,
     output logic                     ins_drop_o,
+    output logic                     full_o,
     output logic                     empty_o,
 
     // Whether any operation holds a row
@@ -35,6 +36,7 @@ module mbp_train_queue
     input  bank_t                          lookup_bank_i,
     input  logic        [RowAddrWidth-1:0] lookup_row_i,
     input  bank_steal_t                    steal_i,
+    input  logic        [    NumBanks-1:0] walk_banks_i,    // read by a VPC walk, never stolen
     input  logic        [             7:0] starve_limit_i,
     output bank_steal_t                    starve_o,
 
@@ -52,6 +54,7 @@ module mbp_train_queue
     output logic  [    NumParts-1:0] wr_parts_o,
 
     // Update function of the table
+    output logic                apply_valid_o,
     output op_t                 apply_op_o,
     output row_t                apply_row_o,
     input  row_t                apply_row_i,
@@ -124,8 +127,9 @@ module mbp_train_queue
   endfunction
 
   // Apply the entry whose row arrived
-  assign apply_op_o   = op_q[ain_idx_q];
-  assign apply_row_o  = ain_ram_q ? rd_data_i : ain_data_q;
+  assign apply_valid_o = ain_valid_q;
+  assign apply_op_o = op_q[ain_idx_q];
+  assign apply_row_o = ain_ram_q ? rd_data_i : ain_data_q;
   assign result_dirty = ain_dirty_q | apply_changed_i;
 
   // The new operation links behind the tail of its row, which then skips its write
@@ -187,7 +191,8 @@ module mbp_train_queue
     // Open the banks the lookup leaves free or that were stolen from it
     always_comb begin
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        bank_open[b] = c == NoLookup || c != b || (steal_i.valid && steal_i.bank == bank_t'(b));
+        bank_open[b] = !walk_banks_i[b] &&
+            (c == NoLookup || c != b || (steal_i.valid && steal_i.bank == bank_t'(b)));
       end
     end
 
@@ -209,7 +214,8 @@ module mbp_train_queue
       end
     end
 
-    assign share_ok = enable_i && c != NoLookup && !(wr_any && wr_bank == bank_t'(c));
+    assign share_ok = enable_i && c != NoLookup && !walk_banks_i[c%NumBanks] &&
+        !(wr_any && wr_bank == bank_t'(c));
 
     always_comb begin
       for (int unsigned i = 0; i < Depth; i++) begin
@@ -419,8 +425,8 @@ module mbp_train_queue
       same_row = lookup_row_i == addr_q[i] && state_q[i] == EntryWait;
       needs_bank[i] = valid_q[i] && ((state_q[i] == EntryWait && !chained_q[i]) ||
           (state_q[i] == EntryHeld && !succ_q[i] && (|(dirty_q[i] & BankedParts))));
-      blocked[i] = needs_bank[i] && enable_i && lookup_valid_i && lookup_bank_i == bank_q[i] &&
-          !stolen && !same_row;
+      blocked[i] = needs_bank[i] && enable_i && (walk_banks_i[bank_q[i]] ||
+          (lookup_valid_i && lookup_bank_i == bank_q[i] && !stolen && !same_row));
       starving[i] = needs_bank[i] && enable_i && wait_q[i] >= starve_limit_i && !stolen;
     end
   end
@@ -551,6 +557,7 @@ module mbp_train_queue
   end
 
   assign empty_o = ~|valid_q;
+  assign full_o  = &valid_q;
 
   always_comb begin
     probe_hit_o = 1'b0;
@@ -580,6 +587,10 @@ module mbp_train_queue
       QueueWriteLookupBank,
       wr_valid_o && (|(wr_parts_o & BankedParts)) && lookup_valid_i && wr_bank_o == lookup_bank_i && !(steal_i.valid && steal_i.bank == wr_bank_o),
       clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(QueueReadWalkBank, rd_valid_o && walk_banks_i[rd_bank_o], clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(QueueWriteWalkBank,
+                    wr_valid_o && (|(wr_parts_o & BankedParts)) && walk_banks_i[wr_bank_o], clk_i,
+                    rst_ni)
   `MBP_ASSERT_NEVER(QueueDropNotFull, ins_drop_o && !(&valid_q), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(QueueInsertOverValid, ins_fire && valid_q[ins_idx], clk_i, rst_ni)
   `MBP_ASSERT_NEVER(QueueApplyState,

@@ -28,6 +28,8 @@ module tb_train;
   ftq_commit_t                      commit;
   lookup_req_t                      lookup;
   bank_steal_t                      steal;
+  vpc_lookup_t                      vpc_lookup;
+  logic                             vpc_active;
   btb_addr_t                        btb_rd;
   btb_set_t                         btb_rd_data;
   btb_wr_t                          btb_wr;
@@ -62,6 +64,8 @@ module tb_train;
       .commit_ready_o  (commit_ready),
       .lookup_i        (lookup),
       .steal_o         (steal),
+      .vpc_lookup_i    (vpc_lookup),
+      .vpc_active_i    (vpc_active),
       .btb_rd_o        (btb_rd),
       .btb_rd_data_i   (btb_rd_data),
       .btb_wr_o        (btb_wr),
@@ -1067,6 +1071,8 @@ module tb_train;
     rst_n = 1'b0;
     commit_valid = 1'b0;
     lookup = '0;
+    vpc_lookup = '0;
+    vpc_active = 1'b0;
     lookup_mode = 0;
     lookup_percent = 0;
     gen_random = 1'b0;
