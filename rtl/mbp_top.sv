@@ -98,10 +98,6 @@ module mbp_top
   logic                                   tage_age;
   train_drop_t                            train_drop;
 
-  // VPC prediction walk, read by the training arbiter for its bank rules
-  vpc_lookup_t                            vpc_lookup;
-  logic                                   vpc_active;
-
   mbp_ctrl #(
       .NumEventSources(NumEventSources)
   ) u_ctrl (
@@ -283,10 +279,6 @@ module mbp_top
       .drop_o          (train_drop),
       .events_o        (unit_events[2])
   );
-
-  // The prediction walk is not built yet, so no walk reads a bank or blocks a steal
-  assign vpc_lookup = '0;
-  assign vpc_active = 1'b0;
 
   // Merge-point units are not built yet, so no hint is sent and the stream is not read.
   assign hint_o = '0;
