@@ -42,6 +42,18 @@ module tb_fetch_gen;
   ftq_enq_t                     ftq_enq;
   logic                         ftq_ready;
   events_t                      events;
+  logic                         vpc_s1_read;
+  offset_t                      vpc_s1_offset;
+  vpc_start_t                   vpc_start;
+  logic                         vpc_start_act;
+  logic                         vpc_wait;
+  logic                         vpc_busy;
+  vpc_result_t                  vpc_result;
+  vpc_lookup_t                  vpc_lookup;
+  offset_t                      vpc_offset;
+  btb_set_t      [         1:0] vpc_btb_rsp;
+  tage_pred_t    [         1:0] vpc_pred;
+  logic                         vpc_active;
 
   mbp_fetch_gen dut (
       .clk_i          (clk),
@@ -66,7 +78,34 @@ module tb_fetch_gen;
       .ras_restore_o  (ras_restore),
       .ftq_enq_o      (ftq_enq),
       .ftq_enq_ready_i(ftq_ready),
+      .vpc_s1_read_o  (vpc_s1_read),
+      .vpc_s1_offset_o(vpc_s1_offset),
+      .vpc_start_o    (vpc_start),
+      .vpc_start_act_o(vpc_start_act),
+      .vpc_wait_o     (vpc_wait),
+      .vpc_busy_i     (vpc_busy),
+      .vpc_result_i   (vpc_result),
       .events_o       (events)
+  );
+
+  mbp_vpc u_vpc (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .s1_read_i   (vpc_s1_read),
+      .lookup_i    (lookup),
+      .s1_offset_i (vpc_s1_offset),
+      .start_i     (vpc_start),
+      .start_act_i (vpc_start_act),
+      .wait_i      (vpc_wait),
+      .tage_pred_i (tage_pred),
+      .steal_i     (steal),
+      .busy_o      (vpc_busy),
+      .result_o    (vpc_result),
+      .vpc_lookup_o(vpc_lookup),
+      .vpc_offset_o(vpc_offset),
+      .btb_rsp_i   (vpc_btb_rsp),
+      .vpc_pred_i  (vpc_pred),
+      .active_o    (vpc_active)
   );
 
   int unsigned cycle = 0;
@@ -224,6 +263,41 @@ module tb_fetch_gen;
     tage_lookup_q <= lookup;
   end
 
+  // Walk lanes: BTB sets the cycle after a read, directions a cycle later with the offset that
+  // the compare receives in the data cycle
+  logic        [1:0] lane_valid_q;
+  vpc_lookup_t       lane_read_q;
+
+  always @(posedge clk) begin
+    btb_set_t   [1:0] set;
+    tage_pred_t [1:0] pred;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (vpc_lookup.valid[lane]) begin
+        region_t vregion;
+        bank_t   bank;
+        vregion = vpc_region(vpc_lookup.region, vpc_lookup.slot[lane]);
+        bank    = vpc_lookup.bank ^ bank_t'(lane);
+        for (int w = 0; w < BtbWays; w++) begin
+          set[lane].way[w]    = btb_way[bank][btb_set_of(vregion)][w];
+          set[lane].valid[w]  = btb_valid[bank][btb_set_of(vregion)][w];
+          set[lane].useful[w] = BtbUsefulWidth'($urandom);
+        end
+      end else begin
+        for (int i = 0; i < $bits(set[lane]); i++) set[lane][i] = 1'($urandom);
+      end
+      if (lane_valid_q[lane]) begin
+        pred[lane] = tage_model(vpc_region(lane_read_q.region, lane_read_q.slot[lane]),
+                                lane_read_q.hist, vpc_offset);
+      end else begin
+        pred[lane] = tage_pred_t'($urandom);
+      end
+    end
+    vpc_btb_rsp  <= set;
+    vpc_pred     <= pred;
+    lane_valid_q <= vpc_lookup.valid;
+    lane_read_q  <= vpc_lookup;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hist_q <= '0;
@@ -366,6 +440,9 @@ module tb_fetch_gen;
       enq.block.straddle = !e.rvc && (e.offset == 15);
       if (cfg.ras_en && (e.btype == BrRet || e.btype == BrCoret)) enq.block.target = top;
       else enq.block.target = e.target;
+      if (cfg.vpc_en && (e.btype == BrInd || e.btype == BrICall)) begin
+        expected_walk(region, e, enq.block.target, enq.meta.vpc);
+      end
     end else if (order.size() > NumSlots) begin
       offset_t third;
       third = btb_way[bank][btb_set_of(region)][order[NumSlots]].offset;
@@ -378,6 +455,53 @@ module tb_fetch_gen;
       enq.block.target = {region + 1'b1, 4'd0};
     end
     return enq;
+  endfunction
+
+  // Walk of the virtual slots in order: the first slot predicted taken that hits gives the target
+  function automatic void expected_walk(input region_t region, input btb_entry_t e,
+                                        inout pc_t target, output vpc_meta_t meta);
+    meta = '0;
+    meta.valid = 1'b1;
+    for (int k = 0; k < VpcSlots; k++) begin
+      region_t    vregion;
+      bank_t      bank;
+      tage_pred_t pred;
+      logic       hit;
+      pc_t        vtarget;
+      vregion = vpc_region(region, VpcSlotWidth'(k));
+      bank    = bank_of(region, 1'b0) ^ bank_t'(k % 2);
+      pred    = tage_model(vregion, model_hist, e.offset);
+      hit     = 1'b0;
+      vtarget = '0;
+      if (k == 0) begin
+        hit     = 1'b1;
+        vtarget = e.target;
+      end else begin
+        for (int w = BtbWays - 1; w >= 0; w--) begin
+          btb_entry_t v;
+          v = btb_way[bank][btb_set_of(vregion)][w];
+          if (btb_valid[bank][btb_set_of(
+                  vregion
+              )][w] && v.tag == btb_tag_of(
+                  vregion
+              ) && v.asid == model_asid && v.priv == model_priv && v.btype == BrVirt &&
+                  v.offset == e.offset) begin
+            hit     = 1'b1;
+            vtarget = v.target;
+          end
+        end
+      end
+      meta.provider[k]       = pred.provider;
+      meta.provider_taken[k] = pred.provider_taken;
+      meta.btb_hit[k]        = hit;
+      if (hit && pred.taken) begin
+        meta.win      = 1'b1;
+        meta.win_slot = VpcSlotWidth'(k);
+        target        = vtarget;
+        return;
+      end
+    end
+    target = e.target;
   endfunction
 
   task automatic model_reset();
@@ -464,6 +588,14 @@ module tb_fetch_gen;
   int unsigned remainders;
   int unsigned ubtb_hits;
   int unsigned replays;
+  int unsigned walks;
+  int unsigned walk_wins;
+  int unsigned walk_blocks;
+  pc_t         watch_pc;
+  int unsigned watch_lookup;
+  int unsigned watch_latency    [$];
+  int unsigned watch_restores;
+  ckpt_t       watch_ckpt;
   logic        restart_pending;
   pc_t         restart_pc;
   int unsigned watch_ubtb_flush;
@@ -487,9 +619,34 @@ module tb_fetch_gen;
     cycle++;
     if (rst_n && !init_busy) begin
       since_write++;
+      if (lookup.valid && ({lookup.region, lookup.start_offset} == watch_pc)) begin
+        watch_lookup = cycle;
+      end
+      if (events.vpc_walk) walks++;
       if (ftq_enq.valid) begin
         if (!ftq_ready) fail("FTQ write while the FTQ is full");
         if (restart.valid) fail("FTQ write in a restart cycle");
+        if (ftq_enq.meta.vpc.valid) begin
+          walk_blocks++;
+          if (ftq_enq.meta.vpc.win) walk_wins++;
+        end
+
+        // Time a watched block from its lookup, and check the restore of a walk override
+        if (ftq_enq.block.start_pc == watch_pc) begin
+          watch_latency.push_back(cycle - watch_lookup + 1);
+          watch_ckpt = ftq_enq.ckpt;
+          if (events.s3_override) begin
+            if (!hist_restore.valid || hist_restore.ckpt != ftq_enq.ckpt.hist
+                || !hist_restore.exit.taken || hist_restore.exit.target != ftq_enq.block.target
+                || hist_restore.exit.br_pc != {region_of(
+                    watch_pc
+                ), ftq_enq.block.rec[0].offset}) begin
+              fail("walk override did not restore the block's history with the walk target");
+            end else begin
+              watch_restores++;
+            end
+          end
+        end
         model_check(ftq_enq);
         write_cycle.push_back(cycle);
         since_write = 0;
@@ -597,6 +754,40 @@ module tb_fetch_gen;
     return e;
   endfunction
 
+  // Place a virtual entry for slot k of the branch at offset in region
+  function automatic logic add_virtual(input region_t region, input int unsigned k,
+                                       input offset_t offset, input pc_t target, input asid_t asid);
+    region_t vregion;
+    bank_t   bank;
+    vregion = vpc_region(region, VpcSlotWidth'(k));
+    bank    = bank_of(region, 1'b0) ^ bank_t'(k % 2);
+    for (int w = 0; w < BtbWays; w++) begin
+      if (!btb_valid[bank][btb_set_of(vregion)][w]) begin
+        btb_valid[bank][btb_set_of(vregion)][w] = 1'b1;
+        btb_way[bank][btb_set_of(vregion)][w] =
+            make_entry(vregion, offset, BrVirt, 1'b0, target, asid);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Give an indirect branch some virtual targets, and a few entries that must never match
+  function automatic void add_virtual_targets(input region_t region, input offset_t offset,
+                                              input asid_t asid);
+    for (int k = 1; k < VpcSlots; k++) begin
+      int unsigned pick;
+      pick = $urandom_range(9);
+      if (pick < 4) begin
+        void'(add_virtual(region, k, offset, code_pc(), asid));
+      end else if (pick == 4) begin
+        void'(add_virtual(region, k, offset + 1'b1, code_pc(), asid));
+      end else if (pick == 5) begin
+        void'(add_virtual(region, k, offset, code_pc(), asid ^ 16'h0040));
+      end
+    end
+  endfunction
+
   function automatic br_type_e random_type();
     int unsigned pick;
     pick = $urandom_range(99);
@@ -619,15 +810,19 @@ module tb_fetch_gen;
       count  = $urandom_range(4);
       used   = '0;
       for (int i = 0; i < count; i++) begin
-        offset_t offset;
-        asid_t   asid;
+        offset_t  offset;
+        asid_t    asid;
+        br_type_e btype;
         offset = offset_t'($urandom);
         if (used[offset]) continue;
         used[offset] = 1'b1;
         asid = ($urandom_range(7) == 0) ? AltAsid : MainAsid;
-        void'(add_branch(
-            region, make_entry(region, offset, random_type(), 1'($urandom), code_pc(), asid)
-        ));
+        btype = random_type();
+        if (add_branch(
+                region, make_entry(region, offset, btype, 1'($urandom), code_pc(), asid)
+            ) && (btype inside {BrInd, BrICall})) begin
+          add_virtual_targets(region, offset, asid);
+        end
       end
 
       // Add entries that must never match
@@ -757,11 +952,12 @@ module tb_fetch_gen;
         cfg.ubtb_en = $urandom_range(3) != 0;
         cfg.tage_en = $urandom_range(3) != 0;
         cfg.ras_en = $urandom_range(3) != 0;
+        cfg.vpc_en = $urandom_range(3) != 0;
         tage_flip_mod = $urandom_range(3, 12);
         hold = 1'b0;
         restart = random_restart();
-        $display("[%0d] %s: new program, ubtb %0b tage %0b ras %0b", cycle, phase, cfg.ubtb_en,
-                 cfg.tage_en, cfg.ras_en);
+        $display("[%0d] %s: new program, ubtb %0b tage %0b ras %0b vpc %0b", cycle, phase,
+                 cfg.ubtb_en, cfg.tage_en, cfg.ras_en, cfg.vpc_en);
       end
     end
   end
@@ -969,6 +1165,152 @@ module tb_fetch_gen;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Directed walks
+  // ---------------------------------------------------------------------------
+
+  localparam region_t WalkRegion = DirectedBase + 40;
+  localparam region_t ReturnRegion = DirectedBase + 49;
+  localparam region_t WinRegion = DirectedBase + 58;
+  localparam offset_t WalkOffset = 4'd5;
+
+  // Dispatch loop whose target sits in virtual slot win (0 to 7), or in none for 8
+  task automatic setup_walk(input int unsigned win);
+    clear_tables();
+    void'(add_branch(
+        WalkRegion, make_entry(WalkRegion, WalkOffset, BrInd, 1'b1, {ReturnRegion, 4'd0}, MainAsid)
+    ));
+    void'(add_branch(
+        ReturnRegion, make_entry(ReturnRegion, 4'd3, BrJump, 1'b1, {WalkRegion, 4'd0}, MainAsid)
+    ));
+    void'(add_branch(
+        WinRegion, make_entry(WinRegion, 4'd7, BrJump, 1'b1, {WalkRegion, 4'd0}, MainAsid)
+    ));
+    forced_dir[ReturnRegion][4'd3] = 1'b1;
+    forced_dir[WinRegion][4'd7]    = 1'b1;
+    forced_dir[WalkRegion][WalkOffset] = win == 0;
+
+    // Earlier slots miss in the BTB or are predicted not taken, later ones would win
+    for (int k = 1; k < VpcSlots; k++) begin
+      region_t vregion;
+      vregion = vpc_region(WalkRegion, VpcSlotWidth'(k));
+      if (k < win && k % 2 == 0) begin
+        forced_dir[vregion][WalkOffset] = 1'b1;
+      end else begin
+        void'(add_virtual(
+            WalkRegion,
+            k,
+            WalkOffset,
+            (k == win) ? {WinRegion, 4'd0} : {ReturnRegion, 4'd8},
+            MainAsid
+        ));
+        forced_dir[vregion][WalkOffset] = k >= win;
+      end
+    end
+  endtask
+
+  // Counting the lookup cycle as cycle 1, virtual slot k + 1 is decided within ceil((k+1)/2)+2
+  function automatic int unsigned walk_bound(input int unsigned win);
+    int unsigned slot;
+    slot = (win >= VpcSlots) ? VpcSlots : win + 1;
+    return (slot + 1) / 2 + 2;
+  endfunction
+
+  task automatic measure_walk(input int unsigned win, input logic ubtb);
+    int unsigned bound;
+    int unsigned worst;
+    int unsigned best;
+    int unsigned before_walks;
+    int unsigned before_restores;
+    phase = $sformatf(
+        "walk-%s-%s",
+        (win >= VpcSlots) ? "none" : $sformatf(
+            "slot%0d", win + 1
+        ),
+        ubtb ? "ubtb" : "no-ubtb"
+    );
+    freeze();
+    setup_walk(win);
+    cfg.ubtb_en = ubtb;
+    context_flush();
+    watch_pc = {WalkRegion, 4'd0};
+    restart_at({WalkRegion, 4'd0});
+    wait_cycles(60);
+    watch_latency.delete();
+    before_walks = walks;
+    before_restores = watch_restores;
+    while (watch_latency.size() < 12) @(posedge clk);
+    bound = walk_bound(win);
+    worst = 0;
+    best  = '1;
+    foreach (watch_latency[i]) begin
+      if (watch_latency[i] > worst) worst = watch_latency[i];
+      if (watch_latency[i] < best) best = watch_latency[i];
+    end
+    $display(
+        "[%0d] %s: decided in %0d..%0d cycles, bound ceil(%0d/2)+2 = %0d, %0d walks, %0d restores",
+        cycle, phase, best, worst, (win >= VpcSlots) ? VpcSlots : win + 1, bound,
+        walks - before_walks, watch_restores - before_restores);
+    if (worst > bound || best != bound) begin
+      fail($sformatf("walk decided in %0d..%0d cycles, expected exactly %0d", best, worst, bound));
+    end
+    // The first block timed started its walk before the count began
+    if (walks - before_walks + 1 < watch_latency.size())
+      fail("dispatch blocks did not start walks");
+
+    // Without the micro-BTB the s2 shape has the BTB target, so a walk winner elsewhere overrides
+    if (!ubtb && win > 0 && win < VpcSlots && watch_restores - before_restores < 12) begin
+      fail("walk target did not override with a history restore");
+    end
+    watch_pc = '1;
+  endtask
+
+  // Abort walks in flight with restarts and holds
+  task automatic abort_walks();
+    int unsigned written;
+    phase = "walk-abort";
+    freeze();
+    setup_walk(7);
+    cfg.ubtb_en = 1'b1;
+    context_flush();
+    restart_at({WalkRegion, 4'd0});
+    wait_cycles(40);
+    written = walk_blocks;
+    for (int i = 0; i < 16; i++) begin
+      // Wait for a block that waits in s3 on its walk
+      do @(negedge clk); while (!dut.s3_wait);
+      if (i % 2 == 0) begin
+        restart = plain_restart({WalkRegion, 4'd0}, MainAsid);
+        @(negedge clk);
+        restart = '0;
+        if (u_vpc.busy_o) fail("walk still busy the cycle after a restart");
+      end else begin
+        hold = 1'b1;
+        @(negedge clk);
+        if (u_vpc.busy_o) fail("walk still busy the cycle after a hold");
+        if (ftq_enq.valid) fail("FTQ write while held after an aborted walk");
+        @(negedge clk);
+        hold = 1'b0;
+      end
+      wait_cycles(3 + i % 5);
+    end
+    wait_cycles(40);
+    if (walk_blocks - written < 10) fail("dispatch blocks stopped after the aborted walks");
+    $display("[%0d] walk-abort: 16 walks aborted, %0d walk blocks written since", cycle,
+             walk_blocks - written);
+  endtask
+
+  task automatic directed_walks();
+    quiet_stimulus();
+    cfg.vpc_en = 1'b1;
+    for (int win = 0; win <= VpcSlots; win++) begin
+      measure_walk(win, 1'b1);
+      measure_walk(win, 1'b0);
+    end
+    abort_walks();
+    cfg.ubtb_en = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Random traffic
   // ---------------------------------------------------------------------------
 
@@ -1014,6 +1356,11 @@ module tb_fetch_gen;
     stall_burst = 1'b0;
     restart_pending = 1'b0;
     watch_ubtb_flush = 0;
+    watch_pc = '1;
+    watch_restores = 0;
+    walks = 0;
+    walk_wins = 0;
+    walk_blocks = 0;
     change_req = 1'b0;
     steal = '0;
     ftq_ready = 1'b1;
@@ -1027,6 +1374,7 @@ module tb_fetch_gen;
     if (blocks == 0) fail("no block after reset");
 
     directed_bubbles();
+    directed_walks();
 
     // Random traffic with backpressure, steals, restarts and flushes
     phase = "random";
@@ -1062,6 +1410,9 @@ module tb_fetch_gen;
     $display("tb_fetch_gen: %0d blocks, %0d s2 overrides, %0d s3 overrides, %0d remainders",
              blocks, s2_overrides, s3_overrides, remainders);
     $display("tb_fetch_gen: %0d micro-BTB hits, %0d lookup replays", ubtb_hits, replays);
+    $display("tb_fetch_gen: %0d walks, %0d walk blocks written, %0d won by a virtual slot", walks,
+             walk_blocks, walk_wins);
+    if (walk_wins < 100) fail("random traffic gave too few walk winners");
     if (errors == 0) $display("PASS");
     else begin
       $display("FAIL: %0d errors", errors);

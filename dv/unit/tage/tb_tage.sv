@@ -34,6 +34,9 @@ module tb_tage;
   tage_useful_wr_t  [NumTagged-1:0] useful_wr;
   use_alt_upd_t                     use_alt_upd;
   logic                             age;
+  vpc_lookup_t                      vpc_lookup;
+  offset_t                          vpc_offset;
+  tage_pred_t       [          1:0] vpc_pred;
 
   mbp_tage dut (
       .clk_i           (clk),
@@ -44,6 +47,9 @@ module tb_tage;
       .bim_row_o       (bim_row),
       .slots_i         (slots),
       .pred_o          (pred),
+      .vpc_lookup_i    (vpc_lookup),
+      .vpc_offset_i    (vpc_offset),
+      .vpc_pred_o      (vpc_pred),
       .bim_rd_i        (bim_rd),
       .bim_rd_data_o   (bim_rd_data),
       .bim_wr_i        (bim_wr),
@@ -241,6 +247,8 @@ module tb_tage;
 
   task automatic drive_idle();
     lookup      = '0;
+    vpc_lookup  = '0;
+    vpc_offset  = '0;
     slots       = '0;
     bim_rd      = '0;
     bim_wr      = '0;
@@ -726,6 +734,76 @@ module tb_tage;
     end
   end
 
+  // Back-to-back walk reads on both lanes. One lane of each read lands on rows that the random
+  // traffic trained, because the base region is chosen so that its virtual region is a context.
+  int unsigned vpc_checked;
+  int unsigned vpc_tagged;
+
+  task automatic directed_vpc_lanes(int unsigned n);
+    lookup_rec_t rec_new[2];
+    lookup_rec_t rec_data[2];
+    lookup_rec_t rec_pred[2];
+    logic [1:0] valid_data;
+    logic [1:0] valid_pred;
+
+    $display("cycle %0d: walk reads, %0d cycles", cycle, n);
+    valid_data = '0;
+    valid_pred = '0;
+    for (int i = 0; i < n + 2; i++) begin
+      int          c;
+      int unsigned k;
+      region_t     base;
+      bank_t       base_bank;
+      offset_t     offset;
+
+      // Check the reads whose directions are out now
+      for (int lane = 0; lane < 2; lane++) begin
+        if (valid_pred[lane]) begin
+          tage_pred_t want;
+          want = model_predict(rec_pred[lane], 0, cfg.tage_en);
+          vpc_checked++;
+          if (want.provider != 0) vpc_tagged++;
+          if (vpc_pred[lane] !== want) begin
+            fail($sformatf("walk lane %0d prediction %p, expected %p", lane, vpc_pred[lane], want));
+          end
+        end
+      end
+      drive_idle();
+
+      // Give the reads in their data cycle the branch offset
+      c = $urandom_range(NumContexts - 1, 0);
+      offset = ($urandom_range(3, 0) == 0) ? offset_t'($urandom) : ctx_offset[c][0];
+      vpc_offset = offset;
+      valid_pred = valid_data;
+      for (int lane = 0; lane < 2; lane++) begin
+        rec_pred[lane] = rec_data[lane];
+        rec_pred[lane].slots.valid[0] = 1'b1;
+        rec_pred[lane].slots.offset[0] = offset;
+      end
+
+      // Issue a new pair
+      valid_data = '0;
+      if (i < n) begin
+        k = $urandom_range(VpcSlots - 1, 0);
+        if ((k % 2) != ((ctx_bank[c] ^ bank_of(ctx_region[c], 1'b0)) & 1)) k = k ^ 1;
+        base = vpc_region(ctx_region[c], VpcSlotWidth'(k));
+        base_bank = bank_of(base, 1'b0);
+        vpc_lookup.valid = 2'b11;
+        vpc_lookup.slot[0] = VpcSlotWidth'(k & ~1);
+        vpc_lookup.slot[1] = VpcSlotWidth'(k | 1);
+        vpc_lookup.region = base;
+        vpc_lookup.bank = base_bank;
+        vpc_lookup.hist = ctx_hist[c];
+        valid_data = 2'b11;
+        for (int lane = 0; lane < 2; lane++) begin
+          rec_data[lane] = model_snapshot(vpc_region(base, vpc_lookup.slot[lane]), ctx_hist[c],
+                                          base_bank ^ bank_t'(lane), '0);
+        end
+      end
+      @(negedge clk);
+    end
+  endtask
+
   task automatic phase(string name, int unsigned cycles, int unsigned lookup_pct,
                        int unsigned train_pct);
     $display("cycle %0d: %s, %0d cycles", cycle, name, cycles);
@@ -743,6 +821,8 @@ module tb_tage;
     weak_news = 0;
     shared_reads = 0;
     ages = 0;
+    vpc_checked = 0;
+    vpc_tagged = 0;
     cfg = '0;
     cfg.tage_en = 1'b1;
     rst_n = 1'b1;
@@ -766,6 +846,11 @@ module tb_tage;
     cfg.tage_en = 1'b1;
     phase("dense lookups", 2000, 100, 40);
     check_all_rows("after traffic");
+    idle_cycles(3);
+    directed_vpc_lanes(600);
+    cfg.tage_en = 1'b0;
+    directed_vpc_lanes(100);
+    cfg.tage_en = 1'b1;
 
     // Reset in mid-traffic, then traffic from the first cycle after the walk
     $display("cycle %0d: reset under traffic", cycle);
@@ -782,7 +867,10 @@ module tb_tage;
              reads_checked, shared_reads);
     $display("slots with a tagged provider %0d, weak new %0d, alternate used %0d, aging pulses %0d",
              tagged_providers, weak_news, alt_uses, ages);
-    if (tagged_providers == 0 || weak_news == 0 || alt_uses == 0 || shared_reads == 0) begin
+    $display("checked %0d walk-lane predictions, %0d with a tagged provider", vpc_checked,
+             vpc_tagged);
+    if (tagged_providers == 0 || weak_news == 0 || alt_uses == 0 || shared_reads == 0 ||
+        vpc_tagged == 0) begin
       fail("random traffic missed a case it must reach");
     end
     if (errors == 0) $display("PASS");
