@@ -193,6 +193,8 @@ module mbp_fetch_gen
   ras_action_t                s2_ras_act;
   logic        [ BtbWays-1:0] s2_exit_sel;
   logic        [ BtbWays-1:0] s2_split_sel;
+  logic                       s2_walk_found;
+  logic                       s2_walk_slot;
 
   // Every exit candidate is formed from the ways in parallel, and the BTB hits only pick one
   mbp_fetch_s2 u_s2 (
@@ -216,7 +218,9 @@ module mbp_fetch_gen
       .hist_exit_o   (s2_hist_exit),
       .ras_act_o     (s2_ras_act),
       .exit_sel_o    (s2_exit_sel),
-      .split_sel_o   (s2_split_sel)
+      .split_sel_o   (s2_split_sel),
+      .walk_o        (s2_walk_found),
+      .walk_slot_o   (s2_walk_slot)
   );
 
   // Tagged tables compare their tags on the s2 data with these offsets. An indirect jump or call
@@ -230,18 +234,9 @@ module mbp_fetch_gen
   end
 
   // Start a walk for an indirect jump or call that can be the exit
-  logic [NumSlots-1:0] s2_indirect;
-  logic                s2_walk;
-  logic                s2_walk_slot;
+  logic s2_walk;
 
-  always_comb begin
-    for (int k = 0; k < NumSlots; k++) begin
-      s2_indirect[k] = s2_slot[k].valid && (s2_slot[k].btype inside {BrInd, BrICall});
-    end
-    s2_walk_slot = !s2_indirect[0];
-    s2_walk = s2_valid_q && cfg_i.vpc_en && (s2_indirect[0]
-        || (s2_slot[0].valid && (s2_slot[0].btype == BrCond) && s2_indirect[1]));
-  end
+  assign s2_walk = s2_valid_q && cfg_i.vpc_en && s2_walk_found;
 
   // ---------------------------------------------------------------------------
   // s3: final shape from the tagged-table directions

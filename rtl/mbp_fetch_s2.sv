@@ -27,7 +27,9 @@ module mbp_fetch_s2
     output hist_exit_t                 hist_exit_o,
     output ras_action_t                ras_act_o,
     output logic        [ BtbWays-1:0] exit_sel_o,
-    output logic        [ BtbWays-1:0] split_sel_o
+    output logic        [ BtbWays-1:0] split_sel_o,
+    output logic                       walk_o,          // an indirect jump or call can exit
+    output logic                       walk_slot_o
 );
 
   localparam offset_t LastOffset = offset_t'(RegionHalfwords - 1);
@@ -198,6 +200,25 @@ module mbp_fetch_s2
     hist_exit_o.taken = !no_exit;
     hist_exit_o.br_pc = {region, shape_o.exit_offset};
     hist_exit_o.target = shape_o.target;
+  end
+
+  // Find an indirect slot that can be the exit straight from the way ranks, beside the slot mux
+  always_comb begin
+    logic [BtbWays-1:0] indirect;
+    logic               first_cond;
+    logic               first_indirect;
+    logic               second_indirect;
+    first_cond      = 1'b0;
+    first_indirect  = 1'b0;
+    second_indirect = 1'b0;
+    for (int w = 0; w < BtbWays; w++) begin
+      indirect[w] = btb_set_i.way[w].btype inside {BrInd, BrICall};
+      first_cond |= rank_is[w][0] && (btb_set_i.way[w].btype == BrCond);
+      first_indirect |= rank_is[w][0] && indirect[w];
+      second_indirect |= rank_is[w][1] && indirect[w];
+    end
+    walk_o      = first_indirect || (first_cond && second_indirect);
+    walk_slot_o = !first_indirect;
   end
 
   // Take the first two hits as slots
