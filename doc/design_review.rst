@@ -80,8 +80,10 @@ known-issues list in the README carries those units.
      - The block stays in s3 until the walk decides and enters the FTQ with
        its final target. A changed target is an override with history
        restore. Training takes no bank during a walk.
-     - Not built yet. Test plan: target in each virtual slot, history
-       checked after the walk and after later repairs.
+     - ``fetch_gen_unit`` (a walk target that differs from the s2 target
+       overrides with the block's checkpoint and the walk exit, and every
+       later FTQ checkpoint follows the walk exit). The top-level test with
+       the history after later repairs waits for the model's VPC group.
    * - DR-07
      - A wrong path that pops twice and then calls overwrites a live
        return-stack entry below the top, which a pointer-and-top checkpoint
@@ -133,9 +135,16 @@ known-issues list in the README carries those units.
      - The VPC pair evaluation in one cycle needs about 2.8 ns against a
        2.5 ns clock.
      - medium
-     - The walk starts in s1 and each pair is evaluated over two cycles.
-     - Not built yet. Test plan: latency test for every slot and a
-       synthesis timing report of the walk path (``make synth``).
+     - Each pair is evaluated over two cycles: the BTB tag, ASID, privilege
+       and type compare in the data cycle, the offset compare, direction and
+       first-winner selection in the next.
+     - ``fetch_gen_unit`` (every slot decided in exactly ceil(k/2)+2 cycles,
+       with and without a micro-BTB entry), ``make synth-mbp_vpc`` (the
+       selection path from the TAGE directions to the walk result meets 2.5 ns
+       with 65 ps in synthesis and 6 ps by the layout estimate). The walk
+       start in the cycle the indirect exit is found at s2 lies on the fetch
+       generator's path from BTB data to the lookup request, which misses 2.5
+       ns (README).
    * - DR-13
      - VPC replacement with usefulness in the SRAM words costs 16 accesses
        per new target, so training drops exceed 1%.
@@ -192,7 +201,7 @@ known-issues list in the README carries those units.
        only at s2, so the walk starts a cycle late and misses the latency
        bound.
      - medium
-     - Every lookup also reads virtual slot 1 in the other bank of the pair,
-       so slots 0 and 1 decide in cycle 3 whether the micro-BTB hit or not.
-     - Not built yet. The rule is in the microarchitecture guide, and the
-       latency test without a micro-BTB entry is in the test plan.
+     - A lookup also reads virtual slot 1 in the other bank of the pair when
+       the micro-BTB missed or gave an indirect exit, so slots 0 and 1 decide
+       in cycle 3 whether the micro-BTB hit or not.
+     - ``fetch_gen_unit`` (latency of every slot with the micro-BTB off).

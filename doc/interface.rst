@@ -462,6 +462,12 @@ outcome is fixed as follows.
      - The lookup sees the value before the write.
    * - Training read and lookup of the same row in one cycle
      - Both get the same data from one access.
+   * - Training takes a bank of the pair that a VPC walk is about to read
+     - The walk's read waits one cycle, and its later reads and its decision
+       move with it.
+   * - Restart, context flush or hold during a VPC walk
+     - The walk is aborted and nothing of it reaches the FTQ. After a hold,
+       its block is predicted again once prediction resumes.
    * - Training and lookup need the same bank
      - The lookup wins until a training operation has waited
        ``TRAIN.STARVE`` cycles. That operation then takes the bank for one
@@ -618,7 +624,8 @@ Event 0 is the most significant bit of ``events_t``.
      - Training takes a bank from the lookup.
    * - 14
      - ``vpc_walk``
-     - A VPC walk starts.
+     - A block starts a VPC walk at the second stage and moves on to the
+       third.
    * - 15
      - ``vpc_new_target``
      - VPC training writes a new target.
@@ -655,3 +662,36 @@ The model applies its own update for the same committed block to its copy of
 the row and compares the written value bit for bit. Lookups that read a row
 in the cycle of a write see the value before the write, and the model must
 order its copy the same way.
+
+A VPC walk reads its virtual slots in later cycles than the block's lookup,
+so a model that follows it needs the cycle of each read. These ``mbp_top``
+nets show the walk.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Type
+     - Valid in
+     - Meaning
+   * - ``vpc_lookup``
+     - ``vpc_lookup_t``
+     - the read cycle
+     - ``valid[l]`` and ``slot[l]`` give the virtual slot read on lane *l*
+       (lane 0 even slots in ``bank``, lane 1 odd slots in ``bank ^ 1``).
+       ``region``, ``bank``, ``hist``, ``asid`` and ``priv`` are those of the
+       block. Every table answers with its state as of this cycle.
+       ``offset`` is the branch offset as known at the read, which is zero
+       for a slot-1 read beside a lookup that missed in the micro-BTB. The
+       compare always uses the offset of the indirect branch found at s2.
+   * - ``vpc_active``
+     - ``logic``
+     - every cycle
+     - Training announces no bank steal in this cycle.
+   * - ``vpc_result``
+     - ``vpc_result_t``
+     - the decision cycle
+     - ``valid`` marks the cycle the walk decides, with its target and the
+       ``vpc_meta_t`` that the FTQ write carries when the walk's branch is
+       the exit. ``differs`` is set when the target differs from the one the
+       s2 shape used.

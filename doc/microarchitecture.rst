@@ -125,7 +125,9 @@ conditional slot is taken when bit 1 of its bimodal counter is set. Every
 other type is always taken. The
 exit is the first taken slot. Targets are the BTB target for direct types,
 the return-stack top for ``BrRet`` and ``BrCoret`` when ``CTRL.RAS_EN`` is
-set, and the BTB target for indirect types. If the s2 shape differs from the
+set, and the BTB target for indirect types, except for an indirect exit
+that the micro-BTB cached while ``CTRL.VPC_EN`` is set (see *VPC indirect
+unit*). If the s2 shape differs from the
 one s1 used, s2 overrides: the s1 block is squashed, history and return stack
 are restored from the s2 block's checkpoint with the s2 exit applied, and the
 next PC comes from s2.
@@ -142,8 +144,10 @@ from its own start PC and checkpoint, because the TAGE result at s3 is valid
 for one cycle only.
 
 A taken branch therefore costs no bubble on a micro-BTB hit, one on a main-BTB
-hit and two on a TAGE override. ``hold`` from the control unit and the
-initialization walk stop s1 from issuing.
+hit and two on a TAGE override. An indirect jump or call that starts a VPC
+walk waits in s3 for the walk and holds s1 meanwhile, as described under *VPC
+indirect unit*. ``hold`` from the control unit and the initialization walk
+stop s1 from issuing.
 
 Two shapes are equal when end offset, straddle, exit kind, exit branch,
 exit offset, exit type, exit RVC bit and target are all equal.
@@ -490,26 +494,153 @@ after the initialization walk ends.
 VPC indirect unit
 -----------------
 
-An indirect jump or indirect call is predicted as up to eight virtual
-branches. Virtual slot *k* (0 to 7, slot 1 to 8 in the plan's numbering)
-uses the virtual region ``r ^ {k * 37'h0_9e37_79b9, 6'b0}``, truncated to the
-region width, at the branch's own offset. The salt leaves ``r[5:0]`` alone,
-so the bank of slot *k* is the block's bank with ``vparity = k[0]``, and the
-two virtual branches of a pair always use different banks. Each virtual
-branch is looked up in the BTB (entries of type ``BrVirt`` only) and in TAGE
-with the block's history. The first slot that TAGE predicts taken and that
-hits in the BTB gives the target. If none does, slot 0's BTB target is used
-if it hit, and the fall-through otherwise.
+An indirect jump or indirect call (``BrInd``, ``BrICall``) is predicted as up
+to eight virtual branches, virtual slots 0 to 7 (slots 1 to 8 in the plan's
+numbering). Slot 0 is the branch itself, with its own BTB entry and the TAGE
+prediction of the block's lookup at its offset. Slot *k* from 1 on uses the
+virtual region ``vpc_region(r, k) = r ^ {k * 37'h0_9e37_79b9, 6'b0}``,
+truncated to the region width, at the branch's own offset. The salt leaves
+``r[5:0]`` alone, so slot *k* lies in bank ``bank_of(r, k[0])``: even slots
+in the block's bank and odd slots in the other bank of the pair (bank ^ 1).
+Returns and coroutine exits are never walked. With ``CTRL.VPC_EN`` clear no
+walk starts and an indirect exit takes its BTB target.
 
-With ``CTRL.VPC_EN`` set, every lookup also reads virtual slot 1 in the other
-bank of the pair, so a block whose indirect exit is found only at s2 still has
-slots 0 and 1 decided in cycle 3. Slots 2 and 3 are read at the end of s2,
-4 and 5 a cycle later, then 6 and 7. Counting the block's s1 cycle as
-cycle 1, slot *k* is decided in cycle ``ceil((k+1)/2) + 2`` whether the
-micro-BTB hit or not. The block stays in s3 until the walk decides, and
-enters the FTQ with its final target. A target that differs from the one s1
-used is an override. While the walk reads, s1 is held and training takes no
-bank. The walk aborts on any restart.
+Slot decision
+~~~~~~~~~~~~~
+
+For slot *k* from 1 on, with virtual region *v*:
+
+- It hits in the BTB when a way of set ``btb_set_of(v)`` in its bank is valid,
+  has type ``BrVirt``, tag ``btb_tag_of(v)``, the block's ASID and privilege,
+  and the branch's offset. The lowest such way gives the target.
+- Its direction is the TAGE prediction of a conditional slot at the branch's
+  offset, with region *v*, the block's history checkpoint, the bimodal row
+  ``bim_row_of(v)`` and the tagged sets of *v*, all in the slot's bank. The
+  direction used is the final one (``taken``), including the alternate.
+
+Slot 0 always hits. The walk's target is that of the first slot, in slot
+order, that is predicted taken and hits. When no slot does, the target is
+slot 0's BTB target. Later slots never matter, even if they are read.
+
+A walk starts at s2, with ``CTRL.VPC_EN`` set, for a block whose slot 0 is an
+indirect jump or call, or whose slot 0 is a conditional branch and slot 1 an
+indirect jump or call. The walk is used only when the final exit at s3 is that
+indirect branch. When TAGE makes the conditional slot the exit, the walk is
+dropped and the block leaves s3 as usual. The target of an indirect exit
+therefore depends only on the tables and the history, never on the micro-BTB
+or the bimodal direction that s2 used.
+
+When the micro-BTB gave the block a taken indirect exit at the same offset, s2
+keeps the target that s1 used instead of the BTB target, because the cached
+shape holds the last walk result. Otherwise s2 uses the BTB target.
+
+Reads and timing
+~~~~~~~~~~~~~~~~
+
+A walk reads the BTB, bimodal and tagged tables on two lanes, lane 0 for an
+even slot in the block's bank and lane 1 for an odd slot in the other bank of
+the pair. Counting the block's s1 cycle as cycle 1, the reads are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Read
+   * - 1
+     - Slot 1 on lane 1 beside the block's lookup, when ``CTRL.VPC_EN`` is
+       set, the lookup is issued, the micro-BTB missed or gave a taken
+       ``BrInd`` or ``BrICall`` exit, and training does not take bank ^ 1 in
+       this cycle.
+   * - 2 (walk start at s2)
+     - Slots *n* and *n* + 1, where *n* is 2 when slot 1 was read in cycle 1
+       and 1 otherwise.
+   * - 3 and later
+     - The next two slots, until slot 7 has been read or the walk ends.
+
+A lane returns the BTB set in the cycle after its read and the TAGE direction
+in the cycle after that, as for the lookup, and every table answers with its
+state as of the read cycle. The slots read in cycle *c* are decided in cycle
+*c* + 2, and slot 0 in cycle 3. The walk decides in the first cycle whose
+slots hold a winner, or in the cycle slot 7 is decided. A read issued in or
+after that cycle is discarded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Virtual slot
+     - Decided in cycle, slot 1 read in cycle 1
+     - Decided in cycle, slot 1 not read in cycle 1
+   * - 0
+     - 3
+     - 3
+   * - 1
+     - 3
+     - 4
+   * - 2, 3
+     - 4
+     - 4 (slot 2), 5 (slot 3)
+   * - 4, 5
+     - 5
+     - 5 (slot 4), 6 (slot 5)
+   * - 6, 7
+     - 6
+     - 6 (slot 6), 7 (slot 7)
+
+Slot *k* is therefore decided in cycle ``ceil((k+1)/2) + 2`` both with a
+micro-BTB entry that holds the indirect exit and with none. Slot 1 is not read
+in cycle 1 when the micro-BTB gives another exit for the block, or when
+training takes bank ^ 1 in that cycle.
+
+Training announces no bank steal while ``vpc_active`` is set, which is in the
+cycle after slot 1 is read beside a lookup and in every cycle of a walk after
+its start. A steal announced before that can still land on a read. If training
+takes either bank of the pair in the cycle a pair would be read, the pair is
+read one cycle later and every later read and decision moves with it. This is
+the only case in which a walk misses the bound.
+
+Pipeline
+~~~~~~~~
+
+s1 issues no lookup in the cycle a walk starts and in every later cycle up to
+and including the decision, so the next block is looked up in the cycle after
+the decision. An indirect exit decided in cycle 3 therefore costs two bubbles.
+The block waits in s3 until the walk decides. The TAGE result at s3 lasts one
+cycle, so the block keeps a copy from its first s3 cycle, and its conditional
+directions and ``meta.tage`` come from that copy.
+
+In the decision cycle the block leaves s3 with the walk target. It is written
+into the FTQ, or squashed and predicted again from its start PC and
+checkpoint when the FTQ is full. A final shape that differs from the s2 shape
+is an s3 override: the history and return stack are restored from the block's
+checkpoint with the final exit applied, and s1 restarts at the walk target.
+The micro-BTB is written by its usual rule, so it caches the walk target.
+
+A restart or context flush in any cycle of a walk ends it with the rest of the
+pipeline. A hold in a cycle in which the walk's block is in s2 or s3 aborts
+the walk, and the block is squashed and predicted again from its start PC and
+checkpoint once prediction resumes. Nothing of an aborted walk reaches the
+FTQ or the micro-BTB.
+
+The FTQ entry records the walk in ``meta.vpc``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``valid``
+     - The exit is the walk's branch.
+   * - ``win``
+     - A slot was predicted taken and hit.
+   * - ``win_slot``
+     - The winning slot, 0 when none won.
+   * - ``provider[k]``, ``provider_taken[k]``
+     - TAGE provider of slot *k* and its direction.
+   * - ``btb_hit[k]``
+     - Slot *k* hit in the BTB. Slot 0 always hits.
+
+Slots after the winner are zero, and so is the whole field for a block whose
+exit is not a walk.
 
 Training is at retire. A correct prediction from slot *k* trains TAGE taken
 for slot *k* and not taken for the slots before it, and raises slot *k*'s
@@ -692,9 +823,18 @@ Deviations from the plan
    * - The entry holding the last retired instruction is kept
      - A back-end redirect right after a block commits must restore that
        block's history and must not commit or train it again.
-   * - VPC reads virtual slot 1 with every lookup
-     - Without it, a dispatch block that misses in the micro-BTB finds its
-       indirect exit only at s2 and misses the latency bound by one cycle.
+   * - VPC reads virtual slot 1 beside a lookup only when the micro-BTB
+       missed or gave a taken indirect exit
+     - Reading it with every lookup takes a second bank of every table in
+       every cycle and halves the banks left for training. Without the read,
+       a dispatch block that misses in the micro-BTB finds its indirect exit
+       only at s2 and misses the latency bound by one cycle, and these two
+       cases hold every dispatch block that can still meet the bound.
+   * - A VPC walk starts at s2 and also covers an indirect slot 1 behind a
+       conditional slot 0
+     - Starting at s1 from the micro-BTB shape would make the target of an
+       indirect exit depend on the micro-BTB and the bimodal direction at s2.
+       Slot 1 is still read in the s1 cycle, so the bound holds.
    * - Control registers reset to working defaults instead of zero
      - A zero starvation limit, weight or threshold would make the unit
        misbehave before software programs it.
