@@ -86,6 +86,7 @@ module mbp_fetch_s2
         target[w] = ras_top_i;
       end else if (vpc_en_i && pred_hit_i && (btb_set_i.way[w].btype inside {BrInd, BrICall})
           && (pred_shape_i.exit_kind == ExitTaken)
+          && (pred_shape_i.exit_type inside {BrInd, BrICall})
           && (pred_shape_i.exit_offset == btb_set_i.way[w].offset)) begin
         target[w] = pred_shape_i.target;
       end else begin
