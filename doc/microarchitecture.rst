@@ -592,8 +592,8 @@ in cycle 1 when the micro-BTB gives another exit for the block, or when
 training takes bank ^ 1 in that cycle.
 
 Training announces no bank steal while ``vpc_active`` is set, which is in the
-cycle after slot 1 is read beside a lookup and in every cycle of a walk after
-its start. A steal announced before that can still land on a read. If training
+cycle after slot 1 is read beside a lookup and in every cycle after a walk's
+start until its last pair has been read. A steal announced before that can still land on a read. If training
 takes either bank of the pair in the cycle a pair would be read, the pair is
 read one cycle later and every later read and decision moves with it. This is
 the only case in which a walk misses the bound.

@@ -321,9 +321,10 @@ module mbp_vpc
     end
   end
 
-  // s1 holds its block while a walk is in flight, and training announces no steal meanwhile
+  // s1 holds its block while a walk is in flight. Training announces no steal while reads are
+  // still to come, and may steal again once the last pair is read.
   assign busy_o   = active_q;
-  assign active_o = active_q || s1_read_q;
+  assign active_o = s1_read_q || (active_q && (next_q < SlotEnd));
 
   // ---------------------------------------------------------------------------
   // Assertions

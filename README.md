@@ -82,7 +82,7 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 | Bubbles per taken branch, micro-BTB hit | 0 | 0.000 | `make test SELECT=top_bubbles` |
 | Bubbles per taken branch, main-BTB hit | 1 | 1.000 | `make test SELECT=top_bubbles` |
 | Training updates dropped, full lookup load | below 1% | 0.000% | `make test SELECT=train_unit` |
-| Training updates dropped, interpreter traces | below 1% | 0.000% (switch and threaded) | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
+| Training updates dropped, interpreter traces, VPC on | below 1% | 0.417% (switch), 14.613% (threaded), from runs that fail on the model's VPC gap | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
 | Training updates dropped, sort, hash probe, binary search traces | below 1% | 0.218%, 0.016%, 0.502% | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
 | Eight retirements per cycle through the wrong-path buffer | no backpressure | not measured, unit not built | |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | exactly ceil(k/2)+2 for k = 1 to 8, with and without a micro-BTB entry, in the fetch generator's unit testbench. Not yet measured at the top level. | `make test SELECT=fetch_gen_unit` |
@@ -106,7 +106,7 @@ by the router):
 | `mbp_ftq` | +35 ps | not run |
 | `mbp_tage` | +1 ps | not run (576,000 cells, most of them table flops) |
 | `mbp_train` | -147 ps | fails setup at WC (-422 ps, before the last two timing changes) |
-| `mbp_fetch_gen` | -252 ps | fails setup at WC (-720 ps, before the last two timing changes and the VPC walk) |
+| `mbp_fetch_gen` | -236 ps | fails setup at WC (-720 ps, before the last two timing changes and the VPC walk) |
 | `mbp_vpc` | +6 ps | not run |
 
 ## Known issues
@@ -116,11 +116,12 @@ Each line is a missed target, a failing test or a feature not yet built.
 | Issue | Reason |
 |---|---|
 | Confidence and cost, wrong-path buffer, merge-point table and update list are not built | Later work. `hint_o` is driven to zero and `mp_stream_i` is not read. The FTQ metadata carries `ConfNone` and zero merge-point fields. |
-| Top-level tests whose programs hold indirect jumps fail while the reference model has no VPC rules | With `CTRL.VPC_EN` set from reset, the model still expects the BTB target of every indirect exit and knows no VPC training, so its `enq`, `ubtb`, `btb`, `bim`, `tag` and `drop` groups report walk blocks and virtual-slot training. The checks stay on. |
+| `top_dr03_random_start`, `top_random_1` to `top_random_3`, `top_trace_switch_interp` and `top_trace_threaded_interp` fail while the reference model has no VPC rules | With `CTRL.VPC_EN` set from reset, the model still expects the BTB target of every indirect exit and knows no VPC training, so its `enq`, `ubtb`, `btb`, `bim`, `tag` and `drop` groups report walk blocks and virtual-slot training. The checks stay on. |
+| The threaded-code interpreter trace drops 14.6% of training updates with VPC on | Every refusal is in the bimodal queue. Virtual-slot training adds a bimodal operation for every slot up to the trained one, and the queue holds four. Allowing steals after a walk's last read did not change the count. |
 | A repair of the youngest entry of a full FTQ reaches s1 only when an entry commits | Nothing younger is squashed, and s1 issues no lookup while the FTQ is full, so the three-cycle restart of the interface guide is missed. Better indirect prediction keeps the FTQ full more often, and `top_trace_switch_interp` reports it. |
-| `mbp_fetch_gen` got 56 ps slower with the VPC walk (-252 ps against -196 ps for the same flow on the previous design) | A block that can start a walk holds s1 in the cycle its indirect exit is found at s2, which puts the walk condition on the path from BTB data to the lookup request. |
+| `mbp_fetch_gen` got 40 ps slower with the VPC walk (-236 ps against -196 ps from the same flow on the design before it) | A block that can start a walk holds s1 in the cycle its indirect exit is found at s2, which puts the walk condition on the path from BTB data to the lookup request. |
 | The whole design misses 2.5 ns, -185 ps by the layout estimate of `make synth-mbp_top` | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) brought it from -1,047 ps. The worst path now runs from the BTB's registered bank select through the s2 remainder decision to the tagged-table RAM address. |
-| `mbp_fetch_gen` and `mbp_train` miss 2.5 ns in unit synthesis (-252 ps and -147 ps) | Paths from BTB read data to the restore outputs and the lookup request, and from the lookup request to the training read addresses. |
+| `mbp_fetch_gen` and `mbp_train` miss 2.5 ns in unit synthesis (-236 ps and -147 ps) | Paths from BTB read data to the restore outputs and the lookup request, and from the lookup request to the training read addresses. |
 | Commit throughput of training falls to about 0.85 blocks per cycle under heavy misprediction | Allocation, a second use-alternate update and aging hold the commit reader. |
 | A burst of 48 new jumps drops 10 BTB operations | The BTB queue has four entries. Drops are counted. |
 | Not every test has been run under Verilator | `test-verilator` is not in CI. The unit tests, `model_selftest`, `top_straight` and `top_dr01_mid_redirect` pass under it. Stimulus that assigns one variable twice in a time step with non-blocking assignments inside a loop hits a Verilator scheduling fault, so testbenches drive ports with blocking assignments after the clock edge. |
