@@ -104,6 +104,7 @@ module mbp_train
   // Operation generator
   // -------------------------------------------------------------------------
 
+  logic            [  NumTagged+1:0]                   queue_room;
   logic                                                gen_valid;
   ftq_commit_t                                         gen_commit;
   logic                                                gen_vparity;
@@ -153,7 +154,7 @@ module mbp_train
       .gen_vparity_o  (gen_vparity),
       .gen_btb_skip_o (gen_btb_skip),
       .gen_ready_i    (gen_ready),
-      .gen_busy_i     (gen_busy),
+      .queue_room_i   (queue_room),
       .btb_ins_valid_o(walk_ins_valid),
       .btb_ins_bank_o (walk_ins_bank),
       .btb_ins_row_o  (walk_ins_row),
@@ -254,6 +255,7 @@ module mbp_train
       .ins_op_i       (btb_queue_ins_op),
       .ins_drop_o     (queue_drop[0]),
       .full_o         (btb_queue_full),
+      .room_o         (queue_room[0]),
       .empty_o        (queue_empty[0]),
       .probe_bank_i   (ins_bank),
       .probe_row_i    (btb_ins_row),
@@ -380,6 +382,7 @@ module mbp_train
       .ins_op_i       (bim_ins_op),
       .ins_drop_o     (queue_drop[1]),
       .full_o         (unused_bim_full),
+      .room_o         (queue_room[1]),
       .empty_o        (queue_empty[1]),
       .probe_bank_i   ('0),
       .probe_row_i    ('0),
@@ -456,6 +459,7 @@ module mbp_train
         .ins_op_i       (tag_ins_op[t]),
         .ins_drop_o     (queue_drop[t+2]),
         .full_o         (unused_full),
+        .room_o         (queue_room[t+2]),
         .empty_o        (queue_empty[t+2]),
         .probe_bank_i   ('0),
         .probe_row_i    ('0),

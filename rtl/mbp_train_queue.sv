@@ -24,6 +24,7 @@ module mbp_train_queue
     input  op_t                      ins_op_i,
     output logic                     ins_drop_o,
     output logic                     full_o,
+    output logic                     room_o,       // two or more entries free
     output logic                     empty_o,
 
     // Whether any operation holds a row
@@ -558,6 +559,16 @@ module mbp_train_queue
 
   assign empty_o = ~|valid_q;
   assign full_o  = &valid_q;
+
+  // Count free entries up to two
+  always_comb begin
+    logic [1:0] free_count;
+    free_count = '0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      if (!valid_q[i] && free_count != 2'd2) free_count = free_count + 2'd1;
+    end
+    room_o = free_count == 2'd2;
+  end
 
   always_comb begin
     probe_hit_o = 1'b0;

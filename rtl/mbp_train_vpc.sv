@@ -21,7 +21,7 @@ module mbp_train_vpc
     output logic                         gen_vparity_o,
     output logic        [NumRecords-1:0] gen_btb_skip_o,
     input  logic                         gen_ready_i,
-    input  logic                         gen_busy_i,
+    input  logic        [ NumQueues-1:0] queue_room_i,
 
     // Walk operations into the BTB queue
     output logic                      btb_ins_valid_o,
@@ -42,8 +42,7 @@ module mbp_train_vpc
   typedef enum logic [1:0] {
     WalkIdle  = 2'd0,
     WalkProbe = 2'd1,
-    WalkWrite = 2'd2,
-    WalkTage  = 2'd3
+    WalkTrain = 2'd2
   } walk_state_e;
 
   typedef logic [VpcSlotWidth-1:0] slot_t;
@@ -179,8 +178,9 @@ module mbp_train_vpc
   logic                      probe_insert;
   logic                      probe_capture;
 
-  // Wait for the generator to finish the real block, so its usefulness increment has landed
-  assign probe_insert  = state_q == WalkProbe && !probe_sent_q && !gen_busy_i && btb_ins_ready_i;
+  // The walked exit is the block's only taken record, so the block raises no BTB usefulness
+  // that a probe could miss, and probes can follow its other operations at once.
+  assign probe_insert  = state_q == WalkProbe && !probe_sent_q && btb_ins_ready_i;
   assign probe_capture = state_q == WalkProbe && probe_valid_i && probe_op_i.kind == BtbOpProbe;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -243,6 +243,9 @@ module mbp_train_vpc
   // Write the trained slot, then lower the others when every slot was useful
   // -------------------------------------------------------------------------
 
+  logic                   write_done_q;
+  logic                   tage_done_q;
+  logic                   tage_last;
   slot_t                  winner_q;
   logic                   replace_q;
   logic                   winner_sent_q;
@@ -259,7 +262,7 @@ module mbp_train_vpc
     end
   end
 
-  assign write_insert = state_q == WalkWrite && !gen_busy_i && btb_ins_ready_i;
+  assign write_insert = state_q == WalkTrain && !write_done_q && btb_ins_ready_i;
 
   always_comb begin
     if (!winner_sent_q) write_op = slot_op(replace_q ? BtbOpReplace : BtbOpRaise, winner_q);
@@ -334,23 +337,54 @@ module mbp_train_vpc
     slot_block.ckpt.hist                   = hist_q;
   end
 
+  // Offer a slot only while its provider's queue has room for it and the slot before it, so
+  // the walk waits instead of losing an update. Allocations wait for empty queues anyway.
+  logic [ProviderWidth-1:0] slot_provider;
+  logic                     slot_room;
+  logic                     slot_accept;
+
+  assign slot_provider = provider_q[tage_slot_q];
+
+  always_comb begin
+    if (slot_provider == '0 || slot_provider > ProviderWidth'(NumTagged))
+      slot_room = queue_room_i[1];
+    else slot_room = queue_room_i[slot_provider+ProviderWidth'(1)];
+  end
+
+  assign slot_accept = state_q == WalkTrain && !tage_done_q && slot_room && gen_ready_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) tage_slot_q <= '0;
-    else if (state_q != WalkTage) tage_slot_q <= '0;
-    else if (gen_ready_i) tage_slot_q <= tage_slot_q + slot_t'(1);
+    else if (state_q != WalkTrain) tage_slot_q <= '0;
+    else if (slot_accept) tage_slot_q <= tage_slot_q + slot_t'(1);
   end
 
   // -------------------------------------------------------------------------
   // Sequence
   // -------------------------------------------------------------------------
 
+  // Write the BTB and train TAGE side by side once the trained slot is known
+  assign tage_last = slot_accept && slot_taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_done_q <= 1'b0;
+      tage_done_q  <= 1'b0;
+    end else if (state_q != WalkTrain) begin
+      write_done_q <= 1'b0;
+      tage_done_q  <= 1'b0;
+    end else begin
+      if (write_last) write_done_q <= 1'b1;
+      if (tage_last) tage_done_q <= 1'b1;
+    end
+  end
+
   always_comb begin
     state_d = state_q;
     case (state_q)
-      WalkIdle:  if (start) state_d = exit_mispredict ? WalkProbe : WalkWrite;
-      WalkProbe: if (decide) state_d = WalkWrite;
-      WalkWrite: if (write_last) state_d = WalkTage;
-      default:   if (gen_ready_i && slot_taken) state_d = WalkIdle;
+      WalkIdle:  if (start) state_d = exit_mispredict ? WalkProbe : WalkTrain;
+      WalkProbe: if (decide) state_d = WalkTrain;
+      default:   if ((write_done_q || write_last) && (tage_done_q || tage_last)) state_d = WalkIdle;
     endcase
   end
 
@@ -376,7 +410,7 @@ module mbp_train_vpc
       endcase
     end
     if (state_q != WalkIdle) begin
-      gen_valid_o    = state_q == WalkTage;
+      gen_valid_o    = state_q == WalkTrain && !tage_done_q && slot_room;
       gen_commit_o   = slot_block;
       gen_vparity_o  = tage_slot_q[0];
       gen_btb_skip_o = '1;
