@@ -201,6 +201,11 @@ module tb_train;
   int unsigned      bim_writes;
   int unsigned      conds_trained;
   int unsigned      ages_seen;
+  int unsigned      new_target_events;
+  int unsigned      walk_bank_blocked;
+  int unsigned      walk_cycles;
+  bit               vpc_active_q;
+  bit               checks_off;
 
   function automatic btb_canon_t canon(input btb_canon_t value);
     btb_canon_t c;
@@ -305,6 +310,38 @@ module tb_train;
     return (value == 0) ? 0 : value - 1;
   endfunction
 
+  // Count trained conditionals and age after the block that wraps the count
+  function automatic void model_age(input int nconds);
+    conds_trained += nconds;
+    m_age_count += nconds;
+    if (m_age_count >= (1 << AgeWidth)) begin
+      m_age_count -= (1 << AgeWidth);
+      for (int t = 0; t < NumTagged; t++)
+      for (int b = 0; b < NumBanks; b++)
+      for (int s = 0; s < TageSetsPerBank; s++)
+      for (int w = 0; w < TageWays; w++) m_tuse[t][b][s][w][m_age_low?0 : 1] = 1'b0;
+      m_age_low = !m_age_low;
+      exp_age_block.push_back(blocks_accepted);
+      // Rows with pending history take the aged value as their next state
+      foreach (h_tuse[key]) begin
+        int t = key / (NumBanks * TageSetsPerBank);
+        int b = (key / TageSetsPerBank) % NumBanks;
+        int s = key % TageSetsPerBank;
+        h_tuse[key].push_back(m_tuse[t][b][s]);
+      end
+    end
+  endfunction
+
+  // Exit record that a VPC walk trains, or -1 when the block trains as without VPC
+  function automatic int vpc_exit(input ftq_commit_t c);
+    ftq_block_t blk = c.block;
+    int xi = int'(blk.exit_rec);
+    if (!cfg.vpc_en || !c.meta.vpc.valid || blk.exit_rec == RecNone) return -1;
+    if (blk.exit_kind != ExitTaken || !blk.rec[xi].valid || blk.rec[xi].false_hit) return -1;
+    if (!(blk.rec[xi].btype inside {BrInd, BrICall})) return -1;
+    return xi;
+  endfunction
+
   // Apply one committed block in commit order, skipping the queues that dropped its operation
   function automatic void model_apply(input ftq_commit_t c, input logic [NumQueueSlots-1:0] drop);
     ftq_block_t blk = c.block;
@@ -338,9 +375,10 @@ module tb_train;
       if (cond[r] && blk.rec[r].pred_taken != outcome[r] && prov[r] < NumTagged) alloc_rec = r;
     end
 
-    // Main BTB
+    // Main BTB, without the exit that a VPC walk trains
     for (int r = 0; r < NumRecords; r++) begin
       bit taken_hit = trained[r] && outcome[r] && blk.rec[r].btb_hit;
+      if (r == vpc_exit(c)) continue;
       bit op = blk.rec[r].false_hit || (trained[r] && !blk.rec[r].btb_hit) ||
           (taken_hit && c.resolve[r].mispredict && !(blk.rec[r].btype inside {BrRet, BrCoret}));
       int set = int'(btb_set_of(region));
@@ -475,24 +513,161 @@ module tb_train;
       end
     end
 
-    // Aging after the block that wraps the count
-    conds_trained += nconds;
-    m_age_count += nconds;
-    if (m_age_count >= (1 << AgeWidth)) begin
-      m_age_count -= (1 << AgeWidth);
-      for (int t = 0; t < NumTagged; t++)
-      for (int b = 0; b < NumBanks; b++)
-      for (int s = 0; s < TageSetsPerBank; s++)
-      for (int w = 0; w < TageWays; w++) m_tuse[t][b][s][w][m_age_low?0 : 1] = 1'b0;
-      m_age_low = !m_age_low;
-      exp_age_block.push_back(blocks_accepted);
-      // Rows with pending history take the aged value as their next state
-      foreach (h_tuse[key]) begin
-        int t = key / (NumBanks * TageSetsPerBank);
-        int b = (key / TageSetsPerBank) % NumBanks;
-        int s = key % TageSetsPerBank;
-        h_tuse[key].push_back(m_tuse[t][b][s]);
+    model_age(nconds);
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // VPC training walk, written from the virtual-slot training rules
+  // -------------------------------------------------------------------------
+
+  int unsigned m_new_targets;
+  int unsigned walks_modelled;
+
+  function automatic int vslot_bank(input region_t region, input int slot);
+    return int'(bank_of(region, slot[0]));
+  endfunction
+
+  function automatic int vslot_set(input region_t region, input int slot);
+    return int'(btb_set_of(vpc_region(region, VpcSlotWidth'(slot))));
+  endfunction
+
+  // Way of a slot's entry: the real branch for slot 0, a virtual entry for slots 1 to 7
+  function automatic int vslot_way(input region_t region, input int slot, input offset_t offset,
+                                   input asid_t asid, input priv_t priv);
+    region_t vregion = vpc_region(region, VpcSlotWidth'(slot));
+    btb_canon_t row = m_btb[vslot_bank(region, slot)][vslot_set(region, slot)];
+    for (int w = 0; w < BtbWays; w++) begin
+      if (row.valid[w] && row.way[w].tag == btb_tag_of(vregion) && row.way[w].asid == asid &&
+          row.way[w].priv == priv && row.way[w].offset == offset &&
+          (row.way[w].btype == BrVirt) == (slot != 0))
+        return w;
+    end
+    return -1;
+  endfunction
+
+  // Train one virtual slot as a conditional whose alternate is its provider
+  function automatic void model_vslot(input region_t region, input int slot, input hist_ckpt_t hist,
+                                      input offset_t offset, input int provider,
+                                      input bit provider_taken, input bit outcome);
+    region_t vregion = vpc_region(region, VpcSlotWidth'(slot));
+    int bank = vslot_bank(region, slot);
+    int prov = provider <= NumTagged ? provider : 0;
+    if (prov == 0) begin
+      bim_row_t brow = m_bim[bank][bim_row_of(vregion)];
+      brow[offset] = sat_step(brow[offset], outcome, 3);
+      ops_total++;
+      if (brow != m_bim[bank][bim_row_of(vregion)]) set_bim(bank, bim_row_of(vregion), brow);
+    end else begin
+      int t = prov - 1;
+      int set = int'(tage_set_of(vregion, hist, t));
+      tage_row_t row = m_tag[t][bank][set];
+      logic [TageTagMaxWidth-1:0] tag = tage_tag_of(vregion, hist, offset, t);
+      ops_total++;
+      for (int w = 0; w < TageWays; w++) begin
+        if (row[w].tag == tag) begin
+          row[w].ctr = sat_step(row[w].ctr, outcome, 7);
+          break;
+        end
       end
+      if (row != m_tag[t][bank][set]) set_tag(t, bank, set, row);
+    end
+    if (provider_taken != outcome && prov < NumTagged) begin
+      bit placed = 1'b0;
+      for (int t = prov; t < NumTagged && !placed; t++) begin
+        int set = int'(tage_set_of(vregion, hist, t));
+        for (int w = 0; w < TageWays && !placed; w++) begin
+          if (m_tuse[t][bank][set][w] == 0) begin
+            tage_row_t row = m_tag[t][bank][set];
+            row[w].tag = tage_tag_of(vregion, hist, offset, t);
+            row[w].ctr = outcome ? 3'd4 : 3'd3;
+            placed = 1'b1;
+            ops_total++;
+            if (row != m_tag[t][bank][set]) set_tag(t, bank, set, row);
+          end
+        end
+      end
+      if (!placed) begin
+        for (int t = prov; t < NumTagged; t++) begin
+          int set = int'(tage_set_of(vregion, hist, t));
+          tage_useful_row_t uvec = m_tuse[t][bank][set];
+          for (int w = 0; w < TageWays; w++) uvec[w] = sat_step(uvec[w], 1'b0, 3);
+          if (uvec != m_tuse[t][bank][set]) set_tuse(t, bank, set, uvec);
+        end
+      end
+    end
+    model_age(1);
+  endfunction
+
+  // Apply the walk of a block after its other records
+  function automatic void model_vpc(input ftq_commit_t c, input int xi);
+    region_t region = region_of(c.block.start_pc);
+    ftq_rec_t x = c.block.rec[xi];
+    int winner;
+    bit replace = 1'b0;
+    bit decay = 1'b0;
+    walks_modelled++;
+    if (c.resolve[xi].mispredict) begin
+      int useful[VpcSlots];
+      int found = -1;
+      int least = 0;
+      bit all_useful = 1'b1;
+      for (int s = 0; s < VpcSlots; s++) begin
+        int w = vslot_way(region, s, x.offset, c.block.asid, c.block.priv);
+        int b = vslot_bank(region, s);
+        int set = vslot_set(region, s);
+        useful[s] = w < 0 ? 0 : int'(m_buse[b][set][w]);
+        if (w >= 0 && found < 0 && m_btb[b][set].way[w].target == c.block.target) found = s;
+        if (useful[s] == 0) all_useful = 1'b0;
+      end
+      for (int s = 1; s < VpcSlots; s++) if (useful[s] <= useful[least]) least = s;
+      winner  = found >= 0 ? found : least;
+      replace = found < 0;
+      decay   = found < 0 && all_useful;
+    end else begin
+      winner = c.meta.vpc.win ? int'(c.meta.vpc.win_slot) : 0;
+    end
+
+    // Main BTB: the trained slot, then the others when all eight were useful
+    for (int s = 0; s < VpcSlots; s++) begin
+      int b = vslot_bank(region, s);
+      int set = vslot_set(region, s);
+      int w = vslot_way(region, s, x.offset, c.block.asid, c.block.priv);
+      btb_canon_t row = m_btb[b][set];
+      btb_useful_t uvec = m_buse[b][set];
+      if (s == winner && replace) begin
+        if (w < 0) begin
+          for (int v = BtbWays - 1; v >= 0; v--) if (!row.valid[v]) w = v;
+          if (w < 0) begin
+            w = 0;
+            for (int v = 1; v < BtbWays; v++) if (uvec[v] < uvec[w]) w = v;
+          end
+          row.way[w].tag = btb_tag_of(vpc_region(region, VpcSlotWidth'(s)));
+          row.way[w].asid = c.block.asid;
+          row.way[w].priv = c.block.priv;
+          row.way[w].offset = x.offset;
+          row.valid[w] = 1'b1;
+        end
+        row.way[w].btype = s == 0 ? x.btype : BrVirt;
+        row.way[w].rvc = x.rvc;
+        row.way[w].target = c.block.target;
+        uvec[w] = 2'd1;
+        ops_total++;
+      end else if (s == winner) begin
+        if (w >= 0 && row.way[w].target == c.block.target) uvec[w] = sat_step(uvec[w], 1'b1, 3);
+        ops_total++;
+      end else if (decay) begin
+        if (w >= 0) uvec[w] = sat_step(uvec[w], 1'b0, 3);
+        ops_total++;
+      end
+      if (canon(row) != m_btb[b][set]) set_btb(b, set, row);
+      if (uvec != m_buse[b][set]) set_buse(b, set, uvec);
+    end
+    if (replace) m_new_targets++;
+
+    // TAGE: slots up to the winner, taken only for the winner
+    for (int s = 0; s <= winner; s++) begin
+      model_vslot(region, s, c.ckpt.hist, x.offset, int'(c.meta.vpc.provider[s]),
+                  c.meta.vpc.provider_taken[s], s == winner);
     end
   endfunction
 
@@ -687,8 +862,12 @@ module tb_train;
   // Predict a conditional from the model tables, as s3 would have recorded it
   function automatic tage_pred_t predict(input region_t region, input hist_ckpt_t hist,
                                          input offset_t offset);
+    return predict_at(region, int'(bank_of(region, 1'b0)), hist, offset);
+  endfunction
+
+  function automatic tage_pred_t predict_at(input region_t region, input int bank,
+                                            input hist_ckpt_t hist, input offset_t offset);
     tage_pred_t p = '0;
-    int bank = int'(bank_of(region, 1'b0));
     int hit_t[$];
     int hit_w[$];
     bit bim_taken = m_bim[bank][bim_row_of(region)][offset][1];
@@ -845,6 +1024,68 @@ module tb_train;
     return c;
   endfunction
 
+  // Build a committed block whose indirect exit a prediction walk predicted from the model tables
+  function automatic ftq_commit_t make_vpc_block(input region_t region, input offset_t offset,
+                                                 input pc_t target, input int hi,
+                                                 input bit walk);
+    ftq_commit_t c = '0;
+    int way = vslot_way(region, 0, offset, block_asid, 2'd3);
+    int win = -1;
+    c.idx = next_block_idx;
+    next_block_idx++;
+    c.block.start_pc = region_base(region);
+    c.block.asid = block_asid;
+    c.block.priv = 2'd3;
+    c.block.exit_rec = RecSlot0;
+    c.block.exit_kind = ExitTaken;
+    c.block.end_offset = offset;
+    c.block.target = target;
+    c.block.rec[0].valid = 1'b1;
+    c.block.rec[0].offset = offset;
+    c.block.rec[0].btype = BrInd;
+    c.block.rec[0].pred_taken = 1'b1;
+    c.block.rec[0].btb_hit = way >= 0;
+    c.block.rec[0].btb_way = way < 0 ? '0 : BtbWayWidth'(way);
+    c.ckpt.hist = hists[hi];
+    c.resolve[0].resolved = 1'b1;
+    c.meta.vpc.valid = walk;
+    for (int s = 0; s < VpcSlots; s++) begin
+      tage_pred_t p = predict_at(vpc_region(region, VpcSlotWidth'(s)), vslot_bank(region, s),
+                                 hists[hi], offset);
+      int w = vslot_way(region, s, offset, block_asid, 2'd3);
+      c.meta.vpc.provider[s] = p.provider;
+      c.meta.vpc.provider_taken[s] = p.provider_taken;
+      c.meta.vpc.btb_hit[s] = w >= 0;
+      if (win < 0 && w >= 0 && p.provider_taken) win = s;
+    end
+    c.meta.vpc.win = win >= 0;
+    c.meta.vpc.win_slot = win < 0 ? '0 : VpcSlotWidth'(win);
+    // The predicted target is the winner's, or slot 0's when no slot won
+    begin
+      int ps = win < 0 ? 0 : win;
+      int w = vslot_way(region, ps, offset, block_asid, 2'd3);
+      pc_t predicted = w < 0 ? '0 : m_btb[vslot_bank(region, ps)][vslot_set(region, ps)].way[w].target;
+      c.resolve[0].mispredict = w < 0 || predicted != target;
+    end
+    return c;
+  endfunction
+
+  // Usefulness and target of one slot in the model
+  function automatic int slot_useful(input region_t region, input offset_t offset, input int slot);
+    int w = vslot_way(region, slot, offset, block_asid, 2'd3);
+    return w < 0 ? -1 : int'(m_buse[vslot_bank(region, slot)][vslot_set(region, slot)][w]);
+  endfunction
+
+  function automatic int slot_of_target(input region_t region, input offset_t offset,
+                                        input pc_t target);
+    for (int s = 0; s < VpcSlots; s++) begin
+      int w = vslot_way(region, s, offset, block_asid, 2'd3);
+      if (w >= 0 && m_btb[vslot_bank(region, s)][vslot_set(region, s)].way[w].target == target)
+        return s;
+    end
+    return -1;
+  endfunction
+
   // -------------------------------------------------------------------------
   // Drivers
   // -------------------------------------------------------------------------
@@ -858,6 +1099,11 @@ module tb_train;
   int          hammer_region;
   bit          gen_random;
   int          random_left;
+  int          vpc_lookup_mode;  // 0 none, 1 slot 1 with every lookup, 2 held banks
+  bank_t       vpc_hold_bank;
+  int          vpc_percent;      // share of random blocks that end in a walked indirect exit
+  region_t     vpc_regions[4];
+  pc_t         vpc_targets[12];
 
   // Pick the next lookup, repeating one whose bank training took
   lookup_req_t next_lookup;
@@ -875,8 +1121,32 @@ module tb_train;
     end
     if (l.valid && steal.valid && steal.bank == l.bank) l.valid = 1'b0;
     lookup <= l;
+    begin
+      automatic vpc_lookup_t v = '0;
+      if (vpc_lookup_mode == 1 && l.valid && !(steal.valid && steal.bank == (l.bank ^ 2'b01))) begin
+        v.valid[1] = 1'b1;
+        v.slot[1]  = 3'd1;
+        v.region   = l.region;
+        v.bank     = l.bank;
+        v.hist     = l.hist;
+      end else if (vpc_lookup_mode == 2) begin
+        v.valid = 2'b11;
+        v.slot  = {3'd1, 3'd0};
+        v.bank  = vpc_hold_bank;
+      end
+      vpc_lookup <= v;
+      vpc_active <= vpc_lookup_mode == 2;
+    end
 
-    if (rst_n && !init_busy && gen_random && random_left > 0 && pending_blocks.size() < 2) begin
+    if (rst_n && !init_busy && gen_random && random_left > 0 && pending_blocks.size() < 2 &&
+        $urandom_range(0, 99) < vpc_percent) begin
+      automatic int vi = $urandom_range(0, 3);
+      automatic pc_t vt = vpc_targets[$urandom_range(0, $urandom_range(0, 1) ? 3 : 11)];
+      pending_blocks.push_back(make_vpc_block(vpc_regions[vi], offset_t'(vi * 3 + 1), vt,
+                                              $urandom_range(0, NumHists - 1), 1'b1));
+      random_left--;
+    end else if (rst_n && !init_busy && gen_random && random_left > 0 &&
+                 pending_blocks.size() < 2) begin
       pending_blocks.push_back(make_block(
                                $urandom_range(
                                    0, NumRegions - 1
@@ -900,7 +1170,8 @@ module tb_train;
       automatic logic [NumQueueSlots-1:0] drop = train_drop.valid;
 
       // Check that refusals come with the issued block and carry its FTQ index
-      if (drop != '0 && !issue_next) fail($sformatf("refusal %b without an issued block", drop));
+      if (drop != '0 && !issue_next && !checks_off)
+        fail($sformatf("refusal %b without an issued block", drop));
       if (drop != '0 && issue_next && train_drop.ftq_idx != issued_block.idx) begin
         fail($sformatf("refusal names block %0d, not %0d", train_drop.ftq_idx, issued_block.idx));
       end
@@ -909,6 +1180,7 @@ module tb_train;
       if (issue_next) begin
         model_apply(issued_block, drop);
         drops_seen += $countones(drop);
+        if (vpc_exit(issued_block) >= 0) model_vpc(issued_block, vpc_exit(issued_block));
       end
       issue_next   = 1'b0;
       accepted_now = commit_valid && commit_ready;
@@ -918,6 +1190,7 @@ module tb_train;
         blocks_accepted++;
       end
       if (drop != '0 && !(drop_possible(drop))) fail("a queue dropped while not full");
+      if (checks_off) exp_alt.delete();
 
       // Writes to the lookup's bank need a stolen bank
       if (lookup.valid) begin
@@ -944,24 +1217,44 @@ module tb_train;
       end
       if (steal.valid) steal_events++;
       if (events.train_drop) drop_events++;
+      if (events.vpc_new_target) new_target_events++;
+      if (dut.walk_busy) walk_cycles++;
+
+      // Banks that a prediction walk reads take no training access, and no steal follows a walk
+      for (int lane = 0; lane < 2; lane++) begin
+        if (vpc_lookup.valid[lane]) begin
+          automatic bank_t wb = lane == 0 ? vpc_lookup.bank : vpc_lookup.bank ^ 2'b01;
+          if ((btb_rd.valid && btb_rd.bank == wb) || (btb_wr.valid && btb_wr.bank == wb) ||
+              (bim_rd.valid && bim_rd.bank == wb) || (bim_wr.valid && bim_wr.bank == wb))
+            fail($sformatf("training access in bank %0d that a walk reads", wb));
+          for (int t = 0; t < NumTagged; t++) begin
+            if ((tag_rd[t].valid && tag_rd[t].bank == wb) ||
+                (tag_wr[t].valid && tag_wr[t].bank == wb))
+              fail($sformatf("table %0d access in bank %0d that a walk reads", t, wb));
+          end
+          if (!idle) walk_bank_blocked++;
+        end
+      end
+      if (vpc_active_q && steal.valid) fail("steal announced while a prediction walk ran");
+      vpc_active_q = vpc_active;
 
       // Follow every write into the observed tables
       if (bim_wr.valid) begin
         bim_writes++;
         o_bim[bim_wr.bank][bim_wr.row] = bim_wr.data;
-        check_bim(bim_wr.bank, bim_wr.row);
+        if (!checks_off) check_bim(bim_wr.bank, bim_wr.row);
       end
       for (int t = 0; t < NumTagged; t++) begin
         if (tag_wr[t].valid) begin
           o_tag[t][tag_wr[t].bank][tag_wr[t].set] = tag_wr[t].data;
-          check_tag(t, tag_wr[t].bank, tag_wr[t].set);
+          if (!checks_off) check_tag(t, tag_wr[t].bank, tag_wr[t].set);
         end
         if (useful_wr[t].valid) begin
           for (int w = 0; w < TageWays; w++) begin
             if (useful_wr[t].mask[w])
               o_tuse[t][useful_wr[t].bank][useful_wr[t].set][w] = useful_wr[t].useful[w];
           end
-          if (!age) check_tuse(t, useful_wr[t].bank, useful_wr[t].set);
+          if (!age && !checks_off) check_tuse(t, useful_wr[t].bank, useful_wr[t].set);
         end
       end
       if (btb_wr.valid) begin
@@ -969,7 +1262,7 @@ module tb_train;
         v.way = btb_wr.way;
         v.valid = btb_wr.way_valid;
         o_btb[btb_wr.bank][btb_wr.set] = canon(v);
-        check_btb(btb_wr.bank, btb_wr.set);
+        if (!checks_off) check_btb(btb_wr.bank, btb_wr.set);
       end
       if (btb_useful_wr.valid) begin
         for (int w = 0; w < BtbWays; w++) begin
@@ -981,11 +1274,11 @@ module tb_train;
             else o_buse[btb_useful_wr.bank][btb_useful_wr.set][w] = btb_useful_wr.useful[w];
           end
         end
-        check_buse(btb_useful_wr.bank, btb_useful_wr.set);
+        if (!checks_off) check_buse(btb_useful_wr.bank, btb_useful_wr.set);
       end
 
       // Use-alternate updates arrive in commit order
-      if (use_alt_upd.valid) begin
+      if (use_alt_upd.valid && !checks_off) begin
         if (exp_alt.size() == 0) fail("unexpected uvec-alternate update");
         else if (exp_alt.pop_front() != use_alt_upd.inc)
           fail("uvec-alternate update in the wrong direction");
@@ -998,13 +1291,14 @@ module tb_train;
         for (int b = 0; b < NumBanks; b++)
         for (int s = 0; s < TageSetsPerBank; s++)
         for (int w = 0; w < TageWays; w++) o_tuse[t][b][s][w][(ages_seen%2)==0?0 : 1] = 1'b0;
-        if (exp_age_block.size() == 0) fail("aging without a wrap");
+        if (checks_off) exp_age_block.delete();
+        else if (exp_age_block.size() == 0) fail("aging without a wrap");
         else if (exp_age_block.pop_front() != blocks_accepted - accepted_now)
           fail("aging out of place");
         for (int t = 0; t < NumTagged; t++)
         for (int b = 0; b < NumBanks; b++)
         for (int s = 0; s < TageSetsPerBank; s++)
-        if (o_tuse[t][b][s] != m_tuse[t][b][s])
+        if (o_tuse[t][b][s] != m_tuse[t][b][s] && !checks_off)
           fail($sformatf("usefulness after aging differs in table %0d", t));
         h_tuse.delete();
         p_tuse.delete();
@@ -1073,6 +1367,11 @@ module tb_train;
     lookup = '0;
     vpc_lookup = '0;
     vpc_active = 1'b0;
+    vpc_lookup_mode = 0;
+    vpc_percent = 0;
+    checks_off = 1'b0;
+    for (int i = 0; i < 4; i++) vpc_regions[i] = region_t'({$urandom(), $urandom()});
+    for (int i = 0; i < 12; i++) vpc_targets[i] = pc_t'({$urandom(), $urandom()});
     lookup_mode = 0;
     lookup_percent = 0;
     gen_random = 1'b0;
@@ -1301,6 +1600,151 @@ module tb_train;
       compare_all("same-row share");
       $display("[%0d] same-row share: done without a steal", cycle);
     end
+
+    // VPC training walks on one indirect branch, from an empty slot set to all eight useful
+    cfg.vpc_en = 1'b1;
+    lookup_mode = 0;
+    allow_odd_shapes = 1'b0;
+    wait_idle("VPC set-up");
+    begin
+      automatic region_t vr = region_t'({$urandom(), $urandom()});
+      automatic offset_t vo = 4'd6;
+      automatic pc_t vt[12];
+      automatic int unsigned events_before;
+      automatic int prior[VpcSlots];
+      automatic ftq_commit_t c;
+      for (int i = 0; i < 12; i++) vt[i] = pc_t'({$urandom(), $urandom()});
+
+      // A block without a walk places slot 0 as without VPC
+      pending_blocks.push_back(make_vpc_block(vr, vo, vt[0], 0, 1'b0));
+      wait_idle("VPC slot 0");
+      compare_all("VPC block without a walk");
+      if (slot_of_target(vr, vo, vt[0]) != 0) fail("VPC: a block without a walk did not place slot 0");
+
+      // A new target takes the highest free slot and trains it
+      events_before = new_target_events;
+      pending_blocks.push_back(make_vpc_block(vr, vo, vt[1], 1, 1'b1));
+      wait_idle("VPC new target");
+      compare_all("VPC new target, free slot");
+      if (slot_of_target(vr, vo, vt[1]) != 7 || slot_useful(vr, vo, 7) != 1)
+        fail($sformatf("VPC new target: slot %0d, usefulness %0d, expected slot 7 at 1",
+                       slot_of_target(vr, vo, vt[1]), slot_useful(vr, vo, 7)));
+      if (new_target_events != events_before + 1) fail("VPC new target: no vpc_new_target event");
+
+      // A correct prediction from slot 7 raises its usefulness
+      c = make_vpc_block(vr, vo, vt[1], 1, 1'b1);
+      c.meta.vpc.win = 1'b1;
+      c.meta.vpc.win_slot = 3'd7;
+      c.resolve[0].mispredict = 1'b0;
+      pending_blocks.push_back(c);
+      wait_idle("VPC correct prediction");
+      compare_all("VPC correct prediction from slot 7");
+      if (slot_useful(vr, vo, 7) != 2) fail("VPC correct prediction: slot 7 usefulness not 2");
+
+      // A misprediction whose target is in slot 0 trains slot 0 without a new target
+      events_before = new_target_events;
+      c = make_vpc_block(vr, vo, vt[0], 2, 1'b1);
+      c.meta.vpc.win = 1'b1;
+      c.meta.vpc.win_slot = 3'd7;
+      c.resolve[0].mispredict = 1'b1;
+      pending_blocks.push_back(c);
+      wait_idle("VPC target in slot 0");
+      compare_all("VPC target found in slot 0");
+      if (slot_useful(vr, vo, 0) != 1) fail("VPC target in slot 0: usefulness not raised");
+      if (new_target_events != events_before) fail("VPC target in slot 0: counted as new");
+
+      // Two back-to-back mispredicts to one new target: the second walk sees the first one's write
+      events_before = new_target_events;
+      pending_blocks.push_back(make_vpc_block(vr, vo, vt[2], 3, 1'b1));
+      pending_blocks.push_back(make_vpc_block(vr, vo, vt[2], 3, 1'b1));
+      wait_idle("VPC back-to-back");
+      compare_all("VPC back-to-back mispredicts");
+      if (slot_of_target(vr, vo, vt[2]) != 6 || slot_useful(vr, vo, 6) != 2)
+        fail($sformatf("VPC back-to-back: slot %0d, usefulness %0d, expected slot 6 at 2",
+                       slot_of_target(vr, vo, vt[2]), slot_useful(vr, vo, 6)));
+      if (new_target_events != events_before + 1)
+        fail($sformatf("VPC back-to-back: %0d new targets, expected 1",
+                       new_target_events - events_before));
+
+      // Fill slots 5 to 1, then a ninth target finds all eight useful
+      for (int i = 3; i < 8; i++) begin
+        pending_blocks.push_back(make_vpc_block(vr, vo, vt[i], i % NumHists, 1'b1));
+        wait_idle("VPC fill");
+        if (slot_of_target(vr, vo, vt[i]) != 8 - i) fail($sformatf("VPC fill: target %0d in slot %0d",
+                                                                   i, slot_of_target(vr, vo, vt[i])));
+      end
+      compare_all("VPC slots filled");
+      for (int k = 0; k < VpcSlots; k++) begin
+        prior[k] = slot_useful(vr, vo, k);
+        if (prior[k] < 1) fail($sformatf("VPC fill: slot %0d not useful", k));
+      end
+      events_before = new_target_events;
+      pending_blocks.push_back(make_vpc_block(vr, vo, vt[8], 4, 1'b1));
+      wait_idle("VPC all useful");
+      compare_all("VPC all eight useful");
+      if (slot_of_target(vr, vo, vt[8]) != 5) fail("VPC all useful: not placed in slot 5");
+      if (slot_of_target(vr, vo, vt[3]) != -1) fail("VPC all useful: slot 5's old target kept");
+      for (int k = 0; k < VpcSlots; k++) begin
+        automatic int expected = k == 5 ? 1 : (prior[k] > 0 ? prior[k] - 1 : 0);
+        if (slot_useful(vr, vo, k) != expected)
+          fail($sformatf("VPC all useful: slot %0d usefulness %0d, expected %0d", k,
+                         slot_useful(vr, vo, k), expected));
+      end
+      if (new_target_events != events_before + 1) fail("VPC all useful: no vpc_new_target event");
+      $display("[%0d] VPC walks: %0d modelled, %0d new targets", cycle, walks_modelled,
+               new_target_events);
+
+      // A walk whose banks a prediction walk holds waits without a training access or a steal
+      vpc_hold_bank = bank_of(vr, 1'b0);
+      vpc_lookup_mode = 2;
+      repeat (2) @(posedge clk);
+      begin
+        automatic int unsigned blocked_before = walk_bank_blocked;
+        pending_blocks.push_back(make_vpc_block(vr, vo, vt[9], 5, 1'b1));
+        repeat (40) @(posedge clk);
+        if (idle) fail("VPC walk-busy banks: the walk finished while its banks were held");
+        if (walk_bank_blocked == blocked_before) fail("VPC walk-busy banks: nothing waited");
+        vpc_lookup_mode = 0;
+        wait_idle("VPC walk-busy banks");
+        compare_all("VPC walk-busy banks");
+        if (slot_of_target(vr, vo, vt[9]) < 0) fail("VPC walk-busy banks: target not placed");
+        $display("[%0d] VPC walk-busy banks: training waited %0d cycles", cycle,
+                 walk_bank_blocked - blocked_before);
+      end
+    end
+
+    // Random traffic with walked indirect exits mixed in, half the cycles looking up
+    allow_odd_shapes = 1'b1;
+    lookup_mode = 1;
+    lookup_percent = 50;
+    vpc_lookup_mode = 1;
+    vpc_percent = 20;
+    run_random(3000, "random with VPC walks, half lookup load");
+
+    // Full prediction load with VPC on: a lookup and a virtual slot 1 read every cycle, and a
+    // quarter of the blocks end in a walked indirect exit with mostly new targets
+    lookup_percent = 100;
+    vpc_percent = 25;
+    ops_start = ops_total;
+    drops_start = drops_seen;
+    blocks_start = blocks_accepted;
+    start_cycle = cycle;
+    begin
+      automatic int unsigned walks_start = walks_modelled;
+      automatic int unsigned walk_cycles_start = walk_cycles;
+      automatic real rate;
+      run_random(6000, "full lookup load with VPC");
+      rate = 100.0 * real'(drops_seen - drops_start) / real'(ops_total - ops_start);
+      $display("[%0d] full load with VPC: %0d blocks in %0d cycles, %0d operations, %0d dropped (%0.3f%%)",
+               cycle, blocks_accepted - blocks_start, cycle - start_cycle, ops_total - ops_start,
+               drops_seen - drops_start, rate);
+      $display("[%0d] full load with VPC: %0d walked blocks held the commit reader %0d cycles on average",
+               cycle, walks_modelled - walks_start,
+               (walk_cycles - walk_cycles_start) / (walks_modelled - walks_start));
+      if (rate >= 1.0) fail($sformatf("drop rate with VPC %0.3f%% is not under 1%%", rate));
+    end
+    vpc_lookup_mode = 0;
+    vpc_percent = 0;
 
     // Summary checks
     repeat (300) @(posedge clk);
