@@ -134,39 +134,6 @@ module mbp_train_vpc
     end
   end
 
-  // Build the BTB operation of one virtual slot
-  function automatic btb_op_t slot_op(input btb_op_kind_e kind, input slot_t slot);
-    btb_op_t op;
-    op        = '0;
-    op.kind   = kind;
-    op.slot   = slot;
-    op.tag    = btb_tag_of(vpc_region(region_q, slot));
-    op.asid   = asid_q;
-    op.priv   = priv_q;
-    op.offset = offset_q;
-    op.btype  = slot == '0 ? btype_q : BrVirt;
-    op.rvc    = rvc_q;
-    op.target = target_q;
-    return op;
-  endfunction
-
-  // Summarize a probed set for its slot
-  function automatic vpc_probe_t summarize(input slot_t slot, input logic [BtbTagWidth-1:0] tag,
-                                           input btb_set_t row);
-    vpc_probe_t summary;
-    summary = '0;
-    for (int w = BtbWays - 1; w >= 0; w--) begin
-      if (row.valid[w] && row.way[w].tag == tag && row.way[w].asid == asid_q &&
-          row.way[w].priv == priv_q && row.way[w].offset == offset_q &&
-          (row.way[w].btype == BrVirt) == (slot != '0)) begin
-        summary.hit    = 1'b1;
-        summary.match  = row.way[w].target == target_q;
-        summary.useful = row.useful[w];
-      end
-    end
-    return summary;
-  endfunction
-
   // -------------------------------------------------------------------------
   // Probe every slot of a mispredicted branch
   // -------------------------------------------------------------------------
@@ -202,9 +169,25 @@ module mbp_train_vpc
     end
   end
 
+  // Summarize the probed set for its slot
+  vpc_probe_t probe_summary;
+
+  always_comb begin
+    probe_summary = '0;
+    for (int w = BtbWays - 1; w >= 0; w--) begin
+      if (probe_row_i.valid[w] && probe_row_i.way[w].tag == probe_op_i.tag &&
+          probe_row_i.way[w].asid == asid_q && probe_row_i.way[w].priv == priv_q &&
+          probe_row_i.way[w].offset == offset_q &&
+          (probe_row_i.way[w].btype == BrVirt) == (probe_op_i.slot != '0)) begin
+        probe_summary.hit    = 1'b1;
+        probe_summary.match  = probe_row_i.way[w].target == target_q;
+        probe_summary.useful = probe_row_i.useful[w];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (probe_capture)
-      probe_q[probe_op_i.slot] <= summarize(probe_op_i.slot, probe_op_i.tag, probe_row_i);
+    if (probe_capture) probe_q[probe_op_i.slot] <= probe_summary;
   end
 
   // -------------------------------------------------------------------------
@@ -252,7 +235,7 @@ module mbp_train_vpc
   logic    [VpcSlots-1:0] decay_q;
   logic                   write_insert;
   slot_t                  decay_slot;
-  btb_op_t                write_op;
+  btb_op_t                ins_op;
   logic                   new_target_q;
 
   always_comb begin
@@ -264,9 +247,37 @@ module mbp_train_vpc
 
   assign write_insert = state_q == WalkTrain && !write_done_q && btb_ins_ready_i;
 
+  // Pick the slot and kind of the operation offered to the BTB queue
+  slot_t        ins_slot;
+  btb_op_kind_e ins_kind;
+  region_t      ins_region;
+
   always_comb begin
-    if (!winner_sent_q) write_op = slot_op(replace_q ? BtbOpReplace : BtbOpRaise, winner_q);
-    else write_op = slot_op(BtbOpDecay, decay_slot);
+    if (probe_insert) begin
+      ins_slot = probe_slot_q;
+      ins_kind = BtbOpProbe;
+    end else if (!winner_sent_q) begin
+      ins_slot = winner_q;
+      ins_kind = replace_q ? BtbOpReplace : BtbOpRaise;
+    end else begin
+      ins_slot = decay_slot;
+      ins_kind = BtbOpDecay;
+    end
+  end
+
+  assign ins_region = vpc_region(region_q, ins_slot);
+
+  always_comb begin
+    ins_op        = '0;
+    ins_op.kind   = ins_kind;
+    ins_op.slot   = ins_slot;
+    ins_op.tag    = btb_tag_of(ins_region);
+    ins_op.asid   = asid_q;
+    ins_op.priv   = priv_q;
+    ins_op.offset = offset_q;
+    ins_op.btype  = ins_slot == '0 ? btype_q : BrVirt;
+    ins_op.rvc    = rvc_q;
+    ins_op.target = target_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -346,9 +357,10 @@ module mbp_train_vpc
   assign slot_provider = provider_q[tage_slot_q];
 
   always_comb begin
-    if (slot_provider == '0 || slot_provider > ProviderWidth'(NumTagged))
-      slot_room = queue_room_i[1];
-    else slot_room = queue_room_i[slot_provider+ProviderWidth'(1)];
+    slot_room = queue_room_i[1];
+    for (int unsigned t = 0; t < NumTagged; t++) begin
+      if (slot_provider == ProviderWidth'(t + 1)) slot_room = queue_room_i[t+2];
+    end
   end
 
   assign slot_accept = state_q == WalkTrain && !tage_done_q && slot_room && gen_ready_i;
@@ -419,9 +431,9 @@ module mbp_train_vpc
 
   assign commit_ready_o  = state_q == WalkIdle && gen_ready_i;
   assign btb_ins_valid_o = probe_insert || write_insert;
-  assign btb_ins_op_o    = probe_insert ? slot_op(BtbOpProbe, probe_slot_q) : write_op;
-  assign btb_ins_bank_o  = bank_of(region_q, btb_ins_op_o.slot[0]);
-  assign btb_ins_row_o   = btb_set_of(vpc_region(region_q, btb_ins_op_o.slot));
+  assign btb_ins_op_o    = ins_op;
+  assign btb_ins_bank_o  = bank_of(region_q, ins_slot[0]);
+  assign btb_ins_row_o   = btb_set_of(ins_region);
   assign new_target_o    = new_target_q;
   assign busy_o          = state_q != WalkIdle;
 
