@@ -119,6 +119,8 @@ module mbp_train
   logic                                                walk_ins_ready;
   logic                                                btb_queue_full;
   logic                                                btb_apply_valid;
+  logic                                                btb_wr_granted;
+  logic                                                unused_btb_try;
   btb_op_t                                             btb_apply_op;
   btb_set_t                                            btb_apply_in;
   bank_t                                               ins_bank;
@@ -234,7 +236,7 @@ module mbp_train
   btb_op_t                       btb_queue_ins_op;
 
   assign walk_ins_ready      = !btb_ins_valid && !btb_queue_full;
-  assign btb_queue_ins_valid = btb_ins_valid || walk_ins_valid;
+  assign btb_queue_ins_valid = btb_ins_valid || (walk_ins_valid && walk_ins_ready);
   assign btb_queue_ins_bank  = btb_ins_valid ? ins_bank : walk_ins_bank;
   assign btb_queue_ins_row   = btb_ins_valid ? btb_ins_row : walk_ins_row;
   assign btb_queue_ins_op    = btb_ins_valid ? btb_ins_op : walk_ins_op;
@@ -268,6 +270,7 @@ module mbp_train
       .starve_limit_i (cfg_i.starve_limit),
       .starve_o       (queue_starve[0]),
       .rd_valid_o     (btb_rd_valid),
+      .rd_try_o       (unused_btb_try),
       .rd_bank_o      (btb_rd_bank),
       .rd_row_o       (btb_rd_set),
       .rd_data_i      (btb_rd_data),
@@ -276,6 +279,7 @@ module mbp_train
       .wr_row_o       (btb_wr_set),
       .wr_data_o      (btb_wr_data),
       .wr_parts_o     (btb_wr_parts),
+      .wr_granted_o   (btb_wr_granted),
       .apply_valid_o  (btb_apply_valid),
       .apply_op_o     (btb_apply_op),
       .apply_row_o    (btb_apply_in),
@@ -299,8 +303,9 @@ module mbp_train
   assign btb_wr_o.way       = btb_wr_data.way;
   assign btb_wr_o.way_valid = btb_wr_data.valid;
 
-  // The queue's usefulness write wins over the generator's increment, which waits
-  assign btb_useful_busy    = btb_wr_valid && btb_wr_parts[PartFlop];
+  // The queue's usefulness write wins over the generator's increment, which waits. The chosen
+  // write counts even when a prediction walk holds it, to keep the walk's banks off this path.
+  assign btb_useful_busy    = btb_wr_granted && btb_wr_parts[PartFlop];
 
   btb_useful_wr_t                                   btb_useful_wr;
   btb_useful_wr_t                                   btb_useful_wr_q;
@@ -311,7 +316,7 @@ module mbp_train
 
   always_comb begin
     btb_useful_wr = btb_inc;
-    if (btb_useful_busy) begin
+    if (btb_wr_valid && btb_wr_parts[PartFlop]) begin
       btb_useful_wr        = '0;
       btb_useful_wr.valid  = 1'b1;
       btb_useful_wr.bank   = btb_wr_bank;
@@ -361,6 +366,8 @@ module mbp_train
   logic                    bim_wr_valid;
   logic                    unused_bim_apply;
   logic                    unused_bim_full;
+  logic                    unused_bim_granted;
+  logic                    unused_bim_try;
   logic     [NumParts-1:0] bim_wr_parts;
   bim_op_t                 bim_apply_op;
   bim_row_t                bim_apply_in;
@@ -395,6 +402,7 @@ module mbp_train
       .starve_limit_i (cfg_i.starve_limit),
       .starve_o       (queue_starve[1]),
       .rd_valid_o     (bim_rd_o.valid),
+      .rd_try_o       (unused_bim_try),
       .rd_bank_o      (bim_rd_o.bank),
       .rd_row_o       (bim_rd_o.row),
       .rd_data_i      (bim_rd_data_i),
@@ -403,6 +411,7 @@ module mbp_train
       .wr_row_o       (bim_wr_o.row),
       .wr_data_o      (bim_wr_o.data),
       .wr_parts_o     (bim_wr_parts),
+      .wr_granted_o   (unused_bim_granted),
       .apply_valid_o  (unused_bim_apply),
       .apply_op_o     (bim_apply_op),
       .apply_row_o    (bim_apply_in),
@@ -438,6 +447,8 @@ module mbp_train
     logic                        unused_probe;
     logic                        unused_apply;
     logic                        unused_full;
+    logic                        unused_granted;
+    logic                        rd_try;
     logic                        useful_gen_q;
 
     // Usefulness arrives with the row, both a cycle after the read
@@ -472,6 +483,7 @@ module mbp_train
         .starve_limit_i (cfg_i.starve_limit),
         .starve_o       (queue_starve[t+2]),
         .rd_valid_o     (rd_valid),
+        .rd_try_o       (rd_try),
         .rd_bank_o      (rd_bank),
         .rd_row_o       (rd_set),
         .rd_data_i      (rd_data),
@@ -480,6 +492,7 @@ module mbp_train
         .wr_row_o       (wr_set),
         .wr_data_o      (wr_data),
         .wr_parts_o     (wr_parts),
+        .wr_granted_o   (unused_granted),
         .apply_valid_o  (unused_apply),
         .apply_op_o     (apply_op),
         .apply_row_o    (apply_in),
@@ -505,11 +518,11 @@ module mbp_train
     assign tag_wr_o[t].data = wr_data.data;
 
     // Read usefulness with every row, or for the allocation sample while the queue is quiet
-    assign useful_rd_o[t] = rd_valid ? tag_rd_o[t] : gen_useful_rd[t];
+    assign useful_rd_o[t] = rd_try ? tag_rd_o[t] : gen_useful_rd[t];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) useful_gen_q <= 1'b0;
-      else useful_gen_q <= !rd_valid && gen_useful_rd[t].valid;
+      else useful_gen_q <= !rd_try && gen_useful_rd[t].valid;
     end
 
     always_comb begin
@@ -632,7 +645,7 @@ module mbp_train
       (bim_rd_o.valid && walk_banks[bim_rd_o.bank]) || (bim_wr_o.valid && walk_banks[bim_wr_o.bank]),
       clk_i, rst_ni)
   `MBP_ASSERT_NEVER(TrainStealDuringWalk, steal_d.valid && vpc_active_i, clk_i, rst_ni)
-  `MBP_ASSERT_NEVER(TrainWalkRefused, walk_ins_valid && queue_drop[0], clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(TrainWalkRefused, !btb_ins_valid && queue_drop[0], clk_i, rst_ni)
   `MBP_ASSERT_NEVER(TrainStolenBankLooked,
                     steal_q.valid && lookup_i.valid && lookup_i.bank == steal_q.bank, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(

@@ -69,49 +69,22 @@ module mbp_train_btb_apply
 
   assign holds_target = hit && row_i.way[hit_way].target == op_i.target;
 
+  // Write the entry fields through one path, since a replacement writes them as a record does
+  logic write_entry;
+  logic place;
+
+  assign write_entry = walk ? op_i.kind == BtbOpReplace : !op_i.invalidate;
+  assign place = write_entry && !hit;
+
   always_comb begin
     row_o = row_i;
-    if (walk) begin
-      case (op_i.kind)
-        BtbOpRaise: begin
-          if (holds_target && row_i.useful[hit_way] != UsefulMax) begin
-            row_o.useful[hit_way] = row_i.useful[hit_way] + BtbUsefulWidth'(1);
-          end
-        end
-        BtbOpDecay: begin
-          if (hit && row_i.useful[hit_way] != '0) begin
-            row_o.useful[hit_way] = row_i.useful[hit_way] - BtbUsefulWidth'(1);
-          end
-        end
-        BtbOpReplace: begin
-          if (hit) begin
-            row_o.way[hit_way].btype  = op_i.btype;
-            row_o.way[hit_way].rvc    = op_i.rvc;
-            row_o.way[hit_way].target = op_i.target;
-            row_o.useful[hit_way]     = UsefulTrained;
-          end else begin
-            row_o.way[victim].tag    = op_i.tag;
-            row_o.way[victim].asid   = op_i.asid;
-            row_o.way[victim].priv   = op_i.priv;
-            row_o.way[victim].offset = op_i.offset;
-            row_o.way[victim].btype  = op_i.btype;
-            row_o.way[victim].rvc    = op_i.rvc;
-            row_o.way[victim].target = op_i.target;
-            row_o.valid[victim]      = 1'b1;
-            row_o.useful[victim]     = UsefulTrained;
-          end
-        end
-        default: ;
-      endcase
-    end else if (op_i.invalidate) begin
-      if (hit) row_o.valid[hit_way] = 1'b0;
-    end else if (hit) begin
-      if (differs) begin
-        row_o.way[hit_way].btype  = op_i.btype;
-        row_o.way[hit_way].rvc    = op_i.rvc;
-        row_o.way[hit_way].target = op_i.target;
-      end
-    end else begin
+    if (!walk && op_i.invalidate && hit) row_o.valid[hit_way] = 1'b0;
+    if (write_entry && hit && differs) begin
+      row_o.way[hit_way].btype  = op_i.btype;
+      row_o.way[hit_way].rvc    = op_i.rvc;
+      row_o.way[hit_way].target = op_i.target;
+    end
+    if (place) begin
       row_o.way[victim].tag    = op_i.tag;
       row_o.way[victim].asid   = op_i.asid;
       row_o.way[victim].priv   = op_i.priv;
@@ -120,16 +93,43 @@ module mbp_train_btb_apply
       row_o.way[victim].rvc    = op_i.rvc;
       row_o.way[victim].target = op_i.target;
       row_o.valid[victim]      = 1'b1;
-      row_o.useful[victim]     = '0;
     end
+
+    // Step usefulness, or set it for a placed or replaced entry
+    case (op_i.kind)
+      BtbOpRaise: begin
+        if (holds_target && row_i.useful[hit_way] != UsefulMax) begin
+          row_o.useful[hit_way] = row_i.useful[hit_way] + BtbUsefulWidth'(1);
+        end
+      end
+      BtbOpDecay: begin
+        if (hit && row_i.useful[hit_way] != '0) begin
+          row_o.useful[hit_way] = row_i.useful[hit_way] - BtbUsefulWidth'(1);
+        end
+      end
+      BtbOpReplace: row_o.useful[hit?hit_way : victim] = UsefulTrained;
+      BtbOpRecord: if (place) row_o.useful[victim] = '0;
+      default: ;
+    endcase
   end
 
-  // Placing a new entry always changes the set, because no way matched it
+  // Decide what changed from the row as read, not by comparing rows, to keep the path short.
+  // Placing a new entry always changes the set, because no way matched it.
   always_comb begin
-    if (!walk) changed_o[PartRam] = op_i.invalidate ? hit : (!hit || differs);
-    else changed_o[PartRam] = op_i.kind == BtbOpReplace && (!hit || differs);
+    changed_o = '0;
+    case (op_i.kind)
+      BtbOpRecord: begin
+        changed_o[PartRam]  = op_i.invalidate ? hit : (!hit || differs);
+        changed_o[PartFlop] = !op_i.invalidate && !hit && row_i.useful[victim] != '0;
+      end
+      BtbOpRaise: changed_o[PartFlop] = holds_target && row_i.useful[hit_way] != UsefulMax;
+      BtbOpDecay: changed_o[PartFlop] = hit && row_i.useful[hit_way] != '0;
+      BtbOpReplace: begin
+        changed_o[PartRam]  = !hit || differs;
+        changed_o[PartFlop] = row_i.useful[hit?hit_way : victim] != UsefulTrained;
+      end
+      default: ;
+    endcase
   end
-
-  assign changed_o[PartFlop] = row_o.useful != row_i.useful;
 
 endmodule

@@ -43,6 +43,7 @@ module mbp_train_queue
 
     // RAM read, data the cycle after
     output logic                     rd_valid_o,
+    output logic                     rd_try_o,    // a read was chosen, even if a walk holds it
     output bank_t                    rd_bank_o,
     output logic  [RowAddrWidth-1:0] rd_row_o,
     input  row_t                     rd_data_i,
@@ -53,6 +54,7 @@ module mbp_train_queue
     output logic  [RowAddrWidth-1:0] wr_row_o,
     output row_t                     wr_data_o,
     output logic  [    NumParts-1:0] wr_parts_o,
+    output logic                     wr_granted_o, // a write was chosen, even if a walk holds it
 
     // Update function of the table
     output logic                apply_valid_o,
@@ -192,8 +194,7 @@ module mbp_train_queue
     // Open the banks the lookup leaves free or that were stolen from it
     always_comb begin
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        bank_open[b] = !walk_banks_i[b] &&
-            (c == NoLookup || c != b || (steal_i.valid && steal_i.bank == bank_t'(b)));
+        bank_open[b] = c == NoLookup || c != b || (steal_i.valid && steal_i.bank == bank_t'(b));
       end
     end
 
@@ -215,8 +216,7 @@ module mbp_train_queue
       end
     end
 
-    assign share_ok = enable_i && c != NoLookup && !walk_banks_i[c%NumBanks] &&
-        !(wr_any && wr_bank == bank_t'(c));
+    assign share_ok = enable_i && c != NoLookup && !(wr_any && wr_bank == bank_t'(c));
 
     always_comb begin
       for (int unsigned i = 0; i < Depth; i++) begin
@@ -297,7 +297,15 @@ module mbp_train_queue
     end
   end
 
-  assign wr_valid_o = |wr_grant;
+  // Hold a RAM write or a read that lands in a bank a prediction walk reads. The check follows
+  // the choice because the walk's banks arrive late, and the held operation tries again.
+  logic wr_kill;
+  logic rd_kill;
+  logic sel_go;
+
+  assign wr_kill    = (|wr_grant) && (|(wr_parts_o & BankedParts)) && walk_banks_i[wr_bank_o];
+  assign wr_valid_o   = (|wr_grant) && !wr_kill;
+  assign wr_granted_o = |wr_grant;
   assign wr_data_o  = row_t'(wr_bits);
 
   // Match the lookup's row, the latest input of the read choice
@@ -389,7 +397,10 @@ module mbp_train_queue
   logic share_hit;
 
   assign share_hit = |(share_first & row_hit);
-  assign rd_valid_o = !sel_fw && ((|rd_cand) || rd_new);
+  assign rd_try_o   = !sel_fw && ((|rd_cand) || rd_new);
+  assign rd_kill    = rd_try_o && walk_banks_i[rd_bank_o];
+  assign rd_valid_o = rd_try_o && !rd_kill;
+  assign sel_go = !rd_kill;
   assign rd_bank_o = share_hit ? lookup_bank_i : open_bank;
   assign rd_row_o = share_hit ? lookup_row_i : open_row;
 
@@ -463,14 +474,15 @@ module mbp_train_queue
       end
 
       // Start the read or the forward
-      if (sel_entry && sel_idx == IdxWidth'(i)) begin
+      if (sel_entry && sel_go && sel_idx == IdxWidth'(i)) begin
         state_d[i]   = EntryInput;
         chained_d[i] = 1'b0;
         wait_d[i]    = sel_fw ? fw_wait : '0;
       end
 
       // Leave after the write, the forward or a clean apply
-      if (wr_grant[i] || superseded[i] || (apply_free && ain_idx_q == IdxWidth'(i))) begin
+      if ((wr_grant[i] && !wr_kill) || superseded[i] ||
+          (apply_free && ain_idx_q == IdxWidth'(i))) begin
         valid_d[i] = 1'b0;
         succ_d[i]  = 1'b0;
       end
@@ -482,12 +494,12 @@ module mbp_train_queue
     // Insert the new operation
     if (ins_fire) begin
       valid_d[ins_idx]   = 1'b1;
-      state_d[ins_idx]   = sel_new ? EntryInput : EntryWait;
+      state_d[ins_idx]   = (sel_new && sel_go) ? EntryInput : EntryWait;
       bank_d[ins_idx]    = ins_bank_i;
       addr_d[ins_idx]    = ins_row_i;
       op_d[ins_idx]      = ins_op_i;
       dirty_d[ins_idx]   = '0;
-      chained_d[ins_idx] = ins_chained && !sel_new;
+      chained_d[ins_idx] = ins_chained && !(sel_new && sel_go);
       pred_d[ins_idx]    = ins_pred;
       succ_d[ins_idx]    = 1'b0;
       wait_d[ins_idx]    = (sel_new && sel_fw) ? fw_wait : '0;
@@ -500,7 +512,7 @@ module mbp_train_queue
 
   // Next apply input
   always_comb begin
-    ain_valid_d = sel_any;
+    ain_valid_d = sel_any && sel_go;
     ain_idx_d   = sel_idx;
     ain_ram_d   = !sel_fw;
     ain_data_d  = ain_data_q;

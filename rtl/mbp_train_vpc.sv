@@ -47,6 +47,15 @@ module mbp_train_vpc
 
   typedef logic [VpcSlotWidth-1:0] slot_t;
 
+  // Fold the virtual-region salt of every slot into a constant, so a slot select is a mux
+  function automatic region_t [VpcSlots-1:0] slot_salts();
+    region_t [VpcSlots-1:0] salts;
+    for (int unsigned k = 0; k < VpcSlots; k++) salts[k] = vpc_region('0, VpcSlotWidth'(k));
+    return salts;
+  endfunction
+
+  localparam region_t [VpcSlots-1:0] SlotSalt = slot_salts();
+
   walk_state_e state_q;
   walk_state_e state_d;
 
@@ -138,16 +147,28 @@ module mbp_train_vpc
   // Probe every slot of a mispredicted branch
   // -------------------------------------------------------------------------
 
-  slot_t                     probe_slot_q;
-  logic                      probe_sent_q;
-  logic       [VpcSlots-1:0] probed_q;
-  vpc_probe_t [VpcSlots-1:0] probe_q;
-  logic                      probe_insert;
-  logic                      probe_capture;
+  slot_t                        probe_slot_q;
+  logic                         probe_sent_q;
+  logic       [   VpcSlots-1:0] probed_q;
+  vpc_probe_t [   VpcSlots-1:0] probe_q;
+  logic                         probe_load;
+  logic                         probe_capture;
+
+  // Walk operations pass through one offer register on their way to the BTB queue
+  logic                         offer_valid_q;
+  bank_t                        offer_bank_q;
+  logic       [BtbSetWidth-1:0] offer_row_q;
+  btb_op_t                      offer_op_q;
+  logic                         offer_last_q;
+  logic                         offer_taken;
+  logic                         offer_free;
+
+  assign offer_taken = offer_valid_q && btb_ins_ready_i;
+  assign offer_free  = !offer_valid_q || offer_taken;
 
   // The walked exit is the block's only taken record, so the block raises no BTB usefulness
   // that a probe could miss, and probes can follow its other operations at once.
-  assign probe_insert  = state_q == WalkProbe && !probe_sent_q && btb_ins_ready_i;
+  assign probe_load    = state_q == WalkProbe && !probe_sent_q && offer_free;
   assign probe_capture = state_q == WalkProbe && probe_valid_i && probe_op_i.kind == BtbOpProbe;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -161,7 +182,7 @@ module mbp_train_vpc
         probe_sent_q <= 1'b0;
         probed_q     <= '0;
       end
-      if (probe_insert) begin
+      if (probe_load) begin
         probe_slot_q <= probe_slot_q + slot_t'(1);
         if (probe_slot_q == slot_t'(VpcSlots - 1)) probe_sent_q <= 1'b1;
       end
@@ -233,7 +254,8 @@ module mbp_train_vpc
   logic                   replace_q;
   logic                   winner_sent_q;
   logic    [VpcSlots-1:0] decay_q;
-  logic                   write_insert;
+  logic                   write_load;
+  logic                   write_loaded_q;
   slot_t                  decay_slot;
   btb_op_t                ins_op;
   logic                   new_target_q;
@@ -245,7 +267,7 @@ module mbp_train_vpc
     end
   end
 
-  assign write_insert = state_q == WalkTrain && !write_done_q && btb_ins_ready_i;
+  assign write_load = state_q == WalkTrain && !write_loaded_q && offer_free;
 
   // Pick the slot and kind of the operation offered to the BTB queue
   slot_t        ins_slot;
@@ -253,7 +275,7 @@ module mbp_train_vpc
   region_t      ins_region;
 
   always_comb begin
-    if (probe_insert) begin
+    if (state_q == WalkProbe) begin
       ins_slot = probe_slot_q;
       ins_kind = BtbOpProbe;
     end else if (!winner_sent_q) begin
@@ -265,7 +287,7 @@ module mbp_train_vpc
     end
   end
 
-  assign ins_region = vpc_region(region_q, ins_slot);
+  assign ins_region = region_q ^ SlotSalt[ins_slot];
 
   always_comb begin
     ins_op        = '0;
@@ -300,17 +322,40 @@ module mbp_train_vpc
         replace_q <= !found;
         decay_q   <= (!found && all_useful) ? ~(VpcSlots'(1) << least_slot) : '0;
       end
-      if (write_insert) begin
+      if (write_load) begin
         if (!winner_sent_q) winner_sent_q <= 1'b1;
         else decay_q[decay_slot] <= 1'b0;
       end
     end
   end
 
+  logic load_last;
   logic write_last;
 
-  assign write_last = write_insert &&
+  assign load_last  = write_load &&
       (winner_sent_q ? decay_q == (VpcSlots'(1) << decay_slot) : decay_q == '0);
+  assign write_last = offer_taken && offer_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_valid_q  <= 1'b0;
+      offer_last_q   <= 1'b0;
+      write_loaded_q <= 1'b0;
+    end else begin
+      offer_valid_q <= probe_load || write_load || (offer_valid_q && !offer_taken);
+      if (probe_load || write_load) offer_last_q <= load_last;
+      if (state_q != WalkTrain) write_loaded_q <= 1'b0;
+      else if (load_last) write_loaded_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (probe_load || write_load) begin
+      offer_bank_q <= bank_of(region_q, ins_slot[0]);
+      offer_row_q  <= btb_set_of(ins_region);
+      offer_op_q   <= ins_op;
+    end
+  end
 
   // -------------------------------------------------------------------------
   // Train TAGE for slots 0 to the winner, one generator block per slot
@@ -327,7 +372,7 @@ module mbp_train_vpc
   always_comb begin
     slot_block                             = '0;
     slot_block.idx                         = idx_q;
-    slot_block.block.start_pc              = {vpc_region(region_q, tage_slot_q), offset_q};
+    slot_block.block.start_pc              = {region_q ^ SlotSalt[tage_slot_q], offset_q};
     slot_block.block.asid                  = asid_q;
     slot_block.block.priv                  = priv_q;
     slot_block.block.end_offset            = slot_taken ? offset_q : offset_t'(RegionHalfwords - 1);
@@ -430,10 +475,10 @@ module mbp_train_vpc
   end
 
   assign commit_ready_o  = state_q == WalkIdle && gen_ready_i;
-  assign btb_ins_valid_o = probe_insert || write_insert;
-  assign btb_ins_op_o    = ins_op;
-  assign btb_ins_bank_o  = bank_of(region_q, ins_slot[0]);
-  assign btb_ins_row_o   = btb_set_of(ins_region);
+  assign btb_ins_valid_o = offer_valid_q;
+  assign btb_ins_op_o    = offer_op_q;
+  assign btb_ins_bank_o  = offer_bank_q;
+  assign btb_ins_row_o   = offer_row_q;
   assign new_target_o    = new_target_q;
   assign busy_o          = state_q != WalkIdle;
 
@@ -442,7 +487,9 @@ module mbp_train_vpc
                     probe_valid_i && probe_op_i.kind == BtbOpProbe && state_q != WalkProbe, clk_i,
                     rst_ni)
   `MBP_ASSERT_NEVER(VpcProbeTwice, probe_capture && probed_q[probe_op_i.slot], clk_i, rst_ni)
-  `MBP_ASSERT_NEVER(VpcInsertNotReady, btb_ins_valid_o && !btb_ins_ready_i, clk_i, rst_ni)
+  `MBP_ASSERT(VpcOfferHeld, offer_valid_q && !btb_ins_ready_i |=> offer_valid_q && $stable
+                            (offer_op_q), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(VpcOfferLeftOver, offer_valid_q && state_q == WalkIdle, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(VpcDecayWinner, decay_q[winner_q], clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(VpcKnownOutputs, {commit_ready_o, gen_valid_o, btb_ins_valid_o, new_target_o,
                                       busy_o}, clk_i, rst_ni)
