@@ -69,9 +69,9 @@ known-issues list in the README carries those units.
      - medium
      - One VPC training walk in flight. Later walks wait and see the earlier
        writes.
-     - Not built yet. The rule is in the microarchitecture guide, and the
-       test (two back-to-back mispredicts of one branch with a model compare
-       of every write) is in the test plan.
+     - ``train_unit`` (two back-to-back mispredicts of one branch to one new
+       target, every BTB and TAGE write compared with the testbench's
+       model). The top-level test waits for the prediction walk.
    * - DR-06
      - A VPC walk decides after the block was written to the FTQ. The
        history keeps the micro-BTB target's footprint and the FTQ target
@@ -144,7 +144,9 @@ known-issues list in the README carries those units.
        one set write.
      - Usefulness flops are built (``mbp_btb``). The drop measurement on
        the threaded-code trace, ``top_trace_threaded_interp``, gives 0.000%
-       without VPC. It is repeated when VPC is built.
+       without VPC and is repeated when prediction walks exist.
+       ``train_unit`` measures 0.371% with VPC on, a lookup and a virtual
+       slot 1 read every cycle, and a quarter of the blocks walked.
    * - DR-14
      - Two update-list allocations per cycle drop half the candidates in
        branchy code, and entries held to the predicted distance stay too

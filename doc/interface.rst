@@ -472,6 +472,17 @@ outcome is fixed as follows.
        training time.
    * - A training queue is full
      - The new operation is dropped and ``train_drop`` is counted.
+   * - A training read or write and a VPC prediction walk's read in one bank
+       in one cycle, including a training write to the set the walk reads
+     - Training waits. The walk reads the value before the write, and the
+       write lands in a later cycle.
+   * - A VPC training operation and a full queue
+     - The operation waits and is not counted as a drop. Training of later
+       blocks waits with it.
+   * - Two committed instances of one indirect branch that mispredict to one
+       new target
+     - The first places the target in a slot. The second finds it there and
+       raises that slot's usefulness.
    * - Merge insert and confidence update on one merge-point entry
      - The insert wins. The update is dropped and ``update_drop`` is
        counted.
@@ -621,7 +632,7 @@ Event 0 is the most significant bit of ``events_t``.
      - A VPC walk starts.
    * - 15
      - ``vpc_new_target``
-     - VPC training writes a new target.
+     - A VPC training walk finds a target in none of the eight slots.
    * - 16
      - ``hint_sent``
      - A merge-point hint is sent.

@@ -448,6 +448,9 @@ exit kind is ``ExitTaken``, and not taken otherwise.
    * - Usefulness flops
      - Direct writes: tagged usefulness, and +1 for the BTB way of a taken
        exit that hit the BTB and whose mispredict flag is clear.
+   * - BTB, bimodal and tagged tables for a VPC exit
+     - The operations of VPC training in place of the exit record's BTB
+       operation and usefulness increment.
 
 A BTB operation looks for an entry with the same tag, ASID, privilege and
 offset in the row as read. If it finds one whose type, RVC bit and target
@@ -460,14 +463,19 @@ one cycle after training decides it, and a training read of the same set in
 that cycle gets the write applied to the usefulness it returns. A lookup in
 that cycle sees the value before the write.
 
-Each RAM has a four-entry queue. Operations on the same row merge into one
-read-modify-write. An operation that has read its row and waits to write
+The BTB has an eight-entry queue and every other RAM a four-entry queue.
+Operations on the same row merge into one read-modify-write. An operation that has read its row and waits to write
 forwards its data to later operations on that row. A training read of the row
 that the lookup reads in the same cycle shares the lookup's access. Otherwise
 training reads and writes only in banks the lookup does not use, one read and
 one write per table per cycle in different banks. An operation that has
 waited ``TRAIN.STARVE`` cycles takes its bank for one cycle, announced one
-cycle ahead, and the lookup repeats. A full queue drops the new operation and
+cycle ahead, and the lookup repeats. The banks that a VPC prediction walk
+reads in a cycle (``vpc_lookup``, lane 0 in its bank and lane 1 in that bank
+with bit 0 inverted) take no training read or RAM write in that cycle, even
+when the bank was announced as taken. No bank is announced while a
+prediction walk is in progress (``vpc_active``). An operation held back by a
+walk counts those cycles toward ``TRAIN.STARVE``. A full queue drops the new operation and
 counts ``train_drop``. A dropped tagged-table operation drops its usefulness
 change too. Each refused operation gives one ``train_drop`` pulse, and
 several refusals in one cycle give pulses in consecutive cycles. The
@@ -511,15 +519,84 @@ enters the FTQ with its final target. A target that differs from the one s1
 used is an override. While the walk reads, s1 is held and training takes no
 bank. The walk aborts on any restart.
 
-Training is at retire. A correct prediction from slot *k* trains TAGE taken
-for slot *k* and not taken for the slots before it, and raises slot *k*'s
-usefulness. A misprediction starts a training walk that reads the eight
-virtual entries. One walk is in flight at a time, and later walks wait and
-see its writes. If the correct target is in slot *j*, that slot is trained as
-for a correct prediction. Otherwise the target replaces the slot with the
-lowest usefulness (ties go to the highest slot), and that slot is trained.
-When all eight are useful, the least useful is still replaced and the others'
-usefulness falls by one.
+VPC training
+~~~~~~~~~~~~
+
+A committed block trains through its virtual slots when ``CTRL.VPC_EN`` is
+set at training time, ``meta.vpc.valid`` is set, and its exit record is a
+``BrInd`` or ``BrICall`` that trains as the taken exit (``rec_train_of``).
+Every other block trains as described under Training. So does an indirect
+exit that no prediction walk predicted, for example one that the BTB did not
+know: a BTB miss places the real branch and a mispredicted target rewrites
+it, exactly as with VPC off. The block's other records train as usual, and
+the walk's updates follow them.
+
+For a branch in region *r* at offset *o*, slot *k* uses the virtual region
+``vpc_region(r, k)``, the bank ``bank_of(r, k[0])``, the BTB set and tag of
+the virtual region, and the offset *o*. The entry of slot 0 is the real
+branch's own entry, found by tag, ASID, privilege and offset among entries
+whose type is not ``BrVirt``. The entry of slot *k* from 1 to 7 is found the
+same way among ``BrVirt`` entries. A slot without an entry has usefulness 0.
+
+The trained slot *w* is chosen as follows:
+
+1. If the exit record's mispredict flag is clear, *w* is ``meta.vpc.win_slot``
+   when ``meta.vpc.win`` is set, and 0 otherwise, because slot 0's target
+   was then used.
+2. If the flag is set, a training walk reads the sets of slots 0 to 7 in
+   that order. *w* is the lowest slot whose entry holds the committed
+   target (the block's ``target``).
+3. If no slot holds it, the target is new, and *w* is the slot with the
+   lowest usefulness, ties going to the highest slot. ``vpc_new_target`` is
+   counted.
+
+The walk then changes these BTB entries, each as one read-modify-write of its
+set in the BTB queue:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Slot
+     - Change
+   * - Target known (steps 1 and 2)
+     - *w*
+     - Usefulness rises by one, saturating at 3, if the entry still holds
+       the target. Otherwise nothing changes.
+   * - New target
+     - *w*
+     - The entry gets the target, the branch's RVC bit, its exit type for
+       slot 0 or ``BrVirt`` otherwise, and usefulness 1. Without an entry, a
+       new one is placed in the lowest invalid way, or else in the way with
+       the lowest usefulness (lowest way on ties).
+   * - New target, every slot had usefulness 1 or more
+     - every slot but *w*
+     - Usefulness falls by one if the slot has an entry.
+
+The changes are queued for slot *w* first and then for the other slots in
+increasing order. Each finds its entry again in the set as it reads it, so an
+entry that has gone since the walk read it is left alone.
+
+Slots 0 to *w* then train TAGE, in increasing order, one slot at a time. Slot
+*k* trains as a conditional branch at offset *o* of the region
+``vpc_region(r, k)`` in bank ``bank_of(r, k[0])``, with the block's history
+checkpoint. Its outcome is taken for *w* and not taken for every other slot.
+Its provider is ``meta.vpc.provider[k]`` (a value above 8 stands for the
+bimodal table), and its provider and final predictions are
+``meta.vpc.provider_taken[k]``. The FTQ holds no alternate for a virtual
+slot, so the alternate is taken to be the provider with the same prediction.
+Update steps 1, 4 and 5 therefore apply, and steps 2 and 3 change nothing:
+the counter moves toward the outcome, an entry is allocated above a tagged or
+bimodal provider whose prediction was wrong, and each slot counts as one
+trained conditional for aging. Slots after *w* are not trained.
+
+One block that trains through its virtual slots is trained at a time, and
+the commit reader waits until its last operation is queued. The walk's reads
+therefore see every write of earlier blocks and walks, and later blocks see
+all of its writes. A correct prediction reads only the set of slot *w*, for
+its read-modify-write. These operations are never refused. A BTB operation waits for a free
+entry of the eight-entry BTB queue, which holds all the reads of a walk, and a
+slot waits until its provider's queue has two free entries.
 
 Confidence and cost
 -------------------
@@ -695,6 +772,17 @@ Deviations from the plan
    * - VPC reads virtual slot 1 with every lookup
      - Without it, a dispatch block that misses in the micro-BTB finds its
        indirect exit only at s2 and misses the latency bound by one cycle.
+   * - Every block waits behind a block that trains through its virtual
+       slots, not only later walks
+     - The walk's reads then see exactly the writes of earlier blocks, and
+       its writes land before those of later blocks, so every table write
+       follows commit order.
+   * - A walk's usefulness changes are read-modify-writes of their sets in
+       the BTB queue, so a walk reads nine sets, or sixteen when all eight
+       slots are useful
+     - Each change applies to its set as read at that time. A change decided
+       from the walk's earlier read could land on an entry that another
+       operation had placed since.
    * - Control registers reset to working defaults instead of zero
      - A zero starvation limit, weight or threshold would make the unit
        misbehave before software programs it.

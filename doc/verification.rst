@@ -342,10 +342,12 @@ branch mispredicting while a younger repair is under way is reached by
 ``top_dr02_same_cycle`` and the random tests. A training write to the set
 that the lookup reads in the same cycle is reached by ``train_unit`` and
 checked at the top by the model's table-write group. An ASID change in
-mid-stream is sent by the back end in the random tests. A full set of eight
-useful virtual slots, a merge distance that saturates at 100, and an older
-mispredict while the wrong-path buffer fills wait for the VPC and merge-point
-units.
+mid-stream is sent by the back end in the random tests. A new target that
+finds all eight virtual slots useful is reached by ``train_unit``, whose own
+model checks every BTB and TAGE write of the walk. The top-level test of that
+case waits for the VPC prediction walk. A merge distance that saturates at
+100 and an older mispredict while the wrong-path buffer fills wait for the
+merge-point units.
 
 Mutants
 -------
