@@ -169,6 +169,7 @@ module mbp_train_queue
   logic  [NumCases-1:0][       Depth-1:0] case_share_first;
   logic  [NumCases-1:0]                   case_open_any;
   bank_t [NumCases-1:0]                   case_open_bank;
+  logic  [NumCases-1:0]                   case_open_walk;
   logic  [NumCases-1:0][RowAddrWidth-1:0] case_open_row;
   logic  [NumCases-1:0]                   case_ins_open;
   logic  [NumCases-1:0]                   case_ins_share;
@@ -234,6 +235,7 @@ module mbp_train_queue
     assign case_open_any[c]  = |case_rd_open[c];
     assign case_open_bank[c] = case_open_any[c] ? bank_q[open_idx] : ins_bank_i;
     assign case_open_row[c]  = case_open_any[c] ? addr_q[open_idx] : ins_row_i;
+    assign case_open_walk[c] = walk_banks_i[case_open_bank[c]];
 
     always_comb begin
       for (int unsigned i = 0; i < Depth; i++) begin
@@ -254,6 +256,7 @@ module mbp_train_queue
   logic  [       Depth-1:0] share_first;
   logic                     open_any;
   bank_t                    open_bank;
+  logic                     open_walk;
   logic  [RowAddrWidth-1:0] open_row;
   logic                     ins_open;
   logic                     ins_share;
@@ -265,6 +268,7 @@ module mbp_train_queue
     share_first = '0;
     open_any    = 1'b0;
     open_bank   = '0;
+    open_walk   = 1'b0;
     open_row    = '0;
     ins_open    = 1'b0;
     ins_share   = 1'b0;
@@ -275,6 +279,7 @@ module mbp_train_queue
       share_first |= case_share_first[c] & {Depth{lookup_case[c]}};
       open_any |= case_open_any[c] && lookup_case[c];
       open_bank |= case_open_bank[c] & {BankWidth{lookup_case[c]}};
+      open_walk |= case_open_walk[c] && lookup_case[c];
       open_row |= case_open_row[c] & {RowAddrWidth{lookup_case[c]}};
       ins_open |= case_ins_open[c] && lookup_case[c];
       ins_share |= case_ins_share[c] && lookup_case[c];
@@ -398,7 +403,7 @@ module mbp_train_queue
 
   assign share_hit = |(share_first & row_hit);
   assign rd_try_o   = !sel_fw && ((|rd_cand) || rd_new);
-  assign rd_kill    = rd_try_o && walk_banks_i[rd_bank_o];
+  assign rd_kill    = rd_try_o && (share_hit ? walk_banks_i[lookup_bank_i] : open_walk);
   assign rd_valid_o = rd_try_o && !rd_kill;
   assign sel_go = !rd_kill;
   assign rd_bank_o = share_hit ? lookup_bank_i : open_bank;
