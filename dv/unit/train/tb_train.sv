@@ -1027,7 +1027,7 @@ module tb_train;
   // Build a committed block whose indirect exit a prediction walk predicted from the model tables
   function automatic ftq_commit_t make_vpc_block(input region_t region, input offset_t offset,
                                                  input pc_t target, input int hi,
-                                                 input bit walk);
+                                                 input bit walk, input bit with_cond = 1'b0);
     ftq_commit_t c = '0;
     int way = vslot_way(region, 0, offset, block_asid, 2'd3);
     int win = -1;
@@ -1060,12 +1060,33 @@ module tb_train;
     end
     c.meta.vpc.win = win >= 0;
     c.meta.vpc.win_slot = win < 0 ? '0 : VpcSlotWidth'(win);
+
+    // Put a not-taken conditional in slot 0 before the exit, which then moves to slot 1
+    if (with_cond && offset > 0) begin
+      offset_t cond_offset = offset - 4'd1;
+      int cond_way = btb_way_of(region, cond_offset);
+      c.block.rec[1] = c.block.rec[0];
+      c.block.exit_rec = RecSlot1;
+      c.block.rec[0] = '0;
+      c.block.rec[0].valid = 1'b1;
+      c.block.rec[0].offset = cond_offset;
+      c.block.rec[0].btype = BrCond;
+      c.block.rec[0].btb_hit = cond_way >= 0;
+      c.block.rec[0].btb_way = cond_way < 0 ? '0 : BtbWayWidth'(cond_way);
+      c.meta.tage[0] = predict(region, hists[hi], cond_offset);
+      c.meta.tage[0].taken = 1'b0;
+    end
     // The predicted target is the winner's, or slot 0's when no slot won
     begin
       int ps = win < 0 ? 0 : win;
       int w = vslot_way(region, ps, offset, block_asid, 2'd3);
       pc_t predicted = w < 0 ? '0 : m_btb[vslot_bank(region, ps)][vslot_set(region, ps)].way[w].target;
       c.resolve[0].mispredict = w < 0 || predicted != target;
+    end
+    // Keep the exit's resolve with its record
+    if (c.block.exit_rec == RecSlot1) begin
+      c.resolve[1] = c.resolve[0];
+      c.resolve[0] = '0;
     end
     return c;
   endfunction
@@ -1143,7 +1164,8 @@ module tb_train;
       automatic int vi = $urandom_range(0, 3);
       automatic pc_t vt = vpc_targets[$urandom_range(0, $urandom_range(0, 1) ? 3 : 11)];
       pending_blocks.push_back(make_vpc_block(vpc_regions[vi], offset_t'(vi * 3 + 1), vt,
-                                              $urandom_range(0, NumHists - 1), 1'b1));
+                                              $urandom_range(0, NumHists - 1), 1'b1,
+                                              $urandom_range(0, 3) == 0));
       random_left--;
     end else if (rst_n && !init_busy && gen_random && random_left > 0 &&
                  pending_blocks.size() < 2) begin
