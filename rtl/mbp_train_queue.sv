@@ -24,6 +24,7 @@ module mbp_train_queue
     input  op_t                      ins_op_i,
     output logic                     ins_drop_o,
     output logic                     full_o,
+    output logic                     room_o,       // two or more entries free
     output logic                     empty_o,
 
     // Whether any operation holds a row
@@ -42,6 +43,7 @@ module mbp_train_queue
 
     // RAM read, data the cycle after
     output logic                     rd_valid_o,
+    output logic                     rd_try_o,    // a read was chosen, even if a walk holds it
     output bank_t                    rd_bank_o,
     output logic  [RowAddrWidth-1:0] rd_row_o,
     input  row_t                     rd_data_i,
@@ -52,6 +54,7 @@ module mbp_train_queue
     output logic  [RowAddrWidth-1:0] wr_row_o,
     output row_t                     wr_data_o,
     output logic  [    NumParts-1:0] wr_parts_o,
+    output logic                     wr_granted_o, // a write was chosen, even if a walk holds it
 
     // Update function of the table
     output logic                apply_valid_o,
@@ -166,6 +169,7 @@ module mbp_train_queue
   logic  [NumCases-1:0][       Depth-1:0] case_share_first;
   logic  [NumCases-1:0]                   case_open_any;
   bank_t [NumCases-1:0]                   case_open_bank;
+  logic  [NumCases-1:0]                   case_open_walk;
   logic  [NumCases-1:0][RowAddrWidth-1:0] case_open_row;
   logic  [NumCases-1:0]                   case_ins_open;
   logic  [NumCases-1:0]                   case_ins_share;
@@ -191,8 +195,7 @@ module mbp_train_queue
     // Open the banks the lookup leaves free or that were stolen from it
     always_comb begin
       for (int unsigned b = 0; b < NumBanks; b++) begin
-        bank_open[b] = !walk_banks_i[b] &&
-            (c == NoLookup || c != b || (steal_i.valid && steal_i.bank == bank_t'(b)));
+        bank_open[b] = c == NoLookup || c != b || (steal_i.valid && steal_i.bank == bank_t'(b));
       end
     end
 
@@ -214,8 +217,7 @@ module mbp_train_queue
       end
     end
 
-    assign share_ok = enable_i && c != NoLookup && !walk_banks_i[c%NumBanks] &&
-        !(wr_any && wr_bank == bank_t'(c));
+    assign share_ok = enable_i && c != NoLookup && !(wr_any && wr_bank == bank_t'(c));
 
     always_comb begin
       for (int unsigned i = 0; i < Depth; i++) begin
@@ -233,6 +235,7 @@ module mbp_train_queue
     assign case_open_any[c]  = |case_rd_open[c];
     assign case_open_bank[c] = case_open_any[c] ? bank_q[open_idx] : ins_bank_i;
     assign case_open_row[c]  = case_open_any[c] ? addr_q[open_idx] : ins_row_i;
+    assign case_open_walk[c] = walk_banks_i[case_open_bank[c]];
 
     always_comb begin
       for (int unsigned i = 0; i < Depth; i++) begin
@@ -253,6 +256,7 @@ module mbp_train_queue
   logic  [       Depth-1:0] share_first;
   logic                     open_any;
   bank_t                    open_bank;
+  logic                     open_walk;
   logic  [RowAddrWidth-1:0] open_row;
   logic                     ins_open;
   logic                     ins_share;
@@ -264,6 +268,7 @@ module mbp_train_queue
     share_first = '0;
     open_any    = 1'b0;
     open_bank   = '0;
+    open_walk   = 1'b0;
     open_row    = '0;
     ins_open    = 1'b0;
     ins_share   = 1'b0;
@@ -274,6 +279,7 @@ module mbp_train_queue
       share_first |= case_share_first[c] & {Depth{lookup_case[c]}};
       open_any |= case_open_any[c] && lookup_case[c];
       open_bank |= case_open_bank[c] & {BankWidth{lookup_case[c]}};
+      open_walk |= case_open_walk[c] && lookup_case[c];
       open_row |= case_open_row[c] & {RowAddrWidth{lookup_case[c]}};
       ins_open |= case_ins_open[c] && lookup_case[c];
       ins_share |= case_ins_share[c] && lookup_case[c];
@@ -296,7 +302,15 @@ module mbp_train_queue
     end
   end
 
-  assign wr_valid_o = |wr_grant;
+  // Hold a RAM write or a read that lands in a bank a prediction walk reads. The check follows
+  // the choice because the walk's banks arrive late, and the held operation tries again.
+  logic wr_kill;
+  logic rd_kill;
+  logic sel_go;
+
+  assign wr_kill    = (|wr_grant) && (|(wr_parts_o & BankedParts)) && walk_banks_i[wr_bank_o];
+  assign wr_valid_o   = (|wr_grant) && !wr_kill;
+  assign wr_granted_o = |wr_grant;
   assign wr_data_o  = row_t'(wr_bits);
 
   // Match the lookup's row, the latest input of the read choice
@@ -388,7 +402,10 @@ module mbp_train_queue
   logic share_hit;
 
   assign share_hit = |(share_first & row_hit);
-  assign rd_valid_o = !sel_fw && ((|rd_cand) || rd_new);
+  assign rd_try_o   = !sel_fw && ((|rd_cand) || rd_new);
+  assign rd_kill    = rd_try_o && (share_hit ? walk_banks_i[lookup_bank_i] : open_walk);
+  assign rd_valid_o = rd_try_o && !rd_kill;
+  assign sel_go = !rd_kill;
   assign rd_bank_o = share_hit ? lookup_bank_i : open_bank;
   assign rd_row_o = share_hit ? lookup_row_i : open_row;
 
@@ -462,14 +479,15 @@ module mbp_train_queue
       end
 
       // Start the read or the forward
-      if (sel_entry && sel_idx == IdxWidth'(i)) begin
+      if (sel_entry && sel_go && sel_idx == IdxWidth'(i)) begin
         state_d[i]   = EntryInput;
         chained_d[i] = 1'b0;
         wait_d[i]    = sel_fw ? fw_wait : '0;
       end
 
       // Leave after the write, the forward or a clean apply
-      if (wr_grant[i] || superseded[i] || (apply_free && ain_idx_q == IdxWidth'(i))) begin
+      if ((wr_grant[i] && !wr_kill) || superseded[i] ||
+          (apply_free && ain_idx_q == IdxWidth'(i))) begin
         valid_d[i] = 1'b0;
         succ_d[i]  = 1'b0;
       end
@@ -481,12 +499,12 @@ module mbp_train_queue
     // Insert the new operation
     if (ins_fire) begin
       valid_d[ins_idx]   = 1'b1;
-      state_d[ins_idx]   = sel_new ? EntryInput : EntryWait;
+      state_d[ins_idx]   = (sel_new && sel_go) ? EntryInput : EntryWait;
       bank_d[ins_idx]    = ins_bank_i;
       addr_d[ins_idx]    = ins_row_i;
       op_d[ins_idx]      = ins_op_i;
       dirty_d[ins_idx]   = '0;
-      chained_d[ins_idx] = ins_chained && !sel_new;
+      chained_d[ins_idx] = ins_chained && !(sel_new && sel_go);
       pred_d[ins_idx]    = ins_pred;
       succ_d[ins_idx]    = 1'b0;
       wait_d[ins_idx]    = (sel_new && sel_fw) ? fw_wait : '0;
@@ -499,7 +517,7 @@ module mbp_train_queue
 
   // Next apply input
   always_comb begin
-    ain_valid_d = sel_any;
+    ain_valid_d = sel_any && sel_go;
     ain_idx_d   = sel_idx;
     ain_ram_d   = !sel_fw;
     ain_data_d  = ain_data_q;
@@ -558,6 +576,16 @@ module mbp_train_queue
 
   assign empty_o = ~|valid_q;
   assign full_o  = &valid_q;
+
+  // Count free entries up to two
+  always_comb begin
+    logic [1:0] free_count;
+    free_count = '0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      if (!valid_q[i] && free_count != 2'd2) free_count = free_count + 2'd1;
+    end
+    room_o = free_count == 2'd2;
+  end
 
   always_comb begin
     probe_hit_o = 1'b0;

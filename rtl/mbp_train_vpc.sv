@@ -21,7 +21,7 @@ module mbp_train_vpc
     output logic                         gen_vparity_o,
     output logic        [NumRecords-1:0] gen_btb_skip_o,
     input  logic                         gen_ready_i,
-    input  logic                         gen_busy_i,
+    input  logic        [ NumQueues-1:0] queue_room_i,
 
     // Walk operations into the BTB queue
     output logic                      btb_ins_valid_o,
@@ -42,11 +42,19 @@ module mbp_train_vpc
   typedef enum logic [1:0] {
     WalkIdle  = 2'd0,
     WalkProbe = 2'd1,
-    WalkWrite = 2'd2,
-    WalkTage  = 2'd3
+    WalkTrain = 2'd2
   } walk_state_e;
 
   typedef logic [VpcSlotWidth-1:0] slot_t;
+
+  // Fold the virtual-region salt of every slot into a constant, so a slot select is a mux
+  function automatic region_t [VpcSlots-1:0] slot_salts();
+    region_t [VpcSlots-1:0] salts;
+    for (int unsigned k = 0; k < VpcSlots; k++) salts[k] = vpc_region('0, VpcSlotWidth'(k));
+    return salts;
+  endfunction
+
+  localparam region_t [VpcSlots-1:0] SlotSalt = slot_salts();
 
   walk_state_e state_q;
   walk_state_e state_d;
@@ -135,52 +143,32 @@ module mbp_train_vpc
     end
   end
 
-  // Build the BTB operation of one virtual slot
-  function automatic btb_op_t slot_op(input btb_op_kind_e kind, input slot_t slot);
-    btb_op_t op;
-    op        = '0;
-    op.kind   = kind;
-    op.slot   = slot;
-    op.tag    = btb_tag_of(vpc_region(region_q, slot));
-    op.asid   = asid_q;
-    op.priv   = priv_q;
-    op.offset = offset_q;
-    op.btype  = slot == '0 ? btype_q : BrVirt;
-    op.rvc    = rvc_q;
-    op.target = target_q;
-    return op;
-  endfunction
-
-  // Summarize a probed set for its slot
-  function automatic vpc_probe_t summarize(input slot_t slot, input logic [BtbTagWidth-1:0] tag,
-                                           input btb_set_t row);
-    vpc_probe_t summary;
-    summary = '0;
-    for (int w = BtbWays - 1; w >= 0; w--) begin
-      if (row.valid[w] && row.way[w].tag == tag && row.way[w].asid == asid_q &&
-          row.way[w].priv == priv_q && row.way[w].offset == offset_q &&
-          (row.way[w].btype == BrVirt) == (slot != '0)) begin
-        summary.hit    = 1'b1;
-        summary.match  = row.way[w].target == target_q;
-        summary.useful = row.useful[w];
-      end
-    end
-    return summary;
-  endfunction
-
   // -------------------------------------------------------------------------
   // Probe every slot of a mispredicted branch
   // -------------------------------------------------------------------------
 
-  slot_t                     probe_slot_q;
-  logic                      probe_sent_q;
-  logic       [VpcSlots-1:0] probed_q;
-  vpc_probe_t [VpcSlots-1:0] probe_q;
-  logic                      probe_insert;
-  logic                      probe_capture;
+  slot_t                        probe_slot_q;
+  logic                         probe_sent_q;
+  logic       [   VpcSlots-1:0] probed_q;
+  vpc_probe_t [   VpcSlots-1:0] probe_q;
+  logic                         probe_load;
+  logic                         probe_capture;
 
-  // Wait for the generator to finish the real block, so its usefulness increment has landed
-  assign probe_insert  = state_q == WalkProbe && !probe_sent_q && !gen_busy_i && btb_ins_ready_i;
+  // Walk operations pass through one offer register on their way to the BTB queue
+  logic                         offer_valid_q;
+  bank_t                        offer_bank_q;
+  logic       [BtbSetWidth-1:0] offer_row_q;
+  btb_op_t                      offer_op_q;
+  logic                         offer_last_q;
+  logic                         offer_taken;
+  logic                         offer_free;
+
+  assign offer_taken = offer_valid_q && btb_ins_ready_i;
+  assign offer_free  = !offer_valid_q || offer_taken;
+
+  // The walked exit is the block's only taken record, so the block raises no BTB usefulness
+  // that a probe could miss, and probes can follow its other operations at once.
+  assign probe_load    = state_q == WalkProbe && !probe_sent_q && offer_free;
   assign probe_capture = state_q == WalkProbe && probe_valid_i && probe_op_i.kind == BtbOpProbe;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -194,7 +182,7 @@ module mbp_train_vpc
         probe_sent_q <= 1'b0;
         probed_q     <= '0;
       end
-      if (probe_insert) begin
+      if (probe_load) begin
         probe_slot_q <= probe_slot_q + slot_t'(1);
         if (probe_slot_q == slot_t'(VpcSlots - 1)) probe_sent_q <= 1'b1;
       end
@@ -202,9 +190,25 @@ module mbp_train_vpc
     end
   end
 
+  // Summarize the probed set for its slot
+  vpc_probe_t probe_summary;
+
+  always_comb begin
+    probe_summary = '0;
+    for (int w = BtbWays - 1; w >= 0; w--) begin
+      if (probe_row_i.valid[w] && probe_row_i.way[w].tag == probe_op_i.tag &&
+          probe_row_i.way[w].asid == asid_q && probe_row_i.way[w].priv == priv_q &&
+          probe_row_i.way[w].offset == offset_q &&
+          (probe_row_i.way[w].btype == BrVirt) == (probe_op_i.slot != '0)) begin
+        probe_summary.hit    = 1'b1;
+        probe_summary.match  = probe_row_i.way[w].target == target_q;
+        probe_summary.useful = probe_row_i.useful[w];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (probe_capture)
-      probe_q[probe_op_i.slot] <= summarize(probe_op_i.slot, probe_op_i.tag, probe_row_i);
+    if (probe_capture) probe_q[probe_op_i.slot] <= probe_summary;
   end
 
   // -------------------------------------------------------------------------
@@ -243,13 +247,17 @@ module mbp_train_vpc
   // Write the trained slot, then lower the others when every slot was useful
   // -------------------------------------------------------------------------
 
+  logic                   write_done_q;
+  logic                   tage_done_q;
+  logic                   tage_last;
   slot_t                  winner_q;
   logic                   replace_q;
   logic                   winner_sent_q;
   logic    [VpcSlots-1:0] decay_q;
-  logic                   write_insert;
+  logic                   write_load;
+  logic                   write_loaded_q;
   slot_t                  decay_slot;
-  btb_op_t                write_op;
+  btb_op_t                ins_op;
   logic                   new_target_q;
 
   always_comb begin
@@ -259,11 +267,39 @@ module mbp_train_vpc
     end
   end
 
-  assign write_insert = state_q == WalkWrite && !gen_busy_i && btb_ins_ready_i;
+  assign write_load = state_q == WalkTrain && !write_loaded_q && offer_free;
+
+  // Pick the slot and kind of the operation offered to the BTB queue
+  slot_t        ins_slot;
+  btb_op_kind_e ins_kind;
+  region_t      ins_region;
 
   always_comb begin
-    if (!winner_sent_q) write_op = slot_op(replace_q ? BtbOpReplace : BtbOpRaise, winner_q);
-    else write_op = slot_op(BtbOpDecay, decay_slot);
+    if (state_q == WalkProbe) begin
+      ins_slot = probe_slot_q;
+      ins_kind = BtbOpProbe;
+    end else if (!winner_sent_q) begin
+      ins_slot = winner_q;
+      ins_kind = replace_q ? BtbOpReplace : BtbOpRaise;
+    end else begin
+      ins_slot = decay_slot;
+      ins_kind = BtbOpDecay;
+    end
+  end
+
+  assign ins_region = region_q ^ SlotSalt[ins_slot];
+
+  always_comb begin
+    ins_op        = '0;
+    ins_op.kind   = ins_kind;
+    ins_op.slot   = ins_slot;
+    ins_op.tag    = btb_tag_of(ins_region);
+    ins_op.asid   = asid_q;
+    ins_op.priv   = priv_q;
+    ins_op.offset = offset_q;
+    ins_op.btype  = ins_slot == '0 ? btype_q : BrVirt;
+    ins_op.rvc    = rvc_q;
+    ins_op.target = target_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -286,17 +322,40 @@ module mbp_train_vpc
         replace_q <= !found;
         decay_q   <= (!found && all_useful) ? ~(VpcSlots'(1) << least_slot) : '0;
       end
-      if (write_insert) begin
+      if (write_load) begin
         if (!winner_sent_q) winner_sent_q <= 1'b1;
         else decay_q[decay_slot] <= 1'b0;
       end
     end
   end
 
+  logic load_last;
   logic write_last;
 
-  assign write_last = write_insert &&
+  assign load_last  = write_load &&
       (winner_sent_q ? decay_q == (VpcSlots'(1) << decay_slot) : decay_q == '0);
+  assign write_last = offer_taken && offer_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_valid_q  <= 1'b0;
+      offer_last_q   <= 1'b0;
+      write_loaded_q <= 1'b0;
+    end else begin
+      offer_valid_q <= probe_load || write_load || (offer_valid_q && !offer_taken);
+      if (probe_load || write_load) offer_last_q <= load_last;
+      if (state_q != WalkTrain) write_loaded_q <= 1'b0;
+      else if (load_last) write_loaded_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (probe_load || write_load) begin
+      offer_bank_q <= bank_of(region_q, ins_slot[0]);
+      offer_row_q  <= btb_set_of(ins_region);
+      offer_op_q   <= ins_op;
+    end
+  end
 
   // -------------------------------------------------------------------------
   // Train TAGE for slots 0 to the winner, one generator block per slot
@@ -313,7 +372,7 @@ module mbp_train_vpc
   always_comb begin
     slot_block                             = '0;
     slot_block.idx                         = idx_q;
-    slot_block.block.start_pc              = {vpc_region(region_q, tage_slot_q), offset_q};
+    slot_block.block.start_pc              = {region_q ^ SlotSalt[tage_slot_q], offset_q};
     slot_block.block.asid                  = asid_q;
     slot_block.block.priv                  = priv_q;
     slot_block.block.end_offset            = slot_taken ? offset_q : offset_t'(RegionHalfwords - 1);
@@ -334,23 +393,55 @@ module mbp_train_vpc
     slot_block.ckpt.hist                   = hist_q;
   end
 
+  // Offer a slot only while its provider's queue has room for it and the slot before it, so
+  // the walk waits instead of losing an update. Allocations wait for empty queues anyway.
+  logic [ProviderWidth-1:0] slot_provider;
+  logic                     slot_room;
+  logic                     slot_accept;
+
+  assign slot_provider = provider_q[tage_slot_q];
+
+  always_comb begin
+    slot_room = queue_room_i[1];
+    for (int unsigned t = 0; t < NumTagged; t++) begin
+      if (slot_provider == ProviderWidth'(t + 1)) slot_room = queue_room_i[t+2];
+    end
+  end
+
+  assign slot_accept = state_q == WalkTrain && !tage_done_q && slot_room && gen_ready_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) tage_slot_q <= '0;
-    else if (state_q != WalkTage) tage_slot_q <= '0;
-    else if (gen_ready_i) tage_slot_q <= tage_slot_q + slot_t'(1);
+    else if (state_q != WalkTrain) tage_slot_q <= '0;
+    else if (slot_accept) tage_slot_q <= tage_slot_q + slot_t'(1);
   end
 
   // -------------------------------------------------------------------------
   // Sequence
   // -------------------------------------------------------------------------
 
+  // Write the BTB and train TAGE side by side once the trained slot is known
+  assign tage_last = slot_accept && slot_taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_done_q <= 1'b0;
+      tage_done_q  <= 1'b0;
+    end else if (state_q != WalkTrain) begin
+      write_done_q <= 1'b0;
+      tage_done_q  <= 1'b0;
+    end else begin
+      if (write_last) write_done_q <= 1'b1;
+      if (tage_last) tage_done_q <= 1'b1;
+    end
+  end
+
   always_comb begin
     state_d = state_q;
     case (state_q)
-      WalkIdle:  if (start) state_d = exit_mispredict ? WalkProbe : WalkWrite;
-      WalkProbe: if (decide) state_d = WalkWrite;
-      WalkWrite: if (write_last) state_d = WalkTage;
-      default:   if (gen_ready_i && slot_taken) state_d = WalkIdle;
+      WalkIdle:  if (start) state_d = exit_mispredict ? WalkProbe : WalkTrain;
+      WalkProbe: if (decide) state_d = WalkTrain;
+      default:   if ((write_done_q || write_last) && (tage_done_q || tage_last)) state_d = WalkIdle;
     endcase
   end
 
@@ -376,7 +467,7 @@ module mbp_train_vpc
       endcase
     end
     if (state_q != WalkIdle) begin
-      gen_valid_o    = state_q == WalkTage;
+      gen_valid_o    = state_q == WalkTrain && !tage_done_q && slot_room;
       gen_commit_o   = slot_block;
       gen_vparity_o  = tage_slot_q[0];
       gen_btb_skip_o = '1;
@@ -384,10 +475,10 @@ module mbp_train_vpc
   end
 
   assign commit_ready_o  = state_q == WalkIdle && gen_ready_i;
-  assign btb_ins_valid_o = probe_insert || write_insert;
-  assign btb_ins_op_o    = probe_insert ? slot_op(BtbOpProbe, probe_slot_q) : write_op;
-  assign btb_ins_bank_o  = bank_of(region_q, btb_ins_op_o.slot[0]);
-  assign btb_ins_row_o   = btb_set_of(vpc_region(region_q, btb_ins_op_o.slot));
+  assign btb_ins_valid_o = offer_valid_q;
+  assign btb_ins_op_o    = offer_op_q;
+  assign btb_ins_bank_o  = offer_bank_q;
+  assign btb_ins_row_o   = offer_row_q;
   assign new_target_o    = new_target_q;
   assign busy_o          = state_q != WalkIdle;
 
@@ -396,7 +487,9 @@ module mbp_train_vpc
                     probe_valid_i && probe_op_i.kind == BtbOpProbe && state_q != WalkProbe, clk_i,
                     rst_ni)
   `MBP_ASSERT_NEVER(VpcProbeTwice, probe_capture && probed_q[probe_op_i.slot], clk_i, rst_ni)
-  `MBP_ASSERT_NEVER(VpcInsertNotReady, btb_ins_valid_o && !btb_ins_ready_i, clk_i, rst_ni)
+  `MBP_ASSERT(VpcOfferHeld, offer_valid_q && !btb_ins_ready_i |=> offer_valid_q && $stable
+                            (offer_op_q), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(VpcOfferLeftOver, offer_valid_q && state_q == WalkIdle, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(VpcDecayWinner, decay_q[winner_q], clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(VpcKnownOutputs, {commit_ready_o, gen_valid_o, btb_ins_valid_o, new_target_o,
                                       busy_o}, clk_i, rst_ni)
