@@ -3,6 +3,7 @@
 module mbp_model_check
   import mbp_pkg::*;
   import mbp_model_pkg::*;
+  import mbp_model_vpc_pkg::*;
 #(
     parameter int unsigned PrintedErrors = 50
 ) (
@@ -51,15 +52,17 @@ module mbp_model_check
     input train_drop_t                          train_drop
 );
 
-  mbp_model model;
-  bit       walking;
-  bit       finished;
+  mbp_model     model;
+  mbp_model_vpc vpc_model;
+  bit           walking;
+  bit           finished;
 
   // Select check groups
   initial begin
     string on_list;
     string off_list;
-    model    = new();
+    vpc_model = new();
+    model    = vpc_model;
     model.print_limit = PrintedErrors;
     walking  = 1'b1;
     finished = 1'b0;
@@ -154,6 +157,7 @@ module mbp_model_check
         if (use_alt_upd.valid) model.on_use_alt(use_alt_upd.inc);
         if (tage_age) model.on_age();
         if (context_flush) model.context_flush();
+        model.vpc_events(events_o);
 
         // Hints stay off until the merge-point units exist
         for (int s = 0; s < NumSlots; s++) begin

@@ -388,6 +388,7 @@ package mbp_model_pkg;
     blk_shape_t                shape;
     logic                      remainder;
     offset_t                   remainder_start;
+    vpc_meta_t                 vpc;
   } block_pred_t;
 
   // Model FTQ entry
@@ -397,6 +398,7 @@ package mbp_model_pkg;
     ftq_block_t        block;
     ftq_block_t        block_sent;
     tage_pred_t [NumSlots-1:0] tage;
+    vpc_meta_t         vpc;
     hist_ckpt_t        hist;
     longint unsigned   hist_count;
     logic [PathWidth-1:0] hist_path;
@@ -430,7 +432,8 @@ package mbp_model_pkg;
     OpBtbEntry,
     OpBtbInval,
     OpBtbUsefulInc,
-    OpBtbUsefulZero
+    OpBtbUsefulZero,
+    OpBtbUsefulDec
   } op_kind_e;
 
   // RAM numbers for the pending lists
@@ -456,6 +459,8 @@ package mbp_model_pkg;
     logic            keep_target;
     train_op         useful_op;
     bit              pinned;
+    bit              virt;
+    bit              keep_useful;
 
     function string describe();
       return $sformatf("%s ram %0d row %0h block %0d", kind.name(), ram, key, block_ptr);
@@ -679,7 +684,10 @@ package mbp_model_pkg;
         pending[key].ops.delete();
       end
       if (verbose) note($sformatf("context flush, %0d BTB rows with training left", open));
-      foreach (btb[b, s]) btb[b][s].valid = '0;
+      foreach (btb[b, s]) begin
+        if (btb[b][s].valid != '0) row_changing(RamBtb, (b << 8) | s);
+        btb[b][s].valid = '0;
+      end
       foreach (ubtb_valid[i]) ubtb_valid[i] = 1'b0;
       spec_ras.clear();
     endfunction
@@ -842,6 +850,7 @@ package mbp_model_pkg;
         r.block.exit_rec  = exit_rec_e'(exit_slot);
         if ((e.btype == BrRet || e.btype == BrCoret) && cfg.ras_en) r.block.target = ras_top;
         else r.block.target = e.target;
+        if (use_tage && e.btype inside {BrInd, BrICall}) vpc_exit(snap, e, r);
         r.shape.exit_branch = 1'b1;
         r.shape.exit_offset = e.offset;
         r.shape.exit_type   = e.btype;
@@ -1119,6 +1128,7 @@ package mbp_model_pkg;
                                  enq.block.start_pc));
         pred.block = enq.block;
         pred.tage  = enq.meta.tage;
+        pred.vpc   = enq.meta.vpc;
         pred.remainder = 1'b0;
       end else begin
         if (!from_remainder) drop_lookups_upto(snap);
@@ -1129,6 +1139,7 @@ package mbp_model_pkg;
         compare_block(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, enq.block, 1'b1);
         compare_tage(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, pred.tage,
                      enq.meta.tage);
+        vpc_enq(snap, from_remainder, pred, enq);
 
         // Follow the unit's block after a mismatch so one fault is reported once
         if (errors[ChkEnq] != mismatches) begin
@@ -1145,6 +1156,7 @@ package mbp_model_pkg;
       entry.block      = pred.block;
       entry.block_sent = pred.block;
       entry.tage       = pred.tage;
+      entry.vpc        = pred.vpc;
       entry.hist       = want_hist;
       entry.hist_count = spec_hist.count;
       entry.hist_path  = spec_hist.path;
@@ -1685,6 +1697,7 @@ package mbp_model_pkg;
                     seen.block, 1'b0);
       compare_tage(ChkCommit, $sformatf("committed block %0d", entry.ptr), entry.block,
                    entry.tage, seen.meta.tage);
+      vpc_commit(entry, seen);
       if (seen.ckpt.hist != entry.hist || seen.ckpt.ras != entry.ras)
         report(ChkCommit, $sformatf("committed block %0d: expected checkpoint %h, seen %h",
                                     entry.ptr, {entry.hist, entry.ras}, seen.ckpt));
@@ -1866,6 +1879,7 @@ package mbp_model_pkg;
         age_count = age_count + 1'b1;
         if (age_count == 0) age_due++;
       end
+      vpc_train(entry);
       handing = null;
     endfunction
 
@@ -1936,6 +1950,7 @@ package mbp_model_pkg;
       int unsigned s;
       b = key >> 8;
       s = key & 255;
+      row_changing(ram, key);
       if (ram == RamBim) bim[b][s] = value[$bits(bim_row_t)-1:0];
       else if (ram >= RamTag && ram < RamTag + NumTagged)
         tag[ram-RamTag][b][s] = value[$bits(tage_row_t)-1:0];
@@ -2043,10 +2058,10 @@ package mbp_model_pkg;
           return row_bits_t'(row);
         end
         OpBtbEntry, OpBtbInval: return apply_btb(op, value);
-        OpBtbUsefulInc: begin
+        OpBtbUsefulInc, OpBtbUsefulDec: begin
           logic [BtbWays-1:0][BtbUsefulWidth-1:0] row;
           row         = value[BtbWays*BtbUsefulWidth-1:0];
-          row[op.way] = useful_step(row[op.way], 1'b1);
+          row[op.way] = useful_step(row[op.way], op.kind == OpBtbUsefulInc);
           return row_bits_t'(row);
         end
         default: begin
@@ -2071,7 +2086,7 @@ package mbp_model_pkg;
       for (int w = 0; w < BtbWays; w++) begin
         if (match < 0 && valid[w] && ways[w].tag == op.entry.tag && ways[w].asid == op.entry.asid &&
             ways[w].priv == op.entry.priv && ways[w].offset == op.entry.offset &&
-            ways[w].btype != BrVirt)
+            (ways[w].btype == BrVirt) == op.virt)
           match = w;
       end
       op.way = BtbWays;
@@ -2182,7 +2197,7 @@ package mbp_model_pkg;
         op = row_ops.ops.pop_front();
         if (op.kind == OpTagCtr && op.useful_op != null) settle_useful(op.useful_op, value);
         value = apply_op(op, value);
-        if ((op.kind == OpBtbEntry) && op.way < BtbWays) begin
+        if (op.kind == OpBtbEntry && op.way < BtbWays && !op.keep_useful) begin
           logic [BtbWays-1:0][BtbUsefulWidth-1:0] use_count;
           use_count = row_bits_t'(projected(RamBtbUseful, key));
           if (use_count[op.way] != 0) begin
@@ -2353,6 +2368,7 @@ package mbp_model_pkg;
         if (want != inc)
           report(ChkUseAlt, $sformatf("use-alternate update: expected inc %0b, seen %0b", want, inc));
       end
+      use_alt_changing();
       if (inc) use_alt = (use_alt == 4'd15) ? use_alt : use_alt + 4'd1;
       else use_alt = (use_alt == 4'd0) ? use_alt : use_alt - 4'd1;
     endfunction
@@ -2361,6 +2377,7 @@ package mbp_model_pkg;
       if (age_due == 0) report(ChkAge, "usefulness aging without a counter wrap");
       else age_due--;
       foreach (useful[t, b, s]) begin
+        if (useful[t][b][s] != '0) row_changing(RamTagUseful + t, (b << 8) | s);
         for (int w = 0; w < TageWays; w++) useful[t][b][s][w][age_low_plane ? 0 : 1] = 1'b0;
       end
       age_low_plane = !age_low_plane;
@@ -2400,6 +2417,7 @@ package mbp_model_pkg;
         report(ChkDrop, $sformatf("%0d refused operations never gave a train_drop pulse", drop_owed));
       if (train_ptr != commit_ptr)
         report(ChkEnd, $sformatf("%0d committed blocks never reached training", commit_ptr - train_ptr));
+      vpc_final();
     endfunction
 
     function void summary();
@@ -2421,10 +2439,44 @@ package mbp_model_pkg;
         $display("model: %0d queue refusals removed %0d operations, %0d train_drop pulses",
                  stat_refusals, stat_refused_ops, stat_drop_pulses);
       end
+      vpc_summary();
     endfunction
 
     // -------------------------------------------------------------------------
-    // Confidence, VPC and merge-point rules (checks disabled)
+    // VPC hooks, filled in by the VPC model
+    // -------------------------------------------------------------------------
+
+    virtual function void vpc_exit(model_snap snap, btb_entry_t e, inout block_pred_t r);
+    endfunction
+
+    virtual function void vpc_enq(model_snap snap, bit from_remainder, inout block_pred_t pred,
+                                  input ftq_enq_t enq);
+    endfunction
+
+    virtual function void vpc_commit(model_entry entry, ftq_commit_t seen);
+    endfunction
+
+    virtual function void vpc_train(model_entry entry);
+    endfunction
+
+    virtual function void vpc_events(events_t events);
+    endfunction
+
+    virtual function void vpc_final();
+    endfunction
+
+    virtual function void vpc_summary();
+    endfunction
+
+    // Called before a table row, usefulness row or the use-alternate counter changes
+    virtual function void row_changing(int unsigned ram, int unsigned key);
+    endfunction
+
+    virtual function void use_alt_changing();
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Confidence and merge-point rules (checks disabled)
     // -------------------------------------------------------------------------
 
     function conf_e confidence(tage_pred_t p, pc_t br_pc, hist_ckpt_t h);

@@ -1,0 +1,527 @@
+// Maracay-BPU reference model, VPC indirect unit
+
+package mbp_model_vpc_pkg;
+
+  import mbp_pkg::*;
+  import mbp_model_pkg::*;
+
+  // Old value of a row before a change in a given cycle
+  typedef struct {
+    longint unsigned cycle;
+    row_bits_t       value;
+  } row_change_t;
+
+  localparam int unsigned RowChangesKept = 16;
+  localparam int unsigned UseAltRam = 31;
+
+  class mbp_model_vpc extends mbp_model;
+    // Row values before recent changes, newest last
+    row_change_t     row_log[longint][$];
+
+    // Figures for the tests
+    longint unsigned worst_cycles  [VpcSlots][2];
+    longint unsigned slot_walks    [VpcSlots][2];
+    longint unsigned stat_walk_blocks;
+    longint unsigned stat_overrides;
+    longint unsigned stat_fallbacks;
+    longint unsigned stat_correct;
+    longint unsigned stat_train_walks;
+    longint unsigned stat_found;
+    longint unsigned stat_new_targets;
+    longint unsigned stat_all_useful;
+    longint unsigned stat_same_cycle;
+    longint unsigned walk_pulses;
+    longint unsigned new_target_pulses;
+
+    function new();
+      super.new();
+      foreach (worst_cycles[k, u]) begin
+        worst_cycles[k][u] = 0;
+        slot_walks[k][u]   = 0;
+      end
+      stat_walk_blocks  = 0;
+      stat_overrides    = 0;
+      stat_fallbacks    = 0;
+      stat_correct      = 0;
+      stat_train_walks  = 0;
+      stat_found        = 0;
+      stat_new_targets  = 0;
+      stat_all_useful   = 0;
+      stat_same_cycle   = 0;
+      walk_pulses       = 0;
+      new_target_pulses = 0;
+    endfunction
+
+    function bit vpc_on();
+      return enabled[ChkVpc] && cfg.vpc_en;
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Rows as of a past cycle
+    // -------------------------------------------------------------------------
+
+    function longint row_id(int unsigned ram, int unsigned key);
+      return (longint'(ram) << 32) | key;
+    endfunction
+
+    virtual function void row_changing(int unsigned ram, int unsigned key);
+      longint      id;
+      row_change_t change;
+      id           = row_id(ram, key);
+      change.cycle = cycle;
+      change.value = get_row(ram, key);
+      row_log[id].push_back(change);
+      if (row_log[id].size() > RowChangesKept) void'(row_log[id].pop_front());
+    endfunction
+
+    virtual function void use_alt_changing();
+      row_change_t change;
+      longint      id;
+      id           = row_id(UseAltRam, 0);
+      change.cycle = cycle;
+      change.value = row_bits_t'(use_alt);
+      row_log[id].push_back(change);
+      if (row_log[id].size() > RowChangesKept) void'(row_log[id].pop_front());
+    endfunction
+
+    // The value a read saw at the start of cycle c, before that cycle's writes
+    function row_bits_t row_at(int unsigned ram, int unsigned key, longint unsigned c);
+      row_bits_t value;
+      longint    id;
+      id    = row_id(ram, key);
+      value = (ram == UseAltRam) ? row_bits_t'(use_alt) : get_row(ram, key);
+      if (!row_log.exists(id)) return value;
+      for (int i = row_log[id].size() - 1; i >= 0; i--) begin
+        if (row_log[id][i].cycle < c) break;
+        value = row_log[id][i].value;
+      end
+      return value;
+    endfunction
+
+    // Count a write that landed in the cycle a walk read the same row
+    function void count_same_cycle(longint id, longint unsigned c);
+      if (!row_log.exists(id)) return;
+      for (int i = 0; i < row_log[id].size(); i++) begin
+        if (row_log[id][i].cycle == c) begin
+          stat_same_cycle++;
+          if (verbose) note($sformatf("ram %0d row %0h written in cycle %0d, when a walk read it",
+                                      id >> 32, id & 32'hffff_ffff, c));
+          return;
+        end
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Prediction walk
+    // -------------------------------------------------------------------------
+
+    // Cycle in which slot k reads its rows, counting the block's lookup cycle as 0
+    function int unsigned read_delay(int unsigned k);
+      return (k < 2) ? 0 : k / 2;
+    endfunction
+
+    function int unsigned btb_key(bank_t bank, region_t vr);
+      return (int'(bank) << 8) | model_btb_set(vr);
+    endfunction
+
+    // Way of a virtual entry for a branch at offset o, or -1
+    function int virtual_way(row_bits_t row, region_t vr, offset_t o, asid_t asid, priv_t priv);
+      btb_entry_t [BtbWays-1:0] ways;
+      logic [BtbWays-1:0]       valid;
+      {ways, valid} = row[BtbWays*($bits(btb_entry_t)+1)-1:0];
+      for (int w = 0; w < BtbWays; w++) begin
+        if (valid[w] && ways[w].btype == BrVirt && ways[w].tag == model_btb_tag(vr) &&
+            ways[w].asid == asid && ways[w].priv == priv && ways[w].offset == o)
+          return w;
+      end
+      return -1;
+    endfunction
+
+    function btb_entry_t way_entry(row_bits_t row, int w);
+      btb_entry_t [BtbWays-1:0] ways;
+      logic [BtbWays-1:0]       valid;
+      {ways, valid} = row[BtbWays*($bits(btb_entry_t)+1)-1:0];
+      return ways[w];
+    endfunction
+
+    // TAGE prediction of a virtual branch from the rows as of cycle c
+    function tage_pred_t virtual_tage(region_t vr, bank_t bank, hist_ckpt_t h, offset_t o,
+                                      longint unsigned c, ref longint ids[$]);
+      model_snap view;
+      row_bits_t value;
+      view            = new();
+      view.req        = '0;
+      view.req.region = vr;
+      view.req.hist   = h;
+      view.req.bank   = bank;
+      value     = row_at(RamBim, (int'(bank) << 8) | model_bim_row(vr), c);
+      view.bim  = value[$bits(bim_row_t)-1:0];
+      ids.push_back(row_id(RamBim, (int'(bank) << 8) | model_bim_row(vr)));
+      for (int unsigned t = 0; t < NumTagged; t++) begin
+        int unsigned key;
+        key                = (int'(bank) << 8) | model_tage_set(vr, h, t);
+        value              = row_at(RamTag + t, key, c);
+        view.tag_row[t]    = value[$bits(tage_row_t)-1:0];
+        value              = row_at(RamTagUseful + t, key, c);
+        view.useful_row[t] = value[$bits(tage_useful_row_t)-1:0];
+        ids.push_back(row_id(RamTag + t, key));
+        ids.push_back(row_id(RamTagUseful + t, key));
+      end
+      value        = row_at(UseAltRam, 0, c);
+      view.use_alt = value[UseAltWidth-1:0];
+      ids.push_back(row_id(UseAltRam, 0));
+      return tage_predict(view, o);
+    endfunction
+
+    // Walk the virtual slots of an indirect exit and set the block's target
+    virtual function void vpc_exit(model_snap snap, btb_entry_t e, inout block_pred_t r);
+      vpc_meta_t meta;
+      pc_t       target;
+      pc_t       slot0_target;
+      bit        slot0_hit;
+      if (!vpc_on()) return;
+      meta         = '0;
+      meta.valid   = 1'b1;
+      slot0_hit    = 1'b0;
+      slot0_target = '0;
+      target       = '0;
+      for (int unsigned k = 0; k < VpcSlots; k++) begin
+        region_t         vr;
+        bank_t           bank;
+        longint unsigned c;
+        row_bits_t       row;
+        int              way;
+        tage_pred_t      p;
+        longint          ids[$];
+        vpc_slot(snap.req.region, k, vr, bank);
+        c   = snap.cycle + read_delay(k);
+        row = row_at(RamBtb, btb_key(bank, vr), c);
+        way = virtual_way(row, vr, e.offset, snap.req.asid, snap.req.priv);
+        ids.push_back(row_id(RamBtb, btb_key(bank, vr)));
+        p = virtual_tage(vr, bank, snap.req.hist, e.offset, c, ids);
+        foreach (ids[i]) count_same_cycle(ids[i], c);
+        meta.provider[k]       = p.provider;
+        meta.provider_taken[k] = p.provider_taken;
+        meta.btb_hit[k]        = way >= 0;
+        if (k == 0 && way >= 0) begin
+          slot0_hit    = 1'b1;
+          slot0_target = way_entry(row, way).target;
+        end
+        if (p.taken && way >= 0) begin
+          meta.win      = 1'b1;
+          meta.win_slot = VpcSlotWidth'(k);
+          target        = way_entry(row, way).target;
+          break;
+        end
+      end
+
+      // No winning slot: slot 0's entry, else the fall-through
+      if (!meta.win) target = slot0_hit ? slot0_target :
+                              model_link(make_pc(snap.req.region, e.offset), e.rvc);
+      r.block.target = target;
+      r.vpc          = meta;
+    endfunction
+
+    // Compare the walk's metadata and time the decision
+    virtual function void vpc_enq(model_snap snap, bit from_remainder, inout block_pred_t pred,
+                                  input ftq_enq_t enq);
+      vpc_meta_t want;
+      vpc_meta_t seen;
+      int unsigned last;
+      want = pred.vpc;
+      seen = enq.meta.vpc;
+      if (!enabled[ChkVpc]) return;
+      if (!want.valid) begin
+        if (seen.valid)
+          report(ChkVpc, $sformatf("block %0d at %h: walk metadata %s where no walk was expected",
+                                   enq_ptr, enq.block.start_pc, vpc_text(seen)));
+        pred.vpc = seen;
+        return;
+      end
+      stat_walk_blocks++;
+      if (snap.s1_shape.target != pred.block.target) stat_overrides++;
+      if (!want.win) stat_fallbacks++;
+
+      // Slots after the winner were not needed, so only the walk up to it is compared
+      last = want.win ? want.win_slot : VpcSlots - 1;
+      for (int unsigned k = last + 1; k < VpcSlots; k++) begin
+        seen.provider[k]       = '0;
+        seen.provider_taken[k] = 1'b0;
+        seen.btb_hit[k]        = 1'b0;
+      end
+      if (want != seen) begin
+        report(ChkVpc, $sformatf("block %0d at %h: expected walk %s, seen %s", enq_ptr,
+                                 enq.block.start_pc, vpc_text(want), vpc_text(enq.meta.vpc)));
+        pred.vpc = enq.meta.vpc;
+      end
+
+      // Decision cycle, counting the lookup cycle as 1
+      if (want.win && !from_remainder) begin
+        longint unsigned taken_cycles;
+        int unsigned     warm;
+        taken_cycles = cycle - snap.cycle + 1;
+        warm         = snap.ubtb_hit;
+        slot_walks[want.win_slot][warm]++;
+        if (taken_cycles > worst_cycles[want.win_slot][warm])
+          worst_cycles[want.win_slot][warm] = taken_cycles;
+      end
+    endfunction
+
+    function string vpc_text(vpc_meta_t m);
+      string text;
+      if (!m.valid) return "none";
+      text = m.win ? $sformatf("slot %0d", m.win_slot) : "no winner";
+      for (int unsigned k = 0; k < VpcSlots; k++)
+        text = {text, $sformatf(" %0d:%0d%0b%0b", k, m.provider[k], m.provider_taken[k],
+                                m.btb_hit[k])};
+      return text;
+    endfunction
+
+    virtual function void vpc_commit(model_entry entry, ftq_commit_t seen);
+      if (!enabled[ChkVpc]) return;
+      if (entry.vpc.valid && seen.meta.vpc != entry.vpc)
+        report(ChkVpc, $sformatf("committed block %0d: expected walk %s, seen %s", entry.ptr,
+                                 vpc_text(entry.vpc), vpc_text(seen.meta.vpc)));
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Training walk
+    // -------------------------------------------------------------------------
+
+    // Decided at hand-over from the rows with every earlier operation applied, so a
+    // walk sees the writes of the walks before it
+    virtual function void vpc_train(model_entry entry);
+      ftq_block_t blk;
+      ftq_rec_t   rec;
+      int         exit_rec;
+      region_t    region;
+      pc_t        target;
+      int         found;
+      int         ways[VpcSlots];
+      logic [1:0] use_count[VpcSlots];
+      pc_t        targets[VpcSlots];
+      blk = entry.block;
+      if (!vpc_on() || !entry.vpc.valid || blk.exit_kind != ExitTaken || blk.exit_rec == RecNone)
+        return;
+      exit_rec = blk.exit_rec;
+      rec      = blk.rec[exit_rec];
+      if (!rec.valid || rec.false_hit || !(rec.btype inside {BrInd, BrICall})) return;
+      region = pc_region(blk.start_pc);
+      target = blk.target;
+
+      // A correct prediction from a slot trains that slot only
+      if (entry.vpc.valid && entry.vpc.win && !entry.resolve[exit_rec].mispredict) begin
+        stat_correct++;
+        train_slot(entry, rec, entry.vpc.win_slot, 1'b1);
+        return;
+      end
+
+      // Read the eight virtual entries
+      stat_train_walks++;
+      found = -1;
+      for (int unsigned k = 0; k < VpcSlots; k++) begin
+        region_t   vr;
+        bank_t     bank;
+        row_bits_t row;
+        row_bits_t useful_row;
+        logic [BtbWays-1:0][BtbUsefulWidth-1:0] counts;
+        vpc_slot(region, k, vr, bank);
+        row          = projected(RamBtb, btb_key(bank, vr));
+        useful_row   = projected(RamBtbUseful, btb_key(bank, vr));
+        counts       = useful_row[BtbWays*BtbUsefulWidth-1:0];
+        ways[k]      = virtual_way(row, vr, rec.offset, blk.asid, blk.priv);
+        use_count[k] = (ways[k] >= 0) ? counts[ways[k]] : 2'd0;
+        targets[k]   = (ways[k] >= 0) ? way_entry(row, ways[k]).target : '0;
+        if (found < 0 && ways[k] >= 0 && targets[k] == target) found = k;
+      end
+      if (found >= 0) begin
+        stat_found++;
+        train_slot(entry, rec, found, 1'b1);
+        return;
+      end
+
+      // New target: least useful slot, ties to the highest
+      begin
+        int victim;
+        bit all_useful;
+        victim     = VpcSlots - 1;
+        all_useful = 1'b1;
+        for (int k = VpcSlots - 1; k >= 0; k--) begin
+          if (use_count[k] < use_count[victim]) victim = k;
+          if (use_count[k] == 0) all_useful = 1'b0;
+        end
+        stat_new_targets++;
+        if (all_useful) begin
+          stat_all_useful++;
+          for (int unsigned k = 0; k < VpcSlots; k++) begin
+            if (k != victim) useful_op(entry, region, k, ways[k], OpBtbUsefulDec);
+          end
+        end
+        if (verbose) note($sformatf("block %0d: new target %h into virtual slot %0d%s", entry.ptr,
+                                    target, victim, all_useful ? ", all eight useful" : ""));
+        place_target(entry, rec, region, victim, target);
+        train_slot(entry, rec, victim, 1'b0);
+      end
+    endfunction
+
+    // Write a target into slot k, with usefulness 0 in the way it takes
+    function void place_target(model_entry entry, ftq_rec_t rec, region_t region, int unsigned k,
+                              pc_t target);
+      region_t   vr;
+      bank_t     bank;
+      train_op   op;
+      row_bits_t row;
+      logic [BtbWays-1:0][BtbUsefulWidth-1:0] counts;
+      btb_entry_t [BtbWays-1:0] ways;
+      logic [BtbWays-1:0]       valid;
+      int        way;
+      vpc_slot(region, k, vr, bank);
+      op              = new_op(OpBtbEntry, RamBtb, btb_key(bank, vr), entry.ptr);
+      op.virt         = 1'b1;
+      op.keep_useful  = 1'b1;
+      op.entry        = '0;
+      op.entry.tag    = model_btb_tag(vr);
+      op.entry.asid   = entry.block.asid;
+      op.entry.priv   = entry.block.priv;
+      op.entry.offset = rec.offset;
+      op.entry.btype  = BrVirt;
+      op.entry.rvc    = rec.rvc;
+      op.entry.target = target;
+      add_op(op);
+
+      // The way as the set stands after the earlier operations
+      row    = projected(RamBtb, op.key);
+      counts = row_bits_t'(projected(RamBtbUseful, op.key));
+      {ways, valid} = row[BtbWays*($bits(btb_entry_t)+1)-1:0];
+      way = virtual_way(row, vr, rec.offset, entry.block.asid, entry.block.priv);
+      if (way < 0) begin
+        for (int w = BtbWays - 1; w >= 0; w--) if (!valid[w]) way = w;
+      end
+      if (way < 0) begin
+        way = 0;
+        for (int w = 1; w < BtbWays; w++) if (counts[w] < counts[way]) way = w;
+      end
+      useful_op(entry, region, k, way, OpBtbUsefulZero);
+    endfunction
+
+    function void useful_op(model_entry entry, region_t region, int unsigned k, int way,
+                            op_kind_e kind);
+      region_t vr;
+      bank_t   bank;
+      train_op op;
+      if (way < 0) return;
+      vpc_slot(region, k, vr, bank);
+      op     = new_op(kind, RamBtbUseful, btb_key(bank, vr), entry.ptr);
+      op.way = way;
+      add_op(op);
+    endfunction
+
+    // Train slot k taken and the slots before it not taken, and raise k's usefulness
+    // when it already held the target
+    function void train_slot(model_entry entry, ftq_rec_t rec, int unsigned k, bit raise);
+      region_t region;
+      region_t vr;
+      bank_t   bank;
+      region = pc_region(entry.block.start_pc);
+      vpc_slot(region, k, vr, bank);
+      if (raise)
+        useful_op(entry, region, k, virtual_way(projected(RamBtb, btb_key(bank, vr)), vr,
+                                                 rec.offset, entry.block.asid, entry.block.priv),
+                  OpBtbUsefulInc);
+      for (int unsigned s = 0; s <= k; s++) train_direction(entry, rec, s, s == k);
+    endfunction
+
+    // Direction training of one virtual branch with the provider its walk recorded
+    function void train_direction(model_entry entry, ftq_rec_t rec, int unsigned k, logic outcome);
+      region_t   region;
+      region_t   vr;
+      bank_t     bank;
+      logic [ProviderWidth-1:0] provider;
+      logic      provider_taken;
+      bit        read;
+      region = pc_region(entry.block.start_pc);
+      vpc_slot(region, k, vr, bank);
+      read = entry.vpc.valid && (!entry.vpc.win || k <= entry.vpc.win_slot);
+      provider       = read ? entry.vpc.provider[k] : '0;
+      provider_taken = read ? entry.vpc.provider_taken[k] : outcome;
+      if (provider == 0) begin
+        train_op op;
+        op = new_op(OpBim, RamBim, (int'(bank) << 8) | model_bim_row(vr), entry.ptr);
+        op.offsets.push_back(rec.offset);
+        op.takens.push_back(outcome);
+        add_op(op);
+      end else begin
+        train_op     op;
+        int unsigned t;
+        t        = provider - 1;
+        op       = new_op(OpTagCtr, RamTag + t, (int'(bank) << 8) | model_tage_set(vr, entry.hist, t),
+                          entry.ptr);
+        op.tag   = model_tage_tag(vr, entry.hist, rec.offset, t);
+        op.taken = outcome;
+        add_op(op);
+      end
+      if (provider_taken != outcome && provider < NumTagged)
+        allocate_virtual(entry, vr, bank, rec.offset, provider, outcome);
+    endfunction
+
+    // Allocation above the provider in the virtual branch's own bank
+    function void allocate_virtual(model_entry entry, region_t vr, bank_t bank, offset_t o,
+                                   logic [ProviderWidth-1:0] provider, logic outcome);
+      for (int unsigned t = provider; t < NumTagged; t++) begin
+        int unsigned      key;
+        tage_useful_row_t row;
+        key = (int'(bank) << 8) | model_tage_set(vr, entry.hist, t);
+        row = row_bits_t'(projected(RamTagUseful + t, key));
+        for (int unsigned w = 0; w < TageWays; w++) begin
+          if (row[w] == 2'd0) begin
+            train_op op;
+            op       = new_op(OpTagAlloc, RamTag + t, key, entry.ptr);
+            op.way   = w;
+            op.tag   = model_tage_tag(vr, entry.hist, o, t);
+            op.taken = outcome;
+            add_op(op);
+            return;
+          end
+        end
+      end
+      for (int unsigned t = provider; t < NumTagged; t++) begin
+        train_op op;
+        op = new_op(OpUsefulDecBoth, RamTagUseful + t,
+                    (int'(bank) << 8) | model_tage_set(vr, entry.hist, t), entry.ptr);
+        add_op(op);
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Events and the end of the test
+    // -------------------------------------------------------------------------
+
+    virtual function void vpc_events(events_t events);
+      if (events.vpc_walk) walk_pulses++;
+      if (events.vpc_new_target) new_target_pulses++;
+    endfunction
+
+    // Every walk that reached the FTQ started once, and every new target was written
+    virtual function void vpc_final();
+      if (!enabled[ChkVpc]) return;
+      if (walk_pulses < stat_walk_blocks)
+        report(ChkVpc, $sformatf("%0d vpc_walk pulses for %0d blocks predicted by a walk",
+                                 walk_pulses, stat_walk_blocks));
+      if (new_target_pulses != stat_new_targets)
+        report(ChkVpc, $sformatf("%0d vpc_new_target pulses, %0d new targets expected",
+                                 new_target_pulses, stat_new_targets));
+    endfunction
+
+    virtual function void vpc_summary();
+      string text;
+      if (!enabled[ChkVpc]) return;
+      $display("model: vpc: %0d walks reached the FTQ, %0d overrides, %0d without a winner, %0d vpc_walk pulses",
+               stat_walk_blocks, stat_overrides, stat_fallbacks, walk_pulses);
+      $display("model: vpc: %0d correct slots trained, %0d training walks, %0d found the target, %0d new targets (%0d with all eight useful), %0d pulses",
+               stat_correct, stat_train_walks, stat_found, stat_new_targets, stat_all_useful,
+               new_target_pulses);
+      $display("model: vpc: %0d writes in the cycle a walk read the same row", stat_same_cycle);
+    endfunction
+  endclass
+
+endpackage
