@@ -90,6 +90,7 @@ module mbp_tb_backend
   // Counters
   longint      retired_total = 0;
   longint      path_mispredicts = 0;
+  longint      path_indirect_mispredicts = 0;
   longint      wrong_mispredicts = 0;
   longint      redirects = 0;
   longint      same_cycle_pairs = 0;
@@ -98,6 +99,7 @@ module mbp_tb_backend
   longint      last_retire_cycle = 0;
   longint      walk_end = 0;
   int          path_repairs_at[addr_t];
+  int          path_repair_records[addr_t][$];
 
   resolve_t     [ResolveWidth-1:0] resolve_q;
   retire_t      [ RetireWidth-1:0] retire_q;
@@ -530,6 +532,8 @@ module mbp_tb_backend
           path_next = x.tidx + 1;
           if (path_repairs_at.exists(x.pc)) path_repairs_at[x.pc]++;
           else path_repairs_at[x.pc] = 1;
+          path_repair_records[x.pc].push_back(x.tidx);
+          if (x.dec.btype inside {BrInd, BrICall}) path_indirect_mispredicts++;
         end else begin
           wrong_mispredicts++;
         end

@@ -394,6 +394,8 @@ module mbp_tb_monitor
     if (ev.block_commit) count_event("block_commit");
     if (ev.train_drop) count_event("train_drop");
     if (ev.train_starve) count_event("train_starve");
+    if (ev.vpc_walk) count_event("vpc_walk");
+    if (ev.vpc_new_target) count_event("vpc_new_target");
 
     // Watched bimodal counter
     if (bim_wr.valid && watch_pc != '1) begin

@@ -10,8 +10,13 @@ package mbp_tb_prog_pkg;
   int    cond_visits[addr_t];
   int    cond_taken_percent = 50;
 
-  // Targets of indirect jumps that are not returns
+  // Targets of indirect jumps that are not returns, chosen at random unless an order is given:
+  // the prefix once, then the order over and over, as indexes into the target list
   addr_t indirect_targets[addr_t][$];
+  int    indirect_prefix[addr_t][$];
+  int    indirect_order[addr_t][$];
+  int    indirect_visits[addr_t];
+  int    indirect_percent = 4;
 
   // Labels that tests look up after building
   addr_t label[string];
@@ -69,6 +74,10 @@ package mbp_tb_prog_pkg;
     return {16'd0, 4'b1000, 5'(rs1), 5'd0, 2'b10};
   endfunction
 
+  function automatic logic [31:0] enc_c_jalr(input int rs1);
+    return {16'd0, 4'b1001, 5'(rs1), 5'd0, 2'b10};
+  endfunction
+
   localparam logic [31:0] FenceI = 32'h0000_100f;
 
   // ---------------------------------------------------------------------------
@@ -103,6 +112,9 @@ package mbp_tb_prog_pkg;
     cond_pattern.delete();
     cond_visits.delete();
     indirect_targets.delete();
+    indirect_prefix.delete();
+    indirect_order.delete();
+    indirect_visits.delete();
     label.delete();
     cond_taken_percent = 50;
     cursor = base;
@@ -125,6 +137,21 @@ package mbp_tb_prog_pkg;
       return pattern[(visit-prefix.len())%pattern.len()] == "T";
     end
     return $urandom_range(99) < cond_taken_percent;
+  endfunction
+
+  function automatic addr_t indirect_next(input addr_t pc);
+    int visit;
+    int pick;
+    visit = indirect_visits.exists(pc) ? indirect_visits[pc] : 0;
+    indirect_visits[pc] = visit + 1;
+    pick = $urandom_range(indirect_targets[pc].size() - 1);
+    if (indirect_prefix.exists(pc) && visit < indirect_prefix[pc].size())
+      pick = indirect_prefix[pc][visit];
+    else if (indirect_order.exists(pc)) begin
+      visit -= indirect_prefix.exists(pc) ? indirect_prefix[pc].size() : 0;
+      pick = indirect_order[pc][visit%indirect_order[pc].size()];
+    end
+    return indirect_targets[pc][pick];
   endfunction
 
   // Walk the image from entry and record count instructions of the true path
@@ -159,7 +186,7 @@ package mbp_tb_prog_pkg;
           end
           default: begin
             if (!indirect_targets.exists(pc)) $fatal(1, "program walk: no targets at %h", pc);
-            next = indirect_targets[pc][$urandom_range(indirect_targets[pc].size()-1)];
+            next = indirect_next(pc);
             if (d.btype == BrICall) calls.push_back(pc + addr_t'(len));
           end
         endcase
@@ -473,6 +500,7 @@ package mbp_tb_prog_pkg;
     stop = region(regions) - 4;
     while (cursor < stop) begin
       pick = $urandom_range(99);
+      if (indirect_percent > 4 && $urandom_range(99) < indirect_percent) pick = 99;
       if (pick < 60) kind = 0;
       else if (pick < 75) kind = 1;
       else if (pick < 82) kind = 2;
@@ -523,8 +551,12 @@ package mbp_tb_prog_pkg;
         end
         5: put32(enc_jal(1, cursor, functions[$urandom_range(3)]));
         6: begin
-          put16(enc_c_jr(6));
-          for (int t = 0; t < 3; t++) begin
+          int targets;
+          targets = 3;
+          if (indirect_percent > 4) targets += $urandom_range(5);
+          if (indirect_percent > 4 && $urandom_range(3) == 0) put16(enc_c_jalr(6));
+          else put16(enc_c_jr(6));
+          for (int t = 0; t < targets; t++) begin
             pick = i + 1 + $urandom_range(20);
             if (pick >= starts.size()) pick = starts.size() - 1;
             indirect_targets[slots[i].pc].push_back(starts[pick]);
@@ -534,6 +566,37 @@ package mbp_tb_prog_pkg;
       endcase
     end
     cond_taken_percent = 40;
+    program_walk(ProgramBase, count);
+  endfunction
+
+  // An interpreter loop: one indirect jump dispatches to handlers that jump back. Each
+  // handler's jump has its own footprint, so the history tells the handlers apart.
+  function automatic void build_dispatch(input int handlers, input int count);
+    addr_t dispatch;
+    program_begin(ProgramBase, 64 * 1024);
+    cursor = region(0);
+    put_addi(6);
+    put_addi(7);
+    dispatch = cursor;
+    label["dispatch"] = dispatch;
+    put32(enc_jalr(0, 6));
+    for (int h = 0; h < handlers; h++) begin
+      cursor = region(4 + 3 * h) + 2 * addr_t'(h % 8);
+      indirect_targets[dispatch].push_back(cursor);
+      label[$sformatf("handler%0d", h)] = cursor;
+      for (int i = 0; i <= h % 3; i++) put_addi(8);
+      put32(enc_jal(0, cursor, region(0)));
+    end
+  endfunction
+
+  // Handlers in a fixed cycle, after an optional prefix
+  function automatic void dispatch_cycle(input int first, input int handlers, input int repeats,
+                                         input int count);
+    addr_t dispatch;
+    dispatch = label["dispatch"];
+    for (int r = 0; r < repeats; r++)
+      for (int h = 0; h < first; h++) indirect_prefix[dispatch].push_back(h);
+    for (int h = 0; h < handlers; h++) indirect_order[dispatch].push_back(h);
     program_walk(ProgramBase, count);
   endfunction
 

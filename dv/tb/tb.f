@@ -1,6 +1,7 @@
 -f rtl/mbp_top.f
 -f rtl/macros_sim.f
 dv/model/mbp_model_pkg.sv
+dv/model/mbp_model_vpc_pkg.sv
 dv/model/mbp_model_check.sv
 dv/model/mbp_model_bind.sv
 dv/tb/mbp_tb_pkg.sv

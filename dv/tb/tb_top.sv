@@ -10,6 +10,8 @@ module tb_top;
   localparam logic [ApbAddrWidth-1:0] RegCtrl = 12'h000;
   localparam logic [ApbAddrWidth-1:0] RegStatus = 12'h010;
   localparam logic [ApbAddrWidth-1:0] RegEvent = 12'h100;
+  localparam logic [31:0] CtrlNoVpc = 32'h0000_001b;
+  localparam logic [31:0] CtrlNoUbtb = 32'h0000_001e;
 
   // Clock and reset
   logic clk_i = 1'b0;
@@ -113,6 +115,11 @@ module tb_top;
   addr_t  ras_exits[$];
   longint ras_requests = 0;
   longint ras_skipped = 0;
+  longint dispatch_lookup = -100;
+  longint walk_flushes = 0;
+  longint walk_redirects = 0;
+  longint asid_changes = 0;
+  asid_t  last_asid = '0;
 
   // ---------------------------------------------------------------------------
   // One cycle of the models
@@ -185,6 +192,7 @@ module tb_top;
 
       u_monitor.sample(dut.lookup, dut.commit_valid, dut.commit_ready, dut.commit, events,
                        dut.bim_train_wr);
+      if (label.exists("dispatch")) watch_walks();
       u_icache.sample(took, block);
       if (took) begin
         u_monitor.note_block(block);
@@ -205,6 +213,22 @@ module tb_top;
       end
     end
   end
+
+  // Redirects that reach the unit while a walk of the dispatch block may be reading. The
+  // walk starts with the block's lookup and decides within six cycles.
+  function automatic void watch_walks();
+    if (dut.lookup.valid && dut.lookup.region == pc_of(label["dispatch"]) >> OffsetWidth)
+      dispatch_lookup = cycle - 1;
+    if (be_redirect.valid) begin
+      if (cycle - 1 - dispatch_lookup < 6) begin
+        walk_redirects++;
+        if (be_redirect.flush != FlushNone) walk_flushes++;
+      end
+      if (be_redirect.asid != last_asid && dut.u_model_check.vpc_model.stat_new_targets != 0)
+        asid_changes++;
+      last_asid = be_redirect.asid;
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Register bus
@@ -246,9 +270,10 @@ module tb_top;
 
   // Compare the event counters with the pulses seen since reset
   task automatic check_counters();
-    string names[14] = '{"block_enq", "fetch_sent", "ubtb_hit", "s2_override", "s3_override",
+    string names[16] = '{"block_enq", "fetch_sent", "ubtb_hit", "s2_override", "s3_override",
                          "remainder", "lookup_replay", "mispredict", "correction", "be_redirect",
-                         "context_flush", "block_commit", "train_drop", "train_starve"};
+                         "context_flush", "block_commit", "train_drop", "train_starve",
+                         "vpc_walk", "vpc_new_target"};
     logic [31:0] value;
     foreach (names[i]) begin
       apb_read(RegEvent + 12'(4 * i), value);
@@ -256,7 +281,7 @@ module tb_top;
         tb_error($sformatf("EVENT[%0d] (%s) reads %0d, %0d pulses seen", i, names[i], value,
                            u_monitor.events_of(names[i])));
     end
-    $display("counters: EVENT[0..13] read back, %0d blocks enqueued, %0d commits",
+    $display("counters: EVENT[0..15] read back, %0d blocks enqueued, %0d commits",
              u_monitor.events_of("block_enq"), u_monitor.events_of("block_commit"));
   endtask
 
@@ -629,6 +654,7 @@ module tb_top;
     int resets;
     if (!$value$plusargs("records=%d", records)) records = 15000;
     if (!$value$plusargs("resets=%d", resets)) resets = 2;
+    if (!$value$plusargs("indirect_percent=%d", indirect_percent)) indirect_percent = 4;
     build_random(48, records + 10000);
     u_icache.stall_percent = 30;
     u_icache.latency = 1 + $urandom_range(2);
@@ -647,6 +673,12 @@ module tb_top;
     end
     run_until(records, 400000);
     drain();
+    if (indirect_percent > 4) begin
+      if (vpc_checked()) vpc_figures();
+      $display("random: %0d indirect mispredicts on the true path, %.2f per thousand instructions",
+               u_backend.path_indirect_mispredicts,
+               1000.0 * real'(u_backend.path_indirect_mispredicts) / real'(u_backend.retired_total));
+    end
   endtask
 
   task automatic test_trace();
@@ -668,8 +700,16 @@ module tb_top;
     $display("trace: %s, %0d records, image %0d bytes at %h", program_name, count,
              2 * image.size(), image_base);
     start_program(1'b0);
+    if ($test$plusargs("vpc_off")) begin
+      $display("trace: VPC off");
+      apb_write(RegCtrl, CtrlNoVpc);
+    end
     run_until(records, 40 * records);
     drain();
+    $display("trace: %s: %0d indirect mispredicts on the true path, %.2f per thousand instructions with VPC %s",
+             program_name, u_backend.path_indirect_mispredicts,
+             1000.0 * real'(u_backend.path_indirect_mispredicts) / real'(u_backend.retired_total),
+             $test$plusargs("vpc_off") ? "off" : "on");
     drop = (u_monitor.trained_records == 0) ? 0.0 :
            100.0 * real'(u_monitor.events_of("train_drop")) / real'(u_monitor.trained_records);
     $display("trace: %s: %0d instructions in %0d cycles, %0d mispredicts on the true path",
@@ -678,6 +718,169 @@ module tb_top;
              program_name, u_monitor.events_of("train_drop"), u_monitor.trained_records, drop);
     if ($test$plusargs("drop_target") && drop >= 1.0)
       tb_error($sformatf("%.3f%% of training updates dropped, target below 1%%", drop));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // VPC
+  // ---------------------------------------------------------------------------
+
+  // The VPC tests mean nothing without the model's walk and its checks
+  function automatic logic vpc_checked();
+    if (dut.u_model_check.model.enabled[mbp_model_pkg::ChkVpc]) return 1'b1;
+    tb_error("the model's vpc group is off, run with +model_on_vpc");
+    return 1'b0;
+  endfunction
+
+  function automatic longint dispatch_mispredicts();
+    if (!label.exists("dispatch")) return 0;
+    return u_backend.path_repairs_at.exists(label["dispatch"]) ?
+        u_backend.path_repairs_at[label["dispatch"]] : 0;
+  endfunction
+
+  function automatic void vpc_figures();
+    mbp_model_vpc_pkg::mbp_model_vpc m;
+    m = dut.u_model_check.vpc_model;
+    $display("%s: %0d walks, %0d overrides, %0d without a winner, %0d training walks, %0d new targets, %0d with all eight useful",
+             test_name, m.stat_walk_blocks, m.stat_overrides, m.stat_fallbacks,
+             m.stat_train_walks, m.stat_new_targets, m.stat_all_useful);
+    $display("%s: %0d mispredicts of the dispatch branch, %0d indirect mispredicts on the true path",
+             test_name, dispatch_mispredicts(), u_backend.path_indirect_mispredicts);
+  endfunction
+
+  // Worst decision cycle per slot against ceil(k/2)+2, with and without a micro-BTB entry
+  task automatic test_vpc_latency();
+    mbp_model_vpc_pkg::mbp_model_vpc m;
+    fast_models();
+    build_dispatch(8, 0);
+    dispatch_cycle(0, 8, 0, 60000);
+    start_program(1'b0);
+    void'(vpc_checked());
+    m = dut.u_model_check.vpc_model;
+    $display("vpc_latency: eight handlers in a fixed cycle, micro-BTB on");
+    run_until(25000, 200000);
+    $display("vpc_latency: micro-BTB off");
+    apb_write(RegCtrl, CtrlNoUbtb);
+    run_until(50000, 200000);
+    drain();
+    $display("vpc_latency: slot  bound  worst warm (walks)  worst cold (walks)");
+    for (int k = 0; k < VpcSlots; k++) begin
+      int bound;
+      bound = (k + 2) / 2 + 2;
+      $display("vpc_latency: %4d  %5d  %10d (%5d)  %10d (%5d)", k + 1, bound,
+               m.worst_cycles[k][1], m.slot_walks[k][1], m.worst_cycles[k][0],
+               m.slot_walks[k][0]);
+      for (int warm = 0; warm < 2; warm++) begin
+        if (m.slot_walks[k][warm] == 0)
+          tb_error($sformatf("vpc_latency: no walk won at slot %0d %s a micro-BTB entry", k + 1,
+                             warm ? "with" : "without"));
+        else if (m.worst_cycles[k][warm] > bound)
+          tb_error($sformatf("vpc_latency: slot %0d decided in cycle %0d %s a micro-BTB entry, bound %0d",
+                             k + 1, m.worst_cycles[k][warm], warm ? "with" : "without", bound));
+      end
+    end
+    vpc_figures();
+  endtask
+
+  // Two back-to-back mispredicts of the dispatch branch to one new target
+  task automatic test_vpc_dr05();
+    int visit;
+    int run;
+    int first_new;
+    logic repaired[int];
+    fast_models();
+    build_dispatch(2, 0);
+    dispatch_cycle(1, 1, 400, 20000);
+    u_backend.resolve_latency_at[label["dispatch"]] = 1;
+    start_program(1'b0);
+    void'(vpc_checked());
+    run_until(15000, 200000);
+    drain();
+
+    // Visits of the dispatch branch from the first one to the new target
+    visit = 0;
+    first_new = -1;
+    for (int i = 0; i < path_pc.size(); i++) begin
+      if (path_pc[i] != label["dispatch"]) continue;
+      if (visit == 400) first_new = i;
+      visit++;
+    end
+    for (int j = 0; j < u_backend.path_repair_records[label["dispatch"]].size(); j++)
+      repaired[u_backend.path_repair_records[label["dispatch"]][j]] = 1'b1;
+    run = 0;
+    for (int i = first_new; i >= 0 && i < path_pc.size(); i++) begin
+      if (path_pc[i] != label["dispatch"]) continue;
+      if (!repaired.exists(i)) break;
+      run++;
+    end
+    vpc_figures();
+    $display("vpc_dr05: %0d back-to-back mispredicts of the dispatch branch to the new target, %0d vpc_new_target pulses",
+             run, u_monitor.events_of("vpc_new_target"));
+    if (run < 2) tb_error($sformatf("vpc_dr05: only %0d mispredicts to the new target", run));
+    if (u_monitor.events_of("vpc_new_target") != 2)
+      tb_error($sformatf("vpc_dr05: %0d new targets written for two targets",
+                         u_monitor.events_of("vpc_new_target")));
+  endtask
+
+  // History after walks that override and after the repairs that follow
+  task automatic test_vpc_dr06();
+    build_dispatch(6, 0);
+    program_walk(ProgramBase, 40000);
+    start_program(1'b0);
+    void'(vpc_checked());
+    run_until(30000, 300000);
+    drain();
+    vpc_figures();
+    $display("vpc_dr06: %0d history checks after repairs", u_monitor.history_checks);
+    if (dut.u_model_check.vpc_model.stat_overrides < 50)
+      tb_error("vpc_dr06: fewer than 50 walks overrode the first stage");
+    if (dispatch_mispredicts() < 50) tb_error("vpc_dr06: fewer than 50 repairs of the dispatch branch");
+  endtask
+
+  // A ninth target arrives when all eight slots are useful
+  task automatic test_vpc_all_useful();
+    fast_models();
+    build_dispatch(9, 0);
+    dispatch_cycle(8, 9, 200, 40000);
+    start_program(1'b0);
+    void'(vpc_checked());
+    run_until(30000, 300000);
+    drain();
+    vpc_figures();
+    if (dut.u_model_check.vpc_model.stat_all_useful == 0)
+      tb_error("vpc_all_useful: no new target found all eight slots useful");
+  endtask
+
+  // Context changes and flushes while virtual entries of the old context are live
+  task automatic test_vpc_context();
+    build_dispatch(4, 0);
+    program_walk(ProgramBase, 40000);
+    u_backend.trap_per_mille = 15;
+    u_backend.asid_change_percent = 60;
+    u_backend.flush_percent = 40;
+    start_program(1'b0);
+    void'(vpc_checked());
+    run_until(30000, 300000);
+    drain();
+    vpc_figures();
+    $display("vpc_context: %0d ASID changes with virtual entries written, %0d redirects and %0d flushes within a walk",
+             asid_changes, walk_redirects, walk_flushes);
+    if (asid_changes == 0) tb_error("vpc_context: no ASID change after a virtual entry was written");
+    if (walk_flushes == 0) tb_error("vpc_context: no context flush arrived during a walk");
+  endtask
+
+  // Usefulness and row writes in the cycle a walk reads the same row
+  task automatic test_vpc_same_cycle();
+    build_dispatch(8, 0);
+    program_walk(ProgramBase, 40000);
+    start_program(1'b0);
+    void'(vpc_checked());
+    run_until(30000, 300000);
+    drain();
+    vpc_figures();
+    $display("vpc_same_cycle: %0d writes in the cycle a walk read the same row",
+             dut.u_model_check.vpc_model.stat_same_cycle);
+    if (dut.u_model_check.vpc_model.stat_same_cycle == 0)
+      tb_error("vpc_same_cycle: no write met a walk's read of its row");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -715,6 +918,12 @@ module tb_top;
       "patch": test_patch();
       "random": test_random();
       "trace": test_trace();
+      "vpc_latency": test_vpc_latency();
+      "vpc_dr05": test_vpc_dr05();
+      "vpc_dr06": test_vpc_dr06();
+      "vpc_all_useful": test_vpc_all_useful();
+      "vpc_context": test_vpc_context();
+      "vpc_same_cycle": test_vpc_same_cycle();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
 
