@@ -6,7 +6,8 @@ They worked concrete cases through it and reported the faults they could
 show. A second review of the plan later added five cases (R2). Each row gives
 the failing case, its severity, the fix, and the test or run that covers it.
 Tests are run by ``make test`` unless the row says otherwise. Every test
-named in the last column passed in the last full run. Rows for units that are
+named in the last column passed in the last full run, except those that
+the row calls a known failure. Rows for units that are
 not built yet name the test that the test plan holds for them, and the
 known-issues list in the README carries those units.
 
@@ -69,9 +70,10 @@ known-issues list in the README carries those units.
      - medium
      - One VPC training walk in flight. Later walks wait and see the earlier
        writes.
-     - Not built yet. The rule is in the microarchitecture guide, and the
-       test (two back-to-back mispredicts of one branch with a model compare
-       of every write) is in the test plan.
+     - ``top_vpc_dr05``: two back-to-back mispredicts of one dispatch branch
+       to one new target, every virtual BTB, usefulness and TAGE write
+       compared with the model, and exactly two new targets for two targets.
+       A known failure until the prediction walk is in the unit.
    * - DR-06
      - A VPC walk decides after the block was written to the FTQ. The
        history keeps the micro-BTB target's footprint and the FTQ target
@@ -80,8 +82,10 @@ known-issues list in the README carries those units.
      - The block stays in s3 until the walk decides and enters the FTQ with
        its final target. A changed target is an override with history
        restore. Training takes no bank during a walk.
-     - Not built yet. Test plan: target in each virtual slot, history
-       checked after the walk and after later repairs.
+     - ``top_vpc_dr06``: walks that override and the repairs after them, with
+       the history compared at every FTQ write, commit and restart.
+       ``top_vpc_latency`` puts the target in every slot. Both are known
+       failures until the prediction walk is in the unit.
    * - DR-07
      - A wrong path that pops twice and then calls overwrites a live
        return-stack entry below the top, which a pointer-and-top checkpoint
@@ -134,17 +138,21 @@ known-issues list in the README carries those units.
        2.5 ns clock.
      - medium
      - The walk starts in s1 and each pair is evaluated over two cycles.
-     - Not built yet. Test plan: latency test for every slot and a
-       synthesis timing report of the walk path (``make synth``).
+     - ``top_vpc_latency`` prints the worst decision cycle of each slot with
+       and without a micro-BTB entry and fails above ceil(*k*/2)+2. It is a
+       known failure until the prediction walk is in the unit. The timing of
+       the walk path comes from the synthesis report of the VPC unit.
    * - DR-13
      - VPC replacement with usefulness in the SRAM words costs 16 accesses
        per new target, so training drops exceed 1%.
      - medium
      - BTB usefulness counters are flops, so a walk costs eight reads and
        one set write.
-     - Usefulness flops are built (``mbp_btb``). The drop measurement on
-       the threaded-code trace, ``top_trace_threaded_interp``, gives 0.000%
-       without VPC. It is repeated when VPC is built.
+     - Usefulness flops are built (``mbp_btb``). ``top_vpc_trace_threaded_interp``
+       measures the drops on the threaded-code trace with VPC on and every
+       model check on, and fails at 1% or more. Until the prediction walk is
+       in the unit it is a known failure, and no walk trains, so the unit
+       still gives the 0.000% of ``top_trace_threaded_interp``.
    * - DR-14
      - Two update-list allocations per cycle drop half the candidates in
        branchy code, and entries held to the predicted distance stay too

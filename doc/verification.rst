@@ -212,24 +212,111 @@ reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
    * - ``drop``
      - Every refusal on the ``train_drop`` net against the model's listed
        operations, and the ``train_drop`` event pulses against the refusals.
-   * - ``conf``, ``vpc``, ``merge``
+   * - ``vpc``
+     - The walk's metadata of every FTQ write and committed block, the
+       ``vpc_walk`` pulses against the walks that reached the FTQ and the
+       ``vpc_new_target`` pulses against the new targets. The walk's target
+       and the training walk's writes are compared by ``enq``, ``hist``,
+       ``btb``, ``bim`` and ``tag``. Off by default, see below.
+   * - ``conf``, ``merge``
      - Disabled, see below.
 
 The model does not compare the predicted-direction bit of a record after a
 repair, the resolve latency or the resolved flag, because the specification
 does not fix their value after a repair or the exact cycle count.
 
+VPC indirect unit
+~~~~~~~~~~~~~~~~~
+
+The VPC rules are in ``dv/model/mbp_model_vpc_pkg.sv``, a class derived from
+the model that fills in its VPC hooks. The checker always builds this class,
+and the rules take effect while the ``vpc`` group is enabled and
+``CTRL.VPC_EN`` is set. With either of them off, an indirect exit takes the
+BTB target as before. The group is off by default until the prediction walk
+is in the unit, so every VPC test turns it on with ``+model_on_vpc``.
+
+The model keeps the last 16 values of every table row, usefulness row and
+the use-alternate counter with the cycle of each change, so it can read any
+row as it stood at the start of a recent cycle. When the final shape of a
+block ends at a taken ``BrInd`` or ``BrICall`` exit, the model walks virtual
+slots 0 to 7 in order. Slot *k* reads its BTB set, bimodal row, tagged rows,
+their usefulness and the use-alternate counter as they stood in the lookup
+cycle for slots 0 and 1 and *k*/2 cycles later for the others, which is the
+read schedule of the microarchitecture guide. A slot hits on a valid
+``BrVirt`` entry with the virtual region's tag, the block's ASID and
+privilege and the branch's offset. Its direction is the full TAGE prediction
+for the virtual region, the block's history and the branch's offset. The
+first slot that hits and is predicted taken gives the target. The model then
+expects ``meta.vpc`` with ``valid`` and ``win`` set, the winning slot, and
+the provider, provider direction and BTB hit of every slot up to the winner.
+Slots after the winner are not compared, because the walk did not need them.
+A block whose exit is not an indirect jump or call must have ``valid``
+clear.
+
+Training follows each committed block whose exit is a taken indirect jump or
+call with ``meta.vpc.valid`` set. The model decides the training walk when
+the block is handed to training, from its rows with every operation of older
+blocks applied, which gives the effect of one walk in flight that later walks
+wait behind. The decision is written as ordinary operations on the virtual
+rows, so the table-write groups compare every BTB, usefulness, bimodal and
+tagged write bit for bit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Operations
+   * - Correct prediction from slot *k*
+     - +1 on the usefulness of slot *k*'s BTB way, then direction training of
+       slots 0 to *k*
+   * - Mispredict, target in slot *j*
+     - The same for slot *j* (lowest slot when several hold the target)
+   * - Mispredict, new target
+     - A ``BrVirt`` entry written into the least useful slot (a slot without
+       an entry counts 0, ties go to the highest slot) under the ordinary BTB
+       placement rule, usefulness 0 in the way it takes, -1 on every other
+       slot when all eight had usefulness 1 or more, then direction training
+       of slots 0 to the new slot
+
+Direction training moves slot *k* toward taken and the slots before it
+toward not taken. A slot that the prediction walk read trains its recorded
+provider, a tagged counter or the bimodal counter of the virtual row, and
+allocates above the provider when the provider's direction was wrong. A slot
+that the walk did not read trains the bimodal counter and allocates nothing.
+
+These are the assumptions where the guide leaves the rule open. A
+difference on any of them shows as a mismatch, and the guide's rule then
+decides which side changes.
+
+- With no winning slot the target is slot 0's ``BrVirt`` entry if it hit,
+  and otherwise the link address of the branch, with the exit still taken.
+  Slot 0 looks up ``BrVirt`` entries only, like every other slot.
+- A new target is placed with usefulness 0 and is not raised in the same
+  walk. A prediction with no winning slot is trained as a mispredict even
+  when its target was right.
+- Virtual training changes no tagged usefulness, no use-alternate counter
+  and no aging count, because the metadata holds no alternate prediction.
+- An ordinary BTB operation never matches a ``BrVirt`` entry, and a virtual
+  operation matches only one.
+- A remainder block with an indirect exit is walked from the lookup that
+  read its rows.
+
+The latency and same-cycle figures of the VPC tests come from this model:
+the decision cycle of a walk is the cycle of its FTQ write counted from its
+lookup cycle as 1, kept per winning slot and for a micro-BTB hit and miss,
+and a same-cycle read is a walk read of a row in the cycle a write changed
+it. Once ``mbp_top`` has the ``vpc_lookup`` net in every build, the read
+cycles can be taken from it instead of the schedule.
+
 Disabled checks
 ~~~~~~~~~~~~~~~
 
-The confidence-cost unit, the VPC unit and the merge-point units are not
-built yet, so the ``conf``, ``vpc`` and ``merge`` groups start disabled. The
-model already holds their rules: the JRS and latency-table indexes and
-updates, the confidence level and six-bucket decision, the virtual region and
-bank of each virtual slot with its decision cycle, the merge-point insert
-rule and the update-list outcome. The metadata fields ``conf``, ``mp`` and
-``vpc`` are not compared while their groups are disabled, and an indirect
-exit takes the BTB target. The ``merge`` group, when enabled, only checks
+The confidence-cost unit and the merge-point units are not built yet, so the
+``conf`` and ``merge`` groups start disabled. The model already holds their
+rules: the JRS and latency-table indexes and updates, the confidence level
+and six-bucket decision, the merge-point insert rule and the update-list
+outcome. The metadata fields ``conf`` and ``mp`` are not compared while
+their groups are disabled. The ``merge`` group, when enabled, only checks
 that no hint is sent.
 
 Self-test
@@ -331,6 +418,39 @@ fixed seeds by ``make test``.
        and resets under traffic
    * - ``top_trace_*``
      - The five RISC-V programs, with the training drop rate
+   * - ``top_vpc_latency``
+     - Eight handlers behind one dispatch branch in a fixed cycle, first with
+       the micro-BTB on and then off. The test prints the worst decision
+       cycle of each winning slot with and without a micro-BTB entry and
+       fails above ceil(*k*/2)+2 or when a slot never won.
+   * - ``top_vpc_dr05``
+     - A dispatch branch that takes one target 400 times and then a new one
+       with a one-cycle resolve, so that two instances mispredict back to
+       back. It needs two such mispredicts and exactly two new targets.
+   * - ``top_vpc_dr06``
+     - Six handlers in random order, so walks override the first stage and
+       repairs follow. The history is checked at every FTQ write, commit and
+       restart.
+   * - ``top_vpc_all_useful``
+     - Eight handlers in a cycle until every slot is useful, then nine. It
+       needs a new target that finds all eight slots useful.
+   * - ``top_vpc_context``
+     - Four handlers in random order with traps that change the ASID and
+       flush. It needs an ASID change after a virtual entry was written and
+       a context flush that reaches the unit within six cycles of a dispatch
+       lookup.
+   * - ``top_vpc_same_cycle``
+     - Eight handlers in random order. It needs a write to a row in the
+       cycle a walk reads that row.
+   * - ``top_vpc_random``
+     - Random programs with a quarter of the instructions indirect jumps and
+       calls of three to eight targets, backpressure, redirects, flushes,
+       context changes and resets
+   * - ``top_vpc_trace_*``
+     - The switch-dispatch and threaded-code interpreters with the ``vpc``
+       group on, with VPC on and off (``_off``), printing indirect
+       mispredicts per thousand instructions. The threaded-code run with VPC
+       on also needs training drops below 1%.
    * - ``model_selftest``
      - The reference model through a short directed sequence
    * - ``*_unit``
@@ -342,10 +462,14 @@ branch mispredicting while a younger repair is under way is reached by
 ``top_dr02_same_cycle`` and the random tests. A training write to the set
 that the lookup reads in the same cycle is reached by ``train_unit`` and
 checked at the top by the model's table-write group. An ASID change in
-mid-stream is sent by the back end in the random tests. A full set of eight
-useful virtual slots, a merge distance that saturates at 100, and an older
-mispredict while the wrong-path buffer fills wait for the VPC and merge-point
-units.
+mid-stream is sent by the back end in the random tests, and with live virtual
+entries in ``top_vpc_context``. A full set of eight useful virtual slots is
+``top_vpc_all_useful``, and a training write to a row that a walk reads in
+the same cycle is ``top_vpc_same_cycle``. Training takes no bank that a walk
+reads, so only usefulness and use-alternate writes can meet a walk's read.
+The VPC tests fail while the unit has no prediction walk and are listed in
+``dv/known_issues.mk``. A merge distance that saturates at 100 and an older
+mispredict while the wrong-path buffer fills wait for the merge-point units.
 
 Mutants
 -------
