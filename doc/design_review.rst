@@ -145,7 +145,7 @@ known-issues list in the README carries those units.
      - ``fetch_gen_unit`` and ``top_vpc_latency`` (every slot with and
        without a micro-BTB entry against ceil(k/2)+2), ``make synth-mbp_vpc``
        (the selection path from the TAGE directions to the walk result meets
-       2.5 ns with 65 ps in synthesis and 6 ps by the layout estimate). The
+       2.5 ns with 57 ps in synthesis and 2 ps by the layout estimate). The
        walk start in the cycle the indirect exit is found at s2 lies on the
        fetch generator's path from BTB data to the lookup request, which
        misses 2.5 ns (README).

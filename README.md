@@ -109,7 +109,7 @@ by the router):
 | `mbp_tage` | +1 ps | not run (576,000 cells, most of them table flops) |
 | `mbp_train` | -147 ps | fails setup at WC (-422 ps, before the last two timing changes) |
 | `mbp_fetch_gen` | -236 ps | fails setup at WC (-720 ps, before the last two timing changes and the VPC walk) |
-| `mbp_vpc` | +6 ps | not run |
+| `mbp_vpc` | +2 ps | not run |
 
 ## Known issues
 
