@@ -6,7 +6,8 @@ They worked concrete cases through it and reported the faults they could
 show. A second review of the plan later added five cases (R2). Each row gives
 the failing case, its severity, the fix, and the test or run that covers it.
 Tests are run by ``make test`` unless the row says otherwise. Every test
-named in the last column passed in the last full run. Rows for units that are
+named in the last column passed in the last full run, except those that
+the row calls a known failure. Rows for units that are
 not built yet name the test that the test plan holds for them, and the
 known-issues list in the README carries those units.
 
@@ -69,9 +70,11 @@ known-issues list in the README carries those units.
      - medium
      - One VPC training walk in flight. Later walks wait and see the earlier
        writes.
-     - Not built yet. The rule is in the microarchitecture guide, and the
-       test (two back-to-back mispredicts of one branch with a model compare
-       of every write) is in the test plan.
+     - ``train_unit`` (two back-to-back mispredicts of one branch to one new
+       target, every BTB and TAGE write compared with the testbench's
+       model), ``top_vpc_dr05`` (the same at the top level, every virtual
+       BTB, usefulness and TAGE write compared with the model, and exactly
+       two new targets for two targets).
    * - DR-06
      - A VPC walk decides after the block was written to the FTQ. The
        history keeps the micro-BTB target's footprint and the FTQ target
@@ -80,8 +83,11 @@ known-issues list in the README carries those units.
      - The block stays in s3 until the walk decides and enters the FTQ with
        its final target. A changed target is an override with history
        restore. Training takes no bank during a walk.
-     - Not built yet. Test plan: target in each virtual slot, history
-       checked after the walk and after later repairs.
+     - ``fetch_gen_unit`` (a walk target that differs from the s2 target
+       overrides with the block's checkpoint and the walk exit, and every
+       later FTQ checkpoint follows the walk exit), ``top_vpc_dr06`` (walks
+       that override and the repairs after them, with the history compared
+       at every FTQ write, commit and restart).
    * - DR-07
      - A wrong path that pops twice and then calls overwrites a live
        return-stack entry below the top, which a pointer-and-top checkpoint
@@ -133,18 +139,27 @@ known-issues list in the README carries those units.
      - The VPC pair evaluation in one cycle needs about 2.8 ns against a
        2.5 ns clock.
      - medium
-     - The walk starts in s1 and each pair is evaluated over two cycles.
-     - Not built yet. Test plan: latency test for every slot and a
-       synthesis timing report of the walk path (``make synth``).
+     - Each pair is evaluated over two cycles: the BTB tag, ASID, privilege
+       and type compare in the data cycle, the offset compare, direction and
+       first-winner selection in the next.
+     - ``fetch_gen_unit`` and ``top_vpc_latency`` (every slot with and
+       without a micro-BTB entry against ceil(k/2)+2), ``make synth-mbp_vpc``
+       (the selection path from the TAGE directions to the walk result meets
+       2.5 ns with 57 ps in synthesis and 2 ps by the layout estimate). The
+       walk start in the cycle the indirect exit is found at s2 lies on the
+       fetch generator's path from BTB data to the lookup request, which
+       misses 2.5 ns (README).
    * - DR-13
      - VPC replacement with usefulness in the SRAM words costs 16 accesses
        per new target, so training drops exceed 1%.
      - medium
      - BTB usefulness counters are flops, so a walk costs eight reads and
        one set write.
-     - Usefulness flops are built (``mbp_btb``). The drop measurement on
-       the threaded-code trace, ``top_trace_threaded_interp``, gives 0.000%
-       without VPC. It is repeated when VPC is built.
+     - Usefulness flops are built (``mbp_btb``). ``train_unit`` measures
+       0.371% with VPC on, a lookup and a virtual slot 1 read every cycle,
+       and a quarter of the blocks walked. ``top_vpc_trace_threaded_interp``
+       measures the drops on the threaded-code trace with VPC on and every
+       model check on, and fails at 1% or more.
    * - DR-14
      - Two update-list allocations per cycle drop half the candidates in
        branchy code, and entries held to the predicted distance stay too
@@ -192,7 +207,7 @@ known-issues list in the README carries those units.
        only at s2, so the walk starts a cycle late and misses the latency
        bound.
      - medium
-     - Every lookup also reads virtual slot 1 in the other bank of the pair,
-       so slots 0 and 1 decide in cycle 3 whether the micro-BTB hit or not.
-     - Not built yet. The rule is in the microarchitecture guide, and the
-       latency test without a micro-BTB entry is in the test plan.
+     - A lookup also reads virtual slot 1 in the other bank of the pair when
+       the micro-BTB missed or gave an indirect exit, so slots 0 and 1 decide
+       in cycle 3 whether the micro-BTB hit or not.
+     - ``fetch_gen_unit`` (latency of every slot with the micro-BTB off).

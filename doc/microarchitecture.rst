@@ -125,7 +125,9 @@ conditional slot is taken when bit 1 of its bimodal counter is set. Every
 other type is always taken. The
 exit is the first taken slot. Targets are the BTB target for direct types,
 the return-stack top for ``BrRet`` and ``BrCoret`` when ``CTRL.RAS_EN`` is
-set, and the BTB target for indirect types. If the s2 shape differs from the
+set, and the BTB target for indirect types, except for an indirect exit
+that the micro-BTB cached while ``CTRL.VPC_EN`` is set (see *VPC indirect
+unit*). If the s2 shape differs from the
 one s1 used, s2 overrides: the s1 block is squashed, history and return stack
 are restored from the s2 block's checkpoint with the s2 exit applied, and the
 next PC comes from s2.
@@ -142,8 +144,10 @@ from its own start PC and checkpoint, because the TAGE result at s3 is valid
 for one cycle only.
 
 A taken branch therefore costs no bubble on a micro-BTB hit, one on a main-BTB
-hit and two on a TAGE override. ``hold`` from the control unit and the
-initialization walk stop s1 from issuing.
+hit and two on a TAGE override. An indirect jump or call that starts a VPC
+walk waits in s3 for the walk and holds s1 meanwhile, as described under *VPC
+indirect unit*. ``hold`` from the control unit and the initialization walk
+stop s1 from issuing.
 
 Two shapes are equal when end offset, straddle, exit kind, exit branch,
 exit offset, exit type, exit RVC bit and target are all equal.
@@ -448,6 +452,9 @@ exit kind is ``ExitTaken``, and not taken otherwise.
    * - Usefulness flops
      - Direct writes: tagged usefulness, and +1 for the BTB way of a taken
        exit that hit the BTB and whose mispredict flag is clear.
+   * - BTB, bimodal and tagged tables for a VPC exit
+     - The operations of VPC training in place of the exit record's BTB
+       operation and usefulness increment.
 
 A BTB operation looks for an entry with the same tag, ASID, privilege and
 offset in the row as read. If it finds one whose type, RVC bit and target
@@ -460,14 +467,19 @@ one cycle after training decides it, and a training read of the same set in
 that cycle gets the write applied to the usefulness it returns. A lookup in
 that cycle sees the value before the write.
 
-Each RAM has a four-entry queue. Operations on the same row merge into one
-read-modify-write. An operation that has read its row and waits to write
+The BTB has an eight-entry queue and every other RAM a four-entry queue.
+Operations on the same row merge into one read-modify-write. An operation that has read its row and waits to write
 forwards its data to later operations on that row. A training read of the row
 that the lookup reads in the same cycle shares the lookup's access. Otherwise
 training reads and writes only in banks the lookup does not use, one read and
 one write per table per cycle in different banks. An operation that has
 waited ``TRAIN.STARVE`` cycles takes its bank for one cycle, announced one
-cycle ahead, and the lookup repeats. A full queue drops the new operation and
+cycle ahead, and the lookup repeats. The banks that a VPC prediction walk
+reads in a cycle (``vpc_lookup``, lane 0 in its bank and lane 1 in that bank
+with bit 0 inverted) take no training read or RAM write in that cycle, even
+when the bank was announced as taken. No bank is announced while a
+prediction walk is in progress (``vpc_active``). An operation held back by a
+walk counts those cycles toward ``TRAIN.STARVE``. A full queue drops the new operation and
 counts ``train_drop``. A dropped tagged-table operation drops its usefulness
 change too. Each refused operation gives one ``train_drop`` pulse, and
 several refusals in one cycle give pulses in consecutive cycles. The
@@ -490,36 +502,233 @@ after the initialization walk ends.
 VPC indirect unit
 -----------------
 
-An indirect jump or indirect call is predicted as up to eight virtual
-branches. Virtual slot *k* (0 to 7, slot 1 to 8 in the plan's numbering)
-uses the virtual region ``r ^ {k * 37'h0_9e37_79b9, 6'b0}``, truncated to the
-region width, at the branch's own offset. The salt leaves ``r[5:0]`` alone,
-so the bank of slot *k* is the block's bank with ``vparity = k[0]``, and the
-two virtual branches of a pair always use different banks. Each virtual
-branch is looked up in the BTB (entries of type ``BrVirt`` only) and in TAGE
-with the block's history. The first slot that TAGE predicts taken and that
-hits in the BTB gives the target. If none does, slot 0's BTB target is used
-if it hit, and the fall-through otherwise.
+An indirect jump or indirect call (``BrInd``, ``BrICall``) is predicted as up
+to eight virtual branches, virtual slots 0 to 7 (slots 1 to 8 in the plan's
+numbering). Slot 0 is the branch itself, with its own BTB entry and the TAGE
+prediction of the block's lookup at its offset. Slot *k* from 1 on uses the
+virtual region ``vpc_region(r, k) = r ^ {k * 37'h0_9e37_79b9, 6'b0}``,
+truncated to the region width, at the branch's own offset. The salt leaves
+``r[5:0]`` alone, so slot *k* lies in bank ``bank_of(r, k[0])``: even slots
+in the block's bank and odd slots in the other bank of the pair (bank ^ 1).
+Returns and coroutine exits are never walked. With ``CTRL.VPC_EN`` clear no
+walk starts and an indirect exit takes its BTB target.
 
-With ``CTRL.VPC_EN`` set, every lookup also reads virtual slot 1 in the other
-bank of the pair, so a block whose indirect exit is found only at s2 still has
-slots 0 and 1 decided in cycle 3. Slots 2 and 3 are read at the end of s2,
-4 and 5 a cycle later, then 6 and 7. Counting the block's s1 cycle as
-cycle 1, slot *k* is decided in cycle ``ceil((k+1)/2) + 2`` whether the
-micro-BTB hit or not. The block stays in s3 until the walk decides, and
-enters the FTQ with its final target. A target that differs from the one s1
-used is an override. While the walk reads, s1 is held and training takes no
-bank. The walk aborts on any restart.
+Slot decision
+~~~~~~~~~~~~~
 
-Training is at retire. A correct prediction from slot *k* trains TAGE taken
-for slot *k* and not taken for the slots before it, and raises slot *k*'s
-usefulness. A misprediction starts a training walk that reads the eight
-virtual entries. One walk is in flight at a time, and later walks wait and
-see its writes. If the correct target is in slot *j*, that slot is trained as
-for a correct prediction. Otherwise the target replaces the slot with the
-lowest usefulness (ties go to the highest slot), and that slot is trained.
-When all eight are useful, the least useful is still replaced and the others'
-usefulness falls by one.
+For slot *k* from 1 on, with virtual region *v*:
+
+- It hits in the BTB when a way of set ``btb_set_of(v)`` in its bank is valid,
+  has type ``BrVirt``, tag ``btb_tag_of(v)``, the block's ASID and privilege,
+  and the branch's offset. The lowest such way gives the target.
+- Its direction is the TAGE prediction of a conditional slot at the branch's
+  offset, with region *v*, the block's history checkpoint, the bimodal row
+  ``bim_row_of(v)`` and the tagged sets of *v*, all in the slot's bank. The
+  direction used is the final one (``taken``), including the alternate.
+
+Slot 0 always hits. The walk's target is that of the first slot, in slot
+order, that is predicted taken and hits. When no slot does, the target is
+slot 0's BTB target. Later slots never matter, even if they are read.
+
+A walk starts at s2, with ``CTRL.VPC_EN`` set, for a block whose slot 0 is an
+indirect jump or call, or whose slot 0 is a conditional branch and slot 1 an
+indirect jump or call. The walk is used only when the final exit at s3 is that
+indirect branch. When TAGE makes the conditional slot the exit, the walk is
+dropped and the block leaves s3 as usual. The target of an indirect exit
+therefore depends only on the tables and the history, never on the micro-BTB
+or the bimodal direction that s2 used.
+
+When the micro-BTB gave the block a taken indirect exit at the same offset, s2
+keeps the target that s1 used instead of the BTB target, because the cached
+shape holds the last walk result. Otherwise s2 uses the BTB target.
+
+Reads and timing
+~~~~~~~~~~~~~~~~
+
+A walk reads the BTB, bimodal and tagged tables on two lanes, lane 0 for an
+even slot in the block's bank and lane 1 for an odd slot in the other bank of
+the pair. Counting the block's s1 cycle as cycle 1, the reads are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Read
+   * - 1
+     - Slot 1 on lane 1 beside the block's lookup, when ``CTRL.VPC_EN`` is
+       set, the lookup is issued, the micro-BTB missed or gave a taken
+       ``BrInd`` or ``BrICall`` exit, and training does not take bank ^ 1 in
+       this cycle.
+   * - 2 (walk start at s2)
+     - Slots *n* and *n* + 1, where *n* is 2 when slot 1 was read in cycle 1
+       and 1 otherwise.
+   * - 3 and later
+     - The next two slots, until slot 7 has been read or the walk ends.
+
+A lane returns the BTB set in the cycle after its read and the TAGE direction
+in the cycle after that, as for the lookup, and every table answers with its
+state as of the read cycle. The slots read in cycle *c* are decided in cycle
+*c* + 2, and slot 0 in cycle 3. The walk decides in the first cycle whose
+slots hold a winner, or in the cycle slot 7 is decided. A read issued in or
+after that cycle is discarded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Virtual slot
+     - Decided in cycle, slot 1 read in cycle 1
+     - Decided in cycle, slot 1 not read in cycle 1
+   * - 0
+     - 3
+     - 3
+   * - 1
+     - 3
+     - 4
+   * - 2, 3
+     - 4
+     - 4 (slot 2), 5 (slot 3)
+   * - 4, 5
+     - 5
+     - 5 (slot 4), 6 (slot 5)
+   * - 6, 7
+     - 6
+     - 6 (slot 6), 7 (slot 7)
+
+Slot *k* is therefore decided in cycle ``ceil((k+1)/2) + 2`` both with a
+micro-BTB entry that holds the indirect exit and with none. Slot 1 is not read
+in cycle 1 when the micro-BTB gives another exit for the block, or when
+training takes bank ^ 1 in that cycle.
+
+Training announces no bank steal while ``vpc_active`` is set, which is in the
+cycle after slot 1 is read beside a lookup and in every cycle after a walk's
+start until its last pair has been read. A steal announced before that can
+still land on a read. If training takes either bank of the pair in the cycle a
+pair would be read, the pair is read one cycle later and every later read and
+decision moves with it. This is the only case in which a walk misses the
+bound.
+
+Pipeline
+~~~~~~~~
+
+s1 issues no lookup in the cycle a walk starts and in every later cycle up to
+and including the decision, so the next block is looked up in the cycle after
+the decision. An indirect exit decided in cycle 3 therefore costs two bubbles.
+The block waits in s3 until the walk decides. The TAGE result at s3 lasts one
+cycle, so the block keeps a copy from its first s3 cycle, and its conditional
+directions and ``meta.tage`` come from that copy.
+
+In the decision cycle the block leaves s3 with the walk target. It is written
+into the FTQ, or squashed and predicted again from its start PC and
+checkpoint when the FTQ is full. A final shape that differs from the s2 shape
+is an s3 override: the history and return stack are restored from the block's
+checkpoint with the final exit applied, and s1 restarts at the walk target.
+The micro-BTB is written by its usual rule, so it caches the walk target.
+
+A restart or context flush in any cycle of a walk ends it with the rest of the
+pipeline. A hold in a cycle in which the walk's block is in s2 or s3 aborts
+the walk, and the block is squashed and predicted again from its start PC and
+checkpoint once prediction resumes. Nothing of an aborted walk reaches the
+FTQ or the micro-BTB.
+
+The FTQ entry records the walk in ``meta.vpc``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``valid``
+     - The exit is the walk's branch.
+   * - ``win``
+     - A slot was predicted taken and hit.
+   * - ``win_slot``
+     - The winning slot, 0 when none won.
+   * - ``provider[k]``, ``provider_taken[k]``
+     - TAGE provider of slot *k* and its direction.
+   * - ``btb_hit[k]``
+     - Slot *k* hit in the BTB. Slot 0 always hits.
+
+Slots after the winner are zero, and so is the whole field for a block whose
+exit is not a walk.
+
+VPC training
+~~~~~~~~~~~~
+
+A committed block trains through its virtual slots when ``CTRL.VPC_EN`` is
+set at training time, ``meta.vpc.valid`` is set, and its exit record is a
+``BrInd`` or ``BrICall`` that trains as the taken exit (``rec_train_of``).
+Every other block trains as described under Training. So does an indirect
+exit that no prediction walk predicted, for example one that the BTB did not
+know: a BTB miss places the real branch and a mispredicted target rewrites
+it, exactly as with VPC off. The block's other records train as usual, and
+the walk's updates follow them.
+
+For a branch in region *r* at offset *o*, slot *k* uses the virtual region
+``vpc_region(r, k)``, the bank ``bank_of(r, k[0])``, the BTB set and tag of
+the virtual region, and the offset *o*. The entry of slot 0 is the real
+branch's own entry, found by tag, ASID, privilege and offset among entries
+whose type is not ``BrVirt``. The entry of slot *k* from 1 to 7 is found the
+same way among ``BrVirt`` entries. A slot without an entry has usefulness 0.
+
+The trained slot *w* is chosen as follows:
+
+1. If the exit record's mispredict flag is clear, *w* is ``meta.vpc.win_slot``
+   when ``meta.vpc.win`` is set, and 0 otherwise, because slot 0's target
+   was then used.
+2. If the flag is set, a training walk reads the sets of slots 0 to 7 in
+   that order. *w* is the lowest slot whose entry holds the committed
+   target (the block's ``target``).
+3. If no slot holds it, the target is new, and *w* is the slot with the
+   lowest usefulness, ties going to the highest slot. ``vpc_new_target`` is
+   counted.
+
+The walk then changes these BTB entries, each as one read-modify-write of its
+set in the BTB queue:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Slot
+     - Change
+   * - Target known (steps 1 and 2)
+     - *w*
+     - Usefulness rises by one, saturating at 3, if the entry still holds
+       the target. Otherwise nothing changes.
+   * - New target
+     - *w*
+     - The entry gets the target, the branch's RVC bit, its exit type for
+       slot 0 or ``BrVirt`` otherwise, and usefulness 1. Without an entry, a
+       new one is placed in the lowest invalid way, or else in the way with
+       the lowest usefulness (lowest way on ties).
+   * - New target, every slot had usefulness 1 or more
+     - every slot but *w*
+     - Usefulness falls by one if the slot has an entry.
+
+The changes are queued for slot *w* first and then for the other slots in
+increasing order. Each finds its entry again in the set as it reads it, so an
+entry that has gone since the walk read it is left alone.
+
+Slots 0 to *w* then train TAGE, in increasing order, one slot at a time. Slot
+*k* trains as a conditional branch at offset *o* of the region
+``vpc_region(r, k)`` in bank ``bank_of(r, k[0])``, with the block's history
+checkpoint. Its outcome is taken for *w* and not taken for every other slot.
+Its provider is ``meta.vpc.provider[k]`` (a value above 8 stands for the
+bimodal table), and its provider and final predictions are
+``meta.vpc.provider_taken[k]``. The FTQ holds no alternate for a virtual
+slot, so the alternate is taken to be the provider with the same prediction.
+Update steps 1, 4 and 5 therefore apply, and steps 2 and 3 change nothing:
+the counter moves toward the outcome, an entry is allocated above a tagged or
+bimodal provider whose prediction was wrong, and each slot counts as one
+trained conditional for aging. Slots after *w* are not trained.
+
+One block that trains through its virtual slots is trained at a time, and
+the commit reader waits until its last operation is queued. The walk's reads
+therefore see every write of earlier blocks and walks, and later blocks see
+all of its writes. A correct prediction reads only the set of slot *w*, for
+its read-modify-write. These operations are never refused. A BTB operation waits for a free
+entry of the eight-entry BTB queue, which holds all the reads of a walk, and a
+slot waits until its provider's queue has two free entries.
 
 Confidence and cost
 -------------------
@@ -706,9 +915,29 @@ Deviations from the plan
    * - The entry holding the last retired instruction is kept
      - A back-end redirect right after a block commits must restore that
        block's history and must not commit or train it again.
-   * - VPC reads virtual slot 1 with every lookup
-     - Without it, a dispatch block that misses in the micro-BTB finds its
-       indirect exit only at s2 and misses the latency bound by one cycle.
+   * - VPC reads virtual slot 1 beside a lookup only when the micro-BTB
+       missed or gave a taken indirect exit
+     - Reading it with every lookup takes a second bank of every table in
+       every cycle and halves the banks left for training. Without the read,
+       a dispatch block that misses in the micro-BTB finds its indirect exit
+       only at s2 and misses the latency bound by one cycle, and these two
+       cases hold every dispatch block that can still meet the bound.
+   * - A VPC walk starts at s2 and also covers an indirect slot 1 behind a
+       conditional slot 0
+     - Starting at s1 from the micro-BTB shape would make the target of an
+       indirect exit depend on the micro-BTB and the bimodal direction at s2.
+       Slot 1 is still read in the s1 cycle, so the bound holds.
+   * - Every block waits behind a block that trains through its virtual
+       slots, not only later walks
+     - The walk's reads then see exactly the writes of earlier blocks, and
+       its writes land before those of later blocks, so every table write
+       follows commit order.
+   * - A walk's usefulness changes are read-modify-writes of their sets in
+       the BTB queue, so a walk reads nine sets, or sixteen when all eight
+       slots are useful
+     - Each change applies to its set as read at that time. A change decided
+       from the walk's earlier read could land on an entry that another
+       operation had placed since.
    * - Control registers reset to working defaults instead of zero
      - A zero starvation limit, weight or threshold would make the unit
        misbehave before software programs it.

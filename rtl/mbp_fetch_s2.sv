@@ -13,6 +13,7 @@ module mbp_fetch_s2
     input bim_row_t   bim_row_i,
     input pc_t        ras_top_i,    // return-stack top ahead of the block
     input logic       ras_en_i,
+    input logic       vpc_en_i,
     input logic       pred_hit_i,   // s1 used a micro-BTB shape
     input blk_shape_t pred_shape_i, // shape s1 used
 
@@ -26,7 +27,9 @@ module mbp_fetch_s2
     output hist_exit_t                 hist_exit_o,
     output ras_action_t                ras_act_o,
     output logic        [ BtbWays-1:0] exit_sel_o,
-    output logic        [ BtbWays-1:0] split_sel_o
+    output logic        [ BtbWays-1:0] split_sel_o,
+    output logic                       walk_o,          // an indirect jump or call can exit
+    output logic                       walk_slot_o
 );
 
   localparam offset_t LastOffset = offset_t'(RegionHalfwords - 1);
@@ -78,8 +81,14 @@ module mbp_fetch_s2
         taken[w] = bim_taken[w];
       end
 
+      // A cached indirect exit holds the last walk target, which s3 checks
       if (ras_en_i && (btb_set_i.way[w].btype inside {BrRet, BrCoret})) begin
         target[w] = ras_top_i;
+      end else if (vpc_en_i && pred_hit_i && (btb_set_i.way[w].btype inside {BrInd, BrICall})
+          && (pred_shape_i.exit_kind == ExitTaken)
+          && (pred_shape_i.exit_type inside {BrInd, BrICall})
+          && (pred_shape_i.exit_offset == btb_set_i.way[w].offset)) begin
+        target[w] = pred_shape_i.target;
       end else begin
         target[w] = btb_set_i.way[w].target;
       end
@@ -192,6 +201,25 @@ module mbp_fetch_s2
     hist_exit_o.taken = !no_exit;
     hist_exit_o.br_pc = {region, shape_o.exit_offset};
     hist_exit_o.target = shape_o.target;
+  end
+
+  // Find an indirect slot that can be the exit straight from the way ranks, beside the slot mux
+  always_comb begin
+    logic [BtbWays-1:0] indirect;
+    logic               first_cond;
+    logic               first_indirect;
+    logic               second_indirect;
+    first_cond      = 1'b0;
+    first_indirect  = 1'b0;
+    second_indirect = 1'b0;
+    for (int w = 0; w < BtbWays; w++) begin
+      indirect[w] = btb_set_i.way[w].btype inside {BrInd, BrICall};
+      first_cond |= rank_is[w][0] && (btb_set_i.way[w].btype == BrCond);
+      first_indirect |= rank_is[w][0] && indirect[w];
+      second_indirect |= rank_is[w][1] && indirect[w];
+    end
+    walk_o      = first_indirect || (first_cond && second_indirect);
+    walk_slot_o = !first_indirect;
   end
 
   // Take the first two hits as slots

@@ -10,6 +10,7 @@ rtl/mbp_ubtb.sv
 rtl/mbp_fetch_shape.sv
 rtl/mbp_fetch_s2.sv
 rtl/mbp_fetch_gen.sv
+rtl/mbp_vpc.sv
 rtl/mbp_btb.sv
 rtl/mbp_tage_table.sv
 rtl/mbp_tage.sv
@@ -21,6 +22,7 @@ rtl/mbp_train_queue.sv
 rtl/mbp_train_btb_apply.sv
 rtl/mbp_train_bim_apply.sv
 rtl/mbp_train_tag_apply.sv
+rtl/mbp_train_vpc.sv
 rtl/mbp_train_gen.sv
 rtl/mbp_train.sv
 rtl/mbp_top.sv
