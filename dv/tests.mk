@@ -59,6 +59,12 @@ fetch_gen_unit_random_SEED := 2
 fetch_gen_unit_random_ARGS := +blocks=20000
 fetch_gen_unit_random_RANDOM_START := mbp_fetch_gen
 
+TESTS += conf_unit
+conf_unit_TOP := tb_conf
+conf_unit_FILES := dv/unit/conf/tb.f
+conf_unit_SEED := 1
+conf_unit_RANDOM_START := mbp_conf
+
 TESTS += ftq_unit
 ftq_unit_TOP := tb_ftq
 ftq_unit_FILES := dv/unit/ftq/tb.f

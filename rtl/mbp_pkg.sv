@@ -662,6 +662,39 @@ package mbp_pkg;
   // Confidence and cost
   // ---------------------------------------------------------------------------
 
+  typedef logic [JrsIdxWidth-1:0] jrs_idx_t;
+  typedef logic [JrsCtrWidth-1:0] jrs_ctr_t;
+  typedef logic [BltIdxWidth-1:0] blt_idx_t;
+  typedef logic [BltAvgWidth-1:0] blt_avg_t;
+
+  // Block in s3, as the decision reads it
+  typedef struct packed {
+    logic                      valid;
+    pc_t                       start_pc;
+    hist_ckpt_t                hist;
+    logic [NumSlots-1:0]       cond;      // slot holds a conditional branch
+    offset_t [NumSlots-1:0]    offset;
+    tage_pred_t [NumSlots-1:0] tage;      // as s3 writes it into the metadata
+  } conf_s3_t;
+
+  // Decision for one slot
+  typedef struct packed {
+    conf_e    conf;
+    mp_meta_t mp;
+    mp_hint_t hint;  // ftq_idx is left zero
+  } conf_slot_t;
+
+  // JRS and latency-table writes of one committed block, one lane per record
+  typedef struct packed {
+    ftq_idx_t                  ftq_idx;
+    logic [NumRecords-1:0]     jrs_valid;
+    jrs_idx_t [NumRecords-1:0] jrs_idx;
+    jrs_ctr_t [NumRecords-1:0] jrs_ctr;    // value written
+    logic [NumRecords-1:0]     blt_valid;
+    blt_idx_t [NumRecords-1:0] blt_idx;
+    blt_avg_t [NumRecords-1:0] blt_avg;    // value written
+  } conf_upd_t;
+
   // ---------------------------------------------------------------------------
   // Wrong-path buffer
   // ---------------------------------------------------------------------------

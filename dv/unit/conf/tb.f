@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/mbp_pkg.sv
+rtl/mbp_conf.sv
+dv/unit/conf/tb_conf.sv

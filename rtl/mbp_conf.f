@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/mbp_pkg.sv
+rtl/mbp_conf.sv
