@@ -40,6 +40,10 @@ module mbp_fetch_gen
     output ftq_enq_t ftq_enq_o,
     input  logic     ftq_enq_ready_i,
 
+    // Confidence-cost decision on the s3 block
+    output conf_s3_t                  conf_s3_o,
+    input  conf_slot_t [NumSlots-1:0] conf_s3_i,
+
     output events_t events_o
 );
 
@@ -571,17 +575,33 @@ module mbp_fetch_gen
       end
     end
 
-    // Confidence, merge-point and VPC units are not built yet, so every slot carries ConfNone and
-    // empty merge-point and VPC metadata.
+    // Only conditional slots up to the exit keep their predictions and decisions. The VPC unit
+    // is not built yet, so the VPC metadata stays empty.
     for (int k = 0; k < NumSlots; k++) begin
       ftq_enq_o.meta.conf[k] = ConfNone;
       if (ftq_enq_o.block.rec[k].valid && (s3_slot[k].btype == BrCond)) begin
         ftq_enq_o.meta.tage[k]       = tage_pred_i[k];
         ftq_enq_o.meta.tage[k].taken = s3_slot[k].pred_taken;
+        ftq_enq_o.meta.conf[k]       = conf_s3_i[k].conf;
+        ftq_enq_o.meta.mp[k]         = conf_s3_i[k].mp;
+        ftq_enq_o.hint[k]            = conf_s3_i[k].hint;
       end
     end
 
     ftq_enq_o.ckpt = s3_ckpt_q;
+  end
+
+  // Present the s3 block to the confidence-cost unit
+  always_comb begin
+    conf_s3_o          = '0;
+    conf_s3_o.valid    = s3_valid_q;
+    conf_s3_o.start_pc = s3_pc_q;
+    conf_s3_o.hist     = s3_ckpt_q.hist;
+    for (int k = 0; k < NumSlots; k++) begin
+      conf_s3_o.cond[k]   = s3_slot_q[k].valid && (s3_slot_q[k].btype == BrCond);
+      conf_s3_o.offset[k] = s3_slot_q[k].offset;
+      conf_s3_o.tage[k]   = tage_pred_i[k];
+    end
   end
 
   // ---------------------------------------------------------------------------

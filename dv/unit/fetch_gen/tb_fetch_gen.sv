@@ -41,6 +41,8 @@ module tb_fetch_gen;
   ras_restore_t                 ras_restore;
   ftq_enq_t                     ftq_enq;
   logic                         ftq_ready;
+  conf_s3_t                     conf_s3;
+  conf_slot_t    [NumSlots-1:0] conf_decision;
   events_t                      events;
 
   mbp_fetch_gen dut (
@@ -66,8 +68,37 @@ module tb_fetch_gen;
       .ras_restore_o  (ras_restore),
       .ftq_enq_o      (ftq_enq),
       .ftq_enq_ready_i(ftq_ready),
+      .conf_s3_o      (conf_s3),
+      .conf_s3_i      (conf_decision),
       .events_o       (events)
   );
+
+  // Stand in for the confidence-cost unit with a decision built from every field it reads, so
+  // the block's metadata shows each field passing through s3
+  function automatic conf_slot_t conf_stub(input pc_t start, input hist_ckpt_t hist,
+                                           input offset_t offset, input tage_pred_t tage);
+    conf_slot_t d;
+    d               = '0;
+    d.conf          = conf_e'((int'(offset) + int'(tage.provider_ctr)) % 3);
+    d.mp.used       = 1'b1;
+    d.mp.set        = start[MptSetWidth-1:0];
+    d.mp.way        = offset[MptWayWidth-1:0];
+    d.mp.gen        = tage.provider_ctr;
+    d.hint.valid    = offset[0];
+    d.hint.offset   = offset;
+    d.hint.merge_pc = start;
+    d.hint.distance = dist_t'(offset);
+    d.hint.reg_vec  = reg_vec_t'(hist.fold_idx[3]);
+    return d;
+  endfunction
+
+  always_comb begin
+    for (int k = 0; k < NumSlots; k++) begin
+      conf_decision[k] =
+          conf_stub(conf_s3.start_pc, conf_s3.hist, conf_s3.offset[k], conf_s3.tage[k]);
+      if (!conf_s3.cond[k]) conf_decision[k].conf = ConfNone;
+    end
+  end
 
   int unsigned cycle = 0;
   int unsigned errors = 0;
@@ -350,8 +381,13 @@ module tb_fetch_gen;
         enq.block.rec[k].btb_hit = 1'b1;
         enq.block.rec[k].btb_way = BtbWayWidth'(order[k]);
         if (e.btype == BrCond) begin
+          conf_slot_t d;
           enq.meta.tage[k] = tage_model(region, model_hist, e.offset);
           enq.meta.tage[k].taken = dir[k];
+          d = conf_stub(model_pc, model_hist, e.offset, enq.meta.tage[k]);
+          enq.meta.conf[k] = d.conf;
+          enq.meta.mp[k] = d.mp;
+          enq.hint[k] = d.hint;
         end
         if (dir[k]) exit_slot = k;
       end
