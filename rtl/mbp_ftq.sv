@@ -13,11 +13,13 @@ module mbp_ftq
     // Enqueue from s3
     input  ftq_enq_t enq_i,
     output logic     enq_ready_o,
+    output ftq_idx_t enq_idx_o,
 
-    // Fetch targets to the I-cache
-    output logic          fetch_valid_o,
-    input  logic          fetch_ready_i,
-    output fetch_target_t fetch_o,
+    // Fetch targets to the I-cache, with their merge-point hints
+    output logic                         fetch_valid_o,
+    input  logic                         fetch_ready_i,
+    output fetch_target_t                fetch_o,
+    output mp_hint_t      [NumSlots-1:0] hint_o,
 
     // Decoder and back end
     input predecode_t                      predecode_i,
@@ -34,6 +36,9 @@ module mbp_ftq
     input  logic        commit_ready_i,
     output logic        commit_pending_o,
 
+    // Entries removed by a repair or redirect
+    output ftq_squash_t squash_o,
+
     output logic    flush_req_o,
     output events_t events_o
 );
@@ -41,6 +46,14 @@ module mbp_ftq
   localparam int unsigned RetireCountWidth = $clog2(RetireWidth + 1);
 
   typedef logic [RetireCountWidth-1:0] retire_count_t;
+
+  typedef struct packed {
+    pc_t      merge_pc;
+    dist_t    distance;
+    reg_vec_t reg_vec;
+  } hint_payload_t;
+
+  typedef hint_payload_t [NumSlots-1:0] hint_word_t;
 
   function automatic offset_t exit_offset_of(
       input exit_rec_e exit_rec, input ftq_rec_t [NumRecords-1:0] rec, input offset_t end_offset);
@@ -128,11 +141,21 @@ module mbp_ftq
   logic                                                 ckpt_re;
   ftq_idx_t                                             ckpt_raddr;
 
+  // Hints
+  logic              [    FtqDepth-1:0][  NumSlots-1:0] hint_valid_q;
+  hint_word_t                                           hint_wdata;
+  hint_word_t                                           hint_rdata;
+  hint_word_t                                           hint_bypass_q;
+  logic                                                 hint_bypass_valid_q;
+  hint_word_t                                           hint_word;
+  ftq_idx_t                                             hint_raddr;
+  logic              [    NumSlots-1:0]                 hint_send;
+
   events_t                                              events_d;
   events_t                                              events_q;
 
-  // No queue behaviour depends on the configuration, and retire payloads
-  // other than the PC offset and block end belong to other units.
+  // Only the merge-point enable is read here, and retire payloads other than
+  // the PC offset and block end belong to other units.
   logic                                                 unused_inputs;
   assign unused_inputs = ^{cfg_i, retire_i};
 
@@ -183,6 +206,7 @@ module mbp_ftq
   // Accept a block from s3
   assign enq_ready_o = active_q && !init_busy_i && !full && !repair_busy;
   assign enq_fire = enq_i.valid && enq_ready_o;
+  assign enq_idx_o = enq_ptr_q[FtqIdxWidth-1:0];
 
   // Send fetch targets in queue order
   assign fetch_block = block_q[fetch_ptr_q[FtqIdxWidth-1:0]];
@@ -378,10 +402,87 @@ module mbp_ftq
       .wdata_i(enq_i.ckpt)
   );
 
+  // ---------------------------------------------------------------------------
+  // Merge-point hints
+  // ---------------------------------------------------------------------------
+
+  // Keep the valid bits in flops and the payloads in a RAM
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hint_valid_q <= '0;
+    end else if (enq_fire) begin
+      for (int s = 0; s < NumSlots; s++) begin
+        hint_valid_q[enq_ptr_q[FtqIdxWidth-1:0]][s] <= enq_i.hint[s].valid;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      hint_wdata[s].merge_pc = enq_i.hint[s].merge_pc;
+      hint_wdata[s].distance = enq_i.hint[s].distance;
+      hint_wdata[s].reg_vec  = enq_i.hint[s].reg_vec;
+    end
+  end
+
+  // Read one cycle ahead at the next fetch pointer. The RAM returns the old word when the entry
+  // is written in the cycle of its read, so that write is caught in a bypass register.
+  assign hint_raddr = fetch_ptr_d[FtqIdxWidth-1:0];
+
+  mbp_ram_1r1w #(
+      .Depth(FtqDepth),
+      .Width($bits(hint_word_t))
+  ) u_hint_ram (
+      .clk_i  (clk_i),
+      .re_i   (1'b1),
+      .raddr_i(hint_raddr),
+      .rdata_o(hint_rdata),
+      .we_i   (enq_fire),
+      .waddr_i(enq_ptr_q[FtqIdxWidth-1:0]),
+      .wdata_i(hint_wdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) hint_bypass_valid_q <= 1'b0;
+    else hint_bypass_valid_q <= enq_fire && (enq_ptr_q[FtqIdxWidth-1:0] == hint_raddr);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (enq_fire && (enq_ptr_q[FtqIdxWidth-1:0] == hint_raddr)) hint_bypass_q <= hint_wdata;
+  end
+
+  assign hint_word = hint_bypass_valid_q ? hint_bypass_q : hint_rdata;
+
+  // Send a hint with its block while the slot's record still stands
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      hint_send[s] = fetch_fire && cfg_i.mpp_en && hint_valid_q[fetch_ptr_q[FtqIdxWidth-1:0]][s]
+          && fetch_block.rec[s].valid && !fetch_block.rec[s].false_hit;
+      hint_o[s] = '0;
+      if (hint_send[s]) begin
+        hint_o[s].valid    = 1'b1;
+        hint_o[s].ftq_idx  = fetch_ptr_q[FtqIdxWidth-1:0];
+        hint_o[s].offset   = fetch_block.rec[s].offset;
+        hint_o[s].merge_pc = hint_word[s].merge_pc;
+        hint_o[s].distance = hint_word[s].distance;
+        hint_o[s].reg_vec  = hint_word[s].reg_vec;
+      end
+    end
+  end
+
+  // Name the squashed range, which is empty when the repaired entry was the youngest
+  always_comb begin
+    squash_o       = '0;
+    squash_o.valid = squash && (squash_ptr != enq_ptr_q);
+    squash_o.first = squash_ptr;
+    squash_o.last  = enq_ptr_q;
+  end
+
   // Register the events
   always_comb begin
     events_d = '0;
     events_d.fetch_sent = fetch_fire;
+    events_d.hint_sent = |hint_send;
     events_d.mispredict = repair_mispredict;
     events_d.correction = repair_correction;
     events_d.be_redirect = repair_redirect;
@@ -413,6 +514,9 @@ module mbp_ftq
   `MBP_ASSERT_NEVER(EnqueueFull_A, enq_fire && full, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(FetchDead_A, fetch_fire && fetch_ptr_q == enq_ptr_q, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(RetireAfterRedirect_A, cut && retire_any, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(EnqueueInSquash_A, enq_fire && squash, clk_i, rst_ni)
+  `MBP_ASSERT(HintOnlyWithTransfer_A, (|hint_send) |-> fetch_fire, clk_i, rst_ni)
+  `MBP_ASSERT(HintPayloadKnown_A, (|hint_send) |-> !$isunknown(hint_o), clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(EnqReadyKnown_A, enq_ready_o, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(FetchValidKnown_A, fetch_valid_o, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(FetchKnown_A, fetch_valid_o ? fetch_o : '0, clk_i, rst_ni)

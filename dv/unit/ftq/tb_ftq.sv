@@ -34,6 +34,9 @@ module tb_ftq;
   logic commit_pending;
   logic flush_req;
   events_t events;
+  ftq_idx_t enq_idx;
+  mp_hint_t [NumSlots-1:0] hint;
+  ftq_squash_t squash;
 
   mbp_ftq dut (
       .clk_i           (clk),
@@ -42,9 +45,11 @@ module tb_ftq;
       .init_busy_i     (init_busy),
       .enq_i           (enq),
       .enq_ready_o     (enq_ready),
+      .enq_idx_o       (enq_idx),
       .fetch_valid_o   (fetch_valid),
       .fetch_ready_i   (fetch_ready),
       .fetch_o         (fetch),
+      .hint_o          (hint),
       .predecode_i     (predecode),
       .resolve_i       (resolve),
       .retire_i        (retire),
@@ -54,6 +59,7 @@ module tb_ftq;
       .commit_o        (commit),
       .commit_ready_i  (commit_ready),
       .commit_pending_o(commit_pending),
+      .squash_o        (squash),
       .flush_req_o     (flush_req),
       .events_o        (events)
   );
