@@ -16,6 +16,7 @@ rtl/mbp_tage.sv
 rtl/mbp_ftq_repair.sv
 rtl/mbp_ftq_reader.sv
 rtl/mbp_ftq.sv
+rtl/mbp_conf.sv
 rtl/mbp_train_pkg.sv
 rtl/mbp_train_queue.sv
 rtl/mbp_train_btb_apply.sv

@@ -60,7 +60,17 @@ module mbp_top
   ras_restore_t                           ras_restore;
   ftq_enq_t                               ftq_enq;
   logic                                   ftq_enq_ready;
+  ftq_idx_t                               ftq_enq_idx;
+  ftq_squash_t                            ftq_squash;
   restart_t                               restart;
+
+  // Confidence and merge-point structures
+  conf_s3_t                               conf_s3;
+  conf_slot_t       [       NumSlots-1:0] conf_decision;
+  logic             [       NumSlots-1:0] mpt_lookup_valid;
+  pc_t              [       NumSlots-1:0] mpt_lookup_pc;
+  mp_lookup_t       [       NumSlots-1:0] mpt_lookup;
+  conf_upd_t                              conf_upd;
 
   // Training
   logic                                   commit_valid;
@@ -125,6 +135,8 @@ module mbp_top
       .ras_restore_o  (ras_restore),
       .ftq_enq_o      (ftq_enq),
       .ftq_enq_ready_i(ftq_enq_ready),
+      .conf_s3_o      (conf_s3),
+      .conf_s3_i      (conf_decision),
       .events_o       (unit_events[0])
   );
 
@@ -186,9 +198,11 @@ module mbp_top
       .init_busy_i     (init_busy),
       .enq_i           (ftq_enq),
       .enq_ready_o     (ftq_enq_ready),
+      .enq_idx_o       (ftq_enq_idx),
       .fetch_valid_o   (fetch_valid_o),
       .fetch_ready_i   (fetch_ready_i),
       .fetch_o         (fetch_o),
+      .hint_o          (hint_o),
       .predecode_i     (predecode_i),
       .resolve_i       (resolve_i),
       .retire_i        (retire_i),
@@ -198,6 +212,7 @@ module mbp_top
       .commit_o        (commit),
       .commit_ready_i  (commit_ready),
       .commit_pending_o(commit_pending),
+      .squash_o        (ftq_squash),
       .flush_req_o     (flush_req),
       .events_o        (unit_events[1])
   );
@@ -232,7 +247,22 @@ module mbp_top
       .events_o        (unit_events[2])
   );
 
-  // Merge-point units are not built yet, so no hint is sent and the stream is not read.
-  assign hint_o = '0;
+  mbp_conf u_conf (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg),
+      .s3_i              (conf_s3),
+      .s3_o              (conf_decision),
+      .mpt_lookup_valid_o(mpt_lookup_valid),
+      .mpt_lookup_pc_o   (mpt_lookup_pc),
+      .mpt_lookup_i      (mpt_lookup),
+      .commit_valid_i    (commit_valid),
+      .commit_ready_i    (commit_ready),
+      .commit_i          (commit),
+      .upd_o             (conf_upd)
+  );
+
+  // The merge-point table is not in yet, so every lookup misses.
+  assign mpt_lookup = '0;
 
 endmodule
