@@ -670,6 +670,94 @@ package mbp_pkg;
   // Merge-point table and update list
   // ---------------------------------------------------------------------------
 
+  localparam int unsigned MptListIdxWidth = 3;
+  localparam int unsigned MptLaneWidth = 3;
+  localparam int unsigned MptDropWidth = 5;  // per cycle, list candidates and confidence updates
+  localparam int unsigned MptCountWidth = 4;  // per cycle, confidence rises or falls
+  localparam int unsigned MptBacklogWidth = 8;  // event pulses owed, saturating
+
+  typedef logic [MptSetWidth-1:0] mpt_set_t;
+  typedef logic [MptWayWidth-1:0] mpt_way_t;
+  typedef logic [MptTagWidth-1:0] mpt_tag_t;
+  typedef logic [MptConfWidth-1:0] mpt_conf_t;
+  typedef logic [MptGenWidth-1:0] mpt_gen_t;
+
+  typedef struct packed {
+    logic      valid;
+    mpt_tag_t  tag;
+    pc_t       merge_pc;
+    dist_t     distance;
+    reg_vec_t  reg_vec;
+    mpt_conf_t conf;
+    mpt_gen_t  gen;
+  } mpt_entry_t;
+
+  // Slot of an FTQ entry as recorded at its enqueue
+  typedef struct packed {
+    offset_t  offset;
+    mp_meta_t mp;
+  } mpt_rec_t;
+
+  // Update-list allocation request, in lane order
+  typedef struct packed {
+    logic                       valid;
+    logic [MptLaneWidth-1:0] lane;
+    mpt_set_t                   set;
+    mpt_way_t                   way;
+    mpt_gen_t                   gen;
+    pc_t                        merge_pc;
+    dist_t                      distance;
+    reg_vec_t                   reg_vec;
+  } mpt_alloc_t;
+
+  // Outcome of one update-list entry
+  typedef struct packed {
+    logic     valid;
+    logic     right;
+    mpt_set_t set;
+    mpt_way_t way;
+    mpt_gen_t gen;
+  } mpt_outcome_t;
+
+  typedef struct packed {
+    logic      valid;
+    mpt_set_t  set;
+    mpt_way_t  way;
+    mpt_conf_t conf;
+  } mpt_conf_wr_t;
+
+  // Retire lane as the update list counts it
+  typedef struct packed {
+    logic     valid;
+    pc_t      pc;
+    logic     rd_valid;
+    reg_idx_t rd;
+  } mpt_lane_t;
+
+  // Live update-list entry. It skips the lanes up to its own branch in its first group.
+  typedef struct packed {
+    pc_t                    merge_pc;
+    dist_t                  left;      // distance minus the retirements counted so far
+    reg_vec_t               reg_vec;
+    logic [RetireWidth-1:0] skip;
+    mpt_set_t               set;
+    mpt_way_t               way;
+    mpt_gen_t               gen;
+  } mpt_ulist_entry_t;
+
+  // Table changes and event counts of one cycle, for the reference model
+  typedef struct packed {
+    logic                                    flush;
+    logic                                    insert;
+    mpt_set_t                                insert_set;
+    mpt_way_t                                insert_way;
+    mpt_entry_t                              insert_entry;
+    mpt_conf_wr_t [UpdateListEntries-1:0]    conf_wr;
+    logic [MptDropWidth-1:0]                 drops;
+    logic [MptCountWidth-1:0]                ups;
+    logic [MptCountWidth-1:0]                downs;
+  } mpt_change_t;
+
   // ---------------------------------------------------------------------------
   // Hash and geometry functions
   // ---------------------------------------------------------------------------

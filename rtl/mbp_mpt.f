@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/mbp_pkg.sv
+rtl/mbp_mpt_ulist.sv
+rtl/mbp_mpt.sv

@@ -1,0 +1,470 @@
+// Merge-point table
+
+`include "mbp_assert.svh"
+
+module mbp_mpt
+  import mbp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input cfg_t cfg_i,
+    input logic flush_i,
+
+    // Lookup at s3
+    input  logic       [NumSlots-1:0] lookup_valid_i,
+    input  pc_t        [NumSlots-1:0] lookup_pc_i,
+    output mp_lookup_t [NumSlots-1:0] lookup_o,
+
+    // Merge insert from the wrong-path buffer
+    input mp_insert_t insert_i,
+
+    // FTQ enqueue
+    input ftq_enq_t enq_i,
+    input logic     enq_ready_i,
+    input ftq_idx_t enq_idx_i,
+
+    // Retirement
+    input retire_t [RetireWidth-1:0] retire_i,
+
+    output events_t     events_o,
+    output mpt_change_t change_o
+);
+
+  localparam int unsigned OutcomeCountWidth = $clog2(UpdateListEntries + 1);
+  localparam int unsigned BacklogMax = (1 << MptBacklogWidth) - 1;
+
+  typedef logic [MptLaneWidth-1:0] lane_idx_t;
+  typedef logic [MptLaneWidth:0] lane_count_t;
+  typedef logic [OutcomeCountWidth-1:0] outcome_count_t;
+  typedef logic [MptBacklogWidth-1:0] backlog_t;
+
+  // Table
+  logic                                 valid_q       [ MptSets][ MptWays];
+  mpt_conf_t                            conf_q        [ MptSets][ MptWays];
+  mpt_gen_t                             gen_q         [ MptSets][ MptWays];
+  mpt_tag_t                             tag_q         [ MptSets][ MptWays];
+  pc_t                                  merge_pc_q    [ MptSets][ MptWays];
+  dist_t                                distance_q    [ MptSets][ MptWays];
+  reg_vec_t                             reg_vec_q     [ MptSets][ MptWays];
+
+  // Per-FTQ-entry record
+  logic                                 used_q        [FtqDepth][NumSlots];
+  mpt_rec_t                             rec_q         [FtqDepth][NumSlots];
+
+  // Retirement pipeline
+  mp_meta_t     [      RetireWidth-1:0] cand_d;
+  mp_meta_t     [      RetireWidth-1:0] cand_q;
+  mpt_lane_t    [      RetireWidth-1:0] lane_d;
+  mpt_lane_t    [      RetireWidth-1:0] lane_q;
+  logic         [      RetireWidth-1:0] check;
+  mpt_alloc_t   [ UpdateListAllocs-1:0] alloc;
+  logic         [ UpdateListAllocs-1:0] alloc_taken;
+  mpt_outcome_t [UpdateListEntries-1:0] outcome;
+
+  // Insert
+  logic                                 insert_apply;
+  mpt_set_t                             insert_set;
+  mpt_tag_t                             insert_tag;
+  logic         [          MptWays-1:0] insert_hit;
+  mpt_way_t                             insert_way;
+  mpt_entry_t                           insert_entry;
+
+  // Confidence updates
+  logic         [UpdateListEntries-1:0] update_ok;
+  logic         [UpdateListEntries-1:0] update_lead;
+  mpt_conf_t    [UpdateListEntries-1:0] update_conf;
+
+  // Events of the cycle
+  logic         [     MptDropWidth-1:0] drops;
+  logic         [    MptCountWidth-1:0] ups;
+  logic         [    MptCountWidth-1:0] downs;
+
+  // Only the slot offsets and merge-point metadata of an enqueue are kept
+  logic                                 unused_inputs;
+
+  assign unused_inputs = ^{cfg_i, enq_i.block, enq_i.meta, enq_i.ckpt, enq_i.hint, retire_i};
+
+  // -------------------------------------------------------------------------
+  // Lookup
+  // -------------------------------------------------------------------------
+
+  for (genvar p = 0; p < NumSlots; p++) begin : g_lookup
+    mpt_set_t               set;
+    mpt_tag_t               tag;
+    logic     [MptWays-1:0] hit;
+    mpt_way_t               way;
+
+    always_comb begin
+      set = mpt_set_of(lookup_pc_i[p]);
+      tag = mpt_tag_of(lookup_pc_i[p]);
+      way = '0;
+      for (int unsigned w = 0; w < MptWays; w++) begin
+        hit[w] = lookup_valid_i[p] && valid_q[set][w] && tag_q[set][w] == tag;
+        if (hit[w]) way = mpt_way_t'(w);
+      end
+    end
+
+    always_comb begin
+      lookup_o[p] = '0;
+      if (hit != '0) begin
+        lookup_o[p].hit      = 1'b1;
+        lookup_o[p].way      = way;
+        lookup_o[p].merge_pc = merge_pc_q[set][way];
+        lookup_o[p].distance = distance_q[set][way];
+        lookup_o[p].reg_vec  = reg_vec_q[set][way];
+        lookup_o[p].conf     = conf_q[set][way];
+        lookup_o[p].gen      = gen_q[set][way];
+      end
+    end
+
+    `MBP_ASSERT(OneWayHits, $onehot0(hit), clk_i, rst_ni)
+  end
+
+  // -------------------------------------------------------------------------
+  // Insert
+  // -------------------------------------------------------------------------
+
+  // Find the hitting way, or else the victim
+  always_comb begin
+    mpt_way_t victim;
+    logic     victim_found;
+
+    insert_set   = mpt_set_of(insert_i.br_pc);
+    insert_tag   = mpt_tag_of(insert_i.br_pc);
+    insert_apply = insert_i.valid && !flush_i;
+
+    victim       = '0;
+    victim_found = 1'b0;
+    for (int unsigned w = 0; w < MptWays; w++) begin
+      insert_hit[w] = valid_q[insert_set][w] && tag_q[insert_set][w] == insert_tag;
+      if (!victim_found && !valid_q[insert_set][w]) begin
+        victim       = mpt_way_t'(w);
+        victim_found = 1'b1;
+      end
+    end
+    if (!victim_found) begin
+      for (int w = MptWays - 1; w >= 0; w--) begin
+        if (conf_q[insert_set][w] <= conf_q[insert_set][victim]) victim = mpt_way_t'(w);
+      end
+    end
+
+    insert_way = victim;
+    for (int unsigned w = 0; w < MptWays; w++) begin
+      if (insert_hit[w]) insert_way = mpt_way_t'(w);
+    end
+    // Build the new entry
+    insert_entry          = '0;
+    insert_entry.valid    = 1'b1;
+    insert_entry.tag      = insert_tag;
+    insert_entry.merge_pc = insert_i.merge_pc;
+    insert_entry.distance = insert_i.distance;
+    insert_entry.reg_vec  = insert_i.reg_vec;
+    insert_entry.gen      = gen_q[insert_set][insert_way] + mpt_gen_t'(1);
+    if (insert_hit != '0) begin
+      if (cfg_i.update_max && distance_q[insert_set][insert_way] > insert_i.distance) begin
+        insert_entry.distance = distance_q[insert_set][insert_way];
+      end
+      if (merge_pc_q[insert_set][insert_way] == insert_i.merge_pc) begin
+        insert_entry.conf = conf_q[insert_set][insert_way];
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Record of each FTQ entry's merge-point slots
+  // -------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < FtqDepth; i++) begin
+        for (int unsigned s = 0; s < NumSlots; s++) used_q[i][s] <= 1'b0;
+      end
+    end else if (enq_i.valid && enq_ready_i) begin
+      for (int unsigned s = 0; s < NumSlots; s++) used_q[enq_idx_i][s] <= enq_i.meta.mp[s].used;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (enq_i.valid && enq_ready_i) begin
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        rec_q[enq_idx_i][s].offset <= enq_i.block.rec[s].offset;
+        rec_q[enq_idx_i][s].mp     <= enq_i.meta.mp[s];
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Retirement: candidates, check and allocation
+  // -------------------------------------------------------------------------
+
+  // Find retiring branches that used the table; slot 0 first
+  always_comb begin
+    for (int unsigned l = 0; l < RetireWidth; l++) begin
+      ftq_idx_t idx;
+      idx       = retire_i[l].ftq_idx;
+      cand_d[l] = '0;
+      for (int s = NumSlots - 1; s >= 0; s--) begin
+        if (retire_i[l].valid && used_q[idx][s] && rec_q[idx][s].offset == offset_of(
+                retire_i[l].pc
+            )) begin
+          cand_d[l]      = rec_q[idx][s].mp;
+          cand_d[l].used = 1'b1;
+        end
+      end
+      lane_d[l].valid    = retire_i[l].valid;
+      lane_d[l].pc       = retire_i[l].pc;
+      lane_d[l].rd_valid = retire_i[l].rd_valid;
+      lane_d[l].rd       = retire_i[l].rd;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_q <= '0;
+      lane_q <= '0;
+    end else if (flush_i) begin
+      cand_q <= '0;
+      lane_q <= '0;
+    end else begin
+      cand_q <= cand_d;
+      lane_q <= lane_d;
+    end
+  end
+
+  // Check each candidate against the table and give the first four ports
+  always_comb begin
+    lane_count_t rank;
+    rank  = '0;
+    alloc = '0;
+    for (int unsigned l = 0; l < RetireWidth; l++) begin
+      check[l] = cand_q[l].used && valid_q[cand_q[l].set][cand_q[l].way]
+          && gen_q[cand_q[l].set][cand_q[l].way] == cand_q[l].gen;
+      for (int unsigned k = 0; k < UpdateListAllocs; k++) begin
+        if (check[l] && rank == lane_count_t'(k)) begin
+          alloc[k].valid = 1'b1;
+          alloc[k].lane  = lane_idx_t'(l);
+          alloc[k].set   = cand_q[l].set;
+          alloc[k].way   = cand_q[l].way;
+          alloc[k].gen   = cand_q[l].gen;
+        end
+      end
+      rank = rank + lane_count_t'(check[l]);
+    end
+    for (int unsigned k = 0; k < UpdateListAllocs; k++) begin
+      alloc[k].merge_pc = merge_pc_q[alloc[k].set][alloc[k].way];
+      alloc[k].distance = distance_q[alloc[k].set][alloc[k].way];
+      alloc[k].reg_vec  = reg_vec_q[alloc[k].set][alloc[k].way];
+    end
+  end
+
+  mbp_mpt_ulist u_ulist (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .alloc_i      (alloc),
+      .group_i      (lane_q),
+      .alloc_taken_o(alloc_taken),
+      .outcome_o    (outcome)
+  );
+
+  // -------------------------------------------------------------------------
+  // Confidence updates from the outcomes
+  // -------------------------------------------------------------------------
+
+  // Drop outcomes whose entry changed or takes an insert in this cycle
+  always_comb begin
+    for (int unsigned i = 0; i < UpdateListEntries; i++) begin
+      update_ok[i] = outcome[i].valid && !flush_i && valid_q[outcome[i].set][outcome[i].way]
+          && gen_q[outcome[i].set][outcome[i].way] == outcome[i].gen
+          && !(insert_apply && insert_set == outcome[i].set && insert_way == outcome[i].way);
+    end
+  end
+
+  // Sum the outcomes on one entry and let the lowest list entry write the result
+  for (genvar i = 0; i < UpdateListEntries; i++) begin : g_update
+    localparam logic [UpdateListEntries-1:0] Below = UpdateListEntries'((1 << i) - 1);
+
+    logic           [UpdateListEntries-1:0] same;
+    outcome_count_t                         rises;
+    outcome_count_t                         falls;
+    logic signed    [     MptConfWidth+1:0] level;
+
+    always_comb begin
+      rises = '0;
+      falls = '0;
+      for (int unsigned j = 0; j < UpdateListEntries; j++) begin
+        same[j] = update_ok[j] && outcome[j].set == outcome[i].set
+            && outcome[j].way == outcome[i].way;
+        rises = rises + outcome_count_t'(same[j] && outcome[j].right);
+        falls = falls + outcome_count_t'(same[j] && !outcome[j].right);
+      end
+      update_lead[i] = update_ok[i] && (same & Below) == '0;
+      level = $signed({2'b00, conf_q[outcome[i].set][outcome[i].way]}) + $signed({1'b0, rises}) -
+          $signed({1'b0, falls});
+      if (level < 0) update_conf[i] = '0;
+      else if (level > $signed((MptConfWidth + 2)'((1 << MptConfWidth) - 1))) update_conf[i] = '1;
+      else update_conf[i] = mpt_conf_t'(level);
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Table state
+  // -------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < MptSets; s++) begin
+        for (int unsigned w = 0; w < MptWays; w++) begin
+          valid_q[s][w] <= 1'b0;
+          conf_q[s][w]  <= '0;
+          gen_q[s][w]   <= '0;
+        end
+      end
+    end else if (flush_i) begin
+      for (int unsigned s = 0; s < MptSets; s++) begin
+        for (int unsigned w = 0; w < MptWays; w++) valid_q[s][w] <= 1'b0;
+      end
+    end else begin
+      for (int unsigned i = 0; i < UpdateListEntries; i++) begin
+        if (update_lead[i]) conf_q[outcome[i].set][outcome[i].way] <= update_conf[i];
+      end
+      if (insert_apply) begin
+        valid_q[insert_set][insert_way] <= 1'b1;
+        conf_q[insert_set][insert_way]  <= insert_entry.conf;
+        gen_q[insert_set][insert_way]   <= insert_entry.gen;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (insert_apply) begin
+      tag_q[insert_set][insert_way]      <= insert_entry.tag;
+      merge_pc_q[insert_set][insert_way] <= insert_entry.merge_pc;
+      distance_q[insert_set][insert_way] <= insert_entry.distance;
+      reg_vec_q[insert_set][insert_way]  <= insert_entry.reg_vec;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Events
+  // -------------------------------------------------------------------------
+
+  // Count the drops, rises and falls of the cycle; a flush cycle counts none
+  always_comb begin
+    drops = '0;
+    ups   = '0;
+    downs = '0;
+    if (!flush_i) begin
+      for (int unsigned l = 0; l < RetireWidth; l++) begin
+        drops = drops + MptDropWidth'(cand_q[l].used);
+      end
+      for (int unsigned k = 0; k < UpdateListAllocs; k++) begin
+        drops = drops - MptDropWidth'(alloc_taken[k]);
+      end
+      for (int unsigned i = 0; i < UpdateListEntries; i++) begin
+        drops = drops + MptDropWidth'(outcome[i].valid && !update_ok[i]);
+        ups   = ups + MptCountWidth'(update_ok[i] && outcome[i].right);
+        downs = downs + MptCountWidth'(update_ok[i] && !outcome[i].right);
+      end
+    end
+  end
+
+  // Owe one pulse per occurrence, one pulse per cycle
+  backlog_t drop_backlog_q;
+  backlog_t up_backlog_q;
+  backlog_t down_backlog_q;
+
+  function automatic backlog_t backlog_next(input backlog_t backlog, input int unsigned added);
+    int unsigned level;
+    level = int'(backlog) + added - ((backlog != '0) ? 1 : 0);
+    return (level > BacklogMax) ? backlog_t'(BacklogMax) : backlog_t'(level);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_backlog_q <= '0;
+      up_backlog_q   <= '0;
+      down_backlog_q <= '0;
+    end else begin
+      drop_backlog_q <= backlog_next(drop_backlog_q, int'(drops));
+      up_backlog_q   <= backlog_next(up_backlog_q, int'(ups));
+      down_backlog_q <= backlog_next(down_backlog_q, int'(downs));
+    end
+  end
+
+  always_comb begin
+    events_o              = '0;
+    events_o.update_drop  = drop_backlog_q != '0;
+    events_o.mp_conf_up   = up_backlog_q != '0;
+    events_o.mp_conf_down = down_backlog_q != '0;
+  end
+
+  // Table changes for the reference model
+  always_comb begin
+    change_o              = '0;
+    change_o.flush        = flush_i;
+    change_o.insert       = insert_apply;
+    change_o.insert_set   = insert_set;
+    change_o.insert_way   = insert_way;
+    change_o.insert_entry = insert_entry;
+    for (int unsigned i = 0; i < UpdateListEntries; i++) begin
+      change_o.conf_wr[i].valid = update_lead[i];
+      change_o.conf_wr[i].set   = outcome[i].set;
+      change_o.conf_wr[i].way   = outcome[i].way;
+      change_o.conf_wr[i].conf  = update_conf[i];
+    end
+    change_o.drops = drops;
+    change_o.ups   = ups;
+    change_o.downs = downs;
+  end
+
+  // -------------------------------------------------------------------------
+  // Checks
+  // -------------------------------------------------------------------------
+
+  logic     insert_check_q;
+  mpt_set_t insert_set_q;
+  mpt_way_t insert_way_q;
+  mpt_gen_t insert_gen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      insert_check_q <= 1'b0;
+    end else begin
+      insert_check_q <= insert_apply;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    insert_set_q <= insert_set;
+    insert_way_q <= insert_way;
+    insert_gen_q <= gen_q[insert_set][insert_way] + mpt_gen_t'(1);
+  end
+
+  `MBP_ASSERT_INIT(SetsMatchWidth, MptSets == 2 ** MptSetWidth)
+  `MBP_ASSERT_INIT(WaysMatchWidth, MptWays == 2 ** MptWayWidth)
+  `MBP_ASSERT_INIT(DropsFit, 2 * RetireWidth < 2 ** MptDropWidth)
+  `MBP_ASSERT_KNOWN(FlushKnown, flush_i, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(InsertValidKnown, insert_i.valid, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(EnqKnown, enq_i.valid && enq_ready_i, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(RetireValidKnown, lane_d[0].valid, clk_i, rst_ni)
+  `MBP_ASSERT(InsertKnown, insert_i.valid |-> !$isunknown(insert_i), clk_i, rst_ni)
+  `MBP_ASSERT(EnqIdxKnown, enq_i.valid && enq_ready_i |-> !$isunknown(enq_idx_i), clk_i, rst_ni)
+  `MBP_ASSERT(InsertHitsOneWay, $onehot0(insert_hit), clk_i, rst_ni)
+  `MBP_ASSERT(InsertAdvancesGen,
+              insert_check_q |-> gen_q[insert_set_q][insert_way_q] == insert_gen_q, clk_i, rst_ni)
+  `MBP_ASSERT(DropsNotNegative, drops <= MptDropWidth'(2 * RetireWidth), clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(EventsKnown, events_o, clk_i, rst_ni)
+  `MBP_COVER(InsertMeetsUpdate, insert_apply && (outcome[0].valid || outcome[1].valid), clk_i,
+             rst_ni)
+  `MBP_COVER(TwoOutcomesOneEntry, update_ok[0] && update_ok[1] && !update_lead[1], clk_i, rst_ni)
+
+  for (genvar l = 0; l < RetireWidth; l++) begin : g_lane_check
+    `MBP_ASSERT_KNOWN(LaneValidKnown, retire_i[l].valid, clk_i, rst_ni)
+    `MBP_ASSERT(RetireKnown,
+                retire_i[l].valid |-> !$isunknown({retire_i[l].pc, retire_i[l].ftq_idx}), clk_i,
+                rst_ni)
+  end
+
+endmodule
