@@ -666,6 +666,30 @@ package mbp_pkg;
   // Wrong-path buffer
   // ---------------------------------------------------------------------------
 
+  localparam int unsigned WpbSetWidth = 5;
+  localparam int unsigned WpbWayWidth = 2;
+  localparam int unsigned WpbTagWidth = PcWidth - WpbSetWidth;  // PC bits 47:6
+
+  typedef struct packed {
+    logic [WpbTagWidth-1:0] tag;
+    dist_t                  num;  // wrong-path number, 1 to MergeWindow
+  } wpb_entry_t;
+
+  // Merge found by a retire probe, on its way to the table insert
+  typedef struct packed {
+    logic     valid;
+    pc_t      br_pc;
+    pc_t      merge_pc;
+    dist_t    wrong_num;     // w
+    dist_t    step;          // c
+    reg_vec_t correct_regs;  // destinations of correct-path steps 1 to c - 1
+  } wpb_merge_t;
+
+  // Register-vector bit of one destination. x0 is never recorded.
+  function automatic reg_vec_t dest_vec_of(input logic rd_valid, input reg_idx_t rd);
+    return (rd_valid && rd != '0) ? reg_vec_t'(1) << rd : '0;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Merge-point table and update list
   // ---------------------------------------------------------------------------

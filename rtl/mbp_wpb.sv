@@ -1,0 +1,448 @@
+// Wrong-path buffer
+
+`include "mbp_assert.svh"
+
+module mbp_wpb
+  import mbp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Only MPP_EN is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic flush_i,
+
+    input mp_stream_t                    stream_i,
+    input retire_t     [RetireWidth-1:0] retire_i,
+    input ftq_squash_t                   squash_i,
+
+    output mp_insert_t insert_o,
+    output events_t    events_o
+);
+
+  localparam int unsigned Lanes = RetireWidth;
+  localparam int unsigned StepWidth = DistWidth + 1;
+
+  typedef logic [StepWidth-1:0] step_t;
+  typedef logic [$clog2(Lanes+1)-1:0] count_t;
+
+  // Inputs, registered
+  mp_stream_t              stream_q;
+  retire_t     [Lanes-1:0] retire_q;
+  ftq_squash_t             squash_q;
+  logic                    flush_q;
+  logic                    mpp_en_q;
+
+  // Episode
+  logic                    live_q;
+  logic                    live_d;
+  logic                    open_q;
+  logic                    open_d;
+  logic                    probing_q;
+  logic                    probing_d;
+  pc_t                     br_pc_q;
+  ftq_idx_t                ftq_idx_q;
+  dist_t                   wrong_count_q;
+  dist_t                   wrong_count_d;
+  dist_t                   step_count_q;
+  dist_t                   step_count_d;
+  reg_vec_t                wrong_regs_q;
+  reg_vec_t                wrong_regs_d;
+  reg_vec_t                correct_regs_q;
+  reg_vec_t                correct_regs_d;
+
+  // Running union of wrong-path destinations by number, entry n for 1 to n
+  reg_vec_t                union_q          [1:MergeWindow-1];
+
+  // Tag array ports
+  pc_t         [Lanes-1:0] port_pc;
+  logic        [Lanes-1:0] port_hit;
+  dist_t       [Lanes-1:0] port_num;
+  logic        [Lanes-1:0] capture;
+  dist_t       [Lanes-1:0] capture_num;
+  logic                    tags_clear;
+
+  // Cycle decisions
+  logic                    squashed;
+  logic                    alive;
+  logic        [Lanes-1:0] pc_match;
+  logic        [Lanes-1:0] branch_lane;
+  logic        [Lanes-1:0] younger;
+  step_t       [Lanes-1:0] step;
+  logic        [Lanes-1:0] stop;
+  logic        [Lanes-1:0] first_stop;
+  reg_vec_t    [Lanes-1:0] correct_before;
+  logic                    stopped;
+  logic                    abandon;
+  logic                    merge;
+  logic                    start_beat;
+  logic                    start_new;
+  logic                    start_late;
+  logic                    data_beat;
+  logic                    capturing;
+  count_t                  capture_count;
+  reg_vec_t    [Lanes-1:0] wrong_upto;
+  reg_vec_t    [Lanes-1:0] union_bank;
+
+  // Merge on its way to the insert
+  wpb_merge_t              merge_d;
+  wpb_merge_t              merge_q;
+  reg_vec_t                merge_wrong_regs;
+  mp_insert_t              insert_d;
+  mp_insert_t              insert_q;
+  events_t                 events_d;
+  events_t                 events_q;
+
+  function automatic logic squash_covers(input ftq_squash_t squash, input ftq_idx_t idx);
+    ftq_idx_t offset;
+    ftq_ptr_t span;
+    offset = idx - squash.first[FtqIdxWidth-1:0];
+    span   = squash.last - squash.first;
+    return squash.valid && (ftq_ptr_t'(offset) < span);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Input registers
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_q <= '0;
+      retire_q <= '0;
+      squash_q <= '0;
+      flush_q  <= 1'b0;
+      mpp_en_q <= 1'b0;
+    end else begin
+      stream_q <= stream_i;
+      retire_q <= retire_i;
+      squash_q <= squash_i;
+      flush_q  <= flush_i;
+      mpp_en_q <= cfg_i.mpp_en;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tag array
+  // ---------------------------------------------------------------------------
+
+  // Search with the stream lanes while the stream is open, else with the
+  // retire lanes. An open stream turns every younger retirement into an
+  // abandonment, so no probe is needed then.
+  always_comb begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      port_pc[l] = open_q ? stream_q.insn[l].pc : retire_q[l].pc;
+    end
+  end
+
+  mbp_wpb_tags u_tags (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (tags_clear),
+      .pc_i         (port_pc),
+      .hit_o        (port_hit),
+      .num_o        (port_num),
+      .capture_i    (capture),
+      .capture_num_i(capture_num)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Episode rules, in the order they apply within a cycle
+  // ---------------------------------------------------------------------------
+
+  // End on a flush or a squash of the branch's entry before it retired
+  assign squashed = !probing_q && squash_covers(squash_q, ftq_idx_q);
+  assign alive    = live_q && !flush_q && !squashed;
+
+  // Classify the retire lanes
+  always_comb begin
+    logic  seen;
+    step_t count;
+    seen  = probing_q;
+    count = step_t'(step_count_q);
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      pc_match[l] = retire_q[l].pc == br_pc_q;
+      branch_lane[l] = alive && !seen && retire_q[l].valid && pc_match[l]
+          && retire_q[l].ftq_idx == ftq_idx_q;
+      younger[l] = alive && seen && retire_q[l].valid;
+      if (younger[l]) count = count + step_t'(1);
+      step[l] = count;
+      seen    = seen || branch_lane[l];
+    end
+  end
+
+  // Stop at the first younger lane that abandons, ends or merges
+  always_comb begin
+    logic     found;
+    reg_vec_t regs;
+    found = 1'b0;
+    regs  = '0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      stop[l] = younger[l] && (open_q || pc_match[l] || step[l] > step_t'(MergeWindow)
+          || port_hit[l]);
+      first_stop[l] = stop[l] && !found;
+      correct_before[l] = regs;
+      if (younger[l]) regs = regs | dest_vec_of(retire_q[l].rd_valid, retire_q[l].rd);
+      found = found || stop[l];
+    end
+  end
+
+  assign stopped = |stop;
+  assign abandon = stopped && open_q;
+
+  always_comb begin
+    merge   = 1'b0;
+    merge_d = '0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (first_stop[l] && !open_q && !pc_match[l] && step[l] <= step_t'(MergeWindow)) begin
+        merge                = 1'b1;
+        merge_d.merge_pc     = merge_d.merge_pc | retire_q[l].pc;
+        merge_d.wrong_num    = merge_d.wrong_num | port_num[l];
+        merge_d.step         = merge_d.step | dist_t'(step[l]);
+        merge_d.correct_regs = merge_d.correct_regs | correct_before[l];
+      end
+    end
+    merge_d.correct_regs = merge_d.correct_regs | (merge ? correct_regs_q : '0);
+    merge_d.br_pc        = br_pc_q;
+    merge_d.valid        = merge && !flush_i;
+  end
+
+  // Start beat. A branch that retires in the cycle of its own start beat
+  // started its stream too late, so that episode is abandoned at once.
+  assign start_beat = stream_q.valid && stream_q.start && !flush_q;
+
+  always_comb begin
+    start_late = 1'b0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (retire_q[l].valid && retire_q[l].pc == stream_q.br_pc
+          && retire_q[l].ftq_idx == stream_q.ftq_idx) begin
+        start_late = 1'b1;
+      end
+    end
+  end
+
+  assign start_new = start_beat && stream_q.cond && mpp_en_q && !start_late;
+
+  // Data beat, numbered on from the captured count
+  assign data_beat = stream_q.valid && !stream_q.start;
+  assign capturing = alive && !stopped && open_q && data_beat;
+
+  always_comb begin
+    dist_t    number;
+    reg_vec_t regs;
+    number        = wrong_count_q;
+    regs          = wrong_regs_q;
+    capture_count = '0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      capture[l]     = 1'b0;
+      capture_num[l] = '0;
+      if (capturing && stream_q.insn[l].valid && number < dist_t'(MergeWindow)) begin
+        number         = number + dist_t'(1);
+        capture[l]     = 1'b1;
+        capture_num[l] = number;
+        capture_count  = capture_count + count_t'(1);
+        regs           = regs | dest_vec_of(stream_q.insn[l].rd_valid, stream_q.insn[l].rd);
+      end
+      wrong_upto[l] = regs;
+    end
+  end
+
+  // Each union entry takes the lane whose number it holds. Numbers in one
+  // beat are consecutive, so the lane of entry n depends only on n mod 8.
+  always_comb begin
+    for (int unsigned b = 0; b < Lanes; b++) begin
+      union_bank[b] = '0;
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        if (capture[l] && capture_num[l][2:0] == 3'(b))
+          union_bank[b] = union_bank[b] | wrong_upto[l];
+      end
+    end
+  end
+
+  for (genvar n = 1; n < MergeWindow; n++) begin : g_union
+    logic write;
+    assign write = capturing && dist_t'(n) > wrong_count_q
+        && dist_t'(n) <= wrong_count_q + dist_t'(capture_count);
+    always_ff @(posedge clk_i) begin
+      if (write) union_q[n] <= union_bank[n%Lanes];
+    end
+  end
+
+  // Next episode state
+  always_comb begin
+    live_d         = alive && !stopped && !start_beat;
+    open_d         = open_q && !(data_beat && stream_q.last);
+    probing_d      = probing_q || (|branch_lane);
+    wrong_count_d  = wrong_count_q + dist_t'(capture_count);
+    wrong_regs_d   = wrong_upto[Lanes-1];
+    step_count_d   = dist_t'(step[Lanes-1]);
+    correct_regs_d = correct_regs_q;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (younger[l])
+        correct_regs_d = correct_regs_d | dest_vec_of(retire_q[l].rd_valid, retire_q[l].rd);
+    end
+    if (start_new) begin
+      live_d         = 1'b1;
+      open_d         = !stream_q.last;
+      probing_d      = 1'b0;
+      wrong_count_d  = '0;
+      wrong_regs_d   = '0;
+      step_count_d   = '0;
+      correct_regs_d = '0;
+    end else if (!live_d) begin
+      open_d         = 1'b0;
+      probing_d      = 1'b0;
+      wrong_count_d  = '0;
+      wrong_regs_d   = '0;
+      step_count_d   = '0;
+      correct_regs_d = '0;
+    end
+  end
+
+  assign tags_clear = start_new || !live_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q         <= 1'b0;
+      open_q         <= 1'b0;
+      probing_q      <= 1'b0;
+      wrong_count_q  <= '0;
+      wrong_regs_q   <= '0;
+      step_count_q   <= '0;
+      correct_regs_q <= '0;
+    end else begin
+      live_q         <= live_d;
+      open_q         <= open_d;
+      probing_q      <= probing_d;
+      wrong_count_q  <= wrong_count_d;
+      wrong_regs_q   <= wrong_regs_d;
+      step_count_q   <= step_count_d;
+      correct_regs_q <= correct_regs_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_new) begin
+      br_pc_q   <= stream_q.br_pc;
+      ftq_idx_q <= stream_q.ftq_idx;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Insert
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_q <= '0;
+    end else begin
+      merge_q <= merge_d;
+    end
+  end
+
+  // Read the wrong-path union before the merging instruction
+  always_comb begin
+    merge_wrong_regs = '0;
+    for (int unsigned n = 1; n < MergeWindow; n++) begin
+      if (merge_q.wrong_num == dist_t'(n + 1)) merge_wrong_regs = union_q[n];
+    end
+  end
+
+  always_comb begin
+    insert_d.valid    = merge_q.valid && !flush_i;
+    insert_d.br_pc    = merge_q.br_pc;
+    insert_d.merge_pc = merge_q.merge_pc;
+    insert_d.distance = merge_q.wrong_num > merge_q.step ? merge_q.wrong_num : merge_q.step;
+    insert_d.reg_vec  = merge_wrong_regs | merge_q.correct_regs;
+  end
+
+  always_comb begin
+    events_d = '0;
+    events_d.merge_found = insert_d.valid;
+    events_d.episode_abandoned = abandon || (start_beat && stream_q.cond && mpp_en_q && start_late);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      insert_q <= '0;
+      events_q <= '0;
+    end else begin
+      insert_q <= insert_d;
+      events_q <= events_d;
+    end
+  end
+
+  assign insert_o = insert_q;
+  assign events_o = events_q;
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  `MBP_ASSERT_INIT(LanesMatch, RetireWidth == WrongPathWidth)
+  `MBP_ASSERT_INIT(UnionBanksAreLanes, Lanes == 8)
+  `MBP_ASSERT_KNOWN(StreamValidKnown, stream_i.valid, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(FlushKnown, flush_i, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(SquashValidKnown, squash_i.valid, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(InsertValidKnown, insert_o.valid, clk_i, rst_ni)
+  `MBP_ASSERT(InsertKnown, insert_o.valid |-> !$isunknown(insert_o), clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(EventsKnown, events_o, clk_i, rst_ni)
+
+  // One live misprediction owns the state: nothing is held without an
+  // episode, the tag stays fixed while it lives, and a start empties the
+  // tag array.
+  `MBP_ASSERT_NEVER(
+      StateWithoutEpisode,
+      !live_q && (open_q || probing_q || wrong_count_q != '0 || step_count_q != '0 || wrong_regs_q != '0 || correct_regs_q != '0),
+      clk_i, rst_ni)
+  `MBP_ASSERT(TagHeldByEpisode, live_q && !start_new |=> !live_q || $stable({br_pc_q, ftq_idx_q}),
+              clk_i, rst_ni)
+  `MBP_ASSERT(StartEmptiesArray, start_new |=> u_tags.valid_q == '0, clk_i, rst_ni)
+  `MBP_ASSERT(NoEntryWithoutEpisode, !live_q |-> u_tags.valid_q == '0, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(CaptureAndProbe, capturing && merge, clk_i, rst_ni)
+
+  // Capture count and unions
+  `MBP_ASSERT(CountInWindow, wrong_count_q <= dist_t'(MergeWindow), clk_i, rst_ni)
+  `MBP_ASSERT(StepsInWindow, step_count_q <= dist_t'(MergeWindow), clk_i, rst_ni)
+  `MBP_ASSERT(CountGrowsByBeat, live_q && !start_new && live_d |=> wrong_count_q >= $past
+                                (wrong_count_q) && wrong_count_q <= $past(wrong_count_q)
+                                + dist_t'(Lanes), clk_i, rst_ni)
+  `MBP_ASSERT(CorrectUnionGrows, live_q && live_d && !start_new |=> ($past(correct_regs_q)
+                                 & ~correct_regs_q) == '0, clk_i, rst_ni)
+  `MBP_ASSERT(WrongUnionGrows, live_q && live_d && !start_new |=> ($past(wrong_regs_q)
+                               & ~wrong_regs_q) == '0, clk_i, rst_ni)
+  for (genvar n = 1; n + 1 < MergeWindow; n++) begin : g_union_check
+    `MBP_ASSERT(UnionByNumberGrows,
+                dist_t'(n + 1) <= wrong_count_q |-> (union_q[n] & ~union_q[n+1]) == '0, clk_i,
+                rst_ni)
+  end
+  `MBP_ASSERT(
+      InsertInWindow,
+      insert_o.valid |-> insert_o.distance >= dist_t'(1) && insert_o.distance <= dist_t'(MergeWindow),
+      clk_i, rst_ni)
+  `MBP_ASSERT(MergeEndsEpisode, merge |=> !live_q || $past(start_new), clk_i, rst_ni)
+  `MBP_ASSERT(MergeHasWrongNumber,
+              merge |-> merge_d.wrong_num >= dist_t'(1) && merge_d.wrong_num <= wrong_count_q,
+              clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Count merges against episode starts
+  logic merged_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merged_q <= 1'b0;
+    end else if (start_new) begin
+      merged_q <= 1'b0;
+    end else if (merge) begin
+      merged_q <= 1'b1;
+    end
+  end
+  `MBP_ASSERT(OneMergePerEpisode, merge |-> !merged_q, clk_i, rst_ni)
+`endif
+
+  `MBP_COVER(MergeAtWindow, merge && merge_d.step == dist_t'(MergeWindow), clk_i, rst_ni)
+  `MBP_COVER(WrongAtWindow, merge && merge_d.wrong_num == dist_t'(MergeWindow), clk_i, rst_ni)
+  `MBP_COVER(Abandoned, events_d.episode_abandoned, clk_i, rst_ni)
+
+endmodule
