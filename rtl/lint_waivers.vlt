@@ -14,16 +14,9 @@ lint_off -rule SYNCASYNCNET -file "*rtl/*.sv" -match "*'rst_ni'*"
 // the padded word are dropped.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mbp_ram_1r*.sv" -match "*'rdata_pad'*"
 
-// The confidence, wrong-path buffer and merge-point units are not built yet
-// (README, known issues), so their package geometry and the mispredict stream
-// are not read. Remove these lines when those units land.
-lint_off -rule UNUSEDPARAM -file "*rtl/mbp_pkg.sv" -match "*'MergeWindow'*"
-lint_off -rule UNUSEDPARAM -file "*rtl/mbp_pkg.sv" -match "*'Wpb*'*"
-lint_off -rule UNUSEDPARAM -file "*rtl/mbp_pkg.sv" -match "*'Mpt*'*"
-lint_off -rule UNUSEDPARAM -file "*rtl/mbp_pkg.sv" -match "*'UpdateList*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mbp_top.sv" -match "*'mp_stream_i'*"
-
-// The training drop net and the confidence-table write net are read only by
-// the reference model, which is bound into the top level in simulation.
+// The training drop net and the confidence and merge-point table write nets
+// are read only by the reference model, which is bound into the top level in
+// simulation.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mbp_top.sv" -match "*'train_drop'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mbp_top.sv" -match "*'conf_upd'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mbp_top.sv" -match "*'mpt_change'*"

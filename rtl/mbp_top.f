@@ -17,6 +17,10 @@ rtl/mbp_ftq_repair.sv
 rtl/mbp_ftq_reader.sv
 rtl/mbp_ftq.sv
 rtl/mbp_conf.sv
+rtl/mbp_mpt_ulist.sv
+rtl/mbp_mpt.sv
+rtl/mbp_wpb_tags.sv
+rtl/mbp_wpb.sv
 rtl/mbp_train_pkg.sv
 rtl/mbp_train_queue.sv
 rtl/mbp_train_btb_apply.sv

@@ -34,7 +34,7 @@ module mbp_top
     output events_t events_o
 );
 
-  localparam int unsigned NumEventSources = 3;
+  localparam int unsigned NumEventSources = 5;
 
   // Control
   cfg_t                                   cfg;
@@ -70,7 +70,9 @@ module mbp_top
   logic             [       NumSlots-1:0] mpt_lookup_valid;
   pc_t              [       NumSlots-1:0] mpt_lookup_pc;
   mp_lookup_t       [       NumSlots-1:0] mpt_lookup;
+  mp_insert_t                             mp_insert;
   conf_upd_t                              conf_upd;
+  mpt_change_t                            mpt_change;
 
   // Training
   logic                                   commit_valid;
@@ -262,7 +264,33 @@ module mbp_top
       .upd_o             (conf_upd)
   );
 
-  // The merge-point table is not in yet, so every lookup misses.
-  assign mpt_lookup = '0;
+  mbp_mpt u_mpt (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg),
+      .flush_i       (context_flush),
+      .lookup_valid_i(mpt_lookup_valid),
+      .lookup_pc_i   (mpt_lookup_pc),
+      .lookup_o      (mpt_lookup),
+      .insert_i      (mp_insert),
+      .enq_i         (ftq_enq),
+      .enq_ready_i   (ftq_enq_ready),
+      .enq_idx_i     (ftq_enq_idx),
+      .retire_i      (retire_i),
+      .events_o      (unit_events[3]),
+      .change_o      (mpt_change)
+  );
+
+  mbp_wpb u_wpb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .cfg_i   (cfg),
+      .flush_i (context_flush),
+      .stream_i(mp_stream_i),
+      .retire_i(retire_i),
+      .squash_i(ftq_squash),
+      .insert_o(mp_insert),
+      .events_o(unit_events[4])
+  );
 
 endmodule
