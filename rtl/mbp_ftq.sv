@@ -470,10 +470,11 @@ module mbp_ftq
     end
   end
 
-  // Name the squashed range, which is empty when the repaired entry was the youngest
+  // Name the squashed range. It is empty when the repaired entry was the youngest, and valid
+  // is not narrowed to a non-empty range because a pointer compare would lengthen this path.
   always_comb begin
     squash_o       = '0;
-    squash_o.valid = squash && (squash_ptr != enq_ptr_q);
+    squash_o.valid = squash;
     squash_o.first = squash_ptr;
     squash_o.last  = enq_ptr_q;
   end

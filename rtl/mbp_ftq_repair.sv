@@ -97,6 +97,7 @@ module mbp_ftq_repair
   logic              [    NumCands-1:0]                 cand_false_hit;
   logic              [    NumCands-1:0]                 cand_missed_ret;
   ftq_idx_t          [    NumCands-1:0]                 cand_age;
+  ftq_ptr_t          [    NumCands-1:0]                 cand_next;
   logic              [    NumCands-1:0]                 cand_live;
   logic              [    NumCands-1:0]                 cand_inside;
   logic              [    NumCands-1:0]                 cand_ok;
@@ -119,7 +120,7 @@ module mbp_ftq_repair
   // Winner
   logic                                                 any_win;
   ftq_idx_t                                             win_idx;
-  ftq_idx_t                                             win_age;
+  ftq_ptr_t                                             win_next;
   offset_t                                              win_offset;
   br_type_e                                             win_type;
   logic                                                 win_rvc;
@@ -283,6 +284,7 @@ module mbp_ftq_repair
     assign old_exit_rec = blocks_i[cand_idx[c]].exit_rec;
     assign rec = blocks_i[cand_idx[c]].rec;
     assign cand_age[c] = cand_idx[c] - commit_ptr_i[FtqIdxWidth-1:0];
+    assign cand_next[c] = commit_ptr_i + ftq_ptr_t'(cand_age[c]) + ftq_ptr_t'(1);
     assign cand_live[c] = ftq_ptr_t'(cand_age[c]) < live_span;
     assign cand_inside[c] = cand_offset[c] <= end_offset;
     assign cand_key[c] = {cand_age[c], cand_offset[c]};
@@ -409,7 +411,7 @@ module mbp_ftq_repair
   // Select the winner
   always_comb begin
     win_idx = '0;
-    win_age = '0;
+    win_next = '0;
     win_offset = '0;
     win_type = BrCond;
     win_rvc = 1'b0;
@@ -428,7 +430,7 @@ module mbp_ftq_repair
     for (int c = 0; c < NumCands; c++) begin
       if (cand_win[c]) begin
         win_idx = cand_idx[c];
-        win_age = cand_age[c];
+        win_next = cand_next[c];
         win_offset = cand_offset[c];
         win_type = cand_type[c];
         win_rvc = cand_rvc[c];
@@ -538,10 +540,10 @@ module mbp_ftq_repair
         };
   end
 
-  // Squash everything younger than the repaired or cut entry
+  // Squash everything younger than the repaired or cut entry. The pointer after each candidate is
+  // added before the winner is known, so the pick is the last step.
   assign squash_o = redirect_go || any_win;
-  assign squash_ptr_o = redirect_go ? commit_ptr_i + ftq_ptr_t'(cut)
-                                    : commit_ptr_i + ftq_ptr_t'(win_age) + ftq_ptr_t'(1);
+  assign squash_ptr_o = redirect_go ? commit_ptr_i + ftq_ptr_t'(cut) : win_next;
   assign cut_o = cut;
 
   // Read the checkpoint of that entry
