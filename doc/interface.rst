@@ -181,10 +181,16 @@ Merge-point hint
 ~~~~~~~~~~~~~~~~
 
 ``hint_o[s]`` describes slot *s* of the block that is transferred on the
-fetch-target port in the same cycle. A hint is valid only for a conditional
-slot whose confidence-cost decision selects merge-point prediction, whose
+fetch-target port in the same cycle, and is valid only in that cycle. A hint
+is decided when the block is written into the FTQ, for a conditional slot
+whose confidence-cost decision selects merge-point prediction, whose
 merge-point table entry hits, and whose confidence is at or above
-``HINT.CONF``.
+``HINT.CONF``, while ``CTRL.MPP_EN`` is set. It is sent with the block's
+transfer if ``CTRL.MPP_EN`` is still set and the slot's record is still valid
+and not a false hit, so a repair that removes the slot before the transfer
+drops its hint. A hint is sent at most once, like its block. Because
+``valid`` is qualified by ``fetch_ready_i`` in the same cycle, a consumer
+must not feed it back into ``fetch_ready_i``.
 
 .. list-table::
    :header-rows: 1
@@ -472,6 +478,11 @@ outcome is fixed as follows.
        training time.
    * - A training queue is full
      - The new operation is dropped and ``train_drop`` is counted.
+   * - JRS or latency-table write and an s3 decision that reads the same
+       entry in one cycle
+     - The decision sees the value before the write.
+   * - A repair that removes a slot with a hint before its block is sent
+     - The hint is dropped. The block is sent without it.
    * - Merge insert and confidence update on one merge-point entry
      - The insert wins. The update is dropped and ``update_drop`` is
        counted.
@@ -553,6 +564,13 @@ the same map for software.
      - RO
      - 32-bit count of event *i*, wrapping. Reset 0.
 
+The merge-point fields act at these points. ``LATENCY.THRESHOLD``,
+``HINT.CONF`` and ``CTRL.MPP_EN`` are read by the decision in the cycle a
+block is written into the FTQ, and ``CTRL.MPP_EN`` again in the cycle of the
+block's transfer. ``LATENCY.WEIGHT`` is read in the cycle a latency average
+is written, one cycle after the commit handshake of the block that trains
+it. A write takes effect in the cycle after its access phase.
+
 Unlisted bits read 0 and ignore writes. A disabled feature falls back as
 follows: without the micro-BTB, the first stage predicts sequential blocks;
 without TAGE, the bimodal table gives every direction; without the return
@@ -624,7 +642,8 @@ Event 0 is the most significant bit of ``events_t``.
      - VPC training writes a new target.
    * - 16
      - ``hint_sent``
-     - A merge-point hint is sent.
+     - A fetch-target transfer carries a hint. A transfer with hints on both
+       slots counts once.
    * - 17
      - ``merge_found``
      - A merge point is found and inserted.
@@ -655,3 +674,36 @@ The model applies its own update for the same committed block to its copy of
 the row and compares the written value bit for bit. Lookups that read a row
 in the cycle of a write see the value before the write, and the model must
 order its copy the same way.
+
+These ``mbp_top`` nets drive no port, or carry state that the ports show
+only later, and are named for the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net
+     - Type
+     - Valid in
+     - Contents
+   * - ``ftq_enq``
+     - ``ftq_enq_t``
+     - The cycle of the FTQ write (``valid`` and ``ftq_enq_ready``)
+     - The block with its metadata. ``meta.conf``, ``meta.mp`` and ``hint``
+       hold the confidence-cost decision of each slot, with
+       ``hint[s].ftq_idx`` left zero.
+   * - ``ftq_enq_idx``
+     - ``ftq_idx_t``
+     - The cycle of the FTQ write
+     - The FTQ index the block takes.
+   * - ``ftq_squash``
+     - ``ftq_squash_t``
+     - The cycle of the repair or redirect that squashes
+     - Squashed entries, from ``first`` up to but excluding ``last`` (the
+       enqueue pointer before the squash), pointers with wrap bits. The range
+       is empty when ``first`` equals ``last``.
+   * - ``conf_upd``
+     - ``conf_upd_t``
+     - The cycle after the commit handshake of the block that trains
+     - One lane per record: ``jrs_valid``, ``jrs_idx`` and the counter
+       written, ``blt_valid``, ``blt_idx`` and the average written, and the
+       block's FTQ index. The write lands at the end of that cycle.

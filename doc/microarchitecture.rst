@@ -524,21 +524,41 @@ usefulness falls by one.
 Confidence and cost
 -------------------
 
-The JRS table has 1,024 4-bit resetting counters in flops, indexed by
-``pc[9:0] ^ pc[19:10] ^ {3'b0, H.fold_idx[3]}`` for branch PC ``pc`` and the
-block's history checkpoint *H*. At training, a conditional whose final
-direction was right increments its counter (saturating at 15), and a wrong one
-clears it.
+The confidence-cost unit decides for each conditional slot of the block in
+s3 whether the branch is left to the direction predictor or handed to
+merge-point prediction. It reads two flop tables and the merge-point table
+with the slot's branch PC ``pc = {region of the start PC, slot offset}``, and
+the TAGE prediction that s3 writes into the slot's metadata. Every input
+except that prediction comes from s3 registers.
 
-The branch latency table has 256 entries of a 12-bit average in 8.4 fixed
-point, indexed by ``pc[7:0] ^ pc[15:8]``. At training, a conditional with a
-recorded latency *s* updates its entry as
-``avg += ((s << 4) - avg) >>> LATENCY.WEIGHT`` (arithmetic shift).
+.. list-table::
+   :header-rows: 1
 
-Confidence is low when the provider counter is weak (tagged 3 or 4, bimodal 1
-or 2), high when the JRS counter is 15, and medium otherwise. Latency is high
-when the average is at or above ``LATENCY.THRESHOLD``. Merge-point prediction
-is chosen for low confidence, and for medium confidence with high latency.
+   * - Table
+     - Entries
+     - Index
+     - Entry
+   * - JRS
+     - 1,024
+     - ``pc[9:0] ^ pc[19:10] ^ {3'b0, H.fold_idx[3]}``, with *H* the block's
+       history checkpoint
+     - 4-bit resetting counter
+   * - Branch latency
+     - 256
+     - ``pc[7:0] ^ pc[15:8]``
+     - 12-bit average resolve latency in cycles, 8.4 fixed point
+
+Reset clears both tables. A context flush leaves them as they are.
+
+Decision
+~~~~~~~~
+
+Confidence is low when the provider counter (``provider_ctr``) is weak, that
+is 3 or 4 for a tagged provider and 1 or 2 for the bimodal table (provider
+0). Otherwise it is high when the JRS counter is 15, and medium below that.
+Latency is high when the average is at or above ``LATENCY.THRESHOLD``.
+Merge-point prediction is chosen for low confidence, and for medium
+confidence with high latency.
 
 .. list-table::
    :header-rows: 1
@@ -555,6 +575,46 @@ is chosen for low confidence, and for medium confidence with high latency.
    * - High
      - branch
      - branch
+
+The slot's metadata records the confidence in ``meta.conf``. A slot whose
+decision is merge point and whose merge-point entry hits sets ``meta.mp.used``
+with the entry's set, way and generation. If the entry's confidence is also
+at or above ``HINT.CONF`` and ``CTRL.MPP_EN`` is set, the slot's hint carries
+the entry's merge PC, distance and register vector. A slot that is not
+conditional, and every slot after the block's exit, carries ``ConfNone``,
+zero merge-point metadata and no hint. The registers are read in the cycle
+the block is written into the FTQ.
+
+Training
+~~~~~~~~
+
+The unit follows the commit handshake between the FTQ and training. Every
+record of the committed block that trains as a conditional branch (valid,
+not a false hit, inside the retired part of the block, type ``BrCond``)
+trains the JRS table, record 2 included. The direction the block used is the
+record's ``pred_taken``, which is 0 for record 2, and the outcome is taken
+exactly when the record is the block's taken exit. A right direction raises
+the counter by one (saturating at 15) and a wrong one clears it.
+
+Of those records, each whose resolved flag is set also trains the latency
+table with its recorded latency *s*, the cycles from enqueue to its last
+resolve, saturated at 255::
+
+  avg = avg + (((s << 4) - avg) >>> LATENCY.WEIGHT)
+
+The difference is a 13-bit two's-complement value and ``>>>`` rounds toward
+minus infinity. The result always lies between the old average and
+``s << 4``, so it needs no saturation. Note that an average below the sample
+can stop short of it by less than 2^WEIGHT sixteenths of a cycle, while one
+above the sample always reaches it.
+
+The handshake is registered, and both tables are read and written in the
+next cycle. ``LATENCY.WEIGHT`` is read in that cycle. A decision in that
+cycle sees the values before the write, and a decision one cycle later sees
+them after it. The records of one block lie at different offsets of one
+region, so both indexes differ in their low four bits and the writes of one
+block never meet on an entry. Each write is shown on the ``conf_upd`` net
+described in the interface guide.
 
 Merge-point structures
 ----------------------
@@ -600,7 +660,7 @@ An insert that misses takes the lowest invalid way, or else the way with the
 lowest confidence (lowest way on ties), with confidence 0. Every insert and
 payload change advances the generation.
 
-The table is read at s2 with each slot's PC. At s3 a conditional slot whose
+The table is read at s3 with each slot's PC. A conditional slot whose
 decision is merge point and whose entry hits records ``used``, the set, way
 and generation in the FTQ metadata. If its confidence is at or above
 ``HINT.CONF`` and ``CTRL.MPP_EN`` is set, a hint is sent with the block.
@@ -695,6 +755,10 @@ Deviations from the plan
    * - VPC reads virtual slot 1 with every lookup
      - Without it, a dispatch block that misses in the micro-BTB finds its
        indirect exit only at s2 and misses the latency bound by one cycle.
+   * - JRS, latency and merge-point tables read at s3 instead of s2
+     - The slot PCs come from the BTB read late in s2, so a table read there
+       would lengthen the slowest path of the pipeline. At s3 every index
+       comes from registers, and only the TAGE provider counter arrives late.
    * - Control registers reset to working defaults instead of zero
      - A zero starvation limit, weight or threshold would make the unit
        misbehave before software programs it.

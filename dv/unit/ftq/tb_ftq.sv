@@ -78,6 +78,7 @@ module tb_ftq;
     ftq_meta_t         meta;
     ckpt_t             ckpt;
     ftq_resolve_info_t info[NumRecords];
+    mp_hint_t          hint[NumSlots];
     longint            enq_cycle;
     int unsigned       serial;
   } entry_t;
@@ -138,6 +139,16 @@ module tb_ftq;
   int unsigned     n_stalled_repair;
   int unsigned     n_full;
   int unsigned     n_double_repair;
+  int unsigned     n_hint_sent;
+  int unsigned     n_hint_dropped;
+  int unsigned     n_hint_disabled;
+  int unsigned     n_squash_empty;
+
+  // Hint and squash expectations of the next cycle
+  logic            prev_hint_sent;
+  logic            squash_due;
+  longint          squash_first;
+  longint          squash_last;
 
   function automatic void fail(input string reason);
     errors++;
@@ -287,6 +298,8 @@ module tb_ftq;
     held_redirect = '0;
     cursor_valid  = 1'b0;
     cut_last_step = 1'b0;
+    prev_hint_sent = 1'b0;
+    squash_due = 1'b0;
   endfunction
 
   function automatic void model_enqueue(input ftq_enq_t value);
@@ -297,10 +310,39 @@ module tb_ftq;
     entry[idx].meta = value.meta;
     entry[idx].ckpt = value.ckpt;
     for (int r = 0; r < NumRecords; r++) entry[idx].info[r] = '0;
+    for (int s = 0; s < NumSlots; s++) entry[idx].hint[s] = value.hint[s];
     entry[idx].enq_cycle = cycle;
     entry[idx].serial = serial_next++;
     enq_count++;
     n_enq++;
+  endfunction
+
+  // A stored hint leaves with its block while its record stands and the feature is enabled
+  function automatic void check_hints(input logic fire);
+    mp_hint_t want;
+    int unsigned idx;
+    logic sent;
+    sent = 1'b0;
+    idx = idx_of(fetch_count);
+    for (int s = 0; s < NumSlots; s++) begin
+      want = '0;
+      if (fire && entry[idx].hint[s].valid) begin
+        if (!cfg.mpp_en) begin
+          n_hint_disabled++;
+        end else if (!entry[idx].block.rec[s].valid || entry[idx].block.rec[s].false_hit) begin
+          n_hint_dropped++;
+        end else begin
+          want = entry[idx].hint[s];
+          want.ftq_idx = ftq_idx_t'(idx);
+          want.offset = entry[idx].block.rec[s].offset;
+          sent = 1'b1;
+          n_hint_sent++;
+        end
+      end
+      if (hint[s] !== want)
+        fail($sformatf("hint on slot %0d\n  seen %p\n  want %p", s, hint[s], want));
+    end
+    prev_hint_sent = sent;
   endfunction
 
   function automatic void model_fetch(input fetch_target_t seen);
@@ -923,6 +965,7 @@ module tb_ftq;
     logic blocked;
     logic requested;
     int unsigned reset_gap;
+    int unsigned restarts_before;
 
     if (!$value$plusargs("cycles=%d", num_cycles)) num_cycles = 20000;
     if ($value$plusargs("seed=%d", seed)) begin
@@ -933,6 +976,7 @@ module tb_ftq;
     $display("tb_ftq: %0d cycles, first random draw %0d", num_cycles, $urandom_range(0, 999999));
 
     cfg = '0;
+    cfg.mpp_en = 1'b1;
     cycle = 0;
     errors = 0;
     serial_next = 1;
@@ -1030,7 +1074,9 @@ module tb_ftq;
         enq.block = random_block();
         enq.meta  = ftq_meta_t'(random_wide());
         enq.ckpt  = ckpt_t'(random_wide());
+        enq.hint  = random_wide();
       end
+      if ($urandom_range(0, 299) == 0) cfg.mpp_en = !cfg.mpp_en;
       fetch_ready = $urandom_range(0, 99) < p_fetch_ready;
       if (stall_commit_until > 0) begin
         stall_commit_until--;
@@ -1064,6 +1110,17 @@ module tb_ftq;
 
       // Check what the queue shows in this cycle
       if (events.fetch_sent !== prev_fetch_fire) fail("fetch_sent event mismatch");
+      if (events.hint_sent !== prev_hint_sent) fail("hint_sent event mismatch");
+      if (squash_due) begin
+        if (squash.valid !== 1'b1 || squash.first !== ftq_ptr_t'(squash_first)
+            || squash.last !== ftq_ptr_t'(squash_last)) begin
+          fail($sformatf("squash %p, expected entries %0d up to %0d", squash, squash_first,
+                         squash_last));
+        end
+        if (squash_first == squash_last) n_squash_empty++;
+      end else if (squash.valid !== 1'b0) begin
+        fail($sformatf("squash %p without a repair", squash));
+      end
       if (events.block_commit !== prev_commit_fire) fail("block_commit event mismatch");
       if (events.mispredict !== prev_restart[0] || events.correction !== prev_restart[1]
           || events.be_redirect !== prev_restart[2]) begin
@@ -1101,6 +1158,9 @@ module tb_ftq;
       if (restarts.size() > 0 && commit_valid === 1'b1 && !commit_ready) n_stalled_repair++;
 
       // Step the model
+      check_hints(fetch_fire);
+      if (enq_fire && enq_idx !== ftq_idx_t'(idx_of(enq_count)))
+        fail($sformatf("enqueue index %0d, expected %0d", enq_idx, idx_of(enq_count)));
       if (fetch_fire) model_fetch(fetch);
       if (commit_fire) model_commit_out(commit);
       if (enq_fire) model_enqueue(enq);
@@ -1136,6 +1196,9 @@ module tb_ftq;
         apply_held = 1'b1;
       end
 
+      // A repair or redirect applied here squashes in the next cycle
+      squash_last = enq_count;
+      restarts_before = restarts.size();
       if (apply_held) begin
         if (restarts.size() > 0 && restarts[$].due == cycle + 1) n_double_repair++;
         model_redirect(held_redirect);
@@ -1144,6 +1207,8 @@ module tb_ftq;
         if (restarts.size() > 0 && restarts[$].due == cycle + 1 && requested) n_double_repair++;
         model_requests(resolve, predecode);
       end
+      squash_due = restarts.size() > restarts_before;
+      squash_first = enq_count;
 
       request_age = (requested || apply_held) ? 0 : request_age + 1;
       prev_fetch_fire = fetch_fire;
@@ -1174,6 +1239,9 @@ module tb_ftq;
     $display(
         "tb_ftq: %0d full cycles, %0d repairs under a stalled commit, %0d back-to-back repairs",
         n_full, n_stalled_repair, n_double_repair);
+    $display("tb_ftq: hints %0d sent, %0d dropped with their record, %0d held back while disabled",
+             n_hint_sent, n_hint_dropped, n_hint_disabled);
+    $display("tb_ftq: %0d squashes with an empty range", n_squash_empty);
 
     // Every traffic case must have happened
     if (errors == 0) begin
@@ -1189,6 +1257,9 @@ module tb_ftq;
         fail("a lane pair order did not occur");
       if (n_full == 0) fail("the queue never filled");
       if (n_retire_burst == 0) fail("no retire burst of eight");
+      if (n_hint_sent == 0 || n_hint_dropped == 0 || n_hint_disabled == 0)
+        fail("a hint case did not occur");
+      if (n_squash_empty == 0) fail("no squash with an empty range");
     end
 
     if (errors == 0) $display("PASS");
