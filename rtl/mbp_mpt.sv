@@ -40,48 +40,55 @@ module mbp_mpt
   typedef logic [MptBacklogWidth-1:0] backlog_t;
 
   // Table
-  logic                                 valid_q       [ MptSets][ MptWays];
-  mpt_conf_t                            conf_q        [ MptSets][ MptWays];
-  mpt_gen_t                             gen_q         [ MptSets][ MptWays];
-  mpt_tag_t                             tag_q         [ MptSets][ MptWays];
-  pc_t                                  merge_pc_q    [ MptSets][ MptWays];
-  dist_t                                distance_q    [ MptSets][ MptWays];
-  reg_vec_t                             reg_vec_q     [ MptSets][ MptWays];
+  logic         [          MptSets-1:0][ MptWays-1:0] valid_q;
+  mpt_conf_t    [          MptSets-1:0][ MptWays-1:0] conf_q;
+  mpt_gen_t     [          MptSets-1:0][ MptWays-1:0] gen_q;
+  mpt_tag_t     [          MptSets-1:0][ MptWays-1:0] tag_q;
+  pc_t          [          MptSets-1:0][ MptWays-1:0] merge_pc_q;
+  dist_t        [          MptSets-1:0][ MptWays-1:0] distance_q;
+  reg_vec_t     [          MptSets-1:0][ MptWays-1:0] reg_vec_q;
 
   // Per-FTQ-entry record
-  logic                                 used_q        [FtqDepth][NumSlots];
-  mpt_rec_t                             rec_q         [FtqDepth][NumSlots];
+  logic         [         FtqDepth-1:0][NumSlots-1:0] used_q;
+  mpt_rec_t     [         FtqDepth-1:0][NumSlots-1:0] rec_q;
 
   // Retirement pipeline
-  mp_meta_t     [      RetireWidth-1:0] cand_d;
-  mp_meta_t     [      RetireWidth-1:0] cand_q;
-  mpt_lane_t    [      RetireWidth-1:0] lane_d;
-  mpt_lane_t    [      RetireWidth-1:0] lane_q;
-  logic         [      RetireWidth-1:0] check;
-  mpt_alloc_t   [ UpdateListAllocs-1:0] alloc;
-  logic         [ UpdateListAllocs-1:0] alloc_taken;
-  mpt_outcome_t [UpdateListEntries-1:0] outcome;
+  mp_meta_t     [      RetireWidth-1:0]               cand_d;
+  mp_meta_t     [      RetireWidth-1:0]               cand_q;
+  mpt_lane_t    [      RetireWidth-1:0]               lane_d;
+  mpt_lane_t    [      RetireWidth-1:0]               lane_q;
+  logic         [      RetireWidth-1:0]               check;
+  mpt_alloc_t   [ UpdateListAllocs-1:0]               alloc;
+  logic         [ UpdateListAllocs-1:0]               alloc_taken;
+  mpt_outcome_t [UpdateListEntries-1:0]               outcome;
 
   // Insert
-  logic                                 insert_apply;
-  mpt_set_t                             insert_set;
-  mpt_tag_t                             insert_tag;
-  logic         [          MptWays-1:0] insert_hit;
-  mpt_way_t                             insert_way;
-  mpt_entry_t                           insert_entry;
+  logic                                               insert_valid_q;
+  mpt_set_t                                           insert_set_q;
+  mpt_tag_t                                           insert_tag_q;
+  pc_t                                                insert_merge_pc_q;
+  dist_t                                              insert_distance_q;
+  reg_vec_t                                           insert_reg_vec_q;
+  logic                                               insert_apply;
+  mpt_set_t                                           insert_set;
+  mpt_tag_t                                           insert_tag;
+  logic         [          MptWays-1:0]               insert_hit;
+  mpt_way_t                                           insert_way;
+  mpt_entry_t                                         insert_entry;
 
   // Confidence updates
-  logic         [UpdateListEntries-1:0] update_ok;
-  logic         [UpdateListEntries-1:0] update_lead;
-  mpt_conf_t    [UpdateListEntries-1:0] update_conf;
+  logic         [UpdateListEntries-1:0]               update_live;
+  logic         [UpdateListEntries-1:0]               update_ok;
+  logic         [UpdateListEntries-1:0]               update_lead;
+  mpt_conf_t    [UpdateListEntries-1:0]               update_conf;
 
   // Events of the cycle
-  logic         [     MptDropWidth-1:0] drops;
-  logic         [    MptCountWidth-1:0] ups;
-  logic         [    MptCountWidth-1:0] downs;
+  logic         [     MptDropWidth-1:0]               drops;
+  logic         [    MptCountWidth-1:0]               ups;
+  logic         [    MptCountWidth-1:0]               downs;
 
   // Only the slot offsets and merge-point metadata of an enqueue are kept
-  logic                                 unused_inputs;
+  logic                                               unused_inputs;
 
   assign unused_inputs = ^{cfg_i, enq_i.block, enq_i.meta, enq_i.ckpt, enq_i.hint, retire_i};
 
@@ -125,14 +132,31 @@ module mbp_mpt
   // Insert
   // -------------------------------------------------------------------------
 
+  // Register the insert, with its set and tag, to keep the port off the table's write paths
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      insert_valid_q <= 1'b0;
+    end else begin
+      insert_valid_q <= insert_i.valid && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    insert_set_q      <= mpt_set_of(insert_i.br_pc);
+    insert_tag_q      <= mpt_tag_of(insert_i.br_pc);
+    insert_merge_pc_q <= insert_i.merge_pc;
+    insert_distance_q <= insert_i.distance;
+    insert_reg_vec_q  <= insert_i.reg_vec;
+  end
+
   // Find the hitting way, or else the victim
   always_comb begin
     mpt_way_t victim;
     logic     victim_found;
 
-    insert_set   = mpt_set_of(insert_i.br_pc);
-    insert_tag   = mpt_tag_of(insert_i.br_pc);
-    insert_apply = insert_i.valid && !flush_i;
+    insert_set   = insert_set_q;
+    insert_tag   = insert_tag_q;
+    insert_apply = insert_valid_q && !flush_i;
 
     victim       = '0;
     victim_found = 1'b0;
@@ -157,15 +181,15 @@ module mbp_mpt
     insert_entry          = '0;
     insert_entry.valid    = 1'b1;
     insert_entry.tag      = insert_tag;
-    insert_entry.merge_pc = insert_i.merge_pc;
-    insert_entry.distance = insert_i.distance;
-    insert_entry.reg_vec  = insert_i.reg_vec;
+    insert_entry.merge_pc = insert_merge_pc_q;
+    insert_entry.distance = insert_distance_q;
+    insert_entry.reg_vec  = insert_reg_vec_q;
     insert_entry.gen      = gen_q[insert_set][insert_way] + mpt_gen_t'(1);
     if (insert_hit != '0) begin
-      if (cfg_i.update_max && distance_q[insert_set][insert_way] > insert_i.distance) begin
+      if (cfg_i.update_max && distance_q[insert_set][insert_way] > insert_distance_q) begin
         insert_entry.distance = distance_q[insert_set][insert_way];
       end
-      if (merge_pc_q[insert_set][insert_way] == insert_i.merge_pc) begin
+      if (merge_pc_q[insert_set][insert_way] == insert_merge_pc_q) begin
         insert_entry.conf = conf_q[insert_set][insert_way];
       end
     end
@@ -272,11 +296,14 @@ module mbp_mpt
   // Confidence updates from the outcomes
   // -------------------------------------------------------------------------
 
-  // Drop outcomes whose entry changed or takes an insert in this cycle
+  // Drop outcomes whose entry changed. An insert on the entry drops every outcome on it, so the
+  // sums leave the insert out and the insert's own write overrides theirs; this keeps the victim
+  // choice off the summing path.
   always_comb begin
     for (int unsigned i = 0; i < UpdateListEntries; i++) begin
-      update_ok[i] = outcome[i].valid && !flush_i && valid_q[outcome[i].set][outcome[i].way]
-          && gen_q[outcome[i].set][outcome[i].way] == outcome[i].gen
+      update_live[i] = outcome[i].valid && !flush_i && valid_q[outcome[i].set][outcome[i].way]
+          && gen_q[outcome[i].set][outcome[i].way] == outcome[i].gen;
+      update_ok[i] = update_live[i]
           && !(insert_apply && insert_set == outcome[i].set && insert_way == outcome[i].way);
     end
   end
@@ -294,12 +321,12 @@ module mbp_mpt
       rises = '0;
       falls = '0;
       for (int unsigned j = 0; j < UpdateListEntries; j++) begin
-        same[j] = update_ok[j] && outcome[j].set == outcome[i].set
+        same[j] = update_live[j] && outcome[j].set == outcome[i].set
             && outcome[j].way == outcome[i].way;
         rises = rises + outcome_count_t'(same[j] && outcome[j].right);
         falls = falls + outcome_count_t'(same[j] && !outcome[j].right);
       end
-      update_lead[i] = update_ok[i] && (same & Below) == '0;
+      update_lead[i] = update_live[i] && (same & Below) == '0;
       level = $signed({2'b00, conf_q[outcome[i].set][outcome[i].way]}) + $signed({1'b0, rises}) -
           $signed({1'b0, falls});
       if (level < 0) update_conf[i] = '0;
@@ -329,6 +356,7 @@ module mbp_mpt
       for (int unsigned i = 0; i < UpdateListEntries; i++) begin
         if (update_lead[i]) conf_q[outcome[i].set][outcome[i].way] <= update_conf[i];
       end
+      // The insert comes last, so it overrides a confidence write to its entry
       if (insert_apply) begin
         valid_q[insert_set][insert_way] <= 1'b1;
         conf_q[insert_set][insert_way]  <= insert_entry.conf;
@@ -400,46 +428,59 @@ module mbp_mpt
     events_o.mp_conf_down = down_backlog_q != '0;
   end
 
-  // Table changes for the reference model
+  // Show the table changes of each cycle to the reference model in the next cycle
+  mpt_change_t change_d;
+  mpt_change_t change_q;
+
   always_comb begin
-    change_o              = '0;
-    change_o.flush        = flush_i;
-    change_o.insert       = insert_apply;
-    change_o.insert_set   = insert_set;
-    change_o.insert_way   = insert_way;
-    change_o.insert_entry = insert_entry;
+    change_d              = '0;
+    change_d.flush        = flush_i;
+    change_d.insert       = insert_apply;
+    change_d.insert_set   = insert_set;
+    change_d.insert_way   = insert_way;
+    change_d.insert_entry = insert_apply ? insert_entry : '0;
     for (int unsigned i = 0; i < UpdateListEntries; i++) begin
-      change_o.conf_wr[i].valid = update_lead[i];
-      change_o.conf_wr[i].set   = outcome[i].set;
-      change_o.conf_wr[i].way   = outcome[i].way;
-      change_o.conf_wr[i].conf  = update_conf[i];
+      change_d.conf_wr[i].valid = update_lead[i] && update_ok[i];
+      change_d.conf_wr[i].set   = outcome[i].set;
+      change_d.conf_wr[i].way   = outcome[i].way;
+      change_d.conf_wr[i].conf  = update_conf[i];
     end
-    change_o.drops = drops;
-    change_o.ups   = ups;
-    change_o.downs = downs;
+    change_d.drops = drops;
+    change_d.ups   = ups;
+    change_d.downs = downs;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      change_q <= '0;
+    end else begin
+      change_q <= change_d;
+    end
+  end
+
+  assign change_o = change_q;
 
   // -------------------------------------------------------------------------
   // Checks
   // -------------------------------------------------------------------------
 
-  logic     insert_check_q;
-  mpt_set_t insert_set_q;
-  mpt_way_t insert_way_q;
-  mpt_gen_t insert_gen_q;
+  logic     check_insert_q;
+  mpt_set_t check_set_q;
+  mpt_way_t check_way_q;
+  mpt_gen_t check_gen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      insert_check_q <= 1'b0;
+      check_insert_q <= 1'b0;
     end else begin
-      insert_check_q <= insert_apply;
+      check_insert_q <= insert_apply;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    insert_set_q <= insert_set;
-    insert_way_q <= insert_way;
-    insert_gen_q <= gen_q[insert_set][insert_way] + mpt_gen_t'(1);
+    check_set_q <= insert_set;
+    check_way_q <= insert_way;
+    check_gen_q <= gen_q[insert_set][insert_way] + mpt_gen_t'(1);
   end
 
   `MBP_ASSERT_INIT(SetsMatchWidth, MptSets == 2 ** MptSetWidth)
@@ -452,8 +493,8 @@ module mbp_mpt
   `MBP_ASSERT(InsertKnown, insert_i.valid |-> !$isunknown(insert_i), clk_i, rst_ni)
   `MBP_ASSERT(EnqIdxKnown, enq_i.valid && enq_ready_i |-> !$isunknown(enq_idx_i), clk_i, rst_ni)
   `MBP_ASSERT(InsertHitsOneWay, $onehot0(insert_hit), clk_i, rst_ni)
-  `MBP_ASSERT(InsertAdvancesGen,
-              insert_check_q |-> gen_q[insert_set_q][insert_way_q] == insert_gen_q, clk_i, rst_ni)
+  `MBP_ASSERT(InsertAdvancesGen, check_insert_q |-> gen_q[check_set_q][check_way_q] == check_gen_q,
+              clk_i, rst_ni)
   `MBP_ASSERT(DropsNotNegative, drops <= MptDropWidth'(2 * RetireWidth), clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(EventsKnown, events_o, clk_i, rst_ni)
   `MBP_COVER(InsertMeetsUpdate, insert_apply && (outcome[0].valid || outcome[1].valid), clk_i,
