@@ -84,5 +84,16 @@ train_unit_FILES := dv/unit/train/tb.f
 train_unit_SEED := 1
 train_unit_RANDOM_START := mbp_train
 
+TESTS += mpt_unit
+mpt_unit_TOP := tb_mpt
+mpt_unit_FILES := dv/unit/mpt/tb.f
+mpt_unit_SEED := 1
+
+TESTS += mpt_unit_random
+mpt_unit_random_TOP := tb_mpt
+mpt_unit_random_FILES := dv/unit/mpt/tb.f
+mpt_unit_random_SEED := 2
+mpt_unit_random_RANDOM_START := mbp_mpt
+
 # Top-level tests
 include dv/tb/tests.mk
