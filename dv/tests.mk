@@ -72,6 +72,20 @@ ftq_unit_random_SEED := 5
 ftq_unit_random_ARGS := +cycles=20000
 ftq_unit_random_RANDOM_START := mbp_ftq
 
+TESTS += wpb_unit
+wpb_unit_TOP := tb_wpb
+wpb_unit_FILES := dv/unit/wpb/tb.f
+wpb_unit_SEED := 1
+wpb_unit_ARGS := +cycles=40000
+wpb_unit_RANDOM_START := mbp_wpb
+
+TESTS += wpb_unit_random
+wpb_unit_random_TOP := tb_wpb
+wpb_unit_random_FILES := dv/unit/wpb/tb.f
+wpb_unit_random_SEED := 7
+wpb_unit_random_ARGS := +cycles=40000
+wpb_unit_random_RANDOM_START := mbp_wpb
+
 # Reference model self-test through mbp_top
 TESTS += model_selftest
 model_selftest_TOP   := tb_model

@@ -670,6 +670,8 @@ package mbp_pkg;
   localparam int unsigned WpbWayWidth = 2;
   localparam int unsigned WpbTagWidth = PcWidth - WpbSetWidth;  // PC bits 47:6
 
+  typedef logic [WpbSetWidth-1:0] wpb_set_t;
+
   typedef struct packed {
     logic [WpbTagWidth-1:0] tag;
     dist_t                  num;  // wrong-path number, 1 to MergeWindow

@@ -57,7 +57,10 @@ module mbp_wpb
   reg_vec_t                union_q          [1:MergeWindow-1];
 
   // Tag array ports
-  pc_t         [Lanes-1:0] port_pc;
+  logic                    port_capture;
+  logic                    port_capture_q;
+  pc_t         [Lanes-1:0] port_pc_q;
+  wpb_set_t    [Lanes-1:0] port_set_q;
   logic        [Lanes-1:0] port_hit;
   dist_t       [Lanes-1:0] port_num;
   logic        [Lanes-1:0] capture;
@@ -127,12 +130,24 @@ module mbp_wpb
   // Tag array
   // ---------------------------------------------------------------------------
 
-  // Search with the stream lanes while the stream is open, else with the
-  // retire lanes. An open stream turns every younger retirement into an
-  // abandonment, so no probe is needed then.
-  always_comb begin
-    for (int unsigned l = 0; l < Lanes; l++) begin
-      port_pc[l] = open_q ? stream_q.insn[l].pc : retire_q[l].pc;
+  // Load the ports with the stream lanes when the stream will be open in the
+  // next cycle, else with the retire lanes. An open stream turns every younger
+  // retirement into an abandonment, so no probe is needed then. The choice
+  // ignores the episode ending, because nothing is searched without one.
+  assign port_capture = (stream_q.valid && stream_q.start) ? !stream_q.last
+      : open_q && !(data_beat && stream_q.last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_capture_q <= 1'b0;
+      port_pc_q      <= '0;
+      port_set_q     <= '0;
+    end else begin
+      port_capture_q <= port_capture;
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        port_pc_q[l]  <= port_capture ? stream_i.insn[l].pc : retire_i[l].pc;
+        port_set_q[l] <= wpb_set_of(port_capture ? stream_i.insn[l].pc : retire_i[l].pc);
+      end
     end
   end
 
@@ -140,7 +155,8 @@ module mbp_wpb
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (tags_clear),
-      .pc_i         (port_pc),
+      .pc_i         (port_pc_q),
+      .set_i        (port_set_q),
       .hit_o        (port_hit),
       .num_o        (port_num),
       .capture_i    (capture),
@@ -401,6 +417,7 @@ module mbp_wpb
   `MBP_ASSERT(StartEmptiesArray, start_new |=> u_tags.valid_q == '0, clk_i, rst_ni)
   `MBP_ASSERT(NoEntryWithoutEpisode, !live_q |-> u_tags.valid_q == '0, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(CaptureAndProbe, capturing && merge, clk_i, rst_ni)
+  `MBP_ASSERT(PortsFollowStream, live_q |-> port_capture_q == open_q, clk_i, rst_ni)
 
   // Capture count and unions
   `MBP_ASSERT(CountInWindow, wrong_count_q <= dist_t'(MergeWindow), clk_i, rst_ni)

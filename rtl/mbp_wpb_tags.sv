@@ -11,9 +11,10 @@ module mbp_wpb_tags
     input logic clear_i,
 
     // Search, one port per lane
-    input  pc_t   [WrongPathWidth-1:0] pc_i,
-    output logic  [WrongPathWidth-1:0] hit_o,
-    output dist_t [WrongPathWidth-1:0] num_o,
+    input  pc_t      [WrongPathWidth-1:0] pc_i,
+    input  wpb_set_t [WrongPathWidth-1:0] set_i,
+    output logic     [WrongPathWidth-1:0] hit_o,
+    output dist_t    [WrongPathWidth-1:0] num_o,
 
     // Capture of the searched lanes
     input logic  [WrongPathWidth-1:0] capture_i,
@@ -22,7 +23,6 @@ module mbp_wpb_tags
 
   localparam int unsigned Lanes = WrongPathWidth;
 
-  typedef logic [WpbSetWidth-1:0] set_t;
   typedef logic [WpbWayWidth-1:0] way_t;
   typedef logic [$clog2(Lanes)-1:0] rank_t;
 
@@ -32,7 +32,7 @@ module mbp_wpb_tags
   way_t       [WpbSets-1:0]                  ptr_q;
   way_t       [WpbSets-1:0]                  ptr_d;
 
-  set_t       [  Lanes-1:0]                  set;
+  wpb_set_t   [  Lanes-1:0]                  set;
   logic       [  Lanes-1:0][WpbTagWidth-1:0] tag;
   logic       [  Lanes-1:0][    WpbWays-1:0] hit_way;
   logic       [  Lanes-1:0]                  duplicate;
@@ -43,7 +43,7 @@ module mbp_wpb_tags
   // Search every lane in its set
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
-      set[l]   = wpb_set_of(pc_i[l]);
+      set[l]   = set_i[l];
       tag[l]   = pc_i[l][PcWidth-1:WpbSetWidth];
       hit_o[l] = 1'b0;
       num_o[l] = '0;
@@ -93,7 +93,7 @@ module mbp_wpb_tags
     for (int unsigned s = 0; s < WpbSets; s++) begin
       ptr_d[s] = ptr_q[s];
       for (int unsigned l = 0; l < Lanes; l++) begin
-        if (insert[l] && set[l] == set_t'(s)) ptr_d[s] = ptr_d[s] + way_t'(1);
+        if (insert[l] && set[l] == wpb_set_t'(s)) ptr_d[s] = ptr_d[s] + way_t'(1);
       end
     end
   end
@@ -129,7 +129,7 @@ module mbp_wpb_tags
         write = 1'b0;
         data  = '0;
         for (int unsigned l = 0; l < Lanes; l++) begin
-          if (insert[l] && keep[l] && set[l] == set_t'(s) && way[l] == way_t'(k)) begin
+          if (insert[l] && keep[l] && set[l] == wpb_set_t'(s) && way[l] == way_t'(k)) begin
             write = 1'b1;
             data  = data | wpb_entry_t'{tag: tag[l], num: capture_num_i[l]};
           end
@@ -150,6 +150,7 @@ module mbp_wpb_tags
   `MBP_ASSERT_KNOWN(HitKnown, hit_o, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(CaptureWhileClearing, clear_i && (|capture_i), clk_i, rst_ni)
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_check
+    `MBP_ASSERT(SetOfPc, set_i[l] == wpb_set_of(pc_i[l]), clk_i, rst_ni)
     `MBP_ASSERT(
         CaptureNumberInWindow,
         capture_i[l] |-> capture_num_i[l] >= dist_t'(1) && capture_num_i[l] <= dist_t'(MergeWindow),
