@@ -110,6 +110,7 @@ module mbp_wpb
   // Input registers
   // ---------------------------------------------------------------------------
 
+  // Register the ports
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stream_q <= '0;
@@ -167,7 +168,7 @@ module mbp_wpb
   // Episode rules, in the order they apply within a cycle
   // ---------------------------------------------------------------------------
 
-  // End on a flush or a squash of the branch's entry before it retired
+  // End on a flush, or on a squash of the branch's entry before it retired
   assign squashed = !probing_q && squash_covers(squash_q, ftq_idx_q);
   assign alive    = live_q && !flush_q && !squashed;
 
@@ -207,6 +208,7 @@ module mbp_wpb
   assign stopped = |stop;
   assign abandon = stopped && open_q;
 
+  // Take the merge from the first stopping lane
   always_comb begin
     merge   = 1'b0;
     merge_d = '0;
@@ -224,8 +226,8 @@ module mbp_wpb
     merge_d.valid        = merge && !flush_i;
   end
 
-  // Start beat. A branch that retires in the cycle of its own start beat
-  // started its stream too late, so that episode is abandoned at once.
+  // Abandon a new episode at once when its branch retires in the cycle of its
+  // start beat, because the stream then began too late for the port rule.
   assign start_beat = stream_q.valid && stream_q.start && !flush_q;
 
   always_comb begin
@@ -240,9 +242,12 @@ module mbp_wpb
 
   assign start_new = start_beat && stream_q.cond && mpp_en_q && !start_late;
 
-  // Data beat, numbered on from the captured count
+  // Number the data beat on from the captured count. The beat is written
+  // without waiting for this cycle's end rules. An episode that ends here
+  // clears its tag array and counts, and a later episode rewrites every union
+  // entry before it reads it.
   assign data_beat = stream_q.valid && !stream_q.start;
-  assign capturing = alive && !stopped && open_q && data_beat;
+  assign capturing = live_q && open_q && data_beat;
 
   always_comb begin
     dist_t    number;
@@ -264,7 +269,7 @@ module mbp_wpb
     end
   end
 
-  // Each union entry takes the lane whose number it holds. Numbers in one
+  // Write each union entry from the lane whose number it holds. Numbers in one
   // beat are consecutive, so the lane of entry n depends only on n mod 8.
   always_comb begin
     for (int unsigned b = 0; b < Lanes; b++) begin
@@ -285,7 +290,7 @@ module mbp_wpb
     end
   end
 
-  // Next episode state
+  // Compute the next episode state
   always_comb begin
     live_d         = alive && !stopped && !start_beat;
     open_d         = open_q && !(data_beat && stream_q.last);
@@ -338,6 +343,7 @@ module mbp_wpb
     end
   end
 
+  // Hold the tag of a new episode
   always_ff @(posedge clk_i) begin
     if (start_new) begin
       br_pc_q   <= stream_q.br_pc;
@@ -349,6 +355,7 @@ module mbp_wpb
   // Insert
   // ---------------------------------------------------------------------------
 
+  // Carry the merge to the union read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       merge_q <= '0;
@@ -365,6 +372,7 @@ module mbp_wpb
     end
   end
 
+  // Form the insert, dropped by a flush in its last cycle on the way
   always_comb begin
     insert_d.valid    = merge_q.valid && !flush_i;
     insert_d.br_pc    = merge_q.br_pc;
@@ -373,6 +381,7 @@ module mbp_wpb
     insert_d.reg_vec  = merge_wrong_regs | merge_q.correct_regs;
   end
 
+  // Count merges with their insert
   always_comb begin
     events_d = '0;
     events_d.merge_found = insert_d.valid;

@@ -148,7 +148,7 @@ module mbp_wpb_tags
   `MBP_ASSERT_KNOWN(ClearKnown, clear_i, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(CaptureKnown, capture_i, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(HitKnown, hit_o, clk_i, rst_ni)
-  `MBP_ASSERT_NEVER(CaptureWhileClearing, clear_i && (|capture_i), clk_i, rst_ni)
+  `MBP_ASSERT(ClearWins, clear_i |=> valid_q == '0 && ptr_q == '0, clk_i, rst_ni)
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_check
     `MBP_ASSERT(SetOfPc, set_i[l] == wpb_set_of(pc_i[l]), clk_i, rst_ni)
     `MBP_ASSERT(
