@@ -361,6 +361,12 @@ of its stream.
      - Data beat: ``valid``, ``pc``, ``rd_valid``, ``rd`` of up to eight
        wrong-path instructions in program order.
 
+A beat is either a start beat or a data beat. The valid instructions of a
+data beat can sit in any lanes, lower lanes holding older instructions. Every
+start beat ends the stream before it, and a data beat that arrives while no
+stream is open is ignored. The back end sends a start beat for every
+mispredict, and only those with ``cond`` set start a merge-point episode.
+
 Back-end redirect
 ~~~~~~~~~~~~~~~~~
 
@@ -477,6 +483,11 @@ outcome is fixed as follows.
        counted.
    * - A start beat while an episode is live
      - The old episode ends and the new branch starts a new one.
+   * - A start beat in the cycle its own branch retires
+     - No episode starts and ``episode_abandoned`` is counted.
+   * - A context flush while a merge insert is on its way to the table
+     - Every insert that would reach the table after the flush cycle is
+       cancelled.
    * - Context flush requested while training is in flight
      - Prediction is held until every block committed before the flush has
        trained and its writes have landed, then the tables are cleared.
@@ -655,3 +666,23 @@ The model applies its own update for the same committed block to its copy of
 the row and compares the written value bit for bit. Lookups that read a row
 in the cycle of a write see the value before the write, and the model must
 order its copy the same way.
+
+The wrong-path buffer has no table that a lookup reads. A model follows it
+from the ports alone, applying the rules of the microarchitecture guide
+(*Wrong-path buffer*) to the mispredict stream, the retire lanes, the FTQ
+squash range and the context flush of each cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Net of ``mbp_top``
+     - Type
+     - Valid
+   * - ``mp_insert``
+     - ``mp_insert_t``
+     - In the third cycle after the retirement that found the merge, which
+       is the cycle the merge-point table applies it
+   * - ``ftq_squash``
+     - ``ftq_squash_t``
+     - In the cycle the FTQ squashes the entries, which is the cycle the
+       buffer compares the range with its episode

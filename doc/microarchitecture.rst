@@ -565,27 +565,165 @@ sections 1 to 3.
 Wrong-path buffer
 ~~~~~~~~~~~~~~~~~
 
-The buffer holds one episode, tagged by the mispredicted conditional branch's
-PC and FTQ index. A start beat with ``cond`` set clears the buffer and starts
-a new episode. Wrong-path instructions are numbered 1 to 100 in stream order,
-and later ones are ignored. Each PC is inserted into a 32-set, 4-way tag
-array in flops (set ``pc[4:0] ^ pc[9:5]``) with its number. A PC already in
-the array keeps its first number. When a set is full, the oldest insert is
-evicted. The destination of each instruction and the running union of
-destinations are kept by number.
+The buffer (``mbp_wpb``) follows one episode at a time. An episode belongs to
+one mispredicted conditional branch, named by its PC and FTQ index. It
+collects the branch's wrong-path instructions from the mispredict stream and
+then compares every correct-path instruction that retires after the branch
+with them. The first match is the merge point, which the buffer sends to the
+merge-point table.
 
-Probing starts when the branch itself retires. Each later retiring
-instruction, in retire order, counts one correct-path step *c* and adds its
-destination to the correct-path set. The first retiring PC that hits in the
-tag array, with number *w*, is the merge point. The table then receives the
-merge PC, the distance ``max(w, c)`` and the union of the destinations of
-wrong-path instructions 1 to *w* - 1 and correct-path steps 1 to *c* - 1. A
-merge at exactly 100 is kept.
+.. list-table::
+   :header-rows: 1
 
-An episode ends at a merge, at the 101st correct-path step, when the branch
-PC retires again, when the branch's FTQ entry is squashed, on a context flush,
-at a new start beat, and when an instruction younger than the branch retires
-while the stream is still open (counted as ``episode_abandoned``).
+   * - State
+     - Size
+     - Contents
+   * - Tag
+     - 47 + 7 bits
+     - Branch PC and FTQ index, from the start beat
+   * - Stream open
+     - 1 bit
+     - Set by the start beat unless it has ``last`` set, cleared by the last
+       beat
+   * - Branch retired
+     - 1 bit
+     - The branch has retired and probing has begun
+   * - Wrong-path count *n*
+     - 7 bits
+     - Instructions captured, 0 to 100
+   * - Step count
+     - 7 bits
+     - Correct-path steps probed, 0 to 100
+   * - Correct-path set
+     - 64 bits
+     - Destinations of the steps probed so far
+   * - Tag array
+     - 32 sets x 4 ways, flops
+     - PC and wrong-path number of each inserted instruction
+   * - Union by number
+     - 99 x 64 bits, flops
+     - Entry *k* holds the destinations of wrong-path instructions 1 to *k*
+
+A register set is a 64-bit vector in which destination ``rd`` sets bit
+``rd``, so x1 to x31 are bits 1 to 31 and f0 to f31 are bits 32 to 63. An
+instruction with ``rd_valid`` clear, or with x0 as its destination, sets no
+bit.
+
+**Start.** Every start beat ends the live episode. A start beat with
+``cond`` set starts a new episode when ``CTRL.MPP_EN`` is set in its cycle.
+The new episode takes the beat's ``br_pc`` and ``ftq_idx`` as its tag and
+begins with an empty tag array, zero counts and an empty correct-path set.
+Its stream is open unless the start beat has ``last`` set. Clearing
+``CTRL.MPP_EN`` stops new episodes but does not end a live one.
+
+**Capture.** A data beat is read only while the stream is open. Its valid
+instructions are numbered in lane order from *n* + 1 on, and instructions
+that would be numbered above 100 are ignored. The instruction numbered *k*
+sets union entry *k* to entry *k* - 1 plus its own destination. Every
+captured instruction counts, including a repeated PC. A beat with ``last``
+set is captured and then closes the stream.
+
+A captured instruction is inserted into the tag array unless its PC is
+already in the array at the start of the cycle or equals the PC of an earlier
+captured instruction of the same beat. A PC therefore keeps the number of its
+first capture. The set is ``wpb_set_of(pc)``, which is
+``pc[4:0] ^ pc[9:5]`` of the 47-bit PC field. Each set fills as a ring of
+four in insert order, so an insert into a full set replaces the oldest
+insert. The inserts of one beat go in lane order. When more than four of
+them fall into one set, the last four remain, and a PC that was in the array
+at the start of the cycle is not inserted again even when an earlier lane of
+the same beat has replaced it.
+
+**Probing.** The branch retires when a valid retire lane carries the
+episode's branch PC and FTQ index before the branch has retired. Lanes before
+it are older and have no effect. Every valid lane after it, in lane order and
+then in the following cycles, is correct-path step *c* = 1, 2, and so on. For
+each step the first rule that applies is taken:
+
+1. The stream is open. The episode is abandoned and ``episode_abandoned`` is
+   counted.
+2. The PC equals the branch PC, whatever the FTQ index. The episode ends.
+3. *c* is 101. The episode ends.
+4. The PC is in the tag array with number *w*. The instruction is the merge
+   point, the buffer sends an insert and the episode ends.
+5. Otherwise the step's destination joins the correct-path set.
+
+Lanes after the one that ends an episode are not probed. The insert carries
+these fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``br_pc``
+     - The episode's branch PC
+   * - ``merge_pc``
+     - PC of the merging step
+   * - ``distance``
+     - ``max(w, c)``, from 1 to 100
+   * - ``reg_vec``
+     - Union entry *w* - 1 (empty for *w* = 1) OR the correct-path set of
+       steps 1 to *c* - 1
+
+**End.** An episode ends at a start beat, at a context flush, at a squash
+that covers its FTQ index before the branch has retired, and at probing rules
+1 to 4. A squash with 8-bit pointers ``first`` and ``last`` covers index *i*
+when ``(i - first) mod 128`` is less than ``(last - first) mod 256``. Once
+the branch has retired its entry commits and the index can be reused, so
+squashes are ignored from the cycle after the branch retires.
+
+**Order within a cycle.** The buffer applies the inputs of one cycle in this
+order, and each step sees the result of the one before:
+
+1. Context flush. The episode ends and the rest of the cycle is ignored,
+   including a start beat.
+2. Squash, compared with the episode as the cycle begins.
+3. Retire lanes, in lane order.
+4. Start beat.
+5. Data beat.
+
+The order settles the cases where two of these meet in one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Last beat and a retirement younger than the branch
+     - The stream is still open when the retirement is applied, so the
+       episode is abandoned and counted.
+   * - Start beat and a probe hit
+     - The hit merges for the old episode, then the start beat ends it and
+       starts the new one.
+   * - Squash of the entry and the branch's retirement
+     - The squash ends the episode first and nothing in the cycle is probed.
+       A squash never removes a merge once the branch has retired in an
+       earlier cycle.
+   * - Start beat and the retirement of its own branch (a lane with the
+       beat's ``br_pc`` and ``ftq_idx``)
+     - The stream started after the squash, against port rule 2. The old
+       episode ends, no episode starts, and ``episode_abandoned`` is counted
+       when the beat would have started one.
+   * - An abandoned episode and a late start beat
+     - One ``episode_abandoned`` pulse.
+   * - Context flush and a start beat
+     - The start beat is ignored.
+
+**Timing.** The inputs are registered at the unit's boundary, and all rules
+of an input cycle take effect together in the following cycle, so capture and
+probing each sustain eight instructions per cycle. A merge found by a
+retirement presented in cycle *t* appears on ``insert_o`` in cycle *t* + 3,
+and ``merge_found`` is counted in that cycle. An ``episode_abandoned`` caused
+in cycle *t* is counted in cycle *t* + 2. A context flush in cycle *f*
+cancels every insert that would appear after cycle *f*, and an insert on
+``insert_o`` in cycle *f* itself stands.
+
+The buffer cannot see a start beat that arrives after its branch has retired.
+Such an episode waits for a retirement that has already happened and ends at
+the next start beat, squash or flush, unless a later instance of the same
+branch PC is enqueued into the same FTQ index and retires, which then starts
+probing.
 
 Merge-point table
 ~~~~~~~~~~~~~~~~~
