@@ -78,6 +78,20 @@ ftq_unit_random_SEED := 5
 ftq_unit_random_ARGS := +cycles=20000
 ftq_unit_random_RANDOM_START := mbp_ftq
 
+TESTS += wpb_unit
+wpb_unit_TOP := tb_wpb
+wpb_unit_FILES := dv/unit/wpb/tb.f
+wpb_unit_SEED := 1
+wpb_unit_ARGS := +cycles=40000
+wpb_unit_RANDOM_START := mbp_wpb
+
+TESTS += wpb_unit_random
+wpb_unit_random_TOP := tb_wpb
+wpb_unit_random_FILES := dv/unit/wpb/tb.f
+wpb_unit_random_SEED := 7
+wpb_unit_random_ARGS := +cycles=40000
+wpb_unit_random_RANDOM_START := mbp_wpb
+
 # Reference model self-test through mbp_top
 TESTS += model_selftest
 model_selftest_TOP   := tb_model
@@ -89,6 +103,17 @@ train_unit_TOP := tb_train
 train_unit_FILES := dv/unit/train/tb.f
 train_unit_SEED := 1
 train_unit_RANDOM_START := mbp_train
+
+TESTS += mpt_unit
+mpt_unit_TOP := tb_mpt
+mpt_unit_FILES := dv/unit/mpt/tb.f
+mpt_unit_SEED := 1
+
+TESTS += mpt_unit_random
+mpt_unit_random_TOP := tb_mpt
+mpt_unit_random_FILES := dv/unit/mpt/tb.f
+mpt_unit_random_SEED := 2
+mpt_unit_random_RANDOM_START := mbp_mpt
 
 # Top-level tests
 include dv/tb/tests.mk
