@@ -528,8 +528,9 @@ The confidence-cost unit decides for each conditional slot of the block in
 s3 whether the branch is left to the direction predictor or handed to
 merge-point prediction. It reads two flop tables and the merge-point table
 with the slot's branch PC ``pc = {region of the start PC, slot offset}``, and
-the TAGE prediction that s3 writes into the slot's metadata. Every input
-except that prediction comes from s3 registers.
+the TAGE prediction that s3 writes into the slot's metadata. The indexes
+come from s3 registers, and only the TAGE prediction arrives late in the
+cycle.
 
 .. list-table::
    :header-rows: 1

@@ -36,7 +36,7 @@ its tables only from retired blocks.
 | Training arbiter: per-RAM queues, merging, forwarding, lookup sharing, starvation limit, counted drops | built |
 | APB4 control registers, context flush on SFENCE.VMA and FENCE.I, 22 event counters | built |
 | VPC indirect prediction | not built |
-| Confidence and cost unit (JRS table, latency table) | not built |
+| Confidence and cost unit (JRS table, latency table), hints sent from the FTQ | built |
 | Wrong-path buffer, merge-point table, update list, merge-point hints | not built |
 
 ## Documents
@@ -102,7 +102,8 @@ by the router):
 | `mbp_hist` | +9 ps | passes (WC setup +610 ps) |
 | `mbp_ctrl` | 0 ps | passes (WC setup +46 ps) |
 | `mbp_btb` | +72 ps | passes (WC setup +294 ps) |
-| `mbp_ftq` | +35 ps | not run |
+| `mbp_ftq` | +31 ps | not run |
+| `mbp_conf` | -378 ps | not run |
 | `mbp_tage` | +83 ps | not run (550,000 cells, most of them table flops) |
 | `mbp_train` | -147 ps | fails setup at WC (-422 ps, before the last two timing changes) |
 | `mbp_fetch_gen` | -185 ps | fails setup at WC (-720 ps, before the last two timing changes) |
@@ -113,7 +114,9 @@ Each line is a missed target, a failing test or a feature not yet built.
 
 | Issue | Reason |
 |---|---|
-| VPC, confidence and cost, wrong-path buffer, merge-point table and update list are not built | Later work. `hint_o` is driven to zero and `mp_stream_i` is not read. The FTQ metadata carries `ConfNone` and zero merge-point and VPC fields. |
+| VPC is not built | Later work. The FTQ metadata carries zero VPC fields. |
+| The reference model does not follow the confidence-cost decision, the hints or the merge-point structures yet | Its `conf` and `merge` check groups stay off. With `merge` on, the model reports every hint as unexpected (3,790 on the sort trace, `make test SELECT=top_trace_sort`). |
+| `mbp_conf` misses 2.5 ns in unit synthesis (-378 ps) | The decision is combinational from the s3 registers to the FTQ write, and unit synthesis leaves 0.45 ns from an input to an output. The path from the slot PC through the JRS read to the merge-point metadata is the one reported. |
 | The whole design misses 2.5 ns, -185 ps by the layout estimate of `make synth-mbp_top` | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) brought it from -1,047 ps. The worst path now runs from the BTB's registered bank select through the s2 remainder decision to the tagged-table RAM address. |
 | `mbp_fetch_gen` and `mbp_train` miss 2.5 ns in unit synthesis (-185 ps and -147 ps) | Paths from BTB read data to the restore outputs and the lookup request, and from the lookup request to the training read addresses. |
 | The "never steal a bank during a VPC walk" rule is not implemented | VPC is not built, so training has no walk input yet. |
