@@ -115,7 +115,7 @@ Each line is a missed target, a failing test or a feature not yet built.
 | Issue | Reason |
 |---|---|
 | VPC is not built | Later work. The FTQ metadata carries zero VPC fields. |
-| The reference model does not follow the confidence-cost decision, the hints or the merge-point structures yet | Its `conf` and `merge` check groups stay off. With `merge` on, the model reports every hint as unexpected (3,790 on the sort trace, `make test SELECT=top_trace_sort`). |
+| The reference model does not follow the confidence-cost decision, the hints or the merge-point structures yet | Its `conf` and `merge` check groups stay off. With `merge` on, the model reports every hint as unexpected (4,314, 2,042 and 2,035 on the sort, hash probe and binary search traces, `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"`). |
 | `mbp_conf` misses 2.5 ns in unit synthesis (-378 ps) | The decision is combinational from the s3 registers to the FTQ write, and unit synthesis leaves 0.45 ns from an input to an output. The path from the slot PC through the JRS read to the merge-point metadata is the one reported. |
 | The whole design misses 2.5 ns, -185 ps by the layout estimate of `make synth-mbp_top` | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) brought it from -1,047 ps. The worst path now runs from the BTB's registered bank select through the s2 remainder decision to the tagged-table RAM address. |
 | `mbp_fetch_gen` and `mbp_train` miss 2.5 ns in unit synthesis (-185 ps and -147 ps) | Paths from BTB read data to the restore outputs and the lookup request, and from the lookup request to the training read addresses. |
