@@ -108,8 +108,11 @@ known-issues list in the README carries those units.
      - A 3-bit generation per merge-point entry is kept with the FTQ slot. A
        mismatch skips allocation. An insert and a confidence update on one
        entry in one cycle: the insert wins.
-     - Not built yet. Test plan: insert between hint and retire, and the
-       same-cycle insert and update.
+     - ``mpt_unit`` and ``mpt_unit_random`` at unit level: an insert
+       between the enqueue and the branch's retirement, and an insert and a
+       confidence update on one entry in one cycle. The top-level test
+       between hint and retirement waits for the merge-point units to be
+       wired into ``mbp_top``.
    * - DR-10
      - The wrong-path stream could start as late as the branch's retirement,
        so capture lagged the probes and most merges were missed.
@@ -152,8 +155,10 @@ known-issues list in the README carries those units.
      - medium
      - Up to four allocations per cycle in retire order, and an entry is
        freed as soon as its outcome is known.
-     - Not built yet. Test plan: drop measurement on the sort and
-       binary-search traces.
+     - ``mpt_unit`` at unit level: four allocations per cycle and entries
+       freed at their outcome with eight retirements in every cycle. The drop
+       measurement on the sort and binary-search traces waits for the
+       merge-point units to be wired into ``mbp_top``.
    * - R2-1
      - A block commits and is freed, then the next instruction faults, so a
        redirect finds the freed, possibly reused entry. It trains the block

@@ -472,9 +472,15 @@ outcome is fixed as follows.
        training time.
    * - A training queue is full
      - The new operation is dropped and ``train_drop`` is counted.
-   * - Merge insert and confidence update on one merge-point entry
-     - The insert wins. The update is dropped and ``update_drop`` is
-       counted.
+   * - Merge insert, confidence update and update-list check on one
+       merge-point entry in one cycle
+     - The insert is written. Every confidence update on the entry is
+       dropped and counted as ``update_drop``. The check sees the entry as it
+       was before the insert, so the retiring branch still takes a list entry,
+       and that entry's outcome is dropped later because the generation has
+       changed.
+   * - Two update-list outcomes on one merge-point entry in one cycle
+     - Both apply as one write of their sum.
    * - A start beat while an episode is live
      - The old episode ends and the new branch starts a new one.
    * - Context flush requested while training is in flight
@@ -565,7 +571,9 @@ Events
 
 ``events_o`` pulses one bit per occurrence, registered, so a pulse appears in
 the cycle after its event. ``EVENT[i]`` counts event *i* in the cycle of the
-event.
+event. Events 19 to 21 can occur several times in one cycle. Their
+pulses then follow in consecutive cycles, as the merge-point update list
+describes in the microarchitecture guide.
 Event 0 is the most significant bit of ``events_t``.
 
 .. list-table::
@@ -636,10 +644,10 @@ Event 0 is the most significant bit of ``events_t``.
      - An update-list candidate or confidence update is dropped.
    * - 20
      - ``mp_conf_up``
-     - A merge-point confidence counter rises.
+     - A right update-list outcome is applied to the merge-point table.
    * - 21
      - ``mp_conf_down``
-     - A merge-point confidence counter falls.
+     - A wrong update-list outcome is applied to the merge-point table.
 
 Reference model synchronization
 -------------------------------
@@ -655,3 +663,27 @@ The model applies its own update for the same committed block to its copy of
 the row and compares the written value bit for bit. Lookups that read a row
 in the cycle of a write see the value before the write, and the model must
 order its copy the same way.
+
+The merge-point table shows its changes on the ``mpt_change`` net of
+``mbp_top`` (``mpt_change_t``). In cycle *c* + 1 the net shows the changes
+made at the end of cycle *c*, which is the first cycle in which a lookup sees
+them. It drives nothing and serves the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``flush``
+     - A context flush cleared the valid bits.
+   * - ``insert``, ``insert_set``, ``insert_way``, ``insert_entry``
+     - An insert was written, with its set, way and the whole entry as
+       written. The fields are zero without an insert.
+   * - ``conf_wr[i]``
+     - ``valid``, ``set``, ``way``, ``conf``: the new confidence of a way that
+       had at least one applied outcome, also when the value is unchanged.
+       Each way appears once, in any of the eight places, and the way of an
+       insert never appears.
+   * - ``drops``, ``ups``, ``downs``
+     - The occurrences of ``update_drop``, ``mp_conf_up`` and
+       ``mp_conf_down`` in cycle *c*.

@@ -590,15 +590,51 @@ while the stream is still open (counted as ``episode_abandoned``).
 Merge-point table
 ~~~~~~~~~~~~~~~~~
 
-128 entries in 32 sets of four ways, in flops. Set ``pc[4:0] ^ pc[9:5]`` and
-12-bit tag ``pc[21:10] ^ pc[33:22]`` of the branch PC. An entry holds the tag,
-merge PC, distance, register vector, 3-bit confidence and a 3-bit generation.
-An insert into a hitting entry replaces its payload, keeps its confidence if
-the merge PC is unchanged and clears it otherwise. With ``CTRL.UPDATE_MAX``
-set, the stored distance becomes the larger of the stored and new distances.
-An insert that misses takes the lowest invalid way, or else the way with the
-lowest confidence (lowest way on ties), with confidence 0. Every insert and
-payload change advances the generation.
+The table has 128 entries in 32 sets of four ways, in flops. The set is
+``pc[4:0] ^ pc[9:5]`` and the 12-bit tag is ``pc[21:10] ^ pc[33:22]`` of the
+branch PC (``mpt_set_of`` and ``mpt_tag_of``). An entry holds a valid bit,
+the tag, the merge PC, a 7-bit distance, the 64-bit register vector, a 3-bit
+confidence and a 3-bit generation. Reset clears the valid bits, confidences
+and generations. A context flush clears only the valid bits.
+
+Each slot's lookup is combinational and sees the table as it stands at the
+start of the cycle. It hits on the valid way of the set that has the same
+tag, and returns that way's number, payload, confidence and generation. A
+miss, or a slot whose lookup valid bit is clear, returns zero in every field.
+
+An insert from the wrong-path buffer takes effect at the end of the cycle
+after the one in which it is presented, and is decided from the table as it
+stands at the start of that cycle and from ``CTRL.UPDATE_MAX`` in that cycle.
+It hits or misses like a lookup.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Insert that hits
+     - Insert that misses
+   * - Way
+     - The hitting way
+     - The lowest invalid way, or else the way with the lowest confidence
+       (lowest way on ties)
+   * - Merge PC, register vector
+     - New
+     - New
+   * - Distance
+     - New, or with ``CTRL.UPDATE_MAX`` set the larger of the stored and new
+       distances, also when the merge PC changes
+     - New
+   * - Confidence
+     - Kept if the merge PC is unchanged, else 0
+     - 0
+   * - Generation
+     - The stored generation plus 1, modulo 8
+     - The way's stored generation plus 1, modulo 8
+
+The generation belongs to the way. It survives a replacement and a flush, so
+an update-list entry made for the branch that the way held before sees the
+change. After eight inserts into one way the generation repeats, and an old
+list entry can then match a new payload.
 
 The table is read at s2 with each slot's PC. At s3 a conditional slot whose
 decision is merge point and whose entry hits records ``used``, the set, way
@@ -608,18 +644,105 @@ and generation in the FTQ metadata. If its confidence is at or above
 Update list
 ~~~~~~~~~~~
 
-Eight fully associative entries. At the retirement of a branch whose
-metadata has ``used`` set, an entry is allocated if the table entry's
-generation still equals the recorded one, up to four per cycle in retire
-order. It copies the merge PC, distance and register vector and counts the
-following retirements. The merge PC retiring at count *n* no greater than the
-distance, with no register outside the vector written before it, raises the
-entry's confidence by one (saturating at 7). Anything else lowers it by one
-(saturating at 0). The list entry is freed as soon as the outcome is known.
-If a merge insert and a confidence update reach one table entry in the same
-cycle, the insert wins and the update is dropped. A changed generation, a
-full list and a fifth candidate in one cycle each drop the candidate. Every
-drop is counted as ``update_drop``.
+The update list has eight fully associative entries in flops. It takes each
+retire group through four steps, one cycle apart, where cycle *t* is the
+cycle in which the group is on the retire port. A step sees the table and the
+list as they stand at the start of its cycle, and so never sees a change made
+in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - *t*
+     - Find the candidates of the group.
+   * - *t* + 1
+     - Check the candidates and allocate entries.
+   * - *t* + 2
+     - Count the group in every live entry and find the outcomes.
+   * - *t* + 3
+     - Apply the outcomes to the table's confidences.
+
+At every enqueue into the FTQ (``enq_i.valid`` and ``enq_ready_i``) the unit
+records, for the index ``enq_idx_i``, each slot's offset
+(``block.rec[s].offset``) and its ``meta.mp[s]``. A record stays until the
+next enqueue into the same index. Neither a squash nor a flush clears it. A
+valid retire lane is a candidate when its ``ftq_idx`` names a record with a
+slot whose ``used`` bit is set and whose offset equals ``pc[3:0]``, slot 0
+first. The candidate carries that slot's set, way and generation. Reset
+clears every record's ``used`` bits and empties the list.
+
+A candidate passes the check when its table way is valid and holds the
+recorded generation. The passing candidates take free entries in lane order,
+lowest free entry first, up to four and up to the number of entries free at
+the start of the cycle. An entry that is decided in the same cycle is not yet
+free. The new entry copies the merge PC, distance and register vector from
+the table. A candidate that fails the check, a fifth passing candidate and a
+candidate that finds no free entry are dropped.
+
+Every entry that is live at the start of cycle *t* + 2, including those
+allocated from the group in *t* + 1, counts the group's valid lanes in lane
+order. An entry allocated from the group counts only the lanes after its
+branch's lane. Retirement *n* is the *n*-th retirement that the entry has
+counted, and the first of the following conditions that it meets decides the
+entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition on retirement *n*
+     - Outcome
+   * - Its PC is the merge PC and *n* is at most the distance
+     - Right
+   * - It writes a register outside the vector (``rd_valid`` set, ``rd``
+       not 0, bit ``rd`` of the vector clear)
+     - Wrong
+   * - *n* is at least the distance
+     - Wrong
+
+The merge instruction's own destination does not count, and a write to x0 is
+not a register write. An entry with distance 0 is wrong at its first
+retirement. The first lane that decides gives the outcome, and the entry is
+free from the next cycle on. An entry that is not decided counts the next
+group.
+
+An outcome is applied when its table way is still valid with the recorded
+generation and takes no insert in the same cycle. The applied outcomes on one
+way are summed. The new confidence is the old one plus the right outcomes
+minus the wrong ones, held between 0 and 7. An outcome that is not applied is
+dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case in one cycle
+     - Outcome
+   * - Two or more outcomes on one way
+     - Summed into one write
+   * - An insert and outcomes on one way
+     - The insert is written with its own confidence rule, and every outcome
+       on that way is dropped
+   * - An insert into the way of a candidate that is being checked
+     - The check uses the generation before the insert, so the candidate
+       passes and its outcome is dropped later
+   * - Allocation and outcomes
+     - Independent, because allocation uses the entries free at the start of
+       the cycle
+   * - Context flush
+     - The valid bits and the list are cleared at the end of the cycle. The
+       steps and the insert due in that cycle take no effect and count
+       nothing, and the retire group and insert presented in that cycle are
+       ignored.
+
+``update_drop`` counts every dropped candidate and every dropped outcome.
+``mp_conf_up`` counts every applied right outcome and ``mp_conf_down`` every
+applied wrong outcome, also at the limits of the counter. The unit keeps, for
+each of the three events, a count of pulses owed. It grows by the occurrences
+of the cycle, falls by one in each cycle that gives a pulse, and holds at 255,
+beyond which occurrences are lost. The event output pulses in every cycle in
+which the count is above zero, starting in the cycle after the occurrence. A
+flush does not clear the counts.
 
 Context flush and reset
 -----------------------

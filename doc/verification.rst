@@ -335,7 +335,7 @@ fixed seeds by ``make test``.
      - The reference model through a short directed sequence
    * - ``*_unit``
      - Unit testbenches of the FTQ, fetch generator, history, return stack,
-       TAGE, training arbiter and control unit
+       TAGE, training arbiter, control unit and merge-point table
 
 The corner cases of the requirements map to tests as follows. An older
 branch mispredicting while a younger repair is under way is reached by

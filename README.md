@@ -37,7 +37,8 @@ its tables only from retired blocks.
 | APB4 control registers, context flush on SFENCE.VMA and FENCE.I, 22 event counters | built |
 | VPC indirect prediction | not built |
 | Confidence and cost unit (JRS table, latency table) | not built |
-| Wrong-path buffer, merge-point table, update list, merge-point hints | not built |
+| Merge-point table (128 entries) and update list (8 entries, four allocations per cycle) in `mbp_mpt` | built and tested alone, not yet wired into `mbp_top` |
+| Wrong-path buffer, merge-point hints | not built |
 
 ## Documents
 
@@ -84,6 +85,7 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 | Training updates dropped, interpreter traces | below 1% | 0.000% (switch and threaded) | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
 | Training updates dropped, sort, hash probe, binary search traces | below 1% | 0.218%, 0.016%, 0.502% | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
 | Eight retirements per cycle through the wrong-path buffer | no backpressure | not measured, unit not built | |
+| Eight retirements per cycle through the update list, unit alone | no backpressure | 8.00 per cycle, list full in 24% of cycles with long hammocks | `make test SELECT=mpt_unit` |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | not measured, unit not built | |
 | Clock at the slow corner, whole design | 2.5 ns | -185 ps by the layout estimate, -340 ps in synthesis | `make synth-mbp_top` |
 
