@@ -61,6 +61,11 @@ module mbp_mpt
   mpt_alloc_t   [ UpdateListAllocs-1:0]               alloc;
   logic         [ UpdateListAllocs-1:0]               alloc_taken;
   mpt_outcome_t [UpdateListEntries-1:0]               outcome;
+  mp_meta_t     [UpdateListEntries-1:0]               list_target;
+  logic         [UpdateListEntries-1:0]               target_live;
+  logic                                               inserted_q;
+  mpt_set_t                                           inserted_set_q;
+  mpt_way_t                                           inserted_way_q;
 
   // Insert
   logic                                               insert_valid_q;
@@ -149,48 +154,58 @@ module mbp_mpt
     insert_reg_vec_q  <= insert_i.reg_vec;
   end
 
-  // Find the hitting way, or else the victim
+  // Find the hitting way, or else the victim. Every way is compared in parallel and the result
+  // is one-hot, so the new entry does not wait for the victim choice.
   always_comb begin
-    mpt_way_t victim;
-    logic     victim_found;
+    logic [MptWays-1:0] invalid;
+    logic [MptWays-1:0] first_invalid;
+    logic [MptWays-1:0] least;
+    logic [MptWays-1:0] target;
 
     insert_set   = insert_set_q;
     insert_tag   = insert_tag_q;
     insert_apply = insert_valid_q && !flush_i;
 
-    victim       = '0;
-    victim_found = 1'b0;
     for (int unsigned w = 0; w < MptWays; w++) begin
       insert_hit[w] = valid_q[insert_set][w] && tag_q[insert_set][w] == insert_tag;
-      if (!victim_found && !valid_q[insert_set][w]) begin
-        victim       = mpt_way_t'(w);
-        victim_found = 1'b1;
-      end
-    end
-    if (!victim_found) begin
-      for (int w = MptWays - 1; w >= 0; w--) begin
-        if (conf_q[insert_set][w] <= conf_q[insert_set][victim]) victim = mpt_way_t'(w);
-      end
+      invalid[w]    = !valid_q[insert_set][w];
     end
 
-    insert_way = victim;
+    // Lowest invalid way, else lowest confidence with the lowest way on ties
     for (int unsigned w = 0; w < MptWays; w++) begin
-      if (insert_hit[w]) insert_way = mpt_way_t'(w);
+      first_invalid[w] = invalid[w];
+      least[w]         = 1'b1;
+      for (int unsigned v = 0; v < MptWays; v++) begin
+        if (v < w) begin
+          if (invalid[v]) first_invalid[w] = 1'b0;
+          if (conf_q[insert_set][v] <= conf_q[insert_set][w]) least[w] = 1'b0;
+        end else if (v > w) begin
+          if (conf_q[insert_set][v] < conf_q[insert_set][w]) least[w] = 1'b0;
+        end
+      end
     end
+    if (insert_hit != '0) target = insert_hit;
+    else if (invalid != '0) target = first_invalid;
+    else target = least;
+
     // Build the new entry
+    insert_way            = '0;
     insert_entry          = '0;
     insert_entry.valid    = 1'b1;
     insert_entry.tag      = insert_tag;
     insert_entry.merge_pc = insert_merge_pc_q;
     insert_entry.distance = insert_distance_q;
     insert_entry.reg_vec  = insert_reg_vec_q;
-    insert_entry.gen      = gen_q[insert_set][insert_way] + mpt_gen_t'(1);
-    if (insert_hit != '0) begin
-      if (cfg_i.update_max && distance_q[insert_set][insert_way] > insert_distance_q) begin
-        insert_entry.distance = distance_q[insert_set][insert_way];
+    for (int unsigned w = 0; w < MptWays; w++) begin
+      if (target[w]) begin
+        insert_way       = mpt_way_t'(w);
+        insert_entry.gen = gen_q[insert_set][w] + mpt_gen_t'(1);
       end
-      if (merge_pc_q[insert_set][insert_way] == insert_merge_pc_q) begin
-        insert_entry.conf = conf_q[insert_set][insert_way];
+      if (insert_hit[w] && cfg_i.update_max && distance_q[insert_set][w] > insert_distance_q) begin
+        insert_entry.distance = distance_q[insert_set][w];
+      end
+      if (insert_hit[w] && merge_pc_q[insert_set][w] == insert_merge_pc_q) begin
+        insert_entry.conf = conf_q[insert_set][w];
       end
     end
   end
@@ -289,22 +304,46 @@ module mbp_mpt
       .alloc_i      (alloc),
       .group_i      (lane_q),
       .alloc_taken_o(alloc_taken),
+      .target_o     (list_target),
+      .target_live_i(target_live),
       .outcome_o    (outcome)
   );
+
+  // Check each entry's way while it counts, so that applying an outcome needs only the insert
+  // made in the counting cycle, the one change that can come between
+  always_comb begin
+    for (int unsigned e = 0; e < UpdateListEntries; e++) begin
+      target_live[e] = valid_q[list_target[e].set][list_target[e].way]
+          && gen_q[list_target[e].set][list_target[e].way] == list_target[e].gen;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inserted_q <= 1'b0;
+    end else begin
+      inserted_q <= insert_apply;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    inserted_set_q <= insert_set;
+    inserted_way_q <= insert_way;
+  end
 
   // -------------------------------------------------------------------------
   // Confidence updates from the outcomes
   // -------------------------------------------------------------------------
 
-  // Drop outcomes whose entry changed. An insert on the entry drops every outcome on it, so the
-  // sums leave the insert out and the insert's own write overrides theirs; this keeps the victim
-  // choice off the summing path.
+  // Drop outcomes whose entry changed. An insert or a flush drops every outcome on its entry, so
+  // the sums leave both out and their own writes override the sums. This keeps the victim choice
+  // and the flush input off the summing path.
   always_comb begin
     for (int unsigned i = 0; i < UpdateListEntries; i++) begin
-      update_live[i] = outcome[i].valid && !flush_i && valid_q[outcome[i].set][outcome[i].way]
-          && gen_q[outcome[i].set][outcome[i].way] == outcome[i].gen;
+      update_live[i] = outcome[i].valid && outcome[i].live
+          && !(inserted_q && inserted_set_q == outcome[i].set && inserted_way_q == outcome[i].way);
       update_ok[i] = update_live[i]
-          && !(insert_apply && insert_set == outcome[i].set && insert_way == outcome[i].way);
+          && !(insert_valid_q && insert_set == outcome[i].set && insert_way == outcome[i].way);
     end
   end
 
@@ -378,23 +417,22 @@ module mbp_mpt
   // Events
   // -------------------------------------------------------------------------
 
-  // Count the drops, rises and falls of the cycle; a flush cycle counts none
+  // Count the drops, rises and falls of the cycle. A flush cycle counts none, which is applied
+  // last because the flush input arrives late.
   always_comb begin
     drops = '0;
     ups   = '0;
     downs = '0;
-    if (!flush_i) begin
-      for (int unsigned l = 0; l < RetireWidth; l++) begin
-        drops = drops + MptDropWidth'(cand_q[l].used);
-      end
-      for (int unsigned k = 0; k < UpdateListAllocs; k++) begin
-        drops = drops - MptDropWidth'(alloc_taken[k]);
-      end
-      for (int unsigned i = 0; i < UpdateListEntries; i++) begin
-        drops = drops + MptDropWidth'(outcome[i].valid && !update_ok[i]);
-        ups   = ups + MptCountWidth'(update_ok[i] && outcome[i].right);
-        downs = downs + MptCountWidth'(update_ok[i] && !outcome[i].right);
-      end
+    for (int unsigned l = 0; l < RetireWidth; l++) begin
+      drops = drops + MptDropWidth'(cand_q[l].used);
+    end
+    for (int unsigned k = 0; k < UpdateListAllocs; k++) begin
+      drops = drops - MptDropWidth'(alloc_taken[k]);
+    end
+    for (int unsigned i = 0; i < UpdateListEntries; i++) begin
+      drops = drops + MptDropWidth'(outcome[i].valid && !update_ok[i]);
+      ups   = ups + MptCountWidth'(update_ok[i] && outcome[i].right);
+      downs = downs + MptCountWidth'(update_ok[i] && !outcome[i].right);
     end
   end
 
@@ -414,6 +452,10 @@ module mbp_mpt
       drop_backlog_q <= '0;
       up_backlog_q   <= '0;
       down_backlog_q <= '0;
+    end else if (flush_i) begin
+      drop_backlog_q <= backlog_next(drop_backlog_q, 0);
+      up_backlog_q   <= backlog_next(up_backlog_q, 0);
+      down_backlog_q <= backlog_next(down_backlog_q, 0);
     end else begin
       drop_backlog_q <= backlog_next(drop_backlog_q, int'(drops));
       up_backlog_q   <= backlog_next(up_backlog_q, int'(ups));
@@ -440,14 +482,16 @@ module mbp_mpt
     change_d.insert_way   = insert_way;
     change_d.insert_entry = insert_apply ? insert_entry : '0;
     for (int unsigned i = 0; i < UpdateListEntries; i++) begin
-      change_d.conf_wr[i].valid = update_lead[i] && update_ok[i];
+      change_d.conf_wr[i].valid = update_lead[i] && update_ok[i] && !flush_i;
       change_d.conf_wr[i].set   = outcome[i].set;
       change_d.conf_wr[i].way   = outcome[i].way;
       change_d.conf_wr[i].conf  = update_conf[i];
     end
-    change_d.drops = drops;
-    change_d.ups   = ups;
-    change_d.downs = downs;
+    if (!flush_i) begin
+      change_d.drops = drops;
+      change_d.ups   = ups;
+      change_d.downs = downs;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

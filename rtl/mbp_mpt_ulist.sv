@@ -15,6 +15,10 @@ module mbp_mpt_ulist
     input  mpt_lane_t  [     RetireWidth-1:0] group_i,
     output logic       [UpdateListAllocs-1:0] alloc_taken_o,
 
+    // Table way of each entry, and whether it still holds the entry's generation
+    output mp_meta_t [UpdateListEntries-1:0] target_o,
+    input  logic     [UpdateListEntries-1:0] target_live_i,
+
     // Outcomes found in the previous cycle, one per entry
     output mpt_outcome_t [UpdateListEntries-1:0] outcome_o
 );
@@ -111,6 +115,7 @@ module mbp_mpt_ulist
     for (int unsigned e = 0; e < UpdateListEntries; e++) begin
       outcome_d[e].valid = done[e];
       outcome_d[e].right = right[e];
+      outcome_d[e].live  = target_live_i[e];
       outcome_d[e].set   = entry_q[e].set;
       outcome_d[e].way   = entry_q[e].way;
       outcome_d[e].gen   = entry_q[e].gen;
@@ -150,6 +155,15 @@ module mbp_mpt_ulist
       entry_q   <= entry_d;
       group_q   <= group_i;
       outcome_q <= outcome_d;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned e = 0; e < UpdateListEntries; e++) begin
+      target_o[e].used = valid_q[e];
+      target_o[e].set  = entry_q[e].set;
+      target_o[e].way  = entry_q[e].way;
+      target_o[e].gen  = entry_q[e].gen;
     end
   end
 

@@ -714,6 +714,7 @@ package mbp_pkg;
   typedef struct packed {
     logic     valid;
     logic     right;
+    logic     live;   // table way valid with the recorded generation in the deciding cycle
     mpt_set_t set;
     mpt_way_t way;
     mpt_gen_t gen;
