@@ -237,7 +237,7 @@ module mbp_mpt
   // Retirement: candidates, check and allocation
   // -------------------------------------------------------------------------
 
-  // Find retiring branches that used the table; slot 0 first
+  // Find retiring branches that used the table, slot 0 first
   always_comb begin
     for (int unsigned l = 0; l < RetireWidth; l++) begin
       ftq_idx_t idx;

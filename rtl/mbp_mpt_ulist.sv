@@ -107,7 +107,7 @@ module mbp_mpt_ulist
     end
   end
 
-  // Next entries: an outcome frees, a free entry takes its port
+  // Free the decided entries and fill free ones from their ports
   always_comb begin
     valid_d   = valid_q;
     entry_d   = entry_q;

@@ -800,7 +800,7 @@ module tb_mpt;
     if (flush_rate != 0 && $urandom_range(flush_rate - 1) == 0) flush = 1'b1;
   endfunction
 
-  // One clock: inputs are set, so check and advance the model, then wait for the edge
+  // Check the outputs, advance the model with the inputs now set and wait for the next cycle
   task automatic tick();
     #1;
     if (rst_n) begin
@@ -962,7 +962,7 @@ module tb_mpt;
     end
     if (pulses[1] != 3) fail($sformatf("%0d mp_conf_up pulses, expected 3", pulses[1]));
 
-    // Insert rules: UPDATE_MAX keeps the larger distance, an unchanged merge PC keeps confidence
+    // Check that UPDATE_MAX keeps the larger distance and an unchanged merge PC keeps confidence
     cfg.update_max = 1'b1;
     insert_now(pc_a, merge_1, 3, '1);
     expect_entry("update max", pc_a, 1'b1, 0, 3, 2, 5);
@@ -1001,7 +1001,7 @@ module tb_mpt;
     settle(4);
     expect_entry("two outcomes in one cycle", pc_a, 1'b1, 0, 2, 4, 4);
 
-    // Insert and confidence update on one entry in one cycle: the insert wins
+    // Meet an insert and a confidence update on one entry in one cycle, where the insert wins
     idle();
     enqueue_used(7'd32, pc_a, 0);
     tick();
@@ -1032,7 +1032,7 @@ module tb_mpt;
     if (pulses[0] != pulses_before + 1) fail("the stale candidate gave no update_drop pulse");
     $display("tb_mpt: same-cycle outcomes, insert against update, stale generation");
 
-    // Victim: the lowest invalid way, then the lowest confidence
+    // Check that the victim is the lowest invalid way, then the lowest confidence
     for (int w = 0; w <= MptWays; w++) same_set[w] = pc_in_set(9) ^ pc_t'(47'(w + 1) << 12);
     for (int w = 0; w < MptWays; w++) insert_now(same_set[w], merge_1 + 47'(w), 9, '1);
     settle(1);
@@ -1097,8 +1097,8 @@ module tb_mpt;
     end
     $display("tb_mpt: reset in mid-traffic");
 
-    // Eight retirements every cycle, first with short hammocks, then with long ones that keep
-    // the list full
+    // Run eight retirements every cycle, first with short hammocks, then with long overlapping
+    // ones that often fill the list
     insert_rate = 4;
     flush_rate  = 0;
     full_rate   = 1'b1;
