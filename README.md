@@ -37,7 +37,8 @@ its tables only from retired blocks.
 | APB4 control registers, context flush on SFENCE.VMA and FENCE.I, 22 event counters | built |
 | VPC indirect prediction | not built |
 | Confidence and cost unit (JRS table, latency table), hints sent from the FTQ | built |
-| Wrong-path buffer, merge-point table, update list, merge-point hints | not built |
+| Merge-point table (128 entries) and update list (8 entries, four allocations per cycle) in `mbp_mpt` | built, in `mbp_top`, not yet followed by the reference model |
+| Wrong-path buffer | built, in `mbp_top`, not yet followed by the reference model |
 
 ## Documents
 
@@ -84,6 +85,7 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 | Training updates dropped, interpreter traces | below 1% | 0.000% (switch and threaded) | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
 | Training updates dropped, sort, hash probe, binary search traces | below 1% | 0.218%, 0.016%, 0.502% | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
 | Eight retirements per cycle through the wrong-path buffer | no backpressure | not measured, unit not built | |
+| Eight retirements per cycle through the update list, unit alone | no backpressure | 8.00 per cycle, list full in 24% of cycles with long hammocks | `make test SELECT=mpt_unit` |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | not measured, unit not built | |
 | Clock at the slow corner, whole design | 2.5 ns | -185 ps by the layout estimate, -340 ps in synthesis | `make synth-mbp_top` |
 
@@ -107,6 +109,7 @@ by the router):
 | `mbp_tage` | +83 ps | not run (550,000 cells, most of them table flops) |
 | `mbp_train` | -147 ps | fails setup at WC (-422 ps, before the last two timing changes) |
 | `mbp_fetch_gen` | -185 ps | fails setup at WC (-720 ps, before the last two timing changes) |
+| `mbp_mpt` | -651 ps, all on the combinational lookup from `lookup_pc_i` to `lookup_o` | not run |
 
 ## Known issues
 
@@ -117,6 +120,9 @@ Each line is a missed target, a failing test or a feature not yet built.
 | VPC is not built | Later work. The FTQ metadata carries zero VPC fields. |
 | The reference model does not follow the confidence-cost decision, the hints or the merge-point structures yet | Its `conf` and `merge` check groups stay off. With `merge` on, the model reports every hint as unexpected (4,314, 2,042 and 2,035 on the sort, hash probe and binary search traces, `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"`). |
 | `mbp_conf` misses 2.5 ns in unit synthesis (-378 ps) | The decision is combinational from the s3 registers to the FTQ write, and unit synthesis leaves 0.45 ns from an input to an output. The path from the slot PC through the JRS read to the merge-point metadata is the one reported. |
+| The merge-point lookup misses 2.5 ns in unit synthesis of `mbp_mpt` (-651 ps by the layout estimate) | The lookup is combinational from `lookup_pc_i` to `lookup_o` and takes about 1.3 ns, against the 0.45 ns that the unit constraints leave between an input and an output. The ten worst paths that `make synth-mbp_mpt` reports are all lookup paths. In `mbp_top` the lookup is read at s3 from registers and feeds the FTQ write. |
+| Merge-point event pulses can be lost under sustained overload | `update_drop`, `mp_conf_up` and `mp_conf_down` owe at most 255 pulses each, one paid per cycle, and occurrences beyond that are not counted. The `mpt_change` net still shows every occurrence. |
+| The merge-point generation repeats after eight inserts into one way | An update-list entry made before the eighth insert then matches the new payload and can change its confidence. |
 | The whole design misses 2.5 ns, -185 ps by the layout estimate of `make synth-mbp_top` | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) brought it from -1,047 ps. The worst path now runs from the BTB's registered bank select through the s2 remainder decision to the tagged-table RAM address. |
 | `mbp_fetch_gen` and `mbp_train` miss 2.5 ns in unit synthesis (-185 ps and -147 ps) | Paths from BTB read data to the restore outputs and the lookup request, and from the lookup request to the training read addresses. |
 | The "never steal a bank during a VPC walk" rule is not implemented | VPC is not built, so training has no walk input yet. |
