@@ -116,10 +116,14 @@ known-issues list in the README carries those units.
      - high
      - Port rule: the stream starts with the squash and ends before any
        younger instruction retires. A broken rule abandons the episode and
-       is counted.
-     - The back-end model asserts the rule in every top-level test. The
-       directed test that breaks it is in the test plan, because the
-       wrong-path buffer is not built yet.
+       is counted. A start beat in the cycle its own branch retires counts
+       as a broken rule.
+     - ``wpb_unit`` breaks the rule three ways (a younger retirement before
+       the last beat, one in the cycle of the last beat, a start beat in the
+       cycle its branch retires) and sees each episode abandoned and counted
+       once, and merges short hammocks. The back-end model asserts the rule
+       in every top-level test. The top-level directed test is in the test
+       plan until the buffer is wired into ``mbp_top``.
    * - DR-11
      - Ending a block after its second known branch split every region with
        two not-taken branches, overflowing the micro-BTB and dropping the

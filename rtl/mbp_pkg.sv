@@ -671,6 +671,7 @@ package mbp_pkg;
   localparam int unsigned WpbTagWidth = PcWidth - WpbSetWidth;  // PC bits 47:6
 
   typedef logic [WpbSetWidth-1:0] wpb_set_t;
+  typedef logic [WpbSets-1:0] wpb_sel_t;  // set decoded to one bit
 
   typedef struct packed {
     logic [WpbTagWidth-1:0] tag;

@@ -29,74 +29,80 @@ module mbp_wpb
   typedef logic [$clog2(Lanes+1)-1:0] count_t;
 
   // Inputs, registered
-  mp_stream_t              stream_q;
-  retire_t     [Lanes-1:0] retire_q;
-  ftq_squash_t             squash_q;
-  logic                    flush_q;
-  logic                    mpp_en_q;
+  mp_stream_t             stream_q;
+  retire_t    [Lanes-1:0] retire_q;
+  logic                   squash_hit_q;
+  logic                   flush_q;
+  logic                   mpp_en_q;
 
   // Episode
-  logic                    live_q;
-  logic                    live_d;
-  logic                    open_q;
-  logic                    open_d;
-  logic                    probing_q;
-  logic                    probing_d;
-  pc_t                     br_pc_q;
-  ftq_idx_t                ftq_idx_q;
-  dist_t                   wrong_count_q;
-  dist_t                   wrong_count_d;
-  dist_t                   step_count_q;
-  dist_t                   step_count_d;
-  reg_vec_t                wrong_regs_q;
-  reg_vec_t                wrong_regs_d;
-  reg_vec_t                correct_regs_q;
-  reg_vec_t                correct_regs_d;
+  logic                   live_q;
+  logic                   live_d;
+  logic                   open_q;
+  logic                   open_d;
+  logic                   probing_q;
+  logic                   probing_d;
+  pc_t                    br_pc_q;
+  ftq_idx_t               ftq_idx_q;
+  dist_t                  wrong_count_q;
+  dist_t                  wrong_count_d;
+  dist_t                  step_count_q;
+  dist_t                  step_count_d;
+  reg_vec_t               wrong_regs_q;
+  reg_vec_t               wrong_regs_d;
+  reg_vec_t               correct_regs_q;
+  reg_vec_t               correct_regs_d;
 
   // Running union of wrong-path destinations by number, entry n for 1 to n
-  reg_vec_t                union_q          [1:MergeWindow-1];
+  reg_vec_t               union_q          [1:MergeWindow-1];
 
   // Tag array ports
-  logic                    port_capture;
-  logic                    port_capture_q;
-  pc_t         [Lanes-1:0] port_pc_q;
-  wpb_set_t    [Lanes-1:0] port_set_q;
-  logic        [Lanes-1:0] port_hit;
-  dist_t       [Lanes-1:0] port_num;
-  logic        [Lanes-1:0] capture;
-  dist_t       [Lanes-1:0] capture_num;
-  logic                    tags_clear;
+  logic                   port_capture;
+  logic                   port_capture_q;
+  pc_t        [Lanes-1:0] port_pc_q;
+  wpb_set_t   [Lanes-1:0] port_set_q;
+  wpb_sel_t   [Lanes-1:0] port_sel_q;
+  logic       [Lanes-1:0] port_hit;
+  dist_t      [Lanes-1:0] port_num;
+  logic       [Lanes-1:0] capture;
+  dist_t      [Lanes-1:0] capture_num;
+  logic                   tags_clear;
 
   // Cycle decisions
-  logic                    squashed;
-  logic                    alive;
-  logic        [Lanes-1:0] pc_match;
-  logic        [Lanes-1:0] branch_lane;
-  logic        [Lanes-1:0] younger;
-  step_t       [Lanes-1:0] step;
-  logic        [Lanes-1:0] stop;
-  logic        [Lanes-1:0] first_stop;
-  reg_vec_t    [Lanes-1:0] correct_before;
-  logic                    stopped;
-  logic                    abandon;
-  logic                    merge;
-  logic                    start_beat;
-  logic                    start_new;
-  logic                    start_late;
-  logic                    data_beat;
-  logic                    capturing;
-  count_t                  capture_count;
-  reg_vec_t    [Lanes-1:0] wrong_upto;
-  reg_vec_t    [Lanes-1:0] union_bank;
+  logic                   squash_hit;
+  logic                   squashed;
+  logic                   alive;
+  logic       [Lanes-1:0] pc_match;
+  logic       [Lanes-1:0] branch_lane;
+  logic       [Lanes-1:0] younger;
+  dist_t                  step_room;
+  logic       [Lanes-1:0] over;
+  step_t      [Lanes-1:0] step;
+  logic       [Lanes-1:0] stop;
+  logic       [Lanes-1:0] first_stop;
+  reg_vec_t   [Lanes-1:0] correct_before;
+  logic                   stopped;
+  logic                   abandon;
+  logic                   merge;
+  logic                   start_beat;
+  logic                   start_new;
+  logic                   start_late;
+  logic                   data_beat;
+  logic                   capturing;
+  dist_t                  room;
+  count_t                 capture_count;
+  count_t                 beat_count;
+  reg_vec_t   [Lanes-1:0] wrong_upto;
+  reg_vec_t   [Lanes-1:0] union_bank;
 
   // Merge on its way to the insert
-  wpb_merge_t              merge_d;
-  wpb_merge_t              merge_q;
-  reg_vec_t                merge_wrong_regs;
-  mp_insert_t              insert_d;
-  mp_insert_t              insert_q;
-  events_t                 events_d;
-  events_t                 events_q;
+  wpb_merge_t             merge_d;
+  wpb_merge_t             merge_q;
+  reg_vec_t               merge_wrong_regs;
+  mp_insert_t             insert_d;
+  mp_insert_t             insert_q;
+  events_t                events_d;
+  events_t                events_q;
 
   function automatic logic squash_covers(input ftq_squash_t squash, input ftq_idx_t idx);
     ftq_idx_t offset;
@@ -110,19 +116,23 @@ module mbp_wpb
   // Input registers
   // ---------------------------------------------------------------------------
 
+  // Compare the squash range with the tag that the next cycle's episode has,
+  // one cycle ahead of the episode rules
+  assign squash_hit = squash_covers(squash_i, start_new ? stream_q.ftq_idx : ftq_idx_q);
+
   // Register the ports
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stream_q <= '0;
       retire_q <= '0;
-      squash_q <= '0;
-      flush_q  <= 1'b0;
+      squash_hit_q <= 1'b0;
+      flush_q <= 1'b0;
       mpp_en_q <= 1'b0;
     end else begin
       stream_q <= stream_i;
       retire_q <= retire_i;
-      squash_q <= squash_i;
-      flush_q  <= flush_i;
+      squash_hit_q <= squash_hit;
+      flush_q <= flush_i;
       mpp_en_q <= cfg_i.mpp_en;
     end
   end
@@ -143,11 +153,15 @@ module mbp_wpb
       port_capture_q <= 1'b0;
       port_pc_q      <= '0;
       port_set_q     <= '0;
+      port_sel_q     <= {Lanes{wpb_sel_t'(1)}};
     end else begin
       port_capture_q <= port_capture;
       for (int unsigned l = 0; l < Lanes; l++) begin
-        port_pc_q[l]  <= port_capture ? stream_i.insn[l].pc : retire_i[l].pc;
+        port_pc_q[l] <= port_capture ? stream_i.insn[l].pc : retire_i[l].pc;
         port_set_q[l] <= wpb_set_of(port_capture ? stream_i.insn[l].pc : retire_i[l].pc);
+        port_sel_q[l] <= wpb_sel_t'(1) << wpb_set_of(
+            port_capture ? stream_i.insn[l].pc : retire_i[l].pc
+        );
       end
     end
   end
@@ -158,6 +172,7 @@ module mbp_wpb
       .clear_i      (tags_clear),
       .pc_i         (port_pc_q),
       .set_i        (port_set_q),
+      .sel_i        (port_sel_q),
       .hit_o        (port_hit),
       .num_o        (port_num),
       .capture_i    (capture),
@@ -169,22 +184,27 @@ module mbp_wpb
   // ---------------------------------------------------------------------------
 
   // End on a flush, or on a squash of the branch's entry before it retired
-  assign squashed = !probing_q && squash_covers(squash_q, ftq_idx_q);
+  assign squashed = !probing_q && squash_hit_q;
   assign alive    = live_q && !flush_q && !squashed;
 
-  // Classify the retire lanes
+  // Classify the retire lanes. The window check compares each lane's count
+  // of younger lanes with the steps left, so it does not wait for the step
+  // number itself.
+  assign step_room = dist_t'(MergeWindow) - step_count_q;
+
   always_comb begin
-    logic  seen;
-    step_t count;
+    logic   seen;
+    count_t taken;
     seen  = probing_q;
-    count = step_t'(step_count_q);
+    taken = '0;
     for (int unsigned l = 0; l < Lanes; l++) begin
       pc_match[l] = retire_q[l].pc == br_pc_q;
       branch_lane[l] = alive && !seen && retire_q[l].valid && pc_match[l]
           && retire_q[l].ftq_idx == ftq_idx_q;
       younger[l] = alive && seen && retire_q[l].valid;
-      if (younger[l]) count = count + step_t'(1);
-      step[l] = count;
+      if (younger[l]) taken = taken + count_t'(1);
+      over[l] = dist_t'(taken) > step_room;
+      step[l] = step_t'(step_count_q) + step_t'(taken);
       seen    = seen || branch_lane[l];
     end
   end
@@ -196,8 +216,7 @@ module mbp_wpb
     found = 1'b0;
     regs  = '0;
     for (int unsigned l = 0; l < Lanes; l++) begin
-      stop[l] = younger[l] && (open_q || pc_match[l] || step[l] > step_t'(MergeWindow)
-          || port_hit[l]);
+      stop[l] = younger[l] && (open_q || pc_match[l] || over[l] || port_hit[l]);
       first_stop[l] = stop[l] && !found;
       correct_before[l] = regs;
       if (younger[l]) regs = regs | dest_vec_of(retire_q[l].rd_valid, retire_q[l].rd);
@@ -208,20 +227,21 @@ module mbp_wpb
   assign stopped = |stop;
   assign abandon = stopped && open_q;
 
-  // Take the merge from the first stopping lane
+  // Take the merge from the first stopping lane. The payload is selected by
+  // that lane alone and means nothing without the valid bit.
   always_comb begin
     merge   = 1'b0;
     merge_d = '0;
     for (int unsigned l = 0; l < Lanes; l++) begin
-      if (first_stop[l] && !open_q && !pc_match[l] && step[l] <= step_t'(MergeWindow)) begin
-        merge                = 1'b1;
+      if (first_stop[l] && !open_q && !pc_match[l] && !over[l]) merge = 1'b1;
+      if (first_stop[l]) begin
         merge_d.merge_pc     = merge_d.merge_pc | retire_q[l].pc;
         merge_d.wrong_num    = merge_d.wrong_num | port_num[l];
         merge_d.step         = merge_d.step | dist_t'(step[l]);
         merge_d.correct_regs = merge_d.correct_regs | correct_before[l];
       end
     end
-    merge_d.correct_regs = merge_d.correct_regs | (merge ? correct_regs_q : '0);
+    merge_d.correct_regs = merge_d.correct_regs | correct_regs_q;
     merge_d.br_pc        = br_pc_q;
     merge_d.valid        = merge && !flush_i;
   end
@@ -249,28 +269,33 @@ module mbp_wpb
   assign data_beat = stream_q.valid && !stream_q.start;
   assign capturing = live_q && open_q && data_beat;
 
+  // Compare each lane's position in the beat with the room left in the
+  // window, so no lane waits for the numbering of the lanes before it
+  assign room = dist_t'(MergeWindow) - wrong_count_q;
+
   always_comb begin
-    dist_t    number;
+    count_t   ahead;
     reg_vec_t regs;
-    number        = wrong_count_q;
+    ahead         = '0;
     regs          = wrong_regs_q;
     capture_count = '0;
     for (int unsigned l = 0; l < Lanes; l++) begin
-      capture[l]     = 1'b0;
-      capture_num[l] = '0;
-      if (capturing && stream_q.insn[l].valid && number < dist_t'(MergeWindow)) begin
-        number         = number + dist_t'(1);
-        capture[l]     = 1'b1;
-        capture_num[l] = number;
-        capture_count  = capture_count + count_t'(1);
-        regs           = regs | dest_vec_of(stream_q.insn[l].rd_valid, stream_q.insn[l].rd);
+      capture[l]     = capturing && stream_q.insn[l].valid && dist_t'(ahead) < room;
+      capture_num[l] = wrong_count_q + dist_t'(ahead) + dist_t'(1);
+      if (stream_q.insn[l].valid) ahead = ahead + count_t'(1);
+      if (capture[l]) begin
+        capture_count = capture_count + count_t'(1);
+        regs          = regs | dest_vec_of(stream_q.insn[l].rd_valid, stream_q.insn[l].rd);
       end
       wrong_upto[l] = regs;
     end
+    beat_count = ahead;
   end
 
   // Write each union entry from the lane whose number it holds. Numbers in one
-  // beat are consecutive, so the lane of entry n depends only on n mod 8.
+  // beat are consecutive, so the lane of entry n depends only on n mod 8. The
+  // enable counts every valid lane, because numbers past the window have no
+  // entry.
   always_comb begin
     for (int unsigned b = 0; b < Lanes; b++) begin
       union_bank[b] = '0;
@@ -284,13 +309,15 @@ module mbp_wpb
   for (genvar n = 1; n < MergeWindow; n++) begin : g_union
     logic write;
     assign write = capturing && dist_t'(n) > wrong_count_q
-        && dist_t'(n) <= wrong_count_q + dist_t'(capture_count);
+        && dist_t'(n) <= wrong_count_q + dist_t'(beat_count);
     always_ff @(posedge clk_i) begin
       if (write) union_q[n] <= union_bank[n%Lanes];
     end
   end
 
-  // Compute the next episode state
+  // Compute the next episode state. Counts and sets are cleared in the cycle
+  // after an episode ends, like the tag array, and nothing reads them in
+  // between.
   always_comb begin
     live_d         = alive && !stopped && !start_beat;
     open_d         = open_q && !(data_beat && stream_q.last);
@@ -303,25 +330,26 @@ module mbp_wpb
       if (younger[l])
         correct_regs_d = correct_regs_d | dest_vec_of(retire_q[l].rd_valid, retire_q[l].rd);
     end
-    if (start_new) begin
-      live_d         = 1'b1;
-      open_d         = !stream_q.last;
-      probing_d      = 1'b0;
-      wrong_count_d  = '0;
-      wrong_regs_d   = '0;
-      step_count_d   = '0;
-      correct_regs_d = '0;
-    end else if (!live_d) begin
-      open_d         = 1'b0;
-      probing_d      = 1'b0;
+    if (start_new || !live_q) begin
       wrong_count_d  = '0;
       wrong_regs_d   = '0;
       step_count_d   = '0;
       correct_regs_d = '0;
     end
+    if (start_new) begin
+      live_d    = 1'b1;
+      open_d    = !stream_q.last;
+      probing_d = 1'b0;
+    end else if (!live_d) begin
+      open_d    = 1'b0;
+      probing_d = 1'b0;
+    end
   end
 
-  assign tags_clear = start_new || !live_d;
+  // Empty the tag array at a start, and in the cycle after an episode ends
+  // instead of the cycle itself, because nothing searches it in between and
+  // the end rules are the slowest logic of the cycle.
+  assign tags_clear = start_new || !live_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -417,20 +445,21 @@ module mbp_wpb
   // One live misprediction owns the state: nothing is held without an
   // episode, the tag stays fixed while it lives, and a start empties the
   // tag array.
-  `MBP_ASSERT_NEVER(
+  `MBP_ASSERT_NEVER(StreamWithoutEpisode, !live_q && (open_q || probing_q), clk_i, rst_ni)
+  `MBP_ASSERT(
       StateWithoutEpisode,
-      !live_q && (open_q || probing_q || wrong_count_q != '0 || step_count_q != '0 || wrong_regs_q != '0 || correct_regs_q != '0),
+      !live_q |=> wrong_count_q == '0 && step_count_q == '0 && wrong_regs_q == '0 && correct_regs_q == '0,
       clk_i, rst_ni)
   `MBP_ASSERT(TagHeldByEpisode, live_q && !start_new |=> !live_q || $stable({br_pc_q, ftq_idx_q}),
               clk_i, rst_ni)
   `MBP_ASSERT(StartEmptiesArray, start_new |=> u_tags.valid_q == '0, clk_i, rst_ni)
-  `MBP_ASSERT(NoEntryWithoutEpisode, !live_q |-> u_tags.valid_q == '0, clk_i, rst_ni)
+  `MBP_ASSERT(NoEntryWithoutEpisode, !live_q |=> u_tags.valid_q == '0, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(CaptureAndProbe, capturing && merge, clk_i, rst_ni)
   `MBP_ASSERT(PortsFollowStream, live_q |-> port_capture_q == open_q, clk_i, rst_ni)
 
   // Capture count and unions
-  `MBP_ASSERT(CountInWindow, wrong_count_q <= dist_t'(MergeWindow), clk_i, rst_ni)
-  `MBP_ASSERT(StepsInWindow, step_count_q <= dist_t'(MergeWindow), clk_i, rst_ni)
+  `MBP_ASSERT(CountInWindow, live_q |-> wrong_count_q <= dist_t'(MergeWindow), clk_i, rst_ni)
+  `MBP_ASSERT(StepsInWindow, live_q |-> step_count_q <= dist_t'(MergeWindow), clk_i, rst_ni)
   `MBP_ASSERT(CountGrowsByBeat, live_q && !start_new && live_d |=> wrong_count_q >= $past
                                 (wrong_count_q) && wrong_count_q <= $past(wrong_count_q)
                                 + dist_t'(Lanes), clk_i, rst_ni)
@@ -440,8 +469,8 @@ module mbp_wpb
                                & ~wrong_regs_q) == '0, clk_i, rst_ni)
   for (genvar n = 1; n + 1 < MergeWindow; n++) begin : g_union_check
     `MBP_ASSERT(UnionByNumberGrows,
-                dist_t'(n + 1) <= wrong_count_q |-> (union_q[n] & ~union_q[n+1]) == '0, clk_i,
-                rst_ni)
+                live_q && dist_t'(n + 1) <= wrong_count_q |-> (union_q[n] & ~union_q[n+1]) == '0,
+                clk_i, rst_ni)
   end
   `MBP_ASSERT(
       InsertInWindow,

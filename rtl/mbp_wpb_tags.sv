@@ -13,6 +13,7 @@ module mbp_wpb_tags
     // Search, one port per lane
     input  pc_t      [WrongPathWidth-1:0] pc_i,
     input  wpb_set_t [WrongPathWidth-1:0] set_i,
+    input  wpb_sel_t [WrongPathWidth-1:0] sel_i,  // set_i decoded
     output logic     [WrongPathWidth-1:0] hit_o,
     output dist_t    [WrongPathWidth-1:0] num_o,
 
@@ -32,6 +33,9 @@ module mbp_wpb_tags
   way_t       [WpbSets-1:0]                  ptr_q;
   way_t       [WpbSets-1:0]                  ptr_d;
 
+  logic       [  Lanes-1:0][    WpbWays-1:0] row_valid;
+  wpb_entry_t [  Lanes-1:0][    WpbWays-1:0] row;
+  way_t       [  Lanes-1:0]                  row_ptr;
   wpb_set_t   [  Lanes-1:0]                  set;
   logic       [  Lanes-1:0][WpbTagWidth-1:0] tag;
   logic       [  Lanes-1:0][    WpbWays-1:0] hit_way;
@@ -40,7 +44,24 @@ module mbp_wpb_tags
   logic       [  Lanes-1:0]                  keep;
   way_t       [  Lanes-1:0]                  way;
 
-  // Search every lane in its set
+  // Read every lane's set through its decoded select, which loads each
+  // select bit far less than an encoded set index would
+  always_comb begin
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      row_valid[l] = '0;
+      row[l]       = '0;
+      row_ptr[l]   = '0;
+      for (int unsigned s = 0; s < WpbSets; s++) begin
+        if (sel_i[l][s]) begin
+          row_valid[l] = row_valid[l] | valid_q[s];
+          for (int unsigned k = 0; k < WpbWays; k++) row[l][k] = row[l][k] | entry_q[s][k];
+          row_ptr[l] = row_ptr[l] | ptr_q[s];
+        end
+      end
+    end
+  end
+
+  // Compare every lane with the four ways of its set
   always_comb begin
     for (int unsigned l = 0; l < Lanes; l++) begin
       set[l]   = set_i[l];
@@ -48,10 +69,10 @@ module mbp_wpb_tags
       hit_o[l] = 1'b0;
       num_o[l] = '0;
       for (int unsigned k = 0; k < WpbWays; k++) begin
-        hit_way[l][k] = valid_q[set[l]][k] && entry_q[set[l]][k].tag == tag[l];
+        hit_way[l][k] = row_valid[l][k] && row[l][k].tag == tag[l];
         if (hit_way[l][k]) begin
           hit_o[l] = 1'b1;
-          num_o[l] = num_o[l] | entry_q[set[l]][k].num;
+          num_o[l] = num_o[l] | row[l][k].num;
         end
       end
     end
@@ -83,7 +104,7 @@ module mbp_wpb_tags
           if (m > l) later = later + rank_t'(1);
         end
       end
-      way[l]  = ptr_q[set[l]] + way_t'(earlier);
+      way[l]  = row_ptr[l] + way_t'(earlier);
       keep[l] = later < rank_t'(WpbWays);
     end
   end
@@ -93,7 +114,7 @@ module mbp_wpb_tags
     for (int unsigned s = 0; s < WpbSets; s++) begin
       ptr_d[s] = ptr_q[s];
       for (int unsigned l = 0; l < Lanes; l++) begin
-        if (insert[l] && set[l] == wpb_set_t'(s)) ptr_d[s] = ptr_d[s] + way_t'(1);
+        if (insert[l] && sel_i[l][s]) ptr_d[s] = ptr_d[s] + way_t'(1);
       end
     end
   end
@@ -129,7 +150,7 @@ module mbp_wpb_tags
         write = 1'b0;
         data  = '0;
         for (int unsigned l = 0; l < Lanes; l++) begin
-          if (insert[l] && keep[l] && set[l] == wpb_set_t'(s) && way[l] == way_t'(k)) begin
+          if (insert[l] && keep[l] && sel_i[l][s] && way[l] == way_t'(k)) begin
             write = 1'b1;
             data  = data | wpb_entry_t'{tag: tag[l], num: capture_num_i[l]};
           end
@@ -150,7 +171,8 @@ module mbp_wpb_tags
   `MBP_ASSERT_KNOWN(HitKnown, hit_o, clk_i, rst_ni)
   `MBP_ASSERT(ClearWins, clear_i |=> valid_q == '0 && ptr_q == '0, clk_i, rst_ni)
   for (genvar l = 0; l < Lanes; l++) begin : g_lane_check
-    `MBP_ASSERT(SetOfPc, set_i[l] == wpb_set_of(pc_i[l]), clk_i, rst_ni)
+    `MBP_ASSERT(SetOfPc, set_i[l] == wpb_set_of(pc_i[l]) && sel_i[l] == wpb_sel_t'(1) << set_i[l],
+                clk_i, rst_ni)
     `MBP_ASSERT(
         CaptureNumberInWindow,
         capture_i[l] |-> capture_num_i[l] >= dist_t'(1) && capture_num_i[l] <= dist_t'(MergeWindow),
