@@ -83,7 +83,7 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 | Training updates dropped, full lookup load | below 1% | 0.000% | `make test SELECT=train_unit` |
 | Training updates dropped, interpreter traces | below 1% | 0.000% (switch and threaded) | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
 | Training updates dropped, sort, hash probe, binary search traces | below 1% | 0.218%, 0.016%, 0.502% | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
-| Eight retirements per cycle through the wrong-path buffer | no backpressure | not measured, unit not built | |
+| Eight retirements per cycle through the wrong-path buffer | no backpressure | 8.00 per cycle through the buffer alone, every probe checked; not measured with the update list or at the top level | `make test SELECT=wpb_unit` |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | not measured, unit not built | |
 | Clock at the slow corner, whole design | 2.5 ns | -185 ps by the layout estimate, -340 ps in synthesis | `make synth-mbp_top` |
 
@@ -106,6 +106,7 @@ by the router):
 | `mbp_tage` | +83 ps | not run (550,000 cells, most of them table flops) |
 | `mbp_train` | -147 ps | fails setup at WC (-422 ps, before the last two timing changes) |
 | `mbp_fetch_gen` | -185 ps | fails setup at WC (-720 ps, before the last two timing changes) |
+| `mbp_wpb` | +3 ps (+147 ps before the layout estimate) | not run |
 
 ## Known issues
 
