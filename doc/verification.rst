@@ -336,16 +336,24 @@ fixed seeds by ``make test``.
    * - ``*_unit``
      - Unit testbenches of the FTQ, fetch generator, history, return stack,
        TAGE, training arbiter and control unit
+   * - ``wpb_unit``, ``wpb_unit_random``
+     - The wrong-path buffer against a cycle model of its guide section in
+       the testbench: every end rule and same-cycle case, merges at step 100
+       and at wrong-path number 100, none at step 101, an older mispredict
+       while the buffer fills, duplicate PCs, full sets, a flush cancelling
+       an insert, and random traffic with resets and eight retirements per
+       cycle (two seeds)
 
 The corner cases of the requirements map to tests as follows. An older
 branch mispredicting while a younger repair is under way is reached by
 ``top_dr02_same_cycle`` and the random tests. A training write to the set
 that the lookup reads in the same cycle is reached by ``train_unit`` and
 checked at the top by the model's table-write group. An ASID change in
-mid-stream is sent by the back end in the random tests. A full set of eight
-useful virtual slots, a merge distance that saturates at 100, and an older
-mispredict while the wrong-path buffer fills wait for the VPC and merge-point
-units.
+mid-stream is sent by the back end in the random tests. A merge distance
+that saturates at 100 and an older mispredict while the wrong-path buffer
+fills are reached by ``wpb_unit`` in the buffer alone, and their top-level
+tests wait for the merge-point units to be wired in. A full set of eight
+useful virtual slots waits for the VPC unit.
 
 Mutants
 -------
