@@ -336,6 +336,11 @@ fixed seeds by ``make test``.
    * - ``*_unit``
      - Unit testbenches of the FTQ, fetch generator, history, return stack,
        TAGE, training arbiter, control unit and merge-point table
+   * - ``conf_unit``
+     - The confidence-cost unit against tables of its own in the testbench:
+       latency averages worked by hand, JRS saturation and clearing, a
+       lookup in the cycle of a write, and random commits and s3 blocks in
+       four register settings, each reaching all six decision buckets
    * - ``wpb_unit``, ``wpb_unit_random``
      - The wrong-path buffer against a cycle model of its guide section in
        the testbench: every end rule and same-cycle case, merges at step 100
