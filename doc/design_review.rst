@@ -114,18 +114,25 @@ known-issues list in the README carries those units.
      - A 3-bit generation per merge-point entry is kept with the FTQ slot. A
        mismatch skips allocation. An insert and a confidence update on one
        entry in one cycle: the insert wins.
-     - Not built yet. Test plan: insert between hint and retire, and the
-       same-cycle insert and update.
+     - ``mpt_unit`` and ``mpt_unit_random`` at unit level: an insert
+       between the enqueue and the branch's retirement, and an insert and a
+       confidence update on one entry in one cycle. The top-level test
+       between hint and retirement waits for the merge-point units to be
+       wired into ``mbp_top``.
    * - DR-10
      - The wrong-path stream could start as late as the branch's retirement,
        so capture lagged the probes and most merges were missed.
      - high
      - Port rule: the stream starts with the squash and ends before any
        younger instruction retires. A broken rule abandons the episode and
-       is counted.
-     - The back-end model asserts the rule in every top-level test. The
-       directed test that breaks it is in the test plan, because the
-       wrong-path buffer is not built yet.
+       is counted. A start beat in the cycle its own branch retires counts
+       as a broken rule.
+     - ``wpb_unit`` breaks the rule three ways (a younger retirement before
+       the last beat, one in the cycle of the last beat, a start beat in the
+       cycle its branch retires) and sees each episode abandoned and counted
+       once, and merges short hammocks. The back-end model asserts the rule
+       in every top-level test. The top-level directed test is in the test
+       plan until the buffer is wired into ``mbp_top``.
    * - DR-11
      - Ending a block after its second known branch split every region with
        two not-taken branches, overflowing the micro-BTB and dropping the
@@ -167,8 +174,10 @@ known-issues list in the README carries those units.
      - medium
      - Up to four allocations per cycle in retire order, and an entry is
        freed as soon as its outcome is known.
-     - Not built yet. Test plan: drop measurement on the sort and
-       binary-search traces.
+     - ``mpt_unit`` at unit level: four allocations per cycle and entries
+       freed at their outcome with eight retirements in every cycle. The drop
+       measurement on the sort and binary-search traces waits for the
+       merge-point units to be wired into ``mbp_top``.
    * - R2-1
      - A block commits and is freed, then the next instruction faults, so a
        redirect finds the freed, possibly reused entry. It trains the block

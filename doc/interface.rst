@@ -181,10 +181,16 @@ Merge-point hint
 ~~~~~~~~~~~~~~~~
 
 ``hint_o[s]`` describes slot *s* of the block that is transferred on the
-fetch-target port in the same cycle. A hint is valid only for a conditional
-slot whose confidence-cost decision selects merge-point prediction, whose
+fetch-target port in the same cycle, and is valid only in that cycle. A hint
+is decided when the block is written into the FTQ, for a conditional slot
+whose confidence-cost decision selects merge-point prediction, whose
 merge-point table entry hits, and whose confidence is at or above
-``HINT.CONF``.
+``HINT.CONF``, while ``CTRL.MPP_EN`` is set. It is sent with the block's
+transfer if ``CTRL.MPP_EN`` is still set and the slot's record is still valid
+and not a false hit, so a repair that removes the slot before the transfer
+drops its hint. A hint is sent at most once, like its block. Because
+``valid`` is qualified by ``fetch_ready_i`` in the same cycle, a consumer
+must not feed it back into ``fetch_ready_i``.
 
 .. list-table::
    :header-rows: 1
@@ -361,6 +367,12 @@ of its stream.
      - Data beat: ``valid``, ``pc``, ``rd_valid``, ``rd`` of up to eight
        wrong-path instructions in program order.
 
+A beat is either a start beat or a data beat. The valid instructions of a
+data beat can sit in any lanes, lower lanes holding older instructions. Every
+start beat ends the stream before it, and a data beat that arrives while no
+stream is open is ignored. The back end sends a start beat for every
+mispredict, and only those with ``cond`` set start a merge-point episode.
+
 Back-end redirect
 ~~~~~~~~~~~~~~~~~
 
@@ -489,11 +501,27 @@ outcome is fixed as follows.
        new target
      - The first places the target in a slot. The second finds it there and
        raises that slot's usefulness.
-   * - Merge insert and confidence update on one merge-point entry
-     - The insert wins. The update is dropped and ``update_drop`` is
-       counted.
+   * - JRS or latency-table write and an s3 decision that reads the same
+       entry in one cycle
+     - The decision sees the value before the write.
+   * - A repair that removes a slot with a hint before its block is sent
+     - The hint is dropped. The block is sent without it.
+   * - Merge insert, confidence update and update-list check on one
+       merge-point entry in one cycle
+     - The insert is written. Every confidence update on the entry is
+       dropped and counted as ``update_drop``. The check sees the entry as it
+       was before the insert, so the retiring branch still takes a list entry,
+       and that entry's outcome is dropped later because the generation has
+       changed.
+   * - Two update-list outcomes on one merge-point entry in one cycle
+     - Both apply as one write of their sum.
    * - A start beat while an episode is live
      - The old episode ends and the new branch starts a new one.
+   * - A start beat in the cycle its own branch retires
+     - No episode starts and ``episode_abandoned`` is counted.
+   * - A context flush while a merge insert is on its way to the table
+     - Every insert that would reach the table after the flush cycle is
+       cancelled.
    * - Context flush requested while training is in flight
      - Prediction is held until every block committed before the flush has
        trained and its writes have landed, then the tables are cleared.
@@ -570,6 +598,13 @@ the same map for software.
      - RO
      - 32-bit count of event *i*, wrapping. Reset 0.
 
+The merge-point fields act at these points. ``LATENCY.THRESHOLD``,
+``HINT.CONF`` and ``CTRL.MPP_EN`` are read by the decision in the cycle a
+block is written into the FTQ, and ``CTRL.MPP_EN`` again in the cycle of the
+block's transfer. ``LATENCY.WEIGHT`` is read in the cycle a latency average
+is written, one cycle after the commit handshake of the block that trains
+it. A write takes effect in the cycle after its access phase.
+
 Unlisted bits read 0 and ignore writes. A disabled feature falls back as
 follows: without the micro-BTB, the first stage predicts sequential blocks;
 without TAGE, the bimodal table gives every direction; without the return
@@ -582,7 +617,9 @@ Events
 
 ``events_o`` pulses one bit per occurrence, registered, so a pulse appears in
 the cycle after its event. ``EVENT[i]`` counts event *i* in the cycle of the
-event.
+event. Events 19 to 21 can occur several times in one cycle. Their
+pulses then follow in consecutive cycles, as the merge-point update list
+describes in the microarchitecture guide.
 Event 0 is the most significant bit of ``events_t``.
 
 .. list-table::
@@ -642,7 +679,8 @@ Event 0 is the most significant bit of ``events_t``.
      - A VPC training walk finds a target in none of the eight slots.
    * - 16
      - ``hint_sent``
-     - A merge-point hint is sent.
+     - A fetch-target transfer carries a hint. A transfer with hints on both
+       slots counts once.
    * - 17
      - ``merge_found``
      - A merge point is found and inserted.
@@ -654,10 +692,10 @@ Event 0 is the most significant bit of ``events_t``.
      - An update-list candidate or confidence update is dropped.
    * - 20
      - ``mp_conf_up``
-     - A merge-point confidence counter rises.
+     - A right update-list outcome is applied to the merge-point table.
    * - 21
      - ``mp_conf_down``
-     - A merge-point confidence counter falls.
+     - A wrong update-list outcome is applied to the merge-point table.
 
 Reference model synchronization
 -------------------------------
@@ -674,9 +712,15 @@ the row and compares the written value bit for bit. Lookups that read a row
 in the cycle of a write see the value before the write, and the model must
 order its copy the same way.
 
+The wrong-path buffer has no table that a lookup reads. A model follows it
+from the ports alone, applying the rules of the microarchitecture guide
+(*Wrong-path buffer*) to the mispredict stream, the retire lanes, the FTQ
+squash range and the context flush of each cycle.
+
 A VPC walk reads its virtual slots in later cycles than the block's lookup,
 so a model that follows it needs the cycle of each read. These ``mbp_top``
-nets show the walk.
+nets drive no port, or carry state that the ports show only later, and are
+named for the model.
 
 .. list-table::
    :header-rows: 1
@@ -706,3 +750,59 @@ nets show the walk.
        ``vpc_meta_t`` that the FTQ write carries when the walk's branch is
        the exit. ``differs`` is set when the target differs from the one the
        s2 shape used.
+   * - ``ftq_enq``
+     - ``ftq_enq_t``
+     - The cycle of the FTQ write (``valid`` and ``ftq_enq_ready``)
+     - The block with its metadata. ``meta.conf``, ``meta.mp`` and ``hint``
+       hold the confidence-cost decision of each slot, with
+       ``hint[s].ftq_idx`` left zero.
+   * - ``ftq_enq_idx``
+     - ``ftq_idx_t``
+     - The cycle of the FTQ write
+     - The FTQ index the block takes.
+   * - ``ftq_squash``
+     - ``ftq_squash_t``
+     - The cycle the FTQ squashes the entries, which is the cycle the buffer
+       compares the range with its episode
+     - Squashed entries, from ``first`` up to but excluding ``last`` (the
+       enqueue pointer before the squash), pointers with wrap bits. The range
+       is empty when ``first`` equals ``last``.
+   * - ``mp_insert``
+     - ``mp_insert_t``
+     - The third cycle after the retirement that found the merge, which is
+       the cycle the merge-point table applies it
+     - The merge insert from the wrong-path buffer.
+   * - ``mpt_change``
+     - ``mpt_change_t``
+     - The cycle after the changes, as described below
+     - Every merge-point table change of the previous cycle.
+   * - ``conf_upd``
+     - ``conf_upd_t``
+     - The cycle after the commit handshake of the block that trains
+     - One lane per record: ``jrs_valid``, ``jrs_idx`` and the counter
+       written, ``blt_valid``, ``blt_idx`` and the average written, and the
+       block's FTQ index. The write lands at the end of that cycle.
+
+The merge-point table shows its changes on the ``mpt_change`` net of
+``mbp_top`` (``mpt_change_t``). In cycle *c* + 1 the net shows the changes
+made at the end of cycle *c*, which is the first cycle in which a lookup sees
+them. It drives nothing and serves the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``flush``
+     - A context flush cleared the valid bits.
+   * - ``insert``, ``insert_set``, ``insert_way``, ``insert_entry``
+     - An insert was written, with its set, way and the whole entry as
+       written. The fields are zero without an insert.
+   * - ``conf_wr[i]``
+     - ``valid``, ``set``, ``way``, ``conf``: the new confidence of a way that
+       had at least one applied outcome, also when the value is unchanged.
+       Each way appears once, in any of the eight places, and the way of an
+       insert never appears.
+   * - ``drops``, ``ups``, ``downs``
+     - The occurrences of ``update_drop``, ``mp_conf_up`` and
+       ``mp_conf_down`` in cycle *c*.

@@ -733,21 +733,42 @@ slot waits until its provider's queue has two free entries.
 Confidence and cost
 -------------------
 
-The JRS table has 1,024 4-bit resetting counters in flops, indexed by
-``pc[9:0] ^ pc[19:10] ^ {3'b0, H.fold_idx[3]}`` for branch PC ``pc`` and the
-block's history checkpoint *H*. At training, a conditional whose final
-direction was right increments its counter (saturating at 15), and a wrong one
-clears it.
+The confidence-cost unit decides for each conditional slot of the block in
+s3 whether the branch is left to the direction predictor or handed to
+merge-point prediction. It reads two flop tables and the merge-point table
+with the slot's branch PC ``pc = {region of the start PC, slot offset}``, and
+the TAGE prediction that s3 writes into the slot's metadata. The indexes
+come from s3 registers, and only the TAGE prediction arrives late in the
+cycle.
 
-The branch latency table has 256 entries of a 12-bit average in 8.4 fixed
-point, indexed by ``pc[7:0] ^ pc[15:8]``. At training, a conditional with a
-recorded latency *s* updates its entry as
-``avg += ((s << 4) - avg) >>> LATENCY.WEIGHT`` (arithmetic shift).
+.. list-table::
+   :header-rows: 1
 
-Confidence is low when the provider counter is weak (tagged 3 or 4, bimodal 1
-or 2), high when the JRS counter is 15, and medium otherwise. Latency is high
-when the average is at or above ``LATENCY.THRESHOLD``. Merge-point prediction
-is chosen for low confidence, and for medium confidence with high latency.
+   * - Table
+     - Entries
+     - Index
+     - Entry
+   * - JRS
+     - 1,024
+     - ``pc[9:0] ^ pc[19:10] ^ {3'b0, H.fold_idx[3]}``, with *H* the block's
+       history checkpoint
+     - 4-bit resetting counter
+   * - Branch latency
+     - 256
+     - ``pc[7:0] ^ pc[15:8]``
+     - 12-bit average resolve latency in cycles, 8.4 fixed point
+
+Reset clears both tables. A context flush leaves them as they are.
+
+Decision
+~~~~~~~~
+
+Confidence is low when the provider counter (``provider_ctr``) is weak, that
+is 3 or 4 for a tagged provider and 1 or 2 for the bimodal table (provider
+0). Otherwise it is high when the JRS counter is 15, and medium below that.
+Latency is high when the average is at or above ``LATENCY.THRESHOLD``.
+Merge-point prediction is chosen for low confidence, and for medium
+confidence with high latency.
 
 .. list-table::
    :header-rows: 1
@@ -765,6 +786,46 @@ is chosen for low confidence, and for medium confidence with high latency.
      - branch
      - branch
 
+The slot's metadata records the confidence in ``meta.conf``. A slot whose
+decision is merge point and whose merge-point entry hits sets ``meta.mp.used``
+with the entry's set, way and generation. If the entry's confidence is also
+at or above ``HINT.CONF`` and ``CTRL.MPP_EN`` is set, the slot's hint carries
+the entry's merge PC, distance and register vector. A slot that is not
+conditional, and every slot after the block's exit, carries ``ConfNone``,
+zero merge-point metadata and no hint. The registers are read in the cycle
+the block is written into the FTQ.
+
+Training
+~~~~~~~~
+
+The unit follows the commit handshake between the FTQ and training. Every
+record of the committed block that trains as a conditional branch (valid,
+not a false hit, inside the retired part of the block, type ``BrCond``)
+trains the JRS table, record 2 included. The direction the block used is the
+record's ``pred_taken``, which is 0 for record 2, and the outcome is taken
+exactly when the record is the block's taken exit. A right direction raises
+the counter by one (saturating at 15) and a wrong one clears it.
+
+Of those records, each whose resolved flag is set also trains the latency
+table with its recorded latency *s*, the cycles from enqueue to its last
+resolve, saturated at 255::
+
+  avg = avg + (((s << 4) - avg) >>> LATENCY.WEIGHT)
+
+The difference is a 13-bit two's-complement value and ``>>>`` rounds toward
+minus infinity. The result always lies between the old average and
+``s << 4``, so it needs no saturation. Note that an average below the sample
+can stop short of it by less than 2^WEIGHT sixteenths of a cycle, while one
+above the sample always reaches it.
+
+The handshake is registered, and both tables are read and written in the
+next cycle. ``LATENCY.WEIGHT`` is read in that cycle. A decision in that
+cycle sees the values before the write, and a decision one cycle later sees
+them after it. The records of one block lie at different offsets of one
+region, so both indexes differ in their low four bits and the writes of one
+block never meet on an entry. Each write is shown on the ``conf_upd`` net
+described in the interface guide.
+
 Merge-point structures
 ----------------------
 
@@ -774,42 +835,216 @@ sections 1 to 3.
 Wrong-path buffer
 ~~~~~~~~~~~~~~~~~
 
-The buffer holds one episode, tagged by the mispredicted conditional branch's
-PC and FTQ index. A start beat with ``cond`` set clears the buffer and starts
-a new episode. Wrong-path instructions are numbered 1 to 100 in stream order,
-and later ones are ignored. Each PC is inserted into a 32-set, 4-way tag
-array in flops (set ``pc[4:0] ^ pc[9:5]``) with its number. A PC already in
-the array keeps its first number. When a set is full, the oldest insert is
-evicted. The destination of each instruction and the running union of
-destinations are kept by number.
+The buffer (``mbp_wpb``) follows one episode at a time. An episode belongs to
+one mispredicted conditional branch, named by its PC and FTQ index. It
+collects the branch's wrong-path instructions from the mispredict stream and
+then compares every correct-path instruction that retires after the branch
+with them. The first match is the merge point, which the buffer sends to the
+merge-point table.
 
-Probing starts when the branch itself retires. Each later retiring
-instruction, in retire order, counts one correct-path step *c* and adds its
-destination to the correct-path set. The first retiring PC that hits in the
-tag array, with number *w*, is the merge point. The table then receives the
-merge PC, the distance ``max(w, c)`` and the union of the destinations of
-wrong-path instructions 1 to *w* - 1 and correct-path steps 1 to *c* - 1. A
-merge at exactly 100 is kept.
+.. list-table::
+   :header-rows: 1
 
-An episode ends at a merge, at the 101st correct-path step, when the branch
-PC retires again, when the branch's FTQ entry is squashed, on a context flush,
-at a new start beat, and when an instruction younger than the branch retires
-while the stream is still open (counted as ``episode_abandoned``).
+   * - State
+     - Size
+     - Contents
+   * - Tag
+     - 47 + 7 bits
+     - Branch PC and FTQ index, from the start beat
+   * - Stream open
+     - 1 bit
+     - Set by the start beat unless it has ``last`` set, cleared by the last
+       beat
+   * - Branch retired
+     - 1 bit
+     - The branch has retired and probing has begun
+   * - Wrong-path count *n*
+     - 7 bits
+     - Instructions captured, 0 to 100
+   * - Step count
+     - 7 bits
+     - Correct-path steps probed, 0 to 100
+   * - Correct-path set
+     - 64 bits
+     - Destinations of the steps probed so far
+   * - Tag array
+     - 32 sets x 4 ways, flops
+     - PC and wrong-path number of each inserted instruction
+   * - Union by number
+     - 99 x 64 bits, flops
+     - Entry *k* holds the destinations of wrong-path instructions 1 to *k*
+
+A register set is a 64-bit vector in which destination ``rd`` sets bit
+``rd``, so x1 to x31 are bits 1 to 31 and f0 to f31 are bits 32 to 63. An
+instruction with ``rd_valid`` clear, or with x0 as its destination, sets no
+bit.
+
+**Start.** Every start beat ends the live episode. A start beat with
+``cond`` set starts a new episode when ``CTRL.MPP_EN`` is set in its cycle.
+The new episode takes the beat's ``br_pc`` and ``ftq_idx`` as its tag and
+begins with an empty tag array, zero counts and an empty correct-path set.
+Its stream is open unless the start beat has ``last`` set. Clearing
+``CTRL.MPP_EN`` stops new episodes but does not end a live one.
+
+**Capture.** A data beat is read only while the stream is open. Its valid
+instructions are numbered in lane order from *n* + 1 on, and instructions
+that would be numbered above 100 are ignored. The instruction numbered *k*
+sets union entry *k* to entry *k* - 1 plus its own destination. Every
+captured instruction counts, including a repeated PC. A beat with ``last``
+set is captured and then closes the stream.
+
+A captured instruction is inserted into the tag array unless its PC is
+already in the array at the start of the cycle or equals the PC of an earlier
+captured instruction of the same beat. A PC therefore keeps the number of its
+first capture. The set is ``wpb_set_of(pc)``, which is
+``pc[4:0] ^ pc[9:5]`` of the 47-bit PC field. Each set fills as a ring of
+four in insert order, so an insert into a full set replaces the oldest
+insert. The inserts of one beat go in lane order. When more than four of
+them fall into one set, the last four remain, and a PC that was in the array
+at the start of the cycle is not inserted again even when an earlier lane of
+the same beat has replaced it.
+
+**Probing.** The branch retires when a valid retire lane carries the
+episode's branch PC and FTQ index before the branch has retired. Lanes before
+it are older and have no effect. Every valid lane after it, in lane order and
+then in the following cycles, is correct-path step *c* = 1, 2, and so on. For
+each step the first rule that applies is taken:
+
+1. The stream is open. The episode is abandoned and ``episode_abandoned`` is
+   counted.
+2. The PC equals the branch PC, whatever the FTQ index. The episode ends.
+3. *c* is 101. The episode ends.
+4. The PC is in the tag array with number *w*. The instruction is the merge
+   point, the buffer sends an insert and the episode ends.
+5. Otherwise the step's destination joins the correct-path set.
+
+Lanes after the one that ends an episode are not probed. The insert carries
+these fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``br_pc``
+     - The episode's branch PC
+   * - ``merge_pc``
+     - PC of the merging step
+   * - ``distance``
+     - ``max(w, c)``, from 1 to 100
+   * - ``reg_vec``
+     - Union entry *w* - 1 (empty for *w* = 1) OR the correct-path set of
+       steps 1 to *c* - 1
+
+**End.** An episode ends at a start beat, at a context flush, at a squash
+that covers its FTQ index before the branch has retired, and at probing rules
+1 to 4. A squash with 8-bit pointers ``first`` and ``last`` covers index *i*
+when ``(i - first) mod 128`` is less than ``(last - first) mod 256``. Once
+the branch has retired its entry commits and the index can be reused, so
+squashes are ignored from the cycle after the branch retires.
+
+**Order within a cycle.** The buffer applies the inputs of one cycle in this
+order, and each step sees the result of the one before:
+
+1. Context flush. The episode ends and the rest of the cycle is ignored,
+   including a start beat.
+2. Squash, compared with the episode as the cycle begins.
+3. Retire lanes, in lane order.
+4. Start beat.
+5. Data beat.
+
+The order settles the cases where two of these meet in one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Last beat and a retirement younger than the branch
+     - The stream is still open when the retirement is applied, so the
+       episode is abandoned and counted.
+   * - Start beat and a probe hit
+     - The hit merges for the old episode, then the start beat ends it and
+       starts the new one.
+   * - Squash of the entry and the branch's retirement
+     - The squash ends the episode first and nothing in the cycle is probed.
+       A squash never removes a merge once the branch has retired in an
+       earlier cycle.
+   * - Start beat and the retirement of its own branch (a lane with the
+       beat's ``br_pc`` and ``ftq_idx``)
+     - The stream started after the squash, against port rule 2. The old
+       episode ends, no episode starts, and ``episode_abandoned`` is counted
+       when the beat would have started one.
+   * - An abandoned episode and a late start beat
+     - One ``episode_abandoned`` pulse.
+   * - Context flush and a start beat
+     - The start beat is ignored.
+
+**Timing.** The inputs are registered at the unit's boundary, and all rules
+of an input cycle take effect together in the following cycle, so capture and
+probing each sustain eight instructions per cycle. A merge found by a
+retirement presented in cycle *t* appears on ``insert_o`` in cycle *t* + 3,
+and ``merge_found`` is counted in that cycle. An ``episode_abandoned`` caused
+in cycle *t* is counted in cycle *t* + 2. A context flush in cycle *f*
+cancels every insert that would appear after cycle *f*, and an insert on
+``insert_o`` in cycle *f* itself stands.
+
+The buffer cannot see a start beat that arrives after its branch has retired.
+Such an episode waits for a retirement that has already happened and ends at
+the next start beat, squash or flush, unless a later instance of the same
+branch PC is enqueued into the same FTQ index and retires, which then starts
+probing.
 
 Merge-point table
 ~~~~~~~~~~~~~~~~~
 
-128 entries in 32 sets of four ways, in flops. Set ``pc[4:0] ^ pc[9:5]`` and
-12-bit tag ``pc[21:10] ^ pc[33:22]`` of the branch PC. An entry holds the tag,
-merge PC, distance, register vector, 3-bit confidence and a 3-bit generation.
-An insert into a hitting entry replaces its payload, keeps its confidence if
-the merge PC is unchanged and clears it otherwise. With ``CTRL.UPDATE_MAX``
-set, the stored distance becomes the larger of the stored and new distances.
-An insert that misses takes the lowest invalid way, or else the way with the
-lowest confidence (lowest way on ties), with confidence 0. Every insert and
-payload change advances the generation.
+The table has 128 entries in 32 sets of four ways, in flops. The set is
+``pc[4:0] ^ pc[9:5]`` and the 12-bit tag is ``pc[21:10] ^ pc[33:22]`` of the
+branch PC (``mpt_set_of`` and ``mpt_tag_of``). An entry holds a valid bit,
+the tag, the merge PC, a 7-bit distance, the 64-bit register vector, a 3-bit
+confidence and a 3-bit generation. Reset clears the valid bits, confidences
+and generations. A context flush clears only the valid bits.
 
-The table is read at s2 with each slot's PC. At s3 a conditional slot whose
+Each slot's lookup is combinational and sees the table as it stands at the
+start of the cycle. It hits on the valid way of the set that has the same
+tag, and returns that way's number, payload, confidence and generation. A
+miss, or a slot whose lookup valid bit is clear, returns zero in every field.
+
+An insert from the wrong-path buffer takes effect at the end of the cycle
+after the one in which it is presented, and is decided from the table as it
+stands at the start of that cycle and from ``CTRL.UPDATE_MAX`` in that cycle.
+It hits or misses like a lookup.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Insert that hits
+     - Insert that misses
+   * - Way
+     - The hitting way
+     - The lowest invalid way, or else the way with the lowest confidence
+       (lowest way on ties)
+   * - Merge PC, register vector
+     - New
+     - New
+   * - Distance
+     - New, or with ``CTRL.UPDATE_MAX`` set the larger of the stored and new
+       distances, also when the merge PC changes
+     - New
+   * - Confidence
+     - Kept if the merge PC is unchanged, else 0
+     - 0
+   * - Generation
+     - The stored generation plus 1, modulo 8
+     - The way's stored generation plus 1, modulo 8
+
+The generation belongs to the way. It survives a replacement and a flush, so
+an update-list entry made for the branch that the way held before sees the
+change. After eight inserts into one way the generation repeats, and an old
+list entry can then match a new payload.
+
+The table is read at s3 with each slot's PC. A conditional slot whose
 decision is merge point and whose entry hits records ``used``, the set, way
 and generation in the FTQ metadata. If its confidence is at or above
 ``HINT.CONF`` and ``CTRL.MPP_EN`` is set, a hint is sent with the block.
@@ -817,18 +1052,105 @@ and generation in the FTQ metadata. If its confidence is at or above
 Update list
 ~~~~~~~~~~~
 
-Eight fully associative entries. At the retirement of a branch whose
-metadata has ``used`` set, an entry is allocated if the table entry's
-generation still equals the recorded one, up to four per cycle in retire
-order. It copies the merge PC, distance and register vector and counts the
-following retirements. The merge PC retiring at count *n* no greater than the
-distance, with no register outside the vector written before it, raises the
-entry's confidence by one (saturating at 7). Anything else lowers it by one
-(saturating at 0). The list entry is freed as soon as the outcome is known.
-If a merge insert and a confidence update reach one table entry in the same
-cycle, the insert wins and the update is dropped. A changed generation, a
-full list and a fifth candidate in one cycle each drop the candidate. Every
-drop is counted as ``update_drop``.
+The update list has eight fully associative entries in flops. It takes each
+retire group through four steps, one cycle apart, where cycle *t* is the
+cycle in which the group is on the retire port. A step sees the table and the
+list as they stand at the start of its cycle, and so never sees a change made
+in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - *t*
+     - Find the candidates of the group.
+   * - *t* + 1
+     - Check the candidates and allocate entries.
+   * - *t* + 2
+     - Count the group in every live entry and find the outcomes.
+   * - *t* + 3
+     - Apply the outcomes to the table's confidences.
+
+At every enqueue into the FTQ (``enq_i.valid`` and ``enq_ready_i``) the unit
+records, for the index ``enq_idx_i``, each slot's offset
+(``block.rec[s].offset``) and its ``meta.mp[s]``. A record stays until the
+next enqueue into the same index. Neither a squash nor a flush clears it. A
+valid retire lane is a candidate when its ``ftq_idx`` names a record with a
+slot whose ``used`` bit is set and whose offset equals ``pc[3:0]``, slot 0
+first. The candidate carries that slot's set, way and generation. Reset
+clears every record's ``used`` bits and empties the list.
+
+A candidate passes the check when its table way is valid and holds the
+recorded generation. The passing candidates take free entries in lane order,
+lowest free entry first, up to four and up to the number of entries free at
+the start of the cycle. An entry that is decided in the same cycle is not yet
+free. The new entry copies the merge PC, distance and register vector from
+the table. A candidate that fails the check, a fifth passing candidate and a
+candidate that finds no free entry are dropped.
+
+Every entry that is live at the start of cycle *t* + 2, including those
+allocated from the group in *t* + 1, counts the group's valid lanes in lane
+order. An entry allocated from the group counts only the lanes after its
+branch's lane. Retirement *n* is the *n*-th retirement that the entry has
+counted, and the first of the following conditions that it meets decides the
+entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition on retirement *n*
+     - Outcome
+   * - Its PC is the merge PC and *n* is at most the distance
+     - Right
+   * - It writes a register outside the vector (``rd_valid`` set, ``rd``
+       not 0, bit ``rd`` of the vector clear)
+     - Wrong
+   * - *n* is at least the distance
+     - Wrong
+
+The merge instruction's own destination does not count, and a write to x0 is
+not a register write. An entry with distance 0 is wrong at its first
+retirement. The first lane that decides gives the outcome, and the entry is
+free from the next cycle on. An entry that is not decided counts the next
+group.
+
+An outcome is applied when its table way is still valid with the recorded
+generation and takes no insert in the same cycle. The applied outcomes on one
+way are summed. The new confidence is the old one plus the right outcomes
+minus the wrong ones, held between 0 and 7. An outcome that is not applied is
+dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case in one cycle
+     - Outcome
+   * - Two or more outcomes on one way
+     - Summed into one write
+   * - An insert and outcomes on one way
+     - The insert is written with its own confidence rule, and every outcome
+       on that way is dropped
+   * - An insert into the way of a candidate that is being checked
+     - The check uses the generation before the insert, so the candidate
+       passes and its outcome is dropped later
+   * - Allocation and outcomes
+     - Independent, because allocation uses the entries free at the start of
+       the cycle
+   * - Context flush
+     - The valid bits and the list are cleared at the end of the cycle. The
+       steps and the insert due in that cycle take no effect and count
+       nothing, and the retire group and insert presented in that cycle are
+       ignored.
+
+``update_drop`` counts every dropped candidate and every dropped outcome.
+``mp_conf_up`` counts every applied right outcome and ``mp_conf_down`` every
+applied wrong outcome, also at the limits of the counter. The unit keeps, for
+each of the three events, a count of pulses owed. It grows by the occurrences
+of the cycle, falls by one in each cycle that gives a pulse, and holds at 255,
+beyond which occurrences are lost. The event output pulses in every cycle in
+which the count is above zero, starting in the cycle after the occurrence. A
+flush does not clear the counts.
 
 Context flush and reset
 -----------------------
@@ -938,6 +1260,10 @@ Deviations from the plan
      - Each change applies to its set as read at that time. A change decided
        from the walk's earlier read could land on an entry that another
        operation had placed since.
+   * - JRS, latency and merge-point tables read at s3 instead of s2
+     - The slot PCs come from the BTB read late in s2, so a table read there
+       would lengthen the slowest path of the pipeline. At s3 every index
+       comes from registers, and only the TAGE provider counter arrives late.
    * - Control registers reset to working defaults instead of zero
      - A zero starvation limit, weight or threshold would make the unit
        misbehave before software programs it.

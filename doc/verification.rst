@@ -455,25 +455,38 @@ fixed seeds by ``make test``.
      - The reference model through a short directed sequence
    * - ``*_unit``
      - Unit testbenches of the FTQ, fetch generator, history, return stack,
-       TAGE, training arbiter and control unit
+       TAGE, training arbiter, control unit and merge-point table
    * - ``ram_unit``
      - Both RAM wrappers in macros and in flops, against a reference array:
        read data in the next cycle and held through writes and idle cycles,
        and the old word on a same-cycle 1R1W read and write
+   * - ``conf_unit``
+     - The confidence-cost unit against tables of its own in the testbench:
+       latency averages worked by hand, JRS saturation and clearing, a
+       lookup in the cycle of a write, and random commits and s3 blocks in
+       four register settings, each reaching all six decision buckets
+   * - ``wpb_unit``, ``wpb_unit_random``
+     - The wrong-path buffer against a cycle model of its guide section in
+       the testbench: every end rule and same-cycle case, merges at step 100
+       and at wrong-path number 100, none at step 101, an older mispredict
+       while the buffer fills, duplicate PCs, full sets, a flush cancelling
+       an insert, and random traffic with resets and eight retirements per
+       cycle (two seeds)
 
 The corner cases of the requirements map to tests as follows. An older
 branch mispredicting while a younger repair is under way is reached by
 ``top_dr02_same_cycle`` and the random tests. A training write to the set
 that the lookup reads in the same cycle is reached by ``train_unit`` and
-checked at the top by the model's table-write group. An ASID change in
+checked at the top by the model's table-write group. A training write to
+a row that a walk reads in the same cycle is ``top_vpc_same_cycle``. Training
+takes no bank that a walk reads, so only usefulness and use-alternate writes
+can meet a walk's read. An ASID change in
 mid-stream is sent by the back end in the random tests, and with live virtual
 entries in ``top_vpc_context``. A new target that finds all eight virtual
 slots useful is reached by ``train_unit``, whose own model checks every BTB
-and TAGE write of the walk, and by ``top_vpc_all_useful``. A training write to
-a row that a walk reads in the same cycle is ``top_vpc_same_cycle``. Training
-takes no bank that a walk reads, so only usefulness and use-alternate writes
-can meet a walk's read. A merge distance that saturates at 100 and an older
-mispredict while the wrong-path buffer fills wait for the merge-point units.
+and TAGE write of the walk, and by ``top_vpc_all_useful``. A merge distance
+that saturates at 100 and an older mispredict while the wrong-path buffer
+fills are reached by ``wpb_unit`` in the buffer alone.
 
 Mutants
 -------

@@ -64,6 +64,12 @@ fetch_gen_unit_random_SEED := 2
 fetch_gen_unit_random_ARGS := +blocks=20000
 fetch_gen_unit_random_RANDOM_START := mbp_fetch_gen
 
+TESTS += conf_unit
+conf_unit_TOP := tb_conf
+conf_unit_FILES := dv/unit/conf/tb.f
+conf_unit_SEED := 1
+conf_unit_RANDOM_START := mbp_conf
+
 TESTS += ftq_unit
 ftq_unit_TOP := tb_ftq
 ftq_unit_FILES := dv/unit/ftq/tb.f
@@ -77,6 +83,20 @@ ftq_unit_random_SEED := 5
 ftq_unit_random_ARGS := +cycles=20000
 ftq_unit_random_RANDOM_START := mbp_ftq
 
+TESTS += wpb_unit
+wpb_unit_TOP := tb_wpb
+wpb_unit_FILES := dv/unit/wpb/tb.f
+wpb_unit_SEED := 1
+wpb_unit_ARGS := +cycles=40000
+wpb_unit_RANDOM_START := mbp_wpb
+
+TESTS += wpb_unit_random
+wpb_unit_random_TOP := tb_wpb
+wpb_unit_random_FILES := dv/unit/wpb/tb.f
+wpb_unit_random_SEED := 7
+wpb_unit_random_ARGS := +cycles=40000
+wpb_unit_random_RANDOM_START := mbp_wpb
+
 # Reference model self-test through mbp_top
 TESTS += model_selftest
 model_selftest_TOP   := tb_model
@@ -88,6 +108,17 @@ train_unit_TOP := tb_train
 train_unit_FILES := dv/unit/train/tb.f
 train_unit_SEED := 1
 train_unit_RANDOM_START := mbp_train
+
+TESTS += mpt_unit
+mpt_unit_TOP := tb_mpt
+mpt_unit_FILES := dv/unit/mpt/tb.f
+mpt_unit_SEED := 1
+
+TESTS += mpt_unit_random
+mpt_unit_random_TOP := tb_mpt
+mpt_unit_random_FILES := dv/unit/mpt/tb.f
+mpt_unit_random_SEED := 2
+mpt_unit_random_RANDOM_START := mbp_mpt
 
 # Top-level tests
 include dv/tb/tests.mk

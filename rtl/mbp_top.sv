@@ -34,7 +34,7 @@ module mbp_top
     output events_t events_o
 );
 
-  localparam int unsigned NumEventSources = 3;
+  localparam int unsigned NumEventSources = 5;
 
   // Control
   cfg_t                                   cfg;
@@ -60,6 +60,8 @@ module mbp_top
   ras_restore_t                           ras_restore;
   ftq_enq_t                               ftq_enq;
   logic                                   ftq_enq_ready;
+  ftq_idx_t                               ftq_enq_idx;
+  ftq_squash_t                            ftq_squash;
   restart_t                               restart;
 
   // VPC walk
@@ -75,6 +77,15 @@ module mbp_top
   btb_set_t         [                1:0] btb_vpc_rsp;
   tage_pred_t       [                1:0] tage_vpc_pred;
   logic                                   vpc_active;
+  // Confidence and merge-point structures
+  conf_s3_t                               conf_s3;
+  conf_slot_t       [       NumSlots-1:0] conf_decision;
+  logic             [       NumSlots-1:0] mpt_lookup_valid;
+  pc_t              [       NumSlots-1:0] mpt_lookup_pc;
+  mp_lookup_t       [       NumSlots-1:0] mpt_lookup;
+  mp_insert_t                             mp_insert;
+  conf_upd_t                              conf_upd;
+  mpt_change_t                            mpt_change;
 
   // Training
   logic                                   commit_valid;
@@ -146,6 +157,8 @@ module mbp_top
       .vpc_wait_o     (vpc_wait),
       .vpc_busy_i     (vpc_busy),
       .vpc_result_i   (vpc_result),
+      .conf_s3_o      (conf_s3),
+      .conf_s3_i      (conf_decision),
       .events_o       (unit_events[0])
   );
 
@@ -232,9 +245,11 @@ module mbp_top
       .init_busy_i     (init_busy),
       .enq_i           (ftq_enq),
       .enq_ready_o     (ftq_enq_ready),
+      .enq_idx_o       (ftq_enq_idx),
       .fetch_valid_o   (fetch_valid_o),
       .fetch_ready_i   (fetch_ready_i),
       .fetch_o         (fetch_o),
+      .hint_o          (hint_o),
       .predecode_i     (predecode_i),
       .resolve_i       (resolve_i),
       .retire_i        (retire_i),
@@ -244,6 +259,7 @@ module mbp_top
       .commit_o        (commit),
       .commit_ready_i  (commit_ready),
       .commit_pending_o(commit_pending),
+      .squash_o        (ftq_squash),
       .flush_req_o     (flush_req),
       .events_o        (unit_events[1])
   );
@@ -280,7 +296,48 @@ module mbp_top
       .events_o        (unit_events[2])
   );
 
-  // Merge-point units are not built yet, so no hint is sent and the stream is not read.
-  assign hint_o = '0;
+  mbp_conf u_conf (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .cfg_i             (cfg),
+      .s3_i              (conf_s3),
+      .s3_o              (conf_decision),
+      .mpt_lookup_valid_o(mpt_lookup_valid),
+      .mpt_lookup_pc_o   (mpt_lookup_pc),
+      .mpt_lookup_i      (mpt_lookup),
+      .commit_valid_i    (commit_valid),
+      .commit_ready_i    (commit_ready),
+      .commit_i          (commit),
+      .upd_o             (conf_upd)
+  );
+
+  mbp_mpt u_mpt (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg),
+      .flush_i       (context_flush),
+      .lookup_valid_i(mpt_lookup_valid),
+      .lookup_pc_i   (mpt_lookup_pc),
+      .lookup_o      (mpt_lookup),
+      .insert_i      (mp_insert),
+      .enq_i         (ftq_enq),
+      .enq_ready_i   (ftq_enq_ready),
+      .enq_idx_i     (ftq_enq_idx),
+      .retire_i      (retire_i),
+      .events_o      (unit_events[3]),
+      .change_o      (mpt_change)
+  );
+
+  mbp_wpb u_wpb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .cfg_i   (cfg),
+      .flush_i (context_flush),
+      .stream_i(mp_stream_i),
+      .retire_i(retire_i),
+      .squash_i(ftq_squash),
+      .insert_o(mp_insert),
+      .events_o(unit_events[4])
+  );
 
 endmodule

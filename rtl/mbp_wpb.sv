@@ -1,0 +1,503 @@
+// Wrong-path buffer
+
+`include "mbp_assert.svh"
+
+module mbp_wpb
+  import mbp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Only MPP_EN is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic flush_i,
+
+    input mp_stream_t                    stream_i,
+    input retire_t     [RetireWidth-1:0] retire_i,
+    input ftq_squash_t                   squash_i,
+
+    output mp_insert_t insert_o,
+    output events_t    events_o
+);
+
+  localparam int unsigned Lanes = RetireWidth;
+  localparam int unsigned StepWidth = DistWidth + 1;
+
+  typedef logic [StepWidth-1:0] step_t;
+  typedef logic [$clog2(Lanes+1)-1:0] count_t;
+
+  // Inputs, registered
+  mp_stream_t             stream_q;
+  retire_t    [Lanes-1:0] retire_q;
+  logic                   squash_hit_q;
+  logic                   flush_q;
+  logic                   mpp_en_q;
+
+  // Episode
+  logic                   live_q;
+  logic                   live_d;
+  logic                   open_q;
+  logic                   open_d;
+  logic                   probing_q;
+  logic                   probing_d;
+  pc_t                    br_pc_q;
+  ftq_idx_t               ftq_idx_q;
+  dist_t                  wrong_count_q;
+  dist_t                  wrong_count_d;
+  dist_t                  step_count_q;
+  dist_t                  step_count_d;
+  reg_vec_t               wrong_regs_q;
+  reg_vec_t               wrong_regs_d;
+  reg_vec_t               correct_regs_q;
+  reg_vec_t               correct_regs_d;
+
+  // Running union of wrong-path destinations by number, entry n for 1 to n
+  reg_vec_t               union_q          [1:MergeWindow-1];
+
+  // Tag array ports
+  logic                   port_capture;
+  logic                   port_capture_q;
+  pc_t        [Lanes-1:0] port_pc_q;
+  wpb_set_t   [Lanes-1:0] port_set_q;
+  wpb_sel_t   [Lanes-1:0] port_sel_q;
+  logic       [Lanes-1:0] port_hit;
+  dist_t      [Lanes-1:0] port_num;
+  logic       [Lanes-1:0] capture;
+  dist_t      [Lanes-1:0] capture_num;
+  logic                   tags_clear;
+
+  // Cycle decisions
+  logic                   squash_hit;
+  logic                   squashed;
+  logic                   alive;
+  logic       [Lanes-1:0] pc_match;
+  logic       [Lanes-1:0] branch_lane;
+  logic       [Lanes-1:0] younger;
+  dist_t                  step_room;
+  logic       [Lanes-1:0] over;
+  step_t      [Lanes-1:0] step;
+  logic       [Lanes-1:0] stop;
+  logic       [Lanes-1:0] first_stop;
+  reg_vec_t   [Lanes-1:0] correct_before;
+  logic                   stopped;
+  logic                   abandon;
+  logic                   merge;
+  logic                   start_beat;
+  logic                   start_new;
+  logic                   start_late;
+  logic                   data_beat;
+  logic                   capturing;
+  dist_t                  room;
+  count_t                 capture_count;
+  count_t                 beat_count;
+  reg_vec_t   [Lanes-1:0] wrong_upto;
+  reg_vec_t   [Lanes-1:0] union_bank;
+
+  // Merge on its way to the insert
+  wpb_merge_t             merge_d;
+  wpb_merge_t             merge_q;
+  reg_vec_t               merge_wrong_regs;
+  mp_insert_t             insert_d;
+  mp_insert_t             insert_q;
+  events_t                events_d;
+  events_t                events_q;
+
+  function automatic logic squash_covers(input ftq_squash_t squash, input ftq_idx_t idx);
+    ftq_idx_t offset;
+    ftq_ptr_t span;
+    offset = idx - squash.first[FtqIdxWidth-1:0];
+    span   = squash.last - squash.first;
+    return squash.valid && (ftq_ptr_t'(offset) < span);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Input registers
+  // ---------------------------------------------------------------------------
+
+  // Compare the squash range with the tag that the next cycle's episode has,
+  // one cycle ahead of the episode rules
+  assign squash_hit = squash_covers(squash_i, start_new ? stream_q.ftq_idx : ftq_idx_q);
+
+  // Register the ports
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_q <= '0;
+      retire_q <= '0;
+      squash_hit_q <= 1'b0;
+      flush_q <= 1'b0;
+      mpp_en_q <= 1'b0;
+    end else begin
+      stream_q <= stream_i;
+      retire_q <= retire_i;
+      squash_hit_q <= squash_hit;
+      flush_q <= flush_i;
+      mpp_en_q <= cfg_i.mpp_en;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tag array
+  // ---------------------------------------------------------------------------
+
+  // Load the ports with the stream lanes when the stream will be open in the
+  // next cycle, else with the retire lanes. An open stream turns every younger
+  // retirement into an abandonment, so no probe is needed then. The choice
+  // ignores the episode ending, because nothing is searched without one.
+  assign port_capture = (stream_q.valid && stream_q.start) ? !stream_q.last
+      : open_q && !(data_beat && stream_q.last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_capture_q <= 1'b0;
+      port_pc_q      <= '0;
+      port_set_q     <= '0;
+      port_sel_q     <= {Lanes{wpb_sel_t'(1)}};
+    end else begin
+      port_capture_q <= port_capture;
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        port_pc_q[l] <= port_capture ? stream_i.insn[l].pc : retire_i[l].pc;
+        port_set_q[l] <= wpb_set_of(port_capture ? stream_i.insn[l].pc : retire_i[l].pc);
+        port_sel_q[l] <= wpb_sel_t'(1) << wpb_set_of(
+            port_capture ? stream_i.insn[l].pc : retire_i[l].pc
+        );
+      end
+    end
+  end
+
+  mbp_wpb_tags u_tags (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (tags_clear),
+      .pc_i         (port_pc_q),
+      .set_i        (port_set_q),
+      .sel_i        (port_sel_q),
+      .hit_o        (port_hit),
+      .num_o        (port_num),
+      .capture_i    (capture),
+      .capture_num_i(capture_num)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Episode rules, in the order they apply within a cycle
+  // ---------------------------------------------------------------------------
+
+  // End on a flush, or on a squash of the branch's entry before it retired
+  assign squashed = !probing_q && squash_hit_q;
+  assign alive    = live_q && !flush_q && !squashed;
+
+  // Classify the retire lanes. The window check compares each lane's count
+  // of younger lanes with the steps left, so it does not wait for the step
+  // number itself.
+  assign step_room = dist_t'(MergeWindow) - step_count_q;
+
+  always_comb begin
+    logic   seen;
+    count_t taken;
+    seen  = probing_q;
+    taken = '0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      pc_match[l] = retire_q[l].pc == br_pc_q;
+      branch_lane[l] = alive && !seen && retire_q[l].valid && pc_match[l]
+          && retire_q[l].ftq_idx == ftq_idx_q;
+      younger[l] = alive && seen && retire_q[l].valid;
+      if (younger[l]) taken = taken + count_t'(1);
+      over[l] = dist_t'(taken) > step_room;
+      step[l] = step_t'(step_count_q) + step_t'(taken);
+      seen    = seen || branch_lane[l];
+    end
+  end
+
+  // Stop at the first younger lane that abandons, ends or merges
+  always_comb begin
+    logic     found;
+    reg_vec_t regs;
+    found = 1'b0;
+    regs  = '0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      stop[l] = younger[l] && (open_q || pc_match[l] || over[l] || port_hit[l]);
+      first_stop[l] = stop[l] && !found;
+      correct_before[l] = regs;
+      if (younger[l]) regs = regs | dest_vec_of(retire_q[l].rd_valid, retire_q[l].rd);
+      found = found || stop[l];
+    end
+  end
+
+  assign stopped = |stop;
+  assign abandon = stopped && open_q;
+
+  // Take the merge from the first stopping lane. The payload is selected by
+  // that lane alone and means nothing without the valid bit.
+  always_comb begin
+    merge   = 1'b0;
+    merge_d = '0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (first_stop[l] && !open_q && !pc_match[l] && !over[l]) merge = 1'b1;
+      if (first_stop[l]) begin
+        merge_d.merge_pc     = merge_d.merge_pc | retire_q[l].pc;
+        merge_d.wrong_num    = merge_d.wrong_num | port_num[l];
+        merge_d.step         = merge_d.step | dist_t'(step[l]);
+        merge_d.correct_regs = merge_d.correct_regs | correct_before[l];
+      end
+    end
+    merge_d.correct_regs = merge_d.correct_regs | correct_regs_q;
+    merge_d.br_pc        = br_pc_q;
+    merge_d.valid        = merge && !flush_i;
+  end
+
+  // Abandon a new episode at once when its branch retires in the cycle of its
+  // start beat, because the stream then began too late for the port rule.
+  assign start_beat = stream_q.valid && stream_q.start && !flush_q;
+
+  always_comb begin
+    start_late = 1'b0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (retire_q[l].valid && retire_q[l].pc == stream_q.br_pc
+          && retire_q[l].ftq_idx == stream_q.ftq_idx) begin
+        start_late = 1'b1;
+      end
+    end
+  end
+
+  assign start_new = start_beat && stream_q.cond && mpp_en_q && !start_late;
+
+  // Number the data beat on from the captured count. The beat is written
+  // without waiting for this cycle's end rules. An episode that ends here
+  // clears its tag array and counts, and a later episode rewrites every union
+  // entry before it reads it.
+  assign data_beat = stream_q.valid && !stream_q.start;
+  assign capturing = live_q && open_q && data_beat;
+
+  // Compare each lane's position in the beat with the room left in the
+  // window, so no lane waits for the numbering of the lanes before it
+  assign room = dist_t'(MergeWindow) - wrong_count_q;
+
+  always_comb begin
+    count_t   ahead;
+    reg_vec_t regs;
+    ahead         = '0;
+    regs          = wrong_regs_q;
+    capture_count = '0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      capture[l]     = capturing && stream_q.insn[l].valid && dist_t'(ahead) < room;
+      capture_num[l] = wrong_count_q + dist_t'(ahead) + dist_t'(1);
+      if (stream_q.insn[l].valid) ahead = ahead + count_t'(1);
+      if (capture[l]) begin
+        capture_count = capture_count + count_t'(1);
+        regs          = regs | dest_vec_of(stream_q.insn[l].rd_valid, stream_q.insn[l].rd);
+      end
+      wrong_upto[l] = regs;
+    end
+    beat_count = ahead;
+  end
+
+  // Write each union entry from the lane whose number it holds. Numbers in one
+  // beat are consecutive, so the lane of entry n depends only on n mod 8. The
+  // enable counts every valid lane, because numbers past the window have no
+  // entry.
+  always_comb begin
+    for (int unsigned b = 0; b < Lanes; b++) begin
+      union_bank[b] = '0;
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        if (capture[l] && capture_num[l][2:0] == 3'(b))
+          union_bank[b] = union_bank[b] | wrong_upto[l];
+      end
+    end
+  end
+
+  for (genvar n = 1; n < MergeWindow; n++) begin : g_union
+    logic write;
+    assign write = capturing && dist_t'(n) > wrong_count_q
+        && dist_t'(n) <= wrong_count_q + dist_t'(beat_count);
+    always_ff @(posedge clk_i) begin
+      if (write) union_q[n] <= union_bank[n%Lanes];
+    end
+  end
+
+  // Compute the next episode state. Counts and sets are cleared in the cycle
+  // after an episode ends, like the tag array, and nothing reads them in
+  // between.
+  always_comb begin
+    live_d         = alive && !stopped && !start_beat;
+    open_d         = open_q && !(data_beat && stream_q.last);
+    probing_d      = probing_q || (|branch_lane);
+    wrong_count_d  = wrong_count_q + dist_t'(capture_count);
+    wrong_regs_d   = wrong_upto[Lanes-1];
+    step_count_d   = dist_t'(step[Lanes-1]);
+    correct_regs_d = correct_regs_q;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (younger[l])
+        correct_regs_d = correct_regs_d | dest_vec_of(retire_q[l].rd_valid, retire_q[l].rd);
+    end
+    if (start_new || !live_q) begin
+      wrong_count_d  = '0;
+      wrong_regs_d   = '0;
+      step_count_d   = '0;
+      correct_regs_d = '0;
+    end
+    if (start_new) begin
+      live_d    = 1'b1;
+      open_d    = !stream_q.last;
+      probing_d = 1'b0;
+    end else if (!live_d) begin
+      open_d    = 1'b0;
+      probing_d = 1'b0;
+    end
+  end
+
+  // Empty the tag array at a start, and in the cycle after an episode ends
+  // instead of the cycle itself, because nothing searches it in between and
+  // the end rules are the slowest logic of the cycle.
+  assign tags_clear = start_new || !live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q         <= 1'b0;
+      open_q         <= 1'b0;
+      probing_q      <= 1'b0;
+      wrong_count_q  <= '0;
+      wrong_regs_q   <= '0;
+      step_count_q   <= '0;
+      correct_regs_q <= '0;
+    end else begin
+      live_q         <= live_d;
+      open_q         <= open_d;
+      probing_q      <= probing_d;
+      wrong_count_q  <= wrong_count_d;
+      wrong_regs_q   <= wrong_regs_d;
+      step_count_q   <= step_count_d;
+      correct_regs_q <= correct_regs_d;
+    end
+  end
+
+  // Hold the tag of a new episode
+  always_ff @(posedge clk_i) begin
+    if (start_new) begin
+      br_pc_q   <= stream_q.br_pc;
+      ftq_idx_q <= stream_q.ftq_idx;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Insert
+  // ---------------------------------------------------------------------------
+
+  // Carry the merge to the union read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_q <= '0;
+    end else begin
+      merge_q <= merge_d;
+    end
+  end
+
+  // Read the wrong-path union before the merging instruction
+  always_comb begin
+    merge_wrong_regs = '0;
+    for (int unsigned n = 1; n < MergeWindow; n++) begin
+      if (merge_q.wrong_num == dist_t'(n + 1)) merge_wrong_regs = union_q[n];
+    end
+  end
+
+  // Form the insert, dropped by a flush in its last cycle on the way
+  always_comb begin
+    insert_d.valid    = merge_q.valid && !flush_i;
+    insert_d.br_pc    = merge_q.br_pc;
+    insert_d.merge_pc = merge_q.merge_pc;
+    insert_d.distance = merge_q.wrong_num > merge_q.step ? merge_q.wrong_num : merge_q.step;
+    insert_d.reg_vec  = merge_wrong_regs | merge_q.correct_regs;
+  end
+
+  // Count merges with their insert
+  always_comb begin
+    events_d = '0;
+    events_d.merge_found = insert_d.valid;
+    events_d.episode_abandoned = abandon || (start_beat && stream_q.cond && mpp_en_q && start_late);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      insert_q <= '0;
+      events_q <= '0;
+    end else begin
+      insert_q <= insert_d;
+      events_q <= events_d;
+    end
+  end
+
+  assign insert_o = insert_q;
+  assign events_o = events_q;
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  `MBP_ASSERT_INIT(LanesMatch, RetireWidth == WrongPathWidth)
+  `MBP_ASSERT_INIT(UnionBanksAreLanes, Lanes == 8)
+  `MBP_ASSERT_KNOWN(StreamValidKnown, stream_i.valid, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(FlushKnown, flush_i, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(SquashValidKnown, squash_i.valid, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(InsertValidKnown, insert_o.valid, clk_i, rst_ni)
+  `MBP_ASSERT(InsertKnown, insert_o.valid |-> !$isunknown(insert_o), clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(EventsKnown, events_o, clk_i, rst_ni)
+
+  // One live misprediction owns the state: nothing is held without an
+  // episode, the tag stays fixed while it lives, and a start empties the
+  // tag array.
+  `MBP_ASSERT_NEVER(StreamWithoutEpisode, !live_q && (open_q || probing_q), clk_i, rst_ni)
+  `MBP_ASSERT(
+      StateWithoutEpisode,
+      !live_q |=> wrong_count_q == '0 && step_count_q == '0 && wrong_regs_q == '0 && correct_regs_q == '0,
+      clk_i, rst_ni)
+  `MBP_ASSERT(TagHeldByEpisode, live_q && !start_new |=> !live_q || $stable({br_pc_q, ftq_idx_q}),
+              clk_i, rst_ni)
+  `MBP_ASSERT(StartEmptiesArray, start_new |=> u_tags.valid_q == '0, clk_i, rst_ni)
+  `MBP_ASSERT(NoEntryWithoutEpisode, !live_q |=> u_tags.valid_q == '0, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(CaptureAndProbe, capturing && merge, clk_i, rst_ni)
+  `MBP_ASSERT(PortsFollowStream, live_q |-> port_capture_q == open_q, clk_i, rst_ni)
+
+  // Capture count and unions
+  `MBP_ASSERT(CountInWindow, live_q |-> wrong_count_q <= dist_t'(MergeWindow), clk_i, rst_ni)
+  `MBP_ASSERT(StepsInWindow, live_q |-> step_count_q <= dist_t'(MergeWindow), clk_i, rst_ni)
+  `MBP_ASSERT(CountGrowsByBeat, live_q && !start_new && live_d |=> wrong_count_q >= $past
+                                (wrong_count_q) && wrong_count_q <= $past(wrong_count_q)
+                                + dist_t'(Lanes), clk_i, rst_ni)
+  `MBP_ASSERT(CorrectUnionGrows, live_q && live_d && !start_new |=> ($past(correct_regs_q)
+                                 & ~correct_regs_q) == '0, clk_i, rst_ni)
+  `MBP_ASSERT(WrongUnionGrows, live_q && live_d && !start_new |=> ($past(wrong_regs_q)
+                               & ~wrong_regs_q) == '0, clk_i, rst_ni)
+  for (genvar n = 1; n + 1 < MergeWindow; n++) begin : g_union_check
+    `MBP_ASSERT(UnionByNumberGrows,
+                live_q && dist_t'(n + 1) <= wrong_count_q |-> (union_q[n] & ~union_q[n+1]) == '0,
+                clk_i, rst_ni)
+  end
+  `MBP_ASSERT(
+      InsertInWindow,
+      insert_o.valid |-> insert_o.distance >= dist_t'(1) && insert_o.distance <= dist_t'(MergeWindow),
+      clk_i, rst_ni)
+  `MBP_ASSERT(MergeEndsEpisode, merge |=> !live_q || $past(start_new), clk_i, rst_ni)
+  `MBP_ASSERT(MergeHasWrongNumber,
+              merge |-> merge_d.wrong_num >= dist_t'(1) && merge_d.wrong_num <= wrong_count_q,
+              clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // Count merges against episode starts
+  logic merged_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merged_q <= 1'b0;
+    end else if (start_new) begin
+      merged_q <= 1'b0;
+    end else if (merge) begin
+      merged_q <= 1'b1;
+    end
+  end
+  `MBP_ASSERT(OneMergePerEpisode, merge |-> !merged_q, clk_i, rst_ni)
+`endif
+
+  `MBP_COVER(MergeAtWindow, merge && merge_d.step == dist_t'(MergeWindow), clk_i, rst_ni)
+  `MBP_COVER(WrongAtWindow, merge && merge_d.wrong_num == dist_t'(MergeWindow), clk_i, rst_ni)
+  `MBP_COVER(Abandoned, events_d.episode_abandoned, clk_i, rst_ni)
+
+endmodule

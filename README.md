@@ -40,6 +40,10 @@ its tables only from retired blocks.
 | VPC indirect prediction: training walk, least-useful replacement, bank rules in the training arbiter | built |
 | Confidence and cost unit (JRS table, latency table) | not built |
 | Wrong-path buffer, merge-point table, update list, merge-point hints | not built |
+| VPC indirect prediction | not built |
+| Confidence and cost unit (JRS table, latency table), hints sent from the FTQ | built |
+| Merge-point table (128 entries) and update list (8 entries, four allocations per cycle) in `mbp_mpt` | built, in `mbp_top`, not yet followed by the reference model |
+| Wrong-path buffer | built, in `mbp_top`, not yet followed by the reference model |
 
 ## Documents
 
@@ -86,11 +90,13 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 | Training updates dropped, full lookup load with a virtual slot 1 read every cycle and a quarter of the blocks trained through VPC (unit testbench) | below 1% | 0.371% | `make test SELECT=train_unit` |
 | Training updates dropped, interpreter traces, VPC on | below 1% | 0.417% (switch), 14.613% (threaded), from runs that fail on the model's VPC gap | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
 | Training updates dropped, sort, hash probe, binary search traces | below 1% | 0.218%, 0.016%, 0.502% | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
-| Eight retirements per cycle through the wrong-path buffer | no backpressure | not measured, unit not built | |
+| Eight retirements per cycle through the wrong-path buffer | no backpressure | 8.00 per cycle through the buffer alone, every probe checked; not measured with the update list or at the top level | `make test SELECT=wpb_unit` |
+| Eight retirements per cycle through the update list, unit alone | no backpressure | 8.00 per cycle, list full in 24% of cycles with long hammocks | `make test SELECT=mpt_unit` |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | not measured, unit not built | |
 | Clock at the slow corner, whole design | 2.5 ns | +23 ps by the layout estimate, -168 ps in synthesis | `make synth-mbp_top` |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | exactly ceil(k/2)+2 for k = 1 to 8, with and without a micro-BTB entry, in the fetch generator's unit testbench. Not yet measured at the top level. | `make test SELECT=fetch_gen_unit` |
 | Clock at the slow corner, whole design | 2.5 ns | -185 ps by the layout estimate, -340 ps in synthesis | `make synth-mbp_top` |
+| Clock at the slow corner, whole design | 2.5 ns | -63 ps by the layout estimate, -269 ps in synthesis | `make synth-mbp_top` |
 
 The figures from tests were read from the logs of the named tests in the
 last full `make test` run, in which every test passed with the reference
@@ -115,6 +121,13 @@ by the router):
 | `mbp_train` | -147 ps | fails setup at WC (-422 ps, before the last two timing changes) |
 | `mbp_fetch_gen` | -236 ps | fails setup at WC (-720 ps, before the last two timing changes and the VPC walk) |
 | `mbp_vpc` | +2 ps | not run |
+| `mbp_btb` | +72 ps | passes (WC setup +294 ps) |
+| `mbp_ftq` | +31 ps | not run |
+| `mbp_conf` | -378 ps | not run |
+| `mbp_tage` | +83 ps | not run (550,000 cells, most of them table flops) |
+| `mbp_fetch_gen` | -185 ps | fails setup at WC (-720 ps, before the last two timing changes) |
+| `mbp_mpt` | -651 ps, all on the combinational lookup from `lookup_pc_i` to `lookup_o` | not run |
+| `mbp_wpb` | +3 ps (+147 ps before the layout estimate) | not run |
 
 ## Known issues
 
@@ -125,6 +138,13 @@ Each line is a missed target, a failing test or a feature not yet built.
 | VPC, confidence and cost, wrong-path buffer, merge-point table and update list are not built | Later work. `hint_o` is driven to zero and `mp_stream_i` is not read. The FTQ metadata carries `ConfNone` and zero merge-point and VPC fields. |
 | The whole design misses 2.5 ns in synthesis by 168 ps (`make synth-mbp_top`), though the layout estimate meets it with 23 ps | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) and the TAGE banks in macros brought it from -1,047 ps. The worst path in synthesis runs inside the FTQ from the repair lane register to the block fields (-168 ps). The next runs from the BTB's registered bank select through the BTB response, the s2 decision and the next lookup request to the BTB's valid and usefulness sample (-166 ps), and the layout estimate's worst path ends there too. |
 | Place and route of `mbp_tage` inserts about 48,000 hold buffers (`make pnr-mbp_tage`) | The constraints apply the 50 ps clock uncertainty to hold as well, so at the fast corner a flop whose output returns to its input through one gate, as every usefulness flop's does, misses hold without a delay cell. |
+| VPC is not built | Later work. The FTQ metadata carries zero VPC fields. |
+| The reference model does not follow the confidence-cost decision, the hints or the merge-point structures yet | Its `conf` and `merge` check groups stay off. With `merge` on, the model reports every hint as unexpected (4,314, 2,042 and 2,035 on the sort, hash probe and binary search traces, `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"`). |
+| `mbp_conf` misses 2.5 ns in unit synthesis (-378 ps) | The decision is combinational from the s3 registers to the FTQ write, and unit synthesis leaves 0.45 ns from an input to an output. The path from the slot PC through the JRS read to the merge-point metadata is the one reported. |
+| The merge-point lookup misses 2.5 ns in unit synthesis of `mbp_mpt` (-651 ps by the layout estimate) | The lookup is combinational from `lookup_pc_i` to `lookup_o` and takes about 1.3 ns, against the 0.45 ns that the unit constraints leave between an input and an output. The ten worst paths that `make synth-mbp_mpt` reports are all lookup paths. In `mbp_top` the lookup is read at s3 from registers and feeds the FTQ write. |
+| Merge-point event pulses can be lost under sustained overload | `update_drop`, `mp_conf_up` and `mp_conf_down` owe at most 255 pulses each, one paid per cycle, and occurrences beyond that are not counted. The `mpt_change` net still shows every occurrence. |
+| The merge-point generation repeats after eight inserts into one way | An update-list entry made before the eighth insert then matches the new payload and can change its confidence. |
+| The whole design misses 2.5 ns, -63 ps by the layout estimate of `make synth-mbp_top` and -269 ps in synthesis | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) brought it from -1,047 ps. The worst path in synthesis runs from the BTB's registered bank select through the s2 remainder decision to the tagged-table RAM. The layout estimate's worst path is the register read from `apb_i` to `apb_o`, which the constraints give 0.45 ns. |
 | `mbp_fetch_gen` and `mbp_train` miss 2.5 ns in unit synthesis (-185 ps and -147 ps) | Paths from BTB read data to the restore outputs and the lookup request, and from the lookup request to the training read addresses. |
 | The "never steal a bank during a VPC walk" rule is not implemented | VPC is not built, so training has no walk input yet. |
 | Confidence and cost, wrong-path buffer, merge-point table and update list are not built | Later work. `hint_o` is driven to zero and `mp_stream_i` is not read. The FTQ metadata carries `ConfNone` and zero merge-point fields. |
