@@ -434,10 +434,12 @@ module mbp_ftq
   assign hint_raddr = fetch_ptr_d[FtqIdxWidth-1:0];
 
   mbp_ram_1r1w #(
+      .Macro(1'b1),
       .Depth(FtqDepth),
       .Width($bits(hint_word_t))
   ) u_hint_ram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .re_i   (1'b1),
       .raddr_i(hint_raddr),
       .rdata_o(hint_rdata),
