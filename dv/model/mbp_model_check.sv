@@ -18,6 +18,7 @@ module mbp_model_check
     input predecode_t                     predecode_i,
     input resolve_t      [ResolveWidth-1:0] resolve_i,
     input retire_t       [ RetireWidth-1:0] retire_i,
+    input mp_stream_t                     mp_stream_i,
     input be_redirect_t                   be_redirect_i,
     input events_t                        events_o,
 
@@ -48,7 +49,14 @@ module mbp_model_check
     input tage_useful_wr_t [NumTagged-1:0]      tag_useful_wr,
     input use_alt_upd_t                         use_alt_upd,
     input logic                                 tage_age,
-    input train_drop_t                          train_drop
+    input train_drop_t                          train_drop,
+
+    // Merge-point nets. A net that mbp_top lacks stays unknown, and its group reports
+    // that the check cannot run.
+    input ftq_idx_t    ftq_enq_idx = 'x,
+    input mp_insert_t  mp_insert = 'x,
+    input conf_upd_t   conf_upd = 'x,
+    input mpt_change_t mpt_change = 'x
 );
 
   mbp_model model;
@@ -99,8 +107,18 @@ module mbp_model_check
           walking <= 1'b0;
         end
 
+        // Table changes that landed last cycle
+        model.mpp.check_change(mpt_change, !$isunknown(mpt_change));
+
         // Ports first, so requests of this cycle squash this cycle's writes
-        if (fetch_valid_o && fetch_ready_i) model.on_fetch(fetch_o);
+        if (fetch_valid_o && fetch_ready_i) begin
+          model.on_hint(hint_o);
+          model.on_fetch(fetch_o);
+        end else begin
+          for (int s = 0; s < NumSlots; s++)
+            if (hint_o[s].valid) model.report(ChkMerge, $sformatf("hint on slot %0d without a transfer", s));
+        end
+        model.mpp.begin_cycle(context_flush);
         model.on_retire(retire_i);
         model.on_requests(resolve_i, predecode_i, be_redirect_i, 1'b0);
 
@@ -108,7 +126,11 @@ module mbp_model_check
         if (ras_restore.valid) model.on_ras_restore(ras_restore);
         if (lookup.valid && !(steal.valid && steal.bank == lookup.bank))
           snap = model.on_lookup(lookup, hist_upd, ras_upd, hist_restore.valid || restart.valid);
-        if (ftq_enq.valid && ftq_enq_ready) model.on_enq(ftq_enq);
+        if (ftq_enq.valid && ftq_enq_ready) begin
+          model.mpp.record_enq($isunknown(ftq_enq_idx) ? ftq_idx_t'(model.enq_ptr) : ftq_enq_idx,
+                               ftq_enq);
+          model.on_enq(ftq_enq);
+        end
         if (restart.valid) model.on_restart(restart);
         if (snap != null) model.keep_lookup(snap);
 
@@ -155,14 +177,66 @@ module mbp_model_check
         if (tage_age) model.on_age();
         if (context_flush) model.context_flush();
 
-        // Hints stay off until the merge-point units exist
-        for (int s = 0; s < NumSlots; s++) begin
-          if (hint_o[s].valid) model.report(ChkMerge, $sformatf("hint on slot %0d", s));
-        end
+        // Merge-point stream, then the writes that land at the end of the cycle
+        model.mpp.on_stream(mp_stream_i, retire_i);
+        model.mpp.train_tables(conf_upd, !$isunknown(conf_upd));
+        model.mpp.table_cycle(retire_i);
+        model.mpp.check_insert(mp_insert, !$isunknown(mp_insert.valid));
+        model.mpp.on_events(events_o);
       end
 
     end
   end
+
+  // One live misprediction tags the merge-point state. An insert comes three cycles after
+  // the retirement that found it, so it must name the episode of that cycle, and each
+  // episode inserts at most once.
+  localparam int unsigned InsertDelay = 3;
+
+  logic                                  episode_q;
+  pc_t                                   episode_pc_q;
+  logic [15:0]                           episode_seq_q;
+  logic [InsertDelay-1:0]                episode_d;
+  pc_t         [InsertDelay-1:0]         episode_pc_d;
+  logic [InsertDelay-1:0][15:0]          episode_seq_d;
+  logic [15:0]                           inserted_seq_q;
+  logic                                  inserted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      episode_q      <= 1'b0;
+      episode_pc_q   <= '0;
+      episode_seq_q  <= '0;
+      episode_d      <= '0;
+      episode_pc_d   <= '0;
+      episode_seq_d  <= '0;
+      inserted_seq_q <= '0;
+      inserted_q     <= 1'b0;
+    end else begin
+      episode_d     <= {episode_d[InsertDelay-2:0], episode_q};
+      episode_pc_d  <= {episode_pc_d[InsertDelay-2:0], episode_pc_q};
+      episode_seq_d <= {episode_seq_d[InsertDelay-2:0], episode_seq_q};
+      if (context_flush) begin
+        episode_q <= 1'b0;
+      end else if (!init_busy && mp_stream_i.valid && mp_stream_i.start) begin
+        episode_q     <= mp_stream_i.cond && cfg.mpp_en;
+        episode_pc_q  <= mp_stream_i.br_pc;
+        episode_seq_q <= episode_seq_q + 1'b1;
+      end
+      if (mp_insert.valid === 1'b1) begin
+        inserted_q     <= 1'b1;
+        inserted_seq_q <= episode_seq_d[InsertDelay-1];
+      end
+    end
+  end
+
+  a_insert_one_episode :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || init_busy)
+      mp_insert.valid === 1'b1 |-> episode_d[InsertDelay-1] &&
+          mp_insert.br_pc == episode_pc_d[InsertDelay-1] &&
+          !(inserted_q && inserted_seq_q == episode_seq_d[InsertDelay-1]))
+  else model.report(ChkMpTag, $sformatf("insert of %h names no episode live at its merge, or one that already inserted",
+                                        mp_insert.br_pc));
 
   bit unknown_seen[10];
 

@@ -22,10 +22,14 @@ package mbp_model_pkg;
     ChkDrop,
     ChkConf,
     ChkVpc,
-    ChkMerge
+    ChkMerge,
+    ChkWpb,
+    ChkUlist,
+    ChkMpEvents,
+    ChkMpTag
   } check_e;
 
-  localparam int unsigned NumChecks = 17;
+  localparam int unsigned NumChecks = 21;
 
   function automatic string check_name(check_e group);
     case (group)
@@ -45,13 +49,17 @@ package mbp_model_pkg;
       ChkDrop:      return "drop";
       ChkConf:      return "conf";
       ChkVpc:       return "vpc";
+      ChkWpb:       return "wpb";
+      ChkUlist:     return "ulist";
+      ChkMpEvents:  return "mp_events";
+      ChkMpTag:     return "mp_tag";
       default:      return "merge";
     endcase
   endfunction
 
   // Groups whose units are not built start disabled
   function automatic bit check_default(check_e group);
-    return !(group inside {ChkConf, ChkVpc, ChkMerge});
+    return group != ChkVpc;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -406,6 +414,8 @@ package mbp_model_pkg;
     bit                repaired;
     bit                sent;
     bit                committed;
+    mp_meta_t [NumSlots-1:0] mpp_mp;
+    mp_hint_t [NumSlots-1:0] mpp_hint;
   endclass
 
   // Expected restart
@@ -497,6 +507,8 @@ package mbp_model_pkg;
     row_bits_t       replaced;
   } useful_log_t;
 
+  `include "mbp_model_mpp.svh"
+
   // ---------------------------------------------------------------------------
   // The model
   // ---------------------------------------------------------------------------
@@ -584,6 +596,7 @@ package mbp_model_pkg;
     int unsigned     stat_squashed_enq;
 
     cfg_t            cfg;
+    model_mpp        mpp;
 
     function new();
       foreach (enabled[i]) enabled[i] = check_default(check_e'(i));
@@ -597,6 +610,7 @@ package mbp_model_pkg;
       spec_ras    = new();
       commit_hist = new();
       foreach (ftq[i]) ftq[i] = null;
+      mpp         = new(this);
       reset();
     endfunction
 
@@ -661,6 +675,7 @@ package mbp_model_pkg;
       drop_group_started = 1'b0;
       useful_log.delete();
       victim_fixed = 1'b0;
+      if (mpp != null) mpp.reset();
     endfunction
 
     // Clear BTB and micro-BTB valid bits and the return stack
@@ -1151,6 +1166,7 @@ package mbp_model_pkg;
       entry.ras        = want_ras;
       foreach (entry.resolve[i]) entry.resolve[i] = '0;
       ftq[enq_ptr%FtqDepth] = entry;
+      mpp.on_enq(entry, enq);
       enq_ptr++;
 
       // Advance the speculative state
@@ -1217,6 +1233,11 @@ package mbp_model_pkg;
           report(group, $sformatf("%s slot %0d: expected TAGE %h, seen %h", name, s, want[s],
                                   seen[s]));
       end
+    endfunction
+
+    // Hints of the block that the next fetch-target transfer carries
+    function void on_hint(mp_hint_t [NumSlots-1:0] hint);
+      if (fetch_ptr < enq_ptr) mpp.on_fetch(ftq[fetch_ptr%FtqDepth], hint);
     endfunction
 
     // Fetch-target transfer
@@ -1322,6 +1343,7 @@ package mbp_model_pkg;
     endfunction
 
     function void squash_from(longint unsigned ptr);
+      mpp.on_squash(ptr);
       enq_ptr = ptr;
       if (fetch_ptr > enq_ptr) fetch_ptr = enq_ptr;
       if (remainder_due) begin
@@ -1646,6 +1668,7 @@ package mbp_model_pkg;
     // -------------------------------------------------------------------------
 
     function void on_retire(retire_t [RetireWidth-1:0] retire);
+      mpp.on_retire(retire);
       for (int lane = 0; lane < RetireWidth; lane++) begin
         longint unsigned ptr;
         if (!retire[lane].valid) continue;
@@ -1707,6 +1730,7 @@ package mbp_model_pkg;
       end
 
       train_block(entry);
+      mpp.on_commit(entry, seen);
       train_ptr++;
       stat_commits++;
     endfunction
@@ -2400,6 +2424,7 @@ package mbp_model_pkg;
         report(ChkDrop, $sformatf("%0d refused operations never gave a train_drop pulse", drop_owed));
       if (train_ptr != commit_ptr)
         report(ChkEnd, $sformatf("%0d committed blocks never reached training", commit_ptr - train_ptr));
+      mpp.final_check();
     endfunction
 
     function void summary();
@@ -2421,41 +2446,12 @@ package mbp_model_pkg;
         $display("model: %0d queue refusals removed %0d operations, %0d train_drop pulses",
                  stat_refusals, stat_refused_ops, stat_drop_pulses);
       end
+      mpp.summary();
     endfunction
 
     // -------------------------------------------------------------------------
-    // Confidence, VPC and merge-point rules (checks disabled)
+    // VPC rules (checks disabled)
     // -------------------------------------------------------------------------
-
-    function conf_e confidence(tage_pred_t p, pc_t br_pc, hist_ckpt_t h);
-      bit is_weak;
-      if (p.provider == 0) is_weak = p.provider_ctr[1:0] == 2'd1 || p.provider_ctr[1:0] == 2'd2;
-      else is_weak = p.provider_ctr == 3'd3 || p.provider_ctr == 3'd4;
-      if (is_weak) return ConfLow;
-      if (jrs[model_jrs_idx(br_pc, h)] == 4'd15) return ConfHigh;
-      return ConfMed;
-    endfunction
-
-    function bit use_merge_point(conf_e level, pc_t br_pc);
-      bit slow;
-      slow = blt[model_blt_idx(br_pc)] >= cfg.lat_threshold;
-      return level == ConfLow || (level == ConfMed && slow);
-    endfunction
-
-    function void train_confidence(pc_t br_pc, hist_ckpt_t h, bit right, latency_t sample,
-                                   bit has_sample);
-      logic [JrsIdxWidth-1:0] j;
-      logic [BltIdxWidth-1:0] k;
-      j = model_jrs_idx(br_pc, h);
-      if (right) jrs[j] = (jrs[j] == 4'd15) ? jrs[j] : jrs[j] + 4'd1;
-      else jrs[j] = '0;
-      if (has_sample) begin
-        int signed delta;
-        k      = model_blt_idx(br_pc);
-        delta  = (int'(sample) <<< 4) - int'(blt[k]);
-        blt[k] = BltAvgWidth'(int'(blt[k]) + (delta >>> cfg.lat_weight));
-      end
-    endfunction
 
     // Virtual slot k of an indirect branch: its region and bank
     function void vpc_slot(region_t r, int unsigned k, output region_t vr, output bank_t bank);
@@ -2466,22 +2462,6 @@ package mbp_model_pkg;
     // Cycle in which slot k (0 to 7) decides, counting s1 as 1
     function int unsigned vpc_decide_cycle(int unsigned k);
       return (k + 2) / 2 + 2;
-    endfunction
-
-    // Merge-point insert outcome for a hitting entry
-    function void mpt_insert_payload(input pc_t old_merge, input dist_t old_distance,
-                                     input logic [MptConfWidth-1:0] old_conf,
-                                     input pc_t merge_pc, input dist_t distance,
-                                     output dist_t new_distance,
-                                     output logic [MptConfWidth-1:0] new_conf);
-      new_conf     = (merge_pc == old_merge) ? old_conf : '0;
-      new_distance = (cfg.update_max && old_distance > distance) ? old_distance : distance;
-    endfunction
-
-    // Update-list outcome: 1 raises confidence, 0 lowers it
-    function bit update_outcome(int unsigned count, dist_t distance, reg_vec_t predicted,
-                                reg_vec_t written);
-      return count <= distance && (written & ~predicted) == '0;
     endfunction
   endclass
 

@@ -1,0 +1,888 @@
+// Merge-point reference model
+
+typedef class mbp_model;
+
+// Merge-point table entry
+typedef struct packed {
+  logic                    valid;
+  logic [MptTagWidth-1:0]  tag;
+  pc_t                     merge_pc;
+  dist_t                   distance;
+  reg_vec_t                reg_vec;
+  logic [MptConfWidth-1:0] conf;
+  logic [MptGenWidth-1:0]  gen;
+} mpp_entry_t;
+
+// Decision for one slot of a block
+typedef struct packed {
+  conf_e    conf;
+  logic     slow;
+  mp_meta_t mp;
+  mp_hint_t hint;
+} mpp_slot_t;
+
+// JRS and latency-table training of one committed block, written a cycle after the handshake
+typedef struct {
+  longint unsigned cycle;
+  ftq_idx_t        ftq_idx;
+  bit              cond[NumRecords];
+  bit              right[NumRecords];
+  bit              resolved[NumRecords];
+  latency_t        sample[NumRecords];
+  pc_t             br_pc[NumRecords];
+  hist_ckpt_t      hist;
+} mpp_train_t;
+
+// Merge that the wrong-path buffer owes the table
+typedef struct packed {
+  longint unsigned cycle;  // retirement that found it
+  mp_insert_t      insert;
+} mpp_due_t;
+
+// Update-list candidate, entry and outcome
+typedef struct packed {
+  int unsigned            lane;
+  logic [MptSetWidth-1:0] set;
+  logic [MptWayWidth-1:0] way;
+  logic [MptGenWidth-1:0] gen;
+} mpp_cand_t;
+
+typedef struct packed {
+  logic [MptSetWidth-1:0] set;
+  logic [MptWayWidth-1:0] way;
+  logic [MptGenWidth-1:0] gen;
+  pc_t                    merge_pc;
+  dist_t                  distance;
+  reg_vec_t               reg_vec;
+  int unsigned            count;
+  longint unsigned        group;  // cycle of its branch's retire group
+  int unsigned            lane;   // its branch's lane in that group
+} mpp_list_t;
+
+typedef struct packed {
+  logic [MptSetWidth-1:0] set;
+  logic [MptWayWidth-1:0] way;
+  logic [MptGenWidth-1:0] gen;
+  logic                   right;
+} mpp_outcome_t;
+
+// Retire group on its way through the update list
+typedef struct {
+  longint unsigned cycle;
+  retire_t         lane[RetireWidth];
+  mpp_cand_t       cand[$];
+} mpp_group_t;
+
+// Changes of one cycle, as the table-change net shows them a cycle later
+typedef struct {
+  bit                      flush;
+  bit                      insert;
+  int unsigned             insert_set;
+  int unsigned             insert_way;
+  mpp_entry_t              insert_entry;
+  logic [MptConfWidth-1:0] conf[int unsigned];  // by set * ways + way
+  int unsigned             drops;
+  int unsigned             ups;
+  int unsigned             downs;
+} mpp_change_t;
+
+// Events of the merge-point units, in events_t order from hint_sent
+localparam int unsigned MppEvents = 6;
+localparam int unsigned EvHint = 0;
+localparam int unsigned EvMerge = 1;
+localparam int unsigned EvAbandon = 2;
+localparam int unsigned EvDrop = 3;
+localparam int unsigned EvUp = 4;
+localparam int unsigned EvDown = 5;
+
+function automatic string mpp_event_name(int unsigned e);
+  case (e)
+    EvHint: return "hint_sent";
+    EvMerge: return "merge_found";
+    EvAbandon: return "episode_abandoned";
+    EvDrop: return "update_drop";
+    EvUp: return "mp_conf_up";
+    default: return "mp_conf_down";
+  endcase
+endfunction
+
+// Register vector bit of a destination; x0 is never written
+function automatic reg_vec_t mpp_dest(logic rd_valid, reg_idx_t rd);
+  if (!rd_valid || rd == '0) return '0;
+  return reg_vec_t'(1) << rd;
+endfunction
+
+class model_mpp;
+  mbp_model parent;
+
+  // Merge-point table and the slot records of every FTQ index
+  mpp_entry_t   mpt[MptSets][MptWays];
+  offset_t      rec_offset[FtqDepth][NumSlots];
+  mp_meta_t     rec_mp[FtqDepth][NumSlots];
+
+  // Confidence training in flight
+  mpp_train_t   trains[$];
+
+  // Wrong-path buffer
+  bit              ep_live;
+  pc_t             ep_br_pc;
+  ftq_idx_t        ep_ftq_idx;
+  longint unsigned ep_ptr;
+  bit              ep_open;
+  bit              ep_probing;
+  int unsigned     ep_captured;
+  int unsigned     ep_steps;
+  reg_vec_t        ep_correct;
+  pc_t             ep_tag_pc[WpbSets][$];
+  int unsigned     ep_tag_num[WpbSets][$];
+  reg_vec_t        ep_union[MergeWindow+1];
+  bit              stream_open;
+  longint unsigned stream_ptr;
+  bit              abandoned_now;
+  mpp_due_t        inserts_due[$];
+
+  // Update list
+  mpp_list_t    list[$];
+  mpp_group_t   groups[$];
+  mpp_outcome_t outcomes[$];
+  bit           insert_next;
+  mp_insert_t   insert_pending;
+  mpp_change_t  change_due;
+  bit           change_due_valid;
+  bit           flush_now;
+
+  // Event pulses owed by the unit
+  int unsigned  owed[MppEvents];
+  int unsigned  expected[MppEvents];
+
+  // Figures
+  int unsigned  buckets[3][2];
+  int unsigned  stat_slots_used;
+  int unsigned  stat_hints_enq;
+  int unsigned  stat_episodes;
+  int unsigned  stat_probes;
+  int unsigned  stat_merges;
+  int unsigned  stat_allocs;
+  int unsigned  stat_drop_gen;
+  int unsigned  stat_drop_full;
+  int unsigned  stat_drop_clash;
+  int unsigned  stat_insert_race;
+  int unsigned  stat_window[2];
+  int unsigned  stat_fill_older;
+  int unsigned  stat_flush_live;
+  int unsigned  stat_flush_list;
+  int unsigned  stat_probe_full;
+  int unsigned  stat_eight_probe_full;
+  int unsigned  stat_eight_cycles;
+  int unsigned  stat_inserts_seen;
+  int unsigned  stat_conf_writes;
+
+  function new(mbp_model owner);
+    parent = owner;
+    reset();
+  endfunction
+
+  function void reset();
+    foreach (mpt[s, w]) mpt[s][w] = '0;
+    foreach (rec_mp[i, s]) begin
+      rec_mp[i][s]     = '0;
+      rec_offset[i][s] = '0;
+    end
+    trains.delete();
+    ep_live     = 1'b0;
+    stream_open = 1'b0;
+    inserts_due.delete();
+    list.delete();
+    groups.delete();
+    outcomes.delete();
+    insert_next      = 1'b0;
+    change_due_valid = 1'b0;
+    foreach (owed[e]) owed[e] = 0;
+  endfunction
+
+  function void occur(int unsigned e, int unsigned times = 1);
+    owed[e] += times;
+    expected[e] += times;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Confidence and cost
+  // ---------------------------------------------------------------------------
+
+  function conf_e level_of(tage_pred_t p, logic [JrsCtrWidth-1:0] jrs_value);
+    bit is_weak;
+    if (p.provider == 0) is_weak = p.provider_ctr[1:0] inside {2'd1, 2'd2};
+    else is_weak = p.provider_ctr inside {3'd3, 3'd4};
+    if (is_weak) return ConfLow;
+    if (jrs_value == 4'd15) return ConfHigh;
+    return ConfMed;
+  endfunction
+
+  // Decision for a slot from the tables as they stand at the start of the cycle
+  function mpp_slot_t decide(ftq_block_t blk, tage_pred_t p, hist_ckpt_t h, int unsigned s);
+    mpp_slot_t  d;
+    pc_t        br_pc;
+    logic [MptSetWidth-1:0] set;
+    bit         pick;
+    d = '0;
+    d.conf = ConfNone;
+    if (!blk.rec[s].valid || blk.rec[s].btype != BrCond) return d;
+    if (blk.exit_rec != RecNone && blk.rec[s].offset > blk.rec[blk.exit_rec].offset) return d;
+    br_pc  = make_pc(pc_region(blk.start_pc), blk.rec[s].offset);
+    d.conf = level_of(p, parent.jrs[model_jrs_idx(br_pc, h)]);
+    d.slow = parent.blt[model_blt_idx(br_pc)] >= parent.cfg.lat_threshold;
+    pick   = d.conf == ConfLow || (d.conf == ConfMed && d.slow);
+    set    = model_mpt_set(br_pc);
+    for (int w = 0; w < MptWays; w++) begin
+      mpp_entry_t e;
+      e = mpt[set][w];
+      if (!e.valid || e.tag != model_mpt_tag(br_pc)) continue;
+      if (pick) begin
+        d.mp.used = 1'b1;
+        d.mp.set  = set;
+        d.mp.way  = MptWayWidth'(w);
+        d.mp.gen  = e.gen;
+        if (parent.cfg.mpp_en && e.conf >= parent.cfg.hint_conf) begin
+          d.hint.valid    = 1'b1;
+          d.hint.offset   = blk.rec[s].offset;
+          d.hint.merge_pc = e.merge_pc;
+          d.hint.distance = e.distance;
+          d.hint.reg_vec  = e.reg_vec;
+        end
+      end
+      break;
+    end
+    return d;
+  endfunction
+
+  // Sync point (a): the confidence, metadata and hint of each slot at the FTQ write
+  function void on_enq(model_entry entry, ftq_enq_t enq);
+    for (int s = 0; s < NumSlots; s++) begin
+      mpp_slot_t want;
+      want = decide(entry.block, entry.tage[s], entry.hist, s);
+      if (enq.meta.conf[s] != want.conf)
+        parent.report(ChkConf, $sformatf("block %0d slot %0d: expected confidence %s, seen %s",
+                                         entry.ptr, s, want.conf.name(), enq.meta.conf[s].name()));
+      if (enq.meta.mp[s] != want.mp || enq.hint[s] != want.hint)
+        parent.report(ChkMerge, $sformatf("block %0d slot %0d: expected metadata %h hint %h, seen %h hint %h",
+                                          entry.ptr, s, want.mp, want.hint, enq.meta.mp[s],
+                                          enq.hint[s]));
+
+      // Follow the unit after a mismatch so that one fault is reported once
+      entry.mpp_mp[s]   = enq.meta.mp[s];
+      entry.mpp_hint[s] = enq.hint[s];
+      entry.mpp_hint[s].ftq_idx = ftq_idx_t'(entry.ptr);
+      if (want.conf != ConfNone) buckets[want.conf][want.slow]++;
+      if (want.mp.used) stat_slots_used++;
+      if (want.hint.valid) stat_hints_enq++;
+    end
+  endfunction
+
+  // Slot records of every FTQ write, kept by index until the next write there
+  function void record_enq(ftq_idx_t idx, ftq_enq_t enq);
+    for (int s = 0; s < NumSlots; s++) begin
+      rec_offset[idx][s] = enq.block.rec[s].offset;
+      rec_mp[idx][s]     = enq.meta.mp[s];
+    end
+  endfunction
+
+  // Hints at a fetch-target transfer. A slot that a repair removed loses its hint, and a
+  // transfer up to two cycles after a repair may still see the shape before it.
+  function bit hint_kept(mp_hint_t h, ftq_block_t blk, int unsigned s);
+    return h.valid && parent.cfg.mpp_en && blk.rec[s].valid && !blk.rec[s].false_hit;
+  endfunction
+
+  function void on_fetch(model_entry entry, mp_hint_t [NumSlots-1:0] hint);
+    if (hint[0].valid || hint[1].valid) occur(EvHint);
+    for (int s = 0; s < NumSlots; s++) begin
+      mp_hint_t want;
+      mp_hint_t earlier;
+      want        = entry.mpp_hint[s];
+      earlier      = want;
+      want.valid  = hint_kept(want, entry.block, s);
+      earlier.valid = hint_kept(earlier, entry.block_sent, s);
+      if (hint[s].valid == want.valid && (!want.valid || hint[s] == want)) continue;
+      if (entry.repaired && parent.cycle - entry.repair_cycle <= 2 &&
+          hint[s].valid == earlier.valid && (!earlier.valid || hint[s] == earlier))
+        continue;
+      parent.report(ChkMerge, $sformatf("hint of block %0d slot %0d: expected %h, seen %h",
+                                        entry.ptr, s, want.valid ? want : '0, hint[s]));
+    end
+  endfunction
+
+  // The commit handshake; the tables are written in the next cycle. The direction used
+  // is the committed record's, and the sample is the latency the unit recorded, because
+  // the guides fix neither after a repair.
+  function void on_commit(model_entry entry, ftq_commit_t seen);
+    rec_train_t rt;
+    mpp_train_t t;
+    rt        = rec_train_of(entry.block);
+    t.cycle   = parent.cycle + 1;
+    t.ftq_idx = ftq_idx_t'(entry.ptr);
+    t.hist    = entry.hist;
+    for (int r = 0; r < NumRecords; r++) begin
+      logic used;
+      used          = (r < NumSlots) ? seen.block.rec[r].pred_taken : 1'b0;
+      t.cond[r]     = rt.cond[r];
+      t.right[r]    = used == rt.taken[r];
+      t.resolved[r] = rt.cond[r] && seen.resolve[r].resolved;
+      t.sample[r]   = seen.resolve[r].latency;
+      t.br_pc[r]    = make_pc(pc_region(entry.block.start_pc), entry.block.rec[r].offset);
+    end
+    trains.push_back(t);
+  endfunction
+
+  // Write the training of the handshake a cycle ago and compare it with the net
+  function void train_tables(conf_upd_t seen, bit seen_known);
+    conf_upd_t want;
+    want = '0;
+    if (trains.size() != 0 && trains[0].cycle == parent.cycle) begin
+      mpp_train_t t;
+      t = trains.pop_front();
+      want.ftq_idx = t.ftq_idx;
+      for (int r = 0; r < NumRecords; r++) begin
+        logic [JrsIdxWidth-1:0] j;
+        logic [BltIdxWidth-1:0] k;
+        int signed delta;
+        if (!t.cond[r]) continue;
+        j = model_jrs_idx(t.br_pc[r], t.hist);
+        want.jrs_valid[r] = 1'b1;
+        want.jrs_idx[r]   = j;
+        if (!t.right[r]) want.jrs_ctr[r] = '0;
+        else want.jrs_ctr[r] = (parent.jrs[j] == 4'd15) ? 4'd15 : parent.jrs[j] + 4'd1;
+        if (!t.resolved[r]) continue;
+        k = model_blt_idx(t.br_pc[r]);
+        delta = (int'(t.sample[r]) <<< 4) - int'(parent.blt[k]);
+        want.blt_valid[r] = 1'b1;
+        want.blt_idx[r]   = k;
+        want.blt_avg[r]   = BltAvgWidth'(int'(parent.blt[k]) + (delta >>> parent.cfg.lat_weight));
+      end
+    end
+    if (seen_known) begin
+      conf_upd_t a;
+      conf_upd_t b;
+      a = want;
+      b = seen;
+      for (int r = 0; r < NumRecords; r++) begin
+        if (!a.jrs_valid[r]) {a.jrs_idx[r], a.jrs_ctr[r], b.jrs_idx[r], b.jrs_ctr[r]} = '0;
+        if (!a.blt_valid[r]) {a.blt_idx[r], a.blt_avg[r], b.blt_idx[r], b.blt_avg[r]} = '0;
+      end
+      if (a.jrs_valid == '0 && a.blt_valid == '0) {a.ftq_idx, b.ftq_idx} = '0;
+      if (a != b) begin
+        parent.report(ChkConf, $sformatf("JRS and latency writes: expected %h, seen %h", want, seen));
+        want = seen;
+      end
+    end
+    for (int r = 0; r < NumRecords; r++) begin
+      if (want.jrs_valid[r]) parent.jrs[want.jrs_idx[r]] = want.jrs_ctr[r];
+      if (want.blt_valid[r]) parent.blt[want.blt_idx[r]] = want.blt_avg[r];
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Wrong-path buffer
+  // ---------------------------------------------------------------------------
+
+  function void end_episode(string why);
+    if (!ep_live) return;
+    if (parent.verbose) parent.note($sformatf("episode of %h ends: %s", ep_br_pc, why));
+    ep_live = 1'b0;
+  endfunction
+
+  function void abandon();
+    if (!abandoned_now) occur(EvAbandon);
+    abandoned_now = 1'b1;
+  endfunction
+
+  function int unsigned tag_hit(pc_t pc);
+    int unsigned set;
+    set = wpb_set_of(pc);
+    for (int k = 0; k < ep_tag_pc[set].size(); k++)
+      if (ep_tag_pc[set][k] == pc) return ep_tag_num[set][k];
+    return 0;
+  endfunction
+
+  // Squashed FTQ entries from ptr on end an episode whose branch has not retired
+  function void on_squash(longint unsigned ptr);
+    if (ep_live && !ep_probing && ep_ptr != '1 && ep_ptr >= ptr)
+      end_episode("the branch's entry was squashed");
+  endfunction
+
+  // A retire lane as the buffer probes it
+  function void wpb_retire(retire_t r);
+    int unsigned w;
+    if (!ep_live) return;
+    if (!ep_probing) begin
+      if (r.pc == ep_br_pc && r.ftq_idx == ep_ftq_idx) ep_probing = 1'b1;
+      return;
+    end
+    ep_steps++;
+    if (ep_open) begin
+      abandon();
+      end_episode("a younger instruction retired while the stream was open");
+      return;
+    end
+    if (r.pc == ep_br_pc) begin
+      end_episode("the branch retired again");
+      return;
+    end
+    if (ep_steps > MergeWindow) begin
+      stat_window[1]++;
+      end_episode("no merge in the window");
+      return;
+    end
+    stat_probes++;
+    w = tag_hit(r.pc);
+    if (w != 0) begin
+      mpp_due_t due;
+      due.cycle           = parent.cycle;
+      due.insert          = '0;
+      due.insert.valid    = 1'b1;
+      due.insert.br_pc    = ep_br_pc;
+      due.insert.merge_pc = r.pc;
+      due.insert.distance = dist_t'((w > ep_steps) ? w : ep_steps);
+      due.insert.reg_vec  = ep_union[w-1] | ep_correct;
+      if (due.insert.distance == MergeWindow) stat_window[0]++;
+      inserts_due.push_back(due);
+      stat_merges++;
+      end_episode($sformatf("merge at %h, w %0d c %0d", r.pc, w, ep_steps));
+      return;
+    end
+    ep_correct |= mpp_dest(r.rd_valid, r.rd);
+  endfunction
+
+  function void on_stream(mp_stream_t beat, retire_t [RetireWidth-1:0] retire);
+    pc_t      known[$];
+    if (!beat.valid || flush_now) return;
+    if (beat.start) begin
+      longint unsigned ptr;
+      bit live;
+      bit older;
+      bit own_retired;
+      live  = parent.live_ptr(beat.ftq_idx, ptr);
+      older = live && stream_open && ptr < stream_ptr;
+      stream_open = !beat.last;
+      stream_ptr  = ptr;
+      end_episode("new start beat");
+      if (!beat.cond || !parent.cfg.mpp_en) return;
+
+      // A start beat after its own branch retired breaks the port rule
+      own_retired = 0;
+      foreach (retire[l])
+        if (retire[l].valid && retire[l].pc == beat.br_pc && retire[l].ftq_idx == beat.ftq_idx)
+          own_retired = 1;
+      if (own_retired) begin
+        abandon();
+        return;
+      end
+
+      ep_live     = 1'b1;
+      ep_br_pc    = beat.br_pc;
+      ep_ftq_idx  = beat.ftq_idx;
+      ep_ptr      = live ? ptr : '1;
+      ep_open     = !beat.last;
+      ep_probing  = 1'b0;
+      ep_captured = 0;
+      ep_steps    = 0;
+      ep_correct  = '0;
+      ep_union[0] = '0;
+      foreach (ep_tag_pc[s]) begin
+        ep_tag_pc[s].delete();
+        ep_tag_num[s].delete();
+      end
+      stat_episodes++;
+      if (older) stat_fill_older++;
+
+      // One live misprediction tags the buffer: the named entry is live and mispredicted there
+      if (!live) begin
+        parent.report(ChkMpTag, $sformatf("start beat of %h names block %0d, which is not live",
+                                          beat.br_pc, beat.ftq_idx));
+      end else begin
+        int rec;
+        rec = parent.find_record(parent.ftq[ptr%FtqDepth].block, pc_offset(beat.br_pc));
+        if (rec < 0 || !parent.ftq[ptr%FtqDepth].resolve[rec].mispredict)
+          parent.report(ChkMpTag, $sformatf("start beat of %h in block %0d, which has no mispredicted branch there",
+                                            beat.br_pc, beat.ftq_idx));
+      end
+      return;
+    end
+    if (beat.last) stream_open = 1'b0;
+    if (!ep_live || !ep_open) return;
+
+    // PCs in the array at the start of the cycle, and those of earlier lanes, are not inserted
+    foreach (ep_tag_pc[s])
+      for (int k = 0; k < ep_tag_pc[s].size(); k++) known.push_back(ep_tag_pc[s][k]);
+    for (int i = 0; i < WrongPathWidth; i++) begin
+      int unsigned n;
+      int unsigned set;
+      pc_t         pc;
+      if (!beat.insn[i].valid || ep_captured >= MergeWindow) continue;
+      pc = beat.insn[i].pc;
+      n  = ++ep_captured;
+      ep_union[n] = ep_union[n-1] | mpp_dest(beat.insn[i].rd_valid, beat.insn[i].rd);
+      if (pc inside {known}) continue;
+      known.push_back(pc);
+      set = wpb_set_of(pc);
+      if (ep_tag_pc[set].size() == WpbWays) begin
+        void'(ep_tag_pc[set].pop_front());
+        void'(ep_tag_num[set].pop_front());
+      end
+      ep_tag_pc[set].push_back(pc);
+      ep_tag_num[set].push_back(n);
+    end
+    if (beat.last) ep_open = 1'b0;
+  endfunction
+
+  // Sync point (b): the insert net, three cycles after the retirement that found the merge
+  function void check_insert(mp_insert_t seen, bit seen_known);
+    mp_insert_t want;
+    want = '0;
+    if (inserts_due.size() != 0 && inserts_due[0].cycle + 3 == parent.cycle)
+      want = inserts_due.pop_front().insert;
+    while (inserts_due.size() != 0 && inserts_due[0].cycle + 3 < parent.cycle) begin
+      parent.report(ChkWpb, $sformatf("merge of %h at %h found in cycle %0d was not inserted",
+                                      inserts_due[0].insert.br_pc, inserts_due[0].insert.merge_pc,
+                                      inserts_due[0].cycle));
+      void'(inserts_due.pop_front());
+    end
+    if (!seen_known) begin
+      if (want.valid) report_missing_net("mp_insert");
+    end else begin
+      if (seen.valid != want.valid || (want.valid && seen != want))
+        parent.report(ChkWpb, $sformatf("insert: expected %h, seen %h", want, seen));
+      want = seen;
+    end
+    if (want.valid) begin
+      occur(EvMerge);
+      stat_inserts_seen++;
+    end
+
+    // The table takes the insert at the end of the next cycle, unless a flush is in this one
+    insert_next    = want.valid && !flush_now;
+    insert_pending = want;
+  endfunction
+
+  bit missing_reported[string];
+
+  function void report_missing_net(string name);
+    if (missing_reported.exists(name)) return;
+    missing_reported[name] = 1'b1;
+    parent.report((name == "conf_upd") ? ChkConf : (name == "mp_insert") ? ChkWpb : ChkUlist,
+                  $sformatf("mbp_top has no %s net, or it is unknown, so its check cannot run",
+                            name));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Merge-point table and update list
+  // ---------------------------------------------------------------------------
+
+  // Way an insert takes, from the table at the start of the cycle
+  function int unsigned insert_way(int unsigned set, logic [MptTagWidth-1:0] tag);
+    int way;
+    way = -1;
+    for (int w = 0; w < MptWays; w++) if (mpt[set][w].valid && mpt[set][w].tag == tag) way = w;
+    if (way < 0) for (int w = MptWays - 1; w >= 0; w--) if (!mpt[set][w].valid) way = w;
+    if (way < 0) begin
+      way = 0;
+      for (int w = 1; w < MptWays; w++) if (mpt[set][w].conf < mpt[set][way].conf) way = w;
+    end
+    return way;
+  endfunction
+
+  function mpp_entry_t inserted(mpp_entry_t old, mp_insert_t ins, bit hit);
+    mpp_entry_t e;
+    e = old;
+    if (hit) begin
+      if (old.merge_pc != ins.merge_pc) e.conf = '0;
+      if (!(parent.cfg.update_max && old.distance > ins.distance)) e.distance = ins.distance;
+    end else begin
+      e.conf     = '0;
+      e.distance = ins.distance;
+    end
+    e.valid    = 1'b1;
+    e.tag      = model_mpt_tag(ins.br_pc);
+    e.merge_pc = ins.merge_pc;
+    e.reg_vec  = ins.reg_vec;
+    e.gen      = old.gen + 1'b1;
+    return e;
+  endfunction
+
+  // Count one group's lanes in a list entry; returns 1 when the entry is decided
+  function bit count_group(ref mpp_list_t l, input mpp_group_t g, output bit right);
+    for (int lane = 0; lane < RetireWidth; lane++) begin
+      retire_t r;
+      r = g.lane[lane];
+      if (!r.valid || (l.group == g.cycle && lane <= l.lane)) continue;
+      l.count++;
+      if (r.pc == l.merge_pc && l.count <= l.distance) begin
+        right = 1'b1;
+        return 1'b1;
+      end
+      if ((mpp_dest(r.rd_valid, r.rd) & ~l.reg_vec) != '0 || l.count >= l.distance) begin
+        right = 1'b0;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // One cycle of the table and the update list. A step sees the table and the list as they
+  // stand at the start of the cycle; the changes land at its end.
+  function void table_cycle(retire_t [RetireWidth-1:0] retire);
+    mpp_change_t  ch;
+    mpp_group_t   g;
+    mpp_list_t    kept[$];
+    mpp_list_t    added[$];
+    mpp_outcome_t decided[$];
+    int unsigned  free_slots;
+    int           sums[int unsigned];
+    int           insert_key;
+
+    ch.flush  = flush_now;
+    ch.insert = 0;
+    ch.drops  = 0;
+    ch.ups    = 0;
+    ch.downs  = 0;
+    if (list.size() == UpdateListEntries && ep_live && ep_probing) stat_probe_full++;
+
+    if (flush_now) begin
+      if (list.size() != 0) stat_flush_list++;
+      list.delete();
+      groups.delete();
+      outcomes.delete();
+      insert_next = 1'b0;
+      foreach (mpt[s, w]) mpt[s][w].valid = 1'b0;
+      change_due       = ch;
+      change_due_valid = 1'b1;
+      return;
+    end
+
+    // Find the candidates of this cycle's group
+    g.cycle = parent.cycle;
+    foreach (retire[l]) begin
+      ftq_idx_t idx;
+      g.lane[l] = retire[l];
+      if (!retire[l].valid) continue;
+      idx = retire[l].ftq_idx;
+      for (int s = 0; s < NumSlots; s++) begin
+        if (rec_mp[idx][s].used && rec_offset[idx][s] == pc_offset(retire[l].pc)) begin
+          g.cand.push_back('{lane: l, set: rec_mp[idx][s].set, way: rec_mp[idx][s].way,
+                             gen: rec_mp[idx][s].gen});
+          break;
+        end
+      end
+    end
+
+    // Count the group of two cycles ago in every live entry
+    free_slots = UpdateListEntries - list.size();
+    foreach (list[i]) begin
+      mpp_list_t l;
+      bit right;
+      l = list[i];
+      if (groups.size() != 0 && groups[0].cycle + 2 == parent.cycle &&
+          count_group(l, groups[0], right))
+        decided.push_back('{set: l.set, way: l.way, gen: l.gen, right: right});
+      else kept.push_back(l);
+    end
+    if (groups.size() != 0 && groups[0].cycle + 2 <= parent.cycle) void'(groups.pop_front());
+
+    // Check and allocate the candidates of last cycle's group
+    if (groups.size() != 0 && groups[0].cycle + 1 == parent.cycle) begin
+      foreach (groups[0].cand[k]) begin
+        mpp_cand_t  c;
+        mpp_entry_t e;
+        c = groups[0].cand[k];
+        e = mpt[c.set][c.way];
+        if (!e.valid || e.gen != c.gen) begin
+          stat_drop_gen++;
+          ch.drops++;
+        end else if (added.size() == UpdateListAllocs || added.size() == free_slots) begin
+          stat_drop_full++;
+          ch.drops++;
+        end else begin
+          added.push_back('{set: c.set, way: c.way, gen: c.gen, merge_pc: e.merge_pc,
+                            distance: e.distance, reg_vec: e.reg_vec, count: 0,
+                            group: groups[0].cycle, lane: c.lane});
+          stat_allocs++;
+        end
+      end
+    end
+    groups.push_back(g);
+
+    // The insert presented last cycle lands now and wins over outcomes on its way
+    insert_key = -1;
+    if (insert_next) begin
+      int unsigned set;
+      int unsigned way;
+      bit          hit;
+      set = model_mpt_set(insert_pending.br_pc);
+      way = insert_way(set, model_mpt_tag(insert_pending.br_pc));
+      hit = mpt[set][way].valid && mpt[set][way].tag == model_mpt_tag(insert_pending.br_pc);
+      ch.insert       = 1'b1;
+      ch.insert_set   = set;
+      ch.insert_way   = way;
+      ch.insert_entry = inserted(mpt[set][way], insert_pending, hit);
+      insert_key      = set * MptWays + way;
+      for (longint unsigned p = parent.commit_ptr; p < parent.enq_ptr; p++) begin
+        for (int s = 0; s < NumSlots; s++) begin
+          mp_meta_t m;
+          m = parent.ftq[p%FtqDepth].mpp_mp[s];
+          if (m.used && m.set == set && m.way == way && parent.ftq[p%FtqDepth].sent &&
+              parent.ftq[p%FtqDepth].mpp_hint[s].valid)
+            stat_insert_race++;
+        end
+      end
+      insert_next = 1'b0;
+    end
+
+    // Apply last cycle's outcomes, summed by way
+    foreach (outcomes[i]) begin
+      mpp_outcome_t o;
+      int unsigned  key;
+      o   = outcomes[i];
+      key = o.set * MptWays + o.way;
+      if (int'(key) == insert_key) begin
+        stat_drop_clash++;
+        ch.drops++;
+      end else if (!mpt[o.set][o.way].valid || mpt[o.set][o.way].gen != o.gen) begin
+        stat_drop_gen++;
+        ch.drops++;
+      end else begin
+        if (!sums.exists(key)) sums[key] = 0;
+        sums[key] += o.right ? 1 : -1;
+        if (o.right) ch.ups++;
+        else ch.downs++;
+      end
+    end
+    outcomes = decided;
+    foreach (sums[key]) begin
+      int value;
+      value = int'(mpt[key/MptWays][key%MptWays].conf) + sums[key];
+      value = (value < 0) ? 0 : (value > 7) ? 7 : value;
+      mpt[key/MptWays][key%MptWays].conf = MptConfWidth'(value);
+      ch.conf[key] = MptConfWidth'(value);
+      stat_conf_writes++;
+    end
+    if (ch.insert) mpt[ch.insert_set][ch.insert_way] = ch.insert_entry;
+    list = kept;
+    foreach (added[i]) list.push_back(added[i]);
+    occur(EvDrop, ch.drops);
+    occur(EvUp, ch.ups);
+    occur(EvDown, ch.downs);
+    change_due       = ch;
+    change_due_valid = 1'b1;
+  endfunction
+
+  // Sync point (c): the table-change net shows last cycle's changes. After a mismatch the
+  // model takes the unit's table entries, so one fault is reported once.
+  function void check_change(mpt_change_t seen, bit seen_known);
+    mpp_change_t want;
+    string       diff;
+    logic [MptConfWidth-1:0] seen_conf[int unsigned];
+    if (!change_due_valid) return;
+    change_due_valid = 1'b0;
+    want = change_due;
+    if (!seen_known) begin
+      if (want.flush || want.insert || want.conf.size() != 0 || want.drops != 0)
+        report_missing_net("mpt_change");
+      return;
+    end
+    diff = "";
+    if (seen.flush != want.flush) diff = {diff, $sformatf(" flush %0b/%0b", want.flush, seen.flush)};
+    if (seen.insert != want.insert ||
+        (want.insert && (seen.insert_set != want.insert_set || seen.insert_way != want.insert_way ||
+                         seen.insert_entry != want.insert_entry)))
+      diff = {diff, $sformatf(" insert %0b %0d/%0d %h / %0b %0d/%0d %h", want.insert,
+                              want.insert_set, want.insert_way, want.insert_entry, seen.insert,
+                              seen.insert_set, seen.insert_way, seen.insert_entry)};
+    foreach (seen.conf_wr[i]) begin
+      if (!seen.conf_wr[i].valid) continue;
+      seen_conf[seen.conf_wr[i].set * MptWays + seen.conf_wr[i].way] = seen.conf_wr[i].conf;
+    end
+    if (seen_conf != want.conf) begin
+      diff = {diff, " confidence writes (set.way=value) expected"};
+      foreach (want.conf[k]) diff = {diff, $sformatf(" %0d.%0d=%0d", k / MptWays, k % MptWays, want.conf[k])};
+      diff = {diff, ", seen"};
+      foreach (seen_conf[k]) diff = {diff, $sformatf(" %0d.%0d=%0d", k / MptWays, k % MptWays, seen_conf[k])};
+    end
+    if (seen.drops != want.drops || seen.ups != want.ups || seen.downs != want.downs)
+      diff = {diff, $sformatf(" drops/ups/downs %0d/%0d/%0d, seen %0d/%0d/%0d", want.drops,
+                              want.ups, want.downs, seen.drops, seen.ups, seen.downs)};
+    if (diff == "") return;
+    parent.report(ChkUlist, $sformatf("table changes of cycle %0d:%s", parent.cycle - 1, diff));
+    if (seen.insert) mpt[seen.insert_set][seen.insert_way] = seen.insert_entry;
+    foreach (seen_conf[k]) mpt[k/MptWays][k%MptWays].conf = seen_conf[k];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cycle
+  // ---------------------------------------------------------------------------
+
+  // Retirements: the buffer probes lane by lane
+  function void on_retire(retire_t [RetireWidth-1:0] retire);
+    int unsigned lanes;
+    lanes = 0;
+    abandoned_now = 1'b0;
+    if (flush_now) return;
+    for (int lane = 0; lane < RetireWidth; lane++) begin
+      if (!retire[lane].valid) continue;
+      lanes++;
+      wpb_retire(retire[lane]);
+    end
+    if (lanes == RetireWidth) begin
+      stat_eight_cycles++;
+      if (ep_live && ep_probing && list.size() == UpdateListEntries) stat_eight_probe_full++;
+    end
+  endfunction
+
+  // A context flush ends the episode and cancels inserts that would appear after it
+  function void begin_cycle(bit flush);
+    flush_now = flush;
+    if (!flush) return;
+    if (ep_live) stat_flush_live++;
+    end_episode("context flush");
+    while (inserts_due.size() != 0 && inserts_due[$].cycle + 3 > parent.cycle)
+      void'(inserts_due.pop_back());
+  endfunction
+
+  function check_e event_group(int unsigned e);
+    return (e inside {EvDrop, EvUp, EvDown}) ? ChkUlist : ChkMpEvents;
+  endfunction
+
+  // Pulses follow their occurrences; several in one cycle come in later cycles
+  function void on_events(events_t ev);
+    logic [MppEvents-1:0] seen;
+    seen = {ev.hint_sent, ev.merge_found, ev.episode_abandoned, ev.update_drop, ev.mp_conf_up,
+            ev.mp_conf_down};
+    for (int e = 0; e < MppEvents; e++) begin
+      if (!seen[MppEvents-1-e]) continue;
+      if (owed[e] == 0)
+        parent.report(event_group(e), $sformatf("%s pulse with no occurrence owed",
+                                                mpp_event_name(e)));
+      else owed[e]--;
+    end
+  endfunction
+
+  function void final_check();
+    foreach (owed[e])
+      if (owed[e] != 0)
+        parent.report(event_group(e), $sformatf("%0d %s occurrences never pulsed", owed[e],
+                                                mpp_event_name(e)));
+    foreach (inserts_due[i])
+      parent.report(ChkWpb, $sformatf("merge of %h at %h never reached the insert net",
+                                      inserts_due[i].insert.br_pc, inserts_due[i].insert.merge_pc));
+  endfunction
+
+  function void summary();
+    $display("model: merge point: %0d episodes, %0d probes, %0d merges, %0d inserts, %0d abandoned",
+             stat_episodes, stat_probes, stat_merges, stat_inserts_seen, expected[EvAbandon]);
+    $display("model: merge point: %0d slots used the table, %0d hints at the FTQ write, %0d transfers with hints",
+             stat_slots_used, stat_hints_enq, expected[EvHint]);
+    $display("model: merge point: %0d list allocations, %0d right, %0d wrong, drops %0d generation, %0d full, %0d insert",
+             stat_allocs, expected[EvUp], expected[EvDown], stat_drop_gen, stat_drop_full,
+             stat_drop_clash);
+    $display("model: merge point: buckets low %0d/%0d, medium %0d/%0d, high %0d/%0d (fast/slow)",
+             buckets[ConfLow][0], buckets[ConfLow][1], buckets[ConfMed][0], buckets[ConfMed][1],
+             buckets[ConfHigh][0], buckets[ConfHigh][1]);
+  endfunction
+endclass
