@@ -30,6 +30,18 @@ module mbp_tb_backend
   logic        sparse_lanes = 1'b0;
   int          resolve_latency_at[addr_t];
 
+  // Streams that break the second port rule on purpose: their beats are spread out and
+  // younger instructions retire before the last one
+  int unsigned break_rule_percent = 0;
+  int unsigned break_beat_gap = 3;
+  logic        stream_breaks = 1'b0;
+  longint      next_beat_cycle = 0;
+  longint      broken_streams = 0;
+
+  // Traps and redirects may also come while a stream is still being sent
+  logic        trap_in_stream = 1'b0;
+  longint      stream_traps = 0;
+
   // Redirect right after an instruction at a PC retires, on every n-th retirement
   addr_t       hook_pc = '1;
   int          redirect_at_record = -1;
@@ -294,6 +306,9 @@ module mbp_tb_backend
     end
     stream_id = x.id;
     streams++;
+    stream_breaks = count != 0 && $urandom_range(99) < break_rule_percent;
+    if (stream_breaks) broken_streams++;
+    next_beat_cycle = cycle;
   endfunction
 
   function automatic logic eligible(input int i);
@@ -418,9 +433,15 @@ module mbp_tb_backend
 
     // Decide on a trap or interrupt this cycle
     trap_mode = 0;
-    if (trap_per_mille != 0 && beats.size() == 0 && retire_enable &&
+    if (trap_per_mille != 0 && (beats.size() == 0 || trap_in_stream) && retire_enable &&
         $urandom_range(999) < trap_per_mille)
       trap_mode = 1 + $urandom_range(2);
+
+    // A trap in mid-stream redirects at once, because nothing younger may retire yet
+    if (trap_mode != 0 && beats.size() != 0 && !stream_breaks) begin
+      trap_mode = 3;
+      stream_traps++;
+    end
 
     // Retire in order
     stop = 1'b0;
@@ -438,7 +459,8 @@ module mbp_tb_backend
       x = rob[0];
       if (retire_next >= path_pc.size() - 1) break;
       if (x.ready_cycle > cycle || (x.dec.branch && !x.resolved)) break;
-      if (x.id > stream_id && (beats.size() != 0 || stream_done == cycle)) break;
+      if (x.id > stream_id && !stream_breaks && (beats.size() != 0 || stream_done == cycle))
+        break;
       if (!x.on_path) begin
         tb_error($sformatf("wrong-path instruction %h reached retirement", x.pc));
         break;
@@ -570,9 +592,10 @@ module mbp_tb_backend
     end
 
     // Stream beats
-    if (beats.size() != 0) begin
+    if (beats.size() != 0 && (!stream_breaks || beats[0].start || cycle >= next_beat_cycle)) begin
       beat = beats.pop_front();
       if (beat.last) stream_done = cycle;
+      if (stream_breaks) next_beat_cycle = cycle + break_beat_gap;
     end
 
     // Dispatch new instructions

@@ -258,7 +258,8 @@ module mbp_tb_monitor
     started = -1;
     foreach (flush_requests[i]) if (flush_requests[i] <= at) started = flush_requests[i];
     if (started < 0) return -2;
-    foreach (flush_clears[i]) if (flush_clears[i] >= started) return flush_clears[i];
+    // A flush requested in the cycle its predecessor clears waits for a clear of its own
+    foreach (flush_clears[i]) if (flush_clears[i] > started) return flush_clears[i];
     return -1;
   endfunction
 
@@ -394,6 +395,12 @@ module mbp_tb_monitor
     if (ev.block_commit) count_event("block_commit");
     if (ev.train_drop) count_event("train_drop");
     if (ev.train_starve) count_event("train_starve");
+    if (ev.hint_sent) count_event("hint_sent");
+    if (ev.merge_found) count_event("merge_found");
+    if (ev.episode_abandoned) count_event("episode_abandoned");
+    if (ev.update_drop) count_event("update_drop");
+    if (ev.mp_conf_up) count_event("mp_conf_up");
+    if (ev.mp_conf_down) count_event("mp_conf_down");
 
     // Watched bimodal counter
     if (bim_wr.valid && watch_pc != '1) begin

@@ -537,4 +537,61 @@ package mbp_tb_prog_pkg;
     program_walk(ProgramBase, count);
   endfunction
 
+  // Hammocks in one loop. Hammock h branches over a then-arm of then_len[h] instructions,
+  // and with else_len[h] above zero the then-arm jumps over an else-arm to the merge.
+  // An empty pattern gives random directions.
+  function automatic void build_hammocks(input int then_len[$], input int else_len[$],
+                                         input string patterns[$], input int count);
+    addr_t branch;
+    addr_t skip;
+    addr_t merge;
+    program_begin(ProgramBase, 128 * 1024);
+    cursor = region(0);
+    foreach (then_len[h]) begin
+      branch = cursor;
+      skip = branch + 4 + 4 * addr_t'(then_len[h]) + ((else_len[h] > 0) ? 4 : 0);
+      merge = skip + 4 * addr_t'(else_len[h]);
+      label[$sformatf("branch%0d", h)] = branch;
+      label[$sformatf("merge%0d", h)] = merge;
+      if (patterns[h] != "") cond_pattern[branch] = patterns[h];
+      put32(enc_branch(1, 8, 9, branch, (else_len[h] > 0) ? skip : merge));
+      for (int i = 0; i < then_len[h]; i++) put_addi(10 + (h + i) % 6);
+      if (else_len[h] > 0) begin
+        put32(enc_jal(0, cursor, merge));
+        for (int i = 0; i < else_len[h]; i++) put_addi(16 + (h + i) % 6);
+      end
+      put_addi(5);
+    end
+    put32(enc_jal(0, cursor, ProgramBase));
+    program_walk(ProgramBase, count);
+  endfunction
+
+  // Overlapping forward branches: branch k sits spacing instructions after branch k-1 and
+  // jumps reach instructions ahead, so each merge lies past several younger branches
+  function automatic void build_overlap(input int branches, input int spacing, input int reach,
+                                        input int taken_percent, input int count);
+    addr_t branch[$];
+    addr_t stop;
+    program_begin(ProgramBase, 128 * 1024);
+    cursor = region(0);
+    for (int k = 0; k < branches; k++) begin
+      branch.push_back(cursor);
+      label[$sformatf("branch%0d", k)] = cursor;
+      put32(0);
+      for (int i = 1; i < spacing; i++) put_addi(10 + (k + i) % 12);
+    end
+    for (int i = 0; i < reach; i++) put_addi(22 + i % 6);
+    stop = cursor;
+    put32(enc_jal(0, cursor, ProgramBase));
+    foreach (branch[k]) begin
+      addr_t target;
+      target = branch[k] + 4 * addr_t'(reach);
+      if (target > stop) target = stop;
+      cursor = branch[k];
+      put32(enc_branch(0, 8, 9, branch[k], target));
+    end
+    cond_taken_percent = taken_percent;
+    program_walk(ProgramBase, count);
+  endfunction
+
 endpackage

@@ -8,6 +8,8 @@ module tb_top;
   localparam int StallLimit = 4000;
   localparam int DrainCycles = 400;
   localparam logic [ApbAddrWidth-1:0] RegCtrl = 12'h000;
+  localparam logic [ApbAddrWidth-1:0] RegLatency = 12'h004;
+  localparam logic [ApbAddrWidth-1:0] RegHint = 12'h008;
   localparam logic [ApbAddrWidth-1:0] RegStatus = 12'h010;
   localparam logic [ApbAddrWidth-1:0] RegEvent = 12'h100;
 
@@ -114,6 +116,20 @@ module tb_top;
   longint ras_requests = 0;
   longint ras_skipped = 0;
 
+  // Hints waiting for their branch to retire, and merge points being watched
+  typedef struct packed {
+    pc_t    merge_pc;
+    dist_t  distance;
+    longint count;
+  } hint_watch_t;
+
+  mp_hint_t    hint_open[FtqDepth][NumSlots];
+  hint_watch_t hint_watch[$];
+  longint      hints_retired = 0;
+  longint      hints_right = 0;
+  longint      hints_wrong = 0;
+
+  initial foreach (hint_open[i, s]) hint_open[i][s] = '0;
   // ---------------------------------------------------------------------------
   // One cycle of the models
   // ---------------------------------------------------------------------------
@@ -140,7 +156,10 @@ module tb_top;
       u_monitor.note_request(cycle);
       u_monitor.add_check(u_backend.restart_now);
     end
-    foreach (u_backend.retired_now[i]) u_monitor.note_retire(u_backend.retired_now[i]);
+    foreach (u_backend.retired_now[i]) begin
+      u_monitor.note_retire(u_backend.retired_now[i]);
+      follow_hints(u_backend.retired_now[i]);
+    end
     if (u_backend.record_redirect_now) begin
       image = image_patched;
       $display("patch: code rewritten in place at cycle %0d", cycle);
@@ -185,6 +204,9 @@ module tb_top;
 
       u_monitor.sample(dut.lookup, dut.commit_valid, dut.commit_ready, dut.commit, events,
                        dut.bim_train_wr);
+      if (fetch_valid && fetch_ready) begin
+        for (int s = 0; s < NumSlots; s++) hint_open[fetch.ftq_idx][s] = hint[s];
+      end
       u_icache.sample(took, block);
       if (took) begin
         u_monitor.note_block(block);
@@ -205,6 +227,28 @@ module tb_top;
       end
     end
   end
+
+  // A hinted branch's merge point is right when the merge PC retires within the distance
+  function automatic void follow_hints(input tb_insn_t x);
+    for (int i = 0; i < hint_watch.size(); i++) begin
+      hint_watch[i].count++;
+      if (hint_watch[i].merge_pc == pc_of(x.pc)) begin
+        hints_right++;
+        hint_watch.delete(i--);
+      end else if (hint_watch[i].count >= hint_watch[i].distance) begin
+        hints_wrong++;
+        hint_watch.delete(i--);
+      end
+    end
+    for (int s = 0; s < NumSlots; s++) begin
+      mp_hint_t h;
+      h = hint_open[x.ftq_idx][s];
+      if (!h.valid || h.offset != x.offset) continue;
+      hints_retired++;
+      hint_watch.push_back('{merge_pc: h.merge_pc, distance: h.distance, count: 0});
+      hint_open[x.ftq_idx][s].valid = 1'b0;
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Register bus
@@ -249,6 +293,8 @@ module tb_top;
     string names[14] = '{"block_enq", "fetch_sent", "ubtb_hit", "s2_override", "s3_override",
                          "remainder", "lookup_replay", "mispredict", "correction", "be_redirect",
                          "context_flush", "block_commit", "train_drop", "train_starve"};
+    string mp_names[6] = '{"hint_sent", "merge_found", "episode_abandoned", "update_drop",
+                           "mp_conf_up", "mp_conf_down"};
     logic [31:0] value;
     foreach (names[i]) begin
       apb_read(RegEvent + 12'(4 * i), value);
@@ -256,7 +302,13 @@ module tb_top;
         tb_error($sformatf("EVENT[%0d] (%s) reads %0d, %0d pulses seen", i, names[i], value,
                            u_monitor.events_of(names[i])));
     end
-    $display("counters: EVENT[0..13] read back, %0d blocks enqueued, %0d commits",
+    foreach (mp_names[i]) begin
+      apb_read(RegEvent + 12'(4 * (16 + i)), value);
+      if (value != 32'(u_monitor.events_of(mp_names[i])))
+        tb_error($sformatf("EVENT[%0d] (%s) reads %0d, %0d pulses seen", 16 + i, mp_names[i],
+                           value, u_monitor.events_of(mp_names[i])));
+    end
+    $display("counters: EVENT[0..13] and EVENT[16..21] read back, %0d blocks enqueued, %0d commits",
              u_monitor.events_of("block_enq"), u_monitor.events_of("block_commit"));
   endtask
 
@@ -678,6 +730,190 @@ module tb_top;
              program_name, u_monitor.events_of("train_drop"), u_monitor.trained_records, drop);
     if ($test$plusargs("drop_target") && drop >= 1.0)
       tb_error($sformatf("%.3f%% of training updates dropped, target below 1%%", drop));
+    mp_figures();
+  endtask
+
+
+  // ---------------------------------------------------------------------------
+  // Merge-point tests
+  // ---------------------------------------------------------------------------
+
+  // Merge points found, hints sent and how many hinted merge points were right
+  function automatic void mp_figures();
+    real share;
+    share = (hints_right + hints_wrong == 0) ? 0.0 :
+            100.0 * real'(hints_right) / real'(hints_right + hints_wrong);
+    $display("%s: %0d merges found, %0d episodes abandoned, %0d hints sent", test_name,
+             u_monitor.events_of("merge_found"), u_monitor.events_of("episode_abandoned"),
+             u_monitor.events_of("hint_sent"));
+    $display("%s: %0d hinted branches retired, merge point right for %0d of %0d followed (%.1f%%)",
+             test_name, hints_retired, hints_right, hints_right + hints_wrong, share);
+    $display("%s: update list %0d allocations, %0d confidence rises, %0d falls, %0d drops",
+             test_name, dut.u_model_check.model.mpp.stat_allocs,
+             u_monitor.events_of("mp_conf_up"), u_monitor.events_of("mp_conf_down"),
+             u_monitor.events_of("update_drop"));
+  endfunction
+
+  // Threshold 1.0 cycle makes every conditional slow, so medium confidence picks merge points
+  task automatic mp_favour_merge();
+    apb_write(RegLatency, 32'h0003_0010);
+    apb_write(RegHint, 32'h0000_0000);
+  endtask
+
+  task automatic mp_require(input string what, input longint value, input longint least);
+    $display("%s: %s %0d (at least %0d)", test_name, what, value, least);
+    if (value < least) tb_error($sformatf("%s: %s %0d, below %0d", test_name, what, value, least));
+  endtask
+
+  // Inserts that replace an entry a hinted branch still waits on, and inserts that meet a
+  // confidence update on one entry in one cycle
+  task automatic test_mp_dr09();
+    // A short loop retires the next instance of a branch right behind the merge of the last
+    build_hammocks('{1, 2}, '{0, 0}, '{"", "TTN"}, 30000);
+    fast_models();
+    start_program(1'b0);
+    mp_favour_merge();
+    run_until(25000, 200000);
+    drain();
+    mp_figures();
+    mp_require("inserts into an entry that a sent hint used", dut.u_model_check.model.mpp.stat_insert_race, 1);
+    mp_require("drops of generation-changed candidates", dut.u_model_check.model.mpp.stat_drop_gen, 1);
+    mp_require("insert and confidence update on one entry in one cycle",
+               dut.u_model_check.model.mpp.stat_drop_clash, 1);
+  endtask
+
+  // Streams that break the port rule, and merges on short hammocks
+  task automatic test_mp_dr10();
+    build_hammocks('{1, 2, 1, 3, 2, 1, 4, 2}, '{0, 1, 2, 0, 0, 1, 0, 2}, '{"", "", "", "", "", "", "", ""},
+                   30000);
+    u_backend.break_rule_percent = 30;
+    u_backend.break_beat_gap = 8;
+    u_backend.resolve_min = 6;
+    u_backend.resolve_max = 16;
+    start_program(1'b0);
+    mp_favour_merge();
+    run_until(25000, 200000);
+    drain();
+    mp_figures();
+    mp_require("streams that broke the port rule", u_backend.broken_streams, 10);
+    mp_require("episodes abandoned", u_monitor.events_of("episode_abandoned"), 10);
+    mp_require("merges found", u_monitor.events_of("merge_found"), 50);
+  endtask
+
+  // An older branch mispredicts while the buffer still fills for a younger one
+  task automatic test_mp_older();
+    build_hammocks('{6, 3, 2, 4}, '{2, 0, 3, 0}, '{"", "", "", ""}, 30000);
+    u_backend.resolve_latency_at[label["branch0"]] = 10;
+    u_backend.resolve_latency_at[label["branch1"]] = 2;
+    u_backend.resolve_latency_at[label["branch2"]] = 2;
+    u_backend.resolve_latency_at[label["branch3"]] = 2;
+    start_program(1'b0);
+    mp_favour_merge();
+    run_until(25000, 200000);
+    drain();
+    mp_figures();
+    mp_require("older mispredicts while a younger episode filled",
+               dut.u_model_check.model.mpp.stat_fill_older, 5);
+  endtask
+
+  // A merge at exactly the 100-instruction window, and hammocks one instruction longer
+  task automatic test_mp_window();
+    build_hammocks('{99, 100}, '{0, 0}, '{"", ""}, 40000);
+    u_backend.resolve_latency_at[label["branch0"]] = 80;
+    u_backend.resolve_latency_at[label["branch1"]] = 80;
+    start_program(1'b0);
+    mp_favour_merge();
+    run_until(35000, 400000);
+    drain();
+    mp_figures();
+    mp_require("merges at distance 100", dut.u_model_check.model.mpp.stat_window[0], 5);
+    mp_require("episodes ended past the window", dut.u_model_check.model.mpp.stat_window[1], 5);
+  endtask
+
+  // ASID changes and fences while a stream is sent, an episode probes and the list holds entries
+  task automatic test_mp_context();
+    build_hammocks('{3, 2, 5, 1, 4, 2}, '{0, 3, 0, 2, 0, 1}, '{"", "", "", "", "", ""}, 40000);
+    u_backend.trap_per_mille = 15;
+    u_backend.trap_in_stream = 1'b1;
+    u_backend.asid_change_percent = 50;
+    u_backend.flush_percent = 40;
+    start_program(1'b0);
+    mp_favour_merge();
+    run_until(35000, 400000);
+    drain();
+    mp_figures();
+    mp_require("redirects while a stream was sent", u_backend.stream_traps, 5);
+    mp_require("context flushes with a live episode", dut.u_model_check.model.mpp.stat_flush_live, 3);
+    mp_require("context flushes with live list entries", dut.u_model_check.model.mpp.stat_flush_list, 3);
+  endtask
+
+  // Every confidence and latency bucket under two threshold and weight settings, each with
+  // UPDATE_MAX off and on
+  task automatic test_mp_buckets();
+    logic [31:0] settings[4] = '{32'h0002_0140, 32'h0004_01e0, 32'h0002_0140, 32'h0004_01e0};
+    logic [31:0] controls[4] = '{32'h0000_001f, 32'h0000_001f, 32'h0000_003f, 32'h0000_003f};
+    string patterns[$];
+    int then_len[$];
+    int else_len[$];
+    string biased;
+    biased = "";
+    for (int i = 0; i < 97; i++) biased = {biased, ($urandom_range(9) == 0) ? "N" : "T"};
+    for (int h = 0; h < 6; h++) begin
+      then_len.push_back(2 + h % 3);
+      else_len.push_back(h % 2);
+      patterns.push_back((h / 2 == 0) ? "" : (h / 2 == 1) ? biased : "T");
+    end
+    build_hammocks(then_len, else_len, patterns, 90000);
+    for (int h = 1; h < 6; h += 2) u_backend.resolve_latency_at[label[$sformatf("branch%0d", h)]] = 60;
+    start_program(1'b0);
+    foreach (settings[p]) begin
+      int unsigned start_counts[3][2];
+      int unsigned missing;
+      apb_write(RegLatency, settings[p]);
+      apb_write(RegCtrl, controls[p]);
+      start_counts = dut.u_model_check.model.mpp.buckets;
+      run_until((p + 1) * 20000, 400000);
+      missing = 0;
+      $display("%s: LATENCY %08h CTRL %08h: low %0d/%0d, medium %0d/%0d, high %0d/%0d (fast/slow)",
+               test_name, settings[p], controls[p],
+               dut.u_model_check.model.mpp.buckets[0][0] - start_counts[0][0],
+               dut.u_model_check.model.mpp.buckets[0][1] - start_counts[0][1],
+               dut.u_model_check.model.mpp.buckets[1][0] - start_counts[1][0],
+               dut.u_model_check.model.mpp.buckets[1][1] - start_counts[1][1],
+               dut.u_model_check.model.mpp.buckets[2][0] - start_counts[2][0],
+               dut.u_model_check.model.mpp.buckets[2][1] - start_counts[2][1]);
+      for (int c = 0; c < 3; c++)
+        for (int l = 0; l < 2; l++)
+          if (dut.u_model_check.model.mpp.buckets[c][l] == start_counts[c][l]) missing++;
+      if (missing != 0)
+        tb_error($sformatf("%s: %0d buckets not reached with LATENCY %08h CTRL %08h", test_name,
+                           missing, settings[p], controls[p]));
+    end
+    drain();
+    mp_figures();
+  endtask
+
+  // Eight retirements per cycle with an episode probing and the update list full
+  task automatic test_mp_throughput();
+    longint eight;
+    longint full;
+    build_overlap(64, 12, 96, 4, 320000);
+    fast_models();
+
+    // Slow branches let the wrong path run past the merge before the repair
+    for (int k = 0; k < 64; k++) u_backend.resolve_latency_at[label[$sformatf("branch%0d", k)]] = 16;
+    start_program(1'b0);
+    mp_favour_merge();
+    run_until(300000, 1200000);
+    drain();
+    mp_figures();
+    eight = dut.u_model_check.model.mpp.stat_eight_probe_full;
+    full = dut.u_model_check.model.mpp.stat_probe_full;
+    $display("%s: %0d cycles with an episode probing and the list full, %0d of them retired eight (%.3f)",
+             test_name, full, eight, (full == 0) ? 0.0 : real'(eight) / real'(full));
+    $display("%s: %0d instructions in %0d cycles, %0d cycles retired eight", test_name,
+             u_backend.retired_total, cycle, dut.u_model_check.model.mpp.stat_eight_cycles);
+    mp_require("cycles that retired eight with an episode probing and the list full", eight, 50);
   endtask
 
   // ---------------------------------------------------------------------------
@@ -715,6 +951,13 @@ module tb_top;
       "patch": test_patch();
       "random": test_random();
       "trace": test_trace();
+      "mp_dr09": test_mp_dr09();
+      "mp_dr10": test_mp_dr10();
+      "mp_older": test_mp_older();
+      "mp_window": test_mp_window();
+      "mp_context": test_mp_context();
+      "mp_buckets": test_mp_buckets();
+      "mp_throughput": test_mp_throughput();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -146,3 +146,47 @@ top_trace_binary_search_TOP := tb_top
 top_trace_binary_search_FILES := dv/tb/tb.f
 top_trace_binary_search_SEED := 1
 top_trace_binary_search_ARGS := +test=trace +trace=$(BUILD)/traces/binary_search.trace +image=$(BUILD)/traces/binary_search.hex
+
+# Merge-point tests
+
+TESTS += top_mp_dr09_insert_race
+top_mp_dr09_insert_race_TOP := tb_top
+top_mp_dr09_insert_race_FILES := dv/tb/tb.f
+top_mp_dr09_insert_race_SEED := 1
+top_mp_dr09_insert_race_ARGS := +test=mp_dr09
+
+TESTS += top_mp_dr10_port_rule
+top_mp_dr10_port_rule_TOP := tb_top
+top_mp_dr10_port_rule_FILES := dv/tb/tb.f
+top_mp_dr10_port_rule_SEED := 1
+top_mp_dr10_port_rule_ARGS := +test=mp_dr10
+
+TESTS += top_mp_older_mispredict
+top_mp_older_mispredict_TOP := tb_top
+top_mp_older_mispredict_FILES := dv/tb/tb.f
+top_mp_older_mispredict_SEED := 1
+top_mp_older_mispredict_ARGS := +test=mp_older
+
+TESTS += top_mp_window
+top_mp_window_TOP := tb_top
+top_mp_window_FILES := dv/tb/tb.f
+top_mp_window_SEED := 1
+top_mp_window_ARGS := +test=mp_window
+
+TESTS += top_mp_context
+top_mp_context_TOP := tb_top
+top_mp_context_FILES := dv/tb/tb.f
+top_mp_context_SEED := 1
+top_mp_context_ARGS := +test=mp_context
+
+TESTS += top_mp_buckets
+top_mp_buckets_TOP := tb_top
+top_mp_buckets_FILES := dv/tb/tb.f
+top_mp_buckets_SEED := 1
+top_mp_buckets_ARGS := +test=mp_buckets
+
+TESTS += top_mp_throughput
+top_mp_throughput_TOP := tb_top
+top_mp_throughput_FILES := dv/tb/tb.f
+top_mp_throughput_SEED := 1
+top_mp_throughput_ARGS := +test=mp_throughput
