@@ -30,8 +30,9 @@ module mbp_tb_backend
   logic        sparse_lanes = 1'b0;
   int          resolve_latency_at[addr_t];
 
-  // Streams that break the second port rule on purpose: their beats are spread out and
-  // younger instructions retire before the last one
+  // Cycles from one data beat to the next. Streams that break the second port rule on
+  // purpose use their own gap and let younger instructions retire before the last beat.
+  int unsigned stream_beat_gap = 1;
   int unsigned break_rule_percent = 0;
   int unsigned break_beat_gap = 3;
   logic        stream_breaks = 1'b0;
@@ -592,10 +593,10 @@ module mbp_tb_backend
     end
 
     // Stream beats
-    if (beats.size() != 0 && (!stream_breaks || beats[0].start || cycle >= next_beat_cycle)) begin
+    if (beats.size() != 0 && (beats[0].start || cycle >= next_beat_cycle)) begin
       beat = beats.pop_front();
       if (beat.last) stream_done = cycle;
-      if (stream_breaks) next_beat_cycle = cycle + break_beat_gap;
+      next_beat_cycle = cycle + (stream_breaks ? break_beat_gap : stream_beat_gap);
     end
 
     // Dispatch new instructions

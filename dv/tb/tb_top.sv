@@ -768,9 +768,11 @@ module tb_top;
   // Inserts that replace an entry a hinted branch still waits on, and inserts that meet a
   // confidence update on one entry in one cycle
   task automatic test_mp_dr09();
-    // A short loop retires the next instance of a branch right behind the merge of the last
+    // Slow streams hold the correct path back, so it retires in full groups after the last
+    // beat and the next instance of a branch retires right behind the merge of the last
     build_hammocks('{1, 2}, '{0, 0}, '{"", "TTN"}, 30000);
     fast_models();
+    u_backend.stream_beat_gap = 20;
     start_program(1'b0);
     mp_favour_merge();
     run_until(25000, 200000);
