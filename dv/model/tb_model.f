@@ -1,5 +1,6 @@
 -f rtl/mbp_top.f
 -f rtl/macros_sim.f
++incdir+dv/model
 dv/model/mbp_model_pkg.sv
 dv/model/mbp_model_check.sv
 dv/model/mbp_model_bind.sv
