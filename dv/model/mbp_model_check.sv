@@ -108,7 +108,7 @@ module mbp_model_check
         end
 
         // Table changes that landed last cycle
-        model.mpp.check_change(mpt_change, !$isunknown(mpt_change));
+        model.mpp.check_change(mpt_change, !$isunknown(mpt_change.flush));
 
         // Ports first, so requests of this cycle squash this cycle's writes
         if (fetch_valid_o && fetch_ready_i) begin
@@ -179,7 +179,7 @@ module mbp_model_check
 
         // Merge-point stream, then the writes that land at the end of the cycle
         model.mpp.on_stream(mp_stream_i, retire_i);
-        model.mpp.train_tables(conf_upd, !$isunknown(conf_upd));
+        model.mpp.train_tables(conf_upd, !$isunknown({conf_upd.jrs_valid, conf_upd.blt_valid}));
         model.mpp.table_cycle(retire_i);
         model.mpp.check_insert(mp_insert, !$isunknown(mp_insert.valid));
         model.mpp.on_events(events_o);

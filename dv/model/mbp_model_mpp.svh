@@ -788,15 +788,17 @@ class model_mpp;
       return;
     end
     diff = "";
-    if (seen.flush != want.flush) diff = {diff, $sformatf(" flush %0b/%0b", want.flush, seen.flush)};
-    if (seen.insert != want.insert ||
-        (want.insert && (seen.insert_set != want.insert_set || seen.insert_way != want.insert_way ||
-                         seen.insert_entry != want.insert_entry)))
+    if (seen.flush !== want.flush) diff = {diff, $sformatf(" flush %0b/%0b", want.flush, seen.flush)};
+    if (seen.insert !== want.insert ||
+        (want.insert && (seen.insert_set !== want.insert_set ||
+                         seen.insert_way !== want.insert_way ||
+                         seen.insert_entry !== want.insert_entry)))
       diff = {diff, $sformatf(" insert %0b %0d/%0d %h / %0b %0d/%0d %h", want.insert,
                               want.insert_set, want.insert_way, want.insert_entry, seen.insert,
                               seen.insert_set, seen.insert_way, seen.insert_entry)};
     foreach (seen.conf_wr[i]) begin
-      if (!seen.conf_wr[i].valid) continue;
+      if ($isunknown(seen.conf_wr[i].valid)) diff = {diff, $sformatf(" conf_wr[%0d] valid unknown", i)};
+      if (seen.conf_wr[i].valid !== 1'b1) continue;
       seen_conf[seen.conf_wr[i].set * MptWays + seen.conf_wr[i].way] = seen.conf_wr[i].conf;
     end
     if (seen_conf != want.conf) begin
@@ -805,7 +807,7 @@ class model_mpp;
       diff = {diff, ", seen"};
       foreach (seen_conf[k]) diff = {diff, $sformatf(" %0d.%0d=%0d", k / MptWays, k % MptWays, seen_conf[k])};
     end
-    if (seen.drops != want.drops || seen.ups != want.ups || seen.downs != want.downs)
+    if (seen.drops !== want.drops || seen.ups !== want.ups || seen.downs !== want.downs)
       diff = {diff, $sformatf(" drops/ups/downs %0d/%0d/%0d, seen %0d/%0d/%0d", want.drops,
                               want.ups, want.downs, seen.drops, seen.ups, seen.downs)};
     if (diff == "") return;

@@ -307,7 +307,8 @@ module mbp_tb_backend
     end
     stream_id = x.id;
     streams++;
-    stream_breaks = count != 0 && $urandom_range(99) < break_rule_percent;
+    stream_breaks = count != 0 && break_rule_percent != 0 &&
+                    $urandom_range(99) < break_rule_percent;
     if (stream_breaks) broken_streams++;
     next_beat_cycle = cycle;
   endfunction
