@@ -108,8 +108,10 @@ known-issues list in the README carries those units.
      - A 3-bit generation per merge-point entry is kept with the FTQ slot. A
        mismatch skips allocation. An insert and a confidence update on one
        entry in one cycle: the insert wins.
-     - Not built yet. Test plan: insert between hint and retire, and the
-       same-cycle insert and update.
+     - ``top_mp_dr09_insert_race`` (inserts into a way that a sent hint
+       used, candidates dropped for a changed generation, an insert and
+       outcomes on one way in one cycle), with every table change compared
+       with the model
    * - DR-10
      - The wrong-path stream could start as late as the branch's retirement,
        so capture lagged the probes and most merges were missed.
@@ -117,9 +119,10 @@ known-issues list in the README carries those units.
      - Port rule: the stream starts with the squash and ends before any
        younger instruction retires. A broken rule abandons the episode and
        is counted.
-     - The back-end model asserts the rule in every top-level test. The
-       directed test that breaks it is in the test plan, because the
-       wrong-path buffer is not built yet.
+     - ``top_mp_dr10_port_rule`` (streams whose last beat comes after
+       younger retirements, each abandoned episode compared with the model,
+       merges on hammocks of one to four instructions). The back-end model
+       keeps the rule in every other top-level test.
    * - DR-11
      - Ending a block after its second known branch split every region with
        two not-taken branches, overflowing the micro-BTB and dropping the
@@ -152,8 +155,9 @@ known-issues list in the README carries those units.
      - medium
      - Up to four allocations per cycle in retire order, and an entry is
        freed as soon as its outcome is known.
-     - Not built yet. Test plan: drop measurement on the sort and
-       binary-search traces.
+     - ``top_trace_sort`` and ``top_trace_binary_search`` print the
+       update-list drops, and the model compares the drops of every cycle.
+       ``top_mp_throughput`` runs with the list full.
    * - R2-1
      - A block commits and is freed, then the next instruction faults, so a
        redirect finds the freed, possibly reused entry. It trains the block

@@ -14,7 +14,10 @@ folded register is computed from its definition, the XOR of ``h[i] << (i mod
 W)`` over the table's history length, taken one *W*-bit chunk at a time, and
 never updated incrementally. The
 model also keeps the return stack, a copy of the FTQ with the repair rules,
-and the training rules for each committed block.
+and the training rules for each committed block. The merge-point part
+(``dv/model/mbp_model_mpp.svh``) keeps the JRS and latency tables, the
+merge-point table, the slot records of every FTQ index, the wrong-path buffer's
+episode and the update list with its four steps.
 
 The checker module ``mbp_model_check`` is bound into ``mbp_top`` by
 ``dv/model/mbp_model_bind.sv``. Its ports carry the names of the top-level
@@ -108,6 +111,58 @@ After a
 back-end redirect cuts a block, the last retired instruction is the last of
 that block, so a second redirect before the next retirement restores the
 state after the cut block without committing it again.
+
+Merge-point structures
+~~~~~~~~~~~~~~~~~~~~~~
+
+The model reads its JRS, latency and merge-point tables as they stand at the
+start of the cycle of each FTQ write, and from them decides each slot's
+confidence, merge-point metadata and hint. It compares all three with the
+write, and it compares ``hint_o`` at each transfer with the hint the FTQ
+stored, dropped when ``CTRL.MPP_EN`` is clear or a repair has removed the
+slot. A transfer up to two cycles after a repair may still follow the shape
+before it, as for the fetch group.
+
+At each commit handshake the model trains the JRS and latency tables of every
+conditional record. In the next cycle it compares the values it writes with
+the ``conf_upd`` net and lands them at the end of that cycle. The direction
+the block used is the committed record's ``pred_taken`` and the sample is the
+latency the unit recorded, because the guides fix neither value after a
+repair.
+
+The wrong-path buffer is followed from the ports alone. The model numbers the
+stream's instructions, fills a 32-set tag array with the guide's insertion
+and replacement rules, and probes every retire lane after the episode's
+branch. A merge found by the retire group of cycle *t* must appear on the
+``mp_insert`` net in cycle *t* + 3, bit for bit, and no other insert may
+appear. The squash that ends an episode is the model's own repair of the
+branch's entry, taken in the cycle of the request.
+
+The update list is modelled in its four steps: candidates from the slot
+records of the retiring lanes, the check and allocation one cycle later,
+counting two cycles later, and the confidence write three cycles later, where
+an insert into the same way drops the outcomes. The changes that land at the
+end of each cycle are compared with the ``mpt_change`` net in the next cycle:
+the flush, the insert with its set, way and entry, the confidence of every
+written way, and the counts of drops, right and wrong outcomes. After a
+mismatch the model takes the unit's entries, so one fault is reported once.
+
+The events ``hint_sent``, ``merge_found``, ``episode_abandoned``,
+``update_drop``, ``mp_conf_up`` and ``mp_conf_down`` are counted where the
+model finds their occurrences. Each pulse must pay one occurrence that is
+owed, and every occurrence must have its pulse by the end of the test. The
+pulse latency is not checked.
+
+The invariant that merge-point state is tagged by one live misprediction is
+checked twice. The model reports a start beat that names an FTQ entry that is
+not live or holds no mispredicted branch at the beat's offset. The bound
+checker holds the assertion ``a_insert_one_episode``: every insert names the
+branch of the episode that was live in the cycle of its merge, three cycles
+earlier, and one episode inserts at most once.
+
+A net that ``mbp_top`` lacks (``ftq_enq_idx``, ``mp_insert``, ``conf_upd``,
+``mpt_change``) reaches the checker as unknown, and the group that reads it
+reports once that its check cannot run.
 
 Training drops
 ~~~~~~~~~~~~~~
@@ -212,7 +267,25 @@ reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
    * - ``drop``
      - Every refusal on the ``train_drop`` net against the model's listed
        operations, and the ``train_drop`` event pulses against the refusals.
-   * - ``conf``, ``vpc``, ``merge``
+   * - ``conf``
+     - The confidence of each slot at every FTQ write, and the JRS and
+       latency-table writes on the ``conf_upd`` net.
+   * - ``merge``
+     - The merge-point metadata and hint of each slot at every FTQ write,
+       and ``hint_o`` at every transfer.
+   * - ``wpb``
+     - Every merge insert on the ``mp_insert`` net, and merges that never
+       arrived.
+   * - ``ulist``
+     - The table changes on the ``mpt_change`` net, and the pulses of
+       ``update_drop``, ``mp_conf_up`` and ``mp_conf_down``.
+   * - ``mp_events``
+     - The pulses of ``hint_sent``, ``merge_found`` and
+       ``episode_abandoned``.
+   * - ``mp_tag``
+     - Start beats that name no live mispredicted branch, and the
+       ``a_insert_one_episode`` assertion.
+   * - ``vpc``
      - Disabled, see below.
 
 The model does not compare the predicted-direction bit of a record after a
@@ -222,15 +295,10 @@ does not fix their value after a repair or the exact cycle count.
 Disabled checks
 ~~~~~~~~~~~~~~~
 
-The confidence-cost unit, the VPC unit and the merge-point units are not
-built yet, so the ``conf``, ``vpc`` and ``merge`` groups start disabled. The
-model already holds their rules: the JRS and latency-table indexes and
-updates, the confidence level and six-bucket decision, the virtual region and
-bank of each virtual slot with its decision cycle, the merge-point insert
-rule and the update-list outcome. The metadata fields ``conf``, ``mp`` and
-``vpc`` are not compared while their groups are disabled, and an indirect
-exit takes the BTB target. The ``merge`` group, when enabled, only checks
-that no hint is sent.
+The VPC unit is not built yet, so the ``vpc`` group starts disabled. The
+model already holds the virtual region and bank of each virtual slot with its
+decision cycle. The metadata field ``vpc`` is not compared while the group is
+disabled, and an indirect exit takes the BTB target.
 
 Self-test
 ~~~~~~~~~
@@ -268,13 +336,19 @@ three bus-functional models:
        paths through the image with the unit's own predictions, keeps a
        512-entry ROB, resolves two branches per cycle out of order with random
        latency, streams wrong paths, retires up to eight per cycle, and sends
-       traps, fence refetches with both flush kinds and context changes.
+       traps, fence refetches with both flush kinds and context changes. Three
+       settings serve the merge-point tests: a gap between data beats, a
+       share of streams that break the second port rule (their beats spread
+       out, younger instructions retiring before the last one), and traps
+       that may come while a stream is still being sent.
 
 A monitor checks the history after every repair and redirect against the
 footprints of the committed path, the restart latency, the
 training of each committed block (every retired branch trains exactly once),
 commit order and the event counters. It also measures the figures that the
-README reports. Each test ends with a ``PASS`` or ``FAIL: reason`` line, and a
+README reports. For each hint the testbench follows the branch's
+retirement and counts the merge point as right when the merge PC retires
+within the hinted distance. Each test ends with a ``PASS`` or ``FAIL: reason`` line, and a
 cycle watchdog ends a hung test as a failure.
 
 A restart must reach s1 in the third cycle after its request, one cycle later
@@ -330,7 +404,30 @@ fixed seeds by ``make test``.
      - Random programs with backpressure, redirects, flushes, context changes
        and resets under traffic
    * - ``top_trace_*``
-     - The five RISC-V programs, with the training drop rate
+     - The five RISC-V programs, with the training drop rate, merges found,
+       hints sent, the share of hinted merge points that were right and the
+       update-list drops
+   * - ``top_mp_dr09_insert_race``
+     - Inserts into a way that a sent hint used, candidates dropped for a
+       changed generation, an insert and outcomes on one way in one cycle
+   * - ``top_mp_dr10_port_rule``
+     - Streams that break the second port rule, abandoned episodes, merges on
+       short hammocks
+   * - ``top_mp_older_mispredict``
+     - An older branch mispredicts while the buffer still fills for a
+       younger one
+   * - ``top_mp_window``
+     - Merges at a distance of exactly 100, and hammocks one instruction
+       longer whose episodes end at the window
+   * - ``top_mp_context``
+     - ASID changes and FENCE.I while a stream is sent, an episode probes and
+       the update list holds entries
+   * - ``top_mp_buckets``
+     - All six decision buckets under two threshold and weight settings,
+       each with ``CTRL.UPDATE_MAX`` clear and set
+   * - ``top_mp_throughput``
+     - Eight retirements per cycle with an episode probing and the update
+       list full, and the share of such cycles
    * - ``model_selftest``
      - The reference model through a short directed sequence
    * - ``*_unit``
@@ -342,10 +439,16 @@ branch mispredicting while a younger repair is under way is reached by
 ``top_dr02_same_cycle`` and the random tests. A training write to the set
 that the lookup reads in the same cycle is reached by ``train_unit`` and
 checked at the top by the model's table-write group. An ASID change in
-mid-stream is sent by the back end in the random tests. A full set of eight
-useful virtual slots, a merge distance that saturates at 100, and an older
-mispredict while the wrong-path buffer fills wait for the VPC and merge-point
-units.
+mid-stream is sent by the back end in the random tests and, with a live
+episode, in ``top_mp_context``. A merge distance that saturates at 100 is
+reached by ``top_mp_window``, and an older mispredict while the wrong-path
+buffer fills by ``top_mp_older_mispredict``. A full set of eight useful
+virtual slots waits for the VPC unit.
+
+Each merge-point test requires a least count of its case, taken from the
+model or the back end, and prints it. The counts are coverage floors, not
+targets. ``top_mp_throughput`` requires 50 cycles that retire eight
+instructions with an episode probing and the list full.
 
 Mutants
 -------
