@@ -111,18 +111,20 @@ known-issues list in the README carries those units.
      - ``top_mp_dr09_insert_race`` (inserts into a way that a sent hint
        used, candidates dropped for a changed generation, an insert and
        outcomes on one way in one cycle), with every table change compared
-       with the model
+       with the model. ``mpt_unit`` and ``mpt_unit_random`` at unit level.
    * - DR-10
      - The wrong-path stream could start as late as the branch's retirement,
        so capture lagged the probes and most merges were missed.
      - high
      - Port rule: the stream starts with the squash and ends before any
        younger instruction retires. A broken rule abandons the episode and
-       is counted.
+       is counted. A start beat in the cycle its own branch retires counts
+       as a broken rule.
      - ``top_mp_dr10_port_rule`` (streams whose last beat comes after
        younger retirements, each abandoned episode compared with the model,
-       merges on hammocks of one to four instructions). The back-end model
-       keeps the rule in every other top-level test.
+       merges on hammocks of one to four instructions). ``wpb_unit`` breaks
+       the rule three ways at unit level. The back-end model keeps the rule
+       in every other top-level test.
    * - DR-11
      - Ending a block after its second known branch split every region with
        two not-taken branches, overflowing the micro-BTB and dropping the
@@ -157,7 +159,9 @@ known-issues list in the README carries those units.
        freed as soon as its outcome is known.
      - ``top_trace_sort`` and ``top_trace_binary_search`` print the
        update-list drops, and the model compares the drops of every cycle.
-       ``top_mp_throughput`` runs with the list full.
+       ``top_mp_throughput`` runs with the list full. ``mpt_unit`` at unit
+       level: four allocations per cycle and entries freed at their outcome
+       with eight retirements in every cycle.
    * - R2-1
      - A block commits and is freed, then the next instruction faults, so a
        redirect finds the freed, possibly reused entry. It trains the block

@@ -489,9 +489,15 @@ outcome is fixed as follows.
      - The decision sees the value before the write.
    * - A repair that removes a slot with a hint before its block is sent
      - The hint is dropped. The block is sent without it.
-   * - Merge insert and confidence update on one merge-point entry
-     - The insert wins. The update is dropped and ``update_drop`` is
-       counted.
+   * - Merge insert, confidence update and update-list check on one
+       merge-point entry in one cycle
+     - The insert is written. Every confidence update on the entry is
+       dropped and counted as ``update_drop``. The check sees the entry as it
+       was before the insert, so the retiring branch still takes a list entry,
+       and that entry's outcome is dropped later because the generation has
+       changed.
+   * - Two update-list outcomes on one merge-point entry in one cycle
+     - Both apply as one write of their sum.
    * - A start beat while an episode is live
      - The old episode ends and the new branch starts a new one.
    * - A start beat in the cycle its own branch retires
@@ -594,7 +600,9 @@ Events
 
 ``events_o`` pulses one bit per occurrence, registered, so a pulse appears in
 the cycle after its event. ``EVENT[i]`` counts event *i* in the cycle of the
-event.
+event. Events 19 to 21 can occur several times in one cycle. Their
+pulses then follow in consecutive cycles, as the merge-point update list
+describes in the microarchitecture guide.
 Event 0 is the most significant bit of ``events_t``.
 
 .. list-table::
@@ -666,10 +674,10 @@ Event 0 is the most significant bit of ``events_t``.
      - An update-list candidate or confidence update is dropped.
    * - 20
      - ``mp_conf_up``
-     - A merge-point confidence counter rises.
+     - A right update-list outcome is applied to the merge-point table.
    * - 21
      - ``mp_conf_down``
-     - A merge-point confidence counter falls.
+     - A wrong update-list outcome is applied to the merge-point table.
 
 Reference model synchronization
 -------------------------------
@@ -723,9 +731,37 @@ only later, and are named for the model.
      - The third cycle after the retirement that found the merge, which is
        the cycle the merge-point table applies it
      - The merge insert from the wrong-path buffer.
+   * - ``mpt_change``
+     - ``mpt_change_t``
+     - The cycle after the changes, as described below
+     - Every merge-point table change of the previous cycle.
    * - ``conf_upd``
      - ``conf_upd_t``
      - The cycle after the commit handshake of the block that trains
      - One lane per record: ``jrs_valid``, ``jrs_idx`` and the counter
        written, ``blt_valid``, ``blt_idx`` and the average written, and the
        block's FTQ index. The write lands at the end of that cycle.
+
+The merge-point table shows its changes on the ``mpt_change`` net of
+``mbp_top`` (``mpt_change_t``). In cycle *c* + 1 the net shows the changes
+made at the end of cycle *c*, which is the first cycle in which a lookup sees
+them. It drives nothing and serves the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``flush``
+     - A context flush cleared the valid bits.
+   * - ``insert``, ``insert_set``, ``insert_way``, ``insert_entry``
+     - An insert was written, with its set, way and the whole entry as
+       written. The fields are zero without an insert.
+   * - ``conf_wr[i]``
+     - ``valid``, ``set``, ``way``, ``conf``: the new confidence of a way that
+       had at least one applied outcome, also when the value is unchanged.
+       Each way appears once, in any of the eight places, and the way of an
+       insert never appears.
+   * - ``drops``, ``ups``, ``downs``
+     - The occurrences of ``update_drop``, ``mp_conf_up`` and
+       ``mp_conf_down`` in cycle *c*.

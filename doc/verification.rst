@@ -432,7 +432,14 @@ fixed seeds by ``make test``.
      - The reference model through a short directed sequence
    * - ``*_unit``
      - Unit testbenches of the FTQ, fetch generator, history, return stack,
-       TAGE, training arbiter and control unit
+       TAGE, training arbiter, control unit and merge-point table
+   * - ``wpb_unit``, ``wpb_unit_random``
+     - The wrong-path buffer against a cycle model of its guide section in
+       the testbench: every end rule and same-cycle case, merges at step 100
+       and at wrong-path number 100, none at step 101, an older mispredict
+       while the buffer fills, duplicate PCs, full sets, a flush cancelling
+       an insert, and random traffic with resets and eight retirements per
+       cycle (two seeds)
 
 The corner cases of the requirements map to tests as follows. An older
 branch mispredicting while a younger repair is under way is reached by
@@ -442,8 +449,9 @@ checked at the top by the model's table-write group. An ASID change in
 mid-stream is sent by the back end in the random tests and, with a live
 episode, in ``top_mp_context``. A merge distance that saturates at 100 is
 reached by ``top_mp_window``, and an older mispredict while the wrong-path
-buffer fills by ``top_mp_older_mispredict``. A full set of eight useful
-virtual slots waits for the VPC unit.
+buffer fills by ``top_mp_older_mispredict``. ``wpb_unit`` reaches both in the
+buffer alone. A full set of eight useful virtual slots waits for the VPC
+unit.
 
 Each merge-point test requires a least count of its case, taken from the
 model or the back end, and prints it. The counts are coverage floors, not

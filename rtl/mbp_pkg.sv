@@ -704,6 +704,7 @@ package mbp_pkg;
   localparam int unsigned WpbTagWidth = PcWidth - WpbSetWidth;  // PC bits 47:6
 
   typedef logic [WpbSetWidth-1:0] wpb_set_t;
+  typedef logic [WpbSets-1:0] wpb_sel_t;  // set decoded to one bit
 
   typedef struct packed {
     logic [WpbTagWidth-1:0] tag;
@@ -773,6 +774,7 @@ package mbp_pkg;
   typedef struct packed {
     logic     valid;
     logic     right;
+    logic     live;   // table way valid with the recorded generation in the deciding cycle
     mpt_set_t set;
     mpt_way_t way;
     mpt_gen_t gen;
