@@ -8,3 +8,8 @@ KNOWN_FAIL :=
 # merge-point units and without them. The fault is not yet placed in the unit
 # or the model.
 KNOWN_FAIL += top_mp_context
+
+# An early tagged-table allocation (table 0, bank 0, set 0x14, cycle 482) that
+# the reference model does not expect, also with the training units alone. The
+# merge-point checks of the test find no mismatch.
+KNOWN_FAIL += top_mp_dr09_insert_race

@@ -123,13 +123,12 @@ module tb_top;
     longint count;
   } hint_watch_t;
 
-  mp_hint_t    hint_open[FtqDepth][NumSlots];
+  mp_hint_t    hint_open[FtqDepth][NumSlots] = '{default: '0};
   hint_watch_t hint_watch[$];
   longint      hints_retired = 0;
   longint      hints_right = 0;
   longint      hints_wrong = 0;
 
-  initial foreach (hint_open[i, s]) hint_open[i][s] = '0;
   // ---------------------------------------------------------------------------
   // One cycle of the models
   // ---------------------------------------------------------------------------
