@@ -3,10 +3,10 @@
 
 KNOWN_FAIL :=
 
-# Traps sent while a wrong-path stream is open give one BTB write and one
-# tagged-table allocation that differ from the reference model, with the
-# merge-point units and without them. The fault is not yet placed in the unit
-# or the model.
+# Traps sent while a wrong-path stream is open give a tagged-table counter
+# write (cycle 43227) and an allocation that is never written, both against
+# the reference model, with the merge-point units and without them. The fault
+# is not yet placed in the unit or the model.
 KNOWN_FAIL += top_mp_context
 
 # An early tagged-table allocation (table 0, bank 0, set 0x14, cycle 482) that

@@ -86,12 +86,15 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 | Training updates dropped, sort, hash probe, binary search traces | below 1% | 0.218%, 0.016%, 0.502% | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
 | Eight retirements per cycle through the wrong-path buffer | no backpressure | 8.00 per cycle through the buffer alone, every probe checked; not measured with the update list or at the top level | `make test SELECT=wpb_unit` |
 | Eight retirements per cycle through the update list, unit alone | no backpressure | 8.00 per cycle, list full in 24% of cycles with long hammocks | `make test SELECT=mpt_unit` |
+| Eight retirements per cycle with an episode probing and the update list full, top level | no backpressure | 59 of the 967 cycles with an episode probing and the list full retired eight, with every insert and list outcome compared with the model and no mismatch | `make test SELECT=top_mp_throughput` |
+| Merges found, hints sent, hinted merge points that were right, sort, hash probe, binary search traces | none (figures) | 1,067, 754, 3,139 merges; 4,229, 2,039, 2,035 hints; 79.6%, 86.4%, 97.9% right | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
+| Update-list drops, sort and binary search traces | none (figures) | 677 and 1,563 drops for 2,762 and 2,046 allocations | `make test SELECT="top_trace_sort top_trace_binary_search"` |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | not measured, unit not built | |
 | Clock at the slow corner, whole design | 2.5 ns | -185 ps by the layout estimate, -340 ps in synthesis | `make synth-mbp_top` |
 
 The figures from tests were read from the logs of the named tests in the
 last full `make test` run, in which every test passed with the reference
-model's checks on.
+model's checks on except the two known failures listed below.
 
 Unit timing at 2.5 ns from `make synth-<unit>` (slow corner, 40% of the
 period on input and 40% on output delay, so a path from an input to an
@@ -119,7 +122,7 @@ Each line is a missed target, a failing test or a feature not yet built.
 | Issue | Reason |
 |---|---|
 | VPC is not built | Later work. The FTQ metadata carries zero VPC fields. |
-| The reference model does not follow the confidence-cost decision, the hints or the merge-point structures yet | Its `conf` and `merge` check groups stay off. With `merge` on, the model reports every hint as unexpected (4,314, 2,042 and 2,035 on the sort, hash probe and binary search traces, `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"`). |
+| `top_mp_dr09_insert_race` and `top_mp_context` fail on training writes that the reference model does not expect | A tagged-table allocation in the first, a tagged-table counter write and an allocation never written in the second. Both tests give the same mismatches without the merge-point units, and their merge-point checks find none. The fault is not placed yet. Both are listed in `dv/known_issues.mk`. |
 | `mbp_conf` misses 2.5 ns in unit synthesis (-378 ps) | The decision is combinational from the s3 registers to the FTQ write, and unit synthesis leaves 0.45 ns from an input to an output. The path from the slot PC through the JRS read to the merge-point metadata is the one reported. |
 | The merge-point lookup misses 2.5 ns in unit synthesis of `mbp_mpt` (-651 ps by the layout estimate) | The lookup is combinational from `lookup_pc_i` to `lookup_o` and takes about 1.3 ns, against the 0.45 ns that the unit constraints leave between an input and an output. The ten worst paths that `make synth-mbp_mpt` reports are all lookup paths. In `mbp_top` the lookup is read at s3 from registers and feeds the FTQ write. |
 | Merge-point event pulses can be lost under sustained overload | `update_drop`, `mp_conf_up` and `mp_conf_down` owe at most 255 pulses each, one paid per cycle, and occurrences beyond that are not counted. The `mpt_change` net still shows every occurrence. |
