@@ -111,7 +111,9 @@ known-issues list in the README carries those units.
      - ``top_mp_dr09_insert_race`` (inserts into a way that a sent hint
        used, candidates dropped for a changed generation, an insert and
        outcomes on one way in one cycle), with every table change compared
-       with the model. ``mpt_unit`` and ``mpt_unit_random`` at unit level.
+       with the model. It is a known failure on one tagged-table allocation
+       that the model does not expect, which its merge-point checks do not
+       involve. ``mpt_unit`` and ``mpt_unit_random`` at unit level.
    * - DR-10
      - The wrong-path stream could start as late as the branch's retirement,
        so capture lagged the probes and most merges were missed.

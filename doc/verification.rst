@@ -144,8 +144,11 @@ counting two cycles later, and the confidence write three cycles later, where
 an insert into the same way drops the outcomes. The changes that land at the
 end of each cycle are compared with the ``mpt_change`` net in the next cycle:
 the flush, the insert with its set, way and entry, the confidence of every
-written way, and the counts of drops, right and wrong outcomes. After a
-mismatch the model takes the unit's entries, so one fault is reported once.
+written way, and the counts of drops, right and wrong outcomes. The insert
+fields are compared only when the net shows an insert. The interface guide
+gives them as zero otherwise, but the unit leaves them unknown until its first
+insert, so that part of the guide is not checked. After a mismatch the model
+takes the unit's entries, so one fault is reported once.
 
 The events ``hint_sent``, ``merge_found``, ``episode_abandoned``,
 ``update_drop``, ``mp_conf_up`` and ``mp_conf_down`` are counted where the
