@@ -114,11 +114,12 @@ known-issues list in the README carries those units.
      - A 3-bit generation per merge-point entry is kept with the FTQ slot. A
        mismatch skips allocation. An insert and a confidence update on one
        entry in one cycle: the insert wins.
-     - ``mpt_unit`` and ``mpt_unit_random`` at unit level: an insert
-       between the enqueue and the branch's retirement, and an insert and a
-       confidence update on one entry in one cycle. The top-level test
-       between hint and retirement waits for the merge-point units to be
-       wired into ``mbp_top``.
+     - ``top_mp_dr09_insert_race`` (inserts into a way that a sent hint
+       used, candidates dropped for a changed generation, an insert and
+       outcomes on one way in one cycle), with every table change compared
+       with the model. It is a known failure on one tagged-table allocation
+       that the model does not expect, which its merge-point checks do not
+       involve. ``mpt_unit`` and ``mpt_unit_random`` at unit level.
    * - DR-10
      - The wrong-path stream could start as late as the branch's retirement,
        so capture lagged the probes and most merges were missed.
@@ -127,12 +128,11 @@ known-issues list in the README carries those units.
        younger instruction retires. A broken rule abandons the episode and
        is counted. A start beat in the cycle its own branch retires counts
        as a broken rule.
-     - ``wpb_unit`` breaks the rule three ways (a younger retirement before
-       the last beat, one in the cycle of the last beat, a start beat in the
-       cycle its branch retires) and sees each episode abandoned and counted
-       once, and merges short hammocks. The back-end model asserts the rule
-       in every top-level test. The top-level directed test is in the test
-       plan until the buffer is wired into ``mbp_top``.
+     - ``top_mp_dr10_port_rule`` (streams whose last beat comes after
+       younger retirements, each abandoned episode compared with the model,
+       merges on hammocks of one to four instructions). ``wpb_unit`` breaks
+       the rule three ways at unit level. The back-end model keeps the rule
+       in every other top-level test.
    * - DR-11
      - Ending a block after its second known branch split every region with
        two not-taken branches, overflowing the micro-BTB and dropping the
@@ -174,10 +174,11 @@ known-issues list in the README carries those units.
      - medium
      - Up to four allocations per cycle in retire order, and an entry is
        freed as soon as its outcome is known.
-     - ``mpt_unit`` at unit level: four allocations per cycle and entries
-       freed at their outcome with eight retirements in every cycle. The drop
-       measurement on the sort and binary-search traces waits for the
-       merge-point units to be wired into ``mbp_top``.
+     - ``top_trace_sort`` and ``top_trace_binary_search`` print the
+       update-list drops, and the model compares the drops of every cycle.
+       ``top_mp_throughput`` runs with the list full. ``mpt_unit`` at unit
+       level: four allocations per cycle and entries freed at their outcome
+       with eight retirements in every cycle.
    * - R2-1
      - A block commits and is freed, then the next instruction faults, so a
        redirect finds the freed, possibly reused entry. It trains the block
