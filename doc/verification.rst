@@ -295,6 +295,7 @@ reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
    * - ``mp_tag``
      - Start beats that name no live mispredicted branch, and the
        ``a_insert_one_episode`` assertion.
+   * - ``vpc``
      - Disabled, see below.
 
 The model does not compare the predicted-direction bit of a record after a

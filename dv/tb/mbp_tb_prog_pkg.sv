@@ -597,6 +597,9 @@ package mbp_tb_prog_pkg;
     for (int r = 0; r < repeats; r++)
       for (int h = 0; h < first; h++) indirect_prefix[dispatch].push_back(h);
     for (int h = 0; h < handlers; h++) indirect_order[dispatch].push_back(h);
+    program_walk(ProgramBase, count);
+  endfunction
+
   // Hammocks in one loop. Hammock h branches over a then-arm of then_len[h] instructions,
   // and with else_len[h] above zero the then-arm jumps over an else-arm to the merge.
   // An empty pattern gives random directions.
@@ -606,6 +609,7 @@ package mbp_tb_prog_pkg;
     addr_t skip;
     addr_t merge;
     program_begin(ProgramBase, 128 * 1024);
+    cursor = region(0);
     foreach (then_len[h]) begin
       branch = cursor;
       skip = branch + 4 + 4 * addr_t'(then_len[h]) + ((else_len[h] > 0) ? 4 : 0);
@@ -620,8 +624,11 @@ package mbp_tb_prog_pkg;
         for (int i = 0; i < else_len[h]; i++) put_addi(16 + (h + i) % 6);
       end
       put_addi(5);
+    end
     put32(enc_jal(0, cursor, ProgramBase));
     program_walk(ProgramBase, count);
+  endfunction
+
   // Overlapping forward branches: branch k sits spacing instructions after branch k-1 and
   // jumps reach instructions ahead, so each merge lies past several younger branches
   function automatic void build_overlap(input int branches, input int spacing, input int reach,
@@ -629,11 +636,13 @@ package mbp_tb_prog_pkg;
     addr_t branch[$];
     addr_t stop;
     program_begin(ProgramBase, 128 * 1024);
+    cursor = region(0);
     for (int k = 0; k < branches; k++) begin
       branch.push_back(cursor);
       label[$sformatf("branch%0d", k)] = cursor;
       put32(0);
       for (int i = 1; i < spacing; i++) put_addi(10 + (k + i) % 12);
+    end
     for (int i = 0; i < reach; i++) put_addi(22 + i % 6);
     stop = cursor;
     put32(enc_jal(0, cursor, ProgramBase));
@@ -643,6 +652,7 @@ package mbp_tb_prog_pkg;
       if (target > stop) target = stop;
       cursor = branch[k];
       put32(enc_branch(0, 8, 9, branch[k], target));
+    end
     cond_taken_percent = taken_percent;
     program_walk(ProgramBase, count);
   endfunction

@@ -248,6 +248,9 @@ module tb_top;
       if (be_redirect.asid != last_asid && dut.u_model_check.vpc_model.stat_new_targets != 0)
         asid_changes++;
       last_asid = be_redirect.asid;
+    end
+  endfunction
+
   // A hinted branch's merge point is right when the merge PC retires within the distance
   function automatic void follow_hints(input tb_insn_t x);
     for (int i = 0; i < hint_watch.size(); i++) begin
@@ -258,6 +261,7 @@ module tb_top;
       end else if (hint_watch[i].count >= hint_watch[i].distance) begin
         hints_wrong++;
         hint_watch.delete(i--);
+      end
     end
     for (int s = 0; s < NumSlots; s++) begin
       mp_hint_t h;

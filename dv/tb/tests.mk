@@ -215,36 +215,43 @@ top_vpc_trace_threaded_interp_off_FILES := dv/tb/tb.f
 top_vpc_trace_threaded_interp_off_SEED := 1
 top_vpc_trace_threaded_interp_off_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +model_on_vpc +vpc_off
 # Merge-point tests
+
 TESTS += top_mp_dr09_insert_race
 top_mp_dr09_insert_race_TOP := tb_top
 top_mp_dr09_insert_race_FILES := dv/tb/tb.f
 top_mp_dr09_insert_race_SEED := 1
 top_mp_dr09_insert_race_ARGS := +test=mp_dr09
+
 TESTS += top_mp_dr10_port_rule
 top_mp_dr10_port_rule_TOP := tb_top
 top_mp_dr10_port_rule_FILES := dv/tb/tb.f
 top_mp_dr10_port_rule_SEED := 1
 top_mp_dr10_port_rule_ARGS := +test=mp_dr10
+
 TESTS += top_mp_older_mispredict
 top_mp_older_mispredict_TOP := tb_top
 top_mp_older_mispredict_FILES := dv/tb/tb.f
 top_mp_older_mispredict_SEED := 1
 top_mp_older_mispredict_ARGS := +test=mp_older
+
 TESTS += top_mp_window
 top_mp_window_TOP := tb_top
 top_mp_window_FILES := dv/tb/tb.f
 top_mp_window_SEED := 1
 top_mp_window_ARGS := +test=mp_window
+
 TESTS += top_mp_context
 top_mp_context_TOP := tb_top
 top_mp_context_FILES := dv/tb/tb.f
 top_mp_context_SEED := 1
 top_mp_context_ARGS := +test=mp_context
+
 TESTS += top_mp_buckets
 top_mp_buckets_TOP := tb_top
 top_mp_buckets_FILES := dv/tb/tb.f
 top_mp_buckets_SEED := 1
 top_mp_buckets_ARGS := +test=mp_buckets
+
 TESTS += top_mp_throughput
 top_mp_throughput_TOP := tb_top
 top_mp_throughput_FILES := dv/tb/tb.f
