@@ -37,6 +37,7 @@ module mbp_model_check
     input ftq_enq_t      ftq_enq,
     input logic          ftq_enq_ready,
     input restart_t      restart,
+    input vpc_lookup_t   vpc_lookup,
 
     // Training
     input logic                                 commit_valid,
@@ -111,6 +112,7 @@ module mbp_model_check
         if (ras_restore.valid) model.on_ras_restore(ras_restore);
         if (lookup.valid && !(steal.valid && steal.bank == lookup.bank))
           snap = model.on_lookup(lookup, hist_upd, ras_upd, hist_restore.valid || restart.valid);
+        if (vpc_lookup.valid != '0) model.on_vpc_lookup(vpc_lookup);
         if (ftq_enq.valid && ftq_enq_ready) model.on_enq(ftq_enq);
         if (restart.valid) model.on_restart(restart);
         if (snap != null) model.keep_lookup(snap);

@@ -443,6 +443,15 @@ package mbp_model_pkg;
   localparam int unsigned RamBtb = 17;
   localparam int unsigned RamBtbUseful = 18;
 
+  // Refusals of a queue that hold several operations of one training walk. The net
+  // does not say which was refused, so each refusal lets one of them go unwritten.
+  class refusal_credit;
+    longint unsigned block_ptr;
+    int unsigned     queue;
+    int unsigned     count;
+    int unsigned     unchanged;  // written operations that changed nothing
+  endclass
+
   class train_op;
     op_kind_e        kind;
     int unsigned     ram;
@@ -461,6 +470,8 @@ package mbp_model_pkg;
     bit              pinned;
     bit              virt;
     bit              keep_useful;
+    int              walk_slot = -1;
+    refusal_credit   credit;
 
     function string describe();
       return $sformatf("%s ram %0d row %0h block %0d", kind.name(), ram, key, block_ptr);
@@ -470,6 +481,7 @@ package mbp_model_pkg;
   class op_queue;
     train_op ops[$];
   endclass
+
 
   // Training queues as numbered by the refusal net
   localparam int unsigned QueueBtb = 0;
@@ -579,6 +591,7 @@ package mbp_model_pkg;
     int unsigned     stat_refused_ops;
     int unsigned     stat_drop_pulses;
     useful_log_t     useful_log[longint][$];
+    refusal_credit   credits[$];
     bit              victim_fixed;
     row_bits_t       victim_useful;
     int unsigned     stat_blocks;
@@ -665,6 +678,7 @@ package mbp_model_pkg;
       drop_groups.delete();
       drop_group_started = 1'b0;
       useful_log.delete();
+      credits.delete();
       victim_fixed = 1'b0;
     endfunction
 
@@ -1822,6 +1836,7 @@ package mbp_model_pkg;
           add_op(op);
           continue;
         end
+        if (is_exit && vpc_owns_exit(entry)) continue;
         if (!rec.btb_hit ||
             (is_exit && blk.exit_kind == ExitTaken && !(rec.btype inside {BrRet, BrCoret}) &&
              entry.resolve[i].mispredict)) begin
@@ -2178,6 +2193,8 @@ package mbp_model_pkg;
         if (matched >= 0) break;
       end
 
+      if (matched < 0) matched = match_skipping_refused(ram, row_ops, prior, seen, victims, sampled);
+      else note_unchanged(ram, row_ops, prior, seen, matched);
       if (matched < 0) begin
         victim_fixed  = sampled;
         victim_useful = victims[0];
@@ -2210,6 +2227,73 @@ package mbp_model_pkg;
       end
       victim_fixed = 1'b0;
       set_row(ram, key, seen);
+    endfunction
+
+    // Retry the prefix match with one operation left out that a refusal may have taken.
+    // On a match the operation leaves the list and uses up one refusal.
+    function int match_skipping_refused(int unsigned ram, op_queue row_ops, row_bits_t prior,
+                                        row_bits_t seen, ref row_bits_t victims[$], input bit sampled);
+      for (int m = 0; m < row_ops.ops.size(); m++) begin
+        train_op skipped;
+        skipped = row_ops.ops[m];
+        if (skipped.credit == null || skipped.credit.count == 0) continue;
+        foreach (victims[v]) begin
+          row_bits_t value;
+          victim_fixed  = sampled;
+          victim_useful = victims[v];
+          value         = prior;
+          for (int k = 0; k < row_ops.ops.size(); k++) begin
+            if (k == m) continue;
+            value = apply_op(row_ops.ops[k], value);
+            if (k > m && rows_equal(ram, value, seen)) begin
+              skipped.credit.count--;
+              stat_refused_ops++;
+              row_ops.ops.delete(m);
+              if (verbose) note($sformatf("%s taken as refused", skipped.describe()));
+              return k - 1;
+            end
+          end
+        end
+      end
+      return -1;
+    endfunction
+
+    // A credited operation inside a matched prefix that changed nothing, as with a
+    // saturated counter, cannot be told from a refused one. It counts as written, and
+    // it may stand for one refusal that finds no unwritten operation at the end.
+    function void note_unchanged(int unsigned ram, op_queue row_ops, row_bits_t prior,
+                                 row_bits_t seen, int matched);
+      for (int m = 0; m <= matched; m++) begin
+        train_op   skipped;
+        row_bits_t value;
+        skipped = row_ops.ops[m];
+        if (skipped.credit == null || skipped.credit.count == 0) continue;
+        value = prior;
+        for (int k = 0; k <= matched; k++) if (k != m) value = apply_op(row_ops.ops[k], value);
+        if (rows_equal(ram, value, seen)) skipped.credit.unchanged++;
+      end
+    endfunction
+
+    // Operations that a refusal may have taken and that were never written
+    function void settle_refusals();
+      foreach (pending[id]) begin
+        for (int i = pending[id].ops.size() - 1; i >= 0; i--) begin
+          train_op op;
+          op = pending[id].ops[i];
+          if (op.credit != null && op.credit.count != 0) begin
+            op.credit.count--;
+            stat_refused_ops++;
+            pending[id].ops.delete(i);
+          end
+        end
+      end
+      foreach (credits[i]) begin
+        if (credits[i].count > credits[i].unchanged)
+          report(ChkDrop, $sformatf("%0d refusals of the %s queue for block %0d took no operation",
+                                    credits[i].count, queue_name(credits[i].queue),
+                                    credits[i].block_ptr));
+      end
+      credits.delete();
     endfunction
 
     // The usefulness change of a counter update takes its way from the row that the
@@ -2285,17 +2369,46 @@ package mbp_model_pkg;
         if (verbose) note($sformatf("%s queue refuses %0d operation(s) of block %0d, handed over in cycle %0d",
                                     queue_name(q), blk.queue[q].ops.size(), blk.ptr, blk.cycle));
 
-        // Remove the refused operations with their usefulness changes
-        foreach (blk.queue[q].ops[i]) begin
-          train_op op;
-          op = blk.queue[q].ops[i];
-          if (remove_pending(op)) stat_refused_ops++;
-          else report(ChkDrop, $sformatf("refused %s was already written", op.describe()));
-          if (op.kind == OpTagCtr && op.useful_op != null && !remove_pending(op.useful_op))
-            report(ChkDrop, $sformatf("usefulness change of refused %s was already written",
-                                      op.describe()));
+        // Remove the refused operations with their usefulness changes. The block's own
+        // operations in a queue go as one, and a VPC training walk's go one slot at a time.
+        begin
+          train_op refused[$];
+          int      walk_first;
+          walk_first = -1;
+          foreach (blk.queue[q].ops[i]) begin
+            if (blk.queue[q].ops[i].walk_slot < 0) refused.push_back(blk.queue[q].ops[i]);
+            else if (walk_first < 0) walk_first = i;
+          end
+          if (refused.size() == 0 && blk.queue[q].ops.size() > 1) begin
+            refusal_credit credit;
+            credit = blk.queue[q].ops[walk_first].credit;
+            if (credit == null) begin
+              credit           = new();
+              credit.block_ptr = blk.ptr;
+              credit.queue     = q;
+              credits.push_back(credit);
+              foreach (blk.queue[q].ops[i]) blk.queue[q].ops[i].credit = credit;
+            end
+            credit.count++;
+            continue;
+          end
+          if (refused.size() == 0) refused.push_back(blk.queue[q].ops[walk_first]);
+          foreach (refused[i]) begin
+            train_op op;
+            op = refused[i];
+            if (remove_pending(op)) stat_refused_ops++;
+            else report(ChkDrop, $sformatf("refused %s was already written", op.describe()));
+            if (op.kind == OpTagCtr && op.useful_op != null && !remove_pending(op.useful_op))
+              report(ChkDrop, $sformatf("usefulness change of refused %s was already written",
+                                        op.describe()));
+            foreach (blk.queue[q].ops[j]) begin
+              if (blk.queue[q].ops[j] == op) begin
+                blk.queue[q].ops.delete(j);
+                break;
+              end
+            end
+          end
         end
-        blk.queue[q].ops.delete();
       end
     endfunction
 
@@ -2397,6 +2510,7 @@ package mbp_model_pkg;
 
     // Every expected update happened, merged into no change, or was dropped
     function void final_check();
+      settle_refusals();
       foreach (pending[id]) begin
         row_bits_t   value;
         row_bits_t   prior;
@@ -2459,7 +2573,15 @@ package mbp_model_pkg;
     virtual function void vpc_train(model_entry entry);
     endfunction
 
+    // The training walk, not the ordinary BTB rules, trains the block's exit entry
+    virtual function bit vpc_owns_exit(model_entry entry);
+      return 1'b0;
+    endfunction
+
     virtual function void vpc_events(events_t events);
+    endfunction
+
+    virtual function void on_vpc_lookup(vpc_lookup_t read);
     endfunction
 
     virtual function void vpc_final();

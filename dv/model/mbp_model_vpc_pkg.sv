@@ -11,7 +11,18 @@ package mbp_model_vpc_pkg;
     row_bits_t       value;
   } row_change_t;
 
+  // One lane of a walk's virtual-branch read, as the vpc_lookup net shows it
+  typedef struct {
+    longint unsigned cycle;
+    region_t         region;
+    hist_ckpt_t      hist;
+    asid_t           asid;
+    priv_t           priv;
+    int unsigned     slot;
+  } slot_read_t;
+
   localparam int unsigned RowChangesKept = 16;
+  localparam int unsigned ReadsKept = 64;
   localparam int unsigned UseAltRam = 31;
 
   class mbp_model_vpc extends mbp_model;
@@ -32,6 +43,14 @@ package mbp_model_vpc_pkg;
     longint unsigned stat_same_cycle;
     longint unsigned walk_pulses;
     longint unsigned new_target_pulses;
+    longint unsigned stat_late_reads;
+    longint unsigned stat_observed_reads;
+    slot_read_t      reads[$];
+    string           missing_reads;
+    bit              read_rows[longint];
+    logic [NumBanks-1:0] read_banks;
+    longint unsigned read_cycle;
+    longint unsigned stat_bank_writes;
 
     function new();
       super.new();
@@ -50,6 +69,58 @@ package mbp_model_vpc_pkg;
       stat_same_cycle   = 0;
       walk_pulses       = 0;
       new_target_pulses = 0;
+      stat_late_reads   = 0;
+      stat_observed_reads = 0;
+      stat_bank_writes  = 0;
+      missing_reads     = "";
+      read_banks        = '0;
+      read_cycle        = '1;
+    endfunction
+
+    // Keep each lane of a walk's read with its cycle, and the rows and banks it reads
+    virtual function void on_vpc_lookup(vpc_lookup_t read);
+      if (read_cycle != cycle) begin
+        read_rows.delete();
+        read_banks = '0;
+        read_cycle = cycle;
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        slot_read_t r;
+        region_t    vr;
+        bank_t      bank;
+        if (!read.valid[lane]) continue;
+        vpc_slot(read.region, read.slot[lane], vr, bank);
+        read_banks[bank] = 1'b1;
+        read_rows[row_id(RamBtb, btb_key(bank, vr))]       = 1'b1;
+        read_rows[row_id(RamBtbUseful, btb_key(bank, vr))] = 1'b1;
+        read_rows[row_id(RamBim, (int'(bank) << 8) | model_bim_row(vr))] = 1'b1;
+        for (int unsigned t = 0; t < NumTagged; t++) begin
+          int unsigned key;
+          key = (int'(bank) << 8) | model_tage_set(vr, read.hist, t);
+          read_rows[row_id(RamTag + t, key)]       = 1'b1;
+          read_rows[row_id(RamTagUseful + t, key)] = 1'b1;
+        end
+        r.cycle  = cycle;
+        r.region = read.region;
+        r.hist   = read.hist;
+        r.asid   = read.asid;
+        r.priv   = read.priv;
+        r.slot   = read.slot[lane];
+        reads.push_back(r);
+      end
+      while (reads.size() > ReadsKept) void'(reads.pop_front());
+    endfunction
+
+    // Cycle in which the walk of a block looked up in cycle first read slot k, or -1
+    function longint slot_read_cycle(model_snap snap, int unsigned k);
+      for (int i = reads.size() - 1; i >= 0; i--) begin
+        if (reads[i].cycle < snap.cycle) break;
+        if (reads[i].slot == k && reads[i].region == snap.req.region &&
+            reads[i].hist == snap.req.hist && reads[i].asid == snap.req.asid &&
+            reads[i].priv == snap.req.priv)
+          return reads[i].cycle;
+      end
+      return -1;
     endfunction
 
     function bit vpc_on();
@@ -68,6 +139,7 @@ package mbp_model_vpc_pkg;
       longint      id;
       row_change_t change;
       id           = row_id(ram, key);
+      if (read_cycle == cycle) note_walk_cycle_write(ram, key, id);
       change.cycle = cycle;
       change.value = get_row(ram, key);
       row_log[id].push_back(change);
@@ -98,16 +170,20 @@ package mbp_model_vpc_pkg;
       return value;
     endfunction
 
-    // Count a write that landed in the cycle a walk read the same row
-    function void count_same_cycle(longint id, longint unsigned c);
-      if (!row_log.exists(id)) return;
-      for (int i = 0; i < row_log[id].size(); i++) begin
-        if (row_log[id][i].cycle == c) begin
-          stat_same_cycle++;
-          if (verbose) note($sformatf("ram %0d row %0h written in cycle %0d, when a walk read it",
-                                      id >> 32, id & 32'hffff_ffff, c));
-          return;
-        end
+    // A write in a cycle in which a walk reads. Training writes no RAM bank that the walk
+    // reads, and a flop write to a row the walk reads is seen by the walk only later.
+    function void note_walk_cycle_write(int unsigned ram, int unsigned key, longint id);
+      bit in_ram;
+      in_ram = ram == RamBtb || ram == RamBim || (ram >= RamTag && ram < RamTag + NumTagged);
+      if (in_ram && read_banks[key>>8]) begin
+        stat_bank_writes++;
+        report(ChkVpc, $sformatf("training writes ram %0d bank %0d row %0d in a cycle a walk reads that bank",
+                                 ram, key >> 8, key & 255));
+      end
+      if (read_rows.exists(id)) begin
+        stat_same_cycle++;
+        if (verbose) note($sformatf("ram %0d row %0h written in the cycle a walk reads it", ram,
+                                    key));
       end
     endfunction
 
@@ -124,14 +200,17 @@ package mbp_model_vpc_pkg;
       return (int'(bank) << 8) | model_btb_set(vr);
     endfunction
 
-    // Way of a virtual entry for a branch at offset o, or -1
-    function int virtual_way(row_bits_t row, region_t vr, offset_t o, asid_t asid, priv_t priv);
+    // Way of slot k's entry for a branch at offset o, or -1. Slot 0 is the branch's own
+    // entry and the others are BrVirt entries.
+    function int virtual_way(row_bits_t row, int unsigned k, region_t vr, offset_t o, asid_t asid,
+                             priv_t priv);
       btb_entry_t [BtbWays-1:0] ways;
       logic [BtbWays-1:0]       valid;
       {ways, valid} = row[BtbWays*($bits(btb_entry_t)+1)-1:0];
       for (int w = 0; w < BtbWays; w++) begin
-        if (valid[w] && ways[w].btype == BrVirt && ways[w].tag == model_btb_tag(vr) &&
-            ways[w].asid == asid && ways[w].priv == priv && ways[w].offset == o)
+        if (valid[w] && (ways[w].btype == BrVirt) == (k != 0) &&
+            ways[w].tag == model_btb_tag(vr) && ways[w].asid == asid && ways[w].priv == priv &&
+            ways[w].offset == o)
           return w;
       end
       return -1;
@@ -146,7 +225,7 @@ package mbp_model_vpc_pkg;
 
     // TAGE prediction of a virtual branch from the rows as of cycle c
     function tage_pred_t virtual_tage(region_t vr, bank_t bank, hist_ckpt_t h, offset_t o,
-                                      longint unsigned c, ref longint ids[$]);
+                                      longint unsigned c);
       model_snap view;
       row_bits_t value;
       view            = new();
@@ -156,7 +235,6 @@ package mbp_model_vpc_pkg;
       view.req.bank   = bank;
       value     = row_at(RamBim, (int'(bank) << 8) | model_bim_row(vr), c);
       view.bim  = value[$bits(bim_row_t)-1:0];
-      ids.push_back(row_id(RamBim, (int'(bank) << 8) | model_bim_row(vr)));
       for (int unsigned t = 0; t < NumTagged; t++) begin
         int unsigned key;
         key                = (int'(bank) << 8) | model_tage_set(vr, h, t);
@@ -164,12 +242,9 @@ package mbp_model_vpc_pkg;
         view.tag_row[t]    = value[$bits(tage_row_t)-1:0];
         value              = row_at(RamTagUseful + t, key, c);
         view.useful_row[t] = value[$bits(tage_useful_row_t)-1:0];
-        ids.push_back(row_id(RamTag + t, key));
-        ids.push_back(row_id(RamTagUseful + t, key));
       end
       value        = row_at(UseAltRam, 0, c);
       view.use_alt = value[UseAltWidth-1:0];
-      ids.push_back(row_id(UseAltRam, 0));
       return tage_predict(view, o);
     endfunction
 
@@ -180,8 +255,9 @@ package mbp_model_vpc_pkg;
       pc_t       slot0_target;
       bit        slot0_hit;
       if (!vpc_on()) return;
-      meta         = '0;
-      meta.valid   = 1'b1;
+      meta          = '0;
+      meta.valid    = 1'b1;
+      missing_reads = "";
       slot0_hit    = 1'b0;
       slot0_target = '0;
       target       = '0;
@@ -192,25 +268,37 @@ package mbp_model_vpc_pkg;
         row_bits_t       row;
         int              way;
         tage_pred_t      p;
-        longint          ids[$];
         vpc_slot(snap.req.region, k, vr, bank);
-        c   = snap.cycle + read_delay(k);
+
+        // Slot 0 comes with the block's own lookup, the others from the walk's reads
+        c = snap.cycle;
+        if (k != 0) begin
+          longint seen_cycle;
+          seen_cycle = slot_read_cycle(snap, k);
+          if (seen_cycle < 0) begin
+            missing_reads = {missing_reads, $sformatf(" %0d", k)};
+            c = snap.cycle + read_delay(k);
+          end else begin
+            stat_observed_reads++;
+            if (seen_cycle > snap.cycle + read_delay(k)) stat_late_reads++;
+            c = seen_cycle;
+          end
+        end
         row = row_at(RamBtb, btb_key(bank, vr), c);
-        way = virtual_way(row, vr, e.offset, snap.req.asid, snap.req.priv);
-        ids.push_back(row_id(RamBtb, btb_key(bank, vr)));
-        p = virtual_tage(vr, bank, snap.req.hist, e.offset, c, ids);
-        foreach (ids[i]) count_same_cycle(ids[i], c);
+        way = virtual_way(row, k, vr, e.offset, snap.req.asid, snap.req.priv);
+        if (k == 0) way = 0;
+        p = virtual_tage(vr, bank, snap.req.hist, e.offset, c);
         meta.provider[k]       = p.provider;
         meta.provider_taken[k] = p.provider_taken;
         meta.btb_hit[k]        = way >= 0;
-        if (k == 0 && way >= 0) begin
+        if (k == 0) begin
           slot0_hit    = 1'b1;
-          slot0_target = way_entry(row, way).target;
+          slot0_target = e.target;
         end
         if (p.taken && way >= 0) begin
           meta.win      = 1'b1;
           meta.win_slot = VpcSlotWidth'(k);
-          target        = way_entry(row, way).target;
+          target        = (k == 0) ? e.target : way_entry(row, way).target;
           break;
         end
       end
@@ -239,16 +327,20 @@ package mbp_model_vpc_pkg;
         return;
       end
       stat_walk_blocks++;
+      if (missing_reads != "")
+        report(ChkVpc, $sformatf("block %0d at %h: the walk never read slots%s on vpc_lookup",
+                                 enq_ptr, enq.block.start_pc, missing_reads));
       if (snap.s1_shape.target != pred.block.target) stat_overrides++;
       if (!want.win) stat_fallbacks++;
 
       // Slots after the winner were not needed, so only the walk up to it is compared
       last = want.win ? want.win_slot : VpcSlots - 1;
       for (int unsigned k = last + 1; k < VpcSlots; k++) begin
-        seen.provider[k]       = '0;
-        seen.provider_taken[k] = 1'b0;
-        seen.btb_hit[k]        = 1'b0;
+        want.provider[k]       = seen.provider[k];
+        want.provider_taken[k] = seen.provider_taken[k];
+        want.btb_hit[k]        = seen.btb_hit[k];
       end
+      pred.vpc = want;
       if (want != seen) begin
         report(ChkVpc, $sformatf("block %0d at %h: expected walk %s, seen %s", enq_ptr,
                                  enq.block.start_pc, vpc_text(want), vpc_text(enq.meta.vpc)));
@@ -288,6 +380,16 @@ package mbp_model_vpc_pkg;
     // Training walk
     // -------------------------------------------------------------------------
 
+    // Slot 0 is the exit's own BTB entry, so a walked exit trains it through the walk only
+    virtual function bit vpc_owns_exit(model_entry entry);
+      ftq_rec_t rec;
+      if (!vpc_on() || !entry.vpc.valid || entry.block.exit_kind != ExitTaken ||
+          entry.block.exit_rec == RecNone)
+        return 1'b0;
+      rec = entry.block.rec[entry.block.exit_rec];
+      return rec.valid && !rec.false_hit && rec.btype inside {BrInd, BrICall};
+    endfunction
+
     // Decided at hand-over from the rows with every earlier operation applied, so a
     // walk sees the writes of the walks before it
     virtual function void vpc_train(model_entry entry);
@@ -301,11 +403,9 @@ package mbp_model_vpc_pkg;
       logic [1:0] use_count[VpcSlots];
       pc_t        targets[VpcSlots];
       blk = entry.block;
-      if (!vpc_on() || !entry.vpc.valid || blk.exit_kind != ExitTaken || blk.exit_rec == RecNone)
-        return;
+      if (!vpc_owns_exit(entry)) return;
       exit_rec = blk.exit_rec;
       rec      = blk.rec[exit_rec];
-      if (!rec.valid || rec.false_hit || !(rec.btype inside {BrInd, BrICall})) return;
       region = pc_region(blk.start_pc);
       target = blk.target;
 
@@ -329,7 +429,7 @@ package mbp_model_vpc_pkg;
         row          = projected(RamBtb, btb_key(bank, vr));
         useful_row   = projected(RamBtbUseful, btb_key(bank, vr));
         counts       = useful_row[BtbWays*BtbUsefulWidth-1:0];
-        ways[k]      = virtual_way(row, vr, rec.offset, blk.asid, blk.priv);
+        ways[k]      = virtual_way(row, k, vr, rec.offset, blk.asid, blk.priv);
         use_count[k] = (ways[k] >= 0) ? counts[ways[k]] : 2'd0;
         targets[k]   = (ways[k] >= 0) ? way_entry(row, ways[k]).target : '0;
         if (found < 0 && ways[k] >= 0 && targets[k] == target) found = k;
@@ -360,7 +460,7 @@ package mbp_model_vpc_pkg;
         if (verbose) note($sformatf("block %0d: new target %h into virtual slot %0d%s", entry.ptr,
                                     target, victim, all_useful ? ", all eight useful" : ""));
         place_target(entry, rec, region, victim, target);
-        train_slot(entry, rec, victim, 1'b0);
+        train_slot(entry, rec, victim, 1'b1);
       end
     endfunction
 
@@ -377,23 +477,23 @@ package mbp_model_vpc_pkg;
       int        way;
       vpc_slot(region, k, vr, bank);
       op              = new_op(OpBtbEntry, RamBtb, btb_key(bank, vr), entry.ptr);
-      op.virt         = 1'b1;
+      op.virt         = k != 0;
       op.keep_useful  = 1'b1;
       op.entry        = '0;
       op.entry.tag    = model_btb_tag(vr);
       op.entry.asid   = entry.block.asid;
       op.entry.priv   = entry.block.priv;
       op.entry.offset = rec.offset;
-      op.entry.btype  = BrVirt;
+      op.entry.btype  = (k == 0) ? rec.btype : BrVirt;
       op.entry.rvc    = rec.rvc;
       op.entry.target = target;
-      add_op(op);
+      add_walk_op(op, k);
 
       // The way as the set stands after the earlier operations
       row    = projected(RamBtb, op.key);
       counts = row_bits_t'(projected(RamBtbUseful, op.key));
       {ways, valid} = row[BtbWays*($bits(btb_entry_t)+1)-1:0];
-      way = virtual_way(row, vr, rec.offset, entry.block.asid, entry.block.priv);
+      way = virtual_way(row, k, vr, rec.offset, entry.block.asid, entry.block.priv);
       if (way < 0) begin
         for (int w = BtbWays - 1; w >= 0; w--) if (!valid[w]) way = w;
       end
@@ -402,6 +502,11 @@ package mbp_model_vpc_pkg;
         for (int w = 1; w < BtbWays; w++) if (counts[w] < counts[way]) way = w;
       end
       useful_op(entry, region, k, way, OpBtbUsefulZero);
+    endfunction
+
+    function void add_walk_op(train_op op, int unsigned k);
+      op.walk_slot = k;
+      add_op(op);
     endfunction
 
     function void useful_op(model_entry entry, region_t region, int unsigned k, int way,
@@ -413,7 +518,7 @@ package mbp_model_vpc_pkg;
       vpc_slot(region, k, vr, bank);
       op     = new_op(kind, RamBtbUseful, btb_key(bank, vr), entry.ptr);
       op.way = way;
-      add_op(op);
+      add_walk_op(op, k);
     endfunction
 
     // Train slot k taken and the slots before it not taken, and raise k's usefulness
@@ -425,7 +530,7 @@ package mbp_model_vpc_pkg;
       region = pc_region(entry.block.start_pc);
       vpc_slot(region, k, vr, bank);
       if (raise)
-        useful_op(entry, region, k, virtual_way(projected(RamBtb, btb_key(bank, vr)), vr,
+        useful_op(entry, region, k, virtual_way(projected(RamBtb, btb_key(bank, vr)), k, vr,
                                                  rec.offset, entry.block.asid, entry.block.priv),
                   OpBtbUsefulInc);
       for (int unsigned s = 0; s <= k; s++) train_direction(entry, rec, s, s == k);
@@ -438,18 +543,16 @@ package mbp_model_vpc_pkg;
       bank_t     bank;
       logic [ProviderWidth-1:0] provider;
       logic      provider_taken;
-      bit        read;
       region = pc_region(entry.block.start_pc);
       vpc_slot(region, k, vr, bank);
-      read = entry.vpc.valid && (!entry.vpc.win || k <= entry.vpc.win_slot);
-      provider       = read ? entry.vpc.provider[k] : '0;
-      provider_taken = read ? entry.vpc.provider_taken[k] : outcome;
+      provider       = entry.vpc.provider[k];
+      provider_taken = entry.vpc.provider_taken[k];
       if (provider == 0) begin
         train_op op;
         op = new_op(OpBim, RamBim, (int'(bank) << 8) | model_bim_row(vr), entry.ptr);
         op.offsets.push_back(rec.offset);
         op.takens.push_back(outcome);
-        add_op(op);
+        add_walk_op(op, k);
       end else begin
         train_op     op;
         int unsigned t;
@@ -458,15 +561,15 @@ package mbp_model_vpc_pkg;
                           entry.ptr);
         op.tag   = model_tage_tag(vr, entry.hist, rec.offset, t);
         op.taken = outcome;
-        add_op(op);
+        add_walk_op(op, k);
       end
       if (provider_taken != outcome && provider < NumTagged)
-        allocate_virtual(entry, vr, bank, rec.offset, provider, outcome);
+        allocate_virtual(entry, k, vr, bank, rec.offset, provider, outcome);
     endfunction
 
     // Allocation above the provider in the virtual branch's own bank
-    function void allocate_virtual(model_entry entry, region_t vr, bank_t bank, offset_t o,
-                                   logic [ProviderWidth-1:0] provider, logic outcome);
+    function void allocate_virtual(model_entry entry, int unsigned k, region_t vr, bank_t bank,
+                                   offset_t o, logic [ProviderWidth-1:0] provider, logic outcome);
       for (int unsigned t = provider; t < NumTagged; t++) begin
         int unsigned      key;
         tage_useful_row_t row;
@@ -479,7 +582,7 @@ package mbp_model_vpc_pkg;
             op.way   = w;
             op.tag   = model_tage_tag(vr, entry.hist, o, t);
             op.taken = outcome;
-            add_op(op);
+            add_walk_op(op, k);
             return;
           end
         end
@@ -488,7 +591,7 @@ package mbp_model_vpc_pkg;
         train_op op;
         op = new_op(OpUsefulDecBoth, RamTagUseful + t,
                     (int'(bank) << 8) | model_tage_set(vr, entry.hist, t), entry.ptr);
-        add_op(op);
+        add_walk_op(op, k);
       end
     endfunction
 
@@ -521,6 +624,8 @@ package mbp_model_vpc_pkg;
                stat_correct, stat_train_walks, stat_found, stat_new_targets, stat_all_useful,
                new_target_pulses);
       $display("model: vpc: %0d writes in the cycle a walk read the same row", stat_same_cycle);
+      $display("model: vpc: %0d slot reads seen on vpc_lookup, %0d later than the guide's schedule",
+               stat_observed_reads, stat_late_reads);
     endfunction
   endclass
 

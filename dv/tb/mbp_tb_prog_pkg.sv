@@ -589,14 +589,15 @@ package mbp_tb_prog_pkg;
     end
   endfunction
 
-  // Handlers in a fixed cycle, after an optional prefix
-  function automatic void dispatch_cycle(input int first, input int handlers, input int repeats,
-                                         input int count);
+  // Handlers 0 to prefix-1 in a cycle repeated some times, then handlers first to last in a
+  // cycle for good
+  function automatic void dispatch_cycle(input int prefix, input int repeats, input int first,
+                                         input int last, input int count);
     addr_t dispatch;
     dispatch = label["dispatch"];
     for (int r = 0; r < repeats; r++)
-      for (int h = 0; h < first; h++) indirect_prefix[dispatch].push_back(h);
-    for (int h = 0; h < handlers; h++) indirect_order[dispatch].push_back(h);
+      for (int h = 0; h < prefix; h++) indirect_prefix[dispatch].push_back(h);
+    for (int h = first; h <= last; h++) indirect_order[dispatch].push_back(h);
     program_walk(ProgramBase, count);
   endfunction
 

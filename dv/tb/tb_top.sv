@@ -7,6 +7,7 @@ module tb_top;
 
   localparam int StallLimit = 4000;
   localparam int DrainCycles = 400;
+  localparam int DrainLimit = 20000;
   localparam logic [ApbAddrWidth-1:0] RegCtrl = 12'h000;
   localparam logic [ApbAddrWidth-1:0] RegStatus = 12'h010;
   localparam logic [ApbAddrWidth-1:0] RegEvent = 12'h100;
@@ -371,10 +372,21 @@ module tb_top;
                          u_backend.retire_next, records, max_cycles));
   endtask
 
-  // Stop the models, let training settle and close the open checks
+  // Stop the models, let training settle and close the open checks. Training walks can
+  // hold the commit reader for a while, so the wait is extended until every completed
+  // block has committed, within a limit.
   task automatic drain();
+    int extra;
     u_backend.retire_enable = 1'b0;
     frozen = 1'b1;
+    repeat (DrainCycles) @(posedge clk_i);
+    extra = 0;
+    while (u_monitor.done_blocks != u_monitor.committed_blocks && extra < DrainLimit) begin
+      @(posedge clk_i);
+      extra++;
+    end
+    if (extra != 0) $display("drain: %0d cycles past %0d until every block committed", extra,
+                             DrainCycles);
     repeat (DrainCycles) @(posedge clk_i);
     u_monitor.final_checks();
     check_counters();
@@ -752,7 +764,7 @@ module tb_top;
     mbp_model_vpc_pkg::mbp_model_vpc m;
     fast_models();
     build_dispatch(8, 0);
-    dispatch_cycle(0, 8, 0, 60000);
+    dispatch_cycle(0, 0, 0, 7, 60000);
     start_program(1'b0);
     void'(vpc_checked());
     m = dut.u_model_check.vpc_model;
@@ -789,7 +801,7 @@ module tb_top;
     logic repaired[int];
     fast_models();
     build_dispatch(2, 0);
-    dispatch_cycle(1, 1, 400, 20000);
+    dispatch_cycle(1, 400, 1, 1, 20000);
     u_backend.resolve_latency_at[label["dispatch"]] = 1;
     start_program(1'b0);
     void'(vpc_checked());
@@ -816,8 +828,9 @@ module tb_top;
     $display("vpc_dr05: %0d back-to-back mispredicts of the dispatch branch to the new target, %0d vpc_new_target pulses",
              run, u_monitor.events_of("vpc_new_target"));
     if (run < 2) tb_error($sformatf("vpc_dr05: only %0d mispredicts to the new target", run));
-    if (u_monitor.events_of("vpc_new_target") != 2)
-      tb_error($sformatf("vpc_dr05: %0d new targets written for two targets",
+    // The first target is the branch's own BTB entry, slot 0, so only the second is new
+    if (u_monitor.events_of("vpc_new_target") != 1)
+      tb_error($sformatf("vpc_dr05: %0d new targets written for one new target",
                          u_monitor.events_of("vpc_new_target")));
   endtask
 
@@ -840,7 +853,7 @@ module tb_top;
   task automatic test_vpc_all_useful();
     fast_models();
     build_dispatch(9, 0);
-    dispatch_cycle(8, 9, 200, 40000);
+    dispatch_cycle(8, 200, 0, 8, 40000);
     start_program(1'b0);
     void'(vpc_checked());
     run_until(30000, 300000);
@@ -877,10 +890,11 @@ module tb_top;
     run_until(30000, 300000);
     drain();
     vpc_figures();
-    $display("vpc_same_cycle: %0d writes in the cycle a walk read the same row",
-             dut.u_model_check.vpc_model.stat_same_cycle);
+    $display("vpc_same_cycle: %0d usefulness writes to a set in the cycle a walk read it, %0d RAM writes in a bank a walk read",
+             dut.u_model_check.vpc_model.stat_same_cycle,
+             dut.u_model_check.vpc_model.stat_bank_writes);
     if (dut.u_model_check.vpc_model.stat_same_cycle == 0)
-      tb_error("vpc_same_cycle: no write met a walk's read of its row");
+      tb_error("vpc_same_cycle: no write met a walk's read of its set");
   endtask
 
   // ---------------------------------------------------------------------------
