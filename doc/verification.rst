@@ -217,7 +217,8 @@ reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
        ``vpc_walk`` pulses against the walks that reached the FTQ and the
        ``vpc_new_target`` pulses against the new targets. The walk's target
        and the training walk's writes are compared by ``enq``, ``hist``,
-       ``btb``, ``bim`` and ``tag``. Off by default, see below.
+       ``btb``, ``bim`` and ``tag``. Also no training write in a bank that
+       a walk reads in the same cycle.
    * - ``conf``, ``merge``
      - Disabled, see below.
 
@@ -229,37 +230,48 @@ VPC indirect unit
 ~~~~~~~~~~~~~~~~~
 
 The VPC rules are in ``dv/model/mbp_model_vpc_pkg.sv``, a class derived from
-the model that fills in its VPC hooks. The checker always builds this class,
-and the rules take effect while the ``vpc`` group is enabled and
-``CTRL.VPC_EN`` is set. With either of them off, an indirect exit takes the
-BTB target as before. The group is off by default until the prediction walk
-is in the unit, so every VPC test turns it on with ``+model_on_vpc``.
+the model that fills in its VPC hooks. The checker always builds this class.
+The rules take effect while the ``vpc`` group is enabled, which it is by
+default, and ``CTRL.VPC_EN`` is set. With either of them off, an indirect
+exit takes the BTB target. If you turn the group off with
+``+model_off_vpc`` on a unit that walks, the ``enq`` group reports every
+walked target.
 
 The model keeps the last 16 values of every table row, usefulness row and
 the use-alternate counter with the cycle of each change, so it can read any
-row as it stood at the start of a recent cycle. When the final shape of a
-block ends at a taken ``BrInd`` or ``BrICall`` exit, the model walks virtual
-slots 0 to 7 in order. Slot *k* reads its BTB set, bimodal row, tagged rows,
-their usefulness and the use-alternate counter as they stood in the lookup
-cycle for slots 0 and 1 and *k*/2 cycles later for the others, which is the
-read schedule of the microarchitecture guide. A slot hits on a valid
-``BrVirt`` entry with the virtual region's tag, the block's ASID and
-privilege and the branch's offset. Its direction is the full TAGE prediction
-for the virtual region, the block's history and the branch's offset. The
-first slot that hits and is predicted taken gives the target. The model then
-expects ``meta.vpc`` with ``valid`` and ``win`` set, the winning slot, and
-the provider, provider direction and BTB hit of every slot up to the winner.
-Slots after the winner are not compared, because the walk did not need them.
-A block whose exit is not an indirect jump or call must have ``valid``
-clear.
+row as it stood at the start of a recent cycle. It also keeps the last 64
+lanes of the ``vpc_lookup`` net of ``mbp_top``, which shows each virtual
+slot that a walk reads in the cycle of the read.
 
-Training follows each committed block whose exit is a taken indirect jump or
-call with ``meta.vpc.valid`` set. The model decides the training walk when
-the block is handed to training, from its rows with every operation of older
-blocks applied, which gives the effect of one walk in flight that later walks
-wait behind. The decision is written as ordinary operations on the virtual
-rows, so the table-write groups compare every BTB, usefulness, bimodal and
-tagged write bit for bit:
+When the final shape of a block ends at a taken ``BrInd`` or ``BrICall``
+exit, the model walks virtual slots 0 to 7 in order. Slot 0 is the exit's own
+BTB entry, as ``vpc_start_t`` in ``mbp_pkg`` defines it, with the TAGE rows of
+the block's own lookup. Slot *k* from 1 on hits on a valid ``BrVirt`` entry
+with the virtual region's tag, the block's ASID and privilege and the
+branch's offset, in the BTB set of the virtual region in the bank of the
+slot's parity. The model reads the slot's BTB set, bimodal row, tagged rows,
+their usefulness and the use-alternate counter as they stood in the cycle in
+which ``vpc_lookup`` showed the slot for the block's region, history and
+context. The direction is the full TAGE prediction for the virtual region,
+the block's history and the branch's offset. The first slot that hits and is
+predicted taken gives the target, and with no such slot the target is slot
+0's. The model then expects ``meta.vpc`` with ``valid`` set, ``win`` and the
+winning slot, and the provider, provider direction and BTB hit of every slot
+up to the winner, at the FTQ write and at commit. Slots after the winner are
+not compared, and the model keeps the unit's values for them. A block whose
+exit is not an indirect jump or call must have ``valid`` clear. A slot that
+the walk needed but ``vpc_lookup`` never showed is reported, and the model
+then reads it in the cycle of the guide's schedule.
+
+A walked exit's own BTB entry is slot 0 of its walk, so the ordinary BTB
+rules (target update, allocation and usefulness) leave that record alone,
+and the training walk trains it. Training follows each committed block whose
+exit is a taken indirect jump or call with ``meta.vpc.valid`` set. The model
+decides the training walk when the block is handed to training, from its
+rows with every operation of older blocks applied, which gives the effect of
+one walk in flight that later walks wait behind. The decision is written as
+ordinary operations on the virtual rows, so the table-write groups compare
+every BTB, usefulness, bimodal and tagged write bit for bit.
 
 .. list-table::
    :header-rows: 1
@@ -269,44 +281,55 @@ tagged write bit for bit:
    * - Correct prediction from slot *k*
      - +1 on the usefulness of slot *k*'s BTB way, then direction training of
        slots 0 to *k*
-   * - Mispredict, target in slot *j*
+   * - Mispredict, or no winning slot, and the target in slot *j*
      - The same for slot *j* (lowest slot when several hold the target)
    * - Mispredict, new target
-     - A ``BrVirt`` entry written into the least useful slot (a slot without
-       an entry counts 0, ties go to the highest slot) under the ordinary BTB
-       placement rule, usefulness 0 in the way it takes, -1 on every other
-       slot when all eight had usefulness 1 or more, then direction training
-       of slots 0 to the new slot
+     - The target written into the least useful slot (a slot without an
+       entry counts 0, ties go to the highest slot) under the ordinary BTB
+       placement rule, its usefulness set to 0 and then raised by one, -1 on
+       every other slot when all eight had usefulness 1 or more, then
+       direction training of slots 0 to the new slot
 
 Direction training moves slot *k* toward taken and the slots before it
-toward not taken. A slot that the prediction walk read trains its recorded
-provider, a tagged counter or the bimodal counter of the virtual row, and
-allocates above the provider when the provider's direction was wrong. A slot
-that the walk did not read trains the bimodal counter and allocates nothing.
+toward not taken. Each slot trains the provider recorded in ``meta.vpc``, a
+tagged counter or the bimodal counter of the virtual row (a slot that the
+walk did not read has zero metadata, so the bimodal counter), and allocates
+above the provider when the provider's direction was wrong.
 
 These are the assumptions where the guide leaves the rule open. A
 difference on any of them shows as a mismatch, and the guide's rule then
 decides which side changes.
 
-- With no winning slot the target is slot 0's ``BrVirt`` entry if it hit,
-  and otherwise the link address of the branch, with the exit still taken.
-  Slot 0 looks up ``BrVirt`` entries only, like every other slot.
-- A new target is placed with usefulness 0 and is not raised in the same
-  walk. A prediction with no winning slot is trained as a mispredict even
-  when its target was right.
 - Virtual training changes no tagged usefulness, no use-alternate counter
   and no aging count, because the metadata holds no alternate prediction.
 - An ordinary BTB operation never matches a ``BrVirt`` entry, and a virtual
   operation matches only one.
+- A prediction with no winning slot is trained as a mispredict even when its
+  target was right.
 - A remainder block with an indirect exit is walked from the lookup that
   read its rows.
 
+A training walk puts up to eight operations of one block into the bimodal
+queue and into a tagged queue, and the ``train_drop`` net shows one bit per
+queue, so a refusal does not say which of them was refused. For such a
+refusal the model keeps the operations listed and lets one of them go
+unwritten. A later write that matches only with some of them left out (at
+most four per write) removes them, and at the end of the test any still
+unwritten go with the refusals. A refusal that finds no unwritten operation
+is reported, unless one of the block's operations was written without
+changing its row, which a refused one cannot be told apart from. The block's
+own operations in a queue still go as one on a refusal, as before.
+
+The model also checks the bank rule of a walk: no BTB, bimodal or tagged-
+table write may land in a bank that ``vpc_lookup`` shows in the same cycle.
+It counts the usefulness writes to a set that a walk reads in the same
+cycle, which the walk sees only from the next read on.
+
 The latency and same-cycle figures of the VPC tests come from this model:
 the decision cycle of a walk is the cycle of its FTQ write counted from its
-lookup cycle as 1, kept per winning slot and for a micro-BTB hit and miss,
-and a same-cycle read is a walk read of a row in the cycle a write changed
-it. Once ``mbp_top`` has the ``vpc_lookup`` net in every build, the read
-cycles can be taken from it instead of the schedule.
+lookup cycle as 1, kept per winning slot and for a micro-BTB hit and miss.
+The summary also counts the slot reads that came later than the guide's
+schedule (slots 0 and 1 with the lookup, slot *k* *k*/2 cycles later).
 
 Disabled checks
 ~~~~~~~~~~~~~~~
@@ -426,7 +449,8 @@ fixed seeds by ``make test``.
    * - ``top_vpc_dr05``
      - A dispatch branch that takes one target 400 times and then a new one
        with a one-cycle resolve, so that two instances mispredict back to
-       back. It needs two such mispredicts and exactly two new targets.
+       back. It needs two such mispredicts and exactly one new target (the
+       first target is the branch's own BTB entry, slot 0).
    * - ``top_vpc_dr06``
      - Six handlers in random order, so walks override the first stage and
        repairs follow. The history is checked at every FTQ write, commit and
@@ -440,8 +464,9 @@ fixed seeds by ``make test``.
        a context flush that reaches the unit within six cycles of a dispatch
        lookup.
    * - ``top_vpc_same_cycle``
-     - Eight handlers in random order. It needs a write to a row in the
-       cycle a walk reads that row.
+     - Eight handlers in random order. It needs a usefulness write to a set
+       in the cycle a walk reads that set, and the model reports any RAM
+       write in a bank that a walk reads.
    * - ``top_vpc_random``
      - Random programs with a quarter of the instructions indirect jumps and
        calls of three to eight targets, backpressure, redirects, flushes,
@@ -464,11 +489,11 @@ that the lookup reads in the same cycle is reached by ``train_unit`` and
 checked at the top by the model's table-write group. An ASID change in
 mid-stream is sent by the back end in the random tests, and with live virtual
 entries in ``top_vpc_context``. A full set of eight useful virtual slots is
-``top_vpc_all_useful``, and a training write to a row that a walk reads in
+``top_vpc_all_useful``, and a training write to a set that a walk reads in
 the same cycle is ``top_vpc_same_cycle``. Training takes no bank that a walk
-reads, so only usefulness and use-alternate writes can meet a walk's read.
-The VPC tests fail while the unit has no prediction walk and are listed in
-``dv/known_issues.mk``. A merge distance that saturates at 100 and an older
+reads, so only usefulness writes can meet a walk's read, and the model checks
+the bank rule in every test. The VPC tests that fail, and why, are listed in
+``dv/known_issues.mk`` and the README. A merge distance that saturates at 100 and an older
 mispredict while the wrong-path buffer fills wait for the merge-point units.
 
 Mutants

@@ -51,7 +51,7 @@ package mbp_model_pkg;
 
   // Groups whose units are not built start disabled
   function automatic bit check_default(check_e group);
-    return !(group inside {ChkConf, ChkVpc, ChkMerge});
+    return !(group inside {ChkConf, ChkMerge});
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -491,6 +491,9 @@ package mbp_model_pkg;
 
   // Handed-over blocks that a refusal may still name
   localparam int unsigned RefusalWindow = 16;
+
+  // Operations of one row that a write may skip as refused
+  localparam int unsigned MaxSkipped = 4;
 
   // Queued operations of one handed-over block, kept until a refusal could no longer name it
   class block_ops;
@@ -2229,28 +2232,52 @@ package mbp_model_pkg;
       set_row(ram, key, seen);
     endfunction
 
-    // Retry the prefix match with one operation left out that a refusal may have taken.
-    // On a match the operation leaves the list and uses up one refusal.
+    // Retry the prefix match with operations left out that refusals may have taken, any
+    // subset of the first credited ones. On a match they leave the list and use up their
+    // refusals.
     function int match_skipping_refused(int unsigned ram, op_queue row_ops, row_bits_t prior,
                                         row_bits_t seen, ref row_bits_t victims[$], input bit sampled);
-      for (int m = 0; m < row_ops.ops.size(); m++) begin
-        train_op skipped;
-        skipped = row_ops.ops[m];
-        if (skipped.credit == null || skipped.credit.count == 0) continue;
+      int credited[$];
+      foreach (row_ops.ops[i]) begin
+        if (credited.size() < MaxSkipped && row_ops.ops[i].credit != null &&
+            row_ops.ops[i].credit.count != 0)
+          credited.push_back(i);
+      end
+      for (int unsigned mask = 1; mask < (1 << credited.size()); mask++) begin
+        bit skip[int];
+        bit fits;
+        fits = 1'b1;
+        foreach (credited[j]) if (mask[j]) skip[credited[j]] = 1'b1;
+        foreach (credited[j]) begin
+          int unsigned uses;
+          uses = 0;
+          foreach (credited[n]) if (mask[n] && row_ops.ops[credited[n]].credit == row_ops.ops[credited[j]].credit) uses++;
+          if (mask[j] && uses > row_ops.ops[credited[j]].credit.count) fits = 1'b0;
+        end
+        if (!fits) continue;
         foreach (victims[v]) begin
           row_bits_t value;
+          int        last_skip;
           victim_fixed  = sampled;
           victim_useful = victims[v];
           value         = prior;
+          last_skip     = -1;
+          foreach (credited[j]) if (mask[j]) last_skip = credited[j];
           for (int k = 0; k < row_ops.ops.size(); k++) begin
-            if (k == m) continue;
+            if (skip.exists(k)) continue;
             value = apply_op(row_ops.ops[k], value);
-            if (k > m && rows_equal(ram, value, seen)) begin
-              skipped.credit.count--;
-              stat_refused_ops++;
-              row_ops.ops.delete(m);
-              if (verbose) note($sformatf("%s taken as refused", skipped.describe()));
-              return k - 1;
+            if (k > last_skip && rows_equal(ram, value, seen)) begin
+              int removed;
+              removed = 0;
+              for (int m = row_ops.ops.size() - 1; m >= 0; m--) begin
+                if (!skip.exists(m)) continue;
+                row_ops.ops[m].credit.count--;
+                stat_refused_ops++;
+                if (verbose) note($sformatf("%s taken as refused", row_ops.ops[m].describe()));
+                row_ops.ops.delete(m);
+                removed++;
+              end
+              return k - removed;
             end
           end
         end

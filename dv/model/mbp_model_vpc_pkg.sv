@@ -457,8 +457,9 @@ package mbp_model_vpc_pkg;
             if (k != victim) useful_op(entry, region, k, ways[k], OpBtbUsefulDec);
           end
         end
-        if (verbose) note($sformatf("block %0d: new target %h into virtual slot %0d%s", entry.ptr,
-                                    target, victim, all_useful ? ", all eight useful" : ""));
+        if (verbose) note($sformatf("block %0d at %h: new target %h of the %s at %0d into virtual slot %0d%s",
+                                    entry.ptr, blk.start_pc, target, rec.btype.name(), rec.offset,
+                                    victim, all_useful ? ", all eight useful" : ""));
         place_target(entry, rec, region, victim, target);
         train_slot(entry, rec, victim, 1'b1);
       end

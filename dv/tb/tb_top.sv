@@ -739,7 +739,7 @@ module tb_top;
   // The VPC tests mean nothing without the model's walk and its checks
   function automatic logic vpc_checked();
     if (dut.u_model_check.model.enabled[mbp_model_pkg::ChkVpc]) return 1'b1;
-    tb_error("the model's vpc group is off, run with +model_on_vpc");
+    tb_error("the model's vpc group is off (+model_off_vpc)");
     return 1'b0;
   endfunction
 

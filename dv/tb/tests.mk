@@ -153,64 +153,64 @@ TESTS += top_vpc_latency
 top_vpc_latency_TOP := tb_top
 top_vpc_latency_FILES := dv/tb/tb.f
 top_vpc_latency_SEED := 1
-top_vpc_latency_ARGS := +test=vpc_latency +model_on_vpc
+top_vpc_latency_ARGS := +test=vpc_latency
 
 TESTS += top_vpc_dr05
 top_vpc_dr05_TOP := tb_top
 top_vpc_dr05_FILES := dv/tb/tb.f
 top_vpc_dr05_SEED := 1
-top_vpc_dr05_ARGS := +test=vpc_dr05 +model_on_vpc
+top_vpc_dr05_ARGS := +test=vpc_dr05
 
 TESTS += top_vpc_dr06
 top_vpc_dr06_TOP := tb_top
 top_vpc_dr06_FILES := dv/tb/tb.f
 top_vpc_dr06_SEED := 1
-top_vpc_dr06_ARGS := +test=vpc_dr06 +model_on_vpc
+top_vpc_dr06_ARGS := +test=vpc_dr06
 
 TESTS += top_vpc_all_useful
 top_vpc_all_useful_TOP := tb_top
 top_vpc_all_useful_FILES := dv/tb/tb.f
 top_vpc_all_useful_SEED := 1
-top_vpc_all_useful_ARGS := +test=vpc_all_useful +model_on_vpc
+top_vpc_all_useful_ARGS := +test=vpc_all_useful
 
 TESTS += top_vpc_context
 top_vpc_context_TOP := tb_top
 top_vpc_context_FILES := dv/tb/tb.f
 top_vpc_context_SEED := 1
-top_vpc_context_ARGS := +test=vpc_context +model_on_vpc
+top_vpc_context_ARGS := +test=vpc_context
 
 TESTS += top_vpc_same_cycle
 top_vpc_same_cycle_TOP := tb_top
 top_vpc_same_cycle_FILES := dv/tb/tb.f
 top_vpc_same_cycle_SEED := 1
-top_vpc_same_cycle_ARGS := +test=vpc_same_cycle +model_on_vpc
+top_vpc_same_cycle_ARGS := +test=vpc_same_cycle
 
 TESTS += top_vpc_random
 top_vpc_random_TOP := tb_top
 top_vpc_random_FILES := dv/tb/tb.f
 top_vpc_random_SEED := 4
-top_vpc_random_ARGS := +test=random +indirect_percent=25 +model_on_vpc
+top_vpc_random_ARGS := +test=random +indirect_percent=25
 
 TESTS += top_vpc_trace_switch_interp
 top_vpc_trace_switch_interp_TOP := tb_top
 top_vpc_trace_switch_interp_FILES := dv/tb/tb.f
 top_vpc_trace_switch_interp_SEED := 1
-top_vpc_trace_switch_interp_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +model_on_vpc
+top_vpc_trace_switch_interp_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex
 
 TESTS += top_vpc_trace_switch_interp_off
 top_vpc_trace_switch_interp_off_TOP := tb_top
 top_vpc_trace_switch_interp_off_FILES := dv/tb/tb.f
 top_vpc_trace_switch_interp_off_SEED := 1
-top_vpc_trace_switch_interp_off_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +model_on_vpc +vpc_off
+top_vpc_trace_switch_interp_off_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +vpc_off
 
 TESTS += top_vpc_trace_threaded_interp
 top_vpc_trace_threaded_interp_TOP := tb_top
 top_vpc_trace_threaded_interp_FILES := dv/tb/tb.f
 top_vpc_trace_threaded_interp_SEED := 1
-top_vpc_trace_threaded_interp_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +model_on_vpc +drop_target
+top_vpc_trace_threaded_interp_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +drop_target
 
 TESTS += top_vpc_trace_threaded_interp_off
 top_vpc_trace_threaded_interp_off_TOP := tb_top
 top_vpc_trace_threaded_interp_off_FILES := dv/tb/tb.f
 top_vpc_trace_threaded_interp_off_SEED := 1
-top_vpc_trace_threaded_interp_off_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +model_on_vpc +vpc_off
+top_vpc_trace_threaded_interp_off_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +vpc_off
