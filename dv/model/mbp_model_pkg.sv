@@ -2348,6 +2348,14 @@ package mbp_model_pkg;
       end
     endfunction
 
+    function bit is_pending(train_op op);
+      longint id;
+      id = (longint'(op.ram) << 32) | op.key;
+      if (!pending.exists(id)) return 1'b0;
+      foreach (pending[id].ops[i]) if (pending[id].ops[i] == op) return 1'b1;
+      return 1'b0;
+    endfunction
+
     // Take an operation off its row's list; false when it is no longer listed
     function bit remove_pending(train_op op);
       longint id;
@@ -2401,12 +2409,23 @@ package mbp_model_pkg;
         begin
           train_op refused[$];
           int      walk_first;
-          walk_first = -1;
+          int      walk_pending;
+          walk_first   = -1;
+          walk_pending = 0;
           foreach (blk.queue[q].ops[i]) begin
+            if (!is_pending(blk.queue[q].ops[i])) continue;
             if (blk.queue[q].ops[i].walk_slot < 0) refused.push_back(blk.queue[q].ops[i]);
-            else if (walk_first < 0) walk_first = i;
+            else begin
+              walk_pending++;
+              if (walk_first < 0) walk_first = i;
+            end
           end
-          if (refused.size() == 0 && blk.queue[q].ops.size() > 1) begin
+          if (refused.size() == 0 && walk_first < 0) begin
+            report(ChkDrop, $sformatf("%s queue refuses block %0d, whose operations were all written",
+                                      queue_name(q), blk.ptr));
+            continue;
+          end
+          if (refused.size() == 0 && walk_pending > 1) begin
             refusal_credit credit;
             credit = blk.queue[q].ops[walk_first].credit;
             if (credit == null) begin

@@ -409,10 +409,10 @@ package mbp_model_vpc_pkg;
       region = pc_region(blk.start_pc);
       target = blk.target;
 
-      // A correct prediction from a slot trains that slot only
-      if (entry.vpc.valid && entry.vpc.win && !entry.resolve[exit_rec].mispredict) begin
+      // A correct prediction trains the slot that gave it, slot 0 when no slot won
+      if (!entry.resolve[exit_rec].mispredict) begin
         stat_correct++;
-        train_slot(entry, rec, entry.vpc.win_slot, 1'b1);
+        train_slot(entry, rec, entry.vpc.win ? entry.vpc.win_slot : 0, 1'b1);
         return;
       end
 
@@ -433,6 +433,14 @@ package mbp_model_vpc_pkg;
         use_count[k] = (ways[k] >= 0) ? counts[ways[k]] : 2'd0;
         targets[k]   = (ways[k] >= 0) ? way_entry(row, ways[k]).target : '0;
         if (found < 0 && ways[k] >= 0 && targets[k] == target) found = k;
+      end
+      if (verbose) begin
+        string text;
+        text = "";
+        for (int k = 0; k < VpcSlots; k++)
+          text = {text, (ways[k] < 0) ? " -" : $sformatf(" %h/%0d", targets[k], use_count[k])};
+        note($sformatf("block %0d at %h: training walk for %h reads%s", entry.ptr, blk.start_pc,
+                       target, text));
       end
       if (found >= 0) begin
         stat_found++;
