@@ -72,8 +72,8 @@ known-issues list in the README carries those units.
        writes.
      - ``top_vpc_dr05``: two back-to-back mispredicts of one dispatch branch
        to one new target, every virtual BTB, usefulness and TAGE write
-       compared with the model, and exactly two new targets for two targets.
-       A known failure until the prediction walk is in the unit.
+       compared with the model, and exactly one new target written. It
+       passes.
    * - DR-06
      - A VPC walk decides after the block was written to the FTQ. The
        history keeps the micro-BTB target's footprint and the FTQ target
@@ -83,9 +83,10 @@ known-issues list in the README carries those units.
        its final target. A changed target is an override with history
        restore. Training takes no bank during a walk.
      - ``top_vpc_dr06``: walks that override and the repairs after them, with
-       the history compared at every FTQ write, commit and restart.
-       ``top_vpc_latency`` puts the target in every slot. Both are known
-       failures until the prediction walk is in the unit.
+       the history compared at every FTQ write, commit and restart. The
+       history matched everywhere, but the test is a known failure, because
+       restarts that meet a walk reach the first stage late and four walk
+       updates do not match.
    * - DR-07
      - A wrong path that pops twice and then calls overwrites a live
        return-stack entry below the top, which a pointer-and-top checkpoint
@@ -139,20 +140,22 @@ known-issues list in the README carries those units.
      - medium
      - The walk starts in s1 and each pair is evaluated over two cycles.
      - ``top_vpc_latency`` prints the worst decision cycle of each slot with
-       and without a micro-BTB entry and fails above ceil(*k*/2)+2. It is a
-       known failure until the prediction walk is in the unit. The timing of
-       the walk path comes from the synthesis report of the VPC unit.
+       and without a micro-BTB entry and fails above ceil(*k*/2)+2. Every slot
+       met its bound both ways (3, 3, 4, 4, 5, 5, 6, 6). The test is a known
+       failure for two unmatched refusals of one walk. The timing of the walk
+       path comes from the synthesis report of the VPC unit.
    * - DR-13
      - VPC replacement with usefulness in the SRAM words costs 16 accesses
        per new target, so training drops exceed 1%.
      - medium
      - BTB usefulness counters are flops, so a walk costs eight reads and
        one set write.
-     - Usefulness flops are built (``mbp_btb``). ``top_vpc_trace_threaded_interp``
+     - Usefulness flops are built (``mbp_btb``). ``top_trace_threaded_interp``
        measures the drops on the threaded-code trace with VPC on and every
-       model check on, and fails at 1% or more. Until the prediction walk is
-       in the unit it is a known failure, and no walk trains, so the unit
-       still gives the 0.000% of ``top_trace_threaded_interp``.
+       model check on, and fails at 1% or more. It measured 14.613% (875
+       drops for 5,988 trained records), so the case is open and the test is
+       a known failure. With VPC off (``top_vpc_trace_threaded_interp_off``)
+       it is 0.000%.
    * - DR-14
      - Two update-list allocations per cycle drop half the candidates in
        branchy code, and entries held to the predicted distance stay too

@@ -278,10 +278,10 @@ every BTB, usefulness, bimodal and tagged write bit for bit.
 
    * - Case
      - Operations
-   * - Correct prediction from slot *k*
+   * - Correct prediction from slot *k* (slot 0 when no slot won)
      - +1 on the usefulness of slot *k*'s BTB way, then direction training of
        slots 0 to *k*
-   * - Mispredict, or no winning slot, and the target in slot *j*
+   * - Mispredict, target in slot *j*
      - The same for slot *j* (lowest slot when several hold the target)
    * - Mispredict, new target
      - The target written into the least useful slot (a slot without an
@@ -304,8 +304,8 @@ decides which side changes.
   and no aging count, because the metadata holds no alternate prediction.
 - An ordinary BTB operation never matches a ``BrVirt`` entry, and a virtual
   operation matches only one.
-- A prediction with no winning slot is trained as a mispredict even when its
-  target was right.
+- A correct prediction with no winning slot came from slot 0's target, so it
+  trains slot 0 as the predicting slot.
 - A remainder block with an indirect exit is walked from the lookup that
   read its rows.
 
@@ -440,7 +440,8 @@ fixed seeds by ``make test``.
      - Random programs with backpressure, redirects, flushes, context changes
        and resets under traffic
    * - ``top_trace_*``
-     - The five RISC-V programs, with the training drop rate
+     - The five RISC-V programs, with the training drop rate (below 1% needed
+       on the threaded-code interpreter, DR-13)
    * - ``top_vpc_latency``
      - Eight handlers behind one dispatch branch in a fixed cycle, first with
        the micro-BTB on and then off. The test prints the worst decision
@@ -471,11 +472,11 @@ fixed seeds by ``make test``.
      - Random programs with a quarter of the instructions indirect jumps and
        calls of three to eight targets, backpressure, redirects, flushes,
        context changes and resets
-   * - ``top_vpc_trace_*``
-     - The switch-dispatch and threaded-code interpreters with the ``vpc``
-       group on, with VPC on and off (``_off``), printing indirect
-       mispredicts per thousand instructions. The threaded-code run with VPC
-       on also needs training drops below 1%.
+   * - ``top_vpc_trace_*_off``
+     - The switch-dispatch and threaded-code interpreters with VPC off. With
+       ``top_trace_switch_interp`` and ``top_trace_threaded_interp`` (VPC on)
+       they give indirect mispredicts per thousand instructions, which every
+       trace run prints.
    * - ``model_selftest``
      - The reference model through a short directed sequence
    * - ``*_unit``

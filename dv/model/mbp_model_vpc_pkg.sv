@@ -111,7 +111,7 @@ package mbp_model_vpc_pkg;
       while (reads.size() > ReadsKept) void'(reads.pop_front());
     endfunction
 
-    // Cycle in which the walk of a block looked up in cycle first read slot k, or -1
+    // Cycle of the newest read of slot k by the walk of the snapshot's block, or -1
     function longint slot_read_cycle(model_snap snap, int unsigned k);
       for (int i = reads.size() - 1; i >= 0; i--) begin
         if (reads[i].cycle < snap.cycle) break;
@@ -248,19 +248,15 @@ package mbp_model_vpc_pkg;
       return tage_predict(view, o);
     endfunction
 
-    // Walk the virtual slots of an indirect exit and set the block's target
+    // Walk the virtual slots of an indirect exit and set the block's target. Slot 0 is the
+    // exit's own entry, so it always hits, and its target stands when no slot wins.
     virtual function void vpc_exit(model_snap snap, btb_entry_t e, inout block_pred_t r);
       vpc_meta_t meta;
-      pc_t       target;
-      pc_t       slot0_target;
-      bit        slot0_hit;
       if (!vpc_on()) return;
       meta          = '0;
       meta.valid    = 1'b1;
       missing_reads = "";
-      slot0_hit    = 1'b0;
-      slot0_target = '0;
-      target       = '0;
+      r.block.target = e.target;
       for (int unsigned k = 0; k < VpcSlots; k++) begin
         region_t         vr;
         bank_t           bank;
@@ -285,29 +281,19 @@ package mbp_model_vpc_pkg;
           end
         end
         row = row_at(RamBtb, btb_key(bank, vr), c);
-        way = virtual_way(row, k, vr, e.offset, snap.req.asid, snap.req.priv);
-        if (k == 0) way = 0;
-        p = virtual_tage(vr, bank, snap.req.hist, e.offset, c);
+        way = (k == 0) ? 0 : virtual_way(row, k, vr, e.offset, snap.req.asid, snap.req.priv);
+        p   = virtual_tage(vr, bank, snap.req.hist, e.offset, c);
         meta.provider[k]       = p.provider;
         meta.provider_taken[k] = p.provider_taken;
         meta.btb_hit[k]        = way >= 0;
-        if (k == 0) begin
-          slot0_hit    = 1'b1;
-          slot0_target = e.target;
-        end
         if (p.taken && way >= 0) begin
           meta.win      = 1'b1;
           meta.win_slot = VpcSlotWidth'(k);
-          target        = (k == 0) ? e.target : way_entry(row, way).target;
+          if (k != 0) r.block.target = way_entry(row, way).target;
           break;
         end
       end
-
-      // No winning slot: slot 0's entry, else the fall-through
-      if (!meta.win) target = slot0_hit ? slot0_target :
-                              model_link(make_pc(snap.req.region, e.offset), e.rvc);
-      r.block.target = target;
-      r.vpc          = meta;
+      r.vpc = meta;
     endfunction
 
     // Compare the walk's metadata and time the decision

@@ -147,7 +147,7 @@ top_trace_binary_search_FILES := dv/tb/tb.f
 top_trace_binary_search_SEED := 1
 top_trace_binary_search_ARGS := +test=trace +trace=$(BUILD)/traces/binary_search.trace +image=$(BUILD)/traces/binary_search.hex
 
-# VPC indirect unit, with the model's vpc group on
+# VPC indirect unit. The _off runs turn VPC off for the comparison figures.
 
 TESTS += top_vpc_latency
 top_vpc_latency_TOP := tb_top
@@ -191,23 +191,11 @@ top_vpc_random_FILES := dv/tb/tb.f
 top_vpc_random_SEED := 4
 top_vpc_random_ARGS := +test=random +indirect_percent=25
 
-TESTS += top_vpc_trace_switch_interp
-top_vpc_trace_switch_interp_TOP := tb_top
-top_vpc_trace_switch_interp_FILES := dv/tb/tb.f
-top_vpc_trace_switch_interp_SEED := 1
-top_vpc_trace_switch_interp_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex
-
 TESTS += top_vpc_trace_switch_interp_off
 top_vpc_trace_switch_interp_off_TOP := tb_top
 top_vpc_trace_switch_interp_off_FILES := dv/tb/tb.f
 top_vpc_trace_switch_interp_off_SEED := 1
 top_vpc_trace_switch_interp_off_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +vpc_off
-
-TESTS += top_vpc_trace_threaded_interp
-top_vpc_trace_threaded_interp_TOP := tb_top
-top_vpc_trace_threaded_interp_FILES := dv/tb/tb.f
-top_vpc_trace_threaded_interp_SEED := 1
-top_vpc_trace_threaded_interp_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +drop_target
 
 TESTS += top_vpc_trace_threaded_interp_off
 top_vpc_trace_threaded_interp_off_TOP := tb_top

@@ -81,15 +81,17 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 | Bubbles per taken branch, micro-BTB hit | 0 | 0.000 | `make test SELECT=top_bubbles` |
 | Bubbles per taken branch, main-BTB hit | 1 | 1.000 | `make test SELECT=top_bubbles` |
 | Training updates dropped, full lookup load | below 1% | 0.000% | `make test SELECT=train_unit` |
-| Training updates dropped, interpreter traces | below 1% | 0.000% (switch and threaded) | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
+| Training updates dropped, interpreter traces, VPC on | below 1% | 0.417% switch, 14.613% threaded | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
+| Training updates dropped, interpreter traces, VPC off | below 1% | 0.000% (switch and threaded) | `make test SELECT="top_vpc_trace_switch_interp_off top_vpc_trace_threaded_interp_off"` |
+| Indirect mispredicts per thousand instructions, VPC on and off | none | switch 9.36 and 38.06, threaded 3.82 and 18.79 | the four interpreter runs above |
 | Training updates dropped, sort, hash probe, binary search traces | below 1% | 0.218%, 0.016%, 0.502% | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
 | Eight retirements per cycle through the wrong-path buffer | no backpressure | not measured, unit not built | |
-| Indirect target in virtual slot k | within ceil(k/2)+2 cycles | not measured, unit not built | |
+| Indirect target in virtual slot k | within ceil(k/2)+2 cycles | slots 1 to 8 in 3, 3, 4, 4, 5, 5, 6, 6 cycles, with and without a micro-BTB entry | `make test SELECT=top_vpc_latency` |
 | Clock at the slow corner, whole design | 2.5 ns | -185 ps by the layout estimate, -340 ps in synthesis | `make synth-mbp_top` |
 
 The figures from tests were read from the logs of the named tests in the
-last full `make test` run, in which every test passed with the reference
-model's checks on.
+last full `make test` run with the reference model's checks on. The VPC
+figures come from a run in which the tests listed under known issues failed.
 
 Unit timing at 2.5 ns from `make synth-<unit>` (slow corner, 40% of the
 period on input and 40% on output delay, so a path from an input to an
@@ -123,3 +125,8 @@ Each line is a missed target, a failing test or a feature not yet built.
 | The training unit testbench never fills the bimodal queue and does not detect a missing usefulness replay | The top-level reference model catches the missing replay. |
 | Unit testbenches were written by the designers of their units | Only the top-level testbench and the reference model were written without reading the RTL. |
 | Coverage, formal proofs, equivalence checking and gate-level simulation are not set up | They join once every unit runs at the top level. |
+| A restart that arrives while a VPC walk holds the first stage reaches it up to nine cycles late | Found by the restart check of the monitor in `top_vpc_dr06`, `top_vpc_all_useful`, `top_vpc_same_cycle`, `top_vpc_context` and the interpreter traces. The interface guide wants the third cycle. |
+| VPC training drops 14.6% of the updates on the threaded-code trace (DR-13) | `top_trace_threaded_interp` fails its 1% target. With VPC off the drop rate is 0.000%. |
+| Some VPC training-walk updates are never written and never refused, and the drop net cannot say which of a walk's operations a refusal took | The reference model reports them in the random tests and the traces. A lost usefulness raise before an all-eight-useful walk starts 1,832 mismatches in `top_trace_switch_interp`. |
+| A new virtual entry was written with the block's mispredicted target in `top_vpc_context` | Seen once at cycle 8,817 of the model (bank 1, set 240, way 3). |
+| `fetch_gen_unit`, `fetch_gen_unit_random`, `tage_unit` and `train_unit` fail since the VPC ports were added | The units' own assertions fire on the new VPC inputs (unknown values, a virtual read during the initialization walk, a lookup during a walk), and the fetch-generator testbench then sees no block. |
