@@ -85,8 +85,9 @@ known-issues list in the README carries those units.
      - ``top_vpc_dr06``: walks that override and the repairs after them, with
        the history compared at every FTQ write, commit and restart. The
        history matched everywhere, but the test is a known failure, because
-       restarts that meet a walk reach the first stage late and four walk
-       updates do not match.
+       restarts reach the first stage late while training walks hold the
+       commit reader and the FTQ is full, and four walk updates do not
+       match.
    * - DR-07
      - A wrong path that pops twice and then calls overwrites a live
        return-stack entry below the top, which a pointer-and-top checkpoint

@@ -11,8 +11,9 @@ KNOWN_FAIL += top_random_3  # one walk update unmatched
 KNOWN_FAIL += top_vpc_random  # 24 walk updates unmatched
 KNOWN_FAIL += top_vpc_latency  # two refusals of one walk's bimodal updates match no missing write
 
-# A restart that arrives while a walk holds the first stage reaches it up to
-# nine cycles late instead of in the third cycle.
+# A restart reaches the first stage up to nine cycles late instead of in the
+# third cycle, because the FTQ is full of committed blocks: a training walk holds
+# the commit reader (commit ready low), so their entries are not freed.
 KNOWN_FAIL += top_vpc_dr06  # late restarts, four walk bimodal updates unmatched
 KNOWN_FAIL += top_vpc_all_useful  # late restarts
 KNOWN_FAIL += top_vpc_same_cycle  # late restarts, three walk bimodal updates unmatched

@@ -125,7 +125,7 @@ Each line is a missed target, a failing test or a feature not yet built.
 | The training unit testbench never fills the bimodal queue and does not detect a missing usefulness replay | The top-level reference model catches the missing replay. |
 | Unit testbenches were written by the designers of their units | Only the top-level testbench and the reference model were written without reading the RTL. |
 | Coverage, formal proofs, equivalence checking and gate-level simulation are not set up | They join once every unit runs at the top level. |
-| A restart that arrives while a VPC walk holds the first stage reaches it up to nine cycles late | Found by the restart check of the monitor in `top_vpc_dr06`, `top_vpc_all_useful`, `top_vpc_same_cycle`, `top_vpc_context` and the interpreter traces. The interface guide wants the third cycle. |
+| A restart reaches the first stage up to nine cycles late while the FTQ is full of committed blocks | A VPC training walk holds the commit reader, so committed entries are not freed and the first stage issues nothing. The interface guide wants the third cycle and has no exception for a full FTQ. Seen by the monitor's restart check in `top_vpc_dr06`, `top_vpc_all_useful`, `top_vpc_same_cycle`, `top_vpc_context` and the interpreter traces. |
 | VPC training drops 14.6% of the updates on the threaded-code trace (DR-13) | `top_trace_threaded_interp` fails its 1% target. With VPC off the drop rate is 0.000%. |
 | Some VPC training-walk updates are never written and never refused, and the drop net cannot say which of a walk's operations a refusal took | The reference model reports them in the random tests and the traces. A lost usefulness raise before an all-eight-useful walk starts 1,832 mismatches in `top_trace_switch_interp`. |
 | A new virtual entry was written with the block's mispredicted target in `top_vpc_context` | Seen once at cycle 8,817 of the model (bank 1, set 240, way 3). |
