@@ -134,9 +134,11 @@ from its row list, so later writes are compared without them:
      - Every counter update and allocation of the block in table *t*, with
        the usefulness change of each counter update
 
-A block has at most one operation in the bimodal queue and in each tagged
-queue, because every record of a block addresses the same row and two
-records on one set merge. The BTB queue is the one case where a block can
+Without a VPC training walk, a block has at most one operation in the
+bimodal queue and in each tagged queue, because every record of a block
+addresses the same row and two records on one set merge. A walk adds one per
+virtual slot, and the VPC section below says how the model follows their
+refusals. The BTB queue is the one case where a block can
 have several operations, one per record that needs a write. They address one
 set and reach the queue in the cycle the block is accepted, so the model
 takes one valid bit to refuse all of them as one queue operation. The net
