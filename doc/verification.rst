@@ -464,8 +464,8 @@ fixed seeds by ``make test``.
    * - ``top_vpc_context``
      - Four handlers in random order with traps that change the ASID and
        flush. It needs an ASID change after a virtual entry was written and
-       a context flush that reaches the unit within six cycles of a dispatch
-       lookup.
+       a context flush that reaches the unit while ``vpc_active`` shows a
+       walk in progress.
    * - ``top_vpc_same_cycle``
      - Eight handlers in random order. It needs a usefulness write to a set
        in the cycle a walk reads that set, and the model reports any RAM

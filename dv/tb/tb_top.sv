@@ -116,7 +116,6 @@ module tb_top;
   addr_t  ras_exits[$];
   longint ras_requests = 0;
   longint ras_skipped = 0;
-  longint dispatch_lookup = -100;
   longint walk_flushes = 0;
   longint walk_redirects = 0;
   longint asid_changes = 0;
@@ -215,13 +214,10 @@ module tb_top;
     end
   end
 
-  // Redirects that reach the unit while a walk of the dispatch block may be reading. The
-  // walk starts with the block's lookup and decides within six cycles.
+  // Redirects that reach the unit while a prediction walk is in progress
   function automatic void watch_walks();
-    if (dut.lookup.valid && dut.lookup.region == pc_of(label["dispatch"]) >> OffsetWidth)
-      dispatch_lookup = cycle - 1;
     if (be_redirect.valid) begin
-      if (cycle - 1 - dispatch_lookup < 6) begin
+      if (dut.vpc_active) begin
         walk_redirects++;
         if (be_redirect.flush != FlushNone) walk_flushes++;
       end
@@ -875,7 +871,7 @@ module tb_top;
     run_until(30000, 300000);
     drain();
     vpc_figures();
-    $display("vpc_context: %0d ASID changes with virtual entries written, %0d redirects and %0d flushes within a walk",
+    $display("vpc_context: %0d ASID changes with virtual entries written, %0d redirects and %0d flushes during a walk",
              asid_changes, walk_redirects, walk_flushes);
     if (asid_changes == 0) tb_error("vpc_context: no ASID change after a virtual entry was written");
     if (walk_flushes == 0) tb_error("vpc_context: no context flush arrived during a walk");
