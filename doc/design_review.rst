@@ -70,11 +70,10 @@ known-issues list in the README carries those units.
      - medium
      - One VPC training walk in flight. Later walks wait and see the earlier
        writes.
-     - ``train_unit`` (two back-to-back mispredicts of one branch to one new
-       target, every BTB and TAGE write compared with the testbench's
-       model), ``top_vpc_dr05`` (the same at the top level, every virtual
-       BTB, usefulness and TAGE write compared with the model, and exactly
-       two new targets for two targets).
+     - ``top_vpc_dr05``: two back-to-back mispredicts of one dispatch branch
+       to one new target, every virtual BTB, usefulness and TAGE write
+       compared with the model, and exactly one new target written. It
+       passes.
    * - DR-06
      - A VPC walk decides after the block was written to the FTQ. The
        history keeps the micro-BTB target's footprint and the FTQ target
@@ -83,11 +82,12 @@ known-issues list in the README carries those units.
      - The block stays in s3 until the walk decides and enters the FTQ with
        its final target. A changed target is an override with history
        restore. Training takes no bank during a walk.
-     - ``fetch_gen_unit`` (a walk target that differs from the s2 target
-       overrides with the block's checkpoint and the walk exit, and every
-       later FTQ checkpoint follows the walk exit), ``top_vpc_dr06`` (walks
-       that override and the repairs after them, with the history compared
-       at every FTQ write, commit and restart).
+     - ``top_vpc_dr06``: walks that override and the repairs after them, with
+       the history compared at every FTQ write, commit and restart. The
+       history matched everywhere, but the test is a known failure, because
+       restarts reach the first stage late while training walks hold the
+       commit reader and the FTQ is full, and four walk updates do not
+       match.
    * - DR-07
      - A wrong path that pops twice and then calls overwrites a live
        return-stack entry below the top, which a pointer-and-top checkpoint
@@ -162,11 +162,12 @@ known-issues list in the README carries those units.
      - medium
      - BTB usefulness counters are flops, so a walk costs eight reads and
        one set write.
-     - Usefulness flops are built (``mbp_btb``). ``train_unit`` measures
-       0.371% with VPC on, a lookup and a virtual slot 1 read every cycle,
-       and a quarter of the blocks walked. ``top_vpc_trace_threaded_interp``
+     - Usefulness flops are built (``mbp_btb``). ``top_trace_threaded_interp``
        measures the drops on the threaded-code trace with VPC on and every
-       model check on, and fails at 1% or more.
+       model check on, and fails at 1% or more. It measured 14.613% (875
+       drops for 5,988 trained records), so the case is open and the test is
+       a known failure. With VPC off (``top_vpc_trace_threaded_interp_off``)
+       it is 0.000%.
    * - DR-14
      - Two update-list allocations per cycle drop half the candidates in
        branchy code, and entries held to the predicted distance stay too

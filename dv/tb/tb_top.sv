@@ -7,6 +7,7 @@ module tb_top;
 
   localparam int StallLimit = 4000;
   localparam int DrainCycles = 400;
+  localparam int DrainLimit = 20000;
   localparam logic [ApbAddrWidth-1:0] RegCtrl = 12'h000;
   localparam logic [ApbAddrWidth-1:0] RegLatency = 12'h004;
   localparam logic [ApbAddrWidth-1:0] RegHint = 12'h008;
@@ -117,7 +118,6 @@ module tb_top;
   addr_t  ras_exits[$];
   longint ras_requests = 0;
   longint ras_skipped = 0;
-  longint dispatch_lookup = -100;
   longint walk_flushes = 0;
   longint walk_redirects = 0;
   longint asid_changes = 0;
@@ -235,13 +235,10 @@ module tb_top;
     end
   end
 
-  // Redirects that reach the unit while a walk of the dispatch block may be reading. The
-  // walk starts with the block's lookup and decides within six cycles.
+  // Redirects that reach the unit while a prediction walk is in progress
   function automatic void watch_walks();
-    if (dut.lookup.valid && dut.lookup.region == pc_of(label["dispatch"]) >> OffsetWidth)
-      dispatch_lookup = cycle - 1;
     if (be_redirect.valid) begin
-      if (cycle - 1 - dispatch_lookup < 6) begin
+      if (dut.vpc_active) begin
         walk_redirects++;
         if (be_redirect.flush != FlushNone) walk_flushes++;
       end
@@ -422,10 +419,21 @@ module tb_top;
                          u_backend.retire_next, records, max_cycles));
   endtask
 
-  // Stop the models, let training settle and close the open checks
+  // Stop the models, let training settle and close the open checks. Training walks can
+  // hold the commit reader for a while, so the wait is extended until every completed
+  // block has committed, within a limit.
   task automatic drain();
+    int extra;
     u_backend.retire_enable = 1'b0;
     frozen = 1'b1;
+    repeat (DrainCycles) @(posedge clk_i);
+    extra = 0;
+    while (u_monitor.done_blocks != u_monitor.committed_blocks && extra < DrainLimit) begin
+      @(posedge clk_i);
+      extra++;
+    end
+    if (extra != 0) $display("drain: %0d cycles past %0d until every block committed", extra,
+                             DrainCycles);
     repeat (DrainCycles) @(posedge clk_i);
     u_monitor.final_checks();
     check_counters();
@@ -964,7 +972,7 @@ module tb_top;
   // The VPC tests mean nothing without the model's walk and its checks
   function automatic logic vpc_checked();
     if (dut.u_model_check.model.enabled[mbp_model_pkg::ChkVpc]) return 1'b1;
-    tb_error("the model's vpc group is off, run with +model_on_vpc");
+    tb_error("the model's vpc group is off (+model_off_vpc)");
     return 1'b0;
   endfunction
 
@@ -989,7 +997,7 @@ module tb_top;
     mbp_model_vpc_pkg::mbp_model_vpc m;
     fast_models();
     build_dispatch(8, 0);
-    dispatch_cycle(0, 8, 0, 60000);
+    dispatch_cycle(0, 0, 0, 7, 60000);
     start_program(1'b0);
     void'(vpc_checked());
     m = dut.u_model_check.vpc_model;
@@ -1026,7 +1034,7 @@ module tb_top;
     logic repaired[int];
     fast_models();
     build_dispatch(2, 0);
-    dispatch_cycle(1, 1, 400, 20000);
+    dispatch_cycle(1, 400, 1, 1, 20000);
     u_backend.resolve_latency_at[label["dispatch"]] = 1;
     start_program(1'b0);
     void'(vpc_checked());
@@ -1053,8 +1061,9 @@ module tb_top;
     $display("vpc_dr05: %0d back-to-back mispredicts of the dispatch branch to the new target, %0d vpc_new_target pulses",
              run, u_monitor.events_of("vpc_new_target"));
     if (run < 2) tb_error($sformatf("vpc_dr05: only %0d mispredicts to the new target", run));
-    if (u_monitor.events_of("vpc_new_target") != 2)
-      tb_error($sformatf("vpc_dr05: %0d new targets written for two targets",
+    // The first target is the branch's own BTB entry, slot 0, so only the second is new
+    if (u_monitor.events_of("vpc_new_target") != 1)
+      tb_error($sformatf("vpc_dr05: %0d new targets written for one new target",
                          u_monitor.events_of("vpc_new_target")));
   endtask
 
@@ -1077,7 +1086,7 @@ module tb_top;
   task automatic test_vpc_all_useful();
     fast_models();
     build_dispatch(9, 0);
-    dispatch_cycle(8, 9, 200, 40000);
+    dispatch_cycle(8, 200, 0, 8, 40000);
     start_program(1'b0);
     void'(vpc_checked());
     run_until(30000, 300000);
@@ -1099,7 +1108,7 @@ module tb_top;
     run_until(30000, 300000);
     drain();
     vpc_figures();
-    $display("vpc_context: %0d ASID changes with virtual entries written, %0d redirects and %0d flushes within a walk",
+    $display("vpc_context: %0d ASID changes with virtual entries written, %0d redirects and %0d flushes during a walk",
              asid_changes, walk_redirects, walk_flushes);
     if (asid_changes == 0) tb_error("vpc_context: no ASID change after a virtual entry was written");
     if (walk_flushes == 0) tb_error("vpc_context: no context flush arrived during a walk");
@@ -1114,10 +1123,11 @@ module tb_top;
     run_until(30000, 300000);
     drain();
     vpc_figures();
-    $display("vpc_same_cycle: %0d writes in the cycle a walk read the same row",
-             dut.u_model_check.vpc_model.stat_same_cycle);
+    $display("vpc_same_cycle: %0d usefulness writes to a set in the cycle a walk read it, %0d RAM writes in a bank a walk read",
+             dut.u_model_check.vpc_model.stat_same_cycle,
+             dut.u_model_check.vpc_model.stat_bank_writes);
     if (dut.u_model_check.vpc_model.stat_same_cycle == 0)
-      tb_error("vpc_same_cycle: no write met a walk's read of its row");
+      tb_error("vpc_same_cycle: no write met a walk's read of its set");
   endtask
 
   // ---------------------------------------------------------------------------
