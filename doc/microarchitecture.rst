@@ -481,7 +481,12 @@ when the bank was announced as taken. No bank is announced while a
 prediction walk is in progress (``vpc_active``). An operation held back by a
 walk counts those cycles toward ``TRAIN.STARVE``. A full queue drops the new operation and
 counts ``train_drop``. A dropped tagged-table operation drops its usefulness
-change too. Each refused operation gives one ``train_drop`` pulse, and
+change too. The counter updates and the allocation of one block in one tagged
+table are a single operation, even though the allocation enters the queue
+later. When a table's queue refuses the block's counter updates and the
+allocation falls to that table, the block allocates nothing, and no other
+table is tried. An allocation itself is never refused, because it waits for
+empty queues. Each refused operation gives one ``train_drop`` pulse, and
 several refusals in one cycle give pulses in consecutive cycles. The
 ``mbp_top`` net ``train_drop`` (``train_drop_t``) shows each refusal in the
 cycle it happens, with one valid bit per queue (0 the BTB, 1 the bimodal
@@ -496,8 +501,13 @@ usefulness write up to and including the read cycle. You can rely on
 training never writing or aging a set in the cycle it reads that set, so the
 value equals the one at the time of the read. The allocation sample keeps its
 address on the port from the block's issue on, which lets it use the value in
-the cycle it samples. Training accepts its first committed block one cycle
-after the initialization walk ends.
+the cycle it samples. The sample is taken once the queues of every table above
+the provider are empty, so it includes every usefulness change of older blocks
+and of the block itself that was not refused. The next block is accepted only
+after the allocation is decided, so a younger block's usefulness change never
+steers the victim.
+Training accepts its first committed block one cycle after the initialization
+walk ends.
 
 VPC indirect unit
 -----------------

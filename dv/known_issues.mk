@@ -26,13 +26,9 @@ KNOWN_FAIL += top_vpc_context  # late restarts, a new virtual entry written with
 KNOWN_FAIL += top_trace_switch_interp  # 1,832 mismatches after lost usefulness raises, late restarts
 KNOWN_FAIL += top_trace_threaded_interp  # 14.6% of training updates dropped (DR-13), late restarts
 
-# Traps sent while a wrong-path stream is open give a tagged-table counter
-# write (cycle 43227) and an allocation that is never written, both against
-# the reference model, with the merge-point units and without them. The fault
-# is not yet placed in the unit or the model.
+# The reference model picks an allocation's victim from usefulness written
+# after the allocation was decided. In a set that holds one tag in both ways, an
+# allocation into the wrong way then looks like a counter step, so the model
+# credits a table-0 write (cycle 43227) and later a table-1 write to the wrong
+# blocks. The training unit follows the guide here.
 KNOWN_FAIL += top_mp_context
-
-# An early tagged-table allocation (table 0, bank 0, set 0x14, cycle 482) that
-# the reference model does not expect, also with the training units alone. The
-# merge-point checks of the test find no mismatch.
-KNOWN_FAIL += top_mp_dr09_insert_race

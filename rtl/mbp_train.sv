@@ -134,6 +134,7 @@ module mbp_train
   logic            [  NumTagged-1:0][TageSetWidth-1:0] tag_ins_row;
   tag_op_t         [  NumTagged-1:0]                   tag_ins_op;
   logic            [  NumTagged-1:0]                   tag_empty;
+  logic            [  NumTagged-1:0]                   tag_drop;
   tage_addr_t      [  NumTagged-1:0]                   gen_useful_rd;
   logic            [  NumTagged-1:0]                   gen_useful_sample;
   tage_useful_wr_t [  NumTagged-1:0]                   gen_useful_wr;
@@ -191,6 +192,7 @@ module mbp_train
       .tag_ins_valid_o  (tag_ins_valid),
       .tag_ins_row_o    (tag_ins_row),
       .tag_ins_op_o     (tag_ins_op),
+      .tag_drop_i       (tag_drop),
       .tag_empty_i      (tag_empty),
       .btb_set_busy_i   (btb_set_busy),
       .btb_useful_busy_i(btb_useful_busy),
@@ -508,6 +510,7 @@ module mbp_train
     );
 
     assign tag_empty[t] = queue_empty[t+2];
+    assign tag_drop[t] = queue_drop[t+2];
 
     assign tag_rd_o[t].valid = rd_valid;
     assign tag_rd_o[t].bank = rd_bank;

@@ -32,6 +32,7 @@ module mbp_train_gen
     output logic    [  NumTagged-1:0]                   tag_ins_valid_o,
     output logic    [  NumTagged-1:0][TageSetWidth-1:0] tag_ins_row_o,
     output tag_op_t [  NumTagged-1:0]                   tag_ins_op_o,
+    input  logic    [  NumTagged-1:0]                   tag_drop_i,
     input  logic    [  NumTagged-1:0]                   tag_empty_i,
 
     // BTB usefulness increment, held while the BTB queue holds the set
@@ -230,6 +231,7 @@ module mbp_train_gen
   logic     [  BimRowWidth-1:0]                      bim_row_q;
   bim_op_t                                           bim_op_q;
   logic     [    NumTagged-1:0]                      tag_valid_q;
+  logic     [    NumTagged-1:0]                      tag_refused_q;
   logic     [    NumTagged-1:0][   TageSetWidth-1:0] tag_sets_q;
   tag_op_t  [    NumTagged-1:0]                      tag_op_q;
   logic     [     NumSlots-1:0]                      alt_valid_q;
@@ -299,6 +301,12 @@ module mbp_train_gen
 
   assign alloc_table = free_table & ~(free_table - NumTagged'(1));
 
+  // Remember the tables that refused the block's counter updates. The allocation is part of the
+  // same operation on the set, so a refused table takes no allocation from this block either.
+  logic [NumTagged-1:0] tag_refused_d;
+
+  assign tag_refused_d = accept ? '0 : (tag_refused_q | (tag_drop_i & {NumTagged{issue}}));
+
   // Raise BTB usefulness once no queued operation can still rewrite the set
   logic inc_fire;
 
@@ -350,6 +358,7 @@ module mbp_train_gen
       btb_inc_q     <= 1'b0;
       bim_valid_q   <= 1'b0;
       tag_valid_q   <= '0;
+      tag_refused_q <= '0;
       cond_q        <= '0;
       age_pending_q <= 1'b0;
       age_count_q   <= '0;
@@ -358,6 +367,7 @@ module mbp_train_gen
       alloc_wait_q  <= alloc_wait_d;
       btb_inc_q     <= btb_inc_d;
       age_pending_q <= age_pending_d;
+      tag_refused_q <= tag_refused_d;
       if (issue) begin
         issue_q     <= 1'b0;
         age_count_q <= age_sum[AgeWidth-1:0];
@@ -412,7 +422,8 @@ module mbp_train_gen
   // Insert provider updates first, the allocation once it is decided
   always_comb begin
     for (int unsigned t = 0; t < NumTagged; t++) begin
-      tag_ins_valid_o[t] = (issue && tag_valid_q[t]) || (decide && alloc_table[t]);
+      tag_ins_valid_o[t] = (issue && tag_valid_q[t]) ||
+          (decide && alloc_table[t] && !tag_refused_q[t]);
       tag_ins_op_o[t] = tag_op_q[t];
       if (decide) begin
         tag_ins_op_o[t]             = '0;
@@ -458,6 +469,7 @@ module mbp_train_gen
 
   // Checks
   `MBP_ASSERT_NEVER(GenAllocQueueBusy, decide && (|(alloc_table & ~tag_empty_i)), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(GenAllocRefused, decide && (|(tag_drop_i & alloc_table)), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(GenIssueWithoutBlock, !blk_valid_q && issue_q, clk_i, rst_ni)
   `MBP_ASSERT(GenIssueOnce, issue |=> !issue_q || $past(accept), clk_i, rst_ni)
   `MBP_ASSERT(GenAcceptThenIssue, accept |=> issue, clk_i, rst_ni)

@@ -492,7 +492,8 @@ module tb_train;
       fail($sformatf("refusal %b outside the operations %b of block %0d", drop, ops, c.idx));
     end
 
-    // Allocation in the shortest table above the provider with a free way
+    // Allocate in the shortest table above the provider with a free way, never in a table that
+    // refused the block's counter update
     if (alloc_rec >= 0) begin
       bit placed = 1'b0;
       for (int t = prov[alloc_rec]; t < NumTagged && !placed; t++) begin
@@ -504,7 +505,7 @@ module tb_train;
             row[w].ctr = outcome[alloc_rec] ? 3'd4 : 3'd3;
             placed = 1'b1;
             ops_total++;
-            if (row != m_tag[t][bank][set]) set_tag(t, bank, set, row);
+            if (!drop[t+2] && row != m_tag[t][bank][set]) set_tag(t, bank, set, row);
           end
         end
       end
@@ -587,7 +588,7 @@ module tb_train;
             row[w].ctr = outcome ? 3'd4 : 3'd3;
             placed = 1'b1;
             ops_total++;
-            if (row != m_tag[t][bank][set]) set_tag(t, bank, set, row);
+            if (!drop[t+2] && row != m_tag[t][bank][set]) set_tag(t, bank, set, row);
           end
         end
       end
