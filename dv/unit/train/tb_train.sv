@@ -588,7 +588,7 @@ module tb_train;
             row[w].ctr = outcome ? 3'd4 : 3'd3;
             placed = 1'b1;
             ops_total++;
-            if (!drop[t+2] && row != m_tag[t][bank][set]) set_tag(t, bank, set, row);
+            if (row != m_tag[t][bank][set]) set_tag(t, bank, set, row);
           end
         end
       end
