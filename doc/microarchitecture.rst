@@ -474,7 +474,28 @@ that the lookup reads in the same cycle shares the lookup's access. Otherwise
 training reads and writes only in banks the lookup does not use, one read and
 one write per table per cycle in different banks. An operation that has
 waited ``TRAIN.STARVE`` cycles takes its bank for one cycle, announced one
-cycle ahead, and the lookup repeats. The banks that a VPC prediction walk
+cycle ahead, and the lookup repeats. A new ``TRAIN.STARVE`` value applies from
+the cycle after it is written.
+
+Each queue chooses the read and the write of a cycle in the cycle before, so
+that the lookup of the cycle itself can only cancel them. Both choices take
+the oldest operation in the bank announced for the next cycle, then the oldest
+in a bank that neither a walk nor the lookup of the choosing cycle uses, then
+the oldest of all. For a read, the lookup leaves a bank free when it reads the
+operation's own row, and a bank with a write waiting counts neither as
+announced nor as free. A read is cancelled when the lookup of its cycle reads
+another row of the bank or a walk reads the bank. A write is cancelled when
+the lookup or a walk uses its bank and the write has a RAM part, when the read
+chosen for the cycle is in the same bank, or when a new operation on the row
+arrives and takes the write over. A cancelled operation can be chosen again at
+once, for the next cycle. An operation is therefore read at the earliest in
+the cycle after it enters its queue. The row in the apply stage can be chosen
+for the next cycle's write before its result is known, and the write is
+cancelled when the result changes nothing. A forward goes only in a cycle
+without a chosen read, and no read is chosen while a forward waits, so the
+forward goes in the next cycle.
+
+The banks that a VPC prediction walk
 reads in a cycle (``vpc_lookup``, lane 0 in its bank and lane 1 in that bank
 with bit 0 inverted) take no training read or RAM write in that cycle, even
 when the bank was announced as taken. No bank is announced while a

@@ -268,6 +268,7 @@ module mbp_train
       .lookup_bank_i  (lookup_i.bank),
       .lookup_row_i   (lookup_btb_set),
       .steal_i        (steal_q),
+      .steal_next_i   (steal_d),
       .walk_banks_i   (walk_banks),
       .starve_limit_i (cfg_i.starve_limit),
       .starve_o       (queue_starve[0]),
@@ -400,6 +401,7 @@ module mbp_train
       .lookup_bank_i  (lookup_i.bank),
       .lookup_row_i   (lookup_bim_row),
       .steal_i        (steal_q),
+      .steal_next_i   (steal_d),
       .walk_banks_i   (walk_banks),
       .starve_limit_i (cfg_i.starve_limit),
       .starve_o       (queue_starve[1]),
@@ -449,7 +451,7 @@ module mbp_train
     logic                        unused_probe;
     logic                        unused_apply;
     logic                        unused_full;
-    logic                        unused_granted;
+    logic                        wr_granted;
     logic                        rd_try;
     logic                        useful_gen_q;
 
@@ -481,6 +483,7 @@ module mbp_train
         .lookup_bank_i  (lookup_i.bank),
         .lookup_row_i   (lookup_tag_set[t]),
         .steal_i        (steal_q),
+        .steal_next_i   (steal_d),
         .walk_banks_i   (walk_banks),
         .starve_limit_i (cfg_i.starve_limit),
         .starve_o       (queue_starve[t+2]),
@@ -494,7 +497,7 @@ module mbp_train
         .wr_row_o       (wr_set),
         .wr_data_o      (wr_data),
         .wr_parts_o     (wr_parts),
-        .wr_granted_o   (unused_granted),
+        .wr_granted_o   (wr_granted),
         .apply_valid_o  (unused_apply),
         .apply_op_o     (apply_op),
         .apply_row_o    (apply_in),
@@ -520,18 +523,29 @@ module mbp_train
     assign tag_wr_o[t].set = wr_set;
     assign tag_wr_o[t].data = wr_data.data;
 
-    // Read usefulness with every row, or for the allocation sample while the queue is quiet
-    assign useful_rd_o[t] = rd_try ? tag_rd_o[t] : gen_useful_rd[t];
+    // Read usefulness with every chosen row, or for the allocation sample while the queue is
+    // quiet. The read stays on the port when the row read is cancelled, because nothing uses
+    // its data then, and this keeps the lookup off the port.
+    always_comb begin
+      useful_rd_o[t] = gen_useful_rd[t];
+      if (rd_try) begin
+        useful_rd_o[t].valid = 1'b1;
+        useful_rd_o[t].bank  = rd_bank;
+        useful_rd_o[t].set   = rd_set;
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) useful_gen_q <= 1'b0;
       else useful_gen_q <= !rd_try && gen_useful_rd[t].valid;
     end
 
+    // Take the usefulness port for the chosen write, and let the late cancel reach only the
+    // valid bit. The generator writes usefulness only while this queue is empty.
     always_comb begin
       useful_wr_o[t] = gen_useful_wr[t];
-      if (wr_valid && wr_parts[PartFlop]) begin
-        useful_wr_o[t].valid  = 1'b1;
+      if (wr_granted && wr_parts[PartFlop]) begin
+        useful_wr_o[t].valid  = wr_valid;
         useful_wr_o[t].bank   = wr_bank;
         useful_wr_o[t].set    = wr_set;
         useful_wr_o[t].mask   = {TageWays{1'b1}};
@@ -551,7 +565,7 @@ module mbp_train
                       clk_i, rst_ni)
     `MBP_ASSERT_NEVER(TrainUsefulReadAge, rd_valid && age_o, clk_i, rst_ni)
     `MBP_ASSERT_NEVER(TrainUsefulWriteShared,
-                      wr_valid && wr_parts[PartFlop] && gen_useful_wr[t].valid, clk_i, rst_ni)
+                      wr_granted && wr_parts[PartFlop] && gen_useful_wr[t].valid, clk_i, rst_ni)
     `MBP_ASSERT_NEVER(TrainTagReadLookupBank,
                       tag_rd_o[t].valid && lookup_i.valid && tag_rd_o[t].bank == lookup_i.bank &&
                       tag_rd_o[t].set != lookup_tag_set[t] &&

@@ -37,13 +37,14 @@ module mbp_train_queue
     input  bank_t                          lookup_bank_i,
     input  logic        [RowAddrWidth-1:0] lookup_row_i,
     input  bank_steal_t                    steal_i,
+    input  bank_steal_t                    steal_next_i,    // bank taken in the next cycle
     input  logic        [    NumBanks-1:0] walk_banks_i,    // read by a VPC walk, never stolen
     input  logic        [             7:0] starve_limit_i,
     output bank_steal_t                    starve_o,
 
     // RAM read, data the cycle after
     output logic                     rd_valid_o,
-    output logic                     rd_try_o,    // a read was chosen, even if a walk holds it
+    output logic                     rd_try_o,    // a read was chosen, even if it is cancelled
     output bank_t                    rd_bank_o,
     output logic  [RowAddrWidth-1:0] rd_row_o,
     input  row_t                     rd_data_i,
@@ -145,183 +146,45 @@ module mbp_train_queue
     end
   end
 
-  // Lookup cases, one per bank the lookup can use and one without a lookup
-  localparam int unsigned NumCases = NumBanks + 1;
-  localparam int unsigned NoLookup = NumBanks;
+  // Read and write chosen in the cycle before
+  logic                     plan_valid_q;
+  logic  [    IdxWidth-1:0] plan_idx_q;
+  bank_t                    plan_bank_q;
+  logic  [RowAddrWidth-1:0] plan_row_q;
+  logic                     plan_stolen_q;
+  logic                     wplan_valid_q;
+  logic  [    IdxWidth-1:0] wplan_idx_q;
 
-  logic [NumCases-1:0] lookup_case;
-
-  always_comb begin
-    for (int unsigned c = 0; c < NumBanks; c++) begin
-      lookup_case[c] = lookup_valid_i && lookup_bank_i == bank_t'(c);
-    end
-    lookup_case[NoLookup] = !lookup_valid_i;
-  end
-
-  // Rank writes and reads for every case from registered state, so the late lookup only
-  // selects among them. A read in the lookup's bank still needs the lookup's own row, which
-  // enters last through row_hit.
-  logic  [   Depth-1:0]                   wr_ready;
-  logic  [   Depth-1:0]                   waiting;
-  logic  [NumCases-1:0][       Depth-1:0] case_wr_grant;
-  logic  [NumCases-1:0][       Depth-1:0] case_rd_open;
-  logic  [NumCases-1:0][       Depth-1:0] case_rd_share;
-  logic  [NumCases-1:0][       Depth-1:0] case_share_first;
-  logic  [NumCases-1:0]                   case_open_any;
-  bank_t [NumCases-1:0]                   case_open_bank;
-  logic  [NumCases-1:0]                   case_open_walk;
-  logic  [NumCases-1:0][RowAddrWidth-1:0] case_open_row;
-  logic  [NumCases-1:0]                   case_ins_open;
-  logic  [NumCases-1:0]                   case_ins_share;
+  logic  [       Depth-1:0] wr_held;
+  logic  [       Depth-1:0] waiting;
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
-      wr_ready[i] = enable_i && valid_q[i] && state_q[i] == EntryHeld && !succ_q[i] &&
-          !ins_link[i] && (|dirty_q[i]);
+      wr_held[i] = valid_q[i] && state_q[i] == EntryHeld && !succ_q[i] && (|dirty_q[i]);
       waiting[i] = valid_q[i] && state_q[i] == EntryWait && !chained_q[i];
     end
   end
 
-  for (genvar c = 0; c < NumCases; c++) begin : g_case
-    logic  [NumBanks-1:0] bank_open;
-    logic  [   Depth-1:0] wr_cand;
-    logic                 wr_any;
-    bank_t                wr_bank;
-    logic  [NumBanks-1:0] read_bank_ok;
-    logic                 share_ok;
-    logic  [   Depth-1:0] open_grant;
-    logic  [IdxWidth-1:0] open_idx;
-
-    // Open the banks the lookup leaves free or that were stolen from it
-    always_comb begin
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        bank_open[b] = c == NoLookup || c != b || (steal_i.valid && steal_i.bank == bank_t'(b));
-      end
-    end
-
-    // Take the oldest write
-    always_comb begin
-      for (int unsigned i = 0; i < Depth; i++) begin
-        wr_cand[i] = wr_ready[i] && (((dirty_q[i] & BankedParts) == '0) || bank_open[bank_q[i]]);
-      end
-    end
-
-    assign case_wr_grant[c] = pick_oldest(wr_cand, older_q);
-    assign wr_any           = |wr_cand;
-    assign wr_bank          = bank_q[encode(case_wr_grant[c])];
-
-    // Read in open banks the write leaves alone, or share the lookup's row
-    always_comb begin
-      for (int unsigned b = 0; b < NumBanks; b++) begin
-        read_bank_ok[b] = enable_i && bank_open[b] && !(wr_any && wr_bank == bank_t'(b));
-      end
-    end
-
-    assign share_ok = enable_i && c != NoLookup && !(wr_any && wr_bank == bank_t'(c));
-
-    always_comb begin
-      for (int unsigned i = 0; i < Depth; i++) begin
-        case_rd_open[c][i]  = waiting[i] && read_bank_ok[bank_q[i]];
-        case_rd_share[c][i] = waiting[i] && share_ok && bank_q[i] == bank_t'(c);
-      end
-    end
-
-    assign case_ins_open[c]  = read_bank_ok[ins_bank_i];
-    assign case_ins_share[c] = share_ok && ins_bank_i == bank_t'(c);
-
-    // Find the oldest open read, and the shared reads that would beat it
-    assign open_grant        = pick_oldest(case_rd_open[c], older_q);
-    assign open_idx          = encode(open_grant);
-    assign case_open_any[c]  = |case_rd_open[c];
-    assign case_open_bank[c] = case_open_any[c] ? bank_q[open_idx] : ins_bank_i;
-    assign case_open_row[c]  = case_open_any[c] ? addr_q[open_idx] : ins_row_i;
-    assign case_open_walk[c] = walk_banks_i[case_open_bank[c]];
-
-    always_comb begin
-      for (int unsigned i = 0; i < Depth; i++) begin
-        logic beaten;
-        beaten = 1'b0;
-        for (int unsigned j = 0; j < Depth; j++) begin
-          if (j != i && case_rd_open[c][j] && older_q[j][i]) beaten = 1'b1;
-        end
-        case_share_first[c][i] = case_rd_share[c][i] && !beaten;
-      end
-    end
-  end
-
-  // Select the lookup's case
-  logic  [       Depth-1:0] wr_grant;
-  logic  [       Depth-1:0] rd_open;
-  logic  [       Depth-1:0] rd_share;
-  logic  [       Depth-1:0] share_first;
-  logic                     open_any;
-  bank_t                    open_bank;
-  logic                     open_walk;
-  logic  [RowAddrWidth-1:0] open_row;
-  logic                     ins_open;
-  logic                     ins_share;
-
-  always_comb begin
-    wr_grant    = '0;
-    rd_open     = '0;
-    rd_share    = '0;
-    share_first = '0;
-    open_any    = 1'b0;
-    open_bank   = '0;
-    open_walk   = 1'b0;
-    open_row    = '0;
-    ins_open    = 1'b0;
-    ins_share   = 1'b0;
-    for (int unsigned c = 0; c < NumCases; c++) begin
-      wr_grant |= case_wr_grant[c] & {Depth{lookup_case[c]}};
-      rd_open |= case_rd_open[c] & {Depth{lookup_case[c]}};
-      rd_share |= case_rd_share[c] & {Depth{lookup_case[c]}};
-      share_first |= case_share_first[c] & {Depth{lookup_case[c]}};
-      open_any |= case_open_any[c] && lookup_case[c];
-      open_bank |= case_open_bank[c] & {BankWidth{lookup_case[c]}};
-      open_walk |= case_open_walk[c] && lookup_case[c];
-      open_row |= case_open_row[c] & {RowAddrWidth{lookup_case[c]}};
-      ins_open |= case_ins_open[c] && lookup_case[c];
-      ins_share |= case_ins_share[c] && lookup_case[c];
-    end
-  end
-
-  // Drive the write from the granted entry
-  logic [$bits(row_t)-1:0] wr_bits;
-
-  always_comb begin
-    wr_bank_o  = '0;
-    wr_row_o   = '0;
-    wr_parts_o = '0;
-    wr_bits    = '0;
-    for (int unsigned i = 0; i < Depth; i++) begin
-      wr_bank_o |= bank_q[i] & {BankWidth{wr_grant[i]}};
-      wr_row_o |= addr_q[i] & {RowAddrWidth{wr_grant[i]}};
-      wr_parts_o |= dirty_q[i] & {NumParts{wr_grant[i]}};
-      wr_bits |= data_q[i] & {$bits(row_t) {wr_grant[i]}};
-    end
-  end
-
-  // Hold a RAM write or a read that lands in a bank a prediction walk reads. The check follows
-  // the choice because the walk's banks arrive late, and the held operation tries again.
+  // Send the write chosen in the cycle before. It is cancelled when the read chosen for this
+  // cycle uses its bank, when the lookup or a walk takes its bank for a RAM part, or when the
+  // new operation links behind it and so takes over the write.
+  logic wr_banked;
+  logic wr_lookup;
   logic wr_kill;
   logic rd_kill;
-  logic sel_go;
 
-  assign wr_kill    = (|wr_grant) && (|(wr_parts_o & BankedParts)) && walk_banks_i[wr_bank_o];
-  assign wr_valid_o   = (|wr_grant) && !wr_kill;
-  assign wr_granted_o = |wr_grant;
-  assign wr_data_o  = row_t'(wr_bits);
-
-  // Match the lookup's row, the latest input of the read choice
-  logic [Depth-1:0] row_hit;
-  logic             ins_row_hit;
-
-  always_comb begin
-    for (int unsigned i = 0; i < Depth; i++) row_hit[i] = lookup_row_i == addr_q[i];
-  end
-
-  assign ins_row_hit = lookup_row_i == ins_row_i;
+  assign wr_bank_o = bank_q[wplan_idx_q];
+  assign wr_row_o = addr_q[wplan_idx_q];
+  assign wr_parts_o = dirty_q[wplan_idx_q];
+  assign wr_data_o = data_q[wplan_idx_q];
+  assign wr_banked = |(wr_parts_o & BankedParts);
+  assign wr_lookup    = lookup_valid_i && lookup_bank_i == wr_bank_o &&
+      !(steal_i.valid && steal_i.bank == wr_bank_o);
+  assign wr_kill      = !enable_i || ins_link[wplan_idx_q] ||
+      (plan_valid_q && plan_bank_q == wr_bank_o) ||
+      (wr_banked && (walk_banks_i[wr_bank_o] || wr_lookup));
+  assign wr_valid_o = wr_granted_o && !wr_kill;
+  assign wr_granted_o = wplan_valid_q && wr_held[wplan_idx_q];
 
   // Find the tail of the new operation's row
   logic                full;
@@ -333,7 +196,6 @@ module mbp_train_queue
   logic                ins_chained;
   logic [IdxWidth-1:0] ins_pred;
   logic                ins_pred_ready;
-  logic                ins_cand;
 
   assign full       = &valid_q;
   assign ins_fire   = ins_valid_i && !full;
@@ -351,19 +213,26 @@ module mbp_train_queue
   assign ins_chained = |ins_tail;
   assign ins_pred = encode(ins_tail);
   assign ins_pred_ready = state_q[ins_pred] == EntryHeld || (ain_valid_q && ain_idx_q == ins_pred);
-  assign ins_cand = ins_fire && enable_i &&
-      (ins_chained ? ins_pred_ready : (ins_open || (ins_share && ins_row_hit)));
 
-  // Forwards go first and never depend on the lookup, reads take the slot otherwise
+  // Send the read chosen in the cycle before. It is cancelled when the lookup reads another row
+  // of its bank or a walk reads the bank, and the operation waits to be chosen again.
+  logic plan_lookup;
+
+  assign plan_lookup = lookup_valid_i && lookup_bank_i == plan_bank_q && !plan_stolen_q &&
+      lookup_row_i != plan_row_q;
+  assign rd_kill = !enable_i || walk_banks_i[plan_bank_q] || plan_lookup;
+  assign rd_try_o = plan_valid_q;
+  assign rd_valid_o = plan_valid_q && !rd_kill;
+  assign rd_bank_o = plan_bank_q;
+  assign rd_row_o = plan_row_q;
+
+  // Forward only in cycles without a chosen read, because the read takes the apply stage next
   logic [    Depth-1:0] fw_cand;
-  logic [    Depth-1:0] rd_cand;
   logic [    Depth-1:0] fw_grant;
-  logic [    Depth-1:0] rd_grant;
   logic                 fw_new;
-  logic                 rd_new;
+  logic                 fw_held;
   logic                 sel_entry;
   logic                 sel_new;
-  logic                 sel_any;
   logic [ IdxWidth-1:0] sel_idx;
   logic                 sel_fw;
   logic [ IdxWidth-1:0] sel_pred;
@@ -378,36 +247,17 @@ module mbp_train_queue
       logic pred_ready;
       pred_ready = state_q[pred_q[i]] == EntryHeld || (ain_valid_q && ain_idx_q == pred_q[i]);
       fw_cand[i] = enable_i && valid_q[i] && state_q[i] == EntryWait && chained_q[i] && pred_ready;
-      rd_cand[i] = rd_open[i] || (rd_share[i] && row_hit[i]);
     end
   end
 
   assign fw_grant = pick_oldest(fw_cand, older_q);
-  assign rd_grant = pick_oldest(rd_cand, older_q);
   assign fw_new = ins_fire && enable_i && ins_chained && ins_pred_ready;
-  assign rd_new = ins_cand && !ins_chained;
-  assign sel_fw = (|fw_cand) || fw_new;
-  assign sel_entry = (|fw_cand) || (!fw_new && (|rd_cand));
-  assign sel_new = !sel_entry && (fw_new || rd_new);
-  assign sel_any = sel_entry || sel_new;
-  assign sel_idx = (|fw_cand) ? encode(
-      fw_grant
-  ) : (fw_new ? ins_idx : ((|rd_cand) ? encode(
-      rd_grant
-  ) : ins_idx));
-  assign sel_pred = (|fw_cand) ? pred_q[encode(fw_grant)] : ins_pred;
-
-  // Address the read from the case's oldest open read unless a shared read beats it. Every
-  // shared read that matches is on the lookup's row, so the row hit only switches to it.
-  logic share_hit;
-
-  assign share_hit = |(share_first & row_hit);
-  assign rd_try_o   = !sel_fw && ((|rd_cand) || rd_new);
-  assign rd_kill    = rd_try_o && (share_hit ? walk_banks_i[lookup_bank_i] : open_walk);
-  assign rd_valid_o = rd_try_o && !rd_kill;
-  assign sel_go = !rd_kill;
-  assign rd_bank_o = share_hit ? lookup_bank_i : open_bank;
-  assign rd_row_o = share_hit ? lookup_row_i : open_row;
+  assign fw_held = plan_valid_q && ((|fw_cand) || fw_new);
+  assign sel_entry = !plan_valid_q && (|fw_cand);
+  assign sel_new = !plan_valid_q && !(|fw_cand) && fw_new;
+  assign sel_fw = sel_entry || sel_new;
+  assign sel_idx = sel_entry ? encode(fw_grant) : ins_idx;
+  assign sel_pred = sel_entry ? pred_q[encode(fw_grant)] : ins_pred;
 
   // Forward the predecessor's row, straight from the apply stage when it is applied now
   assign fw_from_apply = ain_valid_q && ain_idx_q == sel_pred;
@@ -433,6 +283,8 @@ module mbp_train_queue
   logic [Depth-1:0] blocked;
   logic [Depth-1:0] starving;
   logic [Depth-1:0] starve_grant;
+  logic [Depth-1:0] at_limit_d;
+  logic [Depth-1:0] at_limit_q;
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
@@ -444,13 +296,130 @@ module mbp_train_queue
           (state_q[i] == EntryHeld && !succ_q[i] && (|(dirty_q[i] & BankedParts))));
       blocked[i] = needs_bank[i] && enable_i && (walk_banks_i[bank_q[i]] ||
           (lookup_valid_i && lookup_bank_i == bank_q[i] && !stolen && !same_row));
-      starving[i] = needs_bank[i] && enable_i && wait_q[i] >= starve_limit_i && !stolen;
+      starving[i] = needs_bank[i] && enable_i && at_limit_q[i] && !stolen;
     end
   end
 
   assign starve_grant   = pick_oldest(starving, older_q);
   assign starve_o.valid = |starving;
   assign starve_o.bank  = bank_q[encode(starve_grant)];
+
+  // Choose the next cycle's write, oldest first within each preference: the bank taken in the
+  // next cycle, then a bank that neither the lookup nor a walk uses now, then any bank. A write
+  // of the usefulness flops alone needs no bank. The row in the apply stage is chosen before its
+  // result is known, to keep the update function off this path, and a clean result cancels it.
+  logic [   Depth-1:0] wplan_cand;
+  logic [   Depth-1:0] wplan_next_stolen;
+  logic [   Depth-1:0] wplan_free;
+  logic [   Depth-1:0] wplan_grant_stolen;
+  logic [   Depth-1:0] wplan_grant_free;
+  logic [   Depth-1:0] wplan_grant_any;
+  logic                wplan_valid_d;
+  logic [IdxWidth-1:0] wplan_idx_d;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      logic applying;
+      logic banked;
+      applying = ain_valid_q && ain_idx_q == IdxWidth'(i) && !succ_q[i];
+      banked = applying || (|(dirty_q[i] & BankedParts));
+      wplan_cand[i] = enable_i && (wr_held[i] || applying) && !ins_link[i] &&
+          !(wr_granted_o && wplan_idx_q == IdxWidth'(i) && !wr_kill);
+      wplan_next_stolen[i] = banked && steal_next_i.valid && steal_next_i.bank == bank_q[i];
+      wplan_free[i] = !banked ||
+          (!walk_banks_i[bank_q[i]] && !(lookup_valid_i && lookup_bank_i == bank_q[i]));
+    end
+  end
+
+  assign wplan_grant_stolen = pick_oldest(wplan_cand & wplan_next_stolen, older_q);
+  assign wplan_grant_free = pick_oldest(wplan_cand & wplan_free, older_q);
+  assign wplan_grant_any = pick_oldest(wplan_cand, older_q);
+
+  always_comb begin
+    wplan_valid_d = 1'b1;
+    if (|wplan_grant_stolen) wplan_idx_d = encode(wplan_grant_stolen);
+    else if (|wplan_grant_free) wplan_idx_d = encode(wplan_grant_free);
+    else begin
+      wplan_idx_d   = encode(wplan_grant_any);
+      wplan_valid_d = |wplan_grant_any;
+    end
+  end
+
+  // Mark the banks of the held writes
+  logic [NumBanks-1:0] write_banks;
+
+  always_comb begin
+    write_banks = '0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      if (wr_held[i]) write_banks[bank_q[i]] = 1'b1;
+    end
+  end
+
+  // Choose the next cycle's read in the same way, but away from the banks of held writes, which
+  // lose to the read when both are chosen in one bank. A lookup of the operation's own row leaves
+  // the bank free, because the read can share it. No read is chosen while a forward is held
+  // back, so the forward goes next.
+  logic  [       Depth-1:0] plan_cand;
+  logic  [       Depth-1:0] plan_next_stolen;
+  logic  [       Depth-1:0] plan_free;
+  logic  [       Depth-1:0] plan_grant_stolen;
+  logic  [       Depth-1:0] plan_grant_free;
+  logic  [       Depth-1:0] plan_grant_any;
+  logic                     new_cand;
+  logic                     new_next_stolen;
+  logic                     new_free;
+  logic                     plan_valid_d;
+  logic                     plan_new;
+  logic  [    IdxWidth-1:0] plan_idx_d;
+  bank_t                    plan_bank_d;
+  logic  [RowAddrWidth-1:0] plan_row_d;
+  logic                     plan_stolen_d;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      logic lookup_other;
+      lookup_other = lookup_valid_i && lookup_bank_i == bank_q[i] && lookup_row_i != addr_q[i];
+      plan_cand[i] = enable_i && !fw_held && waiting[i] &&
+          !(plan_valid_q && plan_idx_q == IdxWidth'(i) && !rd_kill);
+      plan_next_stolen[i] = steal_next_i.valid && steal_next_i.bank == bank_q[i] &&
+          !write_banks[bank_q[i]];
+      plan_free[i] = !walk_banks_i[bank_q[i]] && !write_banks[bank_q[i]] && !lookup_other;
+    end
+  end
+
+  assign new_cand = ins_fire && enable_i && !fw_held && !ins_chained;
+  assign new_next_stolen = steal_next_i.valid && steal_next_i.bank == ins_bank_i &&
+      !write_banks[ins_bank_i];
+  assign new_free = !walk_banks_i[ins_bank_i] && !write_banks[ins_bank_i] &&
+      !(lookup_valid_i && lookup_bank_i == ins_bank_i && lookup_row_i != ins_row_i);
+
+  assign plan_grant_stolen = pick_oldest(plan_cand & plan_next_stolen, older_q);
+  assign plan_grant_free = pick_oldest(plan_cand & plan_free, older_q);
+  assign plan_grant_any = pick_oldest(plan_cand, older_q);
+
+  always_comb begin
+    plan_valid_d = 1'b1;
+    plan_new     = 1'b0;
+    plan_idx_d   = '0;
+    if (|plan_grant_stolen) begin
+      plan_idx_d = encode(plan_grant_stolen);
+    end else if (new_cand && new_next_stolen) begin
+      plan_new = 1'b1;
+    end else if (|plan_grant_free) begin
+      plan_idx_d = encode(plan_grant_free);
+    end else if (new_cand && new_free) begin
+      plan_new = 1'b1;
+    end else if (|plan_grant_any) begin
+      plan_idx_d = encode(plan_grant_any);
+    end else begin
+      plan_new     = new_cand;
+      plan_valid_d = new_cand;
+    end
+    plan_stolen_d = (|plan_grant_stolen) || (plan_new && new_next_stolen);
+    if (plan_new) plan_idx_d = ins_idx;
+    plan_bank_d = plan_new ? ins_bank_i : bank_q[plan_idx_d];
+    plan_row_d  = plan_new ? ins_row_i : addr_q[plan_idx_d];
+  end
 
   // Next state of every entry
   always_comb begin
@@ -478,15 +447,19 @@ module mbp_train_queue
         dirty_d[i] = result_dirty;
       end
 
-      // Start the read or the forward
-      if (sel_entry && sel_go && sel_idx == IdxWidth'(i)) begin
+      // Start the forward, or the read chosen in the cycle before
+      if (sel_entry && sel_idx == IdxWidth'(i)) begin
         state_d[i]   = EntryInput;
         chained_d[i] = 1'b0;
-        wait_d[i]    = sel_fw ? fw_wait : '0;
+        wait_d[i]    = fw_wait;
+      end
+      if (rd_valid_o && plan_idx_q == IdxWidth'(i)) begin
+        state_d[i] = EntryInput;
+        wait_d[i]  = '0;
       end
 
       // Leave after the write, the forward or a clean apply
-      if ((wr_grant[i] && !wr_kill) || superseded[i] ||
+      if ((wr_valid_o && wplan_idx_q == IdxWidth'(i)) || superseded[i] ||
           (apply_free && ain_idx_q == IdxWidth'(i))) begin
         valid_d[i] = 1'b0;
         succ_d[i]  = 1'b0;
@@ -499,15 +472,15 @@ module mbp_train_queue
     // Insert the new operation
     if (ins_fire) begin
       valid_d[ins_idx]   = 1'b1;
-      state_d[ins_idx]   = (sel_new && sel_go) ? EntryInput : EntryWait;
+      state_d[ins_idx]   = sel_new ? EntryInput : EntryWait;
       bank_d[ins_idx]    = ins_bank_i;
       addr_d[ins_idx]    = ins_row_i;
       op_d[ins_idx]      = ins_op_i;
       dirty_d[ins_idx]   = '0;
-      chained_d[ins_idx] = ins_chained && !(sel_new && sel_go);
+      chained_d[ins_idx] = ins_chained && !sel_new;
       pred_d[ins_idx]    = ins_pred;
       succ_d[ins_idx]    = 1'b0;
-      wait_d[ins_idx]    = (sel_new && sel_fw) ? fw_wait : '0;
+      wait_d[ins_idx]    = sel_new ? fw_wait : '0;
       for (int unsigned j = 0; j < Depth; j++) begin
         older_d[j][ins_idx] = IdxWidth'(j) != ins_idx;
         older_d[ins_idx][j] = 1'b0;
@@ -515,10 +488,16 @@ module mbp_train_queue
     end
   end
 
+  // Compare the waits with the limit a cycle ahead, because the starving bank steers the next
+  // cycle's choices in every queue. A new TRAIN.STARVE value takes effect a cycle later.
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) at_limit_d[i] = wait_d[i] >= starve_limit_i;
+  end
+
   // Next apply input
   always_comb begin
-    ain_valid_d = sel_any && sel_go;
-    ain_idx_d   = sel_idx;
+    ain_valid_d = sel_fw || rd_valid_o;
+    ain_idx_d   = sel_fw ? sel_idx : plan_idx_q;
     ain_ram_d   = !sel_fw;
     ain_data_d  = ain_data_q;
     ain_dirty_d = '0;
@@ -531,14 +510,19 @@ module mbp_train_queue
   // Control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q     <= '0;
-      chained_q   <= '0;
-      succ_q      <= '0;
-      older_q     <= '0;
-      ain_valid_q <= 1'b0;
-      ain_idx_q   <= '0;
-      ain_ram_q   <= 1'b0;
-      ain_dirty_q <= '0;
+      valid_q       <= '0;
+      chained_q     <= '0;
+      succ_q        <= '0;
+      older_q       <= '0;
+      ain_valid_q   <= 1'b0;
+      ain_idx_q     <= '0;
+      ain_ram_q     <= 1'b0;
+      ain_dirty_q   <= '0;
+      plan_valid_q  <= 1'b0;
+      plan_idx_q    <= '0;
+      wplan_valid_q <= 1'b0;
+      wplan_idx_q   <= '0;
+      at_limit_q    <= '0;
       for (int unsigned i = 0; i < Depth; i++) begin
         state_q[i] <= EntryWait;
         dirty_q[i] <= '0;
@@ -546,14 +530,19 @@ module mbp_train_queue
         wait_q[i]  <= '0;
       end
     end else begin
-      valid_q     <= valid_d;
-      chained_q   <= chained_d;
-      succ_q      <= succ_d;
-      older_q     <= older_d;
-      ain_valid_q <= ain_valid_d;
-      ain_idx_q   <= ain_idx_d;
-      ain_ram_q   <= ain_ram_d;
-      ain_dirty_q <= ain_dirty_d;
+      valid_q       <= valid_d;
+      chained_q     <= chained_d;
+      succ_q        <= succ_d;
+      older_q       <= older_d;
+      ain_valid_q   <= ain_valid_d;
+      ain_idx_q     <= ain_idx_d;
+      ain_ram_q     <= ain_ram_d;
+      ain_dirty_q   <= ain_dirty_d;
+      plan_valid_q  <= plan_valid_d;
+      plan_idx_q    <= plan_idx_d;
+      wplan_valid_q <= wplan_valid_d;
+      wplan_idx_q   <= wplan_idx_d;
+      at_limit_q    <= at_limit_d;
       for (int unsigned i = 0; i < Depth; i++) begin
         state_q[i] <= state_d[i];
         dirty_q[i] <= dirty_d[i];
@@ -566,6 +555,9 @@ module mbp_train_queue
   // Addresses, operations and rows
   always_ff @(posedge clk_i) begin
     ain_data_q <= ain_data_d;
+    plan_bank_q <= plan_bank_d;
+    plan_row_q <= plan_row_d;
+    plan_stolen_q <= plan_stolen_d;
     for (int unsigned i = 0; i < Depth; i++) begin
       bank_q[i] <= bank_d[i];
       addr_q[i] <= addr_d[i];
@@ -596,15 +588,12 @@ module mbp_train_queue
 
   // Checks
   `MBP_ASSERT_INIT(QueueDepthPow2, Depth == (1 << IdxWidth))
-  `MBP_ASSERT(QueueOneWrite, $onehot0(wr_grant), clk_i, rst_ni)
-  `MBP_ASSERT(QueueOneRead, $onehot0(rd_grant) && $onehot0(fw_grant), clk_i, rst_ni)
+  `MBP_ASSERT(QueueOneForward, $onehot0(fw_grant), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(
-      QueueReadAddress,
-      rd_valid_o && sel_entry && (rd_bank_o != bank_q[sel_idx] || rd_row_o != addr_q[sel_idx]),
+      QueueReadPlan,
+      plan_valid_q && !(valid_q[plan_idx_q] && state_q[plan_idx_q] == EntryWait && !chained_q[plan_idx_q] && bank_q[plan_idx_q] == plan_bank_q && addr_q[plan_idx_q] == plan_row_q),
       clk_i, rst_ni)
-  `MBP_ASSERT_NEVER(QueueReadNewAddress,
-                    rd_valid_o && sel_new && (rd_bank_o != ins_bank_i || rd_row_o != ins_row_i),
-                    clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(QueueForwardWithRead, sel_fw && plan_valid_q, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(QueueReadWriteSameBank, rd_valid_o && wr_valid_o && rd_bank_o == wr_bank_o,
                     clk_i, rst_ni)
   `MBP_ASSERT_NEVER(
