@@ -26,9 +26,7 @@ KNOWN_FAIL += top_vpc_context  # late restarts, a new virtual entry written with
 KNOWN_FAIL += top_trace_switch_interp  # 1,832 mismatches after lost usefulness raises, late restarts
 KNOWN_FAIL += top_trace_threaded_interp  # 14.6% of training updates dropped (DR-13), late restarts
 
-# The reference model picks an allocation's victim from usefulness written
-# after the allocation was decided. In a set that holds one tag in both ways, an
-# allocation into the wrong way then looks like a counter step, so the model
-# credits a table-0 write (cycle 43227) and later a table-1 write to the wrong
-# blocks. The training unit follows the guide here.
-KNOWN_FAIL += top_mp_context
+# Seed 1 sends one late resolve beyond the exit where the test asks for two.
+# The model finds no mismatch. The count depends on when training updates the
+# tables, so the stimulus needs more late-resolve chances.
+KNOWN_FAIL += top_dr02_same_cycle

@@ -86,10 +86,10 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 | Fetch blocks per cycle, regions with two and three branches | at least 0.95 | 0.990 | `make test SELECT=top_dr11_branchy` |
 | Bubbles per taken branch, micro-BTB hit | 0 | 0.000 | `make test SELECT=top_bubbles` |
 | Bubbles per taken branch, main-BTB hit | 1 | 1.000 | `make test SELECT=top_bubbles` |
-| Training updates dropped, full lookup load | below 1% | 0.000% | `make test SELECT=train_unit` |
-| Training updates dropped, full lookup load with a virtual slot 1 read every cycle and a quarter of the blocks trained through VPC (unit testbench) | below 1% | 0.371% | `make test SELECT=train_unit` |
-| Training updates dropped, interpreter traces, VPC on | below 1% | 0.417% (switch), 14.613% (threaded), from runs that fail on the model's VPC gap | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
-| Training updates dropped, sort, hash probe, binary search traces | below 1% | 0.218%, 0.016%, 0.502% | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
+| Training updates dropped, full lookup load | below 1% | 0.037% | `make test SELECT=train_unit` |
+| Training updates dropped, full lookup load with a virtual slot 1 read every cycle and a quarter of the blocks trained through VPC (unit testbench) | below 1% | 0.474% | `make test SELECT=train_unit` |
+| Training updates dropped, interpreter traces, VPC on | below 1% | 0.033% (switch), 0.334% (threaded), from runs that fail on the model's VPC gap | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
+| Training updates dropped, sort, hash probe, binary search traces | below 1% | 0.542%, 0.063%, 0.724% | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
 | Eight retirements per cycle through the wrong-path buffer | no backpressure | 8.00 per cycle through the buffer alone, every probe checked; not measured with the update list or at the top level | `make test SELECT=wpb_unit` |
 | Eight retirements per cycle through the update list, unit alone | no backpressure | 8.00 per cycle, list full in 24% of cycles with long hammocks | `make test SELECT=mpt_unit` |
 | Eight retirements per cycle with an episode probing and the update list full, top level | no backpressure | 59 of the 967 cycles with an episode probing and the list full retired eight, with every insert and list outcome compared with the model and no mismatch | `make test SELECT=top_mp_throughput` |
@@ -98,7 +98,7 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | not measured, unit not built | |
 | Clock at the slow corner, whole design | 2.5 ns | +23 ps by the layout estimate, -168 ps in synthesis | `make synth-mbp_top` |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | exactly ceil(k/2)+2 for k = 1 to 8, with and without a micro-BTB entry, in the fetch generator's unit testbench. Not yet measured at the top level. | `make test SELECT=fetch_gen_unit` |
-| Training updates dropped, interpreter traces, VPC on | below 1% | 0.417% switch, 14.613% threaded | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
+| Training updates dropped, interpreter traces, VPC on | below 1% | 0.033% switch, 0.334% threaded | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
 | Training updates dropped, interpreter traces, VPC off | below 1% | 0.000% (switch and threaded) | `make test SELECT="top_vpc_trace_switch_interp_off top_vpc_trace_threaded_interp_off"` |
 | Indirect mispredicts per thousand instructions, VPC on and off | none | switch 9.36 and 38.06, threaded 3.82 and 18.79 | the four interpreter runs above |
 | Eight retirements per cycle through the wrong-path buffer | no backpressure | not measured, unit not built | |
@@ -128,7 +128,7 @@ by the router):
 | `mbp_btb` | +54 ps | passes (WC setup +294 ps, before the walk lanes) |
 | `mbp_ftq` | +35 ps | not run |
 | `mbp_tage` | +1 ps | not run (576,000 cells, most of them table flops) |
-| `mbp_train` | -147 ps | fails setup at WC (-422 ps, before the last two timing changes) |
+| `mbp_train` | +2 ps (-126 ps before the layout estimate) | not run |
 | `mbp_fetch_gen` | -236 ps | fails setup at WC (-720 ps, before the last two timing changes and the VPC walk) |
 | `mbp_vpc` | +2 ps | not run |
 | `mbp_btb` | +72 ps | passes (WC setup +294 ps) |
@@ -149,13 +149,13 @@ Each line is a missed target, a failing test or a feature not yet built.
 | The whole design misses 2.5 ns in synthesis by 168 ps (`make synth-mbp_top`), though the layout estimate meets it with 23 ps | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) and the TAGE banks in macros brought it from -1,047 ps. The worst path in synthesis runs inside the FTQ from the repair lane register to the block fields (-168 ps). The next runs from the BTB's registered bank select through the BTB response, the s2 decision and the next lookup request to the BTB's valid and usefulness sample (-166 ps), and the layout estimate's worst path ends there too. |
 | Place and route of `mbp_tage` inserts about 48,000 hold buffers (`make pnr-mbp_tage`) | The constraints apply the 50 ps clock uncertainty to hold as well, so at the fast corner a flop whose output returns to its input through one gate, as every usefulness flop's does, misses hold without a delay cell. |
 | VPC is not built | Later work. The FTQ metadata carries zero VPC fields. |
-| `top_mp_dr09_insert_race` and `top_mp_context` fail on training writes that the reference model does not expect | A tagged-table allocation in the first, a tagged-table counter write and an allocation never written in the second. Both tests give the same mismatches without the merge-point units, and their merge-point checks find none. The fault is not placed yet. Both are listed in `dv/known_issues.mk`. |
+| The reference model may credit a tagged-table write to the wrong blocks | The model can take an allocation's victim from usefulness written after the allocation was decided, which the microarchitecture guide rules out. In a set that holds one tag in both ways, the wrong victim looks like a counter step. Leaving out the usefulness written in the cycle of the row write removed such a mismatch in a run of `top_mp_context`. No test in the suite shows it at present. |
 | `mbp_conf` misses 2.5 ns in unit synthesis (-378 ps) | The decision is combinational from the s3 registers to the FTQ write, and unit synthesis leaves 0.45 ns from an input to an output. The path from the slot PC through the JRS read to the merge-point metadata is the one reported. |
 | The merge-point lookup misses 2.5 ns in unit synthesis of `mbp_mpt` (-651 ps by the layout estimate) | The lookup is combinational from `lookup_pc_i` to `lookup_o` and takes about 1.3 ns, against the 0.45 ns that the unit constraints leave between an input and an output. The ten worst paths that `make synth-mbp_mpt` reports are all lookup paths. In `mbp_top` the lookup is read at s3 from registers and feeds the FTQ write. |
 | Merge-point event pulses can be lost under sustained overload | `update_drop`, `mp_conf_up` and `mp_conf_down` owe at most 255 pulses each, one paid per cycle, and occurrences beyond that are not counted. The `mpt_change` net still shows every occurrence. |
 | The merge-point generation repeats after eight inserts into one way | An update-list entry made before the eighth insert then matches the new payload and can change its confidence. |
 | The whole design misses 2.5 ns, -63 ps by the layout estimate of `make synth-mbp_top` and -269 ps in synthesis | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) brought it from -1,047 ps. The worst path in synthesis runs from the BTB's registered bank select through the s2 remainder decision to the tagged-table RAM. The layout estimate's worst path is the register read from `apb_i` to `apb_o`, which the constraints give 0.45 ns. |
-| `mbp_fetch_gen` and `mbp_train` miss 2.5 ns in unit synthesis (-185 ps and -147 ps) | Paths from BTB read data to the restore outputs and the lookup request, and from the lookup request to the training read addresses. |
+| `mbp_fetch_gen` misses 2.5 ns in unit synthesis (-185 ps) | Paths from BTB read data to the restore outputs and the lookup request. |
 | The "never steal a bank during a VPC walk" rule is not implemented | VPC is not built, so training has no walk input yet. |
 | Confidence and cost, wrong-path buffer, merge-point table and update list are not built | Later work. `hint_o` is driven to zero and `mp_stream_i` is not read. The FTQ metadata carries `ConfNone` and zero merge-point fields. |
 | `top_dr03_random_start`, `top_random_1` to `top_random_3`, `top_trace_switch_interp` and `top_trace_threaded_interp` fail while the reference model has no VPC rules | With `CTRL.VPC_EN` set from reset, the model still expects the BTB target of every indirect exit and knows no VPC training, so its `enq`, `ubtb`, `btb`, `bim`, `tag` and `drop` groups report walk blocks and virtual-slot training. The checks stay on. |
@@ -163,7 +163,9 @@ Each line is a missed target, a failing test or a feature not yet built.
 | A repair of the youngest entry of a full FTQ reaches s1 only when an entry commits | Nothing younger is squashed, and s1 issues no lookup while the FTQ is full, so the three-cycle restart of the interface guide is missed. Better indirect prediction keeps the FTQ full more often, and `top_trace_switch_interp` reports it. |
 | `mbp_fetch_gen` got 40 ps slower with the VPC walk (-236 ps against -196 ps from the same flow on the design before it) | A block that can start a walk holds s1 in the cycle its indirect exit is found at s2, which puts the walk condition on the path from BTB data to the lookup request. |
 | The whole design misses 2.5 ns, -185 ps by the layout estimate of `make synth-mbp_top` | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) brought it from -1,047 ps. The worst path now runs from the BTB's registered bank select through the s2 remainder decision to the tagged-table RAM address. |
-| `mbp_fetch_gen` and `mbp_train` miss 2.5 ns in unit synthesis (-236 ps and -147 ps) | Paths from BTB read data to the restore outputs and the lookup request, and from the lookup request to the training read addresses. |
+| `mbp_fetch_gen` misses 2.5 ns in unit synthesis (-236 ps) | Paths from BTB read data to the restore outputs and the lookup request. |
+| `mbp_train` meets 2.5 ns by the layout estimate of `make synth-mbp_train` (+2 ps) but misses it in synthesis (-126 ps) | The synthesis path runs from the lookup request through the cancel of this cycle's read to the BTB queue's choice of the next read. The layout estimate's worst path runs from the lookup request to a tagged-table read valid. |
+| `top_dr02_same_cycle` sends one late resolve beyond the exit where it asks for two | The model finds no mismatch. The count depends on when training updates the tables. Listed in `dv/known_issues.mk`. |
 | A block trained through its virtual slots holds the commit reader for 28 cycles on average in `train_unit` under full lookup load, where most walked blocks mispredict | The walk reads eight sets and trains up to eight TAGE slots, and later blocks wait so that the walk's reads and writes keep commit order. The effect on fetch throughput is not measured yet. |
 | Commit throughput of training falls to about 0.85 blocks per cycle under heavy misprediction | Allocation, a second use-alternate update and aging hold the commit reader. |
 | A burst of 48 new jumps drops 10 BTB operations | The BTB queue has four entries. Drops are counted. |
