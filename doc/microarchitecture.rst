@@ -474,14 +474,40 @@ that the lookup reads in the same cycle shares the lookup's access. Otherwise
 training reads and writes only in banks the lookup does not use, one read and
 one write per table per cycle in different banks. An operation that has
 waited ``TRAIN.STARVE`` cycles takes its bank for one cycle, announced one
-cycle ahead, and the lookup repeats. The banks that a VPC prediction walk
+cycle ahead, and the lookup repeats. A new ``TRAIN.STARVE`` value applies from
+the cycle after it is written.
+
+Each queue chooses the read and the write of a cycle in the cycle before, so
+that the lookup of the cycle itself can only cancel them. Both choices take
+the oldest operation in the bank announced for the next cycle, then the oldest
+in a bank that neither a walk nor the lookup of the choosing cycle uses, then
+the oldest of all. For a read, the lookup leaves a bank free when it reads the
+operation's own row, and a bank with a write waiting counts neither as
+announced nor as free. A read is cancelled when the lookup of its cycle reads
+another row of the bank or a walk reads the bank. A write is cancelled when
+the lookup or a walk uses its bank and the write has a RAM part, when the read
+chosen for the cycle is in the same bank, or when a new operation on the row
+arrives and takes the write over. A cancelled operation can be chosen again at
+once, for the next cycle. An operation is therefore read at the earliest in
+the cycle after it enters its queue. The row in the apply stage can be chosen
+for the next cycle's write before its result is known, and the write is
+cancelled when the result changes nothing. A forward goes only in a cycle
+without a chosen read, and no read is chosen while a forward waits, so the
+forward goes in the next cycle.
+
+The banks that a VPC prediction walk
 reads in a cycle (``vpc_lookup``, lane 0 in its bank and lane 1 in that bank
 with bit 0 inverted) take no training read or RAM write in that cycle, even
 when the bank was announced as taken. No bank is announced while a
 prediction walk is in progress (``vpc_active``). An operation held back by a
 walk counts those cycles toward ``TRAIN.STARVE``. A full queue drops the new operation and
 counts ``train_drop``. A dropped tagged-table operation drops its usefulness
-change too. Each refused operation gives one ``train_drop`` pulse, and
+change too. The counter updates and the allocation of one block in one tagged
+table are a single operation, even though the allocation enters the queue
+later. When a table's queue refuses the block's counter updates and the
+allocation falls to that table, the block allocates nothing, and no other
+table is tried. An allocation itself is never refused, because it waits for
+empty queues. Each refused operation gives one ``train_drop`` pulse, and
 several refusals in one cycle give pulses in consecutive cycles. The
 ``mbp_top`` net ``train_drop`` (``train_drop_t``) shows each refusal in the
 cycle it happens, with one valid bit per queue (0 the BTB, 1 the bimodal
@@ -496,8 +522,13 @@ usefulness write up to and including the read cycle. You can rely on
 training never writing or aging a set in the cycle it reads that set, so the
 value equals the one at the time of the read. The allocation sample keeps its
 address on the port from the block's issue on, which lets it use the value in
-the cycle it samples. Training accepts its first committed block one cycle
-after the initialization walk ends.
+the cycle it samples. The sample is taken once the queues of every table above
+the provider are empty, so it includes every usefulness change of older blocks
+and of the block itself that was not refused. The next block is accepted only
+after the allocation is decided, so a younger block's usefulness change never
+steers the victim.
+Training accepts its first committed block one cycle after the initialization
+walk ends.
 
 VPC indirect unit
 -----------------
