@@ -813,7 +813,7 @@ module tb_mpt;
   endtask
 
   // -------------------------------------------------------------------------
-  // Directed helpers
+  // Directed cases
   // -------------------------------------------------------------------------
 
   function automatic void enqueue_used(input ftq_idx_t idx, input pc_t pc, input int slot);
