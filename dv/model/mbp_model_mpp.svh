@@ -95,6 +95,34 @@ localparam int unsigned EvDrop = 3;
 localparam int unsigned EvUp = 4;
 localparam int unsigned EvDown = 5;
 
+// Reasons for an update-list drop, candidates first and then outcomes
+localparam int unsigned MppDropReasons = 7;
+localparam int unsigned DropCandInvalid = 0;
+localparam int unsigned DropCandGen = 1;
+localparam int unsigned DropCandFifth = 2;
+localparam int unsigned DropCandFull = 3;
+localparam int unsigned DropOutInsert = 4;
+localparam int unsigned DropOutInvalid = 5;
+localparam int unsigned DropOutGen = 6;
+
+function automatic string mpp_drop_name(int unsigned r);
+  case (r)
+    DropCandInvalid: return "candidate, way invalid";
+    DropCandGen: return "candidate, generation changed";
+    DropCandFifth: return "candidate, fifth in its group";
+    DropCandFull: return "candidate, no free entry";
+    DropOutInsert: return "outcome, insert on its way";
+    DropOutInvalid: return "outcome, way invalid";
+    default: return "outcome, generation changed";
+  endcase
+endfunction
+
+// How an update-list entry was decided
+localparam int unsigned MppEnds = 3;
+localparam int unsigned EndRight = 0;
+localparam int unsigned EndRegister = 1;
+localparam int unsigned EndDistance = 2;
+
 function automatic string mpp_event_name(int unsigned e);
   case (e)
     EvHint: return "hint_sent";
@@ -163,9 +191,12 @@ class model_mpp;
   int unsigned  stat_probes;
   int unsigned  stat_merges;
   int unsigned  stat_allocs;
-  int unsigned  stat_drop_gen;
-  int unsigned  stat_drop_full;
-  int unsigned  stat_drop_clash;
+  int unsigned  stat_candidates;
+  int unsigned  stat_drops[MppDropReasons];
+  int unsigned  stat_ends[MppEnds];
+  longint unsigned stat_end_counts[MppEnds];
+  longint unsigned stat_full_cycles;
+  int unsigned  stat_insert_kind[4];  // miss, new merge PC, same merge PC, same payload
   int unsigned  stat_insert_race;
   int unsigned  stat_window[2];
   int unsigned  stat_fill_older;
@@ -173,7 +204,11 @@ class model_mpp;
   int unsigned  stat_flush_list;
   int unsigned  stat_probe_full;
   int unsigned  stat_eight_probe_full;
+  int unsigned  stat_eight_probe;
+  int unsigned  stat_eight_full;
   int unsigned  stat_eight_cycles;
+  int unsigned  stat_eight_run;
+  int unsigned  stat_eight_longest;
   int unsigned  stat_inserts_seen;
   int unsigned  stat_conf_writes;
 
@@ -608,7 +643,8 @@ class model_mpp;
   endfunction
 
   // Count one group's lanes in a list entry; returns 1 when the entry is decided
-  function bit count_group(ref mpp_list_t l, input mpp_group_t g, output bit right);
+  function bit count_group(ref mpp_list_t l, input mpp_group_t g, output bit right,
+                           output int unsigned why);
     for (int lane = 0; lane < RetireWidth; lane++) begin
       retire_t r;
       r = g.lane[lane];
@@ -616,10 +652,12 @@ class model_mpp;
       l.count++;
       if (r.pc == l.merge_pc && l.count <= l.distance) begin
         right = 1'b1;
+        why   = EndRight;
         return 1'b1;
       end
       if ((mpp_dest(r.rd_valid, r.rd) & ~l.reg_vec) != '0 || l.count >= l.distance) begin
         right = 1'b0;
+        why   = ((mpp_dest(r.rd_valid, r.rd) & ~l.reg_vec) != '0) ? EndRegister : EndDistance;
         return 1'b1;
       end
     end
@@ -644,6 +682,7 @@ class model_mpp;
     ch.ups    = 0;
     ch.downs  = 0;
     if (list.size() == UpdateListEntries && ep_live && ep_probing) stat_probe_full++;
+    if (list.size() == UpdateListEntries) stat_full_cycles++;
 
     if (flush_now) begin
       if (list.size() != 0) stat_flush_list++;
@@ -657,9 +696,10 @@ class model_mpp;
       return;
     end
 
-    // Find the candidates of this cycle's group
+    // Find the candidates of this cycle's group. Count the lanes up by hand, because foreach
+    // walks a packed array from its top index down.
     g.cycle = parent.cycle;
-    foreach (retire[l]) begin
+    for (int l = 0; l < RetireWidth; l++) begin
       ftq_idx_t idx;
       g.lane[l] = retire[l];
       if (!retire[l].valid) continue;
@@ -668,6 +708,7 @@ class model_mpp;
         if (rec_mp[idx][s].used && rec_offset[idx][s] == pc_offset(retire[l].pc)) begin
           g.cand.push_back('{lane: l, set: rec_mp[idx][s].set, way: rec_mp[idx][s].way,
                              gen: rec_mp[idx][s].gen});
+          stat_candidates++;
           break;
         end
       end
@@ -676,13 +717,16 @@ class model_mpp;
     // Count the group of two cycles ago in every live entry
     free_slots = UpdateListEntries - list.size();
     foreach (list[i]) begin
-      mpp_list_t l;
-      bit right;
+      mpp_list_t   l;
+      bit          right;
+      int unsigned why;
       l = list[i];
       if (groups.size() != 0 && groups[0].cycle + 2 == parent.cycle &&
-          count_group(l, groups[0], right))
+          count_group(l, groups[0], right, why)) begin
         decided.push_back('{set: l.set, way: l.way, gen: l.gen, right: right});
-      else kept.push_back(l);
+        stat_ends[why]++;
+        stat_end_counts[why] += l.count;
+      end else kept.push_back(l);
     end
     if (groups.size() != 0 && groups[0].cycle + 2 <= parent.cycle) void'(groups.pop_front());
 
@@ -694,10 +738,10 @@ class model_mpp;
         c = groups[0].cand[k];
         e = mpt[c.set][c.way];
         if (!e.valid || e.gen != c.gen) begin
-          stat_drop_gen++;
+          stat_drops[e.valid ? DropCandGen : DropCandInvalid]++;
           ch.drops++;
         end else if (added.size() == UpdateListAllocs || added.size() == free_slots) begin
-          stat_drop_full++;
+          stat_drops[(added.size() == UpdateListAllocs) ? DropCandFifth : DropCandFull]++;
           ch.drops++;
         end else begin
           added.push_back('{set: c.set, way: c.way, gen: c.gen, merge_pc: e.merge_pc,
@@ -722,6 +766,9 @@ class model_mpp;
       ch.insert_set   = set;
       ch.insert_way   = way;
       ch.insert_entry = inserted(mpt[set][way], insert_pending, hit);
+      stat_insert_kind[!hit ? 0 : (mpt[set][way].merge_pc != insert_pending.merge_pc) ? 1 :
+                       (mpt[set][way].distance == ch.insert_entry.distance &&
+                        mpt[set][way].reg_vec == ch.insert_entry.reg_vec) ? 3 : 2]++;
       insert_key      = set * MptWays + way;
       for (longint unsigned p = parent.commit_ptr; p < parent.enq_ptr; p++) begin
         for (int s = 0; s < NumSlots; s++) begin
@@ -742,10 +789,10 @@ class model_mpp;
       o   = outcomes[i];
       key = o.set * MptWays + o.way;
       if (int'(key) == insert_key) begin
-        stat_drop_clash++;
+        stat_drops[DropOutInsert]++;
         ch.drops++;
       end else if (!mpt[o.set][o.way].valid || mpt[o.set][o.way].gen != o.gen) begin
-        stat_drop_gen++;
+        stat_drops[mpt[o.set][o.way].valid ? DropOutGen : DropOutInvalid]++;
         ch.drops++;
       end else begin
         if (!sums.exists(key)) sums[key] = 0;
@@ -823,18 +870,33 @@ class model_mpp;
   // Retirements: the buffer probes lane by lane
   function void on_retire(retire_t [RetireWidth-1:0] retire);
     int unsigned lanes;
+    bit          probing;
+    bit          full;
     lanes = 0;
     abandoned_now = 1'b0;
-    if (flush_now) return;
+    if (flush_now) begin
+      stat_eight_run = 0;
+      return;
+    end
+
+    // Sample the episode and the list as the cycle begins, before this group probes
+    probing = ep_live && ep_probing;
+    full    = list.size() == UpdateListEntries;
     for (int lane = 0; lane < RetireWidth; lane++) begin
       if (!retire[lane].valid) continue;
       lanes++;
       wpb_retire(retire[lane]);
     end
-    if (lanes == RetireWidth) begin
-      stat_eight_cycles++;
-      if (ep_live && ep_probing && list.size() == UpdateListEntries) stat_eight_probe_full++;
+    if (lanes != RetireWidth) begin
+      stat_eight_run = 0;
+      return;
     end
+    stat_eight_cycles++;
+    stat_eight_run++;
+    if (stat_eight_run > stat_eight_longest) stat_eight_longest = stat_eight_run;
+    if (probing) stat_eight_probe++;
+    if (full) stat_eight_full++;
+    if (probing && full) stat_eight_probe_full++;
   endfunction
 
   // A context flush ends the episode and cancels inserts that would appear after it
@@ -875,14 +937,39 @@ class model_mpp;
                                       inserts_due[i].insert.br_pc, inserts_due[i].insert.merge_pc));
   endfunction
 
+  function int unsigned drop_total();
+    drop_total = 0;
+    foreach (stat_drops[r]) drop_total += stat_drops[r];
+  endfunction
+
+  // Drops by reason, and how the list's entries were decided, from the model's own state
+  function void print_drops(string prefix);
+    string names[MppEnds] = '{"right", "wrong on a register", "wrong at the distance"};
+    $display("%s: %0d candidates, %0d allocated, %0d dropped, %0d outcomes dropped", prefix,
+             stat_candidates, stat_allocs,
+             stat_drops[DropCandInvalid] + stat_drops[DropCandGen] + stat_drops[DropCandFifth] +
+             stat_drops[DropCandFull],
+             stat_drops[DropOutInsert] + stat_drops[DropOutInvalid] + stat_drops[DropOutGen]);
+    for (int r = 0; r < MppDropReasons; r++)
+      $display("%s: drops, %s: %0d", prefix, mpp_drop_name(r), stat_drops[r]);
+    for (int e = 0; e < MppEnds; e++)
+      $display("%s: entries decided %s: %0d, after %.1f retirements on average", prefix,
+               names[e], stat_ends[e],
+               (stat_ends[e] == 0) ? 0.0 : real'(stat_end_counts[e]) / real'(stat_ends[e]));
+    $display("%s: list full in %0d of %0d cycles", prefix, stat_full_cycles, parent.cycle);
+    $display("%s: inserts that each moved the generation on: %0d new entries, %0d with a new merge PC, %0d with the same merge PC, %0d rewriting the same payload",
+             prefix, stat_insert_kind[0], stat_insert_kind[1], stat_insert_kind[2],
+             stat_insert_kind[3]);
+  endfunction
+
   function void summary();
     $display("model: merge point: %0d episodes, %0d probes, %0d merges, %0d inserts, %0d abandoned",
              stat_episodes, stat_probes, stat_merges, stat_inserts_seen, expected[EvAbandon]);
     $display("model: merge point: %0d slots used the table, %0d hints at the FTQ write, %0d transfers with hints",
              stat_slots_used, stat_hints_enq, expected[EvHint]);
-    $display("model: merge point: %0d list allocations, %0d right, %0d wrong, drops %0d generation, %0d full, %0d insert",
-             stat_allocs, expected[EvUp], expected[EvDown], stat_drop_gen, stat_drop_full,
-             stat_drop_clash);
+    $display("model: merge point: %0d list allocations, %0d right, %0d wrong, %0d drops",
+             stat_allocs, expected[EvUp], expected[EvDown], expected[EvDrop]);
+    print_drops("model: merge point");
     $display("model: merge point: buckets low %0d/%0d, medium %0d/%0d, high %0d/%0d (fast/slow)",
              buckets[ConfLow][0], buckets[ConfLow][1], buckets[ConfMed][0], buckets[ConfMed][1],
              buckets[ConfHigh][0], buckets[ConfHigh][1]);
