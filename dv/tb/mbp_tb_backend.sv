@@ -28,6 +28,8 @@ module mbp_tb_backend
   logic        pair_mode = 1'b0;
   logic        retire_enable = 1'b1;
   logic        sparse_lanes = 1'b0;
+  int unsigned rob_limit = RobDepth;
+  int unsigned resolve_window = 0;
   int          resolve_latency_at[addr_t];
 
   // Cycles from one data beat to the next. Streams that break the second port rule on
@@ -318,6 +320,7 @@ module mbp_tb_backend
   function automatic logic eligible(input int i);
     tb_insn_t x;
     x = rob[i];
+    if (resolve_window != 0 && i >= resolve_window) return 1'b0;
     return x.dec.branch && !x.resolved && x.pred_known && x.ready_cycle <= cycle;
   endfunction
 
@@ -606,7 +609,7 @@ module mbp_tb_backend
 
     // Dispatch new instructions
     count = 0;
-    while (!red.valid && in_q.size() != 0 && rob.size() < RobDepth && count < dispatch_width) begin
+    while (!red.valid && in_q.size() != 0 && rob.size() < rob_limit && count < dispatch_width) begin
       dispatch_one(in_q.pop_front());
       count++;
     end

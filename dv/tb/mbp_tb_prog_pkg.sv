@@ -631,28 +631,43 @@ package mbp_tb_prog_pkg;
   endfunction
 
   // Overlapping forward branches: branch k sits spacing instructions after branch k-1 and
-  // jumps reach instructions ahead, so each merge lies past several younger branches
+  // jumps reach instructions ahead, so each merge lies past several younger branches. With
+  // compressed set the other instructions are 16 bits, so a block holds up to 16.
   function automatic void build_overlap(input int branches, input int spacing, input int reach,
-                                        input int taken_percent, input int count);
+                                        input int taken_percent, input int count,
+                                        input logic compressed = 1'b0);
     addr_t branch[$];
-    addr_t stop;
+    int    first[$];
+    addr_t starts[$];
     program_begin(ProgramBase, 128 * 1024);
     cursor = region(0);
     for (int k = 0; k < branches; k++) begin
       branch.push_back(cursor);
+      first.push_back(starts.size());
+      starts.push_back(cursor);
       label[$sformatf("branch%0d", k)] = cursor;
       put32(0);
-      for (int i = 1; i < spacing; i++) put_addi(10 + (k + i) % 12);
+      for (int i = 1; i < spacing; i++) begin
+        starts.push_back(cursor);
+        if (compressed) put16(enc_c_addi(10 + (k + i) % 12, 1));
+        else put_addi(10 + (k + i) % 12);
+      end
     end
-    for (int i = 0; i < reach; i++) put_addi(22 + i % 6);
-    stop = cursor;
+    for (int i = 0; i < reach; i++) begin
+      starts.push_back(cursor);
+      if (compressed) put16(enc_c_addi(22 + i % 6, 1));
+      else put_addi(22 + i % 6);
+    end
+    starts.push_back(cursor);
     put32(enc_jal(0, cursor, ProgramBase));
+
+    // Point each branch at the instruction reach places ahead, or at the closing jump
     foreach (branch[k]) begin
-      addr_t target;
-      target = branch[k] + 4 * addr_t'(reach);
-      if (target > stop) target = stop;
+      int target;
+      target = first[k] + reach;
+      if (target >= starts.size()) target = starts.size() - 1;
       cursor = branch[k];
-      put32(enc_branch(0, 8, 9, branch[k], target));
+      put32(enc_branch(0, 8, 9, branch[k], starts[target]));
     end
     cond_taken_percent = taken_percent;
     program_walk(ProgramBase, count);

@@ -799,6 +799,13 @@ module tb_top;
              test_name, dut.u_model_check.model.mpp.stat_allocs,
              u_monitor.events_of("mp_conf_up"), u_monitor.events_of("mp_conf_down"),
              u_monitor.events_of("update_drop"));
+
+    // Break the drops down by reason and hold the reasons to the unit's pulses
+    dut.u_model_check.model.mpp.print_drops(test_name);
+    if (dut.u_model_check.model.mpp.drop_total() != u_monitor.events_of("update_drop"))
+      tb_error($sformatf("%s: the model gives reasons for %0d update-list drops, the unit pulsed %0d",
+                         test_name, dut.u_model_check.model.mpp.drop_total(),
+                         u_monitor.events_of("update_drop")));
   endfunction
 
   // Threshold 1.0 cycle makes every conditional slow, so medium confidence picks merge points
@@ -826,9 +833,10 @@ module tb_top;
     drain();
     mp_figures();
     mp_require("inserts into an entry that a sent hint used", dut.u_model_check.model.mpp.stat_insert_race, 1);
-    mp_require("drops of generation-changed candidates", dut.u_model_check.model.mpp.stat_drop_gen, 1);
+    mp_require("drops of generation-changed candidates",
+               dut.u_model_check.model.mpp.stat_drops[mbp_model_pkg::DropCandGen], 1);
     mp_require("insert and confidence update on one entry in one cycle",
-               dut.u_model_check.model.mpp.stat_drop_clash, 1);
+               dut.u_model_check.model.mpp.stat_drops[mbp_model_pkg::DropOutInsert], 1);
   endtask
 
   // Streams that break the port rule, and merges on short hammocks
@@ -942,27 +950,69 @@ module tb_top;
     mp_figures();
   endtask
 
-  // Eight retirements per cycle with an episode probing and the update list full
+  // Eight retirements per cycle with an episode probing and the update list full. The first
+  // phase fills the table from long wrong paths. The second keeps 256 instructions in the
+  // back end and resolves branches only in its oldest 224, so each branch resolves about
+  // 28 cycles before it retires and its stream is short. Compressed code lets fetch run
+  // ahead of retirement.
   task automatic test_mp_throughput();
+    mbp_model_pkg::model_mpp m;
+    longint start_cycle;
+    longint start_retired;
+    int unsigned start_eight;
+    int unsigned start_probe;
+    int unsigned start_full;
+    int unsigned start_both;
+    int unsigned start_abandoned;
+    longint cycles;
     longint eight;
-    longint full;
-    build_overlap(64, 12, 96, 4, 320000);
+    longint both;
+    build_overlap(64, 10, 96, 4, 320000, 1'b1);
     fast_models();
 
-    // Slow branches let the wrong path run past the merge before the repair
+    // Fill the table: slow branches let the wrong path run past the merge
     for (int k = 0; k < 64; k++) u_backend.resolve_latency_at[label[$sformatf("branch%0d", k)]] = 16;
     start_program(1'b0);
+    m = dut.u_model_check.model.mpp;
     mp_favour_merge();
+    run_until(60000, 400000);
+    $display("%s: table filled after %0d cycles, %0d merges found", test_name, cycle,
+             u_monitor.events_of("merge_found"));
+
+    // Sustain eight retirements per cycle with the update list loaded
+    u_backend.resolve_latency_at.delete();
+    u_backend.rob_limit = 256;
+    u_backend.resolve_window = 224;
+    start_cycle = cycle;
+    start_retired = u_backend.retired_total;
+    start_eight = m.stat_eight_cycles;
+    start_probe = m.stat_eight_probe;
+    start_full = m.stat_eight_full;
+    start_both = m.stat_eight_probe_full;
+    start_abandoned = m.expected[mbp_model_pkg::EvAbandon];
+    m.stat_eight_longest = 0;
     run_until(300000, 1200000);
+    cycles = cycle - start_cycle;
+    eight = m.stat_eight_cycles - start_eight;
+    both = m.stat_eight_probe_full - start_both;
+    $display("%s: sustained phase: %0d instructions in %0d cycles (%.3f per cycle), %0d cycles retired eight (%.3f)",
+             test_name, u_backend.retired_total - start_retired, cycles,
+             real'(u_backend.retired_total - start_retired) / real'(cycles), eight,
+             real'(eight) / real'(cycles));
+    $display("%s: sustained phase: longest run of cycles that each retired eight: %0d", test_name,
+             m.stat_eight_longest);
+    $display("%s: sustained phase: of the cycles that retired eight, %0d with an episode probing, %0d with the list full, %0d with both (%.3f)",
+             test_name, m.stat_eight_probe - start_probe, m.stat_eight_full - start_full, both,
+             (eight == 0) ? 0.0 : real'(both) / real'(eight));
     drain();
     mp_figures();
-    eight = dut.u_model_check.model.mpp.stat_eight_probe_full;
-    full = dut.u_model_check.model.mpp.stat_probe_full;
-    $display("%s: %0d cycles with an episode probing and the list full, %0d of them retired eight (%.3f)",
-             test_name, full, eight, (full == 0) ? 0.0 : real'(eight) / real'(full));
-    $display("%s: %0d instructions in %0d cycles, %0d cycles retired eight", test_name,
-             u_backend.retired_total, cycle, dut.u_model_check.model.mpp.stat_eight_cycles);
-    mp_require("cycles that retired eight with an episode probing and the list full", eight, 50);
+    $display("%s: whole run: %0d instructions in %0d cycles, %0d cycles retired eight", test_name,
+             u_backend.retired_total, cycle, m.stat_eight_cycles);
+    $display("%s: sustained phase: %0d episodes abandoned", test_name,
+             m.expected[mbp_model_pkg::EvAbandon] - start_abandoned);
+    mp_require("cycles in the sustained phase that retired eight with an episode probing and the list full",
+               both, 5000);
+    mp_require("longest run of cycles that each retired eight", m.stat_eight_longest, 1000);
   endtask
 
   // ---------------------------------------------------------------------------

@@ -245,3 +245,47 @@ top_mp_throughput_TOP := tb_top
 top_mp_throughput_FILES := dv/tb/tb.f
 top_mp_throughput_SEED := 1
 top_mp_throughput_ARGS := +test=mp_throughput
+
+# Merge-point tests on a second seed
+
+TESTS += top_mp_dr09_insert_race_seed2
+top_mp_dr09_insert_race_seed2_TOP := tb_top
+top_mp_dr09_insert_race_seed2_FILES := dv/tb/tb.f
+top_mp_dr09_insert_race_seed2_SEED := 2
+top_mp_dr09_insert_race_seed2_ARGS := +test=mp_dr09
+
+TESTS += top_mp_dr10_port_rule_seed2
+top_mp_dr10_port_rule_seed2_TOP := tb_top
+top_mp_dr10_port_rule_seed2_FILES := dv/tb/tb.f
+top_mp_dr10_port_rule_seed2_SEED := 2
+top_mp_dr10_port_rule_seed2_ARGS := +test=mp_dr10
+
+TESTS += top_mp_older_mispredict_seed2
+top_mp_older_mispredict_seed2_TOP := tb_top
+top_mp_older_mispredict_seed2_FILES := dv/tb/tb.f
+top_mp_older_mispredict_seed2_SEED := 2
+top_mp_older_mispredict_seed2_ARGS := +test=mp_older
+
+TESTS += top_mp_window_seed2
+top_mp_window_seed2_TOP := tb_top
+top_mp_window_seed2_FILES := dv/tb/tb.f
+top_mp_window_seed2_SEED := 2
+top_mp_window_seed2_ARGS := +test=mp_window
+
+TESTS += top_mp_context_seed2
+top_mp_context_seed2_TOP := tb_top
+top_mp_context_seed2_FILES := dv/tb/tb.f
+top_mp_context_seed2_SEED := 2
+top_mp_context_seed2_ARGS := +test=mp_context
+
+TESTS += top_mp_buckets_seed2
+top_mp_buckets_seed2_TOP := tb_top
+top_mp_buckets_seed2_FILES := dv/tb/tb.f
+top_mp_buckets_seed2_SEED := 2
+top_mp_buckets_seed2_ARGS := +test=mp_buckets
+
+TESTS += top_mp_throughput_seed2
+top_mp_throughput_seed2_TOP := tb_top
+top_mp_throughput_seed2_FILES := dv/tb/tb.f
+top_mp_throughput_seed2_SEED := 2
+top_mp_throughput_seed2_ARGS := +test=mp_throughput
