@@ -75,6 +75,8 @@ module mbp_mpt
   dist_t                                              insert_distance_q;
   reg_vec_t                                           insert_reg_vec_q;
   logic                                               insert_apply;
+  logic                                               insert_write;
+  logic                                               insert_same;
   mpt_set_t                                           insert_set;
   mpt_tag_t                                           insert_tag;
   logic         [          MptWays-1:0]               insert_hit;
@@ -89,6 +91,9 @@ module mbp_mpt
 
   // Events of the cycle
   logic         [     MptDropWidth-1:0]               drops;
+  logic         [     MptDropWidth-1:0]               drops_stale;
+  logic         [     MptDropWidth-1:0]               drops_full;
+  logic         [     MptDropWidth-1:0]               drops_insert;
   logic         [    MptCountWidth-1:0]               ups;
   logic         [    MptCountWidth-1:0]               downs;
 
@@ -208,6 +213,18 @@ module mbp_mpt
         insert_entry.conf = conf_q[insert_set][w];
       end
     end
+
+    // Leave the way alone when the insert would rewrite its own payload. The generation then
+    // stays, so the hints and list entries made from that payload are still checked against it.
+    insert_same = 1'b0;
+    for (int unsigned w = 0; w < MptWays; w++) begin
+      if (insert_hit[w] && merge_pc_q[insert_set][w] == insert_merge_pc_q
+          && distance_q[insert_set][w] == insert_entry.distance
+          && reg_vec_q[insert_set][w] == insert_reg_vec_q) begin
+        insert_same = 1'b1;
+      end
+    end
+    insert_write = insert_apply && !insert_same;
   end
 
   // -------------------------------------------------------------------------
@@ -322,7 +339,7 @@ module mbp_mpt
     if (!rst_ni) begin
       inserted_q <= 1'b0;
     end else begin
-      inserted_q <= insert_apply;
+      inserted_q <= insert_write;
     end
   end
 
@@ -335,15 +352,15 @@ module mbp_mpt
   // Confidence updates from the outcomes
   // -------------------------------------------------------------------------
 
-  // Drop outcomes whose entry changed. An insert or a flush drops every outcome on its entry, so
-  // the sums leave both out and their own writes override the sums. This keeps the victim choice
-  // and the flush input off the summing path.
+  // Drop outcomes whose entry changed. An insert that writes its way, or a flush, drops every
+  // outcome on it, so the sums leave both out and their own writes override the sums. This keeps
+  // the victim choice, the payload compare and the flush input off the summing path.
   always_comb begin
     for (int unsigned i = 0; i < UpdateListEntries; i++) begin
       update_live[i] = outcome[i].valid && outcome[i].live
           && !(inserted_q && inserted_set_q == outcome[i].set && inserted_way_q == outcome[i].way);
-      update_ok[i] = update_live[i]
-          && !(insert_valid_q && insert_set == outcome[i].set && insert_way == outcome[i].way);
+      update_ok[i] = update_live[i] && !(insert_valid_q && !insert_same
+          && insert_set == outcome[i].set && insert_way == outcome[i].way);
     end
   end
 
@@ -396,7 +413,7 @@ module mbp_mpt
         if (update_lead[i]) conf_q[outcome[i].set][outcome[i].way] <= update_conf[i];
       end
       // The insert comes last, so it overrides a confidence write to its entry
-      if (insert_apply) begin
+      if (insert_write) begin
         valid_q[insert_set][insert_way] <= 1'b1;
         conf_q[insert_set][insert_way]  <= insert_entry.conf;
         gen_q[insert_set][insert_way]   <= insert_entry.gen;
@@ -405,7 +422,7 @@ module mbp_mpt
   end
 
   always_ff @(posedge clk_i) begin
-    if (insert_apply) begin
+    if (insert_write) begin
       tag_q[insert_set][insert_way]      <= insert_entry.tag;
       merge_pc_q[insert_set][insert_way] <= insert_entry.merge_pc;
       distance_q[insert_set][insert_way] <= insert_entry.distance;
@@ -420,20 +437,25 @@ module mbp_mpt
   // Count the drops, rises and falls of the cycle. A flush cycle counts none, which is applied
   // last because the flush input arrives late.
   always_comb begin
-    drops = '0;
-    ups   = '0;
-    downs = '0;
+    drops_stale  = '0;
+    drops_full   = '0;
+    drops_insert = '0;
+    ups          = '0;
+    downs        = '0;
     for (int unsigned l = 0; l < RetireWidth; l++) begin
-      drops = drops + MptDropWidth'(cand_q[l].used);
+      drops_stale = drops_stale + MptDropWidth'(cand_q[l].used && !check[l]);
+      drops_full  = drops_full + MptDropWidth'(check[l]);
     end
     for (int unsigned k = 0; k < UpdateListAllocs; k++) begin
-      drops = drops - MptDropWidth'(alloc_taken[k]);
+      drops_full = drops_full - MptDropWidth'(alloc_taken[k]);
     end
     for (int unsigned i = 0; i < UpdateListEntries; i++) begin
-      drops = drops + MptDropWidth'(outcome[i].valid && !update_ok[i]);
-      ups   = ups + MptCountWidth'(update_ok[i] && outcome[i].right);
-      downs = downs + MptCountWidth'(update_ok[i] && !outcome[i].right);
+      drops_stale  = drops_stale + MptDropWidth'(outcome[i].valid && !update_live[i]);
+      drops_insert = drops_insert + MptDropWidth'(update_live[i] && !update_ok[i]);
+      ups          = ups + MptCountWidth'(update_ok[i] && outcome[i].right);
+      downs        = downs + MptCountWidth'(update_ok[i] && !outcome[i].right);
     end
+    drops = drops_stale + drops_full + drops_insert;
   end
 
   // Owe one pulse per occurrence, one pulse per cycle
@@ -475,12 +497,14 @@ module mbp_mpt
   mpt_change_t change_q;
 
   always_comb begin
-    change_d              = '0;
-    change_d.flush        = flush_i;
-    change_d.insert       = insert_apply;
-    change_d.insert_set   = insert_set;
-    change_d.insert_way   = insert_way;
-    change_d.insert_entry = insert_apply ? insert_entry : '0;
+    change_d       = '0;
+    change_d.flush = flush_i;
+    if (insert_write) begin
+      change_d.insert       = 1'b1;
+      change_d.insert_set   = insert_set;
+      change_d.insert_way   = insert_way;
+      change_d.insert_entry = insert_entry;
+    end
     for (int unsigned i = 0; i < UpdateListEntries; i++) begin
       change_d.conf_wr[i].valid = update_lead[i] && update_ok[i] && !flush_i;
       change_d.conf_wr[i].set   = outcome[i].set;
@@ -488,9 +512,12 @@ module mbp_mpt
       change_d.conf_wr[i].conf  = update_conf[i];
     end
     if (!flush_i) begin
-      change_d.drops = drops;
-      change_d.ups   = ups;
-      change_d.downs = downs;
+      change_d.drops        = drops;
+      change_d.ups          = ups;
+      change_d.downs        = downs;
+      change_d.drops_stale  = drops_stale;
+      change_d.drops_full   = drops_full;
+      change_d.drops_insert = drops_insert;
     end
   end
 
@@ -508,6 +535,7 @@ module mbp_mpt
   // Checks
   // -------------------------------------------------------------------------
 
+  logic     update_on_insert;
   logic     check_insert_q;
   mpt_set_t check_set_q;
   mpt_way_t check_way_q;
@@ -517,9 +545,11 @@ module mbp_mpt
     if (!rst_ni) begin
       check_insert_q <= 1'b0;
     end else begin
-      check_insert_q <= insert_apply;
+      check_insert_q <= insert_write;
     end
   end
+
+  assign update_on_insert = outcome[0].set == insert_set && outcome[0].way == insert_way;
 
   always_ff @(posedge clk_i) begin
     check_set_q <= insert_set;
@@ -543,6 +573,9 @@ module mbp_mpt
   `MBP_ASSERT_KNOWN(EventsKnown, events_o, clk_i, rst_ni)
   `MBP_COVER(InsertMeetsUpdate, insert_apply && (outcome[0].valid || outcome[1].valid), clk_i,
              rst_ni)
+  `MBP_COVER(InsertLeavesPayload, insert_apply && insert_same, clk_i, rst_ni)
+  `MBP_COVER(RefreshMeetsUpdate, insert_apply && insert_same && update_ok[0] && update_on_insert,
+             clk_i, rst_ni)
   `MBP_COVER(TwoOutcomesOneEntry, update_ok[0] && update_ok[1] && !update_lead[1], clk_i, rst_ni)
 
   for (genvar l = 0; l < RetireWidth; l++) begin : g_lane_check

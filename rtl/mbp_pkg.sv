@@ -839,6 +839,9 @@ package mbp_pkg;
     logic [MptDropWidth-1:0]                 drops;
     logic [MptCountWidth-1:0]                ups;
     logic [MptCountWidth-1:0]                downs;
+    logic [MptDropWidth-1:0]                 drops_stale;   // way changed before the check or apply
+    logic [MptDropWidth-1:0]                 drops_full;    // no free entry, or past the fourth
+    logic [MptDropWidth-1:0]                 drops_insert;  // outcome met an insert on its way
   } mpt_change_t;
 
   // ---------------------------------------------------------------------------

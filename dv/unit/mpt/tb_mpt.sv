@@ -140,6 +140,9 @@ module tb_mpt;
     int         drops;
     int         ups;
     int         downs;
+    int         drops_stale;
+    int         drops_full;
+    int         drops_insert;
   } model_change_t;
 
   model_entry_t   tbl                       [    MptSets] [ MptWays];
@@ -167,6 +170,8 @@ module tb_mpt;
   int unsigned    seen_victim_by_conf;
   int unsigned    seen_conf_kept;
   int unsigned    seen_distance_kept;
+  int unsigned    seen_refresh;
+  int unsigned    seen_refresh_update;
   int unsigned    seen_flush_live;
   int unsigned    seen_same_group;
   int unsigned    seen_list_full;
@@ -249,6 +254,15 @@ module tb_mpt;
            last_change.insert
            ));
     end
+    if (!last_change.insert && (change.insert_set !== '0 || change.insert_way !== '0
+        || change.insert_entry !== '0)) begin
+      fail($sformatf(
+           "insert fields set %0d way %0d %p without an insert, expected zero",
+           change.insert_set,
+           change.insert_way,
+           change.insert_entry
+           ));
+    end
     if (last_change.insert && (change.insert_set !== last_change.insert_set
         || change.insert_way !== last_change.insert_way
         || change.insert_entry !== last_change.insert_entry)) begin
@@ -313,6 +327,19 @@ module tb_mpt;
            last_change.downs
            ));
     end
+    if (int'(change.drops_stale) != last_change.drops_stale
+        || int'(change.drops_full) != last_change.drops_full
+        || int'(change.drops_insert) != last_change.drops_insert) begin
+      fail($sformatf(
+           "drops stale %0d full %0d insert %0d, expected %0d %0d %0d",
+           change.drops_stale,
+           change.drops_full,
+           change.drops_insert,
+           last_change.drops_stale,
+           last_change.drops_full,
+           last_change.drops_insert
+           ));
+    end
   endfunction
 
   function automatic void check_events();
@@ -352,6 +379,7 @@ module tb_mpt;
     bit             touched                     [MptSets*MptWays];
     mpt_way_t       insert_way = '0;
     model_entry_t   inserted;
+    bit             refresh = 1'b0;
 
     next_change.flush = flush;
 
@@ -418,18 +446,26 @@ module tb_mpt;
             if (inserted.conf != 0) seen_conf_kept++;
           end
         end
-        next_change.insert = 1'b1;
-        next_change.insert_set = pending.set;
-        next_change.insert_way = insert_way;
-        next_change.insert_entry = '{
-            valid: 1'b1,
-            tag: inserted.tag,
-            merge_pc: inserted.merge_pc,
-            distance: inserted.distance,
-            reg_vec: inserted.reg_vec,
-            conf: inserted.conf,
-            gen: inserted.gen
-        };
+        // An insert that leaves the payload as it is writes nothing
+        refresh = hit && tbl[pending.set][insert_way].merge_pc == inserted.merge_pc
+            && tbl[pending.set][insert_way].distance == inserted.distance
+            && tbl[pending.set][insert_way].reg_vec == inserted.reg_vec;
+        if (refresh) begin
+          seen_refresh++;
+        end else begin
+          next_change.insert = 1'b1;
+          next_change.insert_set = pending.set;
+          next_change.insert_way = insert_way;
+          next_change.insert_entry = '{
+              valid: 1'b1,
+              tag: inserted.tag,
+              merge_pc: inserted.merge_pc,
+              distance: inserted.distance,
+              reg_vec: inserted.reg_vec,
+              conf: inserted.conf,
+              gen: inserted.gen
+          };
+        end
       end
 
       // Confidence from the outcomes found in the previous cycle
@@ -445,8 +481,12 @@ module tb_mpt;
         if (applied && next_change.insert && pending.set == o.set && insert_way == o.way) begin
           applied = 1'b0;
           seen_drop_insert++;
+          next_change.drops_insert++;
         end else if (!applied) begin
           seen_drop_late_generation++;
+          next_change.drops_stale++;
+        end else if (refresh && pending.set == o.set && insert_way == o.way) begin
+          seen_refresh_update++;
         end
         if (!applied) begin
           next_change.drops++;
@@ -516,12 +556,15 @@ module tb_mpt;
           candidates++;
           if (!(tbl[c.set][c.way].valid && tbl[c.set][c.way].gen == c.gen)) begin
             seen_drop_generation++;
+            next_change.drops_stale++;
           end else begin
             passed++;
             if (passed > UpdateListAllocs) begin
               seen_drop_fifth++;
+              next_change.drops_full++;
             end else if (allocated >= free_entries) begin
               seen_drop_full++;
+              next_change.drops_full++;
             end else begin
               allocated++;
               kept.push_back('{merge_pc: tbl[c.set][c.way].merge_pc,
@@ -660,11 +703,21 @@ module tb_mpt;
 
   function automatic void random_insert();
     int unsigned b = $urandom_range(NumBranches - 1);
+    mpt_way_t    way;
     insert.valid    = 1'b1;
     insert.br_pc    = ($urandom_range(9) == 0) ? random_pc() : branch_pc[b];
     insert.merge_pc = ($urandom_range(9) < 7) ? merge_a[b] : merge_b[b];
     insert.distance = random_distance();
     insert.reg_vec  = ($urandom_range(9) == 0 || long_hammocks) ? '1 : random_vec(48);
+
+    // Find the same merge again for a third of the branches that hit
+    if (model_hit(insert.br_pc, way) && $urandom_range(2) == 0) begin
+      model_entry_t e = tbl[mpt_set_of(insert.br_pc)][way];
+      insert.merge_pc = e.merge_pc;
+      insert.reg_vec = e.reg_vec;
+      insert.distance = (cfg.update_max && $urandom_range(1) == 0) ?
+          dist_t'($urandom_range(e.distance)) : e.distance;
+    end
   endfunction
 
   // Instruction between a branch and its merge point
@@ -915,6 +968,7 @@ module tb_mpt;
   pc_t         pc_b;
   pc_t         merge_1;
   pc_t         merge_2;
+  reg_vec_t    alt_vec;
   pc_t         same_set          [MptWays+1];
   int unsigned cycles_run;
   int unsigned full_cycles;
@@ -941,6 +995,7 @@ module tb_mpt;
     pc_b = pc_in_set(3) ^ pc_t'(47'h400_0000);
     merge_1 = pc_a + 47'h20;
     merge_2 = pc_a + 47'h40;
+    alt_vec = ~reg_vec_t'(1 << 40);
     insert = '{valid: 1'b1, br_pc: pc_a, merge_pc: merge_1, distance: 7'd5, reg_vec: '1};
     lookup_valid = '1;
     lookup_pc[0] = pc_a;
@@ -962,13 +1017,18 @@ module tb_mpt;
     end
     if (pulses[1] != 3) fail($sformatf("%0d mp_conf_up pulses, expected 3", pulses[1]));
 
-    // Check that UPDATE_MAX keeps the larger distance and an unchanged merge PC keeps confidence
+    // Check that UPDATE_MAX keeps the larger distance, so the payload and generation stay, and
+    // that an unchanged merge PC keeps confidence
     cfg.update_max = 1'b1;
     insert_now(pc_a, merge_1, 3, '1);
-    expect_entry("update max", pc_a, 1'b1, 0, 3, 2, 5);
+    expect_entry("update max", pc_a, 1'b1, 0, 3, 1, 5);
     cfg.update_max = 1'b0;
     insert_now(pc_a, merge_1, 3, '1);
-    expect_entry("no update max", pc_a, 1'b1, 0, 3, 3, 3);
+    expect_entry("no update max", pc_a, 1'b1, 0, 3, 2, 3);
+    insert_now(pc_a, merge_1, 3, '1);
+    expect_entry("same payload", pc_a, 1'b1, 0, 3, 2, 3);
+    insert_now(pc_a, merge_1, 3, alt_vec);
+    expect_entry("new register vector", pc_a, 1'b1, 0, 3, 3, 3);
     insert_now(pc_a, merge_2, 4, '1);
     expect_entry("new merge PC", pc_a, 1'b1, 0, 0, 4, 4);
     $display("tb_mpt: insert rules");
@@ -1011,10 +1071,25 @@ module tb_mpt;
     retire[1] = lane(merge_2, 7'd100);
     tick();
     settle(1);
-    insert_now(pc_a, merge_2, 4, '1);
+    insert_now(pc_a, merge_2, 4, alt_vec);
     settle(4);
     expect_entry("insert beats update", pc_a, 1'b1, 0, 2, 5, 4);
     if (pulses[0] != pulses_before + 1) fail("the dropped update gave no update_drop pulse");
+
+    // Meet an insert of the same payload and a confidence update, where the update applies
+    idle();
+    enqueue_used(7'd34, pc_a, 0);
+    tick();
+    pulses_before = pulses[0];
+    idle();
+    retire[0] = lane(pc_a, 7'd34);
+    retire[1] = lane(merge_2, 7'd100);
+    tick();
+    settle(1);
+    insert_now(pc_a, merge_2, 4, alt_vec);
+    settle(4);
+    expect_entry("update beside a same-payload insert", pc_a, 1'b1, 0, 3, 5, 4);
+    if (pulses[0] != pulses_before) fail("an update beside a same-payload insert was dropped");
 
     // A generation change between enqueue and retirement drops the candidate
     idle();
@@ -1028,7 +1103,7 @@ module tb_mpt;
     retire[1] = lane(merge_2, 7'd100);
     tick();
     settle(4);
-    expect_entry("stale generation", pc_a, 1'b1, 0, 2, 6, 4);
+    expect_entry("stale generation", pc_a, 1'b1, 0, 3, 6, 4);
     if (pulses[0] != pulses_before + 1) fail("the stale candidate gave no update_drop pulse");
     $display("tb_mpt: same-cycle outcomes, insert against update, stale generation");
 
@@ -1139,6 +1214,8 @@ module tb_mpt;
              seen_two_on_one, seen_saturate_high, seen_victim_by_conf);
     $display("tb_mpt: confidence kept %0d, distance kept %0d, flush with live state %0d",
              seen_conf_kept, seen_distance_kept, seen_flush_live);
+    $display("tb_mpt: same-payload inserts %0d, updates applied beside them %0d", seen_refresh,
+             seen_refresh_update);
     $display("tb_mpt: decided in the allocating group %0d, allocation with the list full %0d",
              seen_same_group, seen_list_full);
     if (seen_right == 0 || seen_wrong_write == 0 || seen_wrong_distance == 0
@@ -1146,6 +1223,7 @@ module tb_mpt;
         || seen_drop_insert == 0 || seen_drop_late_generation == 0 || seen_two_on_one == 0
         || seen_saturate_high == 0 || seen_victim_by_conf == 0 || seen_conf_kept == 0
         || seen_distance_kept == 0 || seen_flush_live == 0 || seen_same_group == 0
+        || seen_refresh == 0 || seen_refresh_update == 0
         || seen_list_full == 0) begin
       fail("a rule was never reached");
     end
