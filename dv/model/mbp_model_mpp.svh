@@ -84,6 +84,9 @@ typedef struct {
   int unsigned             drops;
   int unsigned             ups;
   int unsigned             downs;
+  int unsigned             drops_stale;
+  int unsigned             drops_full;
+  int unsigned             drops_insert;
 } mpp_change_t;
 
 // Events of the merge-point units, in events_t order from hint_sent
@@ -678,6 +681,12 @@ class model_mpp;
 
     ch.flush  = flush_now;
     ch.insert = 0;
+    ch.insert_set   = 0;
+    ch.insert_way   = 0;
+    ch.insert_entry = '0;
+    ch.drops_stale  = 0;
+    ch.drops_full   = 0;
+    ch.drops_insert = 0;
     ch.drops  = 0;
     ch.ups    = 0;
     ch.downs  = 0;
@@ -740,9 +749,11 @@ class model_mpp;
         if (!e.valid || e.gen != c.gen) begin
           stat_drops[e.valid ? DropCandGen : DropCandInvalid]++;
           ch.drops++;
+          ch.drops_stale++;
         end else if (added.size() == UpdateListAllocs || added.size() == free_slots) begin
           stat_drops[(added.size() == UpdateListAllocs) ? DropCandFifth : DropCandFull]++;
           ch.drops++;
+          ch.drops_full++;
         end else begin
           added.push_back('{set: c.set, way: c.way, gen: c.gen, merge_pc: e.merge_pc,
                             distance: e.distance, reg_vec: e.reg_vec, count: 0,
@@ -762,15 +773,26 @@ class model_mpp;
       set = model_mpt_set(insert_pending.br_pc);
       way = insert_way(set, model_mpt_tag(insert_pending.br_pc));
       hit = mpt[set][way].valid && mpt[set][way].tag == model_mpt_tag(insert_pending.br_pc);
-      ch.insert       = 1'b1;
       ch.insert_set   = set;
       ch.insert_way   = way;
       ch.insert_entry = inserted(mpt[set][way], insert_pending, hit);
       stat_insert_kind[!hit ? 0 : (mpt[set][way].merge_pc != insert_pending.merge_pc) ? 1 :
                        (mpt[set][way].distance == ch.insert_entry.distance &&
                         mpt[set][way].reg_vec == ch.insert_entry.reg_vec) ? 3 : 2]++;
-      insert_key      = set * MptWays + way;
-      for (longint unsigned p = parent.commit_ptr; p < parent.enq_ptr; p++) begin
+
+      // An insert that hits and leaves the payload as it is writes nothing, so the way keeps
+      // its generation and confidence and this cycle's outcomes on it still apply
+      if (hit && mpt[set][way].merge_pc == ch.insert_entry.merge_pc &&
+          mpt[set][way].distance == ch.insert_entry.distance &&
+          mpt[set][way].reg_vec == ch.insert_entry.reg_vec) begin
+        ch.insert_set   = 0;
+        ch.insert_way   = 0;
+        ch.insert_entry = '0;
+      end else begin
+        ch.insert  = 1'b1;
+        insert_key = set * MptWays + way;
+      end
+      for (longint unsigned p = parent.commit_ptr; p < parent.enq_ptr && ch.insert; p++) begin
         for (int s = 0; s < NumSlots; s++) begin
           mp_meta_t m;
           m = parent.ftq[p%FtqDepth].mpp_mp[s];
@@ -788,12 +810,15 @@ class model_mpp;
       int unsigned  key;
       o   = outcomes[i];
       key = o.set * MptWays + o.way;
-      if (int'(key) == insert_key) begin
-        stat_drops[DropOutInsert]++;
-        ch.drops++;
-      end else if (!mpt[o.set][o.way].valid || mpt[o.set][o.way].gen != o.gen) begin
+      // A stale outcome counts as stale also when an insert meets its way in this cycle
+      if (!mpt[o.set][o.way].valid || mpt[o.set][o.way].gen != o.gen) begin
         stat_drops[mpt[o.set][o.way].valid ? DropOutGen : DropOutInvalid]++;
         ch.drops++;
+        ch.drops_stale++;
+      end else if (int'(key) == insert_key) begin
+        stat_drops[DropOutInsert]++;
+        ch.drops++;
+        ch.drops_insert++;
       end else begin
         if (!sums.exists(key)) sums[key] = 0;
         sums[key] += o.right ? 1 : -1;
@@ -836,10 +861,8 @@ class model_mpp;
     end
     diff = "";
     if (seen.flush !== want.flush) diff = {diff, $sformatf(" flush %0b/%0b", want.flush, seen.flush)};
-    if (seen.insert !== want.insert ||
-        (want.insert && (seen.insert_set !== want.insert_set ||
-                         seen.insert_way !== want.insert_way ||
-                         seen.insert_entry !== want.insert_entry)))
+    if (seen.insert !== want.insert || seen.insert_set !== want.insert_set ||
+        seen.insert_way !== want.insert_way || seen.insert_entry !== want.insert_entry)
       diff = {diff, $sformatf(" insert %0b %0d/%0d %h / %0b %0d/%0d %h", want.insert,
                               want.insert_set, want.insert_way, want.insert_entry, seen.insert,
                               seen.insert_set, seen.insert_way, seen.insert_entry)};
@@ -857,6 +880,11 @@ class model_mpp;
     if (seen.drops !== want.drops || seen.ups !== want.ups || seen.downs !== want.downs)
       diff = {diff, $sformatf(" drops/ups/downs %0d/%0d/%0d, seen %0d/%0d/%0d", want.drops,
                               want.ups, want.downs, seen.drops, seen.ups, seen.downs)};
+    if (seen.drops_stale !== want.drops_stale || seen.drops_full !== want.drops_full ||
+        seen.drops_insert !== want.drops_insert)
+      diff = {diff, $sformatf(" drops stale/full/insert %0d/%0d/%0d, seen %0d/%0d/%0d",
+                              want.drops_stale, want.drops_full, want.drops_insert,
+                              seen.drops_stale, seen.drops_full, seen.drops_insert)};
     if (diff == "") return;
     parent.report(ChkUlist, $sformatf("table changes of cycle %0d:%s", parent.cycle - 1, diff));
     if (seen.insert) mpt[seen.insert_set][seen.insert_way] = seen.insert_entry;
@@ -957,7 +985,7 @@ class model_mpp;
                names[e], stat_ends[e],
                (stat_ends[e] == 0) ? 0.0 : real'(stat_end_counts[e]) / real'(stat_ends[e]));
     $display("%s: list full in %0d of %0d cycles", prefix, stat_full_cycles, parent.cycle);
-    $display("%s: inserts that each moved the generation on: %0d new entries, %0d with a new merge PC, %0d with the same merge PC, %0d rewriting the same payload",
+    $display("%s: inserts: %0d new entries, %0d with a new merge PC, %0d with the same merge PC and a new payload, %0d with the same payload (not written)",
              prefix, stat_insert_kind[0], stat_insert_kind[1], stat_insert_kind[2],
              stat_insert_kind[3]);
   endfunction
