@@ -31,8 +31,27 @@ KNOWN_FAIL += top_trace_threaded_interp  # 14.6% of training updates dropped (DR
 # the reference model, with the merge-point units and without them. The fault
 # is not yet placed in the unit or the model.
 KNOWN_FAIL += top_mp_context
+# On seed 2 the same test also sees one restart reach s1 two cycles late
+# (cycle 10057 for a request in cycle 10052) and one tagged counter write that
+# the model does not expect (cycle 86034).
+KNOWN_FAIL += top_mp_context_seed2
 
 # An early tagged-table allocation (table 0, bank 0, set 0x14, cycle 482) that
 # the reference model does not expect, also with the training units alone. The
 # merge-point checks of the test find no mismatch.
 KNOWN_FAIL += top_mp_dr09_insert_race
+
+# The sustained phase retires eight instructions in 95% of its cycles, with runs
+# of up to 1,003 cycles (1,081 on seed 2), but only 240 (377) of those cycles
+# have an episode probing and the list full, against the 5,000 required. The
+# loaded variant fills the list more often and loses the long runs. Every probe
+# and list outcome matches the model. After a mispredict the correct path
+# reaches the back end 11 cycles later and arrives at about nine useful
+# instructions per cycle, so eight per cycle holds only with a mispredict every
+# few hundred instructions. A full list needs a candidate about every 12
+# instructions, and a branch is a candidate only with a weak provider or fewer
+# than 15 right predictions since its last mispredict, so both at once do not
+# last.
+KNOWN_FAIL += top_mp_throughput
+KNOWN_FAIL += top_mp_throughput_seed2
+KNOWN_FAIL += top_mp_throughput_loaded

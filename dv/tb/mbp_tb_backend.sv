@@ -29,6 +29,16 @@ module mbp_tb_backend
   logic        retire_enable = 1'b1;
   logic        sparse_lanes = 1'b0;
   int unsigned rob_limit = RobDepth;
+
+  // Cycles that retired fewer than eight, by what stopped them: empty, not executed,
+  // unresolved branch, open stream, other
+  longint      short_retire[5] = '{default: 0};
+
+  // Cycles from a true-path mispredict to the dispatch of its correct path
+  longint      refetch_from = -1;
+  longint      refetch_sum = 0;
+  longint      refetch_count = 0;
+  longint      refetch_max = 0;
   int unsigned resolve_window = 0;
   int          resolve_latency_at[addr_t];
 
@@ -195,6 +205,12 @@ module mbp_tb_backend
                            x.pc, path_pc[path_next]));
       x.on_path = 1'b1;
       x.tidx = path_next;
+      if (refetch_from >= 0) begin
+        refetch_sum += cycle - refetch_from;
+        refetch_count++;
+        if (cycle - refetch_from > refetch_max) refetch_max = cycle - refetch_from;
+        refetch_from = -1;
+      end
       x.next = path_pc[path_next+1];
       x.taken = record_taken(path_next);
       x.rd_valid = path_rd[path_next] >= 0;
@@ -426,6 +442,7 @@ module mbp_tb_backend
     tb_insn_t x;
     tb_insn_t killed[$];
     logic stop;
+    int why_short;
 
     res = '0;
     ret = '0;
@@ -461,13 +478,19 @@ module mbp_tb_backend
     end
     count = 0;
     lane = 0;
+    why_short = 4;
     while (!stop && retire_enable && count < retire_width && rob.size() != 0 &&
            lane < RetireWidth) begin
       x = rob[0];
       if (retire_next >= path_pc.size() - 1) break;
-      if (x.ready_cycle > cycle || (x.dec.branch && !x.resolved)) break;
-      if (x.id > stream_id && !stream_breaks && (beats.size() != 0 || stream_done == cycle))
+      if (x.ready_cycle > cycle || (x.dec.branch && !x.resolved)) begin
+        why_short = (x.dec.branch && !x.resolved) ? 2 : 1;
         break;
+      end
+      if (x.id > stream_id && !stream_breaks && (beats.size() != 0 || stream_done == cycle)) begin
+        why_short = 3;
+        break;
+      end
       if (!x.on_path) begin
         tb_error($sformatf("wrong-path instruction %h reached retirement", x.pc));
         break;
@@ -519,6 +542,8 @@ module mbp_tb_backend
       end
     end
 
+    if (count < RetireWidth) short_retire[(rob.size() == 0) ? 0 : why_short]++;
+
     // Resolve up to two branches, or send a stale pair under a redirect
     if (red.valid) begin
       // The redirect must win over mispredicts of the instructions it squashes
@@ -555,6 +580,7 @@ module mbp_tb_backend
         if (x.dec.btype == BrCond) start_stream(x, killed);
         if (x.on_path) begin
           path_mispredicts++;
+          refetch_from = cycle;
           on_path = 1'b1;
           path_next = x.tidx + 1;
           if (path_repairs_at.exists(x.pc)) path_repairs_at[x.pc]++;

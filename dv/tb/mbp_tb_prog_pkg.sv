@@ -632,10 +632,11 @@ package mbp_tb_prog_pkg;
 
   // Overlapping forward branches: branch k sits spacing instructions after branch k-1 and
   // jumps reach instructions ahead, so each merge lies past several younger branches. With
-  // compressed set the other instructions are 16 bits, so a block holds up to 16.
+  // compressed set every instruction is 16 bits, so a block holds up to 16. With period set,
+  // each branch is taken once per period instead of at random.
   function automatic void build_overlap(input int branches, input int spacing, input int reach,
                                         input int taken_percent, input int count,
-                                        input logic compressed = 1'b0);
+                                        input logic compressed = 1'b0, input int period = 0);
     addr_t branch[$];
     int    first[$];
     addr_t starts[$];
@@ -646,7 +647,8 @@ package mbp_tb_prog_pkg;
       first.push_back(starts.size());
       starts.push_back(cursor);
       label[$sformatf("branch%0d", k)] = cursor;
-      put32(0);
+      if (compressed) put16(0);
+      else put32(0);
       for (int i = 1; i < spacing; i++) begin
         starts.push_back(cursor);
         if (compressed) put16(enc_c_addi(10 + (k + i) % 12, 1));
@@ -667,7 +669,15 @@ package mbp_tb_prog_pkg;
       target = first[k] + reach;
       if (target >= starts.size()) target = starts.size() - 1;
       cursor = branch[k];
-      put32(enc_branch(0, 8, 9, branch[k], starts[target]));
+      if (compressed) put16(enc_c_beqz(8, branch[k], starts[target]));
+      else put32(enc_branch(0, 8, 9, branch[k], starts[target]));
+
+      // Taken once per period, each branch in its own phase
+      if (period > 0) begin
+        cond_pattern[branch[k]] = "";
+        for (int v = 0; v < period; v++)
+          cond_pattern[branch[k]] = {cond_pattern[branch[k]], (v == k % period) ? "T" : "N"};
+      end
     end
     cond_taken_percent = taken_percent;
     program_walk(ProgramBase, count);

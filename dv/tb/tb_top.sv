@@ -952,9 +952,9 @@ module tb_top;
 
   // Eight retirements per cycle with an episode probing and the update list full. The first
   // phase fills the table from long wrong paths. The second keeps 256 instructions in the
-  // back end and resolves branches only in its oldest 224, so each branch resolves about
-  // 28 cycles before it retires and its stream is short. Compressed code lets fetch run
-  // ahead of retirement.
+  // back end and resolves branches only in its oldest 224, so a branch resolves up to 28
+  // cycles before it retires and its stream is short. The code is all 16-bit, so a fetch
+  // block holds up to 16 instructions.
   task automatic test_mp_throughput();
     mbp_model_pkg::model_mpp m;
     longint start_cycle;
@@ -967,7 +967,19 @@ module tb_top;
     longint cycles;
     longint eight;
     longint both;
-    build_overlap(64, 10, 96, 4, 320000, 1'b1);
+    int spacing;
+    int taken_percent;
+    int rob_limit;
+    int window;
+    int period;
+    if (!$value$plusargs("spacing=%d", spacing)) spacing = 14;
+    if (!$value$plusargs("period=%d", period)) period = 0;
+    if (!$value$plusargs("taken_percent=%d", taken_percent)) taken_percent = 4;
+    if (!$value$plusargs("rob_limit=%d", rob_limit)) rob_limit = 256;
+    if (!$value$plusargs("resolve_window=%d", window)) window = 224;
+    $display("%s: branches every %0d instructions, %0d%% taken, period %0d, %0d in the back end, resolves in the oldest %0d",
+             test_name, spacing, taken_percent, period, rob_limit, window);
+    build_overlap(64, spacing, 96, taken_percent, 320000, 1'b1, period);
     fast_models();
 
     // Fill the table: slow branches let the wrong path run past the merge
@@ -981,8 +993,8 @@ module tb_top;
 
     // Sustain eight retirements per cycle with the update list loaded
     u_backend.resolve_latency_at.delete();
-    u_backend.rob_limit = 256;
-    u_backend.resolve_window = 224;
+    u_backend.rob_limit = rob_limit;
+    u_backend.resolve_window = window;
     start_cycle = cycle;
     start_retired = u_backend.retired_total;
     start_eight = m.stat_eight_cycles;
@@ -990,6 +1002,10 @@ module tb_top;
     start_full = m.stat_eight_full;
     start_both = m.stat_eight_probe_full;
     start_abandoned = m.expected[mbp_model_pkg::EvAbandon];
+    u_backend.short_retire = '{default: 0};
+    u_backend.refetch_sum = 0;
+    u_backend.refetch_count = 0;
+    u_backend.refetch_max = 0;
     m.stat_eight_longest = 0;
     run_until(300000, 1200000);
     cycles = cycle - start_cycle;
@@ -1001,6 +1017,13 @@ module tb_top;
              real'(eight) / real'(cycles));
     $display("%s: sustained phase: longest run of cycles that each retired eight: %0d", test_name,
              m.stat_eight_longest);
+    $display("%s: sustained phase: cycles short of eight with the back end empty %0d, waiting on execution %0d, on a branch %0d, on a stream %0d, other %0d",
+             test_name, u_backend.short_retire[0], u_backend.short_retire[1],
+             u_backend.short_retire[2], u_backend.short_retire[3], u_backend.short_retire[4]);
+    $display("%s: sustained phase: %0d mispredicts on the true path, correct path dispatched %.1f cycles after the resolve on average, %0d at most",
+             test_name, u_backend.refetch_count,
+             (u_backend.refetch_count == 0) ? 0.0 :
+             real'(u_backend.refetch_sum) / real'(u_backend.refetch_count), u_backend.refetch_max);
     $display("%s: sustained phase: of the cycles that retired eight, %0d with an episode probing, %0d with the list full, %0d with both (%.3f)",
              test_name, m.stat_eight_probe - start_probe, m.stat_eight_full - start_full, both,
              (eight == 0) ? 0.0 : real'(both) / real'(eight));

@@ -246,6 +246,14 @@ top_mp_throughput_FILES := dv/tb/tb.f
 top_mp_throughput_SEED := 1
 top_mp_throughput_ARGS := +test=mp_throughput
 
+# The throughput test with a branch every eight instructions, each taken once in
+# 14 visits, which loads the update list at the cost of more retire gaps
+TESTS += top_mp_throughput_loaded
+top_mp_throughput_loaded_TOP := tb_top
+top_mp_throughput_loaded_FILES := dv/tb/tb.f
+top_mp_throughput_loaded_SEED := 1
+top_mp_throughput_loaded_ARGS := +test=mp_throughput +spacing=8 +period=14
+
 # Merge-point tests on a second seed
 
 TESTS += top_mp_dr09_insert_race_seed2
