@@ -114,12 +114,13 @@ known-issues list in the README carries those units.
      - A 3-bit generation per merge-point entry is kept with the FTQ slot. A
        mismatch skips allocation. An insert and a confidence update on one
        entry in one cycle: the insert wins.
-     - ``top_mp_dr09_insert_race`` (inserts into a way that a sent hint
-       used, candidates dropped for a changed generation, an insert and
-       outcomes on one way in one cycle), with every table change compared
-       with the model. It is a known failure on one tagged-table allocation
-       that the model does not expect, which its merge-point checks do not
-       involve. ``mpt_unit`` and ``mpt_unit_random`` at unit level.
+     - ``top_mp_dr09_insert_race`` and ``top_mp_dr09_insert_race_seed2``
+       (inserts into a way that a sent hint used, candidates dropped for a
+       changed generation, an insert and outcomes on one way in one cycle),
+       with every table change, insert field and drop reason compared with
+       the model. An insert that leaves the payload as it is keeps the
+       generation, which cut the test's drops from 1,397 to 109. Both seeds
+       pass. ``mpt_unit`` and ``mpt_unit_random`` at unit level.
    * - DR-10
      - The wrong-path stream could start as late as the branch's retirement,
        so capture lagged the probes and most merges were missed.
@@ -128,11 +129,12 @@ known-issues list in the README carries those units.
        younger instruction retires. A broken rule abandons the episode and
        is counted. A start beat in the cycle its own branch retires counts
        as a broken rule.
-     - ``top_mp_dr10_port_rule`` (streams whose last beat comes after
-       younger retirements, each abandoned episode compared with the model,
-       merges on hammocks of one to four instructions). ``wpb_unit`` breaks
-       the rule three ways at unit level. The back-end model keeps the rule
-       in every other top-level test.
+     - ``top_mp_dr10_port_rule`` and ``top_mp_dr10_port_rule_seed2``
+       (streams whose last beat comes after younger retirements, each
+       abandoned episode compared with the model, merges on hammocks of one
+       to four instructions), both passing. ``wpb_unit`` breaks the rule
+       three ways at unit level. The back-end model keeps the rule in every
+       other top-level test.
    * - DR-11
      - Ending a block after its second known branch split every region with
        two not-taken branches, overflowing the micro-BTB and dropping the
@@ -176,10 +178,16 @@ known-issues list in the README carries those units.
      - Up to four allocations per cycle in retire order, and an entry is
        freed as soon as its outcome is known.
      - ``top_trace_sort`` and ``top_trace_binary_search`` print the
-       update-list drops, and the model compares the drops of every cycle.
-       ``top_mp_throughput`` runs with the list full. ``mpt_unit`` at unit
-       level: four allocations per cycle and entries freed at their outcome
-       with eight retirements in every cycle.
+       update-list drops by reason, and the model compares the drops of every
+       cycle and their split into stale, full and insert. Every drop on both
+       traces is a stale candidate or outcome or an outcome that met an
+       insert, none for a full list or a fifth candidate. They follow inserts
+       that change the merge PC or payload of a hard branch's entry.
+       ``top_mp_throughput`` and ``top_mp_throughput_loaded`` drop candidates
+       for a full list and are known failures on their figures, see the
+       README. ``mpt_unit`` at unit level: four allocations per cycle and
+       entries freed at their outcome with eight retirements in every
+       cycle.
    * - R2-1
      - A block commits and is freed, then the next instruction faults, so a
        redirect finds the freed, possibly reused entry. It trains the block

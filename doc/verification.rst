@@ -143,12 +143,53 @@ records of the retiring lanes, the check and allocation one cycle later,
 counting two cycles later, and the confidence write three cycles later, where
 an insert into the same way drops the outcomes. The changes that land at the
 end of each cycle are compared with the ``mpt_change`` net in the next cycle:
-the flush, the insert with its set, way and entry, the confidence of every
-written way, and the counts of drops, right and wrong outcomes. The insert
-fields are compared only when the net shows an insert. The interface guide
-gives them as zero otherwise, but the unit leaves them unknown until its first
-insert, so that part of the guide is not checked. After a mismatch the model
-takes the unit's entries, so one fault is reported once.
+the flush, the insert with its set, way and entry (zero in every cycle
+without an insert), the confidence of every written way, the counts of drops,
+right and wrong outcomes, and the drops split into stale, full and insert.
+After a mismatch the model takes the unit's entries, so one fault is reported
+once.
+
+An insert that hits and would leave the merge PC, distance (after the
+``CTRL.UPDATE_MAX`` rule) and register vector as they are writes nothing. The
+way keeps its generation and confidence, the outcomes on it in that cycle
+still apply, and the net shows no insert. The guides do not say whether an
+outcome whose way has both changed generation and takes an insert in the
+same cycle is a stale drop or an insert drop. The model counts it as stale,
+as the unit does in ``top_mp_buckets``.
+
+The candidates of a retire group are taken in lane order, lowest lane first,
+so when fewer entries are free than candidates pass, the older lanes get
+them. A group holds two candidates only when two branches with table entries
+retire together, which the compressed code of ``top_mp_throughput`` gives.
+
+The model counts every update-list drop by its reason, and every figure line
+of a merge-point or trace test prints them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reason
+     - Counted when
+   * - Candidate, way invalid
+     - The candidate's way is invalid at the check
+   * - Candidate, generation changed
+     - The way holds another generation at the check
+   * - Candidate, fifth in its group
+     - Four candidates of the group already took entries
+   * - Candidate, no free entry
+     - Every entry free at the start of the cycle is taken
+   * - Outcome, way invalid or generation changed
+     - The way changed after the entry was allocated, also when an insert
+       writes the way in the cycle the outcome is applied
+   * - Outcome, insert on its way
+     - An insert writes the way in the cycle the outcome is applied
+
+The test fails when the reasons do not add up to the unit's ``update_drop``
+pulses. The same lines give how the entries were decided (right, wrong on a
+register, wrong at the distance) with the retirements each took, the cycles
+with the list full, and the inserts split into new entries, new merge PCs,
+the same merge PC with a new payload, and the same payload, which writes
+nothing.
 
 The events ``hint_sent``, ``merge_found``, ``episode_abandoned``,
 ``update_drop``, ``mp_conf_up`` and ``mp_conf_down`` are counted where the
@@ -413,13 +454,6 @@ schedule (slots 0 and 1 with the lookup, slot *k* *k*/2 cycles later).
 Disabled checks
 ~~~~~~~~~~~~~~~
 
-The confidence-cost unit and the merge-point units are not built yet, so the
-``conf`` and ``merge`` groups start disabled. The model already holds their
-rules: the JRS and latency-table indexes and updates, the confidence level
-and six-bucket decision, the merge-point insert rule and the update-list
-outcome. The metadata fields ``conf`` and ``mp`` are not compared while
-their groups are disabled. The ``merge`` group, when enabled, only checks
-that no hint is sent.
 The VPC unit is not built yet, so the ``vpc`` group starts disabled. The
 model already holds the virtual region and bank of each virtual slot with its
 decision cycle. The metadata field ``vpc`` is not compared while the group is
@@ -588,8 +622,15 @@ fixed seeds by ``make test``.
      - All six decision buckets under two threshold and weight settings,
        each with ``CTRL.UPDATE_MAX`` clear and set
    * - ``top_mp_throughput``
-     - Eight retirements per cycle with an episode probing and the update
-       list full, and the share of such cycles
+     - A sustained phase that retires eight instructions per cycle with
+       episodes probing and the update list loaded, with the longest run of
+       eight-wide cycles and the cycles with an episode probing and the list
+       full
+   * - ``top_mp_throughput_loaded``
+     - The same with a branch every eight instructions, each taken once in
+       14 visits, which loads the update list at the cost of more retire gaps
+   * - ``top_mp_*_seed2``
+     - The seven merge-point tests above on seed 2
    * - ``top_vpc_trace_*_off``
      - The switch-dispatch and threaded-code interpreters with VPC off. With
        ``top_trace_switch_interp`` and ``top_trace_threaded_interp`` (VPC on)
@@ -636,8 +677,25 @@ while the wrong-path buffer fills by ``top_mp_older_mispredict``.
 
 Each merge-point test requires a least count of its case, taken from the
 model or the back end, and prints it. The counts are coverage floors, not
-targets. ``top_mp_throughput`` requires 50 cycles that retire eight
-instructions with an episode probing and the list full.
+targets. Every merge-point test also runs on seed 2 (``*_seed2``).
+
+``top_mp_throughput`` first fills the merge-point table from long wrong paths.
+It then runs 240,000 instructions of overlapping forward branches in
+compressed code, so that fetch can run ahead of retirement, with the back end
+holding at most 256 instructions and resolving a branch only among its oldest
+224, about 28 cycles before the branch retires. It prints the retire rate of
+that phase, the longest run of cycles that each retired eight, and how many of
+the cycles that retired eight had an episode probing, the list full, and both.
+It also prints why the cycles short of eight retired fewer (back end empty,
+an unexecuted instruction, an unresolved branch or an open stream at the head)
+and how many cycles after each true-path mispredict its correct path reached
+the back end. It requires a run of 1,000 such cycles and 5,000 cycles with all
+three. Only one episode is live at a time and a start beat ends it, so an
+episode can probe only until the next mispredicted branch resolves. That
+branch must resolve several cycles before it retires, for its correct path to
+be refetched without a retire gap. The ``spacing``, ``taken_percent``,
+``period``, ``rob_limit`` and ``resolve_window`` plusargs change the program
+and the back end of the sustained phase.
 
 Mutants
 -------

@@ -92,9 +92,9 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 | Training updates dropped, sort, hash probe, binary search traces | below 1% | 0.218%, 0.016%, 0.502% | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
 | Eight retirements per cycle through the wrong-path buffer | no backpressure | 8.00 per cycle through the buffer alone, every probe checked; not measured with the update list or at the top level | `make test SELECT=wpb_unit` |
 | Eight retirements per cycle through the update list, unit alone | no backpressure | 8.00 per cycle, list full in 24% of cycles with long hammocks | `make test SELECT=mpt_unit` |
-| Eight retirements per cycle with an episode probing and the update list full, top level | no backpressure | 59 of the 967 cycles with an episode probing and the list full retired eight, with every insert and list outcome compared with the model and no mismatch | `make test SELECT=top_mp_throughput` |
-| Merges found, hints sent, hinted merge points that were right, sort, hash probe, binary search traces | none (figures) | 1,067, 754, 3,139 merges; 4,229, 2,039, 2,035 hints; 79.6%, 86.4%, 97.9% right | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
-| Update-list drops, sort and binary search traces | none (figures) | 677 and 1,563 drops for 2,762 and 2,046 allocations | `make test SELECT="top_trace_sort top_trace_binary_search"` |
+| Eight retirements per cycle with an episode probing and the update list full, top level | no backpressure | Not met. In a 240,000-instruction phase of compressed code, 95% of the cycles retired eight, in runs of up to 1,003 cycles, but only 240 of them had an episode probing and the list full (5,000 required). Every probe and list outcome matched the model. | `make test SELECT=top_mp_throughput` |
+| Merges found, hints sent, hinted merge points that were right, sort, hash probe, binary search traces | none (figures) | 1,067, 754, 3,139 merges; 4,622, 2,049, 2,528 hints; 80.2%, 86.5%, 98.2% right | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
+| Update-list drops, sort and binary search traces | none (figures) | 388 and 992 drops for 3,039 and 2,626 allocations. Of them 246 and 739 candidates and 129 and 216 outcomes found the generation changed, 13 and 37 outcomes met an insert, and none found the list full. | `make test SELECT="top_trace_sort top_trace_binary_search"` |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | not measured, unit not built | |
 | Clock at the slow corner, whole design | 2.5 ns | +23 ps by the layout estimate, -168 ps in synthesis | `make synth-mbp_top` |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | exactly ceil(k/2)+2 for k = 1 to 8, with and without a micro-BTB entry, in the fetch generator's unit testbench. Not yet measured at the top level. | `make test SELECT=fetch_gen_unit` |
@@ -149,7 +149,8 @@ Each line is a missed target, a failing test or a feature not yet built.
 | The whole design misses 2.5 ns in synthesis by 168 ps (`make synth-mbp_top`), though the layout estimate meets it with 23 ps | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) and the TAGE banks in macros brought it from -1,047 ps. The worst path in synthesis runs inside the FTQ from the repair lane register to the block fields (-168 ps). The next runs from the BTB's registered bank select through the BTB response, the s2 decision and the next lookup request to the BTB's valid and usefulness sample (-166 ps), and the layout estimate's worst path ends there too. |
 | Place and route of `mbp_tage` inserts about 48,000 hold buffers (`make pnr-mbp_tage`) | The constraints apply the 50 ps clock uncertainty to hold as well, so at the fast corner a flop whose output returns to its input through one gate, as every usefulness flop's does, misses hold without a delay cell. |
 | VPC is not built | Later work. The FTQ metadata carries zero VPC fields. |
-| `top_mp_dr09_insert_race` and `top_mp_context` fail on training writes that the reference model does not expect | A tagged-table allocation in the first, a tagged-table counter write and an allocation never written in the second. Both tests give the same mismatches without the merge-point units, and their merge-point checks find none. The fault is not placed yet. Both are listed in `dv/known_issues.mk`. |
+| `top_mp_context` and `top_mp_context_seed2` fail on training writes that the reference model does not expect | The model takes a tagged-table allocation's victim from usefulness written after the allocation was decided, and credits the writes that follow to the wrong blocks. On seed 2 one restart also reaches s1 two cycles late. The merge-point checks of both runs find no mismatch. Both are listed in `dv/known_issues.mk`. |
+| The top-level throughput tests do not hold eight retirements per cycle with an episode probing and the update list full for long (`top_mp_throughput`, `_seed2`, `_loaded`) | After a mispredict the correct path reaches the back end 11 cycles later and arrives at about nine useful instructions per cycle, so eight retirements per cycle last only with a mispredict every few hundred instructions. A full list needs a candidate about every 12 instructions, and a branch is a candidate only with a weak provider or fewer than 15 right predictions since its last mispredict. Every probe and list outcome matches the model. |
 | `mbp_conf` misses 2.5 ns in unit synthesis (-378 ps) | The decision is combinational from the s3 registers to the FTQ write, and unit synthesis leaves 0.45 ns from an input to an output. The path from the slot PC through the JRS read to the merge-point metadata is the one reported. |
 | The merge-point lookup misses 2.5 ns in unit synthesis of `mbp_mpt` (-651 ps by the layout estimate) | The lookup is combinational from `lookup_pc_i` to `lookup_o` and takes about 1.3 ns, against the 0.45 ns that the unit constraints leave between an input and an output. The ten worst paths that `make synth-mbp_mpt` reports are all lookup paths. In `mbp_top` the lookup is read at s3 from registers and feeds the FTQ write. |
 | Merge-point event pulses can be lost under sustained overload | `update_drop`, `mp_conf_up` and `mp_conf_down` owe at most 255 pulses each, one paid per cycle, and occurrences beyond that are not counted. The `mpt_change` net still shows every occurrence. |
