@@ -272,27 +272,11 @@ module mbp_tage
   assign bim_row_o = bim_rdata[s2_bank_q];
   assign bim_rd_data_o = bim_rdata[read_bank_q];
 
-  // Pick the bimodal counter of each slot at s2
-  logic [NumSlots-1:0][BimCtrWidth-1:0] s3_bim_ctr_q;
-  logic                                 s3_use_alt_q;
-  // Registered so that a control write never reaches the prediction in the same cycle
-  logic                                 s3_tage_en_q;
+  // Select provider and alternate at s2 and hold the prediction for s3. The s3 decision then
+  // starts from registers, and a control write never reaches the prediction in its own cycle.
+  tage_pred_t [NumSlots-1:0] s2_pred;
+  tage_pred_t [NumSlots-1:0] s3_pred_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_bim_ctr_q <= '0;
-      s3_use_alt_q <= 1'b0;
-      s3_tage_en_q <= 1'b0;
-    end else if (s2_valid_q) begin
-      for (int slot = 0; slot < NumSlots; slot++) begin
-        s3_bim_ctr_q[slot] <= bim_row_o[slots_i.offset[slot]];
-      end
-      s3_use_alt_q <= s2_use_alt_q;
-      s3_tage_en_q <= cfg_i.tage_en;
-    end
-  end
-
-  // Select provider and alternate at s3
   always_comb begin
     for (int slot = 0; slot < NumSlots; slot++) begin
       logic [NumTagged-1:0]                      hit;
@@ -303,9 +287,20 @@ module mbp_tage
         ctr[t]    = table_ctr[t][slot];
         useful[t] = table_useful[t][slot];
       end
-      pred_o[slot] = select_pred(s3_tage_en_q, hit, ctr, useful, s3_bim_ctr_q[slot], s3_use_alt_q);
+      s2_pred[slot] = select_pred(cfg_i.tage_en, hit, ctr, useful, bim_row_o[slots_i.offset[slot]],
+                                  s2_use_alt_q);
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_pred_q <= '0;
+    end else if (s2_valid_q) begin
+      s3_pred_q <= s2_pred;
+    end
+  end
+
+  assign pred_o = s3_pred_q;
 
   // Carry the walk reads through the data cycle, as the lookup
   logic  [1:0]                  vpc_valid_q;

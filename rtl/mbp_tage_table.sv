@@ -12,7 +12,7 @@ module mbp_tage_table
     input logic                    init_i,
     input logic [TageSetWidth-1:0] init_set_i,
 
-    // Lookup at s1, slots at s2, hits at s3
+    // Lookup at s1, slots and hits at s2
     // Only the region, bank and history of a lookup reach this table
     /* verilator lint_off UNUSEDSIGNAL */
     input  lookup_req_t                                     lookup_i,
@@ -175,7 +175,6 @@ module mbp_tage_table
 
   // Register the s1 state that s2 needs. Usefulness is sampled with the RAM read, so a
   // write or aging pulse in the lookup cycle is not seen, as for the RAM itself.
-  logic             lookup_valid_q;
   bank_t            lookup_bank_q;
   tag_t             tag_base_q;
   tage_useful_row_t lookup_useful_q;
@@ -183,13 +182,11 @@ module mbp_tage_table
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lookup_valid_q  <= 1'b0;
       lookup_bank_q   <= '0;
       tag_base_q      <= '0;
       lookup_useful_q <= '0;
       read_bank_q     <= '0;
     end else begin
-      lookup_valid_q <= lookup_i.valid && !init_i;
       if (lookup_i.valid && !init_i) begin
         lookup_bank_q   <= lookup_i.bank;
         tag_base_q      <= lookup_tag_base;
@@ -224,26 +221,9 @@ module mbp_tage_table
     end
   end
 
-  // Hold the s2 result for selection at s3
-  logic [NumSlots-1:0]                      hit_q;
-  ctr_t [NumSlots-1:0]                      ctr_q;
-  logic [NumSlots-1:0][TageUsefulWidth-1:0] useful_sel_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hit_q        <= '0;
-      ctr_q        <= '0;
-      useful_sel_q <= '0;
-    end else if (lookup_valid_q) begin
-      hit_q        <= slot_hit;
-      ctr_q        <= slot_ctr;
-      useful_sel_q <= slot_useful;
-    end
-  end
-
-  assign hit_o    = hit_q;
-  assign ctr_o    = ctr_q;
-  assign useful_o = useful_sel_q;
+  assign hit_o    = slot_hit;
+  assign ctr_o    = slot_ctr;
+  assign useful_o = slot_useful;
 
   // Register the walk reads, sampling usefulness with the RAM as for the lookup
   logic             [1:0] vpc_valid_q;
