@@ -190,6 +190,10 @@ region *r* (``region_t``):
 An entry holds tag, ASID (16 bits), privilege (2 bits), offset, type, RVC bit
 and target (47 bits), 93 bits in all. Valid bits and 2-bit usefulness
 counters are flops, so a context flush clears the valid bits in one cycle.
+These flops take every write and flush one cycle late and are read with the
+registered address in the cycle after the read, beside the macro data. They
+therefore answer with their state in the read cycle, as the macro does, and
+the late read address reaches only the macro and a register.
 The macros have no write mask, so every write is a read-modify-write of the
 whole set.
 

@@ -49,14 +49,41 @@ module mbp_btb
     end
   end
 
-  // Valid and usefulness flops
-  way_valid_t  [NumBanks-1:0][BtbSetsPerBank-1:0] valid_q;
-  way_useful_t [NumBanks-1:0][BtbSetsPerBank-1:0] useful_q;
+  // Valid and usefulness flops. They take every change one cycle late and are read in the
+  // cycle after the RAM read, so they still answer with the state of the read cycle while the
+  // read address only has to reach a register.
+  way_valid_t     [NumBanks-1:0][BtbSetsPerBank-1:0] valid_q;
+  way_useful_t    [NumBanks-1:0][BtbSetsPerBank-1:0] useful_q;
+  logic                                              flush_q;
+  logic                                              wr_valid_q;
+  bank_t                                             wr_bank_q;
+  btb_set_idx_t                                      wr_set_q;
+  way_valid_t                                        wr_way_valid_q;
+  btb_useful_wr_t                                    useful_wr_q;
 
-  // Per-bank read data and the flop bits sampled with it
-  logic        [NumBanks-1:0][     WordWidth-1:0] bank_rdata;
-  way_valid_t  [NumBanks-1:0]                     bank_valid_q;
-  way_useful_t [NumBanks-1:0]                     bank_useful_q;
+  // Per-bank read data and the flop bits read with it
+  logic           [NumBanks-1:0][     WordWidth-1:0] bank_rdata;
+  way_valid_t     [NumBanks-1:0]                     bank_valid;
+  way_useful_t    [NumBanks-1:0]                     bank_useful;
+
+  // Delay the flop updates by a cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_q     <= 1'b0;
+      wr_valid_q  <= 1'b0;
+      useful_wr_q <= '0;
+    end else begin
+      flush_q     <= flush_i;
+      wr_valid_q  <= train_wr_i.valid;
+      useful_wr_q <= useful_wr_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wr_bank_q      <= train_wr_i.bank;
+    wr_set_q       <= train_wr_i.set;
+    wr_way_valid_q <= train_wr_i.way_valid;
+  end
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     logic               lookup_hit;
@@ -65,6 +92,10 @@ module mbp_btb
     logic               write_hit;
     logic               req;
     btb_set_idx_t       addr;
+    logic               flop_read_q;
+    btb_set_idx_t       flop_addr_q;
+    way_valid_t         held_valid_q;
+    way_useful_t        held_useful_q;
 
     assign lookup_hit = lookup_i.valid && (lookup_i.bank == bank_t'(bank));
     assign vpc_hit[0] = vpc_lookup_i.valid[0] && (vpc_bank[0] == bank_t'(bank));
@@ -96,14 +127,29 @@ module mbp_btb
         .rdata_o(bank_rdata[bank])
     );
 
-    // Sample valid and usefulness with the RAM read, before this cycle's updates
+    // Register the read address for the flop read
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        bank_valid_q[bank]  <= '0;
-        bank_useful_q[bank] <= '0;
-      end else if (req && !write_hit) begin
-        bank_valid_q[bank]  <= valid_q[bank][addr];
-        bank_useful_q[bank] <= useful_q[bank][addr];
+        flop_read_q <= 1'b0;
+        flop_addr_q <= '0;
+      end else begin
+        flop_read_q <= req && !write_hit;
+        if (req && !write_hit) flop_addr_q <= addr;
+      end
+    end
+
+    // Read valid and usefulness after the RAM read and hold them until the next one, as the
+    // RAM holds its data
+    assign bank_valid[bank]  = flop_read_q ? valid_q[bank][flop_addr_q] : held_valid_q;
+    assign bank_useful[bank] = flop_read_q ? useful_q[bank][flop_addr_q] : held_useful_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_valid_q  <= '0;
+        held_useful_q <= '0;
+      end else begin
+        held_valid_q  <= bank_valid[bank];
+        held_useful_q <= bank_useful[bank];
       end
     end
 
@@ -111,10 +157,10 @@ module mbp_btb
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         valid_q[bank] <= '0;
-      end else if (flush_i) begin
+      end else if (flush_q) begin
         valid_q[bank] <= '0;
-      end else if (write_hit) begin
-        valid_q[bank][train_wr_i.set] <= train_wr_i.way_valid;
+      end else if (wr_valid_q && (wr_bank_q == bank_t'(bank))) begin
+        valid_q[bank][wr_set_q] <= wr_way_valid_q;
       end
     end
 
@@ -126,21 +172,21 @@ module mbp_btb
       logic [BtbUsefulWidth-1:0] useful_inc;
 
       // Increment saturates at the top count
-      assign useful_cur = useful_q[bank][useful_wr_i.set][way];
+      assign useful_cur = useful_q[bank][useful_wr_q.set][way];
       assign useful_inc = (useful_cur == '1) ? useful_cur : useful_cur + 1'b1;
 
       always_comb begin
-        if (!useful_wr_i.mask[way]) useful_next[way] = useful_cur;
-        else if (useful_wr_i.inc) useful_next[way] = useful_inc;
-        else useful_next[way] = useful_wr_i.useful[way];
+        if (!useful_wr_q.mask[way]) useful_next[way] = useful_cur;
+        else if (useful_wr_q.inc) useful_next[way] = useful_inc;
+        else useful_next[way] = useful_wr_q.useful[way];
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         useful_q[bank] <= '0;
-      end else if (useful_wr_i.valid && (useful_wr_i.bank == bank_t'(bank))) begin
-        useful_q[bank][useful_wr_i.set] <= useful_next;
+      end else if (useful_wr_q.valid && (useful_wr_q.bank == bank_t'(bank))) begin
+        useful_q[bank][useful_wr_q.set] <= useful_next;
       end
     end
   end
@@ -166,18 +212,18 @@ module mbp_btb
 
   // Return whole sets
   assign lookup_rsp_o.way = bank_rdata[lookup_bank_q];
-  assign lookup_rsp_o.valid = bank_valid_q[lookup_bank_q];
-  assign lookup_rsp_o.useful = bank_useful_q[lookup_bank_q];
+  assign lookup_rsp_o.valid = bank_valid[lookup_bank_q];
+  assign lookup_rsp_o.useful = bank_useful[lookup_bank_q];
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_vpc_rsp
     assign vpc_rsp_o[lane].way = bank_rdata[vpc_bank_q[lane]];
-    assign vpc_rsp_o[lane].valid = bank_valid_q[vpc_bank_q[lane]];
-    assign vpc_rsp_o[lane].useful = bank_useful_q[vpc_bank_q[lane]];
+    assign vpc_rsp_o[lane].valid = bank_valid[vpc_bank_q[lane]];
+    assign vpc_rsp_o[lane].useful = bank_useful[vpc_bank_q[lane]];
   end
 
   assign train_rd_data_o.way = bank_rdata[read_bank_q];
-  assign train_rd_data_o.valid = bank_valid_q[read_bank_q];
-  assign train_rd_data_o.useful = bank_useful_q[read_bank_q];
+  assign train_rd_data_o.valid = bank_valid[read_bank_q];
+  assign train_rd_data_o.useful = bank_useful[read_bank_q];
 
   // Check port rules
   `MBP_ASSERT_NEVER(LookupWriteSameBank,
