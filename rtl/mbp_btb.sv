@@ -189,6 +189,44 @@ module mbp_btb
         useful_q[bank][useful_wr_q.set] <= useful_next;
       end
     end
+
+`ifndef SYNTHESIS
+    // Keep flops that take every change at once and are sampled with the read, and compare
+    // their sample with the delayed read
+    way_valid_t  [BtbSetsPerBank-1:0] ref_valid_q;
+    way_useful_t [BtbSetsPerBank-1:0] ref_useful_q;
+    way_valid_t                       ref_sample_valid_q;
+    way_useful_t                      ref_sample_useful_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ref_valid_q         <= '0;
+        ref_useful_q        <= '0;
+        ref_sample_valid_q  <= '0;
+        ref_sample_useful_q <= '0;
+      end else begin
+        if (req && !write_hit) begin
+          ref_sample_valid_q  <= ref_valid_q[addr];
+          ref_sample_useful_q <= ref_useful_q[addr];
+        end
+        if (flush_i) ref_valid_q <= '0;
+        else if (write_hit) ref_valid_q[train_wr_i.set] <= train_wr_i.way_valid;
+        if (useful_wr_i.valid && (useful_wr_i.bank == bank_t'(bank))) begin
+          for (int way = 0; way < BtbWays; way++) begin
+            if (useful_wr_i.mask[way] && !useful_wr_i.inc) begin
+              ref_useful_q[useful_wr_i.set][way] <= useful_wr_i.useful[way];
+            end else if (useful_wr_i.mask[way] && (ref_useful_q[useful_wr_i.set][way] != '1)) begin
+              ref_useful_q[useful_wr_i.set][way] <= ref_useful_q[useful_wr_i.set][way] + 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    `MBP_ASSERT(FlopReadAsSampled,
+                {bank_valid[bank], bank_useful[bank]} == {ref_sample_valid_q, ref_sample_useful_q},
+                clk_i, rst_ni)
+`endif
   end
 
   // Remember which bank each reader used
