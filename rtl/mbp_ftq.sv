@@ -76,6 +76,8 @@ module mbp_ftq
   ftq_ptr_t                                             tail_ptr;
   ftq_ptr_t                                             used;
   logic                                                 full;
+  logic                                                 full_at_train;
+  logic                                                 full_at_commit;
   logic                                                 active_q;
 
   // Entries
@@ -201,7 +203,12 @@ module mbp_ftq
   assign held = last_valid_q && last_done_q && train_ptr == commit_ptr_q;
   assign tail_ptr = held ? commit_ptr_q - ftq_ptr_t'(1) : train_ptr;
   assign used = enq_ptr_q - tail_ptr;
-  assign full = used == ftq_ptr_t'(FtqDepth);
+
+  // Compare against both tails at once and let the held choice come last. The enqueue ready
+  // reaches s3, s1 and the history restore in the same cycle.
+  assign full_at_train = enq_ptr_q == train_ptr + ftq_ptr_t'(FtqDepth);
+  assign full_at_commit = enq_ptr_q + ftq_ptr_t'(1) == commit_ptr_q + ftq_ptr_t'(FtqDepth);
+  assign full = held ? full_at_commit : full_at_train;
 
   // Accept a block from s3
   assign enq_ready_o = active_q && !init_busy_i && !full && !repair_busy;
@@ -518,6 +525,7 @@ module mbp_ftq
       commit_span <= fetch_span && fetch_span <= enq_span && enq_span <= ftq_ptr_t'(FtqDepth),
       clk_i, rst_ni)
   `MBP_ASSERT(Occupancy_A, used <= ftq_ptr_t'(FtqDepth), clk_i, rst_ni)
+  `MBP_ASSERT(FullAtDepth, full == (used == ftq_ptr_t'(FtqDepth)), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(EnqueueFull_A, enq_fire && full, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(FetchDead_A, fetch_fire && fetch_ptr_q == enq_ptr_q, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(RetireAfterRedirect_A, cut && retire_any, clk_i, rst_ni)
