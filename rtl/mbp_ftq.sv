@@ -76,8 +76,12 @@ module mbp_ftq
   ftq_ptr_t                                             tail_ptr;
   ftq_ptr_t                                             used;
   logic                                                 full;
-  logic                                                 full_at_train;
-  logic                                                 full_at_commit;
+  logic                                                 full_q;
+  logic                                                 full_d;
+  ftq_ptr_t                                             train_ptr_d;
+  logic                                                 held_d;
+  logic                                                 last_valid_d;
+  logic                                                 last_done_d;
   logic                                                 active_q;
 
   // Entries
@@ -203,12 +207,7 @@ module mbp_ftq
   assign held = last_valid_q && last_done_q && train_ptr == commit_ptr_q;
   assign tail_ptr = held ? commit_ptr_q - ftq_ptr_t'(1) : train_ptr;
   assign used = enq_ptr_q - tail_ptr;
-
-  // Compare against both tails at once and let the held choice come last. The enqueue ready
-  // reaches s3, s1 and the history restore in the same cycle.
-  assign full_at_train = enq_ptr_q == train_ptr + ftq_ptr_t'(FtqDepth);
-  assign full_at_commit = enq_ptr_q + ftq_ptr_t'(1) == commit_ptr_q + ftq_ptr_t'(FtqDepth);
-  assign full = held ? full_at_commit : full_at_train;
+  assign full = full_q;
 
   // Accept a block from s3
   assign enq_ready_o = active_q && !init_busy_i && !full && !repair_busy;
@@ -238,6 +237,20 @@ module mbp_ftq
   assign enq_ptr_d = squash ? squash_ptr : enq_ptr_q + ftq_ptr_t'(enq_fire);
   assign fetch_ptr_d = squash ? squash_ptr : fetch_ptr_q + ftq_ptr_t'(fetch_fire);
   assign commit_ptr_d = commit_ptr_q + ftq_ptr_t'(retire_commits) + ftq_ptr_t'(cut);
+
+  // Find whether the queue is full in the next cycle. The enqueue ready is registered because it
+  // reaches s3, s1 and the history restore in the same cycle.
+  assign train_ptr_d = train_ptr + ftq_ptr_t'(commit_valid_o && commit_ready_i);
+  assign last_valid_d = last_valid_q || (retire_any && !cut);
+  assign last_done_d = cut || (retire_any ? retire_last_done : last_done_q);
+  assign held_d = last_valid_d && last_done_d && train_ptr_d == commit_ptr_d;
+  assign full_d = held_d ? enq_ptr_d + ftq_ptr_t'(1) == commit_ptr_d + ftq_ptr_t'(FtqDepth)
+                         : enq_ptr_d == train_ptr_d + ftq_ptr_t'(FtqDepth);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) full_q <= 1'b0;
+    else full_q <= full_d;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
