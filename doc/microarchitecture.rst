@@ -275,7 +275,8 @@ hit, or the bimodal table. The provider prediction is weak and new
 usefulness is 0. The final direction is the alternate's when ``weak_new`` is
 set and the 4-bit use-alternate counter is 8 or more, and the provider's
 otherwise. With ``CTRL.TAGE_EN`` clear, the bimodal table is the provider for
-every slot.
+every slot. The selection is made at s2 from the tag compares and registered,
+so the s3 decision starts from flops.
 
 Update
 ~~~~~~
