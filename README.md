@@ -96,15 +96,13 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 | Merges found, hints sent, hinted merge points that were right, sort, hash probe, binary search traces | none (figures) | 1,067, 754, 3,139 merges; 4,229, 2,039, 2,035 hints; 79.6%, 86.4%, 97.9% right | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
 | Update-list drops, sort and binary search traces | none (figures) | 677 and 1,563 drops for 2,762 and 2,046 allocations | `make test SELECT="top_trace_sort top_trace_binary_search"` |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | not measured, unit not built | |
-| Clock at the slow corner, whole design | 2.5 ns | +23 ps by the layout estimate, -168 ps in synthesis | `make synth-mbp_top` |
+| Clock at the slow corner, whole design | 2.5 ns | -11 ps by the layout estimate, -381 ps in synthesis | `make synth-mbp_top` |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | exactly ceil(k/2)+2 for k = 1 to 8, with and without a micro-BTB entry, in the fetch generator's unit testbench. Not yet measured at the top level. | `make test SELECT=fetch_gen_unit` |
 | Training updates dropped, interpreter traces, VPC on | below 1% | 0.417% switch, 14.613% threaded | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
 | Training updates dropped, interpreter traces, VPC off | below 1% | 0.000% (switch and threaded) | `make test SELECT="top_vpc_trace_switch_interp_off top_vpc_trace_threaded_interp_off"` |
 | Indirect mispredicts per thousand instructions, VPC on and off | none | switch 9.36 and 38.06, threaded 3.82 and 18.79 | the four interpreter runs above |
 | Eight retirements per cycle through the wrong-path buffer | no backpressure | not measured, unit not built | |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | slots 1 to 8 in 3, 3, 4, 4, 5, 5, 6, 6 cycles, with and without a micro-BTB entry | `make test SELECT=top_vpc_latency` |
-| Clock at the slow corner, whole design | 2.5 ns | -185 ps by the layout estimate, -340 ps in synthesis | `make synth-mbp_top` |
-| Clock at the slow corner, whole design | 2.5 ns | -63 ps by the layout estimate, -269 ps in synthesis | `make synth-mbp_top` |
 
 The figures from tests were read from the logs of the named tests in the
 last full `make test` run, in which every test passed with the reference
@@ -112,32 +110,28 @@ model's checks on except the two known failures listed below.
 last full `make test` run with the reference model's checks on. The VPC
 figures come from a run in which the tests listed under known issues failed.
 
-Unit timing at 2.5 ns from `make synth-<unit>` (slow corner, 40% of the
-period on input and 40% on output delay, so a path from an input to an
-output has about 0.45 ns) and `make pnr-<unit>` (WC and BC corners, laid out
-by the router):
+Unit timing at 2.5 ns from `make synth-<unit>` and `make synth-mbp_top` at
+the slow corner. The constraints put 40% of the period on every input and
+output delay, so a path from an input to an output of a unit has about
+0.45 ns. The synthesis slack times the netlist before any repair, and the
+layout estimate adds a clock tree, placed wires and port buffers. Place and
+route was not rerun on this design.
 
-| Unit | Synthesis, layout estimate | Place and route |
-|---|---|---|
-| `mbp_ras` | +214 ps | passes (WC setup +713 ps, BC hold +0.4 ps, 0 router DRC) |
-| `mbp_hist` | +9 ps | passes (WC setup +610 ps) |
-| `mbp_ctrl` | 0 ps | passes (WC setup +46 ps) |
-| `mbp_btb` | +65 ps | passes (WC setup +317 ps, BC hold +6.4 ps, 0 router DRC) |
-| `mbp_ftq` | +23 ps | not run |
-| `mbp_tage` | +72 ps | passes (WC setup +30 ps, WC hold +19.5 ps, BC hold +7.9 ps, 0 router DRC, 0 unrouted nets) |
-| `mbp_btb` | +54 ps | passes (WC setup +294 ps, before the walk lanes) |
-| `mbp_ftq` | +35 ps | not run |
-| `mbp_tage` | +1 ps | not run (576,000 cells, most of them table flops) |
-| `mbp_train` | -147 ps | fails setup at WC (-422 ps, before the last two timing changes) |
-| `mbp_fetch_gen` | -236 ps | fails setup at WC (-720 ps, before the last two timing changes and the VPC walk) |
-| `mbp_vpc` | +2 ps | not run |
-| `mbp_btb` | +72 ps | passes (WC setup +294 ps) |
-| `mbp_ftq` | +31 ps | not run |
-| `mbp_conf` | -378 ps | not run |
-| `mbp_tage` | +83 ps | not run (550,000 cells, most of them table flops) |
-| `mbp_fetch_gen` | -185 ps | fails setup at WC (-720 ps, before the last two timing changes) |
-| `mbp_mpt` | -651 ps, all on the combinational lookup from `lookup_pc_i` to `lookup_o` | not run |
-| `mbp_wpb` | +3 ps (+147 ps before the layout estimate) | not run |
+| Build | Cells | Slack in synthesis | Slack by the layout estimate | Worst path in synthesis | Measured by |
+|---|---|---|---|---|---|
+| `mbp_top` | 810,525 | -381 ps | -11 ps | FTQ repair correction register to the resolve records (`u_ftq.u_repair.corr_q` to `u_ftq.info_q`) | `make synth-mbp_top` |
+| `mbp_fetch_gen` | 42,001 | -308 ps | -253 ps | `cfg_i` to `hist_restore_o`, and BTB data to `lookup_o` at -244 ps | `make synth-mbp_fetch_gen` |
+| `mbp_btb` | 60,210 | +341 ps | +2 ps | registered flop read address to `lookup_rsp_o` | `make synth-mbp_btb` |
+| `mbp_tage` | 129,362 | -88 ps | +46 ps | `vpc_lookup_i` to the usefulness sample of a walk read | `make synth-mbp_tage` |
+| `mbp_vpc` | 3,874 | +57 ps | +2 ps | `s1_read_i` to `vpc_lookup_o` | `make synth-mbp_vpc` |
+| `mbp_ftq` | 147,048 | -524 ps | +35 ps | `init_busy_i` to the resolve records | `make synth-mbp_ftq` |
+| `mbp_conf` | 51,485 | -448 ps | -378 ps | `s3_i` to `s3_o` | `make synth-mbp_conf` |
+| `mbp_mpt` | 181,183 | -835 ps | -651 ps | `lookup_pc_i` to `lookup_o` | `make synth-mbp_mpt` |
+| `mbp_wpb` | 106,645 | +147 ps | +3 ps | stream register to the union flops | `make synth-mbp_wpb` |
+| `mbp_hist` | 7,949 | +23 ps | +9 ps | `restore_i` to the folded history | `make synth-mbp_hist` |
+| `mbp_ras` | 5,686 | +70 ps | +214 ps | `restore_i` to the stack entries | `make synth-mbp_ras` |
+| `mbp_ctrl` | 3,060 | +68 ps | +4 ps | `apb_i` to `apb_o` | `make synth-mbp_ctrl` |
+| `mbp_train` | 58,807 | -279 ps | -220 ps | `btb_rd_data_i` to the apply data of the BTB queue | `make synth-mbp_train` |
 
 ## Known issues
 
@@ -146,24 +140,20 @@ Each line is a missed target, a failing test or a feature not yet built.
 | Issue | Reason |
 |---|---|
 | VPC, confidence and cost, wrong-path buffer, merge-point table and update list are not built | Later work. `hint_o` is driven to zero and `mp_stream_i` is not read. The FTQ metadata carries `ConfNone` and zero merge-point and VPC fields. |
-| The whole design misses 2.5 ns in synthesis by 168 ps (`make synth-mbp_top`), though the layout estimate meets it with 23 ps | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) and the TAGE banks in macros brought it from -1,047 ps. The worst path in synthesis runs inside the FTQ from the repair lane register to the block fields (-168 ps). The next runs from the BTB's registered bank select through the BTB response, the s2 decision and the next lookup request to the BTB's valid and usefulness sample (-166 ps), and the layout estimate's worst path ends there too. |
+| The whole design misses 2.5 ns, -11 ps by the layout estimate and -381 ps in synthesis (`make synth-mbp_top`) | By the layout estimate only the register reads from `apb_i` to `apb_o` in `mbp_ctrl` miss (-11 ps to -4 ps), because the constraints leave 0.45 ns from an input to an output. Of the paths between registers that the estimate lists, the worst has +53 ps. In synthesis, before buffering, the worst path runs inside the FTQ from the repair correction register through the resolve update to the resolve records. Selecting the TAGE provider at s2, reading the BTB valid and usefulness flops a cycle after the lookup and registering the FTQ full flag took the design from -539 ps in synthesis and -17 ps by the estimate. Before the full flag was registered the same flow gave -346 ps in synthesis, on a path from the FTQ enqueue pointer through the enqueue ready and the history restore to the folded history. |
+| `mbp_fetch_gen`, `mbp_conf` and `mbp_mpt` miss 2.5 ns in unit synthesis (-253 ps, -378 ps and -651 ps by the layout estimate) | Their worst paths run from an input to an output, which the unit constraints give 0.45 ns: the control configuration and the BTB data to the restore outputs and the lookup request, the s3 block to the decision, and the slot PCs to the merge-point lookup result. In `mbp_top` they start at registers, and none of them is among the paths that the layout estimate of `make synth-mbp_top` lists. |
+| `mbp_ftq` and `mbp_tage` miss 2.5 ns in unit synthesis (-524 ps and -88 ps) and meet the layout estimate (+35 ps and +46 ps) | Both worst paths start at an input with a wide fan-out, `init_busy_i` to the resolve records of every entry and `vpc_lookup_i` to the usefulness sample of a walk read, and synthesis times them before buffering. |
+| `mbp_train` misses 2.5 ns in unit synthesis (-279 ps, -220 ps by the layout estimate) | The worst path runs from the BTB read data to the apply data of the BTB queue. |
 | Place and route of `mbp_tage` inserts about 48,000 hold buffers (`make pnr-mbp_tage`) | The constraints apply the 50 ps clock uncertainty to hold as well, so at the fast corner a flop whose output returns to its input through one gate, as every usefulness flop's does, misses hold without a delay cell. |
 | VPC is not built | Later work. The FTQ metadata carries zero VPC fields. |
 | `top_mp_dr09_insert_race` and `top_mp_context` fail on training writes that the reference model does not expect | A tagged-table allocation in the first, a tagged-table counter write and an allocation never written in the second. Both tests give the same mismatches without the merge-point units, and their merge-point checks find none. The fault is not placed yet. Both are listed in `dv/known_issues.mk`. |
-| `mbp_conf` misses 2.5 ns in unit synthesis (-378 ps) | The decision is combinational from the s3 registers to the FTQ write, and unit synthesis leaves 0.45 ns from an input to an output. The path from the slot PC through the JRS read to the merge-point metadata is the one reported. |
-| The merge-point lookup misses 2.5 ns in unit synthesis of `mbp_mpt` (-651 ps by the layout estimate) | The lookup is combinational from `lookup_pc_i` to `lookup_o` and takes about 1.3 ns, against the 0.45 ns that the unit constraints leave between an input and an output. The ten worst paths that `make synth-mbp_mpt` reports are all lookup paths. In `mbp_top` the lookup is read at s3 from registers and feeds the FTQ write. |
 | Merge-point event pulses can be lost under sustained overload | `update_drop`, `mp_conf_up` and `mp_conf_down` owe at most 255 pulses each, one paid per cycle, and occurrences beyond that are not counted. The `mpt_change` net still shows every occurrence. |
 | The merge-point generation repeats after eight inserts into one way | An update-list entry made before the eighth insert then matches the new payload and can change its confidence. |
-| The whole design misses 2.5 ns, -63 ps by the layout estimate of `make synth-mbp_top` and -269 ps in synthesis | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) brought it from -1,047 ps. The worst path in synthesis runs from the BTB's registered bank select through the s2 remainder decision to the tagged-table RAM. The layout estimate's worst path is the register read from `apb_i` to `apb_o`, which the constraints give 0.45 ns. |
-| `mbp_fetch_gen` and `mbp_train` miss 2.5 ns in unit synthesis (-185 ps and -147 ps) | Paths from BTB read data to the restore outputs and the lookup request, and from the lookup request to the training read addresses. |
 | The "never steal a bank during a VPC walk" rule is not implemented | VPC is not built, so training has no walk input yet. |
 | Confidence and cost, wrong-path buffer, merge-point table and update list are not built | Later work. `hint_o` is driven to zero and `mp_stream_i` is not read. The FTQ metadata carries `ConfNone` and zero merge-point fields. |
 | `top_dr03_random_start`, `top_random_1` to `top_random_3`, `top_trace_switch_interp` and `top_trace_threaded_interp` fail while the reference model has no VPC rules | With `CTRL.VPC_EN` set from reset, the model still expects the BTB target of every indirect exit and knows no VPC training, so its `enq`, `ubtb`, `btb`, `bim`, `tag` and `drop` groups report walk blocks and virtual-slot training. The checks stay on. |
 | The threaded-code interpreter trace drops 14.6% of training updates with VPC on | Every refusal is in the bimodal queue. Virtual-slot training adds a bimodal operation for every slot up to the trained one, and the queue holds four. Allowing steals after a walk's last read did not change the count. |
 | A repair of the youngest entry of a full FTQ reaches s1 only when an entry commits | Nothing younger is squashed, and s1 issues no lookup while the FTQ is full, so the three-cycle restart of the interface guide is missed. Better indirect prediction keeps the FTQ full more often, and `top_trace_switch_interp` reports it. |
-| `mbp_fetch_gen` got 40 ps slower with the VPC walk (-236 ps against -196 ps from the same flow on the design before it) | A block that can start a walk holds s1 in the cycle its indirect exit is found at s2, which puts the walk condition on the path from BTB data to the lookup request. |
-| The whole design misses 2.5 ns, -185 ps by the layout estimate of `make synth-mbp_top` | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) brought it from -1,047 ps. The worst path now runs from the BTB's registered bank select through the s2 remainder decision to the tagged-table RAM address. |
-| `mbp_fetch_gen` and `mbp_train` miss 2.5 ns in unit synthesis (-236 ps and -147 ps) | Paths from BTB read data to the restore outputs and the lookup request, and from the lookup request to the training read addresses. |
 | A block trained through its virtual slots holds the commit reader for 28 cycles on average in `train_unit` under full lookup load, where most walked blocks mispredict | The walk reads eight sets and trains up to eight TAGE slots, and later blocks wait so that the walk's reads and writes keep commit order. The effect on fetch throughput is not measured yet. |
 | Commit throughput of training falls to about 0.85 blocks per cycle under heavy misprediction | Allocation, a second use-alternate update and aging hold the commit reader. |
 | A burst of 48 new jumps drops 10 BTB operations | The BTB queue has four entries. Drops are counted. |
