@@ -190,6 +190,10 @@ region *r* (``region_t``):
 An entry holds tag, ASID (16 bits), privilege (2 bits), offset, type, RVC bit
 and target (47 bits), 93 bits in all. Valid bits and 2-bit usefulness
 counters are flops, so a context flush clears the valid bits in one cycle.
+These flops take every write and flush one cycle late and are read with the
+registered address in the cycle after the read, beside the macro data. They
+therefore answer with their state in the read cycle, as the macro does, and
+the late read address reaches only the macro and a register.
 The macros have no write mask, so every write is a read-modify-write of the
 whole set.
 
@@ -271,7 +275,8 @@ hit, or the bimodal table. The provider prediction is weak and new
 usefulness is 0. The final direction is the alternate's when ``weak_new`` is
 set and the 4-bit use-alternate counter is 8 or more, and the provider's
 otherwise. With ``CTRL.TAGE_EN`` clear, the bimodal table is the provider for
-every slot.
+every slot. The selection is made at s2 from the tag compares and registered,
+so the s3 decision starts from flops.
 
 Update
 ~~~~~~

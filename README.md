@@ -96,15 +96,13 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 | Merges found, hints sent, hinted merge points that were right, sort, hash probe, binary search traces | none (figures) | 1,067, 754, 3,139 merges; 4,622, 2,049, 2,528 hints; 80.2%, 86.5%, 98.2% right | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
 | Update-list drops, sort and binary search traces | none (figures) | 388 and 992 drops for 3,039 and 2,626 allocations. Of them 246 and 739 candidates and 129 and 216 outcomes found the generation changed, 13 and 37 outcomes met an insert, and none found the list full. | `make test SELECT="top_trace_sort top_trace_binary_search"` |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | not measured, unit not built | |
-| Clock at the slow corner, whole design | 2.5 ns | +23 ps by the layout estimate, -168 ps in synthesis | `make synth-mbp_top` |
+| Clock at the slow corner, whole design | 2.5 ns | -11 ps by the layout estimate, -381 ps in synthesis | `make synth-mbp_top` |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | exactly ceil(k/2)+2 for k = 1 to 8, with and without a micro-BTB entry, in the fetch generator's unit testbench. Not yet measured at the top level. | `make test SELECT=fetch_gen_unit` |
 | Training updates dropped, interpreter traces, VPC on | below 1% | 0.033% switch, 0.334% threaded | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
 | Training updates dropped, interpreter traces, VPC off | below 1% | 0.000% (switch and threaded) | `make test SELECT="top_vpc_trace_switch_interp_off top_vpc_trace_threaded_interp_off"` |
 | Indirect mispredicts per thousand instructions, VPC on and off | none | switch 9.36 and 38.06, threaded 3.82 and 18.79 | the four interpreter runs above |
 | Eight retirements per cycle through the wrong-path buffer | no backpressure | not measured, unit not built | |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | slots 1 to 8 in 3, 3, 4, 4, 5, 5, 6, 6 cycles, with and without a micro-BTB entry | `make test SELECT=top_vpc_latency` |
-| Clock at the slow corner, whole design | 2.5 ns | -185 ps by the layout estimate, -340 ps in synthesis | `make synth-mbp_top` |
-| Clock at the slow corner, whole design | 2.5 ns | -63 ps by the layout estimate, -269 ps in synthesis | `make synth-mbp_top` |
 
 The figures from tests were read from the logs of the named tests in the
 last full `make test` run, in which every test passed with the reference
@@ -112,10 +110,12 @@ model's checks on except the two known failures listed below.
 last full `make test` run with the reference model's checks on. The VPC
 figures come from a run in which the tests listed under known issues failed.
 
-Unit timing at 2.5 ns from `make synth-<unit>` (slow corner, 40% of the
-period on input and 40% on output delay, so a path from an input to an
-output has about 0.45 ns) and `make pnr-<unit>` (WC and BC corners, laid out
-by the router):
+Unit timing at 2.5 ns from `make synth-<unit>` and `make synth-mbp_top` at
+the slow corner. The constraints put 40% of the period on every input and
+output delay, so a path from an input to an output of a unit has about
+0.45 ns. The synthesis slack times the netlist before any repair, and the
+layout estimate adds a clock tree, placed wires and port buffers. Place and
+route was not rerun on this design.
 
 | Unit | Synthesis, layout estimate | Place and route |
 |---|---|---|
@@ -138,6 +138,21 @@ by the router):
 | `mbp_fetch_gen` | -185 ps | fails setup at WC (-720 ps, before the last two timing changes) |
 | `mbp_mpt` | -651 ps, all on the combinational lookup from `lookup_pc_i` to `lookup_o` | not run |
 | `mbp_wpb` | +3 ps (+147 ps before the layout estimate) | not run |
+| Build | Cells | Slack in synthesis | Slack by the layout estimate | Worst path in synthesis | Measured by |
+|---|---|---|---|---|---|
+| `mbp_top` | 810,525 | -381 ps | -11 ps | FTQ repair correction register to the resolve records (`u_ftq.u_repair.corr_q` to `u_ftq.info_q`) | `make synth-mbp_top` |
+| `mbp_fetch_gen` | 42,001 | -308 ps | -253 ps | `cfg_i` to `hist_restore_o`, and BTB data to `lookup_o` at -244 ps | `make synth-mbp_fetch_gen` |
+| `mbp_btb` | 60,210 | +341 ps | +2 ps | registered flop read address to `lookup_rsp_o` | `make synth-mbp_btb` |
+| `mbp_tage` | 129,362 | -88 ps | +46 ps | `vpc_lookup_i` to the usefulness sample of a walk read | `make synth-mbp_tage` |
+| `mbp_vpc` | 3,874 | +57 ps | +2 ps | `s1_read_i` to `vpc_lookup_o` | `make synth-mbp_vpc` |
+| `mbp_ftq` | 147,048 | -524 ps | +35 ps | `init_busy_i` to the resolve records | `make synth-mbp_ftq` |
+| `mbp_conf` | 51,485 | -448 ps | -378 ps | `s3_i` to `s3_o` | `make synth-mbp_conf` |
+| `mbp_mpt` | 181,183 | -835 ps | -651 ps | `lookup_pc_i` to `lookup_o` | `make synth-mbp_mpt` |
+| `mbp_wpb` | 106,645 | +147 ps | +3 ps | stream register to the union flops | `make synth-mbp_wpb` |
+| `mbp_hist` | 7,949 | +23 ps | +9 ps | `restore_i` to the folded history | `make synth-mbp_hist` |
+| `mbp_ras` | 5,686 | +70 ps | +214 ps | `restore_i` to the stack entries | `make synth-mbp_ras` |
+| `mbp_ctrl` | 3,060 | +68 ps | +4 ps | `apb_i` to `apb_o` | `make synth-mbp_ctrl` |
+| `mbp_train` | 58,807 | -279 ps | -220 ps | `btb_rd_data_i` to the apply data of the BTB queue | `make synth-mbp_train` |
 
 ## Known issues
 
@@ -146,7 +161,10 @@ Each line is a missed target, a failing test or a feature not yet built.
 | Issue | Reason |
 |---|---|
 | VPC, confidence and cost, wrong-path buffer, merge-point table and update list are not built | Later work. `hint_o` is driven to zero and `mp_stream_i` is not read. The FTQ metadata carries `ConfNone` and zero merge-point and VPC fields. |
-| The whole design misses 2.5 ns in synthesis by 168 ps (`make synth-mbp_top`), though the layout estimate meets it with 23 ps | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) and the TAGE banks in macros brought it from -1,047 ps. The worst path in synthesis runs inside the FTQ from the repair lane register to the block fields (-168 ps). The next runs from the BTB's registered bank select through the BTB response, the s2 decision and the next lookup request to the BTB's valid and usefulness sample (-166 ps), and the layout estimate's worst path ends there too. |
+| The whole design misses 2.5 ns, -11 ps by the layout estimate and -381 ps in synthesis (`make synth-mbp_top`) | By the layout estimate only the register reads from `apb_i` to `apb_o` in `mbp_ctrl` miss (-11 ps to -4 ps), because the constraints leave 0.45 ns from an input to an output. Of the paths between registers that the estimate lists, the worst has +53 ps. In synthesis, before buffering, the worst path runs inside the FTQ from the repair correction register through the resolve update to the resolve records. Selecting the TAGE provider at s2, reading the BTB valid and usefulness flops a cycle after the lookup and registering the FTQ full flag took the design from -539 ps in synthesis and -17 ps by the estimate. Before the full flag was registered the same flow gave -346 ps in synthesis, on a path from the FTQ enqueue pointer through the enqueue ready and the history restore to the folded history. |
+| `mbp_fetch_gen`, `mbp_conf` and `mbp_mpt` miss 2.5 ns in unit synthesis (-253 ps, -378 ps and -651 ps by the layout estimate) | Their worst paths run from an input to an output, which the unit constraints give 0.45 ns: the control configuration and the BTB data to the restore outputs and the lookup request, the s3 block to the decision, and the slot PCs to the merge-point lookup result. In `mbp_top` they start at registers, and none of them is among the paths that the layout estimate of `make synth-mbp_top` lists. |
+| `mbp_ftq` and `mbp_tage` miss 2.5 ns in unit synthesis (-524 ps and -88 ps) and meet the layout estimate (+35 ps and +46 ps) | Both worst paths start at an input with a wide fan-out, `init_busy_i` to the resolve records of every entry and `vpc_lookup_i` to the usefulness sample of a walk read, and synthesis times them before buffering. |
+| `mbp_train` misses 2.5 ns in unit synthesis (-279 ps, -220 ps by the layout estimate) | The worst path runs from the BTB read data to the apply data of the BTB queue. |
 | Place and route of `mbp_tage` inserts about 48,000 hold buffers (`make pnr-mbp_tage`) | The constraints apply the 50 ps clock uncertainty to hold as well, so at the fast corner a flop whose output returns to its input through one gate, as every usefulness flop's does, misses hold without a delay cell. |
 | VPC is not built | Later work. The FTQ metadata carries zero VPC fields. |
 | The reference model may credit a tagged-table write to the wrong blocks | The model can take an allocation's victim from usefulness written after the allocation was decided, which the microarchitecture guide rules out. In a set that holds one tag in both ways, the wrong victim looks like a counter step. Leaving out the usefulness written in the cycle of the row write removed such a mismatch in a run of `top_mp_context`. No test in the suite shows it at present. |
@@ -158,6 +176,9 @@ Each line is a missed target, a failing test or a feature not yet built.
 | The merge-point generation repeats after eight inserts into one way | An update-list entry made before the eighth insert then matches the new payload and can change its confidence. |
 | The whole design misses 2.5 ns, -63 ps by the layout estimate of `make synth-mbp_top` and -269 ps in synthesis | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) brought it from -1,047 ps. The worst path in synthesis runs from the BTB's registered bank select through the s2 remainder decision to the tagged-table RAM. The layout estimate's worst path is the register read from `apb_i` to `apb_o`, which the constraints give 0.45 ns. |
 | `mbp_fetch_gen` misses 2.5 ns in unit synthesis (-185 ps) | Paths from BTB read data to the restore outputs and the lookup request. |
+| `top_mp_dr09_insert_race` and `top_mp_context` fail on training writes that the reference model does not expect | A tagged-table allocation in the first, a tagged-table counter write and an allocation never written in the second. Both tests give the same mismatches without the merge-point units, and their merge-point checks find none. The fault is not placed yet. Both are listed in `dv/known_issues.mk`. |
+| Merge-point event pulses can be lost under sustained overload | `update_drop`, `mp_conf_up` and `mp_conf_down` owe at most 255 pulses each, one paid per cycle, and occurrences beyond that are not counted. The `mpt_change` net still shows every occurrence. |
+| The merge-point generation repeats after eight inserts into one way | An update-list entry made before the eighth insert then matches the new payload and can change its confidence. |
 | The "never steal a bank during a VPC walk" rule is not implemented | VPC is not built, so training has no walk input yet. |
 | Confidence and cost, wrong-path buffer, merge-point table and update list are not built | Later work. `hint_o` is driven to zero and `mp_stream_i` is not read. The FTQ metadata carries `ConfNone` and zero merge-point fields. |
 | `top_dr03_random_start`, `top_random_1` to `top_random_3`, `top_trace_switch_interp` and `top_trace_threaded_interp` fail while the reference model has no VPC rules | With `CTRL.VPC_EN` set from reset, the model still expects the BTB target of every indirect exit and knows no VPC training, so its `enq`, `ubtb`, `btb`, `bim`, `tag` and `drop` groups report walk blocks and virtual-slot training. The checks stay on. |
