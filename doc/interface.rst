@@ -557,8 +557,9 @@ access completes in its access phase with ``pready`` high. ``pready`` is low
 only while ``rst_ni`` is low and in the first cycle after it rises. A
 misaligned address counts as unmapped, and ``pprot`` is ignored. ``pstrb`` selects the
 bytes written. An access to an unmapped address, or a write to a read-only
-register, returns ``pslverr`` and changes nothing. ``sw/mbp_regs.h`` gives
-the same map for software.
+register, returns ``pslverr`` and changes nothing. A read returns the
+register as it stood in the setup phase of the transfer, because the read
+data are registered there. ``sw/mbp_regs.h`` gives the same map for software.
 
 .. list-table::
    :header-rows: 1

@@ -95,6 +95,7 @@ module mbp_ctrl
   logic                               write_en;
   apb_data_t                          write_mask;
   apb_data_t                          read_data;
+  apb_data_t                          read_data_q;
   apb_data_t                          ctrl_image;
   apb_data_t                          latency_image;
   apb_data_t                          hint_image;
@@ -236,9 +237,18 @@ module mbp_ctrl
     end
   end
 
+  // Sample the read data in the setup phase, so that the bus output comes from a register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_data_q <= '0;
+    end else if (apb_i.psel && !apb_i.penable) begin
+      read_data_q <= apb_i.pwrite ? '0 : read_data;
+    end
+  end
+
   assign apb_o.pready  = ready_q;
   assign apb_o.pslverr = access && ready_q && bus_error;
-  assign apb_o.prdata  = (apb_i.psel && !apb_i.pwrite) ? read_data : '0;
+  assign apb_o.prdata  = read_data_q;
 
   // Flush sequence. A request that arrives while one is under way joins it.
   assign flush_request = flush_req_i || sw_flush;
