@@ -11,9 +11,11 @@ ROOT := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 BUILD ?= build
 
 include $(ROOT)/tools/tools.mk
+include $(ROOT)/tools/formal.mk
 include dv/tests.mk
 -include dv/known_issues.mk
 include dv/traces.mk
+include formal/proofs.mk
 
 # Design
 TOP := mbp_top
@@ -39,13 +41,14 @@ SELECT ?= $(TESTS)
 RUN_TESTS := $(SELECT)
 KNOWN_FAIL_SELECTED := $(filter $(KNOWN_FAIL),$(RUN_TESTS))
 
-.PHONY: all versions lint elab test test-verilator mutants clean FORCE
+.PHONY: all versions lint elab test test-verilator mutants formal clean FORCE
 .DEFAULT_GOAL := all
 
 all: lint elab test
 
 versions:
 	@$(tool_versions)
+	@$(formal_versions)
 
 # Lint
 lint: $(addprefix lint-verilator.,$(LINT_BUILDS)) $(addprefix lint-slang.,$(LINT_BUILDS))
@@ -184,6 +187,61 @@ test-verilator: $(RUN_TESTS:%=$(VERILATOR_TEST_OUT)/%/status)
 mutants:
 	@python3 $(ROOT)/dv/mutants/mutate.py --table dv/mutants/mutants.tsv run --build $(BUILD)/mutants
 
+# Formal proofs
+# Each proof writes its result (proved, failed, undecided, timeout, error)
+# and never stops make, so every proof runs and the summary counts them.
+FORMAL_OUT := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 1800
+
+$(FORMAL_OUT)/%.result: FORCE
+	@rm -rf $(FORMAL_OUT)/$* $@ $(FORMAL_OUT)/$*.log
+	@mkdir -p $(FORMAL_OUT)
+	@echo "formal: $* started ($($*_FILE)$(if $($*_TASK), task $($*_TASK)))"
+	@start=$$(date +%s); code=0; \
+	if [ -z "$($*_FILE)" ]; then \
+	  result=bad-registration; \
+	else \
+	  timeout -k 10 $(FORMAL_TIMEOUT) $(call prove,$($*_FILE),$($*_TASK),$(FORMAL_OUT)/$*) \
+	    > $(FORMAL_OUT)/$*.log 2>&1 || code=$$?; \
+	  done_line=$$($(call proof_done,$(FORMAL_OUT)/$*.log) || true); \
+	  case $$code in \
+	    0) case "$$done_line" in *'DONE (PASS'*) result=proved ;; *) result=error ;; esac ;; \
+	    2) result=failed ;; \
+	    4) result=undecided ;; \
+	    124|137) result=timeout ;; \
+	    *) result=error ;; \
+	  esac; \
+	fi; \
+	echo $$result > $@; \
+	label=$$result; \
+	if [ -n "$(filter $*,$(FORMAL_KNOWN_FAIL))" ]; then \
+	  if [ $$result = proved ]; then label=unexpected-proof; else label="known-fail ($$result)"; fi; \
+	fi; \
+	echo "formal: $* $$label after $$(( $$(date +%s) - start )) s"; \
+	log=$(FORMAL_OUT)/$*.log; \
+	if [ $$result != proved ] && [ -z "$(filter $*,$(FORMAL_KNOWN_FAIL))" ] && [ -s $$log ]; then \
+	  { grep -E 'failed assertion|ERROR|error:' $$log || true; } | head -n 10 | sed 's/^/  $*: /'; \
+	  tail -n 5 $$log | sed 's/^/  $*: /'; \
+	fi
+
+formal: $(PROOFS:%=$(FORMAL_OUT)/%.result)
+	@stray="$(filter-out $(PROOFS),$(FORMAL_KNOWN_FAIL))"; \
+	if [ -n "$$stray" ]; then echo "formal: not registered in formal/proofs.mk: $$stray"; exit 1; fi
+	@proved=0; failed=0; known=0; failures=""; \
+	for name in $(PROOFS); do \
+	  result=$$(cat $(FORMAL_OUT)/$$name.result); \
+	  case " $(FORMAL_KNOWN_FAIL) " in \
+	    *" $$name "*) known=$$((known + 1)) ;; \
+	    *) if [ "$$result" = proved ]; then proved=$$((proved + 1)); \
+	       else failed=$$((failed + 1)); failures="$$failures $$name($$result)"; fi ;; \
+	  esac; \
+	done; \
+	[ -z "$$failures" ] || echo "formal: failed:$$failures"; \
+	line="formal: $$proved proved, $$failed failed"; \
+	[ $$known -eq 0 ] || line="$$line, $$known known to fail"; \
+	echo "$$line" | tee $(FORMAL_OUT)/summary.txt; \
+	[ $$failed -eq 0 ]
+
 # Synthesis
 # Every build is synthesized against the ASAP7 slow corner (RVT, NLDM) with
 # the macros as black boxes from their Liberty models. The cell Liberty files
@@ -289,6 +347,6 @@ print-%: FORCE
 	@echo '$($*)'
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(TEST_OUT) $(VERILATOR_TEST_OUT) $(BUILD)/mutants
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(TEST_OUT) $(VERILATOR_TEST_OUT) $(BUILD)/mutants $(FORMAL_OUT)
 
 FORCE:

@@ -1,0 +1,342 @@
+// Training queue proof harness
+
+module mbp_train_queue_fv
+  import mbp_pkg::*;
+  import mbp_train_pkg::*;
+#(
+    parameter int unsigned Depth = TrainQueueDepth,
+    parameter int unsigned RowAddrWidth = 2,
+    parameter bit Fair = 1'b0,
+    parameter bit Quiet = 1'b0,
+    parameter int unsigned ApplyBound = 8,
+    parameter int unsigned WriteBound = 8
+) (
+    input logic clk_i,
+
+    input logic                     enable_i,
+    input logic                     ins_valid_i,
+    input bank_t                    ins_bank_i,
+    input logic  [RowAddrWidth-1:0] ins_row_i,
+    input logic                     ins_mark_i,
+    input logic                     ins_part_i,
+
+    input bank_t                    probe_bank_i,
+    input logic  [RowAddrWidth-1:0] probe_row_i,
+
+    input logic                           lookup_valid_i,
+    input bank_t                          lookup_bank_i,
+    input logic        [RowAddrWidth-1:0] lookup_row_i,
+    input bank_steal_t                    steal_i,
+    input logic        [    NumBanks-1:0] walk_banks_i,
+    input logic        [             7:0] starve_limit_i,
+
+    input logic [NumParts-1:0] rd_data_i,
+    input logic [NumParts-1:0] changed_i
+);
+
+  localparam int unsigned AgeWidth = 8;
+  localparam int unsigned IdxWidth = $clog2(Depth);
+
+  // The row holds one marker bit per part. Only the watched operation sets
+  // its marker, and every other operation leaves the row as it found it.
+  typedef struct packed {
+    logic mark;
+    logic part;
+  } fv_op_t;
+
+  typedef logic [NumParts-1:0] fv_row_t;
+
+  typedef enum logic [2:0] {
+    WatchIdle,
+    WatchQueued,
+    WatchApplied,
+    WatchDone,
+    WatchDropped
+  } watch_e;
+
+  // Reset in the first cycle only
+  logic init_q = 1'b1;
+  logic rst_ni;
+
+  always_ff @(posedge clk_i) init_q <= 1'b0;
+  assign rst_ni = !init_q;
+
+  // Queue under proof
+  fv_op_t                         ins_op;
+  logic                           ins_drop;
+  logic                           full;
+  logic                           room;
+  logic                           empty;
+  logic                           probe_hit;
+  bank_steal_t                    starve;
+  logic                           rd_valid;
+  logic                           rd_try;
+  bank_t                          rd_bank;
+  logic        [RowAddrWidth-1:0] rd_row;
+  logic                           wr_valid;
+  bank_t                          wr_bank;
+  logic        [RowAddrWidth-1:0] wr_row;
+  fv_row_t                        wr_data;
+  logic        [    NumParts-1:0] wr_parts;
+  logic                           wr_granted;
+  logic                           apply_valid;
+  fv_op_t                         apply_op;
+  fv_row_t                        apply_row_in;
+  fv_row_t                        apply_row_out;
+  logic        [    NumParts-1:0] apply_changed;
+
+  assign ins_op = '{mark: ins_mark_i, part: ins_part_i};
+
+  mbp_train_queue #(
+      .op_t        (fv_op_t),
+      .row_t       (fv_row_t),
+      .RowAddrWidth(RowAddrWidth),
+      .BankedParts (NumParts'(1 << PartRam)),
+      .Depth       (Depth)
+  ) u_queue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (enable_i),
+      .ins_valid_i    (ins_valid_i),
+      .ins_bank_i     (ins_bank_i),
+      .ins_row_i      (ins_row_i),
+      .ins_op_i       (ins_op),
+      .ins_drop_o     (ins_drop),
+      .full_o         (full),
+      .room_o         (room),
+      .empty_o        (empty),
+      .probe_bank_i   (probe_bank_i),
+      .probe_row_i    (probe_row_i),
+      .probe_hit_o    (probe_hit),
+      .lookup_valid_i (lookup_valid_i),
+      .lookup_bank_i  (lookup_bank_i),
+      .lookup_row_i   (lookup_row_i),
+      .steal_i        (steal_i),
+      .walk_banks_i   (walk_banks_i),
+      .starve_limit_i (starve_limit_i),
+      .starve_o       (starve),
+      .rd_valid_o     (rd_valid),
+      .rd_try_o       (rd_try),
+      .rd_bank_o      (rd_bank),
+      .rd_row_o       (rd_row),
+      .rd_data_i      (rd_data_i),
+      .wr_valid_o     (wr_valid),
+      .wr_bank_o      (wr_bank),
+      .wr_row_o       (wr_row),
+      .wr_data_o      (wr_data),
+      .wr_parts_o     (wr_parts),
+      .wr_granted_o   (wr_granted),
+      .apply_valid_o  (apply_valid),
+      .apply_op_o     (apply_op),
+      .apply_row_o    (apply_row_in),
+      .apply_row_i    (apply_row_out),
+      .apply_changed_i(apply_changed)
+  );
+
+  // Apply the marker, and report every part whose bits differ as changed.
+  // Any other part may be reported as changed too.
+  always_comb begin
+    apply_row_out = apply_row_in;
+    if (apply_op.mark) apply_row_out[apply_op.part] = 1'b1;
+    apply_changed = changed_i | (apply_row_out ^ apply_row_in);
+  end
+
+  // Follow the watched operation
+  watch_e                    watch_q;
+  bank_t                     watch_bank_q;
+  logic   [RowAddrWidth-1:0] watch_row_q;
+  logic                      watch_part_q;
+  logic   [    AgeWidth-1:0] age_q;
+  logic                      watch_ins;
+  logic                      watch_apply;
+  logic                      watch_row_write;
+  logic                      marker_write;
+  logic                      row_insert;
+
+  assign watch_ins = ins_valid_i && ins_mark_i;
+  assign watch_apply = apply_valid && apply_op.mark;
+  assign watch_row_write = wr_valid && wr_bank == watch_bank_q && wr_row == watch_row_q;
+  assign marker_write = wr_valid && (|(wr_parts & wr_data));
+  assign row_insert = ins_valid_i && ins_bank_i == watch_bank_q && ins_row_i == watch_row_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      watch_q      <= WatchIdle;
+      watch_bank_q <= '0;
+      watch_row_q  <= '0;
+      watch_part_q <= 1'b0;
+      age_q        <= '0;
+    end else begin
+      if (age_q != '1) age_q <= age_q + AgeWidth'(1);
+      case (watch_q)
+        WatchIdle: begin
+          if (watch_ins) begin
+            watch_q      <= ins_drop ? WatchDropped : WatchQueued;
+            watch_bank_q <= ins_bank_i;
+            watch_row_q  <= ins_row_i;
+            watch_part_q <= ins_part_i;
+            age_q        <= '0;
+          end
+        end
+        WatchQueued: begin
+          if (watch_apply) begin
+            watch_q <= WatchApplied;
+            age_q   <= '0;
+          end
+        end
+        WatchApplied: begin
+          if (marker_write) watch_q <= WatchDone;
+          // Count the write delay from the last operation merged into the row
+          if (row_insert) age_q <= '0;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Mark exactly one operation, and let the RAM never hold a marker
+  always_comb begin
+    if (rst_ni) begin
+      OneMarked_M : assume (!(watch_ins && watch_q != WatchIdle));
+      RamUnmarked_M : assume (rd_data_i == '0);
+    end
+  end
+
+  // Let the lookup and the prediction walk leave every bank free
+  if (Fair) begin : g_fair
+    always_comb begin
+      if (rst_ni) begin
+        FairEnable_M : assume (enable_i);
+        FairLookup_M : assume (!lookup_valid_i && !steal_i.valid);
+        FairWalk_M : assume (walk_banks_i == '0);
+      end
+    end
+  end
+
+  // Send nothing after the watched operation
+  if (Quiet) begin : g_quiet
+    always_comb begin
+      if (rst_ni) QuietInsert_M : assume (watch_q == WatchIdle || !ins_valid_i);
+    end
+  end
+
+  // Apply exactly once, never after a drop
+  ApplyOnce_A :
+  assert property (@(posedge clk_i) !rst_ni || !watch_apply || watch_q == WatchQueued);
+
+  // Drop only when full
+  DropOnlyFull_A :
+  assert property (@(posedge clk_i) !rst_ni || !ins_drop || full);
+
+  // Write the change once, to its own row and part
+  MarkerWriteOnce_A :
+  assert property (@(posedge clk_i) !rst_ni || !marker_write ||
+      (watch_q == WatchApplied && watch_row_write && wr_parts[watch_part_q] &&
+       wr_data[watch_part_q] && !(wr_parts[!watch_part_q] && wr_data[!watch_part_q])));
+
+  // Never write the watched row without the change while it is pending
+  NoLostChange_A :
+  assert property (@(posedge clk_i) !rst_ni || !(watch_q == WatchApplied && watch_row_write) ||
+      marker_write);
+
+  // Keep the marker in the apply stage only for the watched operation
+  ApplyInputUnmarked_A :
+  assert property (@(posedge clk_i) !rst_ni || !apply_valid || !(|apply_row_in) ||
+      watch_q == WatchApplied);
+
+  // Entry invariants of the queue, asserted so that k-induction can use them
+  logic [Depth-1:0] marked;
+  logic [Depth-1:0] on_row;
+  logic [Depth-1:0] carrier;
+  logic             fw_marked;
+
+  assign fw_marked = u_queue.ain_valid_q && !u_queue.ain_ram_q &&
+      u_queue.ain_data_q[watch_part_q] && u_queue.ain_dirty_q[watch_part_q];
+
+  for (genvar i = 0; i < Depth; i++) begin : g_entry
+    logic held;
+    logic waits;
+
+    assign held = u_queue.state_q[i] == EntryHeld;
+    assign waits = u_queue.state_q[i] == EntryWait;
+    assign marked[i] = u_queue.valid_q[i] && u_queue.op_q[i].mark;
+    assign on_row[i] = u_queue.valid_q[i] && u_queue.bank_q[i] == watch_bank_q &&
+        u_queue.addr_q[i] == watch_row_q;
+    assign carrier[i] = on_row[i] && !waits;
+
+    HeldIdle_A :
+    assert property (@(posedge clk_i) !rst_ni || !(u_queue.valid_q[i] && held &&
+        u_queue.dirty_q[i] == '0 && !u_queue.succ_q[i]));
+    BrokenChain_A :
+    assert property (@(posedge clk_i) !rst_ni || !(u_queue.valid_q[i] &&
+        waits && u_queue.chained_q[i]) || (u_queue.valid_q[u_queue.pred_q[i]] &&
+        u_queue.succ_q[u_queue.pred_q[i]] &&
+        u_queue.bank_q[u_queue.pred_q[i]] == u_queue.bank_q[i] &&
+        u_queue.addr_q[u_queue.pred_q[i]] == u_queue.addr_q[i]));
+    MarkedQueued_A :
+    assert property (@(posedge clk_i) !rst_ni || !marked[i] ||
+        (on_row[i] && ((watch_q == WatchQueued && !held) || (watch_q == WatchApplied && held))));
+    HeldMarker_A :
+    assert property (@(posedge clk_i) !rst_ni || !(u_queue.valid_q[i] && held &&
+        (|u_queue.data_q[i])) || (on_row[i] && watch_q == WatchApplied &&
+        u_queue.data_q[i][watch_part_q] && !u_queue.data_q[i][!watch_part_q] &&
+        u_queue.dirty_q[i][watch_part_q]));
+    RowCarried_A :
+    assert property (@(posedge clk_i) !rst_ni || watch_q != WatchApplied ||
+        !on_row[i] || (waits ? u_queue.chained_q[i] : held ? (u_queue.data_q[i][watch_part_q] &&
+        u_queue.dirty_q[i][watch_part_q]) : (u_queue.ain_idx_q == IdxWidth'(i) && fw_marked)));
+    for (genvar j = i + 1; j < Depth; j++) begin : g_pair
+      TwoTails_A :
+      assert property (@(posedge clk_i) !rst_ni || !(u_queue.valid_q[i] &&
+          u_queue.valid_q[j] && !u_queue.succ_q[i] && !u_queue.succ_q[j] &&
+          u_queue.bank_q[i] == u_queue.bank_q[j] && u_queue.addr_q[i] == u_queue.addr_q[j]));
+      OneMarked_A :
+      assert property (@(posedge clk_i) !rst_ni || !(marked[i] && marked[j]));
+    end
+  end
+
+  // Order any two live entries, and keep the younger of one row behind the older
+  for (genvar i = 0; i < Depth; i++) begin : g_order
+    for (genvar j = 0; j < Depth; j++) begin : g_other
+      if (i != j) begin : g_pair
+        logic both;
+        logic same_row;
+
+        assign both = u_queue.valid_q[i] && u_queue.valid_q[j];
+        assign same_row = u_queue.bank_q[i] == u_queue.bank_q[j] &&
+            u_queue.addr_q[i] == u_queue.addr_q[j];
+
+        AgeOrder_A :
+        assert property (@(posedge clk_i) !rst_ni || !both ||
+            (u_queue.older_q[i][j] != u_queue.older_q[j][i]));
+        RowOrder_A :
+        assert property (@(posedge clk_i) !rst_ni ||
+            !(both && same_row && u_queue.older_q[j][i]) ||
+            (u_queue.state_q[i] == EntryWait && u_queue.chained_q[i]));
+      end
+    end
+  end
+
+  ApplyStage_A :
+  assert property (@(posedge clk_i) !rst_ni || !u_queue.ain_valid_q ||
+      (u_queue.valid_q[u_queue.ain_idx_q] && u_queue.state_q[u_queue.ain_idx_q] == EntryInput));
+  ForwardMarker_A :
+  assert property (@(posedge clk_i) !rst_ni || !u_queue.ain_valid_q ||
+      u_queue.ain_ram_q || !(|u_queue.ain_data_q) || (watch_q == WatchApplied &&
+      on_row[u_queue.ain_idx_q] && fw_marked && !u_queue.ain_data_q[!watch_part_q]));
+  QueuedOwner_A :
+  assert property (@(posedge clk_i) !rst_ni || watch_q != WatchQueued || (|marked));
+  AppliedCarrier_A :
+  assert property (@(posedge clk_i) !rst_ni || watch_q != WatchApplied || (|carrier));
+
+  // Bound the wait for the apply and for the write
+  if (Fair) begin : g_progress
+    ApplyInBound_A :
+    assert property (@(posedge clk_i) !rst_ni || watch_q != WatchQueued ||
+        age_q < AgeWidth'(ApplyBound));
+    WriteInBound_A :
+    assert property (@(posedge clk_i) !rst_ni || watch_q != WatchApplied ||
+        age_q < AgeWidth'(WriteBound));
+  end
+
+endmodule

@@ -1,0 +1,49 @@
+# Registered proofs
+#
+# Register a proof by adding its name to PROOFS and naming its proof file
+# and, for a file with several tasks, the task:
+#
+#   PROOFS += ras
+#   ras_FILE := formal/mbp_ras.sby
+#   ras_TASK :=
+#
+# A proof passes only when every assertion of the task is proved. A
+# counterexample, an undecided induction, a time-out or an error fails it.
+
+PROOFS :=
+
+PROOFS += ras
+ras_FILE := formal/mbp_ras.sby
+ras_TASK :=
+
+PROOFS += wpb
+wpb_FILE := formal/mbp_wpb.sby
+wpb_TASK :=
+
+PROOFS += ulist_safety
+ulist_safety_FILE := formal/mbp_mpt_ulist.sby
+ulist_safety_TASK := safety
+
+PROOFS += ulist_progress
+ulist_progress_FILE := formal/mbp_mpt_ulist.sby
+ulist_progress_TASK := progress
+
+PROOFS += train_queue_safety
+train_queue_safety_FILE := formal/mbp_train_queue.sby
+train_queue_safety_TASK := safety
+
+PROOFS += train_queue_progress
+train_queue_progress_FILE := formal/mbp_train_queue.sby
+train_queue_progress_TASK := progress
+
+PROOFS += train_queue_progress_quiet
+train_queue_progress_quiet_FILE := formal/mbp_train_queue.sby
+train_queue_progress_quiet_TASK := progress_quiet
+
+# Proofs that fail or stay undecided for a known reason. Each runs, is
+# reported, and does not fail the formal target.
+FORMAL_KNOWN_FAIL :=
+
+# Operations that merge on one row in every cycle take the read slot each
+# time, so a read on another row waits past any bound.
+FORMAL_KNOWN_FAIL += train_queue_progress
