@@ -122,3 +122,41 @@ mpt_unit_random_RANDOM_START := mbp_mpt
 
 # Top-level tests
 include dv/tb/tests.mk
+
+# Proof properties as concurrent assertions, bound into the units
+TESTS += checks_ras_unit
+checks_ras_unit_TOP := tb_ras
+checks_ras_unit_FILES := dv/checks/ras_unit.f
+checks_ras_unit_SEED := 1
+checks_ras_unit_RANDOM_START := mbp_ras
+
+TESTS += checks_wpb_unit_random
+checks_wpb_unit_random_TOP := tb_wpb
+checks_wpb_unit_random_FILES := dv/checks/wpb_unit.f
+checks_wpb_unit_random_SEED := 7
+checks_wpb_unit_random_ARGS := +cycles=40000
+checks_wpb_unit_random_RANDOM_START := mbp_wpb
+
+TESTS += checks_mpt_unit_random
+checks_mpt_unit_random_TOP := tb_mpt
+checks_mpt_unit_random_FILES := dv/checks/mpt_unit.f
+checks_mpt_unit_random_SEED := 2
+checks_mpt_unit_random_RANDOM_START := mbp_mpt
+
+TESTS += checks_train_unit
+checks_train_unit_TOP := tb_train
+checks_train_unit_FILES := dv/checks/train_unit.f
+checks_train_unit_SEED := 1
+checks_train_unit_RANDOM_START := mbp_train
+
+TESTS += checks_top_mp_throughput
+checks_top_mp_throughput_TOP := tb_top
+checks_top_mp_throughput_FILES := dv/checks/top.f
+checks_top_mp_throughput_SEED := 1
+checks_top_mp_throughput_ARGS := +test=mp_throughput
+
+TESTS += checks_top_trace_sort
+checks_top_trace_sort_TOP := tb_top
+checks_top_trace_sort_FILES := dv/checks/top.f
+checks_top_trace_sort_SEED := 1
+checks_top_trace_sort_ARGS := +test=trace +trace=$(BUILD)/traces/sort.trace +image=$(BUILD)/traces/sort.hex

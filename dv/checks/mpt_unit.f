@@ -1,0 +1,2 @@
+-f dv/unit/mpt/tb.f
+-f dv/checks/mpt_ulist.f

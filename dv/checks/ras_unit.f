@@ -1,0 +1,2 @@
+-f dv/unit/ras/tb.f
+-f dv/checks/ras.f

@@ -1,0 +1,2 @@
+-f dv/unit/train/tb.f
+-f dv/checks/train_queue.f

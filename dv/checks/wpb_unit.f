@@ -1,0 +1,2 @@
+-f dv/unit/wpb/tb.f
+-f dv/checks/wpb.f
