@@ -639,6 +639,263 @@ model or the back end, and prints it. The counts are coverage floors, not
 targets. ``top_mp_throughput`` requires 50 cycles that retire eight
 instructions with an episode probing and the list full.
 
+Formal proofs
+-------------
+
+``make formal`` proves properties of four units with SymbiYosys. Each proof
+file in ``formal/`` reads the unchanged RTL of one unit with a harness that
+instantiates it, holds reset in the first cycle only and leaves every input
+free except for the assumptions listed below. The harness asserts each
+property as one expression under a clock, because the proof flow takes no
+temporal operators. The RTL is read with ``SYNTHESIS`` defined, so the
+units' own concurrent assertions are not part of the proofs. The proofs
+are registered in ``formal/proofs.mk``. A proof passes only when every
+assertion of its task is proved. A counterexample, an undecided induction,
+a time-out or a tool error fails ``make formal``, except for the proofs
+listed in ``FORMAL_KNOWN_FAIL`` with a reason, which are reported and do not
+fail the target. The tool commands are in ``tools/formal.mk``.
+
+An unbounded proof uses k-induction (``smtbmc`` with Yices), and the table
+gives the induction depth. A bounded proof holds only for the given number
+of cycles after reset, and says nothing about later cycles. The times come
+from one ``make -j3 formal`` run of 115 s on an eight-core machine that other
+jobs shared, so they vary from run to run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit, size
+     - Kind
+     - Result
+     - Time
+   * - ``ras``
+     - ``mbp_ras``, full size (32 entries)
+     - k-induction, depth 4
+     - proved
+     - 87 s
+   * - ``wpb``
+     - ``mbp_wpb``, full size, tag array cut
+     - k-induction, depth 4
+     - proved
+     - 7 s
+   * - ``ulist_safety``
+     - ``mbp_mpt_ulist``, full size (8 entries, 4 ports)
+     - k-induction, depth 4
+     - proved
+     - 19 s
+   * - ``ulist_progress``
+     - ``mbp_mpt_ulist``, full size
+     - k-induction, depth 20
+     - proved
+     - 102 s
+   * - ``train_queue_safety``
+     - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
+     - bounded, 8 cycles
+     - no counterexample
+     - 22 s
+   * - ``train_queue_progress_quiet``
+     - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
+     - bounded, 12 cycles
+     - no counterexample
+     - 21 s
+   * - ``train_queue_progress``
+     - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
+     - bounded, 10 cycles
+     - fails (known issue)
+     - 13 s
+
+Return stack
+~~~~~~~~~~~~
+
+The harness works out each cycle's action from the ports, restore first,
+and follows one pushed address, chosen by a free input, until its entry is
+written again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``PointerStep_A``
+     - The top pointer moves by the action from the restored or current
+       pointer, modulo 32: up one on a push, down one on a pop.
+   * - ``TopEntry_A``
+     - After a push or a pop-then-push the top entry is the pushed address,
+       after a restore without an action it is the restored top, and with no
+       action it is unchanged.
+   * - ``FlushClears_A``
+     - A context flush clears the pointer and the top entry.
+   * - ``LastInFirstOut_A``
+     - Whenever the pointer is back at the entry of the followed push, the
+       top entry is the pushed address, unless the entry was written since.
+
+Wrong-path buffer
+~~~~~~~~~~~~~~~~~
+
+The proof replaces ``mbp_wpb_tags`` with a cut whose hit and number outputs
+are free in every cycle, so it covers any search result and says nothing
+about the tag array itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``OneEpisode_A``
+     - An open stream or a probing state exists only with a live episode.
+   * - ``CountInWindow_A``
+     - The captured wrong-path count never exceeds 100, live or not.
+   * - ``StepsInWindow_A``
+     - The correct-path step count of a live episode never exceeds 100.
+   * - ``MergeFromEpisode_A``
+     - A merge comes only from a live episode whose stream has closed.
+   * - ``OneMergePerEpisode_A``
+     - An episode merges at most once, so it sends at most one insert.
+   * - ``MergeEndsEpisode_A``
+     - No episode is live after its merge until a new one starts. The
+       induction needs it.
+   * - ``InsertPerMerge_A``
+     - The insert is valid exactly two cycles after a merge that no flush
+       dropped in either cycle, so no merge is lost or sent twice.
+
+Update list
+~~~~~~~~~~~
+
+The harness assumes the producer's port rules (valid ports from port 0 on,
+lanes rising, distance at most 100), and that the valid ports of one cycle
+name different table places (set, way and generation). The list never reads
+the place, and the assumption only lets each new entry name its port. The
+occupancy cannot exceed eight, because there are eight valid bits, so it is
+not a property.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``OutcomeFreesLive_A``
+     - An outcome is given only for an entry that was in use in the cycle
+       before, and that entry is free in the cycle of its outcome.
+   * - ``KeptUntilOutcome_A``
+     - An entry leaves only with its outcome or with a flush, so it is freed
+       exactly once.
+   * - ``TakenValid_A``, ``TakenInOrder_A``
+     - Only valid ports are taken, in port order.
+   * - ``TakeAllRoom_A``
+     - The number of ports taken is the smaller of the valid ports and the
+       free entries.
+   * - ``NewEntriesTaken_A``
+     - The number of new entries equals the number of ports taken.
+   * - ``OnePortOneEntry_A``
+     - Each taken port fills exactly one entry, with its own place, so one
+       branch retirement never has two entries.
+   * - ``FlushEmpties_A``
+     - A flush frees every entry and gives no outcome.
+   * - ``DecideInBound_A``
+     - With a full group of eight lanes retiring in every cycle and no flush,
+       every entry has its outcome within 16 cycles of its allocation.
+
+Training queue
+~~~~~~~~~~~~~~
+
+The proof uses one queue of the depth of the bimodal and tagged-table queues
+(four entries) with two row address bits. The row is one marker bit per
+part. Exactly one operation, chosen by a free input, sets the marker of one
+part, and the harness reports every part whose bits it changed as changed
+(any other part may be reported too). The RAM returns rows without the marker, so
+a marker that reaches a write can only have come through the queue. The
+harness follows that operation from its insert to its apply and its write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``ApplyOnce_A``
+     - The watched operation is applied at most once, and never after it was
+       dropped.
+   * - ``DropOnlyFull_A``
+     - An operation is dropped only when the queue is full.
+   * - ``MarkerWriteOnce_A``
+     - The watched change is written once, to its own bank and row and in
+       its own part.
+   * - ``NoLostChange_A``
+     - Between the watched apply and the write of its change, no write to
+       that row leaves the change out. With ``ApplyOnce_A`` this means every
+       accepted operation is applied once and written once, merged into a
+       later operation of its row, or counted as dropped.
+   * - ``ApplyInBound_A``, ``WriteInBound_A``
+     - With the lookup and the prediction walk leaving every bank free and
+       the queue enabled, the watched operation is applied within the bound
+       of its insert, and its change is written within the bound of its apply
+       or of the last operation merged into its row.
+
+The queue's own entry rules (``QueueTwoTails``, ``QueueBrokenChain``,
+``QueueHeldIdle``, the apply-stage state) are repeated in the harness with
+rules on the watched row, so that k-induction can use them, and are checked
+with the rest. k-induction with them has not closed yet, so the safety proof
+is bounded at eight cycles.
+
+``train_queue_progress_quiet`` adds that no operation arrives after the
+watched one, and holds both bounds at six cycles. ``train_queue_progress``
+lets operations arrive and fails with a bound of four cycles: a new operation
+that follows the tail of another row forwards in the cycle it arrives and
+takes the single read and forward slot, ahead of the oldest waiting read.
+Each forward frees the operation it follows, so the pattern can repeat in
+every cycle and the read can wait without limit. A run by hand with a bound
+of eight cycles and a depth of 14 cycles failed the same way. That last step is reasoned
+from the counterexample and is not itself proved. The starvation counter
+does not count these cycles, because it counts only cycles lost to the
+lookup and the prediction walk.
+
+Each proof was also run by hand against one deliberate test bug, applied to
+a copy of ``rtl/``, to see that it can fail:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Deliberate bug
+     - Outcome
+   * - ``ras``
+     - A pop leaves the pointer where it was
+     - counterexample in 3 cycles (``PointerStep_A``)
+   * - ``wpb``
+     - The capture limit compares with ``<=`` instead of ``<``
+     - undecided (``CountInWindow_A``), which fails the target
+   * - ``ulist_safety``
+     - Entry 0 is never freed after its outcome
+     - undecided (``OutcomeFreesLive_A``), which fails the target
+   * - ``train_queue_safety``
+     - A clean apply frees the entry even when the result is dirty
+     - counterexample in 4 cycles (``AppliedCarrier_A``)
+
+Simulation counterparts
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The same properties are written as concurrent assertions with ``|=>`` and
+``$past`` in ``dv/checks``, one checker module per unit, and bound into the
+units. The return stack checker keeps a copy of all 32 entries instead of
+following one push, and the training queue checker compares the number of
+accepted operations less the number applied with the entries waiting for
+their apply, because the marker rows exist only in the proof. The tests
+``checks_ras_unit``, ``checks_wpb_unit_random``, ``checks_mpt_unit_random``,
+``checks_train_unit``, ``checks_top_mp_throughput`` and
+``checks_top_trace_sort`` run the existing testbenches with the checkers
+bound. The checks of a top-level test cover every instance of the four
+units in ``mbp_top``.
+
+Not proved
+~~~~~~~~~~
+
+The FTQ pointer order (train, commit, fetch and enqueue pointers in order,
+modulo 256, no entry freed twice, no squash past the commit pointer) has no
+proof. The depth of ``mbp_ftq`` is the package constant ``FtqDepth``, and at
+128 entries the block fields are too large for the proof tools. The FTQ's
+own ``PointerOrder_A`` and ``Occupancy_A`` assertions still run in every
+simulation.
+
 Mutants
 -------
 

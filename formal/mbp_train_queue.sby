@@ -14,7 +14,7 @@ smtbmc yices
 
 [script]
 safety: read_slang --no-implicit-memories -DSYNTHESIS -I rtl rtl/mbp_pkg.sv rtl/mbp_train_pkg.sv rtl/mbp_train_queue.sv formal/mbp_train_queue_fv.sv --top mbp_train_queue_fv
-progress: read_slang --no-implicit-memories -DSYNTHESIS -I rtl rtl/mbp_pkg.sv rtl/mbp_train_pkg.sv rtl/mbp_train_queue.sv formal/mbp_train_queue_fv.sv --top mbp_train_queue_fv -G Fair=1 -G ApplyBound=6 -G WriteBound=6
+progress: read_slang --no-implicit-memories -DSYNTHESIS -I rtl rtl/mbp_pkg.sv rtl/mbp_train_pkg.sv rtl/mbp_train_queue.sv formal/mbp_train_queue_fv.sv --top mbp_train_queue_fv -G Fair=1 -G ApplyBound=4 -G WriteBound=4
 progress_quiet: read_slang --no-implicit-memories -DSYNTHESIS -I rtl rtl/mbp_pkg.sv rtl/mbp_train_pkg.sv rtl/mbp_train_queue.sv formal/mbp_train_queue_fv.sv --top mbp_train_queue_fv -G Fair=1 -G ApplyBound=6 -G WriteBound=6 -G Quiet=1
 prep -top mbp_train_queue_fv
 memory_map

@@ -70,6 +70,7 @@ builds the traces, and runs lint, elaboration, the mutants and the tests.
 | `make test-verilator` | The same tests under Verilator |
 | `make traces` | Builds the RISC-V programs and their Spike traces into `build/traces` |
 | `make mutants` | Runs the mutant table `dv/mutants/mutants.tsv` against its tests |
+| `make formal` | Every registered proof of `formal/proofs.mk`, ending with `formal: N proved, N failed` |
 | `make synth`, `make synth-<unit>` | Synthesis at the slow corner, with slack, area and worst paths |
 | `make pnr`, `make pnr-<unit>` | Place and route unit by unit, because the whole design is past 40,000 cells |
 
@@ -170,7 +171,10 @@ Each line is a missed target, a failing test or a feature not yet built.
 | Not every test has been run under Verilator | `test-verilator` is not in CI. The unit tests, `model_selftest`, `top_straight` and `top_dr01_mid_redirect` pass under it. Stimulus that assigns one variable twice in a time step with non-blocking assignments inside a loop hits a Verilator scheduling fault, so testbenches drive ports with blocking assignments after the clock edge. |
 | The training unit testbench never fills the bimodal queue and does not detect a missing usefulness replay | The top-level reference model catches the missing replay. |
 | Unit testbenches were written by the designers of their units | Only the top-level testbench and the reference model were written without reading the RTL. |
-| Coverage, formal proofs, equivalence checking and gate-level simulation are not set up | They join once every unit runs at the top level. |
+| Coverage, equivalence checking and gate-level simulation are not set up | They join once every unit runs at the top level. |
+| A read in a training queue can wait without limit while operations that merge on another row arrive every cycle | Each such operation forwards in the cycle it arrives and takes the single read and forward slot, and the starvation counter counts only cycles lost to the lookup and the walk. `make formal` reports `train_queue_progress` as a known failure. |
+| The training queue's safety properties are proved only for eight cycles after reset | k-induction with the queue's entry rules has not closed. The return stack, wrong-path buffer and update list proofs are unbounded. |
+| The FTQ pointer order has no formal proof | `mbp_ftq` takes its depth from the package constant `FtqDepth`, and at 128 entries it is too large for the proof tools. A depth parameter would allow a proof at 8 entries. |
 | A restart reaches the first stage up to nine cycles late while the FTQ is full of committed blocks | A VPC training walk holds the commit reader, so committed entries are not freed and the first stage issues nothing. The interface guide wants the third cycle and has no exception for a full FTQ. Seen by the monitor's restart check in `top_vpc_dr06`, `top_vpc_all_useful`, `top_vpc_same_cycle`, `top_vpc_context` and the interpreter traces. |
 | VPC training drops 14.6% of the updates on the threaded-code trace (DR-13) | `top_trace_threaded_interp` fails its 1% target. With VPC off the drop rate is 0.000%. |
 | Some VPC training-walk updates are never written and never refused, and the drop net cannot say which of a walk's operations a refusal took | The reference model reports them in the random tests and the traces. A lost usefulness raise before an all-eight-useful walk starts 1,832 mismatches in `top_trace_switch_interp`. |
