@@ -244,7 +244,7 @@ module mbp_train_queue_fv
   assert property (@(posedge clk_i) !rst_ni || !apply_valid || !(|apply_row_in) ||
       watch_q == WatchApplied);
 
-  // Entry invariants of the queue, asserted so that k-induction can use them
+  // Check the queue's entry rules and where the watched change can be
   logic [Depth-1:0] marked;
   logic [Depth-1:0] on_row;
   logic [Depth-1:0] carrier;

@@ -20,11 +20,8 @@ module mbp_wpb_tags
 
   // Leave the search results undriven, so the proof script makes them free
   // in every cycle
-  logic valid_q;
   logic unused_inputs;
 
   assign unused_inputs = ^{clk_i, rst_ni, clear_i, pc_i, set_i, sel_i, capture_i, capture_num_i};
-
-  always_comb valid_q = 1'b0;
 
 endmodule
