@@ -273,6 +273,21 @@ module mbp_train_queue_fv
         u_queue.succ_q[u_queue.pred_q[i]] &&
         u_queue.bank_q[u_queue.pred_q[i]] == u_queue.bank_q[i] &&
         u_queue.addr_q[u_queue.pred_q[i]] == u_queue.addr_q[i]));
+    logic [Depth-1:0] follows;
+
+    for (genvar j = 0; j < Depth; j++) begin : g_follower
+      assign follows[j] = u_queue.valid_q[j] && u_queue.state_q[j] == EntryWait &&
+          u_queue.chained_q[j] && u_queue.pred_q[j] == IdxWidth'(i);
+    end
+
+    ChainToOlder_A :
+    assert property (@(posedge clk_i) !rst_ni || !(u_queue.valid_q[i] && waits &&
+                     u_queue.chained_q[i]) || u_queue.older_q[u_queue.pred_q[i]][i]);
+    NotOlderThanItself_A :
+    assert property (@(posedge clk_i) !rst_ni || !u_queue.older_q[i][i]);
+    SuccFollowed_A :
+    assert property (@(posedge clk_i) !rst_ni || !(u_queue.valid_q[i] && u_queue.succ_q[i]) ||
+                     (|follows));
     MarkedQueued_A :
     assert property (@(posedge clk_i) !rst_ni || !marked[i] ||
         (on_row[i] && ((watch_q == WatchQueued && !held) || (watch_q == WatchApplied && held))));
