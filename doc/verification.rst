@@ -658,7 +658,7 @@ fail the target. The tool commands are in ``tools/formal.mk``.
 An unbounded proof uses k-induction (``smtbmc`` with Yices), and the table
 gives the induction depth. A bounded proof holds only for the given number
 of cycles after reset, and says nothing about later cycles. The times come
-from one ``make -j3 formal`` run of 115 s on an eight-core machine that other
+from one ``make -j3 formal`` run of 56 s on an eight-core machine that other
 jobs shared, so they vary from run to run.
 
 .. list-table::
@@ -673,32 +673,32 @@ jobs shared, so they vary from run to run.
      - ``mbp_ras``, full size (32 entries)
      - k-induction, depth 4
      - proved
-     - 87 s
+     - 41 s
    * - ``wpb``
      - ``mbp_wpb``, full size, tag array cut
      - k-induction, depth 4
      - proved
-     - 7 s
+     - 4 s
    * - ``ulist_safety``
      - ``mbp_mpt_ulist``, full size (8 entries, 4 ports)
      - k-induction, depth 4
      - proved
-     - 19 s
+     - 10 s
    * - ``ulist_progress``
      - ``mbp_mpt_ulist``, full size
      - k-induction, depth 20
      - proved
-     - 102 s
+     - 48 s
    * - ``train_queue_safety``
      - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
      - bounded, 8 cycles
      - no counterexample
-     - 22 s
+     - 9 s
    * - ``train_queue_progress_quiet``
      - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
      - bounded, 12 cycles
      - no counterexample
-     - 21 s
+     - 15 s
    * - ``train_queue_progress``
      - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
      - bounded, 10 cycles
@@ -832,10 +832,10 @@ harness follows that operation from its insert to its apply and its write.
        or of the last operation merged into its row.
 
 The queue's own entry rules (``QueueTwoTails``, ``QueueBrokenChain``,
-``QueueHeldIdle``, the apply-stage state) are repeated in the harness with
-rules on the watched row, so that k-induction can use them, and are checked
-with the rest. k-induction with them has not closed yet, so the safety proof
-is bounded at eight cycles.
+``QueueHeldIdle``, the apply-stage state) are repeated in the harness, with
+rules on chains, entry ages and the watched row, and are checked with the
+rest. k-induction at a depth of six still stops on the watched-row rules, so
+the safety proof is bounded at eight cycles.
 
 ``train_queue_progress_quiet`` adds that no operation arrives after the
 watched one, and holds both bounds at six cycles. ``train_queue_progress``
