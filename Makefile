@@ -192,6 +192,7 @@ mutants:
 # and never stops make, so every proof runs and the summary counts them.
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 1800
+FORMAL_SELECT ?= $(PROOFS)
 
 $(FORMAL_OUT)/%.result: FORCE
 	@rm -rf $(FORMAL_OUT)/$* $@ $(FORMAL_OUT)/$*.log
@@ -224,11 +225,12 @@ $(FORMAL_OUT)/%.result: FORCE
 	  tail -n 5 $$log | sed 's/^/  $*: /'; \
 	fi
 
-formal: $(PROOFS:%=$(FORMAL_OUT)/%.result)
-	@stray="$(filter-out $(PROOFS),$(FORMAL_KNOWN_FAIL))"; \
+formal: $(FORMAL_SELECT:%=$(FORMAL_OUT)/%.result)
+	@if [ -z "$(strip $(FORMAL_SELECT))" ]; then echo "formal: no proof is registered"; exit 1; fi
+	@stray="$(filter-out $(PROOFS),$(FORMAL_KNOWN_FAIL) $(FORMAL_SELECT))"; \
 	if [ -n "$$stray" ]; then echo "formal: not registered in formal/proofs.mk: $$stray"; exit 1; fi
 	@proved=0; failed=0; known=0; failures=""; \
-	for name in $(PROOFS); do \
+	for name in $(FORMAL_SELECT); do \
 	  result=$$(cat $(FORMAL_OUT)/$$name.result); \
 	  case " $(FORMAL_KNOWN_FAIL) " in \
 	    *" $$name "*) known=$$((known + 1)) ;; \

@@ -658,7 +658,7 @@ fail the target. The tool commands are in ``tools/formal.mk``.
 An unbounded proof uses k-induction (``smtbmc`` with Yices), and the table
 gives the induction depth. A bounded proof holds only for the given number
 of cycles after reset, and says nothing about later cycles. The times come
-from one ``make -j3 formal`` run of 56 s on an eight-core machine that other
+from one ``make -j3 formal`` run of 54 s on an eight-core machine that other
 jobs shared, so they vary from run to run.
 
 .. list-table::
@@ -673,17 +673,17 @@ jobs shared, so they vary from run to run.
      - ``mbp_ras``, full size (32 entries)
      - k-induction, depth 4
      - proved
-     - 41 s
+     - 43 s
    * - ``wpb``
      - ``mbp_wpb``, full size, tag array cut
      - k-induction, depth 4
      - proved
-     - 4 s
+     - 2 s
    * - ``ulist_safety``
      - ``mbp_mpt_ulist``, full size (8 entries, 4 ports)
      - k-induction, depth 4
      - proved
-     - 10 s
+     - 7 s
    * - ``ulist_progress``
      - ``mbp_mpt_ulist``, full size
      - k-induction, depth 20
@@ -693,17 +693,17 @@ jobs shared, so they vary from run to run.
      - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
      - bounded, 8 cycles
      - no counterexample
-     - 9 s
+     - 8 s
    * - ``train_queue_progress_quiet``
      - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
      - bounded, 12 cycles
      - no counterexample
-     - 15 s
+     - 11 s
    * - ``train_queue_progress``
      - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
      - bounded, 10 cycles
      - fails (known issue)
-     - 13 s
+     - 11 s
 
 Return stack
 ~~~~~~~~~~~~

@@ -11,8 +11,8 @@ progress: depth 20
 smtbmc yices
 
 [script]
-safety: read_slang --no-implicit-memories -DSYNTHESIS -I rtl rtl/mbp_pkg.sv rtl/mbp_mpt_ulist.sv formal/mbp_mpt_ulist_fv.sv --top mbp_mpt_ulist_fv
-progress: read_slang --no-implicit-memories -DSYNTHESIS -I rtl rtl/mbp_pkg.sv rtl/mbp_mpt_ulist.sv formal/mbp_mpt_ulist_fv.sv --top mbp_mpt_ulist_fv -G Fair=1
+safety: read_slang -DSYNTHESIS -I rtl rtl/mbp_pkg.sv rtl/mbp_mpt_ulist.sv formal/mbp_mpt_ulist_fv.sv --top mbp_mpt_ulist_fv
+progress: read_slang -DSYNTHESIS -I rtl rtl/mbp_pkg.sv rtl/mbp_mpt_ulist.sv formal/mbp_mpt_ulist_fv.sv --top mbp_mpt_ulist_fv -G Fair=1
 prep -top mbp_mpt_ulist_fv
 memory_map
 opt_clean

@@ -6,7 +6,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang --no-implicit-memories -DSYNTHESIS -I rtl rtl/mbp_pkg.sv formal/mbp_wpb_tags_cut.sv rtl/mbp_wpb.sv formal/mbp_wpb_fv.sv --top mbp_wpb_fv
+read_slang -DSYNTHESIS -I rtl rtl/mbp_pkg.sv formal/mbp_wpb_tags_cut.sv rtl/mbp_wpb.sv formal/mbp_wpb_fv.sv --top mbp_wpb_fv
 prep -top mbp_wpb_fv
 setundef -undriven -anyseq
 memory_map

@@ -70,7 +70,7 @@ builds the traces, and runs lint, elaboration, the mutants and the tests.
 | `make test-verilator` | The same tests under Verilator |
 | `make traces` | Builds the RISC-V programs and their Spike traces into `build/traces` |
 | `make mutants` | Runs the mutant table `dv/mutants/mutants.tsv` against its tests |
-| `make formal` | Every registered proof of `formal/proofs.mk`, ending with `formal: N proved, N failed` |
+| `make formal` | Every registered proof of `formal/proofs.mk`, ending with `formal: N proved, N failed`. Run a subset with `make formal FORMAL_SELECT="ras wpb"` |
 | `make synth`, `make synth-<unit>` | Synthesis at the slow corner, with slack, area and worst paths |
 | `make pnr`, `make pnr-<unit>` | Place and route unit by unit, because the whole design is past 40,000 cells |
 
