@@ -113,7 +113,9 @@ known-issues list in the README carries those units.
      - medium
      - A 3-bit generation per merge-point entry is kept with the FTQ slot. A
        mismatch skips allocation. An insert and a confidence update on one
-       entry in one cycle: the insert wins.
+       entry in one cycle: the insert wins. An insert that leaves the merge
+       PC, distance and register vector as they are does not write the entry
+       and keeps its generation, because rename's hint still matches it.
      - ``top_mp_dr09_insert_race`` (inserts into a way that a sent hint
        used, candidates dropped for a changed generation, an insert and
        outcomes on one way in one cycle), with every table change compared

@@ -513,6 +513,10 @@ outcome is fixed as follows.
        was before the insert, so the retiring branch still takes a list entry,
        and that entry's outcome is dropped later because the generation has
        changed.
+   * - Merge insert with the merge PC, distance and register vector that the
+       entry already holds, and a confidence update on that entry
+     - The entry is not written and keeps its generation. The confidence
+       update is applied.
    * - Two update-list outcomes on one merge-point entry in one cycle
      - Both apply as one write of their sum.
    * - A start beat while an episode is live
@@ -797,7 +801,8 @@ them. It drives nothing and serves the reference model.
      - A context flush cleared the valid bits.
    * - ``insert``, ``insert_set``, ``insert_way``, ``insert_entry``
      - An insert was written, with its set, way and the whole entry as
-       written. The fields are zero without an insert.
+       written. An insert that leaves the payload as it is writes nothing and
+       is not shown. The fields are zero without an insert.
    * - ``conf_wr[i]``
      - ``valid``, ``set``, ``way``, ``conf``: the new confidence of a way that
        had at least one applied outcome, also when the value is unchanged.
@@ -806,3 +811,8 @@ them. It drives nothing and serves the reference model.
    * - ``drops``, ``ups``, ``downs``
      - The occurrences of ``update_drop``, ``mp_conf_up`` and
        ``mp_conf_down`` in cycle *c*.
+   * - ``drops_stale``, ``drops_full``, ``drops_insert``
+     - ``drops`` by cause: candidates and outcomes whose way no longer held
+       the recorded generation, passing candidates with no free entry or
+       after the fourth, and outcomes on the way of an insert in the same
+       cycle. They add up to ``drops``.

@@ -1039,10 +1039,21 @@ It hits or misses like a lookup.
      - The stored generation plus 1, modulo 8
      - The way's stored generation plus 1, modulo 8
 
+An insert that hits and would write the merge PC, distance and register
+vector that the way already holds leaves the way as it is. Its generation and
+confidence stay, and outcomes on the way in the same cycle are applied as if
+there were no insert. A hard branch mispredicts again and again, and each new
+episode finds the same merge. If each of them advanced the generation, the
+candidates of every hinted instance in flight would be dropped, although the
+payload that rename received is still the one in the table. The distance is
+compared after ``CTRL.UPDATE_MAX`` has been applied, so with the policy set a
+shorter merge at the same merge PC and register vector leaves the way alone.
+Such an insert still counts as ``merge_found``.
+
 The generation belongs to the way. It survives a replacement and a flush, so
 an update-list entry made for the branch that the way held before sees the
-change. After eight inserts into one way the generation repeats, and an old
-list entry can then match a new payload.
+change. After eight inserts that write one way the generation repeats, and an
+old list entry can then match a new payload.
 
 The table is read at s3 with each slot's PC. A conditional slot whose
 decision is merge point and whose entry hits records ``used``, the set, way
@@ -1056,7 +1067,8 @@ The update list has eight fully associative entries in flops. It takes each
 retire group through four steps, one cycle apart, where cycle *t* is the
 cycle in which the group is on the retire port. A step sees the table and the
 list as they stand at the start of its cycle, and so never sees a change made
-in the same cycle.
+in the same cycle. The one exception is allocation, which also sees the
+entries that the counting step of the same cycle decides.
 
 .. list-table::
    :header-rows: 1
@@ -1083,11 +1095,14 @@ clears every record's ``used`` bits and empties the list.
 
 A candidate passes the check when its table way is valid and holds the
 recorded generation. The passing candidates take free entries in lane order,
-lowest free entry first, up to four and up to the number of entries free at
-the start of the cycle. An entry that is decided in the same cycle is not yet
-free. The new entry copies the merge PC, distance and register vector from
-the table. A candidate that fails the check, a fifth passing candidate and a
-candidate that finds no free entry are dropped.
+lowest free entry first, up to four and up to the number of free entries. An
+entry is free when it was not live at the start of the cycle or when the
+counting step decides it in the same cycle. An entry that is decided in its
+first group therefore holds the list for one cycle, which keeps the list from
+filling when short merges retire eight per cycle. The new entry copies the
+merge PC, distance and register vector from the table. A candidate that fails
+the check, a fifth passing candidate and a candidate that finds no free entry
+are dropped.
 
 Every entry that is live at the start of cycle *t* + 2, including those
 allocated from the group in *t* + 1, counts the group's valid lanes in lane
@@ -1112,12 +1127,12 @@ entry.
 The merge instruction's own destination does not count, and a write to x0 is
 not a register write. An entry with distance 0 is wrong at its first
 retirement. The first lane that decides gives the outcome, and the entry is
-free from the next cycle on. An entry that is not decided counts the next
-group.
+free for the allocation of the same cycle. An entry that is not decided
+counts the next group.
 
 An outcome is applied when its table way is still valid with the recorded
-generation and takes no insert in the same cycle. The applied outcomes on one
-way are summed. The new confidence is the old one plus the right outcomes
+generation and takes no insert that writes it in the same cycle. The applied
+outcomes on one way are summed. The new confidence is the old one plus the right outcomes
 minus the wrong ones, held between 0 and 7. An outcome that is not applied is
 dropped.
 
@@ -1131,12 +1146,14 @@ dropped.
    * - An insert and outcomes on one way
      - The insert is written with its own confidence rule, and every outcome
        on that way is dropped
-   * - An insert into the way of a candidate that is being checked
+   * - An insert that leaves the payload as it is, and outcomes on its way
+     - The outcomes are applied, and the generation does not change
+   * - An insert that writes the way of a candidate that is being checked
      - The check uses the generation before the insert, so the candidate
        passes and its outcome is dropped later
-   * - Allocation and outcomes
-     - Independent, because allocation uses the entries free at the start of
-       the cycle
+   * - Allocation into an entry that is decided in the same cycle
+     - The entry takes the new candidate, and the outcome of the old one is
+       applied in the next cycle as usual
    * - Context flush
      - The valid bits and the list are cleared at the end of the cycle. The
        steps and the insert due in that cycle take no effect and count
@@ -1144,6 +1161,10 @@ dropped.
        ignored.
 
 ``update_drop`` counts every dropped candidate and every dropped outcome.
+The table-change net of the interface guide splits these drops by cause:
+a way that changed before the check or the apply (stale), a passing
+candidate with no free entry or after the fourth (full), and an outcome that
+meets an insert on its way (insert).
 ``mp_conf_up`` counts every applied right outcome and ``mp_conf_down`` every
 applied wrong outcome, also at the limits of the counter. The unit keeps, for
 each of the three events, a count of pulses owed. It grows by the occurrences
