@@ -89,7 +89,14 @@ module mbp_mpt
   logic         [UpdateListEntries-1:0]               update_lead;
   mpt_conf_t    [UpdateListEntries-1:0]               update_conf;
 
-  // Events of the cycle
+  // Events of the previous cycle
+  logic         [      RetireWidth-1:0]               stale_cand_q;
+  logic         [      RetireWidth-1:0]               passed_q;
+  logic         [ UpdateListAllocs-1:0]               taken_q;
+  logic         [UpdateListEntries-1:0]               stale_outcome_q;
+  logic         [UpdateListEntries-1:0]               clash_q;
+  logic         [UpdateListEntries-1:0]               up_q;
+  logic         [UpdateListEntries-1:0]               down_q;
   logic         [     MptDropWidth-1:0]               drops;
   logic         [     MptDropWidth-1:0]               drops_stale;
   logic         [     MptDropWidth-1:0]               drops_full;
@@ -434,8 +441,33 @@ module mbp_mpt
   // Events
   // -------------------------------------------------------------------------
 
-  // Count the drops, rises and falls of the cycle. A flush cycle counts none, which is applied
-  // last because the flush input arrives late.
+  // Register each drop, rise and fall of the cycle on its own bit and count them in the next
+  // cycle, which keeps the sums off the allocation and payload-compare paths. A flush cycle
+  // counts none.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_cand_q    <= '0;
+      passed_q        <= '0;
+      taken_q         <= '0;
+      stale_outcome_q <= '0;
+      clash_q         <= '0;
+      up_q            <= '0;
+      down_q          <= '0;
+    end else begin
+      for (int unsigned l = 0; l < RetireWidth; l++) begin
+        stale_cand_q[l] <= cand_q[l].used && !check[l] && !flush_i;
+        passed_q[l]     <= check[l] && !flush_i;
+      end
+      taken_q <= flush_i ? '0 : alloc_taken;
+      for (int unsigned i = 0; i < UpdateListEntries; i++) begin
+        stale_outcome_q[i] <= outcome[i].valid && !update_live[i] && !flush_i;
+        clash_q[i]         <= update_live[i] && !update_ok[i] && !flush_i;
+        up_q[i]            <= update_ok[i] && outcome[i].right && !flush_i;
+        down_q[i]          <= update_ok[i] && !outcome[i].right && !flush_i;
+      end
+    end
+  end
+
   always_comb begin
     drops_stale  = '0;
     drops_full   = '0;
@@ -443,22 +475,24 @@ module mbp_mpt
     ups          = '0;
     downs        = '0;
     for (int unsigned l = 0; l < RetireWidth; l++) begin
-      drops_stale = drops_stale + MptDropWidth'(cand_q[l].used && !check[l]);
-      drops_full  = drops_full + MptDropWidth'(check[l]);
+      drops_stale = drops_stale + MptDropWidth'(stale_cand_q[l]);
+      drops_full  = drops_full + MptDropWidth'(passed_q[l]);
     end
     for (int unsigned k = 0; k < UpdateListAllocs; k++) begin
-      drops_full = drops_full - MptDropWidth'(alloc_taken[k]);
+      drops_full = drops_full - MptDropWidth'(taken_q[k]);
     end
     for (int unsigned i = 0; i < UpdateListEntries; i++) begin
-      drops_stale  = drops_stale + MptDropWidth'(outcome[i].valid && !update_live[i]);
-      drops_insert = drops_insert + MptDropWidth'(update_live[i] && !update_ok[i]);
-      ups          = ups + MptCountWidth'(update_ok[i] && outcome[i].right);
-      downs        = downs + MptCountWidth'(update_ok[i] && !outcome[i].right);
+      drops_stale  = drops_stale + MptDropWidth'(stale_outcome_q[i]);
+      drops_insert = drops_insert + MptDropWidth'(clash_q[i]);
+      ups          = ups + MptCountWidth'(up_q[i]);
+      downs        = downs + MptCountWidth'(down_q[i]);
     end
     drops = drops_stale + drops_full + drops_insert;
   end
 
-  // Owe one pulse per occurrence, one pulse per cycle
+  // Owe one pulse per occurrence, one pulse per cycle. The owed counts run one cycle behind the
+  // occurrences, and the pulse is taken from the count as it will be after this cycle's
+  // additions, so it still comes in the cycle after the occurrence.
   backlog_t drop_backlog_q;
   backlog_t up_backlog_q;
   backlog_t down_backlog_q;
@@ -474,10 +508,6 @@ module mbp_mpt
       drop_backlog_q <= '0;
       up_backlog_q   <= '0;
       down_backlog_q <= '0;
-    end else if (flush_i) begin
-      drop_backlog_q <= backlog_next(drop_backlog_q, 0);
-      up_backlog_q   <= backlog_next(up_backlog_q, 0);
-      down_backlog_q <= backlog_next(down_backlog_q, 0);
     end else begin
       drop_backlog_q <= backlog_next(drop_backlog_q, int'(drops));
       up_backlog_q   <= backlog_next(up_backlog_q, int'(ups));
@@ -485,11 +515,12 @@ module mbp_mpt
     end
   end
 
+  // Pulse when the count after this cycle's additions is above zero
   always_comb begin
     events_o              = '0;
-    events_o.update_drop  = drop_backlog_q != '0;
-    events_o.mp_conf_up   = up_backlog_q != '0;
-    events_o.mp_conf_down = down_backlog_q != '0;
+    events_o.update_drop  = drop_backlog_q > backlog_t'(1) || drops != '0;
+    events_o.mp_conf_up   = up_backlog_q > backlog_t'(1) || ups != '0;
+    events_o.mp_conf_down = down_backlog_q > backlog_t'(1) || downs != '0;
   end
 
   // Show the table changes of each cycle to the reference model in the next cycle
@@ -511,14 +542,6 @@ module mbp_mpt
       change_d.conf_wr[i].way   = outcome[i].way;
       change_d.conf_wr[i].conf  = update_conf[i];
     end
-    if (!flush_i) begin
-      change_d.drops        = drops;
-      change_d.ups          = ups;
-      change_d.downs        = downs;
-      change_d.drops_stale  = drops_stale;
-      change_d.drops_full   = drops_full;
-      change_d.drops_insert = drops_insert;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -529,7 +552,16 @@ module mbp_mpt
     end
   end
 
-  assign change_o = change_q;
+  // Add the counts of the same cycle from their own registers
+  always_comb begin
+    change_o              = change_q;
+    change_o.drops        = drops;
+    change_o.ups          = ups;
+    change_o.downs        = downs;
+    change_o.drops_stale  = drops_stale;
+    change_o.drops_full   = drops_full;
+    change_o.drops_insert = drops_insert;
+  end
 
   // -------------------------------------------------------------------------
   // Checks
