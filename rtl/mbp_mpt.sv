@@ -66,6 +66,7 @@ module mbp_mpt
   logic                                               inserted_q;
   mpt_set_t                                           inserted_set_q;
   mpt_way_t                                           inserted_way_q;
+  mpt_entry_t                                         inserted_entry_q;
 
   // Insert
   logic                                               insert_valid_q;
@@ -77,6 +78,14 @@ module mbp_mpt
   logic                                               insert_apply;
   logic                                               insert_write;
   logic                                               insert_same;
+  logic         [          MptWays-1:0]               port_hit;
+  logic         [          MptWays-1:0]               port_fields_equal;
+  logic         [          MptWays-1:0]               port_distance_equal;
+  logic         [          MptWays-1:0]               port_distance_shorter;
+  logic         [          MptWays-1:0]               port_hit_q;
+  logic         [          MptWays-1:0]               port_fields_equal_q;
+  logic         [          MptWays-1:0]               port_distance_equal_q;
+  logic         [          MptWays-1:0]               port_distance_shorter_q;
   mpt_set_t                                           insert_set;
   mpt_tag_t                                           insert_tag;
   logic         [          MptWays-1:0]               insert_hit;
@@ -158,12 +167,32 @@ module mbp_mpt
     end
   end
 
+  // Compare the payload with the ways of its set as the port presents it. Only an insert written
+  // in between can change those ways, and that case is taken from the written entry below.
+  always_comb begin
+    mpt_set_t set;
+    mpt_tag_t tag;
+    set = mpt_set_of(insert_i.br_pc);
+    tag = mpt_tag_of(insert_i.br_pc);
+    for (int unsigned w = 0; w < MptWays; w++) begin
+      port_hit[w] = valid_q[set][w] && tag_q[set][w] == tag;
+      port_fields_equal[w] = merge_pc_q[set][w] == insert_i.merge_pc
+          && reg_vec_q[set][w] == insert_i.reg_vec;
+      port_distance_equal[w] = distance_q[set][w] == insert_i.distance;
+      port_distance_shorter[w] = insert_i.distance < distance_q[set][w];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    insert_set_q      <= mpt_set_of(insert_i.br_pc);
-    insert_tag_q      <= mpt_tag_of(insert_i.br_pc);
-    insert_merge_pc_q <= insert_i.merge_pc;
-    insert_distance_q <= insert_i.distance;
-    insert_reg_vec_q  <= insert_i.reg_vec;
+    insert_set_q            <= mpt_set_of(insert_i.br_pc);
+    insert_tag_q            <= mpt_tag_of(insert_i.br_pc);
+    insert_merge_pc_q       <= insert_i.merge_pc;
+    insert_distance_q       <= insert_i.distance;
+    insert_reg_vec_q        <= insert_i.reg_vec;
+    port_hit_q              <= port_hit;
+    port_fields_equal_q     <= port_fields_equal;
+    port_distance_equal_q   <= port_distance_equal;
+    port_distance_shorter_q <= port_distance_shorter;
   end
 
   // Find the hitting way, or else the victim. Every way is compared in parallel and the result
@@ -221,15 +250,28 @@ module mbp_mpt
       end
     end
 
-    // Leave the way alone when the insert would rewrite its own payload. The generation then
-    // stays, so the hints and list entries made from that payload are still checked against it.
-    insert_same = 1'b0;
-    for (int unsigned w = 0; w < MptWays; w++) begin
-      if (insert_hit[w] && merge_pc_q[insert_set][w] == insert_merge_pc_q
-          && distance_q[insert_set][w] == insert_entry.distance
-          && reg_vec_q[insert_set][w] == insert_reg_vec_q) begin
-        insert_same = 1'b1;
-      end
+  end
+
+  // Leave the way alone when the insert would rewrite its own payload. The generation then
+  // stays, so the hints and list entries made from that payload are still checked against it.
+  always_comb begin
+    logic prior_in_set;
+    logic prior_same_tag;
+    logic prior_evicts;
+    logic prior_distance_kept;
+
+    prior_in_set = inserted_q && inserted_set_q == insert_set_q;
+    prior_same_tag = prior_in_set && inserted_entry_q.tag == insert_tag_q;
+    prior_evicts = prior_in_set && !prior_same_tag && port_hit_q[inserted_way_q];
+    prior_distance_kept = inserted_entry_q.distance == insert_distance_q
+        || (cfg_i.update_max && insert_distance_q < inserted_entry_q.distance);
+
+    if (prior_same_tag) begin
+      insert_same = inserted_entry_q.merge_pc == insert_merge_pc_q
+          && inserted_entry_q.reg_vec == insert_reg_vec_q && prior_distance_kept;
+    end else begin
+      insert_same = !prior_evicts && (port_hit_q & port_fields_equal_q
+          & (port_distance_equal_q | (cfg_i.update_max ? port_distance_shorter_q : '0))) != '0;
     end
     insert_write = insert_apply && !insert_same;
   end
@@ -342,17 +384,24 @@ module mbp_mpt
     end
   end
 
+  // Keep the entry written in each cycle, zero without a write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      inserted_q <= 1'b0;
+      inserted_q       <= 1'b0;
+      inserted_set_q   <= '0;
+      inserted_way_q   <= '0;
+      inserted_entry_q <= '0;
+    end else if (insert_write) begin
+      inserted_q       <= 1'b1;
+      inserted_set_q   <= insert_set;
+      inserted_way_q   <= insert_way;
+      inserted_entry_q <= insert_entry;
     end else begin
-      inserted_q <= insert_write;
+      inserted_q       <= 1'b0;
+      inserted_set_q   <= '0;
+      inserted_way_q   <= '0;
+      inserted_entry_q <= '0;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    inserted_set_q <= insert_set;
-    inserted_way_q <= insert_way;
   end
 
   // -------------------------------------------------------------------------
@@ -530,12 +579,6 @@ module mbp_mpt
   always_comb begin
     change_d       = '0;
     change_d.flush = flush_i;
-    if (insert_write) begin
-      change_d.insert       = 1'b1;
-      change_d.insert_set   = insert_set;
-      change_d.insert_way   = insert_way;
-      change_d.insert_entry = insert_entry;
-    end
     for (int unsigned i = 0; i < UpdateListEntries; i++) begin
       change_d.conf_wr[i].valid = update_lead[i] && update_ok[i] && !flush_i;
       change_d.conf_wr[i].set   = outcome[i].set;
@@ -552,9 +595,13 @@ module mbp_mpt
     end
   end
 
-  // Add the counts of the same cycle from their own registers
+  // Add the insert and the counts of the same cycle from their own registers
   always_comb begin
     change_o              = change_q;
+    change_o.insert       = inserted_q;
+    change_o.insert_set   = inserted_set_q;
+    change_o.insert_way   = inserted_way_q;
+    change_o.insert_entry = inserted_entry_q;
     change_o.drops        = drops;
     change_o.ups          = ups;
     change_o.downs        = downs;
@@ -568,6 +615,7 @@ module mbp_mpt
   // -------------------------------------------------------------------------
 
   logic     update_on_insert;
+  logic     direct_same;
   logic     check_insert_q;
   mpt_set_t check_set_q;
   mpt_way_t check_way_q;
@@ -582,6 +630,18 @@ module mbp_mpt
   end
 
   assign update_on_insert = outcome[0].set == insert_set && outcome[0].way == insert_way;
+
+  // Compare the payload with the table in the applying cycle, against the port's compare
+  always_comb begin
+    direct_same = 1'b0;
+    for (int unsigned w = 0; w < MptWays; w++) begin
+      if (insert_hit[w] && merge_pc_q[insert_set][w] == insert_merge_pc_q
+          && distance_q[insert_set][w] == insert_entry.distance
+          && reg_vec_q[insert_set][w] == insert_reg_vec_q) begin
+        direct_same = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     check_set_q <= insert_set;
@@ -605,6 +665,7 @@ module mbp_mpt
   `MBP_ASSERT_KNOWN(EventsKnown, events_o, clk_i, rst_ni)
   `MBP_COVER(InsertMeetsUpdate, insert_apply && (outcome[0].valid || outcome[1].valid), clk_i,
              rst_ni)
+  `MBP_ASSERT(SameAsTable, insert_apply |-> insert_same == direct_same, clk_i, rst_ni)
   `MBP_COVER(InsertLeavesPayload, insert_apply && insert_same, clk_i, rst_ni)
   `MBP_COVER(RefreshMeetsUpdate, insert_apply && insert_same && update_ok[0] && update_on_insert,
              clk_i, rst_ni)

@@ -172,6 +172,8 @@ module tb_mpt;
   int unsigned    seen_distance_kept;
   int unsigned    seen_refresh;
   int unsigned    seen_reuse_decided;
+  int unsigned    seen_refresh_after_write;
+  int unsigned    seen_insert_after_write;
   int unsigned    seen_refresh_update;
   int unsigned    seen_flush_live;
   int unsigned    seen_same_group;
@@ -451,6 +453,10 @@ module tb_mpt;
         refresh = hit && tbl[pending.set][insert_way].merge_pc == inserted.merge_pc
             && tbl[pending.set][insert_way].distance == inserted.distance
             && tbl[pending.set][insert_way].reg_vec == inserted.reg_vec;
+        if (last_change.insert && last_change.insert_set == pending.set) begin
+          seen_insert_after_write++;
+          if (refresh && last_change.insert_way == insert_way) seen_refresh_after_write++;
+        end
         if (refresh) begin
           seen_refresh++;
         end else begin
@@ -643,18 +649,19 @@ module tb_mpt;
   // Stimulus
   // -------------------------------------------------------------------------
 
-  pc_t         branch_pc     [NumBranches];
-  pc_t         merge_a       [NumBranches];
-  pc_t         merge_b       [NumBranches];
-  retire_t     stream        [          $];
+  pc_t         branch_pc       [NumBranches];
+  pc_t         merge_a         [NumBranches];
+  pc_t         merge_b         [NumBranches];
+  retire_t     stream          [          $];
   int unsigned next_idx;
   bit          full_rate;
   int unsigned lane_density;
   int unsigned insert_rate;
   int unsigned flush_rate;
   bit          long_hammocks;
-  retire_t     deferred      [          $];
-  int unsigned deferred_left [          $];
+  mp_insert_t  previous_insert;
+  retire_t     deferred        [          $];
+  int unsigned deferred_left   [          $];
 
   function automatic pc_t pc_in_set(input int unsigned set);
     pc_t pc = pc_t'({$urandom, $urandom}) & pc_t'(47'h0000_3fff_fffe);
@@ -838,6 +845,15 @@ module tb_mpt;
     if (stream.size() < StreamHigh && (long_hammocks || $urandom_range(9) != 0)) enqueue_block();
     enq_ready = $urandom_range(19) != 0;
     if ($urandom_range(99) < insert_rate) random_insert();
+
+    // Follow an insert with one into the same set, often the same branch and payload
+    if (previous_insert.valid && $urandom_range(2) == 0) begin
+      insert = previous_insert;
+      if ($urandom_range(3) == 0)
+        insert.br_pc = insert.br_pc ^ pc_t'(47'($urandom_range(7, 1)) << 10);
+      else if ($urandom_range(3) == 0) insert.distance = random_distance();
+    end
+    previous_insert = insert;
     for (int p = 0; p < NumSlots; p++) begin
       lookup_valid[p] = $urandom_range(3) != 0;
       lookup_pc[p] = ($urandom_range(9) < 8) ? branch_pc[$urandom_range(NumBranches-1)] :
@@ -986,6 +1002,7 @@ module tb_mpt;
     model_reset();
     make_pool();
     next_idx = 0;
+    previous_insert = '0;
     long_hammocks = 1'b0;
 
     rst_n = 1'b0;
@@ -1221,12 +1238,15 @@ module tb_mpt;
     $display("tb_mpt: decided in the allocating group %0d, allocation with the list full %0d",
              seen_same_group, seen_list_full);
     $display("tb_mpt: allocations into entries decided in the same cycle %0d", seen_reuse_decided);
+    $display("tb_mpt: inserts into the set written the cycle before %0d, same payload %0d",
+             seen_insert_after_write, seen_refresh_after_write);
     if (seen_right == 0 || seen_wrong_write == 0 || seen_wrong_distance == 0
         || seen_drop_generation == 0 || seen_drop_full == 0 || seen_drop_fifth == 0
         || seen_drop_insert == 0 || seen_drop_late_generation == 0 || seen_two_on_one == 0
         || seen_saturate_high == 0 || seen_victim_by_conf == 0 || seen_conf_kept == 0
         || seen_distance_kept == 0 || seen_flush_live == 0 || seen_same_group == 0
         || seen_refresh == 0 || seen_refresh_update == 0 || seen_reuse_decided == 0
+        || seen_insert_after_write == 0 || seen_refresh_after_write == 0
         || seen_list_full == 0) begin
       fail("a rule was never reached");
     end
