@@ -28,12 +28,15 @@ module mbp_mpt_ulist
   typedef logic [MptListIdxWidth:0] ulist_count_t;
   typedef logic [MptLaneWidth:0] lane_count_t;
   typedef logic [PortWidth-1:0] port_idx_t;
+  typedef logic [$bits(dist_t):0] limit_t;
 
   logic             [UpdateListEntries-1:0] valid_q;
   logic             [UpdateListEntries-1:0] valid_d;
   mpt_ulist_entry_t [UpdateListEntries-1:0] entry_q;
   mpt_ulist_entry_t [UpdateListEntries-1:0] entry_d;
   mpt_lane_t        [      RetireWidth-1:0] group_q;
+  lane_count_t      [      RetireWidth-1:0] group_position_d;
+  lane_count_t      [      RetireWidth-1:0] group_position_q;
   mpt_outcome_t     [UpdateListEntries-1:0] outcome_q;
   mpt_outcome_t     [UpdateListEntries-1:0] outcome_d;
 
@@ -72,29 +75,44 @@ module mbp_mpt_ulist
     end
   end
 
-  // Count the group of the previous cycle and find each entry's outcome
+  // Number the valid lanes of each group before it is counted
+  always_comb begin
+    lane_count_t seen;
+    seen = '0;
+    for (int unsigned l = 0; l < RetireWidth; l++) begin
+      seen = seen + lane_count_t'(group_i[l].valid);
+      group_position_d[l] = seen;
+    end
+  end
+
+  // Count the group of the previous cycle and find each entry's outcome. A lane's retirement
+  // number is its shared position less the valid lanes the entry skips, so the distance is
+  // raised by the skipped lanes instead and the compare needs no count of its own.
   for (genvar e = 0; e < UpdateListEntries; e++) begin : g_count
     logic        [RetireWidth-1:0] counted;
-    lane_count_t [RetireWidth-1:0] position;
     logic        [RetireWidth-1:0] hit;
     logic        [RetireWidth-1:0] miss;
     logic        [RetireWidth-1:0] stray_write;
+    lane_count_t                   skipped;
+    limit_t                        limit;
 
     always_comb begin
-      lane_count_t seen;
-      seen = '0;
+      skipped = '0;
+      for (int unsigned l = 0; l < RetireWidth; l++) begin
+        if (entry_q[e].skip[l] && (l == RetireWidth - 1 || !entry_q[e].skip[(l+1)%RetireWidth]))
+          skipped = group_position_q[l];
+      end
+      limit = limit_t'(entry_q[e].left) + limit_t'(skipped);
       for (int unsigned l = 0; l < RetireWidth; l++) begin
         counted[l] = group_q[l].valid && !entry_q[e].skip[l];
-        seen = seen + lane_count_t'(counted[l]);
-        position[l] = seen;
         stray_write[l] = group_q[l].rd_valid && group_q[l].rd != '0
             && !entry_q[e].reg_vec[group_q[l].rd];
         hit[l] = counted[l] && group_q[l].pc == entry_q[e].merge_pc
-            && dist_t'(position[l]) <= entry_q[e].left;
+            && limit_t'(group_position_q[l]) <= limit;
         miss[l] = counted[l] && !hit[l]
-            && (stray_write[l] || dist_t'(position[l]) >= entry_q[e].left);
+            && (stray_write[l] || limit_t'(group_position_q[l]) >= limit);
       end
-      counted_total[e] = seen;
+      counted_total[e] = group_position_q[RetireWidth-1] - skipped;
     end
 
     // Take the first lane that decides
@@ -146,19 +164,22 @@ module mbp_mpt_ulist
   // State
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q   <= '0;
-      entry_q   <= '0;
-      group_q   <= '0;
-      outcome_q <= '0;
+      valid_q          <= '0;
+      entry_q          <= '0;
+      group_q          <= '0;
+      group_position_q <= '0;
+      outcome_q        <= '0;
     end else if (flush_i) begin
-      valid_q   <= '0;
-      group_q   <= '0;
-      outcome_q <= '0;
+      valid_q          <= '0;
+      group_q          <= '0;
+      group_position_q <= '0;
+      outcome_q        <= '0;
     end else begin
-      valid_q   <= valid_d;
-      entry_q   <= entry_d;
-      group_q   <= group_i;
-      outcome_q <= outcome_d;
+      valid_q          <= valid_d;
+      entry_q          <= entry_d;
+      group_q          <= group_i;
+      group_position_q <= group_position_d;
+      outcome_q        <= outcome_d;
     end
   end
 
