@@ -87,22 +87,17 @@ module mbp_mpt_ulist
 
   // Count the group of the previous cycle and find each entry's outcome. A lane's retirement
   // number is its shared position less the valid lanes the entry skips, so the distance is
-  // raised by the skipped lanes instead and the compare needs no count of its own.
+  // raised by the skipped lanes instead and the compare needs no count of its own. The skipped
+  // lanes are counted when the entry is allocated, which keeps the count off this path.
   for (genvar e = 0; e < UpdateListEntries; e++) begin : g_count
-    logic        [RetireWidth-1:0] counted;
-    logic        [RetireWidth-1:0] hit;
-    logic        [RetireWidth-1:0] miss;
-    logic        [RetireWidth-1:0] stray_write;
-    lane_count_t                   skipped;
-    limit_t                        limit;
+    logic   [RetireWidth-1:0] counted;
+    logic   [RetireWidth-1:0] hit;
+    logic   [RetireWidth-1:0] miss;
+    logic   [RetireWidth-1:0] stray_write;
+    limit_t                   limit;
 
     always_comb begin
-      skipped = '0;
-      for (int unsigned l = 0; l < RetireWidth; l++) begin
-        if (entry_q[e].skip[l] && (l == RetireWidth - 1 || !entry_q[e].skip[(l+1)%RetireWidth]))
-          skipped = group_position_q[l];
-      end
-      limit = limit_t'(entry_q[e].left) + limit_t'(skipped);
+      limit = limit_t'(entry_q[e].left) + limit_t'(entry_q[e].skipped);
       for (int unsigned l = 0; l < RetireWidth; l++) begin
         counted[l] = group_q[l].valid && !entry_q[e].skip[l];
         stray_write[l] = group_q[l].rd_valid && group_q[l].rd != '0
@@ -112,7 +107,7 @@ module mbp_mpt_ulist
         miss[l] = counted[l] && !hit[l]
             && (stray_write[l] || limit_t'(group_position_q[l]) >= limit);
       end
-      counted_total[e] = group_position_q[RetireWidth-1] - skipped;
+      counted_total[e] = group_position_q[RetireWidth-1] - entry_q[e].skipped;
     end
 
     // Take the first lane that decides
@@ -141,8 +136,9 @@ module mbp_mpt_ulist
       outcome_d[e].way   = entry_q[e].way;
       outcome_d[e].gen   = entry_q[e].gen;
       if (valid_q[e] && !done[e]) begin
-        entry_d[e].left = entry_q[e].left - dist_t'(counted_total[e]);
-        entry_d[e].skip = '0;
+        entry_d[e].left    = entry_q[e].left - dist_t'(counted_total[e]);
+        entry_d[e].skip    = '0;
+        entry_d[e].skipped = '0;
       end else if (take[e]) begin
         valid_d[e]          = 1'b1;
         entry_d[e].merge_pc = alloc_i[take_port[e]].merge_pc;
@@ -152,6 +148,7 @@ module mbp_mpt_ulist
         entry_d[e].way      = alloc_i[take_port[e]].way;
         entry_d[e].gen      = alloc_i[take_port[e]].gen;
         entry_d[e].skip     = '0;
+        entry_d[e].skipped  = group_position_d[alloc_i[take_port[e]].lane];
         for (int unsigned l = 0; l < RetireWidth; l++) begin
           entry_d[e].skip[l] = l <= alloc_i[take_port[e]].lane;
         end

@@ -823,6 +823,7 @@ package mbp_pkg;
     dist_t                  left;      // distance minus the retirements counted so far
     reg_vec_t               reg_vec;
     logic [RetireWidth-1:0] skip;
+    logic [MptLaneWidth:0]  skipped;   // valid lanes among them
     mpt_set_t               set;
     mpt_way_t               way;
     mpt_gen_t               gen;
