@@ -1067,8 +1067,7 @@ The update list has eight fully associative entries in flops. It takes each
 retire group through four steps, one cycle apart, where cycle *t* is the
 cycle in which the group is on the retire port. A step sees the table and the
 list as they stand at the start of its cycle, and so never sees a change made
-in the same cycle. The one exception is allocation, which also sees the
-entries that the counting step of the same cycle decides.
+in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1095,14 +1094,11 @@ clears every record's ``used`` bits and empties the list.
 
 A candidate passes the check when its table way is valid and holds the
 recorded generation. The passing candidates take free entries in lane order,
-lowest free entry first, up to four and up to the number of free entries. An
-entry is free when it was not live at the start of the cycle or when the
-counting step decides it in the same cycle. An entry that is decided in its
-first group therefore holds the list for one cycle, which keeps the list from
-filling when short merges retire eight per cycle. The new entry copies the
-merge PC, distance and register vector from the table. A candidate that fails
-the check, a fifth passing candidate and a candidate that finds no free entry
-are dropped.
+lowest free entry first, up to four and up to the number of entries free at
+the start of the cycle. An entry that is decided in the same cycle is not yet
+free. The new entry copies the merge PC, distance and register vector from
+the table. A candidate that fails the check, a fifth passing candidate and a
+candidate that finds no free entry are dropped.
 
 Every entry that is live at the start of cycle *t* + 2, including those
 allocated from the group in *t* + 1, counts the group's valid lanes in lane
@@ -1127,8 +1123,8 @@ entry.
 The merge instruction's own destination does not count, and a write to x0 is
 not a register write. An entry with distance 0 is wrong at its first
 retirement. The first lane that decides gives the outcome, and the entry is
-free for the allocation of the same cycle. An entry that is not decided
-counts the next group.
+free from the next cycle on. An entry that is not decided counts the next
+group.
 
 An outcome is applied when its table way is still valid with the recorded
 generation and takes no insert that writes it in the same cycle. The applied
@@ -1151,9 +1147,9 @@ dropped.
    * - An insert that writes the way of a candidate that is being checked
      - The check uses the generation before the insert, so the candidate
        passes and its outcome is dropped later
-   * - Allocation into an entry that is decided in the same cycle
-     - The entry takes the new candidate, and the outcome of the old one is
-       applied in the next cycle as usual
+   * - Allocation and outcomes
+     - Independent, because allocation uses the entries free at the start of
+       the cycle
    * - Context flush
      - The valid bits and the list are cleared at the end of the cycle. The
        steps and the insert due in that cycle take no effect and count

@@ -52,12 +52,12 @@ module mbp_mpt_ulist
   logic             [UpdateListEntries-1:0] right;
   lane_count_t      [UpdateListEntries-1:0] counted_total;
 
-  // Rank the free entries, lowest first. An entry decided in this cycle is free already, so an
-  // entry that is decided in its first group holds the list for a single cycle.
+  // Rank the free entries, lowest first. An entry decided in this cycle is not free until the
+  // next, which keeps the decision off the allocation path.
   always_comb begin
     free_count = '0;
     for (int unsigned e = 0; e < UpdateListEntries; e++) begin
-      free[e]      = !valid_q[e] || done[e];
+      free[e]      = !valid_q[e];
       free_rank[e] = free_count;
       free_count   = free_count + ulist_count_t'(free[e]);
     end
@@ -135,10 +135,11 @@ module mbp_mpt_ulist
       outcome_d[e].set   = entry_q[e].set;
       outcome_d[e].way   = entry_q[e].way;
       outcome_d[e].gen   = entry_q[e].gen;
-      if (valid_q[e] && !done[e]) begin
+      if (valid_q[e]) begin
         entry_d[e].left    = entry_q[e].left - dist_t'(counted_total[e]);
         entry_d[e].skip    = '0;
         entry_d[e].skipped = '0;
+        if (done[e]) valid_d[e] = 1'b0;
       end else if (take[e]) begin
         valid_d[e]          = 1'b1;
         entry_d[e].merge_pc = alloc_i[take_port[e]].merge_pc;
@@ -152,8 +153,6 @@ module mbp_mpt_ulist
         for (int unsigned l = 0; l < RetireWidth; l++) begin
           entry_d[e].skip[l] = l <= alloc_i[take_port[e]].lane;
         end
-      end else begin
-        valid_d[e] = 1'b0;
       end
     end
   end
@@ -214,7 +213,7 @@ module mbp_mpt_ulist
   `MBP_ASSERT_KNOWN(ValidKnown, valid_q, clk_i, rst_ni)
   `MBP_ASSERT(OccupancyMatchesValid, occupancy_q == ulist_count_t'($countones(valid_q)), clk_i,
               rst_ni)
-  `MBP_ASSERT_NEVER(TakeLiveEntry, |(take & valid_q & ~done), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(TakeLiveEntry, |(take & valid_q), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(OutcomeOfFreeEntry, |(done & ~valid_q), clk_i, rst_ni)
   `MBP_ASSERT(TakenMatchesEntries, $countones(alloc_taken_o) == $countones(take), clk_i, rst_ni)
 
@@ -238,6 +237,5 @@ module mbp_mpt_ulist
   `MBP_COVER(FourTaken, $countones(take) == UpdateListAllocs, clk_i, rst_ni)
   `MBP_COVER(EightOutcomes, &done, clk_i, rst_ni)
   `MBP_COVER(TakenAndDecidedTogether, |(take) && |(done), clk_i, rst_ni)
-  `MBP_COVER(TakenAsDecided, |(take & done), clk_i, rst_ni)
 
 endmodule

@@ -171,7 +171,6 @@ module tb_mpt;
   int unsigned    seen_conf_kept;
   int unsigned    seen_distance_kept;
   int unsigned    seen_refresh;
-  int unsigned    seen_reuse_decided;
   int unsigned    seen_refresh_after_write;
   int unsigned    seen_insert_after_write;
   int unsigned    seen_refresh_update;
@@ -551,8 +550,8 @@ module tb_mpt;
         end
       end
 
-      // Allocate from the candidates of the previous cycle into entries not live after counting
-      free_entries = UpdateListEntries - kept.size();
+      // Allocate from the candidates of the previous cycle into entries free at its start
+      free_entries = UpdateListEntries - list.size();
       if (free_entries == 0) seen_list_full++;
       allocated  = 0;
       candidates = 0;
@@ -574,7 +573,6 @@ module tb_mpt;
               next_change.drops_full++;
             end else begin
               allocated++;
-              if (allocated > UpdateListEntries - list.size()) seen_reuse_decided++;
               kept.push_back('{merge_pc: tbl[c.set][c.way].merge_pc,
                              distance: int'(tbl[c.set][c.way].distance),
                              reg_vec: tbl[c.set][c.way].reg_vec, counted: 0, skip_to: l,
@@ -1237,7 +1235,6 @@ module tb_mpt;
              seen_refresh_update);
     $display("tb_mpt: decided in the allocating group %0d, allocation with the list full %0d",
              seen_same_group, seen_list_full);
-    $display("tb_mpt: allocations into entries decided in the same cycle %0d", seen_reuse_decided);
     $display("tb_mpt: inserts into the set written the cycle before %0d, same payload %0d",
              seen_insert_after_write, seen_refresh_after_write);
     if (seen_right == 0 || seen_wrong_write == 0 || seen_wrong_distance == 0
@@ -1245,7 +1242,7 @@ module tb_mpt;
         || seen_drop_insert == 0 || seen_drop_late_generation == 0 || seen_two_on_one == 0
         || seen_saturate_high == 0 || seen_victim_by_conf == 0 || seen_conf_kept == 0
         || seen_distance_kept == 0 || seen_flush_live == 0 || seen_same_group == 0
-        || seen_refresh == 0 || seen_refresh_update == 0 || seen_reuse_decided == 0
+        || seen_refresh == 0 || seen_refresh_update == 0
         || seen_insert_after_write == 0 || seen_refresh_after_write == 0
         || seen_list_full == 0) begin
       fail("a rule was never reached");

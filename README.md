@@ -91,7 +91,7 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 | Training updates dropped, interpreter traces, VPC on | below 1% | 0.417% (switch), 14.613% (threaded), from runs that fail on the model's VPC gap | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
 | Training updates dropped, sort, hash probe, binary search traces | below 1% | 0.218%, 0.016%, 0.502% | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
 | Eight retirements per cycle through the wrong-path buffer | no backpressure | 8.00 per cycle through the buffer alone, every probe checked; not measured with the update list or at the top level | `make test SELECT=wpb_unit` |
-| Eight retirements per cycle through the update list, unit alone | no backpressure | 8.00 per cycle, list full in 49.9% of cycles with long hammocks | `make test SELECT=mpt_unit` |
+| Eight retirements per cycle through the update list, unit alone | no backpressure | 8.00 per cycle, list full in 20.9% of cycles with long hammocks | `make test SELECT=mpt_unit` |
 | Eight retirements per cycle with an episode probing and the update list full, top level | no backpressure | 59 of the 967 cycles with an episode probing and the list full retired eight, with every insert and list outcome compared with the model and no mismatch | `make test SELECT=top_mp_throughput` |
 | Merges found, hints sent, hinted merge points that were right, sort, hash probe, binary search traces | none (figures) | 1,067, 754, 3,139 merges; 4,229, 2,039, 2,035 hints; 79.6%, 86.4%, 97.9% right | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
 | Update-list drops, sort and binary search traces | none (figures) | 677 and 1,563 drops for 2,762 and 2,046 allocations | `make test SELECT="top_trace_sort top_trace_binary_search"` |
