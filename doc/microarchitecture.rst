@@ -1128,9 +1128,9 @@ group.
 
 An outcome is applied when its table way is still valid with the recorded
 generation and takes no insert that writes it in the same cycle. The applied
-outcomes on one way are summed. The new confidence is the old one plus the right outcomes
-minus the wrong ones, held between 0 and 7. An outcome that is not applied is
-dropped.
+outcomes on one way are summed. The new confidence is the old one plus the
+right outcomes minus the wrong ones, held between 0 and 7. An outcome that is
+not applied is dropped.
 
 .. list-table::
    :header-rows: 1
