@@ -113,14 +113,16 @@ known-issues list in the README carries those units.
      - medium
      - A 3-bit generation per merge-point entry is kept with the FTQ slot. A
        mismatch skips allocation. An insert and a confidence update on one
-       entry in one cycle: the insert wins.
+       entry in one cycle: the insert wins. An insert that leaves the merge
+       PC, distance and register vector as they are does not write the entry
+       and keeps its generation, because rename's hint still matches it.
      - ``top_mp_dr09_insert_race`` and ``top_mp_dr09_insert_race_seed2``
        (inserts into a way that a sent hint used, candidates dropped for a
        changed generation, an insert and outcomes on one way in one cycle),
        with every table change, insert field and drop reason compared with
-       the model. An insert that leaves the payload as it is keeps the
-       generation, which cut the test's drops from 1,397 to 109. Both seeds
-       pass. ``mpt_unit`` and ``mpt_unit_random`` at unit level.
+       the model. Keeping the generation on an unchanged payload cut the
+       test's drops from 1,397 to 109. ``mpt_unit`` and ``mpt_unit_random``
+       at unit level.
    * - DR-10
      - The wrong-path stream could start as late as the branch's retirement,
        so capture lagged the probes and most merges were missed.

@@ -96,6 +96,10 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 | Eight retirements per cycle with an episode probing and the update list full, top level | no backpressure | Not met. In a 240,000-instruction phase of compressed code, 95% of the cycles retired eight, in runs of up to 1,003 cycles, but only 240 of them had an episode probing and the list full (5,000 required). Every probe and list outcome matched the model. | `make test SELECT=top_mp_throughput` |
 | Merges found, hints sent, hinted merge points that were right, sort, hash probe, binary search traces | none (figures) | 1,067, 754, 3,139 merges; 4,622, 2,049, 2,528 hints; 80.2%, 86.5%, 98.2% right | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
 | Update-list drops, sort and binary search traces | none (figures) | 388 and 992 drops for 3,039 and 2,626 allocations. Of them 246 and 739 candidates and 129 and 216 outcomes found the generation changed, 13 and 37 outcomes met an insert, and none found the list full. | `make test SELECT="top_trace_sort top_trace_binary_search"` |
+| Eight retirements per cycle through the update list, unit alone | no backpressure | 8.00 per cycle, list full in 20.9% of cycles with long hammocks | `make test SELECT=mpt_unit` |
+| Eight retirements per cycle with an episode probing and the update list full, top level | no backpressure | 59 of the 967 cycles with an episode probing and the list full retired eight, with every insert and list outcome compared with the model and no mismatch | `make test SELECT=top_mp_throughput` |
+| Merges found, hints sent, hinted merge points that were right, sort, hash probe, binary search traces | none (figures) | 1,067, 754, 3,139 merges; 4,229, 2,039, 2,035 hints; 79.6%, 86.4%, 97.9% right | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
+| Update-list drops, sort and binary search traces | none (figures) | 677 and 1,563 drops for 2,762 and 2,046 allocations | `make test SELECT="top_trace_sort top_trace_binary_search"` |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | not measured, unit not built | |
 | Clock at the slow corner, whole design | 2.5 ns | -11 ps by the layout estimate, -381 ps in synthesis | `make synth-mbp_top` |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | exactly ceil(k/2)+2 for k = 1 to 8, with and without a micro-BTB entry, in the fetch generator's unit testbench. Not yet measured at the top level. | `make test SELECT=fetch_gen_unit` |
