@@ -105,6 +105,7 @@ module mbp_train
   // -------------------------------------------------------------------------
 
   logic            [  NumTagged+1:0]                   queue_room;
+  logic            [  NumQueues-1:0]                   queue_drop;
   logic                                                gen_valid;
   ftq_commit_t                                         gen_commit;
   logic                                                gen_vparity;
@@ -117,7 +118,7 @@ module mbp_train
   logic            [BtbSetWidth-1:0]                   walk_ins_row;
   btb_op_t                                             walk_ins_op;
   logic                                                walk_ins_ready;
-  logic                                                btb_queue_full;
+  logic                                                unused_btb_full;
   logic                                                btb_apply_valid;
   logic                                                btb_wr_granted;
   logic                                                unused_btb_try;
@@ -165,6 +166,7 @@ module mbp_train
       .probe_valid_i  (btb_apply_valid),
       .probe_op_i     (btb_apply_op),
       .probe_row_i    (btb_apply_in),
+      .refused_i      (|queue_drop),
       .new_target_o   (walk_new_target),
       .busy_o         (walk_busy)
   );
@@ -209,7 +211,6 @@ module mbp_train
   // Queues
   // -------------------------------------------------------------------------
 
-  logic        [  NumQueues-1:0] queue_drop;
   logic        [  NumQueues-1:0] queue_empty;
   bank_steal_t [  NumQueues-1:0] queue_starve;
   bank_steal_t                   steal_q;
@@ -228,14 +229,14 @@ module mbp_train
   logic        [   NumParts-1:0] btb_apply_changed;
   btb_set_t                      btb_rd_data;
 
-  // Queue the walk's operations in cycles the generator leaves free. They wait for a free entry
-  // instead of being refused, because the walk already holds the commit reader.
+  // Queue the walk's operations in cycles the generator leaves free. They wait for two free
+  // entries instead of being refused, which leaves one for a block that passes the walk.
   logic                          btb_queue_ins_valid;
   bank_t                         btb_queue_ins_bank;
   logic        [BtbSetWidth-1:0] btb_queue_ins_row;
   btb_op_t                       btb_queue_ins_op;
 
-  assign walk_ins_ready      = !btb_ins_valid && !btb_queue_full;
+  assign walk_ins_ready      = !btb_ins_valid && queue_room[0];
   assign btb_queue_ins_valid = btb_ins_valid || (walk_ins_valid && walk_ins_ready);
   assign btb_queue_ins_bank  = btb_ins_valid ? ins_bank : walk_ins_bank;
   assign btb_queue_ins_row   = btb_ins_valid ? btb_ins_row : walk_ins_row;
@@ -256,7 +257,7 @@ module mbp_train
       .ins_row_i      (btb_queue_ins_row),
       .ins_op_i       (btb_queue_ins_op),
       .ins_drop_o     (queue_drop[0]),
-      .full_o         (btb_queue_full),
+      .full_o         (unused_btb_full),
       .room_o         (queue_room[0]),
       .empty_o        (queue_empty[0]),
       .probe_bank_i   (ins_bank),

@@ -35,6 +35,9 @@ module mbp_train_vpc
     input btb_op_t  probe_op_i,
     input btb_set_t probe_row_i,
 
+    // Refusal by any queue, for the check that walk operations are never refused
+    input logic refused_i,
+
     output logic new_target_o,
     output logic busy_o
 );
@@ -55,6 +58,24 @@ module mbp_train_vpc
   endfunction
 
   localparam region_t [VpcSlots-1:0] SlotSalt = slot_salts();
+
+  // Train the winner taken, and not taken each earlier slot that was predicted taken. An earlier
+  // slot predicted not taken was right, and leaving it alone saves a read-modify-write.
+  function automatic logic [VpcSlots-1:0] slots_to_train(input slot_t winner,
+                                                         input logic [VpcSlots-1:0] taken);
+    logic [VpcSlots-1:0] win;
+    win = VpcSlots'(1) << winner;
+    return win | (taken & (win - VpcSlots'(1)));
+  endfunction
+
+  function automatic slot_t lowest_slot(input logic [VpcSlots-1:0] slots);
+    slot_t lowest;
+    lowest = '0;
+    for (int s = VpcSlots - 1; s >= 0; s--) begin
+      if (slots[s]) lowest = slot_t'(s);
+    end
+    return lowest;
+  endfunction
 
   walk_state_e state_q;
   walk_state_e state_d;
@@ -116,9 +137,11 @@ module mbp_train_vpc
   hist_ckpt_t                                   hist_q;
   logic       [VpcSlots-1:0][ProviderWidth-1:0] provider_q;
   logic       [VpcSlots-1:0]                    provider_taken_q;
+  logic       [VpcSlots-1:0]                    touch_q;
 
   logic                                         accept;
   logic                                         start;
+  logic                                         decide;
   slot_t                                        predicted_slot;
 
   assign accept = state_q == WalkIdle && commit_valid_i && gen_ready_i;
@@ -126,6 +149,12 @@ module mbp_train_vpc
 
   // A correct prediction without a winning slot used slot 0's target
   assign predicted_slot = commit_i.meta.vpc.win ? commit_i.meta.vpc.win_slot : '0;
+
+  // Note the slots whose BTB sets the walk reads or writes, only the winner's for a correct
+  // prediction
+  logic [VpcSlots-1:0] start_touch;
+
+  assign start_touch = exit_mispredict ? '1 : VpcSlots'(1) << predicted_slot;
 
   always_ff @(posedge clk_i) begin
     if (start) begin
@@ -140,6 +169,7 @@ module mbp_train_vpc
       hist_q           <= commit_i.ckpt.hist;
       provider_q       <= commit_i.meta.vpc.provider;
       provider_taken_q <= commit_i.meta.vpc.provider_taken;
+      touch_q          <= start_touch;
     end
   end
 
@@ -153,6 +183,9 @@ module mbp_train_vpc
   vpc_probe_t [   VpcSlots-1:0] probe_q;
   logic                         probe_load;
   logic                         probe_capture;
+  logic                         probe_return;
+  logic                         probe_queued;
+  logic       [ VpcSlotWidth:0] probes_out_q;
 
   // Walk operations pass through one offer register on their way to the BTB queue
   logic                         offer_valid_q;
@@ -168,8 +201,22 @@ module mbp_train_vpc
 
   // The walked exit is the block's only taken record, so the block raises no BTB usefulness
   // that a probe could miss, and probes can follow its other operations at once.
-  assign probe_load    = state_q == WalkProbe && !probe_sent_q && offer_free;
-  assign probe_capture = state_q == WalkProbe && probe_valid_i && probe_op_i.kind == BtbOpProbe;
+  assign probe_load    = state_q == WalkProbe && !decide && !probe_sent_q && offer_free;
+  assign probe_return  = probe_valid_i && probe_op_i.kind == BtbOpProbe;
+  assign probe_capture = state_q == WalkProbe && probe_return;
+  assign probe_queued  = offer_taken && offer_op_q.kind == BtbOpProbe;
+
+  // Count probes still in the BTB queue. A walk that finds its target early leaves the later
+  // probes to read for nothing, and it ends only after they have returned, so that none is
+  // taken for a probe of the next walk.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probes_out_q <= '0;
+    end else begin
+      probes_out_q <= probes_out_q + (VpcSlotWidth + 1)'(probe_queued) -
+          (VpcSlotWidth + 1)'(probe_return);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -215,13 +262,23 @@ module mbp_train_vpc
   // Decide the trained slot
   // -------------------------------------------------------------------------
 
-  logic  decide;
-  logic  found;
-  slot_t found_slot;
-  slot_t least_slot;
-  logic  all_useful;
+  logic                 found;
+  slot_t                found_slot;
+  slot_t                least_slot;
+  logic                 all_useful;
+  logic  [VpcSlots-1:0] settled;
+  logic  [VpcSlots-1:0] holds;
 
-  assign decide = state_q == WalkProbe && probed_q == '1;
+  // Mark the slots probed together with every slot before them
+  always_comb begin
+    for (int unsigned s = 0; s < VpcSlots; s++) begin
+      settled[s] = &(probed_q | ~((VpcSlots'(2) << s) - VpcSlots'(1)));
+      holds[s]   = settled[s] && probe_q[s].match;
+    end
+  end
+
+  // Decide once the lowest slot that holds the target is known, or every slot was probed
+  assign decide = state_q == WalkProbe && (settled[VpcSlots-1] || (|holds));
 
   // Take the first slot that holds the target, else the least useful with ties to the highest
   always_comb begin
@@ -230,7 +287,7 @@ module mbp_train_vpc
     least_slot = '0;
     all_useful = 1'b1;
     for (int s = VpcSlots - 1; s >= 0; s--) begin
-      if (probe_q[s].match) begin
+      if (holds[s]) begin
         found      = 1'b1;
         found_slot = slot_t'(s);
       end
@@ -358,12 +415,15 @@ module mbp_train_vpc
   end
 
   // -------------------------------------------------------------------------
-  // Train TAGE for slots 0 to the winner, one generator block per slot
+  // Train TAGE for the winner and the earlier slots predicted taken, one generator block per slot
   // -------------------------------------------------------------------------
 
-  slot_t       tage_slot_q;
-  ftq_commit_t slot_block;
-  logic        slot_taken;
+  logic        [VpcSlots-1:0] train_q;
+  logic        [VpcSlots-1:0] train_d;
+  logic        [VpcSlots-1:0] train_rest;
+  slot_t                      tage_slot_q;
+  ftq_commit_t                slot_block;
+  logic                       slot_taken;
 
   assign slot_taken = tage_slot_q == winner_q;
 
@@ -410,10 +470,28 @@ module mbp_train_vpc
 
   assign slot_accept = state_q == WalkTrain && !tage_done_q && slot_room && gen_ready_i;
 
+  // Load the slots to train once the winner is known, and step to the next one on each accept
+  assign train_rest  = train_q & ~(VpcSlots'(1) << tage_slot_q);
+
+  always_comb begin
+    train_d = train_q;
+    if (start && !exit_mispredict) begin
+      train_d = slots_to_train(predicted_slot, commit_i.meta.vpc.provider_taken);
+    end else if (decide) begin
+      train_d = slots_to_train(found ? found_slot : least_slot, provider_taken_q);
+    end else if (slot_accept) begin
+      train_d = train_rest;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) tage_slot_q <= '0;
-    else if (state_q != WalkTrain) tage_slot_q <= '0;
-    else if (slot_accept) tage_slot_q <= tage_slot_q + slot_t'(1);
+    if (!rst_ni) begin
+      train_q     <= '0;
+      tage_slot_q <= '0;
+    end else begin
+      train_q     <= train_d;
+      tage_slot_q <= lowest_slot(train_d);
+    end
   end
 
   // -------------------------------------------------------------------------
@@ -441,7 +519,11 @@ module mbp_train_vpc
     case (state_q)
       WalkIdle:  if (start) state_d = exit_mispredict ? WalkProbe : WalkTrain;
       WalkProbe: if (decide) state_d = WalkTrain;
-      default:   if ((write_done_q || write_last) && (tage_done_q || tage_last)) state_d = WalkIdle;
+      default: begin
+        if ((write_done_q || write_last) && (tage_done_q || tage_last) && probes_out_q == '0) begin
+          state_d = WalkIdle;
+        end
+      end
     endcase
   end
 
@@ -451,30 +533,65 @@ module mbp_train_vpc
   end
 
   // -------------------------------------------------------------------------
+  // Let later blocks pass the walk
+  // -------------------------------------------------------------------------
+
+  // A block passes the walk only when it trains no conditional, so that the walk's slots keep
+  // their place in the aging count, and its BTB set is none of the slots' sets that the walk
+  // reads or writes. The set and bank hashes are XORs of region bits, so the block's region
+  // XOR the walk's region hashes to the set and bank of a slot's salt alone when they meet.
+  region_t                diff_region;
+  logic    [VpcSlots-1:0] slot_near;
+  logic                   conflict;
+  logic                   pass_phase;
+  logic                   pass;
+
+  assign diff_region = region_of(commit_i.block.start_pc) ^ region_q;
+
+  always_comb begin
+    for (int unsigned k = 0; k < VpcSlots; k++) begin
+      slot_near[k] = touch_q[k] && btb_set_of(diff_region) == btb_set_of(SlotSalt[k]) &&
+          bank_of(diff_region, 1'b0) == bank_of(SlotSalt[k], k[0]);
+    end
+  end
+
+  assign conflict = |slot_near;
+
+  // Let blocks pass while the walk probes or writes the BTB, but not while its slots use the
+  // generator. A later walk always waits.
+  assign pass_phase = state_q == WalkProbe || (state_q == WalkTrain && tage_done_q);
+  assign pass = pass_phase && !walk_block && !conflict && rec_train.cond == '0;
+
+  // -------------------------------------------------------------------------
   // Outputs
   // -------------------------------------------------------------------------
+
+  logic slot_phase;
+
+  assign slot_phase = state_q == WalkTrain && !tage_done_q;
 
   always_comb begin
     gen_valid_o    = commit_valid_i;
     gen_commit_o   = commit_i;
     gen_vparity_o  = 1'b0;
     gen_btb_skip_o = '0;
-    if (walk_block) begin
+    if (state_q != WalkIdle) gen_valid_o = commit_valid_i && pass;
+    if (state_q == WalkIdle && walk_block) begin
       case (commit_i.block.exit_rec)
         RecSlot1: gen_btb_skip_o[1] = 1'b1;
         RecCorr:  gen_btb_skip_o[2] = 1'b1;
         default:  gen_btb_skip_o[0] = 1'b1;
       endcase
     end
-    if (state_q != WalkIdle) begin
-      gen_valid_o    = state_q == WalkTrain && !tage_done_q && slot_room;
+    if (slot_phase) begin
+      gen_valid_o    = slot_room;
       gen_commit_o   = slot_block;
       gen_vparity_o  = tage_slot_q[0];
       gen_btb_skip_o = '1;
     end
   end
 
-  assign commit_ready_o  = state_q == WalkIdle && gen_ready_i;
+  assign commit_ready_o  = gen_ready_i && (state_q == WalkIdle || pass);
   assign btb_ins_valid_o = offer_valid_q;
   assign btb_ins_op_o    = offer_op_q;
   assign btb_ins_bank_o  = offer_bank_q;
@@ -482,10 +599,18 @@ module mbp_train_vpc
   assign new_target_o    = new_target_q;
   assign busy_o          = state_q != WalkIdle;
 
+  // Note whether the generator holds one of the walk's slots
+  logic slot_in_gen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) slot_in_gen_q <= 1'b0;
+    else if (gen_valid_o && gen_ready_i) slot_in_gen_q <= slot_phase;
+  end
+
   // Checks
-  `MBP_ASSERT_NEVER(VpcProbeOutsideWalk,
-                    probe_valid_i && probe_op_i.kind == BtbOpProbe && state_q != WalkProbe, clk_i,
-                    rst_ni)
+  `MBP_ASSERT_NEVER(VpcSlotRefused, refused_i && slot_in_gen_q, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(VpcProbeOutsideWalk, probe_return && state_q == WalkIdle, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(VpcProbeCount, probe_return && probes_out_q == '0, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(VpcProbeTwice, probe_capture && probed_q[probe_op_i.slot], clk_i, rst_ni)
   `MBP_ASSERT(VpcOfferHeld, offer_valid_q && !btb_ins_ready_i |=> offer_valid_q && $stable
                             (offer_op_q), clk_i, rst_ni)

@@ -196,6 +196,8 @@ module tb_train;
 
   // Counters
   int unsigned      blocks_accepted;
+  int unsigned      aging_blocks_accepted;
+  bit               accepted_aging;
   int unsigned      ops_total;
   int unsigned      drops_seen;
   int unsigned      drop_events;
@@ -326,7 +328,7 @@ module tb_train;
       for (int s = 0; s < TageSetsPerBank; s++)
       for (int w = 0; w < TageWays; w++) m_tuse[t][b][s][w][m_age_low?0 : 1] = 1'b0;
       m_age_low = !m_age_low;
-      exp_age_block.push_back(blocks_accepted);
+      exp_age_block.push_back(aging_blocks_accepted);
       // Rows with pending history take the aged value as their next state
       foreach (h_tuse[key]) begin
         int t = key / (NumBanks * TageSetsPerBank);
@@ -669,8 +671,9 @@ module tb_train;
     end
     if (replace) m_new_targets++;
 
-    // TAGE: slots up to the winner, taken only for the winner
+    // TAGE: the winner taken, and the earlier slots that were predicted taken not taken
     for (int s = 0; s <= winner; s++) begin
+      if (s != winner && !c.meta.vpc.provider_taken[s]) continue;
       model_vslot(region, s, c.ckpt.hist, x.offset, int'(c.meta.vpc.provider[s]),
                   c.meta.vpc.provider_taken[s], s == winner);
     end
@@ -1210,11 +1213,14 @@ module tb_train;
         if (vpc_exit(issued_block) >= 0) model_vpc(issued_block, vpc_exit(issued_block));
       end
       issue_next   = 1'b0;
-      accepted_now = commit_valid && commit_ready;
+      accepted_now   = commit_valid && commit_ready;
+      accepted_aging = 1'b0;
       if (commit_valid && commit_ready) begin
         issued_block = pending_blocks.pop_front();
         issue_next   = 1'b1;
         blocks_accepted++;
+        accepted_aging = rec_train_of(issued_block.block).cond != '0 || vpc_exit(issued_block) >= 0;
+        if (accepted_aging) aging_blocks_accepted++;
       end
       if (drop != '0 && !(drop_possible(drop))) fail("a queue dropped while not full");
       if (checks_off) exp_alt.delete();
@@ -1311,7 +1317,8 @@ module tb_train;
           fail("uvec-alternate update in the wrong direction");
       end
 
-      // Aging comes after the wrapping block and before the next one
+      // Aging comes after the wrapping block and before the next one that trains a conditional.
+      // Blocks without one may pass a walk whose slots wrap the count.
       if (age) begin
         ages_seen++;
         for (int t = 0; t < NumTagged; t++)
@@ -1320,7 +1327,7 @@ module tb_train;
         for (int w = 0; w < TageWays; w++) o_tuse[t][b][s][w][(ages_seen%2)==0?0 : 1] = 1'b0;
         if (checks_off) exp_age_block.delete();
         else if (exp_age_block.size() == 0) fail("aging without a wrap");
-        else if (exp_age_block.pop_front() != blocks_accepted - accepted_now)
+        else if (exp_age_block.pop_front() != aging_blocks_accepted - accepted_aging)
           fail("aging out of place");
         for (int t = 0; t < NumTagged; t++)
         for (int b = 0; b < NumBanks; b++)
