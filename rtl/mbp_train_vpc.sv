@@ -59,24 +59,6 @@ module mbp_train_vpc
 
   localparam region_t [VpcSlots-1:0] SlotSalt = slot_salts();
 
-  // Train the winner taken, and not taken each earlier slot that was predicted taken. An earlier
-  // slot predicted not taken was right, and leaving it alone saves a read-modify-write.
-  function automatic logic [VpcSlots-1:0] slots_to_train(input slot_t winner,
-                                                         input logic [VpcSlots-1:0] taken);
-    logic [VpcSlots-1:0] win;
-    win = VpcSlots'(1) << winner;
-    return win | (taken & (win - VpcSlots'(1)));
-  endfunction
-
-  function automatic slot_t lowest_slot(input logic [VpcSlots-1:0] slots);
-    slot_t lowest;
-    lowest = '0;
-    for (int s = VpcSlots - 1; s >= 0; s--) begin
-      if (slots[s]) lowest = slot_t'(s);
-    end
-    return lowest;
-  endfunction
-
   walk_state_e state_q;
   walk_state_e state_d;
 
@@ -174,7 +156,7 @@ module mbp_train_vpc
   end
 
   // -------------------------------------------------------------------------
-  // Probe every slot of a mispredicted branch
+  // Probe the slots of a mispredicted branch in order
   // -------------------------------------------------------------------------
 
   slot_t                        probe_slot_q;
@@ -415,15 +397,12 @@ module mbp_train_vpc
   end
 
   // -------------------------------------------------------------------------
-  // Train TAGE for the winner and the earlier slots predicted taken, one generator block per slot
+  // Train TAGE for slots 0 to the winner, one generator block per slot
   // -------------------------------------------------------------------------
 
-  logic        [VpcSlots-1:0] train_q;
-  logic        [VpcSlots-1:0] train_d;
-  logic        [VpcSlots-1:0] train_rest;
-  slot_t                      tage_slot_q;
-  ftq_commit_t                slot_block;
-  logic                       slot_taken;
+  slot_t       tage_slot_q;
+  ftq_commit_t slot_block;
+  logic        slot_taken;
 
   assign slot_taken = tage_slot_q == winner_q;
 
@@ -470,28 +449,10 @@ module mbp_train_vpc
 
   assign slot_accept = state_q == WalkTrain && !tage_done_q && slot_room && gen_ready_i;
 
-  // Load the slots to train once the winner is known, and step to the next one on each accept
-  assign train_rest  = train_q & ~(VpcSlots'(1) << tage_slot_q);
-
-  always_comb begin
-    train_d = train_q;
-    if (start && !exit_mispredict) begin
-      train_d = slots_to_train(predicted_slot, commit_i.meta.vpc.provider_taken);
-    end else if (decide) begin
-      train_d = slots_to_train(found ? found_slot : least_slot, provider_taken_q);
-    end else if (slot_accept) begin
-      train_d = train_rest;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      train_q     <= '0;
-      tage_slot_q <= '0;
-    end else begin
-      train_q     <= train_d;
-      tage_slot_q <= lowest_slot(train_d);
-    end
+    if (!rst_ni) tage_slot_q <= '0;
+    else if (state_q != WalkTrain) tage_slot_q <= '0;
+    else if (slot_accept) tage_slot_q <= tage_slot_q + slot_t'(1);
   end
 
   // -------------------------------------------------------------------------

@@ -671,9 +671,8 @@ module tb_train;
     end
     if (replace) m_new_targets++;
 
-    // TAGE: the winner taken, and the earlier slots that were predicted taken not taken
+    // TAGE: slots up to the winner, taken only for the winner
     for (int s = 0; s <= winner; s++) begin
-      if (s != winner && !c.meta.vpc.provider_taken[s]) continue;
       model_vslot(region, s, c.ckpt.hist, x.offset, int'(c.meta.vpc.provider[s]),
                   c.meta.vpc.provider_taken[s], s == winner);
     end
@@ -1029,6 +1028,27 @@ module tb_train;
       c.block.exit_rec   = RecNone;
       c.block.end_offset = cut;
     end
+    return c;
+  endfunction
+
+  // Build a block that ends in a direct jump the BTB does not know, so it trains only the BTB
+  function automatic ftq_commit_t make_jump_block(input region_t region, input offset_t offset,
+                                                  input pc_t target);
+    ftq_commit_t c = '0;
+    c.idx = next_block_idx;
+    next_block_idx++;
+    c.block.start_pc = region_base(region);
+    c.block.asid = block_asid;
+    c.block.priv = 2'd3;
+    c.block.exit_rec = RecCorr;
+    c.block.exit_kind = ExitTaken;
+    c.block.end_offset = offset;
+    c.block.target = target;
+    c.block.rec[RecCorr].valid = 1'b1;
+    c.block.rec[RecCorr].offset = offset;
+    c.block.rec[RecCorr].btype = BrJump;
+    c.resolve[RecCorr].mispredict = 1'b1;
+    c.ckpt.hist = hists[0];
     return c;
   endfunction
 
@@ -1744,6 +1764,27 @@ module tb_train;
         if (slot_of_target(vr, vo, vt[9]) < 0) fail("VPC walk-busy banks: target not placed");
         $display("[%0d] VPC walk-busy banks: training waited %0d cycles", cycle,
                  walk_bank_blocked - blocked_before);
+      end
+
+      // While a walk's banks are held, a jump block in another bank pair passes the walk and a
+      // jump block on the walk's slot 0 set waits for it
+      vpc_lookup_mode = 2;
+      repeat (2) @(posedge clk);
+      begin
+        automatic region_t far = vr ^ region_t'(2);
+        pending_blocks.push_back(make_vpc_block(vr, vo, vt[10], 1, 1'b1));
+        pending_blocks.push_back(make_jump_block(far, 4'd3, vt[11]));
+        pending_blocks.push_back(make_jump_block(vr, 4'd2, vt[11]));
+        repeat (40) @(posedge clk);
+        if (idle) fail("VPC pass: the walk finished while its banks were held");
+        if (pending_blocks.size() != 1)
+          fail($sformatf("VPC pass: %0d blocks wait, expected only the one on slot 0's set",
+                         pending_blocks.size()));
+        vpc_lookup_mode = 0;
+        wait_idle("VPC pass");
+        compare_all("VPC blocks passing a walk");
+        if (btb_way_of(far, 4'd3) < 0 || btb_way_of(vr, 4'd2) < 0)
+          fail("VPC pass: a jump was not placed");
       end
     end
 
