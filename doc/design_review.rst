@@ -69,7 +69,8 @@ known-issues list in the README carries those units.
        replaced twice or a target is lost.
      - medium
      - One VPC training walk in flight. Later walks wait and see the earlier
-       writes.
+       writes. Only blocks that train no conditional and use none of the
+       walk's BTB sets pass it.
      - ``top_vpc_dr05``: two back-to-back mispredicts of one dispatch branch
        to one new target, every virtual BTB, usefulness and TAGE write
        compared with the model, and exactly one new target written. It
@@ -160,14 +161,14 @@ known-issues list in the README carries those units.
      - VPC replacement with usefulness in the SRAM words costs 16 accesses
        per new target, so training drops exceed 1%.
      - medium
-     - BTB usefulness counters are flops, so a walk costs eight reads and
-       one set write.
+     - BTB usefulness counters are flops, so a walk costs at most eight
+       reads and one set write. A walk stops reading once it has found the
+       target.
      - Usefulness flops are built (``mbp_btb``). ``top_trace_threaded_interp``
        measures the drops on the threaded-code trace with VPC on and every
-       model check on, and fails at 1% or more. It measured 14.613% (875
-       drops for 5,988 trained records), so the case is open and the test is
-       a known failure. With VPC off (``top_vpc_trace_threaded_interp_off``)
-       it is 0.000%.
+       model check on, and fails at 1% or more. It measures 0.067% (4 drops
+       for 5,990 trained records). With VPC off
+       (``top_vpc_trace_threaded_interp_off``) it is 0.000%.
    * - DR-14
      - Two update-list allocations per cycle drop half the candidates in
        branchy code, and entries held to the predicted distance stay too

@@ -712,6 +712,13 @@ the row and compares the written value bit for bit. Lookups that read a row
 in the cycle of a write see the value before the write, and the model must
 order its copy the same way.
 
+Training writes every row in commit order. A block that passes a VPC training
+walk (microarchitecture guide, *VPC training*) shares no row with the walk
+and trains no conditional branch, so a model can apply each committed block,
+a walk included, in the cycle of its commit handshake. Each refusal on the
+``train_drop`` net takes exactly one operation: the named block's own
+operation in that queue, never one of a training walk's.
+
 The wrong-path buffer has no table that a lookup reads. A model follows it
 from the ports alone, applying the rules of the microarchitecture guide
 (*Wrong-path buffer*) to the mispredict stream, the retire lanes, the FTQ

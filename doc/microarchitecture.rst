@@ -486,7 +486,10 @@ several refusals in one cycle give pulses in consecutive cycles. The
 ``mbp_top`` net ``train_drop`` (``train_drop_t``) shows each refusal in the
 cycle it happens, with one valid bit per queue (0 the BTB, 1 the bimodal
 table, 2 + *t* tagged table *t*) and the FTQ index of the block whose
-operation was refused. It drives nothing and serves the reference model. Whether a write is needed is decided from the row as
+operation was refused. A block's own records give at most one operation per
+queue that can be refused (an allocation goes into an empty queue), and the
+operations of a VPC training walk are never refused, so each refusal names
+exactly one operation. The net drives nothing and serves the reference model. Whether a write is needed is decided from the row as
 read, never from the prediction-time metadata, so two instances of one
 branch in flight both train.
 
@@ -677,7 +680,9 @@ The trained slot *w* is chosen as follows:
    was then used.
 2. If the flag is set, a training walk reads the sets of slots 0 to 7 in
    that order. *w* is the lowest slot whose entry holds the committed
-   target (the block's ``target``).
+   target (the block's ``target``). The walk decides as soon as that slot
+   and every slot before it have been read, and reads of later slots that
+   are already queued are not used.
 3. If no slot holds it, the target is new, and *w* is the slot with the
    lowest usefulness, ties going to the highest slot. ``vpc_new_target`` is
    counted.
@@ -707,7 +712,9 @@ set in the BTB queue:
 
 The changes are queued for slot *w* first and then for the other slots in
 increasing order. Each finds its entry again in the set as it reads it, so an
-entry that has gone since the walk read it is left alone.
+entry that has gone since the walk read it is left alone. This holds for a
+correct prediction too: when an earlier walk has given slot *w* another
+target since the prediction, its usefulness does not rise.
 
 Slots 0 to *w* then train TAGE, in increasing order, one slot at a time. Slot
 *k* trains as a conditional branch at offset *o* of the region
@@ -722,13 +729,36 @@ the counter moves toward the outcome, an entry is allocated above a tagged or
 bimodal provider whose prediction was wrong, and each slot counts as one
 trained conditional for aging. Slots after *w* are not trained.
 
-One block that trains through its virtual slots is trained at a time, and
-the commit reader waits until its last operation is queued. The walk's reads
-therefore see every write of earlier blocks and walks, and later blocks see
-all of its writes. A correct prediction reads only the set of slot *w*, for
-its read-modify-write. These operations are never refused. A BTB operation waits for a free
-entry of the eight-entry BTB queue, which holds all the reads of a walk, and a
-slot waits until its provider's queue has two free entries.
+One block that trains through its virtual slots is trained at a time. Its
+reads see every write of earlier blocks and walks, and a later walk waits
+until its last operation is queued, so it sees all of its writes. A correct
+prediction reads only the set of slot *w*, for its read-modify-write. While a
+walk is in progress, the commit reader accepts a later block only when all of
+these hold:
+
+- its exit is not walked,
+- it has no record that trains as a conditional branch,
+- its BTB set differs from the set of every slot whose set the walk reads or
+  writes (all eight slots for a mispredict, slot *w* for a correct
+  prediction), or lies in another bank,
+- the walk is not handing its slots to the operation generator.
+
+Such a block trains at once, ahead of the walk's remaining operations. It
+shares no row with the walk and adds nothing to the aging count, so every row
+is still written in commit order and aging falls where it would fall without
+it. Every other block waits until the walk's last operation is queued.
+
+A walk's operations are never refused. Each waits until its queue has two
+free entries, which leaves one for a block that passes the walk. The BTB
+queue has eight entries, as many as the reads of one walk.
+
+A branch that moves to a new target keeps mispredicting until slot 0, which
+held the old target and was predicted taken, trains below the taken
+threshold and the new target's slot trains above it. Each of these walks
+trains slot 0 not taken and slot *w* taken, so the count follows the
+counters' distance from the threshold and the blocks already in flight.
+Slot 0 is not reset when a new target is placed, because a branch that
+returns to its old target would then lose the slot that predicts it.
 
 Confidence and cost
 -------------------
