@@ -3,28 +3,29 @@
 
 KNOWN_FAIL :=
 
-# Training walks. Some walk operations are never written and never refused on
-# the drop net, or are refused without the net saying which one, so the model
-# is left with a few unmatched bimodal and BTB writes.
-KNOWN_FAIL += top_dr03_random_start  # one walk bimodal update never written
-KNOWN_FAIL += top_random_1  # seven walk bimodal and BTB updates unmatched
-KNOWN_FAIL += top_random_2  # a walk's slot 7 bimodal update never written or refused
-KNOWN_FAIL += top_random_3  # one walk update unmatched
-KNOWN_FAIL += top_vpc_random  # 24 walk updates unmatched
-KNOWN_FAIL += top_vpc_latency  # two refusals of one walk's bimodal updates match no missing write
+# The reference model raises the usefulness of a correct prediction's winning
+# virtual slot even when an earlier walk has given the slot another target.
+# The unit leaves it alone, as the microarchitecture guide says, and the model
+# then reports the missing raise and the mismatches that follow from it.
+KNOWN_FAIL += top_trace_switch_interp  # first mismatch at model cycle 1,213, 2,078 in all
 
-# A restart reaches the first stage up to nine cycles late instead of in the
-# third cycle, because the FTQ is full of committed blocks: a training walk holds
-# the commit reader (commit ready low), so their entries are not freed.
-KNOWN_FAIL += top_vpc_dr06  # late restarts, four walk bimodal updates unmatched
-KNOWN_FAIL += top_vpc_all_useful  # late restarts
-KNOWN_FAIL += top_vpc_same_cycle  # late restarts, three walk bimodal updates unmatched
-KNOWN_FAIL += top_vpc_context  # late restarts, a new virtual entry written with the mispredicted target
+# A BTB write that places an entry (block 2405) and a usefulness raise (block
+# 2404) on bank 2, set 11 differ from the reference model at cycle 38,637.
+# Main shows the same two, and a model that checks the raise's target still
+# reports them. The fault is not yet placed in the unit or the model.
+KNOWN_FAIL += top_vpc_random
 
-# Usefulness raises of correct predictions go missing before an all-eight-useful
-# walk, and the walks drop 14.6% of training updates on the threaded-code trace.
-KNOWN_FAIL += top_trace_switch_interp  # 1,832 mismatches after lost usefulness raises, late restarts
-KNOWN_FAIL += top_trace_threaded_interp  # 14.6% of training updates dropped (DR-13), late restarts
+# A restart reaches the first stage one or two cycles late while the FTQ is
+# full of committed blocks, because training walks of a dispatch branch that
+# mispredicts every two or three blocks still hold the commit reader.
+KNOWN_FAIL += top_vpc_dr06  # three late restarts
+KNOWN_FAIL += top_vpc_same_cycle  # three late restarts
+
+# One restart reaches the first stage two cycles late (model cycle 75,251). In
+# an earlier build the same check failed once just after two context flushes
+# five cycles apart. Whether a full FTQ or the flush sequence delays it is not
+# yet placed.
+KNOWN_FAIL += top_vpc_context
 
 # Traps sent while a wrong-path stream is open give a tagged-table counter
 # write (cycle 43227) and an allocation that is never written, both against

@@ -88,7 +88,7 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 | Bubbles per taken branch, main-BTB hit | 1 | 1.000 | `make test SELECT=top_bubbles` |
 | Training updates dropped, full lookup load | below 1% | 0.000% | `make test SELECT=train_unit` |
 | Training updates dropped, full lookup load with a virtual slot 1 read every cycle and a quarter of the blocks trained through VPC (unit testbench) | below 1% | 0.371% | `make test SELECT=train_unit` |
-| Training updates dropped, interpreter traces, VPC on | below 1% | 0.417% (switch), 14.613% (threaded), from runs that fail on the model's VPC gap | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
+| Training updates dropped, interpreter traces, VPC on | below 1% | 0.008% (switch, 1 drop for 12,227 trained records), 0.067% (threaded, 4 for 5,990) | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
 | Training updates dropped, sort, hash probe, binary search traces | below 1% | 0.218%, 0.016%, 0.502% | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
 | Eight retirements per cycle through the wrong-path buffer | no backpressure | 8.00 per cycle through the buffer alone, every probe checked; not measured with the update list or at the top level | `make test SELECT=wpb_unit` |
 | Eight retirements per cycle through the update list, unit alone | no backpressure | 8.00 per cycle, list full in 24% of cycles with long hammocks | `make test SELECT=mpt_unit` |
@@ -98,9 +98,8 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | not measured, unit not built | |
 | Clock at the slow corner, whole design | 2.5 ns | +23 ps by the layout estimate, -168 ps in synthesis | `make synth-mbp_top` |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | exactly ceil(k/2)+2 for k = 1 to 8, with and without a micro-BTB entry, in the fetch generator's unit testbench. Not yet measured at the top level. | `make test SELECT=fetch_gen_unit` |
-| Training updates dropped, interpreter traces, VPC on | below 1% | 0.417% switch, 14.613% threaded | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
 | Training updates dropped, interpreter traces, VPC off | below 1% | 0.000% (switch and threaded) | `make test SELECT="top_vpc_trace_switch_interp_off top_vpc_trace_threaded_interp_off"` |
-| Indirect mispredicts per thousand instructions, VPC on and off | none | switch 9.36 and 38.06, threaded 3.82 and 18.79 | the four interpreter runs above |
+| Indirect mispredicts per thousand instructions, VPC on and off | none | switch 9.50 and 38.06, threaded 2.98 and 18.79 | the four interpreter runs above |
 | Eight retirements per cycle through the wrong-path buffer | no backpressure | not measured, unit not built | |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | slots 1 to 8 in 3, 3, 4, 4, 5, 5, 6, 6 cycles, with and without a micro-BTB entry | `make test SELECT=top_vpc_latency` |
 | Clock at the slow corner, whole design | 2.5 ns | -185 ps by the layout estimate, -340 ps in synthesis | `make synth-mbp_top` |
@@ -159,20 +158,20 @@ Each line is a missed target, a failing test or a feature not yet built.
 | The "never steal a bank during a VPC walk" rule is not implemented | VPC is not built, so training has no walk input yet. |
 | Confidence and cost, wrong-path buffer, merge-point table and update list are not built | Later work. `hint_o` is driven to zero and `mp_stream_i` is not read. The FTQ metadata carries `ConfNone` and zero merge-point fields. |
 | `top_dr03_random_start`, `top_random_1` to `top_random_3`, `top_trace_switch_interp` and `top_trace_threaded_interp` fail while the reference model has no VPC rules | With `CTRL.VPC_EN` set from reset, the model still expects the BTB target of every indirect exit and knows no VPC training, so its `enq`, `ubtb`, `btb`, `bim`, `tag` and `drop` groups report walk blocks and virtual-slot training. The checks stay on. |
-| The threaded-code interpreter trace drops 14.6% of training updates with VPC on | Every refusal is in the bimodal queue. Virtual-slot training adds a bimodal operation for every slot up to the trained one, and the queue holds four. Allowing steals after a walk's last read did not change the count. |
 | A repair of the youngest entry of a full FTQ reaches s1 only when an entry commits | Nothing younger is squashed, and s1 issues no lookup while the FTQ is full, so the three-cycle restart of the interface guide is missed. Better indirect prediction keeps the FTQ full more often, and `top_trace_switch_interp` reports it. |
 | `mbp_fetch_gen` got 40 ps slower with the VPC walk (-236 ps against -196 ps from the same flow on the design before it) | A block that can start a walk holds s1 in the cycle its indirect exit is found at s2, which puts the walk condition on the path from BTB data to the lookup request. |
 | The whole design misses 2.5 ns, -185 ps by the layout estimate of `make synth-mbp_top` | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) brought it from -1,047 ps. The worst path now runs from the BTB's registered bank select through the s2 remainder decision to the tagged-table RAM address. |
 | `mbp_fetch_gen` and `mbp_train` miss 2.5 ns in unit synthesis (-236 ps and -147 ps) | Paths from BTB read data to the restore outputs and the lookup request, and from the lookup request to the training read addresses. |
-| A block trained through its virtual slots holds the commit reader for 28 cycles on average in `train_unit` under full lookup load, where most walked blocks mispredict | The walk reads eight sets and trains up to eight TAGE slots, and later blocks wait so that the walk's reads and writes keep commit order. The effect on fetch throughput is not measured yet. |
+| A VPC training walk still holds every later block that trains a conditional or meets one of its BTB sets | The walk stops reading once it has found the target, and blocks without a conditional pass it, but a mispredict walk still reads up to eight sets through the BTB queue's one read port, often in banks that prediction walks hold. A later walk always waits. |
 | Commit throughput of training falls to about 0.85 blocks per cycle under heavy misprediction | Allocation, a second use-alternate update and aging hold the commit reader. |
 | A burst of 48 new jumps drops 10 BTB operations | The BTB queue has four entries. Drops are counted. |
 | Not every test has been run under Verilator | `test-verilator` is not in CI. The unit tests, `model_selftest`, `top_straight` and `top_dr01_mid_redirect` pass under it. Stimulus that assigns one variable twice in a time step with non-blocking assignments inside a loop hits a Verilator scheduling fault, so testbenches drive ports with blocking assignments after the clock edge. |
 | The training unit testbench never fills the bimodal queue and does not detect a missing usefulness replay | The top-level reference model catches the missing replay. |
 | Unit testbenches were written by the designers of their units | Only the top-level testbench and the reference model were written without reading the RTL. |
 | Coverage, formal proofs, equivalence checking and gate-level simulation are not set up | They join once every unit runs at the top level. |
-| A restart reaches the first stage up to nine cycles late while the FTQ is full of committed blocks | A VPC training walk holds the commit reader, so committed entries are not freed and the first stage issues nothing. The interface guide wants the third cycle and has no exception for a full FTQ. Seen by the monitor's restart check in `top_vpc_dr06`, `top_vpc_all_useful`, `top_vpc_same_cycle`, `top_vpc_context` and the interpreter traces. |
-| VPC training drops 14.6% of the updates on the threaded-code trace (DR-13) | `top_trace_threaded_interp` fails its 1% target. With VPC off the drop rate is 0.000%. |
-| Some VPC training-walk updates are never written and never refused, and the drop net cannot say which of a walk's operations a refusal took | The reference model reports them in the random tests and the traces. A lost usefulness raise before an all-eight-useful walk starts 1,832 mismatches in `top_trace_switch_interp`. |
-| A new virtual entry was written with the block's mispredicted target in `top_vpc_context` | Seen once at cycle 8,817 of the model (bank 1, set 240, way 3). |
+| A restart reaches the first stage one or two cycles late while the FTQ is full of committed blocks | Training walks that hold the commit reader still let committed entries pile up when a mispredicted dispatch branch comes every two or three blocks. The interface guide wants the third cycle and has no exception for a full FTQ. The monitor's restart check reports 3 such restarts in `top_vpc_dr06` and 3 in `top_vpc_same_cycle` (1,648 and 1,845 before the walks were shortened). |
+| `top_vpc_context` reports one restart two cycles late | Seen at cycle 75,251. An earlier build failed the same check once just after two context flushes five cycles apart. Whether a full FTQ or the flush sequence delays it is not yet placed. |
+| The reference model raises the usefulness of a correct prediction's winning slot even when an earlier walk has given that slot another target | The microarchitecture guide (*VPC training*) raises it only while the entry still holds the target, and the unit does so. The model then expects a raise that never comes, which is the usefulness mismatch that starts 2,078 mismatches in `top_trace_switch_interp`. With the model changed to check the target, the test passes. |
+| `top_vpc_random` reports two BTB mismatches at cycle 38,637 | A placed entry and a usefulness raise on bank 2, set 11. Main shows the same two, and a model that checks the raise's target still reports them. The fault is not placed yet. |
+| A new virtual entry was written with the block's mispredicted target in `top_vpc_context` | Seen once at cycle 8,817 of an earlier model build (bank 1, set 240, way 3), and not seen since. |
 | `fetch_gen_unit`, `fetch_gen_unit_random`, `tage_unit` and `train_unit` fail since the VPC ports were added | The units' own assertions fire on the new VPC inputs (unknown values, a virtual read during the initialization walk, a lookup during a walk), and the fetch-generator testbench then sees no block. |
