@@ -196,6 +196,8 @@ module tb_train;
 
   // Counters
   int unsigned      blocks_accepted;
+  int unsigned      aging_blocks_accepted;
+  bit               accepted_aging;
   int unsigned      ops_total;
   int unsigned      drops_seen;
   int unsigned      drop_events;
@@ -326,7 +328,7 @@ module tb_train;
       for (int s = 0; s < TageSetsPerBank; s++)
       for (int w = 0; w < TageWays; w++) m_tuse[t][b][s][w][m_age_low?0 : 1] = 1'b0;
       m_age_low = !m_age_low;
-      exp_age_block.push_back(blocks_accepted);
+      exp_age_block.push_back(aging_blocks_accepted);
       // Rows with pending history take the aged value as their next state
       foreach (h_tuse[key]) begin
         int t = key / (NumBanks * TageSetsPerBank);
@@ -1030,6 +1032,27 @@ module tb_train;
     return c;
   endfunction
 
+  // Build a block that ends in a direct jump the BTB does not know, so it trains only the BTB
+  function automatic ftq_commit_t make_jump_block(input region_t region, input offset_t offset,
+                                                  input pc_t target);
+    ftq_commit_t c = '0;
+    c.idx = next_block_idx;
+    next_block_idx++;
+    c.block.start_pc = region_base(region);
+    c.block.asid = block_asid;
+    c.block.priv = 2'd3;
+    c.block.exit_rec = RecCorr;
+    c.block.exit_kind = ExitTaken;
+    c.block.end_offset = offset;
+    c.block.target = target;
+    c.block.rec[RecCorr].valid = 1'b1;
+    c.block.rec[RecCorr].offset = offset;
+    c.block.rec[RecCorr].btype = BrJump;
+    c.resolve[RecCorr].mispredict = 1'b1;
+    c.ckpt.hist = hists[0];
+    return c;
+  endfunction
+
   // Build a committed block whose indirect exit a prediction walk predicted from the model tables
   function automatic ftq_commit_t make_vpc_block(input region_t region, input offset_t offset,
                                                  input pc_t target, input int hi,
@@ -1211,11 +1234,14 @@ module tb_train;
         if (vpc_exit(issued_block) >= 0) model_vpc(issued_block, vpc_exit(issued_block));
       end
       issue_next   = 1'b0;
-      accepted_now = commit_valid && commit_ready;
+      accepted_now   = commit_valid && commit_ready;
+      accepted_aging = 1'b0;
       if (commit_valid && commit_ready) begin
         issued_block = pending_blocks.pop_front();
         issue_next   = 1'b1;
         blocks_accepted++;
+        accepted_aging = rec_train_of(issued_block.block).cond != '0 || vpc_exit(issued_block) >= 0;
+        if (accepted_aging) aging_blocks_accepted++;
       end
       if (drop != '0 && !(drop_possible(drop))) fail("a queue dropped while not full");
       if (checks_off) exp_alt.delete();
@@ -1312,7 +1338,8 @@ module tb_train;
           fail("uvec-alternate update in the wrong direction");
       end
 
-      // Aging comes after the wrapping block and before the next one
+      // Aging comes after the wrapping block and before the next one that trains a conditional.
+      // Blocks without one may pass a walk whose slots wrap the count.
       if (age) begin
         ages_seen++;
         for (int t = 0; t < NumTagged; t++)
@@ -1321,7 +1348,7 @@ module tb_train;
         for (int w = 0; w < TageWays; w++) o_tuse[t][b][s][w][(ages_seen%2)==0?0 : 1] = 1'b0;
         if (checks_off) exp_age_block.delete();
         else if (exp_age_block.size() == 0) fail("aging without a wrap");
-        else if (exp_age_block.pop_front() != blocks_accepted - accepted_now)
+        else if (exp_age_block.pop_front() != aging_blocks_accepted - accepted_aging)
           fail("aging out of place");
         for (int t = 0; t < NumTagged; t++)
         for (int b = 0; b < NumBanks; b++)
@@ -1738,6 +1765,27 @@ module tb_train;
         if (slot_of_target(vr, vo, vt[9]) < 0) fail("VPC walk-busy banks: target not placed");
         $display("[%0d] VPC walk-busy banks: training waited %0d cycles", cycle,
                  walk_bank_blocked - blocked_before);
+      end
+
+      // While a walk's banks are held, a jump block in another bank pair passes the walk and a
+      // jump block on the walk's slot 0 set waits for it
+      vpc_lookup_mode = 2;
+      repeat (2) @(posedge clk);
+      begin
+        automatic region_t far = vr ^ region_t'(2);
+        pending_blocks.push_back(make_vpc_block(vr, vo, vt[10], 1, 1'b1));
+        pending_blocks.push_back(make_jump_block(far, 4'd3, vt[11]));
+        pending_blocks.push_back(make_jump_block(vr, 4'd2, vt[11]));
+        repeat (40) @(posedge clk);
+        if (idle) fail("VPC pass: the walk finished while its banks were held");
+        if (pending_blocks.size() != 1)
+          fail($sformatf("VPC pass: %0d blocks wait, expected only the one on slot 0's set",
+                         pending_blocks.size()));
+        vpc_lookup_mode = 0;
+        wait_idle("VPC pass");
+        compare_all("VPC blocks passing a walk");
+        if (btb_way_of(far, 4'd3) < 0 || btb_way_of(vr, 4'd2) < 0)
+          fail("VPC pass: a jump was not placed");
       end
     end
 
