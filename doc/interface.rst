@@ -419,7 +419,8 @@ A repair is started by a resolve with ``mispredict`` set, by a predecode
 correction or by a back-end redirect. It squashes every younger FTQ entry and
 the pipeline, restores the history and return stack from the block's
 checkpoint, corrects the block and restarts prediction. The corrected next
-block reaches the first pipeline stage in the third cycle after the request.
+block reaches the first stage in the third cycle after the request. While the
+FTQ is full, its lookup waits in the first stage until an entry is free.
 
 A resolve or correction at offset *o* truncates its block at *o*:
 

@@ -477,11 +477,16 @@ within the hinted distance. Each test ends with a ``PASS`` or ``FAIL: reason`` l
 cycle watchdog ends a hung test as a failure.
 
 A restart must reach s1 in the third cycle after its request, one cycle later
-for each lookup that training displaced in that window. While a context flush
-holds prediction, the restart of every repair or redirect, including the
-redirect that requested the flush, must reach s1 in the cycle after the flush
-clears the tables, and not earlier. The monitor takes the cycle of the clear
-from the ``context_flush`` pulse and the cycle of a displaced lookup from the
+for each lookup that training displaced in that window and for each cycle from
+the third on in which the FTQ is full (``ftq_enq_ready`` of ``mbp_top`` low),
+because the lookup then waits in s1 for a free entry. A restart that comes
+later is an error. A new request that arrives by the cycle in which the
+restart is due supersedes it. While a context flush holds prediction, the
+restart of every repair or redirect, including the redirect that requested
+the flush, must reach s1 in the cycle after the flush clears the tables, and
+not earlier, with the same allowance for displaced lookups and a full FTQ
+after that cycle. The monitor takes the cycle of the clear from the
+``context_flush`` pulse and the cycle of a displaced lookup from the
 ``lookup_replay`` pulse. Both outputs are registered, so each event is dated
 one cycle before its pulse.
 

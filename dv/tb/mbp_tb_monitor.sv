@@ -22,6 +22,8 @@ module mbp_tb_monitor
   lookup_entry_t lookups[$];
   longint        requests[$];
   longint        replays[$];
+  longint        full_cycles[$];
+  logic          full_seen[longint];
   longint        flush_requests[$];
   longint        flush_clears[$];
   tb_restart_t   checks[$];
@@ -43,6 +45,8 @@ module mbp_tb_monitor
   longint        request_count = 0;
   longint        history_checks = 0;
   longint        history_superseded = 0;
+  longint        full_waits = 0;
+  longint        full_wait_worst = 0;
   longint        done_blocks = 0;
   longint        committed_blocks = 0;
   longint        trained_records = 0;
@@ -62,6 +66,8 @@ module mbp_tb_monitor
     lookups.delete();
     requests.delete();
     replays.delete();
+    full_cycles.delete();
+    full_seen.delete();
     flush_requests.delete();
     flush_clears.delete();
     checks.delete();
@@ -244,11 +250,31 @@ module mbp_tb_monitor
     return -1;
   endfunction
 
-  function automatic int replay_slack(input longint after, input longint deadline);
-    int n;
-    n = 0;
-    foreach (replays[i]) if (replays[i] > after && replays[i] <= deadline + n) n++;
-    return n;
+  function automatic logic replayed_at(input longint at);
+    foreach (replays[i]) if (replays[i] == at) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic logic full_at(input longint at);
+    return full_seen.exists(at);
+  endfunction
+
+  // Last cycle in which a restart due in s1 in cycle due may arrive. Every lookup that
+  // training displaced after the request moves it one cycle later, and so does every
+  // cycle from due on in which it waits in s1 for a free FTQ entry.
+  function automatic longint restart_deadline(input longint after, input longint due,
+                                              input longint limit, output longint waited);
+    longint last;
+    last   = due;
+    waited = 0;
+    for (longint c = after + 1; c <= last && last < limit; c++) begin
+      if (replayed_at(c)) last++;
+      else if (c >= due && full_at(c)) begin
+        last++;
+        waited++;
+      end
+    end
+    return last;
   endfunction
 
   // Cycle in which the context flush holding a request cleared the tables, -1 while it
@@ -269,6 +295,8 @@ module mbp_tb_monitor
     longint superseded;
     longint clear;
     longint held_until;
+    longint deadline;
+    longint waited;
     hist_ckpt_t expected;
     logic seen;
     logic match;
@@ -276,7 +304,9 @@ module mbp_tb_monitor
     string late;
 
     superseded = next_request(r.request);
-    if (r.timed) last = r.request + RestartCycles + replay_slack(r.request, r.request + RestartCycles);
+    waited = 0;
+    if (r.timed)
+      last = restart_deadline(r.request, r.request + RestartCycles, r.request + UntimedLimit, waited);
     else last = r.request + UntimedLimit;
 
     // A request under a context flush reaches s1 in the cycle after the flush clears the tables
@@ -292,9 +322,10 @@ module mbp_tb_monitor
       end
       if (clear >= 0 && clear + 1 > last) begin
         held_until = clear;
-        last = held_until + 1 + replay_slack(held_until, held_until + 1);
+        last = restart_deadline(held_until, held_until + 1, held_until + 1 + UntimedLimit, waited);
       end
     end
+    deadline = last;
     if (superseded >= 0 && superseded < last) last = superseded;
 
     // Wait until every lookup of the window has been seen, or an untimed restart showed
@@ -311,13 +342,19 @@ module mbp_tb_monitor
     if (cycle - 1 <= last + (r.timed ? 4 : 0) && !(seen && !r.timed)) return 1'b0;
 
     history_checks++;
+
+    // Count the restarts that waited in s1 for a free FTQ entry
+    if (seen && r.timed && first.at > deadline - waited) begin
+      full_waits++;
+      if (first.at - (deadline - waited) > full_wait_worst)
+        full_wait_worst = first.at - (deadline - waited);
+    end
+
     if (verbose)
       $display("check: request %0d pc %h window to %0d seen %0d match %0d lookups %0d", r.request,
                r.pc, last, seen, match, lookups.size());
     if (!seen) begin
-      if (superseded >= 0 &&
-          (superseded <= (held_until >= 0 ? held_until + 1 : r.request + RestartCycles) || !r.timed))
-        history_superseded++;
+      if (superseded >= 0 && (superseded <= deadline || !r.timed)) history_superseded++;
       else if (r.timed) begin
         late = "";
         foreach (lookups[i]) begin
@@ -325,8 +362,9 @@ module mbp_tb_monitor
             late = $sformatf(" (it came in cycle %0d with %s history)", lookups[i].at,
                              lookups[i].hist == expected ? "the expected" : "a wrong");
         end
-        tb_error($sformatf("restart at %h requested in cycle %0d did not reach s1 by cycle %0d%s%s",
+        tb_error($sformatf("restart at %h requested in cycle %0d did not reach s1 by cycle %0d%s%s%s",
                            r.pc, r.request, last, late,
+                           full_at(last) ? ", the FTQ was full in that cycle" : "",
                            held_until >= 0 ? $sformatf(", the flush cleared the tables in cycle %0d", held_until) : ""));
       end
       else tb_error($sformatf("restart at %h requested in cycle %0d never came", r.pc, r.request));
@@ -344,8 +382,9 @@ module mbp_tb_monitor
   // Sampling
   // ---------------------------------------------------------------------------
 
-  task automatic sample(input lookup_req_t lookup, input logic commit_valid, input logic commit_ready,
-                        input ftq_commit_t commit, input events_t ev, input bim_wr_t bim_wr);
+  task automatic sample(input lookup_req_t lookup, input logic enq_ready, input logic commit_valid,
+                        input logic commit_ready, input ftq_commit_t commit, input events_t ev,
+                        input bim_wr_t bim_wr);
     lookup_entry_t e;
     addr_t region;
 
@@ -368,6 +407,14 @@ module mbp_tb_monitor
       if (verbose) $display("replay: cycle %0d", cycle - 2);
     end
     while (replays.size() > 32) void'(replays.pop_front());
+
+    // Record the cycles in which the FTQ has no free entry
+    if (!enq_ready) begin
+      full_cycles.push_back(cycle - 1);
+      full_seen[cycle-1] = 1'b1;
+    end
+    while (full_cycles.size() != 0 && full_cycles[0] < cycle - UntimedLimit - 8)
+      full_seen.delete(full_cycles.pop_front());
 
     // Record each table clear, which the registered pulse shows one cycle late
     if (ev.context_flush) begin

@@ -208,8 +208,8 @@ module tb_top;
                              first_fetch - reset_release));
       end
 
-      u_monitor.sample(dut.lookup, dut.commit_valid, dut.commit_ready, dut.commit, events,
-                       dut.bim_train_wr);
+      u_monitor.sample(dut.lookup, dut.ftq_enq_ready, dut.commit_valid, dut.commit_ready,
+                       dut.commit, events, dut.bim_train_wr);
       if (label.exists("dispatch")) watch_walks();
       if (fetch_valid && fetch_ready) begin
         for (int s = 0; s < NumSlots; s++) hint_open[fetch.ftq_idx][s] = hint[s];
@@ -1192,6 +1192,8 @@ module tb_top;
              u_backend.redirects, u_backend.streams, u_monitor.history_checks,
              u_monitor.history_superseded, u_monitor.committed_blocks,
              u_monitor.trained_records);
+    $display("summary: %0d restarts waited in s1 for a free FTQ entry, up to %0d cycles",
+             u_monitor.full_waits, u_monitor.full_wait_worst);
     if (u_backend.retired_total == 0) tb_error("nothing retired");
     if (error_count == 0) begin
       $display("PASS: %s", test_name);
