@@ -481,14 +481,22 @@ for each lookup that training displaced in that window and for each cycle from
 the third on in which the FTQ is full (``ftq_enq_ready`` of ``mbp_top`` low),
 because the lookup then waits in s1 for a free entry. A restart that comes
 later is an error. A new request that arrives by the cycle in which the
-restart is due supersedes it. While a context flush holds prediction, the
-restart of every repair or redirect, including the redirect that requested
-the flush, must reach s1 in the cycle after the flush clears the tables, and
-not earlier, with the same allowance for displaced lookups and a full FTQ
-after that cycle. The monitor takes the cycle of the clear from the
-``context_flush`` pulse and the cycle of a displaced lookup from the
-``lookup_replay`` pulse. Both outputs are registered, so each event is dated
-one cycle before its pulse.
+restart is due supersedes it.
+
+While a context flush holds prediction, the restart of every repair or
+redirect, including the redirect that requested the flush, must reach s1 in
+the cycle after the flush clears the tables, and not earlier, with the same
+allowance for displaced lookups and a full FTQ after that cycle. A flush
+requested while an earlier one still holds prediction may be served by the
+clear in progress or wait for a clear of its own, because the guides give no
+latency from a request to its clear. If the restart has not come after the
+first clear, the monitor gives it the window of the next clear, provided no
+other request arrived before that clear. The monitor takes the cycle of a
+clear from the ``context_flush`` pulse and the cycle of a displaced lookup
+from the ``lookup_replay`` pulse. Both outputs are registered, so each event
+is dated one cycle before its pulse. The test summary prints how many
+restarts waited for a free FTQ entry, the longest wait, and how many came
+after a second clear.
 
 The unit testbenches in ``dv/unit`` were written by the designers of their
 units from the same specification. They are not independent of the RTL, and

@@ -47,6 +47,7 @@ module mbp_tb_monitor
   longint        history_superseded = 0;
   longint        full_waits = 0;
   longint        full_wait_worst = 0;
+  longint        second_clears = 0;
   longint        done_blocks = 0;
   longint        committed_blocks = 0;
   longint        trained_records = 0;
@@ -289,6 +290,29 @@ module mbp_tb_monitor
     return -1;
   endfunction
 
+  function automatic longint clear_after(input longint at);
+    foreach (flush_clears[i]) if (flush_clears[i] > at) return flush_clears[i];
+    return -1;
+  endfunction
+
+  // Find the restart's first lookup up to cycle last, and whether any had the expected history
+  function automatic logic scan_window(input tb_restart_t r, input longint last,
+                                       input hist_ckpt_t expected, output lookup_entry_t first,
+                                       output logic match);
+    logic seen;
+    seen  = 1'b0;
+    match = 1'b0;
+    first = '0;
+    foreach (lookups[i]) begin
+      if (lookups[i].at > r.request && lookups[i].at <= last && lookups[i].pc == r.pc) begin
+        if (!seen) first = lookups[i];
+        seen = 1'b1;
+        if (lookups[i].hist == expected) match = 1'b1;
+      end
+    end
+    return seen;
+  endfunction
+
   // Decide a check once its window has been seen, and return 1 when done
   function automatic logic evaluate(input tb_restart_t r);
     longint last;
@@ -297,6 +321,7 @@ module mbp_tb_monitor
     longint held_until;
     longint deadline;
     longint waited;
+    longint second;
     hist_ckpt_t expected;
     logic seen;
     logic match;
@@ -311,6 +336,7 @@ module mbp_tb_monitor
 
     // A request under a context flush reaches s1 in the cycle after the flush clears the tables
     held_until = -1;
+    clear = -2;
     if (r.timed) begin
       clear = flush_clear_for(r.request);
       if (clear == -1) begin
@@ -329,17 +355,25 @@ module mbp_tb_monitor
     if (superseded >= 0 && superseded < last) last = superseded;
 
     // Wait until every lookup of the window has been seen, or an untimed restart showed
-    seen = 1'b0;
-    match = 1'b0;
     expected = history_after(r.taken, r.first);
-    foreach (lookups[i]) begin
-      if (lookups[i].at > r.request && lookups[i].at <= last && lookups[i].pc == r.pc) begin
-        if (!seen) first = lookups[i];
-        seen = 1'b1;
-        if (lookups[i].hist == expected) match = 1'b1;
+    seen = scan_window(r, last, expected, first, match);
+    if (cycle - 1 <= last + (r.timed ? 4 : 0) && !(seen && !r.timed)) return 1'b0;
+
+    // A flush requested shortly before a clear may miss it and wait for a clear of its own
+    if (!seen && clear >= 0) begin
+      second = clear_after(clear);
+      if (second < 0 && (superseded < 0 || superseded >= cycle - 4)) begin
+        if (cycle - 1 <= r.request + UntimedLimit) return 1'b0;
+      end else if (second >= 0 && (superseded < 0 || superseded > second)) begin
+        held_until = second;
+        last = restart_deadline(second, second + 1, second + 1 + UntimedLimit, waited);
+        deadline = last;
+        if (superseded >= 0 && superseded < last) last = superseded;
+        seen = scan_window(r, last, expected, first, match);
+        if (cycle - 1 <= last + 4) return 1'b0;
+        if (seen) second_clears++;
       end
     end
-    if (cycle - 1 <= last + (r.timed ? 4 : 0) && !(seen && !r.timed)) return 1'b0;
 
     history_checks++;
 
