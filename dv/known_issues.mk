@@ -11,15 +11,16 @@ KNOWN_FAIL += top_random_1  # seven walk bimodal and BTB updates unmatched
 KNOWN_FAIL += top_random_2  # a walk's slot 7 bimodal update never written or refused
 KNOWN_FAIL += top_random_3  # one walk update unmatched
 KNOWN_FAIL += top_vpc_random  # 24 walk updates unmatched
-KNOWN_FAIL += top_vpc_latency  # two refusals of one walk's bimodal updates match no missing write
 
-# A restart reaches the first stage up to nine cycles late instead of in the
-# third cycle, because the FTQ is full of committed blocks: a training walk holds
-# the commit reader (commit ready low), so their entries are not freed.
-KNOWN_FAIL += top_vpc_dr06  # late restarts, four walk bimodal updates unmatched
-KNOWN_FAIL += top_vpc_all_useful  # late restarts
-KNOWN_FAIL += top_vpc_same_cycle  # late restarts, three walk bimodal updates unmatched
-KNOWN_FAIL += top_vpc_context  # late restarts, a new virtual entry written with the mispredicted target
+# A usefulness raise of a correct VPC prediction is never written, so the
+# next write of that BTB usefulness set does not match.
+KNOWN_FAIL += top_vpc_context  # three lost raises on set 0 of bank 0
+KNOWN_FAIL += top_vpc_context_seed2  # one lost raise on set 0 of bank 0
+
+# Training took a bank of the walk's pair in one cycle of the walk, before
+# vpc_active, so virtual slot 8 was decided in cycle 7 against the bound of 6.
+# The microarchitecture guide allows this delay and the requirement does not.
+KNOWN_FAIL += top_vpc_latency_seed2
 
 # Usefulness raises of correct predictions go missing before an all-eight-useful
 # walk, and the walks drop 14.6% of training updates on the threaded-code trace.

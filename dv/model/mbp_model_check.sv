@@ -131,6 +131,7 @@ module mbp_model_check
         if (lookup.valid && !(steal.valid && steal.bank == lookup.bank))
           snap = model.on_lookup(lookup, hist_upd, ras_upd, hist_restore.valid || restart.valid);
         if (vpc_lookup.valid != '0) model.on_vpc_lookup(vpc_lookup);
+        vpc_model.on_steal(steal);
         if (ftq_enq.valid && ftq_enq_ready) begin
           model.mpp.record_enq($isunknown(ftq_enq_idx) ? ftq_idx_t'(model.enq_ptr) : ftq_enq_idx,
                                ftq_enq);

@@ -51,12 +51,18 @@ package mbp_model_vpc_pkg;
     logic [NumBanks-1:0] read_banks;
     longint unsigned read_cycle;
     longint unsigned stat_bank_writes;
+    longint unsigned over_bound     [VpcSlots][2];
+    longint unsigned over_unstolen  [VpcSlots][2];
+    longint unsigned steal_cycles[$];
+    bank_t           steal_banks[$];
 
     function new();
       super.new();
       foreach (worst_cycles[k, u]) begin
-        worst_cycles[k][u] = 0;
-        slot_walks[k][u]   = 0;
+        worst_cycles[k][u]  = 0;
+        slot_walks[k][u]    = 0;
+        over_bound[k][u]    = 0;
+        over_unstolen[k][u] = 0;
       end
       stat_walk_blocks  = 0;
       stat_overrides    = 0;
@@ -109,6 +115,29 @@ package mbp_model_vpc_pkg;
         reads.push_back(r);
       end
       while (reads.size() > ReadsKept) void'(reads.pop_front());
+    endfunction
+
+    // Keep the banks that training takes from the lookup
+    function void on_steal(bank_steal_t steal);
+      if (!steal.valid) return;
+      steal_cycles.push_back(cycle);
+      steal_banks.push_back(steal.bank);
+      while (steal_cycles.size() > ReadsKept) begin
+        void'(steal_cycles.pop_front());
+        void'(steal_banks.pop_front());
+      end
+    endfunction
+
+    // Cycles from the block's lookup up to two before the decision in which training took
+    // a bank of the walk's pair
+    function int unsigned pair_steals(model_snap snap, longint unsigned decided);
+      int unsigned count;
+      count = 0;
+      foreach (steal_cycles[i]) begin
+        if (steal_cycles[i] < snap.cycle || steal_cycles[i] + 2 > decided) continue;
+        if ((steal_banks[i] >> 1) == (snap.req.bank >> 1)) count++;
+      end
+      return count;
     endfunction
 
     // Cycle of the newest read of slot k by the walk of the snapshot's block, or -1
@@ -337,11 +366,24 @@ package mbp_model_vpc_pkg;
       if (want.win && !from_remainder) begin
         longint unsigned taken_cycles;
         int unsigned     warm;
+        int unsigned     bound;
+        int unsigned     stolen;
         taken_cycles = cycle - snap.cycle + 1;
         warm         = snap.ubtb_hit;
+        bound        = (want.win_slot + 2) / 2 + 2;
         slot_walks[want.win_slot][warm]++;
         if (taken_cycles > worst_cycles[want.win_slot][warm])
           worst_cycles[want.win_slot][warm] = taken_cycles;
+
+        // Name the cause of a decision past the bound
+        if (taken_cycles > bound) begin
+          stolen = pair_steals(snap, cycle);
+          over_bound[want.win_slot][warm]++;
+          if (stolen == 0) over_unstolen[want.win_slot][warm]++;
+          $display("model: vpc: block %0d at %h: slot %0d decided in cycle %0d, bound %0d, %s micro-BTB entry, training took a bank of the pair in %0d cycle(s) of the walk",
+                   enq_ptr, enq.block.start_pc, want.win_slot + 1, taken_cycles, bound,
+                   warm ? "with a" : "without a", stolen);
+        end
       end
     endfunction
 

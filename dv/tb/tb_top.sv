@@ -995,6 +995,8 @@ module tb_top;
   // Worst decision cycle per slot against ceil(k/2)+2, with and without a micro-BTB entry
   task automatic test_vpc_latency();
     mbp_model_vpc_pkg::mbp_model_vpc m;
+    longint late;
+    longint unexplained;
     fast_models();
     build_dispatch(8, 0);
     dispatch_cycle(0, 0, 0, 7, 60000);
@@ -1023,6 +1025,16 @@ module tb_top;
                              k + 1, m.worst_cycles[k][warm], warm ? "with" : "without", bound));
       end
     end
+
+    // Count the late walks and those that no training steal explains
+    late = 0;
+    unexplained = 0;
+    foreach (m.over_bound[k, warm]) begin
+      late += m.over_bound[k][warm];
+      unexplained += m.over_unstolen[k][warm];
+    end
+    $display("vpc_latency: %0d walks past the bound, %0d of them with no training steal on the pair",
+             late, unexplained);
     vpc_figures();
   endtask
 

@@ -202,6 +202,75 @@ top_vpc_trace_threaded_interp_off_TOP := tb_top
 top_vpc_trace_threaded_interp_off_FILES := dv/tb/tb.f
 top_vpc_trace_threaded_interp_off_SEED := 1
 top_vpc_trace_threaded_interp_off_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +vpc_off
+
+# VPC tests on a second seed
+
+TESTS += top_vpc_latency_seed2
+top_vpc_latency_seed2_TOP := tb_top
+top_vpc_latency_seed2_FILES := dv/tb/tb.f
+top_vpc_latency_seed2_SEED := 2
+top_vpc_latency_seed2_ARGS := +test=vpc_latency
+
+TESTS += top_vpc_dr05_seed2
+top_vpc_dr05_seed2_TOP := tb_top
+top_vpc_dr05_seed2_FILES := dv/tb/tb.f
+top_vpc_dr05_seed2_SEED := 2
+top_vpc_dr05_seed2_ARGS := +test=vpc_dr05
+
+TESTS += top_vpc_dr06_seed2
+top_vpc_dr06_seed2_TOP := tb_top
+top_vpc_dr06_seed2_FILES := dv/tb/tb.f
+top_vpc_dr06_seed2_SEED := 2
+top_vpc_dr06_seed2_ARGS := +test=vpc_dr06
+
+TESTS += top_vpc_all_useful_seed2
+top_vpc_all_useful_seed2_TOP := tb_top
+top_vpc_all_useful_seed2_FILES := dv/tb/tb.f
+top_vpc_all_useful_seed2_SEED := 2
+top_vpc_all_useful_seed2_ARGS := +test=vpc_all_useful
+
+TESTS += top_vpc_context_seed2
+top_vpc_context_seed2_TOP := tb_top
+top_vpc_context_seed2_FILES := dv/tb/tb.f
+top_vpc_context_seed2_SEED := 2
+top_vpc_context_seed2_ARGS := +test=vpc_context
+
+TESTS += top_vpc_same_cycle_seed2
+top_vpc_same_cycle_seed2_TOP := tb_top
+top_vpc_same_cycle_seed2_FILES := dv/tb/tb.f
+top_vpc_same_cycle_seed2_SEED := 2
+top_vpc_same_cycle_seed2_ARGS := +test=vpc_same_cycle
+
+TESTS += top_vpc_random_seed2
+top_vpc_random_seed2_TOP := tb_top
+top_vpc_random_seed2_FILES := dv/tb/tb.f
+top_vpc_random_seed2_SEED := 5
+top_vpc_random_seed2_ARGS := +test=random +indirect_percent=25
+
+TESTS += top_trace_switch_interp_seed2
+top_trace_switch_interp_seed2_TOP := tb_top
+top_trace_switch_interp_seed2_FILES := dv/tb/tb.f
+top_trace_switch_interp_seed2_SEED := 2
+top_trace_switch_interp_seed2_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex
+
+TESTS += top_trace_threaded_interp_seed2
+top_trace_threaded_interp_seed2_TOP := tb_top
+top_trace_threaded_interp_seed2_FILES := dv/tb/tb.f
+top_trace_threaded_interp_seed2_SEED := 2
+top_trace_threaded_interp_seed2_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +drop_target
+
+TESTS += top_vpc_trace_switch_interp_off_seed2
+top_vpc_trace_switch_interp_off_seed2_TOP := tb_top
+top_vpc_trace_switch_interp_off_seed2_FILES := dv/tb/tb.f
+top_vpc_trace_switch_interp_off_seed2_SEED := 2
+top_vpc_trace_switch_interp_off_seed2_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +vpc_off
+
+TESTS += top_vpc_trace_threaded_interp_off_seed2
+top_vpc_trace_threaded_interp_off_seed2_TOP := tb_top
+top_vpc_trace_threaded_interp_off_seed2_FILES := dv/tb/tb.f
+top_vpc_trace_threaded_interp_off_seed2_SEED := 2
+top_vpc_trace_threaded_interp_off_seed2_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +vpc_off
+
 # Merge-point tests
 
 TESTS += top_mp_dr09_insert_race
