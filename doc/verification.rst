@@ -358,33 +358,34 @@ every BTB, usefulness, bimodal and tagged write bit for bit.
    * - Case
      - Operations
    * - Correct prediction from slot *k* (slot 0 when no slot won)
-     - +1 on the usefulness of slot *k*'s BTB way, then direction training of
-       slots 0 to *k*
+     - +1 on the usefulness of slot *k*'s BTB way if that entry still holds
+       the target, then direction training of slots 0 to *k*
    * - Mispredict, target in slot *j*
      - The same for slot *j* (lowest slot when several hold the target)
    * - Mispredict, new target
      - The target written into the least useful slot (a slot without an
        entry counts 0, ties go to the highest slot) under the ordinary BTB
-       placement rule, its usefulness set to 0 and then raised by one, -1 on
-       every other slot when all eight had usefulness 1 or more, then
-       direction training of slots 0 to the new slot
+       placement rule, with its usefulness set to 0 and raised by one. Then
+       -1 on every other slot that has an entry when all eight had
+       usefulness 1 or more, and direction training of slots 0 to the new
+       slot.
 
 Direction training moves slot *k* toward taken and the slots before it
 toward not taken. Each slot trains the provider recorded in ``meta.vpc``, a
-tagged counter or the bimodal counter of the virtual row (a slot that the
-walk did not read has zero metadata, so the bimodal counter), and allocates
-above the provider when the provider's direction was wrong.
+tagged counter or the bimodal counter of the virtual row, and allocates
+above the provider when the provider's direction was wrong. A provider of 0
+or above 8 is the bimodal table, so a slot that the walk did not read (zero
+metadata) trains its bimodal counter. Every trained slot counts as one
+trained conditional for aging, after the block's own conditionals.
 
 These are the assumptions where the guide leaves the rule open. A
 difference on any of them shows as a mismatch, and the guide's rule then
 decides which side changes.
 
-- Virtual training changes no tagged usefulness, no use-alternate counter
-  and no aging count, because the metadata holds no alternate prediction.
+- Virtual training changes no tagged usefulness and no use-alternate
+  counter, because the metadata holds no alternate prediction.
 - An ordinary BTB operation never matches a ``BrVirt`` entry, and a virtual
   operation matches only one.
-- A correct prediction with no winning slot came from slot 0's target, so it
-  trains slot 0 as the predicting slot.
 - A remainder block with an indirect exit is walked from the lookup that
   read its rows.
 

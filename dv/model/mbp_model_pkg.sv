@@ -701,13 +701,14 @@ package mbp_model_pkg;
     endfunction
 
     // Clear BTB and micro-BTB valid bits and the return stack
-    // Operations still listed for a row after the flush has drained training
-    // were merged into writes that changed nothing, so they must cancel out.
+    // Operations still listed for a BTB or BTB usefulness row after the flush has
+    // drained training were merged into writes that changed nothing, so they must
+    // cancel out.
     function void context_flush();
       longint unsigned open;
       open = 0;
       foreach (pending[key]) begin
-        if ((key >> 32) != RamBtb || pending[key].ops.size() == 0) continue;
+        if (!((key >> 32) inside {RamBtb, RamBtbUseful}) || pending[key].ops.size() == 0) continue;
         if (!pending_cancel(key)) begin
           open++;
           report(ChkBtb, $sformatf("context flush before %s trained (%0d operations)",

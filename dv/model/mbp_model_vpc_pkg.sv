@@ -52,7 +52,9 @@ package mbp_model_vpc_pkg;
     longint unsigned read_cycle;
     longint unsigned stat_bank_writes;
     longint unsigned over_bound     [VpcSlots][2];
-    longint unsigned over_unstolen  [VpcSlots][2];
+    longint unsigned over_stolen    [VpcSlots][2];
+    longint unsigned over_other_exit[VpcSlots][2];
+    longint unsigned over_unexplained[VpcSlots][2];
     longint unsigned steal_cycles[$];
     bank_t           steal_banks[$];
 
@@ -61,8 +63,10 @@ package mbp_model_vpc_pkg;
       foreach (worst_cycles[k, u]) begin
         worst_cycles[k][u]  = 0;
         slot_walks[k][u]    = 0;
-        over_bound[k][u]    = 0;
-        over_unstolen[k][u] = 0;
+        over_bound[k][u]       = 0;
+        over_stolen[k][u]      = 0;
+        over_other_exit[k][u]  = 0;
+        over_unexplained[k][u] = 0;
       end
       stat_walk_blocks  = 0;
       stat_overrides    = 0;
@@ -375,14 +379,23 @@ package mbp_model_vpc_pkg;
         if (taken_cycles > worst_cycles[want.win_slot][warm])
           worst_cycles[want.win_slot][warm] = taken_cycles;
 
-        // Name the cause of a decision past the bound
+        // Name the cause of a decision past the bound. The guide lets a training steal on
+        // the pair, or a micro-BTB entry with another exit, delay the walk by a cycle.
         if (taken_cycles > bound) begin
-          stolen = pair_steals(snap, cycle);
+          bit other_exit;
+          stolen     = pair_steals(snap, cycle);
+          other_exit = snap.ubtb_hit && !(snap.s1_shape.exit_kind == ExitTaken &&
+                                          snap.s1_shape.exit_branch &&
+                                          snap.s1_shape.exit_type inside {BrInd, BrICall});
           over_bound[want.win_slot][warm]++;
-          if (stolen == 0) over_unstolen[want.win_slot][warm]++;
-          $display("model: vpc: block %0d at %h: slot %0d decided in cycle %0d, bound %0d, %s micro-BTB entry, training took a bank of the pair in %0d cycle(s) of the walk",
+          if (stolen != 0) over_stolen[want.win_slot][warm]++;
+          else if (other_exit) over_other_exit[want.win_slot][warm]++;
+          else over_unexplained[want.win_slot][warm]++;
+          $display("model: vpc: block %0d at %h: slot %0d decided in cycle %0d, bound %0d, %s, training took a bank of the pair in %0d cycle(s) of the walk (cycle %0d)",
                    enq_ptr, enq.block.start_pc, want.win_slot + 1, taken_cycles, bound,
-                   warm ? "with a" : "without a", stolen);
+                   !warm ? "micro-BTB miss" :
+                   other_exit ? "micro-BTB entry with another exit" :
+                   "micro-BTB entry with the indirect exit", stolen, cycle);
         end
       end
     endfunction
@@ -440,7 +453,7 @@ package mbp_model_vpc_pkg;
       // A correct prediction trains the slot that gave it, slot 0 when no slot won
       if (!entry.resolve[exit_rec].mispredict) begin
         stat_correct++;
-        train_slot(entry, rec, entry.vpc.win ? entry.vpc.win_slot : 0, 1'b1);
+        train_slot(entry, rec, entry.vpc.win ? entry.vpc.win_slot : 0, target);
         return;
       end
 
@@ -472,7 +485,7 @@ package mbp_model_vpc_pkg;
       end
       if (found >= 0) begin
         stat_found++;
-        train_slot(entry, rec, found, 1'b1);
+        train_slot(entry, rec, found, target);
         return;
       end
 
@@ -487,17 +500,20 @@ package mbp_model_vpc_pkg;
           if (use_count[k] == 0) all_useful = 1'b0;
         end
         stat_new_targets++;
+        if (verbose) note($sformatf("block %0d at %h: new target %h of the %s at %0d into virtual slot %0d%s",
+                                    entry.ptr, blk.start_pc, target, rec.btype.name(), rec.offset,
+                                    victim, all_useful ? ", all eight useful" : ""));
+
+        // Place the target in the victim first, then lower the other slots
+        place_target(entry, rec, region, victim, target);
+        raise_slot(entry, rec, victim, target);
         if (all_useful) begin
           stat_all_useful++;
           for (int unsigned k = 0; k < VpcSlots; k++) begin
             if (k != victim) useful_op(entry, region, k, ways[k], OpBtbUsefulDec);
           end
         end
-        if (verbose) note($sformatf("block %0d at %h: new target %h of the %s at %0d into virtual slot %0d%s",
-                                    entry.ptr, blk.start_pc, target, rec.btype.name(), rec.offset,
-                                    victim, all_useful ? ", all eight useful" : ""));
-        place_target(entry, rec, region, victim, target);
-        train_slot(entry, rec, victim, 1'b1);
+        train_directions(entry, rec, victim);
       end
     endfunction
 
@@ -558,19 +574,29 @@ package mbp_model_vpc_pkg;
       add_walk_op(op, k);
     endfunction
 
-    // Train slot k taken and the slots before it not taken, and raise k's usefulness
-    // when it already held the target
-    function void train_slot(model_entry entry, ftq_rec_t rec, int unsigned k, bit raise);
-      region_t region;
-      region_t vr;
-      bank_t   bank;
+    // Raise slot k's usefulness if its entry still holds the target
+    function void raise_slot(model_entry entry, ftq_rec_t rec, int unsigned k, pc_t target);
+      region_t   region;
+      region_t   vr;
+      bank_t     bank;
+      row_bits_t row;
+      int        way;
       region = pc_region(entry.block.start_pc);
       vpc_slot(region, k, vr, bank);
-      if (raise)
-        useful_op(entry, region, k, virtual_way(projected(RamBtb, btb_key(bank, vr)), k, vr,
-                                                 rec.offset, entry.block.asid, entry.block.priv),
-                  OpBtbUsefulInc);
+      row = projected(RamBtb, btb_key(bank, vr));
+      way = virtual_way(row, k, vr, rec.offset, entry.block.asid, entry.block.priv);
+      if (way >= 0 && way_entry(row, way).target == target)
+        useful_op(entry, region, k, way, OpBtbUsefulInc);
+    endfunction
+
+    // Train slot k taken and the slots before it not taken
+    function void train_directions(model_entry entry, ftq_rec_t rec, int unsigned k);
       for (int unsigned s = 0; s <= k; s++) train_direction(entry, rec, s, s == k);
+    endfunction
+
+    function void train_slot(model_entry entry, ftq_rec_t rec, int unsigned k, pc_t target);
+      raise_slot(entry, rec, k, target);
+      train_directions(entry, rec, k);
     endfunction
 
     // Direction training of one virtual branch with the provider its walk recorded
@@ -584,6 +610,7 @@ package mbp_model_vpc_pkg;
       vpc_slot(region, k, vr, bank);
       provider       = entry.vpc.provider[k];
       provider_taken = entry.vpc.provider_taken[k];
+      if (provider > NumTagged) provider = 0;
       if (provider == 0) begin
         train_op op;
         op = new_op(OpBim, RamBim, (int'(bank) << 8) | model_bim_row(vr), entry.ptr);
@@ -602,6 +629,10 @@ package mbp_model_vpc_pkg;
       end
       if (provider_taken != outcome && provider < NumTagged)
         allocate_virtual(entry, k, vr, bank, rec.offset, provider, outcome);
+
+      // Count the slot as a trained conditional for aging
+      age_count = age_count + 1'b1;
+      if (age_count == 0) age_due++;
     endfunction
 
     // Allocation above the provider in the virtual branch's own bank

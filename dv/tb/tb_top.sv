@@ -984,19 +984,36 @@ module tb_top;
 
   function automatic void vpc_figures();
     mbp_model_vpc_pkg::mbp_model_vpc m;
+    longint late;
+    longint stolen;
+    longint other_exit;
+    longint unexplained;
     m = dut.u_model_check.vpc_model;
     $display("%s: %0d walks, %0d overrides, %0d without a winner, %0d training walks, %0d new targets, %0d with all eight useful",
              test_name, m.stat_walk_blocks, m.stat_overrides, m.stat_fallbacks,
              m.stat_train_walks, m.stat_new_targets, m.stat_all_useful);
     $display("%s: %0d mispredicts of the dispatch branch, %0d indirect mispredicts on the true path",
              test_name, dispatch_mispredicts(), u_backend.path_indirect_mispredicts);
+
+    // Count the late walks by the cause the guide allows
+    late = 0;
+    stolen = 0;
+    other_exit = 0;
+    unexplained = 0;
+    foreach (m.over_bound[k, warm]) begin
+      late += m.over_bound[k][warm];
+      stolen += m.over_stolen[k][warm];
+      other_exit += m.over_other_exit[k][warm];
+      unexplained += m.over_unexplained[k][warm];
+    end
+    $display("%s: %0d walks past the bound: %0d after a training steal on the pair, %0d after a micro-BTB entry with another exit, %0d with neither",
+             test_name, late, stolen, other_exit, unexplained);
   endfunction
 
   // Worst decision cycle per slot against ceil(k/2)+2, with and without a micro-BTB entry
   task automatic test_vpc_latency();
     mbp_model_vpc_pkg::mbp_model_vpc m;
-    longint late;
-    longint unexplained;
+
     fast_models();
     build_dispatch(8, 0);
     dispatch_cycle(0, 0, 0, 7, 60000);
@@ -1026,15 +1043,6 @@ module tb_top;
       end
     end
 
-    // Count the late walks and those that no training steal explains
-    late = 0;
-    unexplained = 0;
-    foreach (m.over_bound[k, warm]) begin
-      late += m.over_bound[k][warm];
-      unexplained += m.over_unstolen[k][warm];
-    end
-    $display("vpc_latency: %0d walks past the bound, %0d of them with no training steal on the pair",
-             late, unexplained);
     vpc_figures();
   endtask
 
