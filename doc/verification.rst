@@ -88,7 +88,11 @@ The BTB victim and the way of a tagged-table allocation depend on the
 usefulness sampled with the set read, and that cycle is not visible at the
 ports. The model keeps the last 32 usefulness values of every set, and
 accepts a write when the rule gives it for the value the set held at the
-hand-over of the oldest listed operation or at any later usefulness write.
+hand-over of the oldest listed operation or at any later usefulness write,
+or for the value with the listed usefulness changes of older blocks applied.
+The last case covers an arbiter that merges an older block's usefulness
+change with the allocation into one write and chooses the victim after that
+change, as commit order requires.
 The table that an allocation uses is still chosen at hand-over from the
 usefulness with the listed operations applied, and aging pulses are not
 logged, so neither is covered by that tolerance.

@@ -3,29 +3,10 @@
 
 KNOWN_FAIL :=
 
-# Training walks. Some walk operations are never written and never refused on
-# the drop net, or are refused without the net saying which one, so the model
-# is left with a few unmatched bimodal and BTB writes.
-KNOWN_FAIL += top_dr03_random_start  # one walk bimodal update never written
-KNOWN_FAIL += top_random_1  # seven walk bimodal and BTB updates unmatched
-KNOWN_FAIL += top_random_2  # a walk's slot 7 bimodal update never written or refused
-KNOWN_FAIL += top_random_3  # one walk update unmatched
-KNOWN_FAIL += top_vpc_random  # 24 walk updates unmatched
-
-# A usefulness raise of a correct VPC prediction is never written, so the
-# next write of that BTB usefulness set does not match.
-KNOWN_FAIL += top_vpc_context  # three lost raises on set 0 of bank 0
-KNOWN_FAIL += top_vpc_context_seed2  # one lost raise on set 0 of bank 0
-
 # Training took a bank of the walk's pair in one cycle of the walk, before
 # vpc_active, so virtual slot 8 was decided in cycle 7 against the bound of 6.
 # The microarchitecture guide allows this delay and the requirement does not.
 KNOWN_FAIL += top_vpc_latency_seed2
-
-# Usefulness raises of correct predictions go missing before an all-eight-useful
-# walk, and the walks drop 14.6% of training updates on the threaded-code trace.
-KNOWN_FAIL += top_trace_switch_interp  # 1,832 mismatches after lost usefulness raises, late restarts
-KNOWN_FAIL += top_trace_threaded_interp  # 14.6% of training updates dropped (DR-13), late restarts
 
 # Traps sent while a wrong-path stream is open give a tagged-table counter
 # write (cycle 43227) and an allocation that is never written, both against

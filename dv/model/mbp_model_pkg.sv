@@ -2028,6 +2028,20 @@ package mbp_model_pkg;
       end
     endfunction
 
+    // A usefulness row with the pending operations of blocks older than block_ptr applied
+    function row_bits_t useful_before(int unsigned ram, int unsigned key,
+                                      longint unsigned block_ptr);
+      row_bits_t value;
+      longint    id;
+      value = get_row(ram, key);
+      id    = (longint'(ram) << 32) | key;
+      if (pending.exists(id)) begin
+        foreach (pending[id].ops[i])
+          if (pending[id].ops[i].block_ptr < block_ptr) value = apply_op(pending[id].ops[i], value);
+      end
+      return value;
+    endfunction
+
     // A row with every pending operation applied
     function row_bits_t projected(int unsigned ram, int unsigned key);
       row_bits_t value;
@@ -2199,11 +2213,16 @@ package mbp_model_pkg;
       end
       row_ops = pending[id];
 
-      // Try each usefulness value the set held since the oldest operation was handed over
+      // Try each usefulness value the set held since the oldest operation was handed over,
+      // and the value with the listed changes of older blocks applied in commit order
       sampled = ram == RamBtb || (ram >= RamTag && ram < RamTag + NumTagged);
-      if (ram == RamBtb) useful_candidates(RamBtbUseful, key, row_ops.ops[0].cycle, victims);
-      else if (sampled) useful_candidates(ram - RamTag + RamTagUseful, key, row_ops.ops[0].cycle, victims);
-      else victims = '{'0};
+      if (ram == RamBtb) begin
+        useful_candidates(RamBtbUseful, key, row_ops.ops[0].cycle, victims);
+        victims.push_back(useful_before(RamBtbUseful, key, row_ops.ops[0].block_ptr));
+      end else if (sampled) begin
+        useful_candidates(ram - RamTag + RamTagUseful, key, row_ops.ops[0].cycle, victims);
+        victims.push_back(useful_before(ram - RamTag + RamTagUseful, key, row_ops.ops[0].block_ptr));
+      end else victims = '{'0};
 
       // The write covers some prefix of the pending operations
       matched = -1;
