@@ -196,11 +196,11 @@ from its row list, so later writes are compared without them:
      - Every counter update and allocation of the block in table *t*, with
        the usefulness change of each counter update
 
-Without a VPC training walk, a block has at most one operation in the
-bimodal queue and in each tagged queue, because every record of a block
-addresses the same row and two records on one set merge. A walk adds one per
-virtual slot, and the VPC section below says how the model follows their
-refusals. The BTB queue is the one case where a block can
+A block's own records give at most one operation in the bimodal queue and
+in each tagged queue, because every record of a block addresses the same row
+and two records on one set merge. The operations of a VPC training walk are
+never refused (see the VPC section below). The BTB queue is the one case
+where a block can
 have several operations, one per record that needs a write. They address one
 set and reach the queue in the cycle the block is accepted, so the model
 takes one valid bit to refuse all of them as one queue operation. The net
@@ -393,16 +393,10 @@ decides which side changes.
 - A remainder block with an indirect exit is walked from the lookup that
   read its rows.
 
-A training walk puts up to eight operations of one block into the bimodal
-queue and into a tagged queue, and the ``train_drop`` net shows one bit per
-queue, so a refusal does not say which of them was refused. For such a
-refusal the model keeps the operations listed and lets one of them go
-unwritten. A later write that matches only with some of them left out (at
-most four per write) removes them, and at the end of the test any still
-unwritten go with the refusals. A refusal that finds no unwritten operation
-is reported, unless one of the block's operations was written without
-changing its row, which a refused one cannot be told apart from. The block's
-own operations in a queue still go as one on a refusal, as before.
+The operations of a training walk are never refused, so a refusal on the
+``train_drop`` net takes only the named block's own operations in that
+queue. A refusal that finds only walk operations of the block listed is
+reported.
 
 The model also checks the bank rule of a walk: no BTB, bimodal or tagged-
 table write may land in a bank that ``vpc_lookup`` shows in the same cycle.

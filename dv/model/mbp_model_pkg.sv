@@ -453,15 +453,6 @@ package mbp_model_pkg;
   localparam int unsigned RamBtb = 17;
   localparam int unsigned RamBtbUseful = 18;
 
-  // Refusals of a queue that hold several operations of one training walk. The net
-  // does not say which was refused, so each refusal lets one of them go unwritten.
-  class refusal_credit;
-    longint unsigned block_ptr;
-    int unsigned     queue;
-    int unsigned     count;
-    int unsigned     unchanged;  // written operations that changed nothing
-  endclass
-
   class train_op;
     op_kind_e        kind;
     int unsigned     ram;
@@ -481,7 +472,6 @@ package mbp_model_pkg;
     bit              virt;
     bit              keep_useful;
     int              walk_slot = -1;
-    refusal_credit   credit;
 
     function string describe();
       return $sformatf("%s ram %0d row %0h block %0d", kind.name(), ram, key, block_ptr);
@@ -501,9 +491,6 @@ package mbp_model_pkg;
 
   // Handed-over blocks that a refusal may still name
   localparam int unsigned RefusalWindow = 16;
-
-  // Operations of one row that a write may skip as refused
-  localparam int unsigned MaxSkipped = 4;
 
   // Queued operations of one handed-over block, kept until a refusal could no longer name it
   class block_ops;
@@ -606,7 +593,6 @@ package mbp_model_pkg;
     int unsigned     stat_refused_ops;
     int unsigned     stat_drop_pulses;
     useful_log_t     useful_log[longint][$];
-    refusal_credit   credits[$];
     bit              victim_fixed;
     row_bits_t       victim_useful;
     int unsigned     stat_blocks;
@@ -695,7 +681,6 @@ package mbp_model_pkg;
       drop_groups.delete();
       drop_group_started = 1'b0;
       useful_log.delete();
-      credits.delete();
       victim_fixed = 1'b0;
       if (mpp != null) mpp.reset();
     endfunction
@@ -2240,8 +2225,6 @@ package mbp_model_pkg;
         if (matched >= 0) break;
       end
 
-      if (matched < 0) matched = match_skipping_refused(ram, row_ops, prior, seen, victims, sampled);
-      else note_unchanged(ram, row_ops, prior, seen, matched);
       if (matched < 0) begin
         victim_fixed  = sampled;
         victim_useful = victims[0];
@@ -2274,97 +2257,6 @@ package mbp_model_pkg;
       end
       victim_fixed = 1'b0;
       set_row(ram, key, seen);
-    endfunction
-
-    // Retry the prefix match with operations left out that refusals may have taken, any
-    // subset of the first credited ones. On a match they leave the list and use up their
-    // refusals.
-    function int match_skipping_refused(int unsigned ram, op_queue row_ops, row_bits_t prior,
-                                        row_bits_t seen, ref row_bits_t victims[$], input bit sampled);
-      int credited[$];
-      foreach (row_ops.ops[i]) begin
-        if (credited.size() < MaxSkipped && row_ops.ops[i].credit != null &&
-            row_ops.ops[i].credit.count != 0)
-          credited.push_back(i);
-      end
-      for (int unsigned mask = 1; mask < (1 << credited.size()); mask++) begin
-        bit skip[int];
-        bit fits;
-        fits = 1'b1;
-        foreach (credited[j]) if (mask[j]) skip[credited[j]] = 1'b1;
-        foreach (credited[j]) begin
-          int unsigned uses;
-          uses = 0;
-          foreach (credited[n]) if (mask[n] && row_ops.ops[credited[n]].credit == row_ops.ops[credited[j]].credit) uses++;
-          if (mask[j] && uses > row_ops.ops[credited[j]].credit.count) fits = 1'b0;
-        end
-        if (!fits) continue;
-        foreach (victims[v]) begin
-          row_bits_t value;
-          int        last_skip;
-          victim_fixed  = sampled;
-          victim_useful = victims[v];
-          value         = prior;
-          last_skip     = -1;
-          foreach (credited[j]) if (mask[j]) last_skip = credited[j];
-          for (int k = 0; k < row_ops.ops.size(); k++) begin
-            if (skip.exists(k)) continue;
-            value = apply_op(row_ops.ops[k], value);
-            if (k > last_skip && rows_equal(ram, value, seen)) begin
-              int removed;
-              removed = 0;
-              for (int m = row_ops.ops.size() - 1; m >= 0; m--) begin
-                if (!skip.exists(m)) continue;
-                row_ops.ops[m].credit.count--;
-                stat_refused_ops++;
-                if (verbose) note($sformatf("%s taken as refused", row_ops.ops[m].describe()));
-                row_ops.ops.delete(m);
-                removed++;
-              end
-              return k - removed;
-            end
-          end
-        end
-      end
-      return -1;
-    endfunction
-
-    // A credited operation inside a matched prefix that changed nothing, as with a
-    // saturated counter, cannot be told from a refused one. It counts as written, and
-    // it may stand for one refusal that finds no unwritten operation at the end.
-    function void note_unchanged(int unsigned ram, op_queue row_ops, row_bits_t prior,
-                                 row_bits_t seen, int matched);
-      for (int m = 0; m <= matched; m++) begin
-        train_op   skipped;
-        row_bits_t value;
-        skipped = row_ops.ops[m];
-        if (skipped.credit == null || skipped.credit.count == 0) continue;
-        value = prior;
-        for (int k = 0; k <= matched; k++) if (k != m) value = apply_op(row_ops.ops[k], value);
-        if (rows_equal(ram, value, seen)) skipped.credit.unchanged++;
-      end
-    endfunction
-
-    // Operations that a refusal may have taken and that were never written
-    function void settle_refusals();
-      foreach (pending[id]) begin
-        for (int i = pending[id].ops.size() - 1; i >= 0; i--) begin
-          train_op op;
-          op = pending[id].ops[i];
-          if (op.credit != null && op.credit.count != 0) begin
-            op.credit.count--;
-            stat_refused_ops++;
-            pending[id].ops.delete(i);
-          end
-        end
-      end
-      foreach (credits[i]) begin
-        if (credits[i].count > credits[i].unchanged)
-          report(ChkDrop, $sformatf("%0d refusals of the %s queue for block %0d took no operation",
-                                    credits[i].count, queue_name(credits[i].queue),
-                                    credits[i].block_ptr));
-      end
-      credits.delete();
     endfunction
 
     // The usefulness change of a counter update takes its way from the row that the
@@ -2449,40 +2341,23 @@ package mbp_model_pkg;
                                     queue_name(q), blk.queue[q].ops.size(), blk.ptr, blk.cycle));
 
         // Remove the refused operations with their usefulness changes. The block's own
-        // operations in a queue go as one, and a VPC training walk's go one slot at a time.
+        // operations in a queue go as one, and a VPC training walk's are never refused.
         begin
           train_op refused[$];
-          int      walk_first;
           int      walk_pending;
-          walk_first   = -1;
           walk_pending = 0;
           foreach (blk.queue[q].ops[i]) begin
             if (!is_pending(blk.queue[q].ops[i])) continue;
             if (blk.queue[q].ops[i].walk_slot < 0) refused.push_back(blk.queue[q].ops[i]);
-            else begin
-              walk_pending++;
-              if (walk_first < 0) walk_first = i;
-            end
+            else walk_pending++;
           end
-          if (refused.size() == 0 && walk_first < 0) begin
-            report(ChkDrop, $sformatf("%s queue refuses block %0d, whose operations were all written",
-                                      queue_name(q), blk.ptr));
+          if (refused.size() == 0) begin
+            report(ChkDrop, $sformatf("%s queue refuses block %0d, whose %s", queue_name(q),
+                                      blk.ptr, walk_pending != 0 ?
+                                      "listed operations all belong to its training walk" :
+                                      "operations were all written"));
             continue;
           end
-          if (refused.size() == 0 && walk_pending > 1) begin
-            refusal_credit credit;
-            credit = blk.queue[q].ops[walk_first].credit;
-            if (credit == null) begin
-              credit           = new();
-              credit.block_ptr = blk.ptr;
-              credit.queue     = q;
-              credits.push_back(credit);
-              foreach (blk.queue[q].ops[i]) blk.queue[q].ops[i].credit = credit;
-            end
-            credit.count++;
-            continue;
-          end
-          if (refused.size() == 0) refused.push_back(blk.queue[q].ops[walk_first]);
           foreach (refused[i]) begin
             train_op op;
             op = refused[i];
@@ -2600,7 +2475,6 @@ package mbp_model_pkg;
 
     // Every expected update happened, merged into no change, or was dropped
     function void final_check();
-      settle_refusals();
       foreach (pending[id]) begin
         row_bits_t   value;
         row_bits_t   prior;
