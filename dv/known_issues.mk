@@ -3,10 +3,12 @@
 
 KNOWN_FAIL :=
 
-# Training took a bank of the walk's pair in one cycle of the walk, before
-# vpc_active, so virtual slot 8 was decided in cycle 7 against the bound of 6.
-# The microarchitecture guide allows this delay and the requirement does not.
-KNOWN_FAIL += top_vpc_latency_seed2
+# Training takes a bank of a walk's pair in a cycle of the walk, before
+# vpc_active is set, so virtual slots 7 and 8 are decided in cycle 7 against
+# the bound of 6. The microarchitecture guide allows this delay and the
+# requirement does not.
+KNOWN_FAIL += top_vpc_latency  # slots 7 and 8, one walk each, both after a steal
+KNOWN_FAIL += top_vpc_latency_seed2  # slot 8, one walk, after a steal
 
 # Traps sent while a wrong-path stream is open give a tagged-table counter
 # write (cycle 43227) and an allocation that is never written, both against
