@@ -70,10 +70,10 @@ known-issues list in the README carries those units.
      - medium
      - One VPC training walk in flight. Later walks wait and see the earlier
        writes.
-     - ``top_vpc_dr05``: two back-to-back mispredicts of one dispatch branch
-       to one new target, every virtual BTB, usefulness and TAGE write
-       compared with the model, and exactly one new target written. It
-       passes.
+     - ``top_vpc_dr05`` and ``top_vpc_dr05_seed2``: two back-to-back
+       mispredicts of one dispatch branch to one new target, every virtual
+       BTB, usefulness and TAGE write compared with the model, and exactly
+       one new target written. Both seeds pass.
    * - DR-06
      - A VPC walk decides after the block was written to the FTQ. The
        history keeps the micro-BTB target's footprint and the FTQ target
@@ -82,12 +82,11 @@ known-issues list in the README carries those units.
      - The block stays in s3 until the walk decides and enters the FTQ with
        its final target. A changed target is an override with history
        restore. Training takes no bank during a walk.
-     - ``top_vpc_dr06``: walks that override and the repairs after them, with
-       the history compared at every FTQ write, commit and restart. The
-       history matched everywhere, but the test is a known failure, because
-       restarts reach the first stage late while training walks hold the
-       commit reader and the FTQ is full, and four walk updates do not
-       match.
+     - ``top_vpc_dr06`` and ``top_vpc_dr06_seed2``: walks that override and
+       the repairs after them, with the history compared at every FTQ
+       write, commit and restart, and every restart timed by the monitor
+       (third cycle, later only while the FTQ is full). Both seeds pass with
+       no model mismatch.
    * - DR-07
      - A wrong path that pops twice and then calls overwrites a live
        return-stack entry below the top, which a pointer-and-top checkpoint
@@ -152,10 +151,16 @@ known-issues list in the README carries those units.
      - ``fetch_gen_unit`` and ``top_vpc_latency`` (every slot with and
        without a micro-BTB entry against ceil(k/2)+2), ``make synth-mbp_vpc``
        (the selection path from the TAGE directions to the walk result meets
-       2.5 ns with 57 ps in synthesis and 2 ps by the layout estimate). The
+       2.5 ns with 57 ps in synthesis and 2 ps by the layout estimate, from
+       a run before the latest training changes, not repeated since). The
        walk start in the cycle the indirect exit is found at s2 lies on the
        fetch generator's path from BTB data to the lookup request, which
-       misses 2.5 ns (README).
+       misses 2.5 ns (README). ``top_vpc_latency`` and
+       ``top_vpc_latency_seed2`` are known failures: in two of about 8,600
+       walks on each seed, training took a bank of the walk's pair before
+       ``vpc_active`` was set, and virtual slot 7 or 8 was decided in cycle
+       7 against 6. The guide allows this delay and the requirement does
+       not, so the case is open.
    * - DR-13
      - VPC replacement with usefulness in the SRAM words costs 16 accesses
        per new target, so training drops exceed 1%.
@@ -163,11 +168,13 @@ known-issues list in the README carries those units.
      - BTB usefulness counters are flops, so a walk costs eight reads and
        one set write.
      - Usefulness flops are built (``mbp_btb``). ``top_trace_threaded_interp``
-       measures the drops on the threaded-code trace with VPC on and every
-       model check on, and fails at 1% or more. It measured 14.613% (875
-       drops for 5,988 trained records), so the case is open and the test is
-       a known failure. With VPC off (``top_vpc_trace_threaded_interp_off``)
-       it is 0.000%.
+       computes the drop rate on the threaded-code trace with VPC on and every
+       model check on (``train_drop`` pulses over trained records), and fails
+       at 1% or more. It passes on both seeds (the second is
+       ``top_trace_threaded_interp_seed2``) with 0 drops for 5,996 trained
+       records (0.000%) and no model mismatch. With VPC off
+       (``top_vpc_trace_threaded_interp_off``) it is 0.000% on the first seed
+       and 0.017% on the second.
    * - DR-14
      - Two update-list allocations per cycle drop half the candidates in
        branchy code, and entries held to the predicted distance stay too

@@ -302,8 +302,6 @@ reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
    * - ``mp_tag``
      - Start beats that name no live mispredicted branch, and the
        ``a_insert_one_episode`` assertion.
-   * - ``vpc``
-     - Disabled, see below.
 
 The model does not compare the predicted-direction bit of a record after a
 repair, the resolve latency or the resolved flag, because the specification
@@ -418,10 +416,6 @@ and six-bucket decision, the merge-point insert rule and the update-list
 outcome. The metadata fields ``conf`` and ``mp`` are not compared while
 their groups are disabled. The ``merge`` group, when enabled, only checks
 that no hint is sent.
-The VPC unit is not built yet, so the ``vpc`` group starts disabled. The
-model already holds the virtual region and bank of each virtual slot with its
-decision cycle. The metadata field ``vpc`` is not compared while the group is
-disabled, and an indirect exit takes the BTB target.
 
 Self-test
 ~~~~~~~~~
@@ -504,7 +498,9 @@ Test plan
 ---------
 
 Tests are registered in ``dv/tests.mk`` and ``dv/tb/tests.mk`` and run with
-fixed seeds by ``make test``.
+fixed seeds by ``make test``. Every ``top_vpc_*`` test and the two
+interpreter traces also run on a second fixed seed, registered with the
+suffix ``_seed2``.
 
 .. list-table::
    :header-rows: 1
@@ -546,7 +542,10 @@ fixed seeds by ``make test``.
      - Eight handlers behind one dispatch branch in a fixed cycle, first with
        the micro-BTB on and then off. The test prints the worst decision
        cycle of each winning slot with and without a micro-BTB entry and
-       fails above ceil(*k*/2)+2 or when a slot never won.
+       fails above ceil(*k*/2)+2 or when a slot never won. Every VPC test
+       also prints the walks decided past that bound, by cause: a training
+       steal on the walk's pair, a micro-BTB entry with another exit, or
+       neither.
    * - ``top_vpc_dr05``
      - A dispatch branch that takes one target 400 times and then a new one
        with a one-cycle resolve, so that two instances mispredict back to

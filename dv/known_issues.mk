@@ -8,7 +8,7 @@ KNOWN_FAIL :=
 # the bound of 6. The microarchitecture guide allows this delay and the
 # requirement does not.
 KNOWN_FAIL += top_vpc_latency  # slots 7 and 8, one walk each, both after a steal
-KNOWN_FAIL += top_vpc_latency_seed2  # slot 8, one walk, after a steal
+KNOWN_FAIL += top_vpc_latency_seed2  # slots 7 and 8, one walk each, both after a steal
 
 # Traps sent while a wrong-path stream is open give a tagged-table counter
 # write (cycle 43227) and an allocation that is never written, both against

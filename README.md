@@ -40,7 +40,6 @@ its tables only from retired blocks.
 | VPC indirect prediction: training walk, least-useful replacement, bank rules in the training arbiter | built |
 | Confidence and cost unit (JRS table, latency table) | not built |
 | Wrong-path buffer, merge-point table, update list, merge-point hints | not built |
-| VPC indirect prediction | not built |
 | Confidence and cost unit (JRS table, latency table), hints sent from the FTQ | built |
 | Merge-point table (128 entries) and update list (8 entries, four allocations per cycle) in `mbp_mpt` | built, in `mbp_top`, not yet followed by the reference model |
 | Wrong-path buffer | built, in `mbp_top`, not yet followed by the reference model |
@@ -88,29 +87,25 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 | Bubbles per taken branch, main-BTB hit | 1 | 1.000 | `make test SELECT=top_bubbles` |
 | Training updates dropped, full lookup load | below 1% | 0.000% | `make test SELECT=train_unit` |
 | Training updates dropped, full lookup load with a virtual slot 1 read every cycle and a quarter of the blocks trained through VPC (unit testbench) | below 1% | 0.371% | `make test SELECT=train_unit` |
-| Training updates dropped, interpreter traces, VPC on | below 1% | 0.417% (switch), 14.613% (threaded), from runs that fail on the model's VPC gap | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
+| Training updates dropped, interpreter traces, VPC on | below 1% | 0.000% switch and threaded, on both seeds, every refusal matched by the reference model | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp top_trace_switch_interp_seed2 top_trace_threaded_interp_seed2"` |
 | Training updates dropped, sort, hash probe, binary search traces | below 1% | 0.218%, 0.016%, 0.502% | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
 | Eight retirements per cycle through the wrong-path buffer | no backpressure | 8.00 per cycle through the buffer alone, every probe checked; not measured with the update list or at the top level | `make test SELECT=wpb_unit` |
 | Eight retirements per cycle through the update list, unit alone | no backpressure | 8.00 per cycle, list full in 24% of cycles with long hammocks | `make test SELECT=mpt_unit` |
 | Eight retirements per cycle with an episode probing and the update list full, top level | no backpressure | 59 of the 967 cycles with an episode probing and the list full retired eight, with every insert and list outcome compared with the model and no mismatch | `make test SELECT=top_mp_throughput` |
 | Merges found, hints sent, hinted merge points that were right, sort, hash probe, binary search traces | none (figures) | 1,067, 754, 3,139 merges; 4,229, 2,039, 2,035 hints; 79.6%, 86.4%, 97.9% right | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
 | Update-list drops, sort and binary search traces | none (figures) | 677 and 1,563 drops for 2,762 and 2,046 allocations | `make test SELECT="top_trace_sort top_trace_binary_search"` |
-| Indirect target in virtual slot k | within ceil(k/2)+2 cycles | not measured, unit not built | |
 | Clock at the slow corner, whole design | 2.5 ns | +23 ps by the layout estimate, -168 ps in synthesis | `make synth-mbp_top` |
 | Indirect target in virtual slot k | within ceil(k/2)+2 cycles | exactly ceil(k/2)+2 for k = 1 to 8, with and without a micro-BTB entry, in the fetch generator's unit testbench. Not yet measured at the top level. | `make test SELECT=fetch_gen_unit` |
-| Training updates dropped, interpreter traces, VPC on | below 1% | 0.417% switch, 14.613% threaded | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` |
-| Training updates dropped, interpreter traces, VPC off | below 1% | 0.000% (switch and threaded) | `make test SELECT="top_vpc_trace_switch_interp_off top_vpc_trace_threaded_interp_off"` |
-| Indirect mispredicts per thousand instructions, VPC on and off | none | switch 9.36 and 38.06, threaded 3.82 and 18.79 | the four interpreter runs above |
+| Training updates dropped, interpreter traces, VPC off | below 1% | 0.000% switch, 0.000% threaded (0.017% on the second seed) | `make test SELECT="top_vpc_trace_switch_interp_off top_vpc_trace_threaded_interp_off"` and their `_seed2` runs |
+| Indirect mispredicts per thousand instructions, VPC on and off | none | switch 19.11 and 38.06, threaded 2.32 and 18.79 (first seed) | the four interpreter runs above |
 | Eight retirements per cycle through the wrong-path buffer | no backpressure | not measured, unit not built | |
-| Indirect target in virtual slot k | within ceil(k/2)+2 cycles | slots 1 to 8 in 3, 3, 4, 4, 5, 5, 6, 6 cycles, with and without a micro-BTB entry | `make test SELECT=top_vpc_latency` |
+| Indirect target in virtual slot k | within ceil(k/2)+2 cycles | missed: slots 1 to 8 in 3, 3, 4, 4, 5, 5, 7, 7 cycles with a micro-BTB entry and 3, 3, 4, 4, 5, 5, 6, 6 without, on both seeds. Two walks per seed were late after a training steal on the walk's pair. | `make test SELECT="top_vpc_latency top_vpc_latency_seed2"` |
 | Clock at the slow corner, whole design | 2.5 ns | -185 ps by the layout estimate, -340 ps in synthesis | `make synth-mbp_top` |
 | Clock at the slow corner, whole design | 2.5 ns | -63 ps by the layout estimate, -269 ps in synthesis | `make synth-mbp_top` |
 
 The figures from tests were read from the logs of the named tests in the
-last full `make test` run, in which every test passed with the reference
-model's checks on except the two known failures listed below.
-last full `make test` run with the reference model's checks on. The VPC
-figures come from a run in which the tests listed under known issues failed.
+last full `make test` run, with the reference model's checks on. Every test
+passed except the four listed in `dv/known_issues.mk`.
 
 Unit timing at 2.5 ns from `make synth-<unit>` (slow corner, 40% of the
 period on input and 40% on output delay, so a path from an input to an
@@ -148,7 +143,6 @@ Each line is a missed target, a failing test or a feature not yet built.
 | VPC, confidence and cost, wrong-path buffer, merge-point table and update list are not built | Later work. `hint_o` is driven to zero and `mp_stream_i` is not read. The FTQ metadata carries `ConfNone` and zero merge-point and VPC fields. |
 | The whole design misses 2.5 ns in synthesis by 168 ps (`make synth-mbp_top`), though the layout estimate meets it with 23 ps | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) and the TAGE banks in macros brought it from -1,047 ps. The worst path in synthesis runs inside the FTQ from the repair lane register to the block fields (-168 ps). The next runs from the BTB's registered bank select through the BTB response, the s2 decision and the next lookup request to the BTB's valid and usefulness sample (-166 ps), and the layout estimate's worst path ends there too. |
 | Place and route of `mbp_tage` inserts about 48,000 hold buffers (`make pnr-mbp_tage`) | The constraints apply the 50 ps clock uncertainty to hold as well, so at the fast corner a flop whose output returns to its input through one gate, as every usefulness flop's does, misses hold without a delay cell. |
-| VPC is not built | Later work. The FTQ metadata carries zero VPC fields. |
 | `top_mp_dr09_insert_race` and `top_mp_context` fail on training writes that the reference model does not expect | A tagged-table allocation in the first, a tagged-table counter write and an allocation never written in the second. Both tests give the same mismatches without the merge-point units, and their merge-point checks find none. The fault is not placed yet. Both are listed in `dv/known_issues.mk`. |
 | `mbp_conf` misses 2.5 ns in unit synthesis (-378 ps) | The decision is combinational from the s3 registers to the FTQ write, and unit synthesis leaves 0.45 ns from an input to an output. The path from the slot PC through the JRS read to the merge-point metadata is the one reported. |
 | The merge-point lookup misses 2.5 ns in unit synthesis of `mbp_mpt` (-651 ps by the layout estimate) | The lookup is combinational from `lookup_pc_i` to `lookup_o` and takes about 1.3 ns, against the 0.45 ns that the unit constraints leave between an input and an output. The ten worst paths that `make synth-mbp_mpt` reports are all lookup paths. In `mbp_top` the lookup is read at s3 from registers and feeds the FTQ write. |
@@ -156,11 +150,7 @@ Each line is a missed target, a failing test or a feature not yet built.
 | The merge-point generation repeats after eight inserts into one way | An update-list entry made before the eighth insert then matches the new payload and can change its confidence. |
 | The whole design misses 2.5 ns, -63 ps by the layout estimate of `make synth-mbp_top` and -269 ps in synthesis | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) brought it from -1,047 ps. The worst path in synthesis runs from the BTB's registered bank select through the s2 remainder decision to the tagged-table RAM. The layout estimate's worst path is the register read from `apb_i` to `apb_o`, which the constraints give 0.45 ns. |
 | `mbp_fetch_gen` and `mbp_train` miss 2.5 ns in unit synthesis (-185 ps and -147 ps) | Paths from BTB read data to the restore outputs and the lookup request, and from the lookup request to the training read addresses. |
-| The "never steal a bank during a VPC walk" rule is not implemented | VPC is not built, so training has no walk input yet. |
 | Confidence and cost, wrong-path buffer, merge-point table and update list are not built | Later work. `hint_o` is driven to zero and `mp_stream_i` is not read. The FTQ metadata carries `ConfNone` and zero merge-point fields. |
-| `top_dr03_random_start`, `top_random_1` to `top_random_3`, `top_trace_switch_interp` and `top_trace_threaded_interp` fail while the reference model has no VPC rules | With `CTRL.VPC_EN` set from reset, the model still expects the BTB target of every indirect exit and knows no VPC training, so its `enq`, `ubtb`, `btb`, `bim`, `tag` and `drop` groups report walk blocks and virtual-slot training. The checks stay on. |
-| The threaded-code interpreter trace drops 14.6% of training updates with VPC on | Every refusal is in the bimodal queue. Virtual-slot training adds a bimodal operation for every slot up to the trained one, and the queue holds four. Allowing steals after a walk's last read did not change the count. |
-| A repair of the youngest entry of a full FTQ reaches s1 only when an entry commits | Nothing younger is squashed, and s1 issues no lookup while the FTQ is full, so the three-cycle restart of the interface guide is missed. Better indirect prediction keeps the FTQ full more often, and `top_trace_switch_interp` reports it. |
 | `mbp_fetch_gen` got 40 ps slower with the VPC walk (-236 ps against -196 ps from the same flow on the design before it) | A block that can start a walk holds s1 in the cycle its indirect exit is found at s2, which puts the walk condition on the path from BTB data to the lookup request. |
 | The whole design misses 2.5 ns, -185 ps by the layout estimate of `make synth-mbp_top` | Three rounds of restructuring (parallel s2 exit candidates, late bank selection in training, registered usefulness reads and writes) brought it from -1,047 ps. The worst path now runs from the BTB's registered bank select through the s2 remainder decision to the tagged-table RAM address. |
 | `mbp_fetch_gen` and `mbp_train` miss 2.5 ns in unit synthesis (-236 ps and -147 ps) | Paths from BTB read data to the restore outputs and the lookup request, and from the lookup request to the training read addresses. |
@@ -171,8 +161,6 @@ Each line is a missed target, a failing test or a feature not yet built.
 | The training unit testbench never fills the bimodal queue and does not detect a missing usefulness replay | The top-level reference model catches the missing replay. |
 | Unit testbenches were written by the designers of their units | Only the top-level testbench and the reference model were written without reading the RTL. |
 | Coverage, formal proofs, equivalence checking and gate-level simulation are not set up | They join once every unit runs at the top level. |
-| A restart reaches the first stage up to nine cycles late while the FTQ is full of committed blocks | A VPC training walk holds the commit reader, so committed entries are not freed and the first stage issues nothing. The interface guide wants the third cycle and has no exception for a full FTQ. Seen by the monitor's restart check in `top_vpc_dr06`, `top_vpc_all_useful`, `top_vpc_same_cycle`, `top_vpc_context` and the interpreter traces. |
-| VPC training drops 14.6% of the updates on the threaded-code trace (DR-13) | `top_trace_threaded_interp` fails its 1% target. With VPC off the drop rate is 0.000%. |
-| Some VPC training-walk updates are never written and never refused, and the drop net cannot say which of a walk's operations a refusal took | The reference model reports them in the random tests and the traces. A lost usefulness raise before an all-eight-useful walk starts 1,832 mismatches in `top_trace_switch_interp`. |
-| A new virtual entry was written with the block's mispredicted target in `top_vpc_context` | Seen once at cycle 8,817 of the model (bank 1, set 240, way 3). |
+| A VPC walk can be decided one cycle past ceil(k/2)+2 | Training can take a bank of the walk's pair before `vpc_active` is set, and a micro-BTB entry with another exit delays the slot-1 read. The microarchitecture guide allows both and the requirement allows neither. `top_vpc_latency` and `top_vpc_latency_seed2` fail on slots 7 and 8 (two walks each, both after a steal) and are listed in `dv/known_issues.mk`. The other VPC tests print such walks by cause. |
+| Indirect mispredicts on the switch-dispatch trace with VPC on rose with the shorter training walks, from 9.82 to 19.11 per thousand instructions (9.91 to 18.01 on the second seed) | The training walk changes are the only difference between the two runs. Which of them costs the accuracy is not measured. The figure has no target. |
 | `fetch_gen_unit`, `fetch_gen_unit_random`, `tage_unit` and `train_unit` fail since the VPC ports were added | The units' own assertions fire on the new VPC inputs (unknown values, a virtual read during the initialization walk, a lookup during a walk), and the fetch-generator testbench then sees no block. |
