@@ -88,7 +88,11 @@ The BTB victim and the way of a tagged-table allocation depend on the
 usefulness sampled with the set read, and that cycle is not visible at the
 ports. The model keeps the last 32 usefulness values of every set, and
 accepts a write when the rule gives it for the value the set held at the
-hand-over of the oldest listed operation or at any later usefulness write.
+hand-over of the oldest listed operation or at any later usefulness write,
+or for the value with the listed usefulness changes of older blocks applied.
+The last case covers an arbiter that merges an older block's usefulness
+change with the allocation into one write and chooses the victim after that
+change, as commit order requires.
 The table that an allocation uses is still chosen at hand-over from the
 usefulness with the listed operations applied, and aging pulses are not
 logged, so neither is covered by that tolerance.
@@ -233,11 +237,11 @@ from its row list, so later writes are compared without them:
      - Every counter update and allocation of the block in table *t*, with
        the usefulness change of each counter update
 
-Without a VPC training walk, a block has at most one operation in the
-bimodal queue and in each tagged queue, because every record of a block
-addresses the same row and two records on one set merge. A walk adds one per
-virtual slot, and the VPC section below says how the model follows their
-refusals. The BTB queue is the one case where a block can
+A block's own records give at most one operation in the bimodal queue and
+in each tagged queue, because every record of a block addresses the same row
+and two records on one set merge. The operations of a VPC training walk are
+never refused (see the VPC section below). The BTB queue is the one case
+where a block can
 have several operations, one per record that needs a write. They address one
 set and reach the queue in the cycle the block is accepted, so the model
 takes one valid bit to refuse all of them as one queue operation. The net
@@ -339,8 +343,6 @@ reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
    * - ``mp_tag``
      - Start beats that name no live mispredicted branch, and the
        ``a_insert_one_episode`` assertion.
-   * - ``vpc``
-     - Disabled, see below.
 
 The model does not compare the predicted-direction bit of a record after a
 repair, the resolve latency or the resolved flag, because the specification
@@ -399,46 +401,40 @@ every BTB, usefulness, bimodal and tagged write bit for bit.
    * - Case
      - Operations
    * - Correct prediction from slot *k* (slot 0 when no slot won)
-     - +1 on the usefulness of slot *k*'s BTB way, then direction training of
-       slots 0 to *k*
+     - +1 on the usefulness of slot *k*'s BTB way if that entry still holds
+       the target, then direction training up to slot *k*
    * - Mispredict, target in slot *j*
      - The same for slot *j* (lowest slot when several hold the target)
    * - Mispredict, new target
      - The target written into the least useful slot (a slot without an
        entry counts 0, ties go to the highest slot) under the ordinary BTB
-       placement rule, its usefulness set to 0 and then raised by one, -1 on
-       every other slot when all eight had usefulness 1 or more, then
-       direction training of slots 0 to the new slot
+       placement rule, with its usefulness set to 0 and raised by one. Then
+       -1 on every other slot that has an entry when all eight had
+       usefulness 1 or more, and direction training up to the new slot.
 
-Direction training moves slot *k* toward taken and the slots before it
-toward not taken. Each slot trains the provider recorded in ``meta.vpc``, a
-tagged counter or the bimodal counter of the virtual row (a slot that the
-walk did not read has zero metadata, so the bimodal counter), and allocates
-above the provider when the provider's direction was wrong.
+Direction training moves slot *k* toward taken and every earlier slot
+whose ``meta.vpc.provider_taken`` bit is set toward not taken. Earlier slots
+predicted not taken are left alone. Each slot trains the provider recorded in
+``meta.vpc``, a tagged counter or the bimodal counter of the virtual row, and
+allocates above the provider when the provider's direction was wrong. A
+provider of 0 or above 8 is the bimodal table. Every trained slot counts as
+one trained conditional for aging, after the block's own conditionals.
 
 These are the assumptions where the guide leaves the rule open. A
 difference on any of them shows as a mismatch, and the guide's rule then
 decides which side changes.
 
-- Virtual training changes no tagged usefulness, no use-alternate counter
-  and no aging count, because the metadata holds no alternate prediction.
+- Virtual training changes no tagged usefulness and no use-alternate
+  counter, because the metadata holds no alternate prediction.
 - An ordinary BTB operation never matches a ``BrVirt`` entry, and a virtual
   operation matches only one.
-- A correct prediction with no winning slot came from slot 0's target, so it
-  trains slot 0 as the predicting slot.
 - A remainder block with an indirect exit is walked from the lookup that
   read its rows.
 
-A training walk puts up to eight operations of one block into the bimodal
-queue and into a tagged queue, and the ``train_drop`` net shows one bit per
-queue, so a refusal does not say which of them was refused. For such a
-refusal the model keeps the operations listed and lets one of them go
-unwritten. A later write that matches only with some of them left out (at
-most four per write) removes them, and at the end of the test any still
-unwritten go with the refusals. A refusal that finds no unwritten operation
-is reported, unless one of the block's operations was written without
-changing its row, which a refused one cannot be told apart from. The block's
-own operations in a queue still go as one on a refusal, as before.
+The operations of a training walk are never refused, so a refusal on the
+``train_drop`` net takes only the named block's own operations in that
+queue. A refusal that finds only walk operations of the block listed is
+reported.
 
 The model also checks the bank rule of a walk: no BTB, bimodal or tagged-
 table write may land in a bank that ``vpc_lookup`` shows in the same cycle.
@@ -454,10 +450,6 @@ schedule (slots 0 and 1 with the lookup, slot *k* *k*/2 cycles later).
 Disabled checks
 ~~~~~~~~~~~~~~~
 
-The VPC unit is not built yet, so the ``vpc`` group starts disabled. The
-model already holds the virtual region and bank of each virtual slot with its
-decision cycle. The metadata field ``vpc`` is not compared while the group is
-disabled, and an indirect exit takes the BTB target.
 
 Self-test
 ~~~~~~~~~
@@ -511,13 +503,26 @@ within the hinted distance. Each test ends with a ``PASS`` or ``FAIL: reason`` l
 cycle watchdog ends a hung test as a failure.
 
 A restart must reach s1 in the third cycle after its request, one cycle later
-for each lookup that training displaced in that window. While a context flush
-holds prediction, the restart of every repair or redirect, including the
-redirect that requested the flush, must reach s1 in the cycle after the flush
-clears the tables, and not earlier. The monitor takes the cycle of the clear
-from the ``context_flush`` pulse and the cycle of a displaced lookup from the
-``lookup_replay`` pulse. Both outputs are registered, so each event is dated
-one cycle before its pulse.
+for each lookup that training displaced in that window and for each cycle from
+the third on in which the FTQ is full (``ftq_enq_ready`` of ``mbp_top`` low),
+because the lookup then waits in s1 for a free entry. A restart that comes
+later is an error. A new request that arrives by the cycle in which the
+restart is due supersedes it.
+
+While a context flush holds prediction, the restart of every repair or
+redirect, including the redirect that requested the flush, must reach s1 in
+the cycle after the flush clears the tables, and not earlier, with the same
+allowance for displaced lookups and a full FTQ after that cycle. A flush
+requested while an earlier one still holds prediction may be served by the
+clear in progress or wait for a clear of its own, because the guides give no
+latency from a request to its clear. If the restart has not come after the
+first clear, the monitor gives it the window of the next clear, provided no
+other request arrived before that clear. The monitor takes the cycle of a
+clear from the ``context_flush`` pulse and the cycle of a displaced lookup
+from the ``lookup_replay`` pulse. Both outputs are registered, so each event
+is dated one cycle before its pulse. The test summary prints how many
+restarts waited for a free FTQ entry, the longest wait, and how many came
+after a second clear.
 
 The unit testbenches in ``dv/unit`` were written by the designers of their
 units from the same specification. They are not independent of the RTL, and
@@ -527,7 +532,9 @@ Test plan
 ---------
 
 Tests are registered in ``dv/tests.mk`` and ``dv/tb/tests.mk`` and run with
-fixed seeds by ``make test``.
+fixed seeds by ``make test``. Every ``top_vpc_*`` test and the two
+interpreter traces also run on a second fixed seed, registered with the
+suffix ``_seed2``.
 
 .. list-table::
    :header-rows: 1
@@ -569,7 +576,10 @@ fixed seeds by ``make test``.
      - Eight handlers behind one dispatch branch in a fixed cycle, first with
        the micro-BTB on and then off. The test prints the worst decision
        cycle of each winning slot with and without a micro-BTB entry and
-       fails above ceil(*k*/2)+2 or when a slot never won.
+       fails above ceil(*k*/2)+2 or when a slot never won. Every VPC test
+       also prints the walks decided past that bound, by cause: a training
+       steal on the walk's pair, a micro-BTB entry with another exit, or
+       neither.
    * - ``top_vpc_dr05``
      - A dispatch branch that takes one target 400 times and then a new one
        with a one-cycle resolve, so that two instances mispredict back to

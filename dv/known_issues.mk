@@ -3,23 +3,12 @@
 
 KNOWN_FAIL :=
 
-# The reference model raises the usefulness of a correct prediction's winning
-# virtual slot even when an earlier walk has given the slot another target.
-# The unit leaves it alone, as the microarchitecture guide says, and the model
-# then reports the missing raise and the mismatches that follow from it.
-KNOWN_FAIL += top_trace_switch_interp  # first mismatch at model cycle 1,213, 2,078 in all
-
-# A BTB write that places an entry (block 2405) and a usefulness raise (block
-# 2404) on bank 2, set 11 differ from the reference model at cycle 38,637.
-# Main shows the same two, and a model that checks the raise's target still
-# reports them. The fault is not yet placed in the unit or the model.
-KNOWN_FAIL += top_vpc_random
-
-# A restart reaches the first stage one or two cycles late while the FTQ is
-# full of committed blocks, because training walks of a dispatch branch that
-# mispredicts every two or three blocks still hold the commit reader.
-KNOWN_FAIL += top_vpc_dr06  # three late restarts
-KNOWN_FAIL += top_vpc_same_cycle  # three late restarts
+# Training takes a bank of a walk's pair in a cycle of the walk, before
+# vpc_active is set, so virtual slots 7 and 8 are decided in cycle 7 against
+# the bound of 6. The microarchitecture guide allows this delay and the
+# requirement does not.
+KNOWN_FAIL += top_vpc_latency  # slots 7 and 8, one walk each, both after a steal
+KNOWN_FAIL += top_vpc_latency_seed2  # slots 7 and 8, one walk each, both after a steal
 
 # One restart reaches the first stage two cycles late (model cycle 75,251). In
 # an earlier build the same check failed once just after two context flushes

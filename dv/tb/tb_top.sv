@@ -208,8 +208,8 @@ module tb_top;
                              first_fetch - reset_release));
       end
 
-      u_monitor.sample(dut.lookup, dut.commit_valid, dut.commit_ready, dut.commit, events,
-                       dut.bim_train_wr);
+      u_monitor.sample(dut.lookup, dut.ftq_enq_ready, dut.commit_valid, dut.commit_ready,
+                       dut.commit, events, dut.bim_train_wr);
       if (label.exists("dispatch")) watch_walks();
       if (fetch_valid && fetch_ready) begin
         for (int s = 0; s < NumSlots; s++) hint_open[fetch.ftq_idx][s] = hint[s];
@@ -1057,17 +1057,36 @@ module tb_top;
 
   function automatic void vpc_figures();
     mbp_model_vpc_pkg::mbp_model_vpc m;
+    longint late;
+    longint stolen;
+    longint other_exit;
+    longint unexplained;
     m = dut.u_model_check.vpc_model;
     $display("%s: %0d walks, %0d overrides, %0d without a winner, %0d training walks, %0d new targets, %0d with all eight useful",
              test_name, m.stat_walk_blocks, m.stat_overrides, m.stat_fallbacks,
              m.stat_train_walks, m.stat_new_targets, m.stat_all_useful);
     $display("%s: %0d mispredicts of the dispatch branch, %0d indirect mispredicts on the true path",
              test_name, dispatch_mispredicts(), u_backend.path_indirect_mispredicts);
+
+    // Count the late walks by the cause the guide allows
+    late = 0;
+    stolen = 0;
+    other_exit = 0;
+    unexplained = 0;
+    foreach (m.over_bound[k, warm]) begin
+      late += m.over_bound[k][warm];
+      stolen += m.over_stolen[k][warm];
+      other_exit += m.over_other_exit[k][warm];
+      unexplained += m.over_unexplained[k][warm];
+    end
+    $display("%s: %0d walks past the bound: %0d after a training steal on the pair, %0d after a micro-BTB entry with another exit, %0d with neither",
+             test_name, late, stolen, other_exit, unexplained);
   endfunction
 
   // Worst decision cycle per slot against ceil(k/2)+2, with and without a micro-BTB entry
   task automatic test_vpc_latency();
     mbp_model_vpc_pkg::mbp_model_vpc m;
+
     fast_models();
     build_dispatch(8, 0);
     dispatch_cycle(0, 0, 0, 7, 60000);
@@ -1096,6 +1115,7 @@ module tb_top;
                              k + 1, m.worst_cycles[k][warm], warm ? "with" : "without", bound));
       end
     end
+
     vpc_figures();
   endtask
 
@@ -1265,6 +1285,8 @@ module tb_top;
              u_backend.redirects, u_backend.streams, u_monitor.history_checks,
              u_monitor.history_superseded, u_monitor.committed_blocks,
              u_monitor.trained_records);
+    $display("summary: %0d restarts waited in s1 for a free FTQ entry, up to %0d cycles, %0d for a second flush clear",
+             u_monitor.full_waits, u_monitor.full_wait_worst, u_monitor.second_clears);
     if (u_backend.retired_total == 0) tb_error("nothing retired");
     if (error_count == 0) begin
       $display("PASS: %s", test_name);
