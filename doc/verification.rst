@@ -402,7 +402,7 @@ every BTB, usefulness, bimodal and tagged write bit for bit.
      - Operations
    * - Correct prediction from slot *k* (slot 0 when no slot won)
      - +1 on the usefulness of slot *k*'s BTB way if that entry still holds
-       the target, then direction training up to slot *k*
+       the target, then direction training of slots 0 to *k*
    * - Mispredict, target in slot *j*
      - The same for slot *j* (lowest slot when several hold the target)
    * - Mispredict, new target
@@ -410,15 +410,16 @@ every BTB, usefulness, bimodal and tagged write bit for bit.
        entry counts 0, ties go to the highest slot) under the ordinary BTB
        placement rule, with its usefulness set to 0 and raised by one. Then
        -1 on every other slot that has an entry when all eight had
-       usefulness 1 or more, and direction training up to the new slot.
+       usefulness 1 or more, and direction training of slots 0 to the new
+       slot.
 
-Direction training moves slot *k* toward taken and every earlier slot
-whose ``meta.vpc.provider_taken`` bit is set toward not taken. Earlier slots
-predicted not taken are left alone. Each slot trains the provider recorded in
-``meta.vpc``, a tagged counter or the bimodal counter of the virtual row, and
-allocates above the provider when the provider's direction was wrong. A
-provider of 0 or above 8 is the bimodal table. Every trained slot counts as
-one trained conditional for aging, after the block's own conditionals.
+Direction training moves slot *k* toward taken and the slots before it
+toward not taken. Each slot trains the provider recorded in ``meta.vpc``, a
+tagged counter or the bimodal counter of the virtual row, and allocates
+above the provider when the provider's direction was wrong. A provider of 0
+or above 8 is the bimodal table, so a slot that the walk did not read (zero
+metadata) trains its bimodal counter. Every trained slot counts as one
+trained conditional for aging, after the block's own conditionals.
 
 These are the assumptions where the guide leaves the rule open. A
 difference on any of them shows as a mismatch, and the guide's rule then

@@ -589,10 +589,9 @@ package mbp_model_vpc_pkg;
         useful_op(entry, region, k, way, OpBtbUsefulInc);
     endfunction
 
-    // Train slot k taken and the earlier slots predicted taken not taken
+    // Train slot k taken and the slots before it not taken
     function void train_directions(model_entry entry, ftq_rec_t rec, int unsigned k);
-      for (int unsigned s = 0; s <= k; s++)
-        if (s == k || entry.vpc.provider_taken[s]) train_direction(entry, rec, s, s == k);
+      for (int unsigned s = 0; s <= k; s++) train_direction(entry, rec, s, s == k);
     endfunction
 
     function void train_slot(model_entry entry, ftq_rec_t rec, int unsigned k, pc_t target);
