@@ -590,7 +590,7 @@ module tb_top;
     build_dr02(30000);
     u_backend.pair_mode = 1'b1;
     u_backend.wrong_flip_percent = 100;
-    u_backend.late_resolve_percent = 30;
+    u_backend.late_resolve_percent = 60;
     u_decoder.stale_percent = 100;
     start_program(1'b0);
     run_until(25000, 200000);
