@@ -7,9 +7,7 @@ show. A second review of the plan later added five cases (R2). Each row gives
 the failing case, its severity, the fix, and the test or run that covers it.
 Tests are run by ``make test`` unless the row says otherwise. Every test
 named in the last column passed in the last full run, except those that
-the row calls a known failure. Rows for units that are
-not built yet name the test that the test plan holds for them, and the
-known-issues list in the README carries those units.
+the row calls a known failure.
 
 .. list-table::
    :header-rows: 1
@@ -160,12 +158,12 @@ known-issues list in the README carries those units.
        a run before the latest training changes, not repeated since). The
        walk start in the cycle the indirect exit is found at s2 lies on the
        fetch generator's path from BTB data to the lookup request, which
-       misses 2.5 ns (README). ``top_vpc_latency`` and
-       ``top_vpc_latency_seed2`` are known failures: in two of about 8,600
-       walks on each seed, training took a bank of the walk's pair before
-       ``vpc_active`` was set, and virtual slot 7 or 8 was decided in cycle
-       7 against 6. The guide allows this delay and the requirement does
-       not, so the case is open.
+       misses 2.5 ns (README). ``top_vpc_latency`` passes in the last run.
+       ``top_vpc_latency_seed2`` is a known failure: in one of about 8,600
+       walks, training took a bank of the walk's pair before ``vpc_active``
+       was set, and virtual slot 8 was decided in cycle 7 against 6. The
+       guide allows this delay and the requirement does not, so the case is
+       open.
    * - DR-13
      - VPC replacement with usefulness in the SRAM words costs 16 accesses
        per new target, so training drops exceed 1%.

@@ -53,8 +53,7 @@ Units
      - ``mbp_ctrl``
      - Registers, context flush, counters
 
-``mbp_top`` instantiates the units and holds no logic. The README lists which
-units are built.
+``mbp_top`` instantiates the units and holds no logic.
 
 Fetch blocks
 ------------

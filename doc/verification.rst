@@ -448,10 +448,6 @@ lookup cycle as 1, kept per winning slot and for a micro-BTB hit and miss.
 The summary also counts the slot reads that came later than the guide's
 schedule (slots 0 and 1 with the lookup, slot *k* *k*/2 cycles later).
 
-Disabled checks
-~~~~~~~~~~~~~~~
-
-
 Self-test
 ~~~~~~~~~
 
