@@ -34,12 +34,29 @@ test_run_sim = poppy sim -f $(2) --top $(3) --seed $(4) \
 # Tests under Verilator
 # $(call test_build_verilator,DIR,FILE_LIST,TOP,RANDOM_START_MODULE)
 test_build_verilator = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-  $(if $(4),--x-initial unique --x-assign unique) \
+  $(if $(4),--x-initial unique --x-assign unique) --build-jobs $(BUILD_JOBS) \
   --top-module $(3) -f $(2) --Mdir $(1)/obj -o $(3)
 
 # $(call test_run_verilator,DIR,FILE_LIST,TOP,SEED,PLUSARGS,RANDOM_START_MODULE)
 test_run_verilator = $(1)/obj/$(3) +verilator+seed+$(4) \
   $(if $(6),+verilator+rand+reset+2) $(5)
+
+# Line, branch and cover-point coverage under Verilator
+# $(call test_build_coverage,DIR,FILE_LIST,TOP,RANDOM_START_MODULE)
+test_build_coverage = $(call test_build_verilator,$(1),$(2),$(3),$(4)) \
+  --coverage-line --coverage-user
+
+# Each run writes its points to coverage.dat in the folder of the test
+# $(call test_run_coverage,DIR,FILE_LIST,TOP,SEED,PLUSARGS,RANDOM_START_MODULE,TEST_DIR)
+test_run_coverage = $(call test_run_verilator,$(1),$(2),$(3),$(4),$(5),$(6)) \
+  +verilator+coverage+file+$(7)/coverage.dat
+
+# $(call coverage_merge,OUTPUT,INPUTS)
+coverage_merge = verilator_coverage --write $(1) $(2)
+
+# Sources annotated with the count of every point, for finding a miss
+# $(call coverage_annotate,DIR,DATA)
+coverage_annotate = verilator_coverage --annotate $(1) --annotate-min 1 $(2)
 
 # Synthesis
 # $(call synthesize,FILE_LIST,TOP,SDC,OUT_DIR,LIBERTY,LEF,DONT_USE,RESET,EXCLUDED_FILES)
