@@ -42,9 +42,11 @@ test_run_verilator = $(1)/obj/$(3) +verilator+seed+$(4) \
   $(if $(6),+verilator+rand+reset+2) $(5)
 
 # Line, branch and cover-point coverage under Verilator
+# The C++ is compiled without optimization, because the instrumented top level
+# compiles several times faster that way and its tests are short.
 # $(call test_build_coverage,DIR,FILE_LIST,TOP,RANDOM_START_MODULE)
 test_build_coverage = $(call test_build_verilator,$(1),$(2),$(3),$(4)) \
-  --coverage-line --coverage-user
+  --coverage-line --coverage-user -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
 
 # Each run writes its points to coverage.dat in the folder of the test
 # $(call test_run_coverage,DIR,FILE_LIST,TOP,SEED,PLUSARGS,RANDOM_START_MODULE,TEST_DIR)
