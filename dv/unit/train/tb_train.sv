@@ -383,10 +383,10 @@ module tb_train;
     // Main BTB, without the exit that a VPC walk trains
     for (int r = 0; r < NumRecords; r++) begin
       bit taken_hit = trained[r] && outcome[r] && blk.rec[r].btb_hit;
-      if (r == vpc_exit(c)) continue;
       bit op = blk.rec[r].false_hit || (trained[r] && !blk.rec[r].btb_hit) ||
           (taken_hit && c.resolve[r].mispredict && !(blk.rec[r].btype inside {BrRet, BrCoret}));
       int set = int'(btb_set_of(region));
+      if (r == vpc_exit(c)) continue;
       if (op) ops_total++;
       if (op) ops[0] = 1'b1;
       if (op && !drop[0]) begin
