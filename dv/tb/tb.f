@@ -11,4 +11,5 @@ dv/tb/mbp_tb_icache.sv
 dv/tb/mbp_tb_decoder.sv
 dv/tb/mbp_tb_backend.sv
 dv/tb/mbp_tb_monitor.sv
+dv/tb/mbp_tb_cover.sv
 dv/tb/tb_top.sv
