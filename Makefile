@@ -32,14 +32,18 @@ MACRO_MODULES = $(shell sed -n 's/^[[:space:]]*module[[:space:]]\+\([A-Za-z_][A-
 # Tests
 TEST_OUT := $(BUILD)/test
 VERILATOR_TEST_OUT := $(BUILD)/test-verilator
+VERILATOR_BUILD_OUT := $(BUILD)/verilator-build
+COVERAGE_OUT := $(BUILD)/coverage
 TEST_TIMEOUT ?= 600
+BUILD_TIMEOUT ?= 3600
+BUILD_JOBS ?= 3
 TEST_NEEDS_TRACES ?= 0
 TEST_PREREQUISITES := $(if $(filter 1,$(TEST_NEEDS_TRACES)),traces)
 SELECT ?= $(TESTS)
 RUN_TESTS := $(SELECT)
 KNOWN_FAIL_SELECTED := $(filter $(KNOWN_FAIL),$(RUN_TESTS))
 
-.PHONY: all versions lint elab test test-verilator mutants clean FORCE
+.PHONY: all versions lint elab test test-verilator coverage coverage-report mutants clean FORCE
 .DEFAULT_GOAL := all
 
 all: lint elab test
@@ -96,6 +100,7 @@ elab: FORCE
 # so every test runs and the summary counts them.
 $(TEST_OUT)/%/status: KIND := sim
 $(VERILATOR_TEST_OUT)/%/status: KIND := verilator
+$(COVERAGE_OUT)/test/%/status: KIND := coverage
 
 define run_test
 	@rm -rf $(@D)
@@ -107,14 +112,19 @@ define run_test
 	  result=bad-registration; \
 	else \
 	  code=0; \
-	  timeout -k 10 $(TEST_TIMEOUT) \
-	    $(call test_build_$(KIND),$(@D),$($*_FILES),$($*_TOP),$($*_RANDOM_START)) \
-	    > $(@D)/build.log 2>&1 || code=$$?; \
+	  if [ -n "$(SHARED_BUILD)" ]; then \
+	    cp $(SHARED_BUILD)/build.log $(@D)/build.log; \
+	    code=$$(cat $(SHARED_BUILD)/code); \
+	  else \
+	    timeout -k 10 $(TEST_TIMEOUT) \
+	      $(call test_build_$(KIND),$(@D),$($*_FILES),$($*_TOP),$($*_RANDOM_START)) \
+	      > $(@D)/build.log 2>&1 || code=$$?; \
+	  fi; \
 	  if timed_out $$code; then result=timeout; \
 	  elif [ $$code -ne 0 ]; then result=no-build; \
 	  else \
 	    timeout -k 10 $(TEST_TIMEOUT) \
-	      $(call test_run_$(KIND),$(@D),$($*_FILES),$($*_TOP),$($*_SEED),$($*_ARGS),$($*_RANDOM_START)) \
+	      $(call test_run_$(KIND),$(or $(SHARED_BUILD),$(@D)),$($*_FILES),$($*_TOP),$($*_SEED),$($*_ARGS),$($*_RANDOM_START),$(@D)) \
 	      > $(@D)/sim.log 2>&1 || code=$$?; \
 	    if timed_out $$code; then result=timeout; \
 	    elif [ $$code -ne 0 ]; then result=fail; \
@@ -174,11 +184,109 @@ $(TEST_OUT)/%/status: FORCE | $(TEST_PREREQUISITES)
 $(VERILATOR_TEST_OUT)/%/status: FORCE | $(TEST_PREREQUISITES)
 	$(run_test)
 
+$(COVERAGE_OUT)/test/%/status: FORCE | $(TEST_PREREQUISITES)
+	$(run_test)
+
+# Shared Verilator builds
+# The C++ compile of the top-level testbench takes minutes, so the tests of
+# one testbench share one build, named after its file list and top module and
+# kept apart when the tests start from random register values.
+shared_build_name = $(subst /,-,$(basename $($(1)_FILES)))-$($(1)_TOP)$(if $($(1)_RANDOM_START),-random)
+BUILT_TESTS := $(foreach test,$(RUN_TESTS),$(if $(and $($(test)_TOP),$($(test)_FILES)),$(test)))
+$(foreach test,$(BUILT_TESTS),$(eval BUILD_EXAMPLE.$(call shared_build_name,$(test)) ?= $(test)))
+
+$(VERILATOR_BUILD_OUT)/%/code: KIND := verilator
+$(COVERAGE_OUT)/build/%/code: KIND := coverage
+
+define shared_build
+	@rm -rf $(@D)
+	@mkdir -p $(@D)
+	@echo "build: $* started ($(KIND))"
+	@start=$$(date +%s); code=0; \
+	timeout -k 10 $(BUILD_TIMEOUT) \
+	  $(call test_build_$(KIND),$(@D),$($(BUILD_EXAMPLE.$*)_FILES),$($(BUILD_EXAMPLE.$*)_TOP),$($(BUILD_EXAMPLE.$*)_RANDOM_START)) \
+	  > $(@D)/build.log 2>&1 || code=$$?; \
+	echo $$code > $@; \
+	if [ $$code -eq 0 ]; then label=done; else label="FAILED ($$code)"; fi; \
+	echo "build: $* $$label after $$(( $$(date +%s) - start )) s"
+endef
+
+$(VERILATOR_BUILD_OUT)/%/code: FORCE | $(TEST_PREREQUISITES)
+	$(shared_build)
+
+$(COVERAGE_OUT)/build/%/code: FORCE | $(TEST_PREREQUISITES)
+	$(shared_build)
+
+# Bind each test to its shared build
+$(foreach test,$(BUILT_TESTS), \
+  $(eval $(VERILATOR_TEST_OUT)/$(test)/status: SHARED_BUILD := $(VERILATOR_BUILD_OUT)/$(call shared_build_name,$(test))) \
+  $(eval $(VERILATOR_TEST_OUT)/$(test)/status: $(VERILATOR_BUILD_OUT)/$(call shared_build_name,$(test))/code) \
+  $(eval $(COVERAGE_OUT)/test/$(test)/status: SHARED_BUILD := $(COVERAGE_OUT)/build/$(call shared_build_name,$(test))) \
+  $(eval $(COVERAGE_OUT)/test/$(test)/status: $(COVERAGE_OUT)/build/$(call shared_build_name,$(test))/code))
+
+# Start the builds first, which in name order puts the top level first
+SHARED_BUILDS := $(sort $(foreach test,$(BUILT_TESTS),$(call shared_build_name,$(test))))
+
 test: $(RUN_TESTS:%=$(TEST_OUT)/%/status)
 	$(call summarize_tests,$(TEST_OUT))
 
-test-verilator: $(RUN_TESTS:%=$(VERILATOR_TEST_OUT)/%/status)
+test-verilator: $(SHARED_BUILDS:%=$(VERILATOR_BUILD_OUT)/%/code) $(RUN_TESTS:%=$(VERILATOR_TEST_OUT)/%/status)
 	$(call summarize_tests,$(VERILATOR_TEST_OUT))
+
+# Coverage
+# Every test runs again in a Verilator build with line, branch and cover-point
+# coverage. The data of every test that ran to its end is merged, including
+# known failures, and the RTL's figures are held to the target. A test that
+# is not a known failure and does not pass, or leaves no data, fails the
+# target. A missed figure or cover point fails it too, unless
+# dv/known_issues.mk lists the miss with COVERAGE_MISS_KNOWN := 1.
+COVERAGE_TARGET := 90
+COVERAGE_WAIVERS := dv/coverage_waivers.tsv
+COVERAGE_POINTS := rtl/*.sv dv/tb/mbp_tb_cover.sv
+
+coverage: $(SHARED_BUILDS:%=$(COVERAGE_OUT)/build/%/code) $(RUN_TESTS:%=$(COVERAGE_OUT)/test/%/status)
+	$(call summarize_tests,$(COVERAGE_OUT)/test) || true
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-report: FORCE
+	@missing=""; data=""; \
+	for name in $(RUN_TESTS); do \
+	  if [ -s $(COVERAGE_OUT)/test/$$name/coverage.dat ]; then \
+	    data="$$data $(COVERAGE_OUT)/test/$$name/coverage.dat"; \
+	  else \
+	    missing="$$missing $$name"; \
+	  fi; \
+	done; \
+	echo "coverage: merging the data of $$(echo $$data | wc -w) tests"; \
+	[ -z "$$missing" ] || echo "coverage: no data from$$missing"; \
+	failed=""; \
+	for name in $(RUN_TESTS); do \
+	  case " $(KNOWN_FAIL) " in *" $$name "*) continue ;; esac; \
+	  result=$$(cat $(COVERAGE_OUT)/test/$$name/status 2>/dev/null || echo missing); \
+	  [ "$$result" = pass ] && [ -s $(COVERAGE_OUT)/test/$$name/coverage.dat ] || failed="$$failed $$name"; \
+	done; \
+	[ -n "$$data" ] || { echo "coverage: FAIL: no coverage data"; exit 1; }; \
+	$(call coverage_merge,$(COVERAGE_OUT)/coverage.dat,$$data) > $(COVERAGE_OUT)/merge.log 2>&1 || \
+	  { cat $(COVERAGE_OUT)/merge.log; echo "coverage: FAIL: the data did not merge"; exit 1; }; \
+	rm -rf $(COVERAGE_OUT)/annotated; \
+	$(call coverage_annotate,$(COVERAGE_OUT)/annotated,$(COVERAGE_OUT)/coverage.dat) \
+	  > $(COVERAGE_OUT)/annotate.log 2>&1 || \
+	  { cat $(COVERAGE_OUT)/annotate.log; echo "coverage: FAIL: the sources were not annotated"; exit 1; }; \
+	code=0; \
+	python3 $(ROOT)/dv/scripts/coverage_report.py $(COVERAGE_OUT)/coverage.dat \
+	  --waivers $(COVERAGE_WAIVERS) --target $(COVERAGE_TARGET) \
+	  $(foreach pattern,$(COVERAGE_POINTS),--cover '$(pattern)') --report $(COVERAGE_OUT)/report.txt || code=$$?; \
+	if [ -n "$$failed" ]; then \
+	  echo "coverage: FAIL: tests that did not pass or left no data:$$failed"; \
+	  exit 1; \
+	fi; \
+	if [ $$code -eq 1 ] && [ "$(COVERAGE_MISS_KNOWN)" = 1 ]; then \
+	  echo "coverage: known miss of the coverage target, listed in dv/known_issues.mk"; \
+	elif [ $$code -ne 0 ]; then \
+	  echo "coverage: FAIL"; \
+	  exit 1; \
+	fi; \
+	echo "coverage: PASS, annotated sources in $(COVERAGE_OUT)/annotated"
 
 # Mutation testing
 mutants:
@@ -289,6 +397,7 @@ print-%: FORCE
 	@echo '$($*)'
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(TEST_OUT) $(VERILATOR_TEST_OUT) $(BUILD)/mutants
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(TEST_OUT) $(VERILATOR_TEST_OUT) $(VERILATOR_BUILD_OUT) \
+	  $(COVERAGE_OUT) $(BUILD)/mutants
 
 FORCE:
