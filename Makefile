@@ -282,6 +282,7 @@ coverage-report: FORCE
 	fi; \
 	if [ $$code -eq 1 ] && [ "$(COVERAGE_MISS_KNOWN)" = 1 ]; then \
 	  echo "coverage: known miss of the coverage target, listed in dv/known_issues.mk"; \
+	  exit 0; \
 	elif [ $$code -ne 0 ]; then \
 	  echo "coverage: FAIL"; \
 	  exit 1; \

@@ -639,6 +639,204 @@ model or the back end, and prints it. The counts are coverage floors, not
 targets. ``top_mp_throughput`` requires 50 cycles that retire eight
 instructions with an episode probing and the list full.
 
+Coverage
+--------
+
+``make coverage`` measures the line and branch coverage of the RTL under the
+whole registered test suite and counts the test plan's cover points. Every
+test runs again under Verilator in a build with line, branch and cover-point
+instrumentation, and the data of all tests is merged. The target prints one
+row per design file under ``rtl/`` and the total, then every cover point with
+its count, the waivers with the number of points each removed, and the
+verdict. The full report, with every point never reached, is written to
+``build/coverage/report.txt``, and ``build/coverage/annotated`` holds the
+sources with the count of every point.
+
+.. code-block:: sh
+
+   make -j8 coverage                  # the whole suite, as CI runs it
+   make -j3 BUILD_JOBS=1 coverage     # on a machine shared with other work
+   make coverage-report               # the report again from the last data
+
+The tests of one testbench share one Verilator build, and ``BUILD_JOBS``
+sets the compile jobs of each build (3 by default). The coverage build is
+compiled without C++ optimization, because the instrumented top level then
+compiles several times faster and its tests are short. With ``SELECT`` the
+figures cover only the selected tests, so quote figures from a run of the
+whole suite.
+
+What is counted
+~~~~~~~~~~~~~~~
+
+Verilator instruments procedural code only. A line is a source line of a
+statement block in an ``always`` block, function or task, and it is covered
+when any instance of its module runs it in any test. A branch is one arm of
+an ``if`` or ``case`` statement, counted once per source position and
+covered when any instance takes it. Continuous assignments and the ``?:``
+operator carry no point, so a file made only of them, such as ``mbp_top``,
+is listed without figures. Instances in the unit testbenches count as well
+as those in ``mbp_top``.
+
+The data of every test that runs to its end is merged, including the known
+failures of ``dv/known_issues.mk``, because their stimulus reaches the lines
+whatever their checks find. A test that is not a known failure and does not
+pass, or that leaves no data, fails the target.
+
+The target is 90% of lines and 90% of branches, and every cover point
+reached at least once. A miss prints the figure and fails the target, unless
+``dv/known_issues.mk`` lists it with ``COVERAGE_MISS_KNOWN := 1``. A waiver
+whose source line is gone, or that removes no point, always fails.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are kept in ``dv/coverage_waivers.tsv``, one a line with a file
+pattern, the text of a source line and the reason. A waiver is tied to the
+text of its line rather than to a line number, so a waiver whose line is
+edited away fails instead of excluding other code. A line that opens a
+``begin`` block or a conditional region takes the whole block or region.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Excluded
+     - Reason
+   * - ``rtl/macros/*.sv``, every line
+     - Behavioural models of the ASAP7 macros. Synthesis keeps the macros as
+       black boxes, so none of these lines is taped out.
+   * - Every ```ifndef SYNTHESIS`` region of ``rtl/*.sv``
+     - Assertion-only logic, which synthesis leaves out. Its checks run in
+       every test.
+   * - ``slot_salts`` in ``mbp_train_vpc``
+     - Called only to set the ``SlotSalt`` parameter, so it runs at
+       elaboration and never in simulation.
+   * - The ``default`` arm of the register-write decoder in ``mbp_ctrl``
+     - ``write_en`` admits only the four writable registers, which the other
+       arms decode.
+
+Cover points
+~~~~~~~~~~~~
+
+The top-level cover points are in ``dv/tb/mbp_tb_cover.sv``, which is bound
+into ``mbp_top`` and reads its ports and nets. The RTL adds its own with
+``MBP_COVER``, and the report lists both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Case
+     - Tests meant to reach it
+   * - ``FetchBackpressure``
+     - A fetch-target transfer held by the I-cache
+     - The random tests
+   * - ``StraddleSent``
+     - A block sent with ``straddle`` set
+     - ``top_straddle``
+   * - ``FtqFull``
+     - The FTQ refuses a write
+     - Most top-level tests
+   * - ``TwoMispredictsOneEntry``
+     - Two mispredicts in one FTQ entry in one cycle
+     - ``top_dr02_same_cycle``
+   * - ``MispredictAfterMispredict``
+     - A mispredict on another entry in the cycle after a mispredict, which
+       includes an older branch mispredicting while a younger repair is
+       under way
+     - ``top_dr02_same_cycle``, the random tests
+   * - ``RequestsAfterReset``
+     - Predecode, resolve, wrong-path stream and redirect in the first cycle
+       after reset
+     - ``top_dr03_reset``
+   * - ``FenceWithTrainingBusy``
+     - FENCE.I while training is not idle
+     - ``top_dr04_fence``
+   * - ``AsidChangeInStream``
+     - An ASID change while a wrong-path stream is open
+     - ``top_mp_context``, the random tests
+   * - ``FlushDuringWalk``
+     - A context flush while ``vpc_active`` shows a walk
+     - ``top_vpc_context``
+   * - ``TrainingDrop``
+     - A refused training operation on ``train_drop``
+     - The random and trace tests
+   * - ``VpcNewTarget``
+     - A new VPC target
+     - ``top_vpc_dr05`` and the other VPC tests
+   * - ``EightRetired``
+     - Eight retirements in one cycle
+     - ``top_mp_throughput``
+   * - ``MispredictDuringStream``
+     - A mispredict while a wrong-path stream is open
+     - ``top_mp_older_mispredict``
+   * - ``MergeAtWindow``
+     - A merge-point insert at distance 100
+     - ``top_mp_window``
+   * - ``HintSent``, ``EpisodeAbandoned``
+     - A hint sent, an episode abandoned
+     - The merge-point tests, ``top_mp_dr10_port_rule``
+
+Three cases of the test plan have no top-level cover point, because the
+ports and nets of ``mbp_top`` do not show the set that a lookup or a walk
+reads: a training write to the set that the lookup reads in the same cycle,
+a usefulness write to a set that a walk reads, and a new target that finds
+all eight virtual slots useful. ``MispredictDuringStream`` does not tell an
+older mispredict from a younger one.
+
+Results
+~~~~~~~
+
+``make -j3 BUILD_JOBS=2 coverage`` on the whole suite gave these totals,
+with every test except the nine below leaving data:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Covered
+     - Figure
+     - Target
+   * - Lines
+     - 1,797 of 1,801
+     - 99.8%
+     - 90%
+   * - Branches
+     - 775 of 776
+     - 99.9%
+     - 90%
+   * - Cover points
+     - 27 of 28
+     - ``FlushDuringWalk`` missed
+     - all
+
+Every module reaches 100% of both except ``mbp_conf`` (branches 23 of 24,
+95.8%) and ``mbp_ftq`` (lines 69 of 73, 94.5%). ``mbp_pkg``,
+``mbp_train_pkg`` and ``mbp_top`` hold no point. The points never reached
+are these:
+
+- ``mbp_conf``, ``weak_of``: the arm for a bimodal provider is never taken.
+- ``mbp_ftq``, ``exit_offset_of``: the four arms of the case show no count,
+  although the function drives ``fetch_o.exit_offset`` in every cycle. This
+  looks like a loss of the count in Verilator's optimization of that block,
+  and it has not been traced further.
+
+A test that fails under Verilator stops on ``$fatal`` before its data is
+written, so the nine known failures that failed in this run left no data:
+``top_random_1``, ``top_random_2``, ``top_trace_switch_interp``,
+``top_trace_threaded_interp``, ``top_vpc_dr06``, ``top_vpc_all_useful``,
+``top_vpc_context``, ``top_vpc_same_cycle`` and ``top_vpc_random``.
+``FlushDuringWalk`` is meant to be reached by ``top_vpc_context``, so it is
+a known miss in ``dv/known_issues.mk``. Five known failures passed under
+Verilator, where the random stimulus differs from the simulator's:
+``top_dr03_random_start``, ``top_random_3``, ``top_vpc_latency``,
+``top_mp_dr09_insert_race`` and ``top_mp_context``. Every other test passed.
+
+The run took 37 minutes (2,243 s) on the eight cores of a machine that other
+jobs loaded to between 50 and 98 runnable processes, of which the three
+top-level builds took 5 to 8 minutes and the longest test, ``top_mp_buckets``,
+265 s against the 600 s limit of each test. A run on eight idle cores has not
+been timed.
+
 Mutants
 -------
 

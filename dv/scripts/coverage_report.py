@@ -99,6 +99,13 @@ def block_region(source, start, name):
     raise ReportError(f"{name}:{start}: no end closes the block")
 
 
+def function_region(source, start, name):
+    for index in range(start, len(source) + 1):
+        if source[index - 1].strip().startswith("endfunction"):
+            return set(range(start, index + 1))
+    raise ReportError(f"{name}:{start}: no endfunction closes the function")
+
+
 def conditional_region(source, start, name):
     depth = 0
     for index in range(start, len(source) + 1):
@@ -143,6 +150,8 @@ def resolve_waivers(waivers, root):
             found = find_anchor(source, waiver.anchor)
             if found and CONDITIONAL.match(found_text(source, found)):
                 found = set().union(*(conditional_region(source, start, name) for start in found))
+            elif found and found_text(source, found).startswith("function"):
+                found = set().union(*(function_region(source, start, name) for start in found))
             elif found and BLOCK_OPEN.search(found_text(source, found)):
                 found = set().union(*(block_region(source, start, name) for start in found))
             if found:

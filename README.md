@@ -60,14 +60,16 @@ its tables only from retired blocks.
 ## Running
 
 `make lint elab test` is the test command. `.ci/run` installs what it needs,
-builds the traces, and runs lint, elaboration, the mutants and the tests.
+builds the traces, and runs lint, elaboration, the mutants, coverage and the
+tests.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the top build and every unit build |
 | `make elab` | Synthesis reads the whole design and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | Every registered test under the simulator, ending with `N passed, N failed` |
-| `make test-verilator` | The same tests under Verilator |
+| `make test-verilator` | The same tests under Verilator, one build for each testbench |
+| `make coverage` | Every test under Verilator with line, branch and cover-point coverage, reported per module against the 90% target |
 | `make traces` | Builds the RISC-V programs and their Spike traces into `build/traces` |
 | `make mutants` | Runs the mutant table `dv/mutants/mutants.tsv` against its tests |
 | `make synth`, `make synth-<unit>` | Synthesis at the slow corner, with slack, area and worst paths |
@@ -167,10 +169,12 @@ Each line is a missed target, a failing test or a feature not yet built.
 | A block trained through its virtual slots holds the commit reader for 28 cycles on average in `train_unit` under full lookup load, where most walked blocks mispredict | The walk reads eight sets and trains up to eight TAGE slots, and later blocks wait so that the walk's reads and writes keep commit order. The effect on fetch throughput is not measured yet. |
 | Commit throughput of training falls to about 0.85 blocks per cycle under heavy misprediction | Allocation, a second use-alternate update and aging hold the commit reader. |
 | A burst of 48 new jumps drops 10 BTB operations | The BTB queue has four entries. Drops are counted. |
-| Not every test has been run under Verilator | `test-verilator` is not in CI. The unit tests, `model_selftest`, `top_straight` and `top_dr01_mid_redirect` pass under it. Stimulus that assigns one variable twice in a time step with non-blocking assignments inside a loop hits a Verilator scheduling fault, so testbenches drive ports with blocking assignments after the clock edge. |
+| `make test-verilator` has not been run on the whole suite with its optimized build | Every registered test ran under Verilator in the coverage build (`make coverage`): all pass except nine known failures, and five known failures pass there because Verilator's random stimulus differs. `train_unit` needed a declaration moved to build under Verilator. Stimulus that assigns one variable twice in a time step with non-blocking assignments inside a loop hits a Verilator scheduling fault, so testbenches drive ports with blocking assignments after the clock edge. |
+| The cover point `FlushDuringWalk` is missed by `make coverage` | Only `top_vpc_context` reaches it, and that known failure stops on `$fatal` before its data is written. Lines (99.8%) and branches (99.9%) meet the 90% target. |
+| `mbp_ftq` lines 61 to 64 show no count in `make coverage` | The function `exit_offset_of` drives `fetch_o.exit_offset` in every cycle, so the count appears lost in Verilator's optimization. Not traced further. |
 | The training unit testbench never fills the bimodal queue and does not detect a missing usefulness replay | The top-level reference model catches the missing replay. |
 | Unit testbenches were written by the designers of their units | Only the top-level testbench and the reference model were written without reading the RTL. |
-| Coverage, formal proofs, equivalence checking and gate-level simulation are not set up | They join once every unit runs at the top level. |
+| Formal proofs, equivalence checking and gate-level simulation are not set up | They join once every unit runs at the top level. |
 | A restart reaches the first stage up to nine cycles late while the FTQ is full of committed blocks | A VPC training walk holds the commit reader, so committed entries are not freed and the first stage issues nothing. The interface guide wants the third cycle and has no exception for a full FTQ. Seen by the monitor's restart check in `top_vpc_dr06`, `top_vpc_all_useful`, `top_vpc_same_cycle`, `top_vpc_context` and the interpreter traces. |
 | VPC training drops 14.6% of the updates on the threaded-code trace (DR-13) | `top_trace_threaded_interp` fails its 1% target. With VPC off the drop rate is 0.000%. |
 | Some VPC training-walk updates are never written and never refused, and the drop net cannot say which of a walk's operations a refusal took | The reference model reports them in the random tests and the traces. A lost usefulness raise before an all-eight-useful walk starts 1,832 mismatches in `top_trace_switch_interp`. |
