@@ -240,8 +240,9 @@ test-verilator: $(SHARED_BUILDS:%=$(VERILATOR_BUILD_OUT)/%/code) $(RUN_TESTS:%=$
 # Every test runs again in a Verilator build with line, branch and cover-point
 # coverage. The data of every test that ran to its end is merged, including
 # known failures, and the RTL's figures are held to the target. A test that
-# is not a known failure and does not pass, or leaves no data, fails the
-# target. A missed figure or cover point fails it too, unless
+# is not a known failure (KNOWN_FAIL, or VERILATOR_KNOWN_FAIL for a failure
+# seen only in the Verilator build) and does not pass, or leaves no data, fails
+# the target. A missed figure or cover point fails it too, unless
 # dv/known_issues.mk lists the miss with COVERAGE_MISS_KNOWN := 1.
 COVERAGE_TARGET := 90
 COVERAGE_WAIVERS := dv/coverage_waivers.tsv
@@ -264,7 +265,7 @@ coverage-report: FORCE
 	[ -z "$$missing" ] || echo "coverage: no data from$$missing"; \
 	failed=""; \
 	for name in $(RUN_TESTS); do \
-	  case " $(KNOWN_FAIL) " in *" $$name "*) continue ;; esac; \
+	  case " $(KNOWN_FAIL) $(VERILATOR_KNOWN_FAIL) " in *" $$name "*) continue ;; esac; \
 	  result=$$(cat $(COVERAGE_OUT)/test/$$name/status 2>/dev/null || echo missing); \
 	  [ "$$result" = pass ] && [ -s $(COVERAGE_OUT)/test/$$name/coverage.dat ] || failed="$$failed $$name"; \
 	done; \
