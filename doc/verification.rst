@@ -1108,8 +1108,8 @@ older mispredict from a younger one.
 Results
 ~~~~~~~
 
-``make -j3 BUILD_JOBS=2 coverage`` on the whole suite gave these totals,
-with every test except the nine below leaving data:
+``make -j8 coverage`` on the whole suite gave these totals, with every test
+except the nine below leaving data:
 
 .. list-table::
    :header-rows: 1
@@ -1119,45 +1119,42 @@ with every test except the nine below leaving data:
      - Figure
      - Target
    * - Lines
-     - 1,797 of 1,801
+     - 1,857 of 1,861
      - 99.8%
      - 90%
    * - Branches
-     - 775 of 776
-     - 99.9%
+     - 796 of 800
+     - 99.5%
      - 90%
    * - Cover points
      - 27 of 28
      - ``FlushDuringWalk`` missed
      - all
 
-Every module reaches 100% of both except ``mbp_conf`` (branches 23 of 24,
-95.8%) and ``mbp_ftq`` (lines 69 of 73, 94.5%). ``mbp_pkg``,
-``mbp_train_pkg`` and ``mbp_top`` hold no point. The points never reached
-are these:
+The points never reached are these:
 
 - ``mbp_conf``, ``weak_of``: the arm for a bimodal provider is never taken.
 - ``mbp_ftq``, ``exit_offset_of``: the four arms of the case show no count,
   although the function drives ``fetch_o.exit_offset`` in every cycle. This
   looks like a loss of the count in Verilator's optimization of that block,
   and it has not been traced further.
+- ``mbp_mpt``, one arm of a conditional expression in the change net, and
+  ``mbp_train``, both arms of one ``if`` in the VPC bank rules, are never
+  taken.
 
 A test that fails under Verilator stops on ``$fatal`` before its data is
-written, so the nine known failures that failed in this run left no data:
-``top_random_1``, ``top_random_2``, ``top_trace_switch_interp``,
-``top_trace_threaded_interp``, ``top_vpc_dr06``, ``top_vpc_all_useful``,
-``top_vpc_context``, ``top_vpc_same_cycle`` and ``top_vpc_random``.
-``FlushDuringWalk`` is meant to be reached by ``top_vpc_context``, so it is
-a known miss in ``dv/known_issues.mk``. Five known failures passed under
-Verilator, where the random stimulus differs from the simulator's:
-``top_dr03_random_start``, ``top_random_3``, ``top_vpc_latency``,
-``top_mp_dr09_insert_race`` and ``top_mp_context``. Every other test passed.
+written, so the tests that failed in this run left no data: the four
+throughput runs of ``dv/known_issues.mk`` and the five tests of
+``VERILATOR_KNOWN_FAIL`` (``top_random_1``, ``top_random_3``,
+``top_mp_context``, ``top_vpc_random`` and ``top_vpc_latency``). These five
+pass under the simulator on the same seed. Verilator's random stream gives
+them other stimulus, and the reference model then reports mismatches that
+are not placed in the unit or the model yet, so they are listed as known
+failures of the Verilator build only. Every other test passed. No test
+flushes during a walk, so ``FlushDuringWalk`` is a known miss.
 
-The run took 37 minutes (2,243 s) on the eight cores of a machine that other
-jobs loaded to between 50 and 98 runnable processes, of which the three
-top-level builds took 5 to 8 minutes and the longest test, ``top_mp_buckets``,
-265 s against the 600 s limit of each test. A run on eight idle cores has not
-been timed.
+The run took 15 minutes (876 s) on eight cores of a machine that other jobs
+loaded to between 8 and 30 runnable processes.
 
 Mutants
 -------
