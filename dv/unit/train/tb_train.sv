@@ -1797,6 +1797,20 @@ module tb_train;
     vpc_percent = 20;
     run_random(3000, "random with VPC walks, half lookup load");
 
+    // Reset while walks are in flight, then walks again from a clean table state
+    begin
+      automatic int unsigned walks_before = walks_modelled;
+      gen_random  = 1'b1;
+      random_left = 1000;
+      repeat (300) @(posedge clk);
+      if (!dut.walk_busy) @(posedge dut.walk_busy);
+      $display("[%0d] reset during a VPC walk", cycle);
+      do_reset(4);
+      gen_random = 1'b0;
+      run_random(1000, "after reset during a VPC walk");
+      if (walks_modelled == walks_before) fail("reset during a VPC walk: no walk ran");
+    end
+
     // Full prediction load with VPC on: a lookup and a virtual slot 1 read every cycle, and a
     // quarter of the blocks end in a walked indirect exit with mostly new targets
     lookup_percent = 100;
