@@ -248,6 +248,8 @@ COVERAGE_TARGET := 90
 COVERAGE_WAIVERS := dv/coverage_waivers.tsv
 COVERAGE_POINTS := rtl/*.sv dv/tb/mbp_tb_cover.sv
 
+# The Verilator build's own known failures are labelled as such in its run
+coverage: KNOWN_FAIL += $(VERILATOR_KNOWN_FAIL)
 coverage: $(SHARED_BUILDS:%=$(COVERAGE_OUT)/build/%/code) $(RUN_TESTS:%=$(COVERAGE_OUT)/test/%/status)
 	$(call summarize_tests,$(COVERAGE_OUT)/test) || true
 	@$(MAKE) --no-print-directory coverage-report
