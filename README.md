@@ -95,7 +95,7 @@ for a known reason are listed in `dv/known_issues.mk` and below.
 | Fetch blocks per cycle, warm loops | at least 0.95 | 0.952 | `make test SELECT=top_loops` |
 | Fetch blocks per cycle, regions with two and three branches | at least 0.95 | 0.990 | `make test SELECT=top_dr11_branchy` |
 | Bubbles per taken branch, micro-BTB hit and main-BTB hit | 0 and 1 | 0.000 and 1.000 | `make test SELECT=top_bubbles` |
-| Training updates dropped, full lookup load, unit testbench | below 1% | 0.037%, and 0.531% with a quarter of the blocks trained through VPC | `make test SELECT=train_unit` |
+| Training updates dropped, full lookup load, unit testbench | below 1% | 0.037%, and 0.132% with a quarter of the blocks trained through VPC | `make test SELECT=train_unit` |
 | Training updates dropped, interpreter traces, VPC on | below 1% | switch 0.000% (both seeds), threaded 0.117% and 0.084% | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` and their `_seed2` runs |
 | Training updates dropped, sort, hash probe, binary search | below 1% | 0.542%, 0.063%, 0.724% | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
 | Indirect target in virtual slot *k* | within ceil(k/2)+2 cycles | seed 1: 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8, with and without a micro-BTB entry. Seed 2: slot 8 took 7 cycles in one of 547 walks with a micro-BTB entry, after a training steal (missed) | `make test SELECT="top_vpc_latency top_vpc_latency_seed2"` |
@@ -144,7 +144,7 @@ Each line is a missed target, a failing test or a known weakness.
 | A late virtual slot can be decided one cycle past ceil(k/2)+2 (`top_vpc_latency_seed2`) | Training may take a bank of a walk's pair in the cycle before `vpc_active` is set. The microarchitecture guide allows the delay and the requirement does not. Announcing `vpc_active` from the s1 cycle of a block whose micro-BTB entry shows an indirect exit would remove it. |
 | The top-level throughput tests do not hold an episode probing and the update list full for long (`top_mp_throughput`, `_seed2`, `_loaded`, and `checks_top_mp_throughput`) | The unit retires eight per cycle with no backpressure in these runs, and every probe and outcome matches the model, but the stimulus cannot keep a full list (a candidate every 12 instructions) and long eight-wide runs (a mispredict only every few hundred instructions) at once. The test's floor of 5,000 such cycles is not met. |
 | The reference model can credit a tagged-table allocation to the wrong block (`top_mp_context_seed2`) | The model takes an allocation's victim from usefulness written after the allocation was decided, which the guide rules out. In a set that holds one tag in both ways the wrong victim looks like a counter step. |
-| A block trained through its virtual slots holds the commit reader about 25 cycles under full load (`train_unit`) | Blocks that train a conditional, or share a BTB set with the walk, wait behind it so that every table write keeps commit order. Only blocks that share no row pass it. |
+| A block trained through its virtual slots holds the commit reader about 26 cycles on average under full load (`train_unit`) | Blocks that train a conditional, or share a BTB set with the walk, wait behind it so that every table write keeps commit order. Only blocks that share no row pass it. |
 | A training read can wait behind a stream of forwards without a bound | `make formal` finds a counterexample to the training queue's progress property: a new operation that chains to another row's tail takes the read slot ahead of the oldest waiting read, and the starvation counter does not count those cycles. It is a listed known failure of `make formal`. |
 | An allocation can write a tag that is already present in the other way of a set | The duplicate is never trained. The model follows the unit. |
 | Merge-point event pulses can be lost under sustained overload | `update_drop`, `mp_conf_up` and `mp_conf_down` owe at most 255 pulses each, paid one per cycle. The `mpt_change` net shows every occurrence. |
