@@ -248,8 +248,8 @@ COVERAGE_TARGET := 90
 COVERAGE_WAIVERS := dv/coverage_waivers.tsv
 COVERAGE_POINTS := rtl/*.sv dv/tb/mbp_tb_cover.sv
 
-# The Verilator build's own known failures are labelled as such in its run
-coverage: KNOWN_FAIL += $(VERILATOR_KNOWN_FAIL)
+# The Verilator build's own known failures count as known failures in its run
+coverage coverage-report: KNOWN_FAIL += $(VERILATOR_KNOWN_FAIL)
 coverage: $(SHARED_BUILDS:%=$(COVERAGE_OUT)/build/%/code) $(RUN_TESTS:%=$(COVERAGE_OUT)/test/%/status)
 	$(call summarize_tests,$(COVERAGE_OUT)/test) || true
 	@$(MAKE) --no-print-directory coverage-report
@@ -267,7 +267,7 @@ coverage-report: FORCE
 	[ -z "$$missing" ] || echo "coverage: no data from$$missing"; \
 	failed=""; \
 	for name in $(RUN_TESTS); do \
-	  case " $(KNOWN_FAIL) $(VERILATOR_KNOWN_FAIL) " in *" $$name "*) continue ;; esac; \
+	  case " $(KNOWN_FAIL) " in *" $$name "*) continue ;; esac; \
 	  result=$$(cat $(COVERAGE_OUT)/test/$$name/status 2>/dev/null || echo missing); \
 	  [ "$$result" = pass ] && [ -s $(COVERAGE_OUT)/test/$$name/coverage.dat ] || failed="$$failed $$name"; \
 	done; \
