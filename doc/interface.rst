@@ -442,7 +442,10 @@ history and return stack return to the state after its exit. In both cases
 every uncommitted block younger than the cut is removed and prediction
 restarts at the redirect PC. The FTQ keeps the block that holds the last
 retired instruction until a younger instruction retires, so the state of that
-block is always available.
+block is always available. A redirect that arrives before any instruction has
+retired since reset removes every block, and the history and return stack
+return to their reset state (empty history, return-stack pointer and top
+zero).
 
 Requests that meet
 ------------------

@@ -1570,7 +1570,10 @@ package mbp_model_pkg;
       model_restart r;
       longint unsigned ptr;
       if (!last_valid) begin
+        // The committed path is empty, so history and return stack go back to reset
         squash_from(commit_ptr);
+        spec_hist.clear();
+        spec_ras.tos    = '0;
         r               = new();
         r.req_cycle     = cycle;
         r.why           = "redirect before any retirement";
@@ -1580,7 +1583,6 @@ package mbp_model_pkg;
         r.value.asid    = redirect.asid;
         r.value.priv    = redirect.priv;
         r.value.hist    = spec_hist.ckpt();
-        r.value.ras     = spec_ras.ckpt();
         restarts.push_back(r);
         next_pc   = redirect.pc;
         next_asid = redirect.asid;
