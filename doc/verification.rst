@@ -93,6 +93,10 @@ or for the value with the listed usefulness changes of older blocks applied.
 The last case covers an arbiter that merges an older block's usefulness
 change with the allocation into one write and chooses the victim after that
 change, as commit order requires.
+When one write covers several operations, an entry that an earlier operation
+placed counts with usefulness 0 in the victim choice of a later one, so the
+later allocation can evict it. This follows from the placement rule of the
+microarchitecture guide (*Training*) applied in commit order.
 The table that an allocation uses is still chosen at hand-over from the
 usefulness with the listed operations applied, and aging pulses are not
 logged, so neither is covered by that tolerance.

@@ -601,6 +601,7 @@ package mbp_model_pkg;
     int unsigned     stat_writes;
     int unsigned     stat_restarts;
     int unsigned     stat_squashed_enq;
+    int unsigned     stat_btb_replaced;
 
     cfg_t            cfg;
     model_mpp        mpp;
@@ -2185,9 +2186,11 @@ package mbp_model_pkg;
       row_bits_t prior;
       row_bits_t value;
       int        matched;
+      int        chosen;
       op_queue   row_ops;
       row_bits_t       victims[$];
       bit              sampled;
+      logic [BtbWays-1:0] placed;
       stat_writes++;
       id     = (longint'(ram) << 32) | key;
       prior = get_row(ram, key);
@@ -2213,14 +2216,17 @@ package mbp_model_pkg;
 
       // The write covers some prefix of the pending operations
       matched = -1;
+      chosen  = 0;
       foreach (victims[v]) begin
         victim_fixed  = sampled;
         victim_useful = victims[v];
         value         = prior;
         for (int k = 0; k < row_ops.ops.size(); k++) begin
           value = apply_op(row_ops.ops[k], value);
+          zero_placed(row_ops.ops[k]);
           if (rows_equal(ram, value, seen)) begin
             matched = k;
+            chosen  = v;
             break;
           end
         end
@@ -2240,12 +2246,20 @@ package mbp_model_pkg;
                      matched + 1, row_ops.ops[0].block_ptr));
 
       // Replay the matched operations for their side effects
-      value = prior;
+      victim_fixed  = sampled;
+      victim_useful = victims[chosen];
+      value         = prior;
+      placed        = '0;
       for (int k = 0; k <= matched; k++) begin
         train_op op;
         op = row_ops.ops.pop_front();
         if (op.kind == OpTagCtr && op.useful_op != null) settle_useful(op.useful_op, value);
         value = apply_op(op, value);
+        zero_placed(op);
+        if (op.kind == OpBtbEntry && op.way < BtbWays) begin
+          if (placed[op.way]) stat_btb_replaced++;
+          placed[op.way] = 1'b1;
+        end
         if (op.kind == OpBtbEntry && op.way < BtbWays && !op.keep_useful) begin
           logic [BtbWays-1:0][BtbUsefulWidth-1:0] use_count;
           use_count = row_bits_t'(projected(RamBtbUseful, key));
@@ -2259,6 +2273,16 @@ package mbp_model_pkg;
       end
       victim_fixed = 1'b0;
       set_row(ram, key, seen);
+    endfunction
+
+    // A placed entry starts with usefulness 0, and a later operation merged into the same write
+    // chooses its victim with that value
+    function void zero_placed(train_op op);
+      logic [BtbWays-1:0][BtbUsefulWidth-1:0] counts;
+      if (!victim_fixed || op.kind != OpBtbEntry || op.way >= BtbWays || op.keep_useful) return;
+      counts         = victim_useful[BtbWays*BtbUsefulWidth-1:0];
+      counts[op.way] = '0;
+      victim_useful  = row_bits_t'(counts);
     endfunction
 
     // The usefulness change of a counter update takes its way from the row that the
