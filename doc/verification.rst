@@ -563,6 +563,9 @@ suffix ``_seed2``.
      - Two in-flight instances of one branch one step from saturation
    * - ``top_after_commit``
      - Redirect right after a block committed
+   * - ``top_redirect_first``
+     - Redirect after reset once predecode corrections have added taken
+       exits and return-stack moves, before any instruction retires
    * - ``top_straddle``, ``top_three_branches``
      - Taken 32-bit branch at offset 30, three branches to train in one block
    * - ``top_patch``

@@ -63,6 +63,11 @@ module mbp_tb_backend
   int unsigned hook_seen = 0;
   int unsigned hook_fired = 0;
 
+  // Redirect once in the next cycle on request of the test, also before anything retired
+  logic        redirect_request = 1'b0;
+  logic        redirect_new_context = 1'b0;
+  int unsigned first_redirects = 0;
+
   // Instructions from the decoder and the reorder buffer
   tb_insn_t    in_q[$];
   tb_insn_t    rob[$];
@@ -474,6 +479,12 @@ module mbp_tb_backend
       trap_flush = $urandom_range(1) ? FlushSfence : FlushFencei;
     if (trap_mode == 3) begin
       redirect(red, trap_flush, $urandom_range(99) < asid_change_percent);
+      stop = 1'b1;
+    end
+    if (redirect_request && !stop) begin
+      if (!last_valid) first_redirects++;
+      redirect(red, FlushNone, redirect_new_context);
+      redirect_request = 1'b0;
       stop = 1'b1;
     end
     count = 0;

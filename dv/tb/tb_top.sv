@@ -669,6 +669,44 @@ module tb_top;
     if (u_backend.hook_fired < 10) tb_error("after_commit: too few redirects");
   endtask
 
+  function automatic longint corrections_total();
+    longint total;
+    total = 0;
+    foreach (u_decoder.corrections[k]) total += u_decoder.corrections[k];
+    return total;
+  endfunction
+
+  // Redirect after reset once corrections have added taken exits, before anything retires
+  task automatic test_redirect_first();
+    longint corrected;
+    longint earlier;
+    longint start;
+    build_dr07(40000);
+    start_program(1'b0);
+    corrected = 0;
+    for (int r = 0; r < 6; r++) begin
+      if (r != 0) apply_reset($urandom_range(4, 1), 1'b0, next_record_pc(), next_record_pc());
+      u_backend.retire_enable = 1'b0;
+      earlier = corrections_total();
+      start = cycle;
+      while (corrections_total() < earlier + 3 && cycle - start < 2000) @(posedge clk_i);
+      $display("redirect_first: round %0d, %0d corrections before the redirect in cycle %0d", r,
+               corrections_total() - earlier, cycle);
+      if (corrections_total() > earlier) corrected++;
+      u_backend.redirect_new_context = r % 2 == 1;
+      u_backend.redirect_request = 1'b1;
+      while (u_backend.redirect_request) @(posedge clk_i);
+      u_backend.retire_enable = 1'b1;
+      u_backend.last_retire_cycle = cycle;
+      run_until(u_backend.retire_next + 2000, 100000);
+    end
+    drain();
+    $display("redirect_first: %0d redirects before the first retirement, %0d after corrections",
+             u_backend.first_redirects, corrected);
+    if (u_backend.first_redirects != 6 || corrected != 6)
+      tb_error("redirect_first: not every round redirected after corrections and before a retirement");
+  endtask
+
   task automatic test_straddle();
     build_straddle(30000);
     start_program(1'b0);
@@ -1252,6 +1290,7 @@ module tb_top;
       "dr07_ras_limit": test_dr07();
       "dr08_two_instances": test_dr08();
       "after_commit": test_after_commit();
+      "redirect_first": test_redirect_first();
       "straddle": test_straddle();
       "three_branches": test_three();
       "coroutine": test_coroutine();

@@ -73,6 +73,12 @@ top_after_commit_FILES := dv/tb/tb.f
 top_after_commit_SEED := 1
 top_after_commit_ARGS := +test=after_commit
 
+TESTS += top_redirect_first
+top_redirect_first_TOP := tb_top
+top_redirect_first_FILES := dv/tb/tb.f
+top_redirect_first_SEED := 1
+top_redirect_first_ARGS := +test=redirect_first
+
 TESTS += top_straddle
 top_straddle_TOP := tb_top
 top_straddle_FILES := dv/tb/tb.f
