@@ -566,6 +566,10 @@ suffix ``_seed2``.
    * - ``top_redirect_first``
      - Redirect after reset once predecode corrections have added taken
        exits and return-stack moves, before any instruction retires
+   * - ``top_btb_merge``
+     - Two new jumps in back-to-back blocks that commit together into a BTB
+       set whose one invalid way kept its usefulness through a FENCE.I, so
+       the second allocation evicts the first one in the same write
    * - ``top_straddle``, ``top_three_branches``
      - Taken 32-bit branch at offset 30, three branches to train in one block
    * - ``top_patch``

@@ -454,6 +454,66 @@ package mbp_tb_prog_pkg;
     program_walk(ProgramBase, count);
   endfunction
 
+  function automatic string repeat_text(input string text, input int times);
+    string result;
+    result = "";
+    for (int i = 0; i < times; i++) result = {result, text};
+    return result;
+  endfunction
+
+  // Six jumps in one region and so in one BTB set, chosen by a dispatcher in three phases. The
+  // first raises four entries, a FENCE.I clears the valid bits but not the usefulness, the
+  // second places three entries again and raises them, and the third sends two new jumps in
+  // back-to-back blocks behind a slow not-taken branch, so both commit in one cycle and the
+  // second must evict the way that the first just took.
+  function automatic void build_btb_merge(input int warm, input int refill, input int count);
+    addr_t set_region;
+    addr_t dispatch;
+    addr_t fence;
+    program_begin(ProgramBase, 64 * 1024);
+    set_region = region(0);
+    dispatch = region(2);
+    fence = region(4);
+
+    // Jumps of the shared set at halfwords 0, 3, 6, 7, 10 and 13
+    cursor = set_region;
+    for (int i = 0; i < 16; i++) put16(enc_c_addi(26, 1));
+    cursor = set_region;
+    put16(enc_c_j(cursor, set_region + 6));
+    cursor = set_region + 6;
+    put16(enc_c_j(cursor, set_region + 12));
+    cursor = set_region + 12;
+    put16(enc_c_j(cursor, dispatch));
+    label["fourth"] = cursor;
+    put16(enc_c_j(cursor, dispatch));
+    label["slow"] = cursor;
+    cond_pattern[cursor] = "N";
+    put32(enc_branch(0, 26, 0, cursor, dispatch));
+    label["first_new"] = cursor;
+    put16(enc_c_j(cursor, set_region + 26));
+    cursor = set_region + 26;
+    label["second_new"] = cursor;
+    put16(enc_c_j(cursor, dispatch));
+
+    // Dispatcher: the fence once, the fourth jump in the first phase, the new pair later
+    cursor = dispatch;
+    cond_prefix[cursor] = {repeat_text("N", warm), "T"};
+    cond_pattern[cursor] = "N";
+    put32(enc_branch(0, 26, 0, cursor, fence));
+    cond_prefix[cursor] = repeat_text("TN", warm / 2);
+    cond_pattern[cursor] = "N";
+    put32(enc_branch(0, 26, 0, cursor, label["fourth"]));
+    cond_prefix[cursor] = {repeat_text("N", warm / 2 + refill), "T"};
+    cond_pattern[cursor] = "NNNNNNNT";
+    put32(enc_branch(1, 26, 0, cursor, label["slow"]));
+    put32(enc_jal(0, cursor, set_region));
+
+    cursor = fence;
+    put32(FenceI);
+    put32(enc_jal(0, cursor, dispatch));
+    program_walk(dispatch, count);
+  endfunction
+
   // A ring of jumps that is rewritten in place after the predictor learned it, so that stale
   // entries give false hits and wrong direct targets
   function automatic void build_patch(input int first, input int count);

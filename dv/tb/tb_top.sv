@@ -707,6 +707,20 @@ module tb_top;
       tb_error("redirect_first: not every round redirected after corrections and before a retirement");
   endtask
 
+  // Two new jumps in back-to-back blocks after a fence left one invalid way with old usefulness
+  task automatic test_btb_merge();
+    build_btb_merge(40, 30, 12000);
+    u_backend.resolve_latency_at[label["slow"]] = 60;
+    start_program(1'b0);
+    run_until(10000, 200000);
+    drain();
+    $display("btb_merge: %0d BTB writes placed two entries in one way, %0d context flushes",
+             dut.u_model_check.model.stat_btb_replaced, u_monitor.events_of("context_flush"));
+    if (u_monitor.events_of("context_flush") == 0) tb_error("btb_merge: the fence flushed nothing");
+    if (dut.u_model_check.model.stat_btb_replaced == 0)
+      tb_error("btb_merge: no write placed an entry in the way that its own earlier operation took");
+  endtask
+
   task automatic test_straddle();
     build_straddle(30000);
     start_program(1'b0);
@@ -1291,6 +1305,7 @@ module tb_top;
       "dr08_two_instances": test_dr08();
       "after_commit": test_after_commit();
       "redirect_first": test_redirect_first();
+      "btb_merge": test_btb_merge();
       "straddle": test_straddle();
       "three_branches": test_three();
       "coroutine": test_coroutine();

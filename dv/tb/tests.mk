@@ -79,6 +79,12 @@ top_redirect_first_FILES := dv/tb/tb.f
 top_redirect_first_SEED := 1
 top_redirect_first_ARGS := +test=redirect_first
 
+TESTS += top_btb_merge
+top_btb_merge_TOP := tb_top
+top_btb_merge_FILES := dv/tb/tb.f
+top_btb_merge_SEED := 1
+top_btb_merge_ARGS := +test=btb_merge
+
 TESTS += top_straddle
 top_straddle_TOP := tb_top
 top_straddle_FILES := dv/tb/tb.f
