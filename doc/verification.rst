@@ -1164,6 +1164,14 @@ are not placed in the unit or the model yet, so they are listed as known
 failures of the Verilator build only. Every other test passed. No test
 flushes during a walk, so ``FlushDuringWalk`` is a known miss.
 
+Since that run, the mismatches of ``top_random_1``, ``top_random_3`` and
+``top_mp_context`` have been placed in the reference model, which restored
+no history on a redirect before any retirement and chose the victim of a
+merged BTB write without the zero usefulness of an entry placed earlier in
+that write. The three tests pass under ``make test-verilator`` and are no
+longer known failures. The coverage run has not been repeated, so the
+figures above do not include their data.
+
 The run took 15 minutes (876 s) on eight cores of a machine that other jobs
 loaded to between 8 and 30 runnable processes.
 
