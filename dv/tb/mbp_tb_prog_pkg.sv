@@ -454,6 +454,7 @@ package mbp_tb_prog_pkg;
     program_walk(ProgramBase, count);
   endfunction
 
+  // Repeat a direction pattern
   function automatic string repeat_text(input string text, input int times);
     string result;
     result = "";

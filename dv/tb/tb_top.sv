@@ -669,6 +669,7 @@ module tb_top;
     if (u_backend.hook_fired < 10) tb_error("after_commit: too few redirects");
   endtask
 
+  // Count the corrections the decoder has sent
   function automatic longint corrections_total();
     longint total;
     total = 0;
@@ -686,6 +687,7 @@ module tb_top;
     corrected = 0;
     for (int r = 0; r < 6; r++) begin
       if (r != 0) apply_reset($urandom_range(4, 1), 1'b0, next_record_pc(), next_record_pc());
+      // Hold retirement until the decoder has corrected three blocks
       u_backend.retire_enable = 1'b0;
       earlier = corrections_total();
       start = cycle;
@@ -693,6 +695,7 @@ module tb_top;
       $display("redirect_first: round %0d, %0d corrections before the redirect in cycle %0d", r,
                corrections_total() - earlier, cycle);
       if (corrections_total() > earlier) corrected++;
+      // Redirect, every second time into a new context, then retire again
       u_backend.redirect_new_context = r % 2 == 1;
       u_backend.redirect_request = 1'b1;
       while (u_backend.redirect_request) @(posedge clk_i);
