@@ -93,6 +93,10 @@ or for the value with the listed usefulness changes of older blocks applied.
 The last case covers an arbiter that merges an older block's usefulness
 change with the allocation into one write and chooses the victim after that
 change, as commit order requires.
+When one write covers several operations, an entry that an earlier operation
+placed counts with usefulness 0 in the victim choice of a later one, so the
+later allocation can evict it. This follows from the placement rule of the
+microarchitecture guide (*Training*) applied in commit order.
 The table that an allocation uses is still chosen at hand-over from the
 usefulness with the listed operations applied, and aging pulses are not
 logged, so neither is covered by that tolerance.
@@ -559,6 +563,13 @@ suffix ``_seed2``.
      - Two in-flight instances of one branch one step from saturation
    * - ``top_after_commit``
      - Redirect right after a block committed
+   * - ``top_redirect_first``
+     - Redirect after reset once predecode corrections have added taken
+       exits and return-stack moves, before any instruction retires
+   * - ``top_btb_merge``
+     - Two new jumps in back-to-back blocks that commit together into a BTB
+       set whose one invalid way kept its usefulness through a FENCE.I, so
+       the second allocation evicts the first one in the same write
    * - ``top_straddle``, ``top_three_branches``
      - Taken 32-bit branch at offset 30, three branches to train in one block
    * - ``top_patch``
@@ -1152,6 +1163,14 @@ them other stimulus, and the reference model then reports mismatches that
 are not placed in the unit or the model yet, so they are listed as known
 failures of the Verilator build only. Every other test passed. No test
 flushes during a walk, so ``FlushDuringWalk`` is a known miss.
+
+Since that run, the mismatches of ``top_random_1``, ``top_random_3`` and
+``top_mp_context`` have been placed in the reference model, which restored
+no history on a redirect before any retirement and chose the victim of a
+merged BTB write without the zero usefulness of an entry placed earlier in
+that write. The three tests pass under ``make test-verilator`` and are no
+longer known failures. The coverage run has not been repeated, so the
+figures above do not include their data.
 
 The run took 15 minutes (876 s) on eight cores of a machine that other jobs
 loaded to between 8 and 30 runnable processes.

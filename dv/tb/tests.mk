@@ -73,6 +73,18 @@ top_after_commit_FILES := dv/tb/tb.f
 top_after_commit_SEED := 1
 top_after_commit_ARGS := +test=after_commit
 
+TESTS += top_redirect_first
+top_redirect_first_TOP := tb_top
+top_redirect_first_FILES := dv/tb/tb.f
+top_redirect_first_SEED := 1
+top_redirect_first_ARGS := +test=redirect_first
+
+TESTS += top_btb_merge
+top_btb_merge_TOP := tb_top
+top_btb_merge_FILES := dv/tb/tb.f
+top_btb_merge_SEED := 1
+top_btb_merge_ARGS := +test=btb_merge
+
 TESTS += top_straddle
 top_straddle_TOP := tb_top
 top_straddle_FILES := dv/tb/tb.f
