@@ -31,6 +31,14 @@ test_build_sim = poppy sim --lint-only -f $(2) --top $(3)
 test_run_sim = poppy sim -f $(2) --top $(3) --seed $(4) \
   $(if $(6),--two-state=random:$(4) --two-state-module $(6)) $(5)
 
+# Gate-level tests under the simulator, with the cells' timing checks and
+# path delays off because the netlist carries no delays
+# $(call test_build_gate,DIR,FILE_LIST,TOP,RANDOM_START_MODULE)
+test_build_gate = $(call test_build_sim,$(1),$(2),$(3),$(4)) -nospecify
+
+# $(call test_run_gate,DIR,FILE_LIST,TOP,SEED,PLUSARGS,RANDOM_START_MODULE)
+test_run_gate = $(call test_run_sim,$(1),$(2),$(3),$(4),$(5),$(6)) -nospecify
+
 # Tests under Verilator
 # $(call test_build_verilator,DIR,FILE_LIST,TOP,RANDOM_START_MODULE)
 test_build_verilator = verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \

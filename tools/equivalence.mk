@@ -1,0 +1,84 @@
+# Equivalence of routed netlists with the RTL
+#
+# Each unit's routed netlist from make pnr-<unit> is proved equal to its RTL
+# by eqcheck. The reference is the RTL as written by gatesyn ref, flat, with
+# the macros as black boxes compared at their pins, and the synthesis stages
+# of the unit serve as hints. Registers are free (mode replace), so the proof
+# holds through the retiming, merging and buffering of the layout flow. Only
+# exit 0 passes: a difference (1), no answer (2) or a refused input fails.
+
+EQUIVALENCE_OUT := $(BUILD)/equivalence
+EQUIVALENCE_BUILDS ?= $(PNR_BUILDS)
+EQUIVALENCE_WALL_S ?= 3600
+EQUIVALENCE_CLOCK := clk_i
+
+# $(call routed_netlist,UNIT)
+routed_netlist = $(PNR_OUT)/$(1)/results/asap7/$(1)/base/6_final.v
+
+# $(call equivalence_job,UNIT,HINTS)
+define equivalence_job
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/routed.v', 'in/ref.v.boxes']
+verilog_design1_top: '$(1)'
+verilog_design2_top: '$(1)'
+liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(CELL_LIBERTY),'$(lib)'))]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['$(EQUIVALENCE_CLOCK)']
+hints: ['$(2)']
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+budget_wall_s: $(EQUIVALENCE_WALL_S)
+endef
+
+empty :=
+space := $(empty) $(empty)
+comma := ,
+
+.PHONY: equivalence
+
+equivalence:
+	@proved=0; failed=0; failures=""; \
+	for build in $(EQUIVALENCE_BUILDS); do \
+	  if $(MAKE) --no-print-directory equivalence-$$build; then \
+	    proved=$$((proved + 1)); \
+	  else \
+	    failed=$$((failed + 1)); failures="$$failures $$build"; \
+	  fi; \
+	done; \
+	[ -z "$$failures" ] || echo "equivalence: failed:$$failures"; \
+	echo "equivalence: $$proved proved, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+equivalence-%: export JOB = $(call equivalence_job,$*,$(abspath $(SYNTH_OUT)/$*/stages))
+equivalence-%: FORCE
+	@rm -rf $(EQUIVALENCE_OUT)/$*
+	@mkdir -p $(EQUIVALENCE_OUT)/$*/in
+	@echo "equivalence: $* started"
+	@start=$$(date +%s); dir=$(EQUIVALENCE_OUT)/$*; \
+	netlist=$(call routed_netlist,$*); \
+	if [ ! -s $$netlist ] || [ ! -d $(SYNTH_OUT)/$*/stages ]; then \
+	  echo "equivalence: $* FAILED: no routed netlist $$netlist or synthesis stages (run make pnr-$*)"; \
+	  exit 1; \
+	fi; \
+	cp $$netlist $$dir/in/routed.v; \
+	if ! gatesyn ref --top $* $(addprefix --blackbox ,$(MACRO_MODULES)) --findings $$dir/findings.txt \
+	    -o $$dir/in/ref.v -f rtl/$*.f $(MACRO_FILES) > $$dir/ref.log 2>&1; then \
+	  tail -n 20 $$dir/ref.log | sed 's/^/  $*: /'; \
+	  echo "equivalence: $* FAILED: the reference was not written"; \
+	  exit 1; \
+	fi; \
+	printf '%s\n' "$$JOB" > $$dir/job.yaml; \
+	code=0; (cd $$dir && eqcheck --config job.yaml > run.log 2>&1) || code=$$?; \
+	verdict=$$(grep -o 'Verdict: .*' $$dir/run.log | tail -n 1); \
+	case $$code in \
+	  0) result=proved ;; \
+	  1) result="FAILED (not equivalent)" ;; \
+	  2) result="FAILED (no answer)" ;; \
+	  *) result="FAILED (exit $$code)" ;; \
+	esac; \
+	echo "equivalence: $* $${verdict:-no verdict line}"; \
+	echo "equivalence: $* $$result after $$(( $$(date +%s) - start )) s"; \
+	if [ $$code -ne 0 ]; then tail -n 20 $$dir/run.log | sed 's/^/  $*: /'; exit 1; fi
