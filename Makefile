@@ -417,6 +417,51 @@ synth-%: FORCE
 	echo "synth: $* slack by the layout estimate $$estimate ps"; \
 	echo "synth: $* done after $$(( $$(date +%s) - start )) s, reports in $(SYNTH_OUT)/$*"
 
+# Gate-level tests
+# The top holds nothing but wiring, so its gate-level model is the top's RTL
+# with every unit replaced by the unit's synthesized netlist, beside the
+# macros' behavioural models and the ASAP7 cell models. The reference model
+# binds to the top's wires as in the RTL tests. The unit checkers of dv/checks
+# are left out, because they read the units' internal signals.
+GATE_OUT := $(BUILD)/gate
+GATE_TEST_OUT := $(GATE_OUT)/test
+GATE_UNITS := $(filter-out $(TOP),$(SYNTH_BUILDS))
+GATE_TRACE_RECORDS ?= 20000
+ASAP7_CELL_MODELS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
+
+include dv/gate/tests.mk
+
+.PHONY: gate gate-netlists
+
+gate: $(GATE_TESTS:%=$(GATE_TEST_OUT)/%/status)
+	@passed=0; failed=0; failures=""; \
+	for name in $(GATE_TESTS); do \
+	  if [ "$$(cat $(GATE_TEST_OUT)/$$name/status)" = pass ]; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); failures="$$failures $$name"; \
+	  fi; \
+	done; \
+	[ -z "$$failures" ] || echo "gate: failed:$$failures"; \
+	echo "gate: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+$(GATE_TEST_OUT)/%/status: KIND := gate
+$(GATE_TEST_OUT)/%/status: FORCE | $(TEST_PREREQUISITES) gate-netlists
+	$(run_test)
+
+# Write the file lists once every unit is synthesized
+gate-netlists: $(addprefix synth-,$(GATE_UNITS))
+	@mkdir -p $(GATE_OUT)
+	@if [ -z "$(ASAP7_CELL_MODELS)" ]; then echo "gate: no ASAP7 cell models found"; exit 1; fi
+	@{ echo '+incdir+rtl'; echo rtl/mbp_pkg.sv; \
+	  printf '%s\n' $(ASAP7_CELL_MODELS) $(MACRO_FILES); \
+	  printf '$(SYNTH_OUT)/%s/%s.v\n' $(foreach unit,$(GATE_UNITS),$(unit) $(unit)); \
+	  echo rtl/mbp_top.sv; } > $(GATE_OUT)/design.f
+	@printf -- '-f %s\n%s\n' $(GATE_OUT)/design.f dv/gate/tb_gate_reset.sv > $(GATE_OUT)/reset.f
+	@printf -- '-f %s\n-f %s\n' $(GATE_OUT)/design.f dv/tb/bench.f > $(GATE_OUT)/trace.f
+	@echo "gate: file lists of $(words $(GATE_UNITS)) unit netlists in $(GATE_OUT)"
+
 # Place and route
 # The whole design is past 40,000 cells, so the release run takes the units
 # one by one, each from the same flow settings and constraints. A unit passes
@@ -455,6 +500,9 @@ pnr-%: synth-%
 	  exit 1; \
 	fi; \
 	echo "pnr: $* passed after $$(( $$(date +%s) - start )) s, results in $(PNR_OUT)/$*"
+
+# Equivalence of the routed netlists with the RTL
+include $(ROOT)/tools/equivalence.mk
 
 # Show a variable, as in make print-TEST_NEEDS_TRACES
 print-%: FORCE

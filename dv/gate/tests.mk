@@ -1,0 +1,21 @@
+# Gate-level tests
+#
+# These run on the units' synthesized netlists (make gate), outside the
+# registered tests of make test. Their file lists are written into the build
+# folder, so FILES names them there.
+
+GATE_TESTS :=
+
+# Start from unknown values and leave reset with known control outputs
+GATE_TESTS += gate_reset
+gate_reset_TOP := tb_gate_reset
+gate_reset_FILES := $(GATE_OUT)/reset.f
+gate_reset_SEED := 1
+
+# Run the start of the sort trace with every reference-model check on
+GATE_TESTS += gate_trace_sort
+gate_trace_sort_TOP := tb_top
+gate_trace_sort_FILES := $(GATE_OUT)/trace.f
+gate_trace_sort_SEED := 1
+gate_trace_sort_ARGS := +test=trace +trace=$(BUILD)/traces/sort.trace +image=$(BUILD)/traces/sort.hex \
+  +records=$(GATE_TRACE_RECORDS)
