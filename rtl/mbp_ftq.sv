@@ -4,7 +4,11 @@
 
 module mbp_ftq
   import mbp_pkg::*;
-(
+#(
+    parameter int unsigned Depth = FtqDepth,
+    localparam int unsigned IdxWidth = $clog2(Depth),
+    localparam int unsigned PtrWidth = IdxWidth + 1
+) (
     input logic clk_i,
     input logic rst_ni,
     input cfg_t cfg_i,
@@ -44,6 +48,10 @@ module mbp_ftq
 );
 
   localparam int unsigned RetireCountWidth = $clog2(RetireWidth + 1);
+  localparam bit RamMacro = Depth == 32 || Depth == 64 || Depth == 128;
+
+  typedef logic [IdxWidth-1:0] idx_t;
+  typedef logic [PtrWidth-1:0] ptr_t;
 
   typedef logic [RetireCountWidth-1:0] retire_count_t;
 
@@ -66,29 +74,29 @@ module mbp_ftq
   endfunction
 
   // Pointers
-  ftq_ptr_t                                             enq_ptr_q;
-  ftq_ptr_t                                             enq_ptr_d;
-  ftq_ptr_t                                             fetch_ptr_q;
-  ftq_ptr_t                                             fetch_ptr_d;
-  ftq_ptr_t                                             commit_ptr_q;
-  ftq_ptr_t                                             commit_ptr_d;
-  ftq_ptr_t                                             train_ptr;
-  ftq_ptr_t                                             tail_ptr;
-  ftq_ptr_t                                             used;
+  ptr_t                                                 enq_ptr_q;
+  ptr_t                                                 enq_ptr_d;
+  ptr_t                                                 fetch_ptr_q;
+  ptr_t                                                 fetch_ptr_d;
+  ptr_t                                                 commit_ptr_q;
+  ptr_t                                                 commit_ptr_d;
+  ptr_t                                                 train_ptr;
+  ptr_t                                                 tail_ptr;
+  ptr_t                                                 used;
   logic                                                 full;
   logic                                                 full_q;
   logic                                                 full_d;
-  ftq_ptr_t                                             train_ptr_d;
+  ptr_t                                                 train_ptr_d;
   logic                                                 held_d;
   logic                                                 last_valid_d;
   logic                                                 last_done_d;
   logic                                                 active_q;
 
   // Entries
-  ftq_block_t        [    FtqDepth-1:0]                 block_q;
-  ftq_resolve_info_t [    FtqDepth-1:0][NumRecords-1:0] info_q;
-  latency_t          [    FtqDepth-1:0]                 stamp_q;
-  logic              [    FtqDepth-1:0]                 aged_q;
+  ftq_block_t        [       Depth-1:0]                 block_q;
+  ftq_resolve_info_t [       Depth-1:0][NumRecords-1:0] info_q;
+  latency_t          [       Depth-1:0]                 stamp_q;
+  logic              [       Depth-1:0]                 aged_q;
   latency_t                                             cycle_q;
   latency_t          [ResolveWidth-1:0]                 resolve_latency;
 
@@ -113,7 +121,7 @@ module mbp_ftq
   // Repair
   logic                                                 repair_busy;
   logic                                                 upd_valid;
-  ftq_idx_t                                             upd_idx;
+  idx_t                                                 upd_idx;
   offset_t                                              upd_end_offset;
   logic                                                 upd_straddle;
   exit_kind_e                                           upd_exit_kind;
@@ -124,37 +132,37 @@ module mbp_ftq
   logic              [  NumRecords-1:0]                 upd_info_we;
   ftq_resolve_info_t [  NumRecords-1:0]                 upd_info;
   logic              [ResolveWidth-1:0]                 info_we;
-  ftq_idx_t          [ResolveWidth-1:0]                 info_idx;
+  idx_t              [ResolveWidth-1:0]                 info_idx;
   exit_rec_e         [ResolveWidth-1:0]                 info_rec;
   ftq_resolve_info_t [ResolveWidth-1:0]                 info_new;
   logic                                                 late_we;
-  ftq_idx_t                                             late_idx;
+  idx_t                                                 late_idx;
   pc_t                                                  late_target;
   logic                                                 squash;
-  ftq_ptr_t                                             squash_ptr;
+  ptr_t                                                 squash_ptr;
   logic                                                 cut;
   logic                                                 repair_ckpt_re;
-  ftq_idx_t                                             repair_ckpt_raddr;
+  idx_t                                                 repair_ckpt_raddr;
   logic                                                 repair_mispredict;
   logic                                                 repair_correction;
   logic                                                 repair_redirect;
 
   // RAM ports
   logic                                                 reader_re;
-  ftq_idx_t                                             reader_raddr;
+  idx_t                                                 reader_raddr;
   ftq_meta_t                                            meta_rdata;
   ckpt_t                                                ckpt_rdata;
   logic                                                 ckpt_re;
-  ftq_idx_t                                             ckpt_raddr;
+  idx_t                                                 ckpt_raddr;
 
   // Hints
-  logic              [    FtqDepth-1:0][  NumSlots-1:0] hint_valid_q;
+  logic              [       Depth-1:0][  NumSlots-1:0] hint_valid_q;
   hint_word_t                                           hint_wdata;
   hint_word_t                                           hint_rdata;
   hint_word_t                                           hint_bypass_q;
   logic                                                 hint_bypass_valid_q;
   hint_word_t                                           hint_word;
-  ftq_idx_t                                             hint_raddr;
+  idx_t                                                 hint_raddr;
   logic              [    NumSlots-1:0]                 hint_send;
 
   events_t                                              events_d;
@@ -205,22 +213,22 @@ module mbp_ftq
 
   // Keep the entry of the last retired instruction until a younger one retires
   assign held = last_valid_q && last_done_q && train_ptr == commit_ptr_q;
-  assign tail_ptr = held ? commit_ptr_q - ftq_ptr_t'(1) : train_ptr;
+  assign tail_ptr = held ? commit_ptr_q - ptr_t'(1) : train_ptr;
   assign used = enq_ptr_q - tail_ptr;
   assign full = full_q;
 
   // Accept a block from s3
   assign enq_ready_o = active_q && !init_busy_i && !full && !repair_busy;
   assign enq_fire = enq_i.valid && enq_ready_o;
-  assign enq_idx_o = enq_ptr_q[FtqIdxWidth-1:0];
+  assign enq_idx_o = ftq_idx_t'(enq_ptr_q[IdxWidth-1:0]);
 
   // Send fetch targets in queue order
-  assign fetch_block = block_q[fetch_ptr_q[FtqIdxWidth-1:0]];
+  assign fetch_block = block_q[fetch_ptr_q[IdxWidth-1:0]];
   assign fetch_valid_o = active_q && !repair_busy && fetch_ptr_q != enq_ptr_q;
   assign fetch_fire = fetch_valid_o && fetch_ready_i;
 
   always_comb begin
-    fetch_o.ftq_idx = fetch_ptr_q[FtqIdxWidth-1:0];
+    fetch_o.ftq_idx = ftq_idx_t'(fetch_ptr_q[IdxWidth-1:0]);
     fetch_o.start_pc = fetch_block.start_pc;
     fetch_o.end_offset = fetch_block.end_offset;
     fetch_o.straddle = fetch_block.straddle;
@@ -234,18 +242,18 @@ module mbp_ftq
   end
 
   // Move the pointers
-  assign enq_ptr_d = squash ? squash_ptr : enq_ptr_q + ftq_ptr_t'(enq_fire);
-  assign fetch_ptr_d = squash ? squash_ptr : fetch_ptr_q + ftq_ptr_t'(fetch_fire);
-  assign commit_ptr_d = commit_ptr_q + ftq_ptr_t'(retire_commits) + ftq_ptr_t'(cut);
+  assign enq_ptr_d = squash ? squash_ptr : enq_ptr_q + ptr_t'(enq_fire);
+  assign fetch_ptr_d = squash ? squash_ptr : fetch_ptr_q + ptr_t'(fetch_fire);
+  assign commit_ptr_d = commit_ptr_q + ptr_t'(retire_commits) + ptr_t'(cut);
 
   // Find whether the queue is full in the next cycle. The enqueue ready is registered because it
   // reaches s3, s1 and the history restore in the same cycle.
-  assign train_ptr_d = train_ptr + ftq_ptr_t'(commit_valid_o && commit_ready_i);
+  assign train_ptr_d = train_ptr + ptr_t'(commit_valid_o && commit_ready_i);
   assign last_valid_d = last_valid_q || (retire_any && !cut);
   assign last_done_d = cut || (retire_any ? retire_last_done : last_done_q);
   assign held_d = last_valid_d && last_done_d && train_ptr_d == commit_ptr_d;
-  assign full_d = held_d ? enq_ptr_d + ftq_ptr_t'(1) == commit_ptr_d + ftq_ptr_t'(FtqDepth)
-                         : enq_ptr_d == train_ptr_d + ftq_ptr_t'(FtqDepth);
+  assign full_d = held_d ? enq_ptr_d + ptr_t'(1) == commit_ptr_d + ptr_t'(Depth)
+                         : enq_ptr_d == train_ptr_d + ptr_t'(Depth);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) full_q <= 1'b0;
@@ -268,8 +276,8 @@ module mbp_ftq
 
   // Write entries. A repair overrides the late target of the repair before it.
   always_ff @(posedge clk_i) begin
-    for (int entry = 0; entry < FtqDepth; entry++) begin
-      if (enq_fire && enq_ptr_q[FtqIdxWidth-1:0] == ftq_idx_t'(entry)) begin
+    for (int entry = 0; entry < Depth; entry++) begin
+      if (enq_fire && enq_ptr_q[IdxWidth-1:0] == idx_t'(entry)) begin
         block_q[entry] <= enq_i.block;
         info_q[entry]  <= '0;
         stamp_q[entry] <= cycle_q;
@@ -277,8 +285,7 @@ module mbp_ftq
         for (int lane = 0; lane < ResolveWidth; lane++) begin
           // Keep the mispredict flag of an earlier repair at this record
           for (int r = 0; r < NumRecords; r++) begin
-            if (info_we[lane] && info_idx[lane] == ftq_idx_t'(entry) && info_rec[lane] == r[1:0])
-            begin
+            if (info_we[lane] && info_idx[lane] == idx_t'(entry) && info_rec[lane] == r[1:0]) begin
               info_q[entry][r] <= '{
                   resolved: info_new[lane].resolved,
                   mispredict: info_new[lane].mispredict | info_q[entry][r].mispredict,
@@ -287,10 +294,10 @@ module mbp_ftq
             end
           end
         end
-        if (late_we && late_idx == ftq_idx_t'(entry)) begin
+        if (late_we && late_idx == idx_t'(entry)) begin
           block_q[entry].target <= late_target;
         end
-        if (upd_valid && upd_idx == ftq_idx_t'(entry)) begin
+        if (upd_valid && upd_idx == idx_t'(entry)) begin
           block_q[entry].end_offset <= upd_end_offset;
           block_q[entry].straddle <= upd_straddle;
           block_q[entry].exit_kind <= upd_exit_kind;
@@ -310,8 +317,8 @@ module mbp_ftq
     if (!rst_ni) begin
       aged_q <= '0;
     end else begin
-      for (int entry = 0; entry < FtqDepth; entry++) begin
-        if (enq_fire && enq_ptr_q[FtqIdxWidth-1:0] == ftq_idx_t'(entry)) aged_q[entry] <= 1'b0;
+      for (int entry = 0; entry < Depth; entry++) begin
+        if (enq_fire && enq_ptr_q[IdxWidth-1:0] == idx_t'(entry)) aged_q[entry] <= 1'b0;
         else if (stamp_q[entry] == cycle_q + latency_t'(1)) aged_q[entry] <= 1'b1;
       end
     end
@@ -319,13 +326,15 @@ module mbp_ftq
 
   // Measure resolve latency in the cycle of the resolve
   for (genvar lane = 0; lane < ResolveWidth; lane++) begin : g_latency
-    ftq_idx_t idx;
-    assign idx = resolve_i[lane].ftq_idx;
+    idx_t idx;
+    assign idx = idx_t'(resolve_i[lane].ftq_idx);
     assign resolve_latency[lane] = aged_q[idx] ? '1 : cycle_q - stamp_q[idx];
   end
 
   // Repair and redirect
-  mbp_ftq_repair u_repair (
+  mbp_ftq_repair #(
+      .Depth(Depth)
+  ) u_repair (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .init_busy_i     (init_busy_i),
@@ -372,7 +381,9 @@ module mbp_ftq
   );
 
   // Commit reader
-  mbp_ftq_reader u_reader (
+  mbp_ftq_reader #(
+      .Depth(Depth)
+  ) u_reader (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .blocks_i      (block_q),
@@ -397,8 +408,8 @@ module mbp_ftq
   assign ckpt_raddr = repair_ckpt_re ? repair_ckpt_raddr : reader_raddr;
 
   mbp_ram_1r1w #(
-      .Macro(1'b1),
-      .Depth(FtqDepth),
+      .Macro(RamMacro),
+      .Depth(Depth),
       .Width($bits(ftq_meta_t))
   ) u_meta_ram (
       .clk_i  (clk_i),
@@ -407,13 +418,13 @@ module mbp_ftq
       .raddr_i(reader_raddr),
       .rdata_o(meta_rdata),
       .we_i   (enq_fire),
-      .waddr_i(enq_ptr_q[FtqIdxWidth-1:0]),
+      .waddr_i(enq_ptr_q[IdxWidth-1:0]),
       .wdata_i(enq_i.meta)
   );
 
   mbp_ram_1r1w #(
-      .Macro(1'b1),
-      .Depth(FtqDepth),
+      .Macro(RamMacro),
+      .Depth(Depth),
       .Width($bits(ckpt_t))
   ) u_ckpt_ram (
       .clk_i  (clk_i),
@@ -422,7 +433,7 @@ module mbp_ftq
       .raddr_i(ckpt_raddr),
       .rdata_o(ckpt_rdata),
       .we_i   (enq_fire),
-      .waddr_i(enq_ptr_q[FtqIdxWidth-1:0]),
+      .waddr_i(enq_ptr_q[IdxWidth-1:0]),
       .wdata_i(enq_i.ckpt)
   );
 
@@ -436,7 +447,7 @@ module mbp_ftq
       hint_valid_q <= '0;
     end else if (enq_fire) begin
       for (int s = 0; s < NumSlots; s++) begin
-        hint_valid_q[enq_ptr_q[FtqIdxWidth-1:0]][s] <= enq_i.hint[s].valid;
+        hint_valid_q[enq_ptr_q[IdxWidth-1:0]][s] <= enq_i.hint[s].valid;
       end
     end
   end
@@ -451,11 +462,11 @@ module mbp_ftq
 
   // Read one cycle ahead at the next fetch pointer. The RAM returns the old word when the entry
   // is written in the cycle of its read, so that write is caught in a bypass register.
-  assign hint_raddr = fetch_ptr_d[FtqIdxWidth-1:0];
+  assign hint_raddr = fetch_ptr_d[IdxWidth-1:0];
 
   mbp_ram_1r1w #(
-      .Macro(1'b1),
-      .Depth(FtqDepth),
+      .Macro(RamMacro),
+      .Depth(Depth),
       .Width($bits(hint_word_t))
   ) u_hint_ram (
       .clk_i  (clk_i),
@@ -464,17 +475,17 @@ module mbp_ftq
       .raddr_i(hint_raddr),
       .rdata_o(hint_rdata),
       .we_i   (enq_fire),
-      .waddr_i(enq_ptr_q[FtqIdxWidth-1:0]),
+      .waddr_i(enq_ptr_q[IdxWidth-1:0]),
       .wdata_i(hint_wdata)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) hint_bypass_valid_q <= 1'b0;
-    else hint_bypass_valid_q <= enq_fire && (enq_ptr_q[FtqIdxWidth-1:0] == hint_raddr);
+    else hint_bypass_valid_q <= enq_fire && (enq_ptr_q[IdxWidth-1:0] == hint_raddr);
   end
 
   always_ff @(posedge clk_i) begin
-    if (enq_fire && (enq_ptr_q[FtqIdxWidth-1:0] == hint_raddr)) hint_bypass_q <= hint_wdata;
+    if (enq_fire && (enq_ptr_q[IdxWidth-1:0] == hint_raddr)) hint_bypass_q <= hint_wdata;
   end
 
   assign hint_word = hint_bypass_valid_q ? hint_bypass_q : hint_rdata;
@@ -482,12 +493,12 @@ module mbp_ftq
   // Send a hint with its block while the slot's record still stands
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
-      hint_send[s] = fetch_fire && cfg_i.mpp_en && hint_valid_q[fetch_ptr_q[FtqIdxWidth-1:0]][s]
+      hint_send[s] = fetch_fire && cfg_i.mpp_en && hint_valid_q[fetch_ptr_q[IdxWidth-1:0]][s]
           && fetch_block.rec[s].valid && !fetch_block.rec[s].false_hit;
       hint_o[s] = '0;
       if (hint_send[s]) begin
         hint_o[s].valid    = 1'b1;
-        hint_o[s].ftq_idx  = fetch_ptr_q[FtqIdxWidth-1:0];
+        hint_o[s].ftq_idx  = ftq_idx_t'(fetch_ptr_q[IdxWidth-1:0]);
         hint_o[s].offset   = fetch_block.rec[s].offset;
         hint_o[s].merge_pc = hint_word[s].merge_pc;
         hint_o[s].distance = hint_word[s].distance;
@@ -501,8 +512,8 @@ module mbp_ftq
   always_comb begin
     squash_o       = '0;
     squash_o.valid = squash;
-    squash_o.first = squash_ptr;
-    squash_o.last  = enq_ptr_q;
+    squash_o.first = ftq_ptr_t'(squash_ptr);
+    squash_o.last  = ftq_ptr_t'(enq_ptr_q);
   end
 
   // Register the events
@@ -524,21 +535,20 @@ module mbp_ftq
   assign events_o = events_q;
 
   // Checks
-  ftq_ptr_t commit_span;
-  ftq_ptr_t fetch_span;
-  ftq_ptr_t enq_span;
-  ftq_ptr_t live_span;
+  ptr_t commit_span;
+  ptr_t fetch_span;
+  ptr_t enq_span;
+  ptr_t live_span;
   assign commit_span = commit_ptr_q - train_ptr;
   assign fetch_span = fetch_ptr_q - train_ptr;
   assign enq_span = enq_ptr_q - train_ptr;
   assign live_span = fetch_ptr_q - commit_ptr_q;
 
-  `MBP_ASSERT(
-      PointerOrder_A,
-      commit_span <= fetch_span && fetch_span <= enq_span && enq_span <= ftq_ptr_t'(FtqDepth),
-      clk_i, rst_ni)
-  `MBP_ASSERT(Occupancy_A, used <= ftq_ptr_t'(FtqDepth), clk_i, rst_ni)
-  `MBP_ASSERT(FullAtDepth, full == (used == ftq_ptr_t'(FtqDepth)), clk_i, rst_ni)
+  `MBP_ASSERT(PointerOrder_A,
+              commit_span <= fetch_span && fetch_span <= enq_span && enq_span <= ptr_t'(Depth),
+              clk_i, rst_ni)
+  `MBP_ASSERT(Occupancy_A, used <= ptr_t'(Depth), clk_i, rst_ni)
+  `MBP_ASSERT(FullAtDepth, full == (used == ptr_t'(Depth)), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(EnqueueFull_A, enq_fire && full, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(FetchDead_A, fetch_fire && fetch_ptr_q == enq_ptr_q, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(RetireAfterRedirect_A, cut && retire_any, clk_i, rst_ni)
@@ -552,15 +562,14 @@ module mbp_ftq
 
   // Every retire lane names a fetched, uncommitted entry, in queue order
   for (genvar lane = 0; lane < RetireWidth; lane++) begin : g_retire_check
-    ftq_idx_t expected;
-    ftq_idx_t distance;
-    assign expected = commit_ptr_q[FtqIdxWidth-1:0] + ftq_idx_t'(retire_before[lane]);
-    assign distance = retire_i[lane].ftq_idx - commit_ptr_q[FtqIdxWidth-1:0];
+    idx_t expected;
+    idx_t distance;
+    assign expected = commit_ptr_q[IdxWidth-1:0] + idx_t'(retire_before[lane]);
+    assign distance = idx_t'(retire_i[lane].ftq_idx) - commit_ptr_q[IdxWidth-1:0];
 
-    `MBP_ASSERT(RetireLive_A, retire_i[lane].valid |-> ftq_ptr_t'(distance) < live_span, clk_i,
-                rst_ni)
-    `MBP_ASSERT(RetireOrder_A, retire_i[lane].valid |-> retire_i[lane].ftq_idx == expected, clk_i,
-                rst_ni)
+    `MBP_ASSERT(RetireLive_A, retire_i[lane].valid |-> ptr_t'(distance) < live_span, clk_i, rst_ni)
+    `MBP_ASSERT(RetireOrder_A, retire_i[lane].valid |-> idx_t'(retire_i[lane].ftq_idx) == expected,
+                clk_i, rst_ni)
   end
 
 endmodule

@@ -4,15 +4,19 @@
 
 module mbp_ftq_repair
   import mbp_pkg::*;
-(
+#(
+    parameter int unsigned Depth = FtqDepth,
+    localparam int unsigned IdxWidth = $clog2(Depth),
+    localparam int unsigned PtrWidth = IdxWidth + 1
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic init_busy_i,
 
     // Queue state
-    input ftq_block_t [FtqDepth-1:0] blocks_i,
-    input ftq_ptr_t                  commit_ptr_i,
-    input ftq_ptr_t                  fetch_ptr_i,
+    input ftq_block_t [   Depth-1:0] blocks_i,
+    input logic       [PtrWidth-1:0] commit_ptr_i,
+    input logic       [PtrWidth-1:0] fetch_ptr_i,
     input logic                      last_valid_i,
     input logic                      last_done_i,
     input offset_t                   last_offset_i,
@@ -25,7 +29,7 @@ module mbp_ftq_repair
 
     // New shape of the repaired entry
     output logic                               upd_valid_o,
-    output ftq_idx_t                           upd_idx_o,
+    output logic              [  IdxWidth-1:0] upd_idx_o,
     output offset_t                            upd_end_offset_o,
     output logic                               upd_straddle_o,
     output exit_kind_e                         upd_exit_kind_o,
@@ -37,25 +41,25 @@ module mbp_ftq_repair
     output ftq_resolve_info_t [NumRecords-1:0] upd_info_o,
 
     // Resolve info written by the lanes
-    output logic              [ResolveWidth-1:0] info_we_o,
-    output ftq_idx_t          [ResolveWidth-1:0] info_idx_o,
-    output exit_rec_e         [ResolveWidth-1:0] info_rec_o,
-    output ftq_resolve_info_t [ResolveWidth-1:0] info_o,
+    output logic              [ResolveWidth-1:0]               info_we_o,
+    output logic              [ResolveWidth-1:0][IdxWidth-1:0] info_idx_o,
+    output exit_rec_e         [ResolveWidth-1:0]               info_rec_o,
+    output ftq_resolve_info_t [ResolveWidth-1:0]               info_o,
 
     // Target of a missed return, known a cycle later
-    output logic     late_we_o,
-    output ftq_idx_t late_idx_o,
-    output pc_t      late_target_o,
+    output logic                late_we_o,
+    output logic [IdxWidth-1:0] late_idx_o,
+    output pc_t                 late_target_o,
 
     // Pointer changes
-    output logic     squash_o,
-    output ftq_ptr_t squash_ptr_o,
-    output logic     cut_o,
+    output logic                squash_o,
+    output logic [PtrWidth-1:0] squash_ptr_o,
+    output logic                cut_o,
 
     // Checkpoint read
-    output logic     ckpt_re_o,
-    output ftq_idx_t ckpt_raddr_o,
-    input  ckpt_t    ckpt_rdata_i,
+    output logic                 ckpt_re_o,
+    output logic  [IdxWidth-1:0] ckpt_raddr_o,
+    input  ckpt_t                ckpt_rdata_i,
 
     // Restart and status
     output logic     busy_o,
@@ -69,10 +73,12 @@ module mbp_ftq_repair
   // Candidates are the resolve lanes, then the correction
   localparam int unsigned NumCands = ResolveWidth + 1;
   localparam int unsigned CorrCand = ResolveWidth;
-  localparam int unsigned KeyWidth = FtqIdxWidth + OffsetWidth;
+  localparam int unsigned KeyWidth = IdxWidth + OffsetWidth;
   localparam offset_t LastOffset = offset_t'(RegionHalfwords - 1);
 
   typedef logic [KeyWidth-1:0] key_t;
+  typedef logic [IdxWidth-1:0] idx_t;
+  typedef logic [PtrWidth-1:0] ptr_t;
 
   // Request registers
   resolve_t          [ResolveWidth-1:0]                 lane_q;
@@ -81,14 +87,14 @@ module mbp_ftq_repair
   be_redirect_t                                         redirect_q;
   be_redirect_t                                         redirect_d;
   logic                                                 redirect_go;
-  ftq_ptr_t                                             live_span;
+  ptr_t                                                 live_span;
   logic              [             1:0]                 flush_union;
   logic              [    NumCands-1:0]                 open_d;
   logic              [    NumCands-1:0]                 open_q;
 
   // Candidate view
   logic              [    NumCands-1:0]                 cand_valid;
-  ftq_idx_t          [    NumCands-1:0]                 cand_idx;
+  idx_t              [    NumCands-1:0]                 cand_idx;
   offset_t           [    NumCands-1:0]                 cand_offset;
   br_type_e          [    NumCands-1:0]                 cand_type;
   logic              [    NumCands-1:0]                 cand_rvc;
@@ -96,8 +102,8 @@ module mbp_ftq_repair
   pc_t               [    NumCands-1:0]                 cand_target;
   logic              [    NumCands-1:0]                 cand_false_hit;
   logic              [    NumCands-1:0]                 cand_missed_ret;
-  ftq_idx_t          [    NumCands-1:0]                 cand_age;
-  ftq_ptr_t          [    NumCands-1:0]                 cand_next;
+  idx_t              [    NumCands-1:0]                 cand_age;
+  ptr_t              [    NumCands-1:0]                 cand_next;
   logic              [    NumCands-1:0]                 cand_live;
   logic              [    NumCands-1:0]                 cand_inside;
   logic              [    NumCands-1:0]                 cand_ok;
@@ -119,8 +125,8 @@ module mbp_ftq_repair
 
   // Winner
   logic                                                 any_win;
-  ftq_idx_t                                             win_idx;
-  ftq_ptr_t                                             win_next;
+  idx_t                                                 win_idx;
+  ptr_t                                                 win_next;
   offset_t                                              win_offset;
   br_type_e                                             win_type;
   logic                                                 win_rvc;
@@ -139,8 +145,8 @@ module mbp_ftq_repair
 
   // Redirect
   logic                                                 cut;
-  ftq_idx_t                                             held_idx;
-  ftq_idx_t                                             repair_idx;
+  idx_t                                                 held_idx;
+  idx_t                                                 repair_idx;
   pc_t                                                  repair_start_pc;
   pc_t                                                  repair_target;
   asid_t                                                repair_asid;
@@ -173,7 +179,7 @@ module mbp_ftq_repair
   hist_exit_t                                           restart_exit_q;
   ras_action_t                                          restart_act_d;
   ras_action_t                                          restart_act_q;
-  ftq_idx_t                                             restart_idx_q;
+  idx_t                                                 restart_idx_q;
   logic                                                 restart_flush_d;
   logic                                                 restart_flush_q;
   logic                                                 restart_lane_q;
@@ -200,19 +206,19 @@ module mbp_ftq_repair
   // an offset past the end holds nothing in the next cycle, so it cannot delay the restart of
   // an older repair.
   for (genvar c = 0; c < NumCands; c++) begin : g_open
-    logic     valid;
-    ftq_idx_t idx;
-    offset_t  offset;
-    ftq_idx_t age;
-    offset_t  end_offset;
+    logic    valid;
+    idx_t    idx;
+    offset_t offset;
+    idx_t    age;
+    offset_t end_offset;
 
     if (c < CorrCand) begin : g_lane_in
       assign valid  = resolve_i[c].valid && resolve_i[c].mispredict;
-      assign idx    = resolve_i[c].ftq_idx;
+      assign idx    = idx_t'(resolve_i[c].ftq_idx);
       assign offset = resolve_i[c].offset;
     end else begin : g_corr_in
       assign valid  = predecode_i.valid;
-      assign idx    = predecode_i.ftq_idx;
+      assign idx    = idx_t'(predecode_i.ftq_idx);
       assign offset = predecode_i.offset;
     end
 
@@ -220,8 +226,8 @@ module mbp_ftq_repair
     // past the old one and the winner check in the next cycle sees the new entry.
     assign end_offset = (upd_valid_o && upd_idx_o == idx) ? upd_end_offset_o
                                                           : blocks_i[idx].end_offset;
-    assign age = idx - commit_ptr_i[FtqIdxWidth-1:0];
-    assign open_d[c] = valid && (ftq_ptr_t'(age) < live_span) && (offset <= end_offset);
+    assign age = idx - commit_ptr_i[IdxWidth-1:0];
+    assign open_d[c] = valid && (ptr_t'(age) < live_span) && (offset <= end_offset);
   end
 
   // Register the requests
@@ -244,7 +250,7 @@ module mbp_ftq_repair
   // Map requests to candidates
   for (genvar lane = 0; lane < ResolveWidth; lane++) begin : g_lane
     assign cand_valid[lane] = lane_q[lane].valid && lane_q[lane].mispredict;
-    assign cand_idx[lane] = lane_q[lane].ftq_idx;
+    assign cand_idx[lane] = idx_t'(lane_q[lane].ftq_idx);
     assign cand_offset[lane] = lane_q[lane].offset;
     assign cand_type[lane] = lane_q[lane].br_type;
     assign cand_rvc[lane] = lane_q[lane].rvc;
@@ -255,7 +261,7 @@ module mbp_ftq_repair
   end
 
   assign cand_valid[CorrCand] = corr_q.valid;
-  assign cand_idx[CorrCand] = corr_q.ftq_idx;
+  assign cand_idx[CorrCand] = idx_t'(corr_q.ftq_idx);
   assign cand_offset[CorrCand] = corr_q.offset;
   assign cand_type[CorrCand] = corr_q.br_type;
   assign cand_rvc[CorrCand] = corr_q.rvc;
@@ -283,9 +289,9 @@ module mbp_ftq_repair
     assign exit_kind = blocks_i[cand_idx[c]].exit_kind;
     assign old_exit_rec = blocks_i[cand_idx[c]].exit_rec;
     assign rec = blocks_i[cand_idx[c]].rec;
-    assign cand_age[c] = cand_idx[c] - commit_ptr_i[FtqIdxWidth-1:0];
-    assign cand_next[c] = commit_ptr_i + ftq_ptr_t'(cand_age[c]) + ftq_ptr_t'(1);
-    assign cand_live[c] = ftq_ptr_t'(cand_age[c]) < live_span;
+    assign cand_age[c] = cand_idx[c] - commit_ptr_i[IdxWidth-1:0];
+    assign cand_next[c] = commit_ptr_i + ptr_t'(cand_age[c]) + ptr_t'(1);
+    assign cand_live[c] = ptr_t'(cand_age[c]) < live_span;
     assign cand_inside[c] = cand_offset[c] <= end_offset;
     assign cand_key[c] = {cand_age[c], cand_offset[c]};
 
@@ -452,8 +458,8 @@ module mbp_ftq_repair
 
   // Find the entry of the last retired instruction
   assign cut = redirect_go && last_valid_i && !last_done_i;
-  assign held_idx = last_done_i ? commit_ptr_i[FtqIdxWidth-1:0] - ftq_idx_t'(1)
-                                : commit_ptr_i[FtqIdxWidth-1:0];
+  assign held_idx = last_done_i ? commit_ptr_i[IdxWidth-1:0] - idx_t'(1)
+                                : commit_ptr_i[IdxWidth-1:0];
   assign repair_idx = redirect_go ? held_idx : win_idx;
   assign repair_start_pc = blocks_i[repair_idx].start_pc;
   // Forward the return target that the previous repair writes in this cycle
@@ -531,7 +537,7 @@ module mbp_ftq_repair
   // next enqueue of that entry clears it.
   for (genvar lane = 0; lane < ResolveWidth; lane++) begin : g_info_out
     assign info_we_o[lane] = lane_match[lane];
-    assign info_idx_o[lane] = lane_q[lane].ftq_idx;
+    assign info_idx_o[lane] = idx_t'(lane_q[lane].ftq_idx);
     assign info_rec_o[lane] = lane_rec[lane];
     assign info_o[lane] = '{
             resolved: 1'b1,
@@ -543,7 +549,7 @@ module mbp_ftq_repair
   // Squash everything younger than the repaired or cut entry. The pointer after each candidate is
   // added before the winner is known, so the pick is the last step.
   assign squash_o = redirect_go || any_win;
-  assign squash_ptr_o = redirect_go ? commit_ptr_i + ftq_ptr_t'(cut) : win_next;
+  assign squash_ptr_o = redirect_go ? commit_ptr_i + ptr_t'(cut) : win_next;
   assign cut_o = cut;
 
   // Read the checkpoint of that entry
