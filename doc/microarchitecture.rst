@@ -358,6 +358,14 @@ Each pointer carries a wrap bit. The block fields (``ftq_block_t``) and the
 per-record resolve information are flops. The metadata (``ftq_meta_t``) and
 checkpoints (``ckpt_t``) are in 1R1W RAMs.
 
+The depth is the parameter ``Depth`` of ``mbp_ftq``, which defaults to
+``FtqDepth``, and every pointer and index width follows from it. At a smaller
+depth the FTQ index fields of the ports carry the entry in their low bits with
+zeros above, which only the proof build uses. The entry at the enqueue pointer
+is written whenever s3 offers a block and the queue is not full, whether or
+not the block is accepted. The entry is free at that point, and an accepted
+block writes it again.
+
 An entry holds three branch records. Records 0 and 1 are the predicted slots
 up to the exit. Record 2 holds an exit that a repair added outside both
 slots. A record carries offset, type, RVC bit, predicted direction, whether
@@ -381,7 +389,14 @@ Repair in detail
 
 The winning request of a cycle is registered, its checkpoint is read in the
 next cycle, and the restart reaches s1 in the cycle after that. The new shape
-of the entry is:
+of the entry is decided with the winner and written into the entry at the end
+of the checkpoint read, together with the resolve information of the lanes.
+In that cycle every read of the entry by the repair logic takes the pending
+write through a bypass, so a request that arrives in the cycle after a repair
+is still checked against the entry as that repair leaves it. Fetch and the
+commit reader are held in that cycle by the restart, and the commit reader
+takes a lane's resolve information from the bypass as well. None of this
+changes the restart latency. The new shape is:
 
 .. list-table::
    :header-rows: 1

@@ -115,6 +115,7 @@ module mbp_ftq
 
   // Handshakes
   logic                                                 enq_fire;
+  logic                                                 enq_write;
   logic                                                 fetch_fire;
   ftq_block_t                                           fetch_block;
 
@@ -151,6 +152,7 @@ module mbp_ftq
   logic                                                 reader_re;
   idx_t                                                 reader_raddr;
   ftq_meta_t                                            meta_rdata;
+  ftq_resolve_info_t [  NumRecords-1:0]                 reader_info;
   ckpt_t                                                ckpt_rdata;
   logic                                                 ckpt_re;
   idx_t                                                 ckpt_raddr;
@@ -220,6 +222,11 @@ module mbp_ftq
   // Accept a block from s3
   assign enq_ready_o = active_q && !init_busy_i && !full && !repair_busy;
   assign enq_fire = enq_i.valid && enq_ready_o;
+
+  // Write the entry at the enqueue pointer whenever it is free, accepted or not. The entry is
+  // written again when the block is accepted, and this keeps the initialization walk and the
+  // repair off the enable of every entry's flops.
+  assign enq_write = enq_i.valid && active_q && !full;
   assign enq_idx_o = ftq_idx_t'(enq_ptr_q[IdxWidth-1:0]);
 
   // Send fetch targets in queue order
@@ -274,40 +281,39 @@ module mbp_ftq
     end
   end
 
-  // Write entries. A repair overrides the late target of the repair before it.
+  // Write entries, a new block last. A repair overrides the late target of the repair before it.
   always_ff @(posedge clk_i) begin
     for (int entry = 0; entry < Depth; entry++) begin
-      if (enq_fire && enq_ptr_q[IdxWidth-1:0] == idx_t'(entry)) begin
+      for (int lane = 0; lane < ResolveWidth; lane++) begin
+        // Keep the mispredict flag of an earlier repair at this record
+        for (int r = 0; r < NumRecords; r++) begin
+          if (info_we[lane] && info_idx[lane] == idx_t'(entry) && info_rec[lane] == r[1:0]) begin
+            info_q[entry][r] <= '{
+                resolved: info_new[lane].resolved,
+                mispredict: info_new[lane].mispredict | info_q[entry][r].mispredict,
+                latency: info_new[lane].latency
+            };
+          end
+        end
+      end
+      if (late_we && late_idx == idx_t'(entry)) begin
+        block_q[entry].target <= late_target;
+      end
+      if (upd_valid && upd_idx == idx_t'(entry)) begin
+        block_q[entry].end_offset <= upd_end_offset;
+        block_q[entry].straddle <= upd_straddle;
+        block_q[entry].exit_kind <= upd_exit_kind;
+        block_q[entry].exit_rec <= upd_exit_rec;
+        block_q[entry].rec <= upd_rec;
+        if (upd_target_we) block_q[entry].target <= upd_target;
+        for (int r = 0; r < NumRecords; r++) begin
+          if (upd_info_we[r]) info_q[entry][r] <= upd_info[r];
+        end
+      end
+      if (enq_write && enq_ptr_q[IdxWidth-1:0] == idx_t'(entry)) begin
         block_q[entry] <= enq_i.block;
         info_q[entry]  <= '0;
         stamp_q[entry] <= cycle_q;
-      end else begin
-        for (int lane = 0; lane < ResolveWidth; lane++) begin
-          // Keep the mispredict flag of an earlier repair at this record
-          for (int r = 0; r < NumRecords; r++) begin
-            if (info_we[lane] && info_idx[lane] == idx_t'(entry) && info_rec[lane] == r[1:0]) begin
-              info_q[entry][r] <= '{
-                  resolved: info_new[lane].resolved,
-                  mispredict: info_new[lane].mispredict | info_q[entry][r].mispredict,
-                  latency: info_new[lane].latency
-              };
-            end
-          end
-        end
-        if (late_we && late_idx == idx_t'(entry)) begin
-          block_q[entry].target <= late_target;
-        end
-        if (upd_valid && upd_idx == idx_t'(entry)) begin
-          block_q[entry].end_offset <= upd_end_offset;
-          block_q[entry].straddle <= upd_straddle;
-          block_q[entry].exit_kind <= upd_exit_kind;
-          block_q[entry].exit_rec <= upd_exit_rec;
-          block_q[entry].rec <= upd_rec;
-          if (upd_target_we) block_q[entry].target <= upd_target;
-          for (int r = 0; r < NumRecords; r++) begin
-            if (upd_info_we[r]) info_q[entry][r] <= upd_info[r];
-          end
-        end
       end
     end
   end
@@ -318,7 +324,7 @@ module mbp_ftq
       aged_q <= '0;
     end else begin
       for (int entry = 0; entry < Depth; entry++) begin
-        if (enq_fire && enq_ptr_q[IdxWidth-1:0] == idx_t'(entry)) aged_q[entry] <= 1'b0;
+        if (enq_write && enq_ptr_q[IdxWidth-1:0] == idx_t'(entry)) aged_q[entry] <= 1'b0;
         else if (stamp_q[entry] == cycle_q + latency_t'(1)) aged_q[entry] <= 1'b1;
       end
     end
@@ -387,7 +393,7 @@ module mbp_ftq
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .blocks_i      (block_q),
-      .info_i        (info_q),
+      .info_i        (reader_info),
       .commit_ptr_i  (commit_ptr_q),
       .stall_i       (repair_busy),
       .train_ptr_o   (train_ptr),
@@ -400,6 +406,23 @@ module mbp_ftq
       .commit_o      (commit_o),
       .commit_ready_i(commit_ready_i)
   );
+
+  // Read the resolve records with the lane writes of this cycle, which follow a resolve by two
+  // cycles and can meet the read of a block that has just committed
+  always_comb begin
+    reader_info = info_q[reader_raddr];
+    for (int lane = 0; lane < ResolveWidth; lane++) begin
+      for (int r = 0; r < NumRecords; r++) begin
+        if (info_we[lane] && info_idx[lane] == reader_raddr && info_rec[lane] == r[1:0]) begin
+          reader_info[r] = '{
+              resolved: info_new[lane].resolved,
+              mispredict: info_new[lane].mispredict | info_q[reader_raddr][r].mispredict,
+              latency: info_new[lane].latency
+          };
+        end
+      end
+    end
+  end
 
   assign commit_pending_o = train_ptr != commit_ptr_q;
 
@@ -553,6 +576,10 @@ module mbp_ftq
   `MBP_ASSERT_NEVER(FetchDead_A, fetch_fire && fetch_ptr_q == enq_ptr_q, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(RetireAfterRedirect_A, cut && retire_any, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(EnqueueInSquash_A, enq_fire && squash, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(FetchDuringWrite_A, fetch_valid_o && upd_valid, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(CommitReadDuringWrite_A, reader_re && upd_valid, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(EnqueueOnWrite_A, enq_write && upd_valid && upd_idx == enq_ptr_q[IdxWidth-1:0],
+                    clk_i, rst_ni)
   `MBP_ASSERT(HintOnlyWithTransfer_A, (|hint_send) |-> fetch_fire, clk_i, rst_ni)
   `MBP_ASSERT(HintPayloadKnown_A, (|hint_send) |-> !$isunknown(hint_o), clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(EnqReadyKnown_A, enq_ready_o, clk_i, rst_ni)

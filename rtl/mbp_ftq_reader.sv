@@ -13,11 +13,11 @@ module mbp_ftq_reader
     input logic rst_ni,
 
     // Queue state
-    input  ftq_block_t        [   Depth-1:0]                 blocks_i,
-    input  ftq_resolve_info_t [   Depth-1:0][NumRecords-1:0] info_i,
-    input  logic              [PtrWidth-1:0]                 commit_ptr_i,
-    input  logic                                             stall_i,
-    output logic              [PtrWidth-1:0]                 train_ptr_o,
+    input  ftq_block_t        [     Depth-1:0] blocks_i,
+    input  ftq_resolve_info_t [NumRecords-1:0] info_i,
+    input  logic              [  PtrWidth-1:0] commit_ptr_i,
+    input  logic                               stall_i,
+    output logic              [  PtrWidth-1:0] train_ptr_o,
 
     // Metadata and checkpoint reads
     output logic                     re_o,
@@ -73,7 +73,7 @@ module mbp_ftq_reader
     if (re_o) begin
       out_idx_q   <= raddr_o;
       out_block_q <= blocks_i[raddr_o];
-      out_info_q  <= info_i[raddr_o];
+      out_info_q  <= info_i;
     end
     if (keep_copy) copy_q <= ckpt_i;
   end

@@ -80,6 +80,31 @@ module mbp_ftq_repair
   typedef logic [IdxWidth-1:0] idx_t;
   typedef logic [PtrWidth-1:0] ptr_t;
 
+  typedef struct packed {
+    offset_t                   end_offset;
+    logic                      straddle;
+    exit_kind_e                exit_kind;
+    exit_rec_e                 exit_rec;
+    logic                      target_we;
+    pc_t                       target;
+    ftq_rec_t [NumRecords-1:0] rec;
+  } shape_write_t;
+
+  function automatic ftq_block_t apply_shape(input ftq_block_t block, input logic hit,
+                                             input shape_write_t shape);
+    ftq_block_t result;
+    result = block;
+    if (hit) begin
+      result.end_offset = shape.end_offset;
+      result.straddle = shape.straddle;
+      result.exit_kind = shape.exit_kind;
+      result.exit_rec = shape.exit_rec;
+      result.rec = shape.rec;
+      if (shape.target_we) result.target = shape.target;
+    end
+    return result;
+  endfunction
+
   // Request registers
   resolve_t          [ResolveWidth-1:0]                 lane_q;
   latency_t          [ResolveWidth-1:0]                 lane_latency_q;
@@ -123,13 +148,35 @@ module mbp_ftq_repair
   logic              [ResolveWidth-1:0]                 lane_match;
   exit_rec_e         [ResolveWidth-1:0]                 lane_rec;
 
+  // Entry writes, decided here and applied in the next cycle
+  logic                                                 upd_valid;
+  idx_t                                                 upd_idx;
+  shape_write_t                                         upd_shape;
+  logic              [  NumRecords-1:0]                 upd_info_we;
+  ftq_resolve_info_t [  NumRecords-1:0]                 upd_info;
+  logic                                                 upd_valid_q;
+  idx_t                                                 upd_idx_q;
+  shape_write_t                                         upd_shape_q;
+  logic              [  NumRecords-1:0]                 upd_info_we_q;
+  ftq_resolve_info_t [  NumRecords-1:0]                 upd_info_q;
+  logic              [ResolveWidth-1:0]                 info_we_q;
+  idx_t              [ResolveWidth-1:0]                 info_idx_q;
+  exit_rec_e         [ResolveWidth-1:0]                 info_rec_q;
+  ftq_resolve_info_t [ResolveWidth-1:0]                 info_q;
+
+  // Entries as the pending write leaves them
+  ftq_block_t        [    NumCands-1:0]                 cand_block;
+  ftq_block_t                                           held_block;
+  logic                                                 unused_held;
+  pc_t               [    NumCands-1:0]                 cand_link_pc;
+  pc_t               [    NumCands-1:0]                 cand_link_target;
+  logic                                                 unused_cand;
+
   // Winner
   logic                                                 any_win;
   idx_t                                                 win_idx;
   ptr_t                                                 win_next;
-  offset_t                                              win_offset;
   br_type_e                                             win_type;
-  logic                                                 win_rvc;
   logic                                                 win_taken;
   logic                                                 win_false_hit;
   logic                                                 win_missed_ret;
@@ -147,19 +194,21 @@ module mbp_ftq_repair
   logic                                                 cut;
   idx_t                                                 held_idx;
   idx_t                                                 repair_idx;
-  pc_t                                                  repair_start_pc;
   pc_t                                                  repair_target;
   asid_t                                                repair_asid;
   priv_t                                                repair_priv;
   exit_kind_e                                           repair_exit_kind;
   exit_rec_e                                            repair_exit_rec;
   ftq_rec_t          [  NumRecords-1:0]                 repair_rec;
+  pc_t                                                  win_link_pc;
+  pc_t                                                  win_link_target;
+  asid_t                                                win_asid;
+  priv_t                                                win_priv;
   offset_t                                              held_offset;
   br_type_e                                             held_type;
   logic                                                 held_rvc;
   logic                                                 held_taken;
   pc_t                                                  link_pc;
-  logic                                                 link_rvc;
   pc_t                                                  link_target;
 
   // Restart registers
@@ -224,8 +273,11 @@ module mbp_ftq_repair
 
     // Take the end offset that this cycle's repair writes, because a repair can move the end
     // past the old one and the winner check in the next cycle sees the new entry.
-    assign end_offset = (upd_valid_o && upd_idx_o == idx) ? upd_end_offset_o
-                                                          : blocks_i[idx].end_offset;
+    always_comb begin
+      end_offset = blocks_i[idx].end_offset;
+      if (upd_valid_q && upd_idx_q == idx) end_offset = upd_shape_q.end_offset;
+      if (upd_valid && upd_idx == idx) end_offset = upd_shape.end_offset;
+    end
     assign age = idx - commit_ptr_i[IdxWidth-1:0];
     assign open_d[c] = valid && (ptr_t'(age) < live_span) && (offset <= end_offset);
   end
@@ -284,11 +336,14 @@ module mbp_ftq_repair
     offset_t                     restart_offset;
     logic                        next_region;
 
-    assign end_offset = blocks_i[cand_idx[c]].end_offset;
-    assign straddle = blocks_i[cand_idx[c]].straddle;
-    assign exit_kind = blocks_i[cand_idx[c]].exit_kind;
-    assign old_exit_rec = blocks_i[cand_idx[c]].exit_rec;
-    assign rec = blocks_i[cand_idx[c]].rec;
+    assign cand_block[c] = apply_shape(
+        blocks_i[cand_idx[c]], upd_valid_q && upd_idx_q == cand_idx[c], upd_shape_q
+    );
+    assign end_offset = cand_block[c].end_offset;
+    assign straddle = cand_block[c].straddle;
+    assign exit_kind = cand_block[c].exit_kind;
+    assign old_exit_rec = cand_block[c].exit_rec;
+    assign rec = cand_block[c].rec;
     assign cand_age[c] = cand_idx[c] - commit_ptr_i[IdxWidth-1:0];
     assign cand_next[c] = commit_ptr_i + ptr_t'(cand_age[c]) + ptr_t'(1);
     assign cand_live[c] = ptr_t'(cand_age[c]) < live_span;
@@ -325,8 +380,11 @@ module mbp_ftq_repair
       end
     end
 
-    assign cand_ok[c] = cand_valid[c] && open_q[c] && cand_live[c] && cand_inside[c] && kind_ok
-                        && !redirect_go;
+    assign cand_ok[c] = cand_valid[c] && open_q[c] && cand_live[c] && cand_inside[c] && kind_ok;
+
+    // Form the fall-through of each candidate before the winner is known
+    assign cand_link_pc[c] = {region_of(cand_block[c].start_pc), cand_offset[c]};
+    assign cand_link_target[c] = link_addr(cand_link_pc[c], cand_rvc[c]);
 
     // Find the end of a false-hit block from the restart PC
     assign restart_offset = offset_of(cand_target[c]);
@@ -412,15 +470,19 @@ module mbp_ftq_repair
     end
   end
 
-  assign any_win = |cand_win;
+  // A redirect overrides every candidate. It is applied after the pick, because the
+  // initialization walk that holds a redirect ends late in the cycle.
+  assign any_win = (|cand_win) && !redirect_go;
 
   // Select the winner
   always_comb begin
     win_idx = '0;
     win_next = '0;
-    win_offset = '0;
+    win_link_pc = '0;
+    win_link_target = '0;
+    win_asid = '0;
+    win_priv = priv_t'(0);
     win_type = BrCond;
-    win_rvc = 1'b0;
     win_taken = 1'b0;
     win_false_hit = 1'b0;
     win_missed_ret = 1'b0;
@@ -437,9 +499,11 @@ module mbp_ftq_repair
       if (cand_win[c]) begin
         win_idx = cand_idx[c];
         win_next = cand_next[c];
-        win_offset = cand_offset[c];
+        win_link_pc = cand_link_pc[c];
+        win_link_target = cand_link_target[c];
+        win_asid = cand_block[c].asid;
+        win_priv = cand_block[c].priv;
         win_type = cand_type[c];
-        win_rvc = cand_rvc[c];
         win_taken = cand_taken[c];
         win_false_hit = cand_false_hit[c];
         win_missed_ret = cand_missed_ret[c];
@@ -461,15 +525,19 @@ module mbp_ftq_repair
   assign held_idx = last_done_i ? commit_ptr_i[IdxWidth-1:0] - idx_t'(1)
                                 : commit_ptr_i[IdxWidth-1:0];
   assign repair_idx = redirect_go ? held_idx : win_idx;
-  assign repair_start_pc = blocks_i[repair_idx].start_pc;
+  assign held_block = apply_shape(
+      blocks_i[held_idx], upd_valid_q && upd_idx_q == held_idx, upd_shape_q
+  );
+  assign unused_held = ^{held_block.end_offset, held_block.straddle, held_block.asid,
+                         held_block.priv};
+  assign unused_cand = ^{cand_block[0].target, cand_block[1].target, cand_block[2].target};
   // Forward the return target that the previous repair writes in this cycle
-  assign repair_target = (late_we_o && late_idx_o == repair_idx) ? late_target_o
-                                                                 : blocks_i[repair_idx].target;
-  assign repair_asid = blocks_i[repair_idx].asid;
-  assign repair_priv = blocks_i[repair_idx].priv;
-  assign repair_exit_kind = blocks_i[repair_idx].exit_kind;
-  assign repair_exit_rec = blocks_i[repair_idx].exit_rec;
-  assign repair_rec = blocks_i[repair_idx].rec;
+  assign repair_target = (late_we_o && late_idx_o == held_idx) ? late_target_o : held_block.target;
+  assign repair_asid = win_asid;
+  assign repair_priv = win_priv;
+  assign repair_exit_kind = held_block.exit_kind;
+  assign repair_exit_rec = held_block.exit_rec;
+  assign repair_rec = held_block.rec;
 
   // Read the exit record of the held entry
   always_comb begin
@@ -491,60 +559,93 @@ module mbp_ftq_repair
   // Form the branch PC and its fall-through
   always_comb begin
     if (redirect_go) begin
-      link_pc  = {region_of(repair_start_pc), held_offset};
-      link_rvc = held_rvc;
+      link_pc = {region_of(held_block.start_pc), held_offset};
+      link_target = link_addr(link_pc, held_rvc);
     end else begin
-      link_pc  = {region_of(repair_start_pc), win_offset};
-      link_rvc = win_rvc;
+      link_pc = win_link_pc;
+      link_target = win_link_target;
     end
   end
 
-  assign link_target = link_addr(link_pc, link_rvc);
-
   // Update the repaired or cut entry
   always_comb begin
-    upd_valid_o = cut || any_win;
-    upd_idx_o = repair_idx;
-    upd_end_offset_o = win_end;
-    upd_straddle_o = win_straddle;
-    upd_exit_kind_o = win_kind;
-    upd_exit_rec_o = win_exit_rec;
-    upd_target_we_o = !win_missed_ret;
-    upd_target_o = (win_taken || win_false_hit) ? win_target : link_target;
-    upd_rec_o = win_rec;
-    upd_info_we_o = win_info_we;
-    upd_info_o = win_info;
+    upd_valid = cut || any_win;
+    upd_idx = repair_idx;
+    upd_shape.end_offset = win_end;
+    upd_shape.straddle = win_straddle;
+    upd_shape.exit_kind = win_kind;
+    upd_shape.exit_rec = win_exit_rec;
+    upd_shape.target_we = !win_missed_ret;
+    upd_shape.target = (win_taken || win_false_hit) ? win_target : link_target;
+    upd_shape.rec = win_rec;
+    upd_info_we = win_info_we;
+    upd_info = win_info;
     if (redirect_go) begin
-      upd_end_offset_o = last_offset_i;
-      upd_straddle_o = 1'b0;
-      upd_exit_kind_o = ExitIntr;
-      upd_exit_rec_o = RecNone;
-      upd_target_we_o = 1'b1;
-      upd_target_o = redirect_q.pc;
-      upd_rec_o = repair_rec;
-      upd_info_we_o = '0;
-      upd_info_o = '0;
+      upd_shape.end_offset = last_offset_i;
+      upd_shape.straddle = 1'b0;
+      upd_shape.exit_kind = ExitIntr;
+      upd_shape.exit_rec = RecNone;
+      upd_shape.target_we = 1'b1;
+      upd_shape.target = redirect_q.pc;
+      upd_shape.rec = repair_rec;
+      upd_info_we = '0;
+      upd_info = '0;
       for (int r = 0; r < NumRecords; r++) begin
         if (repair_rec[r].offset > last_offset_i) begin
-          upd_rec_o[r] = '0;
-          upd_info_we_o[r] = 1'b1;
+          upd_shape.rec[r] = '0;
+          upd_info_we[r]   = 1'b1;
         end
       end
     end
   end
 
+  // Register the entry writes. The decision reaches every entry's flops from a register, so
+  // the writes land at the end of the checkpoint read, and every read of the entry in that
+  // cycle takes the pending shape. The commit reader and fetch are held in that cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_valid_q <= 1'b0;
+      info_we_q   <= '0;
+    end else begin
+      upd_valid_q <= upd_valid;
+      info_we_q   <= lane_match;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    upd_idx_q     <= upd_idx;
+    upd_shape_q   <= upd_shape;
+    upd_info_we_q <= upd_info_we;
+    upd_info_q    <= upd_info;
+    for (int lane = 0; lane < ResolveWidth; lane++) begin
+      info_idx_q[lane] <= idx_t'(lane_q[lane].ftq_idx);
+      info_rec_q[lane] <= lane_rec[lane];
+      info_q[lane] <= '{
+          resolved: 1'b1,
+          mispredict: lane_q[lane].mispredict,
+          latency: lane_latency_q[lane]
+      };
+    end
+  end
+
+  assign upd_valid_o = upd_valid_q;
+  assign upd_idx_o = upd_idx_q;
+  assign upd_end_offset_o = upd_shape_q.end_offset;
+  assign upd_straddle_o = upd_shape_q.straddle;
+  assign upd_exit_kind_o = upd_shape_q.exit_kind;
+  assign upd_exit_rec_o = upd_shape_q.exit_rec;
+  assign upd_target_we_o = upd_shape_q.target_we;
+  assign upd_target_o = upd_shape_q.target;
+  assign upd_rec_o = upd_shape_q.rec;
+  assign upd_info_we_o = upd_info_we_q;
+  assign upd_info_o = upd_info_q;
+
   // Lane info for an entry that the repair squashes is harmless, because the
   // next enqueue of that entry clears it.
-  for (genvar lane = 0; lane < ResolveWidth; lane++) begin : g_info_out
-    assign info_we_o[lane] = lane_match[lane];
-    assign info_idx_o[lane] = idx_t'(lane_q[lane].ftq_idx);
-    assign info_rec_o[lane] = lane_rec[lane];
-    assign info_o[lane] = '{
-            resolved: 1'b1,
-            mispredict: lane_q[lane].mispredict,
-            latency: lane_latency_q[lane]
-        };
-  end
+  assign info_we_o = info_we_q;
+  assign info_idx_o = info_idx_q;
+  assign info_rec_o = info_rec_q;
+  assign info_o = info_q;
 
   // Squash everything younger than the repaired or cut entry. The pointer after each candidate is
   // added before the winner is known, so the pick is the last step.
