@@ -149,6 +149,19 @@ checks_train_unit_FILES := dv/checks/train_unit.f
 checks_train_unit_SEED := 1
 checks_train_unit_RANDOM_START := mbp_train
 
+TESTS += checks_ftq_unit
+checks_ftq_unit_TOP := tb_ftq
+checks_ftq_unit_FILES := dv/checks/ftq_unit.f
+checks_ftq_unit_SEED := 1
+checks_ftq_unit_ARGS := +cycles=20000
+
+TESTS += checks_ftq_unit_random
+checks_ftq_unit_random_TOP := tb_ftq
+checks_ftq_unit_random_FILES := dv/checks/ftq_unit.f
+checks_ftq_unit_random_SEED := 5
+checks_ftq_unit_random_ARGS := +cycles=20000
+checks_ftq_unit_random_RANDOM_START := mbp_ftq
+
 TESTS += checks_top_mp_throughput
 checks_top_mp_throughput_TOP := tb_top
 checks_top_mp_throughput_FILES := dv/checks/top.f
@@ -160,3 +173,21 @@ checks_top_trace_sort_TOP := tb_top
 checks_top_trace_sort_FILES := dv/checks/top.f
 checks_top_trace_sort_SEED := 1
 checks_top_trace_sort_ARGS := +test=trace +trace=$(BUILD)/traces/sort.trace +image=$(BUILD)/traces/sort.hex
+
+TESTS += checks_top_random_1
+checks_top_random_1_TOP := tb_top
+checks_top_random_1_FILES := dv/checks/top.f
+checks_top_random_1_SEED := 1
+checks_top_random_1_ARGS := +test=random
+
+TESTS += checks_top_dr02_same_cycle
+checks_top_dr02_same_cycle_TOP := tb_top
+checks_top_dr02_same_cycle_FILES := dv/checks/top.f
+checks_top_dr02_same_cycle_SEED := 1
+checks_top_dr02_same_cycle_ARGS := +test=dr02_same_cycle
+
+TESTS += checks_top_after_commit
+checks_top_after_commit_TOP := tb_top
+checks_top_after_commit_FILES := dv/checks/top.f
+checks_top_after_commit_SEED := 1
+checks_top_after_commit_ARGS := +test=after_commit

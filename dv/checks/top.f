@@ -3,3 +3,4 @@
 -f dv/checks/wpb.f
 -f dv/checks/mpt_ulist.f
 -f dv/checks/train_queue.f
+-f dv/checks/ftq.f

@@ -1,0 +1,2 @@
+-f dv/unit/ftq/tb.f
+-f dv/checks/ftq.f
