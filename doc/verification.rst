@@ -707,7 +707,7 @@ and the back end of the sustained phase.
 Formal proofs
 -------------
 
-``make formal`` proves properties of four units with SymbiYosys. Each proof
+``make formal`` proves properties of five units with SymbiYosys. Each proof
 file in ``formal/`` reads the unchanged RTL of one unit with a harness that
 instantiates it, holds reset in the first cycle only and leaves every input
 free except for the assumptions listed below. The harness asserts each
@@ -724,7 +724,9 @@ An unbounded proof uses k-induction (``smtbmc`` with Yices), and the table
 gives the induction depth. A bounded proof holds only for the given number
 of cycles after reset, and says nothing about later cycles. The times come
 from one ``make -j3 formal`` run of 54 s on an eight-core machine that other
-jobs shared, so they vary from run to run.
+jobs shared, so they vary from run to run. The two FTQ proofs were timed
+in one ``make formal FORMAL_SELECT="ftq_safety ftq_progress"`` run on the
+same shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -769,6 +771,16 @@ jobs shared, so they vary from run to run.
      - bounded, 10 cycles
      - fails (known issue)
      - 11 s
+   * - ``ftq_safety``
+     - ``mbp_ftq``, 8 entries, RAMs cut
+     - k-induction, depth 10
+     - proved
+     - 253 s
+   * - ``ftq_progress``
+     - ``mbp_ftq``, 8 entries, RAMs cut
+     - k-induction, depth 10
+     - proved
+     - 38 s
 
 Return stack
 ~~~~~~~~~~~~
@@ -914,6 +926,78 @@ from the counterexample and is not itself proved. The starvation counter
 does not count these cycles, because it counts only cycles lost to the
 lookup and the prediction walk.
 
+FTQ
+~~~
+
+The proof builds ``mbp_ftq`` with ``Depth`` set to 8, so its pointers are 4
+bits wide, and replaces ``mbp_ram_1r1w`` with a cut whose read data is free in
+every cycle. The metadata, checkpoints and hint payloads are therefore not
+part of the proof. The harness follows the queue from its transfers alone:
+the enqueue and fetch handshakes, the block ends on the retire lanes, the
+commit handshake and the range on ``squash_o``. The one internal event it
+reads is the cut of a back-end redirect, which no port shows.
+
+The block payloads, requests and redirects are free, and a request may name
+any entry and offset. The back end keeps the rules of the interface guide
+that the FTQ relies on. Retire lanes name fetched, uncommitted blocks in
+queue order. From the cycle of a mispredict or correction on a fetched block
+on, no younger block retires, and after a back-end redirect no block that was
+uncommitted at the redirect retires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``PointerOrder_A``
+     - The train, commit, fetch and enqueue pointers stay in that order,
+       modulo 16, and at most eight entries are owned, counting the entry kept
+       for the last retired instruction.
+   * - ``PointersMatch_A``
+     - The four pointers of the queue equal the followed ones, so they move
+       exactly by the transfers and the squash.
+   * - ``EnqueueFree_A``
+     - A block is accepted only at the followed enqueue pointer and only into
+       a free entry, never into an owned entry or the kept one.
+   * - ``FetchOnce_A``
+     - Every fetch-target transfer names the oldest unfetched block.
+   * - ``TrainOnce_A``
+     - Every commit handshake names the oldest committed block that has not
+       trained.
+   * - ``CutLive_A``, ``LastBlockLive_A``
+     - A redirect cuts only a fetched, uncommitted block, and while the last
+       retired instruction is not the last of its block, that block is
+       fetched and uncommitted.
+   * - ``SquashRange_A``
+     - A squash runs from a fetched block to the enqueue pointer and never
+       removes a committed block, including one committed in the same cycle.
+   * - ``WriteOwned_A``
+     - A repair writes only an owned entry, and never in a cycle with a fetch
+       transfer or a commit read.
+   * - ``FullMatch_A``, ``LastMatch_A``, ``CommitMatch_A``
+     - The full flag, the state of the last retirement and the commit output
+       agree with the followed state.
+
+Together these say that every accepted block is fetched at most once, then
+committed at most once, by its last retirement or by a cut, and trained at
+most once, each in queue order, and that it leaves the queue only after its
+training or in a squash, which never reaches a committed block. Repairs,
+corrections and redirects change the queue only through the squash and the
+cut, so nothing is lost or duplicated across them. The harness also asserts
+three rules of its own that the induction needs: a registered mispredict or
+correction on a fetched block has every younger fetched block marked as
+wrong-path (``RequestDooms_A``), a waiting redirect has every fetched block
+marked (``RedirectDooms_A``), and a pending entry write comes with a restart
+(``WriteHolds_A``).
+
+``ftq_progress`` adds a quiet back end: fetch and commit always ready, no
+initialization walk and no redirect, correction or mispredict, while blocks
+still arrive, retire and resolve. It proves that the oldest unfetched block
+is fetched within four cycles (``FetchInBound_A``) and that the oldest
+committed block is handed to training within four cycles
+(``TrainInBound_A``). When blocks retire is up to the back end, so the proof
+says nothing about commit progress.
+
 Each proof was also run by hand against one deliberate test bug, applied to
 a copy of ``rtl/``, to see that it can fail:
 
@@ -935,31 +1019,43 @@ a copy of ``rtl/``, to see that it can fail:
    * - ``train_queue_safety``
      - A clean apply frees the entry even when the result is dirty
      - counterexample in 4 cycles (``AppliedCarrier_A``)
+   * - ``ftq_safety``
+     - A redirect that cuts a block squashes from the commit pointer before
+       the cut
+     - counterexample at step 6 (``SquashRange_A``)
+   * - ``ftq_progress``
+     - The fetch-target port is never valid for the youngest block
+     - counterexample at step 8 (``FetchInBound_A``)
 
 Simulation counterparts
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The same properties are written as concurrent assertions with ``|=>`` and
 ``$past`` in ``dv/checks``, one checker module per unit, and bound into the
-units. The return stack checker keeps a copy of all 32 entries instead of
+units. The FTQ checker follows the pointers from the transfers as the harness
+does, and binds at any depth. The harness rules on the back end and its three
+induction rules are not repeated, because the testbenches check the back-end
+rules themselves. The return stack checker keeps a copy of all 32 entries instead of
 following one push, and the training queue checker compares the number of
 accepted operations less the number applied with the entries waiting for
 their apply, because the marker rows exist only in the proof. The tests
 ``checks_ras_unit``, ``checks_wpb_unit_random``, ``checks_mpt_unit_random``,
-``checks_train_unit``, ``checks_top_mp_throughput`` and
-``checks_top_trace_sort`` run the existing testbenches with the checkers
-bound. The checks of a top-level test cover every instance of the four
+``checks_train_unit``, ``checks_ftq_unit``, ``checks_ftq_unit_random``,
+``checks_top_mp_throughput``, ``checks_top_trace_sort``,
+``checks_top_random_1``, ``checks_top_dr02_same_cycle`` and
+``checks_top_after_commit`` run the existing testbenches with the checkers
+bound. The checks of a top-level test cover every instance of the five
 units in ``mbp_top``.
 
 Not proved
 ~~~~~~~~~~
 
-The FTQ pointer order (train, commit, fetch and enqueue pointers in order,
-modulo 256, no entry freed twice, no squash past the commit pointer) has no
-proof. The depth of ``mbp_ftq`` is the package constant ``FtqDepth``, and at
-128 entries the block fields are too large for the proof tools. The FTQ's
-own ``PointerOrder_A`` and ``Occupancy_A`` assertions still run in every
-simulation.
+The FTQ is proved at 8 entries only. At 128 entries the block fields are
+too large for the proof tools, and the simulation checker covers the full
+depth instead. The FTQ proofs leave out the metadata, checkpoint and hint
+RAMs, which are cut, and they do not check the new shape of a repaired entry,
+the restart or the hints, which the reference model compares in every
+top-level test.
 
 Coverage
 --------

@@ -40,6 +40,14 @@ PROOFS += train_queue_progress_quiet
 train_queue_progress_quiet_FILE := formal/mbp_train_queue.sby
 train_queue_progress_quiet_TASK := progress_quiet
 
+PROOFS += ftq_safety
+ftq_safety_FILE := formal/mbp_ftq.sby
+ftq_safety_TASK := safety
+
+PROOFS += ftq_progress
+ftq_progress_FILE := formal/mbp_ftq.sby
+ftq_progress_TASK := progress
+
 # Proofs that fail or stay undecided for a known reason. Each runs, is
 # reported, and does not fail the formal target.
 FORMAL_KNOWN_FAIL :=
