@@ -942,7 +942,11 @@ any entry and offset. The back end keeps the rules of the interface guide
 that the FTQ relies on. Retire lanes name fetched, uncommitted blocks in
 queue order. From the cycle of a mispredict or correction on a fetched block
 on, no younger block retires, and after a back-end redirect no block that was
-uncommitted at the redirect retires.
+uncommitted at the redirect retires. This holds even when the FTQ ignores the
+request, for example because it lies beyond the exit, so the proof does not
+cover younger blocks that retire after an ignored mispredict. The unit
+testbench keeps retiring blocks in queue order after a request that the FTQ
+ignored, and ``checks_ftq_unit`` runs the properties there in simulation.
 
 .. list-table::
    :header-rows: 1
