@@ -146,9 +146,8 @@ module mbp_ftq_fv
   assign enq_d = squash.valid ? squash_first : enq_q + ptr_t'(enq_fire);
   assign fetch_d = squash.valid ? squash_first : fetch_q + ptr_t'(fetch_fire);
 
-  // Find the fetched blocks that a request of this cycle dooms. Everything younger than a
-  // mispredicted or corrected branch is on the wrong path, and so is every uncommitted block
-  // at a redirect.
+  // Find the blocks that a request of this cycle dooms. Everything younger than a mispredicted
+  // or corrected branch is on the wrong path, and so is every uncommitted block at a redirect.
   ptr_t [NumRequests-1:0] request_age;
   logic [NumRequests-1:0] request_live;
   ptr_t                   retire_limit;
