@@ -775,12 +775,12 @@ same shared machine.
      - ``mbp_ftq``, 8 entries, RAMs cut
      - k-induction, depth 10
      - proved
-     - 253 s
+     - 25 s
    * - ``ftq_progress``
      - ``mbp_ftq``, 8 entries, RAMs cut
      - k-induction, depth 10
      - proved
-     - 38 s
+     - 6 s
 
 Return stack
 ~~~~~~~~~~~~
