@@ -4,15 +4,19 @@
 
 module mbp_ftq_repair
   import mbp_pkg::*;
-(
+#(
+    parameter int unsigned Depth = FtqDepth,
+    localparam int unsigned IdxWidth = $clog2(Depth),
+    localparam int unsigned PtrWidth = IdxWidth + 1
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic init_busy_i,
 
     // Queue state
-    input ftq_block_t [FtqDepth-1:0] blocks_i,
-    input ftq_ptr_t                  commit_ptr_i,
-    input ftq_ptr_t                  fetch_ptr_i,
+    input ftq_block_t [   Depth-1:0] blocks_i,
+    input logic       [PtrWidth-1:0] commit_ptr_i,
+    input logic       [PtrWidth-1:0] fetch_ptr_i,
     input logic                      last_valid_i,
     input logic                      last_done_i,
     input offset_t                   last_offset_i,
@@ -25,7 +29,7 @@ module mbp_ftq_repair
 
     // New shape of the repaired entry
     output logic                               upd_valid_o,
-    output ftq_idx_t                           upd_idx_o,
+    output logic              [  IdxWidth-1:0] upd_idx_o,
     output offset_t                            upd_end_offset_o,
     output logic                               upd_straddle_o,
     output exit_kind_e                         upd_exit_kind_o,
@@ -37,25 +41,25 @@ module mbp_ftq_repair
     output ftq_resolve_info_t [NumRecords-1:0] upd_info_o,
 
     // Resolve info written by the lanes
-    output logic              [ResolveWidth-1:0] info_we_o,
-    output ftq_idx_t          [ResolveWidth-1:0] info_idx_o,
-    output exit_rec_e         [ResolveWidth-1:0] info_rec_o,
-    output ftq_resolve_info_t [ResolveWidth-1:0] info_o,
+    output logic              [ResolveWidth-1:0]               info_we_o,
+    output logic              [ResolveWidth-1:0][IdxWidth-1:0] info_idx_o,
+    output exit_rec_e         [ResolveWidth-1:0]               info_rec_o,
+    output ftq_resolve_info_t [ResolveWidth-1:0]               info_o,
 
     // Target of a missed return, known a cycle later
-    output logic     late_we_o,
-    output ftq_idx_t late_idx_o,
-    output pc_t      late_target_o,
+    output logic                late_we_o,
+    output logic [IdxWidth-1:0] late_idx_o,
+    output pc_t                 late_target_o,
 
     // Pointer changes
-    output logic     squash_o,
-    output ftq_ptr_t squash_ptr_o,
-    output logic     cut_o,
+    output logic                squash_o,
+    output logic [PtrWidth-1:0] squash_ptr_o,
+    output logic                cut_o,
 
     // Checkpoint read
-    output logic     ckpt_re_o,
-    output ftq_idx_t ckpt_raddr_o,
-    input  ckpt_t    ckpt_rdata_i,
+    output logic                 ckpt_re_o,
+    output logic  [IdxWidth-1:0] ckpt_raddr_o,
+    input  ckpt_t                ckpt_rdata_i,
 
     // Restart and status
     output logic     busy_o,
@@ -69,10 +73,37 @@ module mbp_ftq_repair
   // Candidates are the resolve lanes, then the correction
   localparam int unsigned NumCands = ResolveWidth + 1;
   localparam int unsigned CorrCand = ResolveWidth;
-  localparam int unsigned KeyWidth = FtqIdxWidth + OffsetWidth;
+  localparam int unsigned KeyWidth = IdxWidth + OffsetWidth;
   localparam offset_t LastOffset = offset_t'(RegionHalfwords - 1);
 
   typedef logic [KeyWidth-1:0] key_t;
+  typedef logic [IdxWidth-1:0] idx_t;
+  typedef logic [PtrWidth-1:0] ptr_t;
+
+  typedef struct packed {
+    offset_t                   end_offset;
+    logic                      straddle;
+    exit_kind_e                exit_kind;
+    exit_rec_e                 exit_rec;
+    logic                      target_we;
+    pc_t                       target;
+    ftq_rec_t [NumRecords-1:0] rec;
+  } shape_write_t;
+
+  function automatic ftq_block_t apply_shape(input ftq_block_t block, input logic hit,
+                                             input shape_write_t shape);
+    ftq_block_t result;
+    result = block;
+    if (hit) begin
+      result.end_offset = shape.end_offset;
+      result.straddle = shape.straddle;
+      result.exit_kind = shape.exit_kind;
+      result.exit_rec = shape.exit_rec;
+      result.rec = shape.rec;
+      if (shape.target_we) result.target = shape.target;
+    end
+    return result;
+  endfunction
 
   // Request registers
   resolve_t          [ResolveWidth-1:0]                 lane_q;
@@ -81,14 +112,14 @@ module mbp_ftq_repair
   be_redirect_t                                         redirect_q;
   be_redirect_t                                         redirect_d;
   logic                                                 redirect_go;
-  ftq_ptr_t                                             live_span;
+  ptr_t                                                 live_span;
   logic              [             1:0]                 flush_union;
   logic              [    NumCands-1:0]                 open_d;
   logic              [    NumCands-1:0]                 open_q;
 
   // Candidate view
   logic              [    NumCands-1:0]                 cand_valid;
-  ftq_idx_t          [    NumCands-1:0]                 cand_idx;
+  idx_t              [    NumCands-1:0]                 cand_idx;
   offset_t           [    NumCands-1:0]                 cand_offset;
   br_type_e          [    NumCands-1:0]                 cand_type;
   logic              [    NumCands-1:0]                 cand_rvc;
@@ -96,8 +127,8 @@ module mbp_ftq_repair
   pc_t               [    NumCands-1:0]                 cand_target;
   logic              [    NumCands-1:0]                 cand_false_hit;
   logic              [    NumCands-1:0]                 cand_missed_ret;
-  ftq_idx_t          [    NumCands-1:0]                 cand_age;
-  ftq_ptr_t          [    NumCands-1:0]                 cand_next;
+  idx_t              [    NumCands-1:0]                 cand_age;
+  ptr_t              [    NumCands-1:0]                 cand_next;
   logic              [    NumCands-1:0]                 cand_live;
   logic              [    NumCands-1:0]                 cand_inside;
   logic              [    NumCands-1:0]                 cand_ok;
@@ -117,13 +148,35 @@ module mbp_ftq_repair
   logic              [ResolveWidth-1:0]                 lane_match;
   exit_rec_e         [ResolveWidth-1:0]                 lane_rec;
 
+  // Entry writes, decided here and applied in the next cycle
+  logic                                                 upd_valid;
+  idx_t                                                 upd_idx;
+  shape_write_t                                         upd_shape;
+  logic              [  NumRecords-1:0]                 upd_info_we;
+  ftq_resolve_info_t [  NumRecords-1:0]                 upd_info;
+  logic                                                 upd_valid_q;
+  idx_t                                                 upd_idx_q;
+  shape_write_t                                         upd_shape_q;
+  logic              [  NumRecords-1:0]                 upd_info_we_q;
+  ftq_resolve_info_t [  NumRecords-1:0]                 upd_info_q;
+  logic              [ResolveWidth-1:0]                 info_we_q;
+  idx_t              [ResolveWidth-1:0]                 info_idx_q;
+  exit_rec_e         [ResolveWidth-1:0]                 info_rec_q;
+  ftq_resolve_info_t [ResolveWidth-1:0]                 info_q;
+
+  // Entries as the pending write leaves them
+  ftq_block_t        [    NumCands-1:0]                 cand_block;
+  ftq_block_t                                           held_block;
+  logic                                                 unused_held;
+  pc_t               [    NumCands-1:0]                 cand_link_pc;
+  pc_t               [    NumCands-1:0]                 cand_link_target;
+  logic                                                 unused_cand;
+
   // Winner
   logic                                                 any_win;
-  ftq_idx_t                                             win_idx;
-  ftq_ptr_t                                             win_next;
-  offset_t                                              win_offset;
+  idx_t                                                 win_idx;
+  ptr_t                                                 win_next;
   br_type_e                                             win_type;
-  logic                                                 win_rvc;
   logic                                                 win_taken;
   logic                                                 win_false_hit;
   logic                                                 win_missed_ret;
@@ -139,21 +192,23 @@ module mbp_ftq_repair
 
   // Redirect
   logic                                                 cut;
-  ftq_idx_t                                             held_idx;
-  ftq_idx_t                                             repair_idx;
-  pc_t                                                  repair_start_pc;
+  idx_t                                                 held_idx;
+  idx_t                                                 repair_idx;
   pc_t                                                  repair_target;
   asid_t                                                repair_asid;
   priv_t                                                repair_priv;
   exit_kind_e                                           repair_exit_kind;
   exit_rec_e                                            repair_exit_rec;
   ftq_rec_t          [  NumRecords-1:0]                 repair_rec;
+  pc_t                                                  win_link_pc;
+  pc_t                                                  win_link_target;
+  asid_t                                                win_asid;
+  priv_t                                                win_priv;
   offset_t                                              held_offset;
   br_type_e                                             held_type;
   logic                                                 held_rvc;
   logic                                                 held_taken;
   pc_t                                                  link_pc;
-  logic                                                 link_rvc;
   pc_t                                                  link_target;
 
   // Restart registers
@@ -173,7 +228,7 @@ module mbp_ftq_repair
   hist_exit_t                                           restart_exit_q;
   ras_action_t                                          restart_act_d;
   ras_action_t                                          restart_act_q;
-  ftq_idx_t                                             restart_idx_q;
+  idx_t                                                 restart_idx_q;
   logic                                                 restart_flush_d;
   logic                                                 restart_flush_q;
   logic                                                 restart_lane_q;
@@ -200,28 +255,31 @@ module mbp_ftq_repair
   // an offset past the end holds nothing in the next cycle, so it cannot delay the restart of
   // an older repair.
   for (genvar c = 0; c < NumCands; c++) begin : g_open
-    logic     valid;
-    ftq_idx_t idx;
-    offset_t  offset;
-    ftq_idx_t age;
-    offset_t  end_offset;
+    logic    valid;
+    idx_t    idx;
+    offset_t offset;
+    idx_t    age;
+    offset_t end_offset;
 
     if (c < CorrCand) begin : g_lane_in
       assign valid  = resolve_i[c].valid && resolve_i[c].mispredict;
-      assign idx    = resolve_i[c].ftq_idx;
+      assign idx    = idx_t'(resolve_i[c].ftq_idx);
       assign offset = resolve_i[c].offset;
     end else begin : g_corr_in
       assign valid  = predecode_i.valid;
-      assign idx    = predecode_i.ftq_idx;
+      assign idx    = idx_t'(predecode_i.ftq_idx);
       assign offset = predecode_i.offset;
     end
 
     // Take the end offset that this cycle's repair writes, because a repair can move the end
     // past the old one and the winner check in the next cycle sees the new entry.
-    assign end_offset = (upd_valid_o && upd_idx_o == idx) ? upd_end_offset_o
-                                                          : blocks_i[idx].end_offset;
-    assign age = idx - commit_ptr_i[FtqIdxWidth-1:0];
-    assign open_d[c] = valid && (ftq_ptr_t'(age) < live_span) && (offset <= end_offset);
+    always_comb begin
+      end_offset = blocks_i[idx].end_offset;
+      if (upd_valid_q && upd_idx_q == idx) end_offset = upd_shape_q.end_offset;
+      if (upd_valid && upd_idx == idx) end_offset = upd_shape.end_offset;
+    end
+    assign age = idx - commit_ptr_i[IdxWidth-1:0];
+    assign open_d[c] = valid && (ptr_t'(age) < live_span) && (offset <= end_offset);
   end
 
   // Register the requests
@@ -244,7 +302,7 @@ module mbp_ftq_repair
   // Map requests to candidates
   for (genvar lane = 0; lane < ResolveWidth; lane++) begin : g_lane
     assign cand_valid[lane] = lane_q[lane].valid && lane_q[lane].mispredict;
-    assign cand_idx[lane] = lane_q[lane].ftq_idx;
+    assign cand_idx[lane] = idx_t'(lane_q[lane].ftq_idx);
     assign cand_offset[lane] = lane_q[lane].offset;
     assign cand_type[lane] = lane_q[lane].br_type;
     assign cand_rvc[lane] = lane_q[lane].rvc;
@@ -255,7 +313,7 @@ module mbp_ftq_repair
   end
 
   assign cand_valid[CorrCand] = corr_q.valid;
-  assign cand_idx[CorrCand] = corr_q.ftq_idx;
+  assign cand_idx[CorrCand] = idx_t'(corr_q.ftq_idx);
   assign cand_offset[CorrCand] = corr_q.offset;
   assign cand_type[CorrCand] = corr_q.br_type;
   assign cand_rvc[CorrCand] = corr_q.rvc;
@@ -278,14 +336,17 @@ module mbp_ftq_repair
     offset_t                     restart_offset;
     logic                        next_region;
 
-    assign end_offset = blocks_i[cand_idx[c]].end_offset;
-    assign straddle = blocks_i[cand_idx[c]].straddle;
-    assign exit_kind = blocks_i[cand_idx[c]].exit_kind;
-    assign old_exit_rec = blocks_i[cand_idx[c]].exit_rec;
-    assign rec = blocks_i[cand_idx[c]].rec;
-    assign cand_age[c] = cand_idx[c] - commit_ptr_i[FtqIdxWidth-1:0];
-    assign cand_next[c] = commit_ptr_i + ftq_ptr_t'(cand_age[c]) + ftq_ptr_t'(1);
-    assign cand_live[c] = ftq_ptr_t'(cand_age[c]) < live_span;
+    assign cand_block[c] = apply_shape(
+        blocks_i[cand_idx[c]], upd_valid_q && upd_idx_q == cand_idx[c], upd_shape_q
+    );
+    assign end_offset = cand_block[c].end_offset;
+    assign straddle = cand_block[c].straddle;
+    assign exit_kind = cand_block[c].exit_kind;
+    assign old_exit_rec = cand_block[c].exit_rec;
+    assign rec = cand_block[c].rec;
+    assign cand_age[c] = cand_idx[c] - commit_ptr_i[IdxWidth-1:0];
+    assign cand_next[c] = commit_ptr_i + ptr_t'(cand_age[c]) + ptr_t'(1);
+    assign cand_live[c] = ptr_t'(cand_age[c]) < live_span;
     assign cand_inside[c] = cand_offset[c] <= end_offset;
     assign cand_key[c] = {cand_age[c], cand_offset[c]};
 
@@ -319,8 +380,11 @@ module mbp_ftq_repair
       end
     end
 
-    assign cand_ok[c] = cand_valid[c] && open_q[c] && cand_live[c] && cand_inside[c] && kind_ok
-                        && !redirect_go;
+    assign cand_ok[c] = cand_valid[c] && open_q[c] && cand_live[c] && cand_inside[c] && kind_ok;
+
+    // Form the fall-through of each candidate before the winner is known
+    assign cand_link_pc[c] = {region_of(cand_block[c].start_pc), cand_offset[c]};
+    assign cand_link_target[c] = link_addr(cand_link_pc[c], cand_rvc[c]);
 
     // Find the end of a false-hit block from the restart PC
     assign restart_offset = offset_of(cand_target[c]);
@@ -406,15 +470,19 @@ module mbp_ftq_repair
     end
   end
 
-  assign any_win = |cand_win;
+  // A redirect overrides every candidate. It is applied after the pick, because the
+  // initialization walk that holds a redirect ends late in the cycle.
+  assign any_win = (|cand_win) && !redirect_go;
 
   // Select the winner
   always_comb begin
     win_idx = '0;
     win_next = '0;
-    win_offset = '0;
+    win_link_pc = '0;
+    win_link_target = '0;
+    win_asid = '0;
+    win_priv = priv_t'(0);
     win_type = BrCond;
-    win_rvc = 1'b0;
     win_taken = 1'b0;
     win_false_hit = 1'b0;
     win_missed_ret = 1'b0;
@@ -431,9 +499,11 @@ module mbp_ftq_repair
       if (cand_win[c]) begin
         win_idx = cand_idx[c];
         win_next = cand_next[c];
-        win_offset = cand_offset[c];
+        win_link_pc = cand_link_pc[c];
+        win_link_target = cand_link_target[c];
+        win_asid = cand_block[c].asid;
+        win_priv = cand_block[c].priv;
         win_type = cand_type[c];
-        win_rvc = cand_rvc[c];
         win_taken = cand_taken[c];
         win_false_hit = cand_false_hit[c];
         win_missed_ret = cand_missed_ret[c];
@@ -452,18 +522,22 @@ module mbp_ftq_repair
 
   // Find the entry of the last retired instruction
   assign cut = redirect_go && last_valid_i && !last_done_i;
-  assign held_idx = last_done_i ? commit_ptr_i[FtqIdxWidth-1:0] - ftq_idx_t'(1)
-                                : commit_ptr_i[FtqIdxWidth-1:0];
+  assign held_idx = last_done_i ? commit_ptr_i[IdxWidth-1:0] - idx_t'(1)
+                                : commit_ptr_i[IdxWidth-1:0];
   assign repair_idx = redirect_go ? held_idx : win_idx;
-  assign repair_start_pc = blocks_i[repair_idx].start_pc;
+  assign held_block = apply_shape(
+      blocks_i[held_idx], upd_valid_q && upd_idx_q == held_idx, upd_shape_q
+  );
+  assign unused_held = ^{held_block.end_offset, held_block.straddle, held_block.asid,
+                         held_block.priv};
+  assign unused_cand = ^{cand_block[0].target, cand_block[1].target, cand_block[2].target};
   // Forward the return target that the previous repair writes in this cycle
-  assign repair_target = (late_we_o && late_idx_o == repair_idx) ? late_target_o
-                                                                 : blocks_i[repair_idx].target;
-  assign repair_asid = blocks_i[repair_idx].asid;
-  assign repair_priv = blocks_i[repair_idx].priv;
-  assign repair_exit_kind = blocks_i[repair_idx].exit_kind;
-  assign repair_exit_rec = blocks_i[repair_idx].exit_rec;
-  assign repair_rec = blocks_i[repair_idx].rec;
+  assign repair_target = (late_we_o && late_idx_o == held_idx) ? late_target_o : held_block.target;
+  assign repair_asid = win_asid;
+  assign repair_priv = win_priv;
+  assign repair_exit_kind = held_block.exit_kind;
+  assign repair_exit_rec = held_block.exit_rec;
+  assign repair_rec = held_block.rec;
 
   // Read the exit record of the held entry
   always_comb begin
@@ -485,65 +559,98 @@ module mbp_ftq_repair
   // Form the branch PC and its fall-through
   always_comb begin
     if (redirect_go) begin
-      link_pc  = {region_of(repair_start_pc), held_offset};
-      link_rvc = held_rvc;
+      link_pc = {region_of(held_block.start_pc), held_offset};
+      link_target = link_addr(link_pc, held_rvc);
     end else begin
-      link_pc  = {region_of(repair_start_pc), win_offset};
-      link_rvc = win_rvc;
+      link_pc = win_link_pc;
+      link_target = win_link_target;
     end
   end
 
-  assign link_target = link_addr(link_pc, link_rvc);
-
   // Update the repaired or cut entry
   always_comb begin
-    upd_valid_o = cut || any_win;
-    upd_idx_o = repair_idx;
-    upd_end_offset_o = win_end;
-    upd_straddle_o = win_straddle;
-    upd_exit_kind_o = win_kind;
-    upd_exit_rec_o = win_exit_rec;
-    upd_target_we_o = !win_missed_ret;
-    upd_target_o = (win_taken || win_false_hit) ? win_target : link_target;
-    upd_rec_o = win_rec;
-    upd_info_we_o = win_info_we;
-    upd_info_o = win_info;
+    upd_valid = cut || any_win;
+    upd_idx = repair_idx;
+    upd_shape.end_offset = win_end;
+    upd_shape.straddle = win_straddle;
+    upd_shape.exit_kind = win_kind;
+    upd_shape.exit_rec = win_exit_rec;
+    upd_shape.target_we = !win_missed_ret;
+    upd_shape.target = (win_taken || win_false_hit) ? win_target : link_target;
+    upd_shape.rec = win_rec;
+    upd_info_we = win_info_we;
+    upd_info = win_info;
     if (redirect_go) begin
-      upd_end_offset_o = last_offset_i;
-      upd_straddle_o = 1'b0;
-      upd_exit_kind_o = ExitIntr;
-      upd_exit_rec_o = RecNone;
-      upd_target_we_o = 1'b1;
-      upd_target_o = redirect_q.pc;
-      upd_rec_o = repair_rec;
-      upd_info_we_o = '0;
-      upd_info_o = '0;
+      upd_shape.end_offset = last_offset_i;
+      upd_shape.straddle = 1'b0;
+      upd_shape.exit_kind = ExitIntr;
+      upd_shape.exit_rec = RecNone;
+      upd_shape.target_we = 1'b1;
+      upd_shape.target = redirect_q.pc;
+      upd_shape.rec = repair_rec;
+      upd_info_we = '0;
+      upd_info = '0;
       for (int r = 0; r < NumRecords; r++) begin
         if (repair_rec[r].offset > last_offset_i) begin
-          upd_rec_o[r] = '0;
-          upd_info_we_o[r] = 1'b1;
+          upd_shape.rec[r] = '0;
+          upd_info_we[r]   = 1'b1;
         end
       end
     end
   end
 
+  // Register the entry writes. The decision reaches every entry's flops from a register, so
+  // the writes land at the end of the checkpoint read, and every read of the entry in that
+  // cycle takes the pending shape. The commit reader and fetch are held in that cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      upd_valid_q <= 1'b0;
+      info_we_q   <= '0;
+    end else begin
+      upd_valid_q <= upd_valid;
+      info_we_q   <= lane_match;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    upd_idx_q     <= upd_idx;
+    upd_shape_q   <= upd_shape;
+    upd_info_we_q <= upd_info_we;
+    upd_info_q    <= upd_info;
+    for (int lane = 0; lane < ResolveWidth; lane++) begin
+      info_idx_q[lane] <= idx_t'(lane_q[lane].ftq_idx);
+      info_rec_q[lane] <= lane_rec[lane];
+      info_q[lane] <= '{
+          resolved: 1'b1,
+          mispredict: lane_q[lane].mispredict,
+          latency: lane_latency_q[lane]
+      };
+    end
+  end
+
+  assign upd_valid_o = upd_valid_q;
+  assign upd_idx_o = upd_idx_q;
+  assign upd_end_offset_o = upd_shape_q.end_offset;
+  assign upd_straddle_o = upd_shape_q.straddle;
+  assign upd_exit_kind_o = upd_shape_q.exit_kind;
+  assign upd_exit_rec_o = upd_shape_q.exit_rec;
+  assign upd_target_we_o = upd_shape_q.target_we;
+  assign upd_target_o = upd_shape_q.target;
+  assign upd_rec_o = upd_shape_q.rec;
+  assign upd_info_we_o = upd_info_we_q;
+  assign upd_info_o = upd_info_q;
+
   // Lane info for an entry that the repair squashes is harmless, because the
   // next enqueue of that entry clears it.
-  for (genvar lane = 0; lane < ResolveWidth; lane++) begin : g_info_out
-    assign info_we_o[lane] = lane_match[lane];
-    assign info_idx_o[lane] = lane_q[lane].ftq_idx;
-    assign info_rec_o[lane] = lane_rec[lane];
-    assign info_o[lane] = '{
-            resolved: 1'b1,
-            mispredict: lane_q[lane].mispredict,
-            latency: lane_latency_q[lane]
-        };
-  end
+  assign info_we_o = info_we_q;
+  assign info_idx_o = info_idx_q;
+  assign info_rec_o = info_rec_q;
+  assign info_o = info_q;
 
   // Squash everything younger than the repaired or cut entry. The pointer after each candidate is
   // added before the winner is known, so the pick is the last step.
   assign squash_o = redirect_go || any_win;
-  assign squash_ptr_o = redirect_go ? commit_ptr_i + ftq_ptr_t'(cut) : win_next;
+  assign squash_ptr_o = redirect_go ? commit_ptr_i + ptr_t'(cut) : win_next;
   assign cut_o = cut;
 
   // Read the checkpoint of that entry
