@@ -602,7 +602,7 @@ data are registered there. ``sw/mbp_regs.h`` gives the same map for software.
    * - 0x100 + 4 *i*
      - ``EVENT[i]``
      - RO
-     - 32-bit count of event *i*, wrapping. Reset 0.
+     - 32-bit count of event *i* (0 to 23), wrapping. Reset 0.
 
 The merge-point fields act at these points. ``LATENCY.THRESHOLD``,
 ``HINT.CONF`` and ``CTRL.MPP_EN`` are read by the decision in the cycle a
@@ -621,11 +621,19 @@ starts.
 Events
 ------
 
-``events_o`` pulses one bit per occurrence, registered, so a pulse appears in
-the cycle after its event. ``EVENT[i]`` counts event *i* in the cycle of the
-event. Events 19 to 21 can occur several times in one cycle. Their
-pulses then follow in consecutive cycles, as the merge-point update list
-describes in the microarchitecture guide.
+``EVENT[i]`` counts event *i* in the cycle in which the counters receive it,
+and ``events_o`` is registered, so its bit is set in the following cycle.
+Every event except 19 to 21 occurs at most once per cycle and sets its bit
+once per occurrence.
+
+Events 19 to 21 can occur several times in one cycle. The merge-point table
+passes the number of occurrences of cycle *c* to the counters in cycle
+*c* + 1, the cycle in which the ``mpt_change`` net shows them, and
+``EVENT[i]`` adds the whole number. The bit of ``events_o`` is set in cycle
+*c* + 2 when that number is not zero, as one pulse for the cycle. The
+counters are therefore exact at any rate, and ``events_o`` shows the cycles
+with occurrences, not their number.
+
 Event 0 is the most significant bit of ``events_t``.
 
 .. list-table::
@@ -702,6 +710,16 @@ Event 0 is the most significant bit of ``events_t``.
    * - 21
      - ``mp_conf_down``
      - A wrong update-list outcome is applied to the merge-point table.
+   * - 22
+     - ``ftq_refuse``
+     - The third stage holds a block that is ready to be written (not
+       waiting for its VPC walk, not aborted, not cancelled by a restart or
+       flush) and the FTQ is not ready for it. The event reaches the
+       counters in the next cycle.
+   * - 23
+     - ``ftq_refuse_train``
+     - An ``ftq_refuse`` cycle in which at least one committed block waits
+       for the commit reader.
 
 Reference model synchronization
 -------------------------------
@@ -821,7 +839,9 @@ them. It drives nothing and serves the reference model.
      - The occurrences of ``update_drop``, ``mp_conf_up`` and
        ``mp_conf_down`` in cycle *c*.
    * - ``drops_stale``, ``drops_full``, ``drops_insert``
-     - ``drops`` by cause: candidates and outcomes whose way no longer held
-       the recorded generation, passing candidates with no free entry or
-       after the fourth, and outcomes on the way of an insert in the same
-       cycle. They add up to ``drops``.
+     - ``drops`` by cause. Stale drops are candidates whose way was
+       written since their lookup, list entries removed for the same reason
+       and outcomes whose way was written at the end of their deciding
+       cycle. Full drops are passing candidates with no free entry or after
+       the fourth. Insert drops are outcomes on the way of an insert in the
+       applying cycle. The three add up to ``drops``.

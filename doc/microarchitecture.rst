@@ -1078,7 +1078,10 @@ miss, or a slot whose lookup valid bit is clear, returns zero in every field.
 An insert from the wrong-path buffer takes effect at the end of the cycle
 after the one in which it is presented, and is decided from the table as it
 stands at the start of that cycle and from ``CTRL.UPDATE_MAX`` in that cycle.
-It hits or misses like a lookup.
+It hits or misses like a lookup. An insert looks for its tag before it
+chooses a victim, so a tag is held by at most one valid way of a set. Inserts
+are applied one per cycle, and each one sees the write of the insert before
+it, so two inserts of one branch PC in consecutive cycles write the same way.
 
 .. list-table::
    :header-rows: 1
@@ -1117,8 +1120,12 @@ Such an insert still counts as ``merge_found``.
 
 The generation belongs to the way. It survives a replacement and a flush, so
 an update-list entry made for the branch that the way held before sees the
-change. After eight inserts that write one way the generation repeats, and an
-old list entry can then match a new payload.
+change. The 3-bit generation repeats after eight writes, so it is never
+compared over a longer span than two cycles. The recorded slots and the list
+entries are marked or removed in the cycle after each write to their way, as
+the update list describes. A candidate or an outcome therefore acts on a way
+only when the way has taken no writing insert since the lookup that made its
+record, however many writes come in between.
 
 The table is read at s3 with each slot's PC. A conditional slot whose
 decision is merge point and whose entry hits records ``used``, the set, way
@@ -1151,23 +1158,38 @@ in the same cycle.
 At every enqueue into the FTQ (``enq_i.valid`` and ``enq_ready_i``) the unit
 records, for the index ``enq_idx_i``, each slot's offset
 (``block.rec[s].offset``) and its ``meta.mp[s]``. A record stays until the
-next enqueue into the same index. Neither a squash nor a flush clears it. A
+next enqueue into the same index. Neither a squash nor a flush clears it.
+Each recorded slot also carries a written mark, cleared at the enqueue. An
+insert that writes a way at the end of cycle *c* sets, in cycle *c* + 1, the
+mark of every recorded slot that names the same set and way, except the slots
+of a record written in cycle *c* + 1, which were looked up after the write. A
 valid retire lane is a candidate when its ``ftq_idx`` names a record with a
 slot whose ``used`` bit is set and whose offset equals ``pc[3:0]``, slot 0
-first. The candidate carries that slot's set, way and generation. Reset
+first. The candidate carries that slot's set, way, generation and mark. Reset
 clears every record's ``used`` bits and empties the list.
 
-A candidate passes the check when its table way is valid and holds the
-recorded generation. The passing candidates take free entries in lane order,
+A candidate passes the check when its table way is valid and has taken no
+writing insert since the lookup that made its record. The unit tests this as
+a clear mark, read in cycle *t*, and the recorded generation, compared in
+cycle *t* + 1. The mark covers the writes up to the end of cycle *t* - 2 and
+the generation the at most two writes after them. The passing candidates take free entries in lane order,
 lowest free entry first, up to four and up to the number of entries free at
 the start of the cycle. An entry that is decided in the same cycle is not yet
 free. The new entry copies the merge PC, distance and register vector from
 the table. A candidate that fails the check, a fifth passing candidate and a
 candidate that finds no free entry are dropped.
 
-Every entry that is live at the start of cycle *t* + 2, including those
-allocated from the group in *t* + 1, counts the group's valid lanes in lane
-order. An entry allocated from the group counts only the lanes after its
+In every cycle the list compares each live entry with its table way as the
+way stands at the start of the cycle. An entry whose way has taken a writing
+insert since the entry's lookup (the way is invalid or holds another
+generation) is removed in that cycle. It counts no lanes, gives no outcome and
+counts one dropped update. It is free from the next cycle on, like a decided
+entry. Because a way takes at most one write per cycle, no write is missed,
+including one in the cycle that allocates the entry.
+
+Every entry that is live at the start of cycle *t* + 2 and is not removed in
+it, including those allocated from the group in *t* + 1, counts the group's
+valid lanes in lane order. An entry allocated from the group counts only the lanes after its
 branch's lane. Retirement *n* is the *n*-th retirement that the entry has
 counted, and the first of the following conditions that it meets decides the
 entry.
@@ -1191,8 +1213,8 @@ retirement. The first lane that decides gives the outcome, and the entry is
 free from the next cycle on. An entry that is not decided counts the next
 group.
 
-An outcome is applied when its table way is still valid with the recorded
-generation and takes no insert that writes it in the same cycle. The applied
+An outcome is applied unless an insert wrote its way at the end of the cycle
+that decided it, or writes its way in the applying cycle. The applied
 outcomes on one way are summed. The new confidence is the old one plus the
 right outcomes minus the wrong ones, held between 0 and 7. An outcome that is
 not applied is dropped.
@@ -1210,8 +1232,13 @@ not applied is dropped.
    * - An insert that leaves the payload as it is, and outcomes on its way
      - The outcomes are applied, and the generation does not change
    * - An insert that writes the way of a candidate that is being checked
-     - The check uses the generation before the insert, so the candidate
-       passes and its outcome is dropped later
+     - The check uses the table before the insert, so the candidate passes
+       and takes an entry. The entry is removed in the next cycle and counts
+       one drop.
+   * - An insert that writes the way of a live entry
+     - The entry is removed in the next cycle and counts one drop. An entry
+       decided in the cycle of the write is not removed, and its outcome is
+       dropped at the apply.
    * - Allocation and outcomes
      - Independent, because allocation uses the entries free at the start of
        the cycle
@@ -1221,18 +1248,16 @@ not applied is dropped.
        nothing, and the retire group and insert presented in that cycle are
        ignored.
 
-``update_drop`` counts every dropped candidate and every dropped outcome.
-The table-change net of the interface guide splits these drops by cause:
-a way that changed before the check or the apply (stale), a passing
-candidate with no free entry or after the fourth (full), and an outcome that
-meets an insert on its way (insert).
-``mp_conf_up`` counts every applied right outcome and ``mp_conf_down`` every
-applied wrong outcome, also at the limits of the counter. The unit keeps, for
-each of the three events, a count of pulses owed. It grows by the occurrences
-of the cycle, falls by one in each cycle that gives a pulse, and holds at 255,
-beyond which occurrences are lost. The event output pulses in every cycle in
-which the count is above zero, starting in the cycle after the occurrence. A
-flush does not clear the counts.
+``update_drop`` counts every dropped candidate, every removed entry and
+every dropped outcome. The table-change net of the interface guide splits
+these drops by cause: a way that was written before the check, during the
+entry's life or before the apply (stale), a passing candidate with no free
+entry or after the fourth (full), and an outcome that meets an insert on its
+way in the applying cycle (insert). ``mp_conf_up`` counts every applied right
+outcome and ``mp_conf_down`` every applied wrong outcome, also at the limits
+of the counter. The unit sends the number of occurrences of each of the three
+events in cycle *c* to the event counters in cycle *c* + 1, and the counters
+add the whole number, so none is lost at any rate.
 
 Context flush and reset
 -----------------------
