@@ -75,6 +75,7 @@ module mbp_mpt_ulist_fv
   logic   [ UpdateListAllocs-1:0] taken_q;
   place_t [ UpdateListAllocs-1:0] place_q;
   logic                           flush_q;
+  logic   [UpdateListEntries-1:0] live_q;
   count_t                         taken_count_q;
 
   always_ff @(posedge clk_i) begin
@@ -83,12 +84,14 @@ module mbp_mpt_ulist_fv
       taken_q       <= '0;
       place_q       <= '0;
       flush_q       <= 1'b0;
+      live_q        <= '0;
       taken_count_q <= '0;
     end else begin
       used_q        <= used;
       taken_q       <= alloc_taken;
       place_q       <= alloc_place;
       flush_q       <= flush_i;
+      live_q        <= target_live_i;
       taken_count_q <= taken_ports;
     end
   end
@@ -136,12 +139,16 @@ module mbp_mpt_ulist_fv
     end
   end
 
-  // Free only a live entry, and only through its outcome
+  // Free only a live entry, through its outcome or when its way was written
   for (genvar e = 0; e < UpdateListEntries; e++) begin : g_entry
     OutcomeFreesLive_A :
     assert property (@(posedge clk_i) !rst_ni || !decided[e] || (used_q[e] && !used[e]));
     KeptUntilOutcome_A :
-    assert property (@(posedge clk_i) !rst_ni || flush_q || !used_q[e] || used[e] || decided[e]);
+    assert property (@(posedge clk_i) !rst_ni || flush_q || !used_q[e] || !live_q[e] || used[e] ||
+        decided[e]);
+    RemovedWithoutOutcome_A :
+    assert property (@(posedge clk_i) !rst_ni || !used_q[e] || live_q[e] ||
+        (!used[e] && !decided[e]));
   end
 
   // Take ports in order, as many as there is room for

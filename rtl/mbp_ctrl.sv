@@ -26,8 +26,9 @@ module mbp_ctrl
     output logic flush_o,
 
     // Performance events
-    input  events_t [NumEventSources-1:0] unit_events_i,
-    output events_t                       events_o
+    input  events_t       [NumEventSources-1:0] unit_events_i,
+    input  event_counts_t                       event_counts_i,
+    output events_t                             events_o
 );
 
   typedef logic [ApbAddrWidth-1:0] apb_addr_t;
@@ -45,6 +46,22 @@ module mbp_ctrl
   localparam int unsigned CounterIdxWidth = $clog2(NumEvents);
 
   typedef logic [CounterWidth-1:0] counter_t;
+
+  // Find the counter of an event field
+  function automatic int unsigned counter_of(input events_t field);
+    for (int unsigned b = 0; b < NumEvents; b++) begin
+      if (field[b]) return NumEvents - 1 - b;
+    end
+    return 0;
+  endfunction
+
+  // Counters that take a count instead of a bit
+  localparam events_t UpdateDropField = '{update_drop: 1'b1, default: 1'b0};
+  localparam events_t ConfUpField = '{mp_conf_up: 1'b1, default: 1'b0};
+  localparam events_t ConfDownField = '{mp_conf_down: 1'b1, default: 1'b0};
+  localparam int unsigned UpdateDropCounter = counter_of(UpdateDropField);
+  localparam int unsigned ConfUpCounter = counter_of(ConfUpField);
+  localparam int unsigned ConfDownCounter = counter_of(ConfDownField);
 
   // CTRL fields
   localparam int unsigned CtrlUbtbEn = 0;
@@ -282,13 +299,29 @@ module mbp_ctrl
   assign pred_hold_o = flush_state_q != FlushIdle;
   assign flush_o = flush_state_q == FlushPulse;
 
-  // Combine unit events with the flush pulse
+  // Combine unit events with the flush pulse. The counted events come only as counts, and their
+  // bit shows a cycle with at least one occurrence.
   always_comb begin
     events = '0;
     for (int unsigned s = 0; s < NumEventSources; s++) begin
       events = events | unit_events_i[s];
     end
     events.context_flush = events.context_flush | flush_o;
+    events.update_drop   = event_counts_i.update_drop != '0;
+    events.mp_conf_up    = event_counts_i.mp_conf_up != '0;
+    events.mp_conf_down  = event_counts_i.mp_conf_down != '0;
+  end
+
+  // Add one per event bit, or the whole count
+  counter_t [NumEvents-1:0] increment;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NumEvents; i++) begin
+      increment[i] = counter_t'(events[NumEvents-1-i]);
+    end
+    increment[UpdateDropCounter] = counter_t'(event_counts_i.update_drop);
+    increment[ConfUpCounter]     = counter_t'(event_counts_i.mp_conf_up);
+    increment[ConfDownCounter]   = counter_t'(event_counts_i.mp_conf_down);
   end
 
   // Register the event outputs so that no unit path reaches a top-level port
@@ -309,8 +342,8 @@ module mbp_ctrl
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         counter_q[i] <= '0;
-      end else if (events[NumEvents-1-i]) begin
-        counter_q[i] <= counter_q[i] + counter_t'(1);
+      end else if (increment[i] != '0) begin
+        counter_q[i] <= counter_q[i] + increment[i];
       end
     end
   end
@@ -326,6 +359,7 @@ module mbp_ctrl
   `MBP_ASSERT_KNOWN(FlushInputsKnown, {flush_req_i, commit_pending_i, train_idle_i, init_busy_i},
                     clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(EventsKnown, unit_events_i, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(CountsKnown, event_counts_i, clk_i, rst_ni)
   `MBP_ASSERT(FlushIsPulse, flush_o |=> !flush_o, clk_i, rst_ni)
   `MBP_ASSERT(FlushUnderHold, flush_o |-> pred_hold_o, clk_i, rst_ni)
   `MBP_ASSERT(HoldReleasedAfterFlush, flush_o |=> !pred_hold_o, clk_i, rst_ni)

@@ -27,17 +27,15 @@ module mbp_mpt
     // Retirement
     input retire_t [RetireWidth-1:0] retire_i,
 
-    output events_t     events_o,
-    output mpt_change_t change_o
+    output event_counts_t event_counts_o,
+    output mpt_change_t   change_o
 );
 
   localparam int unsigned OutcomeCountWidth = $clog2(UpdateListEntries + 1);
-  localparam int unsigned BacklogMax = (1 << MptBacklogWidth) - 1;
 
   typedef logic [MptLaneWidth-1:0] lane_idx_t;
   typedef logic [MptLaneWidth:0] lane_count_t;
   typedef logic [OutcomeCountWidth-1:0] outcome_count_t;
-  typedef logic [MptBacklogWidth-1:0] backlog_t;
 
   // Table
   logic         [          MptSets-1:0][ MptWays-1:0] valid_q;
@@ -50,11 +48,14 @@ module mbp_mpt
 
   // Per-FTQ-entry record
   logic         [         FtqDepth-1:0][NumSlots-1:0] used_q;
+  logic         [         FtqDepth-1:0][NumSlots-1:0] written_q;
   mpt_rec_t     [         FtqDepth-1:0][NumSlots-1:0] rec_q;
 
   // Retirement pipeline
   mp_meta_t     [      RetireWidth-1:0]               cand_d;
   mp_meta_t     [      RetireWidth-1:0]               cand_q;
+  logic         [      RetireWidth-1:0]               cand_written_d;
+  logic         [      RetireWidth-1:0]               cand_written_q;
   mpt_lane_t    [      RetireWidth-1:0]               lane_d;
   mpt_lane_t    [      RetireWidth-1:0]               lane_q;
   logic         [      RetireWidth-1:0]               check;
@@ -63,6 +64,7 @@ module mbp_mpt
   mpt_outcome_t [UpdateListEntries-1:0]               outcome;
   mp_meta_t     [UpdateListEntries-1:0]               list_target;
   logic         [UpdateListEntries-1:0]               target_live;
+  logic         [UpdateListEntries-1:0]               removed;
   logic                                               inserted_q;
   mpt_set_t                                           inserted_set_q;
   mpt_way_t                                           inserted_way_q;
@@ -103,6 +105,7 @@ module mbp_mpt
   logic         [      RetireWidth-1:0]               passed_q;
   logic         [ UpdateListAllocs-1:0]               taken_q;
   logic         [UpdateListEntries-1:0]               stale_outcome_q;
+  logic         [UpdateListEntries-1:0]               removed_q;
   logic         [UpdateListEntries-1:0]               clash_q;
   logic         [UpdateListEntries-1:0]               up_q;
   logic         [UpdateListEntries-1:0]               down_q;
@@ -290,6 +293,26 @@ module mbp_mpt
     end
   end
 
+  // Mark the recorded slots of the way written in the previous cycle. The generation alone
+  // repeats after eight writes, and a record can wait in the FTQ far longer than that. A record
+  // written in this cycle was looked up after the write and keeps a clear mark.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < FtqDepth; i++) begin
+        for (int unsigned s = 0; s < NumSlots; s++) begin
+          if (enq_i.valid && enq_ready_i && enq_idx_i == ftq_idx_t'(i)) begin
+            written_q[i][s] <= 1'b0;
+          end else if (inserted_q && used_q[i][s] && rec_q[i][s].mp.set == inserted_set_q
+              && rec_q[i][s].mp.way == inserted_way_q) begin
+            written_q[i][s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (enq_i.valid && enq_ready_i) begin
       for (int unsigned s = 0; s < NumSlots; s++) begin
@@ -307,14 +330,16 @@ module mbp_mpt
   always_comb begin
     for (int unsigned l = 0; l < RetireWidth; l++) begin
       ftq_idx_t idx;
-      idx       = retire_i[l].ftq_idx;
-      cand_d[l] = '0;
+      idx               = retire_i[l].ftq_idx;
+      cand_d[l]         = '0;
+      cand_written_d[l] = 1'b0;
       for (int s = NumSlots - 1; s >= 0; s--) begin
         if (retire_i[l].valid && used_q[idx][s] && rec_q[idx][s].offset == offset_of(
                 retire_i[l].pc
             )) begin
-          cand_d[l]      = rec_q[idx][s].mp;
-          cand_d[l].used = 1'b1;
+          cand_d[l]         = rec_q[idx][s].mp;
+          cand_d[l].used    = 1'b1;
+          cand_written_d[l] = written_q[idx][s];
         end
       end
       lane_d[l].valid    = retire_i[l].valid;
@@ -326,14 +351,17 @@ module mbp_mpt
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cand_q <= '0;
-      lane_q <= '0;
+      cand_q         <= '0;
+      cand_written_q <= '0;
+      lane_q         <= '0;
     end else if (flush_i) begin
-      cand_q <= '0;
-      lane_q <= '0;
+      cand_q         <= '0;
+      cand_written_q <= '0;
+      lane_q         <= '0;
     end else begin
-      cand_q <= cand_d;
-      lane_q <= lane_d;
+      cand_q         <= cand_d;
+      cand_written_q <= cand_written_d;
+      lane_q         <= lane_d;
     end
   end
 
@@ -343,7 +371,7 @@ module mbp_mpt
     rank  = '0;
     alloc = '0;
     for (int unsigned l = 0; l < RetireWidth; l++) begin
-      check[l] = cand_q[l].used && valid_q[cand_q[l].set][cand_q[l].way]
+      check[l] = cand_q[l].used && !cand_written_q[l] && valid_q[cand_q[l].set][cand_q[l].way]
           && gen_q[cand_q[l].set][cand_q[l].way] == cand_q[l].gen;
       for (int unsigned k = 0; k < UpdateListAllocs; k++) begin
         if (check[l] && rank == lane_count_t'(k)) begin
@@ -375,12 +403,14 @@ module mbp_mpt
       .outcome_o    (outcome)
   );
 
-  // Check each entry's way while it counts, so that applying an outcome needs only the insert
-  // made in the counting cycle, the one change that can come between
+  // Check every entry's way in every cycle and remove the entry once the way is written. A way
+  // takes at most one write per cycle, so the generation compare sees each write. Applying an
+  // outcome then needs only the insert made in the counting cycle.
   always_comb begin
     for (int unsigned e = 0; e < UpdateListEntries; e++) begin
       target_live[e] = valid_q[list_target[e].set][list_target[e].way]
           && gen_q[list_target[e].set][list_target[e].way] == list_target[e].gen;
+      removed[e] = list_target[e].used && !target_live[e];
     end
   end
 
@@ -413,7 +443,7 @@ module mbp_mpt
   // the victim choice, the payload compare and the flush input off the summing path.
   always_comb begin
     for (int unsigned i = 0; i < UpdateListEntries; i++) begin
-      update_live[i] = outcome[i].valid && outcome[i].live
+      update_live[i] = outcome[i].valid
           && !(inserted_q && inserted_set_q == outcome[i].set && inserted_way_q == outcome[i].way);
       update_ok[i] = update_live[i] && !(insert_valid_q && !insert_same
           && insert_set == outcome[i].set && insert_way == outcome[i].way);
@@ -499,6 +529,7 @@ module mbp_mpt
       passed_q        <= '0;
       taken_q         <= '0;
       stale_outcome_q <= '0;
+      removed_q       <= '0;
       clash_q         <= '0;
       up_q            <= '0;
       down_q          <= '0;
@@ -510,6 +541,7 @@ module mbp_mpt
       taken_q <= flush_i ? '0 : alloc_taken;
       for (int unsigned i = 0; i < UpdateListEntries; i++) begin
         stale_outcome_q[i] <= outcome[i].valid && !update_live[i] && !flush_i;
+        removed_q[i]       <= removed[i] && !flush_i;
         clash_q[i]         <= update_live[i] && !update_ok[i] && !flush_i;
         up_q[i]            <= update_ok[i] && outcome[i].right && !flush_i;
         down_q[i]          <= update_ok[i] && !outcome[i].right && !flush_i;
@@ -531,7 +563,7 @@ module mbp_mpt
       drops_full = drops_full - MptDropWidth'(taken_q[k]);
     end
     for (int unsigned i = 0; i < UpdateListEntries; i++) begin
-      drops_stale  = drops_stale + MptDropWidth'(stale_outcome_q[i]);
+      drops_stale  = drops_stale + MptDropWidth'(stale_outcome_q[i]) + MptDropWidth'(removed_q[i]);
       drops_insert = drops_insert + MptDropWidth'(clash_q[i]);
       ups          = ups + MptCountWidth'(up_q[i]);
       downs        = downs + MptCountWidth'(down_q[i]);
@@ -539,37 +571,12 @@ module mbp_mpt
     drops = drops_stale + drops_full + drops_insert;
   end
 
-  // Owe one pulse per occurrence, one pulse per cycle. The owed counts run one cycle behind the
-  // occurrences, and the pulse is taken from the count as it will be after this cycle's
-  // additions, so it still comes in the cycle after the occurrence.
-  backlog_t drop_backlog_q;
-  backlog_t up_backlog_q;
-  backlog_t down_backlog_q;
-
-  function automatic backlog_t backlog_next(input backlog_t backlog, input int unsigned added);
-    int unsigned level;
-    level = int'(backlog) + added - ((backlog != '0) ? 1 : 0);
-    return (level > BacklogMax) ? backlog_t'(BacklogMax) : backlog_t'(level);
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drop_backlog_q <= '0;
-      up_backlog_q   <= '0;
-      down_backlog_q <= '0;
-    end else begin
-      drop_backlog_q <= backlog_next(drop_backlog_q, int'(drops));
-      up_backlog_q   <= backlog_next(up_backlog_q, int'(ups));
-      down_backlog_q <= backlog_next(down_backlog_q, int'(downs));
-    end
-  end
-
-  // Pulse when the count after this cycle's additions is above zero
+  // Pass the counts on whole, so the counters stay exact at any rate
   always_comb begin
-    events_o              = '0;
-    events_o.update_drop  = drop_backlog_q > backlog_t'(1) || drops != '0;
-    events_o.mp_conf_up   = up_backlog_q > backlog_t'(1) || ups != '0;
-    events_o.mp_conf_down = down_backlog_q > backlog_t'(1) || downs != '0;
+    event_counts_o              = '0;
+    event_counts_o.update_drop  = drops;
+    event_counts_o.mp_conf_up   = ups;
+    event_counts_o.mp_conf_down = downs;
   end
 
   // Show the table changes of each cycle to the reference model in the next cycle
@@ -662,7 +669,7 @@ module mbp_mpt
   `MBP_ASSERT(InsertAdvancesGen, check_insert_q |-> gen_q[check_set_q][check_way_q] == check_gen_q,
               clk_i, rst_ni)
   `MBP_ASSERT(DropsNotNegative, drops <= MptDropWidth'(2 * RetireWidth), clk_i, rst_ni)
-  `MBP_ASSERT_KNOWN(EventsKnown, events_o, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(CountsKnown, event_counts_o, clk_i, rst_ni)
   `MBP_COVER(InsertMeetsUpdate, insert_apply && (outcome[0].valid || outcome[1].valid), clk_i,
              rst_ni)
   `MBP_ASSERT(SameAsTable, insert_apply |-> insert_same == direct_same, clk_i, rst_ni)
@@ -670,6 +677,17 @@ module mbp_mpt
   `MBP_COVER(RefreshMeetsUpdate, insert_apply && insert_same && update_ok[0] && update_on_insert,
              clk_i, rst_ni)
   `MBP_COVER(TwoOutcomesOneEntry, update_ok[0] && update_ok[1] && !update_lead[1], clk_i, rst_ni)
+
+  // A branch's merge-point state sits in one way of its set
+  for (genvar s = 0; s < MptSets; s++) begin : g_set_check
+    logic [MptWays-1:0][MptWays-1:0] twin;
+    for (genvar w = 0; w < MptWays; w++) begin : g_way
+      for (genvar v = 0; v < MptWays; v++) begin : g_other
+        assign twin[w][v] = w < v && valid_q[s][w] && valid_q[s][v] && tag_q[s][w] == tag_q[s][v];
+      end
+    end
+    `MBP_ASSERT_NEVER(TagInTwoWays, twin != '0, clk_i, rst_ni)
+  end
 
   for (genvar l = 0; l < RetireWidth; l++) begin : g_lane_check
     `MBP_ASSERT_KNOWN(LaneValidKnown, retire_i[l].valid, clk_i, rst_ni)

@@ -15,7 +15,7 @@ module mbp_mpt_ulist
     input  mpt_lane_t  [     RetireWidth-1:0] group_i,
     output logic       [UpdateListAllocs-1:0] alloc_taken_o,
 
-    // Table way of each entry, and whether it still holds the entry's generation
+    // Table way of each entry, and whether it is still unwritten since the entry's lookup
     output mp_meta_t [UpdateListEntries-1:0] target_o,
     input  logic     [UpdateListEntries-1:0] target_live_i,
 
@@ -110,20 +110,20 @@ module mbp_mpt_ulist
       counted_total[e] = group_position_q[RetireWidth-1] - entry_q[e].skipped;
     end
 
-    // Take the first lane that decides
+    // Take the first lane that decides. An entry whose way was written decides nothing.
     always_comb begin
       done[e]  = 1'b0;
       right[e] = 1'b0;
       for (int l = RetireWidth - 1; l >= 0; l--) begin
         if (hit[l] || miss[l]) begin
-          done[e]  = valid_q[e];
+          done[e]  = valid_q[e] && target_live_i[e];
           right[e] = hit[l];
         end
       end
     end
   end
 
-  // Free the decided entries and fill free ones from their ports
+  // Free the decided and removed entries and fill free ones from their ports
   always_comb begin
     valid_d   = valid_q;
     entry_d   = entry_q;
@@ -131,7 +131,6 @@ module mbp_mpt_ulist
     for (int unsigned e = 0; e < UpdateListEntries; e++) begin
       outcome_d[e].valid = done[e];
       outcome_d[e].right = right[e];
-      outcome_d[e].live  = target_live_i[e];
       outcome_d[e].set   = entry_q[e].set;
       outcome_d[e].way   = entry_q[e].way;
       outcome_d[e].gen   = entry_q[e].gen;
@@ -139,7 +138,7 @@ module mbp_mpt_ulist
         entry_d[e].left    = entry_q[e].left - dist_t'(counted_total[e]);
         entry_d[e].skip    = '0;
         entry_d[e].skipped = '0;
-        if (done[e]) valid_d[e] = 1'b0;
+        if (done[e] || !target_live_i[e]) valid_d[e] = 1'b0;
       end else if (take[e]) begin
         valid_d[e]          = 1'b1;
         entry_d[e].merge_pc = alloc_i[take_port[e]].merge_pc;
@@ -197,7 +196,8 @@ module mbp_mpt_ulist
   always_comb begin
     occupancy_d = occupancy_q;
     for (int unsigned e = 0; e < UpdateListEntries; e++) begin
-      occupancy_d = occupancy_d + ulist_count_t'(take[e]) - ulist_count_t'(done[e]);
+      occupancy_d = occupancy_d + ulist_count_t'(take[e])
+          - ulist_count_t'(valid_q[e] && (done[e] || !target_live_i[e]));
     end
   end
 
@@ -215,6 +215,7 @@ module mbp_mpt_ulist
               rst_ni)
   `MBP_ASSERT_NEVER(TakeLiveEntry, |(take & valid_q), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(OutcomeOfFreeEntry, |(done & ~valid_q), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(OutcomeOfWrittenWay, |(done & ~target_live_i), clk_i, rst_ni)
   `MBP_ASSERT(TakenMatchesEntries, $countones(alloc_taken_o) == $countones(take), clk_i, rst_ni)
 
   // Ports come in lane order, one lane each, and each port fills at most one entry
@@ -237,5 +238,6 @@ module mbp_mpt_ulist
   `MBP_COVER(FourTaken, $countones(take) == UpdateListAllocs, clk_i, rst_ni)
   `MBP_COVER(EightOutcomes, &done, clk_i, rst_ni)
   `MBP_COVER(TakenAndDecidedTogether, |(take) && |(done), clk_i, rst_ni)
+  `MBP_COVER(EntryRemoved, |(valid_q & ~target_live_i), clk_i, rst_ni)
 
 endmodule

@@ -756,7 +756,6 @@ package mbp_pkg;
   localparam int unsigned MptLaneWidth = 3;
   localparam int unsigned MptDropWidth = 5;  // per cycle, list candidates and confidence updates
   localparam int unsigned MptCountWidth = 4;  // per cycle, confidence rises or falls
-  localparam int unsigned MptBacklogWidth = 8;  // event pulses owed, saturating
 
   typedef logic [MptSetWidth-1:0] mpt_set_t;
   typedef logic [MptWayWidth-1:0] mpt_way_t;
@@ -796,7 +795,6 @@ package mbp_pkg;
   typedef struct packed {
     logic     valid;
     logic     right;
-    logic     live;   // table way valid with the recorded generation in the deciding cycle
     mpt_set_t set;
     mpt_way_t way;
     mpt_gen_t gen;
@@ -840,10 +838,17 @@ package mbp_pkg;
     logic [MptDropWidth-1:0]                 drops;
     logic [MptCountWidth-1:0]                ups;
     logic [MptCountWidth-1:0]                downs;
-    logic [MptDropWidth-1:0]                 drops_stale;   // way changed before the check or apply
+    logic [MptDropWidth-1:0]                 drops_stale;   // way written since the lookup
     logic [MptDropWidth-1:0]                 drops_full;    // no free entry, or past the fourth
     logic [MptDropWidth-1:0]                 drops_insert;  // outcome met an insert on its way
   } mpt_change_t;
+
+  // Occurrences of the events that can occur several times in one cycle
+  typedef struct packed {
+    logic [MptDropWidth-1:0]  update_drop;
+    logic [MptCountWidth-1:0] mp_conf_up;
+    logic [MptCountWidth-1:0] mp_conf_down;
+  } event_counts_t;
 
   // ---------------------------------------------------------------------------
   // Hash and geometry functions

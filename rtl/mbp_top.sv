@@ -34,7 +34,7 @@ module mbp_top
     output events_t events_o
 );
 
-  localparam int unsigned NumEventSources = 5;
+  localparam int unsigned NumEventSources = 4;
 
   // Control
   cfg_t                                   cfg;
@@ -45,6 +45,7 @@ module mbp_top
   logic                                   train_idle;
   logic                                   init_busy;
   events_t          [NumEventSources-1:0] unit_events;
+  event_counts_t                          event_counts;
 
   // Prediction pipeline
   lookup_req_t                            lookup;
@@ -124,6 +125,7 @@ module mbp_top
       .pred_hold_o     (pred_hold),
       .flush_o         (context_flush),
       .unit_events_i   (unit_events),
+      .event_counts_i  (event_counts),
       .events_o        (events_o)
   );
 
@@ -324,7 +326,7 @@ module mbp_top
       .enq_ready_i   (ftq_enq_ready),
       .enq_idx_i     (ftq_enq_idx),
       .retire_i      (retire_i),
-      .events_o      (unit_events[3]),
+      .event_counts_o(event_counts),
       .change_o      (mpt_change)
   );
 
@@ -337,7 +339,7 @@ module mbp_top
       .retire_i(retire_i),
       .squash_i(ftq_squash),
       .insert_o(mp_insert),
-      .events_o(unit_events[4])
+      .events_o(unit_events[3])
   );
 
 endmodule

@@ -9,6 +9,7 @@ module mbp_mpt_ulist_checks
     input mpt_alloc_t   [ UpdateListAllocs-1:0] alloc_i,
     input logic         [ UpdateListAllocs-1:0] alloc_taken_o,
     input mp_meta_t     [UpdateListEntries-1:0] target_o,
+    input logic         [UpdateListEntries-1:0] target_live_i,
     input mpt_outcome_t [UpdateListEntries-1:0] outcome_o
 );
 
@@ -67,8 +68,12 @@ module mbp_mpt_ulist_checks
     else $error("assertion OutcomeFreesLive_A failed");
     KeptUntilOutcome_A :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        used[e] && !flush_i |=> used[e] || outcome_o[e].valid)
+        used[e] && target_live_i[e] && !flush_i |=> used[e] || outcome_o[e].valid)
     else $error("assertion KeptUntilOutcome_A failed");
+    RemovedWithoutOutcome_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        used[e] && !target_live_i[e] |=> !used[e] && !outcome_o[e].valid)
+    else $error("assertion RemovedWithoutOutcome_A failed");
   end
 
 endmodule

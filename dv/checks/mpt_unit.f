@@ -1,2 +1,3 @@
 -f dv/unit/mpt/tb.f
 -f dv/checks/mpt_ulist.f
+-f dv/checks/mpt.f

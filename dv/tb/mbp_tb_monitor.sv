@@ -55,6 +55,7 @@ module mbp_tb_monitor
   longint        cut_commits = 0;
   longint        cut_trained = 0;
   longint        event_count[string];
+  event_counts_t last_counts;
 
   // One bimodal counter under watch, with the model of its value
   addr_t         watch_pc = '1;
@@ -82,6 +83,7 @@ module mbp_tb_monitor
     commit_seen = 1'b0;
     done_blocks = committed_blocks;
     event_count.delete();
+    last_counts = '0;
   endfunction
 
   initial reset_state();
@@ -418,7 +420,7 @@ module mbp_tb_monitor
 
   task automatic sample(input lookup_req_t lookup, input logic enq_ready, input logic commit_valid,
                         input logic commit_ready, input ftq_commit_t commit, input events_t ev,
-                        input bim_wr_t bim_wr);
+                        input event_counts_t counts, input bim_wr_t bim_wr);
     lookup_entry_t e;
     addr_t region;
 
@@ -481,9 +483,17 @@ module mbp_tb_monitor
     if (ev.hint_sent) count_event("hint_sent");
     if (ev.merge_found) count_event("merge_found");
     if (ev.episode_abandoned) count_event("episode_abandoned");
-    if (ev.update_drop) count_event("update_drop");
-    if (ev.mp_conf_up) count_event("mp_conf_up");
-    if (ev.mp_conf_down) count_event("mp_conf_down");
+    // Counted events: the counters add the counts, and the output shows the cycles with any
+    if (ev.update_drop !== (last_counts.update_drop != '0)
+        || ev.mp_conf_up !== (last_counts.mp_conf_up != '0)
+        || ev.mp_conf_down !== (last_counts.mp_conf_down != '0))
+      tb_error($sformatf("counted events show %b%b%b after counts %0d %0d %0d", ev.update_drop,
+                         ev.mp_conf_up, ev.mp_conf_down, last_counts.update_drop,
+                         last_counts.mp_conf_up, last_counts.mp_conf_down));
+    event_count["update_drop"] = events_of("update_drop") + counts.update_drop;
+    event_count["mp_conf_up"] = events_of("mp_conf_up") + counts.mp_conf_up;
+    event_count["mp_conf_down"] = events_of("mp_conf_down") + counts.mp_conf_down;
+    last_counts = counts;
 
     // Watched bimodal counter
     if (bim_wr.valid && watch_pc != '1) begin

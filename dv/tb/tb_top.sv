@@ -209,7 +209,7 @@ module tb_top;
       end
 
       u_monitor.sample(dut.lookup, dut.ftq_enq_ready, dut.commit_valid, dut.commit_ready,
-                       dut.commit, events, dut.bim_train_wr);
+                       dut.commit, events, dut.event_counts, dut.bim_train_wr);
       if (label.exists("dispatch")) watch_walks();
       if (fetch_valid && fetch_ready) begin
         for (int s = 0; s < NumSlots; s++) hint_open[fetch.ftq_idx][s] = hint[s];
@@ -800,10 +800,10 @@ module tb_top;
              u_monitor.events_of("mp_conf_up"), u_monitor.events_of("mp_conf_down"),
              u_monitor.events_of("update_drop"));
 
-    // Break the drops down by reason and hold the reasons to the unit's pulses
+    // Break the drops down by reason and hold the reasons to the unit's counts
     dut.u_model_check.model.mpp.print_drops(test_name);
     if (dut.u_model_check.model.mpp.drop_total() != u_monitor.events_of("update_drop"))
-      tb_error($sformatf("%s: the model gives reasons for %0d update-list drops, the unit pulsed %0d",
+      tb_error($sformatf("%s: the model gives reasons for %0d update-list drops, the unit counted %0d",
                          test_name, dut.u_model_check.model.mpp.drop_total(),
                          u_monitor.events_of("update_drop")));
   endfunction

@@ -6,6 +6,7 @@ module tb_ctrl;
   localparam int unsigned NumSources = 3;
   localparam int unsigned WatchdogCycles = 20000;
   localparam int unsigned EventCycles = 3000;
+  localparam int unsigned OverloadCycles = 4000;
 
   // Register map and reset values
   localparam logic [11:0] AddrCtrl = 12'h000;
@@ -19,6 +20,9 @@ module tb_ctrl;
   localparam logic [31:0] ResetHint = 32'h0000_0004;
   localparam logic [31:0] ResetTrain = 32'h0000_0010;
   localparam int unsigned ContextFlushCounter = 10;
+  localparam int unsigned UpdateDropCounter = 19;
+  localparam int unsigned ConfUpCounter = 20;
+  localparam int unsigned ConfDownCounter = 21;
 
   logic                             clk;
   logic                             rst_n;
@@ -32,6 +36,7 @@ module tb_ctrl;
   logic                             pred_hold;
   logic                             flush;
   events_t         [NumSources-1:0] unit_events;
+  event_counts_t                    counts;
   events_t                          events;
 
   int unsigned                      cycle;
@@ -53,6 +58,7 @@ module tb_ctrl;
       .pred_hold_o     (pred_hold),
       .flush_o         (flush),
       .unit_events_i   (unit_events),
+      .event_counts_i  (counts),
       .events_o        (events)
   );
 
@@ -154,6 +160,49 @@ module tb_ctrl;
     end
   endtask
 
+  // Random event bits for every source. The counted events come only as counts.
+  function automatic events_t random_events(input int unsigned percent);
+    events_t bits;
+    for (int unsigned b = 0; b < NumEvents; b++) bits[b] = ($urandom_range(99) < percent);
+    bits.update_drop  = 1'b0;
+    bits.mp_conf_up   = 1'b0;
+    bits.mp_conf_down = 1'b0;
+    return bits;
+  endfunction
+
+  // Drive one cycle of events and counts, check the events output of the previous cycle and
+  // add the expected counts
+  task automatic event_cycle(input int unsigned percent, input bit heavy, inout events_t previous);
+    events_t merged;
+    merged = '0;
+    for (int unsigned s = 0; s < NumSources; s++) begin
+      unit_events[s] = random_events(percent);
+      merged = merged | unit_events[s];
+    end
+    if (heavy) begin
+      counts.update_drop  = MptDropWidth'($urandom_range(2 * RetireWidth, RetireWidth));
+      counts.mp_conf_up   = MptCountWidth'($urandom_range(UpdateListEntries, 4));
+      counts.mp_conf_down = MptCountWidth'($urandom_range(UpdateListEntries, 1));
+    end else begin
+      counts.update_drop  = ($urandom_range(3) == 0) ? MptDropWidth'($urandom_range(16)) : '0;
+      counts.mp_conf_up   = ($urandom_range(3) == 0) ? MptCountWidth'($urandom_range(8)) : '0;
+      counts.mp_conf_down = ($urandom_range(3) == 0) ? MptCountWidth'($urandom_range(8)) : '0;
+    end
+    merged.update_drop  = counts.update_drop != '0;
+    merged.mp_conf_up   = counts.mp_conf_up != '0;
+    merged.mp_conf_down = counts.mp_conf_down != '0;
+    #1;
+    check("events of the previous cycle", 32'(events), 32'(previous));
+    previous = merged;
+    for (int unsigned i = 0; i < NumEvents; i++) begin
+      if (merged[NumEvents-1-i]) expected_count[i]++;
+    end
+    expected_count[UpdateDropCounter] += counts.update_drop - int'(merged.update_drop);
+    expected_count[ConfUpCounter] += counts.mp_conf_up - int'(merged.mp_conf_up);
+    expected_count[ConfDownCounter] += counts.mp_conf_down - int'(merged.mp_conf_down);
+    @(negedge clk);
+  endtask
+
   // Flush sequence with the drain held for the given cycles. A second request
   // arrives during the drain and must join the first flush.
   task automatic flush_sequence(input bit software, input int unsigned pending_cycles,
@@ -208,7 +257,6 @@ module tb_ctrl;
 
   initial begin
     logic    [31:0] rdata;
-    events_t        merged;
     events_t        previous;
 
     cycle = 0;
@@ -219,12 +267,14 @@ module tb_ctrl;
     commit_pending = 1'b0;
     train_idle = 1'b1;
     unit_events = '0;
+    counts = '0;
     for (int unsigned i = 0; i < NumEvents; i++) expected_count[i] = 0;
 
     // Reset from the random start state, with requests that must be ignored
     rst_n = 1'b0;
     flush_req = 1'b1;
     unit_events[0] = '1;
+    counts = '1;
     apb_req.psel = 1'b1;
     apb_req.penable = 1'b1;
     apb_req.pwrite = 1'b1;
@@ -239,6 +289,7 @@ module tb_ctrl;
     apb_req = '0;
     flush_req = 1'b0;
     unit_events = '0;
+    counts = '0;
     rst_n = 1'b1;
 
     // First cycle after reset carries a setup phase
@@ -310,32 +361,31 @@ module tb_ctrl;
 
     // Event counters and the event OR
     previous = '0;
-    for (int unsigned n = 0; n < EventCycles; n++) begin
-      merged = '0;
-      for (int unsigned s = 0; s < NumSources; s++) begin
-        for (int unsigned b = 0; b < NumEvents; b++) begin
-          unit_events[s][b] = ($urandom_range(99) < 15);
-        end
-        merged = merged | unit_events[s];
-      end
-      #1;
-      check("events OR of the previous cycle", 32'(events), 32'(previous));
-      previous = merged;
-      for (int unsigned i = 0; i < NumEvents; i++) begin
-        if (merged[NumEvents-1-i]) expected_count[i]++;
-      end
-      @(negedge clk);
-    end
+    for (int unsigned n = 0; n < EventCycles; n++) event_cycle(15, 1'b0, previous);
     // Counter 0 is the first field of events_t
     unit_events = '0;
+    counts = '0;
     unit_events[2].block_enq = 1'b1;
-    unit_events[1].mp_conf_down = 1'b1;
+    unit_events[1].episode_abandoned = 1'b1;
     expected_count[0]++;
-    expected_count[NumEvents-1]++;
+    expected_count[UpdateDropCounter-1]++;
     @(negedge clk);
     unit_events = '0;
     expect_counters();
     $display("tb_ctrl: %0d cycles of events counted", EventCycles);
+
+    // Hold the counted events far above one per cycle, where pulses owed one per cycle would
+    // have fallen behind without bound, and check every counter
+    previous = '0;
+    for (int unsigned n = 0; n < OverloadCycles; n++) event_cycle(50, 1'b1, previous);
+    unit_events = '0;
+    counts = '0;
+    @(negedge clk);
+    expect_counters();
+    $display("tb_ctrl: overload of %0d cycles: %0d drops, %0d rises, %0d falls counted exactly",
+             OverloadCycles, expected_count[UpdateDropCounter], expected_count[ConfUpCounter],
+             expected_count[ConfDownCounter]);
+    if (expected_count[UpdateDropCounter] < 2 * OverloadCycles) fail("the overload was too light");
 
     // Flush sequences
     flush_sequence(1'b0, 5, 3);
@@ -351,6 +401,7 @@ module tb_ctrl;
     @(negedge clk);
     flush_req = 1'b0;
     unit_events[1] = '1;
+    counts = '1;
     apb_req.psel = 1'b1;
     apb_req.pwrite = 1'b1;
     apb_req.paddr = AddrTrain;
@@ -363,6 +414,7 @@ module tb_ctrl;
     check("hold cleared by reset", 32'(pred_hold), 0);
     apb_req = '0;
     unit_events = '0;
+    counts = '0;
     commit_pending = 1'b0;
     rst_n = 1'b1;
     for (int unsigned i = 0; i < NumEvents; i++) expected_count[i] = 0;

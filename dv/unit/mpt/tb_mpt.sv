@@ -7,7 +7,6 @@ module tb_mpt;
   localparam int unsigned NumBranches = 24;
   localparam int unsigned HotSets = 6;
   localparam int unsigned StreamHigh = 96;
-  localparam int unsigned BacklogMax = (1 << MptBacklogWidth) - 1;
 
   // -------------------------------------------------------------------------
   // Unit under test
@@ -25,7 +24,7 @@ module tb_mpt;
   logic                          enq_ready;
   ftq_idx_t                      enq_idx;
   retire_t     [RetireWidth-1:0] retire;
-  events_t                       events;
+  event_counts_t                 counts;
   mpt_change_t                   change;
 
   mbp_mpt dut (
@@ -41,7 +40,7 @@ module tb_mpt;
       .enq_ready_i   (enq_ready),
       .enq_idx_i     (enq_idx),
       .retire_i      (retire),
-      .events_o      (events),
+      .event_counts_o(counts),
       .change_o      (change)
   );
 
@@ -80,6 +79,7 @@ module tb_mpt;
 
   typedef struct {
     bit       used;
+    bit       written;
     offset_t  offset;
     mpt_set_t set;
     mpt_way_t way;
@@ -88,6 +88,7 @@ module tb_mpt;
 
   typedef struct {
     bit       valid;
+    bit       written;
     int       lane;
     mpt_set_t set;
     mpt_way_t way;
@@ -153,7 +154,7 @@ module tb_mpt;
   model_lane_t    count_group               [RetireWidth];
   model_list_t    list                      [          $];
   model_outcome_t outcomes                  [          $];
-  int             backlog                   [          3];
+  longint         totals                    [          3];
   model_change_t  last_change;
 
   // Coverage of the rules, each of which must be reached
@@ -165,6 +166,8 @@ module tb_mpt;
   int unsigned    seen_drop_fifth;
   int unsigned    seen_drop_insert;
   int unsigned    seen_drop_late_generation;
+  int unsigned    seen_drop_marked;
+  int unsigned    seen_removed;
   int unsigned    seen_two_on_one;
   int unsigned    seen_saturate_high;
   int unsigned    seen_victim_by_conf;
@@ -199,7 +202,7 @@ module tb_mpt;
     end
     list.delete();
     outcomes.delete();
-    for (int e = 0; e < 3; e++) backlog[e] = 0;
+    for (int e = 0; e < 3; e++) totals[e] = 0;
     last_change = '{default: 0};
   endfunction
 
@@ -213,11 +216,6 @@ module tb_mpt;
       end
     end
     return 1'b0;
-  endfunction
-
-  function automatic int saturate_backlog(input int level, input int added);
-    int next = level + added - ((level != 0) ? 1 : 0);
-    return (next > BacklogMax) ? BacklogMax : next;
   endfunction
 
   // Check the lookups of this cycle against the table as it stands
@@ -344,26 +342,38 @@ module tb_mpt;
     end
   endfunction
 
-  function automatic void check_events();
-    events_t other;
+  // Check the event counts, which carry the previous cycle's occurrences whole
+  function automatic void check_counts();
     checks++;
-    if (events.update_drop !== (backlog[0] != 0) || events.mp_conf_up !== (backlog[1] != 0)
-        || events.mp_conf_down !== (backlog[2] != 0)) begin
+    if (int'(counts.update_drop) != last_change.drops || int'(counts.mp_conf_up) != last_change.ups
+        || int'(counts.mp_conf_down) != last_change.downs || $isunknown(counts)) begin
       fail($sformatf(
-           "events drop %b up %b down %b, owed %0d %0d %0d",
-           events.update_drop,
-           events.mp_conf_up,
-           events.mp_conf_down,
-           backlog[0],
-           backlog[1],
-           backlog[2]
+           "event counts drop %0d up %0d down %0d, expected %0d %0d %0d",
+           counts.update_drop,
+           counts.mp_conf_up,
+           counts.mp_conf_down,
+           last_change.drops,
+           last_change.ups,
+           last_change.downs
            ));
     end
-    other = events;
-    other.update_drop = 1'b0;
-    other.mp_conf_up = 1'b0;
-    other.mp_conf_down = 1'b0;
-    if (other !== '0) fail("an event of another unit pulses");
+    totals[0] += counts.update_drop;
+    totals[1] += counts.mp_conf_up;
+    totals[2] += counts.mp_conf_down;
+  endfunction
+
+  // Check that no tag is held by two valid ways of a set
+  function automatic void check_tags();
+    checks++;
+    for (int s = 0; s < MptSets; s++) begin
+      for (int w = 0; w < MptWays; w++) begin
+        for (int v = w + 1; v < MptWays; v++) begin
+          if (dut.valid_q[s][w] && dut.valid_q[s][v] && dut.tag_q[s][w] == dut.tag_q[s][v]) begin
+            fail($sformatf("set %0d holds tag %h in ways %0d and %0d", s, dut.tag_q[s][w], w, v));
+          end
+        end
+      end
+    end
   endfunction
 
   // Advance the model by one cycle with the inputs now on the ports
@@ -393,8 +403,9 @@ module tb_mpt;
         for (int s = NumSlots - 1; s >= 0; s--) begin
           model_rec_t r = rec[retire[l].ftq_idx][s];
           if (r.used && r.offset == offset_of(retire[l].pc)) begin
-            new_cands[l].valid = 1'b1;
-            new_cands[l].set   = r.set;
+            new_cands[l].valid   = 1'b1;
+            new_cands[l].written = r.written;
+            new_cands[l].set     = r.set;
             new_cands[l].way   = r.way;
             new_cands[l].gen   = r.gen;
           end
@@ -519,10 +530,16 @@ module tb_mpt;
         end
       end
 
-      // Count the group of two cycles ago in every live entry
+      // Count the group of two cycles ago in every live entry whose way is still unwritten
       foreach (list[i]) begin
         model_list_t e = list[i];
         bit decided = 1'b0;
+        if (!(tbl[e.set][e.way].valid && tbl[e.set][e.way].gen == e.gen)) begin
+          seen_removed++;
+          next_change.drops++;
+          next_change.drops_stale++;
+          continue;
+        end
         for (int l = 0; l < RetireWidth && !decided; l++) begin
           if (count_group[l].valid && l > e.skip_to) begin
             e.counted++;
@@ -560,7 +577,10 @@ module tb_mpt;
         model_cand_t c = cands[l];
         if (c.valid) begin
           candidates++;
-          if (!(tbl[c.set][c.way].valid && tbl[c.set][c.way].gen == c.gen)) begin
+          if (c.written || !(tbl[c.set][c.way].valid && tbl[c.set][c.way].gen == c.gen)) begin
+            if (c.written && tbl[c.set][c.way].valid && tbl[c.set][c.way].gen == c.gen) begin
+              seen_drop_marked++;
+            end
             seen_drop_generation++;
             next_change.drops_stale++;
           end else begin
@@ -626,10 +646,22 @@ module tb_mpt;
       pending.distance = insert.distance;
       pending.reg_vec  = insert.reg_vec;
     end
+    // Mark the records of the way written at the end of the previous cycle, then enqueue
+    if (last_change.insert) begin
+      for (int i = 0; i < FtqDepth; i++) begin
+        for (int s = 0; s < NumSlots; s++) begin
+          if (rec[i][s].used && rec[i][s].set == last_change.insert_set
+              && rec[i][s].way == last_change.insert_way) begin
+            rec[i][s].written = 1'b1;
+          end
+        end
+      end
+    end
     if (enq.valid && enq_ready) begin
       for (int s = 0; s < NumSlots; s++) begin
         rec[enq_idx][s] = '{
             used: enq.meta.mp[s].used,
+            written: 1'b0,
             offset: enq.block.rec[s].offset,
             set: enq.meta.mp[s].set,
             way: enq.meta.mp[s].way,
@@ -637,9 +669,6 @@ module tb_mpt;
         };
       end
     end
-    backlog[0]  = saturate_backlog(backlog[0], next_change.drops);
-    backlog[1]  = saturate_backlog(backlog[1], next_change.ups);
-    backlog[2]  = saturate_backlog(backlog[2], next_change.downs);
     last_change = next_change;
   endfunction
 
@@ -875,7 +904,8 @@ module tb_mpt;
     if (rst_n) begin
       check_lookups();
       check_change();
-      check_events();
+      check_counts();
+      check_tags();
       model_step();
     end
     @(negedge clk);
@@ -966,13 +996,13 @@ module tb_mpt;
     settle(4);
   endtask
 
-  int unsigned pulses[3];
+  int unsigned counted[3];
 
   always @(posedge clk) begin
     if (rst_n) begin
-      pulses[0] <= pulses[0] + int'(events.update_drop);
-      pulses[1] <= pulses[1] + int'(events.mp_conf_up);
-      pulses[2] <= pulses[2] + int'(events.mp_conf_down);
+      counted[0] <= counted[0] + int'(counts.update_drop);
+      counted[1] <= counted[1] + int'(counts.mp_conf_up);
+      counted[2] <= counted[2] + int'(counts.mp_conf_down);
     end
   end
 
@@ -990,7 +1020,16 @@ module tb_mpt;
   int unsigned full_cycles;
   int unsigned start_retirements;
   int unsigned start_outcomes;
-  int unsigned pulses_before;
+  int unsigned counted_before;
+  int unsigned ups_before;
+  pc_t         pc_u;
+  pc_t         pc_v;
+  pc_t         merge_u;
+  mpt_gen_t    gen_before;
+  int unsigned overload_cycles;
+  int unsigned old_debt;
+  int unsigned old_pulses;
+  int unsigned expected_drops;
 
   initial begin
     cycle  = 0;
@@ -1032,7 +1071,7 @@ module tb_mpt;
       right_once(pc_a, merge_1, ftq_idx_t'(10 + n));
       expect_entry("right outcome", pc_a, 1'b1, 0, n, 1, 5);
     end
-    if (pulses[1] != 3) fail($sformatf("%0d mp_conf_up pulses, expected 3", pulses[1]));
+    if (counted[1] != 3) fail($sformatf("%0d mp_conf_up counted, expected 3", counted[1]));
 
     // Check that UPDATE_MAX keeps the larger distance, so the payload and generation stay, and
     // that an unchanged merge PC keeps confidence
@@ -1060,7 +1099,7 @@ module tb_mpt;
     tick();
     settle(4);
     expect_entry("wrong at zero", pc_a, 1'b1, 0, 0, 4, 4);
-    if (pulses[2] != 1) fail($sformatf("%0d mp_conf_down pulses, expected 1", pulses[2]));
+    if (counted[2] != 1) fail($sformatf("%0d mp_conf_down counted, expected 1", counted[2]));
 
     // Two right outcomes on one entry in one cycle give +2 in one write
     idle();
@@ -1082,7 +1121,7 @@ module tb_mpt;
     idle();
     enqueue_used(7'd32, pc_a, 0);
     tick();
-    pulses_before = pulses[0];
+    counted_before = counted[0];
     idle();
     retire[0] = lane(pc_a, 7'd32);
     retire[1] = lane(merge_2, 7'd100);
@@ -1091,13 +1130,13 @@ module tb_mpt;
     insert_now(pc_a, merge_2, 4, alt_vec);
     settle(4);
     expect_entry("insert beats update", pc_a, 1'b1, 0, 2, 5, 4);
-    if (pulses[0] != pulses_before + 1) fail("the dropped update gave no update_drop pulse");
+    if (counted[0] != counted_before + 1) fail("the dropped update was not counted");
 
     // Meet an insert of the same payload and a confidence update, where the update applies
     idle();
     enqueue_used(7'd34, pc_a, 0);
     tick();
-    pulses_before = pulses[0];
+    counted_before = counted[0];
     idle();
     retire[0] = lane(pc_a, 7'd34);
     retire[1] = lane(merge_2, 7'd100);
@@ -1106,7 +1145,7 @@ module tb_mpt;
     insert_now(pc_a, merge_2, 4, alt_vec);
     settle(4);
     expect_entry("update beside a same-payload insert", pc_a, 1'b1, 0, 3, 5, 4);
-    if (pulses[0] != pulses_before) fail("an update beside a same-payload insert was dropped");
+    if (counted[0] != counted_before) fail("an update beside a same-payload insert was dropped");
 
     // A generation change between enqueue and retirement drops the candidate
     idle();
@@ -1114,14 +1153,14 @@ module tb_mpt;
     tick();
     insert_now(pc_a, merge_2, 4, '1);
     settle(1);
-    pulses_before = pulses[0];
+    counted_before = counted[0];
     idle();
     retire[0] = lane(pc_a, 7'd33);
     retire[1] = lane(merge_2, 7'd100);
     tick();
     settle(4);
     expect_entry("stale generation", pc_a, 1'b1, 0, 3, 6, 4);
-    if (pulses[0] != pulses_before + 1) fail("the stale candidate gave no update_drop pulse");
+    if (counted[0] != counted_before + 1) fail("the stale candidate was not counted");
     $display("tb_mpt: same-cycle outcomes, insert against update, stale generation");
 
     // Check that the victim is the lowest invalid way, then the lowest confidence
@@ -1137,6 +1176,102 @@ module tb_mpt;
     expect_entry("victim by confidence", same_set[MptWays], 1'b1, 1, 0, 2, 9);
     expect_entry("other way kept", same_set[2], 1'b1, 2, 1, 1, 9);
     $display("tb_mpt: victim choice");
+
+    // Present inserts of one branch in back-to-back cycles, then another tag of the same set
+    // between two of them. Each insert must find the way written the cycle before.
+    pc_u = pc_in_set(20);
+    pc_v = pc_u ^ pc_t'(47'h1000);
+    merge_u = pc_u + 47'h60;
+    for (int k = 0; k < 3; k++) begin
+      idle();
+      insert = '{valid: 1'b1, br_pc: pc_u, merge_pc: merge_u + 47'(k), distance: 7'd8, reg_vec: '1};
+      tick();
+    end
+    idle();
+    insert = '{valid: 1'b1, br_pc: pc_v, merge_pc: merge_u, distance: 7'd8, reg_vec: '1};
+    tick();
+    idle();
+    insert = '{valid: 1'b1, br_pc: pc_u, merge_pc: merge_u, distance: 7'd8, reg_vec: '1};
+    tick();
+    idle();
+    insert = '{valid: 1'b1, br_pc: pc_v, merge_pc: merge_u, distance: 7'd8, reg_vec: '1};
+    tick();
+    settle(2);
+    expect_entry("back-to-back inserts of one branch", pc_u, 1'b1, 0, 0, 4, 8);
+    expect_entry("other tag beside them", pc_v, 1'b1, 1, 0, 1, 8);
+
+    // Repeat the same branch with an insert cancelled by a flush in between
+    idle();
+    insert = '{valid: 1'b1, br_pc: pc_u, merge_pc: merge_u + 47'h8, distance: 7'd8, reg_vec: '1};
+    tick();
+    idle();
+    flush = 1'b1;
+    insert = '{valid: 1'b1, br_pc: pc_u, merge_pc: merge_u + 47'h9, distance: 7'd8, reg_vec: '1};
+    tick();
+    idle();
+    insert = '{valid: 1'b1, br_pc: pc_u, merge_pc: merge_u + 47'ha, distance: 7'd8, reg_vec: '1};
+    tick();
+    idle();
+    insert = '{valid: 1'b1, br_pc: pc_u, merge_pc: merge_u + 47'hb, distance: 7'd8, reg_vec: '1};
+    tick();
+    settle(2);
+    expect_entry("inserts after a flush", pc_u, 1'b1, 0, 0, 6, 8);
+    expect_entry("other tag flushed", pc_v, 1'b0, 0, 0, 0, 0);
+    $display("tb_mpt: one way per tag with back-to-back inserts of one branch");
+
+    // Let an update-list entry wait while its way is written eight times, which brings the
+    // generation back to the entry's own, then retire the merge point. The entry must have been
+    // removed at the first write and counted as one drop.
+    insert_now(pc_u, merge_u, 100, '1);
+    settle(1);
+    gen_before = tbl[mpt_set_of(pc_u)][0].gen;
+    idle();
+    enqueue_used(7'd60, pc_u, 0);
+    tick();
+    idle();
+    retire[0] = lane(pc_u, 7'd60);
+    tick();
+    settle(3);
+    if (list.size() != 1) fail($sformatf("%0d list entries wait, expected 1", list.size()));
+    counted_before = counted[0];
+    ups_before = counted[1];
+    for (int k = 1; k <= 8; k++) insert_now(pc_u, (k == 8) ? merge_u : merge_u + 47'(k), 100, '1);
+    settle(1);
+    expect_entry("generation back after eight writes", pc_u, 1'b1, 0, 0, int'(gen_before), 100);
+    idle();
+    retire[0] = lane(merge_u, 7'd61);
+    tick();
+    settle(4);
+    expect_entry("no outcome from a written way", pc_u, 1'b1, 0, 0, int'(gen_before), 100);
+    insert_now(pc_u, merge_u + 47'h40, 100, '1);
+    settle(4);
+    if (counted[0] != counted_before + 1) begin
+      fail($sformatf("%0d drops for the waiting entry, expected 1", counted[0] - counted_before));
+    end
+    if (counted[1] != ups_before) fail("a written way took a right outcome");
+    if (list.size() != 0) fail("the waiting entry is still in the list");
+    $display("tb_mpt: list entry removed at the first of nine writes to its way");
+
+    // Let a record wait in the FTQ while its way is written eight times, then retire the branch
+    // and its merge point. The candidate must fail the check although the generation matches.
+    gen_before = tbl[mpt_set_of(pc_u)][0].gen;
+    idle();
+    enqueue_used(7'd62, pc_u, 0);
+    tick();
+    for (int k = 1; k <= 8; k++) insert_now(pc_u, merge_u + 47'(k + 16), 100, '1);
+    settle(1);
+    expect_entry("generation back for the record", pc_u, 1'b1, 0, 0, int'(gen_before), 100);
+    counted_before = counted[0];
+    ups_before = counted[1];
+    idle();
+    retire[0] = lane(pc_u, 7'd62);
+    retire[1] = lane(merge_u + 47'd24, 7'd63);
+    tick();
+    settle(4);
+    expect_entry("no allocation from a written record", pc_u, 1'b1, 0, 0, int'(gen_before), 100);
+    if (counted[0] != counted_before + 1) fail("the written record's candidate was not dropped");
+    if (counted[1] != ups_before) fail("a written record gave a right outcome");
+    $display("tb_mpt: record marked by the writes to its way");
 
     // Flush with live list entries and an insert on its way
     idle();
@@ -1189,6 +1324,39 @@ module tb_mpt;
     end
     $display("tb_mpt: reset in mid-traffic");
 
+    // Overload the drop count with eight stale candidates in every cycle, far past what the old
+    // one-pulse-per-cycle scheme, which owed at most 255, could carry
+    for (int i = 0; i < RetireWidth; i++) begin
+      idle();
+      enqueue_used(ftq_idx_t'(80 + i), pc_u, 0);
+      enq.meta.mp[0].gen = enq.meta.mp[0].gen + 1'b1;
+      tick();
+    end
+    settle(2);
+    counted_before = counted[0];
+    overload_cycles = 1000;
+    old_debt = 0;
+    old_pulses = 0;
+    for (int n = 0; n < int'(overload_cycles); n++) begin
+      idle();
+      for (int l = 0; l < RetireWidth; l++) retire[l] = lane(pc_u, ftq_idx_t'(80 + l));
+      tick();
+      if (n >= 1) begin
+        old_debt = old_debt + counts.update_drop;
+        if (old_debt > 255) old_debt = 255;
+        if (old_debt != 0) begin
+          old_pulses++;
+          old_debt--;
+        end
+      end
+    end
+    settle(4);
+    expected_drops = RetireWidth * overload_cycles;
+    $display("tb_mpt: overload: %0d drops counted in %0d cycles, %0d expected, %0d with the old owed-pulse scheme",
+             counted[0] - counted_before, overload_cycles, expected_drops, old_pulses + old_debt);
+    if (counted[0] - counted_before != expected_drops) fail("drops lost under overload");
+    if (old_pulses + old_debt >= expected_drops) fail("the overload did not exceed the old scheme");
+
     // Run eight retirements every cycle, first with short hammocks, then with long overlapping
     // ones that often fill the list
     insert_rate = 4;
@@ -1237,6 +1405,10 @@ module tb_mpt;
              seen_same_group, seen_list_full);
     $display("tb_mpt: inserts into the set written the cycle before %0d, same payload %0d",
              seen_insert_after_write, seen_refresh_after_write);
+    $display("tb_mpt: list entries removed %0d, candidates failed by their mark alone %0d",
+             seen_removed, seen_drop_marked);
+    $display("tb_mpt: totals from the event counts: %0d drops, %0d rises, %0d falls", totals[0],
+             totals[1], totals[2]);
     if (seen_right == 0 || seen_wrong_write == 0 || seen_wrong_distance == 0
         || seen_drop_generation == 0 || seen_drop_full == 0 || seen_drop_fifth == 0
         || seen_drop_insert == 0 || seen_drop_late_generation == 0 || seen_two_on_one == 0
@@ -1244,7 +1416,7 @@ module tb_mpt;
         || seen_distance_kept == 0 || seen_flush_live == 0 || seen_same_group == 0
         || seen_refresh == 0 || seen_refresh_update == 0
         || seen_insert_after_write == 0 || seen_refresh_after_write == 0
-        || seen_list_full == 0) begin
+        || seen_list_full == 0 || seen_removed == 0 || seen_drop_marked == 0) begin
       fail("a rule was never reached");
     end
 
