@@ -39,6 +39,7 @@ module mbp_fetch_gen
     // FTQ write
     output ftq_enq_t ftq_enq_o,
     input  logic     ftq_enq_ready_i,
+    output logic     ftq_offer_o,
 
     // VPC walk
     output logic        vpc_s1_read_o,
@@ -393,6 +394,7 @@ module mbp_fetch_gen
   assign s3_wait = s3_act && s3_walk_exit && !s3_walk_abort && !vpc_result_i.valid;
   assign s3_replay = s3_act && (s3_walk_abort || (!s3_wait && !ftq_enq_ready_i));
   assign s3_write = s3_act && !s3_walk_abort && !s3_wait && ftq_enq_ready_i;
+  assign ftq_offer_o = s3_act && !s3_walk_abort && !s3_wait;
   assign s3_override = s3_write && s3_differs;
 
   // s2 overrides, or builds the remainder next cycle from a repeat of its own read

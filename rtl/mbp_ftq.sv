@@ -12,6 +12,7 @@ module mbp_ftq
 
     // Enqueue from s3
     input  ftq_enq_t enq_i,
+    input  logic     enq_offer_i,
     output logic     enq_ready_o,
     output ftq_idx_t enq_idx_o,
 
@@ -40,7 +41,9 @@ module mbp_ftq
     output ftq_squash_t squash_o,
 
     output logic    flush_req_o,
-    output events_t events_o
+    output events_t events_o,
+    output logic    evt_ftq_refuse_o,
+    output logic    evt_ftq_refuse_train_o
 );
 
   localparam int unsigned RetireCountWidth = $clog2(RetireWidth + 1);
@@ -523,6 +526,23 @@ module mbp_ftq
 
   assign events_o = events_q;
 
+  // Count the cycles in which s3 offers a block that cannot be written
+  logic refuse_q;
+  logic refuse_train_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refuse_q       <= 1'b0;
+      refuse_train_q <= 1'b0;
+    end else begin
+      refuse_q       <= enq_offer_i && !enq_ready_o;
+      refuse_train_q <= enq_offer_i && !enq_ready_o && commit_pending_o;
+    end
+  end
+
+  assign evt_ftq_refuse_o       = refuse_q;
+  assign evt_ftq_refuse_train_o = refuse_train_q;
+
   // Checks
   ftq_ptr_t commit_span;
   ftq_ptr_t fetch_span;
@@ -546,6 +566,8 @@ module mbp_ftq
   `MBP_ASSERT(HintOnlyWithTransfer_A, (|hint_send) |-> fetch_fire, clk_i, rst_ni)
   `MBP_ASSERT(HintPayloadKnown_A, (|hint_send) |-> !$isunknown(hint_o), clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(EnqReadyKnown_A, enq_ready_o, clk_i, rst_ni)
+  `MBP_ASSERT_KNOWN(EnqOfferKnown_A, enq_offer_i, clk_i, rst_ni)
+  `MBP_ASSERT(EnqOnlyOffered_A, enq_i.valid |-> enq_offer_i, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(FetchValidKnown_A, fetch_valid_o, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(FetchKnown_A, fetch_valid_o ? fetch_o : '0, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(CommitPendingKnown_A, commit_pending_o, clk_i, rst_ni)

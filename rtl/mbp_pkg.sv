@@ -290,6 +290,8 @@ package mbp_pkg;
     logic update_drop;
     logic mp_conf_up;
     logic mp_conf_down;
+    logic ftq_refuse;         // s3 block ready and the FTQ not ready
+    logic ftq_refuse_train;   // the same with a committed block waiting for the commit reader
   } events_t;
 
   localparam int unsigned NumEvents = $bits(events_t);

@@ -34,7 +34,7 @@ module mbp_top
     output events_t events_o
 );
 
-  localparam int unsigned NumEventSources = 4;
+  localparam int unsigned NumEventSources = 5;
 
   // Control
   cfg_t                                   cfg;
@@ -46,6 +46,8 @@ module mbp_top
   logic                                   init_busy;
   events_t          [NumEventSources-1:0] unit_events;
   event_counts_t                          event_counts;
+  logic                                   ftq_refuse;
+  logic                                   ftq_refuse_train;
 
   // Prediction pipeline
   lookup_req_t                            lookup;
@@ -61,6 +63,7 @@ module mbp_top
   ras_restore_t                           ras_restore;
   ftq_enq_t                               ftq_enq;
   logic                                   ftq_enq_ready;
+  logic                                   ftq_offer;
   ftq_idx_t                               ftq_enq_idx;
   ftq_squash_t                            ftq_squash;
   restart_t                               restart;
@@ -152,6 +155,7 @@ module mbp_top
       .ras_restore_o  (ras_restore),
       .ftq_enq_o      (ftq_enq),
       .ftq_enq_ready_i(ftq_enq_ready),
+      .ftq_offer_o    (ftq_offer),
       .vpc_s1_read_o  (vpc_s1_read),
       .vpc_s1_offset_o(vpc_s1_offset),
       .vpc_start_o    (vpc_start),
@@ -241,29 +245,32 @@ module mbp_top
   );
 
   mbp_ftq u_ftq (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .cfg_i           (cfg),
-      .init_busy_i     (init_busy),
-      .enq_i           (ftq_enq),
-      .enq_ready_o     (ftq_enq_ready),
-      .enq_idx_o       (ftq_enq_idx),
-      .fetch_valid_o   (fetch_valid_o),
-      .fetch_ready_i   (fetch_ready_i),
-      .fetch_o         (fetch_o),
-      .hint_o          (hint_o),
-      .predecode_i     (predecode_i),
-      .resolve_i       (resolve_i),
-      .retire_i        (retire_i),
-      .be_redirect_i   (be_redirect_i),
-      .restart_o       (restart),
-      .commit_valid_o  (commit_valid),
-      .commit_o        (commit),
-      .commit_ready_i  (commit_ready),
-      .commit_pending_o(commit_pending),
-      .squash_o        (ftq_squash),
-      .flush_req_o     (flush_req),
-      .events_o        (unit_events[1])
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cfg_i                 (cfg),
+      .init_busy_i           (init_busy),
+      .enq_i                 (ftq_enq),
+      .enq_offer_i           (ftq_offer),
+      .enq_ready_o           (ftq_enq_ready),
+      .enq_idx_o             (ftq_enq_idx),
+      .fetch_valid_o         (fetch_valid_o),
+      .fetch_ready_i         (fetch_ready_i),
+      .fetch_o               (fetch_o),
+      .hint_o                (hint_o),
+      .predecode_i           (predecode_i),
+      .resolve_i             (resolve_i),
+      .retire_i              (retire_i),
+      .be_redirect_i         (be_redirect_i),
+      .restart_o             (restart),
+      .commit_valid_o        (commit_valid),
+      .commit_o              (commit),
+      .commit_ready_i        (commit_ready),
+      .commit_pending_o      (commit_pending),
+      .squash_o              (ftq_squash),
+      .flush_req_o           (flush_req),
+      .events_o              (unit_events[1]),
+      .evt_ftq_refuse_o      (ftq_refuse),
+      .evt_ftq_refuse_train_o(ftq_refuse_train)
   );
 
   mbp_train u_train (
@@ -329,6 +336,13 @@ module mbp_top
       .event_counts_o(event_counts),
       .change_o      (mpt_change)
   );
+
+  // Refusals of the FTQ as a source of their own
+  always_comb begin
+    unit_events[4]                  = '0;
+    unit_events[4].ftq_refuse       = ftq_refuse;
+    unit_events[4].ftq_refuse_train = ftq_refuse_train;
+  end
 
   mbp_wpb u_wpb (
       .clk_i   (clk_i),

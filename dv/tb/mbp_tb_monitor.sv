@@ -483,6 +483,9 @@ module mbp_tb_monitor
     if (ev.hint_sent) count_event("hint_sent");
     if (ev.merge_found) count_event("merge_found");
     if (ev.episode_abandoned) count_event("episode_abandoned");
+    if (ev.ftq_refuse) count_event("ftq_refuse");
+    if (ev.ftq_refuse_train) count_event("ftq_refuse_train");
+
     // Counted events: the counters add the counts, and the output shows the cycles with any
     if (ev.update_drop !== (last_counts.update_drop != '0)
         || ev.mp_conf_up !== (last_counts.mp_conf_up != '0)

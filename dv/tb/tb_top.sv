@@ -314,8 +314,8 @@ module tb_top;
                          "remainder", "lookup_replay", "mispredict", "correction", "be_redirect",
                          "context_flush", "block_commit", "train_drop", "train_starve",
                          "vpc_walk", "vpc_new_target"};
-    string mp_names[6] = '{"hint_sent", "merge_found", "episode_abandoned", "update_drop",
-                           "mp_conf_up", "mp_conf_down"};
+    string mp_names[8] = '{"hint_sent", "merge_found", "episode_abandoned", "update_drop",
+                           "mp_conf_up", "mp_conf_down", "ftq_refuse", "ftq_refuse_train"};
     logic [31:0] value;
     foreach (names[i]) begin
       apb_read(RegEvent + 12'(4 * i), value);
@@ -329,7 +329,7 @@ module tb_top;
         tb_error($sformatf("EVENT[%0d] (%s) reads %0d, %0d pulses seen", 16 + i, mp_names[i],
                            value, u_monitor.events_of(mp_names[i])));
     end
-    $display("counters: EVENT[0..21] read back, %0d blocks enqueued, %0d commits",
+    $display("counters: EVENT[0..23] read back, %0d blocks enqueued, %0d commits",
              u_monitor.events_of("block_enq"), u_monitor.events_of("block_commit"));
   endtask
 

@@ -37,6 +37,8 @@ module tb_ftq;
   ftq_idx_t enq_idx;
   mp_hint_t [NumSlots-1:0] hint;
   ftq_squash_t squash;
+  logic evt_refuse;
+  logic evt_refuse_train;
 
   mbp_ftq dut (
       .clk_i           (clk),
@@ -44,6 +46,7 @@ module tb_ftq;
       .cfg_i           (cfg),
       .init_busy_i     (init_busy),
       .enq_i           (enq),
+      .enq_offer_i     (enq.valid),
       .enq_ready_o     (enq_ready),
       .enq_idx_o       (enq_idx),
       .fetch_valid_o   (fetch_valid),
@@ -61,7 +64,9 @@ module tb_ftq;
       .commit_pending_o(commit_pending),
       .squash_o        (squash),
       .flush_req_o     (flush_req),
-      .events_o        (events)
+      .events_o        (events),
+      .evt_ftq_refuse_o      (evt_refuse),
+      .evt_ftq_refuse_train_o(evt_refuse_train)
   );
 
   initial begin
@@ -138,6 +143,8 @@ module tb_ftq;
   int unsigned     n_reset;
   int unsigned     n_stalled_repair;
   int unsigned     n_full;
+  int unsigned     n_refuse;
+  int unsigned     n_refuse_train;
   int unsigned     n_double_repair;
   int unsigned     n_hint_sent;
   int unsigned     n_hint_dropped;
@@ -889,6 +896,9 @@ module tb_ftq;
 
   logic prev_fetch_fire;
   logic prev_commit_fire;
+  logic prev_refuse;
+  logic prev_refuse_train;
+  logic prev_refuse_train_known;
   logic prev_restart[3];
   int prev_restart_source;
 
@@ -947,6 +957,9 @@ module tb_ftq;
     request_age = 8;
     prev_fetch_fire = 1'b0;
     prev_commit_fire = 1'b0;
+    prev_refuse = 1'b0;
+    prev_refuse_train = 1'b0;
+    prev_refuse_train_known = 1'b1;
     prev_restart = '{default: 1'b0};
     n_reset++;
   endtask
@@ -963,6 +976,7 @@ module tb_ftq;
     logic next_busy;
     logic apply_held;
     logic blocked;
+    logic pending_known;
     logic requested;
     int unsigned reset_gap;
     int unsigned restarts_before;
@@ -984,6 +998,9 @@ module tb_ftq;
     request_age = 8;
     prev_fetch_fire = 1'b0;
     prev_commit_fire = 1'b0;
+    prev_refuse = 1'b0;
+    prev_refuse_train = 1'b0;
+    prev_refuse_train_known = 1'b1;
     prev_restart = '{default: 1'b0};
     stall_commit_until = 0;
     last_retire_done = 1'b0;
@@ -1122,6 +1139,10 @@ module tb_ftq;
         fail($sformatf("squash %p without a repair", squash));
       end
       if (events.block_commit !== prev_commit_fire) fail("block_commit event mismatch");
+      if (evt_refuse !== prev_refuse) fail("ftq_refuse event mismatch");
+      if (prev_refuse_train_known && evt_refuse_train !== prev_refuse_train) begin
+        fail("ftq_refuse_train event mismatch");
+      end
       if (events.mispredict !== prev_restart[0] || events.correction !== prev_restart[1]
           || events.be_redirect !== prev_restart[2]) begin
         fail("repair event mismatch");
@@ -1133,6 +1154,7 @@ module tb_ftq;
       if (!cut_last_step && commit_pending !== (train_count != commit_count)) begin
         fail("commit_pending mismatch");
       end
+      pending_known = !cut_last_step;
       cut_last_step = 1'b0;
       if (commit_valid === 1'b1 && train_count >= commit_count)
         fail("commit record ahead of commit");
@@ -1153,6 +1175,11 @@ module tb_ftq;
       end
 
       enq_fire = enq.valid && enq_ready === 1'b1;
+      prev_refuse = enq.valid && (blocked || model_full());
+      prev_refuse_train = prev_refuse && train_count != commit_count;
+      prev_refuse_train_known = pending_known;
+      if (prev_refuse) n_refuse++;
+      if (prev_refuse_train) n_refuse_train++;
       fetch_fire = fetch_valid === 1'b1 && fetch_ready;
       commit_fire = commit_valid === 1'b1 && commit_ready;
       if (restarts.size() > 0 && commit_valid === 1'b1 && !commit_ready) n_stalled_repair++;
@@ -1242,6 +1269,8 @@ module tb_ftq;
     $display("tb_ftq: hints %0d sent, %0d dropped with their record, %0d held back while disabled",
              n_hint_sent, n_hint_dropped, n_hint_disabled);
     $display("tb_ftq: %0d squashes with an empty range", n_squash_empty);
+    $display("tb_ftq: %0d refused offers, %0d of them with commits waiting", n_refuse,
+             n_refuse_train);
 
     // Every traffic case must have happened
     if (errors == 0) begin
@@ -1260,6 +1289,7 @@ module tb_ftq;
       if (n_hint_sent == 0 || n_hint_dropped == 0 || n_hint_disabled == 0)
         fail("a hint case did not occur");
       if (n_squash_empty == 0) fail("no squash with an empty range");
+      if (n_refuse == 0 || n_refuse_train == 0) fail("a refusal case did not occur");
     end
 
     if (errors == 0) $display("PASS");
