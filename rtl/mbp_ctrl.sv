@@ -312,18 +312,6 @@ module mbp_ctrl
     events.mp_conf_down  = event_counts_i.mp_conf_down != '0;
   end
 
-  // Add one per event bit, or the whole count
-  counter_t [NumEvents-1:0] increment;
-
-  always_comb begin
-    for (int unsigned i = 0; i < NumEvents; i++) begin
-      increment[i] = counter_t'(events[NumEvents-1-i]);
-    end
-    increment[UpdateDropCounter] = counter_t'(event_counts_i.update_drop);
-    increment[ConfUpCounter]     = counter_t'(event_counts_i.mp_conf_up);
-    increment[ConfDownCounter]   = counter_t'(event_counts_i.mp_conf_down);
-  end
-
   // Register the event outputs so that no unit path reaches a top-level port
   events_t events_q;
 
@@ -337,13 +325,26 @@ module mbp_ctrl
 
   assign events_o = events_q;
 
-  // Count events. Counter 0 is the first field of events_t, its top bit.
+  // Count events. Counter 0 is the first field of events_t, its top bit. The counted events
+  // add their whole count, and the others keep a plain incrementer.
   for (genvar i = 0; i < NumEvents; i++) begin : g_counter
+    counter_t added;
+
+    if (i == UpdateDropCounter) begin : g_drop
+      assign added = counter_t'(event_counts_i.update_drop);
+    end else if (i == ConfUpCounter) begin : g_up
+      assign added = counter_t'(event_counts_i.mp_conf_up);
+    end else if (i == ConfDownCounter) begin : g_down
+      assign added = counter_t'(event_counts_i.mp_conf_down);
+    end else begin : g_bit
+      assign added = counter_t'(1);
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         counter_q[i] <= '0;
-      end else if (increment[i] != '0) begin
-        counter_q[i] <= counter_q[i] + increment[i];
+      end else if (events[NumEvents-1-i]) begin
+        counter_q[i] <= counter_q[i] + added;
       end
     end
   end
