@@ -1171,13 +1171,14 @@ clears every record's ``used`` bits and empties the list.
 A candidate passes the check when its table way is valid and has taken no
 writing insert since the lookup that made its record. The unit tests this as
 a clear mark, read in cycle *t*, and the recorded generation, compared in
-cycle *t* + 1. The mark covers the writes up to the end of cycle *t* - 2 and
-the generation the at most two writes after them. The passing candidates take free entries in lane order,
-lowest free entry first, up to four and up to the number of entries free at
-the start of the cycle. An entry that is decided in the same cycle is not yet
-free. The new entry copies the merge PC, distance and register vector from
-the table. A candidate that fails the check, a fifth passing candidate and a
-candidate that finds no free entry are dropped.
+cycle *t* + 1. The mark covers the writes up to the end of cycle *t* - 2, and
+the generation catches the one or two writes after them. The passing
+candidates take free entries in lane order, lowest free entry first, up to
+four and up to the number of entries free at the start of the cycle. An entry
+that is decided in the same cycle is not yet free. The new entry copies the
+merge PC, distance and register vector from the table. A candidate that fails
+the check, a fifth passing candidate and a candidate that finds no free entry
+are dropped.
 
 In every cycle the list compares each live entry with its table way as the
 way stands at the start of the cycle. An entry whose way has taken a writing
@@ -1189,10 +1190,10 @@ including one in the cycle that allocates the entry.
 
 Every entry that is live at the start of cycle *t* + 2 and is not removed in
 it, including those allocated from the group in *t* + 1, counts the group's
-valid lanes in lane order. An entry allocated from the group counts only the lanes after its
-branch's lane. Retirement *n* is the *n*-th retirement that the entry has
-counted, and the first of the following conditions that it meets decides the
-entry.
+valid lanes in lane order. An entry allocated from the group counts only the
+lanes after its branch's lane. Retirement *n* is the *n*-th retirement that
+the entry has counted, and the first of the following conditions that it
+meets decides the entry.
 
 .. list-table::
    :header-rows: 1

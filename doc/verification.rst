@@ -189,7 +189,7 @@ of a merge-point or trace test prints them:
      - An insert writes the way in the cycle the outcome is applied
 
 The test fails when the reasons do not add up to the unit's ``update_drop``
-pulses. The same lines give how the entries were decided (right, wrong on a
+counts. The same lines give how the entries were decided (right, wrong on a
 register, wrong at the distance) with the retirements each took, the cycles
 with the list full, and the inserts split into new entries, new merge PCs,
 the same merge PC with a new payload, and the same payload, which writes
@@ -206,7 +206,20 @@ checked twice. The model reports a start beat that names an FTQ entry that is
 not live or holds no mispredicted branch at the beat's offset. The bound
 checker holds the assertion ``a_insert_one_episode``: every insert names the
 branch of the episode that was live in the cycle of its merge, three cycles
-earlier, and one episode inserts at most once.
+earlier, and one episode inserts at most once. The merge-point table checker
+numbers every write to a table way without bound, so a payload is named by
+the insert that wrote it and not by the 3-bit generation. Its three
+assertions require that a candidate that passes its check
+(``CandidateOfCurrentPayload_A``), a list entry that counts
+(``EntryOfCurrentPayload_A``) and an applied outcome
+(``OutcomeOfCurrentPayload_A``) act only on the payload that the lookup of
+their record saw. The unit's own assertion ``TagInTwoWays`` requires that no
+tag is held by two valid ways of a set.
+
+The monitor adds the counts that the merge-point table passes to the event
+counters, compares the three counters with those sums at the end of the
+test, and requires the bit of ``events_o`` in the cycle after each count to
+be set exactly when the count is not zero.
 
 A net that ``mbp_top`` lacks (``ftq_enq_idx``, ``mp_insert``, ``conf_upd``,
 ``mpt_change``) reaches the checker as unknown, and the group that reads it
@@ -648,6 +661,19 @@ suffix ``_seed2``.
    * - ``*_unit``
      - Unit testbenches of the FTQ, fetch generator, history, return stack,
        TAGE, training arbiter, control unit and merge-point table
+   * - ``mpt_unit``
+     - Besides its model of the table and list rules: inserts of one branch
+       in back-to-back cycles and around a flush, which must find the way
+       written the cycle before, a list entry that waits while its way is
+       written eight times (the generation back at its own) and then meets
+       its merge point, a record that waits in the FTQ through eight writes,
+       and 1,000 cycles of eight dropped candidates each, where every drop
+       must be counted
+   * - ``ctrl_unit``
+     - Besides the registers and flush sequences: 4,000 cycles in which the
+       update-list counts stay above one per cycle on every one of the three
+       counted events, after which every counter must read the total that the
+       testbench added up
    * - ``ram_unit``
      - Both RAM wrappers in macros and in flops, against a reference array:
        read data in the next cycle and held through writes and idle cycles,
@@ -831,6 +857,8 @@ The harness assumes the producer's port rules (valid ports from port 0 on,
 lanes rising, distance at most 100), and that the valid ports of one cycle
 name different table places (set, way and generation). The list never reads
 the place, and the assumption only lets each new entry name its port. The
+way check of each entry is a free input, so an entry can be removed in any
+cycle. The
 occupancy cannot exceed eight, because there are eight valid bits, so it is
 not a property.
 
@@ -843,8 +871,11 @@ not a property.
      - An outcome is given only for an entry that was in use in the cycle
        before, and that entry is free in the cycle of its outcome.
    * - ``KeptUntilOutcome_A``
-     - An entry leaves only with its outcome or with a flush, so it is freed
-       exactly once.
+     - An entry whose way is unwritten leaves only with its outcome or with a
+       flush, so it is freed exactly once.
+   * - ``RemovedWithoutOutcome_A``
+     - An entry whose way was written leaves in that cycle and gives no
+       outcome.
    * - ``TakenValid_A``, ``TakenInOrder_A``
      - Only valid ports are taken, in port order.
    * - ``TakeAllRoom_A``
@@ -948,8 +979,9 @@ their apply, because the marker rows exist only in the proof. The tests
 ``checks_ras_unit``, ``checks_wpb_unit_random``, ``checks_mpt_unit_random``,
 ``checks_train_unit``, ``checks_top_mp_throughput`` and
 ``checks_top_trace_sort`` run the existing testbenches with the checkers
-bound. The checks of a top-level test cover every instance of the four
-units in ``mbp_top``.
+bound. The checks of a top-level test cover every instance of the five
+checked units in ``mbp_top``. The merge-point table checker has no proof
+counterpart.
 
 Not proved
 ~~~~~~~~~~
