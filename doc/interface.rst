@@ -621,18 +621,18 @@ starts.
 Events
 ------
 
-``EVENT[i]`` counts event *i* in the cycle in which the counters receive it,
-and ``events_o`` is registered, so its bit is set in the following cycle.
-Every event except 19 to 21 occurs at most once per cycle and sets its bit
-once per occurrence.
+The control unit registers every event in the cycle after it arrives from
+its unit. In that cycle the bit of ``events_o`` is set and ``EVENT[i]``
+counts the event. Every event except 19 to 21 occurs at most once per cycle
+and sets its bit once per occurrence.
 
 Events 19 to 21 can occur several times in one cycle. The merge-point table
-passes the number of occurrences of cycle *c* to the counters in cycle
-*c* + 1, the cycle in which the ``mpt_change`` net shows them, and
-``EVENT[i]`` adds the whole number. The bit of ``events_o`` is set in cycle
-*c* + 2 when that number is not zero, as one pulse for the cycle. The
-counters are therefore exact at any rate, and ``events_o`` shows the cycles
-with occurrences, not their number.
+passes the number of occurrences of cycle *c* to the control unit in cycle
+*c* + 1, the cycle in which the ``mpt_change`` net shows them. In cycle
+*c* + 2 ``EVENT[i]`` adds the whole number, and the bit of ``events_o`` is
+set when the number is not zero, as one pulse for the cycle. The counters are
+therefore exact at any rate, and ``events_o`` shows the cycles with
+occurrences, not their number.
 
 Event 0 is the most significant bit of ``events_t``.
 
@@ -714,8 +714,8 @@ Event 0 is the most significant bit of ``events_t``.
      - ``ftq_refuse``
      - The third stage holds a block that is ready to be written (not
        waiting for its VPC walk, not aborted, not cancelled by a restart or
-       flush) and the FTQ is not ready for it. The event reaches the
-       counters in the next cycle.
+       flush) and the FTQ is not ready for it. The FTQ passes the event on
+       in the next cycle.
    * - 23
      - ``ftq_refuse_train``
      - An ``ftq_refuse`` cycle in which at least one committed block waits

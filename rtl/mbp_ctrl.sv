@@ -312,14 +312,18 @@ module mbp_ctrl
     events.mp_conf_down  = event_counts_i.mp_conf_down != '0;
   end
 
-  // Register the event outputs so that no unit path reaches a top-level port
-  events_t events_q;
+  // Register the events and counts before the outputs and the counters, so that no unit path
+  // reaches a top-level port or a counter's adder
+  events_t       events_q;
+  event_counts_t counts_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       events_q <= '0;
+      counts_q <= '0;
     end else begin
       events_q <= events;
+      counts_q <= event_counts_i;
     end
   end
 
@@ -331,11 +335,11 @@ module mbp_ctrl
     counter_t added;
 
     if (i == UpdateDropCounter) begin : g_drop
-      assign added = counter_t'(event_counts_i.update_drop);
+      assign added = counter_t'(counts_q.update_drop);
     end else if (i == ConfUpCounter) begin : g_up
-      assign added = counter_t'(event_counts_i.mp_conf_up);
+      assign added = counter_t'(counts_q.mp_conf_up);
     end else if (i == ConfDownCounter) begin : g_down
-      assign added = counter_t'(event_counts_i.mp_conf_down);
+      assign added = counter_t'(counts_q.mp_conf_down);
     end else begin : g_bit
       assign added = counter_t'(1);
     end
@@ -343,7 +347,7 @@ module mbp_ctrl
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         counter_q[i] <= '0;
-      end else if (events[NumEvents-1-i]) begin
+      end else if (events_q[NumEvents-1-i]) begin
         counter_q[i] <= counter_q[i] + added;
       end
     end

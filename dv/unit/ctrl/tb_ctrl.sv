@@ -371,6 +371,8 @@ module tb_ctrl;
     expected_count[NumEvents-1]++;
     @(negedge clk);
     unit_events = '0;
+    // Counters take the event one cycle after it arrives
+    @(negedge clk);
     expect_counters();
     $display("tb_ctrl: %0d cycles of events counted", EventCycles);
 
