@@ -83,6 +83,8 @@ report_results > $out/results.txt
 report_cell_usage > $out/cells.txt
 report_checks -path_count 10 -format end -as_given > $out/paths.txt
 report_checks -path_count 10 -as_given > $out/paths_full.txt
+report_checks -path_count 4 -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -format end -as_given > $out/paths_registers.txt
 report_estimate -path_count 4 > $out/estimate.txt
 
 # Summarize
@@ -120,6 +122,24 @@ if {[llength $rows] == 0} {
 puts "synth: $top: worst paths (slack ps, start, end)"
 foreach row $rows {
   puts [format "synth: %s:   %8s  %s  ->  %s" $top {*}$row]
+}
+
+# Name the worst path between registers, which the port budgets do not shape
+set internal {}
+foreach line [split [read_text $out/paths_registers.txt] \n] {
+  if {[string trim $line] eq ""} {
+    continue
+  }
+  if {![regexp {^Endpoint (\S+), slack (\S+), from (\S+)$} $line -> end path_slack start]} {
+    error "synth: $top: cannot parse path line: $line"
+  }
+  lappend internal [list [format %.1f $path_slack] $start $end]
+}
+if {[llength $internal] == 0} {
+  puts "synth: $top: no path between registers"
+} else {
+  puts [format "synth: %s: worst register-to-register path %s ps, %s  ->  %s" $top \
+    {*}[lindex $internal 0]]
 }
 
 # Record the figures for the summary table
