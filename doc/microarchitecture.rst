@@ -1169,12 +1169,14 @@ first. The candidate carries that slot's set, way, generation and mark. Reset
 clears every record's ``used`` bits and empties the list.
 
 A candidate passes the check when its table way is valid and has taken no
-writing insert since the lookup that made its record. The unit tests this as
-a clear mark, read in cycle *t*, and the recorded generation, compared in
-cycle *t* + 1. The mark covers the writes up to the end of cycle *t* - 2, and
-the generation catches the one or two writes after them. The passing
-candidates take free entries in lane order, lowest free entry first, up to
-four and up to the number of entries free at the start of the cycle. An entry
+writing insert since the lookup that made its record. The unit tests this in
+three parts. In cycle *t* it reads the mark, which covers the writes up to the
+end of cycle *t* - 2, and requires the way to be valid with the recorded
+generation at the start of cycle *t*, which covers the write at the end of
+cycle *t* - 1. In cycle *t* + 1 it fails the candidate if an insert wrote the
+way at the end of cycle *t*. The passing candidates take free entries in lane
+order, lowest free entry first, up to four and up to the number of entries
+free at the start of the cycle. An entry
 that is decided in the same cycle is not yet free. The new entry copies the
 merge PC, distance and register vector from the table. A candidate that fails
 the check, a fifth passing candidate and a candidate that finds no free entry

@@ -56,6 +56,8 @@ module mbp_mpt
   mp_meta_t     [      RetireWidth-1:0]               cand_q;
   logic         [      RetireWidth-1:0]               cand_written_d;
   logic         [      RetireWidth-1:0]               cand_written_q;
+  logic         [      RetireWidth-1:0]               cand_match_d;
+  logic         [      RetireWidth-1:0]               cand_match_q;
   mpt_lane_t    [      RetireWidth-1:0]               lane_d;
   mpt_lane_t    [      RetireWidth-1:0]               lane_q;
   logic         [      RetireWidth-1:0]               check;
@@ -342,10 +344,12 @@ module mbp_mpt
           cand_written_d[l] = written_q[idx][s];
         end
       end
-      lane_d[l].valid    = retire_i[l].valid;
-      lane_d[l].pc       = retire_i[l].pc;
+      cand_match_d[l] = valid_q[cand_d[l].set][cand_d[l].way]
+          && gen_q[cand_d[l].set][cand_d[l].way] == cand_d[l].gen;
+      lane_d[l].valid = retire_i[l].valid;
+      lane_d[l].pc = retire_i[l].pc;
       lane_d[l].rd_valid = retire_i[l].rd_valid;
-      lane_d[l].rd       = retire_i[l].rd;
+      lane_d[l].rd = retire_i[l].rd;
     end
   end
 
@@ -353,26 +357,31 @@ module mbp_mpt
     if (!rst_ni) begin
       cand_q         <= '0;
       cand_written_q <= '0;
+      cand_match_q   <= '0;
       lane_q         <= '0;
     end else if (flush_i) begin
       cand_q         <= '0;
       cand_written_q <= '0;
+      cand_match_q   <= '0;
       lane_q         <= '0;
     end else begin
       cand_q         <= cand_d;
       cand_written_q <= cand_written_d;
+      cand_match_q   <= cand_match_d;
       lane_q         <= lane_d;
     end
   end
 
-  // Check each candidate against the table and give the first four ports
+  // Check each candidate and give the first four ports. The way was compared with the table a
+  // cycle early to keep the table read off the allocation path, so only the insert written since
+  // can have changed it.
   always_comb begin
     lane_count_t rank;
     rank  = '0;
     alloc = '0;
     for (int unsigned l = 0; l < RetireWidth; l++) begin
-      check[l] = cand_q[l].used && !cand_written_q[l] && valid_q[cand_q[l].set][cand_q[l].way]
-          && gen_q[cand_q[l].set][cand_q[l].way] == cand_q[l].gen;
+      check[l] = cand_q[l].used && !cand_written_q[l] && cand_match_q[l]
+          && !(inserted_q && inserted_set_q == cand_q[l].set && inserted_way_q == cand_q[l].way);
       for (int unsigned k = 0; k < UpdateListAllocs; k++) begin
         if (check[l] && rank == lane_count_t'(k)) begin
           alloc[k].valid = 1'b1;

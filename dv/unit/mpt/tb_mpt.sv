@@ -89,6 +89,7 @@ module tb_mpt;
   typedef struct {
     bit       valid;
     bit       written;
+    bit       match;
     int       lane;
     mpt_set_t set;
     mpt_way_t way;
@@ -405,6 +406,7 @@ module tb_mpt;
           if (r.used && r.offset == offset_of(retire[l].pc)) begin
             new_cands[l].valid   = 1'b1;
             new_cands[l].written = r.written;
+            new_cands[l].match   = tbl[r.set][r.way].valid && tbl[r.set][r.way].gen == r.gen;
             new_cands[l].set     = r.set;
             new_cands[l].way   = r.way;
             new_cands[l].gen   = r.gen;
@@ -577,7 +579,9 @@ module tb_mpt;
         model_cand_t c = cands[l];
         if (c.valid) begin
           candidates++;
-          if (c.written || !(tbl[c.set][c.way].valid && tbl[c.set][c.way].gen == c.gen)) begin
+          // The way is compared with the table a cycle early, then with the write since
+          if (c.written || !c.match || (last_change.insert && last_change.insert_set == c.set
+              && last_change.insert_way == c.way)) begin
             if (c.written && tbl[c.set][c.way].valid && tbl[c.set][c.way].gen == c.gen) begin
               seen_drop_marked++;
             end
