@@ -70,6 +70,9 @@ module mbp_mpt
   logic                                               inserted_q;
   mpt_set_t                                           inserted_set_q;
   mpt_way_t                                           inserted_way_q;
+  logic                                               mark_q;
+  mpt_set_t                                           mark_set_q;
+  mpt_way_t                                           mark_way_q;
   mpt_entry_t                                         inserted_entry_q;
 
   // Insert
@@ -295,6 +298,19 @@ module mbp_mpt
     end
   end
 
+  // Keep a copy of the written way for the 256 record compares, away from the allocation path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_q     <= 1'b0;
+      mark_set_q <= '0;
+      mark_way_q <= '0;
+    end else begin
+      mark_q     <= insert_write;
+      mark_set_q <= insert_set;
+      mark_way_q <= insert_way;
+    end
+  end
+
   // Mark the recorded slots of the way written in the previous cycle. The generation alone
   // repeats after eight writes, and a record can wait in the FTQ far longer than that. A record
   // written in this cycle was looked up after the write and keeps a clear mark.
@@ -306,8 +322,8 @@ module mbp_mpt
         for (int unsigned s = 0; s < NumSlots; s++) begin
           if (enq_i.valid && enq_ready_i && enq_idx_i == ftq_idx_t'(i)) begin
             written_q[i][s] <= 1'b0;
-          end else if (inserted_q && used_q[i][s] && rec_q[i][s].mp.set == inserted_set_q
-              && rec_q[i][s].mp.way == inserted_way_q) begin
+          end else if (mark_q && used_q[i][s] && rec_q[i][s].mp.set == mark_set_q
+              && rec_q[i][s].mp.way == mark_way_q) begin
             written_q[i][s] <= 1'b1;
           end
         end
