@@ -5,7 +5,7 @@
 module mbp_ctrl
   import mbp_pkg::*;
 #(
-    parameter int unsigned NumEventSources = 3
+    parameter int unsigned NumEventSources = UnitEventSources
 ) (
     input logic clk_i,
     input logic rst_ni,

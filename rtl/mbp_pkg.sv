@@ -296,6 +296,9 @@ package mbp_pkg;
 
   localparam int unsigned NumEvents = $bits(events_t);
 
+  // Units that send events to the control unit
+  localparam int unsigned UnitEventSources = 5;
+
   // ---------------------------------------------------------------------------
   // Configuration from the control unit
   // ---------------------------------------------------------------------------

@@ -34,88 +34,84 @@ module mbp_top
     output events_t events_o
 );
 
-  localparam int unsigned NumEventSources = 5;
-
   // Control
-  cfg_t                                   cfg;
-  logic                                   pred_hold;
-  logic                                   context_flush;
-  logic                                   flush_req;
-  logic                                   commit_pending;
-  logic                                   train_idle;
-  logic                                   init_busy;
-  events_t          [NumEventSources-1:0] unit_events;
-  event_counts_t                          event_counts;
-  logic                                   ftq_refuse;
-  logic                                   ftq_refuse_train;
+  cfg_t                                    cfg;
+  logic                                    pred_hold;
+  logic                                    context_flush;
+  logic                                    flush_req;
+  logic                                    commit_pending;
+  logic                                    train_idle;
+  logic                                    init_busy;
+  events_t          [UnitEventSources-1:0] unit_events;
+  event_counts_t                           event_counts;
+  logic                                    ftq_refuse;
+  logic                                    ftq_refuse_train;
 
   // Prediction pipeline
-  lookup_req_t                            lookup;
-  btb_set_t                               btb_lookup_rsp;
-  bim_row_t                               bim_lookup_row;
-  tage_slots_t                            tage_slots;
-  tage_pred_t       [       NumSlots-1:0] tage_pred;
-  hist_ckpt_t                             hist_ckpt;
-  hist_upd_t                              hist_upd;
-  hist_restore_t                          hist_restore;
-  ras_ckpt_t                              ras_ckpt;
-  ras_upd_t                               ras_upd;
-  ras_restore_t                           ras_restore;
-  ftq_enq_t                               ftq_enq;
-  logic                                   ftq_enq_ready;
-  logic                                   ftq_offer;
-  ftq_idx_t                               ftq_enq_idx;
-  ftq_squash_t                            ftq_squash;
-  restart_t                               restart;
+  lookup_req_t                             lookup;
+  btb_set_t                                btb_lookup_rsp;
+  bim_row_t                                bim_lookup_row;
+  tage_slots_t                             tage_slots;
+  tage_pred_t       [        NumSlots-1:0] tage_pred;
+  hist_ckpt_t                              hist_ckpt;
+  hist_upd_t                               hist_upd;
+  hist_restore_t                           hist_restore;
+  ras_ckpt_t                               ras_ckpt;
+  ras_upd_t                                ras_upd;
+  ras_restore_t                            ras_restore;
+  ftq_enq_t                                ftq_enq;
+  logic                                    ftq_enq_ready;
+  logic                                    ftq_offer;
+  ftq_idx_t                                ftq_enq_idx;
+  ftq_squash_t                             ftq_squash;
+  restart_t                                restart;
 
   // VPC walk
-  logic                                   vpc_s1_read;
-  offset_t                                vpc_s1_offset;
-  vpc_start_t                             vpc_start;
-  logic                                   vpc_start_act;
-  logic                                   vpc_wait;
-  logic                                   vpc_busy;
-  vpc_result_t                            vpc_result;
-  vpc_lookup_t                            vpc_lookup;
-  offset_t                                vpc_offset;
-  btb_set_t         [                1:0] btb_vpc_rsp;
-  tage_pred_t       [                1:0] tage_vpc_pred;
-  logic                                   vpc_active;
+  logic                                    vpc_s1_read;
+  offset_t                                 vpc_s1_offset;
+  vpc_start_t                              vpc_start;
+  logic                                    vpc_start_act;
+  logic                                    vpc_wait;
+  logic                                    vpc_busy;
+  vpc_result_t                             vpc_result;
+  vpc_lookup_t                             vpc_lookup;
+  offset_t                                 vpc_offset;
+  btb_set_t         [                 1:0] btb_vpc_rsp;
+  tage_pred_t       [                 1:0] tage_vpc_pred;
+  logic                                    vpc_active;
   // Confidence and merge-point structures
-  conf_s3_t                               conf_s3;
-  conf_slot_t       [       NumSlots-1:0] conf_decision;
-  logic             [       NumSlots-1:0] mpt_lookup_valid;
-  pc_t              [       NumSlots-1:0] mpt_lookup_pc;
-  mp_lookup_t       [       NumSlots-1:0] mpt_lookup;
-  mp_insert_t                             mp_insert;
-  conf_upd_t                              conf_upd;
-  mpt_change_t                            mpt_change;
+  conf_s3_t                                conf_s3;
+  conf_slot_t       [        NumSlots-1:0] conf_decision;
+  logic             [        NumSlots-1:0] mpt_lookup_valid;
+  pc_t              [        NumSlots-1:0] mpt_lookup_pc;
+  mp_lookup_t       [        NumSlots-1:0] mpt_lookup;
+  mp_insert_t                              mp_insert;
+  conf_upd_t                               conf_upd;
+  mpt_change_t                             mpt_change;
 
   // Training
-  logic                                   commit_valid;
-  logic                                   commit_ready;
-  ftq_commit_t                            commit;
-  bank_steal_t                            steal;
-  btb_addr_t                              btb_train_rd;
-  btb_set_t                               btb_train_rd_data;
-  btb_wr_t                                btb_train_wr;
-  btb_useful_wr_t                         btb_useful_wr;
-  bim_addr_t                              bim_train_rd;
-  bim_row_t                               bim_train_rd_data;
-  bim_wr_t                                bim_train_wr;
-  tage_addr_t       [      NumTagged-1:0] tag_train_rd;
-  tage_row_t        [      NumTagged-1:0] tag_train_rd_data;
-  tage_wr_t         [      NumTagged-1:0] tag_train_wr;
-  tage_addr_t       [      NumTagged-1:0] tag_useful_rd;
-  tage_useful_row_t [      NumTagged-1:0] tag_useful_rd_data;
-  tage_useful_wr_t  [      NumTagged-1:0] tag_useful_wr;
-  use_alt_upd_t                           use_alt_upd;
-  logic                                   tage_age;
-  train_drop_t                            train_drop;
+  logic                                    commit_valid;
+  logic                                    commit_ready;
+  ftq_commit_t                             commit;
+  bank_steal_t                             steal;
+  btb_addr_t                               btb_train_rd;
+  btb_set_t                                btb_train_rd_data;
+  btb_wr_t                                 btb_train_wr;
+  btb_useful_wr_t                          btb_useful_wr;
+  bim_addr_t                               bim_train_rd;
+  bim_row_t                                bim_train_rd_data;
+  bim_wr_t                                 bim_train_wr;
+  tage_addr_t       [       NumTagged-1:0] tag_train_rd;
+  tage_row_t        [       NumTagged-1:0] tag_train_rd_data;
+  tage_wr_t         [       NumTagged-1:0] tag_train_wr;
+  tage_addr_t       [       NumTagged-1:0] tag_useful_rd;
+  tage_useful_row_t [       NumTagged-1:0] tag_useful_rd_data;
+  tage_useful_wr_t  [       NumTagged-1:0] tag_useful_wr;
+  use_alt_upd_t                            use_alt_upd;
+  logic                                    tage_age;
+  train_drop_t                             train_drop;
 
-  mbp_ctrl #(
-      .NumEventSources(NumEventSources)
-  ) u_ctrl (
+  mbp_ctrl u_ctrl (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .apb_i           (apb_i),
