@@ -514,9 +514,9 @@ outcome is fixed as follows.
        merge-point entry in one cycle
      - The insert is written. Every confidence update on the entry is
        dropped and counted as ``update_drop``. The check sees the entry as it
-       was before the insert, so the retiring branch still takes a list entry,
-       and that entry's outcome is dropped later because the generation has
-       changed.
+       was before the insert, so the retiring branch still takes a list entry.
+       That list entry is removed in the next cycle, counts one
+       ``update_drop`` and is free from the cycle after.
    * - Merge insert with the merge PC, distance and register vector that the
        entry already holds, and a confidence update on that entry
      - The entry is not written and keeps its generation. The confidence
@@ -680,7 +680,8 @@ Event 0 is the most significant bit of ``events_t``.
      - A context flush clears the tables.
    * - 11
      - ``block_commit``
-     - A block commits.
+     - The commit reader takes a committed block for training, which happens
+       at most once per cycle.
    * - 12
      - ``train_drop``
      - A training operation is dropped.
