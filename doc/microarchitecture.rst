@@ -361,7 +361,9 @@ checkpoints (``ckpt_t``) are in 1R1W RAMs.
 The depth is the parameter ``Depth`` of ``mbp_ftq``, which defaults to
 ``FtqDepth``, and every pointer and index width follows from it. At a smaller
 depth the FTQ index fields of the ports carry the entry in their low bits with
-zeros above, which only the proof build uses. The entry at the enqueue pointer
+zeros above, which only the proof build uses. That build holds the FTQ
+alone, so no unit that compares squash pointers (the wrong-path buffer, for
+one) ever sees a depth other than ``FtqDepth``. The entry at the enqueue pointer
 is written whenever s3 offers a block and the queue is not full, whether or
 not the block is accepted. The entry is free at that point, and an accepted
 block writes it again.
