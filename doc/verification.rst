@@ -84,18 +84,27 @@ change is removed from the list and changes nothing, and it never counts in a
 later allocation decision. A usefulness write that arrives before the row
 write is checked against the model's current row, which is the row as read.
 
-The BTB victim and the way of a tagged-table allocation depend on the
-usefulness sampled with the set read, and that cycle is not visible at the
-ports. The model keeps the last 32 usefulness values of every set, and
-accepts a write when the rule gives it for the value the set held at the
+The BTB victim depends on the usefulness sampled with the set read, and that
+cycle is not visible at the ports. The model keeps the last 32 usefulness
+values of every set, each with the youngest block whose change it wrote, and
+accepts a BTB write when the rule gives it for the value the set held at the
 hand-over of the oldest listed operation or at any later usefulness write,
 or for the value with the listed usefulness changes of older blocks applied.
 The last case covers an arbiter that merges an older block's usefulness
 change with the allocation into one write and chooses the victim after that
 change, as commit order requires.
-The table that an allocation uses is still chosen at hand-over from the
-usefulness with the listed operations applied, and aging pulses are not
-logged, so neither is covered by that tolerance.
+
+The way of a tagged-table allocation follows the sample of the training
+guide, which holds every usefulness change of older blocks and of the
+allocating block and none of a younger block. The model therefore tries only
+the values that the set held from the last change written for the block or
+an older one (or from the hand-over, if none came later) up to the first
+change written for a younger block, each with the still listed changes of
+the block and older blocks applied. Aging pulses are logged too, so a value
+before and after each pulse in that window is tried. The table that an
+allocation uses is still chosen at hand-over from the usefulness with the
+listed operations applied, so a later refusal or aging pulse is not covered
+there.
 
 Every repair at an offset with a record writes the request's type and RVC bit
 into that record, except a false hit, whose record keeps the type and RVC bit

@@ -9,13 +9,6 @@ KNOWN_FAIL :=
 # first seed happens to meet the bound in its last run.
 KNOWN_FAIL += top_vpc_latency_seed2  # slot 8 decided in cycle 7 after a steal, bound 6
 
-# The reference model picks an allocation's victim from usefulness written
-# after the allocation was decided. In a set that holds one tag in both ways an
-# allocation into the other way then looks like a counter step, and the model
-# credits the write to the wrong block (cycle 78,884). The training unit
-# follows the guide here.
-KNOWN_FAIL += top_mp_context_seed2
-
 # The sustained phase retires eight instructions in about 95% of its cycles,
 # but only a few hundred of those cycles have an episode probing and the list
 # full, against the 5,000 the test requires. Every probe and list outcome

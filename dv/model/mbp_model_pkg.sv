@@ -472,6 +472,8 @@ package mbp_model_pkg;
     bit              virt;
     bit              keep_useful;
     int              walk_slot = -1;
+    tage_useful_row_t sample;
+    bit              sampled;
 
     function string describe();
       return $sformatf("%s ram %0d row %0h block %0d", kind.name(), ram, key, block_ptr);
@@ -509,9 +511,12 @@ package mbp_model_pkg;
 
   typedef logic [383:0] row_bits_t;
 
+  // One usefulness change: its cycle, the value it replaced and the youngest block whose
+  // operation it wrote (-1 for aging and for writes that match no listed operation)
   typedef struct {
     longint unsigned cycle;
     row_bits_t       replaced;
+    longint          block;
   } useful_log_t;
 
   `include "mbp_model_mpp.svh"
@@ -1973,7 +1978,8 @@ package mbp_model_pkg;
       return row_bits_t'(btb[b][s].useful);
     endfunction
 
-    function void set_row(int unsigned ram, int unsigned key, row_bits_t value);
+    function void set_row(int unsigned ram, int unsigned key, row_bits_t value,
+                          longint block = -1);
       int unsigned b;
       int unsigned s;
       b = key >> 8;
@@ -1983,18 +1989,19 @@ package mbp_model_pkg;
       else if (ram >= RamTag && ram < RamTag + NumTagged)
         tag[ram-RamTag][b][s] = value[$bits(tage_row_t)-1:0];
       else if (ram == RamBtb) {btb[b][s].way, btb[b][s].valid} = value[BtbWays*($bits(btb_entry_t)+1)-1:0];
-      else log_useful(ram, key);
+      else log_useful(ram, key, block);
       if (ram >= RamTagUseful && ram < RamTagUseful + NumTagged)
         useful[ram-RamTagUseful][b][s] = value[$bits(tage_useful_row_t)-1:0];
       else if (ram == RamBtbUseful) btb[b][s].useful = value[BtbWays*BtbUsefulWidth-1:0];
     endfunction
 
-    function void log_useful(int unsigned ram, int unsigned key);
+    function void log_useful(int unsigned ram, int unsigned key, longint block);
       longint      id;
       useful_log_t change;
       id              = (longint'(ram) << 32) | key;
       change.cycle    = cycle;
       change.replaced = get_row(ram, key);
+      change.block    = block;
       useful_log[id].push_back(change);
       if (useful_log[id].size() > 32) void'(useful_log[id].pop_front());
     endfunction
@@ -2025,6 +2032,56 @@ package mbp_model_pkg;
           if (pending[id].ops[i].block_ptr < block_ptr) value = apply_op(pending[id].ops[i], value);
       end
       return value;
+    endfunction
+
+    // A row value with the listed operations of blocks up to block_ptr applied
+    function row_bits_t with_listed(int unsigned ram, int unsigned key, row_bits_t value,
+                                    longint unsigned block_ptr);
+      longint id;
+      id = (longint'(ram) << 32) | key;
+      if (pending.exists(id)) begin
+        foreach (pending[id].ops[i])
+          if (pending[id].ops[i].block_ptr <= block_ptr) value = apply_op(pending[id].ops[i], value);
+      end
+      return value;
+    endfunction
+
+    // Usefulness values that an allocation can have sampled, newest first. The sample holds
+    // every change of older blocks and of the block itself and none of a younger block, so
+    // the values run from the last change written for such a block, or the hand-over, up to
+    // the first change written for a younger block. Aging pulses in between give the others.
+    function void alloc_samples(train_op op, ref row_bits_t values[$]);
+      int unsigned ram;
+      longint      id;
+      int          young;
+      int          start;
+      useful_log_t changes[$];
+      ram = op.ram - RamTag + RamTagUseful;
+      id  = (longint'(ram) << 32) | op.key;
+      if (useful_log.exists(id)) changes = useful_log[id];
+
+      // Find the window
+      young = changes.size();
+      foreach (changes[j]) begin
+        if (changes[j].block > longint'(op.block_ptr)) begin
+          young = j;
+          break;
+        end
+      end
+      start = -1;
+      for (int j = 0; j < young; j++) begin
+        if ((changes[j].block >= 0 && changes[j].block <= longint'(op.block_ptr)) ||
+            changes[j].cycle < op.cycle)
+          start = j;
+      end
+
+      // Collect the values held in it
+      values.delete();
+      for (int j = young - 1; j >= start; j--) begin
+        row_bits_t value;
+        value = (j + 1 < changes.size()) ? changes[j+1].replaced : get_row(ram, op.key);
+        values.push_back(with_listed(ram, op.key, value, op.block_ptr));
+      end
     endfunction
 
     // A row with every pending operation applied
@@ -2063,14 +2120,12 @@ package mbp_model_pkg;
           return row_bits_t'(row);
         end
         OpTagAlloc: begin
-          tage_row_t        row;
-          tage_useful_row_t sample;
-          int unsigned      way;
-          row    = value[$bits(tage_row_t)-1:0];
-          sample = victim_useful[$bits(tage_useful_row_t)-1:0];
-          way    = op.way;
-          if (victim_fixed) begin
-            for (int w = TageWays - 1; w >= 0; w--) if (sample[w] == 2'd0) way = w;
+          tage_row_t   row;
+          int unsigned way;
+          row = value[$bits(tage_row_t)-1:0];
+          way = op.way;
+          if (victim_fixed && op.sampled) begin
+            for (int w = TageWays - 1; w >= 0; w--) if (op.sample[w] == 2'd0) way = w;
           end
           row[way].tag = op.tag;
           row[way].ctr = op.taken ? 3'd4 : 3'd3;
@@ -2185,6 +2240,9 @@ package mbp_model_pkg;
       int        matched;
       op_queue   row_ops;
       row_bits_t       victims[$];
+      row_bits_t       samples[int][$];
+      int              tries;
+      longint          newest;
       bit              sampled;
       stat_writes++;
       id     = (longint'(ram) << 32) | key;
@@ -2193,27 +2251,39 @@ package mbp_model_pkg;
         if (!rows_equal(ram, prior, seen))
           report(ram_group(ram), $sformatf("%s %s: no training pending, row %s written over %s",
                                            what, op_key_text(ram, key), hex(seen), hex(prior)));
-        set_row(ram, key, seen);
+        set_row(ram, key, seen, -1);
         return;
       end
       row_ops = pending[id];
 
-      // Try each usefulness value the set held since the oldest operation was handed over,
-      // and the value with the listed changes of older blocks applied in commit order
+      // A BTB victim tries each usefulness value the set held since the oldest operation was
+      // handed over, and the value with the listed changes of older blocks applied in commit
+      // order. A tagged allocation tries the values its own sample can hold.
       sampled = ram == RamBtb || (ram >= RamTag && ram < RamTag + NumTagged);
+      victims = '{'0};
       if (ram == RamBtb) begin
         useful_candidates(RamBtbUseful, key, row_ops.ops[0].cycle, victims);
         victims.push_back(useful_before(RamBtbUseful, key, row_ops.ops[0].block_ptr));
       end else if (sampled) begin
-        useful_candidates(ram - RamTag + RamTagUseful, key, row_ops.ops[0].cycle, victims);
-        victims.push_back(useful_before(ram - RamTag + RamTagUseful, key, row_ops.ops[0].block_ptr));
-      end else victims = '{'0};
+        foreach (row_ops.ops[k]) begin
+          row_bits_t found[$];
+          if (row_ops.ops[k].kind != OpTagAlloc) continue;
+          alloc_samples(row_ops.ops[k], found);
+          samples[k] = found;
+        end
+      end
+      tries = victims.size();
+      foreach (samples[k]) if (samples[k].size() > tries) tries = samples[k].size();
 
       // The write covers some prefix of the pending operations
       matched = -1;
-      foreach (victims[v]) begin
+      for (int v = 0; v < tries && matched < 0; v++) begin
         victim_fixed  = sampled;
-        victim_useful = victims[v];
+        victim_useful = victims[(v < victims.size()) ? v : 0];
+        foreach (samples[k]) begin
+          row_ops.ops[k].sampled = 1'b1;
+          row_ops.ops[k].sample  = tage_useful_row_t'(samples[k][(v < samples[k].size()) ? v : 0]);
+        end
         value         = prior;
         for (int k = 0; k < row_ops.ops.size(); k++) begin
           value = apply_op(row_ops.ops[k], value);
@@ -2222,12 +2292,12 @@ package mbp_model_pkg;
             break;
           end
         end
-        if (matched >= 0) break;
       end
 
       if (matched < 0) begin
         victim_fixed  = sampled;
         victim_useful = victims[0];
+        foreach (samples[k]) row_ops.ops[k].sample = tage_useful_row_t'(samples[k][0]);
         value         = apply_op(row_ops.ops[0], prior);
         report(ram_group(ram), $sformatf("%s %s for %s (%0d pending): expected %s, seen %s, row before %s",
                                          what, op_key_text(ram, key), row_ops.ops[0].describe(),
@@ -2238,10 +2308,12 @@ package mbp_model_pkg;
                      matched + 1, row_ops.ops[0].block_ptr));
 
       // Replay the matched operations for their side effects
-      value = prior;
+      value  = prior;
+      newest = -1;
       for (int k = 0; k <= matched; k++) begin
         train_op op;
         op = row_ops.ops.pop_front();
+        if (longint'(op.block_ptr) > newest) newest = op.block_ptr;
         if (op.kind == OpTagCtr && op.useful_op != null) settle_useful(op.useful_op, value);
         value = apply_op(op, value);
         if (op.kind == OpBtbEntry && op.way < BtbWays && !op.keep_useful) begin
@@ -2256,7 +2328,7 @@ package mbp_model_pkg;
         end
       end
       victim_fixed = 1'b0;
-      set_row(ram, key, seen);
+      set_row(ram, key, seen, newest);
     endfunction
 
     // The usefulness change of a counter update takes its way from the row that the
@@ -2455,8 +2527,12 @@ package mbp_model_pkg;
       if (age_due == 0) report(ChkAge, "usefulness aging without a counter wrap");
       else age_due--;
       foreach (useful[t, b, s]) begin
+        tage_useful_row_t aged;
+        aged = useful[t][b][s];
+        for (int w = 0; w < TageWays; w++) aged[w][age_low_plane ? 0 : 1] = 1'b0;
         if (useful[t][b][s] != '0) row_changing(RamTagUseful + t, (b << 8) | s);
-        for (int w = 0; w < TageWays; w++) useful[t][b][s][w][age_low_plane ? 0 : 1] = 1'b0;
+        if (aged != useful[t][b][s]) log_useful(RamTagUseful + t, (b << 8) | s, -1);
+        useful[t][b][s] = aged;
       end
       age_low_plane = !age_low_plane;
     endfunction
