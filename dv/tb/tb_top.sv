@@ -209,7 +209,7 @@ module tb_top;
       end
 
       u_monitor.sample(dut.lookup, dut.ftq_enq_ready, dut.commit_valid, dut.commit_ready,
-                       dut.commit, events, dut.bim_train_wr);
+                       dut.commit, events, dut.event_counts, dut.bim_train_wr);
       if (label.exists("dispatch")) watch_walks();
       if (fetch_valid && fetch_ready) begin
         for (int s = 0; s < NumSlots; s++) hint_open[fetch.ftq_idx][s] = hint[s];
@@ -314,8 +314,8 @@ module tb_top;
                          "remainder", "lookup_replay", "mispredict", "correction", "be_redirect",
                          "context_flush", "block_commit", "train_drop", "train_starve",
                          "vpc_walk", "vpc_new_target"};
-    string mp_names[6] = '{"hint_sent", "merge_found", "episode_abandoned", "update_drop",
-                           "mp_conf_up", "mp_conf_down"};
+    string mp_names[8] = '{"hint_sent", "merge_found", "episode_abandoned", "update_drop",
+                           "mp_conf_up", "mp_conf_down", "ftq_refuse", "ftq_refuse_train"};
     logic [31:0] value;
     foreach (names[i]) begin
       apb_read(RegEvent + 12'(4 * i), value);
@@ -329,7 +329,7 @@ module tb_top;
         tb_error($sformatf("EVENT[%0d] (%s) reads %0d, %0d pulses seen", 16 + i, mp_names[i],
                            value, u_monitor.events_of(mp_names[i])));
     end
-    $display("counters: EVENT[0..21] read back, %0d blocks enqueued, %0d commits",
+    $display("counters: EVENT[0..23] read back, %0d blocks enqueued, %0d commits",
              u_monitor.events_of("block_enq"), u_monitor.events_of("block_commit"));
   endtask
 
@@ -800,10 +800,10 @@ module tb_top;
              u_monitor.events_of("mp_conf_up"), u_monitor.events_of("mp_conf_down"),
              u_monitor.events_of("update_drop"));
 
-    // Break the drops down by reason and hold the reasons to the unit's pulses
+    // Break the drops down by reason and hold the reasons to the unit's counts
     dut.u_model_check.model.mpp.print_drops(test_name);
     if (dut.u_model_check.model.mpp.drop_total() != u_monitor.events_of("update_drop"))
-      tb_error($sformatf("%s: the model gives reasons for %0d update-list drops, the unit pulsed %0d",
+      tb_error($sformatf("%s: the model gives reasons for %0d update-list drops, the unit counted %0d",
                          test_name, dut.u_model_check.model.mpp.drop_total(),
                          u_monitor.events_of("update_drop")));
   endfunction
