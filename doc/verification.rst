@@ -162,6 +162,19 @@ right and wrong outcomes, and the drops split into stale, full and insert.
 After a mismatch the model takes the unit's entries, so one fault is reported
 once.
 
+The model keeps a written mark beside every recorded slot. It sets the mark
+of every slot that names a way when an insert writes that way, in the cycle
+of the write, and clears it when the FTQ index is written again. A slot
+recorded in the cycle of the write was looked up before it and is marked, and
+a later record starts clear. A candidate passes when its way is valid, holds
+the recorded generation and its slot is unmarked, so it acts on a way only
+when the way has taken no writing insert since the lookup. The unit reads the
+mark earlier and covers the last two writes with the generation, which gives
+the same result because a way takes at most one write per cycle. In every
+cycle, before it counts the group, the model removes each live entry whose
+way is invalid or holds another generation, and counts one stale drop for
+it.
+
 An insert that hits and would leave the merge PC, distance (after the
 ``CTRL.UPDATE_MAX`` rule) and register vector as they are writes nothing. The
 way keeps its generation and confidence, the outcomes on it in that cycle
@@ -196,6 +209,9 @@ of a merge-point or trace test prints them:
        writes the way in the cycle the outcome is applied
    * - Outcome, insert on its way
      - An insert writes the way in the cycle the outcome is applied
+   * - List entry, way written
+     - The entry's way was written since the entry's lookup, and the entry is
+       removed
 
 The test fails when the reasons do not add up to the unit's ``update_drop``
 counts. The same lines give how the entries were decided (right, wrong on a
@@ -204,11 +220,30 @@ with the list full, and the inserts split into new entries, new merge PCs,
 the same merge PC with a new payload, and the same payload, which writes
 nothing.
 
-The events ``hint_sent``, ``merge_found``, ``episode_abandoned``,
-``update_drop``, ``mp_conf_up`` and ``mp_conf_down`` are counted where the
-model finds their occurrences. Each pulse must pay one occurrence that is
-owed, and every occurrence must have its pulse by the end of the test. The
-pulse latency is not checked.
+The events ``hint_sent``, ``merge_found`` and ``episode_abandoned`` are
+counted where the model finds their occurrences. Each pulse must pay one
+occurrence that is owed, and every occurrence must have its pulse by the end
+of the test. The pulse latency is not checked.
+
+The model counts ``update_drop``, ``mp_conf_up`` and ``mp_conf_down`` from
+its own table changes of each cycle. The bit of each of the three in
+``events_o`` must be set in cycle *c* + 2 exactly when the model's count of
+cycle *c* is not zero. At the end of the test the testbench reads
+``EVENT[19]`` to ``EVENT[21]`` over the register bus and requires each to
+equal the model's total since the last reset. The figure lines also give,
+for each of the three, the cycles with more than one occurrence and what a
+debt of 255 pulses per event, paid one per cycle, would have reached and
+lost. ``top_mp_overload`` requires that such a debt would have lost
+occurrences of all three.
+
+``ftq_refuse`` depends on whether s3 holds a block that is ready to be
+written, which no net shows, so the model checks only what the nets allow.
+An ``ftq_refuse`` bit in cycle *c* requires ``ftq_enq_ready`` to have been
+clear in cycle *c* - 2, and an ``ftq_refuse_train`` bit requires an
+``ftq_refuse`` bit in the same cycle. ``EVENT[22]`` and ``EVENT[23]`` are
+compared with the pulses that the monitor counts, and the model prints the
+pulses beside the cycles in which the ``ftq_enq`` net offers a block that
+the FTQ does not take.
 
 The invariant that merge-point state is tagged by one live misprediction is
 checked twice. The model reports a start beat that names an FTQ entry that is

@@ -190,6 +190,7 @@ module mbp_model_check
         model.mpp.table_cycle(retire_i);
         model.mpp.check_insert(mp_insert, !$isunknown(mp_insert.valid));
         model.mpp.on_events(events_o);
+        model.on_ftq_refuse(events_o, ftq_enq.valid, ftq_enq_ready);
       end
 
     end

@@ -45,6 +45,7 @@ typedef struct packed {
   logic [MptSetWidth-1:0] set;
   logic [MptWayWidth-1:0] way;
   logic [MptGenWidth-1:0] gen;
+  logic                   written;
 } mpp_cand_t;
 
 typedef struct packed {
@@ -98,8 +99,8 @@ localparam int unsigned EvDrop = 3;
 localparam int unsigned EvUp = 4;
 localparam int unsigned EvDown = 5;
 
-// Reasons for an update-list drop, candidates first and then outcomes
-localparam int unsigned MppDropReasons = 7;
+// Reasons for an update-list drop: candidates, outcomes and removed entries
+localparam int unsigned MppDropReasons = 8;
 localparam int unsigned DropCandInvalid = 0;
 localparam int unsigned DropCandGen = 1;
 localparam int unsigned DropCandFifth = 2;
@@ -107,6 +108,11 @@ localparam int unsigned DropCandFull = 3;
 localparam int unsigned DropOutInsert = 4;
 localparam int unsigned DropOutInvalid = 5;
 localparam int unsigned DropOutGen = 6;
+localparam int unsigned DropEntryWritten = 7;
+
+// Events that can occur several times in one cycle and reach the counters as counts
+localparam int unsigned MppCountedEvents = 3;
+localparam int unsigned OldPulseDebt = 255;
 
 function automatic string mpp_drop_name(int unsigned r);
   case (r)
@@ -116,7 +122,8 @@ function automatic string mpp_drop_name(int unsigned r);
     DropCandFull: return "candidate, no free entry";
     DropOutInsert: return "outcome, insert on its way";
     DropOutInvalid: return "outcome, way invalid";
-    default: return "outcome, generation changed";
+    DropOutGen: return "outcome, generation changed";
+    default: return "list entry, way written";
   endcase
 endfunction
 
@@ -150,6 +157,7 @@ class model_mpp;
   mpp_entry_t   mpt[MptSets][MptWays];
   offset_t      rec_offset[FtqDepth][NumSlots];
   mp_meta_t     rec_mp[FtqDepth][NumSlots];
+  bit           rec_written[FtqDepth][NumSlots];
 
   // Confidence training in flight
   mpp_train_t   trains[$];
@@ -182,9 +190,18 @@ class model_mpp;
   bit           change_due_valid;
   bit           flush_now;
 
-  // Event pulses owed by the unit
+  // Event pulses owed by the unit, and the counts of the cycles whose pulses are due
   int unsigned  owed[MppEvents];
   int unsigned  expected[MppEvents];
+  longint unsigned counted[MppEvents];
+  longint unsigned count_cycle[$];
+  int unsigned  count_due[$][MppCountedEvents];
+
+  // Occurrences that a debt of 255 pulses per event would have lost
+  int unsigned  old_debt[MppCountedEvents];
+  longint unsigned old_lost[MppCountedEvents];
+  int unsigned  old_debt_worst[MppCountedEvents];
+  longint unsigned stat_multi_cycles[MppCountedEvents];
 
   // Figures
   int unsigned  buckets[3][2];
@@ -223,8 +240,9 @@ class model_mpp;
   function void reset();
     foreach (mpt[s, w]) mpt[s][w] = '0;
     foreach (rec_mp[i, s]) begin
-      rec_mp[i][s]     = '0;
-      rec_offset[i][s] = '0;
+      rec_mp[i][s]      = '0;
+      rec_offset[i][s]  = '0;
+      rec_written[i][s] = 1'b0;
     end
     trains.delete();
     ep_live     = 1'b0;
@@ -236,11 +254,16 @@ class model_mpp;
     insert_next      = 1'b0;
     change_due_valid = 1'b0;
     foreach (owed[e]) owed[e] = 0;
+    foreach (counted[e]) counted[e] = 0;
+    foreach (old_debt[e]) old_debt[e] = 0;
+    count_cycle.delete();
+    count_due.delete();
   endfunction
 
   function void occur(int unsigned e, int unsigned times = 1);
-    owed[e] += times;
+    if (!(e inside {EvDrop, EvUp, EvDown})) owed[e] += times;
     expected[e] += times;
+    counted[e] += times;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -319,8 +342,9 @@ class model_mpp;
   // Slot records of every FTQ write, kept by index until the next write there
   function void record_enq(ftq_idx_t idx, ftq_enq_t enq);
     for (int s = 0; s < NumSlots; s++) begin
-      rec_offset[idx][s] = enq.block.rec[s].offset;
-      rec_mp[idx][s]     = enq.meta.mp[s];
+      rec_offset[idx][s]  = enq.block.rec[s].offset;
+      rec_mp[idx][s]      = enq.meta.mp[s];
+      rec_written[idx][s] = 1'b0;
     end
   endfunction
 
@@ -702,6 +726,7 @@ class model_mpp;
       foreach (mpt[s, w]) mpt[s][w].valid = 1'b0;
       change_due       = ch;
       change_due_valid = 1'b1;
+      close_counts(ch);
       return;
     end
 
@@ -716,21 +741,26 @@ class model_mpp;
       for (int s = 0; s < NumSlots; s++) begin
         if (rec_mp[idx][s].used && rec_offset[idx][s] == pc_offset(retire[l].pc)) begin
           g.cand.push_back('{lane: l, set: rec_mp[idx][s].set, way: rec_mp[idx][s].way,
-                             gen: rec_mp[idx][s].gen});
+                             gen: rec_mp[idx][s].gen, written: rec_written[idx][s]});
           stat_candidates++;
           break;
         end
       end
     end
 
-    // Count the group of two cycles ago in every live entry
+    // Remove the entries whose way was written since their lookup, then count the group of
+    // two cycles ago in the others. Both free their entries from the next cycle on.
     free_slots = UpdateListEntries - list.size();
     foreach (list[i]) begin
       mpp_list_t   l;
       bit          right;
       int unsigned why;
       l = list[i];
-      if (groups.size() != 0 && groups[0].cycle + 2 == parent.cycle &&
+      if (!mpt[l.set][l.way].valid || mpt[l.set][l.way].gen != l.gen) begin
+        stat_drops[DropEntryWritten]++;
+        ch.drops++;
+        ch.drops_stale++;
+      end else if (groups.size() != 0 && groups[0].cycle + 2 == parent.cycle &&
           count_group(l, groups[0], right, why)) begin
         decided.push_back('{set: l.set, way: l.way, gen: l.gen, right: right});
         stat_ends[why]++;
@@ -746,7 +776,7 @@ class model_mpp;
         mpp_entry_t e;
         c = groups[0].cand[k];
         e = mpt[c.set][c.way];
-        if (!e.valid || e.gen != c.gen) begin
+        if (!e.valid || e.gen != c.gen || c.written) begin
           stat_drops[e.valid ? DropCandGen : DropCandInvalid]++;
           ch.drops++;
           ch.drops_stale++;
@@ -835,14 +865,47 @@ class model_mpp;
       ch.conf[key] = MptConfWidth'(value);
       stat_conf_writes++;
     end
-    if (ch.insert) mpt[ch.insert_set][ch.insert_way] = ch.insert_entry;
+    if (ch.insert) begin
+      mpt[ch.insert_set][ch.insert_way] = ch.insert_entry;
+      mark_written(ch.insert_set, ch.insert_way);
+    end
     list = kept;
     foreach (added[i]) list.push_back(added[i]);
+    change_due       = ch;
+    change_due_valid = 1'b1;
+    close_counts(ch);
+  endfunction
+
+  // Mark every recorded slot that looked the way up before this write. A record made in a
+  // later cycle is looked up after it and starts with a clear mark.
+  function void mark_written(int unsigned set, int unsigned way);
+    foreach (rec_mp[i, s]) begin
+      if (rec_mp[i][s].used && rec_mp[i][s].set == set && rec_mp[i][s].way == way)
+        rec_written[i][s] = 1'b1;
+    end
+  endfunction
+
+  // The counts of one cycle reach the counters a cycle later and set the event bit two cycles
+  // later. Follow a debt of 255 pulses beside them to show what it would have lost.
+  function void close_counts(mpp_change_t ch);
+    int unsigned n[MppCountedEvents];
+    n = '{ch.drops, ch.ups, ch.downs};
     occur(EvDrop, ch.drops);
     occur(EvUp, ch.ups);
     occur(EvDown, ch.downs);
-    change_due       = ch;
-    change_due_valid = 1'b1;
+    count_cycle.push_back(parent.cycle);
+    count_due.push_back(n);
+    for (int e = 0; e < MppCountedEvents; e++) begin
+      int unsigned debt;
+      if (n[e] > 1) stat_multi_cycles[e]++;
+      debt = old_debt[e] + n[e] - ((old_debt[e] != 0) ? 1 : 0);
+      if (debt > OldPulseDebt) begin
+        old_lost[e] += debt - OldPulseDebt;
+        debt = OldPulseDebt;
+      end
+      if (debt > old_debt_worst[e]) old_debt_worst[e] = debt;
+      old_debt[e] = debt;
+    end
   endfunction
 
   // Sync point (c): the table-change net shows last cycle's changes. After a mismatch the
@@ -941,17 +1004,39 @@ class model_mpp;
     return (e inside {EvDrop, EvUp, EvDown}) ? ChkUlist : ChkMpEvents;
   endfunction
 
-  // Pulses follow their occurrences; several in one cycle come in later cycles
+  // A pulse pays one occurrence of a single event. The bit of a counted event is set
+  // exactly in the second cycle after a cycle with occurrences.
   function void on_events(events_t ev);
     logic [MppEvents-1:0] seen;
+    int unsigned          due[MppCountedEvents];
+    longint unsigned      due_cycle;
     seen = {ev.hint_sent, ev.merge_found, ev.episode_abandoned, ev.update_drop, ev.mp_conf_up,
             ev.mp_conf_down};
     for (int e = 0; e < MppEvents; e++) begin
-      if (!seen[MppEvents-1-e]) continue;
+      if (e inside {EvDrop, EvUp, EvDown} || !seen[MppEvents-1-e]) continue;
       if (owed[e] == 0)
         parent.report(event_group(e), $sformatf("%s pulse with no occurrence owed",
                                                 mpp_event_name(e)));
       else owed[e]--;
+    end
+
+    // Compare the counted events with the cycle two back
+    while (count_cycle.size() != 0 && count_cycle[0] + 2 < parent.cycle) begin
+      void'(count_cycle.pop_front());
+      void'(count_due.pop_front());
+    end
+    due       = '{0, 0, 0};
+    due_cycle = parent.cycle - 2;
+    if (count_cycle.size() != 0 && count_cycle[0] == due_cycle) begin
+      due = count_due[0];
+      void'(count_cycle.pop_front());
+      void'(count_due.pop_front());
+    end
+    for (int e = 0; e < MppCountedEvents; e++) begin
+      if (seen[MppEvents-1-(EvDrop+e)] != (due[e] != 0))
+        parent.report(ChkUlist, $sformatf("%s bit %0b in cycle %0d, cycle %0d had %0d occurrences",
+                                          mpp_event_name(EvDrop + e), seen[MppEvents-1-(EvDrop+e)],
+                                          parent.cycle, due_cycle, due[e]));
     end
   endfunction
 
@@ -973,10 +1058,10 @@ class model_mpp;
   // Drops by reason, and how the list's entries were decided, from the model's own state
   function void print_drops(string prefix);
     string names[MppEnds] = '{"right", "wrong on a register", "wrong at the distance"};
-    $display("%s: %0d candidates, %0d allocated, %0d dropped, %0d outcomes dropped", prefix,
-             stat_candidates, stat_allocs,
+    $display("%s: %0d candidates, %0d allocated, %0d dropped, %0d entries removed, %0d outcomes dropped",
+             prefix, stat_candidates, stat_allocs,
              stat_drops[DropCandInvalid] + stat_drops[DropCandGen] + stat_drops[DropCandFifth] +
-             stat_drops[DropCandFull],
+             stat_drops[DropCandFull], stat_drops[DropEntryWritten],
              stat_drops[DropOutInsert] + stat_drops[DropOutInvalid] + stat_drops[DropOutGen]);
     for (int r = 0; r < MppDropReasons; r++)
       $display("%s: drops, %s: %0d", prefix, mpp_drop_name(r), stat_drops[r]);
@@ -985,6 +1070,10 @@ class model_mpp;
                names[e], stat_ends[e],
                (stat_ends[e] == 0) ? 0.0 : real'(stat_end_counts[e]) / real'(stat_ends[e]));
     $display("%s: list full in %0d of %0d cycles", prefix, stat_full_cycles, parent.cycle);
+    for (int e = 0; e < MppCountedEvents; e++)
+      $display("%s: %s: %0d occurrences, %0d cycles with more than one, a debt of 255 pulses would have reached %0d and lost %0d",
+               prefix, mpp_event_name(EvDrop + e), expected[EvDrop+e], stat_multi_cycles[e],
+               old_debt_worst[e], old_lost[e]);
     $display("%s: inserts: %0d new entries, %0d with a new merge PC, %0d with the same merge PC and a new payload, %0d with the same payload (not written)",
              prefix, stat_insert_kind[0], stat_insert_kind[1], stat_insert_kind[2],
              stat_insert_kind[3]);

@@ -610,6 +610,12 @@ package mbp_model_pkg;
     cfg_t            cfg;
     model_mpp        mpp;
 
+    // FTQ refusals
+    logic            ready_seen[$];
+    longint unsigned stat_offers_refused;
+    longint unsigned stat_refuse_pulses;
+    longint unsigned stat_refuse_train_pulses;
+
     function new();
       foreach (enabled[i]) enabled[i] = check_default(check_e'(i));
       foreach (errors[i]) errors[i] = 0;
@@ -687,6 +693,7 @@ package mbp_model_pkg;
       drop_group_started = 1'b0;
       useful_log.delete();
       victim_fixed = 1'b0;
+      ready_seen.delete();
       if (mpp != null) mpp.reset();
     endfunction
 
@@ -2477,6 +2484,23 @@ package mbp_model_pkg;
       end
     endfunction
 
+    // An ftq_refuse occurrence reaches the counters a cycle later and sets its bit a cycle
+    // after that, so the FTQ must have been not ready two cycles before the bit. Whether s3
+    // held a block ready to be written is not visible at the nets, so a refusal that gives no
+    // bit is not found here.
+    function void on_ftq_refuse(events_t ev, logic offered, logic ready);
+      ready_seen.push_back(ready);
+      if (ready_seen.size() > 3) void'(ready_seen.pop_front());
+      if (offered && !ready) stat_offers_refused++;
+      if (ev.ftq_refuse) stat_refuse_pulses++;
+      if (ev.ftq_refuse_train) stat_refuse_train_pulses++;
+      if (ev.ftq_refuse && ready_seen.size() == 3 && ready_seen[0])
+        report(ChkEnq, $sformatf("ftq_refuse bit in cycle %0d, but the FTQ was ready in cycle %0d",
+                                 cycle, cycle - 2));
+      if (ev.ftq_refuse_train && !ev.ftq_refuse)
+        report(ChkEnq, $sformatf("ftq_refuse_train bit without ftq_refuse in cycle %0d", cycle));
+    endfunction
+
     function void on_btb_write(btb_wr_t w);
       on_write(RamBtb, (int'(w.bank) << 8) | w.set, row_bits_t'({w.way, w.way_valid}), "BTB write");
     endfunction
@@ -2593,6 +2617,8 @@ package mbp_model_pkg;
         $display("model: %0d training operations still pending", open_ops);
         $display("model: %0d queue refusals removed %0d operations, %0d train_drop pulses",
                  stat_refusals, stat_refused_ops, stat_drop_pulses);
+        $display("model: %0d ftq_refuse pulses (%0d with ftq_refuse_train), %0d cycles with a block offered and the FTQ not ready",
+                 stat_refuse_pulses, stat_refuse_train_pulses, stat_offers_refused);
       end
       vpc_summary();
       mpp.summary();

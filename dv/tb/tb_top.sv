@@ -328,6 +328,13 @@ module tb_top;
       if (value != 32'(u_monitor.events_of(mp_names[i])))
         tb_error($sformatf("EVENT[%0d] (%s) reads %0d, %0d pulses seen", 16 + i, mp_names[i],
                            value, u_monitor.events_of(mp_names[i])));
+
+      // Hold the counted events to the model's own occurrences as well
+      if (i >= 3 && i <= 5 &&
+          value != 32'(dut.u_model_check.model.mpp.counted[mbp_model_pkg::EvDrop + i - 3]))
+        tb_error($sformatf("EVENT[%0d] (%s) reads %0d, the model counted %0d", 16 + i,
+                           mp_names[i], value,
+                           dut.u_model_check.model.mpp.counted[mbp_model_pkg::EvDrop + i - 3]));
     end
     $display("counters: EVENT[0..23] read back, %0d blocks enqueued, %0d commits",
              u_monitor.events_of("block_enq"), u_monitor.events_of("block_commit"));
@@ -1038,6 +1045,44 @@ module tb_top;
     mp_require("longest run of cycles that each retired eight", m.stat_eight_longest, 1000);
   endtask
 
+  // Update-list occurrences above one per cycle for long enough that a debt of 255 pulses per
+  // event would have lost some of each kind. The program is the throughput test's, with short
+  // reaches so that entries are decided within a few groups.
+  task automatic test_mp_overload();
+    mbp_model_pkg::model_mpp m;
+    string names[3] = '{"update_drop", "mp_conf_up", "mp_conf_down"};
+    int spacing;
+    int reach;
+    int taken_percent;
+    int period;
+    int count;
+    if (!$value$plusargs("spacing=%d", spacing)) spacing = 3;
+    if (!$value$plusargs("reach=%d", reach)) reach = 12;
+    if (!$value$plusargs("taken_percent=%d", taken_percent)) taken_percent = 4;
+    if (!$value$plusargs("period=%d", period)) period = 0;
+    if (!$value$plusargs("records=%d", count)) count = 120000;
+    $display("%s: branches every %0d instructions, reach %0d, %0d%% taken, period %0d, %0d instructions",
+             test_name, spacing, reach, taken_percent, period, count);
+    build_overlap(64, spacing, reach, taken_percent, count + 2000, 1'b1, period);
+    fast_models();
+
+    // Fill the table from long wrong paths, then let the branches resolve early
+    for (int k = 0; k < 64; k++) u_backend.resolve_latency_at[label[$sformatf("branch%0d", k)]] = 16;
+    start_program(1'b0);
+    m = dut.u_model_check.model.mpp;
+    mp_favour_merge();
+    run_until(count / 4, 2000000);
+    $display("%s: table filled after %0d cycles, %0d merges found", test_name, cycle,
+             u_monitor.events_of("merge_found"));
+    u_backend.resolve_latency_at.delete();
+    run_until(count, 4000000);
+    drain();
+    mp_figures();
+    foreach (names[e])
+      mp_require($sformatf("%s occurrences that a debt of 255 pulses would have lost", names[e]),
+                 m.old_lost[e], 1);
+  endtask
+
   // ---------------------------------------------------------------------------
   // VPC
   // ---------------------------------------------------------------------------
@@ -1271,6 +1316,7 @@ module tb_top;
       "mp_context": test_mp_context();
       "mp_buckets": test_mp_buckets();
       "mp_throughput": test_mp_throughput();
+      "mp_overload": test_mp_overload();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
 
