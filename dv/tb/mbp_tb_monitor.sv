@@ -361,12 +361,14 @@ module mbp_tb_monitor
     seen = scan_window(r, last, expected, first, match);
     if (cycle - 1 <= last + (r.timed ? 4 : 0) && !(seen && !r.timed)) return 1'b0;
 
-    // A flush requested shortly before a clear may miss it and wait for a clear of its own
+    // A flush requested shortly before a clear may miss it and wait for a clear of its own.
+    // Only a clear after the request can hold it, because the flush it names may have
+    // cleared long before.
     if (!seen && clear >= 0) begin
       second = clear_after(clear);
       if (second < 0 && (superseded < 0 || superseded >= cycle - 4)) begin
         if (cycle - 1 <= r.request + UntimedLimit) return 1'b0;
-      end else if (second >= 0 && (superseded < 0 || superseded > second)) begin
+      end else if (second >= r.request && (superseded < 0 || superseded > second)) begin
         held_until = second;
         last = restart_deadline(second, second + 1, second + 1 + UntimedLimit, waited);
         deadline = last;
