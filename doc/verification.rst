@@ -570,9 +570,9 @@ allowance for displaced lookups and a full FTQ after that cycle. A flush
 requested while an earlier one still holds prediction may be served by the
 clear in progress or wait for a clear of its own, because the guides give no
 latency from a request to its clear. If the restart has not come after the
-first clear, the monitor gives it the window of the next clear, provided no
-other request arrived before that clear. The monitor takes the cycle of a
-clear from the ``context_flush`` pulse and the cycle of a displaced lookup
+first clear, the monitor gives it the window of the next clear, provided
+that clear comes after the request and no other request arrived before it.
+The monitor takes the cycle of a clear from the ``context_flush`` pulse and the cycle of a displaced lookup
 from the ``lookup_replay`` pulse. Both outputs are registered, so each event
 is dated one cycle before its pulse. The test summary prints how many
 restarts waited for a free FTQ entry, the longest wait, and how many came
