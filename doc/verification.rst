@@ -586,9 +586,12 @@ Test plan
 ---------
 
 Tests are registered in ``dv/tests.mk`` and ``dv/tb/tests.mk`` and run with
-fixed seeds by ``make test``. Every ``top_vpc_*`` test and the two
-interpreter traces also run on a second fixed seed, registered with the
-suffix ``_seed2``.
+fixed seeds by ``make test``. Every test whose stimulus is drawn at random
+runs on at least three fixed seeds under both simulators. ``top_random``
+has its three seeds in ``top_random_1`` to ``top_random_3``. Every
+``top_vpc_*`` test, the seven merge-point tests below, the two interpreter
+traces and ``top_dr03_random_start`` are registered again with the suffixes
+``_seed2`` and ``_seed3``.
 
 .. list-table::
    :header-rows: 1
@@ -693,8 +696,8 @@ suffix ``_seed2``.
    * - ``top_mp_throughput_loaded``
      - The same with a branch every eight instructions, each taken once in
        14 visits, which loads the update list at the cost of more retire gaps
-   * - ``top_mp_*_seed2``
-     - The seven merge-point tests above on seed 2
+   * - ``top_mp_*_seed2``, ``top_mp_*_seed3``
+     - The seven merge-point tests above on seeds 2 and 3
    * - ``top_vpc_trace_*_off``
      - The switch-dispatch and threaded-code interpreters with VPC off. With
        ``top_trace_switch_interp`` and ``top_trace_threaded_interp`` (VPC on)
@@ -754,7 +757,7 @@ while the wrong-path buffer fills by ``top_mp_older_mispredict``.
 
 Each merge-point test requires a least count of its case, taken from the
 model or the back end, and prints it. The counts are coverage floors, not
-targets. Every merge-point test also runs on seed 2 (``*_seed2``).
+targets. Every merge-point test also runs on seeds 2 and 3.
 
 ``top_mp_throughput`` first fills the merge-point table from long wrong paths.
 It then runs 240,000 instructions of overlapping forward branches in

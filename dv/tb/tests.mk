@@ -366,3 +366,129 @@ top_mp_throughput_seed2_TOP := tb_top
 top_mp_throughput_seed2_FILES := dv/tb/tb.f
 top_mp_throughput_seed2_SEED := 2
 top_mp_throughput_seed2_ARGS := +test=mp_throughput
+
+# Random tests on further seeds
+
+TESTS += top_dr03_random_start_seed2
+top_dr03_random_start_seed2_TOP := tb_top
+top_dr03_random_start_seed2_FILES := dv/tb/tb.f
+top_dr03_random_start_seed2_SEED := 12
+top_dr03_random_start_seed2_ARGS := +test=random +records=20000 +resets=2
+top_dr03_random_start_seed2_RANDOM_START := mbp_top
+
+TESTS += top_dr03_random_start_seed3
+top_dr03_random_start_seed3_TOP := tb_top
+top_dr03_random_start_seed3_FILES := dv/tb/tb.f
+top_dr03_random_start_seed3_SEED := 13
+top_dr03_random_start_seed3_ARGS := +test=random +records=20000 +resets=2
+top_dr03_random_start_seed3_RANDOM_START := mbp_top
+
+TESTS += top_vpc_random_seed3
+top_vpc_random_seed3_TOP := tb_top
+top_vpc_random_seed3_FILES := dv/tb/tb.f
+top_vpc_random_seed3_SEED := 6
+top_vpc_random_seed3_ARGS := +test=random +indirect_percent=25
+
+# VPC, trace and merge-point tests on a third seed
+
+TESTS += top_vpc_latency_seed3
+top_vpc_latency_seed3_TOP := tb_top
+top_vpc_latency_seed3_FILES := dv/tb/tb.f
+top_vpc_latency_seed3_SEED := 3
+top_vpc_latency_seed3_ARGS := +test=vpc_latency
+
+TESTS += top_vpc_dr05_seed3
+top_vpc_dr05_seed3_TOP := tb_top
+top_vpc_dr05_seed3_FILES := dv/tb/tb.f
+top_vpc_dr05_seed3_SEED := 3
+top_vpc_dr05_seed3_ARGS := +test=vpc_dr05
+
+TESTS += top_vpc_dr06_seed3
+top_vpc_dr06_seed3_TOP := tb_top
+top_vpc_dr06_seed3_FILES := dv/tb/tb.f
+top_vpc_dr06_seed3_SEED := 3
+top_vpc_dr06_seed3_ARGS := +test=vpc_dr06
+
+TESTS += top_vpc_all_useful_seed3
+top_vpc_all_useful_seed3_TOP := tb_top
+top_vpc_all_useful_seed3_FILES := dv/tb/tb.f
+top_vpc_all_useful_seed3_SEED := 3
+top_vpc_all_useful_seed3_ARGS := +test=vpc_all_useful
+
+TESTS += top_vpc_context_seed3
+top_vpc_context_seed3_TOP := tb_top
+top_vpc_context_seed3_FILES := dv/tb/tb.f
+top_vpc_context_seed3_SEED := 3
+top_vpc_context_seed3_ARGS := +test=vpc_context
+
+TESTS += top_vpc_same_cycle_seed3
+top_vpc_same_cycle_seed3_TOP := tb_top
+top_vpc_same_cycle_seed3_FILES := dv/tb/tb.f
+top_vpc_same_cycle_seed3_SEED := 3
+top_vpc_same_cycle_seed3_ARGS := +test=vpc_same_cycle
+
+TESTS += top_trace_switch_interp_seed3
+top_trace_switch_interp_seed3_TOP := tb_top
+top_trace_switch_interp_seed3_FILES := dv/tb/tb.f
+top_trace_switch_interp_seed3_SEED := 3
+top_trace_switch_interp_seed3_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex
+
+TESTS += top_trace_threaded_interp_seed3
+top_trace_threaded_interp_seed3_TOP := tb_top
+top_trace_threaded_interp_seed3_FILES := dv/tb/tb.f
+top_trace_threaded_interp_seed3_SEED := 3
+top_trace_threaded_interp_seed3_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +drop_target
+
+TESTS += top_vpc_trace_switch_interp_off_seed3
+top_vpc_trace_switch_interp_off_seed3_TOP := tb_top
+top_vpc_trace_switch_interp_off_seed3_FILES := dv/tb/tb.f
+top_vpc_trace_switch_interp_off_seed3_SEED := 3
+top_vpc_trace_switch_interp_off_seed3_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +vpc_off
+
+TESTS += top_vpc_trace_threaded_interp_off_seed3
+top_vpc_trace_threaded_interp_off_seed3_TOP := tb_top
+top_vpc_trace_threaded_interp_off_seed3_FILES := dv/tb/tb.f
+top_vpc_trace_threaded_interp_off_seed3_SEED := 3
+top_vpc_trace_threaded_interp_off_seed3_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +vpc_off
+
+TESTS += top_mp_dr09_insert_race_seed3
+top_mp_dr09_insert_race_seed3_TOP := tb_top
+top_mp_dr09_insert_race_seed3_FILES := dv/tb/tb.f
+top_mp_dr09_insert_race_seed3_SEED := 3
+top_mp_dr09_insert_race_seed3_ARGS := +test=mp_dr09
+
+TESTS += top_mp_dr10_port_rule_seed3
+top_mp_dr10_port_rule_seed3_TOP := tb_top
+top_mp_dr10_port_rule_seed3_FILES := dv/tb/tb.f
+top_mp_dr10_port_rule_seed3_SEED := 3
+top_mp_dr10_port_rule_seed3_ARGS := +test=mp_dr10
+
+TESTS += top_mp_older_mispredict_seed3
+top_mp_older_mispredict_seed3_TOP := tb_top
+top_mp_older_mispredict_seed3_FILES := dv/tb/tb.f
+top_mp_older_mispredict_seed3_SEED := 3
+top_mp_older_mispredict_seed3_ARGS := +test=mp_older
+
+TESTS += top_mp_window_seed3
+top_mp_window_seed3_TOP := tb_top
+top_mp_window_seed3_FILES := dv/tb/tb.f
+top_mp_window_seed3_SEED := 3
+top_mp_window_seed3_ARGS := +test=mp_window
+
+TESTS += top_mp_context_seed3
+top_mp_context_seed3_TOP := tb_top
+top_mp_context_seed3_FILES := dv/tb/tb.f
+top_mp_context_seed3_SEED := 3
+top_mp_context_seed3_ARGS := +test=mp_context
+
+TESTS += top_mp_buckets_seed3
+top_mp_buckets_seed3_TOP := tb_top
+top_mp_buckets_seed3_FILES := dv/tb/tb.f
+top_mp_buckets_seed3_SEED := 3
+top_mp_buckets_seed3_ARGS := +test=mp_buckets
+
+TESTS += top_mp_throughput_seed3
+top_mp_throughput_seed3_TOP := tb_top
+top_mp_throughput_seed3_FILES := dv/tb/tb.f
+top_mp_throughput_seed3_SEED := 3
+top_mp_throughput_seed3_ARGS := +test=mp_throughput
