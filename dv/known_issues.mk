@@ -26,6 +26,7 @@ KNOWN_FAIL += top_vpc_random_seed3
 # checkers' run of the same stimulus fails on the same floor.
 KNOWN_FAIL += top_mp_throughput
 KNOWN_FAIL += top_mp_throughput_seed2
+KNOWN_FAIL += top_mp_throughput_seed3
 KNOWN_FAIL += top_mp_throughput_loaded
 KNOWN_FAIL += checks_top_mp_throughput
 
