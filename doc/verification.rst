@@ -696,6 +696,14 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
    * - ``top_mp_throughput_loaded``
      - The same with a branch every eight instructions, each taken once in
        14 visits, which loads the update list at the cost of more retire gaps
+   * - ``top_mp_overload``
+     - Overlapping forward branches in compressed code with short reaches,
+       so that the update list takes and decides several entries per cycle.
+       The figure lines give what a debt of 255 pulses per event would have
+       lost, and the test requires a loss for each event named by its
+       ``events`` plusarg. The ``spacing``, ``reach``, ``taken_percent``,
+       ``period``, ``records``, ``fill_latency``, ``rob_limit`` and
+       ``resolve_window`` plusargs change the program and the back end.
    * - ``top_mp_*_seed2``, ``top_mp_*_seed3``
      - The seven merge-point tests above on seeds 2 and 3
    * - ``top_vpc_trace_*_off``

@@ -1046,28 +1046,39 @@ module tb_top;
   endtask
 
   // Update-list occurrences above one per cycle for long enough that a debt of 255 pulses per
-  // event would have lost some of each kind. The program is the throughput test's, with short
-  // reaches so that entries are decided within a few groups.
+  // event would have lost some. The program is the throughput test's, with short reaches so
+  // that entries are decided within a few groups. The events plusarg names the events that
+  // must overflow such a debt, as a string of d (update_drop), u (up) and w (down).
   task automatic test_mp_overload();
     mbp_model_pkg::model_mpp m;
     string names[3] = '{"update_drop", "mp_conf_up", "mp_conf_down"};
+    string keys = "duw";
+    string events;
     int spacing;
     int reach;
     int taken_percent;
     int period;
     int count;
+    int fill_latency;
+    int rob_limit;
+    int window;
     if (!$value$plusargs("spacing=%d", spacing)) spacing = 3;
     if (!$value$plusargs("reach=%d", reach)) reach = 12;
     if (!$value$plusargs("taken_percent=%d", taken_percent)) taken_percent = 4;
     if (!$value$plusargs("period=%d", period)) period = 0;
     if (!$value$plusargs("records=%d", count)) count = 120000;
-    $display("%s: branches every %0d instructions, reach %0d, %0d%% taken, period %0d, %0d instructions",
-             test_name, spacing, reach, taken_percent, period, count);
+    if (!$value$plusargs("fill_latency=%d", fill_latency)) fill_latency = 16;
+    if (!$value$plusargs("rob_limit=%d", rob_limit)) rob_limit = 0;
+    if (!$value$plusargs("resolve_window=%d", window)) window = 0;
+    if (!$value$plusargs("events=%s", events)) events = keys;
+    $display("%s: branches every %0d instructions, reach %0d, %0d%% taken, period %0d, %0d instructions, %0d in the back end, resolves in the oldest %0d",
+             test_name, spacing, reach, taken_percent, period, count, rob_limit, window);
     build_overlap(64, spacing, reach, taken_percent, count + 2000, 1'b1, period);
     fast_models();
 
     // Fill the table from long wrong paths, then let the branches resolve early
-    for (int k = 0; k < 64; k++) u_backend.resolve_latency_at[label[$sformatf("branch%0d", k)]] = 16;
+    for (int k = 0; k < 64; k++)
+      u_backend.resolve_latency_at[label[$sformatf("branch%0d", k)]] = fill_latency;
     start_program(1'b0);
     m = dut.u_model_check.model.mpp;
     mp_favour_merge();
@@ -1075,12 +1086,19 @@ module tb_top;
     $display("%s: table filled after %0d cycles, %0d merges found", test_name, cycle,
              u_monitor.events_of("merge_found"));
     u_backend.resolve_latency_at.delete();
+    if (rob_limit != 0) u_backend.rob_limit = rob_limit;
+    u_backend.resolve_window = window;
     run_until(count, 4000000);
     drain();
     mp_figures();
-    foreach (names[e])
-      mp_require($sformatf("%s occurrences that a debt of 255 pulses would have lost", names[e]),
-                 m.old_lost[e], 1);
+    foreach (names[e]) begin
+      bit wanted;
+      wanted = 1'b0;
+      for (int i = 0; i < events.len(); i++) if (events[i] == keys[e]) wanted = 1'b1;
+      if (wanted)
+        mp_require($sformatf("%s occurrences that a debt of 255 pulses would have lost", names[e]),
+                   m.old_lost[e], 1);
+    end
   endtask
 
   // ---------------------------------------------------------------------------

@@ -323,6 +323,14 @@ top_mp_throughput_loaded_FILES := dv/tb/tb.f
 top_mp_throughput_loaded_SEED := 1
 top_mp_throughput_loaded_ARGS := +test=mp_throughput +spacing=8 +period=14
 
+# Update-list occurrences above one per cycle, beyond what a debt of 255 event
+# pulses could carry, with every event counter read back at the end
+TESTS += top_mp_overload
+top_mp_overload_TOP := tb_top
+top_mp_overload_FILES := dv/tb/tb.f
+top_mp_overload_SEED := 1
+top_mp_overload_ARGS := +test=mp_overload
+
 # Merge-point tests on a second seed
 
 TESTS += top_mp_dr09_insert_race_seed2
