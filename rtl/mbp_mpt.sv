@@ -56,6 +56,8 @@ module mbp_mpt
   mp_meta_t     [      RetireWidth-1:0]               cand_q;
   logic         [      RetireWidth-1:0]               cand_written_d;
   logic         [      RetireWidth-1:0]               cand_written_q;
+  logic         [      RetireWidth-1:0]               cand_match_d;
+  logic         [      RetireWidth-1:0]               cand_match_q;
   mpt_lane_t    [      RetireWidth-1:0]               lane_d;
   mpt_lane_t    [      RetireWidth-1:0]               lane_q;
   logic         [      RetireWidth-1:0]               check;
@@ -68,6 +70,9 @@ module mbp_mpt
   logic                                               inserted_q;
   mpt_set_t                                           inserted_set_q;
   mpt_way_t                                           inserted_way_q;
+  logic                                               mark_q;
+  mpt_set_t                                           mark_set_q;
+  mpt_way_t                                           mark_way_q;
   mpt_entry_t                                         inserted_entry_q;
 
   // Insert
@@ -293,6 +298,19 @@ module mbp_mpt
     end
   end
 
+  // Keep a copy of the written way for the 256 record compares, away from the allocation path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_q     <= 1'b0;
+      mark_set_q <= '0;
+      mark_way_q <= '0;
+    end else begin
+      mark_q     <= insert_write;
+      mark_set_q <= insert_set;
+      mark_way_q <= insert_way;
+    end
+  end
+
   // Mark the recorded slots of the way written in the previous cycle. The generation alone
   // repeats after eight writes, and a record can wait in the FTQ far longer than that. A record
   // written in this cycle was looked up after the write and keeps a clear mark.
@@ -304,8 +322,8 @@ module mbp_mpt
         for (int unsigned s = 0; s < NumSlots; s++) begin
           if (enq_i.valid && enq_ready_i && enq_idx_i == ftq_idx_t'(i)) begin
             written_q[i][s] <= 1'b0;
-          end else if (inserted_q && used_q[i][s] && rec_q[i][s].mp.set == inserted_set_q
-              && rec_q[i][s].mp.way == inserted_way_q) begin
+          end else if (mark_q && used_q[i][s] && rec_q[i][s].mp.set == mark_set_q
+              && rec_q[i][s].mp.way == mark_way_q) begin
             written_q[i][s] <= 1'b1;
           end
         end
@@ -342,10 +360,12 @@ module mbp_mpt
           cand_written_d[l] = written_q[idx][s];
         end
       end
-      lane_d[l].valid    = retire_i[l].valid;
-      lane_d[l].pc       = retire_i[l].pc;
+      cand_match_d[l] = valid_q[cand_d[l].set][cand_d[l].way]
+          && gen_q[cand_d[l].set][cand_d[l].way] == cand_d[l].gen;
+      lane_d[l].valid = retire_i[l].valid;
+      lane_d[l].pc = retire_i[l].pc;
       lane_d[l].rd_valid = retire_i[l].rd_valid;
-      lane_d[l].rd       = retire_i[l].rd;
+      lane_d[l].rd = retire_i[l].rd;
     end
   end
 
@@ -353,26 +373,31 @@ module mbp_mpt
     if (!rst_ni) begin
       cand_q         <= '0;
       cand_written_q <= '0;
+      cand_match_q   <= '0;
       lane_q         <= '0;
     end else if (flush_i) begin
       cand_q         <= '0;
       cand_written_q <= '0;
+      cand_match_q   <= '0;
       lane_q         <= '0;
     end else begin
       cand_q         <= cand_d;
       cand_written_q <= cand_written_d;
+      cand_match_q   <= cand_match_d;
       lane_q         <= lane_d;
     end
   end
 
-  // Check each candidate against the table and give the first four ports
+  // Check each candidate and give the first four ports. The way was compared with the table a
+  // cycle early to keep the table read off the allocation path, so only the insert written since
+  // can have changed it.
   always_comb begin
     lane_count_t rank;
     rank  = '0;
     alloc = '0;
     for (int unsigned l = 0; l < RetireWidth; l++) begin
-      check[l] = cand_q[l].used && !cand_written_q[l] && valid_q[cand_q[l].set][cand_q[l].way]
-          && gen_q[cand_q[l].set][cand_q[l].way] == cand_q[l].gen;
+      check[l] = cand_q[l].used && !cand_written_q[l] && cand_match_q[l]
+          && !(inserted_q && inserted_set_q == cand_q[l].set && inserted_way_q == cand_q[l].way);
       for (int unsigned k = 0; k < UpdateListAllocs; k++) begin
         if (check[l] && rank == lane_count_t'(k)) begin
           alloc[k].valid = 1'b1;
