@@ -84,10 +84,10 @@ change is removed from the list and changes nothing, and it never counts in a
 later allocation decision. A usefulness write that arrives before the row
 write is checked against the model's current row, which is the row as read.
 
-The BTB victim and the way of a tagged-table allocation depend on the
-usefulness sampled with the set read, and that cycle is not visible at the
-ports. The model keeps the last 32 usefulness values of every set, and
-accepts a write when the rule gives it for the value the set held at the
+The BTB victim depends on the usefulness sampled with the set read, and that
+cycle is not visible at the ports. The model keeps the last 32 usefulness
+values of every set, each with the youngest block whose change it wrote, and
+accepts a BTB write when the rule gives it for the value the set held at the
 hand-over of the oldest listed operation or at any later usefulness write,
 or for the value with the listed usefulness changes of older blocks applied.
 The last case covers an arbiter that merges an older block's usefulness
@@ -97,9 +97,18 @@ When one write covers several operations, an entry that an earlier operation
 placed counts with usefulness 0 in the victim choice of a later one, so the
 later allocation can evict it. This follows from the placement rule of the
 microarchitecture guide (*Training*) applied in commit order.
-The table that an allocation uses is still chosen at hand-over from the
-usefulness with the listed operations applied, and aging pulses are not
-logged, so neither is covered by that tolerance.
+
+The way of a tagged-table allocation follows the sample of the training
+guide, which holds every usefulness change of older blocks and of the
+allocating block and none of a younger block. The model therefore tries only
+the values that the set held from the last change written for the block or
+an older one (or from the hand-over, if none came later) up to the first
+change written for a younger block, each with the still listed changes of
+the block and older blocks applied. Aging pulses are logged too, so a value
+before and after each pulse in that window is tried. The table that an
+allocation uses is still chosen at hand-over from the usefulness with the
+listed operations applied, so a later refusal or aging pulse is not covered
+there.
 
 Every repair at an offset with a record writes the request's type and RVC bit
 into that record, except a false hit, whose record keeps the type and RVC bit
@@ -157,6 +166,19 @@ right and wrong outcomes, and the drops split into stale, full and insert.
 After a mismatch the model takes the unit's entries, so one fault is reported
 once.
 
+The model keeps a written mark beside every recorded slot. It sets the mark
+of every slot that names a way when an insert writes that way, in the cycle
+of the write, and clears it when the FTQ index is written again. A slot
+recorded in the cycle of the write was looked up before it and is marked, and
+a later record starts clear. A candidate passes when its way is valid, holds
+the recorded generation and its slot is unmarked, so it acts on a way only
+when the way has taken no writing insert since the lookup. The unit reads the
+mark earlier and covers the last two writes with the generation, which gives
+the same result because a way takes at most one write per cycle. In every
+cycle, before it counts the group, the model removes each live entry whose
+way is invalid or holds another generation, and counts one stale drop for
+it.
+
 An insert that hits and would leave the merge PC, distance (after the
 ``CTRL.UPDATE_MAX`` rule) and register vector as they are writes nothing. The
 way keeps its generation and confidence, the outcomes on it in that cycle
@@ -191,6 +213,9 @@ of a merge-point or trace test prints them:
        writes the way in the cycle the outcome is applied
    * - Outcome, insert on its way
      - An insert writes the way in the cycle the outcome is applied
+   * - List entry, way written
+     - The entry's way was written since the entry's lookup, and the entry is
+       removed
 
 The test fails when the reasons do not add up to the unit's ``update_drop``
 counts. The same lines give how the entries were decided (right, wrong on a
@@ -199,11 +224,30 @@ with the list full, and the inserts split into new entries, new merge PCs,
 the same merge PC with a new payload, and the same payload, which writes
 nothing.
 
-The events ``hint_sent``, ``merge_found``, ``episode_abandoned``,
-``update_drop``, ``mp_conf_up`` and ``mp_conf_down`` are counted where the
-model finds their occurrences. Each pulse must pay one occurrence that is
-owed, and every occurrence must have its pulse by the end of the test. The
-pulse latency is not checked.
+The events ``hint_sent``, ``merge_found`` and ``episode_abandoned`` are
+counted where the model finds their occurrences. Each pulse must pay one
+occurrence that is owed, and every occurrence must have its pulse by the end
+of the test. The pulse latency is not checked.
+
+The model counts ``update_drop``, ``mp_conf_up`` and ``mp_conf_down`` from
+its own table changes of each cycle. The bit of each of the three in
+``events_o`` must be set in cycle *c* + 2 exactly when the model's count of
+cycle *c* is not zero. At the end of the test the testbench reads
+``EVENT[19]`` to ``EVENT[21]`` over the register bus and requires each to
+equal the model's total since the last reset. The figure lines also give,
+for each of the three, the cycles with more than one occurrence and what a
+debt of 255 pulses per event, paid one per cycle, would have reached and
+lost. ``top_mp_overload`` requires that such a debt would have lost
+occurrences of all three.
+
+``ftq_refuse`` depends on whether s3 holds a block that is ready to be
+written, which no net shows, so the model checks only what the nets allow.
+An ``ftq_refuse`` bit in cycle *c* requires ``ftq_enq_ready`` to have been
+clear in cycle *c* - 2, and an ``ftq_refuse_train`` bit requires an
+``ftq_refuse`` bit in the same cycle. ``EVENT[22]`` and ``EVENT[23]`` are
+compared with the pulses that the monitor counts, and the model prints the
+pulses beside the cycles in which the ``ftq_enq`` net offers a block that
+the FTQ does not take.
 
 The invariant that merge-point state is tagged by one live misprediction is
 checked twice. The model reports a start beat that names an FTQ entry that is
@@ -530,9 +574,9 @@ allowance for displaced lookups and a full FTQ after that cycle. A flush
 requested while an earlier one still holds prediction may be served by the
 clear in progress or wait for a clear of its own, because the guides give no
 latency from a request to its clear. If the restart has not come after the
-first clear, the monitor gives it the window of the next clear, provided no
-other request arrived before that clear. The monitor takes the cycle of a
-clear from the ``context_flush`` pulse and the cycle of a displaced lookup
+first clear, the monitor gives it the window of the next clear, provided
+that clear comes after the request and no other request arrived before it.
+The monitor takes the cycle of a clear from the ``context_flush`` pulse and the cycle of a displaced lookup
 from the ``lookup_replay`` pulse. Both outputs are registered, so each event
 is dated one cycle before its pulse. The test summary prints how many
 restarts waited for a free FTQ entry, the longest wait, and how many came
@@ -546,9 +590,12 @@ Test plan
 ---------
 
 Tests are registered in ``dv/tests.mk`` and ``dv/tb/tests.mk`` and run with
-fixed seeds by ``make test``. Every ``top_vpc_*`` test and the two
-interpreter traces also run on a second fixed seed, registered with the
-suffix ``_seed2``.
+fixed seeds by ``make test``. Every test whose stimulus is drawn at random
+runs on at least three fixed seeds under both simulators. ``top_random``
+has its three seeds in ``top_random_1`` to ``top_random_3``. Every
+``top_vpc_*`` test, the seven merge-point tests below, the two interpreter
+traces and ``top_dr03_random_start`` are registered again with the suffixes
+``_seed2`` and ``_seed3``.
 
 .. list-table::
    :header-rows: 1
@@ -660,8 +707,16 @@ suffix ``_seed2``.
    * - ``top_mp_throughput_loaded``
      - The same with a branch every eight instructions, each taken once in
        14 visits, which loads the update list at the cost of more retire gaps
-   * - ``top_mp_*_seed2``
-     - The seven merge-point tests above on seed 2
+   * - ``top_mp_overload``
+     - Overlapping forward branches in compressed code with short reaches,
+       so that the update list takes and decides several entries per cycle.
+       The figure lines give what a debt of 255 pulses per event would have
+       lost, and the test requires a loss for each event named by its
+       ``events`` plusarg. The ``spacing``, ``reach``, ``taken_percent``,
+       ``period``, ``records``, ``fill_latency``, ``rob_limit`` and
+       ``resolve_window`` plusargs change the program and the back end.
+   * - ``top_mp_*_seed2``, ``top_mp_*_seed3``
+     - The seven merge-point tests above on seeds 2 and 3
    * - ``top_vpc_trace_*_off``
      - The switch-dispatch and threaded-code interpreters with VPC off. With
        ``top_trace_switch_interp`` and ``top_trace_threaded_interp`` (VPC on)
@@ -721,7 +776,7 @@ while the wrong-path buffer fills by ``top_mp_older_mispredict``.
 
 Each merge-point test requires a least count of its case, taken from the
 model or the back end, and prints it. The counts are coverage floors, not
-targets. Every merge-point test also runs on seed 2 (``*_seed2``).
+targets. Every merge-point test also runs on seeds 2 and 3.
 
 ``top_mp_throughput`` first fills the merge-point table from long wrong paths.
 It then runs 240,000 instructions of overlapping forward branches in
