@@ -751,7 +751,12 @@ entry that has gone since the walk read it is left alone. This holds for a
 correct prediction too: when an earlier walk has given slot *w* another
 target since the prediction, its usefulness does not rise.
 
-Slots 0 to *w* then train TAGE, in increasing order, one slot at a time. Slot
+Slots 0 to *w* then train TAGE, in increasing order, one slot at a time,
+except that a correct prediction (step 1) skips every slot before *w* whose
+``meta.vpc.provider_taken[k]`` is clear. Such a slot was predicted not taken
+and was right, so a correct prediction usually trains one slot. A mispredict
+trains every slot from 0 to *w*, because moving the slots it passed toward
+not taken keeps a branch that changes targets from flipping them. Slot
 *k* trains as a conditional branch at offset *o* of the region
 ``vpc_region(r, k)`` in bank ``bank_of(r, k[0])``, with the block's history
 checkpoint. Its outcome is taken for *w* and not taken for every other slot.
@@ -762,7 +767,8 @@ slot, so the alternate is taken to be the provider with the same prediction.
 Update steps 1, 4 and 5 therefore apply, and steps 2 and 3 change nothing:
 the counter moves toward the outcome, an entry is allocated above a tagged or
 bimodal provider whose prediction was wrong, and each slot counts as one
-trained conditional for aging. Slots after *w* are not trained.
+trained conditional for aging. Slots after *w*, and the slots that a correct
+prediction skips, are not trained and do not count for aging.
 
 One block that trains through its virtual slots is trained at a time. Its
 reads see every write of earlier blocks and walks, and a later walk waits
