@@ -592,8 +592,9 @@ data are registered there. ``sw/mbp_regs.h`` gives the same map for software.
    * - 0x00C
      - ``TRAIN``
      - RW
-     - [7:0] ``STARVE`` (16), cycles a training operation waits before it
-       takes a bank from the lookup
+     - [7:0] ``STARVE`` (16), cycles a training operation waits, held back
+       by the lookup, a walk or other operations of its queue, before it
+       takes its bank from the lookup and goes first in its queue
    * - 0x010
      - ``STATUS``
      - RO

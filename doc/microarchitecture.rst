@@ -481,6 +481,19 @@ waited ``TRAIN.STARVE`` cycles takes its bank for one cycle, announced one
 cycle ahead, and the lookup repeats. A new ``TRAIN.STARVE`` value applies from
 the cycle after it is written.
 
+An operation waits in two ways, and both count toward ``TRAIN.STARVE``. Every
+operation counts the cycles in which the lookup or a walk holds its bank. The
+oldest operation of a queue that waits for its read or its write, and has
+none chosen for the cycle, also counts every cycle in which it is passed
+over inside its queue: for a read, when another read or a forward takes the
+apply stage, and for a write, when another operation is written or a read
+uses its bank. A chosen write that the chosen read of the same bank cancels
+counts as none chosen. Once the count reaches the limit, that operation goes
+ahead of every other choice of its queue. Its read is chosen for the next
+cycle even while a forward waits, and a write at the limit is chosen for the
+next cycle while no read is chosen in its bank. A read clears the count, and
+a forward hands it to the operation that takes the row over.
+
 Each queue chooses the read and the write of a cycle in the cycle before, so
 that the lookup of the cycle itself can only cancel them. Both choices take
 the oldest operation in the bank announced for the next cycle, then the oldest
@@ -497,7 +510,7 @@ the cycle after it enters its queue. The row in the apply stage can be chosen
 for the next cycle's write before its result is known, and the write is
 cancelled when the result changes nothing. A forward goes only in a cycle
 without a chosen read, and no read is chosen while a forward waits, so the
-forward goes in the next cycle.
+forward goes in the next cycle, unless an operation at the limit takes it.
 
 The banks that a VPC prediction walk
 reads in a cycle (``vpc_lookup``, lane 0 in its bank and lane 1 in that bank

@@ -157,6 +157,7 @@ module mbp_train_queue
 
   logic  [       Depth-1:0] wr_held;
   logic  [       Depth-1:0] waiting;
+  logic  [       Depth-1:0] at_limit_q;
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
@@ -164,6 +165,31 @@ module mbp_train_queue
       waiting[i] = valid_q[i] && state_q[i] == EntryWait && !chained_q[i];
     end
   end
+
+  // The oldest operation that waits for a read or a write, and has none chosen for this cycle
+  // that the queue itself would cancel, goes first once it has been passed over for TRAIN.STARVE
+  // cycles. Only that one is counted and hurried, so the wait of every operation is bounded by
+  // the limit and the entries ahead of it.
+  logic  [Depth-1:0] unplanned;
+  logic  [Depth-1:0] oldest;
+  logic  [Depth-1:0] hurry_read;
+  logic  [Depth-1:0] hurry_write;
+  logic              hurry_write_any;
+  bank_t             hurry_write_bank;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      unplanned[i] = (waiting[i] && !(plan_valid_q && plan_idx_q == IdxWidth'(i))) ||
+          (wr_held[i] && !(wplan_valid_q && wplan_idx_q == IdxWidth'(i) &&
+          !(plan_valid_q && plan_bank_q == bank_q[i])));
+    end
+  end
+
+  assign oldest = pick_oldest(unplanned, older_q);
+  assign hurry_read = enable_i ? oldest & waiting & at_limit_q : '0;
+  assign hurry_write = enable_i ? oldest & wr_held & at_limit_q : '0;
+  assign hurry_write_any = |hurry_write;
+  assign hurry_write_bank = bank_q[encode(hurry_write)];
 
   // Send the write chosen in the cycle before. It is cancelled when the read chosen for this
   // cycle uses its bank, when the lookup or a walk takes its bank for a RAM part, or when the
@@ -284,7 +310,7 @@ module mbp_train_queue
   logic [Depth-1:0] starving;
   logic [Depth-1:0] starve_grant;
   logic [Depth-1:0] at_limit_d;
-  logic [Depth-1:0] at_limit_q;
+  logic [Depth-1:0] passed;
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
@@ -297,6 +323,19 @@ module mbp_train_queue
       blocked[i] = needs_bank[i] && enable_i && (walk_banks_i[bank_q[i]] ||
           (lookup_valid_i && lookup_bank_i == bank_q[i] && !stolen && !same_row));
       starving[i] = needs_bank[i] && enable_i && at_limit_q[i] && !stolen;
+    end
+  end
+
+  // Count cycles the oldest operation is passed over inside the queue: the apply stage goes to
+  // another read or a forward, or the write slot or its bank goes to another operation
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      logic other_apply;
+      logic other_write;
+      other_apply = ain_valid_d && ain_idx_d != IdxWidth'(i);
+      other_write = (wr_valid_o && wplan_idx_q != IdxWidth'(i)) ||
+          (rd_valid_o && rd_bank_o == bank_q[i]);
+      passed[i] = enable_i && oldest[i] && (waiting[i] ? other_apply : other_write);
     end
   end
 
@@ -337,7 +376,8 @@ module mbp_train_queue
 
   always_comb begin
     wplan_valid_d = 1'b1;
-    if (|wplan_grant_stolen) wplan_idx_d = encode(wplan_grant_stolen);
+    if (|(wplan_cand & hurry_write)) wplan_idx_d = encode(hurry_write);
+    else if (|wplan_grant_stolen) wplan_idx_d = encode(wplan_grant_stolen);
     else if (|wplan_grant_free) wplan_idx_d = encode(wplan_grant_free);
     else begin
       wplan_idx_d   = encode(wplan_grant_any);
@@ -365,6 +405,7 @@ module mbp_train_queue
   logic  [       Depth-1:0] plan_grant_stolen;
   logic  [       Depth-1:0] plan_grant_free;
   logic  [       Depth-1:0] plan_grant_any;
+  logic  [       Depth-1:0] hurry_plan;
   logic                     new_cand;
   logic                     new_next_stolen;
   logic                     new_free;
@@ -380,18 +421,27 @@ module mbp_train_queue
       logic lookup_other;
       lookup_other = lookup_valid_i && lookup_bank_i == bank_q[i] && lookup_row_i != addr_q[i];
       plan_cand[i] = enable_i && !fw_held && waiting[i] &&
-          !(plan_valid_q && plan_idx_q == IdxWidth'(i) && !rd_kill);
+          !(plan_valid_q && plan_idx_q == IdxWidth'(i) && !rd_kill) &&
+          !(hurry_write_any && hurry_write_bank == bank_q[i]);
       plan_next_stolen[i] = steal_next_i.valid && steal_next_i.bank == bank_q[i] &&
           !write_banks[bank_q[i]];
       plan_free[i] = !walk_banks_i[bank_q[i]] && !write_banks[bank_q[i]] && !lookup_other;
     end
   end
 
-  assign new_cand = ins_fire && enable_i && !fw_held && !ins_chained;
+  assign new_cand = ins_fire && enable_i && !fw_held && !ins_chained &&
+      !(hurry_write_any && hurry_write_bank == ins_bank_i);
   assign new_next_stolen = steal_next_i.valid && steal_next_i.bank == ins_bank_i &&
       !write_banks[ins_bank_i];
   assign new_free = !walk_banks_i[ins_bank_i] && !write_banks[ins_bank_i] &&
       !(lookup_valid_i && lookup_bank_i == ins_bank_i && lookup_row_i != ins_row_i);
+
+  // Choose the hurried read even while a forward waits, which then goes a cycle later
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      hurry_plan[i] = hurry_read[i] && !(plan_valid_q && plan_idx_q == IdxWidth'(i) && !rd_kill);
+    end
+  end
 
   assign plan_grant_stolen = pick_oldest(plan_cand & plan_next_stolen, older_q);
   assign plan_grant_free = pick_oldest(plan_cand & plan_free, older_q);
@@ -401,7 +451,9 @@ module mbp_train_queue
     plan_valid_d = 1'b1;
     plan_new     = 1'b0;
     plan_idx_d   = '0;
-    if (|plan_grant_stolen) begin
+    if (|hurry_plan) begin
+      plan_idx_d = encode(hurry_read);
+    end else if (|plan_grant_stolen) begin
       plan_idx_d = encode(plan_grant_stolen);
     end else if (new_cand && new_next_stolen) begin
       plan_new = 1'b1;
@@ -415,7 +467,9 @@ module mbp_train_queue
       plan_new     = new_cand;
       plan_valid_d = new_cand;
     end
-    plan_stolen_d = (|plan_grant_stolen) || (plan_new && new_next_stolen);
+    plan_stolen_d = (|hurry_plan) ?
+        steal_next_i.valid && steal_next_i.bank == bank_q[plan_idx_d] :
+        (|plan_grant_stolen) || (plan_new && new_next_stolen);
     if (plan_new) plan_idx_d = ins_idx;
     plan_bank_d = plan_new ? ins_bank_i : bank_q[plan_idx_d];
     plan_row_d  = plan_new ? ins_row_i : addr_q[plan_idx_d];
@@ -438,7 +492,7 @@ module mbp_train_queue
       wait_d[i]  = wait_q[i];
 
       // Count starvation
-      if (blocked[i] && wait_q[i] != '1) wait_d[i] = wait_q[i] + WaitWidth'(1);
+      if ((blocked[i] || passed[i]) && wait_q[i] != '1) wait_d[i] = wait_q[i] + WaitWidth'(1);
 
       // Take the applied row
       if (ain_valid_q && ain_idx_q == IdxWidth'(i)) begin
