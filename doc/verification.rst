@@ -767,8 +767,13 @@ jobs shared, so they vary from run to run.
    * - ``train_queue_progress``
      - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
      - bounded, 10 cycles
-     - fails (known issue)
-     - 11 s
+     - no counterexample
+     - 48 s
+   * - ``train_queue_progress_limit``
+     - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
+     - bounded, 10 cycles
+     - no counterexample
+     - 18 s
 
 Return stack
 ~~~~~~~~~~~~
@@ -902,17 +907,20 @@ rules on chains, entry ages and the watched row, and are checked with the
 rest. k-induction at a depth of six still stops on the watched-row rules, so
 the safety proof is bounded at eight cycles.
 
-``train_queue_progress_quiet`` adds that no operation arrives after the
-watched one, and holds both bounds at six cycles. ``train_queue_progress``
-lets operations arrive and fails with a bound of four cycles: a new operation
-that follows the tail of another row forwards in the cycle it arrives and
-takes the single read and forward slot, ahead of the oldest waiting read.
-Each forward frees the operation it follows, so the pattern can repeat in
-every cycle and the read can wait without limit. A run by hand with a bound
-of eight cycles and a depth of 14 cycles failed the same way. That last step is reasoned
-from the counterexample and is not itself proved. The starvation counter
-does not count these cycles, because it counts only cycles lost to the
-lookup and the prediction walk.
+The harness drives the bank announced for the next cycle and registers it
+as the bank taken in the cycle, as the arbiter does, and the progress tasks
+hold it clear. ``train_queue_progress_quiet`` adds that no operation arrives
+after the watched one, and holds both bounds at six cycles with any
+``TRAIN.STARVE``. ``train_queue_progress`` lets operations arrive in every
+cycle and holds both bounds at four cycles with ``TRAIN.STARVE`` at 0, and
+``train_queue_progress_limit`` holds them at six cycles with ``TRAIN.STARVE``
+at 2, so the count of passed-over cycles itself is proved to act. Runs by
+hand at a limit of 1 with bounds of five cycles found no counterexample
+either. With any larger limit the bounds grow past the proof depth. Before
+passed-over cycles counted toward the limit, ``train_queue_progress`` failed
+at step 9: reads of its own bank cancelled an older write in two cycles in a
+row, and the watched write, chosen only after it, was written five cycles
+after the last operation on its row.
 
 Each proof was also run by hand against one deliberate test bug, applied to
 a copy of ``rtl/``, to see that it can fail:

@@ -8,6 +8,7 @@ module mbp_train_queue_fv
     parameter int unsigned RowAddrWidth = 2,
     parameter bit Fair = 1'b0,
     parameter bit Quiet = 1'b0,
+    parameter int unsigned StarveLimit = 256,
     parameter int unsigned ApplyBound = 8,
     parameter int unsigned WriteBound = 8
 ) (
@@ -26,7 +27,7 @@ module mbp_train_queue_fv
     input logic                           lookup_valid_i,
     input bank_t                          lookup_bank_i,
     input logic        [RowAddrWidth-1:0] lookup_row_i,
-    input bank_steal_t                    steal_i,
+    input bank_steal_t                    steal_next_i,
     input logic        [    NumBanks-1:0] walk_banks_i,
     input logic        [             7:0] starve_limit_i,
 
@@ -60,6 +61,14 @@ module mbp_train_queue_fv
 
   always_ff @(posedge clk_i) init_q <= 1'b0;
   assign rst_ni = !init_q;
+
+  // Announce each bank steal a cycle ahead, as the arbiter does
+  bank_steal_t steal_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) steal_q <= '0;
+    else steal_q <= steal_next_i;
+  end
 
   // Queue under proof
   fv_op_t                         ins_op;
@@ -111,7 +120,8 @@ module mbp_train_queue_fv
       .lookup_valid_i (lookup_valid_i),
       .lookup_bank_i  (lookup_bank_i),
       .lookup_row_i   (lookup_row_i),
-      .steal_i        (steal_i),
+      .steal_i        (steal_q),
+      .steal_next_i   (steal_next_i),
       .walk_banks_i   (walk_banks_i),
       .starve_limit_i (starve_limit_i),
       .starve_o       (starve),
@@ -207,8 +217,17 @@ module mbp_train_queue_fv
     always_comb begin
       if (rst_ni) begin
         FairEnable_M : assume (enable_i);
-        FairLookup_M : assume (!lookup_valid_i && !steal_i.valid);
+        FairLookup_M : assume (!lookup_valid_i && !steal_next_i.valid);
         FairWalk_M : assume (walk_banks_i == '0);
+      end
+    end
+  end
+
+  // Fix TRAIN.STARVE when the bounds depend on it
+  if (Fair && StarveLimit < 256) begin : g_limit
+    always_comb begin
+      if (rst_ni) begin
+        FairLimit_M : assume (starve_limit_i == 8'(StarveLimit));
       end
     end
   end

@@ -36,6 +36,10 @@ PROOFS += train_queue_progress
 train_queue_progress_FILE := formal/mbp_train_queue.sby
 train_queue_progress_TASK := progress
 
+PROOFS += train_queue_progress_limit
+train_queue_progress_limit_FILE := formal/mbp_train_queue.sby
+train_queue_progress_limit_TASK := progress_limit
+
 PROOFS += train_queue_progress_quiet
 train_queue_progress_quiet_FILE := formal/mbp_train_queue.sby
 train_queue_progress_quiet_TASK := progress_quiet
@@ -43,7 +47,3 @@ train_queue_progress_quiet_TASK := progress_quiet
 # Proofs that fail or stay undecided for a known reason. Each runs, is
 # reported, and does not fail the formal target.
 FORMAL_KNOWN_FAIL :=
-
-# Operations that merge on one row in every cycle take the read slot each
-# time, so a read on another row waits past any bound.
-FORMAL_KNOWN_FAIL += train_queue_progress
