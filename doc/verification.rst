@@ -952,7 +952,10 @@ The same properties are written as concurrent assertions with ``|=>`` and
 units. The return stack checker keeps a copy of all 32 entries instead of
 following one push, and the training queue checker compares the number of
 accepted operations less the number applied with the entries waiting for
-their apply, because the marker rows exist only in the proof. The tests
+their apply, because the marker rows exist only in the proof. It also checks
+the step that gives the progress bound: an operation at the starvation limit
+is chosen for the next cycle, and no read is chosen in the bank of such a
+write. The tests
 ``checks_ras_unit``, ``checks_wpb_unit_random``, ``checks_mpt_unit_random``,
 ``checks_train_unit``, ``checks_top_mp_throughput`` and
 ``checks_top_trace_sort`` run the existing testbenches with the checkers

@@ -9,5 +9,15 @@ bind mbp_train_queue mbp_train_queue_checks #(
     .ins_drop_o   (ins_drop_o),
     .apply_valid_o(apply_valid_o),
     .valid_q      (valid_q),
-    .state_q      (state_q)
+    .state_q      (state_q),
+    .chained_q    (chained_q),
+    .succ_q       (succ_q),
+    .bank_q       (bank_q),
+    .hurry_read   (hurry_read),
+    .hurry_write  (hurry_write),
+    .plan_valid_q (plan_valid_q),
+    .plan_idx_q   (plan_idx_q),
+    .plan_bank_q  (plan_bank_q),
+    .wplan_valid_q(wplan_valid_q),
+    .wplan_idx_q  (wplan_idx_q)
 );

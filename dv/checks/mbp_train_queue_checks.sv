@@ -1,17 +1,29 @@
 // Training queue checks
 
 module mbp_train_queue_checks
+  import mbp_pkg::*;
   import mbp_train_pkg::*;
 #(
-    parameter int unsigned Depth = TrainQueueDepth
+    parameter int unsigned Depth = TrainQueueDepth,
+    localparam int unsigned IdxWidth = $clog2(Depth)
 ) (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic                     ins_valid_i,
-    input logic                     ins_drop_o,
-    input logic                     apply_valid_o,
-    input logic         [Depth-1:0] valid_q,
-    input entry_state_e             state_q      [Depth]
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        ins_valid_i,
+    input logic                        ins_drop_o,
+    input logic                        apply_valid_o,
+    input logic         [   Depth-1:0] valid_q,
+    input entry_state_e                state_q      [Depth],
+    input logic         [   Depth-1:0] chained_q,
+    input logic         [   Depth-1:0] succ_q,
+    input bank_t                       bank_q       [Depth],
+    input logic         [   Depth-1:0] hurry_read,
+    input logic         [   Depth-1:0] hurry_write,
+    input logic                        plan_valid_q,
+    input logic         [IdxWidth-1:0] plan_idx_q,
+    input bank_t                       plan_bank_q,
+    input logic                        wplan_valid_q,
+    input logic         [IdxWidth-1:0] wplan_idx_q
 );
 
   // Count accepted and applied operations
@@ -40,5 +52,26 @@ module mbp_train_queue_checks
   ApplyOnce_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accepted_q - applied_q == unapplied)
   else $error("assertion ApplyOnce_A failed");
+
+  // Choose a hurried operation for the next cycle unless it was served in this one, and keep
+  // reads out of a hurried write's bank
+  for (genvar i = 0; i < Depth; i++) begin : g_entry
+    logic waits;
+    logic holds_write;
+
+    assign waits = valid_q[i] && state_q[i] == EntryWait && !chained_q[i];
+    assign holds_write = valid_q[i] && state_q[i] == EntryHeld && !succ_q[i];
+
+    HurriedRead_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) hurry_read[i] |=>
+        !waits || (plan_valid_q && plan_idx_q == IdxWidth'(i)))
+    else $error("assertion HurriedRead_A failed for entry %0d", i);
+
+    HurriedWrite_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) hurry_write[i] |=>
+        !holds_write || (wplan_valid_q && wplan_idx_q == IdxWidth'(i) &&
+        !(plan_valid_q && plan_bank_q == bank_q[i])))
+    else $error("assertion HurriedWrite_A failed for entry %0d", i);
+  end
 
 endmodule
