@@ -1626,6 +1626,61 @@ module tb_train;
       compare_all("starvation bound");
     end
 
+    // Passed-over read: the lookup holds a BTB read's bank on another set while jumps on one set
+    // of another bank forward to each other and fresh jumps in a third bank read ahead of it
+    begin
+      automatic region_t wait_region = region_t'({$urandom(), $urandom()});
+      automatic region_t stream_region = wait_region ^ region_t'(2);
+      automatic bank_t bank = bank_of(wait_region, 1'b0);
+      automatic bit accepted = 1'b0;
+      automatic bit served = 1'b0;
+      automatic int unsigned waited = 0;
+      automatic int unsigned reads_ahead = 0;
+      automatic int unsigned forwards = 0;
+      automatic pc_t target = pc_t'({$urandom(), $urandom()});
+      automatic ftq_commit_t waiter;
+
+      // Hold the bank with the lookup on another set
+      regions[1].region = wait_region ^ region_t'(1 << 7);
+      hammer_region = 1;
+      lookup_mode = 2;
+      lookup_percent = 100;
+      repeat (2) @(posedge clk);
+
+      // Queue the waiting jump, then the stream
+      waiter = make_jump_block(wait_region, 4'd5, target);
+      pending_blocks.push_back(waiter);
+      for (int i = 0; i < 32; i++) begin
+        automatic region_t fresh = region_t'({$urandom(), $urandom()});
+        fresh[1:0] = fresh[1:0] ^ bank_of(fresh, 1'b0) ^ bank ^ 2'd1;
+        pending_blocks.push_back(make_jump_block(stream_region, offset_t'(i % 16), target));
+        pending_blocks.push_back(make_jump_block(fresh, offset_t'(i % 16), target));
+      end
+
+      // Count the cycles from the waiting block's commit to its read
+      while (!served && waited < 8 * StarveLimit) begin
+        @(posedge clk);
+        if (!accepted) begin
+          accepted = commit_valid && commit_ready && commit.idx == waiter.idx;
+        end else begin
+          if (btb_rd.valid && btb_rd.bank == bank && btb_rd.set == btb_set_of(wait_region))
+            served = 1'b1;
+          else waited++;
+          if (btb_rd.valid && btb_rd.bank != bank) reads_ahead++;
+          if (dut.u_btb_queue.sel_fw) forwards++;
+        end
+      end
+      $display("[%0d] passed-over read: served after %0d cycles, %0d reads and %0d forwards went ahead, limit %0d",
+               cycle, waited, reads_ahead, forwards, StarveLimit);
+      if (!served) fail($sformatf("passed-over read: not served after %0d cycles", waited));
+      else if (waited > StarveLimit + 2 * StarveSlack)
+        fail($sformatf("passed-over read: served after %0d cycles, limit %0d", waited, StarveLimit));
+      if (forwards == 0) fail("passed-over read: no forward while the read waited");
+      lookup_mode = 0;
+      wait_idle("passed-over read");
+      compare_all("passed-over read");
+    end
+
     // Same row: the read shares the lookup's access and the clean result writes nothing
     begin
       automatic int ri = 2;
