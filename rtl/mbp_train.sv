@@ -140,6 +140,7 @@ module mbp_train
   logic            [  NumTagged-1:0]                   gen_useful_sample;
   tage_useful_wr_t [  NumTagged-1:0]                   gen_useful_wr;
   logic                                                gen_busy;
+  logic                                                age_room;
   ftq_idx_t                                            gen_block_idx;
   logic                                                unused_bim_probe;
   logic                                                btb_set_busy;
@@ -168,6 +169,7 @@ module mbp_train
       .probe_op_i     (btb_apply_op),
       .probe_row_i    (btb_apply_in),
       .refused_i      (|queue_drop),
+      .age_room_i     (age_room),
       .new_target_o   (walk_new_target),
       .busy_o         (walk_busy)
   );
@@ -205,6 +207,7 @@ module mbp_train
       .useful_wr_o      (gen_useful_wr),
       .use_alt_upd_o    (use_alt_upd_o),
       .age_o            (age_o),
+      .age_room_o       (age_room),
       .block_idx_o      (gen_block_idx),
       .busy_o           (gen_busy)
   );

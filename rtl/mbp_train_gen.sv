@@ -48,6 +48,7 @@ module mbp_train_gen
 
     output use_alt_upd_t use_alt_upd_o,
     output logic         age_o,
+    output logic         age_room_o,
     output ftq_idx_t     block_idx_o,
     output logic         busy_o
 );
@@ -326,6 +327,13 @@ module mbp_train_gen
   assign age_sum = {1'b0, age_count_q} + (AgeWidth + 1)'(block_conds);
   assign age_fire = age_pending_q && !issue && !alloc_wait_q && (&tag_empty_i);
   assign age_pending_d = (age_pending_q && !age_fire) || (issue && age_sum[AgeWidth]);
+
+  // Leave room for the block in this stage, a block that passes a VPC walk and the walk's slots
+  // before the count wraps, so that aging falls where commit order puts it
+  localparam int unsigned PassMargin = 16;
+
+  assign age_room_o = !age_pending_q &&
+      {1'b0, age_count_q} + (AgeWidth + 1)'(PassMargin) < (AgeWidth + 1)'(1 << AgeWidth);
 
   // Release the block when all of its steps are done
   logic [NumSlots-1:0] alt_valid_d;

@@ -38,6 +38,9 @@ module mbp_train_vpc
     // Refusal by any queue, for the check that walk operations are never refused
     input logic refused_i,
 
+    // The aging count can take a passing block and the walk's slots without wrapping
+    input logic age_room_i,
+
     output logic new_target_o,
     output logic busy_o
 );
@@ -519,9 +522,18 @@ module mbp_train_vpc
   assign conflict = |slot_near;
 
   // Let blocks pass while the walk probes or writes the BTB, but not while its slots use the
-  // generator. A later walk always waits.
+  // generator. A later walk always waits. A block that trains a conditional passes a probing walk
+  // only from the other bank pair, where no TAGE row of a slot lies, and only while the aging
+  // count cannot wrap before the slots are counted. Once the slots are in the generator, only
+  // the BTB sets matter.
+  logic other_pair;
+  logic cond_pass;
+
+  assign other_pair = bank_of(diff_region, 1'b0) >= bank_t'(2);
+  assign cond_pass = rec_train.cond == '0 || (state_q == WalkTrain && tage_done_q) ||
+      (other_pair && age_room_i);
   assign pass_phase = state_q == WalkProbe || (state_q == WalkTrain && tage_done_q);
-  assign pass = pass_phase && !walk_block && !conflict && rec_train.cond == '0;
+  assign pass = pass_phase && !walk_block && !conflict && cond_pass;
 
   // -------------------------------------------------------------------------
   // Outputs

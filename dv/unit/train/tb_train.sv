@@ -1053,6 +1053,28 @@ module tb_train;
     return c;
   endfunction
 
+  // Build a block whose only record is a conditional the BTB does not know, taken at its offset
+  function automatic ftq_commit_t make_cond_block(input region_t region, input offset_t offset);
+    ftq_commit_t c = '0;
+    c.idx = next_block_idx;
+    next_block_idx++;
+    c.block.start_pc = region_base(region);
+    c.block.asid = block_asid;
+    c.block.priv = 2'd3;
+    c.block.exit_rec = RecSlot0;
+    c.block.exit_kind = ExitTaken;
+    c.block.end_offset = offset;
+    c.block.target = region_base(region + region_t'(3));
+    c.block.rec[0].valid = 1'b1;
+    c.block.rec[0].offset = offset;
+    c.block.rec[0].btype = BrCond;
+    c.meta.tage[0] = predict(region, hists[0], offset);
+    c.block.rec[0].pred_taken = c.meta.tage[0].taken;
+    c.resolve[0].mispredict = !c.meta.tage[0].taken;
+    c.ckpt.hist = hists[0];
+    return c;
+  endfunction
+
   // Build a committed block whose indirect exit a prediction walk predicted from the model tables
   function automatic ftq_commit_t make_vpc_block(input region_t region, input offset_t offset,
                                                  input pc_t target, input int hi,
@@ -1841,6 +1863,34 @@ module tb_train;
         compare_all("VPC blocks passing a walk");
         if (btb_way_of(far, 4'd3) < 0 || btb_way_of(vr, 4'd2) < 0)
           fail("VPC pass: a jump was not placed");
+      end
+
+      // While a walk probes, a conditional block in the other bank pair passes it and one in the
+      // walk's own pair waits
+      vpc_lookup_mode = 2;
+      repeat (2) @(posedge clk);
+      begin
+        automatic region_t far = vr ^ region_t'(2);
+        automatic region_t near = vr ^ region_t'(1);
+        automatic int unsigned tries = 0;
+        while (!dut.u_gen.age_room_o && tries < 100) begin
+          @(posedge clk);
+          tries++;
+        end
+        if (!dut.u_gen.age_room_o) fail("VPC conditional pass: no room in the aging count");
+        pending_blocks.push_back(make_vpc_block(vr, vo, pc_t'({$urandom(), $urandom()}), 2, 1'b1));
+        pending_blocks.push_back(make_cond_block(far, 4'd7));
+        pending_blocks.push_back(make_cond_block(near, 4'd7));
+        repeat (40) @(posedge clk);
+        if (idle) fail("VPC conditional pass: the walk finished while its banks were held");
+        if (pending_blocks.size() != 1)
+          fail($sformatf("VPC conditional pass: %0d blocks wait, expected only the one in the walk's pair",
+                         pending_blocks.size()));
+        vpc_lookup_mode = 0;
+        wait_idle("VPC conditional pass");
+        compare_all("VPC conditional blocks passing a walk");
+        $display("[%0d] VPC conditional pass: the block in the other bank pair passed the walk",
+                 cycle);
       end
     end
 
