@@ -293,6 +293,8 @@ module mbp_train_vpc
   logic                   tage_done_q;
   logic                   tage_last;
   slot_t                  winner_q;
+  slot_t                  winner_d;
+  logic    [VpcSlots-1:0] train_slots_q;
   logic                   replace_q;
   logic                   winner_sent_q;
   logic    [VpcSlots-1:0] decay_q;
@@ -344,6 +346,17 @@ module mbp_train_vpc
     ins_op.target = target_q;
   end
 
+  // Train the winner and every slot before it, except that a correct prediction skips the slots
+  // before the winner that were predicted not taken, because they were right
+  assign winner_d = decide ? (found ? found_slot : least_slot) : predicted_slot;
+
+  function automatic logic [VpcSlots-1:0] slots_to_train(input slot_t winner,
+                                                         input logic [VpcSlots-1:0] taken);
+    logic [VpcSlots-1:0] below;
+    below = (VpcSlots'(1) << winner) - VpcSlots'(1);
+    return (VpcSlots'(1) << winner) | (taken & below);
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       winner_q      <= '0;
@@ -360,7 +373,7 @@ module mbp_train_vpc
         decay_q       <= '0;
       end
       if (decide) begin
-        winner_q  <= found ? found_slot : least_slot;
+        winner_q  <= winner_d;
         replace_q <= !found;
         decay_q   <= (!found && all_useful) ? ~(VpcSlots'(1) << least_slot) : '0;
       end
@@ -403,18 +416,26 @@ module mbp_train_vpc
   // Train TAGE for slots 0 to the winner, one generator block per slot
   // -------------------------------------------------------------------------
 
-  slot_t       tage_slot_q;
+  slot_t       tage_slot;
   ftq_commit_t slot_block;
   logic        slot_taken;
 
-  assign slot_taken = tage_slot_q == winner_q;
+  // Take the lowest slot still to train
+  always_comb begin
+    tage_slot = '0;
+    for (int s = VpcSlots - 1; s >= 0; s--) begin
+      if (train_slots_q[s]) tage_slot = slot_t'(s);
+    end
+  end
+
+  assign slot_taken = tage_slot == winner_q;
 
   // The slot trains as a conditional at the branch's offset in its virtual region. Its
   // alternate is its provider, so only the counter and the allocation follow the outcome.
   always_comb begin
     slot_block                             = '0;
     slot_block.idx                         = idx_q;
-    slot_block.block.start_pc              = {region_q ^ SlotSalt[tage_slot_q], offset_q};
+    slot_block.block.start_pc              = {region_q ^ SlotSalt[tage_slot], offset_q};
     slot_block.block.asid                  = asid_q;
     slot_block.block.priv                  = priv_q;
     slot_block.block.end_offset            = slot_taken ? offset_q : offset_t'(RegionHalfwords - 1);
@@ -425,13 +446,13 @@ module mbp_train_vpc
     slot_block.block.rec[0].offset         = offset_q;
     slot_block.block.rec[0].btype          = BrCond;
     slot_block.block.rec[0].rvc            = rvc_q;
-    slot_block.block.rec[0].pred_taken     = provider_taken_q[tage_slot_q];
+    slot_block.block.rec[0].pred_taken     = provider_taken_q[tage_slot];
     slot_block.block.rec[0].btb_hit        = 1'b1;
-    slot_block.meta.tage[0].taken          = provider_taken_q[tage_slot_q];
-    slot_block.meta.tage[0].provider       = provider_q[tage_slot_q];
-    slot_block.meta.tage[0].alt            = provider_q[tage_slot_q];
-    slot_block.meta.tage[0].provider_taken = provider_taken_q[tage_slot_q];
-    slot_block.meta.tage[0].alt_taken      = provider_taken_q[tage_slot_q];
+    slot_block.meta.tage[0].taken          = provider_taken_q[tage_slot];
+    slot_block.meta.tage[0].provider       = provider_q[tage_slot];
+    slot_block.meta.tage[0].alt            = provider_q[tage_slot];
+    slot_block.meta.tage[0].provider_taken = provider_taken_q[tage_slot];
+    slot_block.meta.tage[0].alt_taken      = provider_taken_q[tage_slot];
     slot_block.ckpt.hist                   = hist_q;
   end
 
@@ -441,7 +462,7 @@ module mbp_train_vpc
   logic                     slot_room;
   logic                     slot_accept;
 
-  assign slot_provider = provider_q[tage_slot_q];
+  assign slot_provider = provider_q[tage_slot];
 
   always_comb begin
     slot_room = queue_room_i[1];
@@ -453,9 +474,15 @@ module mbp_train_vpc
   assign slot_accept = state_q == WalkTrain && !tage_done_q && slot_room && gen_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) tage_slot_q <= '0;
-    else if (state_q != WalkTrain) tage_slot_q <= '0;
-    else if (slot_accept) tage_slot_q <= tage_slot_q + slot_t'(1);
+    if (!rst_ni) begin
+      train_slots_q <= '0;
+    end else if (start) begin
+      train_slots_q <= slots_to_train(predicted_slot, commit_i.meta.vpc.provider_taken);
+    end else if (decide) begin
+      train_slots_q <= slots_to_train(winner_d, '1);
+    end else if (slot_accept) begin
+      train_slots_q[tage_slot] <= 1'b0;
+    end
   end
 
   // -------------------------------------------------------------------------
@@ -559,7 +586,7 @@ module mbp_train_vpc
     if (slot_phase) begin
       gen_valid_o    = slot_room;
       gen_commit_o   = slot_block;
-      gen_vparity_o  = tage_slot_q[0];
+      gen_vparity_o  = tage_slot[0];
       gen_btb_skip_o = '1;
     end
   end

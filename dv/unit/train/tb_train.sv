@@ -672,8 +672,10 @@ module tb_train;
     end
     if (replace) m_new_targets++;
 
-    // TAGE: slots up to the winner, taken only for the winner
+    // TAGE: slots up to the winner, taken only for the winner. A correct prediction skips the
+    // slots before the winner that were predicted not taken.
     for (int s = 0; s <= winner; s++) begin
+      if (!c.resolve[xi].mispredict && s != winner && !c.meta.vpc.provider_taken[s]) continue;
       model_vslot(region, s, c.ckpt.hist, x.offset, int'(c.meta.vpc.provider[s]),
                   c.meta.vpc.provider_taken[s], s == winner);
     end
