@@ -11,5 +11,6 @@ dv/tb/mbp_tb_icache.sv
 dv/tb/mbp_tb_decoder.sv
 dv/tb/mbp_tb_backend.sv
 dv/tb/mbp_tb_monitor.sv
+dv/tb/mbp_tb_backlog.sv
 dv/tb/mbp_tb_cover.sv
 dv/tb/tb_top.sv

@@ -108,6 +108,12 @@ module tb_top;
   longint reset_release = 0;
   longint first_fetch = -1;
 
+  mbp_tb_backlog u_backlog (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .running_i(running)
+  );
+
   // Test-specific state
   addr_t  chain_start[$];
   logic   chain_seen[addr_t];
@@ -777,6 +783,7 @@ module tb_top;
              program_name, u_monitor.events_of("train_drop"), u_monitor.trained_records, drop);
     if ($test$plusargs("drop_target") && drop >= 1.0)
       tb_error($sformatf("%.3f%% of training updates dropped, target below 1%%", drop));
+    u_backlog.report(program_name);
     mp_figures();
   endtask
 
