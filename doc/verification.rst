@@ -758,12 +758,12 @@ jobs shared, so they vary from run to run.
      - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
      - bounded, 8 cycles
      - no counterexample
-     - 8 s
+     - 42 s
    * - ``train_queue_progress_quiet``
      - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
      - bounded, 12 cycles
      - no counterexample
-     - 11 s
+     - 25 s
    * - ``train_queue_progress``
      - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
      - bounded, 10 cycles
