@@ -498,6 +498,19 @@ waited ``TRAIN.STARVE`` cycles takes its bank for one cycle, announced one
 cycle ahead, and the lookup repeats. A new ``TRAIN.STARVE`` value applies from
 the cycle after it is written.
 
+An operation waits in two ways, and both count toward ``TRAIN.STARVE``. Every
+operation counts the cycles in which the lookup or a walk holds its bank. The
+oldest operation of a queue that waits for its read or its write, and has
+none chosen for the cycle, also counts every cycle in which it is passed
+over inside its queue: for a read, when another read or a forward takes the
+apply stage, and for a write, when another operation is written or a read
+uses its bank. A chosen write that the chosen read of the same bank cancels
+counts as none chosen. Once the count reaches the limit, that operation goes
+ahead of every other choice of its queue. Its read is chosen for the next
+cycle even while a forward waits, and a write at the limit is chosen for the
+next cycle while no read is chosen in its bank. A read clears the count, and
+a forward hands it to the operation that takes the row over.
+
 Each queue chooses the read and the write of a cycle in the cycle before, so
 that the lookup of the cycle itself can only cancel them. Both choices take
 the oldest operation in the bank announced for the next cycle, then the oldest
@@ -514,7 +527,7 @@ the cycle after it enters its queue. The row in the apply stage can be chosen
 for the next cycle's write before its result is known, and the write is
 cancelled when the result changes nothing. A forward goes only in a cycle
 without a chosen read, and no read is chosen while a forward waits, so the
-forward goes in the next cycle.
+forward goes in the next cycle, unless an operation at the limit takes it.
 
 The banks that a VPC prediction walk
 reads in a cycle (``vpc_lookup``, lane 0 in its bank and lane 1 in that bank
@@ -768,7 +781,12 @@ entry that has gone since the walk read it is left alone. This holds for a
 correct prediction too: when an earlier walk has given slot *w* another
 target since the prediction, its usefulness does not rise.
 
-Slots 0 to *w* then train TAGE, in increasing order, one slot at a time. Slot
+Slots 0 to *w* then train TAGE, in increasing order, one slot at a time,
+except that a correct prediction (step 1) skips every slot before *w* whose
+``meta.vpc.provider_taken[k]`` is clear. Such a slot was predicted not taken
+and was right, so a correct prediction usually trains one slot. A mispredict
+trains every slot from 0 to *w*, because moving the slots it passed toward
+not taken keeps a branch that changes targets from flipping them. Slot
 *k* trains as a conditional branch at offset *o* of the region
 ``vpc_region(r, k)`` in bank ``bank_of(r, k[0])``, with the block's history
 checkpoint. Its outcome is taken for *w* and not taken for every other slot.
@@ -779,7 +797,8 @@ slot, so the alternate is taken to be the provider with the same prediction.
 Update steps 1, 4 and 5 therefore apply, and steps 2 and 3 change nothing:
 the counter moves toward the outcome, an entry is allocated above a tagged or
 bimodal provider whose prediction was wrong, and each slot counts as one
-trained conditional for aging. Slots after *w* are not trained.
+trained conditional for aging. Slots after *w*, and the slots that a correct
+prediction skips, are not trained and do not count for aging.
 
 One block that trains through its virtual slots is trained at a time. Its
 reads see every write of earlier blocks and walks, and a later walk waits
@@ -789,16 +808,25 @@ walk is in progress, the commit reader accepts a later block only when all of
 these hold:
 
 - its exit is not walked,
-- it has no record that trains as a conditional branch,
 - its BTB set differs from the set of every slot whose set the walk reads or
   writes (all eight slots for a mispredict, slot *w* for a correct
   prediction), or lies in another bank,
-- the walk is not handing its slots to the operation generator.
+- the walk is not handing its slots to the operation generator,
+- it has no record that trains as a conditional branch, or the walk has
+  handed all of its slots to the operation generator, or the walk is still
+  reading its slots' sets, the block's bank is not in the walk's pair
+  (``bank_of(r', 0) ^ bank_of(r, 0)`` is 2 or 3 for the block's region
+  *r'*), and the aging count is at least 16 short of its wrap with no aging
+  pulse waiting.
 
 Such a block trains at once, ahead of the walk's remaining operations. It
-shares no row with the walk and adds nothing to the aging count, so every row
-is still written in commit order and aging falls where it would fall without
-it. Every other block waits until the walk's last operation is queued.
+shares no row with the walk, because every TAGE row lies in the bank of its
+region and the walk's slots use only the two banks of its pair. A block that
+trains conditionals before the slots are counted cannot move the wrap of the
+aging count across the slots, because the margin of 16 holds the block in
+the generator, the passing block and the eight slots. So every row is still
+written in commit order and aging falls where it would fall without it.
+Every other block waits until the walk's last operation is queued.
 
 A walk's operations are never refused. Each waits until its queue has two
 free entries, which leaves one for a block that passes the walk. The BTB

@@ -672,8 +672,10 @@ module tb_train;
     end
     if (replace) m_new_targets++;
 
-    // TAGE: slots up to the winner, taken only for the winner
+    // TAGE: slots up to the winner, taken only for the winner. A correct prediction skips the
+    // slots before the winner that were predicted not taken.
     for (int s = 0; s <= winner; s++) begin
+      if (!c.resolve[xi].mispredict && s != winner && !c.meta.vpc.provider_taken[s]) continue;
       model_vslot(region, s, c.ckpt.hist, x.offset, int'(c.meta.vpc.provider[s]),
                   c.meta.vpc.provider_taken[s], s == winner);
     end
@@ -1049,6 +1051,28 @@ module tb_train;
     c.block.rec[RecCorr].offset = offset;
     c.block.rec[RecCorr].btype = BrJump;
     c.resolve[RecCorr].mispredict = 1'b1;
+    c.ckpt.hist = hists[0];
+    return c;
+  endfunction
+
+  // Build a block whose only record is a conditional the BTB does not know, taken at its offset
+  function automatic ftq_commit_t make_cond_block(input region_t region, input offset_t offset);
+    ftq_commit_t c = '0;
+    c.idx = next_block_idx;
+    next_block_idx++;
+    c.block.start_pc = region_base(region);
+    c.block.asid = block_asid;
+    c.block.priv = 2'd3;
+    c.block.exit_rec = RecSlot0;
+    c.block.exit_kind = ExitTaken;
+    c.block.end_offset = offset;
+    c.block.target = region_base(region + region_t'(3));
+    c.block.rec[0].valid = 1'b1;
+    c.block.rec[0].offset = offset;
+    c.block.rec[0].btype = BrCond;
+    c.meta.tage[0] = predict(region, hists[0], offset);
+    c.block.rec[0].pred_taken = c.meta.tage[0].taken;
+    c.resolve[0].mispredict = !c.meta.tage[0].taken;
     c.ckpt.hist = hists[0];
     return c;
   endfunction
@@ -1626,6 +1650,61 @@ module tb_train;
       compare_all("starvation bound");
     end
 
+    // Passed-over read: the lookup holds a BTB read's bank on another set while jumps on one set
+    // of another bank forward to each other and fresh jumps in a third bank read ahead of it
+    begin
+      automatic region_t wait_region = region_t'({$urandom(), $urandom()});
+      automatic region_t stream_region = wait_region ^ region_t'(2);
+      automatic bank_t bank = bank_of(wait_region, 1'b0);
+      automatic bit accepted = 1'b0;
+      automatic bit served = 1'b0;
+      automatic int unsigned waited = 0;
+      automatic int unsigned reads_ahead = 0;
+      automatic int unsigned forwards = 0;
+      automatic pc_t target = pc_t'({$urandom(), $urandom()});
+      automatic ftq_commit_t waiter;
+
+      // Hold the bank with the lookup on another set
+      regions[1].region = wait_region ^ region_t'(1 << 7);
+      hammer_region = 1;
+      lookup_mode = 2;
+      lookup_percent = 100;
+      repeat (2) @(posedge clk);
+
+      // Queue the waiting jump, then the stream
+      waiter = make_jump_block(wait_region, 4'd5, target);
+      pending_blocks.push_back(waiter);
+      for (int i = 0; i < 32; i++) begin
+        automatic region_t fresh = region_t'({$urandom(), $urandom()});
+        fresh[1:0] = fresh[1:0] ^ bank_of(fresh, 1'b0) ^ bank ^ 2'd1;
+        pending_blocks.push_back(make_jump_block(stream_region, offset_t'(i % 16), target));
+        pending_blocks.push_back(make_jump_block(fresh, offset_t'(i % 16), target));
+      end
+
+      // Count the cycles from the waiting block's commit to its read
+      while (!served && waited < 8 * StarveLimit) begin
+        @(posedge clk);
+        if (!accepted) begin
+          accepted = commit_valid && commit_ready && commit.idx == waiter.idx;
+        end else begin
+          if (btb_rd.valid && btb_rd.bank == bank && btb_rd.set == btb_set_of(wait_region))
+            served = 1'b1;
+          else waited++;
+          if (btb_rd.valid && btb_rd.bank != bank) reads_ahead++;
+          if (dut.u_btb_queue.sel_fw) forwards++;
+        end
+      end
+      $display("[%0d] passed-over read: served after %0d cycles, %0d reads and %0d forwards went ahead, limit %0d",
+               cycle, waited, reads_ahead, forwards, StarveLimit);
+      if (!served) fail($sformatf("passed-over read: not served after %0d cycles", waited));
+      else if (waited > StarveLimit + 2 * StarveSlack)
+        fail($sformatf("passed-over read: served after %0d cycles, limit %0d", waited, StarveLimit));
+      if (forwards == 0) fail("passed-over read: no forward while the read waited");
+      lookup_mode = 0;
+      wait_idle("passed-over read");
+      compare_all("passed-over read");
+    end
+
     // Same row: the read shares the lookup's access and the clean result writes nothing
     begin
       automatic int ri = 2;
@@ -1786,6 +1865,34 @@ module tb_train;
         compare_all("VPC blocks passing a walk");
         if (btb_way_of(far, 4'd3) < 0 || btb_way_of(vr, 4'd2) < 0)
           fail("VPC pass: a jump was not placed");
+      end
+
+      // While a walk probes, a conditional block in the other bank pair passes it and one in the
+      // walk's own pair waits
+      vpc_lookup_mode = 2;
+      repeat (2) @(posedge clk);
+      begin
+        automatic region_t far = vr ^ region_t'(2);
+        automatic region_t near = vr ^ region_t'(1);
+        automatic int unsigned tries = 0;
+        while (!dut.u_gen.age_room_o && tries < 100) begin
+          @(posedge clk);
+          tries++;
+        end
+        if (!dut.u_gen.age_room_o) fail("VPC conditional pass: no room in the aging count");
+        pending_blocks.push_back(make_vpc_block(vr, vo, pc_t'({$urandom(), $urandom()}), 2, 1'b1));
+        pending_blocks.push_back(make_cond_block(far, 4'd7));
+        pending_blocks.push_back(make_cond_block(near, 4'd7));
+        repeat (40) @(posedge clk);
+        if (idle) fail("VPC conditional pass: the walk finished while its banks were held");
+        if (pending_blocks.size() != 1)
+          fail($sformatf("VPC conditional pass: %0d blocks wait, expected only the one in the walk's pair",
+                         pending_blocks.size()));
+        vpc_lookup_mode = 0;
+        wait_idle("VPC conditional pass");
+        compare_all("VPC conditional blocks passing a walk");
+        $display("[%0d] VPC conditional pass: the block in the other bank pair passed the walk",
+                 cycle);
       end
     end
 
