@@ -475,12 +475,30 @@ outcome is fixed as follows.
      - The lookup sees the value before the write.
    * - Training read and lookup of the same row in one cycle
      - Both get the same data from one access.
-   * - Training takes a bank of the pair that a VPC walk is about to read
-     - The walk's read waits one cycle, and its later reads and its decision
-       move with it.
+   * - Lookup and VPC walk read in one bank in one cycle
+     - The walk reads. The lookup is not issued and repeats one cycle later
+       (``lookup_replay``).
+   * - Training steal of the bank in which a lookup would read virtual slot
+       1 beside it
+     - The lookup repeats one cycle later (``lookup_replay``). Training
+       takes no bank in a cycle after one in which ``vpc_active`` is set, so
+       a walk's later reads never wait.
+   * - A walk decides on the target that the younger blocks followed
+     - Nothing is restarted.
+   * - A walk decides on another target, or no slot wins and slot 0's BTB
+       target differs
+     - The walk overrides in its decision cycle like the third stage: the
+       younger blocks in the pipeline are squashed and prediction restarts
+       at the walk target.
+   * - A second indirect exit reaches the second stage during a walk
+     - Its block waits in the second stage until the walk has decided, and
+       then starts its own walk.
    * - Restart, context flush or hold during a VPC walk
      - The walk is aborted and nothing of it reaches the FTQ. After a hold,
        its block is predicted again once prediction resumes.
+   * - FTQ full when a VPC walk decides
+     - The walked block is predicted again from its start PC, walk
+       included.
    * - Training and lookup need the same bank
      - The lookup wins until a training operation has waited
        ``TRAIN.STARVE`` cycles. That operation then takes the bank for one
@@ -654,7 +672,8 @@ Event 0 is the most significant bit of ``events_t``.
      - The second stage builds a remainder block.
    * - 6
      - ``lookup_replay``
-     - A lookup repeats because training took its bank.
+     - A lookup repeats because training took its bank, a VPC walk read it,
+       or training took the bank of its virtual slot 1.
    * - 7
      - ``mispredict``
      - A resolve repairs a block.
@@ -730,6 +749,17 @@ from the ports alone, applying the rules of the microarchitecture guide
 (*Wrong-path buffer*) to the mispredict stream, the retire lanes, the FTQ
 squash range and the context flush of each cycle.
 
+Prediction goes on while a VPC walk reads. The blocks looked up after a
+walked block and before its decision are predicted from the history and
+return stack that the s2 target of the walked exit left, and a model follows
+them at their lookups as usual. When ``vpc_result`` is valid with
+``differs`` set, the model drops its predictions of every block looked up
+after the walked block, restores its history and return stack from the
+walked block's checkpoint with the walk target applied, and takes the next
+lookup, which starts at the walk target. A walk that keeps the target
+changes nothing that the model has predicted. A lookup that repeats because
+a walk read its bank is followed in the cycle in which it is issued.
+
 A VPC walk reads its virtual slots in later cycles than the block's lookup,
 so a model that follows it needs the cycle of each read. These ``mbp_top``
 nets drive no port, or carry state that the ports show only later, and are
@@ -755,7 +785,9 @@ named for the model.
    * - ``vpc_active``
      - ``logic``
      - every cycle
-     - Training announces no bank steal in this cycle.
+     - Training announces no bank steal in this cycle, so none takes effect
+       in the next cycle. The microarchitecture guide (*VPC indirect unit*,
+       *Reads and timing*) lists the cycles in which it is set.
    * - ``vpc_result``
      - ``vpc_result_t``
      - the decision cycle

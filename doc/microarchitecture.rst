@@ -93,7 +93,8 @@ Next-PC select feeds the first stage (s1). Its priority, highest first:
 
 1. initialization walk (nothing is issued),
 2. restart from the FTQ (repair or back-end redirect),
-3. s3 override,
+3. s3 override, which includes the decision of a VPC walk that changes the
+   target,
 4. s2 override,
 5. s1 micro-BTB prediction,
 6. sequential, the base of the next region.
@@ -105,8 +106,8 @@ s1 from this shape, so the next block's s1 already sees them. The lookup is
 issued in s1: ``lookup_o`` carries the region, start offset, bank, the history
 checkpoint before the block, ASID and privilege, and every table registers
 its RAM address at the end of s1. If training has announced that it takes the
-block's bank in this cycle, the lookup is not issued and s1 repeats in the
-next cycle (``lookup_replay``).
+block's bank in this cycle, or a VPC walk reads that bank in this cycle, the
+lookup is not issued and s1 repeats in the next cycle (``lookup_replay``).
 
 Every table returns its state as of the lookup cycle: a training write,
 usefulness change, aging pulse or use-alternate update in that cycle is not
@@ -143,10 +144,11 @@ from its own start PC and checkpoint, because the TAGE result at s3 is valid
 for one cycle only.
 
 A taken branch therefore costs no bubble on a micro-BTB hit, one on a main-BTB
-hit and two on a TAGE override. An indirect jump or call that starts a VPC
-walk waits in s3 for the walk and holds s1 meanwhile, as described under *VPC
-indirect unit*. ``hold`` from the control unit and the initialization walk
-stop s1 from issuing.
+hit and two on a TAGE override. A VPC walk runs behind prediction: s1 goes on
+with the target that the micro-BTB or the BTB gave the indirect exit, and the
+walk overrides only when it decides on another target, as described under
+*VPC indirect unit*. ``hold`` from the control unit and the initialization
+walk stop s1 from issuing.
 
 Two shapes are equal when end offset, straddle, exit kind, exit branch,
 exit offset, exit type, exit RVC bit and target are all equal.
@@ -572,8 +574,8 @@ A walk starts at s2, with ``CTRL.VPC_EN`` set, for a block whose slot 0 is an
 indirect jump or call, or whose slot 0 is a conditional branch and slot 1 an
 indirect jump or call. The walk is used only when the final exit at s3 is that
 indirect branch. When TAGE makes the conditional slot the exit, the walk is
-dropped and the block leaves s3 as usual. The target of an indirect exit
-therefore depends only on the tables and the history, never on the micro-BTB
+dropped in the block's first s3 cycle and the block leaves s3 as usual. The
+target of an indirect exit therefore depends only on the tables and the history, never on the micro-BTB
 or the bimodal direction that s2 used.
 
 When the micro-BTB gave the block a taken indirect exit at the same offset, s2
@@ -585,7 +587,8 @@ Reads and timing
 
 A walk reads the BTB, bimodal and tagged tables on two lanes, lane 0 for an
 even slot in the block's bank and lane 1 for an odd slot in the other bank of
-the pair. Counting the block's s1 cycle as cycle 1, the reads are:
+the pair. Counting the cycle in which the block's lookup is issued as cycle 1,
+the reads are:
 
 .. list-table::
    :header-rows: 1
@@ -594,20 +597,19 @@ the pair. Counting the block's s1 cycle as cycle 1, the reads are:
      - Read
    * - 1
      - Slot 1 on lane 1 beside the block's lookup, when ``CTRL.VPC_EN`` is
-       set, the lookup is issued, the micro-BTB missed or gave a taken
-       ``BrInd`` or ``BrICall`` exit, and training does not take bank ^ 1 in
-       this cycle.
+       set, the micro-BTB missed or gave a taken ``BrInd`` or ``BrICall``
+       exit, and no walk reads in this cycle.
    * - 2 (walk start at s2)
-     - Slots *n* and *n* + 1, where *n* is 2 when slot 1 was read in cycle 1
-       and 1 otherwise.
+     - Slots *n* and *n* + 1, where *n* is 2 when slot 1 was read in the
+       cycle before the start and 1 otherwise.
    * - 3 and later
      - The next two slots, until slot 7 has been read or the walk ends.
 
 A lane returns the BTB set in the cycle after its read and the TAGE direction
 in the cycle after that, as for the lookup, and every table answers with its
 state as of the read cycle. The slots read in cycle *c* are decided in cycle
-*c* + 2, and slot 0 in cycle 3. The walk decides in the first cycle whose
-slots hold a winner, or in the cycle slot 7 is decided. A read issued in or
+*c* + 2, and slot 0 in the first cycle after the start. The walk decides in
+the first cycle whose slots hold a winner, or in the cycle slot 7 is decided. A read issued in or
 after that cycle is discarded.
 
 .. list-table::
@@ -633,40 +635,94 @@ after that cycle is discarded.
      - 6 (slot 6), 7 (slot 7)
 
 Slot *k* is therefore decided in cycle ``ceil((k+1)/2) + 2`` both with a
-micro-BTB entry that holds the indirect exit and with none. Slot 1 is not read
-in cycle 1 when the micro-BTB gives another exit for the block, or when
-training takes bank ^ 1 in that cycle.
+micro-BTB entry that holds the indirect exit and with none, when the walk
+starts in cycle 2. Slot 1 is not read in cycle 1 when the micro-BTB gives
+another exit for the block, or when an older walk reads in that cycle. A
+walk that waits for an older walk starts later (see *Pipeline*), and all its
+reads and decisions move with its start.
 
-Training announces no bank steal while ``vpc_active`` is set, which is in the
-cycle after slot 1 is read beside a lookup and in every cycle after a walk's
-start until its last pair has been read. A steal announced before that can
-still land on a read. If training takes either bank of the pair in the cycle a
-pair would be read, the pair is read one cycle later and every later read and
-decision moves with it. This is the only case in which a walk misses the
-bound.
+The walk's reads never wait for training. ``vpc_active`` is set in these
+cycles, and training takes no bank in the cycle after one of them:
+
+- s1 holds a valid block with ``CTRL.VPC_EN`` set whose micro-BTB lookup
+  missed or gave a taken ``BrInd`` or ``BrICall`` exit, whether or not its
+  lookup is issued,
+- s2 holds a block that starts a walk or waits to start one,
+- a walk is in progress and has slots left to read.
+
+A steal that was announced before the block reached s1 can still take bank
+^ 1 in the block's s1 cycle. A lookup that would read slot 1 beside it is
+then not issued, and it repeats in the next cycle (``lookup_replay``), which
+no steal can take. The cycle of the repeated lookup is the block's cycle 1.
+A walk that starts in cycle 2 therefore meets the bound under any training
+load.
 
 Pipeline
 ~~~~~~~~
 
-s1 issues no lookup in the cycle a walk starts and in every later cycle up to
-and including the decision, so the next block is looked up in the cycle after
-the decision. An indirect exit decided in cycle 3 therefore costs two bubbles.
-The block waits in s3 until the walk decides. The TAGE result at s3 lasts one
-cycle, so the block keeps a copy from its first s3 cycle, and its conditional
+The walk runs behind prediction. s1 goes on issuing lookups while the walk
+reads, and the blocks behind the walked block follow the target of the s2
+shape, which is the micro-BTB's cached target when the micro-BTB gave the
+same indirect exit and the BTB target otherwise. A lookup whose bank the walk
+reads in the same cycle is not issued and repeats in the next cycle
+(``lookup_replay``). A remainder's repeated read in such a bank is not issued
+either, and the split becomes an s2 override. The walk never waits for a
+lookup.
+
+The walked block reaches s3 in cycle 3 and waits there until the walk
+decides. The FTQ entry is written only in the decision cycle, with the final
+target, ``meta.vpc`` and hints, so an entry is complete whenever the fetch
+port can send it. While the block waits, the blocks behind it queue in the
+pipeline:
+
+- The block in s2 stays in s2. It keeps the BTB set and bimodal row of its
+  own read and, from the next cycle, the TAGE result of that read, and uses
+  these copies when it moves on. Its override, remainder and walk start are
+  decided in the cycle it leaves s2.
+- s1 issues no lookup in a cycle in which the s3 block waits and s2 holds a
+  block. The next block is looked up in the cycle in which the wait ends.
+
+A walk decided in cycle 3 therefore costs no bubble beyond lookup repeats
+when it keeps the target, and a walk decided in cycle 3 + *w* holds the FTQ
+writes for *w* more cycles.
+
+In the decision cycle the block leaves s3. When the walk target equals the
+target of the s2 shape, nothing is restarted and the queued blocks move on.
+When it differs, which includes a walk in which no slot wins and slot 0's
+BTB target differs from the s2 target, the decision is an s3 override: the
+blocks in s1 and s2 are squashed, the history and return stack are restored
+from the block's checkpoint with the final exit applied, and s1 restarts at
+the walk target in the next cycle. The micro-BTB is written by its usual
+rule, so it caches the walk target. The TAGE result at s3 lasts one cycle,
+so the walked block keeps a copy from its first s3 cycle, and its conditional
 directions and ``meta.tage`` come from that copy.
 
-In the decision cycle the block leaves s3 with the walk target. It is written
-into the FTQ, or squashed and predicted again from its start PC and
-checkpoint when the FTQ is full. A final shape that differs from the s2 shape
-is an s3 override: the history and return stack are restored from the block's
-checkpoint with the final exit applied, and s1 restarts at the walk target.
-The micro-BTB is written by its usual rule, so it caches the walk target.
+One walk is in progress at a time, from its start up to and including its
+decision cycle. The other cases are handled as follows.
 
-A restart or context flush in any cycle of a walk ends it with the rest of the
-pipeline. A hold in a cycle in which the walk's block is in s2 or s3 aborts
-the walk, and the block is squashed and predicted again from its start PC and
-checkpoint once prediction resumes. Nothing of an aborted walk reaches the
-FTQ or the micro-BTB.
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A second block with an indirect exit reaches s2 while a walk is in
+       progress
+     - The block stays in s2 with its copies, and s1 issues nothing behind
+       it, until the walk has decided. It starts its own walk in the first
+       cycle in which no walk is in progress, and leaves s2 in that
+       cycle. Its slot 1 is read again with its first pair.
+   * - Restart or context flush in any cycle of a walk
+     - The walk ends with the rest of the pipeline, including a block held
+       in s2. Nothing of it reaches the FTQ or the micro-BTB.
+   * - ``hold`` in a cycle in which the walked block is in s2 or s3
+     - The walk is aborted. The walked block and every block behind it are
+       squashed, and the walked block is predicted again from its start PC
+       and checkpoint once prediction resumes.
+   * - FTQ full in the decision cycle
+     - The walked block is squashed with every block behind it and
+       predicted again from its start PC and checkpoint, as any block that
+       reaches s3 while the FTQ is full. The FTQ state during the wait
+       does not matter.
 
 The FTQ entry records the walk in ``meta.vpc``:
 
@@ -1331,6 +1387,13 @@ Deviations from the plan
      - Starting at s1 from the micro-BTB shape would make the target of an
        indirect exit depend on the micro-BTB and the bimodal direction at s2.
        Slot 1 is still read in the s1 cycle, so the bound holds.
+   * - s1 goes on during a VPC prediction walk, and the walk overrides at
+       its decision only when it changes the target
+     - Holding s1 for the walk cost every dispatch branch at least two
+       bubbles, even when the micro-BTB already held the right target, and
+       the dispatch branches of bytecode interpreters are most of the
+       buyer's indirect branches. A lookup that meets a walk's read in one
+       bank repeats instead.
    * - Every block waits behind a block that trains through its virtual
        slots, not only later walks
      - The walk's reads then see exactly the writes of earlier blocks, and
