@@ -41,16 +41,20 @@ module mbp_fetch_gen
     input  logic     ftq_enq_ready_i,
 
     // VPC walk
-    output logic        vpc_s1_read_o,
-    output offset_t     vpc_s1_offset_o,
-    output vpc_start_t  vpc_start_o,
-    output logic        vpc_start_act_o,
-    output logic        vpc_wait_o,
-    input  logic        vpc_busy_i,
-    input  vpc_result_t vpc_result_i,
+    output logic                       vpc_s1_want_o,
+    output logic                       vpc_s1_read_o,
+    output offset_t                    vpc_s1_offset_o,
+    output vpc_start_t                 vpc_start_o,
+    output logic                       vpc_start_act_o,
+    output logic                       vpc_wait_o,
+    input  logic                       vpc_busy_i,
+    input  vpc_result_t                vpc_result_i,
+    input  logic        [         1:0] vpc_walk_read_i,
+    input  bank_t                      vpc_walk_bank_i,
+    output tage_pred_t  [NumSlots-1:0] s3_tage_o,
     // Confidence-cost decision on the s3 block
-    output conf_s3_t                  conf_s3_o,
-    input  conf_slot_t [NumSlots-1:0] conf_s3_i,
+    output conf_s3_t                   conf_s3_o,
+    input  conf_slot_t  [NumSlots-1:0] conf_s3_i,
 
     output events_t events_o
 );
@@ -84,6 +88,12 @@ module mbp_fetch_gen
     return result;
   endfunction
 
+  // Bank read by the VPC walk in this cycle
+  function automatic logic walk_reads(input bank_t bank);
+    return (vpc_walk_read_i[0] && (vpc_walk_bank_i == bank))
+        || (vpc_walk_read_i[1] && ((vpc_walk_bank_i ^ 2'b01) == bank));
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Pipeline registers
   // ---------------------------------------------------------------------------
@@ -111,6 +121,11 @@ module mbp_fetch_gen
   logic                       s2_pred_hit_d;
   ckpt_t                      s2_ckpt_q;
   ckpt_t                      s2_ckpt_d;
+  logic                       s2_held_q;  // the s2 block reads its data from the copies
+  logic                       s2_tage_held_q;
+  btb_set_t                   s2_btb_q;
+  bim_row_t                   s2_bim_q;
+  tage_pred_t  [NumSlots-1:0] s2_tage_q;
 
   logic                       s3_valid_q;
   logic                       s3_valid_d;
@@ -198,14 +213,20 @@ module mbp_fetch_gen
   logic        [ BtbWays-1:0] s2_split_sel;
   logic                       s2_walk_found;
   logic                       s2_walk_slot;
+  btb_set_t                   s2_btb;
+  bim_row_t                   s2_bim;
+
+  // Take the copies of a block that has waited in s2, as the RAM outputs have moved on
+  assign s2_btb = s2_held_q ? s2_btb_q : btb_rsp_i;
+  assign s2_bim = s2_held_q ? s2_bim_q : bim_row_i;
 
   // Every exit candidate is formed from the ways in parallel, and the BTB hits only pick one
   mbp_fetch_s2 u_s2 (
       .start_pc_i    (s2_pc_q),
       .asid_i        (s2_asid_q),
       .priv_i        (s2_priv_q),
-      .btb_set_i     (btb_rsp_i),
-      .bim_row_i     (bim_row_i),
+      .btb_set_i     (s2_btb),
+      .bim_row_i     (s2_bim),
       .ras_top_i     (s2_ckpt_q.ras.top),
       .ras_en_i      (cfg_i.ras_en),
       .vpc_en_i      (cfg_i.vpc_en),
@@ -227,10 +248,11 @@ module mbp_fetch_gen
   );
 
   // Tagged tables compare their tags on the s2 data with these offsets. An indirect jump or call
-  // is predicted too, as virtual slot 0 of its walk.
+  // is predicted too, as virtual slot 0 of its walk. A held block has had its compare.
   always_comb begin
     for (int k = 0; k < NumSlots; k++) begin
-      tage_slots_o.valid[k] = s2_valid_q && s2_slot[k].valid && ((s2_slot[k].btype == BrCond)
+      tage_slots_o.valid[k] = s2_valid_q && !s2_held_q && s2_slot[k].valid
+          && ((s2_slot[k].btype == BrCond)
           || (cfg_i.vpc_en && (s2_slot[k].btype inside {BrInd, BrICall})));
       tage_slots_o.offset[k] = s2_slot[k].offset;
     end
@@ -238,8 +260,10 @@ module mbp_fetch_gen
 
   // Start a walk for an indirect jump or call that can be the exit
   logic s2_walk;
+  logic s2_walk_blocked;
 
   assign s2_walk = s2_valid_q && cfg_i.vpc_en && s2_walk_found;
+  assign s2_walk_blocked = s2_walk && vpc_busy_i;
 
   // ---------------------------------------------------------------------------
   // s3: final shape from the tagged-table directions
@@ -365,10 +389,13 @@ module mbp_fetch_gen
   logic       s3_write;
   logic       s3_override;
   logic       s2_act;
+  logic       s2_stay;
+  logic       s2_hold;
   logic       s2_remainder;
   logic       s2_override;
   logic       s1_act;
   logic       s1_stolen;
+  logic       s1_vpc_want;
   logic       s1_advance;
   logic       early_restore;
   region_t    s2_region;
@@ -395,20 +422,27 @@ module mbp_fetch_gen
   assign s3_write = s3_act && !s3_walk_abort && !s3_wait && ftq_enq_ready_i;
   assign s3_override = s3_write && s3_differs;
 
+  // Keep the s2 block while s3 waits for its walk, or while its own walk waits for the one in
+  // progress
+  assign s2_stay = s3_wait || s2_walk_blocked;
+  assign s2_act = s2_valid_q && !restart && !flush_i && !s3_replay && !s3_override && !s2_stay;
+  assign s2_hold = s2_valid_q && !restart && !flush_i && !s3_replay && !s3_override && s2_stay;
+
   // s2 overrides, or builds the remainder next cycle from a repeat of its own read
-  assign s2_act = s2_valid_q && !restart && !flush_i && !s3_replay && !s3_override;
   assign s2_region = region_of(s2_pc_q);
   assign s2_bank = bank_of(s2_region, 1'b0);
-  assign repeat_stolen = steal_i.valid && (steal_i.bank == s2_bank);
+  assign repeat_stolen = (steal_i.valid && (steal_i.bank == s2_bank)) || walk_reads(s2_bank);
   assign s2_remainder = s2_act && s2_differs && s2_split && !hold_i && !repeat_stolen
       && (s2_pred_shape_q.exit_kind != ExitTaken);
   assign s2_override = s2_act && s2_differs && !s2_remainder;
 
-  // s1 issues its lookup unless held, squashed or its bank is stolen
+  // s1 issues its lookup unless held, squashed, queued behind a held s2 block or its bank is
+  // taken. A block that would read virtual slot 1 also waits for a steal of that bank.
   assign s1_act = s1_valid_q && !init_busy_i && !hold_i && !flush_i && ftq_enq_ready_i
-      && !restart && !s3_replay && !s3_override && !s2_override && !s2_remainder
-      && !s2_walk && !vpc_busy_i;
-  assign s1_stolen = steal_i.valid && (steal_i.bank == s1_bank);
+      && !restart && !s3_replay && !s3_override && !s2_override && !s2_remainder && !s2_hold;
+  assign s1_vpc_want = cfg_i.vpc_en && (!s1_hit || s1_indirect);
+  assign s1_stolen = (steal_i.valid && (steal_i.bank == s1_bank)) || walk_reads(s1_bank)
+      || (s1_vpc_want && steal_i.valid && (steal_i.bank == (s1_bank ^ 2'b01)));
   assign s1_advance = s1_act && !s1_stolen;
 
   // Pick the oldest block in flight for a flush replay
@@ -560,6 +594,8 @@ module mbp_fetch_gen
       s2_valid_d    = 1'b1;
       s2_pc_d       = {s2_region, s2_third_offset};
       s2_pred_hit_d = 1'b0;
+    end else if (s2_hold) begin
+      s2_valid_d = 1'b1;
     end else if (s1_advance) begin
       s2_valid_d      = 1'b1;
       s2_pc_d         = s1_pc_q;
@@ -578,13 +614,17 @@ module mbp_fetch_gen
     if (!rst_ni) begin
       s1_valid_q     <= 1'b0;
       s2_valid_q     <= 1'b0;
+      s2_held_q      <= 1'b0;
+      s2_tage_held_q <= 1'b0;
       s3_valid_q     <= 1'b0;
       s3_tage_held_q <= 1'b0;
     end else begin
       s1_valid_q     <= s1_valid_d;
       s2_valid_q     <= s2_valid_d;
+      s2_held_q      <= s2_hold;
+      s2_tage_held_q <= s2_hold && s2_held_q;
       s3_valid_q     <= s3_valid_d;
-      s3_tage_held_q <= s3_wait;
+      s3_tage_held_q <= s3_wait || (s2_act && s2_held_q);
     end
   end
 
@@ -616,15 +656,26 @@ module mbp_fetch_gen
       s3_walk_abort_q   <= s2_walk && hold_i;
     end
     if (s3_wait && !s3_tage_held_q) s3_tage_q <= tage_pred_i;
+    else if (s2_act && s2_held_q) s3_tage_q <= s2_tage_held_q ? s2_tage_q : tage_pred_i;
+
+    // Copy the s2 read in the first held cycle and its TAGE result in the next
+    if (s2_hold && !s2_held_q) begin
+      s2_btb_q <= btb_rsp_i;
+      s2_bim_q <= bim_row_i;
+    end
+    if (s2_hold && s2_held_q && !s2_tage_held_q) s2_tage_q <= tage_pred_i;
   end
+
+  assign s3_tage_o = s3_tage;
 
   // ---------------------------------------------------------------------------
   // VPC walk
   // ---------------------------------------------------------------------------
 
-  // Read virtual slot 1 beside the lookup when the block may end in an indirect jump
-  assign vpc_s1_read_o = cfg_i.vpc_en && s1_advance && (!s1_hit || s1_indirect)
-      && !(steal_i.valid && (steal_i.bank == (s1_bank ^ 2'b01)));
+  // Read virtual slot 1 beside the lookup when the block may end in an indirect jump and the
+  // walk leaves the lanes free
+  assign vpc_s1_want_o = s1_valid_q && s1_vpc_want;
+  assign vpc_s1_read_o = s1_advance && s1_vpc_want && !(|vpc_walk_read_i);
   assign vpc_s1_offset_o = s1_hit ? ubtb_shape.exit_offset : '0;
 
   always_comb begin
@@ -637,7 +688,7 @@ module mbp_fetch_gen
     vpc_start_o.asid       = s2_asid_q;
     vpc_start_o.priv       = s2_priv_q;
     vpc_start_o.slot       = s2_walk_slot;
-    vpc_start_o.btb_target = btb_rsp_i.way[s2_slot[s2_walk_slot].btb_way].target;
+    vpc_start_o.btb_target = s2_btb.way[s2_slot[s2_walk_slot].btb_way].target;
     vpc_start_o.s2_target  = s2_shape.target;
   end
 
@@ -721,7 +772,10 @@ module mbp_fetch_gen
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
+  logic lookup_walk_bank;
   logic lookup_issued_q;
+
+  assign lookup_walk_bank = walk_reads(lookup_o.bank);
   logic chain_valid_q;
   pc_t  chain_pc_q;
 
@@ -778,8 +832,9 @@ module mbp_fetch_gen
               s2_remainder |-> (hist_ckpt_i == s2_ckpt_q.hist) && (ras_ckpt_i == s2_ckpt_q.ras),
               clk_i, rst_ni)
   `MBP_ASSERT(S3OnePick, s3_valid_q |-> $onehot(s3_pick), clk_i, rst_ni)
-  `MBP_ASSERT_NEVER(S2BusyDuringWalk, s2_valid_q && vpc_busy_i, clk_i, rst_ni)
-  `MBP_ASSERT_NEVER(LookupDuringWalk, lookup_o.valid && (s2_walk || vpc_busy_i), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(LookupInWalkBank, lookup_o.valid && lookup_walk_bank, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(LookupBehindHeldS2, lookup_o.valid && s2_hold, clk_i, rst_ni)
+  `MBP_ASSERT(HoldNeedsWalk, s2_hold |-> s3_wait || vpc_busy_i, clk_i, rst_ni)
   `MBP_ASSERT(WaitOnlyOnWalkExit, s3_wait |-> s3_walk_exit && !ftq_enq_o.valid, clk_i, rst_ni)
   `MBP_ASSERT(WalkMetaOnWalkExit,
               ftq_enq_o.valid && ftq_enq_o.meta.vpc.valid |-> s3_walk_exit && vpc_result_i.valid,
@@ -793,7 +848,7 @@ module mbp_fetch_gen
                                   hist_restore_o.valid, ras_upd_o.valid, ras_restore_o.valid},
                     clk_i, rst_ni)
 `ifndef SYNTHESIS
-  `MBP_ASSERT(S2DataFromRead, s2_valid_q |-> lookup_issued_q, clk_i, rst_ni)
+  `MBP_ASSERT(S2DataFromRead, s2_valid_q && !s2_held_q |-> lookup_issued_q, clk_i, rst_ni)
 `endif
 
 endmodule

@@ -65,6 +65,7 @@ module mbp_top
   restart_t                               restart;
 
   // VPC walk
+  logic                                   vpc_s1_want;
   logic                                   vpc_s1_read;
   offset_t                                vpc_s1_offset;
   vpc_start_t                             vpc_start;
@@ -77,6 +78,9 @@ module mbp_top
   btb_set_t         [                1:0] btb_vpc_rsp;
   tage_pred_t       [                1:0] tage_vpc_pred;
   logic                                   vpc_active;
+  logic             [                1:0] vpc_walk_read;
+  bank_t                                  vpc_walk_bank;
+  tage_pred_t       [       NumSlots-1:0] s3_tage;
   // Confidence and merge-point structures
   conf_s3_t                               conf_s3;
   conf_slot_t       [       NumSlots-1:0] conf_decision;
@@ -150,6 +154,7 @@ module mbp_top
       .ras_restore_o  (ras_restore),
       .ftq_enq_o      (ftq_enq),
       .ftq_enq_ready_i(ftq_enq_ready),
+      .vpc_s1_want_o  (vpc_s1_want),
       .vpc_s1_read_o  (vpc_s1_read),
       .vpc_s1_offset_o(vpc_s1_offset),
       .vpc_start_o    (vpc_start),
@@ -157,6 +162,9 @@ module mbp_top
       .vpc_wait_o     (vpc_wait),
       .vpc_busy_i     (vpc_busy),
       .vpc_result_i   (vpc_result),
+      .vpc_walk_read_i(vpc_walk_read),
+      .vpc_walk_bank_i(vpc_walk_bank),
+      .s3_tage_o      (s3_tage),
       .conf_s3_o      (conf_s3),
       .conf_s3_i      (conf_decision),
       .events_o       (unit_events[0])
@@ -165,16 +173,19 @@ module mbp_top
   mbp_vpc u_vpc (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .s1_want_i   (vpc_s1_want),
       .s1_read_i   (vpc_s1_read),
       .lookup_i    (lookup),
       .s1_offset_i (vpc_s1_offset),
       .start_i     (vpc_start),
       .start_act_i (vpc_start_act),
       .wait_i      (vpc_wait),
-      .tage_pred_i (tage_pred),
+      .tage_pred_i (s3_tage),
       .steal_i     (steal),
       .busy_o      (vpc_busy),
       .result_o    (vpc_result),
+      .walk_read_o (vpc_walk_read),
+      .walk_bank_o (vpc_walk_bank),
       .vpc_lookup_o(vpc_lookup),
       .vpc_offset_o(vpc_offset),
       .btb_rsp_i   (btb_vpc_rsp),

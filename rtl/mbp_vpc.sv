@@ -7,6 +7,7 @@ module mbp_vpc
     input logic rst_ni,
 
     // Virtual slot 1 beside the block's own lookup
+    input logic        s1_want_i,   // the s1 block may read it, issued or not
     input logic        s1_read_i,
     // The start offset of the lookup plays no part in a walk
     /* verilator lint_off UNUSEDSIGNAL */
@@ -22,6 +23,10 @@ module mbp_vpc
     input  bank_steal_t                steal_i,
     output logic                       busy_o,
     output vpc_result_t                result_o,
+
+    // Banks that the walk reads this cycle, which the lookup must leave alone
+    output logic  [1:0] walk_read_o,
+    output bank_t       walk_bank_o,
 
     // Virtual-branch reads
     output vpc_lookup_t       vpc_lookup_o,
@@ -74,6 +79,7 @@ module mbp_vpc
   logic       more_read;
   logic       pair_stolen;
   logic       pair_read;
+  logic       walk_end;
   count_t     read_from;
   bank_t      read_bank;
 
@@ -87,11 +93,22 @@ module mbp_vpc
   assign pair_stolen = steal_i.valid && (steal_i.bank[1] == read_bank[1]);
   assign pair_read   = (start_read || more_read) && !pair_stolen;
 
+  // Note the lanes of the walk's own reads, which the lookup's bank choice sees
+  always_comb begin
+    count_t slot;
+    walk_read_o = '0;
+    for (int i = 0; i < NumLanes; i++) begin
+      slot = read_from + count_t'(i);
+      if (pair_read && (slot < SlotEnd)) walk_read_o[slot[0]] = 1'b1;
+    end
+  end
+
+  // Give the lanes to the walk first, so the lookup's slot-1 read never delays it
   always_comb begin
     count_t slot;
     vpc_lookup_o = '0;
     slot         = '0;
-    if (s1_read_i) begin
+    if (!pair_read && s1_read_i) begin
       vpc_lookup_o.valid[1] = 1'b1;
       vpc_lookup_o.slot[1]  = slot_t'(1);
       vpc_lookup_o.region   = lookup_i.region;
@@ -119,6 +136,8 @@ module mbp_vpc
     end
   end
 
+  assign walk_bank_o  = read_bank;
+
   // The tag compare runs in the data cycle, when the branch offset of a walk that started at s2
   // is only just known.
   assign vpc_offset_o = active_q ? offset_q : start_i.offset;
@@ -128,12 +147,15 @@ module mbp_vpc
   // ---------------------------------------------------------------------------
 
   logic    [NumLanes-1:0]              read_valid_q;
+  logic                                read_walk_q;
   slot_t   [NumLanes-1:0]              read_slot_q;
   region_t                             read_region_q;
   asid_t                               read_asid_q;
   priv_t                               read_priv_q;
 
   logic    [NumLanes-1:0]              eval_valid_q;
+  logic                                eval_walk_q;
+  logic    [NumLanes-1:0]              eval_use;
   slot_t   [NumLanes-1:0]              eval_slot_q;
   logic    [NumLanes-1:0][BtbWays-1:0] eval_match_q;
   offset_t [NumLanes-1:0][BtbWays-1:0] eval_offset_q;
@@ -155,15 +177,29 @@ module mbp_vpc
     end
   end
 
+  // Drop the reads of a walk that ends, because a walk held behind it at s2 can start in the
+  // next cycle and would take their data for its own.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_q <= '0;
+      read_walk_q  <= 1'b0;
       eval_valid_q <= '0;
+      eval_walk_q  <= 1'b0;
     end else begin
-      read_valid_q <= vpc_lookup_o.valid;
-      eval_valid_q <= read_valid_q;
+      read_valid_q <= (walk_end && pair_read) ? '0 : vpc_lookup_o.valid;
+      read_walk_q  <= pair_read;
+      if (walk_end && read_walk_q) begin
+        eval_valid_q <= '0;
+      end else begin
+        eval_valid_q <= read_valid_q;
+      end
+      eval_walk_q <= read_walk_q;
     end
   end
+
+  // A slot-1 read beside a lookup belongs to the walk only in its first selection cycle. In any
+  // other cycle it was made for a younger block.
+  assign eval_use = eval_valid_q & {NumLanes{eval_walk_q || first_q}};
 
   // Read and evaluation payloads need no reset because their valid bits qualify them
   always_ff @(posedge clk_i) begin
@@ -213,14 +249,15 @@ module mbp_vpc
           lane_differs[lane] = eval_target_q[lane][w] != s2_target_q;
         end
       end
-      lane_win[lane] = active_q && eval_valid_q[lane] && lane_hit[lane] && vpc_pred_i[lane].taken;
+      lane_win[lane] = active_q && eval_use[lane] && lane_hit[lane] && vpc_pred_i[lane].taken;
     end
 
-    lane_first[0] = !eval_valid_q[1] || (eval_slot_q[0] < eval_slot_q[1]);
+    lane_first[0] = !eval_use[1] || (eval_slot_q[0] < eval_slot_q[1]);
     lane_first[1] = !lane_first[0];
   end
 
   // Slot 0 comes from the main path in the first selection cycle
+  assign walk_end             = active_q && !wait_i;
   assign slot0_taken          = tage_pred_i[slot_q].taken;
   assign slot0_provider       = tage_pred_i[slot_q].provider;
   assign slot0_provider_taken = tage_pred_i[slot_q].provider_taken;
@@ -231,12 +268,12 @@ module mbp_vpc
     lane_pick[0] = !slot0_win && lane_win[0] && (lane_first[0] || !lane_win[1]);
     lane_pick[1] = !slot0_win && lane_win[1] && (lane_first[1] || !lane_win[0]);
     any_lane_win = |lane_win;
-    last_eval    = eval_valid_q[1] && (eval_slot_q[1] == LastSlot);
+    last_eval    = eval_use[1] && (eval_slot_q[1] == LastSlot);
     decide       = active_q && (slot0_win || any_lane_win || last_eval);
 
     // Record every slot up to the winner
     for (int lane = 0; lane < NumLanes; lane++) begin
-      lane_kept[lane] = active_q && eval_valid_q[lane] && !slot0_win
+      lane_kept[lane] = active_q && eval_use[lane] && !slot0_win
           && !(lane_pick[1-lane] && lane_first[1-lane]);
     end
   end
@@ -321,17 +358,18 @@ module mbp_vpc
     end
   end
 
-  // s1 holds its block while a walk is in flight. Training announces no steal while reads are
-  // still to come, and may steal again once the last pair is read.
+  // Announce the walk from the s1 cycle of a block that may start one, so that no steal lands
+  // on its first pair
   assign busy_o   = active_q;
-  assign active_o = s1_read_q || (active_q && (next_q < SlotEnd));
+  assign active_o = s1_want_i || start_i.valid || (active_q && (next_q < SlotEnd));
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `MBP_ASSERT_NEVER(StartWhileActive, start_i.valid && active_q, clk_i, rst_ni)
-  `MBP_ASSERT_NEVER(S1ReadWithWalk, s1_read_i && (start_i.valid || active_q), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(StartActWhileActive, start_act_i && active_q, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(S1ReadWithWalkRead, s1_read_i && pair_read, clk_i, rst_ni)
+  `MBP_ASSERT(S1ReadNeedsWant, s1_read_i |-> s1_want_i, clk_i, rst_ni)
   `MBP_ASSERT(StartActNeedsStart, start_act_i |-> start_i.valid, clk_i, rst_ni)
   `MBP_ASSERT(WaitNeedsWalk, wait_i |-> active_q && !decide, clk_i, rst_ni)
   `MBP_ASSERT(OneWinner, $onehot0(lane_pick), clk_i, rst_ni)

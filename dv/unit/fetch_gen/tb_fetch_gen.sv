@@ -44,6 +44,7 @@ module tb_fetch_gen;
   conf_s3_t                     conf_s3;
   conf_slot_t    [NumSlots-1:0] conf_decision;
   events_t                      events;
+  logic                         vpc_s1_want;
   logic                         vpc_s1_read;
   offset_t                      vpc_s1_offset;
   vpc_start_t                   vpc_start;
@@ -56,6 +57,9 @@ module tb_fetch_gen;
   btb_set_t      [         1:0] vpc_btb_rsp;
   tage_pred_t    [         1:0] vpc_pred;
   logic                         vpc_active;
+  logic          [         1:0] vpc_walk_read;
+  bank_t                        vpc_walk_bank;
+  tage_pred_t    [NumSlots-1:0] s3_tage;
 
   mbp_fetch_gen dut (
       .clk_i          (clk),
@@ -80,6 +84,7 @@ module tb_fetch_gen;
       .ras_restore_o  (ras_restore),
       .ftq_enq_o      (ftq_enq),
       .ftq_enq_ready_i(ftq_ready),
+      .vpc_s1_want_o  (vpc_s1_want),
       .vpc_s1_read_o  (vpc_s1_read),
       .vpc_s1_offset_o(vpc_s1_offset),
       .vpc_start_o    (vpc_start),
@@ -87,6 +92,9 @@ module tb_fetch_gen;
       .vpc_wait_o     (vpc_wait),
       .vpc_busy_i     (vpc_busy),
       .vpc_result_i   (vpc_result),
+      .vpc_walk_read_i(vpc_walk_read),
+      .vpc_walk_bank_i(vpc_walk_bank),
+      .s3_tage_o      (s3_tage),
       .conf_s3_o      (conf_s3),
       .conf_s3_i      (conf_decision),
       .events_o       (events)
@@ -95,16 +103,19 @@ module tb_fetch_gen;
   mbp_vpc u_vpc (
       .clk_i       (clk),
       .rst_ni      (rst_n),
+      .s1_want_i   (vpc_s1_want),
       .s1_read_i   (vpc_s1_read),
       .lookup_i    (lookup),
       .s1_offset_i (vpc_s1_offset),
       .start_i     (vpc_start),
       .start_act_i (vpc_start_act),
       .wait_i      (vpc_wait),
-      .tage_pred_i (tage_pred),
+      .tage_pred_i (s3_tage),
       .steal_i     (steal),
       .busy_o      (vpc_busy),
       .result_o    (vpc_result),
+      .walk_read_o (vpc_walk_read),
+      .walk_bank_o (vpc_walk_bank),
       .vpc_lookup_o(vpc_lookup),
       .vpc_offset_o(vpc_offset),
       .btb_rsp_i   (vpc_btb_rsp),
@@ -588,7 +599,17 @@ module tb_fetch_gen;
                want.block.exit_rec, {want.block.target, 1'b0}, got.block.straddle,
                want.block.straddle);
       if (got.block.rec !== want.block.rec) $display("      records differ");
-      if (got.meta !== want.meta) $display("      metadata differs");
+      if (got.meta !== want.meta) begin
+        $display("      metadata differs:%s%s%s%s",
+                 (got.meta.tage !== want.meta.tage) ? " tage" : "",
+                 (got.meta.vpc !== want.meta.vpc) ? " vpc" : "",
+                 (got.meta.conf !== want.meta.conf) ? " conf" : "",
+                 (got.meta.mp !== want.meta.mp) ? " mp" : "");
+        if (got.meta.vpc !== want.meta.vpc) begin
+          $display("      vpc got %h", got.meta.vpc);
+          $display("      vpc want %h", want.meta.vpc);
+        end
+      end
       if (got.ckpt.hist !== want.ckpt.hist) $display("      history checkpoint differs");
       if (got.ckpt.ras !== want.ckpt.ras) begin
         $display("      return-stack checkpoint differs: got %0d/%h want %0d/%h", got.ckpt.ras.tos,
@@ -628,7 +649,7 @@ module tb_fetch_gen;
   int unsigned walk_wins;
   int unsigned walk_blocks;
   pc_t         watch_pc;
-  int unsigned watch_lookup;
+  int unsigned watch_lookup     [$];
   int unsigned watch_latency    [$];
   int unsigned watch_restores;
   ckpt_t       watch_ckpt;
@@ -655,8 +676,9 @@ module tb_fetch_gen;
     cycle++;
     if (rst_n && !init_busy) begin
       since_write++;
+      // Queue the lookups of the watched block, since the next one can come before the write
       if (lookup.valid && ({lookup.region, lookup.start_offset} == watch_pc)) begin
-        watch_lookup = cycle;
+        watch_lookup.push_back(cycle);
       end
       if (events.vpc_walk) walks++;
       if (ftq_enq.valid) begin
@@ -669,7 +691,8 @@ module tb_fetch_gen;
 
         // Time a watched block from its lookup, and check the restore of a walk override
         if (ftq_enq.block.start_pc == watch_pc) begin
-          watch_latency.push_back(cycle - watch_lookup + 1);
+          if (watch_lookup.size() == 0) fail("watched block written without a lookup");
+          else watch_latency.push_back(cycle - watch_lookup.pop_front() + 1);
           watch_ckpt = ftq_enq.ckpt;
           if (events.s3_override) begin
             if (!hist_restore.valid || hist_restore.ckpt != ftq_enq.ckpt.hist
@@ -704,7 +727,7 @@ module tb_fetch_gen;
         restart_pending = 1'b0;
         if (!hold && ftq_ready && !(steal.valid && steal.bank == bank_of(
                 region_of(restart_pc), 0
-            )) && !restart.valid && !flush) begin
+            )) && !events.lookup_replay && !restart.valid && !flush) begin
           if (!lookup.valid || {lookup.region, lookup.start_offset} != restart_pc) begin
             fail($sformatf("restart pc %h not looked up in the next cycle", {restart_pc, 1'b0}));
           end
@@ -720,6 +743,7 @@ module tb_fetch_gen;
         watch_ubtb_flush = 3;
       end
       if (restart.valid) begin
+        watch_lookup.delete();
         model_pc   = restart.pc;
         model_asid = restart.asid;
         model_priv = restart.priv;
@@ -1257,6 +1281,11 @@ module tb_fetch_gen;
     int unsigned best;
     int unsigned before_walks;
     int unsigned before_restores;
+    int unsigned before_writes;
+    int unsigned before_replays;
+    int unsigned start_cycle;
+    int unsigned span;
+    int unsigned written;
     phase = $sformatf(
         "walk-%s-%s",
         (win >= VpcSlots) ? "none" : $sformatf(
@@ -1274,10 +1303,15 @@ module tb_fetch_gen;
     watch_latency.delete();
     before_walks = walks;
     before_restores = watch_restores;
+    before_replays = replays;
+    before_writes = write_cycle.size();
     while (watch_latency.size() < 12) @(posedge clk);
+    start_cycle = write_cycle[before_writes];
+    span = write_cycle[write_cycle.size()-1] - start_cycle;
+    written = write_cycle.size() - 1 - before_writes;
     bound = walk_bound(win);
     worst = 0;
-    best  = '1;
+    best = '1;
     foreach (watch_latency[i]) begin
       if (watch_latency[i] > worst) worst = watch_latency[i];
       if (watch_latency[i] < best) best = watch_latency[i];
@@ -1288,6 +1322,15 @@ module tb_fetch_gen;
         walks - before_walks, watch_restores - before_restores);
     if (worst > bound || best != bound) begin
       fail($sformatf("walk decided in %0d..%0d cycles, expected exactly %0d", best, worst, bound));
+    end
+
+    // Report the block rate of the loop. A walk that keeps the micro-BTB target in its first s3
+    // cycle may cost lookup replays and nothing else.
+    $display("[%0d] %s: %0d blocks written in %0d cycles, %0d lookup replays", cycle, phase,
+             written, span, replays - before_replays);
+    if (ubtb && win <= 1 && span - written > replays - before_replays) begin
+      fail($sformatf("%0d bubbles with %0d lookup replays", span - written, replays - before_replays
+           ));
     end
     // The first block timed started its walk before the count began
     if (walks - before_walks + 1 < watch_latency.size())
