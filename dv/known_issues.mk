@@ -3,12 +3,6 @@
 
 KNOWN_FAIL :=
 
-# Training can take a bank of a walk's pair in the cycle before vpc_active is
-# set, so a late virtual slot is decided one cycle past ceil(k/2)+2. The
-# microarchitecture guide allows this delay and the requirement does not. The
-# first seed happens to meet the bound in its last run.
-KNOWN_FAIL += top_vpc_latency_seed2  # slot 8 decided in cycle 7 after a steal, bound 6
-
 # The reference model picks an allocation's victim from usefulness written
 # after the allocation was decided. In a set that holds one tag in both ways an
 # allocation into the other way then looks like a counter step, and the model
