@@ -442,7 +442,8 @@ module mbp_fetch_gen
       && !restart && !s3_replay && !s3_override && !s2_override && !s2_remainder && !s2_hold;
   assign s1_vpc_want = cfg_i.vpc_en && (!s1_hit || s1_indirect);
   assign s1_stolen = (steal_i.valid && (steal_i.bank == s1_bank)) || walk_reads(s1_bank)
-      || (s1_vpc_want && steal_i.valid && (steal_i.bank == (s1_bank ^ 2'b01)));
+      || (s1_vpc_want && !(|vpc_walk_read_i) && steal_i.valid
+      && (steal_i.bank == (s1_bank ^ 2'b01)));
   assign s1_advance = s1_act && !s1_stolen;
 
   // Pick the oldest block in flight for a flush replay
