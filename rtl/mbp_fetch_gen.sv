@@ -89,9 +89,9 @@ module mbp_fetch_gen
   endfunction
 
   // Bank read by the VPC walk in this cycle
-  function automatic logic walk_reads(input bank_t bank);
-    return (vpc_walk_read_i[0] && (vpc_walk_bank_i == bank))
-        || (vpc_walk_read_i[1] && ((vpc_walk_bank_i ^ 2'b01) == bank));
+  function automatic logic walk_reads(input logic [1:0] lanes, input bank_t walk_bank,
+                                      input bank_t bank);
+    return (lanes[0] && (walk_bank == bank)) || (lanes[1] && ((walk_bank ^ 2'b01) == bank));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -431,7 +431,8 @@ module mbp_fetch_gen
   // s2 overrides, or builds the remainder next cycle from a repeat of its own read
   assign s2_region = region_of(s2_pc_q);
   assign s2_bank = bank_of(s2_region, 1'b0);
-  assign repeat_stolen = (steal_i.valid && (steal_i.bank == s2_bank)) || walk_reads(s2_bank);
+  assign repeat_stolen = (steal_i.valid && (steal_i.bank == s2_bank))
+      || walk_reads(vpc_walk_read_i, vpc_walk_bank_i, s2_bank);
   assign s2_remainder = s2_act && s2_differs && s2_split && !hold_i && !repeat_stolen
       && (s2_pred_shape_q.exit_kind != ExitTaken);
   assign s2_override = s2_act && s2_differs && !s2_remainder;
@@ -441,7 +442,8 @@ module mbp_fetch_gen
   assign s1_act = s1_valid_q && !init_busy_i && !hold_i && !flush_i && ftq_enq_ready_i
       && !restart && !s3_replay && !s3_override && !s2_override && !s2_remainder && !s2_hold;
   assign s1_vpc_want = cfg_i.vpc_en && (!s1_hit || s1_indirect);
-  assign s1_stolen = (steal_i.valid && (steal_i.bank == s1_bank)) || walk_reads(s1_bank)
+  assign s1_stolen = (steal_i.valid && (steal_i.bank == s1_bank))
+      || walk_reads(vpc_walk_read_i, vpc_walk_bank_i, s1_bank)
       || (s1_vpc_want && !(|vpc_walk_read_i) && steal_i.valid
       && (steal_i.bank == (s1_bank ^ 2'b01)));
   assign s1_advance = s1_act && !s1_stolen;
@@ -776,7 +778,7 @@ module mbp_fetch_gen
   logic lookup_walk_bank;
   logic lookup_issued_q;
 
-  assign lookup_walk_bank = walk_reads(lookup_o.bank);
+  assign lookup_walk_bank = walk_reads(vpc_walk_read_i, vpc_walk_bank_i, lookup_o.bank);
   logic chain_valid_q;
   pc_t  chain_pc_q;
 
