@@ -153,17 +153,16 @@ the row calls a known failure.
        first-winner selection in the next.
      - ``fetch_gen_unit`` and ``top_vpc_latency`` (every slot with and
        without a micro-BTB entry against ceil(k/2)+2), ``make synth-mbp_vpc``
-       (the selection path from the TAGE directions to the walk result meets
-       2.5 ns with 57 ps in synthesis and 2 ps by the layout estimate, from
-       a run before the latest training changes, not repeated since). The
-       walk start in the cycle the indirect exit is found at s2 lies on the
-       fetch generator's path from BTB data to the lookup request, which
-       misses 2.5 ns (README). ``top_vpc_latency`` passes in the last run.
-       ``top_vpc_latency_seed2`` is a known failure: in one of about 8,600
-       walks, training took a bank of the walk's pair before ``vpc_active``
-       was set, and virtual slot 8 was decided in cycle 7 against 6. The
-       guide allows this delay and the requirement does not, so the case is
-       open.
+       (the unit meets 2.5 ns with 75 ps in synthesis and 10 ps by the
+       layout estimate, with the walk start to the read request as its
+       worst path). The walk start in the cycle the indirect exit is found
+       at s2 lies on the fetch generator's path from BTB data to the lookup
+       request, which misses 2.5 ns (README). ``top_vpc_latency`` and
+       ``top_vpc_latency_seed2`` pass under the simulator, and
+       ``top_vpc_latency`` also under Verilator: a block that can start a
+       walk announces it from its s1 cycle, so training takes no bank of
+       the pair in a cycle the walk reads. A walk that waits for an older
+       walk starts late and is outside the bound.
    * - DR-13
      - VPC replacement with usefulness in the SRAM words costs 16 accesses
        per new target, so training drops exceed 1%.
