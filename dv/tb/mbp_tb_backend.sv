@@ -55,6 +55,10 @@ module mbp_tb_backend
   logic        trap_in_stream = 1'b0;
   longint      stream_traps = 0;
 
+  // Redirect requested by the test for the next step, with its flush kind
+  logic        redirect_wanted = 1'b0;
+  flush_kind_e redirect_wanted_flush = FlushNone;
+
   // Redirect right after an instruction at a PC retires, on every n-th retirement
   addr_t       hook_pc = '1;
   int          redirect_at_record = -1;
@@ -474,6 +478,10 @@ module mbp_tb_backend
       trap_flush = $urandom_range(1) ? FlushSfence : FlushFencei;
     if (trap_mode == 3) begin
       redirect(red, trap_flush, $urandom_range(99) < asid_change_percent);
+      stop = 1'b1;
+    end else if (redirect_wanted) begin
+      redirect(red, redirect_wanted_flush, 1'b0);
+      redirect_wanted = 1'b0;
       stop = 1'b1;
     end
     count = 0;
