@@ -18,6 +18,11 @@ package mbp_tb_prog_pkg;
   int    indirect_visits[addr_t];
   int    indirect_percent = 4;
 
+  // Branches taken in turn, one per pass through a loop. The pass count advances at the
+  // first branch, which every pass visits.
+  addr_t rotation[$];
+  int    rotation_pass = -1;
+
   // Labels that tests look up after building
   addr_t label[string];
 
@@ -116,6 +121,7 @@ package mbp_tb_prog_pkg;
     indirect_order.delete();
     indirect_visits.delete();
     label.delete();
+    rotation.delete();
     cond_taken_percent = 50;
     cursor = base;
   endfunction
@@ -130,6 +136,8 @@ package mbp_tb_prog_pkg;
     string pattern;
     visit = cond_visits.exists(pc) ? cond_visits[pc] : 0;
     cond_visits[pc] = visit + 1;
+    if (rotation.size() != 0 && pc == rotation[0]) rotation_pass++;
+    foreach (rotation[k]) if (pc == rotation[k]) return k == rotation_pass % rotation.size();
     prefix = cond_prefix.exists(pc) ? cond_prefix[pc] : "";
     if (visit < prefix.len()) return prefix[visit] == "T";
     if (cond_pattern.exists(pc)) begin
@@ -680,6 +688,69 @@ package mbp_tb_prog_pkg;
       end
     end
     cond_taken_percent = taken_percent;
+    program_walk(ProgramBase, count);
+  endfunction
+
+  // History footprint of a taken branch, as the microarchitecture guide defines it
+  function automatic logic [1:0] footprint(input addr_t branch, input addr_t target);
+    pc_t b;
+    pc_t t;
+    b = pc_of(branch);
+    t = pc_of(target);
+    return b[1:0] ^ b[3:2] ^ b[5:4] ^ t[2:1] ^ t[4:3];
+  endfunction
+
+  // Forward branches in compressed code, each spacing instructions after the last and
+  // reaching about reach instructions ahead, closed by a tail and a jump back. Every pass
+  // takes exactly one branch, the next one in turn, so a taken branch skips the branches it
+  // jumps over. Each taken branch has footprint 0 and path bit 0, so the history is the same
+  // at every branch and each branch keeps one JRS entry. Every instruction writes one of the
+  // same twelve registers, so a merge's register vector covers any path.
+  function automatic void build_rotation(input int branches, input int spacing, input int reach,
+                                         input int count);
+    addr_t starts[$];
+    int    first[$];
+    pc_t   jump;
+    program_begin(ProgramBase, 128 * 1024);
+    cursor = region(0);
+    for (int k = 0; k < branches; k++) begin
+      first.push_back(starts.size());
+      starts.push_back(cursor);
+      rotation.push_back(cursor);
+      label[$sformatf("branch%0d", k)] = cursor;
+      put16(0);
+      for (int i = 1; i < spacing; i++) begin
+        starts.push_back(cursor);
+        put16(enc_c_addi(10 + (k + i) % 12, 1));
+      end
+    end
+
+    // Tail, long enough for every target, then the closing jump at a place of footprint 0
+    for (int i = 0; i < reach + 16; i++) begin
+      starts.push_back(cursor);
+      put16(enc_c_addi(10 + i % 12, 1));
+    end
+    jump = pc_of(cursor);
+    while (footprint(cursor, ProgramBase) != 0 || jump[1]) begin
+      starts.push_back(cursor);
+      put16(enc_c_addi(10, 1));
+      jump = pc_of(cursor);
+    end
+    label["closing_jump"] = cursor;
+    put32(enc_jal(0, cursor, ProgramBase));
+
+    // Point each branch at the first instruction from reach places ahead with footprint 0
+    foreach (rotation[k]) begin
+      int target;
+      pc_t branch;
+      branch = pc_of(rotation[k]);
+      if (branch[1]) $fatal(1, "rotation: branch %0d at %h has path bit 1", k, rotation[k]);
+      target = first[k] + reach;
+      while (footprint(rotation[k], starts[target]) != 0) target++;
+      cursor = rotation[k];
+      put16(enc_c_beqz(8, rotation[k], starts[target]));
+    end
+    rotation_pass = -1;
     program_walk(ProgramBase, count);
   endfunction
 
