@@ -120,6 +120,24 @@ module tb_top;
   longint ras_skipped = 0;
   longint walk_flushes = 0;
   longint walk_redirects = 0;
+
+  // Events that meet a walk of the dispatch block, by kind and by walk cycle (its lookup is 1)
+  localparam int WalkEventKinds = 4;
+  localparam int WalkCycles = 8;
+  localparam string WalkEventNames[WalkEventKinds] = '{"flush clear", "restart", "restart with flush",
+                                                       "hold"};
+  longint walk_lookup_at = -1;
+  logic   walk_open = 1'b0;
+  logic   walk_aborted = 1'b0;
+  longint flush_request_at = -1;
+  longint flush_clear_in_walk = 0;
+  int     walk_event_kind = -1;
+  int     walk_event_cycle = 0;
+  longint walk_event_hits[WalkEventKinds][WalkCycles+1] = '{default: 0};
+  longint walk_event_decided[WalkEventKinds] = '{default: 0};
+  longint walk_event_at = -1;
+  longint other_lookup_at = -1;
+  int     walk_event_last = 0;
   longint asid_changes = 0;
   asid_t  last_asid = '0;
 
@@ -210,7 +228,10 @@ module tb_top;
 
       u_monitor.sample(dut.lookup, dut.ftq_enq_ready, dut.commit_valid, dut.commit_ready,
                        dut.commit, events, dut.bim_train_wr);
-      if (label.exists("dispatch")) watch_walks();
+      if (label.exists("dispatch")) begin
+        watch_walks();
+        track_walk();
+      end
       if (fetch_valid && fetch_ready) begin
         for (int s = 0; s < NumSlots; s++) hint_open[fetch.ftq_idx][s] = hint[s];
       end
@@ -246,6 +267,64 @@ module tb_top;
         asid_changes++;
       last_asid = be_redirect.asid;
     end
+  endfunction
+
+  // Place restarts, flush requests and table clears within the walk of the dispatch block.
+  // Signals are sampled at the clock edge, so they belong to the cycle before it.
+  function automatic void track_walk();
+    region_t dispatch_region;
+    longint  now;
+    int      at;
+    dispatch_region = region_t'(label["dispatch"] >> 5);
+    now = cycle - 1;
+    at = (walk_lookup_at < 0) ? 0 : int'(now - walk_lookup_at + 1);
+
+    // Record the requests of the cycle
+    if (apb_req.psel && apb_req.penable && apb_rsp.pready && apb_req.pwrite &&
+        apb_req.paddr == RegCtrl && apb_req.pwdata[8]) begin
+      flush_request_at = cycle;
+      u_monitor.flush_requests.push_back(now);
+    end
+    if (flush_request_at == now && walk_open && walk_event_kind == 3) note_walk_event(3, at);
+    if (be_redirect.valid && walk_open)
+      note_walk_event((be_redirect.flush == FlushNone) ? 1 : 2, at);
+    if (dut.context_flush) begin
+      if (dut.vpc_active) flush_clear_in_walk++;
+      if (walk_open && walk_event_kind == 0) note_walk_event(0, at);
+    end
+
+    // Nothing of an aborted walk may reach the FTQ after the request's cycle, until the block
+    // is looked up again. A write in the request's own cycle means the walk had decided.
+    if (dut.ftq_enq.valid && dut.ftq_enq_ready &&
+        region_t'(dut.ftq_enq.block.start_pc >> OffsetWidth) == dispatch_region) begin
+      if (walk_aborted && now == walk_event_at) begin
+        walk_event_hits[walk_event_last][walk_event_cycle]--;
+        walk_event_decided[walk_event_last]++;
+      end else if (walk_aborted) begin
+        tb_error($sformatf("dispatch block written into the FTQ in cycle %0d after its walk met a %s in cycle %0d (walk cycle %0d)",
+                           now, WalkEventNames[walk_event_last], walk_event_at, walk_event_cycle));
+      end
+      walk_open = 1'b0;
+      walk_aborted = 1'b0;
+    end
+    if (dut.lookup.valid && dut.lookup.region == dispatch_region) begin
+      walk_lookup_at = now;
+      walk_open = 1'b1;
+      walk_aborted = 1'b0;
+    end else if (dut.lookup.valid) begin
+      other_lookup_at = now;
+    end
+  endfunction
+
+  function automatic void note_walk_event(input int kind, input int at);
+    if (at < 1 || at > WalkCycles) return;
+    walk_event_hits[kind][at]++;
+    walk_event_cycle = at;
+    walk_event_at = cycle - 1;
+    walk_event_last = kind;
+    walk_open = 1'b0;
+    walk_aborted = 1'b1;
+    if (u_monitor.verbose) $display("walk: %s in walk cycle %0d", WalkEventNames[kind], at);
   endfunction
 
   // A hinted branch's merge point is right when the merge PC retires within the distance
@@ -972,6 +1051,9 @@ module tb_top;
     int rob_limit;
     int window;
     int period;
+    int branches;
+    int reach;
+    int latency;
     if (!$value$plusargs("spacing=%d", spacing)) spacing = 14;
     if (!$value$plusargs("period=%d", period)) period = 0;
     if (!$value$plusargs("taken_percent=%d", taken_percent)) taken_percent = 4;
@@ -979,20 +1061,27 @@ module tb_top;
     if (!$value$plusargs("resolve_window=%d", window)) window = 224;
     $display("%s: branches every %0d instructions, %0d%% taken, period %0d, %0d in the back end, resolves in the oldest %0d",
              test_name, spacing, taken_percent, period, rob_limit, window);
-    build_overlap(64, spacing, 96, taken_percent, 320000, 1'b1, period);
+    if (!$value$plusargs("rotation=%d", branches)) branches = 0;
+    if (!$value$plusargs("reach=%d", reach)) reach = 96;
+    if (branches != 0) build_rotation(branches, spacing, reach, 320000);
+    else build_overlap(64, spacing, 96, taken_percent, 320000, 1'b1, period);
+    if (branches == 0) branches = 64;
     fast_models();
 
     // Fill the table: slow branches let the wrong path run past the merge
-    for (int k = 0; k < 64; k++) u_backend.resolve_latency_at[label[$sformatf("branch%0d", k)]] = 16;
+    for (int k = 0; k < branches; k++) u_backend.resolve_latency_at[label[$sformatf("branch%0d", k)]] = 16;
     start_program(1'b0);
     m = dut.u_model_check.model.mpp;
     mp_favour_merge();
+    if ($test$plusargs("tage_off")) apb_write(RegCtrl, 32'h0000_001d);
     run_until(60000, 400000);
     $display("%s: table filled after %0d cycles, %0d merges found", test_name, cycle,
              u_monitor.events_of("merge_found"));
 
     // Sustain eight retirements per cycle with the update list loaded
     u_backend.resolve_latency_at.delete();
+    if ($value$plusargs("branch_latency=%d", latency))
+      for (int k = 0; k < branches; k++) u_backend.resolve_latency_at[label[$sformatf("branch%0d", k)]] = latency;
     u_backend.rob_limit = rob_limit;
     u_backend.resolve_window = window;
     start_cycle = cycle;
@@ -1117,6 +1206,103 @@ module tb_top;
     end
 
     vpc_figures();
+  endtask
+
+  // Wait for the lookup of a block other than the dispatch block, which in the dispatch loop
+  // is the block before it, then some cycles more
+  task automatic wait_walk(input int delay);
+    longint last;
+    longint start;
+    last = other_lookup_at;
+    start = cycle;
+    while (other_lookup_at == last && cycle - start < 2000) @(posedge clk_i);
+    if (other_lookup_at == last) tb_error("no lookup for 2000 cycles");
+    repeat (delay) @(posedge clk_i);
+  endtask
+
+  // Stop retirement until training is idle, then redirect, so that the FTQ empties and
+  // prediction runs ahead with walks while training has nothing to do. A flush then clears
+  // at once. Without the redirect the FTQ stays full once commits stop, and no walk starts.
+  task automatic wait_training_idle();
+    longint start;
+    u_backend.retire_enable = 1'b0;
+    start = cycle;
+    while (!dut.train_idle && cycle - start < 5000) @(posedge clk_i);
+    if (!dut.train_idle) tb_error("training never went idle with retirement stopped");
+    u_backend.redirect_wanted = 1'b1;
+    u_backend.redirect_wanted_flush = FlushNone;
+    start = cycle;
+    while (!dut.ftq_enq_ready && cycle - start < 40) @(posedge clk_i);
+  endtask
+
+  // Send one event of a kind at a delay after a walk starts, then let the unit relearn
+  task automatic walk_event(input int kind, input int delay);
+    if (kind == 0) wait_training_idle();
+    walk_event_kind = kind;
+    wait_walk(delay);
+    case (kind)
+      0, 3: apb_write(RegCtrl, 32'h0000_011f);
+      default: begin
+        u_backend.redirect_wanted = 1'b1;
+        u_backend.redirect_wanted_flush = (kind == 2) ? FlushSfence : FlushNone;
+      end
+    endcase
+    repeat (40) @(posedge clk_i);
+    walk_event_kind = -1;
+    u_backend.retire_enable = 1'b1;
+    u_backend.last_retire_cycle = cycle;
+    run_until(u_backend.retire_next + ((kind == 1) ? 100 : 800), 100000);
+  endtask
+
+  // A flush clear, a restart, a restart with a flush and a hold in every cycle of a walk
+  task automatic test_vpc_walk_flush();
+    mbp_model_vpc_pkg::mbp_model_vpc m;
+    int longest;
+    int missing;
+    fast_models();
+    build_dispatch(8, 0);
+    dispatch_cycle(0, 0, 0, 7, 400000);
+    start_program(1'b0);
+    void'(vpc_checked());
+    m = dut.u_model_check.vpc_model;
+    run_until(6000, 100000);
+    longest = 0;
+    for (int k = 0; k < VpcSlots; k++)
+      for (int warm = 0; warm < 2; warm++)
+        if (m.slot_walks[k][warm] != 0 && m.worst_cycles[k][warm] > longest)
+          longest = m.worst_cycles[k][warm];
+    if (longest > WalkCycles) longest = WalkCycles;
+    $display("vpc_walk_flush: warm after %0d cycles, walks decide by cycle %0d", cycle, longest);
+
+    // Sweep the delay from a walk's lookup until every cycle of the walk has met each kind
+    for (int kind = 0; kind < WalkEventKinds; kind++) begin
+      for (int pass = 0; pass < 3; pass++) begin
+        missing = 0;
+        for (int at = 1; at < longest; at++) if (walk_event_hits[kind][at] == 0) missing++;
+        if (missing == 0 && (kind != 0 || flush_clear_in_walk != 0)) break;
+        for (int delay = 0; delay < 9; delay++) walk_event(kind, delay);
+        $display("vpc_walk_flush: %s, pass %0d done in cycle %0d", WalkEventNames[kind], pass, cycle);
+      end
+    end
+    drain();
+    vpc_figures();
+
+    $display("vpc_walk_flush: event               walk cycle 1 to %0d", WalkCycles);
+    for (int kind = 0; kind < WalkEventKinds; kind++) begin
+      string line;
+      line = "";
+      for (int at = 1; at <= WalkCycles; at++) line = {line, $sformatf(" %4d", walk_event_hits[kind][at])};
+      $display("vpc_walk_flush: %-19s%s", WalkEventNames[kind], line);
+    end
+    for (int kind = 0; kind < WalkEventKinds; kind++)
+      $display("vpc_walk_flush: %s in the decision cycle of a walk (not counted): %0d",
+               WalkEventNames[kind], walk_event_decided[kind]);
+    $display("vpc_walk_flush: %0d table clears while vpc_active was set", flush_clear_in_walk);
+    if (flush_clear_in_walk == 0) tb_error("vpc_walk_flush: no table clear while vpc_active was set");
+    for (int kind = 0; kind < WalkEventKinds; kind++)
+      for (int at = 1; at < longest; at++)
+        if (walk_event_hits[kind][at] == 0)
+          tb_error($sformatf("vpc_walk_flush: no %s in walk cycle %0d", WalkEventNames[kind], at));
   endtask
 
   // Two back-to-back mispredicts of the dispatch branch to one new target
@@ -1264,6 +1450,7 @@ module tb_top;
       "vpc_all_useful": test_vpc_all_useful();
       "vpc_context": test_vpc_context();
       "vpc_same_cycle": test_vpc_same_cycle();
+      "vpc_walk_flush": test_vpc_walk_flush();
       "mp_dr09": test_mp_dr09();
       "mp_dr10": test_mp_dr10();
       "mp_older": test_mp_older();
