@@ -55,6 +55,9 @@ package mbp_model_vpc_pkg;
     longint unsigned over_stolen    [VpcSlots][2];
     longint unsigned over_other_exit[VpcSlots][2];
     longint unsigned over_unexplained[VpcSlots][2];
+    longint unsigned over_queued    [VpcSlots][2];
+    longint unsigned stat_queued;
+    longint unsigned stat_late_decisions;
     longint unsigned steal_cycles[$];
     bank_t           steal_banks[$];
 
@@ -67,6 +70,7 @@ package mbp_model_vpc_pkg;
         over_stolen[k][u]      = 0;
         over_other_exit[k][u]  = 0;
         over_unexplained[k][u] = 0;
+        over_queued[k][u]      = 0;
       end
       stat_walk_blocks  = 0;
       stat_overrides    = 0;
@@ -82,6 +86,8 @@ package mbp_model_vpc_pkg;
       stat_late_reads   = 0;
       stat_observed_reads = 0;
       stat_bank_writes  = 0;
+      stat_queued       = 0;
+      stat_late_decisions = 0;
       missing_reads     = "";
       read_banks        = '0;
       read_cycle        = '1;
@@ -372,6 +378,10 @@ package mbp_model_vpc_pkg;
         int unsigned     warm;
         int unsigned     bound;
         int unsigned     stolen;
+        longint          start;
+        longint          expected;
+        bit              beside;
+        bit              queued;
         taken_cycles = cycle - snap.cycle + 1;
         warm         = snap.ubtb_hit;
         bound        = (want.win_slot + 2) / 2 + 2;
@@ -379,8 +389,28 @@ package mbp_model_vpc_pkg;
         if (taken_cycles > worst_cycles[want.win_slot][warm])
           worst_cycles[want.win_slot][warm] = taken_cycles;
 
-        // Name the cause of a decision past the bound. The guide lets a training steal on
-        // the pair, or a micro-BTB entry with another exit, delay the walk by a cycle.
+        // The walk starts with its first pair after the lookup cycle, one cycle after the
+        // lookup unless it waited for an older walk. Slot k is then decided ceil((k+1)/2)
+        // cycles after the start when slot 1 was read beside the lookup in the cycle before,
+        // and 1 + ceil(k/2) cycles after it otherwise, in particular when the walk read
+        // slot 1 again with its first pair.
+        beside = slot_read_cycle(snap, 1) == longint'(snap.cycle);
+        start  = beside ? slot_read_cycle(snap, 2) : slot_read_cycle(snap, 1);
+        queued = start > longint'(snap.cycle) + 1;
+        if (queued) stat_queued++;
+        if (start >= 0) begin
+          expected = beside ? start + (want.win_slot + 2) / 2 : start + 1 + (want.win_slot + 1) / 2;
+          if (longint'(cycle) > expected) begin
+            stat_late_decisions++;
+            report(ChkVpc, $sformatf("block %0d at %h: slot %0d decided in cycle %0d, the walk started in cycle %0d%s, so the guide gives cycle %0d",
+                                     enq_ptr, enq.block.start_pc, want.win_slot + 1, cycle, start,
+                                     beside ? " after slot 1 was read beside the lookup" : "",
+                                     expected));
+          end
+        end
+
+        // Name the cause of a decision past the bound. The guide lets a wait for an older
+        // walk, or a micro-BTB entry with another exit, delay the walk.
         if (taken_cycles > bound) begin
           bit other_exit;
           stolen     = pair_steals(snap, cycle);
@@ -388,14 +418,16 @@ package mbp_model_vpc_pkg;
                                           snap.s1_shape.exit_branch &&
                                           snap.s1_shape.exit_type inside {BrInd, BrICall});
           over_bound[want.win_slot][warm]++;
-          if (stolen != 0) over_stolen[want.win_slot][warm]++;
+          if (queued) over_queued[want.win_slot][warm]++;
+          else if (stolen != 0) over_stolen[want.win_slot][warm]++;
           else if (other_exit) over_other_exit[want.win_slot][warm]++;
           else over_unexplained[want.win_slot][warm]++;
-          $display("model: vpc: block %0d at %h: slot %0d decided in cycle %0d, bound %0d, %s, training took a bank of the pair in %0d cycle(s) of the walk (cycle %0d)",
-                   enq_ptr, enq.block.start_pc, want.win_slot + 1, taken_cycles, bound,
-                   !warm ? "micro-BTB miss" :
-                   other_exit ? "micro-BTB entry with another exit" :
-                   "micro-BTB entry with the indirect exit", stolen, cycle);
+          if (!queued)
+            $display("model: vpc: block %0d at %h: slot %0d decided in cycle %0d, bound %0d, %s, training took a bank of the pair in %0d cycle(s) of the walk (cycle %0d)",
+                     enq_ptr, enq.block.start_pc, want.win_slot + 1, taken_cycles, bound,
+                     !warm ? "micro-BTB miss" :
+                     other_exit ? "micro-BTB entry with another exit" :
+                     "micro-BTB entry with the indirect exit", stolen, cycle);
         end
       end
     endfunction
