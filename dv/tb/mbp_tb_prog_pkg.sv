@@ -579,7 +579,11 @@ package mbp_tb_prog_pkg;
 
   // An interpreter loop: one indirect jump dispatches to handlers that jump back. Each
   // handler's jump has its own footprint, so the history tells the handlers apart.
-  function automatic void build_dispatch(input int handlers, input int count);
+  // With branches set, each handler begins with a conditional that skips one instruction in
+  // a tenth of its visits, at random, which adds training and repairs. With length set, the
+  // handlers return through a chain of that many regions of one jump each, which they share.
+  function automatic void build_dispatch(input int handlers, input int count,
+                                         input logic branches = 1'b0, input int length = 0);
     addr_t dispatch;
     program_begin(ProgramBase, 64 * 1024);
     cursor = region(0);
@@ -592,8 +596,37 @@ package mbp_tb_prog_pkg;
       cursor = region(4 + 3 * h) + 2 * addr_t'(h % 8);
       indirect_targets[dispatch].push_back(cursor);
       label[$sformatf("handler%0d", h)] = cursor;
+      if (branches) begin
+        put32(enc_branch(0, 9, 0, cursor, cursor + 8));
+        put_addi(9);
+      end
       for (int i = 0; i <= h % 3; i++) put_addi(8);
-      put32(enc_jal(0, cursor, region(0)));
+      put32(enc_jal(0, cursor, region((length == 0) ? 0 : 4 + 3 * handlers)));
+    end
+    for (int i = 0; i < length; i++) begin
+      cursor = region(4 + 3 * handlers + i);
+      put32(enc_jal(0, cursor, region((i == length - 1) ? 0 : 4 + 3 * handlers + i + 1)));
+    end
+    if (branches) cond_taken_percent = 10;
+  endfunction
+
+  // Threaded code: the dispatch branch jumps to handlers that each return through an indirect
+  // jump of their own, so a second indirect exit follows every walked one at once
+  function automatic void build_threaded(input int handlers);
+    addr_t dispatch;
+    program_begin(ProgramBase, 64 * 1024);
+    cursor = region(0);
+    put_addi(6);
+    dispatch = cursor;
+    label["dispatch"] = dispatch;
+    put32(enc_jalr(0, 6));
+    for (int h = 0; h < handlers; h++) begin
+      cursor = region(4 + 3 * h) + 2 * addr_t'(h % 8);
+      indirect_targets[dispatch].push_back(cursor);
+      label[$sformatf("handler%0d", h)] = cursor;
+      label[$sformatf("return%0d", h)] = cursor;
+      put32(enc_jalr(0, 7));
+      indirect_targets[label[$sformatf("return%0d", h)]].push_back(region(0));
     end
   endfunction
 
