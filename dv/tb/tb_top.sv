@@ -11,6 +11,7 @@ module tb_top;
   localparam logic [ApbAddrWidth-1:0] RegCtrl = 12'h000;
   localparam logic [ApbAddrWidth-1:0] RegLatency = 12'h004;
   localparam logic [ApbAddrWidth-1:0] RegHint = 12'h008;
+  localparam logic [ApbAddrWidth-1:0] RegTrain = 12'h00c;
   localparam logic [ApbAddrWidth-1:0] RegStatus = 12'h010;
   localparam logic [ApbAddrWidth-1:0] RegEvent = 12'h100;
   localparam logic [31:0] CtrlNoVpc = 32'h0000_001b;
@@ -101,6 +102,10 @@ module tb_top;
     else tb_error($sformatf("hint on slot %0d without its block's transfer", s));
   end
 
+  // Pulses of the FTQ refusal events, where the design has them
+  longint refuse_pulses = 0;
+  longint refuse_train_pulses = 0;
+
   // Run state
   string  test_name;
   logic   running = 1'b0;
@@ -122,10 +127,10 @@ module tb_top;
   longint walk_redirects = 0;
 
   // Events that meet a walk of the dispatch block, by kind and by walk cycle (its lookup is 1)
-  localparam int WalkEventKinds = 4;
+  localparam int WalkEventKinds = 5;
   localparam int WalkCycles = 8;
   localparam string WalkEventNames[WalkEventKinds] = '{"flush clear", "restart", "restart with flush",
-                                                       "hold"};
+                                                       "hold", "FTQ full at decision"};
   longint walk_lookup_at = -1;
   logic   walk_open = 1'b0;
   logic   walk_aborted = 1'b0;
@@ -137,6 +142,58 @@ module tb_top;
   longint walk_event_decided[WalkEventKinds] = '{default: 0};
   longint walk_event_at = -1;
   longint other_lookup_at = -1;
+  longint walk_written_at = -1;
+
+  // Walks in order of their lookups, for the queue and FTQ-full rules
+  typedef struct {
+    region_t region;
+    longint  lookup_at;
+    longint  start_at;
+    longint  decision_at;
+    longint  older_decision;
+    int      behind;
+    logic    queued;
+  } walk_t;
+
+  walk_t  walks_open[$];
+  longint queued_walks = 0;
+  longint queued_checked = 0;
+  longint queued_late = 0;
+  longint queued_over_bound = 0;
+  longint full_decisions = 0;
+  longint lookups_behind = 0;
+
+  // Bubbles of walked exits of the dispatch block, by winning slot (VpcSlots for no winner) and
+  // by case: confirmed micro-BTB target, overridden target, confirmed BTB target
+  typedef struct {
+    longint walks;
+    longint bubbles;
+    longint replays;
+    longint decision;
+    longint over;
+    longint over_guide;
+    longint worst_over;
+  } walk_bubbles_t;
+
+  localparam int WalkConfirmed = 0;
+  localparam int WalkOverridden = 1;
+  localparam int WalkBtb = 2;
+  walk_bubbles_t walk_bubbles[VpcSlots+1][3];
+  longint bubble_lookup_at = -1;
+  logic   bubble_ubtb = 1'b0;
+  logic   bubble_decided = 1'b0;
+  longint bubble_decision = 0;
+  int     bubble_slot = 0;
+  logic   bubble_differs = 1'b0;
+  longint bubble_replays = 0;
+  logic   bubble_measure = 1'b0;
+  longint bubble_full_cycles = 0;
+  longint bubble_early = -1;
+  longint bubble_full_walks = 0;
+  longint bubble_lookups_before = 0;
+  longint bubble_lookups_after = 0;
+  longint bubble_second_before = -1;
+  longint bubble_second_after = -1;
   int     walk_event_last = 0;
   longint asid_changes = 0;
   asid_t  last_asid = '0;
@@ -228,6 +285,10 @@ module tb_top;
 
       u_monitor.sample(dut.lookup, dut.ftq_enq_ready, dut.commit_valid, dut.commit_ready,
                        dut.commit, events, dut.bim_train_wr);
+      if (NumEvents >= 24) begin
+        if (events[NumEvents-1-22]) refuse_pulses++;
+        if (events[NumEvents-1-23]) refuse_train_pulses++;
+      end
       if (label.exists("dispatch")) begin
         watch_walks();
         track_walk();
@@ -279,6 +340,36 @@ module tb_top;
     now = cycle - 1;
     at = (walk_lookup_at < 0) ? 0 : int'(now - walk_lookup_at + 1);
 
+    if (test_name == "bubbles") follow_walk_bubbles(dispatch_region, now);
+    if (test_name == "vpc_queue") follow_walk_queue(now);
+
+    // Nothing of an aborted walk may reach the FTQ until the block is looked up again
+    if (dut.ftq_enq.valid && dut.ftq_enq_ready &&
+        region_t'(dut.ftq_enq.block.start_pc >> OffsetWidth) == dispatch_region) begin
+      if (walk_aborted)
+        tb_error($sformatf("dispatch block written into the FTQ in cycle %0d after its walk met a %s in cycle %0d (walk cycle %0d)",
+                           now, WalkEventNames[walk_event_last], walk_event_at, walk_event_cycle));
+      walk_open = 1'b0;
+      walk_aborted = 1'b0;
+      walk_written_at = now;
+    end
+    if (dut.lookup.valid && dut.lookup.region == dispatch_region) begin
+      walk_lookup_at = now;
+      walk_open = 1'b1;
+      walk_aborted = 1'b0;
+      at = 1;
+    end else if (dut.lookup.valid) begin
+      other_lookup_at = now;
+    end
+
+    // An event in the cycle of the FTQ write comes after the walk decided
+    if (walk_written_at == now && (be_redirect.valid || dut.context_flush ||
+                                   (flush_request_at == now && walk_event_kind == 3))) begin
+      if (be_redirect.valid) walk_event_decided[(be_redirect.flush == FlushNone) ? 1 : 2]++;
+      else if (dut.context_flush && walk_event_kind == 0) walk_event_decided[0]++;
+      else if (walk_event_kind == 3) walk_event_decided[3]++;
+    end
+
     // Record the requests of the cycle
     if (apb_req.psel && apb_req.penable && apb_rsp.pready && apb_req.pwrite &&
         apb_req.paddr == RegCtrl && apb_req.pwdata[8]) begin
@@ -288,32 +379,201 @@ module tb_top;
     if (flush_request_at == now && walk_open && walk_event_kind == 3) note_walk_event(3, at);
     if (be_redirect.valid && walk_open)
       note_walk_event((be_redirect.flush == FlushNone) ? 1 : 2, at);
+    if (dut.vpc_result.valid && !dut.ftq_enq_ready && walk_open) note_walk_event(4, at);
     if (dut.context_flush) begin
       if (dut.vpc_active) flush_clear_in_walk++;
       if (walk_open && walk_event_kind == 0) note_walk_event(0, at);
     end
+  endfunction
 
-    // Nothing of an aborted walk may reach the FTQ after the request's cycle, until the block
-    // is looked up again. A write in the request's own cycle means the walk had decided.
-    if (dut.ftq_enq.valid && dut.ftq_enq_ready &&
-        region_t'(dut.ftq_enq.block.start_pc >> OffsetWidth) == dispatch_region) begin
-      if (walk_aborted && now == walk_event_at) begin
-        walk_event_hits[walk_event_last][walk_event_cycle]--;
-        walk_event_decided[walk_event_last]++;
-      end else if (walk_aborted) begin
-        tb_error($sformatf("dispatch block written into the FTQ in cycle %0d after its walk met a %s in cycle %0d (walk cycle %0d)",
-                           now, WalkEventNames[walk_event_last], walk_event_at, walk_event_cycle));
+  // Bubbles of one walk: the cycles up to the lookup of the second block after the walked
+  // block that stays, beyond one per block. Lookups behind an overriding walk are squashed,
+  // so those count from the decision on. Cycles with the FTQ full are not counted, because s1
+  // then waits for an entry, and a walk that decides with the FTQ full is left out. The
+  // requirement allows a confirmed micro-BTB target no bubble but the lookup repeats that the
+  // walk's reads force. The guide adds the cycles the walk decides after cycle 3, and lets an
+  // override cost its decision cycle minus one.
+  function automatic void follow_walk_bubbles(input region_t dispatch_region, input longint now);
+    if (bubble_lookup_at == now - 1) bubble_ubtb = events.ubtb_hit;
+    if (events.lookup_replay && bubble_lookup_at >= 0 && now - 1 >= bubble_lookup_at)
+      bubble_replays++;
+    if (!dut.ftq_enq_ready && bubble_lookup_at >= 0 && now > bubble_lookup_at &&
+        (bubble_second_before < 0 || bubble_second_after < 0))
+      bubble_full_cycles++;
+    if (be_redirect.valid || (|{resolve[0].valid && resolve[0].mispredict,
+                                resolve[1].valid && resolve[1].mispredict}) || predecode.valid) begin
+      bubble_lookup_at = -1;
+      bubble_early = -1;
+    end
+    // A walk that decides with the FTQ full is predicted again
+    if (dut.vpc_result.valid && !dut.ftq_enq_ready) begin
+      bubble_lookup_at = -1;
+      bubble_early = -1;
+    end
+    if (dut.vpc_result.valid && bubble_lookup_at >= 0 && !bubble_decided) begin
+      bubble_decided = 1'b1;
+      bubble_decision = now - bubble_lookup_at + 1;
+      bubble_slot = dut.vpc_result.meta.win ? int'(dut.vpc_result.meta.win_slot) : VpcSlots;
+      bubble_differs = dut.vpc_result.differs;
+      if (!bubble_differs && bubble_early >= 0) close_walk_bubbles(bubble_early);
+      bubble_early = -1;
+    end
+    if (dut.lookup.valid && bubble_lookup_at >= 0 && now > bubble_lookup_at) begin
+      bubble_lookups_before++;
+      if (bubble_lookups_before == 2) bubble_second_before = now;
+      if (bubble_decided && now > bubble_lookup_at + bubble_decision - 1) begin
+        bubble_lookups_after++;
+        if (bubble_lookups_after == 2) bubble_second_after = now;
       end
-      walk_open = 1'b0;
-      walk_aborted = 1'b0;
     end
-    if (dut.lookup.valid && dut.lookup.region == dispatch_region) begin
-      walk_lookup_at = now;
-      walk_open = 1'b1;
-      walk_aborted = 1'b0;
-    end else if (dut.lookup.valid) begin
-      other_lookup_at = now;
+    if (!(dut.lookup.valid && dut.lookup.region == dispatch_region)) return;
+    if (bubble_lookup_at < 0) open_walk_bubbles(now);
+    else if (!bubble_decided) bubble_early = now;
+    else if (!bubble_differs || now > bubble_lookup_at + bubble_decision - 1) close_walk_bubbles(now);
+  endfunction
+
+  function automatic void open_walk_bubbles(input longint at);
+    bubble_lookup_at = at;
+    bubble_ubtb = 1'b0;
+    bubble_decided = 1'b0;
+    bubble_replays = 0;
+    bubble_full_cycles = 0;
+    bubble_early = -1;
+    bubble_lookups_before = 0;
+    bubble_lookups_after = 0;
+    bubble_second_before = -1;
+    bubble_second_after = -1;
+  endfunction
+
+  function automatic void close_walk_bubbles(input longint next_lookup);
+    int kind;
+    int bubbles;
+    int allowed;
+    int guide;
+    longint second;
+    // Count up to the second block that stays after the walked one. The first can be looked up
+    // behind a walk that has not decided, and the second waits for the decision.
+    second = bubble_differs ? bubble_second_after : bubble_second_before;
+    if (second < 0) begin
+      open_walk_bubbles(next_lookup);
+      return;
     end
+    bubbles = int'(second - bubble_lookup_at) - 2 - int'(bubble_full_cycles);
+    if (bubble_differs) begin
+      kind = WalkOverridden;
+      allowed = int'(bubble_decision) - 1 + int'(bubble_replays);
+      guide = allowed;
+    end else if (bubble_ubtb) begin
+      kind = WalkConfirmed;
+      allowed = int'(bubble_replays);
+      guide = allowed + ((bubble_decision > 3) ? int'(bubble_decision) - 3 : 0);
+    end else begin
+      kind = WalkBtb;
+      allowed = bubbles;
+      guide = bubbles;
+    end
+    if (bubble_measure) begin
+      if (bubble_full_cycles != 0) bubble_full_walks++;
+      walk_bubbles[bubble_slot][kind].walks++;
+      walk_bubbles[bubble_slot][kind].bubbles += bubbles;
+      walk_bubbles[bubble_slot][kind].replays += bubble_replays;
+      walk_bubbles[bubble_slot][kind].decision += bubble_decision;
+      if (bubbles > allowed) begin
+        walk_bubbles[bubble_slot][kind].over++;
+        if (bubbles - allowed > walk_bubbles[bubble_slot][kind].worst_over)
+          walk_bubbles[bubble_slot][kind].worst_over = bubbles - allowed;
+      end
+      if (bubbles > guide) walk_bubbles[bubble_slot][kind].over_guide++;
+    end
+    open_walk_bubbles(next_lookup);
+  endfunction
+
+  // A block with an indirect exit that reaches s2 during a walk waits there and starts its
+  // own walk in the cycle after the older walk decides, reading slots 1 and 2 first. Its
+  // decisions move with its start, so slot k is decided 1 + ceil(k/2) cycles after it. No
+  // lookup is issued behind it before the older walk decides. A walk that decides while the
+  // FTQ is full is squashed and its block is looked up again.
+  function automatic void follow_walk_queue(input longint now);
+    int bound;
+    int k;
+
+    // A restart ends every walk
+    if (be_redirect.valid || (|{resolve[0].valid && resolve[0].mispredict,
+                                resolve[1].valid && resolve[1].mispredict}) || predecode.valid) begin
+      walks_open.delete();
+      return;
+    end
+
+    // The first pair read after the lookup cycle starts the walk
+    if (dut.vpc_lookup.valid != '0) begin
+      foreach (walks_open[i]) begin
+        if (walks_open[i].region != dut.vpc_lookup.region || walks_open[i].start_at >= 0 ||
+            walks_open[i].lookup_at == now)
+          continue;
+        walks_open[i].start_at = now;
+        if (walks_open[i].queued) lookups_behind += walks_open[i].behind;
+        if (walks_open[i].queued && !(dut.vpc_lookup.valid == 2'b11 &&
+                                      dut.vpc_lookup.slot[1] == 1 && dut.vpc_lookup.slot[0] == 2))
+          tb_error($sformatf("vpc_queue: queued walk at %h read slots %0d/%0d (lanes %b) first, not 1 and 2",
+                             byte_address({walks_open[i].region, 4'd0}), dut.vpc_lookup.slot[1],
+                             dut.vpc_lookup.slot[0], dut.vpc_lookup.valid));
+        break;
+      end
+    end
+
+    // A decision closes the oldest started walk
+    if (dut.vpc_result.valid) begin
+      int w;
+      w = -1;
+      foreach (walks_open[i]) if (w < 0 && walks_open[i].start_at >= 0) w = i;
+      if (w >= 0) begin
+        walks_open[w].decision_at = now;
+        k = dut.vpc_result.meta.win ? int'(dut.vpc_result.meta.win_slot) : VpcSlots - 1;
+        if (!dut.ftq_enq_ready) full_decisions++;
+        if (walks_open[w].queued) begin
+          queued_checked++;
+          bound = (k + 2) / 2 + 2;
+          if (walks_open[w].start_at != walks_open[w].older_decision + 1 ||
+              now != walks_open[w].start_at + 1 + (k + 1) / 2) begin
+            queued_late++;
+            tb_error($sformatf("vpc_queue: queued walk at %h looked up in %0d, older walk decided in %0d, started in %0d, slot %0d decided in %0d (expected start %0d, decision %0d)",
+                               byte_address({walks_open[w].region, 4'd0}), walks_open[w].lookup_at,
+                               walks_open[w].older_decision, walks_open[w].start_at, k, now,
+                               walks_open[w].older_decision + 1,
+                               walks_open[w].start_at + 1 + (k + 1) / 2));
+          end
+          if (now - walks_open[w].lookup_at + 1 > bound) queued_over_bound++;
+        end
+        foreach (walks_open[i])
+          if (i > w && walks_open[i].queued && walks_open[i].older_decision < 0)
+            walks_open[i].older_decision = now;
+        walks_open.delete(w);
+      end
+    end
+
+    // A lookup during a walk, after the walked block's own lookup cycle
+    if (dut.lookup.valid) begin
+      walk_t x;
+      logic busy;
+      busy = 1'b0;
+      foreach (walks_open[i]) if (walks_open[i].start_at >= 0) busy = 1'b1;
+      foreach (walks_open[i])
+        if (walks_open[i].queued && walks_open[i].older_decision < 0 && walks_open[i].lookup_at < now)
+          walks_open[i].behind++;
+      x.region = dut.lookup.region;
+      x.lookup_at = now;
+      x.start_at = -1;
+      x.decision_at = -1;
+      x.older_decision = -1;
+      x.behind = 0;
+      x.queued = busy;
+      if (x.queued) queued_walks++;
+      walks_open.push_back(x);
+    end
+
+    // Drop lookups that never walked
+    while (walks_open.size() != 0 && walks_open[0].start_at < 0 && walks_open[0].lookup_at < now - 12)
+      void'(walks_open.pop_front());
   endfunction
 
   function automatic void note_walk_event(input int kind, input int at);
@@ -649,6 +909,61 @@ module tb_top;
     $display("bubbles: %.3f bubbles per taken branch on main-BTB hits (target 1)", bubbles);
     if (bubbles > 1.05) tb_error($sformatf("%.3f bubbles per taken main-BTB hit", bubbles));
     drain();
+    walked_bubbles();
+  endtask
+
+  // Walked indirect exits: eight handlers behind one dispatch branch, each twice in a row, so
+  // that the first visit overrides the micro-BTB's cached target and the second confirms it.
+  // The handlers return through a shared chain of 12 jumps, which keeps training ahead of
+  // prediction, so the FTQ has room, and every block of the loop fits in the micro-BTB.
+  task automatic walked_bubbles();
+    string rule;
+    fast_models();
+    build_dispatch(8, 0, 1'b0, 12);
+    for (int h = 0; h < 8; h++) begin
+      indirect_order[label["dispatch"]].push_back(h);
+      indirect_order[label["dispatch"]].push_back(h);
+    end
+    program_walk(ProgramBase, 50000);
+    frozen = 1'b0;
+    u_backend.retire_enable = 1'b1;
+    start_program(1'b0);
+    void'(vpc_checked());
+    $display("bubbles: walked indirect exits, eight handlers each twice in a row, warming up");
+    run_until(20000, 300000);
+    bubble_measure = 1'b1;
+    run_until(40000, 300000);
+    bubble_measure = 1'b0;
+    drain();
+    vpc_figures();
+
+    $display("bubbles: %0d walks met a full FTQ, whose cycles are not counted as bubbles", bubble_full_walks);
+    $display("bubbles: per walked indirect exit, by winning virtual slot: walks, bubbles, lookup repeats, decision cycle, walks above the requirement's rule, walks above the guide");
+    for (int k = 0; k <= VpcSlots; k++) begin
+      string name;
+      name = (k == VpcSlots) ? "none" : $sformatf("%0d", k);
+      for (int kind = 0; kind < 3; kind++) begin
+        walk_bubbles_t w;
+        w = walk_bubbles[k][kind];
+        if (w.walks == 0) continue;
+        $display("bubbles: slot %4s %s: %5d walks %6.3f bubbles %6.3f repeats decided in %5.2f, %0d above the rule (worst +%0d), %0d above the guide",
+                 name, (kind == WalkConfirmed) ? "confirmed micro-BTB target" :
+                 (kind == WalkOverridden) ? "overridden target" : "confirmed BTB target",
+                 w.walks, real'(w.bubbles) / real'(w.walks), real'(w.replays) / real'(w.walks),
+                 real'(w.decision) / real'(w.walks), w.over, w.worst_over, w.over_guide);
+      end
+      if (walk_bubbles[k][WalkConfirmed].over != 0)
+        tb_error($sformatf("bubbles: %0d walks confirming a micro-BTB target at slot %s cost more than their lookup repeats",
+                           walk_bubbles[k][WalkConfirmed].over, name));
+      if (walk_bubbles[k][WalkOverridden].over != 0)
+        tb_error($sformatf("bubbles: %0d overriding walks at slot %s cost more than the decision cycle minus one",
+                           walk_bubbles[k][WalkOverridden].over, name));
+      if (k < VpcSlots && (walk_bubbles[k][WalkConfirmed].walks == 0 ||
+                           walk_bubbles[k][WalkOverridden].walks == 0))
+        tb_error($sformatf("bubbles: slot %0d has %0d confirming and %0d overriding walks, needs both",
+                           k, walk_bubbles[k][WalkConfirmed].walks,
+                           walk_bubbles[k][WalkOverridden].walks));
+    end
   endtask
 
   task automatic test_dr01();
@@ -825,6 +1140,9 @@ module tb_top;
     int records;
     int count;
     real drop;
+    longint start_cycle;
+    longint start_blocks;
+    longint cycles;
     if (!$value$plusargs("trace=%s", trace_file) || !$value$plusargs("image=%s", image_file)) begin
       tb_error("trace test needs +trace= and +image=");
       return;
@@ -842,8 +1160,15 @@ module tb_top;
       $display("trace: VPC off");
       apb_write(RegCtrl, CtrlNoVpc);
     end
+    start_cycle = cycle;
+    start_blocks = u_icache.accepted;
     run_until(records, 40 * records);
+    cycles = cycle - start_cycle;
+    $display("trace: %s: %.3f fetch blocks per cycle, %.3f instructions per cycle over %0d cycles",
+             program_name, real'(u_icache.accepted - start_blocks) / real'(cycles),
+             real'(u_backend.retired_total) / real'(cycles), cycles);
     drain();
+    refusal_events();
     $display("trace: %s: %0d indirect mispredicts on the true path, %.2f per thousand instructions with VPC %s",
              program_name, u_backend.path_indirect_mispredicts,
              1000.0 * real'(u_backend.path_indirect_mispredicts) / real'(u_backend.retired_total),
@@ -859,6 +1184,26 @@ module tb_top;
     mp_figures();
   endtask
 
+
+  // The FTQ refusal events are events 22 and 23 of a design that has them. Their registers are
+  // held to the pulses seen since reset. The reference model keeps no count of FTQ events.
+  task automatic refusal_events();
+    logic [31:0] refuse;
+    logic [31:0] refuse_train;
+    if (NumEvents < 24) begin
+      $display("trace: %s: ftq_refuse and ftq_refuse_train are not events of this design (%0d events), not reported",
+               program_name, NumEvents);
+      return;
+    end
+    apb_read(RegEvent + 12'(4 * 22), refuse);
+    apb_read(RegEvent + 12'(4 * 23), refuse_train);
+    $display("trace: %s: ftq_refuse %0d, ftq_refuse_train %0d", program_name, refuse, refuse_train);
+    if (refuse != 32'(refuse_pulses) || refuse_train != 32'(refuse_train_pulses))
+      tb_error($sformatf("trace: ftq_refuse and ftq_refuse_train read %0d and %0d, %0d and %0d pulses seen",
+                         refuse, refuse_train, refuse_pulses, refuse_train_pulses));
+    if (refuse_train > refuse)
+      tb_error($sformatf("trace: ftq_refuse_train %0d above ftq_refuse %0d", refuse_train, refuse));
+  endtask
 
   // ---------------------------------------------------------------------------
   // Merge-point tests
@@ -1147,6 +1492,7 @@ module tb_top;
   function automatic void vpc_figures();
     mbp_model_vpc_pkg::mbp_model_vpc m;
     longint late;
+    longint queued;
     longint stolen;
     longint other_exit;
     longint unexplained;
@@ -1159,35 +1505,48 @@ module tb_top;
 
     // Count the late walks by the cause the guide allows
     late = 0;
+    queued = 0;
     stolen = 0;
     other_exit = 0;
     unexplained = 0;
     foreach (m.over_bound[k, warm]) begin
       late += m.over_bound[k][warm];
+      queued += m.over_queued[k][warm];
       stolen += m.over_stolen[k][warm];
       other_exit += m.over_other_exit[k][warm];
       unexplained += m.over_unexplained[k][warm];
     end
-    $display("%s: %0d walks past the bound: %0d after a training steal on the pair, %0d after a micro-BTB entry with another exit, %0d with neither",
-             test_name, late, stolen, other_exit, unexplained);
+    $display("%s: %0d walks past the bound: %0d after waiting for an older walk, %0d after a training steal on the pair, %0d after a micro-BTB entry with another exit, %0d with neither",
+             test_name, late, queued, stolen, other_exit, unexplained);
+    $display("%s: %0d walks waited for an older walk, %0d decided later than the guide's schedule from their start",
+             test_name, m.stat_queued, m.stat_late_decisions);
   endfunction
 
   // Worst decision cycle per slot against ceil(k/2)+2, with and without a micro-BTB entry
   task automatic test_vpc_latency();
     mbp_model_vpc_pkg::mbp_model_vpc m;
+    logic heavy;
 
+    // Heavy training: a conditional in every handler, and training takes a bank after one cycle
+    heavy = $test$plusargs("heavy_training");
     fast_models();
-    build_dispatch(8, 0);
+    build_dispatch(8, 0, heavy);
     dispatch_cycle(0, 0, 0, 7, 60000);
     start_program(1'b0);
     void'(vpc_checked());
     m = dut.u_model_check.vpc_model;
+    if (heavy) begin
+      apb_write(RegTrain, 32'h0000_0001);
+      $display("vpc_latency: heavy training, a conditional in every handler, TRAIN.STARVE 1");
+    end
     $display("vpc_latency: eight handlers in a fixed cycle, micro-BTB on");
     run_until(25000, 200000);
     $display("vpc_latency: micro-BTB off");
     apb_write(RegCtrl, CtrlNoUbtb);
     run_until(50000, 200000);
     drain();
+    $display("vpc_latency: %0d lookup repeats, %0d training steals", u_monitor.events_of("lookup_replay"),
+             u_monitor.events_of("train_starve"));
     $display("vpc_latency: slot  bound  worst warm (walks)  worst cold (walks)");
     for (int k = 0; k < VpcSlots; k++) begin
       int bound;
@@ -1251,17 +1610,23 @@ module tb_top;
     walk_event_kind = -1;
     u_backend.retire_enable = 1'b1;
     u_backend.last_retire_cycle = cycle;
-    run_until(u_backend.retire_next + ((kind == 1) ? 100 : 800), 100000);
+    run_until(u_backend.retire_next + ((kind == 1) ? 100 : 600), 100000);
   endtask
 
   // A flush clear, a restart, a restart with a flush and a hold in every cycle of a walk
+  // A hold in the walk's lookup cycle stops the lookup, so a hold can meet a walk from its
+  // cycle 2 on, and the clear that follows the hold from cycle 3. Events in the decision cycle
+  // come after the FTQ write and are counted apart.
   task automatic test_vpc_walk_flush();
     mbp_model_vpc_pkg::mbp_model_vpc m;
     int longest;
     int missing;
+    int first_cycle[4] = '{3, 1, 1, 2};
+    // Place all eight targets once, then alternate between the two in slots 7 and 6, so every
+    // walk reads all its pairs
     fast_models();
     build_dispatch(8, 0);
-    dispatch_cycle(0, 0, 0, 7, 400000);
+    dispatch_cycle(8, 1, 1, 2, 400000);
     start_program(1'b0);
     void'(vpc_checked());
     m = dut.u_model_check.vpc_model;
@@ -1275,10 +1640,10 @@ module tb_top;
     $display("vpc_walk_flush: warm after %0d cycles, walks decide by cycle %0d", cycle, longest);
 
     // Sweep the delay from a walk's lookup until every cycle of the walk has met each kind
-    for (int kind = 0; kind < WalkEventKinds; kind++) begin
+    for (int kind = 0; kind < 4; kind++) begin
       for (int pass = 0; pass < 3; pass++) begin
         missing = 0;
-        for (int at = 1; at < longest; at++) if (walk_event_hits[kind][at] == 0) missing++;
+        for (int at = first_cycle[kind]; at < longest; at++) if (walk_event_hits[kind][at] == 0) missing++;
         if (missing == 0 && (kind != 0 || flush_clear_in_walk != 0)) break;
         for (int delay = 0; delay < 9; delay++) walk_event(kind, delay);
         $display("vpc_walk_flush: %s, pass %0d done in cycle %0d", WalkEventNames[kind], pass, cycle);
@@ -1292,17 +1657,51 @@ module tb_top;
       string line;
       line = "";
       for (int at = 1; at <= WalkCycles; at++) line = {line, $sformatf(" %4d", walk_event_hits[kind][at])};
-      $display("vpc_walk_flush: %-19s%s", WalkEventNames[kind], line);
+      $display("vpc_walk_flush: %s:%s", WalkEventNames[kind], line);
     end
     for (int kind = 0; kind < WalkEventKinds; kind++)
       $display("vpc_walk_flush: %s in the decision cycle of a walk (not counted): %0d",
                WalkEventNames[kind], walk_event_decided[kind]);
     $display("vpc_walk_flush: %0d table clears while vpc_active was set", flush_clear_in_walk);
     if (flush_clear_in_walk == 0) tb_error("vpc_walk_flush: no table clear while vpc_active was set");
-    for (int kind = 0; kind < WalkEventKinds; kind++)
-      for (int at = 1; at < longest; at++)
+    for (int kind = 0; kind < 4; kind++)
+      for (int at = first_cycle[kind]; at < longest; at++)
         if (walk_event_hits[kind][at] == 0)
           tb_error($sformatf("vpc_walk_flush: no %s in walk cycle %0d", WalkEventNames[kind], at));
+  endtask
+
+  // Threaded code, where a second indirect exit reaches s2 during every long walk, and the FTQ
+  // is full at some decisions
+  task automatic test_vpc_queue();
+    fast_models();
+    build_threaded(8);
+    dispatch_cycle(0, 0, 0, 7, 60000);
+    start_program(1'b0);
+    void'(vpc_checked());
+    $display("vpc_queue: eight handlers that each return through an indirect jump");
+    run_until(30000, 300000);
+
+    // Pause retirement now and then, so the FTQ fills while walks decide
+    $display("vpc_queue: retirement paused for 200 cycles in every 600");
+    while (u_backend.retire_next < 50000 && u_backend.retire_next < path_pc.size() - 1) begin
+      u_backend.retire_enable = 1'b0;
+      repeat (200) @(posedge clk_i);
+      u_backend.retire_enable = 1'b1;
+      u_backend.last_retire_cycle = cycle;
+      repeat (400) @(posedge clk_i);
+    end
+    drain();
+    vpc_figures();
+    $display("vpc_queue: %0d walks queued behind an older walk, %0d checked, %0d started or decided off the rule, %0d lookups issued behind a waiting block",
+             queued_walks, queued_checked, queued_late, lookups_behind);
+    $display("vpc_queue: %0d queued walks decided past ceil(k/2)+2 counted from their own lookup",
+             queued_over_bound);
+    $display("vpc_queue: %0d decisions with the FTQ full, %0d dispatch walks squashed by a full FTQ and looked up again",
+             full_decisions, walk_event_hits[4].sum());
+    if (queued_checked < 100) tb_error($sformatf("vpc_queue: only %0d queued walks", queued_checked));
+    if (lookups_behind != 0)
+      tb_error($sformatf("vpc_queue: %0d lookups issued behind a block waiting in s2", lookups_behind));
+    if (walk_event_hits[4].sum() == 0) tb_error("vpc_queue: no walk decided with the FTQ full");
   endtask
 
   // Two back-to-back mispredicts of the dispatch branch to one new target
@@ -1451,6 +1850,7 @@ module tb_top;
       "vpc_context": test_vpc_context();
       "vpc_same_cycle": test_vpc_same_cycle();
       "vpc_walk_flush": test_vpc_walk_flush();
+      "vpc_queue": test_vpc_queue();
       "mp_dr09": test_mp_dr09();
       "mp_dr10": test_mp_dr10();
       "mp_older": test_mp_older();

@@ -153,7 +153,7 @@ TESTS += top_vpc_latency
 top_vpc_latency_TOP := tb_top
 top_vpc_latency_FILES := dv/tb/tb.f
 top_vpc_latency_SEED := 1
-top_vpc_latency_ARGS := +test=vpc_latency
+top_vpc_latency_ARGS := +test=vpc_latency +heavy_training
 
 TESTS += top_vpc_dr05
 top_vpc_dr05_TOP := tb_top
@@ -185,6 +185,18 @@ top_vpc_same_cycle_FILES := dv/tb/tb.f
 top_vpc_same_cycle_SEED := 1
 top_vpc_same_cycle_ARGS := +test=vpc_same_cycle
 
+TESTS += top_vpc_walk_flush
+top_vpc_walk_flush_TOP := tb_top
+top_vpc_walk_flush_FILES := dv/tb/tb.f
+top_vpc_walk_flush_SEED := 1
+top_vpc_walk_flush_ARGS := +test=vpc_walk_flush
+
+TESTS += top_vpc_queue
+top_vpc_queue_TOP := tb_top
+top_vpc_queue_FILES := dv/tb/tb.f
+top_vpc_queue_SEED := 1
+top_vpc_queue_ARGS := +test=vpc_queue
+
 TESTS += top_vpc_random
 top_vpc_random_TOP := tb_top
 top_vpc_random_FILES := dv/tb/tb.f
@@ -209,7 +221,19 @@ TESTS += top_vpc_latency_seed2
 top_vpc_latency_seed2_TOP := tb_top
 top_vpc_latency_seed2_FILES := dv/tb/tb.f
 top_vpc_latency_seed2_SEED := 2
-top_vpc_latency_seed2_ARGS := +test=vpc_latency
+top_vpc_latency_seed2_ARGS := +test=vpc_latency +heavy_training
+
+TESTS += top_vpc_latency_seed3
+top_vpc_latency_seed3_TOP := tb_top
+top_vpc_latency_seed3_FILES := dv/tb/tb.f
+top_vpc_latency_seed3_SEED := 3
+top_vpc_latency_seed3_ARGS := +test=vpc_latency +heavy_training
+
+TESTS += top_vpc_latency_seed4
+top_vpc_latency_seed4_TOP := tb_top
+top_vpc_latency_seed4_FILES := dv/tb/tb.f
+top_vpc_latency_seed4_SEED := 4
+top_vpc_latency_seed4_ARGS := +test=vpc_latency +heavy_training
 
 TESTS += top_vpc_dr05_seed2
 top_vpc_dr05_seed2_TOP := tb_top
@@ -322,6 +346,14 @@ top_mp_throughput_loaded_TOP := tb_top
 top_mp_throughput_loaded_FILES := dv/tb/tb.f
 top_mp_throughput_loaded_SEED := 1
 top_mp_throughput_loaded_ARGS := +test=mp_throughput +spacing=8 +period=14
+
+# The throughput test on a program that takes one branch per pass in turn, with the
+# bimodal table alone predicting, so every branch stays at medium confidence
+TESTS += top_mp_throughput_rotation
+top_mp_throughput_rotation_TOP := tb_top
+top_mp_throughput_rotation_FILES := dv/tb/tb.f
+top_mp_throughput_rotation_SEED := 1
+top_mp_throughput_rotation_ARGS := +test=mp_throughput +rotation=26 +spacing=8 +reach=84 +tage_off +rob_limit=170 +resolve_window=120 +branch_latency=1
 
 # Merge-point tests on a second seed
 
