@@ -448,6 +448,20 @@ lookup cycle as 1, kept per winning slot and for a micro-BTB hit and miss.
 The summary also counts the slot reads that came later than the guide's
 schedule (slots 0 and 1 with the lookup, slot *k* *k*/2 cycles later).
 
+Prediction goes on behind a walk, and the model needs nothing extra for it,
+because it takes each FTQ write from the lookup that matches its own next
+PC and history. The blocks looked up behind a walk that overrides never
+match and are dropped with the older lookups. The model checks the decision
+cycle of every walk that wins against the guide's schedule from the walk's
+own start, which is the cycle of its first pair read after the lookup
+cycle. Slot *k* must be decided ceil((*k*\ +1)/2) cycles after the start
+when slot 1 was read beside the lookup in the cycle before it, and
+1 + ceil(*k*/2) cycles after it otherwise, which includes a walk that waited
+for an older walk and read slot 1 again. A later decision is a ``vpc``
+mismatch. Walks past ceil(*k*/2)+2 from their lookup are counted by cause: a
+wait for an older walk, a training steal on the pair, a micro-BTB entry with
+another exit, or none of these.
+
 Self-test
 ~~~~~~~~~
 
@@ -541,8 +555,18 @@ suffix ``_seed2``.
    * - ``top_straight``, ``top_loops``, ``top_dr11_branchy``
      - Blocks per cycle on warm straight-line code, loops, and regions with
        two and three branches (target at least 0.95)
-   * - ``top_bubbles``
-     - Bubbles per taken branch on micro-BTB and main-BTB hits
+   * - ``top_bubbles``, ``top_bubbles_walked``
+     - Bubbles per taken branch on micro-BTB and main-BTB hits. The
+       ``_walked`` run then measures bubbles per walked indirect exit. Eight handlers behind one dispatch branch
+       come twice in a row each, so the first visit overrides the micro-BTB's
+       cached target and the second confirms it, for every winning slot.
+       Bubbles are the cycles between two lookups of the dispatch block
+       beyond the two blocks of the loop, and walks during which the FTQ was
+       full are left out. The test fails when a confirmed micro-BTB target
+       costs more than the lookup repeats that the walk forces, or an
+       override more than its decision cycle minus one plus repeats, and
+       prints how many walks also exceed the guide, which adds the cycles a
+       confirming walk decides after cycle 3.
    * - ``top_dr01_mid_redirect``
      - Redirect in mid-block after a retired not-taken slot 0
    * - ``top_dr02_same_cycle``
@@ -573,10 +597,36 @@ suffix ``_seed2``.
      - Eight handlers behind one dispatch branch in a fixed cycle, first with
        the micro-BTB on and then off. The test prints the worst decision
        cycle of each winning slot with and without a micro-BTB entry and
-       fails above ceil(*k*/2)+2 or when a slot never won. Every VPC test
-       also prints the walks decided past that bound, by cause: a training
-       steal on the walk's pair, a micro-BTB entry with another exit, or
-       neither.
+       fails above ceil(*k*/2)+2 or when a slot never won. It runs on seeds
+       1 to 4 (``_seed2`` to ``_seed4``) with heavy training: a conditional
+       that goes its rare way at random in every handler, and
+       ``TRAIN.STARVE`` at 1. Every VPC test also prints the walks decided
+       past that bound, by cause: a training steal on the walk's pair, a
+       micro-BTB entry with another exit, or neither.
+   * - ``top_vpc_walk_flush``
+     - A table clear, a back-end restart, a restart with a flush and a
+       ``CTRL.FLUSH`` hold placed in every cycle of a dispatch walk, counted
+       from the walk's lookup as cycle 1, by sweeping the delay from the
+       lookup of the block before it. For the clear, retirement stops until
+       training is idle and a redirect empties the FTQ, so the flush clears
+       at once while walks go on. The dispatch branch alternates between the
+       targets in slots 7 and 6, so every walk reads all its pairs. The test
+       checks that no block of an aborted walk reaches the FTQ before its
+       block is looked up again, prints the events by walk cycle, and fails
+       when a cycle before the walk's decision was not reached by each event
+       or no table clear came while ``vpc_active`` was set. A hold in the
+       lookup cycle stops the lookup, so holds are required from cycle 2 and
+       clears, which follow their hold, from cycle 3.
+   * - ``top_vpc_queue``
+     - Threaded code, whose handlers each return through an indirect jump,
+       so a second indirect exit reaches s2 during a walk. A queued walk
+       must start in the cycle after the older walk decides, read slots 1
+       and 2 first and decide slot *k* 1 + ceil(*k*/2) cycles after its
+       start, and no lookup may be issued behind it before the older walk
+       decides. Retirement then pauses now and then, and a walk that decides
+       while the FTQ is full must be looked up again before its block is
+       written. The test prints the queued walks that miss ceil(*k*/2)+2
+       counted from their own lookup.
    * - ``top_vpc_dr05``
      - A dispatch branch that takes one target 400 times and then a new one
        with a one-cycle resolve, so that two instances mispredict back to
@@ -604,9 +654,12 @@ suffix ``_seed2``.
        context changes and resets
    * - ``top_vpc_trace_*``
      - The switch-dispatch and threaded-code interpreters with the ``vpc``
-       group on, with VPC on and off (``_off``), printing indirect
-       mispredicts per thousand instructions. The threaded-code run with VPC
-       on also needs training drops below 1%.
+       group on, with VPC on and off (``_off``), printing fetch blocks and
+       instructions per cycle, indirect mispredicts per thousand
+       instructions and, where the design has them, the ``ftq_refuse`` and
+       ``ftq_refuse_train`` counts, which are held to the pulses seen. The
+       model keeps no FTQ event counts. The threaded-code run with VPC on
+       also needs training drops below 1%.
      - The five RISC-V programs, with the training drop rate, merges found,
        hints sent, the share of hinted merge points that were right and the
        update-list drops
@@ -636,6 +689,10 @@ suffix ``_seed2``.
    * - ``top_mp_throughput_loaded``
      - The same with a branch every eight instructions, each taken once in
        14 visits, which loads the update list at the cost of more retire gaps
+   * - ``top_mp_throughput_rotation``
+     - The same on 26 forward branches in compressed code, of which each
+       pass takes exactly one, the next in turn, with the bimodal table
+       alone predicting (``CTRL.TAGE_EN`` clear)
    * - ``top_mp_*_seed2``
      - The seven merge-point tests above on seed 2
    * - ``top_vpc_trace_*_off``
@@ -703,6 +760,23 @@ branch must resolve several cycles before it retires, for its correct path to
 be refetched without a retire gap. The ``spacing``, ``taken_percent``,
 ``period``, ``rob_limit`` and ``resolve_window`` plusargs change the program
 and the back end of the sustained phase.
+
+With ``rotation=N`` the program has *N* branches every ``spacing``
+instructions, each reaching about ``reach`` instructions ahead, and every
+pass takes the next branch in turn, so each branch mispredicts once per 14
+or so visits and its JRS counter stays below 15. Every taken branch has
+footprint 0 and path bit 0, so the history, and with it each branch's JRS
+entry, is the same on every visit. ``tage_off`` clears ``CTRL.TAGE_EN``, so
+the bimodal table mispredicts each taken visit exactly once, and
+``branch_latency`` fixes the resolve latency of the branches in the
+sustained phase. A list entry lives at most 100 retirements, and a branch
+gives at most 15 medium-confidence visits per mispredict, so a list that
+stays full needs a mispredict about every 190 instructions. A probe of 100
+steps needs the next mispredict to resolve 100 instructions after the branch
+retires, and it must resolve about 90 instructions before its own
+retirement for its correct path to arrive in time, which is the same
+spacing. The two therefore meet only where the candidates of a pass
+cluster.
 
 Formal proofs
 -------------
@@ -1078,7 +1152,7 @@ into ``mbp_top`` and reads its ports and nets. The RTL adds its own with
      - ``top_mp_context``, the random tests
    * - ``FlushDuringWalk``
      - A context flush while ``vpc_active`` shows a walk
-     - ``top_vpc_context``
+     - ``top_vpc_walk_flush``
    * - ``TrainingDrop``
      - A refused training operation on ``train_drop``
      - The random and trace tests
@@ -1150,8 +1224,12 @@ throughput runs of ``dv/known_issues.mk`` and the five tests of
 pass under the simulator on the same seed. Verilator's random stream gives
 them other stimulus, and the reference model then reports mismatches that
 are not placed in the unit or the model yet, so they are listed as known
-failures of the Verilator build only. Every other test passed. No test
-flushes during a walk, so ``FlushDuringWalk`` is a known miss.
+failures of the Verilator build only. Every other test passed. No test then
+flushed during a walk, so ``FlushDuringWalk`` was missed. ``top_vpc_walk_flush``
+was added after this run and clears the tables while ``vpc_active`` is set
+on the design whose first stage runs during a walk. With the first stage
+held for the walk, a hold aborted the walk before its clear, and no clear
+met ``vpc_active``.
 
 The run took 15 minutes (876 s) on eight cores of a machine that other jobs
 loaded to between 8 and 30 runnable processes.

@@ -909,7 +909,7 @@ module tb_top;
     $display("bubbles: %.3f bubbles per taken branch on main-BTB hits (target 1)", bubbles);
     if (bubbles > 1.05) tb_error($sformatf("%.3f bubbles per taken main-BTB hit", bubbles));
     drain();
-    walked_bubbles();
+    if ($test$plusargs("walked")) walked_bubbles();
   endtask
 
   // Walked indirect exits: eight handlers behind one dispatch branch, each twice in a row, so

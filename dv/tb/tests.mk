@@ -24,6 +24,13 @@ top_bubbles_FILES := dv/tb/tb.f
 top_bubbles_SEED := 1
 top_bubbles_ARGS := +test=bubbles
 
+# The same, then bubbles per walked indirect exit for every winning slot
+TESTS += top_bubbles_walked
+top_bubbles_walked_TOP := tb_top
+top_bubbles_walked_FILES := dv/tb/tb.f
+top_bubbles_walked_SEED := 1
+top_bubbles_walked_ARGS := +test=bubbles +walked
+
 TESTS += top_dr01_mid_redirect
 top_dr01_mid_redirect_TOP := tb_top
 top_dr01_mid_redirect_FILES := dv/tb/tb.f
