@@ -56,6 +56,7 @@ package mbp_model_vpc_pkg;
     longint unsigned over_other_exit[VpcSlots][2];
     longint unsigned over_unexplained[VpcSlots][2];
     longint unsigned over_queued    [VpcSlots][2];
+    longint unsigned over_older_read[VpcSlots][2];
     longint unsigned stat_queued;
     longint unsigned stat_late_decisions;
     longint unsigned steal_cycles[$];
@@ -71,6 +72,7 @@ package mbp_model_vpc_pkg;
         over_other_exit[k][u]  = 0;
         over_unexplained[k][u] = 0;
         over_queued[k][u]      = 0;
+        over_older_read[k][u]  = 0;
       end
       stat_walk_blocks  = 0;
       stat_overrides    = 0;
@@ -160,6 +162,17 @@ package mbp_model_vpc_pkg;
           return reads[i].cycle;
       end
       return -1;
+    endfunction
+
+    // An older walk read a pair in the cycle of the snapshot's lookup, which keeps slot 1 from
+    // being read beside it
+    function bit older_walk_read(model_snap snap);
+      foreach (reads[i]) begin
+        if (reads[i].cycle == snap.cycle &&
+            (reads[i].region != snap.req.region || reads[i].hist != snap.req.hist))
+          return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     function bit vpc_on();
@@ -410,7 +423,8 @@ package mbp_model_vpc_pkg;
         end
 
         // Name the cause of a decision past the bound. The guide lets a wait for an older
-        // walk, or a micro-BTB entry with another exit, delay the walk.
+        // walk, an older walk's read in the lookup cycle, or a micro-BTB entry with another
+        // exit, delay the walk.
         if (taken_cycles > bound) begin
           bit other_exit;
           stolen     = pair_steals(snap, cycle);
@@ -419,6 +433,7 @@ package mbp_model_vpc_pkg;
                                           snap.s1_shape.exit_type inside {BrInd, BrICall});
           over_bound[want.win_slot][warm]++;
           if (queued) over_queued[want.win_slot][warm]++;
+          else if (!beside && older_walk_read(snap)) over_older_read[want.win_slot][warm]++;
           else if (stolen != 0) over_stolen[want.win_slot][warm]++;
           else if (other_exit) over_other_exit[want.win_slot][warm]++;
           else over_unexplained[want.win_slot][warm]++;
