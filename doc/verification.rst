@@ -459,8 +459,8 @@ when slot 1 was read beside the lookup in the cycle before it, and
 1 + ceil(*k*/2) cycles after it otherwise, which includes a walk that waited
 for an older walk and read slot 1 again. A later decision is a ``vpc``
 mismatch. Walks past ceil(*k*/2)+2 from their lookup are counted by cause: a
-wait for an older walk, a training steal on the pair, a micro-BTB entry with
-another exit, or none of these.
+wait for an older walk, an older walk's read in the lookup cycle, a training
+steal on the pair, a micro-BTB entry with another exit, or none of these.
 
 Self-test
 ~~~~~~~~~
@@ -601,8 +601,7 @@ suffix ``_seed2``.
        1 to 4 (``_seed2`` to ``_seed4``) with heavy training: a conditional
        that goes its rare way at random in every handler, and
        ``TRAIN.STARVE`` at 1. Every VPC test also prints the walks decided
-       past that bound, by cause: a training steal on the walk's pair, a
-       micro-BTB entry with another exit, or neither.
+       past that bound, by the causes that the model names.
    * - ``top_vpc_walk_flush``
      - A table clear, a back-end restart, a restart with a flush and a
        ``CTRL.FLUSH`` hold placed in every cycle of a dispatch walk, counted

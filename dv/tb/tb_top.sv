@@ -1493,6 +1493,7 @@ module tb_top;
     mbp_model_vpc_pkg::mbp_model_vpc m;
     longint late;
     longint queued;
+    longint older_read;
     longint stolen;
     longint other_exit;
     longint unexplained;
@@ -1506,18 +1507,20 @@ module tb_top;
     // Count the late walks by the cause the guide allows
     late = 0;
     queued = 0;
+    older_read = 0;
     stolen = 0;
     other_exit = 0;
     unexplained = 0;
     foreach (m.over_bound[k, warm]) begin
       late += m.over_bound[k][warm];
       queued += m.over_queued[k][warm];
+      older_read += m.over_older_read[k][warm];
       stolen += m.over_stolen[k][warm];
       other_exit += m.over_other_exit[k][warm];
       unexplained += m.over_unexplained[k][warm];
     end
-    $display("%s: %0d walks past the bound: %0d after waiting for an older walk, %0d after a training steal on the pair, %0d after a micro-BTB entry with another exit, %0d with neither",
-             test_name, late, queued, stolen, other_exit, unexplained);
+    $display("%s: %0d walks past the bound: %0d after waiting for an older walk, %0d after an older walk's read in the lookup cycle, %0d after a training steal on the pair, %0d after a micro-BTB entry with another exit, %0d with none of these",
+             test_name, late, queued, older_read, stolen, other_exit, unexplained);
     $display("%s: %0d walks waited for an older walk, %0d decided later than the guide's schedule from their start",
              test_name, m.stat_queued, m.stat_late_decisions);
   endfunction
