@@ -485,8 +485,8 @@ outcome is fixed as follows.
        a walk's later reads never wait.
    * - A walk decides on the target that the younger blocks followed
      - Nothing is restarted.
-   * - A walk decides on another target, or no slot wins and slot 0's BTB
-       target differs
+   * - A walk decides on another target, no slot wins and slot 0's BTB
+       target differs, or the s3 exit is another branch than the s2 exit
      - The walk overrides in its decision cycle like the third stage: the
        younger blocks in the pipeline are squashed and prediction restarts
        at the walk target.
@@ -793,8 +793,8 @@ named for the model.
      - the decision cycle
      - ``valid`` marks the cycle the walk decides, with its target and the
        ``vpc_meta_t`` that the FTQ write carries when the walk's branch is
-       the exit. ``differs`` is set when the target differs from the one the
-       s2 shape used.
+       the exit. ``differs`` is set when the final shape, the s3 exit with
+       the walk target, differs from the s2 shape in any field.
    * - ``ftq_enq``
      - ``ftq_enq_t``
      - The cycle of the FTQ write (``valid`` and ``ftq_enq_ready``)

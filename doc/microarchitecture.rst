@@ -686,10 +686,15 @@ A walk decided in cycle 3 therefore costs no bubble beyond lookup repeats
 when it keeps the target, and a walk decided in cycle 3 + *w* holds the FTQ
 writes for *w* more cycles.
 
-In the decision cycle the block leaves s3. When the walk target equals the
-target of the s2 shape, nothing is restarted and the queued blocks move on.
-When it differs, which includes a walk in which no slot wins and slot 0's
-BTB target differs from the s2 target, the decision is an s3 override: the
+In the decision cycle the block leaves s3. Its final shape is the shape of
+its exit at s3 with the walk target, and it is compared with the s2 shape as
+for any block (see *Two shapes are equal*). When the two are equal, nothing
+is restarted and the queued blocks move on. When they differ in any field,
+the decision is an s3 override, even when only the exit branch changed and
+the walk target equals the s2 target. This includes a walk in which no slot
+wins and slot 0's BTB target differs from the s2 target, and a block whose
+s2 exit was the conditional slot 0 while TAGE makes the indirect slot 1 the
+exit at s3. In an override the
 blocks in s1 and s2 are squashed, the history and return stack are restored
 from the block's checkpoint with the final exit applied, and s1 restarts at
 the walk target in the next cycle. The micro-BTB is written by its usual

@@ -47,6 +47,7 @@ module mbp_fetch_gen
     output vpc_start_t                 vpc_start_o,
     output logic                       vpc_start_act_o,
     output logic                       vpc_wait_o,
+    output logic                       vpc_differs_o,
     input  logic                       vpc_busy_i,
     input  vpc_result_t                vpc_result_i,
     input  logic        [         1:0] vpc_walk_read_i,
@@ -359,10 +360,12 @@ module mbp_fetch_gen
     s3_walk_exit = s3_walk_q && (s3_walk_slot_q ? s3_pick[1] : s3_pick[0]);
     if (s3_walk_exit) begin
       s3_shape.target = vpc_result_i.target;
-      s3_differs = (s3_walk_slot_q ? s3_cand_bare_differs[1] : s3_cand_bare_differs[0])
-          || vpc_result_i.differs;
+      s3_differs      = vpc_result_i.differs;
     end
   end
+
+  // Pass the walk's exit compare without the target, which the walk adds to its result
+  assign vpc_differs_o = s3_walk_slot_q ? s3_cand_bare_differs[1] : s3_cand_bare_differs[0];
 
   mbp_ubtb u_ubtb (
       .clk_i      (clk_i),
@@ -839,6 +842,8 @@ module mbp_fetch_gen
   `MBP_ASSERT_NEVER(LookupBehindHeldS2, lookup_o.valid && s2_hold, clk_i, rst_ni)
   `MBP_ASSERT(HoldNeedsWalk, s2_hold |-> s3_wait || vpc_busy_i, clk_i, rst_ni)
   `MBP_ASSERT(WaitOnlyOnWalkExit, s3_wait |-> s3_walk_exit && !ftq_enq_o.valid, clk_i, rst_ni)
+  `MBP_ASSERT(WalkOverrideOnShape,
+              s3_write && s3_walk_exit |-> s3_override == (s3_shape != s3_s2_shape_q), clk_i, rst_ni)
   `MBP_ASSERT(WalkMetaOnWalkExit,
               ftq_enq_o.valid && ftq_enq_o.meta.vpc.valid |-> s3_walk_exit && vpc_result_i.valid,
               clk_i, rst_ni)

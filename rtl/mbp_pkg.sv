@@ -676,7 +676,7 @@ package mbp_pkg;
   typedef struct packed {
     logic      valid;
     pc_t       target;
-    logic      differs;  // target differs from the s2 shape target
+    logic      differs;  // final shape differs from the s2 shape
     vpc_meta_t meta;
   } vpc_result_t;
 

@@ -71,6 +71,7 @@ module mbp_top
   vpc_start_t                             vpc_start;
   logic                                   vpc_start_act;
   logic                                   vpc_wait;
+  logic                                   vpc_differs;
   logic                                   vpc_busy;
   vpc_result_t                            vpc_result;
   vpc_lookup_t                            vpc_lookup;
@@ -160,6 +161,7 @@ module mbp_top
       .vpc_start_o    (vpc_start),
       .vpc_start_act_o(vpc_start_act),
       .vpc_wait_o     (vpc_wait),
+      .vpc_differs_o  (vpc_differs),
       .vpc_busy_i     (vpc_busy),
       .vpc_result_i   (vpc_result),
       .vpc_walk_read_i(vpc_walk_read),
@@ -180,6 +182,7 @@ module mbp_top
       .start_i     (vpc_start),
       .start_act_i (vpc_start_act),
       .wait_i      (vpc_wait),
+      .differs_i   (vpc_differs),
       .tage_pred_i (s3_tage),
       .steal_i     (steal),
       .busy_o      (vpc_busy),

@@ -19,6 +19,7 @@ module mbp_vpc
     input  vpc_start_t                 start_i,
     input  logic                       start_act_i,  // the block moves to s3 with its walk
     input  logic                       wait_i,       // the block stays in s3 for another cycle
+    input  logic                       differs_i,    // s3 exit differs from s2 apart from target
     input  tage_pred_t  [NumSlots-1:0] tage_pred_i,
     input  bank_steal_t                steal_i,
     output logic                       busy_o,
@@ -313,6 +314,7 @@ module mbp_vpc
         result_o.differs = lane_differs[lane];
       end
     end
+    result_o.differs |= differs_i;
     result_o.meta = meta_d;
   end
 

@@ -50,6 +50,7 @@ module tb_fetch_gen;
   vpc_start_t                   vpc_start;
   logic                         vpc_start_act;
   logic                         vpc_wait;
+  logic                         vpc_differs;
   logic                         vpc_busy;
   vpc_result_t                  vpc_result;
   vpc_lookup_t                  vpc_lookup;
@@ -90,6 +91,7 @@ module tb_fetch_gen;
       .vpc_start_o    (vpc_start),
       .vpc_start_act_o(vpc_start_act),
       .vpc_wait_o     (vpc_wait),
+      .vpc_differs_o  (vpc_differs),
       .vpc_busy_i     (vpc_busy),
       .vpc_result_i   (vpc_result),
       .vpc_walk_read_i(vpc_walk_read),
@@ -110,6 +112,7 @@ module tb_fetch_gen;
       .start_i     (vpc_start),
       .start_act_i (vpc_start_act),
       .wait_i      (vpc_wait),
+      .differs_i   (vpc_differs),
       .tage_pred_i (s3_tage),
       .steal_i     (steal),
       .busy_o      (vpc_busy),
@@ -648,6 +651,7 @@ module tb_fetch_gen;
   int unsigned walks;
   int unsigned walk_wins;
   int unsigned walk_blocks;
+  int unsigned walk_moved;
   pc_t         watch_pc;
   int unsigned watch_lookup     [$];
   int unsigned watch_latency    [$];
@@ -687,6 +691,14 @@ module tb_fetch_gen;
         if (ftq_enq.meta.vpc.valid) begin
           walk_blocks++;
           if (ftq_enq.meta.vpc.win) walk_wins++;
+
+          // Count walk exits that moved to another branch with the same target, which must
+          // override
+          if ((dut.s3_shape.target == dut.s3_s2_shape_q.target)
+              && (dut.s3_shape != dut.s3_s2_shape_q)) begin
+            walk_moved++;
+            if (!events.s3_override) fail("walk exit moved with the same target and no override");
+          end
         end
 
         // Time a watched block from its lookup, and check the restore of a walk override
@@ -1378,6 +1390,40 @@ module tb_fetch_gen;
              walk_blocks - written);
   endtask
 
+  // A range check at slot 0 to the label that the jump at slot 1 also reaches through its own BTB
+  // target. The bimodal row takes the check at s2 and TAGE falls through it at s3, so the exit
+  // moves to the jump with the same target and the walk must override.
+  task automatic moved_exit_walks();
+    int unsigned moved;
+    int unsigned overrides;
+    phase = "walk-moved-exit";
+    freeze();
+    clear_tables();
+    void'(add_branch(
+        WalkRegion, make_entry(WalkRegion, 4'd2, BrCond, 1'b1, {ReturnRegion, 4'd0}, MainAsid)
+    ));
+    void'(add_branch(
+        WalkRegion, make_entry(WalkRegion, WalkOffset, BrInd, 1'b1, {ReturnRegion, 4'd0}, MainAsid)
+    ));
+    void'(add_branch(
+        ReturnRegion, make_entry(ReturnRegion, 4'd3, BrJump, 1'b1, {WalkRegion, 4'd0}, MainAsid)
+    ));
+    bim[bank_of(WalkRegion, 1'b0)][bim_row_of(WalkRegion)] = '1;
+    forced_dir[WalkRegion][4'd2] = 1'b0;
+    forced_dir[WalkRegion][WalkOffset] = 1'b1;
+    forced_dir[ReturnRegion][4'd3] = 1'b1;
+    cfg.ubtb_en = 1'b0;
+    context_flush();
+    moved = walk_moved;
+    overrides = s3_overrides;
+    restart_at({WalkRegion, 4'd0});
+    wait_cycles(60);
+    $display("[%0d] %s: %0d walk exits moved with the same target, %0d s3 overrides", cycle, phase,
+             walk_moved - moved, s3_overrides - overrides);
+    if (walk_moved - moved < 8) fail("too few walk exits moved to the jump with the same target");
+    cfg.ubtb_en = 1'b1;
+  endtask
+
   task automatic directed_walks();
     quiet_stimulus();
     cfg.vpc_en = 1'b1;
@@ -1385,6 +1431,7 @@ module tb_fetch_gen;
       measure_walk(win, 1'b1);
       measure_walk(win, 1'b0);
     end
+    moved_exit_walks();
     abort_walks();
     cfg.ubtb_en = 1'b1;
   endtask
@@ -1489,6 +1536,8 @@ module tb_fetch_gen;
     $display("tb_fetch_gen: %0d blocks, %0d s2 overrides, %0d s3 overrides, %0d remainders",
              blocks, s2_overrides, s3_overrides, remainders);
     $display("tb_fetch_gen: %0d micro-BTB hits, %0d lookup replays", ubtb_hits, replays);
+    $display("tb_fetch_gen: %0d walk exits moved to another branch with the same target",
+             walk_moved);
     $display("tb_fetch_gen: %0d walks, %0d walk blocks written, %0d won by a virtual slot", walks,
              walk_blocks, walk_wins);
     if (walk_wins < 100) fail("random traffic gave too few walk winners");
