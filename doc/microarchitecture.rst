@@ -504,8 +504,9 @@ forward goes in the next cycle.
 The banks that a VPC prediction walk
 reads in a cycle (``vpc_lookup``, lane 0 in its bank and lane 1 in that bank
 with bit 0 inverted) take no training read or RAM write in that cycle, even
-when the bank was announced as taken. No bank is announced while a
-prediction walk is in progress (``vpc_active``). An operation held back by a
+when the bank was announced as taken. No bank is announced in a cycle in
+which ``vpc_active`` is set. *VPC indirect unit* (*Reads and timing*) lists
+those cycles. An operation held back by a
 walk counts those cycles toward ``TRAIN.STARVE``. A full queue drops the new operation and
 counts ``train_drop``. A dropped tagged-table operation drops its usefulness
 change too. The counter updates and the allocation of one block in one tagged
