@@ -490,9 +490,12 @@ outcome is fixed as follows.
      - The walk overrides in its decision cycle like the third stage: the
        younger blocks in the pipeline are squashed and prediction restarts
        at the walk target.
+   * - A block that may end in an indirect exit (micro-BTB miss or
+       indirect exit) reaches the first stage during a walk
+     - Its lookup is not issued until the cycle after the walk's decision.
    * - A second indirect exit reaches the second stage during a walk
-     - Its block waits in the second stage until the walk has decided, and
-       then starts its own walk.
+     - Its block waits in the second stage up to and including the walk's
+       decision cycle, and then starts its own walk.
    * - Restart, context flush or hold during a VPC walk
      - The walk is aborted and nothing of it reaches the FTQ. After a hold,
        its block is predicted again once prediction resumes.

@@ -598,8 +598,8 @@ the reads are:
      - Read
    * - 1
      - Slot 1 on lane 1 beside the block's lookup, when ``CTRL.VPC_EN`` is
-       set, the micro-BTB missed or gave a taken ``BrInd`` or ``BrICall``
-       exit, and no walk reads in this cycle.
+       set and the micro-BTB missed or gave a taken ``BrInd`` or ``BrICall``
+       exit.
    * - 2 (walk start at s2)
      - Slots *n* and *n* + 1, where *n* is 2 when slot 1 was read in the
        cycle before the start and 1 otherwise.
@@ -638,9 +638,17 @@ after that cycle is discarded.
 Slot *k* is therefore decided in cycle ``ceil((k+1)/2) + 2`` both with a
 micro-BTB entry that holds the indirect exit and with none, when the walk
 starts in cycle 2. Slot 1 is not read in cycle 1 when the micro-BTB gives
-another exit for the block, or when an older walk reads in that cycle. A
-walk that waits for an older walk starts later (see *Pipeline*), and all its
-reads and decisions move with its start.
+another exit for the block. Such a block can reach s2 while an older walk is
+in progress, and its walk then starts later (see *Pipeline*), with all its
+reads and decisions moved by the same number of cycles.
+
+A block in s1 whose micro-BTB lookup missed or gave a taken ``BrInd`` or
+``BrICall`` exit issues no lookup while the block in s2 starts a walk or
+waits to start one, or while a walk is in progress, its decision cycle
+included. Its lookup is therefore issued after the older walk's last read,
+it reads slot 1 beside the lookup, and its own walk starts in cycle 2. Two
+such blocks in a row are looked up with at least the older walk's length
+between them.
 
 The walk's reads never wait for training. ``vpc_active`` is set in these
 cycles, and training takes no bank in the cycle after one of them:
@@ -662,7 +670,8 @@ Pipeline
 ~~~~~~~~
 
 The walk runs behind prediction. s1 goes on issuing lookups while the walk
-reads, and the blocks behind the walked block follow the target of the s2
+reads, except for a block that may start a walk of its own (see *Reads and
+timing*), and the blocks behind the walked block follow the target of the s2
 shape, which is the micro-BTB's cached target when the micro-BTB gave the
 same indirect exit and the BTB target otherwise. A lookup whose bank the walk
 reads in the same cycle is not issued and repeats in the next cycle
@@ -680,11 +689,17 @@ pipeline:
   own read and, from the next cycle, the TAGE result of that read, and uses
   these copies when it moves on. Its override, remainder and walk start are
   decided in the cycle it leaves s2.
-- s1 issues no lookup in a cycle in which the s3 block waits and s2 holds a
-  block. The next block is looked up in the cycle in which the wait ends.
+- s1 issues no lookup in a cycle at the end of which the s2 block stays in
+  s2. The next block is looked up in the cycle in which the s2 block leaves,
+  which is the decision cycle when the s2 block starts no walk of its own.
+  When the s2 block leaves as a split, its repeated read for the remainder
+  is issued in that cycle instead, and s1 waits one more cycle.
+
+At most one block is in s2 in any cycle.
 
 A walk decided in cycle 3 therefore costs no bubble beyond lookup repeats
-when it keeps the target, and a walk decided in cycle 3 + *w* holds the FTQ
+and the cycles in which a younger block that may walk waits in s1, when it
+keeps the target, and a walk decided in cycle 3 + *w* holds the FTQ
 writes for *w* more cycles.
 
 In the decision cycle the block leaves s3. Its final shape is the shape of
@@ -714,9 +729,9 @@ decision cycle. The other cases are handled as follows.
    * - A second block with an indirect exit reaches s2 while a walk is in
        progress
      - The block stays in s2 with its copies, and s1 issues nothing behind
-       it, until the walk has decided. It starts its own walk in the first
-       cycle in which no walk is in progress, and leaves s2 in that
-       cycle. Its slot 1 is read again with its first pair.
+       it, up to and including the older walk's decision cycle. It starts
+       its own walk in the next cycle and leaves s2 in that cycle. Its slot
+       1 is read again with its first pair.
    * - Restart or context flush in any cycle of a walk
      - The walk ends with the rest of the pipeline, including a block held
        in s2. Nothing of it reaches the FTQ or the micro-BTB.

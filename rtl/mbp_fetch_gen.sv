@@ -399,6 +399,7 @@ module mbp_fetch_gen
   logic       s1_act;
   logic       s1_stolen;
   logic       s1_vpc_want;
+  logic       s1_walk_wait;
   logic       s1_advance;
   logic       early_restore;
   region_t    s2_region;
@@ -443,8 +444,13 @@ module mbp_fetch_gen
   // s1 issues its lookup unless held, squashed, queued behind a held s2 block or its bank is
   // taken. A block that would read virtual slot 1 also waits for a steal of that bank.
   assign s1_act = s1_valid_q && !init_busy_i && !hold_i && !flush_i && ftq_enq_ready_i
-      && !restart && !s3_replay && !s3_override && !s2_override && !s2_remainder && !s2_hold;
+      && !restart && !s3_replay && !s3_override && !s2_override && !s2_remainder && !s2_hold
+      && !s1_walk_wait;
   assign s1_vpc_want = cfg_i.vpc_en && (!s1_hit || s1_indirect);
+
+  // Keep a block that may walk out of s1 until an older walk has decided. Its lookup then
+  // comes after the older walk's reads, so its own walk starts in the next cycle.
+  assign s1_walk_wait = s1_vpc_want && (s2_walk || vpc_busy_i);
   assign s1_stolen = (steal_i.valid && (steal_i.bank == s1_bank))
       || walk_reads(vpc_walk_read_i, vpc_walk_bank_i, s1_bank)
       || (s1_vpc_want && !(|vpc_walk_read_i) && steal_i.valid

@@ -648,6 +648,7 @@ module tb_fetch_gen;
   int unsigned remainders;
   int unsigned ubtb_hits;
   int unsigned replays;
+  int unsigned walk_waits;
   int unsigned walks;
   int unsigned walk_wins;
   int unsigned walk_blocks;
@@ -726,6 +727,7 @@ module tb_fetch_gen;
       if (events.s3_override) s3_overrides++;
       if (events.remainder) remainders++;
       if (events.lookup_replay) replays++;
+      if (dut.s1_valid_q && dut.s1_walk_wait && !restart.valid) walk_waits++;
       // No block predicted after a flush reaches s3 within three cycles, so no hit is possible
       if (events.ubtb_hit) begin
         ubtb_hits++;
@@ -1295,6 +1297,7 @@ module tb_fetch_gen;
     int unsigned before_restores;
     int unsigned before_writes;
     int unsigned before_replays;
+    int unsigned before_waits;
     int unsigned start_cycle;
     int unsigned span;
     int unsigned written;
@@ -1316,6 +1319,7 @@ module tb_fetch_gen;
     before_walks = walks;
     before_restores = watch_restores;
     before_replays = replays;
+    before_waits = walk_waits;
     before_writes = write_cycle.size();
     while (watch_latency.size() < 12) @(posedge clk);
     start_cycle = write_cycle[before_writes];
@@ -1337,11 +1341,17 @@ module tb_fetch_gen;
     end
 
     // Report the block rate of the loop. A walk that keeps the micro-BTB target in its first s3
-    // cycle may cost lookup replays and nothing else.
-    $display("[%0d] %s: %0d blocks written in %0d cycles, %0d lookup replays", cycle, phase,
-             written, span, replays - before_replays);
-    if (ubtb && win <= 1 && span - written > replays - before_replays) begin
-      fail($sformatf("%0d bubbles with %0d lookup replays", span - written, replays - before_replays
+    // cycle may cost lookup replays and cycles in which the next walk block waits in s1 for it,
+    // and nothing else.
+    $display("[%0d] %s: %0d blocks written in %0d cycles, %0d lookup replays, %0d s1 walk waits",
+             cycle, phase, written, span, replays - before_replays, walk_waits - before_waits);
+    if (ubtb && win <= 1
+        && span - written > replays - before_replays + walk_waits - before_waits) begin
+      fail($sformatf(
+           "%0d bubbles with %0d lookup replays and %0d s1 walk waits",
+           span - written,
+           replays - before_replays,
+           walk_waits - before_waits
            ));
     end
     // The first block timed started its walk before the count began
