@@ -649,6 +649,8 @@ module tb_fetch_gen;
   int unsigned ubtb_hits;
   int unsigned replays;
   int unsigned walk_waits;
+  int unsigned queued_cycles;
+  int unsigned queued_splits;
   int unsigned walks;
   int unsigned walk_wins;
   int unsigned walk_blocks;
@@ -728,6 +730,16 @@ module tb_fetch_gen;
       if (events.remainder) remainders++;
       if (events.lookup_replay) replays++;
       if (dut.s1_valid_q && dut.s1_walk_wait && !restart.valid) walk_waits++;
+
+      // Watch a walk block that waits in s2 behind an older walk, and the split it may leave as
+      if (dut.s2_hold && dut.s2_walk_blocked) begin
+        queued_cycles++;
+        if (lookup.valid) fail("lookup issued while a walk block waits in s2");
+      end
+      if (dut.s2_remainder && dut.s2_held_q) begin
+        queued_splits++;
+        if (!lookup.valid || lookup.region != dut.s2_region) fail("held split without its repeat");
+      end
       // No block predicted after a flush reaches s3 within three cycles, so no hit is possible
       if (events.ubtb_hit) begin
         ubtb_hits++;
@@ -1434,6 +1446,40 @@ module tb_fetch_gen;
     cfg.ubtb_en = 1'b1;
   endtask
 
+  // The walked block jumps to a block whose micro-BTB entry takes a conditional at slot 0 ahead
+  // of an indirect jump at slot 1. That block is looked up during the walk and starts its own
+  // walk at s2, so it waits there until the older walk has decided.
+  task automatic queued_walks();
+    int unsigned waits;
+    int unsigned written;
+    phase = "walk-queued";
+    freeze();
+    clear_tables();
+    void'(add_branch(
+        WalkRegion, make_entry(WalkRegion, WalkOffset, BrInd, 1'b1, {WinRegion, 4'd0}, MainAsid)
+    ));
+    void'(add_branch(
+        WinRegion, make_entry(WinRegion, 4'd2, BrCond, 1'b1, {WalkRegion, 4'd0}, MainAsid)
+    ));
+    void'(add_branch(
+        WinRegion, make_entry(WinRegion, 4'd6, BrInd, 1'b1, {ReturnRegion, 4'd0}, MainAsid)
+    ));
+    bim[bank_of(WinRegion, 1'b0)][bim_row_of(WinRegion)] = '1;
+    forced_dir[WalkRegion][WalkOffset] = 1'b1;
+    forced_dir[WinRegion][4'd2] = 1'b1;
+    forced_dir[WinRegion][4'd6] = 1'b1;
+    cfg.ubtb_en = 1'b1;
+    context_flush();
+    waits   = queued_cycles;
+    written = write_cycle.size();
+    restart_at({WalkRegion, 4'd0});
+    wait_cycles(80);
+    $display("[%0d] %s: %0d blocks written, %0d cycles with a walk block waiting in s2", cycle,
+             phase, write_cycle.size() - written, queued_cycles - waits);
+    if (queued_cycles - waits < 8) fail("too few cycles with a walk block waiting in s2");
+    if (write_cycle.size() - written < 20) fail("too few blocks written behind queued walks");
+  endtask
+
   task automatic directed_walks();
     quiet_stimulus();
     cfg.vpc_en = 1'b1;
@@ -1442,6 +1488,7 @@ module tb_fetch_gen;
       measure_walk(win, 1'b0);
     end
     moved_exit_walks();
+    queued_walks();
     abort_walks();
     cfg.ubtb_en = 1'b1;
   endtask
@@ -1548,6 +1595,8 @@ module tb_fetch_gen;
     $display("tb_fetch_gen: %0d micro-BTB hits, %0d lookup replays", ubtb_hits, replays);
     $display("tb_fetch_gen: %0d walk exits moved to another branch with the same target",
              walk_moved);
+    $display("tb_fetch_gen: %0d cycles with a walk block waiting in s2, %0d held blocks split",
+             queued_cycles, queued_splits);
     $display("tb_fetch_gen: %0d walks, %0d walk blocks written, %0d won by a virtual slot", walks,
              walk_blocks, walk_wins);
     if (walk_wins < 100) fail("random traffic gave too few walk winners");
