@@ -1409,12 +1409,14 @@ Deviations from the plan
        indirect exit depend on the micro-BTB and the bimodal direction at s2.
        Slot 1 is still read in the s1 cycle, so the bound holds.
    * - s1 goes on during a VPC prediction walk, and the walk overrides at
-       its decision only when it changes the target
+       its decision only when the final shape differs from the s2 shape
      - Holding s1 for the walk cost every dispatch branch at least two
        bubbles, even when the micro-BTB already held the right target, and
        the dispatch branches of bytecode interpreters are most of the
        buyer's indirect branches. A lookup that meets a walk's read in one
-       bank repeats instead.
+       bank repeats instead. A block that may start a walk of its own still
+       waits in s1, because its walk would otherwise start late and miss the
+       latency bound.
    * - Every block waits behind a block that trains through its virtual
        slots, not only later walks
      - The walk's reads then see exactly the writes of earlier blocks, and
