@@ -758,9 +758,10 @@ return stack that the s2 target of the walked exit left, and a model follows
 them at their lookups as usual. When ``vpc_result`` is valid with
 ``differs`` set, the model drops its predictions of every block looked up
 after the walked block, restores its history and return stack from the
-walked block's checkpoint with the walk target applied, and takes the next
-lookup, which starts at the walk target. A walk that keeps the target
-changes nothing that the model has predicted. A lookup that repeats because
+walked block's checkpoint with its final exit and the walk target applied,
+and takes the next lookup, which starts at the walk target. A walk whose
+final shape equals the s2 shape changes nothing that the model has
+predicted. A lookup that repeats because
 a walk read its bank is followed in the cycle in which it is issued.
 
 A VPC walk reads its virtual slots in later cycles than the block's lookup,

@@ -146,8 +146,8 @@ for one cycle only.
 A taken branch therefore costs no bubble on a micro-BTB hit, one on a main-BTB
 hit and two on a TAGE override. A VPC walk runs behind prediction: s1 goes on
 with the target that the micro-BTB or the BTB gave the indirect exit, and the
-walk overrides only when it decides on another target, as described under
-*VPC indirect unit*. ``hold`` from the control unit and the initialization
+walk overrides only when the final shape with its target differs from the s2
+shape, as described under *VPC indirect unit*. ``hold`` from the control unit and the initialization
 walk stop s1 from issuing.
 
 Two shapes are equal when end offset, straddle, exit kind, exit branch,
