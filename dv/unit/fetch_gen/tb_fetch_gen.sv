@@ -44,11 +44,13 @@ module tb_fetch_gen;
   conf_s3_t                     conf_s3;
   conf_slot_t    [NumSlots-1:0] conf_decision;
   events_t                      events;
+  logic                         vpc_s1_want;
   logic                         vpc_s1_read;
   offset_t                      vpc_s1_offset;
   vpc_start_t                   vpc_start;
   logic                         vpc_start_act;
   logic                         vpc_wait;
+  logic                         vpc_differs;
   logic                         vpc_busy;
   vpc_result_t                  vpc_result;
   vpc_lookup_t                  vpc_lookup;
@@ -56,6 +58,9 @@ module tb_fetch_gen;
   btb_set_t      [         1:0] vpc_btb_rsp;
   tage_pred_t    [         1:0] vpc_pred;
   logic                         vpc_active;
+  logic          [         1:0] vpc_walk_read;
+  bank_t                        vpc_walk_bank;
+  tage_pred_t    [NumSlots-1:0] s3_tage;
 
   mbp_fetch_gen dut (
       .clk_i          (clk),
@@ -80,13 +85,18 @@ module tb_fetch_gen;
       .ras_restore_o  (ras_restore),
       .ftq_enq_o      (ftq_enq),
       .ftq_enq_ready_i(ftq_ready),
+      .vpc_s1_want_o  (vpc_s1_want),
       .vpc_s1_read_o  (vpc_s1_read),
       .vpc_s1_offset_o(vpc_s1_offset),
       .vpc_start_o    (vpc_start),
       .vpc_start_act_o(vpc_start_act),
       .vpc_wait_o     (vpc_wait),
+      .vpc_differs_o  (vpc_differs),
       .vpc_busy_i     (vpc_busy),
       .vpc_result_i   (vpc_result),
+      .vpc_walk_read_i(vpc_walk_read),
+      .vpc_walk_bank_i(vpc_walk_bank),
+      .s3_tage_o      (s3_tage),
       .conf_s3_o      (conf_s3),
       .conf_s3_i      (conf_decision),
       .events_o       (events)
@@ -95,16 +105,20 @@ module tb_fetch_gen;
   mbp_vpc u_vpc (
       .clk_i       (clk),
       .rst_ni      (rst_n),
+      .s1_want_i   (vpc_s1_want),
       .s1_read_i   (vpc_s1_read),
       .lookup_i    (lookup),
       .s1_offset_i (vpc_s1_offset),
       .start_i     (vpc_start),
       .start_act_i (vpc_start_act),
       .wait_i      (vpc_wait),
-      .tage_pred_i (tage_pred),
+      .differs_i   (vpc_differs),
+      .tage_pred_i (s3_tage),
       .steal_i     (steal),
       .busy_o      (vpc_busy),
       .result_o    (vpc_result),
+      .walk_read_o (vpc_walk_read),
+      .walk_bank_o (vpc_walk_bank),
       .vpc_lookup_o(vpc_lookup),
       .vpc_offset_o(vpc_offset),
       .btb_rsp_i   (vpc_btb_rsp),
@@ -588,7 +602,17 @@ module tb_fetch_gen;
                want.block.exit_rec, {want.block.target, 1'b0}, got.block.straddle,
                want.block.straddle);
       if (got.block.rec !== want.block.rec) $display("      records differ");
-      if (got.meta !== want.meta) $display("      metadata differs");
+      if (got.meta !== want.meta) begin
+        $display("      metadata differs:%s%s%s%s",
+                 (got.meta.tage !== want.meta.tage) ? " tage" : "",
+                 (got.meta.vpc !== want.meta.vpc) ? " vpc" : "",
+                 (got.meta.conf !== want.meta.conf) ? " conf" : "",
+                 (got.meta.mp !== want.meta.mp) ? " mp" : "");
+        if (got.meta.vpc !== want.meta.vpc) begin
+          $display("      vpc got %h", got.meta.vpc);
+          $display("      vpc want %h", want.meta.vpc);
+        end
+      end
       if (got.ckpt.hist !== want.ckpt.hist) $display("      history checkpoint differs");
       if (got.ckpt.ras !== want.ckpt.ras) begin
         $display("      return-stack checkpoint differs: got %0d/%h want %0d/%h", got.ckpt.ras.tos,
@@ -624,11 +648,15 @@ module tb_fetch_gen;
   int unsigned remainders;
   int unsigned ubtb_hits;
   int unsigned replays;
+  int unsigned walk_waits;
+  int unsigned queued_cycles;
+  int unsigned queued_splits;
   int unsigned walks;
   int unsigned walk_wins;
   int unsigned walk_blocks;
+  int unsigned walk_moved;
   pc_t         watch_pc;
-  int unsigned watch_lookup;
+  int unsigned watch_lookup     [$];
   int unsigned watch_latency    [$];
   int unsigned watch_restores;
   ckpt_t       watch_ckpt;
@@ -655,8 +683,9 @@ module tb_fetch_gen;
     cycle++;
     if (rst_n && !init_busy) begin
       since_write++;
+      // Queue the lookups of the watched block, since the next one can come before the write
       if (lookup.valid && ({lookup.region, lookup.start_offset} == watch_pc)) begin
-        watch_lookup = cycle;
+        watch_lookup.push_back(cycle);
       end
       if (events.vpc_walk) walks++;
       if (ftq_enq.valid) begin
@@ -665,11 +694,20 @@ module tb_fetch_gen;
         if (ftq_enq.meta.vpc.valid) begin
           walk_blocks++;
           if (ftq_enq.meta.vpc.win) walk_wins++;
+
+          // Count walk exits that moved to another branch with the same target, which must
+          // override
+          if ((dut.s3_shape.target == dut.s3_s2_shape_q.target)
+              && (dut.s3_shape != dut.s3_s2_shape_q)) begin
+            walk_moved++;
+            if (!events.s3_override) fail("walk exit moved with the same target and no override");
+          end
         end
 
         // Time a watched block from its lookup, and check the restore of a walk override
         if (ftq_enq.block.start_pc == watch_pc) begin
-          watch_latency.push_back(cycle - watch_lookup + 1);
+          if (watch_lookup.size() == 0) fail("watched block written without a lookup");
+          else watch_latency.push_back(cycle - watch_lookup.pop_front() + 1);
           watch_ckpt = ftq_enq.ckpt;
           if (events.s3_override) begin
             if (!hist_restore.valid || hist_restore.ckpt != ftq_enq.ckpt.hist
@@ -691,6 +729,17 @@ module tb_fetch_gen;
       if (events.s3_override) s3_overrides++;
       if (events.remainder) remainders++;
       if (events.lookup_replay) replays++;
+      if (dut.s1_valid_q && dut.s1_walk_wait && !restart.valid) walk_waits++;
+
+      // Watch a walk block that waits in s2 behind an older walk, and the split it may leave as
+      if (dut.s2_hold && dut.s2_walk_blocked) begin
+        queued_cycles++;
+        if (lookup.valid) fail("lookup issued while a walk block waits in s2");
+      end
+      if (dut.s2_remainder && dut.s2_held_q) begin
+        queued_splits++;
+        if (!lookup.valid || lookup.region != dut.s2_region) fail("held split without its repeat");
+      end
       // No block predicted after a flush reaches s3 within three cycles, so no hit is possible
       if (events.ubtb_hit) begin
         ubtb_hits++;
@@ -704,7 +753,7 @@ module tb_fetch_gen;
         restart_pending = 1'b0;
         if (!hold && ftq_ready && !(steal.valid && steal.bank == bank_of(
                 region_of(restart_pc), 0
-            )) && !restart.valid && !flush) begin
+            )) && !events.lookup_replay && !restart.valid && !flush) begin
           if (!lookup.valid || {lookup.region, lookup.start_offset} != restart_pc) begin
             fail($sformatf("restart pc %h not looked up in the next cycle", {restart_pc, 1'b0}));
           end
@@ -720,6 +769,7 @@ module tb_fetch_gen;
         watch_ubtb_flush = 3;
       end
       if (restart.valid) begin
+        watch_lookup.delete();
         model_pc   = restart.pc;
         model_asid = restart.asid;
         model_priv = restart.priv;
@@ -1257,6 +1307,12 @@ module tb_fetch_gen;
     int unsigned best;
     int unsigned before_walks;
     int unsigned before_restores;
+    int unsigned before_writes;
+    int unsigned before_replays;
+    int unsigned before_waits;
+    int unsigned start_cycle;
+    int unsigned span;
+    int unsigned written;
     phase = $sformatf(
         "walk-%s-%s",
         (win >= VpcSlots) ? "none" : $sformatf(
@@ -1274,10 +1330,16 @@ module tb_fetch_gen;
     watch_latency.delete();
     before_walks = walks;
     before_restores = watch_restores;
+    before_replays = replays;
+    before_waits = walk_waits;
+    before_writes = write_cycle.size();
     while (watch_latency.size() < 12) @(posedge clk);
+    start_cycle = write_cycle[before_writes];
+    span = write_cycle[write_cycle.size()-1] - start_cycle;
+    written = write_cycle.size() - 1 - before_writes;
     bound = walk_bound(win);
     worst = 0;
-    best  = '1;
+    best = '1;
     foreach (watch_latency[i]) begin
       if (watch_latency[i] > worst) worst = watch_latency[i];
       if (watch_latency[i] < best) best = watch_latency[i];
@@ -1288,6 +1350,21 @@ module tb_fetch_gen;
         walks - before_walks, watch_restores - before_restores);
     if (worst > bound || best != bound) begin
       fail($sformatf("walk decided in %0d..%0d cycles, expected exactly %0d", best, worst, bound));
+    end
+
+    // Report the block rate of the loop. A walk that keeps the micro-BTB target in its first s3
+    // cycle may cost lookup replays and cycles in which the next walk block waits in s1 for it,
+    // and nothing else.
+    $display("[%0d] %s: %0d blocks written in %0d cycles, %0d lookup replays, %0d s1 walk waits",
+             cycle, phase, written, span, replays - before_replays, walk_waits - before_waits);
+    if (ubtb && win <= 1
+        && span - written > replays - before_replays + walk_waits - before_waits) begin
+      fail($sformatf(
+           "%0d bubbles with %0d lookup replays and %0d s1 walk waits",
+           span - written,
+           replays - before_replays,
+           walk_waits - before_waits
+           ));
     end
     // The first block timed started its walk before the count began
     if (walks - before_walks + 1 < watch_latency.size())
@@ -1335,6 +1412,74 @@ module tb_fetch_gen;
              walk_blocks - written);
   endtask
 
+  // A range check at slot 0 to the label that the jump at slot 1 also reaches through its own BTB
+  // target. The bimodal row takes the check at s2 and TAGE falls through it at s3, so the exit
+  // moves to the jump with the same target and the walk must override.
+  task automatic moved_exit_walks();
+    int unsigned moved;
+    int unsigned overrides;
+    phase = "walk-moved-exit";
+    freeze();
+    clear_tables();
+    void'(add_branch(
+        WalkRegion, make_entry(WalkRegion, 4'd2, BrCond, 1'b1, {ReturnRegion, 4'd0}, MainAsid)
+    ));
+    void'(add_branch(
+        WalkRegion, make_entry(WalkRegion, WalkOffset, BrInd, 1'b1, {ReturnRegion, 4'd0}, MainAsid)
+    ));
+    void'(add_branch(
+        ReturnRegion, make_entry(ReturnRegion, 4'd3, BrJump, 1'b1, {WalkRegion, 4'd0}, MainAsid)
+    ));
+    bim[bank_of(WalkRegion, 1'b0)][bim_row_of(WalkRegion)] = '1;
+    forced_dir[WalkRegion][4'd2] = 1'b0;
+    forced_dir[WalkRegion][WalkOffset] = 1'b1;
+    forced_dir[ReturnRegion][4'd3] = 1'b1;
+    cfg.ubtb_en = 1'b0;
+    context_flush();
+    moved = walk_moved;
+    overrides = s3_overrides;
+    restart_at({WalkRegion, 4'd0});
+    wait_cycles(60);
+    $display("[%0d] %s: %0d walk exits moved with the same target, %0d s3 overrides", cycle, phase,
+             walk_moved - moved, s3_overrides - overrides);
+    if (walk_moved - moved < 8) fail("too few walk exits moved to the jump with the same target");
+    cfg.ubtb_en = 1'b1;
+  endtask
+
+  // The walked block jumps to a block whose micro-BTB entry takes a conditional at slot 0 ahead
+  // of an indirect jump at slot 1. That block is looked up during the walk and starts its own
+  // walk at s2, so it waits there until the older walk has decided.
+  task automatic queued_walks();
+    int unsigned waits;
+    int unsigned written;
+    phase = "walk-queued";
+    freeze();
+    clear_tables();
+    void'(add_branch(
+        WalkRegion, make_entry(WalkRegion, WalkOffset, BrInd, 1'b1, {WinRegion, 4'd0}, MainAsid)
+    ));
+    void'(add_branch(
+        WinRegion, make_entry(WinRegion, 4'd2, BrCond, 1'b1, {WalkRegion, 4'd0}, MainAsid)
+    ));
+    void'(add_branch(
+        WinRegion, make_entry(WinRegion, 4'd6, BrInd, 1'b1, {ReturnRegion, 4'd0}, MainAsid)
+    ));
+    bim[bank_of(WinRegion, 1'b0)][bim_row_of(WinRegion)] = '1;
+    forced_dir[WalkRegion][WalkOffset] = 1'b1;
+    forced_dir[WinRegion][4'd2] = 1'b1;
+    forced_dir[WinRegion][4'd6] = 1'b1;
+    cfg.ubtb_en = 1'b1;
+    context_flush();
+    waits   = queued_cycles;
+    written = write_cycle.size();
+    restart_at({WalkRegion, 4'd0});
+    wait_cycles(80);
+    $display("[%0d] %s: %0d blocks written, %0d cycles with a walk block waiting in s2", cycle,
+             phase, write_cycle.size() - written, queued_cycles - waits);
+    if (queued_cycles - waits < 8) fail("too few cycles with a walk block waiting in s2");
+    if (write_cycle.size() - written < 20) fail("too few blocks written behind queued walks");
+  endtask
+
   task automatic directed_walks();
     quiet_stimulus();
     cfg.vpc_en = 1'b1;
@@ -1342,6 +1487,8 @@ module tb_fetch_gen;
       measure_walk(win, 1'b1);
       measure_walk(win, 1'b0);
     end
+    moved_exit_walks();
+    queued_walks();
     abort_walks();
     cfg.ubtb_en = 1'b1;
   endtask
@@ -1446,6 +1593,10 @@ module tb_fetch_gen;
     $display("tb_fetch_gen: %0d blocks, %0d s2 overrides, %0d s3 overrides, %0d remainders",
              blocks, s2_overrides, s3_overrides, remainders);
     $display("tb_fetch_gen: %0d micro-BTB hits, %0d lookup replays", ubtb_hits, replays);
+    $display("tb_fetch_gen: %0d walk exits moved to another branch with the same target",
+             walk_moved);
+    $display("tb_fetch_gen: %0d cycles with a walk block waiting in s2, %0d held blocks split",
+             queued_cycles, queued_splits);
     $display("tb_fetch_gen: %0d walks, %0d walk blocks written, %0d won by a virtual slot", walks,
              walk_blocks, walk_wins);
     if (walk_wins < 100) fail("random traffic gave too few walk winners");
