@@ -1228,7 +1228,11 @@ flushed during a walk, so ``FlushDuringWalk`` was missed. ``top_vpc_walk_flush``
 was added after this run and clears the tables while ``vpc_active`` is set
 on the design whose first stage runs during a walk. With the first stage
 held for the walk, a hold aborted the walk before its clear, and no clear
-met ``vpc_active``.
+met ``vpc_active``. A later coverage run of ``top_vpc_walk_flush``,
+``top_vpc_latency`` and ``top_vpc_queue`` alone on that design reached
+``FlushDuringWalk`` 23 times, and ``top_vpc_latency`` passed under Verilator,
+so it left ``VERILATOR_KNOWN_FAIL``. That run covers too few tests for the
+other figures, and the whole coverage run has not been repeated.
 
 The run took 15 minutes (876 s) on eight cores of a machine that other jobs
 loaded to between 8 and 30 runnable processes.

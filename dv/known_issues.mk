@@ -50,8 +50,7 @@ KNOWN_FAIL += top_vpc_random
 # whose random stream gives them other stimulus on the same seed. The model
 # reports a BTB entry written with another target and tag (top_random_1,
 # top_random_3, top_mp_context), a restart before any retirement with another
-# history and a return-stack pointer that differs (top_random_1), one
-# vpc_new_target pulse fewer than new targets (top_vpc_random), and a virtual
-# slot 8 decided one cycle late after a training steal (top_vpc_latency). None
-# is placed in the unit or the model yet.
-VERILATOR_KNOWN_FAIL := top_random_1 top_random_3 top_mp_context top_vpc_random top_vpc_latency
+# history and a return-stack pointer that differs (top_random_1), and one
+# vpc_new_target pulse fewer than new targets (top_vpc_random). None is placed
+# in the unit or the model yet.
+VERILATOR_KNOWN_FAIL := top_random_1 top_random_3 top_mp_context top_vpc_random
