@@ -686,12 +686,9 @@ suffix ``_seed2``.
        eight-wide cycles and the cycles with an episode probing and the list
        full
    * - ``top_mp_throughput_loaded``
-     - The same with a branch every eight instructions, each taken once in
-       14 visits, which loads the update list at the cost of more retire gaps
-   * - ``top_mp_throughput_rotation``
-     - The same on 26 forward branches in compressed code, of which each
-       pass takes exactly one, the next in turn, with the bimodal table
-       alone predicting (``CTRL.TAGE_EN`` clear)
+     - The same on the overlapping branches of the earlier stimulus, one
+       every eight instructions, each taken once in 14 visits, which loads
+       the update list at the cost of more retire gaps
    * - ``top_mp_*_seed2``
      - The seven merge-point tests above on seed 2
    * - ``top_vpc_trace_*_off``
@@ -743,39 +740,47 @@ model or the back end, and prints it. The counts are coverage floors, not
 targets. Every merge-point test also runs on seed 2 (``*_seed2``).
 
 ``top_mp_throughput`` first fills the merge-point table from long wrong paths.
-It then runs 240,000 instructions of overlapping forward branches in
-compressed code, so that fetch can run ahead of retirement, with the back end
-holding at most 256 instructions and resolving a branch only among its oldest
-224, about 28 cycles before the branch retires. It prints the retire rate of
-that phase, the longest run of cycles that each retired eight, and how many of
-the cycles that retired eight had an episode probing, the list full, and both.
-It also prints why the cycles short of eight retired fewer (back end empty,
-an unexecuted instruction, an unresolved branch or an open stream at the head)
-and how many cycles after each true-path mispredict its correct path reached
-the back end. It requires a run of 1,000 such cycles and 5,000 cycles with all
-three. Only one episode is live at a time and a start beat ends it, so an
-episode can probe only until the next mispredicted branch resolves. That
-branch must resolve several cycles before it retires, for its correct path to
-be refetched without a retire gap. The ``spacing``, ``taken_percent``,
-``period``, ``rob_limit`` and ``resolve_window`` plusargs change the program
-and the back end of the sustained phase.
+It then runs 240,000 instructions of a loop of 36 forward branches in
+compressed code, one every four instructions, each reaching 84 to 99
+instructions ahead, followed by 130 plain instructions. Every pass through
+the loop takes exactly one branch, the next one in turn, so each branch
+mispredicts once in about 14 visits and its JRS counter stays below 15, which
+makes every visit a merge-point candidate. Every taken branch has footprint 0
+and path bit 0, so the history, and with it each branch's JRS entry, is the
+same on every visit. ``CTRL.TAGE_EN`` is clear, so the bimodal table
+mispredicts each taken visit exactly once. Every instruction writes one of
+the same twelve registers, so a merge's register vector covers any path and
+a list entry lives until its merge PC or its distance. The back end holds at
+most 200 instructions, resolves a branch only among its oldest 120, about 15
+cycles before it retires, and resolves the loop's branches one cycle after
+they are dispatched.
 
-With ``rotation=N`` the program has *N* branches every ``spacing``
-instructions, each reaching about ``reach`` instructions ahead, and every
-pass takes the next branch in turn, so each branch mispredicts once per 14
-or so visits and its JRS counter stays below 15. Every taken branch has
-footprint 0 and path bit 0, so the history, and with it each branch's JRS
-entry, is the same on every visit. ``tage_off`` clears ``CTRL.TAGE_EN``, so
-the bimodal table mispredicts each taken visit exactly once, and
-``branch_latency`` fixes the resolve latency of the branches in the
-sustained phase. A list entry lives at most 100 retirements, and a branch
-gives at most 15 medium-confidence visits per mispredict, so a list that
-stays full needs a mispredict about every 190 instructions. A probe of 100
-steps needs the next mispredict to resolve 100 instructions after the branch
-retires, and it must resolve about 90 instructions before its own
-retirement for its correct path to arrive in time, which is the same
-spacing. The two therefore meet only where the candidates of a pass
-cluster.
+The test prints the retire rate of that phase, the longest run of cycles that
+each retired eight, and how many of the cycles that retired eight had an
+episode probing, the list full, and both. It also prints why the cycles short
+of eight retired fewer (back end empty, an unexecuted instruction, an
+unresolved branch or an open stream at the head) and how many cycles after
+each true-path mispredict its correct path reached the back end. It requires
+a run of 1,000 such cycles and 5,000 cycles with all three.
+
+Only one episode is live at a time and a start beat ends it, so an episode
+can probe only until the next mispredicted branch resolves. That branch must
+resolve several cycles before it retires, for its correct path to be
+refetched without a retire gap. A list entry lives at most 100 retirements,
+and a branch gives at most 15 medium-confidence visits per mispredict, so a
+list that stays full needs a mispredict about every 190 instructions, the
+same spacing that a probe of 100 steps needs. The two therefore meet only
+where the candidates of a pass cluster, which the branch every four
+instructions provides, while the filler keeps fetch ahead of retirement,
+because a block holds at most two branches. The margins are thin: 120 filler
+instructions cut the longest run below 1,000 and 150 cut the cycles with
+both below 5,000.
+
+With ``rotation=0`` the test runs the earlier stimulus of overlapping
+branches instead, and the ``spacing``, ``taken_percent``, ``period``,
+``rob_limit``, ``resolve_window``, ``reach``, ``filler`` and
+``branch_latency`` plusargs change the program and the back end of the
+sustained phase.
 
 Formal proofs
 -------------

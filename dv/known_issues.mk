@@ -10,27 +10,14 @@ KNOWN_FAIL :=
 # follows the guide here.
 KNOWN_FAIL += top_mp_context_seed2
 
-# The sustained phase retires eight instructions in about 95% of its cycles,
+# The overlapping branches of the loaded variant retire eight in most cycles,
 # but only a few hundred of those cycles have an episode probing and the list
-# full, against the 5,000 the test requires. Every probe and list outcome
-# matches the model. After a mispredict the correct path reaches the back end
-# 11 cycles later, so eight per cycle holds only with a mispredict every few
-# hundred instructions, while a full list needs a candidate about every 12
-# instructions. The stimulus cannot yet hold both at once. The simulation
-# checkers' run of the same stimulus fails on the same floor.
-KNOWN_FAIL += top_mp_throughput
-KNOWN_FAIL += top_mp_throughput_seed2
+# full, against the 5,000 the test requires. A branch that is taken at random
+# or once per period keeps its JRS counter below 15 too rarely to give a
+# candidate every 12 instructions while mispredicts stay a few hundred
+# instructions apart. The rotation program of the other throughput runs meets
+# both floors.
 KNOWN_FAIL += top_mp_throughput_loaded
-KNOWN_FAIL += checks_top_mp_throughput
-
-# The rotation program keeps every branch at medium confidence with one
-# mispredict per pass, and retires eight in nearly every cycle, but a branch
-# gives at most 15 candidates per mispredict and an entry lives at most 100
-# retirements, so the list is full only where the candidates of a pass
-# cluster, and mostly not while the episode probes (2,188 cycles with both,
-# floor 5,000). Fetch gaps after some refetches cut the longest run of
-# eight-wide cycles to 737 (floor 1,000).
-KNOWN_FAIL += top_mp_throughput_rotation
 
 # A walk that confirms the micro-BTB's target holds the FTQ writes until it
 # decides, so a target in virtual slot 2, 3, 5 or 7 costs one to three bubbles

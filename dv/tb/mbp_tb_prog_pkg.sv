@@ -734,13 +734,14 @@ package mbp_tb_prog_pkg;
   endfunction
 
   // Forward branches in compressed code, each spacing instructions after the last and
-  // reaching about reach instructions ahead, closed by a tail and a jump back. Every pass
+  // reaching about reach instructions ahead, closed by a tail with filler instructions more and
+  // a jump back. Every pass
   // takes exactly one branch, the next one in turn, so a taken branch skips the branches it
   // jumps over. Each taken branch has footprint 0 and path bit 0, so the history is the same
   // at every branch and each branch keeps one JRS entry. Every instruction writes one of the
   // same twelve registers, so a merge's register vector covers any path.
   function automatic void build_rotation(input int branches, input int spacing, input int reach,
-                                         input int count);
+                                         input int count, input int filler = 0);
     addr_t starts[$];
     int    first[$];
     pc_t   jump;
@@ -758,8 +759,9 @@ package mbp_tb_prog_pkg;
       end
     end
 
-    // Tail, long enough for every target, then the closing jump at a place of footprint 0
-    for (int i = 0; i < reach + 16; i++) begin
+    // Tail, long enough for every target and filler more, then the closing jump at a place of
+    // footprint 0
+    for (int i = 0; i < reach + 16 + filler; i++) begin
       starts.push_back(cursor);
       put16(enc_c_addi(10 + i % 12, 1));
     end

@@ -1398,17 +1398,28 @@ module tb_top;
     int period;
     int branches;
     int reach;
+    int filler;
     int latency;
-    if (!$value$plusargs("spacing=%d", spacing)) spacing = 14;
+    logic rotation_mode;
+    // The rotation program is the default. With rotation=0 the test runs overlapping branches
+    // taken at random, or once per period, with TAGE on.
+    if (!$value$plusargs("rotation=%d", branches)) branches = 36;
+    rotation_mode = branches != 0;
+    if (!$value$plusargs("spacing=%d", spacing)) spacing = rotation_mode ? 4 : 14;
     if (!$value$plusargs("period=%d", period)) period = 0;
     if (!$value$plusargs("taken_percent=%d", taken_percent)) taken_percent = 4;
-    if (!$value$plusargs("rob_limit=%d", rob_limit)) rob_limit = 256;
-    if (!$value$plusargs("resolve_window=%d", window)) window = 224;
-    $display("%s: branches every %0d instructions, %0d%% taken, period %0d, %0d in the back end, resolves in the oldest %0d",
-             test_name, spacing, taken_percent, period, rob_limit, window);
-    if (!$value$plusargs("rotation=%d", branches)) branches = 0;
-    if (!$value$plusargs("reach=%d", reach)) reach = 96;
-    if (branches != 0) build_rotation(branches, spacing, reach, 320000);
+    if (!$value$plusargs("rob_limit=%d", rob_limit)) rob_limit = rotation_mode ? 200 : 256;
+    if (!$value$plusargs("resolve_window=%d", window)) window = rotation_mode ? 120 : 224;
+    if (!$value$plusargs("reach=%d", reach)) reach = rotation_mode ? 84 : 96;
+    if (!$value$plusargs("filler=%d", filler)) filler = rotation_mode ? 130 : 0;
+    if (!$value$plusargs("branch_latency=%d", latency)) latency = rotation_mode ? 1 : 0;
+    if (rotation_mode)
+      $display("%s: %0d branches every %0d instructions taken one per pass in turn, reach %0d, %0d filler instructions, bimodal table alone, %0d in the back end, resolves in the oldest %0d",
+               test_name, branches, spacing, reach, filler, rob_limit, window);
+    else
+      $display("%s: branches every %0d instructions, %0d%% taken, period %0d, %0d in the back end, resolves in the oldest %0d",
+               test_name, spacing, taken_percent, period, rob_limit, window);
+    if (rotation_mode) build_rotation(branches, spacing, reach, 320000, filler);
     else build_overlap(64, spacing, 96, taken_percent, 320000, 1'b1, period);
     if (branches == 0) branches = 64;
     fast_models();
@@ -1418,14 +1429,14 @@ module tb_top;
     start_program(1'b0);
     m = dut.u_model_check.model.mpp;
     mp_favour_merge();
-    if ($test$plusargs("tage_off")) apb_write(RegCtrl, 32'h0000_001d);
+    if (rotation_mode || $test$plusargs("tage_off")) apb_write(RegCtrl, 32'h0000_001d);
     run_until(60000, 400000);
     $display("%s: table filled after %0d cycles, %0d merges found", test_name, cycle,
              u_monitor.events_of("merge_found"));
 
     // Sustain eight retirements per cycle with the update list loaded
     u_backend.resolve_latency_at.delete();
-    if ($value$plusargs("branch_latency=%d", latency))
+    if (latency != 0)
       for (int k = 0; k < branches; k++) u_backend.resolve_latency_at[label[$sformatf("branch%0d", k)]] = latency;
     u_backend.rob_limit = rob_limit;
     u_backend.resolve_window = window;

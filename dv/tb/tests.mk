@@ -346,21 +346,13 @@ top_mp_throughput_FILES := dv/tb/tb.f
 top_mp_throughput_SEED := 1
 top_mp_throughput_ARGS := +test=mp_throughput
 
-# The throughput test with a branch every eight instructions, each taken once in
-# 14 visits, which loads the update list at the cost of more retire gaps
+# The throughput test on overlapping branches every eight instructions, each taken
+# once in 14 visits, which loads the update list at the cost of more retire gaps
 TESTS += top_mp_throughput_loaded
 top_mp_throughput_loaded_TOP := tb_top
 top_mp_throughput_loaded_FILES := dv/tb/tb.f
 top_mp_throughput_loaded_SEED := 1
-top_mp_throughput_loaded_ARGS := +test=mp_throughput +spacing=8 +period=14
-
-# The throughput test on a program that takes one branch per pass in turn, with the
-# bimodal table alone predicting, so every branch stays at medium confidence
-TESTS += top_mp_throughput_rotation
-top_mp_throughput_rotation_TOP := tb_top
-top_mp_throughput_rotation_FILES := dv/tb/tb.f
-top_mp_throughput_rotation_SEED := 1
-top_mp_throughput_rotation_ARGS := +test=mp_throughput +rotation=26 +spacing=8 +reach=84 +tage_off +rob_limit=170 +resolve_window=120 +branch_latency=1
+top_mp_throughput_loaded_ARGS := +test=mp_throughput +rotation=0 +spacing=8 +period=14
 
 # Merge-point tests on a second seed
 
