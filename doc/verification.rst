@@ -557,16 +557,17 @@ suffix ``_seed2``.
        two and three branches (target at least 0.95)
    * - ``top_bubbles``, ``top_bubbles_walked``
      - Bubbles per taken branch on micro-BTB and main-BTB hits. The
-       ``_walked`` run then measures bubbles per walked indirect exit. Eight handlers behind one dispatch branch
-       come twice in a row each, so the first visit overrides the micro-BTB's
-       cached target and the second confirms it, for every winning slot.
-       Bubbles are the cycles between two lookups of the dispatch block
-       beyond the two blocks of the loop, and walks during which the FTQ was
-       full are left out. The test fails when a confirmed micro-BTB target
-       costs more than the lookup repeats that the walk forces, or an
-       override more than its decision cycle minus one plus repeats, and
-       prints how many walks also exceed the guide, which adds the cycles a
-       confirming walk decides after cycle 3.
+       ``_walked`` run then measures bubbles per walked indirect exit. Eight
+       handlers behind one dispatch branch come twice in a row each, so the
+       first visit overrides the micro-BTB's cached target and the second
+       confirms it, for every winning slot, and the handlers return through
+       a shared chain of 12 jumps. A walk's bubbles are the cycles up to the
+       lookup of the second block behind it that stays, beyond one per
+       block, without the cycles in which the FTQ was full. The test fails
+       when a confirmed micro-BTB target costs more than the lookup repeats
+       that the walk forces, or an override more than its decision cycle
+       minus one plus repeats, and prints how many walks also exceed the
+       guide, which adds the cycles a confirming walk decides after cycle 3.
    * - ``top_dr01_mid_redirect``
      - Redirect in mid-block after a retired not-taken slot 0
    * - ``top_dr02_same_cycle``
