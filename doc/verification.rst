@@ -621,16 +621,17 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
        two and three branches (target at least 0.95)
    * - ``top_bubbles``, ``top_bubbles_walked``
      - Bubbles per taken branch on micro-BTB and main-BTB hits. The
-       ``_walked`` run then measures bubbles per walked indirect exit. Eight handlers behind one dispatch branch
-       come twice in a row each, so the first visit overrides the micro-BTB's
-       cached target and the second confirms it, for every winning slot.
-       Bubbles are the cycles between two lookups of the dispatch block
-       beyond the two blocks of the loop, and walks during which the FTQ was
-       full are left out. The test fails when a confirmed micro-BTB target
-       costs more than the lookup repeats that the walk forces, or an
-       override more than its decision cycle minus one plus repeats, and
-       prints how many walks also exceed the guide, which adds the cycles a
-       confirming walk decides after cycle 3.
+       ``_walked`` run then measures bubbles per walked indirect exit. Eight
+       handlers behind one dispatch branch come twice in a row each, so the
+       first visit overrides the micro-BTB's cached target and the second
+       confirms it, for every winning slot, and the handlers return through
+       a shared chain of 12 jumps. A walk's bubbles are the cycles up to the
+       lookup of the second block behind it that stays, beyond one per
+       block, without the cycles in which the FTQ was full. The test fails
+       when a confirmed micro-BTB target costs more than the lookup repeats
+       that the walk forces, or an override more than its decision cycle
+       minus one plus repeats, and prints how many walks also exceed the
+       guide, which adds the cycles a confirming walk decides after cycle 3.
    * - ``top_dr01_mid_redirect``
      - Redirect in mid-block after a retired not-taken slot 0
    * - ``top_dr02_same_cycle``
@@ -757,12 +758,9 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
        eight-wide cycles and the cycles with an episode probing and the list
        full
    * - ``top_mp_throughput_loaded``
-     - The same with a branch every eight instructions, each taken once in
-       14 visits, which loads the update list at the cost of more retire gaps
-   * - ``top_mp_throughput_rotation``
-     - The same on 26 forward branches in compressed code, of which each
-       pass takes exactly one, the next in turn, with the bimodal table
-       alone predicting (``CTRL.TAGE_EN`` clear)
+     - The same on the overlapping branches of the earlier stimulus, one
+       every eight instructions, each taken once in 14 visits, which loads
+       the update list at the cost of more retire gaps
    * - ``top_mp_overload``
      - Overlapping forward branches in compressed code with short reaches,
        so that the update list takes and decides several entries per cycle.
@@ -835,39 +833,47 @@ model or the back end, and prints it. The counts are coverage floors, not
 targets. Every merge-point test also runs on seeds 2 and 3.
 
 ``top_mp_throughput`` first fills the merge-point table from long wrong paths.
-It then runs 240,000 instructions of overlapping forward branches in
-compressed code, so that fetch can run ahead of retirement, with the back end
-holding at most 256 instructions and resolving a branch only among its oldest
-224, about 28 cycles before the branch retires. It prints the retire rate of
-that phase, the longest run of cycles that each retired eight, and how many of
-the cycles that retired eight had an episode probing, the list full, and both.
-It also prints why the cycles short of eight retired fewer (back end empty,
-an unexecuted instruction, an unresolved branch or an open stream at the head)
-and how many cycles after each true-path mispredict its correct path reached
-the back end. It requires a run of 1,000 such cycles and 5,000 cycles with all
-three. Only one episode is live at a time and a start beat ends it, so an
-episode can probe only until the next mispredicted branch resolves. That
-branch must resolve several cycles before it retires, for its correct path to
-be refetched without a retire gap. The ``spacing``, ``taken_percent``,
-``period``, ``rob_limit`` and ``resolve_window`` plusargs change the program
-and the back end of the sustained phase.
+It then runs 240,000 instructions of a loop of 36 forward branches in
+compressed code, one every four instructions, each reaching 84 to 99
+instructions ahead, followed by 130 plain instructions. Every pass through
+the loop takes exactly one branch, the next one in turn, so each branch
+mispredicts once in about 14 visits and its JRS counter stays below 15, which
+makes every visit a merge-point candidate. Every taken branch has footprint 0
+and path bit 0, so the history, and with it each branch's JRS entry, is the
+same on every visit. ``CTRL.TAGE_EN`` is clear, so the bimodal table
+mispredicts each taken visit exactly once. Every instruction writes one of
+the same twelve registers, so a merge's register vector covers any path and
+a list entry lives until its merge PC or its distance. The back end holds at
+most 200 instructions, resolves a branch only among its oldest 120, about 15
+cycles before it retires, and resolves the loop's branches one cycle after
+they are dispatched.
 
-With ``rotation=N`` the program has *N* branches every ``spacing``
-instructions, each reaching about ``reach`` instructions ahead, and every
-pass takes the next branch in turn, so each branch mispredicts once per 14
-or so visits and its JRS counter stays below 15. Every taken branch has
-footprint 0 and path bit 0, so the history, and with it each branch's JRS
-entry, is the same on every visit. ``tage_off`` clears ``CTRL.TAGE_EN``, so
-the bimodal table mispredicts each taken visit exactly once, and
-``branch_latency`` fixes the resolve latency of the branches in the
-sustained phase. A list entry lives at most 100 retirements, and a branch
-gives at most 15 medium-confidence visits per mispredict, so a list that
-stays full needs a mispredict about every 190 instructions. A probe of 100
-steps needs the next mispredict to resolve 100 instructions after the branch
-retires, and it must resolve about 90 instructions before its own
-retirement for its correct path to arrive in time, which is the same
-spacing. The two therefore meet only where the candidates of a pass
-cluster.
+The test prints the retire rate of that phase, the longest run of cycles that
+each retired eight, and how many of the cycles that retired eight had an
+episode probing, the list full, and both. It also prints why the cycles short
+of eight retired fewer (back end empty, an unexecuted instruction, an
+unresolved branch or an open stream at the head) and how many cycles after
+each true-path mispredict its correct path reached the back end. It requires
+a run of 1,000 such cycles and 5,000 cycles with all three.
+
+Only one episode is live at a time and a start beat ends it, so an episode
+can probe only until the next mispredicted branch resolves. That branch must
+resolve several cycles before it retires, for its correct path to be
+refetched without a retire gap. A list entry lives at most 100 retirements,
+and a branch gives at most 15 medium-confidence visits per mispredict, so a
+list that stays full needs a mispredict about every 190 instructions, the
+same spacing that a probe of 100 steps needs. The two therefore meet only
+where the candidates of a pass cluster, which the branch every four
+instructions provides, while the filler keeps fetch ahead of retirement,
+because a block holds at most two branches. The margins are thin: 120 filler
+instructions cut the longest run below 1,000 and 150 cut the cycles with
+both below 5,000.
+
+With ``rotation=0`` the test runs the earlier stimulus of overlapping
+branches instead, and the ``spacing``, ``taken_percent``, ``period``,
+``rob_limit``, ``resolve_window``, ``reach``, ``filler`` and
+``branch_latency`` plusargs change the program and the back end of the
+sustained phase.
 
 Formal proofs
 -------------
@@ -1437,7 +1443,11 @@ flushed during a walk, so ``FlushDuringWalk`` was missed. ``top_vpc_walk_flush``
 was added after this run and clears the tables while ``vpc_active`` is set
 on the design whose first stage runs during a walk. With the first stage
 held for the walk, a hold aborted the walk before its clear, and no clear
-met ``vpc_active``.
+met ``vpc_active``. A later coverage run of ``top_vpc_walk_flush``,
+``top_vpc_latency`` and ``top_vpc_queue`` alone on that design reached
+``FlushDuringWalk`` 23 times, and ``top_vpc_latency`` passed under Verilator,
+so it left ``VERILATOR_KNOWN_FAIL``. That run covers too few tests for the
+other figures, and the whole coverage run has not been repeated.
 
 Since that run, the mismatches of ``top_random_1``, ``top_random_3`` and
 ``top_mp_context`` have been placed in the reference model, which restored

@@ -358,13 +358,13 @@ top_mp_throughput_FILES := dv/tb/tb.f
 top_mp_throughput_SEED := 1
 top_mp_throughput_ARGS := +test=mp_throughput
 
-# The throughput test with a branch every eight instructions, each taken once in
-# 14 visits, which loads the update list at the cost of more retire gaps
+# The throughput test on overlapping branches every eight instructions, each taken
+# once in 14 visits, which loads the update list at the cost of more retire gaps
 TESTS += top_mp_throughput_loaded
 top_mp_throughput_loaded_TOP := tb_top
 top_mp_throughput_loaded_FILES := dv/tb/tb.f
 top_mp_throughput_loaded_SEED := 1
-top_mp_throughput_loaded_ARGS := +test=mp_throughput +spacing=8 +period=14
+top_mp_throughput_loaded_ARGS := +test=mp_throughput +rotation=0 +spacing=8 +period=14
 
 # Update-list occurrences above one per cycle, beyond what a debt of 255 event
 # pulses could carry, with every event counter read back at the end
@@ -373,14 +373,6 @@ top_mp_overload_TOP := tb_top
 top_mp_overload_FILES := dv/tb/tb.f
 top_mp_overload_SEED := 1
 top_mp_overload_ARGS := +test=mp_overload
-
-# The throughput test on a program that takes one branch per pass in turn, with the
-# bimodal table alone predicting, so every branch stays at medium confidence
-TESTS += top_mp_throughput_rotation
-top_mp_throughput_rotation_TOP := tb_top
-top_mp_throughput_rotation_FILES := dv/tb/tb.f
-top_mp_throughput_rotation_SEED := 1
-top_mp_throughput_rotation_ARGS := +test=mp_throughput +rotation=26 +spacing=8 +reach=84 +tage_off +rob_limit=170 +resolve_window=120 +branch_latency=1
 
 # Merge-point tests on a second seed
 
