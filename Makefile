@@ -422,7 +422,8 @@ synth-%: FORCE
 # with every unit replaced by the unit's synthesized netlist, beside the
 # macros' behavioural models and the ASAP7 cell models. The reference model
 # binds to the top's wires as in the RTL tests. The unit checkers of dv/checks
-# are left out, because they read the units' internal signals.
+# and the testbench's training backlog probe (left out under MBP_GATE_NETLIST)
+# read the units' internal signals, so the gate-level tests run without them.
 GATE_OUT := $(BUILD)/gate
 GATE_TEST_OUT := $(GATE_OUT)/test
 GATE_UNITS := $(filter-out $(TOP),$(SYNTH_BUILDS))
@@ -454,7 +455,7 @@ $(GATE_TEST_OUT)/%/status: FORCE | $(TEST_PREREQUISITES) gate-netlists
 gate-netlists: $(addprefix synth-,$(GATE_UNITS))
 	@mkdir -p $(GATE_OUT)
 	@if [ -z "$(ASAP7_CELL_MODELS)" ]; then echo "gate: no ASAP7 cell models found"; exit 1; fi
-	@{ echo '+incdir+rtl'; echo rtl/mbp_pkg.sv; \
+	@{ echo '+incdir+rtl'; echo '+define+MBP_GATE_NETLIST'; echo rtl/mbp_pkg.sv; \
 	  printf '%s\n' $(ASAP7_CELL_MODELS) $(MACRO_FILES); \
 	  printf '$(SYNTH_OUT)/%s/%s.v\n' $(foreach unit,$(GATE_UNITS),$(unit) $(unit)); \
 	  echo rtl/mbp_top.sv; } > $(GATE_OUT)/design.f

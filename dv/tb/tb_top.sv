@@ -113,11 +113,14 @@ module tb_top;
   longint reset_release = 0;
   longint first_fetch = -1;
 
+  // Probe the units' internal state, which a gate-level netlist does not have
+`ifndef MBP_GATE_NETLIST
   mbp_tb_backlog u_backlog (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .running_i(running)
   );
+`endif
 
   // Test-specific state
   addr_t  chain_start[$];
@@ -1249,7 +1252,9 @@ module tb_top;
              program_name, u_monitor.events_of("train_drop"), u_monitor.trained_records, drop);
     if ($test$plusargs("drop_target") && drop >= 1.0)
       tb_error($sformatf("%.3f%% of training updates dropped, target below 1%%", drop));
+`ifndef MBP_GATE_NETLIST
     u_backlog.report(program_name);
+`endif
     mp_figures();
   endtask
 
