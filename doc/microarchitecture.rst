@@ -812,19 +812,20 @@ these hold:
   writes (all eight slots for a mispredict, slot *w* for a correct
   prediction), or lies in another bank,
 - the walk is not handing its slots to the operation generator,
-- it has no record that trains as a conditional branch, or the walk has
-  handed all of its slots to the operation generator, or the walk is still
-  reading its slots' sets, the block's bank is not in the walk's pair
-  (``bank_of(r', 0) ^ bank_of(r, 0)`` is 2 or 3 for the block's region
-  *r'*), and the aging count is at least 16 short of its wrap with no aging
-  pulse waiting.
+- it has no record that trains as a conditional branch, or its bank is not
+  in the walk's pair (``bank_of(r', 0) ^ bank_of(r, 0)`` is 2 or 3 for the
+  block's region *r'*) and the aging count is at least 16 short of its wrap
+  with no aging pulse waiting.
 
-Such a block trains at once, ahead of the walk's remaining operations. It
-shares no row with the walk, because every TAGE row lies in the bank of its
-region and the walk's slots use only the two banks of its pair. A block that
-trains conditionals before the slots are counted cannot move the wrap of the
-aging count across the slots, because the margin of 16 holds the block in
-the generator, the passing block and the eight slots. So every row is still
+The bank and aging tests apply in both phases in which a block can pass, also
+after the walk has handed all of its slots to the operation generator,
+because the slots' operations can still wait in their queues then. Such a
+block trains at once, ahead of the walk's remaining operations. It shares no
+row with the walk, because every TAGE row lies in the bank of its region and
+the walk's slots use only the two banks of its pair. A block that trains
+conditionals before the slots are counted cannot move the wrap of the aging
+count across the slots, because the margin of 16 holds the block in the
+generator, the passing block and the eight slots. So every row is still
 written in commit order and aging falls where it would fall without it.
 Every other block waits until the walk's last operation is queued.
 

@@ -549,16 +549,15 @@ module mbp_train_vpc
   assign conflict = |slot_near;
 
   // Let blocks pass while the walk probes or writes the BTB, but not while its slots use the
-  // generator. A later walk always waits. A block that trains a conditional passes a probing walk
-  // only from the other bank pair, where no TAGE row of a slot lies, and only while the aging
-  // count cannot wrap before the slots are counted. Once the slots are in the generator, only
-  // the BTB sets matter.
+  // generator. A later walk always waits. A block that trains a conditional passes only from the
+  // other bank pair, where no TAGE row of a slot lies, and only while the aging count has room.
+  // This holds after the slots are handed over too, because their operations may still be
+  // queued behind held banks.
   logic other_pair;
   logic cond_pass;
 
   assign other_pair = bank_of(diff_region, 1'b0) >= bank_t'(2);
-  assign cond_pass = rec_train.cond == '0 || (state_q == WalkTrain && tage_done_q) ||
-      (other_pair && age_room_i);
+  assign cond_pass = rec_train.cond == '0 || (other_pair && age_room_i);
   assign pass_phase = state_q == WalkProbe || (state_q == WalkTrain && tage_done_q);
   assign pass = pass_phase && !walk_block && !conflict && cond_pass;
 

@@ -1894,6 +1894,53 @@ module tb_train;
         $display("[%0d] VPC conditional pass: the block in the other bank pair passed the walk",
                  cycle);
       end
+
+      // Fill the BTB queue with jumps in the walk's held banks, so a correct prediction hands its
+      // slot to the generator and then waits to queue its BTB write. A conditional block in the
+      // walk's pair still waits, and one in the other pair passes.
+      vpc_lookup_mode = 2;
+      repeat (2) @(posedge clk);
+      begin
+        automatic region_t far = vr ^ region_t'(2);
+        automatic region_t near = vr ^ region_t'(1);
+        automatic int slot = -1;
+        automatic int unsigned tries = 0;
+        automatic bit handed = 1'b0;
+        automatic ftq_commit_t c;
+        for (int i = 0; i < 12 && slot < 0; i++) begin
+          slot = slot_of_target(vr, vo, vt[i]);
+          if (slot >= 0) c = make_vpc_block(vr, vo, vt[i], 3, 1'b1);
+        end
+        if (slot < 0) fail("VPC handed-over pass: no slot holds a known target");
+        c.meta.vpc.win = 1'b1;
+        c.meta.vpc.win_slot = VpcSlotWidth'(slot);
+        c.meta.vpc.provider_taken = VpcSlots'(1) << slot;
+        c.resolve[0].mispredict = 1'b0;
+        while (!dut.u_gen.age_room_o && tries < 100) begin
+          @(posedge clk);
+          tries++;
+        end
+        if (!dut.u_gen.age_room_o) fail("VPC handed-over pass: no room in the aging count");
+        for (int k = 1; k < mbp_train_pkg::BtbQueueDepth; k++) begin
+          pending_blocks.push_back(make_jump_block(vr ^ (region_t'(k) << 7), offset_t'(k), vt[11]));
+        end
+        pending_blocks.push_back(c);
+        pending_blocks.push_back(make_cond_block(far, 4'd9));
+        pending_blocks.push_back(make_cond_block(near, 4'd9));
+        repeat (60) begin
+          @(posedge clk);
+          if (dut.u_vpc.state_q == 2'd2 && dut.u_vpc.tage_done_q) handed = 1'b1;
+        end
+        if (!handed || dut.u_vpc.state_q != 2'd2)
+          fail("VPC handed-over pass: the walk did not wait with its slot handed over");
+        if (pending_blocks.size() != 1)
+          fail($sformatf("VPC handed-over pass: %0d blocks wait, expected only the one in the walk's pair",
+                         pending_blocks.size()));
+        vpc_lookup_mode = 0;
+        wait_idle("VPC handed-over pass");
+        compare_all("VPC conditional blocks after the slots are handed over");
+        $display("[%0d] VPC handed-over pass: the block in the walk's pair waited", cycle);
+      end
     end
 
     // Random traffic with walked indirect exits mixed in, half the cycles looking up
