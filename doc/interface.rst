@@ -742,9 +742,11 @@ in the cycle of a write see the value before the write, and the model must
 order its copy the same way.
 
 Training writes every row in commit order. A block that passes a VPC training
-walk (microarchitecture guide, *VPC training*) shares no row with the walk
-and trains no conditional branch, so a model can apply each committed block,
-a walk included, in the cycle of its commit handshake. Each refusal on the
+walk (microarchitecture guide, *VPC training*) shares no row with the walk.
+It trains a conditional branch only from the other bank pair and while the
+aging count has room, so the walk's slots keep their place in the aging
+count. A model can therefore apply each committed block, a walk included, in
+the cycle of its commit handshake. Each refusal on the
 ``train_drop`` net takes exactly one operation: the named block's own
 operation in that queue, never one of a training walk's.
 
