@@ -185,9 +185,25 @@ module mbp_train_queue
     end
   end
 
+  // Hurry only into a bank that is free or announced for the operation. A walk holds its banks
+  // without a steal, so a hurried access there would be cancelled every cycle and stall the queue.
+  logic [Depth-1:0] hurry_bank;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      logic announced;
+      logic lookup_held;
+      announced = steal_next_i.valid && steal_next_i.bank == bank_q[i];
+      lookup_held = lookup_valid_i && lookup_bank_i == bank_q[i] &&
+          (wr_held[i] || lookup_row_i != addr_q[i]);
+      hurry_bank[i] = announced || (!walk_banks_i[bank_q[i]] && !lookup_held) ||
+          (wr_held[i] && !(|(dirty_q[i] & BankedParts)));
+    end
+  end
+
   assign oldest = pick_oldest(unplanned, older_q);
-  assign hurry_read = enable_i ? oldest & waiting & at_limit_q : '0;
-  assign hurry_write = enable_i ? oldest & wr_held & at_limit_q : '0;
+  assign hurry_read = enable_i ? oldest & waiting & at_limit_q & hurry_bank : '0;
+  assign hurry_write = enable_i ? oldest & wr_held & at_limit_q & hurry_bank : '0;
   assign hurry_write_any = |hurry_write;
   assign hurry_write_bank = bank_q[encode(hurry_write)];
 

@@ -1941,6 +1941,48 @@ module tb_train;
         compare_all("VPC conditional blocks after the slots are handed over");
         $display("[%0d] VPC handed-over pass: the block in the walk's pair waited", cycle);
       end
+
+      // A BTB operation at the starvation limit in a bank a walk holds leaves the queue's reads
+      // to operations in free banks, so no read is cancelled while one of them waits without a
+      // write held in its bank
+      vpc_lookup_mode = 2;
+      repeat (2) @(posedge clk);
+      begin
+        automatic region_t far = vr ^ region_t'(2);
+        automatic bank_t held = bank_of(vr, 1'b0);
+        automatic int unsigned free_reads = 0;
+        automatic int unsigned lost_reads = 0;
+        automatic bit free_waited = 1'b0;
+        pending_blocks.push_back(make_jump_block(vr ^ region_t'(1 << 7), 4'd11, vt[11]));
+        repeat (2 * StarveLimit) @(posedge clk);
+        if (dut.u_btb_queue.at_limit_q == '0) fail("held bank at the limit: no operation at the limit");
+        for (int k = 1; k <= 4; k++) begin
+          pending_blocks.push_back(make_jump_block(far ^ (region_t'(k) << 7), offset_t'(k), vt[11]));
+        end
+        repeat (40) begin
+          automatic bit free_waits = 1'b0;
+          @(posedge clk);
+          if (btb_rd.valid && (btb_rd.bank | 2'b01) != (held | 2'b01)) free_reads++;
+          for (int i = 0; i < mbp_train_pkg::BtbQueueDepth; i++) begin
+            automatic bank_t b = dut.u_btb_queue.bank_q[i];
+            if (dut.u_btb_queue.waiting[i] && (b | 2'b01) != (held | 2'b01) &&
+                !dut.u_btb_queue.write_banks[b])
+              free_waits = 1'b1;
+          end
+          if (free_waited && free_waits && dut.u_btb_queue.rd_try_o && !btb_rd.valid) lost_reads++;
+          free_waited = free_waits;
+        end
+        if (free_reads < 4)
+          fail($sformatf("held bank at the limit: %0d reads in free banks, expected 4", free_reads));
+        if (lost_reads != 0)
+          fail($sformatf("held bank at the limit: %0d cancelled reads while a free bank waited",
+                         lost_reads));
+        vpc_lookup_mode = 0;
+        wait_idle("held bank at the limit");
+        compare_all("held bank at the limit");
+        $display("[%0d] held bank at the limit: %0d reads went to free banks, %0d were cancelled",
+                 cycle, free_reads, lost_reads);
+      end
     end
 
     // Random traffic with walked indirect exits mixed in, half the cycles looking up
