@@ -298,11 +298,20 @@ metadata:
    entry is allocated in the shortest table above the provider whose indexed
    set has a way with usefulness 0 (the lowest such way). The new entry gets
    the branch's tag, counter 4 when *T* is taken and 3 otherwise, and
-   usefulness 0. If no such table exists, the usefulness of both ways of the
-   indexed set in every table above the provider falls by one.
+   usefulness 0. When a way of that set already holds the branch's tag in
+   the row as training reads it, the entry is written into that way (the
+   lowest one) with the same values instead, and no victim is replaced. If no
+   such table exists, the usefulness of both ways of the indexed set in every
+   table above the provider falls by one.
 5. An 18-bit counter counts trained conditional branches. Each time it wraps,
    one usefulness bit plane of every table is cleared, the high plane first
    and the low plane the next time.
+
+The tag check of step 4 keeps every tag in at most one way of a set, also
+when two in-flight instances of one branch both mispredict and allocate in
+one set. Tagged entries have no valid bit, so the zero tag that the
+initialization walk leaves in every way counts as held, and an allocation of
+tag 0 goes to way 0.
 
 A bimodal provider has the bimodal table as its alternate too, with the same
 prediction. Record 2 of an FTQ entry has no TAGE metadata, because no lookup
@@ -544,7 +553,9 @@ walk counts those cycles toward ``TRAIN.STARVE``. A full queue drops the new ope
 counts ``train_drop``. A dropped tagged-table operation drops its usefulness
 change too. The counter updates and the allocation of one block in one tagged
 table are a single operation, even though the allocation enters the queue
-later. When a table's queue refuses the block's counter updates and the
+later. The allocation's table and way are chosen from the usefulness sample,
+and the apply stage then looks for the tag in the row as read. A way that
+already holds the tag takes the allocation in place of the chosen way. When a table's queue refuses the block's counter updates and the
 allocation falls to that table, the block allocates nothing, and no other
 table is tried. An allocation itself is never refused, because it waits for
 empty queues. Each refused operation gives one ``train_drop`` pulse, and

@@ -516,6 +516,24 @@ module mbp_train
         .changed_o(apply_changed)
     );
 
+    // Check that no write leaves a nonzero tag in two ways. The initialization walk leaves
+    // the zero tag in every way.
+    logic wr_twice;
+
+    always_comb begin
+      wr_twice = 1'b0;
+      for (int unsigned v = 0; v < TageWays; v++) begin
+        for (int unsigned w = v + 1; w < TageWays; w++) begin
+          if (wr_data.data[v].tag == wr_data.data[w].tag && wr_data.data[v].tag != '0) begin
+            wr_twice = 1'b1;
+          end
+        end
+      end
+    end
+
+    `MBP_ASSERT_NEVER(TrainTagTwice, wr_valid && (|(wr_parts & RamPartOnly)) && wr_twice, clk_i,
+                      rst_ni)
+
     assign tag_empty[t] = queue_empty[t+2];
     assign tag_drop[t] = queue_drop[t+2];
 

@@ -15,6 +15,19 @@ module mbp_train_tag_apply
   localparam logic [TageCtrWidth-1:0] AllocTaken = TageCtrWidth'(4);
   localparam logic [TageCtrWidth-1:0] AllocNotTaken = TageCtrWidth'(3);
 
+  // Find the lowest way that already holds the allocated tag
+  logic [TageWays-1:0] alloc_held;
+  logic [TageWays-1:0] alloc_target;
+
+  always_comb begin
+    alloc_held = '0;
+    for (int w = TageWays - 1; w >= 0; w--) begin
+      if (row_i.data[w].tag == op_i.alloc_tag) alloc_held = TageWays'(1 << w);
+    end
+  end
+
+  assign alloc_target = alloc_held != '0 ? alloc_held : op_i.alloc_way;
+
   always_comb begin
     row_o = row_i;
 
@@ -48,9 +61,9 @@ module mbp_train_tag_apply
       end
     end
 
-    // Allocate the chosen way
+    // Allocate into the way that already holds the tag, else into the chosen way
     for (int unsigned w = 0; w < TageWays; w++) begin
-      if (op_i.alloc && op_i.alloc_way[w]) begin
+      if (op_i.alloc && alloc_target[w]) begin
         row_o.data[w].tag = op_i.alloc_tag;
         row_o.data[w].ctr = op_i.alloc_taken ? AllocTaken : AllocNotTaken;
         row_o.useful[w]   = '0;

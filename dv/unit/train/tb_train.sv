@@ -199,6 +199,7 @@ module tb_train;
   int unsigned      aging_blocks_accepted;
   bit               accepted_aging;
   int unsigned      ops_total;
+  int unsigned      alloc_held;
   int unsigned      drops_seen;
   int unsigned      drop_events;
   int unsigned      steal_events;
@@ -500,14 +501,26 @@ module tb_train;
       bit placed = 1'b0;
       for (int t = prov[alloc_rec]; t < NumTagged && !placed; t++) begin
         int set = int'(tage_set_of(region, c.ckpt.hist, t));
+        logic [TageTagMaxWidth-1:0] tag = tage_tag_of(region, c.ckpt.hist,
+                                                      blk.rec[alloc_rec].offset, t);
+        int held = -1;
+        for (int w = TageWays - 1; w >= 0; w--) if (m_tag[t][bank][set][w].tag == tag) held = w;
         for (int w = 0; w < TageWays && !placed; w++) begin
           if (m_tuse[t][bank][set][w] == 0) begin
+            // A way that already holds the tag takes the allocation instead of the victim
+            automatic int way = held >= 0 ? held : w;
             tage_row_t row = m_tag[t][bank][set];
-            row[w].tag = tage_tag_of(region, c.ckpt.hist, blk.rec[alloc_rec].offset, t);
-            row[w].ctr = outcome[alloc_rec] ? 3'd4 : 3'd3;
+            row[way].tag = tag;
+            row[way].ctr = outcome[alloc_rec] ? 3'd4 : 3'd3;
             placed = 1'b1;
             ops_total++;
+            if (held >= 0) alloc_held++;
             if (!drop[t+2] && row != m_tag[t][bank][set]) set_tag(t, bank, set, row);
+            if (!drop[t+2] && m_tuse[t][bank][set][way] != 0) begin
+              tage_useful_row_t uvec = m_tuse[t][bank][set];
+              uvec[way] = '0;
+              set_tuse(t, bank, set, uvec);
+            end
           end
         end
       end
@@ -1160,6 +1173,34 @@ module tb_train;
     return -1;
   endfunction
 
+  // Build a taken conditional block in tagged table t + 1's terms: an allocation above table 7
+  // when the provider was table 7 and wrong, or a usefulness step of table 8's entry
+  function automatic ftq_commit_t make_tag_block(input region_t region, input offset_t offset,
+                                                 input int kind);
+    ftq_commit_t c = make_cond_block(region, offset);
+    c.meta.tage[0] = '0;
+    case (kind)
+      0: begin
+        c.meta.tage[0].provider = ProviderWidth'(NumTagged - 1);
+        c.block.rec[0].pred_taken = 1'b0;
+      end
+      1: begin
+        c.meta.tage[0].provider = ProviderWidth'(NumTagged);
+        c.meta.tage[0].provider_taken = 1'b1;
+        c.meta.tage[0].taken = 1'b1;
+        c.block.rec[0].pred_taken = 1'b1;
+      end
+      default: begin
+        c.meta.tage[0].provider = ProviderWidth'(NumTagged);
+        c.meta.tage[0].alt_taken = 1'b1;
+        c.meta.tage[0].taken = 1'b1;
+        c.block.rec[0].pred_taken = 1'b1;
+      end
+    endcase
+    c.resolve[0].mispredict = !c.block.rec[0].pred_taken;
+    return c;
+  endfunction
+
   // -------------------------------------------------------------------------
   // Drivers
   // -------------------------------------------------------------------------
@@ -1514,6 +1555,65 @@ module tb_train;
       end
       compare_all("in-flight pair");
       allow_odd_shapes = 1'b1;
+    end
+
+    // Allocations of one tag to one set of table 8: the second finds the tag the first placed in
+    // way 1 and writes it there, although way 0 has become the lowest way of usefulness zero
+    lookup_mode = 0;
+    wait_idle("tag uniqueness set-up");
+    begin
+      automatic int t = NumTagged - 1;
+      automatic region_t region;
+      automatic offset_t ox = 4'd3;
+      automatic offset_t oy = 4'd8;
+      automatic logic [TageTagMaxWidth-1:0] tx;
+      automatic logic [TageTagMaxWidth-1:0] ty;
+      automatic int bank;
+      automatic int set;
+      automatic int tries = 0;
+      automatic int unsigned held_before = alloc_held;
+      automatic int holding = 0;
+
+      // Find a set whose ways are both of usefulness zero and hold neither tag
+      do begin
+        region = region_t'({$urandom(), $urandom()});
+        bank = int'(bank_of(region, 1'b0));
+        set = int'(tage_set_of(region, hists[0], t));
+        tx = tage_tag_of(region, hists[0], ox, t);
+        ty = tage_tag_of(region, hists[0], oy, t);
+        tries++;
+      end while (tries < 1000 && (m_tuse[t][bank][set] != '0 || tx == ty ||
+                 m_tag[t][bank][set][0].tag inside {tx, ty} ||
+                 m_tag[t][bank][set][1].tag inside {tx, ty}));
+      tries = 0;
+      while (!dut.u_gen.age_room_o && tries < 300) begin
+        @(posedge clk);
+        tries++;
+      end
+      if (!dut.u_gen.age_room_o) fail("tag uniqueness: no room in the aging count");
+
+      // Place Y in way 0 and make it useful, then place X in way 1
+      pending_blocks.push_back(make_tag_block(region, oy, 0));
+      wait_idle("tag uniqueness: Y placed");
+      pending_blocks.push_back(make_tag_block(region, oy, 1));
+      wait_idle("tag uniqueness: Y useful");
+      pending_blocks.push_back(make_tag_block(region, ox, 0));
+      wait_idle("tag uniqueness: X placed");
+      if (o_tag[t][bank][set][0].tag != ty || o_tag[t][bank][set][1].tag != tx)
+        fail("tag uniqueness: set-up did not place Y in way 0 and X in way 1");
+
+      // Lower Y's usefulness and allocate X again while the lowering is still queued
+      pending_blocks.push_back(make_tag_block(region, oy, 2));
+      pending_blocks.push_back(make_tag_block(region, ox, 0));
+      wait_idle("tag uniqueness: X again");
+      for (int w = 0; w < TageWays; w++) if (o_tag[t][bank][set][w].tag == tx) holding++;
+      if (holding != 1 || o_tag[t][bank][set][1].tag != tx)
+        fail($sformatf("tag uniqueness: X held by %0d ways after the second allocation", holding));
+      if (alloc_held != held_before + 1)
+        fail($sformatf("tag uniqueness: %0d allocations found their tag, expected 1",
+                       alloc_held - held_before));
+      compare_all("tag uniqueness");
+      $display("[%0d] tag uniqueness: the second allocation of one tag wrote way 1 again", cycle);
     end
 
     // One region in every lookup, so training must steal its bank
