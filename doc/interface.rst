@@ -627,10 +627,14 @@ Events
 
 The control unit registers every event in the cycle after it arrives from
 its unit. In that cycle the bit of ``events_o`` is set and ``EVENT[i]``
-counts the event. Every event except 19 to 21 occurs at most once per cycle
-and sets its bit once per occurrence.
+counts the event. Every event except 12 and 19 to 21 occurs at most once per
+cycle and sets its bit once per occurrence.
 
-Events 19 to 21 can occur several times in one cycle. The merge-point table
+Events 12 and 19 to 21 can occur several times in one cycle, and they reach
+the control unit only as counts. Training passes the number of operations
+refused in cycle *c* (``train_drop``) in that cycle, the cycle in which the
+``train_drop`` net names them, so ``EVENT[12]`` adds it and the bit of
+``events_o`` is set in cycle *c* + 1. The merge-point table
 passes the number of occurrences of cycle *c* to the control unit in cycle
 *c* + 1, the cycle in which the ``mpt_change`` net shows them. In cycle
 *c* + 2 ``EVENT[i]`` adds the whole number, and the bit of ``events_o`` is
@@ -685,7 +689,8 @@ Event 0 is the most significant bit of ``events_t``.
        at most once per cycle.
    * - 12
      - ``train_drop``
-     - A training operation is dropped.
+     - A training queue refuses an operation. Up to ten operations, one per
+       queue, can be refused in one cycle, and the counter adds them all.
    * - 13
      - ``train_starve``
      - Training takes a bank from the lookup.

@@ -558,8 +558,8 @@ and the apply stage then looks for the tag in the row as read. A way that
 already holds the tag takes the allocation in place of the chosen way. When a table's queue refuses the block's counter updates and the
 allocation falls to that table, the block allocates nothing, and no other
 table is tried. An allocation itself is never refused, because it waits for
-empty queues. Each refused operation gives one ``train_drop`` pulse, and
-several refusals in one cycle give pulses in consecutive cycles. The
+empty queues. Each refused operation counts one ``train_drop``, and the
+refusals of one cycle reach the event counter as one count. The
 ``mbp_top`` net ``train_drop`` (``train_drop_t``) shows each refusal in the
 cycle it happens, with one valid bit per queue (0 the BTB, 1 the bimodal
 table, 2 + *t* tagged table *t*) and the FTQ index of the block whose

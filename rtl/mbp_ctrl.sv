@@ -56,9 +56,11 @@ module mbp_ctrl
   endfunction
 
   // Counters that take a count instead of a bit
+  localparam events_t TrainDropField = '{train_drop: 1'b1, default: 1'b0};
   localparam events_t UpdateDropField = '{update_drop: 1'b1, default: 1'b0};
   localparam events_t ConfUpField = '{mp_conf_up: 1'b1, default: 1'b0};
   localparam events_t ConfDownField = '{mp_conf_down: 1'b1, default: 1'b0};
+  localparam int unsigned TrainDropCounter = counter_of(TrainDropField);
   localparam int unsigned UpdateDropCounter = counter_of(UpdateDropField);
   localparam int unsigned ConfUpCounter = counter_of(ConfUpField);
   localparam int unsigned ConfDownCounter = counter_of(ConfDownField);
@@ -307,6 +309,7 @@ module mbp_ctrl
       events = events | unit_events_i[s];
     end
     events.context_flush = events.context_flush | flush_o;
+    events.train_drop    = event_counts_i.train_drop != '0;
     events.update_drop   = event_counts_i.update_drop != '0;
     events.mp_conf_up    = event_counts_i.mp_conf_up != '0;
     events.mp_conf_down  = event_counts_i.mp_conf_down != '0;
@@ -334,7 +337,9 @@ module mbp_ctrl
   for (genvar i = 0; i < NumEvents; i++) begin : g_counter
     counter_t added;
 
-    if (i == UpdateDropCounter) begin : g_drop
+    if (i == TrainDropCounter) begin : g_train_drop
+      assign added = counter_t'(counts_q.train_drop);
+    end else if (i == UpdateDropCounter) begin : g_drop
       assign added = counter_t'(counts_q.update_drop);
     end else if (i == ConfUpCounter) begin : g_up
       assign added = counter_t'(counts_q.mp_conf_up);

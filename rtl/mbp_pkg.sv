@@ -848,11 +848,15 @@ package mbp_pkg;
     logic [MptDropWidth-1:0]                 drops_insert;  // outcome met an insert on its way
   } mpt_change_t;
 
+  // Refused training operations in one cycle, at most one per queue
+  localparam int unsigned TrainDropWidth = $clog2(NumTagged + 3);
+
   // Occurrences of the events that can occur several times in one cycle
   typedef struct packed {
-    logic [MptDropWidth-1:0]  update_drop;
-    logic [MptCountWidth-1:0] mp_conf_up;
-    logic [MptCountWidth-1:0] mp_conf_down;
+    logic [TrainDropWidth-1:0] train_drop;
+    logic [MptDropWidth-1:0]   update_drop;
+    logic [MptCountWidth-1:0]  mp_conf_up;
+    logic [MptCountWidth-1:0]  mp_conf_down;
   } event_counts_t;
 
   // ---------------------------------------------------------------------------

@@ -44,6 +44,7 @@ module mbp_top
   logic                                    init_busy;
   events_t          [UnitEventSources-1:0] unit_events;
   event_counts_t                           event_counts;
+  event_counts_t                           mpt_event_counts;
   logic                                    ftq_refuse;
   logic                                    ftq_refuse_train;
 
@@ -110,6 +111,7 @@ module mbp_top
   use_alt_upd_t                            use_alt_upd;
   logic                                    tage_age;
   train_drop_t                             train_drop;
+  logic             [  TrainDropWidth-1:0] train_drop_count;
 
   mbp_ctrl u_ctrl (
       .clk_i           (clk_i),
@@ -298,6 +300,7 @@ module mbp_top
       .age_o           (tage_age),
       .idle_o          (train_idle),
       .drop_o          (train_drop),
+      .drop_count_o    (train_drop_count),
       .events_o        (unit_events[2])
   );
 
@@ -329,9 +332,15 @@ module mbp_top
       .enq_ready_i   (ftq_enq_ready),
       .enq_idx_i     (ftq_enq_idx),
       .retire_i      (retire_i),
-      .event_counts_o(event_counts),
+      .event_counts_o(mpt_event_counts),
       .change_o      (mpt_change)
   );
+
+  // Add the training refusals to the merge-point counts
+  always_comb begin
+    event_counts            = mpt_event_counts;
+    event_counts.train_drop = train_drop_count;
+  end
 
   // Refusals of the FTQ as a source of their own
   always_comb begin

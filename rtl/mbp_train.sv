@@ -47,16 +47,16 @@ module mbp_train
     output use_alt_upd_t                     use_alt_upd_o,
     output logic                             age_o,
 
-    output logic        idle_o,
-    output train_drop_t drop_o,
-    output events_t     events_o
+    output logic                             idle_o,
+    output train_drop_t                      drop_o,
+    output logic        [TrainDropWidth-1:0] drop_count_o,
+    output events_t                          events_o
 );
 
   // Part 0 of every row is in a banked RAM, part 1 in flops without bank limits
   localparam logic [NumParts-1:0] RamPartOnly = NumParts'(1 << PartRam);
 
   logic enable;
-  logic hold;
 
   // The lookup's start offset, context and request valid-only fields are not needed here
   logic unused_lookup;
@@ -180,7 +180,6 @@ module mbp_train
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .enable_i         (enable),
-      .hold_i           (hold),
       .commit_valid_i   (gen_valid),
       .commit_i         (gen_commit),
       .vparity_i        (gen_vparity),
@@ -627,34 +626,18 @@ module mbp_train
   // Drop accounting
   // -------------------------------------------------------------------------
 
-  // Queue one event pulse per dropped operation; commits wait before the count could saturate.
-  localparam int unsigned DropHoldLevel = (1 << DropCountWidth) - 1 - NumQueues;
-
-  logic [DropCountWidth-1:0] drop_backlog_q;
-  logic [DropCountWidth-1:0] drop_count;
-
+  // Count the refusals of the cycle
   always_comb begin
-    drop_count = '0;
-    for (int unsigned q = 0; q < NumQueues; q++) drop_count += DropCountWidth'(queue_drop[q]);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drop_backlog_q <= '0;
-    end else begin
-      drop_backlog_q <= drop_backlog_q + drop_count - DropCountWidth'(drop_backlog_q != '0);
-    end
+    drop_count_o = '0;
+    for (int unsigned q = 0; q < NumQueues; q++) drop_count_o += TrainDropWidth'(queue_drop[q]);
   end
 
   // Name each refusal in its own cycle, from the queues' insert ports
-  assign drop_o.valid = queue_drop;
+  assign drop_o.valid   = queue_drop;
   assign drop_o.ftq_idx = gen_block_idx;
-
-  assign hold = drop_backlog_q >= DropCountWidth'(DropHoldLevel);
 
   always_comb begin
     events_o                = '0;
-    events_o.train_drop     = drop_backlog_q != '0;
     events_o.train_starve   = steal_q.valid;
     events_o.vpc_new_target = walk_new_target;
   end
@@ -713,10 +696,7 @@ module mbp_train
   `MBP_ASSERT_NEVER(TrainBimReadWriteBank,
                     bim_rd_o.valid && bim_wr_o.valid && bim_rd_o.bank == bim_wr_o.bank, clk_i,
                     rst_ni)
-  `MBP_ASSERT_NEVER(
-      TrainDropBacklogWrap,
-      {1'b0, drop_backlog_q} + {1'b0, drop_count} > (DropCountWidth + 1)'((1 << DropCountWidth) - 1),
-      clk_i, rst_ni)
+  `MBP_ASSERT_INIT(TrainDropCountFits, NumQueues < (1 << TrainDropWidth))
   `MBP_ASSERT_NEVER(TrainIdleBusy, idle_o && !(&queue_empty), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(TrainDropWithoutBlock, drop_o.valid != '0 && !gen_busy, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(TrainKnownDropIndex, drop_o.valid != '0 ? drop_o.ftq_idx : ftq_idx_t'(0),

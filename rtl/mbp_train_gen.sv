@@ -11,7 +11,6 @@ module mbp_train_gen
     input logic clk_i,
     input logic rst_ni,
     input logic enable_i,
-    input logic hold_i,
 
     // Committed block, with the virtual-slot parity of its bank and the records whose BTB
     // steps a VPC walk takes instead
@@ -351,7 +350,7 @@ module mbp_train_gen
   assign alloc_wait_d = (alloc_wait_q && !decide) || (issue && alloc_req_q);
   assign btb_inc_d = btb_inc_q && !inc_fire;
   assign done = blk_valid_q && alt_valid_d == '0 && !alloc_wait_d && !age_pending_d && !btb_inc_d;
-  assign commit_ready_o = enable_i && !hold_i && (!blk_valid_q || done);
+  assign commit_ready_o = enable_i && (!blk_valid_q || done);
   assign accept = commit_valid_i && commit_ready_o;
   assign busy_o = blk_valid_q;
 

@@ -9,7 +9,6 @@ package mbp_train_pkg;
   localparam int unsigned BtbQueueDepth = VpcSlots;  // holds every probe of one walk
   localparam int unsigned WaitWidth = 8;
   localparam int unsigned NumQueues = NumTagged + 2;
-  localparam int unsigned DropCountWidth = 8;
 
   // Row parts: part 0 sits in the banked RAM, part 1 in flops
   localparam int unsigned NumParts = 2;

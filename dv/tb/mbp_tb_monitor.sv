@@ -478,7 +478,6 @@ module mbp_tb_monitor
     if (ev.be_redirect) count_event("be_redirect");
     if (ev.context_flush) count_event("context_flush");
     if (ev.block_commit) count_event("block_commit");
-    if (ev.train_drop) count_event("train_drop");
     if (ev.train_starve) count_event("train_starve");
     if (ev.vpc_walk) count_event("vpc_walk");
     if (ev.vpc_new_target) count_event("vpc_new_target");
@@ -489,12 +488,15 @@ module mbp_tb_monitor
     if (ev.ftq_refuse_train) count_event("ftq_refuse_train");
 
     // Counted events: the counters add the counts, and the output shows the cycles with any
-    if (ev.update_drop !== (last_counts.update_drop != '0)
+    if (ev.train_drop !== (last_counts.train_drop != '0)
+        || ev.update_drop !== (last_counts.update_drop != '0)
         || ev.mp_conf_up !== (last_counts.mp_conf_up != '0)
         || ev.mp_conf_down !== (last_counts.mp_conf_down != '0))
-      tb_error($sformatf("counted events show %b%b%b after counts %0d %0d %0d", ev.update_drop,
-                         ev.mp_conf_up, ev.mp_conf_down, last_counts.update_drop,
-                         last_counts.mp_conf_up, last_counts.mp_conf_down));
+      tb_error($sformatf("counted events show %b%b%b%b after counts %0d %0d %0d %0d",
+                         ev.train_drop, ev.update_drop, ev.mp_conf_up, ev.mp_conf_down,
+                         last_counts.train_drop, last_counts.update_drop, last_counts.mp_conf_up,
+                         last_counts.mp_conf_down));
+    event_count["train_drop"] = events_of("train_drop") + counts.train_drop;
     event_count["update_drop"] = events_of("update_drop") + counts.update_drop;
     event_count["mp_conf_up"] = events_of("mp_conf_up") + counts.mp_conf_up;
     event_count["mp_conf_down"] = events_of("mp_conf_down") + counts.mp_conf_down;

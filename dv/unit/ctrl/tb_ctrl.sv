@@ -20,6 +20,7 @@ module tb_ctrl;
   localparam logic [31:0] ResetHint = 32'h0000_0004;
   localparam logic [31:0] ResetTrain = 32'h0000_0010;
   localparam int unsigned ContextFlushCounter = 10;
+  localparam int unsigned TrainDropCounter = 12;
   localparam int unsigned UpdateDropCounter = 19;
   localparam int unsigned ConfUpCounter = 20;
   localparam int unsigned ConfDownCounter = 21;
@@ -164,6 +165,7 @@ module tb_ctrl;
   function automatic events_t random_events(input int unsigned percent);
     events_t bits;
     for (int unsigned b = 0; b < NumEvents; b++) bits[b] = ($urandom_range(99) < percent);
+    bits.train_drop   = 1'b0;
     bits.update_drop  = 1'b0;
     bits.mp_conf_up   = 1'b0;
     bits.mp_conf_down = 1'b0;
@@ -180,14 +182,18 @@ module tb_ctrl;
       merged = merged | unit_events[s];
     end
     if (heavy) begin
+      counts.train_drop   = TrainDropWidth'($urandom_range(NumTagged + 2, 2));
       counts.update_drop  = MptDropWidth'($urandom_range(2 * RetireWidth, RetireWidth));
       counts.mp_conf_up   = MptCountWidth'($urandom_range(UpdateListEntries, 4));
       counts.mp_conf_down = MptCountWidth'($urandom_range(UpdateListEntries, 1));
     end else begin
-      counts.update_drop  = ($urandom_range(3) == 0) ? MptDropWidth'($urandom_range(16)) : '0;
-      counts.mp_conf_up   = ($urandom_range(3) == 0) ? MptCountWidth'($urandom_range(8)) : '0;
+      counts.train_drop = ($urandom_range(3) == 0) ?
+          TrainDropWidth'($urandom_range(NumTagged + 2)) : '0;
+      counts.update_drop = ($urandom_range(3) == 0) ? MptDropWidth'($urandom_range(16)) : '0;
+      counts.mp_conf_up = ($urandom_range(3) == 0) ? MptCountWidth'($urandom_range(8)) : '0;
       counts.mp_conf_down = ($urandom_range(3) == 0) ? MptCountWidth'($urandom_range(8)) : '0;
     end
+    merged.train_drop   = counts.train_drop != '0;
     merged.update_drop  = counts.update_drop != '0;
     merged.mp_conf_up   = counts.mp_conf_up != '0;
     merged.mp_conf_down = counts.mp_conf_down != '0;
@@ -197,6 +203,7 @@ module tb_ctrl;
     for (int unsigned i = 0; i < NumEvents; i++) begin
       if (merged[NumEvents-1-i]) expected_count[i]++;
     end
+    expected_count[TrainDropCounter] += counts.train_drop - int'(merged.train_drop);
     expected_count[UpdateDropCounter] += counts.update_drop - int'(merged.update_drop);
     expected_count[ConfUpCounter] += counts.mp_conf_up - int'(merged.mp_conf_up);
     expected_count[ConfDownCounter] += counts.mp_conf_down - int'(merged.mp_conf_down);
@@ -384,10 +391,13 @@ module tb_ctrl;
     counts = '0;
     @(negedge clk);
     expect_counters();
-    $display("tb_ctrl: overload of %0d cycles: %0d drops, %0d rises, %0d falls counted exactly",
-             OverloadCycles, expected_count[UpdateDropCounter], expected_count[ConfUpCounter],
-             expected_count[ConfDownCounter]);
+    $display(
+        "tb_ctrl: overload of %0d cycles: %0d training drops, %0d drops, %0d rises, %0d falls counted exactly",
+        OverloadCycles, expected_count[TrainDropCounter], expected_count[UpdateDropCounter],
+        expected_count[ConfUpCounter], expected_count[ConfDownCounter]);
     if (expected_count[UpdateDropCounter] < 2 * OverloadCycles) fail("the overload was too light");
+    if (expected_count[TrainDropCounter] < 2 * OverloadCycles)
+      fail("the training drop overload was too light");
 
     // Flush sequences
     flush_sequence(1'b0, 5, 3);

@@ -47,6 +47,7 @@ module tb_train;
   logic                             age;
   logic                             idle;
   train_drop_t                      train_drop;
+  logic             [TrainDropWidth-1:0] drop_count;
   events_t                          events;
   btb_set_t                         btb_lookup_rsp;
   bim_row_t                         bim_lookup_row;
@@ -83,6 +84,7 @@ module tb_train;
       .age_o           (age),
       .idle_o          (idle),
       .drop_o          (train_drop),
+      .drop_count_o    (drop_count),
       .events_o        (events)
   );
 
@@ -1335,7 +1337,11 @@ module tb_train;
         end
       end
       if (steal.valid) steal_events++;
-      if (events.train_drop) drop_events++;
+      if (events.train_drop) fail("train_drop shown as an event bit instead of a count");
+      drop_events += drop_count;
+      if (drop_count != $countones(drop)) begin
+        fail($sformatf("drop count %0d for %0d refusals", drop_count, $countones(drop)));
+      end
       if (events.vpc_new_target) new_target_events++;
       if (dut.walk_busy) walk_cycles++;
 
