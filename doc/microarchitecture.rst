@@ -516,14 +516,14 @@ apply stage, and for a write, when another operation is written or a read
 uses its bank. A chosen write that the chosen read of the same bank cancels
 counts as none chosen. Once the count reaches the limit, that operation goes
 ahead of every other choice of its queue while its bank is announced for it
-or free (no walk reads it and the lookup neither reads another row of it nor,
-for a write with a RAM part, reads it at all). Its read is chosen for the next
-cycle even while a forward waits, and a write at the limit is chosen for the
-next cycle while no read is chosen in its bank. While a walk or the lookup
-holds its bank, the queue chooses as if no operation were at the limit, so
-operations in other banks are not held up by it. A walk never has a bank
-announced, so an operation held by a walk waits for the walk to leave its
-bank. A read clears the count, and
+or no walk reads the bank (a write without a RAM part needs no bank). Its
+read is chosen for the next cycle even while a forward waits, and a write at
+the limit is chosen for the next cycle while no read is chosen in its bank.
+While a walk holds its bank, the queue chooses as if no operation were at the
+limit, so operations in other banks are not held up by it. No bank is
+announced during a walk, so an operation held by a walk waits for the walk
+to leave its bank. The lookup does not take the priority away, because a
+steal frees a bank that the lookup holds. A read clears the count, and
 a forward hands it to the operation that takes the row over.
 
 Each queue chooses the read and the write of a cycle in the cycle before, so

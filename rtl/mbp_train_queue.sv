@@ -185,18 +185,17 @@ module mbp_train_queue
     end
   end
 
-  // Hurry only into a bank that is free or announced for the operation. A walk holds its banks
-  // without a steal, so a hurried access there would be cancelled every cycle and stall the queue.
+  // Hurry only into a bank that no walk reads or that is announced for the operation. A walk
+  // holds its banks without a steal, so a hurried access there would be cancelled every cycle and
+  // stall the queue. The lookup is left out to keep its row compare off this path, because a
+  // steal frees a bank that the lookup holds.
   logic [Depth-1:0] hurry_bank;
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
       logic announced;
-      logic lookup_held;
       announced = steal_next_i.valid && steal_next_i.bank == bank_q[i];
-      lookup_held = lookup_valid_i && lookup_bank_i == bank_q[i] &&
-          (wr_held[i] || lookup_row_i != addr_q[i]);
-      hurry_bank[i] = announced || (!walk_banks_i[bank_q[i]] && !lookup_held) ||
+      hurry_bank[i] = announced || !walk_banks_i[bank_q[i]] ||
           (wr_held[i] && !(|(dirty_q[i] & BankedParts)));
     end
   end
