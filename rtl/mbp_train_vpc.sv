@@ -527,9 +527,8 @@ module mbp_train_vpc
   // Let later blocks pass the walk
   // -------------------------------------------------------------------------
 
-  // A block passes the walk only when it trains no conditional, so that the walk's slots keep
-  // their place in the aging count, and its BTB set is none of the slots' sets that the walk
-  // reads or writes. The set and bank hashes are XORs of region bits, so the block's region
+  // A block passes the walk only when its BTB set is none of the slots' sets that the walk reads
+  // or writes. The set and bank hashes are XORs of region bits, so the block's region
   // XOR the walk's region hashes to the set and bank of a slot's salt alone when they meet.
   region_t                diff_region;
   logic    [VpcSlots-1:0] slot_near;
