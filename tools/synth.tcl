@@ -1,8 +1,9 @@
 # Synthesis run
 
 # Read the options
-set options [dict create -top "" -f "" -sdc "" -out "" -threads 1 -reset ""]
+set options [dict create -top "" -f "" -sdc "" -out "" -threads 1 -reset "" -crossings ""]
 set libs {}
+set kept {}
 set lefs {}
 set excluded {}
 set dont_use {}
@@ -11,6 +12,7 @@ foreach {name value} $argv {
     -lib { lappend libs $value }
     -lef { lappend lefs $value }
     -exclude { lappend excluded $value }
+    -keep { lappend kept $value }
     -dont_use { lappend dont_use {*}$value }
     default {
       if {![dict exists $options $name]} {
@@ -59,6 +61,9 @@ set_thread_count [dict get $options -threads]
 read_liberty -dont_use $dont_use $libs
 if {[llength $lefs] > 0} {
   read_lef $lefs
+}
+if {[llength $kept] > 0} {
+  set_keep_hierarchy -in_place {*}$kept
 }
 set rtl_options [list -top $top]
 foreach folder $includes {
@@ -127,3 +132,9 @@ set worst [lindex $rows 0]
 set channel [open $out/summary.txt w]
 puts $channel [join [list $top $cells [format %.1f $area] $slack [lindex $worst 1] [lindex $worst 2]] \t]
 close $channel
+
+# Time the nets between kept units
+if {[dict get $options -crossings] ne ""} {
+  source [file join [file dirname [info script]] crossings.tcl]
+  report_crossings $top [dict get $options -crossings] $out/crossings.tsv
+}

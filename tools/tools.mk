@@ -77,3 +77,13 @@ synth_estimate = sed -n \
 place_and_route = $(MAKE) --no-print-directory -C $(1) -f $$FLOW_HOME/Makefile \
   DESIGN_CONFIG=$(abspath $(2)) DESIGN_NAME=$(3) SYNTH_NETLIST_FILES=$(abspath $(4)) \
   OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$$(nproc) $(5)
+
+# Constraint lines that synthesis could not apply, which it only warns about
+# $(call synth_constraint_errors,LOG)
+synth_constraint_errors = grep -h 'SDC-002' $(1)
+
+# Synthesis with the units kept in place, timing the worst path through
+# each net between them
+# $(call synthesize_crossings,FILE_LIST,TOP,SDC,OUT_DIR,LIBERTY,LEF,DONT_USE,RESET,EXCLUDED_FILES,UNITS,NETS)
+synthesize_crossings = $(call synthesize,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8),$(9)) \
+  $(addprefix -keep ,$(10)) -crossings $(11)
