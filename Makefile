@@ -430,6 +430,19 @@ pnr:
 	for build in $(PNR_BUILDS); do \
 	  $(MAKE) --no-print-directory pnr-$$build || failed="$$failed $$build"; \
 	done; \
+	echo "pnr: summary at 2.5 ns, slow (WC) and fast (BC) corners, slack in ps"; \
+	printf 'pnr: %-14s %8s %6s %10s %9s %9s %9s %9s %5s %9s %6s  %s\n' build cells macros 'area um2' \
+	  'WC setup' 'WC hold' 'BC setup' 'BC hold' DRC unrouted 'hold buffers' result; \
+	for build in $(PNR_BUILDS); do \
+	  if [ -s $(PNR_OUT)/$$build/summary.tsv ]; then \
+	    IFS=$$'\t' read -r name cells macros area wc_setup wc_hold bc_setup bc_hold drc unrouted hold result \
+	      < $(PNR_OUT)/$$build/summary.tsv; \
+	    printf 'pnr: %-14s %8s %6s %10s %9s %9s %9s %9s %5s %9s %6s  %s\n' $$build $$cells $$macros $$area \
+	      $$wc_setup $$wc_hold $$bc_setup $$bc_hold $$drc $$unrouted $$hold "$$result"; \
+	  else \
+	    printf 'pnr: %-14s FAILED before sign-off\n' $$build; \
+	  fi; \
+	done; \
 	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
 
 pnr-%: synth-%
@@ -439,19 +452,13 @@ pnr-%: synth-%
 	@start=$$(date +%s); code=0; \
 	$(call place_and_route,$(PNR_OUT)/$*,syn/config.mk,$*,$(SYNTH_OUT)/$*/$*.v,finish) \
 	  2>&1 | tee $(PNR_OUT)/$*/pnr.log | { grep --line-buffered -E '^(Running|pnr:)' || true; } || code=$$?; \
-	signoff=$(PNR_OUT)/$*/reports/asap7/$*/base/signoff.txt; \
-	drc=$$(sed -n 's/.*"detailedroute__route__drc_errors": *\([0-9]*\).*/\1/p' \
-	  $(PNR_OUT)/$*/logs/asap7/$*/base/5_2_route.json 2>/dev/null); \
-	if [ $$code -ne 0 ] || [ ! -s $$signoff ] || [ -z "$$drc" ]; then \
+	if [ $$code -ne 0 ]; then \
 	  tail -n 30 $(PNR_OUT)/$*/pnr.log | sed 's/^/  $*: /'; \
 	  echo "pnr: $* FAILED after $$(( $$(date +%s) - start )) s"; \
 	  exit 1; \
 	fi; \
-	echo "pnr: $* router DRC violations $$drc"; \
-	echo -e "router DRC violations\t$$drc" >> $$signoff; \
-	if awk -F'\t' '$$2 !~ /^-?[0-9.]+$$/ { bad = 1 } /slack/ && $$2 < 0 { bad = 1 } \
-	    /unrouted|DRC/ && $$2 > 0 { bad = 1 } END { exit !bad }' $$signoff; then \
-	  echo "pnr: $* FAILED sign-off after $$(( $$(date +%s) - start )) s, see $$signoff"; \
+	if ! python3 syn/signoff.py $(PNR_OUT)/$* $*; then \
+	  echo "pnr: $* FAILED sign-off after $$(( $$(date +%s) - start )) s"; \
 	  exit 1; \
 	fi; \
 	echo "pnr: $* passed after $$(( $$(date +%s) - start )) s, results in $(PNR_OUT)/$*"

@@ -30,6 +30,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
+# Let pins take every track, because the small units have over 2,000 pins
+# on a die that the cells alone would make too small for them at every
+# second track.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Repair hold with 10 ps in hand. Detailed routing took about 1.5 ps from the
 # hold paths that global routing had just met.
 export HOLD_SLACK_MARGIN ?= 10
