@@ -1,5 +1,34 @@
 # Crossing paths between kept units
 
+# Read the options
+set options [dict create -top "" -netlist "" -sdc "" -nets "" -out "" -threads 1]
+set libs {}
+foreach {name value} $argv {
+  switch -- $name {
+    -lib { lappend libs $value }
+    default {
+      if {![dict exists $options $name]} {
+        error "crossings: unknown option $name"
+      }
+      dict set options $name $value
+    }
+  }
+}
+foreach name {-top -netlist -sdc -nets -out} {
+  if {[dict get $options $name] eq ""} {
+    error "crossings: option $name is missing"
+  }
+}
+set top [dict get $options -top]
+
+# Read the netlist as written and its constraints
+puts "crossings: $top: reading [dict get $options -netlist]"
+set_thread_count [dict get $options -threads]
+read_liberty $libs
+read_verilog [dict get $options -netlist]
+link_design -as_written $top
+read_sdc [dict get $options -sdc]
+
 proc read_text {path} {
   set channel [open $path]
   set text [read $channel]
@@ -8,7 +37,7 @@ proc read_text {path} {
 }
 
 # Time the worst path through each net between units. A line of the nets
-# file names a net and the names it may have at the unit ports. A row of the
+# file names a net and then the ports that drive it. A row of the
 # output gives the time at which the path starts, reaches the net and ends,
 # and the time required at its end.
 proc report_crossings {top nets_file out} {
@@ -17,24 +46,19 @@ proc report_crossings {top nets_file out} {
   puts $channel "# net\tstart_ps\tcrossing_ps\tarrival_ps\trequired_ps\tendpoint"
   set timed 0
   foreach line [split [string trim [read_text $nets_file]] \n] {
-    set names [lassign [split $line \t] net]
+    set ports [lassign [split $line \t] net]
     set bits {}
-    foreach name $names {
-      if {[llength $bits] == 0} {
-        set bits [get_nets -quiet [list $name "$name\[*"]]
-      }
+    foreach port $ports {
+      lappend bits {*}[get_nets -quiet [list $port "$port\[*"]]
+    }
+    set handles [dict create]
+    foreach bit $bits {
+      dict set handles $bit 1
     }
     if {[llength $bits] == 0} {
       puts "crossings: $net: no net of that name"
       puts $channel "$net\tabsent\t\t\t\t"
       continue
-    }
-    # A path row names the cell and its pins, so find the net by the pins on it
-    set net_pins [dict create]
-    foreach bit $bits {
-      foreach pin [get_pins -quiet -of_objects $bit] {
-        dict set net_pins [get_full_name $pin] 1
-      }
     }
     report_checks -through $bits -format full > $report
     set found 0
@@ -66,10 +90,12 @@ proc report_crossings {top nets_file out} {
         if {[regexp {^\s*(-?[0-9.]+)\s+required} $line -> required]} {
           continue
         }
-        # Cross at the output of the cell that drives the net
-        if {[regexp {\s(\S+)/\S+ -> (\S+)\s} $line -> cell output]
-            && [dict exists $net_pins $cell/$output] && $crossing eq ""} {
-          regexp {^\s*-?[0-9.]+\s+(-?[0-9.]+)\s} $line -> crossing
+        # Cross at the output of the cell that drives a bit of the net. A
+        # net has several names once the units are flattened, so compare the
+        # nets themselves.
+        if {$crossing eq "" && [regexp {^\s*-?[0-9.]+\s+(-?[0-9.]+)\s.*\s(\S+)$} $line -> time name]
+            && [dict exists $handles [get_nets -quiet $name]]} {
+          set crossing $time
         }
       }
       if {$crossing ne "" && $arrival ne "" && $required ne ""} {
@@ -88,8 +114,10 @@ proc report_crossings {top nets_file out} {
     incr timed
     puts "crossings: $net: start $start, at the net $crossing, arrival $arrival, required $required ps"
     puts $channel [join [list $net $start $crossing $arrival $required $endpoint] \t]
+  }
+  close $channel
+  file delete $report
+  puts "crossings: $top: $timed nets timed, figures in $out"
 }
-close $channel
-file delete $report
-puts "crossings: $top: $timed nets timed, figures in $out"
-}
+
+report_crossings $top [dict get $options -nets] [dict get $options -out]

@@ -1,7 +1,7 @@
 # Synthesis run
 
 # Read the options
-set options [dict create -top "" -f "" -sdc "" -out "" -threads 1 -reset "" -crossings ""]
+set options [dict create -top "" -f "" -sdc "" -out "" -threads 1 -reset ""]
 set libs {}
 set kept {}
 set lefs {}
@@ -133,8 +133,3 @@ set channel [open $out/summary.txt w]
 puts $channel [join [list $top $cells [format %.1f $area] $slack [lindex $worst 1] [lindex $worst 2]] \t]
 close $channel
 
-# Time the nets between kept units
-if {[dict get $options -crossings] ne ""} {
-  source [file join [file dirname [info script]] crossings.tcl]
-  report_crossings $top [dict get $options -crossings] $out/crossings.tsv
-}

@@ -82,8 +82,11 @@ place_and_route = $(MAKE) --no-print-directory -C $(1) -f $$FLOW_HOME/Makefile \
 # $(call synth_constraint_errors,LOG)
 synth_constraint_errors = grep -h 'SDC-002' $(1)
 
-# Synthesis with the units kept in place, timing the worst path through
-# each net between them
-# $(call synthesize_crossings,FILE_LIST,TOP,SDC,OUT_DIR,LIBERTY,LEF,DONT_USE,RESET,EXCLUDED_FILES,UNITS,NETS)
-synthesize_crossings = $(call synthesize,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8),$(9)) \
-  $(addprefix -keep ,$(10)) -crossings $(11)
+# Synthesis with the units kept in place, so that their ports stay nets
+# $(call synthesize_kept,FILE_LIST,TOP,SDC,OUT_DIR,LIBERTY,LEF,DONT_USE,RESET,EXCLUDED_FILES,UNITS)
+synthesize_kept = $(call synthesize,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8),$(9)) $(addprefix -keep ,$(10))
+
+# Worst path through each listed net of a netlist
+# $(call crossing_paths,NETLIST,TOP,SDC,LIBERTY,NETS,OUTPUT)
+crossing_paths = gatesyn $(ROOT)/tools/crossings.tcl -top $(2) -netlist $(1) -sdc $(3) \
+  -nets $(5) -out $(6) -threads $$(nproc) $(addprefix -lib ,$(4))
