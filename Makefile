@@ -396,6 +396,33 @@ synth:
 	done; \
 	if [ -n "$$failed" ]; then echo "synth: failed:$$failed"; exit 1; fi
 
+# Port budgets
+# The budget table is written from the worst path through every net between
+# units, timed in a netlist of the top synthesized with the units kept in
+# place. Delete build/syn/budgets to synthesize it again.
+BUDGETS := syn/budgets.tsv
+BUDGET_OUT := $(SYNTH_OUT)/budgets
+
+.PHONY: budgets
+$(BUDGET_OUT)/$(TOP).v:
+	@rm -rf $(BUDGET_OUT)
+	@mkdir -p $(BUDGET_OUT)
+	@echo "budgets: synthesizing $(TOP) with the units kept in place"
+	@$(call synthesize_kept,$(TOP_FILE_LIST),$(TOP),$(CONSTRAINTS),$(BUDGET_OUT),$(CELL_LIBERTY) $(MACRO_LIBERTY), \
+	  $(CELL_LEF) $(MACRO_LEF),$(DONT_USE_CELLS),$(RESET_INPUT),$(MACRO_FILES), \
+	  $(basename $(notdir $(UNIT_FILE_LISTS)))) > $(BUDGET_OUT)/synth.log 2>&1 || \
+	  { tail -n 20 $(BUDGET_OUT)/synth.log; echo "budgets: synthesis FAILED"; exit 1; }
+	@grep '^synth:' $(BUDGET_OUT)/synth.log
+
+budgets: $(BUDGET_OUT)/$(TOP).v
+	@python3 syn/budgets.py nets rtl/$(TOP).sv > $(BUDGET_OUT)/crossing_nets.txt
+	@echo "budgets: timing $$(wc -l < $(BUDGET_OUT)/crossing_nets.txt) nets between units"
+	@$(call crossing_paths,$<,$(TOP),$(CONSTRAINTS),$(CELL_LIBERTY) $(MACRO_LIBERTY), \
+	  $(BUDGET_OUT)/crossing_nets.txt,$(BUDGET_OUT)/crossings.tsv) > $(BUDGET_OUT)/crossings.log 2>&1 || \
+	  { tail -n 20 $(BUDGET_OUT)/crossings.log; echo "budgets: timing FAILED"; exit 1; }
+	@grep '^crossings:' $(BUDGET_OUT)/crossings.log
+	@python3 syn/budgets.py table rtl/$(TOP).sv $(BUDGETS) --crossings $(BUDGET_OUT)/crossings.tsv
+
 synth-%: FORCE
 	@rm -rf $(SYNTH_OUT)/$*
 	@mkdir -p $(SYNTH_OUT)/$*
@@ -407,6 +434,10 @@ synth-%: FORCE
 	  > $(SYNTH_OUT)/$*/synth.log 2>&1 || code=$$?; \
 	grep '^synth:' $(SYNTH_OUT)/$*/synth.log || true; \
 	estimate=$$($(call synth_estimate,$(SYNTH_OUT)/$*/synth.log)); \
+	if $(call synth_constraint_errors,$(SYNTH_OUT)/$*/synth.log); then \
+	  echo "synth: $* has constraint lines that were not applied"; \
+	  code=1; \
+	fi; \
 	if [ $$code -ne 0 ] || [ ! -s $(SYNTH_OUT)/$*/summary.txt ] || [ -z "$$estimate" ]; then \
 	  rm -f $(SYNTH_OUT)/$*/summary.txt; \
 	  tail -n 30 $(SYNTH_OUT)/$*/synth.log | sed 's/^/  $*: /'; \

@@ -1291,6 +1291,72 @@ keeps the last word read in a register and selects it in every cycle that
 follows no read. A 1R1W read of an address written in the same cycle returns
 the old word.
 
+Timing budgets
+--------------
+
+Every unit is synthesized and laid out alone against the constraints of the
+top level (``syn/mbp_top.sdc``), with a 2.5 ns clock. Setup keeps 50 ps of
+clock uncertainty for jitter and extraction error. Hold keeps 10 ps, because
+jitter does not act on a check that launches and captures on one edge and the
+skew is timed once the clock tree is built.
+
+A path from a register in one unit to a register in another is cut where it
+crosses the boundary, at the boundary time *b* of that net: the time after
+the launching clock edge by which the data must be at the port. The receiving
+unit takes *b* as its input delay and the driving unit takes the rest of the
+period, less the setup uncertainty, as its output delay. The two budgets of a
+crossing add up to the period less the uncertainty, so when both units meet
+their budgets, the path meets the clock in the top. A path that runs through
+a unit from an input to an output gets the difference of the two boundary
+times.
+
+The boundary time of a net comes from the worst path through it in the top,
+synthesized with its units kept in place. If the path starts at *s*, reaches
+the net at *c*, ends at *a* and is required at *r*, then
+
+   *b* = *s* + (*c* - *s*) (*r* - *s*) / (*a* - *s*)
+
+so the path is scaled to its required time and each side keeps the share of
+the slack that its logic takes of the path. A path that misses the clock in
+the top misses it in both units in the same proportion. The ports of the top
+leave 40% of the period to the logic outside (1,000 ps before an input and
+after an output). A net that the top does not time, such as an output that
+nothing reads (``upd_o`` of ``mbp_conf``), is cut at half the period less the
+uncertainty. For hold, every net is cut at 30 ps, the shortest
+clock-to-output of a register at the fast corner.
+
+The boundary times count from a register behind its clock tree, so the
+constraints add the tree latency of a unit to them. The latency is 100 ps at
+the slow corner, which is also the ideal clock latency before the tree is
+built, and 60 ps at the fast corner for the minimum delays. Clock tree
+synthesis gave ``mbp_vpc`` 95 ps and ``mbp_hist`` 105 ps at the slow corner
+(``make pnr-mbp_vpc``, ``make pnr-mbp_hist``). The trees of the units with
+macros are deeper (``mbp_btb`` 172 to 390 ps), so their outputs lose setup
+time and their inputs hold time against the budget when they are laid out
+alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Delay
+     - Maximum
+     - Minimum
+   * - Input
+     - *b* + 100 ps
+     - 30 ps + 60 ps
+   * - Output
+     - 2,500 ps - 50 ps - *b* - 100 ps
+     - 10 ps - 30 ps - 60 ps
+
+``syn/budgets.tsv`` holds *b* for every port of every unit and of the top,
+and the constraints refuse a port that has no row. ``make budgets``
+synthesizes the top with every unit kept in place, so that the unit ports
+stay nets, times the worst path through each net between units and writes
+the table again. ``make synth-mbp_top`` is the check of the budgets: a path
+that fails in the top while both of its units meet their budgets is an error
+of the table. The reset vector is static while the block is out of reset and
+is not timed, and the reset input is timed from placement on.
+
 Deviations from the plan
 ------------------------
 
