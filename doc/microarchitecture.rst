@@ -1329,11 +1329,15 @@ The boundary times count from a register behind its clock tree, so the
 constraints add the tree latency of a unit to them. The latency is 100 ps at
 the slow corner, which is also the ideal clock latency before the tree is
 built, and 60 ps at the fast corner for the minimum delays. Clock tree
-synthesis gave ``mbp_vpc`` 95 ps and ``mbp_hist`` 105 ps at the slow corner
-(``make pnr-mbp_vpc``, ``make pnr-mbp_hist``). The trees of the units with
-macros are deeper (``mbp_btb`` 172 to 390 ps), so their outputs lose setup
-time and their inputs hold time against the budget when they are laid out
-alone.
+synthesis gave the small units about that latency at the slow corner
+(``mbp_vpc`` 95 ps, ``mbp_hist`` 105 ps), but the large units far more
+(``mbp_mpt`` 352 to 357 ps, ``mbp_btb`` 172 to 390 ps, ``mbp_ftq`` 225 to
+485 ps, ``mbp_tage`` 261 to 533 ps, each from ``make pnr-<unit>``). A large
+unit laid out alone therefore loses setup time at its outputs, and every
+input that reaches a register in a few gates needs hold buffers to cover the
+difference. The units with macros also come out of clock tree synthesis
+with 218 to 272 ps of skew, which makes many of their own register-to-register
+paths miss hold.
 
 .. list-table::
    :header-rows: 1
