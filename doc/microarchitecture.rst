@@ -1320,9 +1320,9 @@ so the path is scaled to its required time and each side keeps the share of
 the slack that its logic takes of the path. A path that misses the clock in
 the top misses it in both units in the same proportion. The ports of the top
 leave 40% of the period to the logic outside (1,000 ps before an input and
-after an output). A net that the top does not time, such as an output that
-nothing reads (``upd_o`` of ``mbp_conf``), is cut at half the period less the
-uncertainty. For hold, every net is cut at 30 ps, the shortest
+after an output). An output that nothing in the top reads (``upd_o`` of
+``mbp_conf``) keeps the whole period less the uncertainty, and a net that the
+top does not time is cut at half of that. For hold, every net is cut at 30 ps, the shortest
 clock-to-output of a register at the fast corner.
 
 The boundary times count from a register behind its clock tree, so the

@@ -89,10 +89,13 @@ def write_table(args):
         for unit, unit_port, _ in nets.get(port, []):
             rows.append((unit, unit_port, external[direction], "external"))
 
-    # Cut every crossing at its boundary time
+    # Cut every crossing at its boundary time, and leave the whole period to
+    # an output that nothing in the top reads
     for net in crossing_nets(ports, nets):
         source = figures.get(net, "default")
-        if isinstance(source, tuple):
+        if all(port.endswith("_o") for _, port, _ in nets[net]):
+            time, source = args.period - args.setup_uncertainty, "unread"
+        elif isinstance(source, tuple):
             time, source = boundary_time(source, args.latency), "measured"
         else:
             time = half
