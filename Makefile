@@ -396,6 +396,33 @@ synth:
 	done; \
 	if [ -n "$$failed" ]; then echo "synth: failed:$$failed"; exit 1; fi
 
+# Port budgets
+# The budget table is written from the worst path through every net between
+# units, timed in a netlist of the top synthesized with the units kept in
+# place. Delete build/syn/budgets to synthesize it again.
+BUDGETS := syn/budgets.tsv
+BUDGET_OUT := $(SYNTH_OUT)/budgets
+
+.PHONY: budgets
+$(BUDGET_OUT)/$(TOP).v:
+	@rm -rf $(BUDGET_OUT)
+	@mkdir -p $(BUDGET_OUT)
+	@echo "budgets: synthesizing $(TOP) with the units kept in place"
+	@$(call synthesize_kept,$(TOP_FILE_LIST),$(TOP),$(CONSTRAINTS),$(BUDGET_OUT),$(CELL_LIBERTY) $(MACRO_LIBERTY), \
+	  $(CELL_LEF) $(MACRO_LEF),$(DONT_USE_CELLS),$(RESET_INPUT),$(MACRO_FILES), \
+	  $(basename $(notdir $(UNIT_FILE_LISTS)))) > $(BUDGET_OUT)/synth.log 2>&1 || \
+	  { tail -n 20 $(BUDGET_OUT)/synth.log; echo "budgets: synthesis FAILED"; exit 1; }
+	@grep '^synth:' $(BUDGET_OUT)/synth.log
+
+budgets: $(BUDGET_OUT)/$(TOP).v
+	@python3 syn/budgets.py nets rtl/$(TOP).sv > $(BUDGET_OUT)/crossing_nets.txt
+	@echo "budgets: timing $$(wc -l < $(BUDGET_OUT)/crossing_nets.txt) nets between units"
+	@$(call crossing_paths,$<,$(TOP),$(CONSTRAINTS),$(CELL_LIBERTY) $(MACRO_LIBERTY), \
+	  $(BUDGET_OUT)/crossing_nets.txt,$(BUDGET_OUT)/crossings.tsv) > $(BUDGET_OUT)/crossings.log 2>&1 || \
+	  { tail -n 20 $(BUDGET_OUT)/crossings.log; echo "budgets: timing FAILED"; exit 1; }
+	@grep '^crossings:' $(BUDGET_OUT)/crossings.log
+	@python3 syn/budgets.py table rtl/$(TOP).sv $(BUDGETS) --crossings $(BUDGET_OUT)/crossings.tsv
+
 synth-%: FORCE
 	@rm -rf $(SYNTH_OUT)/$*
 	@mkdir -p $(SYNTH_OUT)/$*
@@ -407,6 +434,10 @@ synth-%: FORCE
 	  > $(SYNTH_OUT)/$*/synth.log 2>&1 || code=$$?; \
 	grep '^synth:' $(SYNTH_OUT)/$*/synth.log || true; \
 	estimate=$$($(call synth_estimate,$(SYNTH_OUT)/$*/synth.log)); \
+	if $(call synth_constraint_errors,$(SYNTH_OUT)/$*/synth.log); then \
+	  echo "synth: $* has constraint lines that were not applied"; \
+	  code=1; \
+	fi; \
 	if [ $$code -ne 0 ] || [ ! -s $(SYNTH_OUT)/$*/summary.txt ] || [ -z "$$estimate" ]; then \
 	  rm -f $(SYNTH_OUT)/$*/summary.txt; \
 	  tail -n 30 $(SYNTH_OUT)/$*/synth.log | sed 's/^/  $*: /'; \
@@ -476,6 +507,19 @@ pnr:
 	for build in $(PNR_BUILDS); do \
 	  $(MAKE) --no-print-directory pnr-$$build || failed="$$failed $$build"; \
 	done; \
+	echo "pnr: summary at 2.5 ns, slow (WC) and fast (BC) corners, slack in ps"; \
+	printf 'pnr: %-14s %8s %6s %10s %9s %9s %9s %9s %5s %9s %6s  %s\n' build cells macros 'area um2' \
+	  'WC setup' 'WC hold' 'BC setup' 'BC hold' DRC unrouted 'hold buffers' result; \
+	for build in $(PNR_BUILDS); do \
+	  if [ -s $(PNR_OUT)/$$build/summary.tsv ]; then \
+	    IFS=$$'\t' read -r name cells macros area wc_setup wc_hold bc_setup bc_hold drc unrouted hold result \
+	      < $(PNR_OUT)/$$build/summary.tsv; \
+	    printf 'pnr: %-14s %8s %6s %10s %9s %9s %9s %9s %5s %9s %6s  %s\n' $$build $$cells $$macros $$area \
+	      $$wc_setup $$wc_hold $$bc_setup $$bc_hold $$drc $$unrouted $$hold "$$result"; \
+	  else \
+	    printf 'pnr: %-14s FAILED before sign-off\n' $$build; \
+	  fi; \
+	done; \
 	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
 
 pnr-%: synth-%
@@ -485,19 +529,13 @@ pnr-%: synth-%
 	@start=$$(date +%s); code=0; \
 	$(call place_and_route,$(PNR_OUT)/$*,syn/config.mk,$*,$(SYNTH_OUT)/$*/$*.v,finish) \
 	  2>&1 | tee $(PNR_OUT)/$*/pnr.log | { grep --line-buffered -E '^(Running|pnr:)' || true; } || code=$$?; \
-	signoff=$(PNR_OUT)/$*/reports/asap7/$*/base/signoff.txt; \
-	drc=$$(sed -n 's/.*"detailedroute__route__drc_errors": *\([0-9]*\).*/\1/p' \
-	  $(PNR_OUT)/$*/logs/asap7/$*/base/5_2_route.json 2>/dev/null); \
-	if [ $$code -ne 0 ] || [ ! -s $$signoff ] || [ -z "$$drc" ]; then \
+	if [ $$code -ne 0 ]; then \
 	  tail -n 30 $(PNR_OUT)/$*/pnr.log | sed 's/^/  $*: /'; \
 	  echo "pnr: $* FAILED after $$(( $$(date +%s) - start )) s"; \
 	  exit 1; \
 	fi; \
-	echo "pnr: $* router DRC violations $$drc"; \
-	echo -e "router DRC violations\t$$drc" >> $$signoff; \
-	if awk -F'\t' '$$2 !~ /^-?[0-9.]+$$/ { bad = 1 } /slack/ && $$2 < 0 { bad = 1 } \
-	    /unrouted|DRC/ && $$2 > 0 { bad = 1 } END { exit !bad }' $$signoff; then \
-	  echo "pnr: $* FAILED sign-off after $$(( $$(date +%s) - start )) s, see $$signoff"; \
+	if ! python3 syn/signoff.py $(PNR_OUT)/$* $*; then \
+	  echo "pnr: $* FAILED sign-off after $$(( $$(date +%s) - start )) s"; \
 	  exit 1; \
 	fi; \
 	echo "pnr: $* passed after $$(( $$(date +%s) - start )) s, results in $(PNR_OUT)/$*"
