@@ -3,7 +3,10 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported the faults they could
-show. A second review of the plan later added five cases (R2). Each row gives
+show. A second review of the plan later added five cases (R2). A third
+review read the changes that let the VPC prediction walk run behind the first
+stage, the new training, merge-point and event rules and the FTQ's registered
+repair writes, and added eleven cases (R3). Each row gives
 the failing case, its severity, the fix, and the test or run that covers it.
 Tests are run by ``make test`` unless the row says otherwise. Every test
 named in the last column passed in the last full run, except those that
@@ -238,3 +241,93 @@ the row calls a known failure.
        the micro-BTB missed or gave an indirect exit, so slots 0 and 1 decide
        in cycle 3 whether the micro-BTB hit or not.
      - ``fetch_gen_unit`` (latency of every slot with the micro-BTB off).
+   * - R3-1
+     - A block has a conditional branch to label L as slot 0 and an indirect
+       jump as slot 1, and both can reach L. The bimodal table makes the
+       conditional the exit at s2 and TAGE makes the jump the exit at s3,
+       and the walk decides on L. A walk that overrides only on a new target
+       leaves the younger blocks with the conditional's footprint.
+     - high
+     - A walk overrides on any difference of the final shape from the s2
+       shape, target included.
+     - ``fetch_gen_unit`` (an exit that moves to the jump with the same
+       target) and the assertion ``WalkOverrideOnShape``
+   * - R3-2
+     - A block waits in s2 behind an older walk, and the next block is looked
+       up in the older walk's decision cycle, so two blocks are in s2 at once.
+     - medium
+     - s1 issues nothing while s2 keeps its block, and a remainder's repeated
+       read goes ahead of s1.
+     - ``fetch_gen_unit`` (a walk block held in s2) and the assertion
+       ``LookupBehindHeldS2``
+   * - R3-3
+     - Two dispatch blocks follow each other. The second one's slot 1 is not
+       read beside its lookup and its walk starts after the first decides,
+       so its slot 1 is decided in cycle 6 against a bound of 4.
+     - high
+     - s1 holds a block that may start a walk while an older walk starts or
+       runs, so its cycle 1 is its own lookup after the older walk.
+     - ``top_vpc_latency`` on four seeds. ``top_vpc_queue`` is a known
+       failure: its program now queues too few walks for its floor, and one
+       block whose micro-BTB entry showed another exit still queued and
+       missed the bound.
+   * - R3-4
+     - A walk that confirms the micro-BTB target costs bubbles: reads issued
+       in the decision cycle make a lookup in the pair repeat, and a walk
+       that decides after cycle 3 holds the FTQ writes.
+     - high
+     - None yet. Writing the walked block into the FTQ early and finishing
+       it before the fetch port can send it would remove the second cost.
+     - ``top_bubbles_walked``, a known failure (one to three bubbles for
+       slots 2, 3, 5 and 7)
+   * - R3-5
+     - The training section and the walk's timing section stated different
+       cycles in which training takes no bank.
+     - low
+     - The training section refers to the one list of the walk's section.
+     - No test, a change of text
+   * - R3-6
+     - A block that trains a conditional passes a training walk after the
+       walk's slots are handed over, without the bank or aging test, and its
+       usefulness change can steer the walk's victim.
+     - medium
+     - The bank and aging tests apply in both phases of the walk.
+     - ``train_unit`` (a walk that waits after handing over its slot)
+   * - R3-7
+     - The interface guide still said that a block passing a training walk
+       trains no conditional branch.
+     - low
+     - The interface guide states the bank-pair and aging rule.
+     - No test, a change of text
+   * - R3-8
+     - An operation at the starvation limit whose bank a walk reads takes
+       its queue's read choice every cycle and is cancelled each time, so the
+       queue reads nothing meanwhile.
+     - medium
+     - The limit gives priority only while the operation's bank is free or
+       announced for it.
+     - ``train_unit`` (an operation at the limit under a walk), proofs
+       ``train_queue_progress`` and ``train_queue_progress_limit``
+   * - R3-9
+     - ``train_drop`` reached the counters through a backlog of owed pulses,
+       and ``block_commit`` was described as a commit, which can happen up to
+       eight times per cycle.
+     - medium
+     - Training refusals reach the counters as a count. ``block_commit``
+       counts the commit reader's blocks, at most one per cycle.
+     - ``ctrl_unit`` (counted overload), ``train_unit`` (count equals the
+       refusals)
+   * - R3-10
+     - The interface guide said that a list entry whose way an insert writes
+       gives a dropped outcome later, while the microarchitecture guide
+       removes it in the next cycle.
+     - low
+     - The interface guide states the removal.
+     - ``mpt_unit`` (a list entry waiting while its way is written)
+   * - R3-11
+     - At a smaller FTQ depth the place of the squash pointers' wrap bit was
+       not stated, and the wrong-path buffer's compare assumes 128 entries.
+     - low
+     - Only the FTQ's own proof builds a smaller depth, and it holds no other
+       unit.
+     - ``ftq_safety``, ``ftq_progress`` (FTQ alone at 8 entries)
