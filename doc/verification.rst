@@ -463,9 +463,12 @@ every BTB, usefulness, bimodal and tagged write bit for bit.
      - Operations
    * - Correct prediction from slot *k* (slot 0 when no slot won)
      - +1 on the usefulness of slot *k*'s BTB way if that entry still holds
-       the target, then direction training of slots 0 to *k*
+       the target, then direction training of slot *k* and of every slot
+       before it whose ``meta.vpc.provider_taken`` bit is set
    * - Mispredict, target in slot *j*
-     - The same for slot *j* (lowest slot when several hold the target)
+     - +1 on the usefulness of slot *j*'s BTB way if that entry still holds
+       the target (lowest slot when several hold it), then direction
+       training of slots 0 to *j*
    * - Mispredict, new target
      - The target written into the least useful slot (a slot without an
        entry counts 0, ties go to the highest slot) under the ordinary BTB
@@ -480,7 +483,10 @@ tagged counter or the bimodal counter of the virtual row, and allocates
 above the provider when the provider's direction was wrong. A provider of 0
 or above 8 is the bimodal table, so a slot that the walk did not read (zero
 metadata) trains its bimodal counter. Every trained slot counts as one
-trained conditional for aging, after the block's own conditionals.
+trained conditional for aging, after the block's own conditionals. The slots
+that a correct prediction leaves out were predicted not taken and were
+right, as the microarchitecture guide (*VPC training*) gives it, so they
+neither train nor count for aging.
 
 These are the assumptions where the guide leaves the rule open. A
 difference on any of them shows as a mismatch, and the guide's rule then

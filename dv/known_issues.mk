@@ -38,23 +38,6 @@ KNOWN_FAIL += top_mp_throughput_seed3
 KNOWN_FAIL += top_mp_throughput_loaded
 KNOWN_FAIL += checks_top_mp_throughput
 
-# The microarchitecture guide has a correct VPC prediction skip the virtual
-# slots before the trained slot that were predicted not taken, and the
-# reference model still trains every slot up to the trained one. The model then
-# expects counter steps, and through the aging count allocations, that the
-# unit does not make. These tests pass once the model follows the guide.
-KNOWN_FAIL += top_trace_switch_interp
-KNOWN_FAIL += top_trace_threaded_interp
-KNOWN_FAIL += top_random_1
-KNOWN_FAIL += top_random_2
-KNOWN_FAIL += top_random_3
-KNOWN_FAIL += top_vpc_random
-KNOWN_FAIL += top_vpc_dr05
-KNOWN_FAIL += top_vpc_dr06
-KNOWN_FAIL += top_vpc_latency
-KNOWN_FAIL += top_vpc_context
-KNOWN_FAIL += top_vpc_same_cycle
-
 # Tests that pass under the simulator but fail in the Verilator coverage build,
 # whose random stream gives them other stimulus on the same seed. The model
 # reports one vpc_new_target pulse fewer than new targets (top_vpc_random) and

@@ -453,7 +453,7 @@ package mbp_model_vpc_pkg;
       // A correct prediction trains the slot that gave it, slot 0 when no slot won
       if (!entry.resolve[exit_rec].mispredict) begin
         stat_correct++;
-        train_slot(entry, rec, entry.vpc.win ? entry.vpc.win_slot : 0, target);
+        train_slot(entry, rec, entry.vpc.win ? entry.vpc.win_slot : 0, target, 1'b1);
         return;
       end
 
@@ -485,7 +485,7 @@ package mbp_model_vpc_pkg;
       end
       if (found >= 0) begin
         stat_found++;
-        train_slot(entry, rec, found, target);
+        train_slot(entry, rec, found, target, 1'b0);
         return;
       end
 
@@ -513,7 +513,7 @@ package mbp_model_vpc_pkg;
             if (k != victim) useful_op(entry, region, k, ways[k], OpBtbUsefulDec);
           end
         end
-        train_directions(entry, rec, victim);
+        train_directions(entry, rec, victim, 1'b0);
       end
     endfunction
 
@@ -590,13 +590,19 @@ package mbp_model_vpc_pkg;
     endfunction
 
     // Train slot k taken and the slots before it not taken
-    function void train_directions(model_entry entry, ftq_rec_t rec, int unsigned k);
-      for (int unsigned s = 0; s <= k; s++) train_direction(entry, rec, s, s == k);
+    // A correct prediction leaves out the earlier slots that were rightly predicted
+    // not taken, and they do not count for aging either.
+    function void train_directions(model_entry entry, ftq_rec_t rec, int unsigned k, bit correct);
+      for (int unsigned s = 0; s <= k; s++) begin
+        if (correct && s < k && !entry.vpc.provider_taken[s]) continue;
+        train_direction(entry, rec, s, s == k);
+      end
     endfunction
 
-    function void train_slot(model_entry entry, ftq_rec_t rec, int unsigned k, pc_t target);
+    function void train_slot(model_entry entry, ftq_rec_t rec, int unsigned k, pc_t target,
+                             bit correct);
       raise_slot(entry, rec, k, target);
-      train_directions(entry, rec, k);
+      train_directions(entry, rec, k, correct);
     endfunction
 
     // Direction training of one virtual branch with the provider its walk recorded
