@@ -490,12 +490,10 @@ neither train nor count for aging.
 
 A block that passes a walk in progress is trained by the model in commit
 order, behind the whole walk. The guide lets such a block pass only when it
-shares no BTB set with the walk. A block that trains conditionals must also
-wait until the walk's slots are in the operation generator, unless its bank
-lies outside the walk's pair and the aging count has room for it and the
-eight slots before its wrap. Its rows and the position of every aging pulse
-are then the same in both orders, so the model needs no rule of its own for
-the pass.
+shares no row with the walk, and a block that trains conditionals passes
+only when its count cannot move the wrap of the aging count across the
+walk's slots. Its rows and the position of every aging pulse are then the
+same in both orders, so the model needs no rule of its own for the pass.
 
 These are the assumptions where the guide leaves the rule open. A
 difference on any of them shows as a mismatch, and the guide's rule then
