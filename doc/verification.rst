@@ -495,6 +495,15 @@ only when its count cannot move the wrap of the aging count across the
 walk's slots. Its rows and the position of every aging pulse are then the
 same in both orders, so the model needs no rule of its own for the pass.
 
+The model expects one ``vpc_new_target`` pulse for each training walk that
+finds a new target, and it decides that at hand-over. A reset ends a walk in
+flight, and the unit then gives no pulse if the walk had not yet decided.
+When reset is asserted, the model takes back every new target whose pulse
+has not arrived and whose placement is still unwritten. A new target whose
+placement was written before the reset had decided, so its missing pulse is
+still reported at the end of the test. The summary line gives the number of
+new targets taken back.
+
 These are the assumptions where the guide leaves the rule open. A
 difference on any of them shows as a mismatch, and the guide's rule then
 decides which side changes.

@@ -9,13 +9,6 @@ KNOWN_FAIL :=
 # first seed happens to meet the bound in its last run.
 KNOWN_FAIL += top_vpc_latency_seed2  # slot 8 decided in cycle 7 after a steal, bound 6
 
-# Seed 6 of the VPC random test gives one vpc_new_target pulse fewer than the
-# training walks that the model finds with a new target (1,067 for 1,068, at
-# the end in cycle 125,474, in a run with two resets). The Verilator build of
-# top_vpc_random shows the same case. It is not yet placed in the unit or the
-# VPC model.
-KNOWN_FAIL += top_vpc_random_seed3
-
 # The overload test gives at most about two update-list occurrences per cycle
 # of all three counted events together, because fetch brings at most two
 # slots per cycle and a used slot needs a branch that is not of high

@@ -93,6 +93,7 @@ module mbp_model_check
   // Follow the unit once per cycle
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      vpc_model.end_walks();
       model.reset();
       walking <= 1'b1;
     end else begin

@@ -43,6 +43,9 @@ package mbp_model_vpc_pkg;
     longint unsigned stat_same_cycle;
     longint unsigned walk_pulses;
     longint unsigned new_target_pulses;
+    longint unsigned stat_reset_targets;
+    train_op         open_targets[$];
+    train_op         placement;
     longint unsigned stat_late_reads;
     longint unsigned stat_observed_reads;
     slot_read_t      reads[$];
@@ -79,6 +82,7 @@ package mbp_model_vpc_pkg;
       stat_same_cycle   = 0;
       walk_pulses       = 0;
       new_target_pulses = 0;
+      stat_reset_targets = 0;
       stat_late_reads   = 0;
       stat_observed_reads = 0;
       stat_bank_writes  = 0;
@@ -506,6 +510,7 @@ package mbp_model_vpc_pkg;
 
         // Place the target in the victim first, then lower the other slots
         place_target(entry, rec, region, victim, target);
+        open_targets.push_back(placement);
         raise_slot(entry, rec, victim, target);
         if (all_useful) begin
           stat_all_useful++;
@@ -541,6 +546,7 @@ package mbp_model_vpc_pkg;
       op.entry.rvc    = rec.rvc;
       op.entry.target = target;
       add_walk_op(op, k);
+      placement = op;
 
       // The way as the set stands after the earlier operations
       row    = projected(RamBtb, op.key);
@@ -675,7 +681,32 @@ package mbp_model_vpc_pkg;
 
     virtual function void vpc_events(events_t events);
       if (events.vpc_walk) walk_pulses++;
-      if (events.vpc_new_target) new_target_pulses++;
+      if (events.vpc_new_target) begin
+        new_target_pulses++;
+        if (open_targets.size() != 0) void'(open_targets.pop_front());
+      end
+    endfunction
+
+    // Drop the new targets of training walks that a reset ends before their decision
+    // A walk whose placement is already written had decided, so its missing pulse
+    // is still counted against it.
+    function void end_walks();
+      foreach (open_targets[i]) begin
+        train_op op;
+        longint  id;
+        bit      queued;
+        op     = open_targets[i];
+        id     = (longint'(op.ram) << 32) | op.key;
+        queued = 1'b0;
+        if (pending.exists(id))
+          foreach (pending[id].ops[j]) if (pending[id].ops[j] == op) queued = 1'b1;
+        if (queued) begin
+          stat_new_targets--;
+          stat_reset_targets++;
+          note($sformatf("reset ends the training walk of block %0d before its decision", op.block_ptr));
+        end
+      end
+      open_targets.delete();
     endfunction
 
     // Every walk that reached the FTQ started once, and every new target was written
@@ -697,6 +728,8 @@ package mbp_model_vpc_pkg;
       $display("model: vpc: %0d correct slots trained, %0d training walks, %0d found the target, %0d new targets (%0d with all eight useful), %0d pulses",
                stat_correct, stat_train_walks, stat_found, stat_new_targets, stat_all_useful,
                new_target_pulses);
+      $display("model: vpc: %0d new targets of training walks ended by a reset before their decision",
+               stat_reset_targets);
       $display("model: vpc: %0d writes in the cycle a walk read the same row", stat_same_cycle);
       $display("model: vpc: %0d slot reads seen on vpc_lookup, %0d later than the guide's schedule",
                stat_observed_reads, stat_late_reads);
