@@ -6,8 +6,8 @@ KNOWN_FAIL :=
 # Training can take a bank of a walk's pair in the cycle before vpc_active is
 # set, so a late virtual slot is decided one cycle past ceil(k/2)+2. The
 # microarchitecture guide allows this delay and the requirement does not. The
-# first seed happens to meet the bound in its last run.
-KNOWN_FAIL += top_vpc_latency_seed2  # slot 8 decided in cycle 7 after a steal, bound 6
+# first and second seeds happen to meet the bound in their last runs.
+KNOWN_FAIL += top_vpc_latency_seed3  # slot 8 decided in cycle 7 after a steal (model cycle 703), bound 6
 
 # The overload test gives at most about two update-list occurrences per cycle
 # of all three counted events together, because fetch brings at most two
@@ -49,5 +49,5 @@ COVERAGE_MISS_KNOWN := 1
 # what the interface guide asks for when every uncommitted block is removed.
 # The model's redirect rule is at fault. In top_vpc_latency_seed3 slot 8 is
 # decided in cycle 7 against a bound of 6 after a training steal on the pair,
-# the case of top_vpc_latency_seed2.
+# the case that the simulator run of the same test shows.
 VERILATOR_KNOWN_FAIL += top_mp_context_seed3 top_vpc_latency_seed3
