@@ -298,11 +298,20 @@ metadata:
    entry is allocated in the shortest table above the provider whose indexed
    set has a way with usefulness 0 (the lowest such way). The new entry gets
    the branch's tag, counter 4 when *T* is taken and 3 otherwise, and
-   usefulness 0. If no such table exists, the usefulness of both ways of the
-   indexed set in every table above the provider falls by one.
+   usefulness 0. When a way of that set already holds the branch's tag in
+   the row as training reads it, the entry is written into that way (the
+   lowest one) with the same values instead, and no victim is replaced. If no
+   such table exists, the usefulness of both ways of the indexed set in every
+   table above the provider falls by one.
 5. An 18-bit counter counts trained conditional branches. Each time it wraps,
    one usefulness bit plane of every table is cleared, the high plane first
    and the low plane the next time.
+
+The tag check of step 4 keeps every tag in at most one way of a set, also
+when two in-flight instances of one branch both mispredict and allocate in
+one set. Tagged entries have no valid bit, so the zero tag that the
+initialization walk leaves in every way counts as held, and an allocation of
+tag 0 goes to way 0.
 
 A bimodal provider has the bimodal table as its alternate too, with the same
 prediction. Record 2 of an FTQ entry has no TAGE metadata, because no lookup
@@ -506,9 +515,15 @@ over inside its queue: for a read, when another read or a forward takes the
 apply stage, and for a write, when another operation is written or a read
 uses its bank. A chosen write that the chosen read of the same bank cancels
 counts as none chosen. Once the count reaches the limit, that operation goes
-ahead of every other choice of its queue. Its read is chosen for the next
-cycle even while a forward waits, and a write at the limit is chosen for the
-next cycle while no read is chosen in its bank. A read clears the count, and
+ahead of every other choice of its queue while its bank is announced for it
+or no walk reads the bank (a write without a RAM part needs no bank). Its
+read is chosen for the next cycle even while a forward waits, and a write at
+the limit is chosen for the next cycle while no read is chosen in its bank.
+While a walk holds its bank, the queue chooses as if no operation were at the
+limit, so operations in other banks are not held up by it. No bank is
+announced during a walk, so an operation held by a walk waits for the walk
+to leave its bank. The lookup does not take the priority away, because a
+steal frees a bank that the lookup holds. A read clears the count, and
 a forward hands it to the operation that takes the row over.
 
 Each queue chooses the read and the write of a cycle in the cycle before, so
@@ -538,11 +553,13 @@ walk counts those cycles toward ``TRAIN.STARVE``. A full queue drops the new ope
 counts ``train_drop``. A dropped tagged-table operation drops its usefulness
 change too. The counter updates and the allocation of one block in one tagged
 table are a single operation, even though the allocation enters the queue
-later. When a table's queue refuses the block's counter updates and the
+later. The allocation's table and way are chosen from the usefulness sample,
+and the apply stage then looks for the tag in the row as read. A way that
+already holds the tag takes the allocation in place of the chosen way. When a table's queue refuses the block's counter updates and the
 allocation falls to that table, the block allocates nothing, and no other
 table is tried. An allocation itself is never refused, because it waits for
-empty queues. Each refused operation gives one ``train_drop`` pulse, and
-several refusals in one cycle give pulses in consecutive cycles. The
+empty queues. Each refused operation counts one ``train_drop``, and the
+refusals of one cycle reach the event counter as one count. The
 ``mbp_top`` net ``train_drop`` (``train_drop_t``) shows each refusal in the
 cycle it happens, with one valid bit per queue (0 the BTB, 1 the bimodal
 table, 2 + *t* tagged table *t*) and the FTQ index of the block whose
@@ -812,19 +829,20 @@ these hold:
   writes (all eight slots for a mispredict, slot *w* for a correct
   prediction), or lies in another bank,
 - the walk is not handing its slots to the operation generator,
-- it has no record that trains as a conditional branch, or the walk has
-  handed all of its slots to the operation generator, or the walk is still
-  reading its slots' sets, the block's bank is not in the walk's pair
-  (``bank_of(r', 0) ^ bank_of(r, 0)`` is 2 or 3 for the block's region
-  *r'*), and the aging count is at least 16 short of its wrap with no aging
-  pulse waiting.
+- it has no record that trains as a conditional branch, or its bank is not
+  in the walk's pair (``bank_of(r', 0) ^ bank_of(r, 0)`` is 2 or 3 for the
+  block's region *r'*) and the aging count is at least 16 short of its wrap
+  with no aging pulse waiting.
 
-Such a block trains at once, ahead of the walk's remaining operations. It
-shares no row with the walk, because every TAGE row lies in the bank of its
-region and the walk's slots use only the two banks of its pair. A block that
-trains conditionals before the slots are counted cannot move the wrap of the
-aging count across the slots, because the margin of 16 holds the block in
-the generator, the passing block and the eight slots. So every row is still
+The bank and aging tests apply in both phases in which a block can pass, also
+after the walk has handed all of its slots to the operation generator,
+because the slots' operations can still wait in their queues then. Such a
+block trains at once, ahead of the walk's remaining operations. It shares no
+row with the walk, because every TAGE row lies in the bank of its region and
+the walk's slots use only the two banks of its pair. A block that trains
+conditionals before the slots are counted cannot move the wrap of the aging
+count across the slots, because the margin of 16 holds the block in the
+generator, the passing block and the eight slots. So every row is still
 written in commit order and aging falls where it would fall without it.
 Every other block waits until the walk's last operation is queued.
 

@@ -185,9 +185,24 @@ module mbp_train_queue
     end
   end
 
+  // Hurry only into a bank that no walk reads or that is announced for the operation. A walk
+  // holds its banks without a steal, so a hurried access there would be cancelled every cycle and
+  // stall the queue. The lookup is left out to keep its row compare off this path, because a
+  // steal frees a bank that the lookup holds.
+  logic [Depth-1:0] hurry_bank;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      logic announced;
+      announced = steal_next_i.valid && steal_next_i.bank == bank_q[i];
+      hurry_bank[i] = announced || !walk_banks_i[bank_q[i]] ||
+          (wr_held[i] && !(|(dirty_q[i] & BankedParts)));
+    end
+  end
+
   assign oldest = pick_oldest(unplanned, older_q);
-  assign hurry_read = enable_i ? oldest & waiting & at_limit_q : '0;
-  assign hurry_write = enable_i ? oldest & wr_held & at_limit_q : '0;
+  assign hurry_read = enable_i ? oldest & waiting & at_limit_q & hurry_bank : '0;
+  assign hurry_write = enable_i ? oldest & wr_held & at_limit_q & hurry_bank : '0;
   assign hurry_write_any = |hurry_write;
   assign hurry_write_bank = bank_q[encode(hurry_write)];
 

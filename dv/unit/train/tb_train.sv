@@ -47,6 +47,7 @@ module tb_train;
   logic                             age;
   logic                             idle;
   train_drop_t                      train_drop;
+  logic             [TrainDropWidth-1:0] drop_count;
   events_t                          events;
   btb_set_t                         btb_lookup_rsp;
   bim_row_t                         bim_lookup_row;
@@ -83,6 +84,7 @@ module tb_train;
       .age_o           (age),
       .idle_o          (idle),
       .drop_o          (train_drop),
+      .drop_count_o    (drop_count),
       .events_o        (events)
   );
 
@@ -199,6 +201,7 @@ module tb_train;
   int unsigned      aging_blocks_accepted;
   bit               accepted_aging;
   int unsigned      ops_total;
+  int unsigned      alloc_held;
   int unsigned      drops_seen;
   int unsigned      drop_events;
   int unsigned      steal_events;
@@ -500,14 +503,26 @@ module tb_train;
       bit placed = 1'b0;
       for (int t = prov[alloc_rec]; t < NumTagged && !placed; t++) begin
         int set = int'(tage_set_of(region, c.ckpt.hist, t));
+        logic [TageTagMaxWidth-1:0] tag = tage_tag_of(region, c.ckpt.hist,
+                                                      blk.rec[alloc_rec].offset, t);
+        int held = -1;
+        for (int w = TageWays - 1; w >= 0; w--) if (m_tag[t][bank][set][w].tag == tag) held = w;
         for (int w = 0; w < TageWays && !placed; w++) begin
           if (m_tuse[t][bank][set][w] == 0) begin
+            // A way that already holds the tag takes the allocation instead of the victim
+            automatic int way = held >= 0 ? held : w;
             tage_row_t row = m_tag[t][bank][set];
-            row[w].tag = tage_tag_of(region, c.ckpt.hist, blk.rec[alloc_rec].offset, t);
-            row[w].ctr = outcome[alloc_rec] ? 3'd4 : 3'd3;
+            row[way].tag = tag;
+            row[way].ctr = outcome[alloc_rec] ? 3'd4 : 3'd3;
             placed = 1'b1;
             ops_total++;
+            if (held >= 0) alloc_held++;
             if (!drop[t+2] && row != m_tag[t][bank][set]) set_tag(t, bank, set, row);
+            if (!drop[t+2] && m_tuse[t][bank][set][way] != 0) begin
+              tage_useful_row_t uvec = m_tuse[t][bank][set];
+              uvec[way] = '0;
+              set_tuse(t, bank, set, uvec);
+            end
           end
         end
       end
@@ -1160,6 +1175,34 @@ module tb_train;
     return -1;
   endfunction
 
+  // Build a taken conditional block in tagged table t + 1's terms: an allocation above table 7
+  // when the provider was table 7 and wrong, or a usefulness step of table 8's entry
+  function automatic ftq_commit_t make_tag_block(input region_t region, input offset_t offset,
+                                                 input int kind);
+    ftq_commit_t c = make_cond_block(region, offset);
+    c.meta.tage[0] = '0;
+    case (kind)
+      0: begin
+        c.meta.tage[0].provider = ProviderWidth'(NumTagged - 1);
+        c.block.rec[0].pred_taken = 1'b0;
+      end
+      1: begin
+        c.meta.tage[0].provider = ProviderWidth'(NumTagged);
+        c.meta.tage[0].provider_taken = 1'b1;
+        c.meta.tage[0].taken = 1'b1;
+        c.block.rec[0].pred_taken = 1'b1;
+      end
+      default: begin
+        c.meta.tage[0].provider = ProviderWidth'(NumTagged);
+        c.meta.tage[0].alt_taken = 1'b1;
+        c.meta.tage[0].taken = 1'b1;
+        c.block.rec[0].pred_taken = 1'b1;
+      end
+    endcase
+    c.resolve[0].mispredict = !c.block.rec[0].pred_taken;
+    return c;
+  endfunction
+
   // -------------------------------------------------------------------------
   // Drivers
   // -------------------------------------------------------------------------
@@ -1294,7 +1337,11 @@ module tb_train;
         end
       end
       if (steal.valid) steal_events++;
-      if (events.train_drop) drop_events++;
+      if (events.train_drop) fail("train_drop shown as an event bit instead of a count");
+      drop_events += drop_count;
+      if (drop_count != $countones(drop)) begin
+        fail($sformatf("drop count %0d for %0d refusals", drop_count, $countones(drop)));
+      end
       if (events.vpc_new_target) new_target_events++;
       if (dut.walk_busy) walk_cycles++;
 
@@ -1514,6 +1561,65 @@ module tb_train;
       end
       compare_all("in-flight pair");
       allow_odd_shapes = 1'b1;
+    end
+
+    // Allocations of one tag to one set of table 8: the second finds the tag the first placed in
+    // way 1 and writes it there, although way 0 has become the lowest way of usefulness zero
+    lookup_mode = 0;
+    wait_idle("tag uniqueness set-up");
+    begin
+      automatic int t = NumTagged - 1;
+      automatic region_t region;
+      automatic offset_t ox = 4'd3;
+      automatic offset_t oy = 4'd8;
+      automatic logic [TageTagMaxWidth-1:0] tx;
+      automatic logic [TageTagMaxWidth-1:0] ty;
+      automatic int bank;
+      automatic int set;
+      automatic int tries = 0;
+      automatic int unsigned held_before = alloc_held;
+      automatic int holding = 0;
+
+      // Find a set whose ways are both of usefulness zero and hold neither tag
+      do begin
+        region = region_t'({$urandom(), $urandom()});
+        bank = int'(bank_of(region, 1'b0));
+        set = int'(tage_set_of(region, hists[0], t));
+        tx = tage_tag_of(region, hists[0], ox, t);
+        ty = tage_tag_of(region, hists[0], oy, t);
+        tries++;
+      end while (tries < 1000 && (m_tuse[t][bank][set] != '0 || tx == ty ||
+                 m_tag[t][bank][set][0].tag inside {tx, ty} ||
+                 m_tag[t][bank][set][1].tag inside {tx, ty}));
+      tries = 0;
+      while (!dut.u_gen.age_room_o && tries < 300) begin
+        @(posedge clk);
+        tries++;
+      end
+      if (!dut.u_gen.age_room_o) fail("tag uniqueness: no room in the aging count");
+
+      // Place Y in way 0 and make it useful, then place X in way 1
+      pending_blocks.push_back(make_tag_block(region, oy, 0));
+      wait_idle("tag uniqueness: Y placed");
+      pending_blocks.push_back(make_tag_block(region, oy, 1));
+      wait_idle("tag uniqueness: Y useful");
+      pending_blocks.push_back(make_tag_block(region, ox, 0));
+      wait_idle("tag uniqueness: X placed");
+      if (o_tag[t][bank][set][0].tag != ty || o_tag[t][bank][set][1].tag != tx)
+        fail("tag uniqueness: set-up did not place Y in way 0 and X in way 1");
+
+      // Lower Y's usefulness and allocate X again while the lowering is still queued
+      pending_blocks.push_back(make_tag_block(region, oy, 2));
+      pending_blocks.push_back(make_tag_block(region, ox, 0));
+      wait_idle("tag uniqueness: X again");
+      for (int w = 0; w < TageWays; w++) if (o_tag[t][bank][set][w].tag == tx) holding++;
+      if (holding != 1 || o_tag[t][bank][set][1].tag != tx)
+        fail($sformatf("tag uniqueness: X held by %0d ways after the second allocation", holding));
+      if (alloc_held != held_before + 1)
+        fail($sformatf("tag uniqueness: %0d allocations found their tag, expected 1",
+                       alloc_held - held_before));
+      compare_all("tag uniqueness");
+      $display("[%0d] tag uniqueness: the second allocation of one tag wrote way 1 again", cycle);
     end
 
     // One region in every lookup, so training must steal its bank
@@ -1893,6 +1999,95 @@ module tb_train;
         compare_all("VPC conditional blocks passing a walk");
         $display("[%0d] VPC conditional pass: the block in the other bank pair passed the walk",
                  cycle);
+      end
+
+      // Fill the BTB queue with jumps in the walk's held banks, so a correct prediction hands its
+      // slot to the generator and then waits to queue its BTB write. A conditional block in the
+      // walk's pair still waits, and one in the other pair passes.
+      vpc_lookup_mode = 2;
+      repeat (2) @(posedge clk);
+      begin
+        automatic region_t far = vr ^ region_t'(2);
+        automatic region_t near = vr ^ region_t'(1);
+        automatic int slot = -1;
+        automatic int unsigned tries = 0;
+        automatic bit handed = 1'b0;
+        automatic ftq_commit_t c;
+        for (int i = 0; i < 12 && slot < 0; i++) begin
+          slot = slot_of_target(vr, vo, vt[i]);
+          if (slot >= 0) c = make_vpc_block(vr, vo, vt[i], 3, 1'b1);
+        end
+        if (slot < 0) fail("VPC handed-over pass: no slot holds a known target");
+        c.meta.vpc.win = 1'b1;
+        c.meta.vpc.win_slot = VpcSlotWidth'(slot);
+        c.meta.vpc.provider_taken = VpcSlots'(1) << slot;
+        c.resolve[0].mispredict = 1'b0;
+        while (!dut.u_gen.age_room_o && tries < 100) begin
+          @(posedge clk);
+          tries++;
+        end
+        if (!dut.u_gen.age_room_o) fail("VPC handed-over pass: no room in the aging count");
+        for (int k = 1; k < mbp_train_pkg::BtbQueueDepth; k++) begin
+          pending_blocks.push_back(make_jump_block(vr ^ (region_t'(k) << 7), offset_t'(k), vt[11]));
+        end
+        pending_blocks.push_back(c);
+        pending_blocks.push_back(make_cond_block(far, 4'd9));
+        pending_blocks.push_back(make_cond_block(near, 4'd9));
+        repeat (60) begin
+          @(posedge clk);
+          if (dut.u_vpc.state_q == 2'd2 && dut.u_vpc.tage_done_q) handed = 1'b1;
+        end
+        if (!handed || dut.u_vpc.state_q != 2'd2)
+          fail("VPC handed-over pass: the walk did not wait with its slot handed over");
+        if (pending_blocks.size() != 1)
+          fail($sformatf("VPC handed-over pass: %0d blocks wait, expected only the one in the walk's pair",
+                         pending_blocks.size()));
+        vpc_lookup_mode = 0;
+        wait_idle("VPC handed-over pass");
+        compare_all("VPC conditional blocks after the slots are handed over");
+        $display("[%0d] VPC handed-over pass: the block in the walk's pair waited", cycle);
+      end
+
+      // A BTB operation at the starvation limit in a bank a walk holds leaves the queue's reads
+      // to operations in free banks, so no read is cancelled while one of them waits without a
+      // write held in its bank
+      vpc_lookup_mode = 2;
+      repeat (2) @(posedge clk);
+      begin
+        automatic region_t far = vr ^ region_t'(2);
+        automatic bank_t held = bank_of(vr, 1'b0);
+        automatic int unsigned free_reads = 0;
+        automatic int unsigned lost_reads = 0;
+        automatic bit free_waited = 1'b0;
+        pending_blocks.push_back(make_jump_block(vr ^ region_t'(1 << 7), 4'd11, vt[11]));
+        repeat (2 * StarveLimit) @(posedge clk);
+        if (dut.u_btb_queue.at_limit_q == '0) fail("held bank at the limit: no operation at the limit");
+        for (int k = 1; k <= 4; k++) begin
+          pending_blocks.push_back(make_jump_block(far ^ (region_t'(k) << 7), offset_t'(k), vt[11]));
+        end
+        repeat (40) begin
+          automatic bit free_waits = 1'b0;
+          @(posedge clk);
+          if (btb_rd.valid && (btb_rd.bank | 2'b01) != (held | 2'b01)) free_reads++;
+          for (int i = 0; i < mbp_train_pkg::BtbQueueDepth; i++) begin
+            automatic bank_t b = dut.u_btb_queue.bank_q[i];
+            if (dut.u_btb_queue.waiting[i] && (b | 2'b01) != (held | 2'b01) &&
+                !dut.u_btb_queue.write_banks[b])
+              free_waits = 1'b1;
+          end
+          if (free_waited && free_waits && dut.u_btb_queue.rd_try_o && !btb_rd.valid) lost_reads++;
+          free_waited = free_waits;
+        end
+        if (free_reads < 4)
+          fail($sformatf("held bank at the limit: %0d reads in free banks, expected 4", free_reads));
+        if (lost_reads != 0)
+          fail($sformatf("held bank at the limit: %0d cancelled reads while a free bank waited",
+                         lost_reads));
+        vpc_lookup_mode = 0;
+        wait_idle("held bank at the limit");
+        compare_all("held bank at the limit");
+        $display("[%0d] held bank at the limit: %0d reads went to free banks, %0d were cancelled",
+                 cycle, free_reads, lost_reads);
       end
     end
 
