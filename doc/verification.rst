@@ -110,6 +110,17 @@ allocation uses is still chosen at hand-over from the usefulness with the
 listed operations applied, so a later refusal or aging pulse is not covered
 there.
 
+An allocation first looks for its tag in the set with the listed operations
+applied, which is the set that training reads in commit order. When a way
+already holds the tag, the model writes the new entry into that way (the
+lower one when both hold it), sets its usefulness to 0 as for any new entry
+and chooses no victim, so no usefulness sample can move it. This is the tag
+rule of step 4 in the microarchitecture guide (*TAGE*, *Update*), and it
+keeps a tag in at most one way of a set. Tagged entries have no valid bit, so
+a way that still holds the zero tag of the initialization walk holds tag 0.
+The same rule applies to the allocations of a VPC training walk. The summary
+line gives the number of allocations that found their tag.
+
 Every repair at an offset with a record writes the request's type and RVC bit
 into that record, except a false hit, whose record keeps the type and RVC bit
 that the BTB gave it. A false hit whose restart PC lies at offset 1 of the

@@ -439,6 +439,7 @@ package mbp_model_pkg;
     OpTagAlloc,
     OpUseful,
     OpUsefulDecBoth,
+    OpUsefulZero,
     OpBtbEntry,
     OpBtbInval,
     OpBtbUsefulInc,
@@ -471,6 +472,7 @@ package mbp_model_pkg;
     bit              pinned;
     bit              virt;
     bit              keep_useful;
+    bit              reuse;
     int              walk_slot = -1;
     tage_useful_row_t sample;
     bit              sampled;
@@ -607,6 +609,7 @@ package mbp_model_pkg;
     int unsigned     stat_restarts;
     int unsigned     stat_squashed_enq;
     int unsigned     stat_btb_replaced;
+    int unsigned     stat_tag_held;
 
     cfg_t            cfg;
     model_mpp        mpp;
@@ -1955,11 +1958,14 @@ package mbp_model_pkg;
         for (int unsigned w = 0; w < TageWays; w++) begin
           if (row[w] == 2'd0) begin
             train_op op;
+            train_op zero;
             op       = new_op(OpTagAlloc, RamTag + t, key, entry.ptr);
             op.way   = w;
             op.tag   = model_tage_tag(region, entry.hist, o, t);
             op.taken = outcome;
+            zero     = held_tag(op);
             add_op(op);
+            if (zero != null) add_op(zero);
             return;
           end
         end
@@ -1969,6 +1975,27 @@ package mbp_model_pkg;
         op = new_op(OpUsefulDecBoth, RamTagUseful + t, tag_key(region, entry.hist, t), entry.ptr);
         add_op(op);
       end
+    endfunction
+
+    // Take the way that already holds the allocation's tag in the set as read
+    // The way is rewritten as a new entry, so its usefulness returns to 0 and no victim
+    // is chosen. Entries have no valid bit, so every way counts, the lowest first.
+    function train_op held_tag(train_op op);
+      tage_row_t row;
+      train_op   zero;
+      row = row_bits_t'(projected(op.ram, op.key));
+      for (int w = TageWays - 1; w >= 0; w--) begin
+        if (row[w].tag == op.tag) begin
+          op.way   = w;
+          op.reuse = 1'b1;
+        end
+      end
+      if (!op.reuse) return null;
+      stat_tag_held++;
+      zero     = new_op(OpUsefulZero, op.ram - RamTag + RamTagUseful, op.key, op.block_ptr);
+      zero.way = op.way;
+      if (verbose) note($sformatf("%s: tag already in way %0d", op.describe(), op.way));
+      return zero;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -2134,7 +2161,7 @@ package mbp_model_pkg;
           int unsigned way;
           row = value[$bits(tage_row_t)-1:0];
           way = op.way;
-          if (victim_fixed && op.sampled) begin
+          if (victim_fixed && op.sampled && !op.reuse) begin
             for (int w = TageWays - 1; w >= 0; w--) if (op.sample[w] == 2'd0) way = w;
           end
           row[way].tag = op.tag;
@@ -2162,6 +2189,12 @@ package mbp_model_pkg;
           tage_useful_row_t row;
           row = value[$bits(tage_useful_row_t)-1:0];
           for (int w = 0; w < TageWays; w++) row[w] = useful_step(row[w], 1'b0);
+          return row_bits_t'(row);
+        end
+        OpUsefulZero: begin
+          tage_useful_row_t row;
+          row         = value[$bits(tage_useful_row_t)-1:0];
+          row[op.way] = '0;
           return row_bits_t'(row);
         end
         OpBtbEntry, OpBtbInval: return apply_btb(op, value);
@@ -2641,6 +2674,7 @@ package mbp_model_pkg;
         open_ops = 0;
         foreach (pending[id]) open_ops += pending[id].ops.size();
         $display("model: %0d training operations still pending", open_ops);
+        $display("model: %0d tagged-table allocations into a way that held the tag", stat_tag_held);
         $display("model: %0d queue refusals removed %0d operations, %0d train_drop pulses",
                  stat_refusals, stat_refused_ops, stat_drop_pulses);
         $display("model: %0d ftq_refuse pulses (%0d with ftq_refuse_train), %0d cycles with a block offered and the FTQ not ready",

@@ -658,11 +658,14 @@ package mbp_model_vpc_pkg;
         for (int unsigned w = 0; w < TageWays; w++) begin
           if (row[w] == 2'd0) begin
             train_op op;
+            train_op zero;
             op       = new_op(OpTagAlloc, RamTag + t, key, entry.ptr);
             op.way   = w;
             op.tag   = model_tage_tag(vr, entry.hist, o, t);
             op.taken = outcome;
+            zero     = held_tag(op);
             add_walk_op(op, k);
+            if (zero != null) add_walk_op(zero, k);
             return;
           end
         end
