@@ -323,14 +323,14 @@ will need a mask of refused records to be followed. Usefulness decrements
 after a failed allocation and the BTB usefulness increment are direct flop
 writes, so no refusal removes them.
 
-Each valid bit counts one refused operation. Every ``train_drop`` event pulse
-must match a refusal in the same or an earlier cycle, oldest first, and the
-pulses for the refusals of one cycle must come in consecutive cycles. The
-specification fixes no pulse latency, so that is not checked. At the end of
-the test every refusal must have had its pulse. The ``drop`` group reports a
-refusal that names no recent block or a queue in which the block has no
-listed operation, a pulse with nothing refused, a gap in the pulses of one
-cycle and refusals left without a pulse.
+Each valid bit counts one refused operation. The event counters take the
+refusals of one cycle as one count, so the ``train_drop`` bit of
+``events_o`` must be set exactly in the cycle after each cycle with a
+refusal, as the interface guide (*Events*) gives it, and in no other cycle.
+At the end of the test every refusal must have had its pulse. The ``drop``
+group reports a refusal that names no recent block or a queue in which the
+block has no listed operation, a pulse with nothing refused in the cycle
+before, a missing pulse and refusals left without a pulse.
 
 A refusal can be shown in a cycle after the hand-over of its block, and the
 model chooses an allocation table at hand-over. A block handed over between

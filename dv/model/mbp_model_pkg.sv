@@ -595,7 +595,6 @@ package mbp_model_pkg;
     block_ops        handing;
     int unsigned     drop_owed;
     int unsigned     drop_groups[$];
-    bit              drop_group_started;
     int unsigned     stat_refusals;
     int unsigned     stat_refused_ops;
     int unsigned     stat_drop_pulses;
@@ -694,7 +693,6 @@ package mbp_model_pkg;
       handing         = null;
       drop_owed       = 0;
       drop_groups.delete();
-      drop_group_started = 1'b0;
       useful_log.delete();
       victim_fixed = 1'b0;
       ready_seen.delete();
@@ -2520,27 +2518,27 @@ package mbp_model_pkg;
     // free, so a later cycle's refusals may wait behind them.
     function void on_train_drop(train_drop_t drop, logic pulse);
       int unsigned refused;
-      refused = drop_owed;
-      if (drop.valid != '0) on_refusal(drop);
-      if (drop_owed != refused) drop_groups.push_back(drop_owed - refused);
 
-      // Match a pulse to the oldest refusal still owed
+      // Match the pulse to the refusals of the cycle before
+      // The counters take one cycle's refusals as one count, so a single pulse in
+      // the next cycle covers all of them.
       if (pulse) begin
         stat_drop_pulses++;
         if (verbose) note($sformatf("train_drop pulse, %0d refused operation(s) owed", drop_owed));
-        if (drop_groups.size() == 0) begin
-          report(ChkDrop, "train_drop pulse without a refused operation");
-        end else begin
-          drop_owed--;
-          drop_groups[0]--;
-          drop_group_started = drop_groups[0] != 0;
-          if (drop_groups[0] == 0) void'(drop_groups.pop_front());
-        end
-      end else if (drop_group_started) begin
-        report(ChkDrop, $sformatf("train_drop pulses of one cycle's refusals stop with %0d still owed",
+        if (drop_groups.size() == 0) report(ChkDrop, "train_drop pulse without a refused operation");
+      end else if (drop_groups.size() != 0) begin
+        report(ChkDrop, $sformatf("no train_drop pulse in the cycle after %0d refused operation(s)",
                                   drop_groups[0]));
-        drop_group_started = 1'b0;
       end
+      if (drop_groups.size() != 0) begin
+        drop_owed -= drop_groups[0];
+        void'(drop_groups.pop_front());
+      end
+
+      // Note this cycle's refusals
+      refused = drop_owed;
+      if (drop.valid != '0) on_refusal(drop);
+      if (drop_owed != refused) drop_groups.push_back(drop_owed - refused);
     endfunction
 
     // An ftq_refuse occurrence reaches the counters a cycle later and sets its bit a cycle
