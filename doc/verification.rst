@@ -110,6 +110,17 @@ allocation uses is still chosen at hand-over from the usefulness with the
 listed operations applied, so a later refusal or aging pulse is not covered
 there.
 
+An allocation first looks for its tag in the set with the listed operations
+applied, which is the set that training reads in commit order. When a way
+already holds the tag, the model writes the new entry into that way (the
+lower one when both hold it), sets its usefulness to 0 as for any new entry
+and chooses no victim, so no usefulness sample can move it. This is the tag
+rule of step 4 in the microarchitecture guide (*TAGE*, *Update*), and it
+keeps a tag in at most one way of a set. Tagged entries have no valid bit, so
+a way that still holds the zero tag of the initialization walk holds tag 0.
+The same rule applies to the allocations of a VPC training walk. The summary
+line gives the number of allocations that found their tag.
+
 Every repair at an offset with a record writes the request's type and RVC bit
 into that record, except a false hit, whose record keeps the type and RVC bit
 that the BTB gave it. A false hit whose restart PC lies at offset 1 of the
@@ -312,14 +323,14 @@ will need a mask of refused records to be followed. Usefulness decrements
 after a failed allocation and the BTB usefulness increment are direct flop
 writes, so no refusal removes them.
 
-Each valid bit counts one refused operation. Every ``train_drop`` event pulse
-must match a refusal in the same or an earlier cycle, oldest first, and the
-pulses for the refusals of one cycle must come in consecutive cycles. The
-specification fixes no pulse latency, so that is not checked. At the end of
-the test every refusal must have had its pulse. The ``drop`` group reports a
-refusal that names no recent block or a queue in which the block has no
-listed operation, a pulse with nothing refused, a gap in the pulses of one
-cycle and refusals left without a pulse.
+Each valid bit counts one refused operation. The event counters take the
+refusals of one cycle as one count, so the ``train_drop`` bit of
+``events_o`` must be set exactly in the cycle after each cycle with a
+refusal, as the interface guide (*Events*) gives it, and in no other cycle.
+At the end of the test every refusal must have had its pulse. The ``drop``
+group reports a refusal that names no recent block or a queue in which the
+block has no listed operation, a pulse with nothing refused in the cycle
+before, a missing pulse and refusals left without a pulse.
 
 A refusal can be shown in a cycle after the hand-over of its block, and the
 model chooses an allocation table at hand-over. A block handed over between
@@ -463,9 +474,12 @@ every BTB, usefulness, bimodal and tagged write bit for bit.
      - Operations
    * - Correct prediction from slot *k* (slot 0 when no slot won)
      - +1 on the usefulness of slot *k*'s BTB way if that entry still holds
-       the target, then direction training of slots 0 to *k*
+       the target, then direction training of slot *k* and of every slot
+       before it whose ``meta.vpc.provider_taken`` bit is set
    * - Mispredict, target in slot *j*
-     - The same for slot *j* (lowest slot when several hold the target)
+     - +1 on the usefulness of slot *j*'s BTB way if that entry still holds
+       the target (lowest slot when several hold it), then direction
+       training of slots 0 to *j*
    * - Mispredict, new target
      - The target written into the least useful slot (a slot without an
        entry counts 0, ties go to the highest slot) under the ordinary BTB
@@ -480,7 +494,26 @@ tagged counter or the bimodal counter of the virtual row, and allocates
 above the provider when the provider's direction was wrong. A provider of 0
 or above 8 is the bimodal table, so a slot that the walk did not read (zero
 metadata) trains its bimodal counter. Every trained slot counts as one
-trained conditional for aging, after the block's own conditionals.
+trained conditional for aging, after the block's own conditionals. The slots
+that a correct prediction leaves out were predicted not taken and were
+right, as the microarchitecture guide (*VPC training*) gives it, so they
+neither train nor count for aging.
+
+A block that passes a walk in progress is trained by the model in commit
+order, behind the whole walk. The guide lets such a block pass only when it
+shares no row with the walk, and a block that trains conditionals passes
+only when its count cannot move the wrap of the aging count across the
+walk's slots. Its rows and the position of every aging pulse are then the
+same in both orders, so the model needs no rule of its own for the pass.
+
+The model expects one ``vpc_new_target`` pulse for each training walk that
+finds a new target, and it decides that at hand-over. A reset ends a walk in
+flight, and the unit then gives no pulse if the walk had not yet decided.
+When reset is asserted, the model takes back every new target whose pulse
+has not arrived and whose placement is still unwritten. A new target whose
+placement was written before the reset had decided, so its missing pulse is
+still reported at the end of the test. The summary line gives the number of
+new targets taken back.
 
 These are the assumptions where the guide leaves the rule open. A
 difference on any of them shows as a mismatch, and the guide's rule then

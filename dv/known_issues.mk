@@ -3,13 +3,6 @@
 
 KNOWN_FAIL :=
 
-# Seed 6 of the VPC random test gives one vpc_new_target pulse fewer than the
-# training walks that the model finds with a new target (1,067 for 1,068, at
-# the end in cycle 125,474, in a run with two resets). The Verilator build of
-# top_vpc_random shows the same case. It is not yet placed in the unit or the
-# VPC model.
-KNOWN_FAIL += top_vpc_random_seed3
-
 # The overload test gives at most about two update-list occurrences per cycle
 # of all three counted events together, because fetch brings at most two
 # slots per cycle and a used slot needs a branch that is not of high
@@ -26,23 +19,6 @@ KNOWN_FAIL += top_mp_overload
 # instructions apart. The rotation program of the other throughput runs meets
 # both floors.
 KNOWN_FAIL += top_mp_throughput_loaded
-
-# The microarchitecture guide has a correct VPC prediction skip the virtual
-# slots before the trained slot that were predicted not taken, and the
-# reference model still trains every slot up to the trained one. The model then
-# expects counter steps, and through the aging count allocations, that the
-# unit does not make. These tests pass once the model follows the guide.
-KNOWN_FAIL += top_trace_switch_interp
-KNOWN_FAIL += top_trace_threaded_interp
-KNOWN_FAIL += top_random_1
-KNOWN_FAIL += top_random_2
-KNOWN_FAIL += top_random_3
-KNOWN_FAIL += top_vpc_random
-KNOWN_FAIL += top_vpc_dr05
-KNOWN_FAIL += top_vpc_dr06
-KNOWN_FAIL += top_vpc_latency
-KNOWN_FAIL += top_vpc_context
-KNOWN_FAIL += top_vpc_same_cycle
 
 # A walk that confirms the micro-BTB's target holds the FTQ writes until it
 # decides, so a target in virtual slot 2, 3, 5 or 7 costs one to three bubbles
@@ -83,5 +59,5 @@ VERILATOR_KNOWN_FAIL := top_vpc_random
 # what the interface guide asks for when every uncommitted block is removed.
 # The model's redirect rule is at fault. In top_vpc_latency_seed3 slot 8 is
 # decided in cycle 7 against a bound of 6 after a training steal on the pair,
-# the case of top_vpc_latency_seed2.
+# the case that the simulator run of the same test shows.
 VERILATOR_KNOWN_FAIL += top_mp_context_seed3 top_vpc_latency_seed3

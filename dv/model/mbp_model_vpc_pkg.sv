@@ -43,6 +43,9 @@ package mbp_model_vpc_pkg;
     longint unsigned stat_same_cycle;
     longint unsigned walk_pulses;
     longint unsigned new_target_pulses;
+    longint unsigned stat_reset_targets;
+    train_op         open_targets[$];
+    train_op         placement;
     longint unsigned stat_late_reads;
     longint unsigned stat_observed_reads;
     slot_read_t      reads[$];
@@ -85,6 +88,7 @@ package mbp_model_vpc_pkg;
       stat_same_cycle   = 0;
       walk_pulses       = 0;
       new_target_pulses = 0;
+      stat_reset_targets = 0;
       stat_late_reads   = 0;
       stat_observed_reads = 0;
       stat_bank_writes  = 0;
@@ -500,7 +504,7 @@ package mbp_model_vpc_pkg;
       // A correct prediction trains the slot that gave it, slot 0 when no slot won
       if (!entry.resolve[exit_rec].mispredict) begin
         stat_correct++;
-        train_slot(entry, rec, entry.vpc.win ? entry.vpc.win_slot : 0, target);
+        train_slot(entry, rec, entry.vpc.win ? entry.vpc.win_slot : 0, target, 1'b1);
         return;
       end
 
@@ -532,7 +536,7 @@ package mbp_model_vpc_pkg;
       end
       if (found >= 0) begin
         stat_found++;
-        train_slot(entry, rec, found, target);
+        train_slot(entry, rec, found, target, 1'b0);
         return;
       end
 
@@ -553,6 +557,7 @@ package mbp_model_vpc_pkg;
 
         // Place the target in the victim first, then lower the other slots
         place_target(entry, rec, region, victim, target);
+        open_targets.push_back(placement);
         raise_slot(entry, rec, victim, target);
         if (all_useful) begin
           stat_all_useful++;
@@ -560,7 +565,7 @@ package mbp_model_vpc_pkg;
             if (k != victim) useful_op(entry, region, k, ways[k], OpBtbUsefulDec);
           end
         end
-        train_directions(entry, rec, victim);
+        train_directions(entry, rec, victim, 1'b0);
       end
     endfunction
 
@@ -588,6 +593,7 @@ package mbp_model_vpc_pkg;
       op.entry.rvc    = rec.rvc;
       op.entry.target = target;
       add_walk_op(op, k);
+      placement = op;
 
       // The way as the set stands after the earlier operations
       row    = projected(RamBtb, op.key);
@@ -637,13 +643,19 @@ package mbp_model_vpc_pkg;
     endfunction
 
     // Train slot k taken and the slots before it not taken
-    function void train_directions(model_entry entry, ftq_rec_t rec, int unsigned k);
-      for (int unsigned s = 0; s <= k; s++) train_direction(entry, rec, s, s == k);
+    // A correct prediction leaves out the earlier slots that were rightly predicted
+    // not taken, and they do not count for aging either.
+    function void train_directions(model_entry entry, ftq_rec_t rec, int unsigned k, bit correct);
+      for (int unsigned s = 0; s <= k; s++) begin
+        if (correct && s < k && !entry.vpc.provider_taken[s]) continue;
+        train_direction(entry, rec, s, s == k);
+      end
     endfunction
 
-    function void train_slot(model_entry entry, ftq_rec_t rec, int unsigned k, pc_t target);
+    function void train_slot(model_entry entry, ftq_rec_t rec, int unsigned k, pc_t target,
+                             bit correct);
       raise_slot(entry, rec, k, target);
-      train_directions(entry, rec, k);
+      train_directions(entry, rec, k, correct);
     endfunction
 
     // Direction training of one virtual branch with the provider its walk recorded
@@ -693,11 +705,14 @@ package mbp_model_vpc_pkg;
         for (int unsigned w = 0; w < TageWays; w++) begin
           if (row[w] == 2'd0) begin
             train_op op;
+            train_op zero;
             op       = new_op(OpTagAlloc, RamTag + t, key, entry.ptr);
             op.way   = w;
             op.tag   = model_tage_tag(vr, entry.hist, o, t);
             op.taken = outcome;
+            zero     = held_tag(op);
             add_walk_op(op, k);
+            if (zero != null) add_walk_op(zero, k);
             return;
           end
         end
@@ -716,7 +731,32 @@ package mbp_model_vpc_pkg;
 
     virtual function void vpc_events(events_t events);
       if (events.vpc_walk) walk_pulses++;
-      if (events.vpc_new_target) new_target_pulses++;
+      if (events.vpc_new_target) begin
+        new_target_pulses++;
+        if (open_targets.size() != 0) void'(open_targets.pop_front());
+      end
+    endfunction
+
+    // Drop the new targets of training walks that a reset ends before their decision
+    // A walk whose placement is already written had decided, so its missing pulse
+    // is still counted against it.
+    function void end_walks();
+      foreach (open_targets[i]) begin
+        train_op op;
+        longint  id;
+        bit      queued;
+        op     = open_targets[i];
+        id     = (longint'(op.ram) << 32) | op.key;
+        queued = 1'b0;
+        if (pending.exists(id))
+          foreach (pending[id].ops[j]) if (pending[id].ops[j] == op) queued = 1'b1;
+        if (queued) begin
+          stat_new_targets--;
+          stat_reset_targets++;
+          note($sformatf("reset ends the training walk of block %0d before its decision", op.block_ptr));
+        end
+      end
+      open_targets.delete();
     endfunction
 
     // Every walk that reached the FTQ started once, and every new target was written
@@ -738,6 +778,8 @@ package mbp_model_vpc_pkg;
       $display("model: vpc: %0d correct slots trained, %0d training walks, %0d found the target, %0d new targets (%0d with all eight useful), %0d pulses",
                stat_correct, stat_train_walks, stat_found, stat_new_targets, stat_all_useful,
                new_target_pulses);
+      $display("model: vpc: %0d new targets of training walks ended by a reset before their decision",
+               stat_reset_targets);
       $display("model: vpc: %0d writes in the cycle a walk read the same row", stat_same_cycle);
       $display("model: vpc: %0d slot reads seen on vpc_lookup, %0d later than the guide's schedule",
                stat_observed_reads, stat_late_reads);

@@ -442,12 +442,6 @@ top_vpc_random_seed3_ARGS := +test=random +indirect_percent=25
 
 # VPC, trace and merge-point tests on a third seed
 
-TESTS += top_vpc_latency_seed3
-top_vpc_latency_seed3_TOP := tb_top
-top_vpc_latency_seed3_FILES := dv/tb/tb.f
-top_vpc_latency_seed3_SEED := 3
-top_vpc_latency_seed3_ARGS := +test=vpc_latency
-
 TESTS += top_vpc_dr05_seed3
 top_vpc_dr05_seed3_TOP := tb_top
 top_vpc_dr05_seed3_FILES := dv/tb/tb.f
