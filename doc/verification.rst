@@ -264,10 +264,11 @@ assertions require that a candidate that passes its check
 their record saw. The unit's own assertion ``TagInTwoWays`` requires that no
 tag is held by two valid ways of a set.
 
-The monitor adds the counts that the merge-point table passes to the event
-counters, compares the three counters with those sums at the end of the
-test, and requires the bit of ``events_o`` in the cycle after each count to
-be set exactly when the count is not zero.
+The counted events are ``train_drop``, ``update_drop``, ``mp_conf_up`` and
+``mp_conf_down``. The monitor adds their counts on the ``event_counts`` net,
+compares ``EVENT[12]`` and ``EVENT[19]`` to ``EVENT[21]`` with those sums at
+the end of the test, and requires the bit of ``events_o`` in the cycle after
+each count to be set exactly when the count is not zero.
 
 A net that ``mbp_top`` lacks (``ftq_enq_idx``, ``mp_insert``, ``conf_upd``,
 ``mpt_change``) reaches the checker as unknown, and the group that reads it
@@ -312,14 +313,15 @@ will need a mask of refused records to be followed. Usefulness decrements
 after a failed allocation and the BTB usefulness increment are direct flop
 writes, so no refusal removes them.
 
-Each valid bit counts one refused operation. Every ``train_drop`` event pulse
-must match a refusal in the same or an earlier cycle, oldest first, and the
-pulses for the refusals of one cycle must come in consecutive cycles. The
-specification fixes no pulse latency, so that is not checked. At the end of
-the test every refusal must have had its pulse. The ``drop`` group reports a
-refusal that names no recent block or a queue in which the block has no
-listed operation, a pulse with nothing refused, a gap in the pulses of one
-cycle and refusals left without a pulse.
+Each valid bit counts one refused operation. The ``train_drop`` field of
+the ``event_counts`` net must equal the number of valid bits in the same
+cycle, and the ``train_drop`` bit of ``events_o`` must be set in cycle
+*c* + 1 exactly when cycle *c* had a refusal. At the end of the test the
+testbench reads ``EVENT[12]`` over the register bus and requires it to equal
+the model's number of refusals since the last reset. The ``drop`` group
+reports a refusal that names no recent block or a queue in which the block
+has no listed operation, a count that differs from the refusals on the net
+and an event bit that does not follow the refusals of the cycle before.
 
 A refusal can be shown in a cycle after the hand-over of its block, and the
 model chooses an allocation table at hand-over. A block handed over between
@@ -377,7 +379,8 @@ reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
        of the test.
    * - ``drop``
      - Every refusal on the ``train_drop`` net against the model's listed
-       operations, and the ``train_drop`` event pulses against the refusals.
+       operations, and the ``train_drop`` count and event bit against the
+       refusals.
    * - ``vpc``
      - The walk's metadata of every FTQ write and committed block, the
        ``vpc_walk`` pulses against the walks that reached the FTQ and the

@@ -52,6 +52,7 @@ module mbp_model_check
     input use_alt_upd_t                         use_alt_upd,
     input logic                                 tage_age,
     input train_drop_t                          train_drop,
+    input event_counts_t                        event_counts,
 
     // Merge-point nets. A net that mbp_top lacks stays unknown, and its group reports
     // that the check cannot run.
@@ -169,7 +170,8 @@ module mbp_model_check
 
         // Commit, refusals and table writes
         if (commit_valid && commit_ready) model.on_commit(commit);
-        model.on_train_drop(train_drop, events_o.train_drop);
+        unknown_once(10, ChkDrop, $isunknown(event_counts.train_drop), "train_drop count");
+        model.on_train_drop(train_drop, event_counts.train_drop, events_o.train_drop);
         if (btb_train_wr.valid) model.on_btb_write(btb_train_wr);
         if (btb_useful_wr.valid) model.on_btb_useful(btb_useful_wr);
         if (bim_train_wr.valid) model.on_bim_write(bim_train_wr);
@@ -246,7 +248,7 @@ module mbp_model_check
   else model.report(ChkMpTag, $sformatf("insert of %h names no episode live at its merge, or one that already inserted",
                                         mp_insert.br_pc));
 
-  bit unknown_seen[10];
+  bit unknown_seen[11];
 
   function automatic void unknown_once(int index, check_e group, bit unknown, string what);
     if (!unknown || unknown_seen[index]) return;

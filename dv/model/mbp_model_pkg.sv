@@ -591,9 +591,8 @@ package mbp_model_pkg;
     int unsigned     age_due;
     block_ops        handed[$];
     block_ops        handing;
-    int unsigned     drop_owed;
-    int unsigned     drop_groups[$];
-    bit              drop_group_started;
+    int unsigned     drop_last;
+    longint unsigned drop_counted;
     int unsigned     stat_refusals;
     int unsigned     stat_refused_ops;
     int unsigned     stat_drop_pulses;
@@ -689,9 +688,8 @@ package mbp_model_pkg;
       age_due     = 0;
       handed.delete();
       handing         = null;
-      drop_owed       = 0;
-      drop_groups.delete();
-      drop_group_started = 1'b0;
+      drop_last       = 0;
+      drop_counted    = 0;
       useful_log.delete();
       victim_fixed = 1'b0;
       ready_seen.delete();
@@ -2431,7 +2429,6 @@ package mbp_model_pkg;
       for (int unsigned q = 0; q < NumQueues; q++) begin
         if (!drop.valid[q]) continue;
         stat_refusals++;
-        drop_owed++;
         if (blk == null) begin
           report(ChkDrop, $sformatf("%s queue refuses block %0d, which was not handed over lately",
                                     queue_name(q), drop.ftq_idx));
@@ -2482,32 +2479,28 @@ package mbp_model_pkg;
       end
     endfunction
 
-    // Count refusals against the train_drop pulses, oldest cycle first
-    // Only the refusals of one cycle pulse back to back. The pulse latency is
-    // free, so a later cycle's refusals may wait behind them.
-    function void on_train_drop(train_drop_t drop, logic pulse);
+    // Hold the refusal count and the event bit to the refusals on the net
+    // The count reaches the control unit in the cycle of its refusals, and the bit of
+    // events_o follows one cycle later. An unknown count or bit is reported once by the
+    // checker and skipped here.
+    function void on_train_drop(train_drop_t drop, logic [TrainDropWidth-1:0] count,
+                                logic pulse);
       int unsigned refused;
-      refused = drop_owed;
-      if (drop.valid != '0) on_refusal(drop);
-      if (drop_owed != refused) drop_groups.push_back(drop_owed - refused);
+      refused = $countones(drop.valid);
+      if (refused != 0) on_refusal(drop);
 
-      // Match a pulse to the oldest refusal still owed
-      if (pulse) begin
-        stat_drop_pulses++;
-        if (verbose) note($sformatf("train_drop pulse, %0d refused operation(s) owed", drop_owed));
-        if (drop_groups.size() == 0) begin
-          report(ChkDrop, "train_drop pulse without a refused operation");
-        end else begin
-          drop_owed--;
-          drop_groups[0]--;
-          drop_group_started = drop_groups[0] != 0;
-          if (drop_groups[0] == 0) void'(drop_groups.pop_front());
-        end
-      end else if (drop_group_started) begin
-        report(ChkDrop, $sformatf("train_drop pulses of one cycle's refusals stop with %0d still owed",
-                                  drop_groups[0]));
-        drop_group_started = 1'b0;
-      end
+      // Compare the count of this cycle
+      if (!$isunknown(count) && count != refused)
+        report(ChkDrop, $sformatf("train_drop count %0d with %0d refusals on the net", count,
+                                  refused));
+
+      // Compare the bit with the refusals of the cycle before
+      if (pulse === 1'b1) stat_drop_pulses++;
+      if (!$isunknown(pulse) && pulse != (drop_last != 0))
+        report(ChkDrop, $sformatf("train_drop bit %0b in cycle %0d, cycle %0d had %0d refusals",
+                                  pulse, cycle, cycle - 1, drop_last));
+      drop_last = refused;
+      drop_counted += refused;
     endfunction
 
     // An ftq_refuse occurrence reaches the counters a cycle later and sets its bit a cycle
@@ -2617,8 +2610,6 @@ package mbp_model_pkg;
       if (use_alt_due.size() != 0)
         report(ChkEnd, $sformatf("%0d use-alternate updates never arrived", use_alt_due.size()));
       if (age_due != 0) report(ChkEnd, $sformatf("%0d aging pulses never arrived", age_due));
-      if (drop_owed != 0)
-        report(ChkDrop, $sformatf("%0d refused operations never gave a train_drop pulse", drop_owed));
       if (train_ptr != commit_ptr)
         report(ChkEnd, $sformatf("%0d committed blocks never reached training", commit_ptr - train_ptr));
       vpc_final();
@@ -2641,7 +2632,7 @@ package mbp_model_pkg;
         open_ops = 0;
         foreach (pending[id]) open_ops += pending[id].ops.size();
         $display("model: %0d training operations still pending", open_ops);
-        $display("model: %0d queue refusals removed %0d operations, %0d train_drop pulses",
+        $display("model: %0d queue refusals removed %0d operations, %0d cycles with the train_drop bit",
                  stat_refusals, stat_refused_ops, stat_drop_pulses);
         $display("model: %0d ftq_refuse pulses (%0d with ftq_refuse_train), %0d cycles with a block offered and the FTQ not ready",
                  stat_refuse_pulses, stat_refuse_train_pulses, stat_offers_refused);

@@ -670,6 +670,11 @@ module tb_top;
       if (value != 32'(u_monitor.events_of(names[i])))
         tb_error($sformatf("EVENT[%0d] (%s) reads %0d, %0d pulses seen", i, names[i], value,
                            u_monitor.events_of(names[i])));
+
+      // Hold the refusal counter to the model's refusals as well
+      if (names[i] == "train_drop" && value != 32'(dut.u_model_check.model.drop_counted))
+        tb_error($sformatf("EVENT[%0d] (train_drop) reads %0d, the model counted %0d", i, value,
+                           dut.u_model_check.model.drop_counted));
     end
     foreach (mp_names[i]) begin
       apb_read(RegEvent + 12'(4 * (16 + i)), value);
