@@ -175,7 +175,7 @@ the row calls a known failure.
        target.
      - Usefulness flops are built (``mbp_btb``). ``top_trace_threaded_interp``
        computes the drop rate on the threaded-code trace with VPC on and every
-       model check on (``train_drop`` pulses over trained records), and fails
+       model check on (refused operations, counted by ``train_drop``, over trained records), and fails
        at 1% or more. It passes on both seeds (the second is
        ``top_trace_threaded_interp_seed2``) with 0 drops for 5,996 trained
        records (0.000%) and no model mismatch. With VPC off

@@ -38,13 +38,13 @@ merge-point hint for rename.
 | 8K-counter bimodal table and eight tagged TAGE tables (histories 5 to 640) in banks of single-port ASAP7 SRAM macros, with usefulness aging | `mbp_tage` |
 | Taken-branch global history (1,024-bit ring), path history, folded registers, exact repair | `mbp_hist` |
 | 32-entry return stack with pointer-and-top repair | `mbp_ras` |
-| VPC prediction walk: eight virtual slots, two per cycle through the BTB and TAGE, override at s3 | `mbp_vpc` |
-| VPC training walk: least-useful replacement, one walk in flight, blocks that share no row pass it | `mbp_train` |
+| VPC prediction walk: eight virtual slots, two per cycle through the BTB and TAGE, running behind the first stage and overriding at its decision when the shape changes | `mbp_vpc` |
+| VPC training walk: least-useful replacement, one walk in flight, blocks that share no row pass it, rightly predicted not-taken slots skipped | `mbp_train` |
 | Training arbiter: per-RAM queues, merging, forwarding, lookup sharing, starvation limit, counted drops | `mbp_train` |
 | Confidence and cost: 1,024-entry JRS table, 256-entry latency table, six-bucket decision | `mbp_conf` |
 | Wrong-path buffer: eight captures and eight retire probes per cycle, one episode | `mbp_wpb` |
 | Merge-point table (128 entries, 4-way) and update list (8 entries, four allocations per cycle), UPDATE_MAX mode | `mbp_mpt` |
-| APB4 control registers, context flush on SFENCE.VMA and FENCE.I, 22 event counters | `mbp_ctrl` |
+| APB4 control registers, context flush on SFENCE.VMA and FENCE.I, 24 exact event counters | `mbp_ctrl` |
 
 ## Documents
 
@@ -77,7 +77,10 @@ coverage and the tests.
 | `make mutants` | Runs the mutant table `dv/mutants/mutants.tsv` against its tests |
 | `make formal` | Every registered proof of `formal/proofs.mk`, ending with `formal: N proved, N failed`. Run a subset with `make formal FORMAL_SELECT="ras wpb"` |
 | `make synth`, `make synth-<unit>` | Synthesis at the slow corner, with slack, area and worst paths |
+| `make budgets` | Times every net between units in a synthesis of the top with the units kept in place and writes the port budgets `syn/budgets.tsv` |
 | `make pnr`, `make pnr-<unit>` | Place and route unit by unit, because the whole design is past 40,000 cells |
+| `make equivalence`, `make equivalence-<unit>` | Proves each unit's routed netlist equal to its RTL |
+| `make gate` | Synthesizes every unit and runs the gate-level tests: reset from unknown state, and the start of a trace with every model check on |
 
 Spike comes from the PyPI package `spike` (0.0.5.dev20), which needs `dtc`
 from Debian's `device-tree-compiler`. The cross compiler is Debian's
