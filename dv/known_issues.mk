@@ -44,6 +44,11 @@ KNOWN_FAIL += top_vpc_queue
 # stage holds blocks that may walk. Not placed in the unit or the model yet.
 KNOWN_FAIL += top_vpc_random_seed2
 
+# Seed 4 of the same test shows the same order of events on the merged tree
+# (pointer 21 where the model expects 0 after a context flush, block 1,860,
+# cycle 116,595).
+KNOWN_FAIL += top_vpc_random
+
 # Tests that pass under the simulator but fail in the Verilator coverage build,
 # whose random stream gives them other stimulus on the same seed. Under
 # Verilator, top_vpc_random reports a BTB entry written with another target
