@@ -1589,8 +1589,8 @@ module tb_train;
         ty = tage_tag_of(region, hists[0], oy, t);
         tries++;
       end while (tries < 1000 && (m_tuse[t][bank][set] != '0 || tx == ty ||
-                 m_tag[t][bank][set][0].tag inside {tx, ty} ||
-                 m_tag[t][bank][set][1].tag inside {tx, ty}));
+                 m_tag[t][bank][set][0].tag == tx || m_tag[t][bank][set][0].tag == ty ||
+                 m_tag[t][bank][set][1].tag == tx || m_tag[t][bank][set][1].tag == ty));
       tries = 0;
       while (!dut.u_gen.age_room_o && tries < 300) begin
         @(posedge clk);
