@@ -1790,7 +1790,7 @@ module tb_top;
 
     // Sweep the delay from a walk's lookup until every cycle of the walk has met each kind
     for (int kind = 0; kind < 4; kind++) begin
-      for (int pass = 0; pass < ((kind == 1) ? 10 : 4); pass++) begin
+      for (int pass = 0; pass < 12; pass++) begin
         missing = 0;
         for (int at = first_cycle[kind]; at < longest; at++) if (walk_event_hits[kind][at] == 0) missing++;
         if (missing == 0 && (kind != 0 || flush_clear_in_walk != 0)) break;
