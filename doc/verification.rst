@@ -1496,6 +1496,38 @@ figures above do not include their data.
 The run took 15 minutes (876 s) on eight cores of a machine that other jobs
 loaded to between 8 and 30 runnable processes.
 
+Gate-level tests and equivalence
+--------------------------------
+
+``make gate`` runs two tests on the synthesized netlists. The top holds only
+wiring, so its gate-level model is ``mbp_top.sv`` with every unit replaced
+by its netlist from ``make synth-<unit>``, the behavioural macro models and
+the ASAP7 cell models. The reference model binds to the top's nets as in the
+RTL tests, and the unit checkers and the testbench's training backlog probe,
+which read unit internals, are left out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``gate_reset``
+     - Every register starts unknown. Reset is held for 8 cycles, and for
+       400 cycles after it the fetch-target valid, both hint valid bits,
+       ``pready``, ``pslverr`` and the event outputs must be known, as must
+       the fetch target whenever it is valid and the read data whenever
+       ``pready`` is set. At least one fetch target and one status read must
+       complete.
+   * - ``gate_trace_sort``
+     - The first ``GATE_TRACE_RECORDS`` records of the sort trace (20,000 by
+       default) with every reference-model check on.
+
+``make equivalence-<unit>`` proves a unit's routed netlist equal to its RTL
+with free registers, and fails on any difference or undecided point. A copy
+of the routed netlist of ``mbp_ras`` with one AND cell changed to an OR cell
+was refused, and a testbench copy that never asserts reset fails
+``gate_reset`` on unknown outputs.
+
 Mutants
 -------
 
