@@ -88,52 +88,90 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 
 ## Measured results
 
-Figures from tests were read from the logs of the named tests in the last
-full `make test` run, with every reference-model check on. Tests that fail
+Figures from tests were read from the logs of the named tests in the
+coverage run (`make coverage`, every test under Verilator with every
+reference-model check on) of the merged design, except the training unit's
+drop rate, which comes from `make test-verilator SELECT=train_unit` on the
+same design. `make test SELECT=...` runs the same tests under the simulator,
+whose random stream differs, so its figures differ slightly. Tests that fail
 for a known reason are listed in `dv/known_issues.mk` and below.
 
-| Figure | Target | Result | Measured by |
+| Figure | Target | Result | Test |
 |---|---|---|---|
-| Fetch blocks per cycle, warm straight-line code | at least 0.95 | 0.996 | `make test SELECT=top_straight` |
-| Fetch blocks per cycle, warm loops | at least 0.95 | 0.952 | `make test SELECT=top_loops` |
-| Fetch blocks per cycle, regions with two and three branches | at least 0.95 | 0.990 | `make test SELECT=top_dr11_branchy` |
-| Bubbles per taken branch, micro-BTB hit and main-BTB hit | 0 and 1 | 0.000 and 1.000 | `make test SELECT=top_bubbles` |
-| Training updates dropped, full lookup load, unit testbench | below 1% | 0.037%, and 0.132% with a quarter of the blocks trained through VPC | `make test SELECT=train_unit` |
-| Training updates dropped, interpreter traces, VPC on | below 1% | switch 0.000% (both seeds), threaded 0.117% and 0.084% | `make test SELECT="top_trace_switch_interp top_trace_threaded_interp"` and their `_seed2` runs |
-| Training updates dropped, sort, hash probe, binary search | below 1% | 0.542%, 0.063%, 0.724% | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
-| Indirect target in virtual slot *k* | within ceil(k/2)+2 cycles | seed 1: 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8, with and without a micro-BTB entry. Seed 2: slot 8 took 7 cycles in one of 547 walks with a micro-BTB entry, after a training steal (missed) | `make test SELECT="top_vpc_latency top_vpc_latency_seed2"` |
-| Indirect mispredicts per thousand instructions, VPC on and off | none (figure) | switch 9.87 and 38.06, threaded 3.38 and 18.63 | `make test SELECT="top_trace_switch_interp top_vpc_trace_switch_interp_off top_trace_threaded_interp top_vpc_trace_threaded_interp_off"` |
-| Retirements per cycle through the wrong-path buffer, unit alone | eight, no backpressure | 8.00, every probe checked | `make test SELECT=wpb_unit` |
-| Retirements per cycle through the update list, unit alone | eight, no backpressure | 8.00 with short and with long hammocks | `make test SELECT=mpt_unit` |
-| Eight retirements per cycle with an episode probing and the update list full, top level | no backpressure | 95% of 31,242 cycles retired eight (7.68 per cycle), every probe and list outcome matched the model, but only 240 of those cycles had an episode probing and the list full against the 5,000 the test requires (test floor missed) | `make test SELECT=top_mp_throughput` |
-| Merges found, hints sent, hinted merge points right (sort, hash probe, binary search) | none (figures) | 1,063, 764, 3,176 merges; 4,281, 2,036, 2,919 hints; 80.6%, 86.4%, 98.2% right | `make test SELECT="top_trace_sort top_trace_hash_probe top_trace_binary_search"` |
-| Update-list drops, sort and binary search | none (figures) | 417 and 1,029 for 3,001 and 2,696 allocations, every one for a changed generation, none for a full list | `make test SELECT="top_trace_sort top_trace_binary_search"` |
-| Line and branch coverage of the RTL | 90% | 99.8% of lines, 99.5% of branches, 27 of 28 cover points (`FlushDuringWalk` never reached) | `make coverage` |
-| Clock at the slow corner, whole design | 2.5 ns | +54 ps by the layout estimate, -379 ps in synthesis (missed) | `make synth-mbp_top` |
+| Fetch blocks per cycle, warm straight-line code | at least 0.95 | 0.996 | `top_straight` |
+| Fetch blocks per cycle, warm loops | at least 0.95 | 0.952 | `top_loops` |
+| Fetch blocks per cycle, regions with two and three branches | at least 0.95 | 0.990 | `top_dr11_branchy` |
+| Bubbles per taken branch, micro-BTB hit and main-BTB hit | 0 and 1 | 0.000 and 1.000 | `top_bubbles` |
+| Bubbles per walked indirect exit whose target the walk confirms, micro-BTB hit | 0 beyond lookup repeats | 0 for virtual slots 0, 1, 4 and 6, and 1, 1, 2 and 3 for slots 2, 3, 5 and 7 (missed) | `top_bubbles_walked` |
+| Indirect target in virtual slot *k*, heavy training | within ceil(k/2)+2 cycles | 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8, with and without a micro-BTB entry, no walk past the bound on seeds 1 to 4 | `top_vpc_latency` and its `_seed2` to `_seed4` runs |
+| Training updates dropped, full lookup load, unit testbench | below 1% | 0.121%, and 0.056% with a quarter of the blocks trained through VPC (a walked block holds the commit reader 21 cycles on average) | `train_unit` |
+| Training updates dropped, interpreter traces, VPC on | below 1% | switch 0.000%, threaded 0.050% | `top_trace_switch_interp`, `top_trace_threaded_interp` |
+| Training updates dropped, sort, hash probe, binary search | below 1% | 0.425%, 0.063%, 0.657% | `top_trace_sort`, `top_trace_hash_probe`, `top_trace_binary_search` |
+| Fetch blocks and instructions per cycle, interpreter traces | none (figures) | switch 0.478 and 1.600, threaded 0.421 and 2.036 | `top_trace_switch_interp`, `top_trace_threaded_interp` |
+| Indirect mispredicts per thousand instructions, VPC on and off | none (figures) | switch 12.44 on, threaded 1.94 on and 18.12 off | the same two, and `top_vpc_trace_threaded_interp_off` |
+| Cycles in which the FTQ refuses a block (`ftq_refuse`), and those with a committed block waiting for training (`ftq_refuse_train`) | below 1% for the second | switch 1,144 and 1,044 of 56,716 cycles (1.84%, missed), threaded 235 and 116 of 27,151 (0.43%) | the same two |
+| Retirements per cycle through the wrong-path buffer, unit alone | eight, no backpressure | 8.00, every probe checked | `wpb_unit` |
+| Retirements per cycle through the update list, unit alone | eight, no backpressure | 8.00 with short and with long hammocks | `mpt_unit` |
+| Eight retirements per cycle with an episode probing and the update list full, top level | 5,000 such cycles and a run of 1,000 eight-wide cycles | 5,201 and 5,213 such cycles, longest eight-wide runs 1,033 and 1,033, 7.85 retirements per cycle on seed 1 (simulator runs of `make test` before the final merge, with TAGE off) | `top_mp_throughput`, `top_mp_throughput_seed2` |
+| Merges found, hints sent, hinted merge points right (sort, hash probe, binary search) | none (figures) | 1,033, 774, 3,127 merges; 4,659, 2,071, 2,952 hints; 78.2%, 85.8%, 98.4% right | the three traces |
+| Update-list drops, sort and binary search | none (figures) | 387 and 989 for 2,914 and 2,652 allocations, none for a full list | `top_trace_sort`, `top_trace_binary_search` |
+| Line and branch coverage of the RTL | 90% | not yet measured on the merged design; the last full run, before these changes, gave 99.8% of lines and 99.5% of branches | `make coverage` |
+| Clock at the slow corner, whole design | 2.5 ns | -284 ps in synthesis, -18 ps by the layout estimate (missed) | `make synth-mbp_top` |
 
-Unit timing at 2.5 ns at the slow corner. The constraints put 40% of the
-period on every input and output delay, so a path from an input to an output
-of a unit has about 0.45 ns. The synthesis slack times the netlist before any
-repair, and the layout estimate adds a clock tree, placed wires and buffers.
-Place and route was not rerun on this design.
+Unit timing at 2.5 ns at the slow corner. Each unit port has its own input or
+output delay from the budget table `syn/budgets.tsv`, derived by `make
+budgets` from the paths that cross the port in a synthesis of the top with
+the units kept in place. The rule is in `syn/mbp_top.sdc` and in the
+microarchitecture guide (*Timing budgets*). The synthesis slack times the
+netlist before any repair, and the layout estimate adds a clock tree, placed
+wires and buffers. The figures were measured on the merged design of this
+release candidate, after the budgets were derived again from it.
 
 | Build | Cells | Slack in synthesis | Layout estimate | Worst path in synthesis |
 |---|---|---|---|---|
-| `mbp_top` | 822,679 | -379 ps | +54 ps | FTQ repair correction register to the resolve records (`u_ftq.u_repair.corr_q` to `u_ftq.info_q`) |
-| `mbp_fetch_gen` | 42,001 | -308 ps | -253 ps | `cfg_i` to `hist_restore_o` |
-| `mbp_ftq` | 147,048 | -524 ps | +35 ps | `init_busy_i` to the resolve records |
-| `mbp_btb` | 60,210 | +341 ps | +2 ps | registered flop read address to `lookup_rsp_o` |
-| `mbp_tage` | 129,362 | -88 ps | +46 ps | `vpc_lookup_i` to the usefulness sample of a walk read |
-| `mbp_vpc` | 3,874 | +57 ps | +2 ps | `s1_read_i` to `vpc_lookup_o` |
-| `mbp_train` | 51,461 | -112 ps | -3 ps | `btb_rd_data_i` to the apply data of the BTB queue |
-| `mbp_conf` | 51,485 | -448 ps | -378 ps | `s3_i` to `s3_o` |
-| `mbp_mpt` | 189,778 | -758 ps | -638 ps | `lookup_pc_i` to `lookup_o` |
-| `mbp_wpb` | 106,645 | +147 ps | +3 ps | stream register to the union flops |
-| `mbp_hist` | 7,949 | +23 ps | +9 ps | `restore_i` to the folded history |
-| `mbp_ras` | 5,686 | +70 ps | +214 ps | `restore_i` to the stack entries |
-| `mbp_ctrl` | 2,944 | +63 ps | +68 ps | `unit_events_i` to the event counters |
+| `mbp_top` | 830,764 | -284 ps | -18 ps | BTB registered flop address to the BTB training queue's read plan (`u_btb.g_bank[0].flop_addr_q` to `u_train.u_btb_queue.plan_stolen_q`) |
+| `mbp_fetch_gen` | 42,428 | -2,038 ps | -2,036 ps | `conf_s3_i` to `ftq_enq_o` (a budget error, see the known issues) |
+| `mbp_ftq` | 154,670 | -238 ps | -238 ps | repair register `restart_missed_ret_q` to `restart_o` |
+| `mbp_btb` | 62,704 | -108 ps | -41 ps | registered flop read address to `lookup_rsp_o` |
+| `mbp_tage` | 129,034 | -437 ps | -163 ps | `vpc_lookup_i` to the usefulness sample of a walk read |
+| `mbp_vpc` | 4,397 | -763 ps | -758 ps | `start_i` to `walk_bank_o` |
+| `mbp_train` | 54,048 | -93 ps | +1 ps | `btb_rd_data_i` to the apply data of the BTB queue |
+| `mbp_conf` | 50,280 | +17 ps | -9 ps | `s3_i` to `mpt_lookup_pc_o` |
+| `mbp_mpt` | 197,476 | -389 ps | -225 ps | `lookup_pc_i` to `lookup_o` |
+| `mbp_hist` | 8,475 | +31 ps | +3 ps | `restore_i` to the folded history |
+| `mbp_ras` | 6,351 | -49 ps | -88 ps | `tos_q` to `ckpt_o` |
+| `mbp_ctrl` | 3,192 | +37 ps | -10 ps | `cfg_q` to `cfg_o` |
+| `mbp_wpb` | 104,154 | +29 ps | -11 ps | stream register to the merge register |
 
-Each figure was measured by `make synth-<build>`.
+The `mbp_top` row was measured by `make synth-mbp_top` and the unit rows by
+the synthesis step of `make gate`, which runs `make synth-<unit>` for every
+unit.
+
+The whole design is past 40,000 cells, so it is laid out unit by unit with
+`make pnr-<unit>` from one config (`syn/config.mk`) and the same SDC. The
+last layouts ran on the units as they stood before the VPC, training,
+merge-point and FTQ changes of this release candidate, under the per-port
+budgets (except where noted), and have not been repeated on the merged
+design. Every unit that was laid out to the end routed every net with no
+router DRC violation.
+
+| Unit | Cells | Macros | Area um2 | WC setup | WC hold | BC setup | BC hold | Hold buffers | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| `mbp_ctrl` | 4,006 | 0 | 596 | +26.0 ps | +17.7 ps | +141.3 ps | +15.1 ps | 50 | passed |
+| `mbp_hist` | 9,416 | 0 | 1,218 | +214.8 ps | +29.2 ps | +634.9 ps | +30.4 ps | 38 | passed |
+| `mbp_train` | 64,268 | 0 | 8,111 | +12.5 ps | +43.4 ps | +179.4 ps | +20.7 ps | 3,968 | passed |
+| `mbp_ras` | 6,799 | 0 | 1,069 | -33.5 ps | +42.4 ps | +224.8 ps | +26.8 ps | 75 | failed (setup) |
+| `mbp_vpc` | 7,402 | 0 | 883 | -157.9 ps | +14.5 ps | -103.9 ps | +18.7 ps | 458 | failed (setup) |
+| `mbp_conf` | 62,724 | 0 | 8,813 | -103.1 ps | +71.5 ps | +9.8 ps | +27.8 ps | 941 | failed (setup) |
+| `mbp_wpb` | 138,590 | 0 | 17,956 | -140.1 ps | +48.7 ps | +40.4 ps | +17.5 ps | 8,193 | failed (setup) |
+| `mbp_tage` | 193,128 | 36 | 36,670 | -436.0 ps | +15.0 ps | -143.0 ps | +29.3 ps | 42,393 | failed (setup) |
+| `mbp_btb` (earlier budgets) | 84,175 | 8 | 33,570 | +124.4 ps | +30.5 ps | +702.5 ps | +30.9 ps | 4,231 | passed |
+| `mbp_mpt` (first budget table) | 242,593 | 0 | 30,848 | -1,329.6 ps | +57.7 ps | -670.6 ps | +16.4 ps | 10,772 | failed (setup) |
+| `mbp_ftq` | | | | | | | | | not laid out to the end |
+| `mbp_fetch_gen` | | | | | | | | | not laid out (budget error) |
+
+Each row was measured by `make pnr-<unit>`. `make equivalence` and `make
+gate` are described in `tools/README.rst`.
 
 ## Known issues
 
@@ -141,20 +179,21 @@ Each line is a missed target, a failing test or a known weakness.
 
 | Issue | Reason |
 |---|---|
-| The whole design misses 2.5 ns in synthesis (-379 ps, `make synth-mbp_top`) and meets it by the layout estimate (+54 ps) | The worst synthesis paths run inside the FTQ from the repair correction register to the resolve records of every entry, a fan-out that synthesis times before buffering, and from the BTB's registered flop address through training's read choice (-360 ps). Selecting the TAGE provider at s2, reading the BTB valid and usefulness flops a cycle after the lookup, registering the FTQ full flag, choosing training reads and writes a cycle ahead and registering the APB read data took the design from -539 ps in synthesis and -17 ps by the estimate. |
-| `mbp_fetch_gen`, `mbp_conf` and `mbp_mpt` miss 2.5 ns in unit synthesis | Their worst paths run from an input to an output, which the unit constraints give 0.45 ns: the configuration and BTB data to the restore outputs and lookup request, the s3 block to the decision, and the slot PCs to the merge-point lookup. In `mbp_top` these paths start and end at registers and are not among the failing paths of the layout estimate. |
-| `mbp_ftq`, `mbp_tage` and `mbp_train` miss 2.5 ns in unit synthesis and meet or nearly meet the layout estimate | Wide fan-outs from one input (`init_busy_i`, `vpc_lookup_i`) and the BTB read data into the training queue's apply register. |
-| A late virtual slot can be decided one cycle past ceil(k/2)+2 (`top_vpc_latency_seed2`) | Training may take a bank of a walk's pair in the cycle before `vpc_active` is set. The microarchitecture guide allows the delay and the requirement does not. Announcing `vpc_active` from the s1 cycle of a block whose micro-BTB entry shows an indirect exit would remove it. |
-| The top-level throughput tests do not hold an episode probing and the update list full for long (`top_mp_throughput`, `_seed2`, `_loaded`, and `checks_top_mp_throughput`) | The unit retires eight per cycle with no backpressure in these runs, and every probe and outcome matches the model, but the stimulus cannot keep a full list (a candidate every 12 instructions) and long eight-wide runs (a mispredict only every few hundred instructions) at once. The test's floor of 5,000 such cycles is not met. |
-| The reference model can credit a tagged-table allocation to the wrong block (`top_mp_context_seed2`) | The model takes an allocation's victim from usefulness written after the allocation was decided, which the guide rules out. In a set that holds one tag in both ways the wrong victim looks like a counter step. |
-| A block trained through its virtual slots holds the commit reader about 26 cycles on average under full load (`train_unit`) | Blocks that train a conditional, or share a BTB set with the walk, wait behind it so that every table write keeps commit order. Only blocks that share no row pass it. |
-| A training read can wait behind a stream of forwards without a bound | `make formal` finds a counterexample to the training queue's progress property: a new operation that chains to another row's tail takes the read slot ahead of the oldest waiting read, and the starvation counter does not count those cycles. It is a listed known failure of `make formal`. |
-| An allocation can write a tag that is already present in the other way of a set | The duplicate is never trained. The model follows the unit. |
-| Merge-point event pulses can be lost under sustained overload | `update_drop`, `mp_conf_up` and `mp_conf_down` owe at most 255 pulses each, paid one per cycle. The `mpt_change` net shows every occurrence. |
-| The merge-point generation repeats after eight writing inserts into one way | An update-list entry made before them then matches the new payload. |
-| Place and route was not rerun after the timing changes | The last layout of `mbp_tage` inserted about 48,000 hold buffers, because the constraints apply the 50 ps clock uncertainty to hold as well. |
-| The FTQ has no formal proof | Its depth is the package constant, 128 entries, which is too large for the proof tools. A depth parameter would let the pointer order be proved at 8 entries. |
-| The mutant table has 46 rows instead of 30 | Each new unit drew its own share when its tests first passed, and the rows are kept. Six rows left when their lines were rewritten. Every row is killed or proved equivalent. |
-| Five tests fail only in the Verilator coverage build (`VERILATOR_KNOWN_FAIL` in `dv/known_issues.mk`) | Verilator's random stream gives them other stimulus on the same seed, and the model then reports a BTB entry written with another target and tag, a restart before any retirement with another history, one `vpc_new_target` pulse fewer than new targets, and a late virtual slot after a steal. None is placed in the unit or the model yet. |
-| The cover point `FlushDuringWalk` is never reached | No test flushes during a VPC walk. `COVERAGE_MISS_KNOWN` keeps the miss from failing `make coverage`, and would also hide a future miss of the line or branch figure. |
+| The whole design misses 2.5 ns in synthesis (-284 ps) and by the layout estimate (-18 ps), `make synth-mbp_top` | The worst paths run from the BTB's registered flop read address through the BTB training queue's read choice. Three restructurings of that choice were tried and dropped, because they cost fetch rate or the VPC latency bound. Registering the FTQ's repair writes removed the FTQ's repair fan-out from the worst paths. |
+| Several units miss their budgets alone, the worst being `mbp_fetch_gen` (-2,038 ps, `conf_s3_i` to `ftq_enq_o`) and `mbp_vpc` (-763 ps, `start_i` to `walk_bank_o`), `make synth-<unit>` | Each port has one boundary time, taken from the worst path through its net in the top. A port whose bits arrive at very different times (the hint fields of `ftq_enq`) cannot get one time that suits all its paths, so these are budget errors rather than RTL paths. The budgets also assume a 100 ps clock tree, while layout gives the large units 217 to 533 ps. `event_counts_i` of `mbp_ctrl` was not found in the timed netlist and keeps half the period. |
+| Five units fail setup in layout, all on paths through a port (`mbp_tage` -436 ps, `mbp_vpc` -158 ps, `mbp_wpb` -140 ps, `mbp_conf` -103 ps, `mbp_ras` -34 ps at the slow corner), `make pnr-<unit>` | The budget errors above. Their register-to-register paths meet the clock. The layouts ran before the merged changes, `mbp_ftq` and `mbp_fetch_gen` were not laid out to the end, and `mbp_btb` and `mbp_mpt` only under earlier budgets. |
+| `mbp_tage` needs 42,393 hold buffers, `mbp_mpt` 10,772 and `mbp_wpb` 8,193 | Clock-tree skew of 218 to 272 ps in the units with macros, and inputs that reach registers within a few gates of a tree deeper than the budgets assume. Setup and hold now have their own uncertainty (50 and 10 ps). |
+| Equivalence of routed netlists was proved for `mbp_ras` and `mbp_btb` only, on their layouts from before the merged changes | `make equivalence` needs each unit's routed netlist, and the units were not laid out again on the merged design. |
+| The gate-level trace test (`gate_trace_sort` in `make gate`) has not finished on the merged design | `gate_reset` passed on the merged design. The trace test's first 2,000 records passed on the unit netlists of the design before the merges, where 2,000 records took about a minute on a loaded machine; the 20,000-record run on the merged design was stopped unfinished. |
+| A walk that confirms the micro-BTB target and decides after cycle 3 costs one to three bubbles (`top_bubbles_walked`, virtual slots 2, 3, 5 and 7) | The walked block waits in s3 until the walk decides, and the blocks behind it wait in s2 and s1. Writing the block into the FTQ early and finishing it before the fetch port can send it would remove the cost (review case R3-4). |
+| A block whose micro-BTB entry gives another exit can still wait in s2 behind an older walk and miss ceil(k/2)+2 (`top_vpc_queue`, which also misses its floor of queued walks) | s1 holds only blocks that may start a walk. The test's program now queues 2 of 33,548 walks. |
+| `top_vpc_random` and `top_vpc_random_seed2` report a return-stack pointer that the model does not expect after a context flush followed by a restart in the next cycle | The context flush resets the return stack, and the restart restores the checkpoint of a block written before the flush. The guide does not say which wins. Not placed. |
+| Training holds back prediction on the switch interpreter: the FTQ refuses a block while a committed block waits for training in 890 of 54,764 cycles (1.6%), `make test SELECT=top_trace_switch_interp` | Probing VPC training walks of about 15 cycles and slot training hold the commit reader. Skipping the rightly predicted not-taken slots of a correct prediction brought the threaded interpreter under 1%. Training two slots of the pair in one cycle is not built. |
+| A correct VPC prediction no longer strengthens slots that were rightly predicted not taken | The skip saves training operations. Extending it to mispredicts doubled the switch interpreter's indirect mispredicts, so mispredicts still train every slot up to the winner. |
+| An operation at the starvation limit whose bank a walk holds waits for the walk to leave the bank | No bank is announced during a walk. The other operations of its queue go ahead meanwhile. |
+| `top_mp_overload` misses its floor | Fetch brings at most two slots per cycle, so the three counted update-list events together occur about twice per cycle at most, and a debt of 255 pulses would have lost nothing. The counters match the model. |
+| `top_mp_throughput_loaded` misses its floor of 5,000 cycles with an episode probing and the list full | It keeps the overlapping branches of the earlier stimulus. The rotation program of `top_mp_throughput` meets both floors, with TAGE off and margins of about 4% and 3%. |
+| Three tests fail only in the Verilator coverage build (`VERILATOR_KNOWN_FAIL`) | `top_vpc_random`: the model keeps an entry operation that left its BTB row unchanged pending until a later block writes the row. `top_mp_context_seed3` and `top_vpc_latency_seed3` were listed before the model's redirect fix and the walk announcement from s1 and have not been run under Verilator since. |
+| The mutant table has 45 rows instead of 30 | Each unit drew its own share when its tests first passed, and the rows are kept. Seven rows left when their lines were rewritten. Every row is killed or proved equivalent. |
+| The FTQ is proved at 8 entries, with its metadata, checkpoint and hint RAMs cut | The full depth is too large for the proof tools. A simulation checker covers 128 entries. |
 | Unit testbenches were written by the designers of their units | The top-level testbench, the reference model and the formal harnesses were written without reading the RTL bodies. |
