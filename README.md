@@ -91,8 +91,9 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 Figures from tests were read from the logs of the named tests in the
 coverage run (`make coverage`, every test under Verilator with every
 reference-model check on) of the merged design, except the training unit's
-drop rate, which comes from `make test-verilator SELECT=train_unit` on the
-same design. `make test SELECT=...` runs the same tests under the simulator,
+drop rate, which comes from `make test-verilator SELECT=train_unit`, and the
+wrong-path buffer and update-list unit figures, which come from `make test`,
+both on the same design. `make test SELECT=...` runs the same tests under the simulator,
 whose random stream differs, so its figures differ slightly. Tests that fail
 for a known reason are listed in `dv/known_issues.mk` and below.
 
@@ -110,8 +111,8 @@ for a known reason are listed in `dv/known_issues.mk` and below.
 | Fetch blocks and instructions per cycle, interpreter traces | none (figures) | switch 0.478 and 1.600, threaded 0.421 and 2.036 | `top_trace_switch_interp`, `top_trace_threaded_interp` |
 | Indirect mispredicts per thousand instructions, VPC on and off | none (figures) | switch 12.44 on, threaded 1.94 on and 18.12 off | the same two, and `top_vpc_trace_threaded_interp_off` |
 | Cycles in which the FTQ refuses a block (`ftq_refuse`), and those with a committed block waiting for training (`ftq_refuse_train`) | below 1% for the second | switch 1,144 and 1,044 of 56,716 cycles (1.84%, missed), threaded 235 and 116 of 27,151 (0.43%) | the same two |
-| Retirements per cycle through the wrong-path buffer, unit alone | eight, no backpressure | 8.00, every probe checked | `wpb_unit` |
-| Retirements per cycle through the update list, unit alone | eight, no backpressure | 8.00 with short and with long hammocks | `mpt_unit` |
+| Retirements per cycle through the wrong-path buffer, unit alone | eight, no backpressure | 8.00 over 260 probing cycles, every probe checked | `wpb_unit` |
+| Retirements per cycle through the update list, unit alone | eight, no backpressure | 8.00 with short and with long hammocks, over 10,000 cycles each | `mpt_unit` |
 | Eight retirements per cycle with an episode probing and the update list full, top level | 5,000 such cycles and a run of 1,000 eight-wide cycles | 5,201 and 5,213 such cycles, longest eight-wide runs 1,033 and 1,033, 7.85 retirements per cycle on seed 1 (simulator runs of `make test` before the final merge, with TAGE off) | `top_mp_throughput`, `top_mp_throughput_seed2` |
 | Merges found, hints sent, hinted merge points right (sort, hash probe, binary search) | none (figures) | 1,033, 774, 3,127 merges; 4,659, 2,071, 2,952 hints; 78.2%, 85.8%, 98.4% right | the three traces |
 | Update-list drops, sort and binary search | none (figures) | 387 and 989 for 2,914 and 2,652 allocations, none for a full list | `top_trace_sort`, `top_trace_binary_search` |
