@@ -393,6 +393,7 @@ module mbp_fetch_gen
   logic       s3_write;
   logic       s3_override;
   logic       s2_act;
+  logic       s2_live;
   logic       s2_stay;
   logic       s2_hold;
   logic       s2_remainder;
@@ -431,8 +432,9 @@ module mbp_fetch_gen
   // Keep the s2 block while s3 waits for its walk, or while its own walk waits for the one in
   // progress
   assign s2_stay = s3_wait || s2_walk_blocked;
-  assign s2_act = s2_valid_q && !restart && !flush_i && !s3_replay && !s3_override && !s2_stay;
-  assign s2_hold = s2_valid_q && !restart && !flush_i && !s3_replay && !s3_override && s2_stay;
+  assign s2_live = s2_valid_q && !restart && !flush_i && !s3_replay && !s3_override;
+  assign s2_act = s2_live && !s2_stay;
+  assign s2_hold = s2_live && s2_stay;
 
   // s2 overrides, or builds the remainder next cycle from a repeat of its own read
   assign s2_region = region_of(s2_pc_q);
