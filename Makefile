@@ -55,8 +55,12 @@ versions:
 	@$(formal_versions)
 
 # Lint
-lint: $(addprefix lint-verilator.,$(LINT_BUILDS)) $(addprefix lint-slang.,$(LINT_BUILDS))
+lint: $(addprefix lint-verilator.,$(LINT_BUILDS)) $(addprefix lint-slang.,$(LINT_BUILDS)) lint-mutants
 	@echo "lint: $(words $(LINT_BUILDS)) builds clean"
+
+# Every mutant row must name its line's current number (mutate.py place fixes them)
+lint-mutants: FORCE
+	@python3 $(ROOT)/dv/mutants/mutate.py --table dv/mutants/mutants.tsv place --check
 
 lint-verilator.%: FORCE
 	@mkdir -p $(BUILD)/lint

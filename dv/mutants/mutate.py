@@ -334,6 +334,37 @@ def run(args):
 EQUIVALENT = Path("dv/mutants/equivalent.tsv")
 
 
+def place(args):
+    # Point each row at its line's current number; --check only reports stale rows
+    table = Path(args.table)
+    text = table.read_text().splitlines(keepends=True)
+    stale = 0
+    for index, line in enumerate(text):
+        if not line.strip() or line.startswith("#") or line.startswith("id\t"):
+            continue
+        row = dict(zip(COLUMNS, line.rstrip("\n").split("\t")))
+        source = Path(row["file"])
+        lines = source.read_text().splitlines() if source.exists() else []
+        number = int(row["line"])
+        old = unescape(row["old"])
+        if number <= len(lines) and lines[number - 1].strip() == old:
+            continue
+        stale += 1
+        matches = [n + 1 for n, text_line in enumerate(lines) if text_line.strip() == old]
+        if not matches:
+            print(f"place: {row['id']} {row['file']}:{number} line-gone")
+            continue
+        moved = min(matches, key=lambda n: abs(n - number))
+        print(f"place: {row['id']} {row['file']}:{number} now at {moved}")
+        row["line"] = str(moved)
+        text[index] = "\t".join(row[column] for column in COLUMNS) + "\n"
+    if not args.check:
+        table.write_text("".join(text))
+    return 1 if stale and args.check else 0
+
+
+
+
 def design_files(root, file_list):
     files = []
     for line in (root / file_list).read_text().splitlines():
@@ -403,8 +434,11 @@ def main():
     equiv_parser.add_argument("--depth", type=int, default=5)
     equiv_parser.add_argument("--timeout", type=int, default=1800)
 
+    place_parser = commands.add_parser("place", help="point rows at the lines' current numbers")
+    place_parser.add_argument("--check", action="store_true", help="fail on a stale row")
+
     args = parser.parse_args()
-    return {"draw": draw, "run": run, "equiv": equiv}[args.command](args)
+    return {"draw": draw, "run": run, "equiv": equiv, "place": place}[args.command](args)
 
 
 if __name__ == "__main__":
