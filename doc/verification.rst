@@ -246,9 +246,10 @@ its own table changes of each cycle. The bit of each of the three in
 cycle *c* is not zero. At the end of the test the testbench reads
 ``EVENT[19]`` to ``EVENT[21]`` over the register bus and requires each to
 equal the model's total since the last reset. The figure lines also give,
-for each of the three, the cycles with more than one occurrence and what a
-debt of 255 pulses per event, paid one per cycle, would have reached and
-lost. ``top_mp_overload`` requires that such a debt would have lost
+for each of the three, the cycles with more than one occurrence, the most
+occurrences in one cycle, the longest stretch of cycles in which the
+occurrences outnumber the cycles, and what a debt of 255 pulses per event,
+paid one per cycle, would have reached and lost. ``top_mp_overload`` requires that such a debt would have lost
 occurrences of all three.
 
 ``ftq_refuse`` depends on whether s3 holds a block that is ready to be

@@ -203,6 +203,17 @@ class model_mpp;
   int unsigned  old_debt_worst[MppCountedEvents];
   longint unsigned stat_multi_cycles[MppCountedEvents];
 
+  // Most occurrences in one cycle, and the longest stretch of cycles with more occurrences
+  // than cycles. The stretch is found from the running sum of occurrences less one per cycle:
+  // it ends at the current cycle and starts after the earliest cycle whose sum was lower. Only
+  // a new lowest sum can be that cycle, so the lowest sums are kept in a list.
+  int unsigned  stat_peak[MppCountedEvents];
+  longint       rate_sum[MppCountedEvents];
+  longint       rate_cycles;
+  longint       rate_low_sum[MppCountedEvents][$];
+  longint       rate_low_cycle[MppCountedEvents][$];
+  longint       stat_longest_above[MppCountedEvents];
+
   // Figures
   int unsigned  buckets[3][2];
   int unsigned  stat_slots_used;
@@ -905,7 +916,33 @@ class model_mpp;
       end
       if (debt > old_debt_worst[e]) old_debt_worst[e] = debt;
       old_debt[e] = debt;
+      track_rate(e, n[e]);
     end
+    rate_cycles++;
+  endfunction
+
+  function void track_rate(int e, int unsigned count);
+    int low;
+    int high;
+    if (count > stat_peak[e]) stat_peak[e] = count;
+    if (rate_low_sum[e].size() == 0 || rate_sum[e] < rate_low_sum[e][$]) begin
+      rate_low_sum[e].push_back(rate_sum[e]);
+      rate_low_cycle[e].push_back(rate_cycles);
+    end
+    rate_sum[e] += longint'(count) - 1;
+
+    // Find the earliest kept sum below the new one
+    low = 0;
+    high = rate_low_sum[e].size();
+    while (low < high) begin
+      int middle;
+      middle = (low + high) / 2;
+      if (rate_low_sum[e][middle] < rate_sum[e]) high = middle;
+      else low = middle + 1;
+    end
+    if (low < rate_low_sum[e].size() &&
+        rate_cycles + 1 - rate_low_cycle[e][low] > stat_longest_above[e])
+      stat_longest_above[e] = rate_cycles + 1 - rate_low_cycle[e][low];
   endfunction
 
   // Sync point (c): the table-change net shows last cycle's changes. After a mismatch the
@@ -1071,9 +1108,9 @@ class model_mpp;
                (stat_ends[e] == 0) ? 0.0 : real'(stat_end_counts[e]) / real'(stat_ends[e]));
     $display("%s: list full in %0d of %0d cycles", prefix, stat_full_cycles, parent.cycle);
     for (int e = 0; e < MppCountedEvents; e++)
-      $display("%s: %s: %0d occurrences, %0d cycles with more than one, a debt of 255 pulses would have reached %0d and lost %0d",
+      $display("%s: %s: %0d occurrences, %0d cycles with more than one, at most %0d in one cycle, longest stretch above one per cycle %0d cycles, a debt of 255 pulses would have reached %0d and lost %0d",
                prefix, mpp_event_name(EvDrop + e), expected[EvDrop+e], stat_multi_cycles[e],
-               old_debt_worst[e], old_lost[e]);
+               stat_peak[e], stat_longest_above[e], old_debt_worst[e], old_lost[e]);
     $display("%s: inserts: %0d new entries, %0d with a new merge PC, %0d with the same merge PC and a new payload, %0d with the same payload (not written)",
              prefix, stat_insert_kind[0], stat_insert_kind[1], stat_insert_kind[2],
              stat_insert_kind[3]);
