@@ -795,9 +795,8 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
        eight-wide cycles and the cycles with an episode probing and the list
        full
    * - ``top_mp_throughput_loaded``
-     - The same on the overlapping branches of the earlier stimulus, one
-       every eight instructions, each taken once in 14 visits, which loads
-       the update list at the cost of more retire gaps
+     - The same with TAGE on, so that every visit is predicted and trained
+       through the tagged tables as well
    * - ``top_mp_overload``
      - Overlapping forward branches in compressed code with short reaches,
        so that the update list takes and decides several entries per cycle.
@@ -870,9 +869,9 @@ model or the back end, and prints it. The counts are coverage floors, not
 targets. Every merge-point test also runs on seeds 2 and 3.
 
 ``top_mp_throughput`` first fills the merge-point table from long wrong paths.
-It then runs 240,000 instructions of a loop of 36 forward branches in
+It then runs 400,000 instructions of a loop of 36 forward branches in
 compressed code, one every four instructions, each reaching 84 to 99
-instructions ahead, followed by 130 plain instructions. Every pass through
+instructions ahead, followed by 150 plain instructions. Every pass through
 the loop takes exactly one branch, the next one in turn, so each branch
 mispredicts once in about 14 visits and its JRS counter stays below 15, which
 makes every visit a merge-point candidate. Every taken branch has footprint 0
@@ -902,9 +901,18 @@ list that stays full needs a mispredict about every 190 instructions, the
 same spacing that a probe of 100 steps needs. The two therefore meet only
 where the candidates of a pass cluster, which the branch every four
 instructions provides, while the filler keeps fetch ahead of retirement,
-because a block holds at most two branches. The margins are thin: 120 filler
-instructions cut the longest run below 1,000 and 150 cut the cycles with
-both below 5,000.
+because a block holds at most two branches. More filler lengthens the runs
+of eight-wide cycles and leaves fewer candidates per pass, so 150 filler
+instructions are paired with a sustained phase long enough for the count of
+cycles with both.
+
+``top_mp_throughput_loaded`` runs the same program with ``CTRL.TAGE_EN`` set
+in both phases. The history is the same at every visit, so the tagged tables
+cannot tell the passes apart and each taken visit still mispredicts, while
+training now also allocates and updates tagged entries, their usefulness and
+the use-alternate counter. The ``tage_on`` plusarg selects this,
+and ``filler`` and ``sustained`` set the filler and the instructions of the
+sustained phase.
 
 With ``rotation=0`` the test runs the earlier stimulus of overlapping
 branches instead, and the ``spacing``, ``taken_percent``, ``period``,

@@ -11,15 +11,6 @@ KNOWN_FAIL :=
 # misses its floor. The counters and the per-cycle event bits match the model.
 KNOWN_FAIL += top_mp_overload
 
-# The overlapping branches of the loaded variant retire eight in most cycles,
-# but only a few hundred of those cycles have an episode probing and the list
-# full, against the 5,000 the test requires. A branch that is taken at random
-# or once per period keeps its JRS counter below 15 too rarely to give a
-# candidate every 12 instructions while mispredicts stay a few hundred
-# instructions apart. The rotation program of the other throughput runs meets
-# both floors.
-KNOWN_FAIL += top_mp_throughput_loaded
-
 # A walk that confirms the micro-BTB's target holds the FTQ writes until it
 # decides, so a target in virtual slot 2, 3, 5 or 7 costs one to three bubbles
 # beyond the lookup repeats that the walk's reads force. The microarchitecture

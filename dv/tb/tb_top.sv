@@ -1479,27 +1479,33 @@ module tb_top;
     int reach;
     int filler;
     int latency;
+    int sustained;
     logic rotation_mode;
-    // The rotation program is the default. With rotation=0 the test runs overlapping branches
-    // taken at random, or once per period, with TAGE on.
+    logic tage_on;
+    // The rotation program is the default and runs on the bimodal table unless tage_on is
+    // given. With rotation=0 the test runs overlapping branches taken at random, or once per
+    // period, with TAGE on unless tage_off is given.
     if (!$value$plusargs("rotation=%d", branches)) branches = 36;
     rotation_mode = branches != 0;
+    tage_on = rotation_mode ? $test$plusargs("tage_on") : !$test$plusargs("tage_off");
     if (!$value$plusargs("spacing=%d", spacing)) spacing = rotation_mode ? 4 : 14;
     if (!$value$plusargs("period=%d", period)) period = 0;
     if (!$value$plusargs("taken_percent=%d", taken_percent)) taken_percent = 4;
     if (!$value$plusargs("rob_limit=%d", rob_limit)) rob_limit = rotation_mode ? 200 : 256;
     if (!$value$plusargs("resolve_window=%d", window)) window = rotation_mode ? 120 : 224;
     if (!$value$plusargs("reach=%d", reach)) reach = rotation_mode ? 84 : 96;
-    if (!$value$plusargs("filler=%d", filler)) filler = rotation_mode ? 130 : 0;
+    if (!$value$plusargs("filler=%d", filler)) filler = rotation_mode ? 150 : 0;
     if (!$value$plusargs("branch_latency=%d", latency)) latency = rotation_mode ? 1 : 0;
+    if (!$value$plusargs("sustained=%d", sustained)) sustained = rotation_mode ? 400000 : 240000;
     if (rotation_mode)
-      $display("%s: %0d branches every %0d instructions taken one per pass in turn, reach %0d, %0d filler instructions, bimodal table alone, %0d in the back end, resolves in the oldest %0d",
-               test_name, branches, spacing, reach, filler, rob_limit, window);
+      $display("%s: %0d branches every %0d instructions taken one per pass in turn, reach %0d, %0d filler instructions, %s, %0d in the back end, resolves in the oldest %0d, %0d instructions sustained",
+               test_name, branches, spacing, reach, filler,
+               tage_on ? "TAGE on" : "bimodal table alone", rob_limit, window, sustained);
     else
       $display("%s: branches every %0d instructions, %0d%% taken, period %0d, %0d in the back end, resolves in the oldest %0d",
                test_name, spacing, taken_percent, period, rob_limit, window);
-    if (rotation_mode) build_rotation(branches, spacing, reach, 320000, filler);
-    else build_overlap(64, spacing, 96, taken_percent, 320000, 1'b1, period);
+    if (rotation_mode) build_rotation(branches, spacing, reach, sustained + 80000, filler);
+    else build_overlap(64, spacing, 96, taken_percent, sustained + 80000, 1'b1, period);
     if (branches == 0) branches = 64;
     fast_models();
 
@@ -1508,7 +1514,7 @@ module tb_top;
     start_program(1'b0);
     m = dut.u_model_check.model.mpp;
     mp_favour_merge();
-    if (rotation_mode || $test$plusargs("tage_off")) apb_write(RegCtrl, 32'h0000_001d);
+    if (!tage_on) apb_write(RegCtrl, 32'h0000_001d);
     run_until(60000, 400000);
     $display("%s: table filled after %0d cycles, %0d merges found", test_name, cycle,
              u_monitor.events_of("merge_found"));
@@ -1531,7 +1537,7 @@ module tb_top;
     u_backend.refetch_count = 0;
     u_backend.refetch_max = 0;
     m.stat_eight_longest = 0;
-    run_until(300000, 1200000);
+    run_until(60000 + sustained, 4 * (60000 + sustained));
     cycles = cycle - start_cycle;
     eight = m.stat_eight_cycles - start_eight;
     both = m.stat_eight_probe_full - start_both;

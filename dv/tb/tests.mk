@@ -358,13 +358,13 @@ top_mp_throughput_FILES := dv/tb/tb.f
 top_mp_throughput_SEED := 1
 top_mp_throughput_ARGS := +test=mp_throughput
 
-# The throughput test on overlapping branches every eight instructions, each taken
-# once in 14 visits, which loads the update list at the cost of more retire gaps
+# The throughput test's rotation program with TAGE on, so that training loads every
+# table
 TESTS += top_mp_throughput_loaded
 top_mp_throughput_loaded_TOP := tb_top
 top_mp_throughput_loaded_FILES := dv/tb/tb.f
 top_mp_throughput_loaded_SEED := 1
-top_mp_throughput_loaded_ARGS := +test=mp_throughput +rotation=0 +spacing=8 +period=14
+top_mp_throughput_loaded_ARGS := +test=mp_throughput +tage_on
 
 # Update-list occurrences above one per cycle, beyond what a debt of 255 event
 # pulses could carry, with every event counter read back at the end
