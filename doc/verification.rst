@@ -920,6 +920,63 @@ branches instead, and the ``spacing``, ``taken_percent``, ``period``,
 ``branch_latency`` plusargs change the program and the back end of the
 sustained phase.
 
+Counted events above one per cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_mp_overload`` misses its floor, and the guides bound how far any
+stimulus can load the three counted update-list events. Every occurrence of
+``update_drop``, ``mp_conf_up`` and ``mp_conf_down`` belongs to exactly one
+candidate. A candidate that fails its check or finds no entry counts one
+drop. An entry that it allocates is removed (one drop), or is decided and
+its outcome is applied (one rise or one fall) or dropped (one drop), or is
+cleared by a context flush (nothing). A candidate is the retirement at the
+offset of a recorded slot with ``used`` set, and a block lies in one region,
+so each slot gives at most one candidate. A block has two slots and the FTQ
+takes at most one block per cycle. The three events together therefore occur
+at most twice per cycle over any long stretch, and one of them exceeds one
+per cycle only when more than half of the cycles write a true-path block
+whose two slots are both used and both end in that event.
+
+A slot is used only for low confidence, or for medium confidence with high
+latency. The routes to those decisions cost mispredicts:
+
+* Medium confidence needs a JRS counter below 15. The counter rises on every
+  right direction at its index and is cleared only by a wrong one, which is
+  a true-path mispredict, so one mispredict gives at most 15 medium visits at
+  one index, 7.5 cycles of two-slot blocks. The figure lines of
+  ``top_mp_throughput`` give 11 cycles from a resolve to the dispatch of the
+  correct path, and the resolve comes at least one cycle after the dispatch
+  of the branch, so fetch writes no true-path block for about 12 cycles per
+  mispredict. This route gives at most 15 occurrences in 19.5 cycles, 0.77
+  per cycle.
+* A bimodal counter of 1 or 2 follows a training in which the counter
+  predicted wrong, and a bimodal provider gives the final direction, so
+  every such visit follows its own mispredict.
+* A tagged entry that an allocation writes with counter 3 or 4 stays weak
+  until it is trained once or twice toward its branch's direction.
+
+One route is left open. Two branches with opposite fixed directions that
+share one tagged entry (same bank, set and tag under the same history, for
+example regions that differ in bits 0, 2 and 9 with every taken exit of the
+program giving the same footprint and path bit) train its counter up and
+down. With usefulness 0 and the use-alternate counter at 8 or more, the
+final direction is the alternate's, which the bimodal table gives right for
+both branches, so both stay at low confidence without mispredicts. This
+holds only while the shared entry is the only tagged hit of the pair and
+its counter alternates between 3 and 4, which needs the first training after
+the allocation to come from the branch of the other direction. A counter
+that alternates between 4 and 5, or 2 and 3, predicts one branch wrong
+with a strong counter. That mispredict allocates a second shared entry in
+the next table and leaves the first one as an alternate that is no longer
+trained and predicts one of the two branches wrong in every visit. The
+route has a limit of its own. The tagged set does not depend on the offset
+and has two ways, so at most two pairs can hold shared entries in one pair
+of regions. One region then has a block with both of its used slots, and the
+other region has them in two blocks, which gives four used slots in three
+blocks, 1.33 per cycle with no fetch bubble at all. No program yet reaches
+and keeps that state, so ``top_mp_overload`` runs the overlapping branches
+described in the test table and stays a known failure.
+
 Formal proofs
 -------------
 

@@ -3,12 +3,16 @@
 
 KNOWN_FAIL :=
 
-# The overload test gives at most about two update-list occurrences per cycle
-# of all three counted events together, because fetch brings at most two
-# slots per cycle and a used slot needs a branch that is not of high
-# confidence. None of the events stays above one per cycle long enough for a
-# debt of 255 pulses to overflow (at most 9 in the runs so far), so the test
-# misses its floor. The counters and the per-cycle event bits match the model.
+# The overload test misses its floor. Every occurrence of the three counted
+# update-list events belongs to one candidate, and a block has two slots, so
+# the three together stay at two per cycle or below. Medium confidence needs
+# a mispredict for every 15 visits of a JRS index, which holds one event to
+# about 0.77 per cycle, and a weak bimodal or newly allocated tagged counter
+# follows a mispredict as well. Two branches of opposite directions that share
+# one weak tagged entry could stay at low confidence without mispredicts, but
+# no program reaches that state yet (see the verification guide). In the
+# simulator run on seed 1 no event stayed above one per cycle for more than 38
+# cycles. The counters and the per-cycle event bits match the model.
 KNOWN_FAIL += top_mp_overload
 
 # A walk that confirms the micro-BTB's target holds the FTQ writes until it
