@@ -933,9 +933,11 @@ cleared by a context flush (nothing). A candidate is the retirement at the
 offset of a recorded slot with ``used`` set, and a block lies in one region,
 so each slot gives at most one candidate. A block has two slots and the FTQ
 takes at most one block per cycle. The three events together therefore occur
-at most twice per cycle over any long stretch, and one of them exceeds one
-per cycle only when more than half of the cycles write a true-path block
-whose two slots are both used and both end in that event.
+at most twice per written block. Over a long stretch they average at most two
+per cycle, and a burst of retirements adds no more than the 256 slots that
+the FTQ's 128 entries hold. One event exceeds one per cycle for long only
+when more than half of the cycles write a true-path block whose two slots are
+both used and both end in that event.
 
 A slot is used only for low confidence, or for medium confidence with high
 latency. The routes to those decisions cost mispredicts:
