@@ -10,9 +10,10 @@ KNOWN_FAIL :=
 # about 0.77 per cycle, and a weak bimodal or newly allocated tagged counter
 # follows a mispredict as well. Two branches of opposite directions that share
 # one weak tagged entry could stay at low confidence without mispredicts, but
-# no program reaches that state yet (see the verification guide). In the
-# simulator run on seed 1 no event stayed above one per cycle for more than 38
-# cycles. The counters and the per-cycle event bits match the model.
+# no program reaches that state yet (see the verification guide). On seed 1
+# no event stayed above one per cycle for more than 38 cycles under the
+# simulator and 42 in the Verilator build. The counters and the per-cycle
+# event bits match the model.
 KNOWN_FAIL += top_mp_overload
 
 # A walk that confirms the micro-BTB's target holds the FTQ writes until it
