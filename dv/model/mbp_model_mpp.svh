@@ -113,6 +113,7 @@ localparam int unsigned DropEntryWritten = 7;
 // Events that can occur several times in one cycle and reach the counters as counts
 localparam int unsigned MppCountedEvents = 3;
 localparam int unsigned OldPulseDebt = 255;
+localparam int unsigned RateLows = 65536;
 
 function automatic string mpp_drop_name(int unsigned r);
   case (r)
@@ -206,7 +207,9 @@ class model_mpp;
   // Most occurrences in one cycle, and the longest stretch of cycles with more occurrences
   // than cycles. The stretch is found from the running sum of occurrences less one per cycle:
   // it ends at the current cycle and starts after the earliest cycle whose sum was lower. Only
-  // a new lowest sum can be that cycle, so the lowest sums are kept in a list.
+  // a new lowest sum can be that cycle, so the lowest sums are kept in a list. The list keeps
+  // the newest RateLows, so that a quiet run does not grow it without bound, and a stretch
+  // longer than that many cycles can be reported short.
   int unsigned  stat_peak[MppCountedEvents];
   longint       rate_sum[MppCountedEvents];
   longint       rate_cycles;
@@ -928,6 +931,10 @@ class model_mpp;
     if (rate_low_sum[e].size() == 0 || rate_sum[e] < rate_low_sum[e][$]) begin
       rate_low_sum[e].push_back(rate_sum[e]);
       rate_low_cycle[e].push_back(rate_cycles);
+      if (rate_low_sum[e].size() > RateLows) begin
+        void'(rate_low_sum[e].pop_front());
+        void'(rate_low_cycle[e].pop_front());
+      end
     end
     rate_sum[e] += longint'(count) - 1;
 
