@@ -195,9 +195,9 @@ the row calls a known failure.
        insert, none for a full list or a fifth candidate. They follow inserts
        that change the merge PC or payload of a hard branch's entry.
        ``top_mp_throughput`` and ``top_mp_throughput_loaded`` drop candidates
-       for a full list and meet their floors. ``mpt_unit`` at unit level: four allocations per cycle and
-       entries freed at their outcome with eight retirements in every
-       cycle.
+       for a full list and meet their floors. ``mpt_unit`` at unit level:
+       four allocations per cycle and entries freed at their outcome with
+       eight retirements in every cycle.
    * - R2-1
      - A block commits and is freed, then the next instruction faults, so a
        redirect finds the freed, possibly reused entry. It trains the block
