@@ -246,9 +246,10 @@ its own table changes of each cycle. The bit of each of the three in
 cycle *c* is not zero. At the end of the test the testbench reads
 ``EVENT[19]`` to ``EVENT[21]`` over the register bus and requires each to
 equal the model's total since the last reset. The figure lines also give,
-for each of the three, the cycles with more than one occurrence and what a
-debt of 255 pulses per event, paid one per cycle, would have reached and
-lost. ``top_mp_overload`` requires that such a debt would have lost
+for each of the three, the cycles with more than one occurrence, the most
+occurrences in one cycle, the longest stretch of cycles in which the
+occurrences outnumber the cycles, and what a debt of 255 pulses per event,
+paid one per cycle, would have reached and lost. ``top_mp_overload`` requires that such a debt would have lost
 occurrences of all three.
 
 ``ftq_refuse`` depends on whether s3 holds a block that is ready to be
@@ -794,9 +795,8 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
        eight-wide cycles and the cycles with an episode probing and the list
        full
    * - ``top_mp_throughput_loaded``
-     - The same on the overlapping branches of the earlier stimulus, one
-       every eight instructions, each taken once in 14 visits, which loads
-       the update list at the cost of more retire gaps
+     - The same with TAGE on, so that every visit is predicted and trained
+       through the tagged tables as well
    * - ``top_mp_overload``
      - Overlapping forward branches in compressed code with short reaches,
        so that the update list takes and decides several entries per cycle.
@@ -869,9 +869,9 @@ model or the back end, and prints it. The counts are coverage floors, not
 targets. Every merge-point test also runs on seeds 2 and 3.
 
 ``top_mp_throughput`` first fills the merge-point table from long wrong paths.
-It then runs 240,000 instructions of a loop of 36 forward branches in
+It then runs 400,000 instructions of a loop of 36 forward branches in
 compressed code, one every four instructions, each reaching 84 to 99
-instructions ahead, followed by 130 plain instructions. Every pass through
+instructions ahead, followed by 150 plain instructions. Every pass through
 the loop takes exactly one branch, the next one in turn, so each branch
 mispredicts once in about 14 visits and its JRS counter stays below 15, which
 makes every visit a merge-point candidate. Every taken branch has footprint 0
@@ -901,15 +901,83 @@ list that stays full needs a mispredict about every 190 instructions, the
 same spacing that a probe of 100 steps needs. The two therefore meet only
 where the candidates of a pass cluster, which the branch every four
 instructions provides, while the filler keeps fetch ahead of retirement,
-because a block holds at most two branches. The margins are thin: 120 filler
-instructions cut the longest run below 1,000 and 150 cut the cycles with
-both below 5,000.
+because a block holds at most two branches. More filler lengthens the runs
+of eight-wide cycles and leaves fewer candidates per pass, so 150 filler
+instructions are paired with a sustained phase long enough for the count of
+cycles with both.
+
+``top_mp_throughput_loaded`` runs the same program with ``CTRL.TAGE_EN`` set
+in both phases. The history is the same at every visit, so the tagged tables
+cannot tell the passes apart and each taken visit still mispredicts, while
+training now also allocates and updates tagged entries, their usefulness and
+the use-alternate counter. The ``tage_on`` plusarg selects this,
+and ``filler`` and ``sustained`` set the filler and the instructions of the
+sustained phase.
 
 With ``rotation=0`` the test runs the earlier stimulus of overlapping
 branches instead, and the ``spacing``, ``taken_percent``, ``period``,
 ``rob_limit``, ``resolve_window``, ``reach``, ``filler`` and
 ``branch_latency`` plusargs change the program and the back end of the
 sustained phase.
+
+Counted events above one per cycle
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_mp_overload`` misses its floor, and the guides bound how far any
+stimulus can load the three counted update-list events. Every occurrence of
+``update_drop``, ``mp_conf_up`` and ``mp_conf_down`` belongs to exactly one
+candidate. A candidate that fails its check or finds no entry counts one
+drop. An entry that it allocates is removed (one drop), or is decided and
+its outcome is applied (one rise or one fall) or dropped (one drop), or is
+cleared by a context flush (nothing). A candidate is the retirement at the
+offset of a recorded slot with ``used`` set, and a block lies in one region,
+so each slot gives at most one candidate. A block has two slots and the FTQ
+takes at most one block per cycle. The three events together therefore occur
+at most twice per written block. Over a long stretch they average at most two
+per cycle, and a burst of retirements adds no more than the 256 slots that
+the FTQ's 128 entries hold. One event exceeds one per cycle for long only
+when more than half of the cycles write a true-path block whose two slots are
+both used and both end in that event.
+
+A slot is used only for low confidence, or for medium confidence with high
+latency. The routes to those decisions cost mispredicts:
+
+* Medium confidence needs a JRS counter below 15. The counter rises on every
+  right direction at its index and is cleared only by a wrong one, which is
+  a true-path mispredict, so one mispredict gives at most 15 medium visits at
+  one index, 7.5 cycles of two-slot blocks. The figure lines of
+  ``top_mp_throughput`` give 11 cycles from a resolve to the dispatch of the
+  correct path, and the resolve comes at least one cycle after the dispatch
+  of the branch, so fetch writes no true-path block for about 12 cycles per
+  mispredict. This route gives at most 15 occurrences in 19.5 cycles, 0.77
+  per cycle.
+* A bimodal counter of 1 or 2 follows a training in which the counter
+  predicted wrong, and a bimodal provider gives the final direction, so
+  every such visit follows its own mispredict.
+* A tagged entry that an allocation writes with counter 3 or 4 stays weak
+  until it is trained once or twice toward its branch's direction.
+
+One route is left open. Two branches with opposite fixed directions that
+share one tagged entry (same bank, set and tag under the same history, for
+example regions that differ in bits 0, 2 and 9 with every taken exit of the
+program giving the same footprint and path bit) train its counter up and
+down. With usefulness 0 and the use-alternate counter at 8 or more, the
+final direction is the alternate's, which the bimodal table gives right for
+both branches, so both stay at low confidence without mispredicts. This
+holds only while the shared entry is the only tagged hit of the pair and
+its counter alternates between 3 and 4, which needs the first training after
+the allocation to come from the branch of the other direction. A counter
+that alternates between 4 and 5, or 2 and 3, predicts one branch wrong
+with a strong counter. That mispredict allocates a second shared entry in
+the next table and leaves the first one as an alternate that is no longer
+trained and predicts one of the two branches wrong in every visit. The
+route has a limit of its own. The tagged set does not depend on the offset
+and has two ways, so at most two pairs can hold shared entries in one pair
+of regions. One region then has a block with both of its used slots, and the
+other region has them in two blocks, which gives four used slots in three
+blocks, 1.33 per cycle with no fetch bubble at all. No program yet reaches
+and keeps that state, so ``top_mp_overload`` runs the overlapping branches
+described in the test table and stays a known failure.
 
 Formal proofs
 -------------

@@ -3,22 +3,18 @@
 
 KNOWN_FAIL :=
 
-# The overload test gives at most about two update-list occurrences per cycle
-# of all three counted events together, because fetch brings at most two
-# slots per cycle and a used slot needs a branch that is not of high
-# confidence. None of the events stays above one per cycle long enough for a
-# debt of 255 pulses to overflow (at most 9 in the runs so far), so the test
-# misses its floor. The counters and the per-cycle event bits match the model.
+# The overload test misses its floor. Every occurrence of the three counted
+# update-list events belongs to one candidate, and a block has two slots, so
+# the three together stay at two per cycle or below. Medium confidence needs
+# a mispredict for every 15 visits of a JRS index, which holds one event to
+# about 0.77 per cycle, and a weak bimodal or newly allocated tagged counter
+# follows a mispredict as well. Two branches of opposite directions that share
+# one weak tagged entry could stay at low confidence without mispredicts, but
+# no program reaches that state yet (see the verification guide). On seed 1
+# no event stayed above one per cycle for more than 38 cycles under the
+# simulator and 42 in the Verilator build. The counters and the per-cycle
+# event bits match the model.
 KNOWN_FAIL += top_mp_overload
-
-# The overlapping branches of the loaded variant retire eight in most cycles,
-# but only a few hundred of those cycles have an episode probing and the list
-# full, against the 5,000 the test requires. A branch that is taken at random
-# or once per period keeps its JRS counter below 15 too rarely to give a
-# candidate every 12 instructions while mispredicts stay a few hundred
-# instructions apart. The rotation program of the other throughput runs meets
-# both floors.
-KNOWN_FAIL += top_mp_throughput_loaded
 
 # A walk that confirms the micro-BTB's target holds the FTQ writes until it
 # decides, so a target in virtual slot 2, 3, 5 or 7 costs one to three bubbles
