@@ -400,7 +400,6 @@ reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
        and the training walk's writes are compared by ``enq``, ``hist``,
        ``btb``, ``bim`` and ``tag``. Also no training write in a bank that
        a walk reads in the same cycle.
-   * - ``conf``, ``merge``
    * - ``conf``
      - The confidence of each slot at every FTQ write, and the JRS and
        latency-table writes on the ``conf_upd`` net.
@@ -768,6 +767,7 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
        ``ftq_refuse_train`` counts, which are held to the pulses seen. The
        model keeps no FTQ event counts. The threaded-code run with VPC on
        also needs training drops below 1%.
+   * - ``top_trace_*``
      - The five RISC-V programs, with the training drop rate, merges found,
        hints sent, the share of hinted merge points that were right and the
        update-list drops
