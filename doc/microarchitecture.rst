@@ -894,6 +894,22 @@ bimodal provider whose prediction was wrong, and each slot counts as one
 trained conditional for aging. Slots after *w*, and the slots that a correct
 prediction skips, are not trained and do not count for aging.
 
+Two slots are handed over in one cycle when the second one, the next slot to
+train in increasing order, meets all of these conditions:
+
+- its number differs from the first slot's in the lowest bit, so it lies in
+  the other bank of the walk's pair,
+- it allocates nothing, because its provider was right or is table 8,
+- its provider queue differs from the first slot's and has two free entries,
+- the aging count has the room that a passing block needs.
+
+The first slot goes through the operation generator. The counter operation of
+the second slot is written into its own queue in the cycle in which the
+generator issues the first slot, and both slots count for aging in that
+cycle. The two slots share no row, and an allocation of the first slot uses
+rows of its own bank only, so every row is still written in the order given
+above. The room test keeps the aging count from wrapping between the two.
+
 One block that trains through its virtual slots is trained at a time. Its
 reads see every write of earlier blocks and walks, and a later walk waits
 until its last operation is queued, so it sees all of its writes. A correct

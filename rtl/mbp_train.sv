@@ -146,6 +146,12 @@ module mbp_train
   logic                                                btb_set_busy;
   logic                                                btb_useful_busy;
   btb_useful_wr_t                                      btb_inc;
+  logic                                                gen_pair;
+  bim_addr_t                                           pair_bim;
+  bim_op_t                                             pair_bim_op;
+  logic            [  NumTagged-1:0]                   pair_tables;
+  tage_addr_t                                          pair_tag;
+  tag_op_t                                             pair_tag_op;
 
   mbp_train_vpc u_vpc (
       .clk_i          (clk_i),
@@ -160,6 +166,12 @@ module mbp_train
       .gen_btb_skip_o (gen_btb_skip),
       .gen_ready_i    (gen_ready),
       .queue_room_i   (queue_room),
+      .gen_pair_o     (gen_pair),
+      .pair_bim_o     (pair_bim),
+      .pair_bim_op_o  (pair_bim_op),
+      .pair_tables_o  (pair_tables),
+      .pair_tag_o     (pair_tag),
+      .pair_tag_op_o  (pair_tag_op),
       .btb_ins_valid_o(walk_ins_valid),
       .btb_ins_bank_o (walk_ins_bank),
       .btb_ins_row_o  (walk_ins_row),
@@ -184,6 +196,7 @@ module mbp_train
       .commit_i         (gen_commit),
       .vparity_i        (gen_vparity),
       .btb_skip_i       (gen_btb_skip),
+      .vpair_i          (gen_pair),
       .commit_ready_o   (gen_ready),
       .ins_bank_o       (ins_bank),
       .btb_ins_valid_o  (btb_ins_valid),
@@ -368,7 +381,17 @@ module mbp_train
     end
   end
 
-  // Bimodal table
+  // Bimodal table, taking the second slot of a VPC pair in place of the generator
+  logic                      bim_queue_ins_valid;
+  bank_t                     bim_queue_ins_bank;
+  logic    [BimRowWidth-1:0] bim_queue_ins_row;
+  bim_op_t                   bim_queue_ins_op;
+
+  assign bim_queue_ins_valid = bim_ins_valid || pair_bim.valid;
+  assign bim_queue_ins_bank  = pair_bim.valid ? pair_bim.bank : ins_bank;
+  assign bim_queue_ins_row   = pair_bim.valid ? pair_bim.row : bim_ins_row;
+  assign bim_queue_ins_op    = pair_bim.valid ? pair_bim_op : bim_ins_op;
+
   logic                    bim_wr_valid;
   logic                    unused_bim_apply;
   logic                    unused_bim_full;
@@ -389,10 +412,10 @@ module mbp_train
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .enable_i       (enable),
-      .ins_valid_i    (bim_ins_valid),
-      .ins_bank_i     (ins_bank),
-      .ins_row_i      (bim_ins_row),
-      .ins_op_i       (bim_ins_op),
+      .ins_valid_i    (bim_queue_ins_valid),
+      .ins_bank_i     (bim_queue_ins_bank),
+      .ins_row_i      (bim_queue_ins_row),
+      .ins_op_i       (bim_queue_ins_op),
       .ins_drop_o     (queue_drop[1]),
       .full_o         (unused_bim_full),
       .room_o         (queue_room[1]),
@@ -457,6 +480,18 @@ module mbp_train
     logic                        wr_granted;
     logic                        rd_try;
     logic                        useful_gen_q;
+    logic                        pair_take;
+    logic                        ins_valid;
+    bank_t                       queue_bank;
+    logic     [TageSetWidth-1:0] ins_row;
+    tag_op_t                     ins_op;
+
+    // Take the second slot of a VPC pair in place of the generator
+    assign pair_take      = pair_tag.valid && pair_tables[t];
+    assign ins_valid      = tag_ins_valid[t] || pair_take;
+    assign queue_bank     = pair_take ? pair_tag.bank : ins_bank;
+    assign ins_row        = pair_take ? pair_tag.set : tag_ins_row[t];
+    assign ins_op         = pair_take ? pair_tag_op : tag_ins_op[t];
 
     // Usefulness arrives with the row, both a cycle after the read
     assign rd_data.data   = tag_rd_data_i[t];
@@ -471,10 +506,10 @@ module mbp_train
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .enable_i       (enable),
-        .ins_valid_i    (tag_ins_valid[t]),
-        .ins_bank_i     (ins_bank),
-        .ins_row_i      (tag_ins_row[t]),
-        .ins_op_i       (tag_ins_op[t]),
+        .ins_valid_i    (ins_valid),
+        .ins_bank_i     (queue_bank),
+        .ins_row_i      (ins_row),
+        .ins_op_i       (ins_op),
         .ins_drop_o     (queue_drop[t+2]),
         .full_o         (unused_full),
         .room_o         (queue_room[t+2]),
@@ -668,6 +703,10 @@ module mbp_train
       clk_i, rst_ni)
   `MBP_ASSERT_NEVER(TrainStealDuringWalk, steal_d.valid && vpc_active_i, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(TrainWalkRefused, !btb_ins_valid && queue_drop[0], clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(
+      TrainPairShared,
+      (pair_bim.valid && bim_ins_valid) || (pair_tag.valid && (|(pair_tables & tag_ins_valid))),
+      clk_i, rst_ni)
   `MBP_ASSERT_NEVER(TrainStolenBankLooked,
                     steal_q.valid && lookup_i.valid && lookup_i.bank == steal_q.bank, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(

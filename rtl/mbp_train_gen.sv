@@ -18,6 +18,7 @@ module mbp_train_gen
     input  ftq_commit_t                  commit_i,
     input  logic                         vparity_i,
     input  logic        [NumRecords-1:0] btb_skip_i,
+    input  logic                         vpair_i,
     output logic                         commit_ready_o,
 
     // Operations, all in the block's bank
@@ -242,6 +243,7 @@ module mbp_train_gen
   logic                                              alloc_taken_q;
   logic     [    NumTagged-1:0][TageTagMaxWidth-1:0] alloc_tags_q;
   logic     [   NumRecords-1:0]                      cond_q;
+  logic                                              vpair_q;
   logic                                              age_pending_q;
   logic     [     AgeWidth-1:0]                      age_count_q;
 
@@ -312,15 +314,16 @@ module mbp_train_gen
 
   assign inc_fire = blk_valid_q && btb_inc_q && !btb_set_busy_i && !btb_useful_busy_i;
 
-  // Count trained conditionals, and age after every tagged queue has drained
+  // Count trained conditionals, a virtual slot trained beside this block among them, and age
+  // after every tagged queue has drained
   logic [AgeWidth:0] age_sum;
-  logic [       1:0] block_conds;
+  logic [       2:0] block_conds;
   logic              age_fire;
   logic              age_pending_d;
 
   always_comb begin
-    block_conds = '0;
-    for (int unsigned r = 0; r < NumRecords; r++) block_conds += 2'(cond_q[r]);
+    block_conds = 3'(vpair_q);
+    for (int unsigned r = 0; r < NumRecords; r++) block_conds += 3'(cond_q[r]);
   end
 
   assign age_sum = {1'b0, age_count_q} + (AgeWidth + 1)'(block_conds);
@@ -367,6 +370,7 @@ module mbp_train_gen
       tag_valid_q   <= '0;
       tag_refused_q <= '0;
       cond_q        <= '0;
+      vpair_q       <= 1'b0;
       age_pending_q <= 1'b0;
       age_count_q   <= '0;
     end else begin
@@ -390,6 +394,7 @@ module mbp_train_gen
         bim_valid_q <= |bim_op.mask;
         tag_valid_q <= tag_op_valid;
         cond_q      <= cond;
+        vpair_q     <= vpair_i;
       end
     end
   end

@@ -23,6 +23,14 @@ module mbp_train_vpc
     input  logic                         gen_ready_i,
     input  logic        [ NumQueues-1:0] queue_room_i,
 
+    // Second slot of a pair, into its own queue in the cycle the generator issues the first
+    output logic                       gen_pair_o,
+    output bim_addr_t                  pair_bim_o,
+    output bim_op_t                    pair_bim_op_o,
+    output logic       [NumTagged-1:0] pair_tables_o,
+    output tage_addr_t                 pair_tag_o,
+    output tag_op_t                    pair_tag_op_o,
+
     // Walk operations into the BTB queue
     output logic                      btb_ins_valid_o,
     output bank_t                     btb_ins_bank_o,
@@ -428,6 +436,24 @@ module mbp_train_vpc
     end
   end
 
+  // Take the slot after it
+  slot_t                pair_slot;
+  logic                 pair_found;
+  logic  [VpcSlots-1:0] after_first;
+
+  assign after_first = train_slots_q & ~((VpcSlots'(2) << tage_slot) - VpcSlots'(1));
+
+  always_comb begin
+    pair_slot  = '0;
+    pair_found = 1'b0;
+    for (int s = VpcSlots - 1; s >= 0; s--) begin
+      if (after_first[s]) begin
+        pair_slot  = slot_t'(s);
+        pair_found = 1'b1;
+      end
+    end
+  end
+
   assign slot_taken = tage_slot == winner_q;
 
   // The slot trains as a conditional at the branch's offset in its virtual region. Its
@@ -473,6 +499,103 @@ module mbp_train_vpc
 
   assign slot_accept = state_q == WalkTrain && !tage_done_q && slot_room && gen_ready_i;
 
+  // Map a provider to its queue, the bimodal queue for a provider above table 8
+  function automatic logic [NumQueues-1:0] provider_queue(input logic [ProviderWidth-1:0] provider);
+    logic [NumQueues-1:0] queue;
+    queue = NumQueues'(1) << 1;
+    for (int unsigned t = 0; t < NumTagged; t++) begin
+      if (provider == ProviderWidth'(t + 1)) queue = NumQueues'(1) << (t + 2);
+    end
+    return queue;
+  endfunction
+
+  // Send the next slot along when it lies in the other bank, allocates nothing and has a queue
+  // of its own with room. Near the aging wrap the slots go one at a time, so that the wrap
+  // falls between them as in commit order.
+  logic [ProviderWidth-1:0] pair_provider;
+  logic [    NumQueues-1:0] pair_queue;
+  logic [    NumQueues-1:0] first_queue;
+  logic                     pair_outcome;
+  logic                     pair_alloc;
+  logic                     pair_take;
+
+  assign pair_provider = provider_q[pair_slot];
+  assign pair_queue = provider_queue(pair_provider);
+  assign first_queue = provider_queue(slot_provider);
+  assign pair_outcome = pair_slot == winner_q;
+  assign pair_alloc    = provider_taken_q[pair_slot] != pair_outcome &&
+      pair_provider < ProviderWidth'(NumTagged);
+  assign pair_take     = slot_accept && pair_found && pair_slot[0] != tage_slot[0] && !pair_alloc &&
+      pair_queue != first_queue && (|(pair_queue & queue_room_i)) && age_room_i;
+
+  // Build the second slot's operation for the cycle after the hand-over
+  region_t                                         pair_region;
+  logic       [NumTagged-1:0][   TageSetWidth-1:0] pair_sets;
+  logic       [NumTagged-1:0][TageTagMaxWidth-1:0] pair_tags;
+  tage_addr_t                                      pair_tag;
+  tag_op_t                                         pair_tag_op;
+  bim_addr_t                                       pair_bim;
+  bim_op_t                                         pair_bim_op;
+  logic                                            pair_valid_q;
+  logic       [NumTagged-1:0]                      pair_tables_q;
+  bim_addr_t                                       pair_bim_q;
+  bim_op_t                                         pair_bim_op_q;
+  tage_addr_t                                      pair_tag_q;
+  tag_op_t                                         pair_tag_op_q;
+
+  assign pair_region = region_q ^ SlotSalt[pair_slot];
+
+  always_comb begin
+    for (int unsigned t = 0; t < NumTagged; t++) begin
+      pair_sets[t] = tage_set_of(pair_region, hist_q, t);
+      pair_tags[t] = tage_tag_of(pair_region, hist_q, offset_q, t);
+    end
+  end
+
+  always_comb begin
+    pair_tag       = '0;
+    pair_tag.valid = pair_queue[NumQueues-1:2] != '0;
+    pair_tag.bank  = bank_of(pair_region, pair_slot[0]);
+    pair_tag_op    = '0;
+    for (int unsigned t = 0; t < NumTagged; t++) begin
+      if (pair_queue[t+2]) begin
+        pair_tag.set              = pair_sets[t];
+        pair_tag_op.prov[0].valid = 1'b1;
+        pair_tag_op.prov[0].tag   = pair_tags[t];
+        pair_tag_op.prov[0].taken = pair_outcome;
+      end
+    end
+    pair_bim                    = '0;
+    pair_bim.valid              = pair_queue[1];
+    pair_bim.bank               = pair_tag.bank;
+    pair_bim.row                = bim_row_of(pair_region);
+    pair_bim_op                 = '0;
+    pair_bim_op.mask[offset_q]  = 1'b1;
+    pair_bim_op.taken[offset_q] = pair_outcome;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pair_valid_q <= 1'b0;
+    else pair_valid_q <= pair_take;
+  end
+
+  always_comb begin
+    pair_bim_o       = pair_bim_q;
+    pair_bim_o.valid = pair_valid_q && pair_bim_q.valid;
+    pair_tag_o       = pair_tag_q;
+    pair_tag_o.valid = pair_valid_q && pair_tag_q.valid;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pair_take) begin
+      pair_tables_q <= pair_queue[NumQueues-1:2];
+      pair_bim_q    <= pair_bim;
+      pair_bim_op_q <= pair_bim_op;
+      pair_tag_q    <= pair_tag;
+      pair_tag_op_q <= pair_tag_op;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       train_slots_q <= '0;
@@ -482,6 +605,7 @@ module mbp_train_vpc
       train_slots_q <= slots_to_train(winner_d, '1);
     end else if (slot_accept) begin
       train_slots_q[tage_slot] <= 1'b0;
+      if (pair_take) train_slots_q[pair_slot] <= 1'b0;
     end
   end
 
@@ -490,7 +614,7 @@ module mbp_train_vpc
   // -------------------------------------------------------------------------
 
   // Write the BTB and train TAGE side by side once the trained slot is known
-  assign tage_last = slot_accept && slot_taken;
+  assign tage_last = slot_accept && (slot_taken || (pair_take && pair_outcome));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -589,13 +713,17 @@ module mbp_train_vpc
     end
   end
 
-  assign commit_ready_o  = gen_ready_i && (state_q == WalkIdle || pass);
+  assign commit_ready_o = gen_ready_i && (state_q == WalkIdle || pass);
   assign btb_ins_valid_o = offer_valid_q;
-  assign btb_ins_op_o    = offer_op_q;
-  assign btb_ins_bank_o  = offer_bank_q;
-  assign btb_ins_row_o   = offer_row_q;
-  assign new_target_o    = new_target_q;
-  assign busy_o          = state_q != WalkIdle;
+  assign btb_ins_op_o = offer_op_q;
+  assign btb_ins_bank_o = offer_bank_q;
+  assign btb_ins_row_o = offer_row_q;
+  assign new_target_o = new_target_q;
+  assign gen_pair_o = pair_take;
+  assign pair_bim_op_o = pair_bim_op_q;
+  assign pair_tables_o = pair_tables_q;
+  assign pair_tag_op_o = pair_tag_op_q;
+  assign busy_o = state_q != WalkIdle;
 
   // Note whether the generator holds one of the walk's slots
   logic slot_in_gen_q;
@@ -614,6 +742,8 @@ module mbp_train_vpc
                             (offer_op_q), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(VpcOfferLeftOver, offer_valid_q && state_q == WalkIdle, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(VpcDecayWinner, decay_q[winner_q], clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(VpcPairRefused, pair_valid_q && refused_i, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(VpcPairSameBank, pair_take && pair_slot[0] == tage_slot[0], clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(VpcKnownOutputs, {commit_ready_o, gen_valid_o, btb_ins_valid_o, new_target_o,
                                       busy_o}, clk_i, rst_ni)
 
