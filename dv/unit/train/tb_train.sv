@@ -214,6 +214,8 @@ module tb_train;
   int unsigned      new_target_events;
   int unsigned      walk_bank_blocked;
   int unsigned      walk_cycles;
+  int unsigned      held_cycles;
+  int unsigned      pairs_seen;
   bit               vpc_active_q;
   bit               checks_off;
 
@@ -1344,6 +1346,8 @@ module tb_train;
       end
       if (events.vpc_new_target) new_target_events++;
       if (dut.walk_busy) walk_cycles++;
+      if (commit_valid && !commit_ready) held_cycles++;
+      if (dut.gen_pair) pairs_seen++;
 
       // Banks that a prediction walk reads take no training access, and no steal follows a walk
       for (int lane = 0; lane < 2; lane++) begin
@@ -1482,6 +1486,7 @@ module tb_train;
     int unsigned ops_start;
     int unsigned drops_start;
     int unsigned blocks_start;
+    int unsigned held_start;
 
     // The simulator's seed drives $urandom unless +seed overrides it
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -1692,12 +1697,16 @@ module tb_train;
     drops_start = drops_seen;
     blocks_start = blocks_accepted;
     start_cycle = cycle;
+    held_start = held_cycles;
     run_random(6000, "full lookup load");
     begin
       automatic real rate = 100.0 * real'(drops_seen - drops_start) / real'(ops_total - ops_start);
       $display("[%0d] full load: %0d blocks in %0d cycles, %0d operations, %0d dropped (%0.3f%%)",
                cycle, blocks_accepted - blocks_start, cycle - start_cycle, ops_total - ops_start,
                drops_seen - drops_start, rate);
+      $display("[%0d] full load: the commit reader held an offered block in %0d of %0d cycles (%0.3f%%)",
+               cycle, held_cycles - held_start, cycle - start_cycle,
+               100.0 * real'(held_cycles - held_start) / real'(cycle - start_cycle));
       if (rate >= 1.0) fail($sformatf("drop rate %0.3f%% is not under 1%%", rate));
     end
 
@@ -2121,8 +2130,10 @@ module tb_train;
     drops_start = drops_seen;
     blocks_start = blocks_accepted;
     start_cycle = cycle;
+    held_start = held_cycles;
     begin
       automatic int unsigned walks_start = walks_modelled;
+      automatic int unsigned pairs_start = pairs_seen;
       automatic int unsigned walk_cycles_start = walk_cycles;
       automatic real rate;
       run_random(6000, "full lookup load with VPC");
@@ -2133,6 +2144,10 @@ module tb_train;
       $display("[%0d] full load with VPC: %0d walked blocks held the commit reader %0d cycles on average",
                cycle, walks_modelled - walks_start,
                (walk_cycles - walk_cycles_start) / (walks_modelled - walks_start));
+      $display("[%0d] full load with VPC: the commit reader held an offered block in %0d of %0d cycles (%0.3f%%), %0d slot pairs",
+               cycle, held_cycles - held_start, cycle - start_cycle,
+               100.0 * real'(held_cycles - held_start) / real'(cycle - start_cycle),
+               pairs_seen - pairs_start);
       if (rate >= 1.0) fail($sformatf("drop rate with VPC %0.3f%% is not under 1%%", rate));
     end
     vpc_lookup_mode = 0;
@@ -2144,8 +2159,9 @@ module tb_train;
       fail($sformatf("%0d drop events for %0d drops", drop_events, drops_seen));
     if (shared_reads == 0) fail("no training read shared the lookup's access");
     if (ages_seen == 0) fail("aging never happened");
-    $display("[%0d] shared reads %0d, steals %0d, ages %0d, conditionals %0d", cycle, shared_reads,
-             steal_events, ages_seen, conds_trained);
+    if (pairs_seen == 0) fail("no two virtual slots were handed over in one cycle");
+    $display("[%0d] shared reads %0d, steals %0d, ages %0d, conditionals %0d, slot pairs %0d", cycle,
+             shared_reads, steal_events, ages_seen, conds_trained, pairs_seen);
     if (errors == 0) begin
       $display("PASS");
       $finish;
