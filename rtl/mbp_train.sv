@@ -146,7 +146,7 @@ module mbp_train
   logic                                                btb_set_busy;
   logic                                                btb_useful_busy;
   btb_useful_wr_t                                      btb_inc;
-  logic                                                gen_pair;
+  logic            [    NumTagged:0]                   gen_pair_queues;
   bim_addr_t                                           pair_bim;
   bim_op_t                                             pair_bim_op;
   logic            [  NumTagged-1:0]                   pair_tables;
@@ -166,7 +166,7 @@ module mbp_train
       .gen_btb_skip_o (gen_btb_skip),
       .gen_ready_i    (gen_ready),
       .queue_room_i   (queue_room),
-      .gen_pair_o     (gen_pair),
+      .pair_queues_o  (gen_pair_queues),
       .pair_bim_o     (pair_bim),
       .pair_bim_op_o  (pair_bim_op),
       .pair_tables_o  (pair_tables),
@@ -196,7 +196,7 @@ module mbp_train
       .commit_i         (gen_commit),
       .vparity_i        (gen_vparity),
       .btb_skip_i       (gen_btb_skip),
-      .vpair_i          (gen_pair),
+      .vpair_queues_i   (gen_pair_queues),
       .commit_ready_o   (gen_ready),
       .ins_bank_o       (ins_bank),
       .btb_ins_valid_o  (btb_ins_valid),
@@ -381,16 +381,15 @@ module mbp_train
     end
   end
 
-  // Bimodal table, taking the second slot of a VPC pair in place of the generator
-  logic                      bim_queue_ins_valid;
+  // Bimodal table, with the row and operation of the second slot of a VPC pair, which the
+  // generator inserts
   bank_t                     bim_queue_ins_bank;
   logic    [BimRowWidth-1:0] bim_queue_ins_row;
   bim_op_t                   bim_queue_ins_op;
 
-  assign bim_queue_ins_valid = bim_ins_valid || pair_bim.valid;
-  assign bim_queue_ins_bank  = pair_bim.valid ? pair_bim.bank : ins_bank;
-  assign bim_queue_ins_row   = pair_bim.valid ? pair_bim.row : bim_ins_row;
-  assign bim_queue_ins_op    = pair_bim.valid ? pair_bim_op : bim_ins_op;
+  assign bim_queue_ins_bank = pair_bim.valid ? pair_bim.bank : ins_bank;
+  assign bim_queue_ins_row  = pair_bim.valid ? pair_bim.row : bim_ins_row;
+  assign bim_queue_ins_op   = pair_bim.valid ? pair_bim_op : bim_ins_op;
 
   logic                    bim_wr_valid;
   logic                    unused_bim_apply;
@@ -412,7 +411,7 @@ module mbp_train
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .enable_i       (enable),
-      .ins_valid_i    (bim_queue_ins_valid),
+      .ins_valid_i    (bim_ins_valid),
       .ins_bank_i     (bim_queue_ins_bank),
       .ins_row_i      (bim_queue_ins_row),
       .ins_op_i       (bim_queue_ins_op),
@@ -480,18 +479,14 @@ module mbp_train
     logic                        wr_granted;
     logic                        rd_try;
     logic                        useful_gen_q;
-    logic                        pair_take;
-    logic                        ins_valid;
     bank_t                       queue_bank;
     logic     [TageSetWidth-1:0] ins_row;
     tag_op_t                     ins_op;
 
-    // Take the second slot of a VPC pair in place of the generator
-    assign pair_take      = pair_tag.valid && pair_tables[t];
-    assign ins_valid      = tag_ins_valid[t] || pair_take;
-    assign queue_bank     = pair_take ? pair_tag.bank : ins_bank;
-    assign ins_row        = pair_take ? pair_tag.set : tag_ins_row[t];
-    assign ins_op         = pair_take ? pair_tag_op : tag_ins_op[t];
+    // Take the row and operation of the second slot of a VPC pair, which the generator inserts
+    assign queue_bank     = pair_tables[t] ? pair_tag.bank : ins_bank;
+    assign ins_row        = pair_tables[t] ? pair_tag.set : tag_ins_row[t];
+    assign ins_op         = pair_tables[t] ? pair_tag_op : tag_ins_op[t];
 
     // Usefulness arrives with the row, both a cycle after the read
     assign rd_data.data   = tag_rd_data_i[t];
@@ -506,7 +501,7 @@ module mbp_train
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .enable_i       (enable),
-        .ins_valid_i    (ins_valid),
+        .ins_valid_i    (tag_ins_valid[t]),
         .ins_bank_i     (queue_bank),
         .ins_row_i      (ins_row),
         .ins_op_i       (ins_op),
@@ -704,8 +699,8 @@ module mbp_train
   `MBP_ASSERT_NEVER(TrainStealDuringWalk, steal_d.valid && vpc_active_i, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(TrainWalkRefused, !btb_ins_valid && queue_drop[0], clk_i, rst_ni)
   `MBP_ASSERT_NEVER(
-      TrainPairShared,
-      (pair_bim.valid && bim_ins_valid) || (pair_tag.valid && (|(pair_tables & tag_ins_valid))),
+      TrainPairWithoutIssue,
+      (pair_bim.valid && !bim_ins_valid) || (pair_tag.valid && (|(pair_tables & ~tag_ins_valid))),
       clk_i, rst_ni)
   `MBP_ASSERT_NEVER(TrainStolenBankLooked,
                     steal_q.valid && lookup_i.valid && lookup_i.bank == steal_q.bank, clk_i, rst_ni)

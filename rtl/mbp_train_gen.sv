@@ -18,7 +18,7 @@ module mbp_train_gen
     input  ftq_commit_t                  commit_i,
     input  logic                         vparity_i,
     input  logic        [NumRecords-1:0] btb_skip_i,
-    input  logic                         vpair_i,
+    input  logic        [   NumTagged:0] vpair_queues_i,
     output logic                         commit_ready_o,
 
     // Operations, all in the block's bank
@@ -391,10 +391,10 @@ module mbp_train_gen
         alloc_req_q <= alloc_req;
         btb_valid_q <= |btb_cand;
         btb_inc_q   <= |btb_right;
-        bim_valid_q <= |bim_op.mask;
-        tag_valid_q <= tag_op_valid;
+        bim_valid_q <= (|bim_op.mask) || vpair_queues_i[0];
+        tag_valid_q <= tag_op_valid | vpair_queues_i[NumTagged:1];
         cond_q      <= cond;
-        vpair_q     <= vpair_i;
+        vpair_q     <= |vpair_queues_i;
       end
     end
   end
@@ -490,6 +490,8 @@ module mbp_train_gen
   `MBP_ASSERT_NEVER(GenTwoBtbRecords, commit_valid_i && !$onehot0(btb_cand), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(GenBtbOpAndInc, commit_valid_i && (|btb_cand) && (|btb_right), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(GenTwoMispredicts, commit_valid_i && !$onehot0(mispredict), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(GenPairShared, accept && (|(vpair_queues_i &{tag_op_valid, |bim_op.mask})),
+                    clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(GenKnownOutputs, {commit_ready_o, btb_ins_valid_o, bim_ins_valid_o,
                                       tag_ins_valid_o, btb_inc_o.valid, use_alt_upd_o.valid, age_o
                     }, clk_i, rst_ni)

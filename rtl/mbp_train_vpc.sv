@@ -23,8 +23,9 @@ module mbp_train_vpc
     input  logic                         gen_ready_i,
     input  logic        [ NumQueues-1:0] queue_room_i,
 
-    // Second slot of a pair, into its own queue in the cycle the generator issues the first
-    output logic                       gen_pair_o,
+    // Second slot of a pair: its queue for the generator, and its row and operation for the cycle
+    // in which the generator issues both slots
+    output logic       [  NumTagged:0] pair_queues_o,
     output bim_addr_t                  pair_bim_o,
     output bim_op_t                    pair_bim_op_o,
     output logic       [NumTagged-1:0] pair_tables_o,
@@ -537,6 +538,7 @@ module mbp_train_vpc
   bim_addr_t                                       pair_bim;
   bim_op_t                                         pair_bim_op;
   logic                                            pair_valid_q;
+  logic                                            pair_bim_valid_q;
   logic       [NumTagged-1:0]                      pair_tables_q;
   bim_addr_t                                       pair_bim_q;
   bim_op_t                                         pair_bim_op_q;
@@ -553,10 +555,9 @@ module mbp_train_vpc
   end
 
   always_comb begin
-    pair_tag       = '0;
-    pair_tag.valid = pair_queue[NumQueues-1:2] != '0;
-    pair_tag.bank  = bank_of(pair_region, pair_slot[0]);
-    pair_tag_op    = '0;
+    pair_tag      = '0;
+    pair_tag.bank = bank_of(pair_region, pair_slot[0]);
+    pair_tag_op   = '0;
     for (int unsigned t = 0; t < NumTagged; t++) begin
       if (pair_queue[t+2]) begin
         pair_tag.set              = pair_sets[t];
@@ -566,7 +567,6 @@ module mbp_train_vpc
       end
     end
     pair_bim                    = '0;
-    pair_bim.valid              = pair_queue[1];
     pair_bim.bank               = pair_tag.bank;
     pair_bim.row                = bim_row_of(pair_region);
     pair_bim_op                 = '0;
@@ -575,20 +575,26 @@ module mbp_train_vpc
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) pair_valid_q <= 1'b0;
-    else pair_valid_q <= pair_take;
+    if (!rst_ni) begin
+      pair_valid_q     <= 1'b0;
+      pair_bim_valid_q <= 1'b0;
+      pair_tables_q    <= '0;
+    end else begin
+      pair_valid_q     <= pair_take;
+      pair_bim_valid_q <= pair_take && pair_queue[1];
+      pair_tables_q    <= pair_take ? pair_queue[NumQueues-1:2] : '0;
+    end
   end
 
   always_comb begin
     pair_bim_o       = pair_bim_q;
-    pair_bim_o.valid = pair_valid_q && pair_bim_q.valid;
+    pair_bim_o.valid = pair_bim_valid_q;
     pair_tag_o       = pair_tag_q;
-    pair_tag_o.valid = pair_valid_q && pair_tag_q.valid;
+    pair_tag_o.valid = pair_tables_q != '0;
   end
 
   always_ff @(posedge clk_i) begin
     if (pair_take) begin
-      pair_tables_q <= pair_queue[NumQueues-1:2];
       pair_bim_q    <= pair_bim;
       pair_bim_op_q <= pair_bim_op;
       pair_tag_q    <= pair_tag;
@@ -719,7 +725,7 @@ module mbp_train_vpc
   assign btb_ins_bank_o = offer_bank_q;
   assign btb_ins_row_o = offer_row_q;
   assign new_target_o = new_target_q;
-  assign gen_pair_o = pair_take;
+  assign pair_queues_o = pair_take ? pair_queue[NumQueues-1:1] : '0;
   assign pair_bim_op_o = pair_bim_op_q;
   assign pair_tables_o = pair_tables_q;
   assign pair_tag_op_o = pair_tag_op_q;

@@ -1347,7 +1347,7 @@ module tb_train;
       if (events.vpc_new_target) new_target_events++;
       if (dut.walk_busy) walk_cycles++;
       if (commit_valid && !commit_ready) held_cycles++;
-      if (dut.gen_pair) pairs_seen++;
+      if (dut.gen_pair_queues != '0) pairs_seen++;
 
       // Banks that a prediction walk reads take no training access, and no steal follows a walk
       for (int lane = 0; lane < 2; lane++) begin
