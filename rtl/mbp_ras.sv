@@ -21,6 +21,8 @@ module mbp_ras
   pc_t      entry_q    [RasDepth];
   ras_ptr_t tos_q;
   ras_ptr_t tos_d;
+  pc_t      top_q;
+  pc_t      top_d;
 
   // Action on a base pointer, from the restore or the update
   logic     active;
@@ -78,14 +80,38 @@ module mbp_ras
     end
   end
 
-  // Pointer
+  // Find the next top entry. Only a pop reads the stack, and only the entry below the base,
+  // because every other action writes the entry that becomes the top.
+  pc_t below_tos;
+  pc_t below_restore;
+
+  assign below_tos = entry_q[tos_q-ras_ptr_t'(1)];
+  assign below_restore = entry_q[restore_i.ckpt.tos-ras_ptr_t'(1)];
+
+  always_comb begin
+    top_d = top_q;
+    if (active) begin
+      case (op)
+        RasPush:    top_d = push_addr;
+        RasPop:     top_d = restore_i.valid ? below_restore : below_tos;
+        RasPopPush: top_d = push_addr;
+        default:    top_d = restore_i.valid ? restore_i.ckpt.top : top_q;
+      endcase
+    end
+  end
+
+  // Pointer and top entry. The top is kept in its own register, so the checkpoint leaves the
+  // unit straight from flops instead of through the read of the stack.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tos_q <= '0;
+      top_q <= '0;
     end else if (flush_i) begin
       tos_q <= '0;
+      top_q <= '0;
     end else begin
       tos_q <= tos_d;
+      top_q <= top_d;
     end
   end
 
@@ -105,7 +131,7 @@ module mbp_ras
   end
 
   assign ckpt_o.tos = tos_q;
-  assign ckpt_o.top = entry_q[tos_q];
+  assign ckpt_o.top = top_q;
 
   // Checks
   `MBP_ASSERT_INIT(DepthMatchesPointer, RasDepth == 2 ** RasPtrWidth)
@@ -119,6 +145,7 @@ module mbp_ras
   `MBP_ASSERT_NEVER(TwoWritesCollide, push_write && top_write && push_index == top_index, clk_i,
                     rst_ni)
   `MBP_ASSERT(FlushClears, flush_i |=> ckpt_o == '0, clk_i, rst_ni)
+  `MBP_ASSERT(TopMatchesStack, top_q == entry_q[tos_q], clk_i, rst_ni)
   `MBP_COVER(
       PushWraps,
       upd_i.valid && !restore_i.valid && upd_i.act.op == RasPush && tos_q == ras_ptr_t'(RasDepth - 1),
