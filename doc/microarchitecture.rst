@@ -191,10 +191,15 @@ region *r* (``region_t``):
 An entry holds tag, ASID (16 bits), privilege (2 bits), offset, type, RVC bit
 and target (47 bits), 93 bits in all. Valid bits and 2-bit usefulness
 counters are flops, so a context flush clears the valid bits in one cycle.
-These flops take every write and flush one cycle late and are read with the
-registered address in the cycle after the read, beside the macro data. They
-therefore answer with their state in the read cycle, as the macro does, and
-the late read address reaches only the macro and a register.
+These flops take every write and flush one cycle late. A lookup or walk read
+samples them in its own cycle, together with the write or flush still held in
+the delay registers, and the response leaves from that sample register. A
+training read, whose address comes late in the cycle, reads them through a
+registered address in the cycle after the read, when they hold every change of
+the read cycle. Every reader therefore sees the state of its read cycle, as
+the macro does. The sampled bits of a lookup or walk response hold until the
+next lookup or walk read of the bank, and those of a training read are valid
+in the cycle after the read only.
 The macros have no write mask, so every write is a read-modify-write of the
 whole set.
 

@@ -49,9 +49,10 @@ module mbp_btb
     end
   end
 
-  // Valid and usefulness flops. They take every change one cycle late and are read in the
-  // cycle after the RAM read, so they still answer with the state of the read cycle while the
-  // read address only has to reach a register.
+  // Valid and usefulness flops. They take every change one cycle late. A lookup or walk read
+  // samples them in its own cycle and takes the change still in flight from the delay
+  // registers, so the response leaves from a register. A training read samples them in the
+  // cycle after, through its registered address, because its address is late in the cycle.
   way_valid_t     [NumBanks-1:0][BtbSetsPerBank-1:0] valid_q;
   way_useful_t    [NumBanks-1:0][BtbSetsPerBank-1:0] useful_q;
   logic                                              flush_q;
@@ -63,8 +64,8 @@ module mbp_btb
 
   // Per-bank read data and the flop bits read with it
   logic           [NumBanks-1:0][     WordWidth-1:0] bank_rdata;
-  way_valid_t     [NumBanks-1:0]                     bank_valid;
-  way_useful_t    [NumBanks-1:0]                     bank_useful;
+  way_valid_t     [NumBanks-1:0]                     sample_valid_q;
+  way_useful_t    [NumBanks-1:0]                     sample_useful_q;
 
   // Delay the flop updates by a cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -92,10 +93,11 @@ module mbp_btb
     logic               write_hit;
     logic               req;
     btb_set_idx_t       addr;
-    logic               flop_read_q;
-    btb_set_idx_t       flop_addr_q;
-    way_valid_t         held_valid_q;
-    way_useful_t        held_useful_q;
+    logic               sample;
+    btb_set_idx_t       sample_addr;
+    way_valid_t         sample_valid;
+    way_useful_t        sample_useful;
+    way_useful_t        useful_next;
 
     assign lookup_hit = lookup_i.valid && (lookup_i.bank == bank_t'(bank));
     assign vpc_hit[0] = vpc_lookup_i.valid[0] && (vpc_bank[0] == bank_t'(bank));
@@ -127,29 +129,42 @@ module mbp_btb
         .rdata_o(bank_rdata[bank])
     );
 
-    // Register the read address for the flop read
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        flop_read_q <= 1'b0;
-        flop_addr_q <= '0;
+    // Select the sample address by bank alone. A walk read never meets the lookup or a write in
+    // its bank, so the late valid bits only enable the sample.
+    assign sample = lookup_hit || (|vpc_hit);
+
+    always_comb begin
+      if (vpc_bank[0] == bank_t'(bank) && vpc_lookup_i.valid[0]) sample_addr = vpc_set[0];
+      else if (vpc_bank[1] == bank_t'(bank) && vpc_lookup_i.valid[1]) sample_addr = vpc_set[1];
+      else sample_addr = lookup_set;
+    end
+
+    // Sample valid and usefulness with the flush or write that the flops take in this cycle
+    always_comb begin
+      if (flush_q) begin
+        sample_valid = '0;
+      end else if (wr_valid_q && (wr_bank_q == bank_t'(bank)) && (wr_set_q == sample_addr)) begin
+        sample_valid = wr_way_valid_q;
       end else begin
-        flop_read_q <= req && !write_hit;
-        if (req && !write_hit) flop_addr_q <= addr;
+        sample_valid = valid_q[bank][sample_addr];
+      end
+
+      if (useful_wr_q.valid && (useful_wr_q.bank == bank_t'(bank)) &&
+          (useful_wr_q.set == sample_addr)) begin
+        sample_useful = useful_next;
+      end else begin
+        sample_useful = useful_q[bank][sample_addr];
       end
     end
 
-    // Read valid and usefulness after the RAM read and hold them until the next one, as the
-    // RAM holds its data
-    assign bank_valid[bank]  = flop_read_q ? valid_q[bank][flop_addr_q] : held_valid_q;
-    assign bank_useful[bank] = flop_read_q ? useful_q[bank][flop_addr_q] : held_useful_q;
-
+    // Hold the sample until the next lookup or walk read of the bank
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        held_valid_q  <= '0;
-        held_useful_q <= '0;
-      end else begin
-        held_valid_q  <= bank_valid[bank];
-        held_useful_q <= bank_useful[bank];
+        sample_valid_q[bank]  <= '0;
+        sample_useful_q[bank] <= '0;
+      end else if (sample) begin
+        sample_valid_q[bank]  <= sample_valid;
+        sample_useful_q[bank] <= sample_useful;
       end
     end
 
@@ -165,8 +180,6 @@ module mbp_btb
     end
 
     // Update usefulness of masked ways
-    way_useful_t useful_next;
-
     for (genvar way = 0; way < BtbWays; way++) begin : g_way
       logic [BtbUsefulWidth-1:0] useful_cur;
       logic [BtbUsefulWidth-1:0] useful_inc;
@@ -192,11 +205,13 @@ module mbp_btb
 
 `ifndef SYNTHESIS
     // Keep flops that take every change at once and are sampled with the read, and compare
-    // their sample with the delayed read
+    // their sample with the lookup or walk sample and with the training read
     way_valid_t  [BtbSetsPerBank-1:0] ref_valid_q;
     way_useful_t [BtbSetsPerBank-1:0] ref_useful_q;
     way_valid_t                       ref_sample_valid_q;
     way_useful_t                      ref_sample_useful_q;
+    logic                             ref_sampled_q;
+    logic                             ref_train_read_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -204,7 +219,11 @@ module mbp_btb
         ref_useful_q        <= '0;
         ref_sample_valid_q  <= '0;
         ref_sample_useful_q <= '0;
+        ref_sampled_q       <= 1'b0;
+        ref_train_read_q    <= 1'b0;
       end else begin
+        ref_sampled_q    <= sample;
+        ref_train_read_q <= read_hit;
         if (req && !write_hit) begin
           ref_sample_valid_q  <= ref_valid_q[addr];
           ref_sample_useful_q <= ref_useful_q[addr];
@@ -223,25 +242,37 @@ module mbp_btb
       end
     end
 
-    `MBP_ASSERT(FlopReadAsSampled,
-                {bank_valid[bank], bank_useful[bank]} == {ref_sample_valid_q, ref_sample_useful_q},
+    `MBP_ASSERT(SampleAsRead,
+                ref_sampled_q |->
+                {sample_valid_q[bank], sample_useful_q[bank]} ==
+                {ref_sample_valid_q, ref_sample_useful_q},
+                clk_i, rst_ni)
+    `MBP_ASSERT(TrainReadAsRead,
+                ref_train_read_q |->
+                {train_rd_data_o.valid, train_rd_data_o.useful} ==
+                {ref_sample_valid_q, ref_sample_useful_q},
                 clk_i, rst_ni)
 `endif
   end
 
-  // Remember which bank each reader used
-  bank_t       lookup_bank_q;
-  bank_t       read_bank_q;
-  bank_t [1:0] vpc_bank_q;
+  // Remember which bank each reader used, and the set of the training read
+  bank_t              lookup_bank_q;
+  bank_t              read_bank_q;
+  btb_set_idx_t       read_set_q;
+  bank_t        [1:0] vpc_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup_bank_q <= '0;
       read_bank_q   <= '0;
+      read_set_q    <= '0;
       vpc_bank_q    <= '0;
     end else begin
       if (lookup_i.valid) lookup_bank_q <= lookup_i.bank;
-      if (train_rd_i.valid) read_bank_q <= train_rd_i.bank;
+      if (train_rd_i.valid) begin
+        read_bank_q <= train_rd_i.bank;
+        read_set_q  <= train_rd_i.set;
+      end
       for (int lane = 0; lane < 2; lane++) begin
         if (vpc_lookup_i.valid[lane]) vpc_bank_q[lane] <= vpc_bank[lane];
       end
@@ -250,18 +281,20 @@ module mbp_btb
 
   // Return whole sets
   assign lookup_rsp_o.way = bank_rdata[lookup_bank_q];
-  assign lookup_rsp_o.valid = bank_valid[lookup_bank_q];
-  assign lookup_rsp_o.useful = bank_useful[lookup_bank_q];
+  assign lookup_rsp_o.valid = sample_valid_q[lookup_bank_q];
+  assign lookup_rsp_o.useful = sample_useful_q[lookup_bank_q];
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_vpc_rsp
     assign vpc_rsp_o[lane].way = bank_rdata[vpc_bank_q[lane]];
-    assign vpc_rsp_o[lane].valid = bank_valid[vpc_bank_q[lane]];
-    assign vpc_rsp_o[lane].useful = bank_useful[vpc_bank_q[lane]];
+    assign vpc_rsp_o[lane].valid = sample_valid_q[vpc_bank_q[lane]];
+    assign vpc_rsp_o[lane].useful = sample_useful_q[vpc_bank_q[lane]];
   end
 
+  // A training read takes the flops in the cycle after, when they hold every change of its read
+  // cycle
   assign train_rd_data_o.way = bank_rdata[read_bank_q];
-  assign train_rd_data_o.valid = bank_valid[read_bank_q];
-  assign train_rd_data_o.useful = bank_useful[read_bank_q];
+  assign train_rd_data_o.valid = valid_q[read_bank_q][read_set_q];
+  assign train_rd_data_o.useful = useful_q[read_bank_q][read_set_q];
 
   // Check port rules
   `MBP_ASSERT_NEVER(LookupWriteSameBank,
