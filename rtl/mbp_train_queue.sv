@@ -146,18 +146,24 @@ module mbp_train_queue
     end
   end
 
-  // Read and write chosen in the cycle before
+  // Read and write chosen in the cycle before. The read is kept as a one-hot entry vector and
+  // its bank and row are read from the entry, so the choice ends at a register without an
+  // encoder or a row multiplexer behind it.
   logic                     plan_valid_q;
-  logic  [    IdxWidth-1:0] plan_idx_q;
-  bank_t                    plan_bank_q;
-  logic  [RowAddrWidth-1:0] plan_row_q;
-  logic                     plan_stolen_q;
+  logic  [       Depth-1:0] plan_sel_q;
+  logic  [    IdxWidth-1:0] plan_idx;
+  bank_t                    plan_bank;
+  logic  [RowAddrWidth-1:0] plan_row;
   logic                     wplan_valid_q;
   logic  [    IdxWidth-1:0] wplan_idx_q;
 
   logic  [       Depth-1:0] wr_held;
   logic  [       Depth-1:0] waiting;
   logic  [       Depth-1:0] at_limit_q;
+
+  assign plan_idx  = encode(plan_sel_q);
+  assign plan_bank = bank_q[plan_idx];
+  assign plan_row  = addr_q[plan_idx];
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
@@ -179,9 +185,9 @@ module mbp_train_queue
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
-      unplanned[i] = (waiting[i] && !(plan_valid_q && plan_idx_q == IdxWidth'(i))) ||
+      unplanned[i] = (waiting[i] && !(plan_valid_q && plan_sel_q[i])) ||
           (wr_held[i] && !(wplan_valid_q && wplan_idx_q == IdxWidth'(i) &&
-          !(plan_valid_q && plan_bank_q == bank_q[i])));
+          !(plan_valid_q && plan_bank == bank_q[i])));
     end
   end
 
@@ -222,7 +228,7 @@ module mbp_train_queue
   assign wr_lookup    = lookup_valid_i && lookup_bank_i == wr_bank_o &&
       !(steal_i.valid && steal_i.bank == wr_bank_o);
   assign wr_kill      = !enable_i || ins_link[wplan_idx_q] ||
-      (plan_valid_q && plan_bank_q == wr_bank_o) ||
+      (plan_valid_q && plan_bank == wr_bank_o) ||
       (wr_banked && (walk_banks_i[wr_bank_o] || wr_lookup));
   assign wr_valid_o = wr_granted_o && !wr_kill;
   assign wr_granted_o = wplan_valid_q && wr_held[wplan_idx_q];
@@ -257,15 +263,17 @@ module mbp_train_queue
 
   // Send the read chosen in the cycle before. It is cancelled when the lookup reads another row
   // of its bank or a walk reads the bank, and the operation waits to be chosen again.
+  logic plan_stolen;
   logic plan_lookup;
 
-  assign plan_lookup = lookup_valid_i && lookup_bank_i == plan_bank_q && !plan_stolen_q &&
-      lookup_row_i != plan_row_q;
-  assign rd_kill = !enable_i || walk_banks_i[plan_bank_q] || plan_lookup;
+  assign plan_stolen = steal_i.valid && steal_i.bank == plan_bank;
+  assign plan_lookup = lookup_valid_i && lookup_bank_i == plan_bank && !plan_stolen &&
+      lookup_row_i != plan_row;
+  assign rd_kill = !enable_i || walk_banks_i[plan_bank] || plan_lookup;
   assign rd_try_o = plan_valid_q;
   assign rd_valid_o = plan_valid_q && !rd_kill;
-  assign rd_bank_o = plan_bank_q;
-  assign rd_row_o = plan_row_q;
+  assign rd_bank_o = plan_bank;
+  assign rd_row_o = plan_row;
 
   // Forward only in cycles without a chosen read, because the read takes the apply stage next
   logic [    Depth-1:0] fw_cand;
@@ -319,7 +327,9 @@ module mbp_train_queue
   assign apply_gets_succ = ins_fire && ins_chained && ins_pred == ain_idx_q;
   assign apply_free = ain_valid_q && result_dirty == '0 && !succ_q[ain_idx_q] && !apply_gets_succ;
 
-  // Count cycles an entry loses its bank to the lookup
+  // Count cycles an entry loses its bank to the lookup. The waits are compared with the limit a
+  // cycle ahead, because the starving bank steers the next cycle's choices in every queue, so a
+  // new TRAIN.STARVE value takes effect a cycle later.
   logic [Depth-1:0] needs_bank;
   logic [Depth-1:0] blocked;
   logic [Depth-1:0] starving;
@@ -414,29 +424,26 @@ module mbp_train_queue
   // lose to the read when both are chosen in one bank. A lookup of the operation's own row leaves
   // the bank free, because the read can share it. No read is chosen while a forward is held
   // back, so the forward goes next.
-  logic  [       Depth-1:0] plan_cand;
-  logic  [       Depth-1:0] plan_next_stolen;
-  logic  [       Depth-1:0] plan_free;
-  logic  [       Depth-1:0] plan_grant_stolen;
-  logic  [       Depth-1:0] plan_grant_free;
-  logic  [       Depth-1:0] plan_grant_any;
-  logic  [       Depth-1:0] hurry_plan;
-  logic                     new_cand;
-  logic                     new_next_stolen;
-  logic                     new_free;
-  logic                     plan_valid_d;
-  logic                     plan_new;
-  logic  [    IdxWidth-1:0] plan_idx_d;
-  bank_t                    plan_bank_d;
-  logic  [RowAddrWidth-1:0] plan_row_d;
-  logic                     plan_stolen_d;
+  logic [Depth-1:0] plan_cand;
+  logic [Depth-1:0] plan_next_stolen;
+  logic [Depth-1:0] plan_free;
+  logic [Depth-1:0] plan_grant_stolen;
+  logic [Depth-1:0] plan_grant_free;
+  logic [Depth-1:0] plan_grant_any;
+  logic [Depth-1:0] hurry_plan;
+  logic             new_cand;
+  logic             new_next_stolen;
+  logic             new_free;
+  logic             plan_valid_d;
+  logic             plan_new;
+  logic [Depth-1:0] plan_sel_d;
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
       logic lookup_other;
       lookup_other = lookup_valid_i && lookup_bank_i == bank_q[i] && lookup_row_i != addr_q[i];
       plan_cand[i] = enable_i && !fw_held && waiting[i] &&
-          !(plan_valid_q && plan_idx_q == IdxWidth'(i) && !rd_kill) &&
+          !(plan_valid_q && plan_sel_q[i] && !rd_kill) &&
           !(hurry_write_any && hurry_write_bank == bank_q[i]);
       plan_next_stolen[i] = steal_next_i.valid && steal_next_i.bank == bank_q[i] &&
           !write_banks[bank_q[i]];
@@ -454,7 +461,7 @@ module mbp_train_queue
   // Choose the hurried read even while a forward waits, which then goes a cycle later
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
-      hurry_plan[i] = hurry_read[i] && !(plan_valid_q && plan_idx_q == IdxWidth'(i) && !rd_kill);
+      hurry_plan[i] = hurry_read[i] && !(plan_valid_q && plan_sel_q[i] && !rd_kill);
     end
   end
 
@@ -465,30 +472,42 @@ module mbp_train_queue
   always_comb begin
     plan_valid_d = 1'b1;
     plan_new     = 1'b0;
-    plan_idx_d   = '0;
+    plan_sel_d   = '0;
     if (|hurry_plan) begin
-      plan_idx_d = encode(hurry_read);
+      plan_sel_d = hurry_read;
     end else if (|plan_grant_stolen) begin
-      plan_idx_d = encode(plan_grant_stolen);
+      plan_sel_d = plan_grant_stolen;
     end else if (new_cand && new_next_stolen) begin
       plan_new = 1'b1;
     end else if (|plan_grant_free) begin
-      plan_idx_d = encode(plan_grant_free);
+      plan_sel_d = plan_grant_free;
     end else if (new_cand && new_free) begin
       plan_new = 1'b1;
     end else if (|plan_grant_any) begin
-      plan_idx_d = encode(plan_grant_any);
+      plan_sel_d = plan_grant_any;
     end else begin
       plan_new     = new_cand;
       plan_valid_d = new_cand;
     end
-    plan_stolen_d = (|hurry_plan) ?
-        steal_next_i.valid && steal_next_i.bank == bank_q[plan_idx_d] :
-        (|plan_grant_stolen) || (plan_new && new_next_stolen);
-    if (plan_new) plan_idx_d = ins_idx;
-    plan_bank_d = plan_new ? ins_bank_i : bank_q[plan_idx_d];
-    plan_row_d  = plan_new ? ins_row_i : addr_q[plan_idx_d];
+    if (plan_new) plan_sel_d = ins_onehot;
   end
+
+  // Compare every value that a wait can take next with the limit from the registers, so the
+  // next-state logic below only picks the result
+  logic [Depth-1:0] limit_now;
+  logic [Depth-1:0] limit_count;
+  logic             limit_zero;
+  logic             limit_fw;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      limit_now[i]   = wait_q[i] >= starve_limit_i;
+      limit_count[i] = (WaitWidth + 1)'(wait_q[i]) + 1'b1 >= (WaitWidth + 1)'(starve_limit_i);
+    end
+  end
+
+  assign limit_zero = starve_limit_i == '0;
+  assign limit_fw   = limit_now[sel_pred];
 
   // Next state of every entry
   always_comb begin
@@ -505,9 +524,13 @@ module mbp_train_queue
       dirty_d[i] = dirty_q[i];
       pred_d[i]  = pred_q[i];
       wait_d[i]  = wait_q[i];
+      at_limit_d[i] = limit_now[i];
 
       // Count starvation
-      if ((blocked[i] || passed[i]) && wait_q[i] != '1) wait_d[i] = wait_q[i] + WaitWidth'(1);
+      if ((blocked[i] || passed[i]) && wait_q[i] != '1) begin
+        wait_d[i] = wait_q[i] + WaitWidth'(1);
+        at_limit_d[i] = limit_count[i];
+      end
 
       // Take the applied row
       if (ain_valid_q && ain_idx_q == IdxWidth'(i)) begin
@@ -518,13 +541,15 @@ module mbp_train_queue
 
       // Start the forward, or the read chosen in the cycle before
       if (sel_entry && sel_idx == IdxWidth'(i)) begin
-        state_d[i]   = EntryInput;
-        chained_d[i] = 1'b0;
-        wait_d[i]    = fw_wait;
+        state_d[i]    = EntryInput;
+        chained_d[i]  = 1'b0;
+        wait_d[i]     = fw_wait;
+        at_limit_d[i] = limit_fw;
       end
-      if (rd_valid_o && plan_idx_q == IdxWidth'(i)) begin
-        state_d[i] = EntryInput;
-        wait_d[i]  = '0;
+      if (rd_valid_o && plan_sel_q[i]) begin
+        state_d[i]    = EntryInput;
+        wait_d[i]     = '0;
+        at_limit_d[i] = limit_zero;
       end
 
       // Leave after the write, the forward or a clean apply
@@ -540,16 +565,17 @@ module mbp_train_queue
 
     // Insert the new operation
     if (ins_fire) begin
-      valid_d[ins_idx]   = 1'b1;
-      state_d[ins_idx]   = sel_new ? EntryInput : EntryWait;
-      bank_d[ins_idx]    = ins_bank_i;
-      addr_d[ins_idx]    = ins_row_i;
-      op_d[ins_idx]      = ins_op_i;
-      dirty_d[ins_idx]   = '0;
-      chained_d[ins_idx] = ins_chained && !sel_new;
-      pred_d[ins_idx]    = ins_pred;
-      succ_d[ins_idx]    = 1'b0;
-      wait_d[ins_idx]    = sel_new ? fw_wait : '0;
+      valid_d[ins_idx]    = 1'b1;
+      state_d[ins_idx]    = sel_new ? EntryInput : EntryWait;
+      bank_d[ins_idx]     = ins_bank_i;
+      addr_d[ins_idx]     = ins_row_i;
+      op_d[ins_idx]       = ins_op_i;
+      dirty_d[ins_idx]    = '0;
+      chained_d[ins_idx]  = ins_chained && !sel_new;
+      pred_d[ins_idx]     = ins_pred;
+      succ_d[ins_idx]     = 1'b0;
+      wait_d[ins_idx]     = sel_new ? fw_wait : '0;
+      at_limit_d[ins_idx] = sel_new ? limit_fw : limit_zero;
       for (int unsigned j = 0; j < Depth; j++) begin
         older_d[j][ins_idx] = IdxWidth'(j) != ins_idx;
         older_d[ins_idx][j] = 1'b0;
@@ -557,16 +583,10 @@ module mbp_train_queue
     end
   end
 
-  // Compare the waits with the limit a cycle ahead, because the starving bank steers the next
-  // cycle's choices in every queue. A new TRAIN.STARVE value takes effect a cycle later.
-  always_comb begin
-    for (int unsigned i = 0; i < Depth; i++) at_limit_d[i] = wait_d[i] >= starve_limit_i;
-  end
-
   // Next apply input
   always_comb begin
     ain_valid_d = sel_fw || rd_valid_o;
-    ain_idx_d   = sel_fw ? sel_idx : plan_idx_q;
+    ain_idx_d   = sel_fw ? sel_idx : plan_idx;
     ain_ram_d   = !sel_fw;
     ain_data_d  = ain_data_q;
     ain_dirty_d = '0;
@@ -588,7 +608,7 @@ module mbp_train_queue
       ain_ram_q     <= 1'b0;
       ain_dirty_q   <= '0;
       plan_valid_q  <= 1'b0;
-      plan_idx_q    <= '0;
+      plan_sel_q    <= '0;
       wplan_valid_q <= 1'b0;
       wplan_idx_q   <= '0;
       at_limit_q    <= '0;
@@ -608,7 +628,7 @@ module mbp_train_queue
       ain_ram_q     <= ain_ram_d;
       ain_dirty_q   <= ain_dirty_d;
       plan_valid_q  <= plan_valid_d;
-      plan_idx_q    <= plan_idx_d;
+      plan_sel_q    <= plan_sel_d;
       wplan_valid_q <= wplan_valid_d;
       wplan_idx_q   <= wplan_idx_d;
       at_limit_q    <= at_limit_d;
@@ -624,9 +644,6 @@ module mbp_train_queue
   // Addresses, operations and rows
   always_ff @(posedge clk_i) begin
     ain_data_q <= ain_data_d;
-    plan_bank_q <= plan_bank_d;
-    plan_row_q <= plan_row_d;
-    plan_stolen_q <= plan_stolen_d;
     for (int unsigned i = 0; i < Depth; i++) begin
       bank_q[i] <= bank_d[i];
       addr_q[i] <= addr_d[i];
@@ -657,10 +674,20 @@ module mbp_train_queue
 
   // Checks
   `MBP_ASSERT_INIT(QueueDepthPow2, Depth == (1 << IdxWidth))
+`ifndef SYNTHESIS
+  logic [Depth-1:0] limit_check;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) limit_check[i] = wait_d[i] >= starve_limit_i;
+  end
+
+  `MBP_ASSERT(QueueLimitAhead, at_limit_d == limit_check, clk_i, rst_ni)
+`endif
   `MBP_ASSERT(QueueOneForward, $onehot0(fw_grant), clk_i, rst_ni)
+  `MBP_ASSERT(QueueOneRead, $onehot0(plan_sel_d) && (plan_valid_d == (|plan_sel_d)), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(
       QueueReadPlan,
-      plan_valid_q && !(valid_q[plan_idx_q] && state_q[plan_idx_q] == EntryWait && !chained_q[plan_idx_q] && bank_q[plan_idx_q] == plan_bank_q && addr_q[plan_idx_q] == plan_row_q),
+      plan_valid_q && !(valid_q[plan_idx] && state_q[plan_idx] == EntryWait && !chained_q[plan_idx]),
       clk_i, rst_ni)
   `MBP_ASSERT_NEVER(QueueForwardWithRead, sel_fw && plan_valid_q, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(QueueReadWriteSameBank, rd_valid_o && wr_valid_o && rd_bank_o == wr_bank_o,

@@ -16,8 +16,8 @@ bind mbp_train_queue mbp_train_queue_checks #(
     .hurry_read   (hurry_read),
     .hurry_write  (hurry_write),
     .plan_valid_q (plan_valid_q),
-    .plan_idx_q   (plan_idx_q),
-    .plan_bank_q  (plan_bank_q),
+    .plan_idx_q   (plan_idx),
+    .plan_bank_q  (plan_bank),
     .wplan_valid_q(wplan_valid_q),
     .wplan_idx_q  (wplan_idx_q)
 );
