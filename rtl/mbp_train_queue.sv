@@ -262,13 +262,11 @@ module mbp_train_queue
   assign ins_pred_ready = state_q[ins_pred] == EntryHeld || (ain_valid_q && ain_idx_q == ins_pred);
 
   // Send the read chosen in the cycle before. It is cancelled when the lookup reads another row
-  // of its bank or a walk reads the bank, and the operation waits to be chosen again.
-  logic plan_stolen;
+  // of its bank or a walk reads the bank, and the operation waits to be chosen again. The lookup
+  // never reads a stolen bank, so the steal needs no term here.
   logic plan_lookup;
 
-  assign plan_stolen = steal_i.valid && steal_i.bank == plan_bank;
-  assign plan_lookup = lookup_valid_i && lookup_bank_i == plan_bank && !plan_stolen &&
-      lookup_row_i != plan_row;
+  assign plan_lookup = lookup_valid_i && lookup_bank_i == plan_bank && lookup_row_i != plan_row;
   assign rd_kill = !enable_i || walk_banks_i[plan_bank] || plan_lookup;
   assign rd_try_o = plan_valid_q;
   assign rd_valid_o = plan_valid_q && !rd_kill;
