@@ -176,12 +176,12 @@ module mbp_train_queue
   // that the queue itself would cancel, goes first once it has been passed over for TRAIN.STARVE
   // cycles. Only that one is counted and hurried, so the wait of every operation is bounded by
   // the limit and the entries ahead of it.
-  logic  [Depth-1:0] unplanned;
-  logic  [Depth-1:0] oldest;
-  logic  [Depth-1:0] hurry_read;
-  logic  [Depth-1:0] hurry_write;
-  logic              hurry_write_any;
-  bank_t             hurry_write_bank;
+  logic [Depth-1:0] unplanned;
+  logic [Depth-1:0] oldest;
+  logic [Depth-1:0] hurry_read;
+  logic [Depth-1:0] hurry_write;
+  logic [Depth-1:0] hurry_write_near;
+  logic             hurry_write_new;
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
@@ -209,8 +209,20 @@ module mbp_train_queue
   assign oldest = pick_oldest(unplanned, older_q);
   assign hurry_read = enable_i ? oldest & waiting & at_limit_q & hurry_bank : '0;
   assign hurry_write = enable_i ? oldest & wr_held & at_limit_q & hurry_bank : '0;
-  assign hurry_write_any = |hurry_write;
-  assign hurry_write_bank = bank_q[encode(hurry_write)];
+
+  // Mark the operations in the bank of the hurried write. The bank compares come from the
+  // registers and the one-hot hurried write only selects them, to keep an encoder and a bank
+  // multiplexer off the paths from the walk banks to the read choice.
+  always_comb begin
+    hurry_write_new = 1'b0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      hurry_write_near[i] = 1'b0;
+      for (int unsigned j = 0; j < Depth; j++) begin
+        if (hurry_write[j] && bank_q[j] == bank_q[i]) hurry_write_near[i] = 1'b1;
+      end
+      if (hurry_write[i] && bank_q[i] == ins_bank_i) hurry_write_new = 1'b1;
+    end
+  end
 
   // Send the write chosen in the cycle before. It is cancelled when the read chosen for this
   // cycle uses its bank, when the lookup or a walk takes its bank for a RAM part, or when the
@@ -442,15 +454,14 @@ module mbp_train_queue
       lookup_other = lookup_valid_i && lookup_bank_i == bank_q[i] && lookup_row_i != addr_q[i];
       plan_cand[i] = enable_i && !fw_held && waiting[i] &&
           !(plan_valid_q && plan_sel_q[i] && !rd_kill) &&
-          !(hurry_write_any && hurry_write_bank == bank_q[i]);
+          !hurry_write_near[i];
       plan_next_stolen[i] = steal_next_i.valid && steal_next_i.bank == bank_q[i] &&
           !write_banks[bank_q[i]];
       plan_free[i] = !walk_banks_i[bank_q[i]] && !write_banks[bank_q[i]] && !lookup_other;
     end
   end
 
-  assign new_cand = ins_fire && enable_i && !fw_held && !ins_chained &&
-      !(hurry_write_any && hurry_write_bank == ins_bank_i);
+  assign new_cand = ins_fire && enable_i && !fw_held && !ins_chained && !hurry_write_new;
   assign new_next_stolen = steal_next_i.valid && steal_next_i.bank == ins_bank_i &&
       !write_banks[ins_bank_i];
   assign new_free = !walk_banks_i[ins_bank_i] && !write_banks[ins_bank_i] &&
@@ -682,6 +693,7 @@ module mbp_train_queue
   `MBP_ASSERT(QueueLimitAhead, at_limit_d == limit_check, clk_i, rst_ni)
 `endif
   `MBP_ASSERT(QueueOneForward, $onehot0(fw_grant), clk_i, rst_ni)
+  `MBP_ASSERT(QueueOneOldest, $onehot0(oldest), clk_i, rst_ni)
   `MBP_ASSERT(QueueOneRead, $onehot0(plan_sel_d) && (plan_valid_d == (|plan_sel_d)), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(
       QueueReadPlan,
