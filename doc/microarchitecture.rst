@@ -337,7 +337,9 @@ time. If the entry was replaced since the prediction, the update is skipped.
 Return stack
 ------------
 
-The return stack has 32 entries in flops and a 5-bit top pointer.
+The return stack has 32 entries in flops and a 5-bit top pointer. A copy of
+the top entry is kept in its own register beside the pointer, so the
+checkpoint leaves the unit from flops and not through a read of the stack.
 
 .. list-table::
    :header-rows: 1
