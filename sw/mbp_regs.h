@@ -9,8 +9,8 @@
 #define MBP_HINT_OFFSET 0x008u
 #define MBP_TRAIN_OFFSET 0x00Cu
 #define MBP_STATUS_OFFSET 0x010u
-#define MBP_COUNTER_BASE_OFFSET 0x100u
-#define MBP_COUNTER_OFFSET(index) (MBP_COUNTER_BASE_OFFSET + 4u * (unsigned)(index))
+#define MBP_EVENT_BASE_OFFSET 0x100u
+#define MBP_EVENT_OFFSET(index) (MBP_EVENT_BASE_OFFSET + 4u * (unsigned)(index))
 
 /* CTRL */
 #define MBP_CTRL_UBTB_EN_SHIFT 0u
@@ -26,8 +26,8 @@
 #define MBP_CTRL_UPDATE_MAX_SHIFT 5u
 #define MBP_CTRL_UPDATE_MAX_MASK 0x00000020u
 /* Writing 1 requests a context flush. The bit always reads as 0. */
-#define MBP_CTRL_SW_FLUSH_SHIFT 8u
-#define MBP_CTRL_SW_FLUSH_MASK 0x00000100u
+#define MBP_CTRL_FLUSH_SHIFT 8u
+#define MBP_CTRL_FLUSH_MASK 0x00000100u
 #define MBP_CTRL_RESET 0x0000001Fu
 
 /* LATENCY, threshold in cycles as 8.4 fixed point */
@@ -43,17 +43,17 @@
 #define MBP_HINT_RESET 0x00000004u
 
 /* TRAIN */
-#define MBP_TRAIN_STARVE_LIMIT_SHIFT 0u
-#define MBP_TRAIN_STARVE_LIMIT_MASK 0x000000FFu
+#define MBP_TRAIN_STARVE_SHIFT 0u
+#define MBP_TRAIN_STARVE_MASK 0x000000FFu
 #define MBP_TRAIN_RESET 0x00000010u
 
-/* STATUS, read-only. INIT_BUSY is set from reset until the initialization walk ends. */
-#define MBP_STATUS_INIT_BUSY_SHIFT 0u
-#define MBP_STATUS_INIT_BUSY_MASK 0x00000001u
-#define MBP_STATUS_FLUSH_BUSY_SHIFT 1u
-#define MBP_STATUS_FLUSH_BUSY_MASK 0x00000002u
+/* STATUS, read-only. INIT is set from reset until the initialization walk ends. */
+#define MBP_STATUS_INIT_SHIFT 0u
+#define MBP_STATUS_INIT_MASK 0x00000001u
+#define MBP_STATUS_FLUSH_SHIFT 1u
+#define MBP_STATUS_FLUSH_MASK 0x00000002u
 
-/* Event counters, read-only, 32 bits, wrapping, reset to 0 */
+/* Event counters EVENT[i], read-only, 32 bits, wrapping, reset to 0 */
 #define MBP_EVENT_BLOCK_ENQ 0u
 #define MBP_EVENT_FETCH_SENT 1u
 #define MBP_EVENT_UBTB_HIT 2u
