@@ -22,8 +22,9 @@ halfword inside the region. A register index is 0 to 31 for x0 to x31 and 32
 to 63 for f0 to f31. An FTQ index is 7 bits.
 
 Every transfer is sampled on the rising edge of ``clk_i``. Valid-only ports
-carry a transfer in every cycle whose valid bit is set. The fetch-target port
-is the only port with flow control.
+carry a transfer in every cycle whose valid bit is set. Only the fetch-target
+port has flow control. The register bus adds a wait state only in the first
+cycle after reset.
 
 Clock and reset
 ---------------
@@ -71,7 +72,7 @@ Inputs that arrive during the walk are handled as follows.
        The held redirect is applied in the cycle the walk ends, so prediction
        starts at its PC instead of the reset vector.
    * - Register bus
-     - Accepted normally, with zero wait states.
+     - Accepted normally. Only the first cycle after reset adds a wait state.
    * - Resolve, retire, predecode, mispredict stream
      - Ignored. The FTQ is empty, so a legal back end sends none.
 
@@ -301,9 +302,13 @@ once and in any order, including branches on the wrong path.
      - The block's shape was wrong at this branch (direction, or target of a
        taken exit, or a taken branch that the block did not predict).
 
-Every resolve of a live block records the branch's resolve latency, the
-cycles from the block's enqueue to the resolve, saturated at 255. A resolve
-with ``mispredict`` set repairs the block as described under *Repair*.
+A resolve of a live block records the branch's resolve latency, the cycles
+from the block's enqueue to the resolve, saturated at 255. The latency is kept
+only for a branch that the block holds in a record (one of its two slots, or
+an exit that a repair added), and a resolve that wins a repair keeps it in the
+new exit's record. A later resolve of the same branch replaces the value, and
+a predecode correction that repairs at the branch clears it. A resolve with
+``mispredict`` set repairs the block as described under *Repair*.
 
 Retire
 ~~~~~~
@@ -461,8 +466,9 @@ outcome is fixed as follows.
    * - Back-end redirect and any resolve or correction in one cycle
      - The redirect wins. The others are dropped.
    * - Two resolves and a correction that all mispredict in one cycle
-     - The oldest by FTQ age wins, then the lowest offset. Lane order does
-       not matter. The others are dropped, and the back end resolves them
+     - The oldest by FTQ age wins, then the lowest offset. When two requests
+       name the same branch, lane 0 wins over lane 1 and a resolve over the
+       correction. The others are dropped, and the back end resolves them
        again if they are still live.
    * - A repair for a younger branch, then one for an older branch
      - The older one repairs again and squashes the younger repair's work.
@@ -588,7 +594,8 @@ misaligned address counts as unmapped, and ``pprot`` is ignored. ``pstrb`` selec
 bytes written. An access to an unmapped address, or a write to a read-only
 register, returns ``pslverr`` and changes nothing. A read returns the
 register as it stood in the setup phase of the transfer, because the read
-data are registered there. ``sw/mbp_regs.h`` gives the same map for software.
+data are registered there. A read whose setup phase falls while ``rst_ni`` is
+low therefore returns 0. ``sw/mbp_regs.h`` gives the same map for software.
 
 .. list-table::
    :header-rows: 1
@@ -622,8 +629,8 @@ data are registered there. ``sw/mbp_regs.h`` gives the same map for software.
    * - 0x010
      - ``STATUS``
      - RO
-     - [0] ``INIT`` initialization walk in progress, [1] ``FLUSH`` context
-       flush in progress
+     - [0] ``INIT`` (1) initialization walk in progress, [1] ``FLUSH`` (0)
+       context flush in progress
    * - 0x100 + 4 *i*
      - ``EVENT[i]``
      - RO
