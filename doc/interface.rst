@@ -132,6 +132,12 @@ block that a repair truncates after it was sent is not sent again, because
 its instructions up to the new exit were already requested. ``fetch_valid_o``
 never depends combinationally on ``fetch_ready_i``.
 
+``fetch_valid_o`` can fall without a transfer. It is low in the cycle after a
+back-end redirect, or after a mispredicting resolve or a correction that names
+a live entry within its end offset, and in the cycle after that when a repair
+follows. The block offered when it rises again can differ from the one
+offered before.
+
 .. list-table::
    :header-rows: 1
 
