@@ -644,10 +644,13 @@ low therefore returns 0. ``sw/mbp_regs.h`` gives the same map for software.
 
 The merge-point fields act at these points. ``LATENCY.THRESHOLD``,
 ``HINT.CONF`` and ``CTRL.MPP_EN`` are read by the decision in the cycle a
-block is written into the FTQ, and ``CTRL.MPP_EN`` again in the cycle of the
-block's transfer. ``LATENCY.WEIGHT`` is read in the cycle a latency average
-is written, one cycle after the commit handshake of the block that trains
-it. A write takes effect in the cycle after its access phase.
+block is written into the FTQ. ``CTRL.MPP_EN`` is read again in the cycle of
+the block's transfer, and in the cycle a start beat arrives, which starts an
+episode only while it is set. ``LATENCY.WEIGHT`` is read in the cycle a
+latency average is written, one cycle after the commit handshake of the block
+that trains it. ``CTRL.UPDATE_MAX`` is read in the cycle after an insert
+appears on the ``mp_insert`` net, when the table compares the insert with the
+entry it hits. A write takes effect in the cycle after its access phase.
 
 Unlisted bits read 0 and ignore writes. A disabled feature falls back as
 follows: without the micro-BTB, the first stage predicts sequential blocks;
