@@ -557,7 +557,9 @@ outcome is fixed as follows.
    * - Two update-list outcomes on one merge-point entry in one cycle
      - Both apply as one write of their sum.
    * - A start beat while an episode is live
-     - The old episode ends and the new branch starts a new one.
+     - The old episode ends. The new branch starts a new one only if
+       ``cond`` and ``CTRL.MPP_EN`` are set and the branch does not retire
+       in the cycle of the start beat.
    * - A start beat in the cycle its own branch retires
      - No episode starts and ``episode_abandoned`` is counted.
    * - A context flush while a merge insert is on its way to the table
