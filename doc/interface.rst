@@ -22,8 +22,9 @@ halfword inside the region. A register index is 0 to 31 for x0 to x31 and 32
 to 63 for f0 to f31. An FTQ index is 7 bits.
 
 Every transfer is sampled on the rising edge of ``clk_i``. Valid-only ports
-carry a transfer in every cycle whose valid bit is set. The fetch-target port
-is the only port with flow control.
+carry a transfer in every cycle whose valid bit is set. Only the fetch-target
+port has flow control. The register bus adds a wait state only in the first
+cycle after reset.
 
 Clock and reset
 ---------------
@@ -71,7 +72,7 @@ Inputs that arrive during the walk are handled as follows.
        The held redirect is applied in the cycle the walk ends, so prediction
        starts at its PC instead of the reset vector.
    * - Register bus
-     - Accepted normally, with zero wait states.
+     - Accepted normally. Only the first cycle after reset adds a wait state.
    * - Resolve, retire, predecode, mispredict stream
      - Ignored. The FTQ is empty, so a legal back end sends none.
 
@@ -130,6 +131,12 @@ high. Blocks leave in FTQ order, and each live block is sent exactly once. A
 block that a repair truncates after it was sent is not sent again, because
 its instructions up to the new exit were already requested. ``fetch_valid_o``
 never depends combinationally on ``fetch_ready_i``.
+
+``fetch_valid_o`` can fall without a transfer. It is low in the cycle after a
+back-end redirect, or after a mispredicting resolve or a correction that names
+a live entry within its end offset, and in the cycle after that when a repair
+follows. The block offered when it rises again can differ from the one
+offered before.
 
 .. list-table::
    :header-rows: 1
@@ -301,9 +308,13 @@ once and in any order, including branches on the wrong path.
      - The block's shape was wrong at this branch (direction, or target of a
        taken exit, or a taken branch that the block did not predict).
 
-Every resolve of a live block records the branch's resolve latency, the
-cycles from the block's enqueue to the resolve, saturated at 255. A resolve
-with ``mispredict`` set repairs the block as described under *Repair*.
+A resolve of a live block records the branch's resolve latency, the cycles
+from the block's enqueue to the resolve, saturated at 255. The latency is kept
+only for a branch that the block holds in a record (one of its two slots, or
+an exit that a repair added), and a resolve that wins a repair keeps it in the
+new exit's record. A later resolve of the same branch replaces the value, and
+a predecode correction that repairs at the branch clears it. A resolve with
+``mispredict`` set repairs the block as described under *Repair*.
 
 Retire
 ~~~~~~
@@ -461,8 +472,9 @@ outcome is fixed as follows.
    * - Back-end redirect and any resolve or correction in one cycle
      - The redirect wins. The others are dropped.
    * - Two resolves and a correction that all mispredict in one cycle
-     - The oldest by FTQ age wins, then the lowest offset. Lane order does
-       not matter. The others are dropped, and the back end resolves them
+     - The oldest by FTQ age wins, then the lowest offset. When two requests
+       name the same branch, lane 0 wins over lane 1 and a resolve over the
+       correction. The others are dropped, and the back end resolves them
        again if they are still live.
    * - A repair for a younger branch, then one for an older branch
      - The older one repairs again and squashes the younger repair's work.
@@ -545,7 +557,9 @@ outcome is fixed as follows.
    * - Two update-list outcomes on one merge-point entry in one cycle
      - Both apply as one write of their sum.
    * - A start beat while an episode is live
-     - The old episode ends and the new branch starts a new one.
+     - The old episode ends. The new branch starts a new one only if
+       ``cond`` and ``CTRL.MPP_EN`` are set and the branch does not retire
+       in the cycle of the start beat.
    * - A start beat in the cycle its own branch retires
      - No episode starts and ``episode_abandoned`` is counted.
    * - A context flush while a merge insert is on its way to the table
@@ -588,7 +602,8 @@ misaligned address counts as unmapped, and ``pprot`` is ignored. ``pstrb`` selec
 bytes written. An access to an unmapped address, or a write to a read-only
 register, returns ``pslverr`` and changes nothing. A read returns the
 register as it stood in the setup phase of the transfer, because the read
-data are registered there. ``sw/mbp_regs.h`` gives the same map for software.
+data are registered there. A read whose setup phase falls while ``rst_ni`` is
+low therefore returns 0. ``sw/mbp_regs.h`` gives the same map for software.
 
 .. list-table::
    :header-rows: 1
@@ -622,8 +637,8 @@ data are registered there. ``sw/mbp_regs.h`` gives the same map for software.
    * - 0x010
      - ``STATUS``
      - RO
-     - [0] ``INIT`` initialization walk in progress, [1] ``FLUSH`` context
-       flush in progress
+     - [0] ``INIT`` (1) initialization walk in progress, [1] ``FLUSH`` (0)
+       context flush in progress
    * - 0x100 + 4 *i*
      - ``EVENT[i]``
      - RO
@@ -631,10 +646,13 @@ data are registered there. ``sw/mbp_regs.h`` gives the same map for software.
 
 The merge-point fields act at these points. ``LATENCY.THRESHOLD``,
 ``HINT.CONF`` and ``CTRL.MPP_EN`` are read by the decision in the cycle a
-block is written into the FTQ, and ``CTRL.MPP_EN`` again in the cycle of the
-block's transfer. ``LATENCY.WEIGHT`` is read in the cycle a latency average
-is written, one cycle after the commit handshake of the block that trains
-it. A write takes effect in the cycle after its access phase.
+block is written into the FTQ. ``CTRL.MPP_EN`` is read again in the cycle of
+the block's transfer, and in the cycle a start beat arrives, which starts an
+episode only while it is set. ``LATENCY.WEIGHT`` is read in the cycle a
+latency average is written, one cycle after the commit handshake of the block
+that trains it. ``CTRL.UPDATE_MAX`` is read in the cycle after an insert
+appears on the ``mp_insert`` net, when the table compares the insert with the
+entry it hits. A write takes effect in the cycle after its access phase.
 
 Unlisted bits read 0 and ignore writes. A disabled feature falls back as
 follows: without the micro-BTB, the first stage predicts sequential blocks;
