@@ -575,8 +575,12 @@ outcome is fixed as follows.
      - It is checked against the entry as that repair leaves it, because a
        repair requested in an earlier cycle has taken effect by the start of
        the request's arrival cycle.
-   * - Software flush and a back-end flush together
+   * - Software flush and a back-end flush together, or a second request
+       before the clear cycle
      - Merged into one flush.
+   * - A flush request in the clear cycle of another
+     - It starts a flush of its own, which drains and clears again, because
+       blocks committed just before it may not have trained.
    * - Register write and a counter increment in one cycle
      - Counters are read-only. A write to them is refused with ``pslverr``.
 

@@ -1433,7 +1433,10 @@ every block committed before the request and every training queue is empty
 with no write in flight. It then clears, in one cycle, the valid bits of the
 BTB, micro-BTB and merge-point table, resets the return stack, ends the
 episode and clears the update list, and releases prediction in the next
-cycle.
+cycle. A request that arrives during the drain joins the flush. A request in
+the clear cycle keeps prediction held and starts a new drain, because a block
+that committed in the cycle before the clear may not have reached training
+when the drain ended.
 
 Reset is described in the interface guide. The initialization walk writes row
 *i* of every bank of the bimodal and tagged tables in cycle *i*, for *i* from

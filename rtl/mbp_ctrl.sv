@@ -269,7 +269,7 @@ module mbp_ctrl
   assign apb_o.pslverr = access && ready_q && bus_error;
   assign apb_o.prdata  = read_data_q;
 
-  // Flush sequence. A request that arrives while one is under way joins it.
+  // Flush sequence. A request that arrives during the drain joins it.
   assign flush_request = flush_req_i || sw_flush;
 
   always_comb begin
@@ -281,8 +281,9 @@ module mbp_ctrl
       FlushDrain: begin
         if (!commit_pending_i && train_idle_i) flush_state_d = FlushPulse;
       end
+      // A request in the clear cycle may follow commits that the drain did not see
       FlushPulse: begin
-        flush_state_d = FlushIdle;
+        flush_state_d = flush_request ? FlushDrain : FlushIdle;
       end
       default: begin
         flush_state_d = FlushIdle;
@@ -372,10 +373,13 @@ module mbp_ctrl
   `MBP_ASSERT_KNOWN(CountsKnown, event_counts_i, clk_i, rst_ni)
   `MBP_ASSERT(FlushIsPulse, flush_o |=> !flush_o, clk_i, rst_ni)
   `MBP_ASSERT(FlushUnderHold, flush_o |-> pred_hold_o, clk_i, rst_ni)
-  `MBP_ASSERT(HoldReleasedAfterFlush, flush_o |=> !pred_hold_o, clk_i, rst_ni)
+  `MBP_ASSERT(HoldReleasedAfterFlush, flush_o && !flush_request |=> !pred_hold_o, clk_i, rst_ni)
+  `MBP_ASSERT(RequestInClearDrains, flush_o && flush_request |=> pred_hold_o && !flush_o, clk_i,
+              rst_ni)
   `MBP_ASSERT(FlushAfterDrain, flush_o |-> $past(!commit_pending_i && train_idle_i), clk_i, rst_ni)
   `MBP_ASSERT(ErrorOnlyInAccess, apb_o.pslverr |-> access, clk_i, rst_ni)
   `MBP_ASSERT(SetupBeforeAccess, access |-> $past(apb_i.psel), clk_i, rst_ni)
-  `MBP_COVER(RequestMerged, pred_hold_o && flush_request, clk_i, rst_ni)
+  `MBP_COVER(RequestMerged, pred_hold_o && !flush_o && flush_request, clk_i, rst_ni)
+  `MBP_COVER(RequestInClear, flush_o && flush_request, clk_i, rst_ni)
 
 endmodule

@@ -249,16 +249,29 @@ module tb_ctrl;
     check("flush pulse", 32'(flush), 1);
     check("hold during flush", 32'(pred_hold), 1);
     expected_count[ContextFlushCounter]++;
-    // A request in the flush cycle joins it too
+    // A request in the flush cycle starts a flush of its own after this one
     flush_req = 1'b1;
+    commit_pending = 1'b1;
     @(negedge clk);
     flush_req = 1'b0;
     check("flush event a cycle later", 32'(events.context_flush), 1);
     check("flush lasts one cycle", 32'(flush), 0);
+    check("hold kept for the second request", 32'(pred_hold), 1);
+    repeat (2) begin
+      @(negedge clk);
+      check("second flush waits for commits", 32'(flush), 0);
+      check("hold while the second drain runs", 32'(pred_hold), 1);
+    end
+    commit_pending = 1'b0;
+    @(negedge clk);
+    check("second flush pulse", 32'(flush), 1);
+    expected_count[ContextFlushCounter]++;
+    @(negedge clk);
+    check("second flush lasts one cycle", 32'(flush), 0);
     check("hold released", 32'(pred_hold), 0);
     repeat (3) begin
       @(negedge clk);
-      check("merged requests start nothing", 32'(pred_hold), 0);
+      check("merged requests start nothing more", 32'(pred_hold), 0);
     end
   endtask
 
