@@ -129,7 +129,10 @@ A block is transferred when ``fetch_valid_o`` and ``fetch_ready_i`` are both
 high. Blocks leave in FTQ order, and each live block is sent exactly once. A
 block that a repair truncates after it was sent is not sent again, because
 its instructions up to the new exit were already requested. ``fetch_valid_o``
-never depends combinationally on ``fetch_ready_i``.
+never depends combinationally on ``fetch_ready_i``. A block whose VPC walk has
+not decided is not offered: ``fetch_valid_o`` stays low at its entry until
+the cycle after the walk's decision, whatever ``fetch_ready_i`` does, so every
+block leaves with its final target.
 
 .. list-table::
    :header-rows: 1
@@ -486,25 +489,50 @@ outcome is fixed as follows.
      - The lookup repeats one cycle later (``lookup_replay``). Training
        takes no bank in a cycle after one in which ``vpc_active`` is set, so
        a walk's later reads never wait.
-   * - A walk decides on the target that the younger blocks followed
-     - Nothing is restarted.
-   * - A walk decides on another target, no slot wins and slot 0's BTB
-       target differs, or the s3 exit is another branch than the s2 exit
-     - The walk overrides in its decision cycle like the third stage: the
-       younger blocks in the pipeline are squashed and prediction restarts
-       at the walk target.
+   * - A walk decides after its block has left the third stage, on the
+       target that the younger blocks followed
+     - The block's entry is finalised with the target and ``meta.vpc``, and
+       nothing is restarted. The fetch port can send the entry from the
+       next cycle.
+   * - A walk decides after its block has left the third stage, on another
+       target (also when no slot wins and slot 0's BTB target differs)
+     - The entry is finalised with the walk target. Every FTQ entry behind
+       it and every block in the pipeline are removed, the history and
+       return stack are restored from the block's checkpoint with its exit
+       and the walk target applied, and prediction restarts at the walk
+       target in the next cycle.
+   * - A walk decides in its block's third-stage cycle, or the third-stage
+       exit is another branch than the second-stage exit
+     - The third stage overrides by its usual rule, with the walk target
+       when the walk has decided and the target that the second stage gave
+       the branch otherwise.
+   * - The fetch port is ready while the next entry waits for its walk
+     - Nothing is sent until the cycle after the walk's decision.
+   * - A resolve, correction or redirect while an entry waits for its walk
+     - Such a request can only name a sent entry, which is older than the
+       waiting one. Its squash removes the waiting entry, and the walk ends
+       when the restart reaches the first stage.
    * - A block that may end in an indirect exit (micro-BTB miss or
        indirect exit) reaches the first stage during a walk
      - Its lookup is not issued until the cycle after the walk's decision.
    * - A second indirect exit reaches the second stage during a walk
      - Its block waits in the second stage up to and including the walk's
-       decision cycle, and then starts its own walk.
-   * - Restart, context flush or hold during a VPC walk
-     - The walk is aborted and nothing of it reaches the FTQ. After a hold,
-       its block is predicted again once prediction resumes.
-   * - FTQ full when a VPC walk decides
+       decision cycle, and then starts its own walk. The latency bound of
+       that walk counts its start cycle as cycle 1.
+   * - Restart or context flush during a VPC walk
+     - The walk is aborted and nothing of it reaches the FTQ. A context flush
+       after the block has been written removes its entry and every entry
+       behind it, and the block is predicted again from its start PC once
+       prediction resumes.
+   * - ``hold`` during a VPC walk
+     - While the block is in the second or third stage, the walk is aborted
+       and the block is predicted again once prediction resumes. Once the
+       block has been written, the walk goes on and finalises its entry.
+   * - FTQ full when the walked block reaches the third stage
      - The walked block is predicted again from its start PC, walk
        included.
+   * - FTQ full when a VPC walk decides
+     - The entry is finalised, because the finalise write takes no entry.
    * - Training and lookup need the same bank
      - The lookup wins until a training operation has waited
        ``TRAIN.STARVE`` cycles. That operation then takes the bank for one
@@ -673,7 +701,7 @@ Event 0 is the most significant bit of ``events_t``.
      - Counted when
    * - 0
      - ``block_enq``
-     - A block is written into the FTQ.
+     - A block is written into the FTQ. A finalise write is not counted.
    * - 1
      - ``fetch_sent``
      - A fetch-target transfer takes place.
@@ -685,7 +713,8 @@ Event 0 is the most significant bit of ``events_t``.
      - The second stage overrides the first.
    * - 4
      - ``s3_override``
-     - The third stage overrides an earlier stage.
+     - The third stage overrides an earlier stage, or a VPC walk overrides
+       after its block has been written.
    * - 5
      - ``remainder``
      - The second stage builds a remainder block.
@@ -745,8 +774,8 @@ Event 0 is the most significant bit of ``events_t``.
    * - 22
      - ``ftq_refuse``
      - The third stage holds a block that is ready to be written (not
-       waiting for its VPC walk, not aborted, not cancelled by a restart or
-       flush) and the FTQ is not ready for it. The FTQ passes the event on
+       aborted, not cancelled by a restart, flush or walk override) and the
+       FTQ is not ready for it. The FTQ passes the event on
        in the next cycle.
    * - 23
      - ``ftq_refuse_train``
@@ -785,14 +814,21 @@ squash range and the context flush of each cycle.
 Prediction goes on while a VPC walk reads. The blocks looked up after a
 walked block and before its decision are predicted from the history and
 return stack that the s2 target of the walked exit left, and a model follows
-them at their lookups as usual. When ``vpc_result`` is valid with
-``differs`` set, the model drops its predictions of every block looked up
-after the walked block, restores its history and return stack from the
-walked block's checkpoint with its final exit and the walk target applied,
-and takes the next lookup, which starts at the walk target. A walk whose
-final shape equals the s2 shape changes nothing that the model has
-predicted. A lookup that repeats because
-a walk read its bank is followed in the cycle in which it is issued.
+them at their lookups as usual. A walked block whose walk has not decided
+in its s3 cycle is written into the FTQ in that cycle with the target that
+s2 gave its branch, a zero ``meta.vpc`` and ``ftq_enq_wait`` set. Its s3
+override and micro-BTB write follow from that shape. The blocks behind it
+are written as usual. In the decision cycle ``ftq_fin`` carries the
+walk target and ``meta.vpc`` for that entry, which the model writes into its
+copy of the entry. When ``ftq_fin.redirect`` is set, the model also removes
+every entry behind it, drops its predictions of every block looked up after
+the walked block, restores its history and return stack from the walked
+block's checkpoint with its exit and the walk target applied, writes the
+walked block's shape with the walk target into its micro-BTB, and takes the
+next lookup, which starts at the walk target. A walk that decides in its
+block's s3 cycle is part of that block's s3 shape, as before, and sends no
+``ftq_fin``. A lookup that repeats because a walk read its bank is followed
+in the cycle in which it is issued.
 
 A VPC walk reads its virtual slots in later cycles than the block's lookup,
 so a model that follows it needs the cycle of each read. These ``mbp_top``
@@ -826,9 +862,10 @@ named for the model.
      - ``vpc_result_t``
      - the decision cycle
      - ``valid`` marks the cycle the walk decides, with its target and the
-       ``vpc_meta_t`` that the FTQ write carries when the walk's branch is
-       the exit. ``differs`` is set when the final shape, the s3 exit with
-       the walk target, differs from the s2 shape in any field.
+       ``vpc_meta_t`` that the FTQ write or the finalise write carries when
+       the walk's branch is the exit. ``differs`` is set when the walk
+       target differs from the target that s2 gave the walk's branch. A
+       decision in a cycle after the walk was aborted is not valid.
    * - ``ftq_enq``
      - ``ftq_enq_t``
      - The cycle of the FTQ write (``valid`` and ``ftq_enq_ready``)
@@ -839,13 +876,28 @@ named for the model.
      - ``ftq_idx_t``
      - The cycle of the FTQ write
      - The FTQ index the block takes.
+   * - ``ftq_enq_wait``
+     - ``logic``
+     - The cycle of the FTQ write
+     - The entry waits for its VPC walk. Its target is provisional and its
+       ``meta.vpc`` is zero until the finalise write.
+   * - ``ftq_fin``
+     - ``ftq_fin_t``
+     - The decision cycle of a walk whose entry waits, or the cycle of a
+       context flush during the wait
+     - ``valid`` with ``target`` and ``vpc`` finalises the waiting entry.
+       ``redirect`` is set with ``valid`` when the walk overrides, and the
+       entries behind the waiting one are removed. ``drop`` removes the
+       waiting entry and those behind it. The FTQ ignores the net while no
+       entry waits and in the cycle of a repair squash.
    * - ``ftq_squash``
      - ``ftq_squash_t``
      - The cycle the FTQ squashes the entries, which is the cycle the buffer
        compares the range with its episode
      - Squashed entries, from ``first`` up to but excluding ``last`` (the
        enqueue pointer before the squash), pointers with wrap bits. The range
-       is empty when ``first`` equals ``last``.
+       is empty when ``first`` equals ``last``. The entries removed by a
+       ``ftq_fin`` override or drop appear here too.
    * - ``mp_insert``
      - ``mp_insert_t``
      - The third cycle after the retirement that found the merge, which is

@@ -93,11 +93,11 @@ Next-PC select feeds the first stage (s1). Its priority, highest first:
 
 1. initialization walk (nothing is issued),
 2. restart from the FTQ (repair or back-end redirect),
-3. s3 override, which includes the decision of a VPC walk that changes the
-   target,
-4. s2 override,
-5. s1 micro-BTB prediction,
-6. sequential, the base of the next region.
+3. override by a VPC walk whose block has already been written into the FTQ,
+4. s3 override, which includes a walk that decides in its block's s3 cycle,
+5. s2 override,
+6. s1 micro-BTB prediction,
+7. sequential, the base of the next region.
 
 **s1** holds the block's start PC. The micro-BTB returns the block's cached
 shape. A return or coroutine exit takes the return-stack top as its target
@@ -145,9 +145,10 @@ for one cycle only.
 
 A taken branch therefore costs no bubble on a micro-BTB hit, one on a main-BTB
 hit and two on a TAGE override. A VPC walk runs behind prediction: s1 goes on
-with the target that the micro-BTB or the BTB gave the indirect exit, and the
-walk overrides only when the final shape with its target differs from the s2
-shape, as described under *VPC indirect unit*. ``hold`` from the control unit and the initialization
+with the target that the micro-BTB or the BTB gave the indirect exit, the
+walked block is written into the FTQ with that target, and the walk
+overrides only when its own target differs from it, as described under *VPC
+indirect unit*. ``hold`` from the control unit and the initialization
 walk stop s1 from issuing.
 
 Two shapes are equal when end offset, straddle, exit kind, exit branch,
@@ -390,6 +391,48 @@ resolve latency. A resolve sets the resolved flag and latency, and a
 mispredicting resolve also sets the mispredict flag, which later resolves
 never clear. A correction sets the mispredict flag and clears the resolved
 flag and latency.
+
+A block whose VPC walk has not decided when it leaves s3 is written with a
+provisional target and a zero ``meta.vpc``, and its entry waits for the walk.
+At most one entry waits at any time. The fetch port does not send the
+waiting entry, so the entries behind it wait too. In the walk's decision
+cycle the finalise write (``ftq_fin_t``) ends the wait. It writes the walk
+target into the entry's block flops and ``meta.vpc`` into a second 1R1W RAM
+of ``Depth`` entries, and sets the entry's finalised flop, which every
+enqueue into the entry clears. The entry can be sent from the next cycle.
+The commit reader takes ``meta.vpc`` from the second RAM when the entry's
+finalised flop was set at its read, and from the metadata RAM otherwise.
+Only the finalise write writes the second RAM, so it never competes with an
+enqueue.
+
+The finalise write has three kinds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - When
+     - Effect beside ending the wait
+   * - Confirm
+     - The walk target equals the provisional target.
+     - The target and ``meta.vpc`` are written.
+   * - Override
+     - The walk target differs.
+     - The target and ``meta.vpc`` are written, and every entry behind the
+       waiting one is removed (the enqueue pointer moves to the entry after
+       it).
+   * - Drop
+     - A context flush arrives during the walk.
+     - The waiting entry and every entry behind it are removed, and nothing
+       is written.
+
+Every repair squash also removes the waiting entry, because a repair names
+an entry that was sent and the waiting entry was not. A finalise write that
+arrives while no entry waits, or in the cycle of a repair squash, is
+ignored. Removals by a finalise write appear on the squash output like a
+repair's, with ``first`` the first removed entry and ``last`` the enqueue
+pointer before the removal. A repair squash in the same cycle wins, and its
+range covers them.
 
 A block commits when a retiring instruction with ``last`` set names it. The
 commit reader then reads the block's metadata and checkpoint, one block per
@@ -689,6 +732,15 @@ another exit for the block. Such a block can reach s2 while an older walk is
 in progress, and its walk then starts later (see *Pipeline*), with all its
 reads and decisions moved by the same number of cycles.
 
+The latency bound ceil(k/2)+2 of the requirements counts cycle 1 as the cycle
+of the block's lookup for a walk that read slot 1 beside it. A walk that
+did not, because the micro-BTB gave another exit, counts its start cycle as
+cycle 1, and so does a walk that waited in s2 behind another. Every walk then
+decides slot *k* by cycle ceil((k+1)/2)+2 of its own count, because its reads
+never wait once it has started. Counted from the block's lookup, such a walk
+decides one cycle later for an odd slot when it started in cycle 2, and later
+by the cycles it waited in s2 when it queued.
+
 A block in s1 whose micro-BTB lookup missed or gave a taken ``BrInd`` or
 ``BrICall`` exit issues no lookup while the block in s2 starts a walk or
 waits to start one, or while a walk is in progress, its decision cycle
@@ -726,47 +778,52 @@ reads in the same cycle is not issued and repeats in the next cycle
 either, and the split becomes an s2 override. The walk never waits for a
 lookup.
 
-The walked block reaches s3 in cycle 3 and waits there until the walk
-decides. The FTQ entry is written only in the decision cycle, with the final
-target, ``meta.vpc`` and hints, so an entry is complete whenever the fetch
-port can send it. While the block waits, the blocks behind it queue in the
-pipeline:
+The walked block reaches s3 in cycle 3 and leaves it in that cycle like any
+other block. When the walk decides in cycle 3, the block's shape takes the
+walk target. Otherwise it takes the provisional target, which is the target
+that s2 gave the walk's branch: the micro-BTB's cached target when the
+micro-BTB gave the same indirect exit, and the BTB target otherwise. The
+shape is compared with the s2 shape and overrides by the s3 rule, and the
+block is written into the FTQ with its metadata, hints and checkpoint. It
+writes the micro-BTB by the usual rule. A block whose walk has not decided
+is written as a waiting entry (see *FTQ*), which the fetch port does not
+send. The walk goes on alone, and the blocks behind the walked block move
+through s2 and s3 into the FTQ behind the waiting entry.
 
-- The block in s2 stays in s2. It keeps the BTB set and bimodal row of its
-  own read and, from the next cycle, the TAGE result of that read, and uses
-  these copies when it moves on. Its override, remainder and walk start are
-  decided in the cycle it leaves s2.
-- s1 issues no lookup in a cycle at the end of which the s2 block stays in
-  s2. The next block is looked up in the cycle in which the s2 block leaves,
-  which is the decision cycle when the s2 block starts no walk of its own.
-  When the s2 block leaves as a split, its repeated read for the remainder
-  is issued in that cycle instead, and s1 waits one more cycle.
+In the decision cycle the walk finalises the waiting entry with its target
+and ``meta.vpc``. When the walk target equals the provisional target,
+nothing else happens. When it differs, the walk overrides:
 
-At most one block is in s2 in any cycle.
+- the FTQ entries behind the waiting one are removed, and the blocks in s1,
+  s2 and s3 are squashed,
+- the history and return stack are restored from the walked block's
+  checkpoint with its exit and the walk target applied,
+- s1 restarts at the walk target in the next cycle,
+- the micro-BTB is written with the walked block's shape and the walk
+  target, by the usual rule. That shape always differs from the one s1
+  used, because a cached shape with the same exit would have given the
+  provisional target.
 
-A walk decided in cycle 3 therefore costs no bubble beyond lookup repeats
-and the cycles in which a younger block that may walk waits in s1, when it
-keeps the target, and a walk decided in cycle 3 + *w* holds the FTQ
-writes for *w* more cycles.
+The override counts as ``s3_override``. The fetch generator keeps the walked
+block's start PC, context, shape and checkpoint from its s3 cycle for it. The
+conditional directions, ``meta.tage``, confidence decisions and hints of the
+walked block are those of its s3 cycle.
 
-In the decision cycle the block leaves s3. Its final shape is the shape of
-its exit at s3 with the walk target, and it is compared with the s2 shape as
-for any block (see *Two shapes are equal*). When the two are equal, nothing
-is restarted and the queued blocks move on. When they differ in any field,
-the decision is an s3 override, even when only the exit branch changed and
-the walk target equals the s2 target. This includes a walk in which no slot
-wins and slot 0's BTB target differs from the s2 target, and a block whose
-s2 exit was the conditional slot 0 while TAGE makes the indirect slot 1 the
-exit at s3. In an override the
-blocks in s1 and s2 are squashed, the history and return stack are restored
-from the block's checkpoint with the final exit applied, and s1 restarts at
-the walk target in the next cycle. The micro-BTB is written by its usual
-rule, so it caches the walk target. The TAGE result at s3 lasts one cycle,
-so the walked block keeps a copy from its first s3 cycle, and its conditional
-directions and ``meta.tage`` come from that copy.
+The override rule covers every case in which the exit changes at s3. A
+block whose s2 exit was the conditional slot 0 while TAGE makes the indirect
+slot 1 the exit at s3 is an s3 override to the provisional target, which is
+slot 1's BTB target, and the walk overrides again at its decision when its
+target differs. A walk in which no slot wins overrides when slot 0's BTB
+target differs from the provisional target.
+
+A walk that confirms the provisional target therefore costs no bubble beyond
+lookup repeats and the cycles in which a younger block that may walk waits
+in s1, whatever its decision cycle. An override loses the blocks looked up
+behind the walked block, and s1 restarts in the cycle after the decision.
 
 One walk is in progress at a time, from its start up to and including its
-decision cycle. The other cases are handled as follows.
+decision cycle, and at most one entry waits. The other cases are handled as
+follows.
 
 .. list-table::
    :header-rows: 1
@@ -777,20 +834,40 @@ decision cycle. The other cases are handled as follows.
        progress
      - The block stays in s2 with its copies, and s1 issues nothing behind
        it, up to and including the older walk's decision cycle. It starts
-       its own walk in the next cycle and leaves s2 in that cycle. Its slot
-       1 is read again with its first pair.
-   * - Restart or context flush in any cycle of a walk
+       its own walk in the next cycle, leaves s2 in that cycle and is
+       written at s3 like any walked block. Its slot 1 is read again with
+       its first pair. An override by the older walk squashes it. Only a
+       block whose micro-BTB entry gives another exit can reach s2 during a
+       walk, because s1 holds every block that may walk.
+   * - Restart in any cycle of a walk
      - The walk ends with the rest of the pipeline, including a block held
-       in s2. Nothing of it reaches the FTQ or the micro-BTB.
+       in s2. The repair's squash has already removed the waiting entry. A
+       decision in the squash cycle, one cycle before the restart reaches
+       s1, is ignored by the FTQ, and an override in that cycle is replaced
+       by the restart in the next.
+   * - Context flush in any cycle of a walk
+     - The walk ends. While its block is in s2 or s3, the flush replays the
+       oldest block in flight as for any flush. Once the block has left s3,
+       the flush sends a drop, which removes the waiting entry and every
+       entry behind it, and prediction restarts at the walked block's start
+       PC with its history checkpoint and no exit. The return stack is reset
+       by the flush. Nothing of the walk reaches the FTQ or the micro-BTB.
    * - ``hold`` in a cycle in which the walked block is in s2 or s3
      - The walk is aborted. The walked block and every block behind it are
        squashed, and the walked block is predicted again from its start PC
        and checkpoint once prediction resumes.
-   * - FTQ full in the decision cycle
+   * - ``hold`` after the walked block has left s3
+     - The walk goes on and finalises its entry. An override sets the s1
+       PC, which issues once prediction resumes.
+   * - FTQ full in the walked block's s3 cycle
      - The walked block is squashed with every block behind it and
        predicted again from its start PC and checkpoint, as any block that
-       reaches s3 while the FTQ is full. The FTQ state during the wait
-       does not matter.
+       reaches s3 while the FTQ is full, and its walk ends. A full FTQ in
+       the decision cycle does not matter, because the finalise write takes
+       no entry.
+   * - The walk's branch is not the final exit at s3
+     - The walk ends in the block's s3 cycle, and the block is written as
+       usual.
 
 The FTQ entry records the walk in ``meta.vpc``:
 
@@ -1570,7 +1647,8 @@ Deviations from the plan
        indirect exit depend on the micro-BTB and the bimodal direction at s2.
        Slot 1 is still read in the s1 cycle, so the bound holds.
    * - s1 goes on during a VPC prediction walk, and the walk overrides at
-       its decision only when the final shape differs from the s2 shape
+       its decision only when its target differs from the one the younger
+       blocks followed
      - Holding s1 for the walk cost every dispatch branch at least two
        bubbles, even when the micro-BTB already held the right target, and
        the dispatch branches of bytecode interpreters are most of the
@@ -1578,6 +1656,13 @@ Deviations from the plan
        bank repeats instead. A block that may start a walk of its own still
        waits in s1, because its walk would otherwise start late and miss the
        latency bound.
+   * - A walked block is written into the FTQ in its s3 cycle with a
+       provisional target, and its entry is finalised when the walk decides
+     - The plan keeps the block in s3 until the walk decides. That held the
+       blocks behind it in s2 and s1 and cost one to three bubbles for a
+       confirmed target in virtual slots 2, 3, 5 and 7, where the
+       requirements allow none on a micro-BTB hit. The fetch port still
+       sends the entry only with its final target.
    * - Every block waits behind a block that trains through its virtual
        slots, not only later walks
      - The walk's reads then see exactly the writes of earlier blocks, and

@@ -674,16 +674,25 @@ package mbp_pkg;
     priv_t      priv;
     logic       slot;        // block slot that holds the branch
     pc_t        btb_target;  // target of the branch's own BTB entry, virtual slot 0
-    pc_t        s2_target;   // target of the s2 shape, which an override is judged against
+    pc_t        s2_target;   // target s2 gave the branch, which an override is judged against
   } vpc_start_t;
 
-  // Walk decision, valid in the cycle the block leaves s3
+  // Walk decision
   typedef struct packed {
     logic      valid;
     pc_t       target;
-    logic      differs;  // final shape differs from the s2 shape
+    logic      differs;  // target differs from the one s2 gave the branch
     vpc_meta_t meta;
   } vpc_result_t;
+
+  // Finalise write of the FTQ entry that waits for its walk
+  typedef struct packed {
+    logic      valid;     // write target and meta.vpc, and end the wait
+    logic      redirect;  // with valid: remove the entries behind it
+    logic      drop;      // remove the waiting entry and those behind it
+    pc_t       target;
+    vpc_meta_t vpc;
+  } ftq_fin_t;
 
   // ---------------------------------------------------------------------------
   // Confidence and cost
