@@ -896,8 +896,9 @@ named for the model.
        compares the range with its episode
      - Squashed entries, from ``first`` up to but excluding ``last`` (the
        enqueue pointer before the squash), pointers with wrap bits. The range
-       is empty when ``first`` equals ``last``. The entries removed by a
-       ``ftq_fin`` override or drop appear here too.
+       is empty when ``first`` equals ``last``. Entries removed by a
+       ``ftq_fin`` override or drop do not appear here, and a model takes
+       them from ``ftq_fin``.
    * - ``mp_insert``
      - ``mp_insert_t``
      - The third cycle after the retirement that found the merge, which is

@@ -429,10 +429,9 @@ The finalise write has three kinds:
 Every repair squash also removes the waiting entry, because a repair names
 an entry that was sent and the waiting entry was not. A finalise write that
 arrives while no entry waits, or in the cycle of a repair squash, is
-ignored. Removals by a finalise write appear on the squash output like a
-repair's, with ``first`` the first removed entry and ``last`` the enqueue
-pointer before the removal. A repair squash in the same cycle wins, and its
-range covers them.
+ignored. The squash output names repair squashes only. The entries that a
+finalise write removes were never sent, so no unit that follows the squash
+output can hold one of them.
 
 A block commits when a retiring instruction with ``last`` set names it. The
 commit reader then reads the block's metadata and checkpoint, one block per
