@@ -40,6 +40,8 @@ module mbp_fetch_gen
     output ftq_enq_t ftq_enq_o,
     input  logic     ftq_enq_ready_i,
     output logic     ftq_offer_o,
+    output logic     ftq_enq_wait_o,
+    output ftq_fin_t ftq_fin_o,
 
     // VPC walk
     output logic                       vpc_s1_want_o,
@@ -47,8 +49,7 @@ module mbp_fetch_gen
     output offset_t                    vpc_s1_offset_o,
     output vpc_start_t                 vpc_start_o,
     output logic                       vpc_start_act_o,
-    output logic                       vpc_wait_o,
-    output logic                       vpc_differs_o,
+    output logic                       vpc_abort_o,
     input  logic                       vpc_busy_i,
     input  vpc_result_t                vpc_result_i,
     input  logic        [         1:0] vpc_walk_read_i,
@@ -148,6 +149,15 @@ module mbp_fetch_gen
   logic                       s3_tage_held_q;
   tage_pred_t  [NumSlots-1:0] s3_tage_q;
 
+  // Block written into the FTQ before its walk decided
+  logic                       walk_wait_q;
+  pc_t                        walk_pc_q;
+  asid_t                      walk_asid_q;
+  priv_t                      walk_priv_q;
+  blk_shape_t                 walk_shape_q;
+  ckpt_t                      walk_ckpt_q;
+  ras_action_t                walk_ras_act_q;
+
   // ---------------------------------------------------------------------------
   // s1: micro-BTB prediction
   // ---------------------------------------------------------------------------
@@ -155,6 +165,8 @@ module mbp_fetch_gen
   logic                       ubtb_hit;
   blk_shape_t                 ubtb_shape;
   logic                       ubtb_wr_valid;
+  pc_t                        ubtb_wr_pc;
+  blk_shape_t                 ubtb_wr_shape;
   logic                       s1_hit;
   blk_shape_t                 s1_shape;
   region_t                    s1_region;
@@ -291,6 +303,7 @@ module mbp_fetch_gen
   logic       [NumSlots-1:0]               s3_cand_bare_differs;
   blk_shape_t                              s3_s2_bare;
   logic                                    s3_walk_exit;
+  logic                                    s3_walk_now;
 
   // The TAGE result lasts one cycle, so a block that waits on its walk uses a copy
   assign s3_tage = s3_tage_held_q ? s3_tage_q : tage_pred_i;
@@ -357,16 +370,15 @@ module mbp_fetch_gen
       s3_differs |= s3_pick[e] && s3_cand_differs[e];
     end
 
-    // Take the walk target when the walk's branch is the exit
+    // Take the walk target when the walk decides in this cycle, else keep the one s2 gave
     s3_walk_exit = s3_walk_q && (s3_walk_slot_q ? s3_pick[1] : s3_pick[0]);
-    if (s3_walk_exit) begin
+    s3_walk_now  = s3_walk_exit && vpc_result_i.valid;
+    if (s3_walk_now) begin
       s3_shape.target = vpc_result_i.target;
-      s3_differs      = vpc_result_i.differs;
+      s3_differs = vpc_result_i.differs
+          || (s3_walk_slot_q ? s3_cand_bare_differs[1] : s3_cand_bare_differs[0]);
     end
   end
-
-  // Pass the walk's exit compare without the target, which the walk adds to its result
-  assign vpc_differs_o = s3_walk_slot_q ? s3_cand_bare_differs[1] : s3_cand_bare_differs[0];
 
   mbp_ubtb u_ubtb (
       .clk_i      (clk_i),
@@ -376,8 +388,8 @@ module mbp_fetch_gen
       .hit_o      (ubtb_hit),
       .shape_o    (ubtb_shape),
       .wr_valid_i (ubtb_wr_valid),
-      .wr_pc_i    (s3_pc_q),
-      .wr_shape_i (s3_shape)
+      .wr_pc_i    (ubtb_wr_pc),
+      .wr_shape_i (ubtb_wr_shape)
   );
 
   // ---------------------------------------------------------------------------
@@ -386,9 +398,13 @@ module mbp_fetch_gen
 
   logic       restart;
   logic       flush_replay;
+  logic       walk_decide;
+  logic       walk_override;
+  logic       walk_drop;
+  blk_shape_t walk_shape;
   logic       s3_act;
   logic       s3_walk_abort;
-  logic       s3_wait;
+  logic       s3_enq_wait;
   logic       s3_replay;
   logic       s3_write;
   logic       s3_override;
@@ -415,24 +431,35 @@ module mbp_fetch_gen
   // A restart during the initialization walk is held by the FTQ, so it is ignored here.
   assign restart = restart_i.valid && !init_busy_i;
 
-  // A context flush replays the blocks in s2 and s3 so that none writes a stale shape into the
-  // cleared micro-BTB.
-  assign flush_replay = flush_i && !restart && (s2_valid_q || s3_valid_q);
+  // A context flush replays the oldest block in flight so that none writes a stale shape into
+  // the cleared micro-BTB. A block that waits in the FTQ for its walk is the oldest.
+  assign flush_replay = flush_i && !restart && (walk_wait_q || s2_valid_q || s3_valid_q);
 
-  // s3 waits for its walk, writes the FTQ, or replays from s1 when the FTQ is full. A hold
-  // aborts a walk, and the block is predicted again once prediction resumes.
-  assign s3_act = s3_valid_q && !restart && !flush_i;
+  // Finalise the waiting entry when its walk decides, and override when the target changed.
+  // The FTQ's own squash has removed the entry by the time a restart arrives.
+  assign walk_decide = walk_wait_q && vpc_result_i.valid && !restart && !flush_i;
+  assign walk_override = walk_decide && vpc_result_i.differs;
+  assign walk_drop = walk_wait_q && flush_i && !restart;
+
+  always_comb begin
+    walk_shape        = walk_shape_q;
+    walk_shape.target = vpc_result_i.target;
+  end
+
+  // s3 writes the FTQ or replays from s1 when the FTQ is full. A hold aborts a walk that has
+  // not left s3, and the block is predicted again once prediction resumes.
+  assign s3_act = s3_valid_q && !restart && !flush_i && !walk_override;
   assign s3_walk_abort = s3_walk_q && (hold_i || s3_walk_abort_q);
-  assign s3_wait = s3_act && s3_walk_exit && !s3_walk_abort && !vpc_result_i.valid;
-  assign s3_replay = s3_act && (s3_walk_abort || (!s3_wait && !ftq_enq_ready_i));
-  assign s3_write = s3_act && !s3_walk_abort && !s3_wait && ftq_enq_ready_i;
-  assign ftq_offer_o = s3_act && !s3_walk_abort && !s3_wait;
+  assign s3_replay = s3_act && (s3_walk_abort || !ftq_enq_ready_i);
+  assign s3_write = s3_act && !s3_walk_abort && ftq_enq_ready_i;
+  assign ftq_offer_o = s3_act && !s3_walk_abort;
   assign s3_override = s3_write && s3_differs;
+  assign s3_enq_wait = s3_write && s3_walk_exit && !vpc_result_i.valid;
 
-  // Keep the s2 block while s3 waits for its walk, or while its own walk waits for the one in
-  // progress
-  assign s2_stay = s3_wait || s2_walk_blocked;
-  assign s2_live = s2_valid_q && !restart && !flush_i && !s3_replay && !s3_override;
+  // Keep the s2 block while its own walk waits for the one in progress
+  assign s2_stay = s2_walk_blocked;
+  assign s2_live = s2_valid_q && !restart && !flush_i && !walk_override && !s3_replay
+      && !s3_override;
   assign s2_act = s2_live && !s2_stay;
   assign s2_hold = s2_live && s2_stay;
 
@@ -448,8 +475,8 @@ module mbp_fetch_gen
   // s1 issues its lookup unless held, squashed, queued behind a held s2 block or its bank is
   // taken. A block that would read virtual slot 1 also waits for a steal of that bank.
   assign s1_act = s1_valid_q && !init_busy_i && !hold_i && !flush_i && ftq_enq_ready_i
-      && !restart && !s3_replay && !s3_override && !s2_override && !s2_remainder && !s2_hold
-      && !s1_walk_wait;
+      && !restart && !walk_override && !s3_replay && !s3_override && !s2_override
+      && !s2_remainder && !s2_hold && !s1_walk_wait;
   assign s1_vpc_want = cfg_i.vpc_en && (!s1_hit || s1_indirect);
 
   // Keep a block that may walk out of s1 until an older walk has decided. Its lookup then
@@ -463,7 +490,12 @@ module mbp_fetch_gen
 
   // Pick the oldest block in flight for a flush replay
   always_comb begin
-    if (s3_valid_q) begin
+    if (walk_wait_q) begin
+      oldest_pc   = walk_pc_q;
+      oldest_asid = walk_asid_q;
+      oldest_priv = walk_priv_q;
+      oldest_hist = walk_ckpt_q.hist;
+    end else if (s3_valid_q) begin
       oldest_pc   = s3_pc_q;
       oldest_asid = s3_asid_q;
       oldest_priv = s3_priv_q;
@@ -504,6 +536,10 @@ module mbp_fetch_gen
       s1_pc_d   = oldest_pc;
       s1_asid_d = oldest_asid;
       s1_priv_d = oldest_priv;
+    end else if (walk_override) begin
+      s1_pc_d   = vpc_result_i.target;
+      s1_asid_d = walk_asid_q;
+      s1_priv_d = walk_priv_q;
     end else if (s3_replay) begin
       s1_pc_d   = s3_pc_q;
       s1_asid_d = s3_asid_q;
@@ -537,7 +573,7 @@ module mbp_fetch_gen
   // Restore the checkpoint of the block that redirects, with its exit applied. The s2 override
   // takes the last leg of the mux and its payload is driven whenever nothing older restores, so
   // the BTB data pass one mux and only the valid bits wait for the override decision.
-  assign early_restore = restart || flush_replay || s3_replay || s3_override;
+  assign early_restore = restart || flush_replay || walk_override || s3_replay || s3_override;
 
   always_comb begin
     hist_restore_o.valid = early_restore || s2_override;
@@ -555,6 +591,12 @@ module mbp_fetch_gen
       hist_restore_o.ckpt = oldest_hist;
       hist_restore_o.exit = '0;
       ras_restore_o.valid = 1'b0;
+    end else if (walk_override) begin
+      hist_restore_o.ckpt = walk_ckpt_q.hist;
+      hist_restore_o.exit = hist_exit_of(walk_pc_q, walk_shape_q.exit_kind,
+                                         walk_shape_q.exit_offset, vpc_result_i.target);
+      ras_restore_o.ckpt = walk_ckpt_q.ras;
+      ras_restore_o.act = walk_ras_act_q;
     end else if (s3_replay) begin
       hist_restore_o.ckpt = s3_ckpt_q.hist;
       hist_restore_o.exit = '0;
@@ -624,7 +666,7 @@ module mbp_fetch_gen
     end
   end
 
-  assign s3_valid_d = s2_act || s3_wait;
+  assign s3_valid_d = s2_act;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -640,7 +682,31 @@ module mbp_fetch_gen
       s2_held_q      <= s2_hold;
       s2_tage_held_q <= s2_hold && s2_held_q;
       s3_valid_q     <= s3_valid_d;
-      s3_tage_held_q <= s3_wait || (s2_act && s2_held_q);
+      s3_tage_held_q <= s2_act && s2_held_q;
+    end
+  end
+
+  // Note the block that waits in the FTQ for its walk until the walk decides or ends
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_wait_q <= 1'b0;
+    end else if (s3_enq_wait) begin
+      walk_wait_q <= 1'b1;
+    end else if (restart || flush_i || vpc_result_i.valid) begin
+      walk_wait_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_enq_wait) begin
+      walk_pc_q <= s3_pc_q;
+      walk_asid_q <= s3_asid_q;
+      walk_priv_q <= s3_priv_q;
+      walk_shape_q <= s3_shape;
+      walk_ckpt_q <= s3_ckpt_q;
+      walk_ras_act_q <= ras_action_of(
+          s3_pc_q, s3_shape.exit_kind, s3_shape.exit_offset, s3_shape.exit_type, s3_shape.exit_rvc
+      );
     end
   end
 
@@ -671,8 +737,7 @@ module mbp_fetch_gen
       s3_walk_slot_q    <= s2_walk_slot;
       s3_walk_abort_q   <= s2_walk && hold_i;
     end
-    if (s3_wait && !s3_tage_held_q) s3_tage_q <= tage_pred_i;
-    else if (s2_act && s2_held_q) s3_tage_q <= s2_tage_held_q ? s2_tage_q : tage_pred_i;
+    if (s2_act && s2_held_q) s3_tage_q <= s2_tage_held_q ? s2_tage_q : tage_pred_i;
 
     // Copy the s2 read in the first held cycle and its TAGE result in the next
     if (s2_hold && !s2_held_q) begin
@@ -705,18 +770,25 @@ module mbp_fetch_gen
     vpc_start_o.priv       = s2_priv_q;
     vpc_start_o.slot       = s2_walk_slot;
     vpc_start_o.btb_target = s2_btb.way[s2_slot[s2_walk_slot].btb_way].target;
-    vpc_start_o.s2_target  = s2_shape.target;
+    vpc_start_o.s2_target  = s2_slot_target[s2_walk_slot];
   end
 
   assign vpc_start_act_o = s2_walk && s2_act && !hold_i;
-  assign vpc_wait_o = s3_wait;
+
+  // End the walk when its block is not written with the walk's branch as the exit, or the
+  // pipeline restarts
+  assign vpc_abort_o = restart || flush_i || (s3_valid_q && s3_walk_q && !(s3_write && s3_walk_exit));
 
   // ---------------------------------------------------------------------------
   // Micro-BTB update and FTQ write
   // ---------------------------------------------------------------------------
 
-  // A miss counts as a different shape
-  assign ubtb_wr_valid = s3_write && cfg_i.ubtb_en && (!s3_pred_hit_q || (s3_shape != s3_pred_shape_q));
+  // A miss counts as a different shape. A walk that overrides writes the shape of its own
+  // block, which then always differs from the one s1 used.
+  assign ubtb_wr_valid = cfg_i.ubtb_en && (walk_override
+      || (s3_write && (!s3_pred_hit_q || (s3_shape != s3_pred_shape_q))));
+  assign ubtb_wr_pc = walk_override ? walk_pc_q : s3_pc_q;
+  assign ubtb_wr_shape = walk_override ? walk_shape : s3_shape;
 
   always_comb begin
     ftq_enq_o                  = '0;
@@ -750,9 +822,21 @@ module mbp_fetch_gen
         ftq_enq_o.hint[k]            = conf_s3_i[k].hint;
       end
     end
-    ftq_enq_o.meta.vpc = s3_walk_exit ? vpc_result_i.meta : '0;
+    ftq_enq_o.meta.vpc = s3_walk_now ? vpc_result_i.meta : '0;
 
     ftq_enq_o.ckpt = s3_ckpt_q;
+  end
+
+  assign ftq_enq_wait_o = s3_enq_wait;
+
+  // Finalise the waiting entry, or drop it on a context flush
+  always_comb begin
+    ftq_fin_o          = '0;
+    ftq_fin_o.valid    = walk_decide;
+    ftq_fin_o.redirect = walk_override;
+    ftq_fin_o.drop     = walk_drop;
+    ftq_fin_o.target   = vpc_result_i.target;
+    ftq_fin_o.vpc      = vpc_result_i.meta;
   end
 
   // Present the s3 block to the confidence-cost unit
@@ -777,7 +861,7 @@ module mbp_fetch_gen
     events_o.block_enq     = s3_write;
     events_o.ubtb_hit      = s1_advance && s1_hit;
     events_o.s2_override   = s2_override;
-    events_o.s3_override   = s3_override;
+    events_o.s3_override   = s3_override || walk_override;
     events_o.remainder     = s2_remainder;
     events_o.lookup_replay = s1_act && s1_stolen;
     events_o.vpc_walk      = vpc_start_act_o;
@@ -811,6 +895,10 @@ module mbp_fetch_gen
       end else if (!s1_valid_q) begin
         chain_valid_q <= 1'b1;
         chain_pc_q    <= reset_pc_i;
+      end else if (walk_drop) begin
+        chain_pc_q <= walk_pc_q;
+      end else if (walk_override) begin
+        chain_pc_q <= vpc_result_i.target;
       end else if (ftq_enq_o.valid) begin
         chain_pc_q <= ftq_enq_o.block.target;
       end
@@ -834,8 +922,8 @@ module mbp_fetch_gen
                     rst_ni)
   `MBP_ASSERT_NEVER(LookupWhileHeld, lookup_o.valid && (hold_i || init_busy_i), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(RestartDuringInit, restart_i.valid && init_busy_i, clk_i, rst_ni)
-  `MBP_ASSERT(OneRedirect, $onehot0({flush_replay, s3_replay, s3_override, s2_override}), clk_i,
-              rst_ni)
+  `MBP_ASSERT(OneRedirect, $onehot0({flush_replay, walk_override, s3_replay, s3_override,
+                                     s2_override}), clk_i, rst_ni)
   `MBP_ASSERT(S2OneCandidate, s2_valid_q |-> $onehot0({s2_exit_sel, s2_split_sel}), clk_i, rst_ni)
   `MBP_ASSERT(S2ExitIsTaken, s2_valid_q && (|s2_exit_sel) |-> s2_shape.exit_kind == ExitTaken,
               clk_i, rst_ni)
@@ -850,13 +938,14 @@ module mbp_fetch_gen
   `MBP_ASSERT(S3OnePick, s3_valid_q |-> $onehot(s3_pick), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(LookupInWalkBank, lookup_o.valid && lookup_walk_bank, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(LookupBehindHeldS2, lookup_o.valid && s2_hold, clk_i, rst_ni)
-  `MBP_ASSERT(HoldNeedsWalk, s2_hold |-> s3_wait || vpc_busy_i, clk_i, rst_ni)
-  `MBP_ASSERT(WaitOnlyOnWalkExit, s3_wait |-> s3_walk_exit && !ftq_enq_o.valid, clk_i, rst_ni)
-  `MBP_ASSERT(WalkOverrideOnShape,
-              s3_write && s3_walk_exit |-> s3_override == (s3_shape != s3_s2_shape_q), clk_i, rst_ni)
-  `MBP_ASSERT(WalkMetaOnWalkExit,
-              ftq_enq_o.valid && ftq_enq_o.meta.vpc.valid |-> s3_walk_exit && vpc_result_i.valid,
+  `MBP_ASSERT(HoldNeedsWalk, s2_hold |-> vpc_busy_i, clk_i, rst_ni)
+  `MBP_ASSERT(OverrideOnShape, s3_write |-> s3_override == (s3_shape != s3_s2_shape_q), clk_i,
+              rst_ni)
+  `MBP_ASSERT(WalkMetaOnWalkExit, ftq_enq_o.valid && ftq_enq_o.meta.vpc.valid |-> s3_walk_now,
               clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(TwoWaiting, s3_enq_wait && walk_wait_q, clk_i, rst_ni)
+  `MBP_ASSERT(WaitingWalkRuns, walk_wait_q |-> vpc_busy_i, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(WriteWithWalkOverride, ftq_enq_o.valid && walk_override, clk_i, rst_ni)
   `MBP_ASSERT(WalkExitIsIndirect,
               s3_valid_q && s3_walk_exit |-> s3_shape.exit_type inside {BrInd, BrICall}, clk_i,
               rst_ni)

@@ -19,6 +19,10 @@ module mbp_ftq
     input  logic     enq_offer_i,
     output logic     enq_ready_o,
     output ftq_idx_t enq_idx_o,
+    input  logic     enq_wait_i,
+
+    // Finalise write of the entry that waits for its walk
+    input ftq_fin_t fin_i,
 
     // Fetch targets to the I-cache, with their merge-point hints
     output logic                         fetch_valid_o,
@@ -160,6 +164,18 @@ module mbp_ftq
   logic                                                 ckpt_re;
   idx_t                                                 ckpt_raddr;
 
+  // Entry that waits for its walk
+  logic                                                 wait_valid_q;
+  ptr_t                                                 wait_ptr_q;
+  idx_t                                                 wait_idx;
+  logic                                                 fin_write;
+  logic                                                 fin_remove;
+  ptr_t                                                 fin_ptr;
+  logic              [       Depth-1:0]                 fin_done_q;
+  logic                                                 fin_read_q;
+  vpc_meta_t                                            fin_rdata;
+  ftq_meta_t                                            reader_meta;
+
   // Hints
   logic              [       Depth-1:0][  NumSlots-1:0] hint_valid_q;
   hint_word_t                                           hint_wdata;
@@ -232,9 +248,10 @@ module mbp_ftq
   assign enq_write = enq_i.valid && active_q && !full;
   assign enq_idx_o = ftq_idx_t'(enq_ptr_q[IdxWidth-1:0]);
 
-  // Send fetch targets in queue order
+  // Send fetch targets in queue order, stopping at an entry that waits for its walk
   assign fetch_block = block_q[fetch_ptr_q[IdxWidth-1:0]];
-  assign fetch_valid_o = active_q && !repair_busy && fetch_ptr_q != enq_ptr_q;
+  assign fetch_valid_o = active_q && !repair_busy && fetch_ptr_q != enq_ptr_q
+      && !(wait_valid_q && fetch_ptr_q == wait_ptr_q);
   assign fetch_fire = fetch_valid_o && fetch_ready_i;
 
   always_comb begin
@@ -251,8 +268,27 @@ module mbp_ftq
     fetch_o.priv = fetch_block.priv;
   end
 
+  // Take a finalise write only while an entry waits and no repair squashes it. An override
+  // keeps the entry and removes those behind it, and a drop removes the entry too.
+  assign wait_idx = wait_ptr_q[IdxWidth-1:0];
+  assign fin_write = fin_i.valid && wait_valid_q && !squash;
+  assign fin_remove = wait_valid_q && !squash && ((fin_i.valid && fin_i.redirect) || fin_i.drop);
+  assign fin_ptr = fin_i.drop ? wait_ptr_q : wait_ptr_q + ptr_t'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_valid_q <= 1'b0;
+      wait_ptr_q   <= '0;
+    end else if (squash || fin_write || fin_remove) begin
+      wait_valid_q <= 1'b0;
+    end else if (enq_fire && enq_wait_i) begin
+      wait_valid_q <= 1'b1;
+      wait_ptr_q   <= enq_ptr_q;
+    end
+  end
+
   // Move the pointers
-  assign enq_ptr_d = squash ? squash_ptr : enq_ptr_q + ptr_t'(enq_fire);
+  assign enq_ptr_d = squash ? squash_ptr : fin_remove ? fin_ptr : enq_ptr_q + ptr_t'(enq_fire);
   assign fetch_ptr_d = squash ? squash_ptr : fetch_ptr_q + ptr_t'(fetch_fire);
   assign commit_ptr_d = commit_ptr_q + ptr_t'(retire_commits) + ptr_t'(cut);
 
@@ -302,6 +338,9 @@ module mbp_ftq
       if (late_we && late_idx == idx_t'(entry)) begin
         block_q[entry].target <= late_target;
       end
+      if (fin_write && wait_idx == idx_t'(entry)) begin
+        block_q[entry].target <= fin_i.target;
+      end
       if (upd_valid && upd_idx == idx_t'(entry)) begin
         block_q[entry].end_offset <= upd_end_offset;
         block_q[entry].straddle <= upd_straddle;
@@ -318,6 +357,20 @@ module mbp_ftq
         info_q[entry]  <= '0;
         stamp_q[entry] <= cycle_q;
       end
+    end
+  end
+
+  // Mark the entries whose walk metadata comes from the finalise RAM
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fin_done_q <= '0;
+      fin_read_q <= 1'b0;
+    end else begin
+      for (int entry = 0; entry < Depth; entry++) begin
+        if (enq_write && enq_ptr_q[IdxWidth-1:0] == idx_t'(entry)) fin_done_q[entry] <= 1'b0;
+        else if (fin_write && wait_idx == idx_t'(entry)) fin_done_q[entry] <= 1'b1;
+      end
+      if (reader_re) fin_read_q <= fin_done_q[reader_raddr];
     end
   end
 
@@ -402,7 +455,7 @@ module mbp_ftq
       .train_ptr_o   (train_ptr),
       .re_o          (reader_re),
       .raddr_o       (reader_raddr),
-      .meta_i        (meta_rdata),
+      .meta_i        (reader_meta),
       .ckpt_i        (ckpt_rdata),
       .ckpt_taken_i  (repair_ckpt_re),
       .commit_valid_o(commit_valid_o),
@@ -428,6 +481,28 @@ module mbp_ftq
   end
 
   assign commit_pending_o = train_ptr != commit_ptr_q;
+
+  // Take the walk metadata of a finalised entry from its own RAM, which only the finalise write
+  // writes, so that it never competes with an enqueue
+  mbp_ram_1r1w #(
+      .Macro(RamMacro),
+      .Depth(Depth),
+      .Width($bits(vpc_meta_t))
+  ) u_fin_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (reader_re),
+      .raddr_i(reader_raddr),
+      .rdata_o(fin_rdata),
+      .we_i   (fin_write),
+      .waddr_i(wait_idx),
+      .wdata_i(fin_i.vpc)
+  );
+
+  always_comb begin
+    reader_meta = meta_rdata;
+    if (fin_read_q) reader_meta.vpc = fin_rdata;
+  end
 
   // Metadata and checkpoint arrays, repair first on the checkpoint read port
   assign ckpt_re = repair_ckpt_re || reader_re;
@@ -596,6 +671,16 @@ module mbp_ftq
   `MBP_ASSERT_NEVER(FetchDead_A, fetch_fire && fetch_ptr_q == enq_ptr_q, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(RetireAfterRedirect_A, cut && retire_any, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(EnqueueInSquash_A, enq_fire && squash, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(EnqueueInRemoval_A, enq_fire && fin_remove, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(TwoWaiting_A, enq_fire && enq_wait_i && wait_valid_q, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(FetchWaiting_A, fetch_fire && wait_valid_q && fetch_ptr_q == wait_ptr_q, clk_i,
+                    rst_ni)
+  `MBP_ASSERT(WaitUnsent_A, wait_valid_q |-> wait_ptr_q - fetch_ptr_q < enq_ptr_q - fetch_ptr_q,
+              clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(
+      RepairOnWaiting_A,
+      wait_valid_q && ((upd_valid && upd_idx == wait_idx) || (late_we && late_idx == wait_idx)),
+      clk_i, rst_ni)
   `MBP_ASSERT_NEVER(FetchDuringWrite_A, fetch_valid_o && upd_valid, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(CommitReadDuringWrite_A, reader_re && upd_valid, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(EnqueueOnWrite_A, enq_write && upd_valid && upd_idx == enq_ptr_q[IdxWidth-1:0],

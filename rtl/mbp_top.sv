@@ -73,8 +73,9 @@ module mbp_top
   offset_t                                 vpc_s1_offset;
   vpc_start_t                              vpc_start;
   logic                                    vpc_start_act;
-  logic                                    vpc_wait;
-  logic                                    vpc_differs;
+  logic                                    vpc_abort;
+  logic                                    ftq_enq_wait;
+  ftq_fin_t                                ftq_fin;
   logic                                    vpc_busy;
   vpc_result_t                             vpc_result;
   vpc_lookup_t                             vpc_lookup;
@@ -159,13 +160,14 @@ module mbp_top
       .ftq_enq_o      (ftq_enq),
       .ftq_enq_ready_i(ftq_enq_ready),
       .ftq_offer_o    (ftq_offer),
+      .ftq_enq_wait_o (ftq_enq_wait),
+      .ftq_fin_o      (ftq_fin),
       .vpc_s1_want_o  (vpc_s1_want),
       .vpc_s1_read_o  (vpc_s1_read),
       .vpc_s1_offset_o(vpc_s1_offset),
       .vpc_start_o    (vpc_start),
       .vpc_start_act_o(vpc_start_act),
-      .vpc_wait_o     (vpc_wait),
-      .vpc_differs_o  (vpc_differs),
+      .vpc_abort_o    (vpc_abort),
       .vpc_busy_i     (vpc_busy),
       .vpc_result_i   (vpc_result),
       .vpc_walk_read_i(vpc_walk_read),
@@ -185,8 +187,7 @@ module mbp_top
       .s1_offset_i (vpc_s1_offset),
       .start_i     (vpc_start),
       .start_act_i (vpc_start_act),
-      .wait_i      (vpc_wait),
-      .differs_i   (vpc_differs),
+      .abort_i     (vpc_abort),
       .tage_pred_i (s3_tage),
       .steal_i     (steal),
       .busy_o      (vpc_busy),
@@ -265,6 +266,8 @@ module mbp_top
       .enq_offer_i           (ftq_offer),
       .enq_ready_o           (ftq_enq_ready),
       .enq_idx_o             (ftq_enq_idx),
+      .enq_wait_i            (ftq_enq_wait),
+      .fin_i                 (ftq_fin),
       .fetch_valid_o         (fetch_valid_o),
       .fetch_ready_i         (fetch_ready_i),
       .fetch_o               (fetch_o),

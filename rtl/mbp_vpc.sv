@@ -18,8 +18,7 @@ module mbp_vpc
     // Walk start at s2, progress at s3
     input  vpc_start_t                 start_i,
     input  logic                       start_act_i,  // the block moves to s3 with its walk
-    input  logic                       wait_i,       // the block stays in s3 for another cycle
-    input  logic                       differs_i,    // s3 exit differs from s2 apart from target
+    input  logic                       abort_i,      // the walk ends without a decision
     input  tage_pred_t  [NumSlots-1:0] tage_pred_i,
     input  bank_steal_t                steal_i,
     output logic                       busy_o,
@@ -258,7 +257,7 @@ module mbp_vpc
   end
 
   // Slot 0 comes from the main path in the first selection cycle
-  assign walk_end             = active_q && !wait_i;
+  assign walk_end             = active_q && (decide || abort_i);
   assign slot0_taken          = tage_pred_i[slot_q].taken;
   assign slot0_provider       = tage_pred_i[slot_q].provider;
   assign slot0_provider_taken = tage_pred_i[slot_q].provider_taken;
@@ -314,7 +313,6 @@ module mbp_vpc
         result_o.differs = lane_differs[lane];
       end
     end
-    result_o.differs |= differs_i;
     result_o.meta = meta_d;
   end
 
@@ -335,7 +333,7 @@ module mbp_vpc
       next_q    <= '0;
       s1_read_q <= 1'b0;
     end else begin
-      active_q  <= start_act_i || (active_q && wait_i);
+      active_q  <= start_act_i || (active_q && !decide && !abort_i);
       first_q   <= start_act_i;
       next_q    <= next_d;
       s1_read_q <= s1_read_i;
@@ -373,7 +371,6 @@ module mbp_vpc
   `MBP_ASSERT_NEVER(S1ReadWithWalkRead, s1_read_i && pair_read, clk_i, rst_ni)
   `MBP_ASSERT(S1ReadNeedsWant, s1_read_i |-> s1_want_i, clk_i, rst_ni)
   `MBP_ASSERT(StartActNeedsStart, start_act_i |-> start_i.valid, clk_i, rst_ni)
-  `MBP_ASSERT(WaitNeedsWalk, wait_i |-> active_q && !decide, clk_i, rst_ni)
   `MBP_ASSERT(OneWinner, $onehot0(lane_pick), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(
       LaneInStolenBank,

@@ -21,6 +21,10 @@ module mbp_ftq_checks
     input logic                            commit_ready_i,
     input ftq_commit_t                     commit_o,
     input ftq_squash_t                     squash_o,
+    input logic                            fin_remove,
+    input logic          [   PtrWidth-1:0] fin_ptr,
+    input logic                            wait_valid_q,
+    input logic          [   PtrWidth-1:0] wait_ptr_q,
     input logic                            upd_valid,
     input logic          [   IdxWidth-1:0] upd_idx,
     input logic                            reader_re,
@@ -90,7 +94,7 @@ module mbp_ftq_checks
       seen_valid_q <= 1'b0;
       seen_done_q  <= 1'b0;
     end else begin
-      enq_q    <= squash_o.valid ? squash_first : enq_q + ptr_t'(enq_fire);
+      enq_q    <= squash_o.valid ? squash_first : fin_remove ? fin_ptr : enq_q + ptr_t'(enq_fire);
       fetch_q  <= squash_o.valid ? squash_first : fetch_q + ptr_t'(fetch_fire);
       commit_q <= commit_d;
       train_q  <= train_q + ptr_t'(train_fire);
@@ -151,6 +155,19 @@ module mbp_ftq_checks
       squash_o.valid |-> squash_last == enq_q && squash_first - train_q >= commit_d - train_q &&
       squash_first - train_q <= fetch_q - train_q)
   else $error("assertion SquashRange_A failed");
+
+  // Remove only unsent entries when a walk overrides or a flush drops its waiting entry
+  RemoveUnsent_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fin_remove |-> !squash_o.valid && !enq_fire && fin_ptr - train_q >= fetch_q - train_q &&
+      fin_ptr - train_q <= enq_q - train_q)
+  else $error("assertion RemoveUnsent_A failed");
+
+  // Never send an entry that waits for its walk
+  SendFinal_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_fire |-> !(wait_valid_q && wait_ptr_q == fetch_q))
+  else $error("assertion SendFinal_A failed");
 
   // Write a repaired entry only while it is owned, and never under a fetch or commit read
   WriteOwned_A :

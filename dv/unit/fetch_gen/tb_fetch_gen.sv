@@ -49,8 +49,9 @@ module tb_fetch_gen;
   offset_t                      vpc_s1_offset;
   vpc_start_t                   vpc_start;
   logic                         vpc_start_act;
-  logic                         vpc_wait;
-  logic                         vpc_differs;
+  logic                         vpc_abort;
+  logic                         ftq_enq_wait;
+  ftq_fin_t                     ftq_fin;
   logic                         vpc_busy;
   vpc_result_t                  vpc_result;
   vpc_lookup_t                  vpc_lookup;
@@ -85,13 +86,14 @@ module tb_fetch_gen;
       .ras_restore_o  (ras_restore),
       .ftq_enq_o      (ftq_enq),
       .ftq_enq_ready_i(ftq_ready),
+      .ftq_enq_wait_o (ftq_enq_wait),
+      .ftq_fin_o      (ftq_fin),
       .vpc_s1_want_o  (vpc_s1_want),
       .vpc_s1_read_o  (vpc_s1_read),
       .vpc_s1_offset_o(vpc_s1_offset),
       .vpc_start_o    (vpc_start),
       .vpc_start_act_o(vpc_start_act),
-      .vpc_wait_o     (vpc_wait),
-      .vpc_differs_o  (vpc_differs),
+      .vpc_abort_o    (vpc_abort),
       .vpc_busy_i     (vpc_busy),
       .vpc_result_i   (vpc_result),
       .vpc_walk_read_i(vpc_walk_read),
@@ -111,8 +113,7 @@ module tb_fetch_gen;
       .s1_offset_i (vpc_s1_offset),
       .start_i     (vpc_start),
       .start_act_i (vpc_start_act),
-      .wait_i      (vpc_wait),
-      .differs_i   (vpc_differs),
+      .abort_i     (vpc_abort),
       .tage_pred_i (s3_tage),
       .steal_i     (steal),
       .busy_o      (vpc_busy),
@@ -662,6 +663,10 @@ module tb_fetch_gen;
   ckpt_t       watch_ckpt;
   logic        restart_pending;
   pc_t         restart_pc;
+  ftq_enq_t    pending          [$];
+  int unsigned pending_lookup;
+  int unsigned walk_finals;
+  int unsigned walk_drops;
   int unsigned watch_ubtb_flush;
 
   logic        trace;
@@ -688,9 +693,57 @@ module tb_fetch_gen;
         watch_lookup.push_back(cycle);
       end
       if (events.vpc_walk) walks++;
+
+      // Check a block that waited for its walk with the finalise write, and the blocks held
+      // behind it once the walk keeps their path
+      if (ftq_fin.drop) begin
+        if (pending.size() == 0) fail("walk drop without a waiting block");
+        if (!flush) fail("walk drop outside a context flush");
+        walk_drops++;
+        pending.delete();
+      end
+      if (ftq_fin.valid) begin
+        if (restart.valid || flush) fail("finalise write in a restart or flush cycle");
+        if (ftq_fin.drop) fail("finalise write and drop together");
+        if (pending.size() == 0) begin
+          fail("finalise write without a waiting block");
+        end else begin
+          ftq_enq_t head;
+          head = pending.pop_front();
+          if (head.meta.vpc.valid) fail("waiting block written with walk metadata");
+          if (ftq_fin.redirect != (ftq_fin.target != head.block.target)) begin
+            fail("walk override does not follow a changed target");
+          end
+          if (ftq_fin.redirect != events.s3_override) fail("walk override not counted");
+          head.block.target = ftq_fin.target;
+          head.meta.vpc = ftq_fin.vpc;
+          walk_finals++;
+          walk_blocks++;
+          if (ftq_fin.vpc.win) walk_wins++;
+          if (head.block.start_pc == watch_pc) begin
+            watch_latency.push_back(cycle - pending_lookup + 1);
+            if (ftq_fin.redirect) begin
+              if (!hist_restore.valid || hist_restore.ckpt != head.ckpt.hist
+                  || !hist_restore.exit.taken || hist_restore.exit.target != ftq_fin.target
+                  || hist_restore.exit.br_pc != {region_of(
+                      watch_pc
+                  ), head.block.rec[0].offset}) begin
+                fail("walk override did not restore the block's history with the walk target");
+              end else begin
+                watch_restores++;
+              end
+            end
+          end
+          model_check(head);
+          if (ftq_fin.redirect) pending.delete();
+          while (pending.size() != 0) model_check(pending.pop_front());
+        end
+      end
+
       if (ftq_enq.valid) begin
         if (!ftq_ready) fail("FTQ write while the FTQ is full");
         if (restart.valid) fail("FTQ write in a restart cycle");
+        if (ftq_enq_wait && pending.size() != 0) fail("second waiting block before a finalise");
         if (ftq_enq.meta.vpc.valid) begin
           walk_blocks++;
           if (ftq_enq.meta.vpc.win) walk_wins++;
@@ -704,12 +757,14 @@ module tb_fetch_gen;
           end
         end
 
-        // Time a watched block from its lookup, and check the restore of a walk override
+        // Time a watched block from its lookup to its walk's decision, and check the restore of
+        // a walk override
         if (ftq_enq.block.start_pc == watch_pc) begin
           if (watch_lookup.size() == 0) fail("watched block written without a lookup");
+          else if (ftq_enq_wait) pending_lookup = watch_lookup.pop_front();
           else watch_latency.push_back(cycle - watch_lookup.pop_front() + 1);
           watch_ckpt = ftq_enq.ckpt;
-          if (events.s3_override) begin
+          if (events.s3_override && !ftq_enq_wait) begin
             if (!hist_restore.valid || hist_restore.ckpt != ftq_enq.ckpt.hist
                 || !hist_restore.exit.taken || hist_restore.exit.target != ftq_enq.block.target
                 || hist_restore.exit.br_pc != {region_of(
@@ -721,7 +776,8 @@ module tb_fetch_gen;
             end
           end
         end
-        model_check(ftq_enq);
+        if (ftq_enq_wait || pending.size() != 0) pending.push_back(ftq_enq);
+        else model_check(ftq_enq);
         write_cycle.push_back(cycle);
         since_write = 0;
       end
@@ -769,6 +825,7 @@ module tb_fetch_gen;
         watch_ubtb_flush = 3;
       end
       if (restart.valid) begin
+        pending.delete();
         watch_lookup.delete();
         model_pc   = restart.pc;
         model_asid = restart.asid;
@@ -1352,13 +1409,12 @@ module tb_fetch_gen;
       fail($sformatf("walk decided in %0d..%0d cycles, expected exactly %0d", best, worst, bound));
     end
 
-    // Report the block rate of the loop. A walk that keeps the micro-BTB target in its first s3
-    // cycle may cost lookup replays and cycles in which the next walk block waits in s1 for it,
-    // and nothing else.
+    // Report the block rate of the loop. A walk that keeps the micro-BTB target may cost lookup
+    // replays and cycles in which the next walk block waits in s1 for it, and nothing else,
+    // whatever its decision cycle.
     $display("[%0d] %s: %0d blocks written in %0d cycles, %0d lookup replays, %0d s1 walk waits",
              cycle, phase, written, span, replays - before_replays, walk_waits - before_waits);
-    if (ubtb && win <= 1
-        && span - written > replays - before_replays + walk_waits - before_waits) begin
+    if (ubtb && span - written > replays - before_replays + walk_waits - before_waits) begin
       fail($sformatf(
            "%0d bubbles with %0d lookup replays and %0d s1 walk waits",
            span - written,
@@ -1377,9 +1433,11 @@ module tb_fetch_gen;
     watch_pc = '1;
   endtask
 
-  // Abort walks in flight with restarts and holds
+  // Abort walks in flight with restarts and holds, and hold a walk whose block has been written
   task automatic abort_walks();
     int unsigned written;
+    int unsigned finals;
+    int unsigned held;
     phase = "walk-abort";
     freeze();
     setup_walk(7);
@@ -1388,28 +1446,66 @@ module tb_fetch_gen;
     restart_at({WalkRegion, 4'd0});
     wait_cycles(40);
     written = walk_blocks;
-    for (int i = 0; i < 16; i++) begin
-      // Wait for a block that waits in s3 on its walk
-      do @(negedge clk); while (!dut.s3_wait);
-      if (i % 2 == 0) begin
+    held = 0;
+    for (int i = 0; i < 24; i++) begin
+      if (i % 3 == 0) begin
+        // Restart while the written block waits for its walk
+        do @(negedge clk); while (!dut.walk_wait_q);
         restart = plain_restart({WalkRegion, 4'd0}, MainAsid);
         @(negedge clk);
         restart = '0;
         if (u_vpc.busy_o) fail("walk still busy the cycle after a restart");
-      end else begin
+      end else if (i % 3 == 1) begin
+        // Hold while the walked block is in s3
+        do @(negedge clk); while (!(dut.s3_valid_q && dut.s3_walk_q && u_vpc.busy_o));
         hold = 1'b1;
         @(negedge clk);
         if (u_vpc.busy_o) fail("walk still busy the cycle after a hold");
         if (ftq_enq.valid) fail("FTQ write while held after an aborted walk");
         @(negedge clk);
         hold = 1'b0;
+      end else begin
+        // Hold after the block has been written, which the walk outlives
+        do @(negedge clk); while (!dut.walk_wait_q);
+        finals = walk_finals;
+        hold = 1'b1;
+        repeat (8) @(negedge clk);
+        hold = 1'b0;
+        if (walk_finals == finals) fail("held walk did not finalise its block");
+        else held++;
       end
       wait_cycles(3 + i % 5);
     end
     wait_cycles(40);
     if (walk_blocks - written < 10) fail("dispatch blocks stopped after the aborted walks");
-    $display("[%0d] walk-abort: 16 walks aborted, %0d walk blocks written since", cycle,
-             walk_blocks - written);
+    $display("[%0d] walk-abort: 16 walks aborted, %0d finalised under hold, %0d walk blocks written since",
+             cycle, held, walk_blocks - written);
+  endtask
+
+  // Clear the tables while a written block waits for its walk. The block is dropped from the
+  // FTQ and predicted again from its start PC.
+  task automatic flush_waiting_walks();
+    int unsigned drops;
+    phase = "walk-flush";
+    freeze();
+    setup_walk(7);
+    cfg.ubtb_en = 1'b1;
+    context_flush();
+    restart_at({WalkRegion, 4'd0});
+    wait_cycles(40);
+    drops = walk_drops;
+    for (int i = 0; i < 8; i++) begin
+      do @(negedge clk); while (!dut.walk_wait_q);
+      flush = 1'b1;
+      @(negedge clk);
+      flush = 1'b0;
+      if (u_vpc.busy_o) fail("walk still busy the cycle after a flush");
+      if (dut.s1_pc_q != {WalkRegion, 4'd0}) fail("flush did not replay the waiting block");
+      wait_cycles(6 + i);
+    end
+    wait_cycles(40);
+    if (walk_drops - drops != 8) fail("flush during a waiting walk did not drop its block");
+    $display("[%0d] walk-flush: %0d waiting blocks dropped", cycle, walk_drops - drops);
   endtask
 
   // A range check at slot 0 to the label that the jump at slot 1 also reaches through its own BTB
@@ -1490,6 +1586,7 @@ module tb_fetch_gen;
     moved_exit_walks();
     queued_walks();
     abort_walks();
+    flush_waiting_walks();
     cfg.ubtb_en = 1'b1;
   endtask
 

@@ -39,6 +39,8 @@ module tb_ftq;
   ftq_squash_t squash;
   logic evt_refuse;
   logic evt_refuse_train;
+  logic enq_wait;
+  ftq_fin_t fin;
 
   mbp_ftq dut (
       .clk_i           (clk),
@@ -49,6 +51,8 @@ module tb_ftq;
       .enq_offer_i     (enq.valid),
       .enq_ready_o     (enq_ready),
       .enq_idx_o       (enq_idx),
+      .enq_wait_i      (enq_wait),
+      .fin_i           (fin),
       .fetch_valid_o   (fetch_valid),
       .fetch_ready_i   (fetch_ready),
       .fetch_o         (fetch),
@@ -150,6 +154,16 @@ module tb_ftq;
   int unsigned     n_hint_dropped;
   int unsigned     n_hint_disabled;
   int unsigned     n_squash_empty;
+  int unsigned     n_wait;
+  int unsigned     n_fin_keep;
+  int unsigned     n_fin_redirect;
+  int unsigned     n_fin_drop;
+  int unsigned     n_fin_ignored;
+  int unsigned     n_fetch_waiting;
+
+  // Entry that waits for its walk
+  logic            wait_valid;
+  longint          wait_pos;
 
   // Hint and squash expectations of the next cycle
   logic            prev_hint_sent;
@@ -307,6 +321,32 @@ module tb_ftq;
     cut_last_step = 1'b0;
     prev_hint_sent = 1'b0;
     squash_due = 1'b0;
+    wait_valid = 1'b0;
+  endfunction
+
+  // Finalise the waiting entry, or ignore a write while none waits or a repair squashes
+  function automatic void model_finalise(input ftq_fin_t value, input logic squashing);
+    int unsigned idx;
+    if (!value.valid && !value.drop) return;
+    if (!wait_valid || squashing) begin
+      n_fin_ignored++;
+      return;
+    end
+    idx = idx_of(wait_pos);
+    wait_valid = 1'b0;
+    if (value.drop) begin
+      enq_count = wait_pos;
+      n_fin_drop++;
+      return;
+    end
+    entry[idx].block.target = value.target;
+    entry[idx].meta.vpc = value.vpc;
+    if (value.redirect) begin
+      enq_count = wait_pos + 1;
+      n_fin_redirect++;
+    end else begin
+      n_fin_keep++;
+    end
   endfunction
 
   function automatic void model_enqueue(input ftq_enq_t value);
@@ -938,6 +978,8 @@ module tb_ftq;
 
   task automatic drive_idle();
     enq = '0;
+    enq_wait = 1'b0;
+    fin = '0;
     fetch_ready = 1'b0;
     predecode = '0;
     resolve = '0;
@@ -1094,6 +1136,22 @@ module tb_ftq;
         enq.hint  = random_wide();
       end
       if ($urandom_range(0, 299) == 0) cfg.mpp_en = !cfg.mpp_en;
+
+      // Finalise a waiting entry now and then, and send a stray write while none waits. A
+      // removal takes no enqueue in its cycle, and a new waiting entry waits for the old one.
+      fin = '0;
+      if (wait_valid ? $urandom_range(0, 99) < 25 : $urandom_range(0, 199) == 0) begin
+        fin.target = random_pc();
+        fin.vpc = vpc_meta_t'(random_wide());
+        if ($urandom_range(0, 9) == 0) begin
+          fin.drop = 1'b1;
+        end else begin
+          fin.valid = 1'b1;
+          fin.redirect = $urandom_range(0, 99) < 40;
+        end
+      end
+      if (fin.drop || fin.redirect) enq = '0;
+      enq_wait = enq.valid && !wait_valid && $urandom_range(0, 99) < 10;
       fetch_ready = $urandom_range(0, 99) < p_fetch_ready;
       if (stall_commit_until > 0) begin
         stall_commit_until--;
@@ -1169,7 +1227,9 @@ module tb_ftq;
              blocked
              ));
       end
-      if (fetch_valid !== (!blocked && fetch_count < enq_count)) begin
+      if (wait_valid && fetch_count == wait_pos && fetch_ready && !blocked) n_fetch_waiting++;
+      if (fetch_valid !== (!blocked && fetch_count < enq_count
+                           && !(wait_valid && fetch_count == wait_pos))) begin
         fail($sformatf(
              "fetch_valid is %b with %0d unfetched entries", fetch_valid, enq_count - fetch_count));
       end
@@ -1190,6 +1250,12 @@ module tb_ftq;
         fail($sformatf("enqueue index %0d, expected %0d", enq_idx, idx_of(enq_count)));
       if (fetch_fire) model_fetch(fetch);
       if (commit_fire) model_commit_out(commit);
+      model_finalise(fin, squash_due);
+      if (enq_fire && enq_wait) begin
+        wait_valid = 1'b1;
+        wait_pos = enq_count;
+        n_wait++;
+      end
       if (enq_fire) model_enqueue(enq);
       model_retire(retire);
       last_retire_done = 1'b0;
@@ -1237,6 +1303,9 @@ module tb_ftq;
       squash_due = restarts.size() > restarts_before;
       squash_first = enq_count;
 
+      // A repair names a sent entry, so its squash removes the waiting one
+      if (squash_due) wait_valid = 1'b0;
+
       request_age = (requested || apply_held) ? 0 : request_age + 1;
       prev_fetch_fire = fetch_fire;
       prev_commit_fire = commit_fire;
@@ -1271,6 +1340,9 @@ module tb_ftq;
     $display("tb_ftq: %0d squashes with an empty range", n_squash_empty);
     $display("tb_ftq: %0d refused offers, %0d of them with commits waiting", n_refuse,
              n_refuse_train);
+    $display(
+        "tb_ftq: %0d waiting entries, finalised %0d kept %0d redirected %0d dropped, %0d ignored, %0d fetch cycles held",
+        n_wait, n_fin_keep, n_fin_redirect, n_fin_drop, n_fin_ignored, n_fetch_waiting);
 
     // Every traffic case must have happened
     if (errors == 0) begin
@@ -1290,6 +1362,9 @@ module tb_ftq;
         fail("a hint case did not occur");
       if (n_squash_empty == 0) fail("no squash with an empty range");
       if (n_refuse == 0 || n_refuse_train == 0) fail("a refusal case did not occur");
+      if (n_fin_keep == 0 || n_fin_redirect == 0 || n_fin_drop == 0 || n_fin_ignored == 0
+          || n_fetch_waiting == 0)
+        fail("a waiting-entry case did not occur");
     end
 
     if (errors == 0) $display("PASS");
