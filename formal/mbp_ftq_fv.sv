@@ -13,6 +13,8 @@ module mbp_ftq_fv
     input cfg_t                            cfg_i,
     input logic                            init_busy_i,
     input ftq_enq_t                        enq_i,
+    input logic                            enq_wait_i,
+    input ftq_fin_t                        fin_i,
     input logic                            fetch_ready_i,
     input predecode_t                      predecode_i,
     input resolve_t     [ResolveWidth-1:0] resolve_i,
@@ -66,6 +68,8 @@ module mbp_ftq_fv
       .enq_i           (enq_i),
       .enq_ready_o     (enq_ready),
       .enq_idx_o       (enq_idx),
+      .enq_wait_i      (enq_wait_i),
+      .fin_i           (fin_i),
       .fetch_valid_o   (fetch_valid),
       .fetch_ready_i   (fetch_ready_i),
       .fetch_o         (fetch),
@@ -143,7 +147,38 @@ module mbp_ftq_fv
 
   assign commit_d = commit_q + retire_commits + ptr_t'(cut);
   assign train_d = train_q + ptr_t'(train_fire);
-  assign enq_d = squash.valid ? squash_first : enq_q + ptr_t'(enq_fire);
+  // Follow the entry that waits for its walk. A finalise write that overrides removes the
+  // entries behind it, and a drop removes the entry too.
+  logic wait_q;
+  ptr_t wait_ptr_q;
+  logic removal;
+  ptr_t removal_ptr;
+
+  assign removal = wait_q && !squash.valid && ((fin_i.valid && fin_i.redirect) || fin_i.drop);
+  assign removal_ptr = fin_i.drop ? wait_ptr_q : wait_ptr_q + ptr_t'(1);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wait_q     <= 1'b0;
+      wait_ptr_q <= '0;
+    end else if (squash.valid || (wait_q && (fin_i.valid || fin_i.drop))) begin
+      wait_q <= 1'b0;
+    end else if (enq_fire && enq_wait_i) begin
+      wait_q     <= 1'b1;
+      wait_ptr_q <= enq_q;
+    end
+  end
+
+  // The fetch generator removes entries in no cycle of its own write, and writes a second
+  // waiting entry only after the first is finalised
+  always_comb begin
+    if (rst_ni) begin
+      RemovalAlone_M : assume (!(enq_i.valid && (fin_i.drop || (fin_i.valid && fin_i.redirect))));
+      OneWaiting_M : assume (!(enq_i.valid && enq_wait_i && wait_q));
+    end
+  end
+
+  assign enq_d = squash.valid ? squash_first : removal ? removal_ptr : enq_q + ptr_t'(enq_fire);
   assign fetch_d = squash.valid ? squash_first : fetch_q + ptr_t'(fetch_fire);
 
   // Find the blocks that a request of this cycle dooms. Everything younger than a mispredicted
@@ -239,6 +274,18 @@ module mbp_ftq_fv
       (u_ftq.enq_ptr_q == enq_q && u_ftq.fetch_ptr_q == fetch_q &&
        u_ftq.commit_ptr_q == commit_q && u_ftq.train_ptr == train_q));
 
+  // Keep one waiting entry, unsent and live, and never send it
+  WaitMatch_A :
+  assert property (@(posedge clk_i) !rst_ni ||
+      (u_ftq.wait_valid_q == wait_q && (!wait_q || u_ftq.wait_ptr_q == wait_ptr_q)));
+
+  WaitUnsent_A :
+  assert property (@(posedge clk_i) !rst_ni || !wait_q ||
+      (wait_ptr_q - train_q >= fetch_q - train_q && wait_ptr_q - train_q < enq_q - train_q));
+
+  SendFinal_A :
+  assert property (@(posedge clk_i) !rst_ni || !fetch_fire || !wait_q || fetch_q != wait_ptr_q);
+
   // Enqueue only into a free entry, never the one kept for the last retirement
   EnqueueFree_A :
   assert property (@(posedge clk_i) !rst_ni || !enq_fire ||
@@ -320,6 +367,7 @@ module mbp_ftq_fv
       if (rst_ni) begin
         FairReady_M : assume (fetch_ready_i && commit_ready_i && !init_busy_i);
         FairQuiet_M : assume (!be_redirect_i.valid && !predecode_i.valid);
+        FairFinal_M : assume (!wait_q || fin_i.valid || fin_i.drop);
         FairResolve_M :
         assume (!(resolve_i[0].valid && resolve_i[0].mispredict) &&
                 !(resolve_i[1].valid && resolve_i[1].mispredict));
