@@ -276,10 +276,13 @@ the row calls a known failure.
        in the decision cycle make a lookup in the pair repeat, and a walk
        that decides after cycle 3 holds the FTQ writes.
      - high
-     - None yet. Writing the walked block into the FTQ early and finishing
-       it before the fetch port can send it would remove the second cost.
-     - ``top_bubbles_walked``, a known failure (one to three bubbles for
-       slots 2, 3, 5 and 7)
+     - The walked block is written into the FTQ in its s3 cycle with the
+       target that s2 gave its branch, and the walk finalises the entry
+       before the fetch port can send it, overriding only when its target
+       differs. Lookup repeats remain.
+     - ``top_bubbles_walked`` (every confirmed target within its lookup
+       repeats), ``fetch_gen_unit``, ``ftq_unit``, proofs ``ftq_safety``
+       and ``ftq_progress``
    * - R3-5
      - The training section and the walk's timing section stated different
        cycles in which training takes no bank.

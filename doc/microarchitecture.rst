@@ -1510,7 +1510,7 @@ RAMs
    * - Tagged tables
      - 8 x 4 banks x 128 sets x 2 ways x 11 to 15 bits
      - 1RW macros (one ``fakeram7_128x64`` per bank)
-   * - FTQ metadata and checkpoints
+   * - FTQ metadata, checkpoints and finalised walk metadata
      - 128 entries
      - 1R1W register-file macros (``fakeregfile_128x64``)
    * - BTB valid bits and usefulness, tagged-table usefulness, micro-BTB, JRS,
