@@ -59,7 +59,12 @@ module mbp_model_check
     input ftq_idx_t    ftq_enq_idx = 'x,
     input mp_insert_t  mp_insert = 'x,
     input conf_upd_t   conf_upd = 'x,
-    input mpt_change_t mpt_change = 'x
+    input mpt_change_t mpt_change = 'x,
+
+    // Early FTQ write of a walked block. Without these nets the model expects every walk to
+    // have decided by its block's FTQ write, and reports a block that it expects to wait.
+    input logic     ftq_enq_wait = 'x,
+    input ftq_fin_t ftq_fin = 'x
 );
 
   mbp_model     model;
@@ -117,6 +122,7 @@ module mbp_model_check
         model.mpp.check_change(mpt_change, !$isunknown(mpt_change.flush));
 
         // Ports first, so requests of this cycle squash this cycle's writes
+        if (fetch_valid_o) model.on_offer(fetch_o, fetch_ready_i);
         if (fetch_valid_o && fetch_ready_i) begin
           model.on_hint(hint_o);
           model.on_fetch(fetch_o);
@@ -137,8 +143,10 @@ module mbp_model_check
         if (ftq_enq.valid && ftq_enq_ready) begin
           model.mpp.record_enq($isunknown(ftq_enq_idx) ? ftq_idx_t'(model.enq_ptr) : ftq_enq_idx,
                                ftq_enq);
+          model.enq_wait = ftq_enq_wait;
           model.on_enq(ftq_enq);
         end
+        if (ftq_fin.valid === 1'b1 || ftq_fin.drop === 1'b1) vpc_model.on_fin(ftq_fin, context_flush);
         if (restart.valid) model.on_restart(restart);
         if (snap != null) model.keep_lookup(snap);
 

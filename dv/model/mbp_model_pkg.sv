@@ -397,6 +397,7 @@ package mbp_model_pkg;
     logic                      remainder;
     offset_t                   remainder_start;
     vpc_meta_t                 vpc;
+    logic                      waiting;
   } block_pred_t;
 
   // Model FTQ entry
@@ -416,6 +417,8 @@ package mbp_model_pkg;
     bit                repaired;
     bit                sent;
     bit                committed;
+    bit                waiting;
+    longint unsigned   fin_cycle;
     mp_meta_t [NumSlots-1:0] mpp_mp;
     mp_hint_t [NumSlots-1:0] mpp_hint;
   endclass
@@ -535,6 +538,7 @@ package mbp_model_pkg;
     int unsigned     print_limit;
     bit              vpc_built;
     bit              verbose;
+    logic            enq_wait;
     longint unsigned cycle;
 
     // Tables
@@ -1189,6 +1193,7 @@ package mbp_model_pkg;
       entry.block_sent = pred.block;
       entry.tage       = pred.tage;
       entry.vpc        = pred.vpc;
+      entry.waiting    = $isunknown(enq_wait) ? pred.waiting : enq_wait;
       entry.hist       = want_hist;
       entry.hist_count = spec_hist.count;
       entry.hist_path  = spec_hist.path;
@@ -1282,6 +1287,9 @@ package mbp_model_pkg;
       entry = ftq[fetch_ptr%FtqDepth];
       blk   = entry.block;
       want  = fetch_of(entry, blk);
+      if (entry.waiting)
+        report(ChkFetch, $sformatf("block %0d at %h sent before its VPC walk decided", fetch_ptr,
+                                   blk.start_pc));
       if (fetch != want) begin
         // A repair may overtake the transfer by a cycle or two
         if (!(entry.repaired && cycle - entry.repair_cycle <= 2 &&
@@ -1291,6 +1299,18 @@ package mbp_model_pkg;
       end
       entry.sent = 1'b1;
       fetch_ptr++;
+    endfunction
+
+    // The fetch port offers no entry that waits for its walk, whatever the ready input does
+    function void on_offer(fetch_target_t fetch, logic ready);
+      model_entry entry;
+      if (fetch_ptr >= enq_ptr) return;
+      entry = ftq[fetch_ptr%FtqDepth];
+      if (!entry.waiting) return;
+      if (fetch.ftq_idx == ftq_idx_t'(entry.ptr) && !ready)
+        report(ChkFetch, $sformatf("block %0d at %h offered before its VPC walk decided",
+                                   entry.ptr, entry.block.start_pc));
+      vpc_wait_offer(entry, ready);
     endfunction
 
     function string fetch_diff(fetch_target_t a, fetch_target_t b);
@@ -1663,6 +1683,7 @@ package mbp_model_pkg;
           held_valid = 1'b0;
           return;
         end
+        if (vpc_restart(seen)) return;
         report(ChkRestart, $sformatf("unexpected restart at %h", seen.pc));
         return;
       end
@@ -2687,6 +2708,14 @@ package mbp_model_pkg;
     endfunction
 
     virtual function void vpc_commit(model_entry entry, ftq_commit_t seen);
+    endfunction
+
+    virtual function void vpc_wait_offer(model_entry entry, logic ready);
+    endfunction
+
+    // A restart that a walk's drop asked for
+    virtual function bit vpc_restart(restart_t seen);
+      return 1'b0;
     endfunction
 
     virtual function void vpc_train(model_entry entry);

@@ -65,6 +65,22 @@ package mbp_model_vpc_pkg;
     longint unsigned steal_cycles[$];
     bank_t           steal_banks[$];
 
+    // Entry that waits for its walk, with the lookup and shape it was written from
+    longint          wait_ptr;
+    model_snap       wait_snap;
+    bit              wait_remainder;
+    blk_shape_t      wait_shape;
+    bit              finalising;
+    bit              wait_net_reported;
+    pc_t             drop_pc;
+    longint unsigned drop_cycle;
+    longint unsigned stat_waits;
+    longint unsigned stat_fins;
+    longint unsigned stat_fin_overrides;
+    longint unsigned stat_fin_drops;
+    longint unsigned stat_fin_ignored;
+    longint unsigned stat_ready_waits;
+
     function new();
       super.new();
       foreach (worst_cycles[k, u]) begin
@@ -97,6 +113,17 @@ package mbp_model_vpc_pkg;
       missing_reads     = "";
       read_banks        = '0;
       read_cycle        = '1;
+      wait_ptr          = -1;
+      wait_snap         = null;
+      finalising        = 1'b0;
+      wait_net_reported = 1'b0;
+      drop_cycle        = '1;
+      stat_waits        = 0;
+      stat_fins         = 0;
+      stat_fin_overrides = 0;
+      stat_fin_drops    = 0;
+      stat_fin_ignored  = 0;
+      stat_ready_waits  = 0;
     endfunction
 
     // Keep each lane of a walk's read with its cycle, and the rows and banks it reads
@@ -304,14 +331,34 @@ package mbp_model_vpc_pkg;
       return tage_predict(view, o);
     endfunction
 
+    // Target that s2 gave the walk's branch: the micro-BTB's when it cached the same indirect
+    // exit, the BTB's otherwise. A remainder was never looked up in the micro-BTB.
+    function pc_t provisional_target(model_snap snap, btb_entry_t e, pc_t start_pc);
+      blk_shape_t shape;
+      shape = snap.s1_shape;
+      if (snap.ubtb_hit && !snap.repeated && pc_offset(start_pc) == snap.req.start_offset &&
+          shape.exit_kind == ExitTaken && shape.exit_branch && shape.exit_offset == e.offset &&
+          shape.exit_type inside {BrInd, BrICall})
+        return shape.target;
+      return e.target;
+    endfunction
+
     // Walk the virtual slots of an indirect exit and set the block's target. Slot 0 is the
-    // exit's own entry, so it always hits, and its target stands when no slot wins.
+    // exit's own entry, so it always hits, and its target stands when no slot wins. A walk
+    // whose slots up to the winner are not all decided by the FTQ write leaves the block
+    // waiting with the provisional target and zero metadata.
     virtual function void vpc_exit(model_snap snap, btb_entry_t e, inout block_pred_t r);
-      vpc_meta_t meta;
+      vpc_meta_t       meta;
+      bit              decided;
+      longint unsigned observed;
+      longint unsigned late;
       if (!vpc_on()) return;
       meta          = '0;
       meta.valid    = 1'b1;
       missing_reads = "";
+      decided       = 1'b1;
+      observed      = 0;
+      late          = 0;
       r.block.target = e.target;
       for (int unsigned k = 0; k < VpcSlots; k++) begin
         region_t         vr;
@@ -330,10 +377,12 @@ package mbp_model_vpc_pkg;
           if (seen_cycle < 0) begin
             missing_reads = {missing_reads, $sformatf(" %0d", k)};
             c = snap.cycle + read_delay(k);
+            decided = 1'b0;
           end else begin
-            stat_observed_reads++;
-            if (seen_cycle > snap.cycle + read_delay(k)) stat_late_reads++;
+            observed++;
+            if (seen_cycle > snap.cycle + read_delay(k)) late++;
             c = seen_cycle;
+            if (seen_cycle + 2 > cycle) decided = 1'b0;
           end
         end
         row = row_at(RamBtb, btb_key(bank, vr), c);
@@ -349,6 +398,17 @@ package mbp_model_vpc_pkg;
           break;
         end
       end
+
+      // Leave the decision to the finalise write
+      if (!decided && !finalising) begin
+        r.waiting      = 1'b1;
+        r.block.target = provisional_target(snap, e, r.block.start_pc);
+        r.vpc          = '0;
+        missing_reads  = "";
+        return;
+      end
+      stat_observed_reads += observed;
+      stat_late_reads += late;
       r.vpc = meta;
     endfunction
 
@@ -357,10 +417,34 @@ package mbp_model_vpc_pkg;
                                   input ftq_enq_t enq);
       vpc_meta_t want;
       vpc_meta_t seen;
-      int unsigned last;
       want = pred.vpc;
       seen = enq.meta.vpc;
       if (!enabled[ChkVpc]) return;
+      check_wait(pred.waiting, enq);
+      if (!pred.waiting && enq_wait === 1'b1) begin
+        wait_ptr       = enq_ptr;
+        wait_snap      = snap;
+        wait_remainder = from_remainder;
+        wait_shape     = pred.shape;
+      end
+
+      // A waiting entry carries zero metadata until its finalise write
+      if (pred.waiting) begin
+        stat_walk_blocks++;
+        stat_waits++;
+        if (seen != '0)
+          report(ChkVpc, $sformatf("block %0d at %h: walk metadata %s on an entry that waits for its walk",
+                                   enq_ptr, enq.block.start_pc, vpc_text(seen)));
+        if (waiting_entry() != null)
+          report(ChkVpc, $sformatf("block %0d at %h: a second entry waits while block %0d waits",
+                                   enq_ptr, enq.block.start_pc, wait_ptr));
+        wait_ptr       = enq_ptr;
+        wait_snap      = snap;
+        wait_remainder = from_remainder;
+        wait_shape     = pred.shape;
+        pred.vpc       = '0;
+        return;
+      end
       if (!want.valid) begin
         if (seen.valid)
           report(ChkVpc, $sformatf("block %0d at %h: walk metadata %s where no walk was expected",
@@ -374,81 +458,248 @@ package mbp_model_vpc_pkg;
                                  enq_ptr, enq.block.start_pc, missing_reads));
       if (snap.s1_shape.target != pred.block.target) stat_overrides++;
       if (!want.win) stat_fallbacks++;
-
-      // Slots after the winner were not needed, so only the walk up to it is compared
-      last = want.win ? want.win_slot : VpcSlots - 1;
-      for (int unsigned k = last + 1; k < VpcSlots; k++) begin
-        want.provider[k]       = seen.provider[k];
-        want.provider_taken[k] = seen.provider_taken[k];
-        want.btb_hit[k]        = seen.btb_hit[k];
-      end
+      want = mask_after_winner(want, seen);
       pred.vpc = want;
       if (want != seen) begin
         report(ChkVpc, $sformatf("block %0d at %h: expected walk %s, seen %s", enq_ptr,
                                  enq.block.start_pc, vpc_text(want), vpc_text(enq.meta.vpc)));
         pred.vpc = enq.meta.vpc;
       end
+      if (want.win && !from_remainder) time_walk(snap, want, enq_ptr, enq.block.start_pc);
+    endfunction
 
-      // Decision cycle, counting the lookup cycle as 1
-      if (want.win && !from_remainder) begin
-        longint unsigned taken_cycles;
-        int unsigned     warm;
-        int unsigned     bound;
-        int unsigned     stolen;
-        longint          start;
-        longint          expected;
-        bit              beside;
-        bit              queued;
-        taken_cycles = cycle - snap.cycle + 1;
-        warm         = snap.ubtb_hit;
-        bound        = (want.win_slot + 2) / 2 + 2;
-        slot_walks[want.win_slot][warm]++;
-        if (taken_cycles > worst_cycles[want.win_slot][warm])
-          worst_cycles[want.win_slot][warm] = taken_cycles;
-
-        // The walk starts with its first pair after the lookup cycle, one cycle after the
-        // lookup unless it waited for an older walk. Slot k is then decided ceil((k+1)/2)
-        // cycles after the start when slot 1 was read beside the lookup in the cycle before,
-        // and 1 + ceil(k/2) cycles after it otherwise, in particular when the walk read
-        // slot 1 again with its first pair.
-        beside = slot_read_cycle(snap, 1) == longint'(snap.cycle);
-        start  = beside ? slot_read_cycle(snap, 2) : slot_read_cycle(snap, 1);
-        queued = start > longint'(snap.cycle) + 1;
-        if (queued) stat_queued++;
-        if (start >= 0) begin
-          expected = beside ? start + (want.win_slot + 2) / 2 : start + 1 + (want.win_slot + 1) / 2;
-          if (longint'(cycle) > expected) begin
-            stat_late_decisions++;
-            report(ChkVpc, $sformatf("block %0d at %h: slot %0d decided in cycle %0d, the walk started in cycle %0d%s, so the guide gives cycle %0d",
-                                     enq_ptr, enq.block.start_pc, want.win_slot + 1, cycle, start,
-                                     beside ? " after slot 1 was read beside the lookup" : "",
-                                     expected));
-          end
+    // The early-write flag against the model's decision state. Without the ftq_enq_wait net
+    // the check can only run where the model expects no wait.
+    function void check_wait(bit want, ftq_enq_t enq);
+      if ($isunknown(enq_wait)) begin
+        if (want && !wait_net_reported) begin
+          wait_net_reported = 1'b1;
+          report(ChkVpc, $sformatf("block %0d at %h: the walk has not decided at the FTQ write, and ftq_enq_wait is unknown (reported once)",
+                                   enq_ptr, enq.block.start_pc));
         end
+        return;
+      end
+      if (enq_wait != want)
+        report(ChkVpc, $sformatf("block %0d at %h: expected ftq_enq_wait %0b, seen %0b", enq_ptr,
+                                 enq.block.start_pc, want, enq_wait));
+    endfunction
 
-        // Name the cause of a decision past the bound. The guide lets a wait for an older
-        // walk, an older walk's read in the lookup cycle, or a micro-BTB entry with another
-        // exit, delay the walk.
-        if (taken_cycles > bound) begin
-          bit other_exit;
-          stolen     = pair_steals(snap, cycle);
-          other_exit = snap.ubtb_hit && !(snap.s1_shape.exit_kind == ExitTaken &&
-                                          snap.s1_shape.exit_branch &&
-                                          snap.s1_shape.exit_type inside {BrInd, BrICall});
-          over_bound[want.win_slot][warm]++;
-          if (queued) over_queued[want.win_slot][warm]++;
-          else if (!beside && older_walk_read(snap)) over_older_read[want.win_slot][warm]++;
-          else if (stolen != 0) over_stolen[want.win_slot][warm]++;
-          else if (other_exit) over_other_exit[want.win_slot][warm]++;
-          else over_unexplained[want.win_slot][warm]++;
-          if (!queued)
-            $display("model: vpc: block %0d at %h: slot %0d decided in cycle %0d, bound %0d, %s, training took a bank of the pair in %0d cycle(s) of the walk (cycle %0d)",
-                     enq_ptr, enq.block.start_pc, want.win_slot + 1, taken_cycles, bound,
-                     !warm ? "micro-BTB miss" :
-                     other_exit ? "micro-BTB entry with another exit" :
-                     "micro-BTB entry with the indirect exit", stolen, cycle);
+    // Slots after the winner were not needed, so only the walk up to it is compared
+    function vpc_meta_t mask_after_winner(vpc_meta_t want, vpc_meta_t seen);
+      int unsigned last;
+      last = want.win ? want.win_slot : VpcSlots - 1;
+      for (int unsigned k = last + 1; k < VpcSlots; k++) begin
+        want.provider[k]       = seen.provider[k];
+        want.provider_taken[k] = seen.provider_taken[k];
+        want.btb_hit[k]        = seen.btb_hit[k];
+      end
+      return want;
+    endfunction
+
+    // Decision cycle of a walk that won, in this cycle. The bound counts the lookup cycle as 1
+    // when slot 1 was read beside the lookup, and the walk's start otherwise.
+    function void time_walk(model_snap snap, vpc_meta_t want, longint unsigned ptr, pc_t start_pc);
+      longint unsigned taken_cycles;
+      longint unsigned from_lookup;
+      int unsigned     warm;
+      int unsigned     bound;
+      int unsigned     stolen;
+      longint          start;
+      longint          expected;
+      bit              beside;
+      bit              queued;
+      from_lookup = cycle - snap.cycle + 1;
+      warm        = snap.ubtb_hit;
+      bound       = (want.win_slot + 2) / 2 + 2;
+
+      // The walk starts with its first pair after the lookup cycle, one cycle after the
+      // lookup unless it waited for an older walk. Slot k is then decided ceil((k+1)/2)
+      // cycles after the start when slot 1 was read beside the lookup in the cycle before,
+      // and 1 + ceil(k/2) cycles after it otherwise, in particular when the walk read
+      // slot 1 again with its first pair.
+      beside = slot_read_cycle(snap, 1) == longint'(snap.cycle);
+      start  = beside ? slot_read_cycle(snap, 2) : slot_read_cycle(snap, 1);
+      queued = start > longint'(snap.cycle) + 1;
+      if (queued) stat_queued++;
+      taken_cycles = (beside || start < 0) ? from_lookup : cycle - longint'(start) + 1;
+      slot_walks[want.win_slot][warm]++;
+      if (taken_cycles > worst_cycles[want.win_slot][warm])
+        worst_cycles[want.win_slot][warm] = taken_cycles;
+      if (start >= 0) begin
+        expected = beside ? start + (want.win_slot + 2) / 2 : start + 1 + (want.win_slot + 1) / 2;
+        if (longint'(cycle) > expected) begin
+          stat_late_decisions++;
+          report(ChkVpc, $sformatf("block %0d at %h: slot %0d decided in cycle %0d, the walk started in cycle %0d%s, so the guide gives cycle %0d",
+                                   ptr, start_pc, want.win_slot + 1, cycle, start,
+                                   beside ? " after slot 1 was read beside the lookup" : "",
+                                   expected));
         end
       end
+
+      // Name the cause of a decision past the bound counted from the lookup. The guide lets
+      // a wait for an older walk, an older walk's read in the lookup cycle, or a micro-BTB
+      // entry with another exit, delay the walk.
+      if (from_lookup > bound) begin
+        bit other_exit;
+        stolen     = pair_steals(snap, cycle);
+        other_exit = snap.ubtb_hit && !(snap.s1_shape.exit_kind == ExitTaken &&
+                                        snap.s1_shape.exit_branch &&
+                                        snap.s1_shape.exit_type inside {BrInd, BrICall});
+        over_bound[want.win_slot][warm]++;
+        if (queued) over_queued[want.win_slot][warm]++;
+        else if (!beside && older_walk_read(snap)) over_older_read[want.win_slot][warm]++;
+        else if (stolen != 0) over_stolen[want.win_slot][warm]++;
+        else if (other_exit) over_other_exit[want.win_slot][warm]++;
+        else over_unexplained[want.win_slot][warm]++;
+        if (!queued)
+          $display("model: vpc: block %0d at %h: slot %0d decided in cycle %0d, bound %0d, %s, training took a bank of the pair in %0d cycle(s) of the walk (cycle %0d)",
+                   ptr, start_pc, want.win_slot + 1, from_lookup, bound,
+                   !warm ? "micro-BTB miss" :
+                   other_exit ? "micro-BTB entry with another exit" :
+                   "micro-BTB entry with the indirect exit", stolen, cycle);
+      end
+    endfunction
+
+    // -------------------------------------------------------------------------
+    // Waiting entry
+    // -------------------------------------------------------------------------
+
+    // The live entry that waits for its walk, or null once a squash or a finalise removed it
+    function model_entry waiting_entry();
+      model_entry entry;
+      if (wait_ptr < 0 || longint'(enq_ptr) <= wait_ptr) return null;
+      entry = ftq[wait_ptr%FtqDepth];
+      if (entry == null || entry.ptr != wait_ptr || !entry.waiting) return null;
+      return entry;
+    endfunction
+
+    // Count the cycles in which the fetch port could take the waiting entry
+    virtual function void vpc_wait_offer(model_entry entry, logic ready);
+      if (ready) stat_ready_waits++;
+    endfunction
+
+    // The finalise write: confirm, override or drop the waiting entry
+    function void on_fin(ftq_fin_t fin, logic flush);
+      model_entry entry;
+      entry = waiting_entry();
+      if (entry == null) begin
+        // The FTQ ignores a decision that meets a repair squash
+        if (restarts.size() != 0) begin
+          stat_fin_ignored++;
+          return;
+        end
+        report(ChkVpc, $sformatf("finalise write (valid %0b drop %0b) while no entry waits",
+                                 fin.valid, fin.drop));
+        return;
+      end
+      if (fin.drop === 1'b1) begin
+        if (fin.valid === 1'b1)
+          report(ChkVpc, $sformatf("block %0d: finalise write with both valid and drop", entry.ptr));
+        if (flush !== 1'b1)
+          report(ChkVpc, $sformatf("block %0d: finalise drop without a context flush", entry.ptr));
+        drop_waiting(entry);
+        return;
+      end
+      finalise(entry, fin);
+    endfunction
+
+    function void finalise(model_entry entry, ftq_fin_t fin);
+      block_pred_t pred;
+      vpc_meta_t   want;
+      blk_shape_t  shape;
+      pc_t         provisional;
+      bit          redirect;
+      provisional = entry.block.target;
+      finalising  = 1'b1;
+      pred        = form_block(wait_snap, pc_offset(entry.block.start_pc), entry.ras.top, 1'b1);
+      finalising  = 1'b0;
+
+      // Walk result against the finalise write
+      if (!pred.vpc.valid) begin
+        report(ChkVpc, $sformatf("block %0d at %h: finalise write for a block whose exit is not walked",
+                                 entry.ptr, entry.block.start_pc));
+        want = fin.vpc;
+      end else begin
+        if (missing_reads != "")
+          report(ChkVpc, $sformatf("block %0d at %h: the walk never read slots%s on vpc_lookup",
+                                   entry.ptr, entry.block.start_pc, missing_reads));
+        want = mask_after_winner(pred.vpc, fin.vpc);
+        if (want != fin.vpc)
+          report(ChkVpc, $sformatf("block %0d at %h: expected finalised walk %s, seen %s",
+                                   entry.ptr, entry.block.start_pc, vpc_text(want),
+                                   vpc_text(fin.vpc)));
+        if (pred.block.target != fin.target)
+          report(ChkEnq, $sformatf("block %0d at %h: expected finalised target %h, seen %h",
+                                   entry.ptr, entry.block.start_pc, pred.block.target,
+                                   fin.target));
+        if ((pred.block.target != provisional) != fin.redirect)
+          report(ChkVpc, $sformatf("block %0d at %h: walk target %h against provisional %h, expected redirect %0b, seen %0b",
+                                   entry.ptr, entry.block.start_pc, pred.block.target,
+                                   provisional, pred.block.target != provisional, fin.redirect));
+        if (!want.win) stat_fallbacks++;
+        if (want.win && !wait_remainder)
+          time_walk(wait_snap, want, entry.ptr, entry.block.start_pc);
+      end
+
+      // Follow the unit from here, so one fault is reported once
+      redirect              = fin.redirect;
+      entry.block.target    = fin.target;
+      entry.block_sent      = entry.block;
+      entry.vpc             = (want == fin.vpc) ? want : fin.vpc;
+      entry.waiting         = 1'b0;
+      entry.fin_cycle       = cycle;
+      stat_fins++;
+      if (!redirect) return;
+
+      // Override: the entries behind it go, and prediction restarts at the walk target
+      stat_overrides++;
+      stat_fin_overrides++;
+      remove_after(entry, 1'b1);
+      shape        = wait_shape;
+      shape.target = fin.target;
+      ubtb_write(wait_snap, shape, entry.block.start_pc, wait_remainder || wait_snap.repeated);
+      if (verbose) note($sformatf("walk of block %0d overrides to %h", entry.ptr, fin.target));
+    endfunction
+
+    // A context flush during the wait removes the entry and every entry behind it, and the
+    // block is predicted again from its start PC and history
+    function void drop_waiting(model_entry entry);
+      stat_fin_drops++;
+      remove_after(entry, 1'b0);
+      entry.waiting = 1'b0;
+      drop_pc       = entry.block.start_pc;
+      drop_cycle    = cycle;
+      if (verbose) note($sformatf("walk of block %0d dropped by a context flush", entry.ptr));
+    endfunction
+
+    // Remove the entries behind the waiting one (and the entry itself without keep), and put
+    // the speculative state after it (or before it)
+    function void remove_after(model_entry entry, bit keep);
+      hist_exit_t ex;
+      enq_ptr = keep ? entry.ptr + 1 : entry.ptr;
+      if (fetch_ptr > enq_ptr) fetch_ptr = enq_ptr;
+      remainder_due = 1'b0;
+      lookups.delete();
+      if (!spec_hist.restore(entry.hist_count, entry.hist_path))
+        report(ChkHist, $sformatf("history of block %0d is no longer held", entry.ptr));
+      spec_ras.tos = entry.ras.tos;
+      next_asid    = entry.block.asid;
+      next_priv    = entry.block.priv;
+      if (!keep) begin
+        next_pc = entry.block.start_pc;
+        return;
+      end
+      ex = exit_hist(entry.block);
+      if (ex.taken) spec_hist.apply_exit(ex.br_pc, ex.target);
+      spec_ras.move(exit_action(entry.block).op);
+      next_pc = entry.block.target;
+    endfunction
+
+    // The restart of the walked block after a drop
+    virtual function bit vpc_restart(restart_t seen);
+      if (drop_cycle == '1 || cycle > drop_cycle + 4 || seen.pc != drop_pc) return 1'b0;
+      drop_cycle = '1;
+      return 1'b1;
     endfunction
 
     function string vpc_text(vpc_meta_t m);
@@ -741,6 +992,8 @@ package mbp_model_vpc_pkg;
     // A walk whose placement is already written had decided, so its missing pulse
     // is still counted against it.
     function void end_walks();
+      wait_ptr   = -1;
+      drop_cycle = '1;
       foreach (open_targets[i]) begin
         train_op op;
         longint  id;
@@ -783,6 +1036,9 @@ package mbp_model_vpc_pkg;
       $display("model: vpc: %0d writes in the cycle a walk read the same row", stat_same_cycle);
       $display("model: vpc: %0d slot reads seen on vpc_lookup, %0d later than the guide's schedule",
                stat_observed_reads, stat_late_reads);
+      $display("model: vpc: %0d entries written before their walk decided, %0d finalised (%0d overrides), %0d dropped by a context flush, %0d finalise writes met a repair, %0d cycles with the fetch port ready and the next entry waiting",
+               stat_waits, stat_fins, stat_fin_overrides, stat_fin_drops, stat_fin_ignored,
+               stat_ready_waits);
     endfunction
   endclass
 
