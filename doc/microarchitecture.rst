@@ -840,10 +840,14 @@ follows.
        walk, because s1 holds every block that may walk.
    * - Restart in any cycle of a walk
      - The walk ends with the rest of the pipeline, including a block held
-       in s2. The repair's squash has already removed the waiting entry. A
-       decision in the squash cycle, one cycle before the restart reaches
-       s1, is ignored by the FTQ, and an override in that cycle is replaced
-       by the restart in the next.
+       in s2. The repair's squash, one cycle before the restart reaches s1,
+       has already removed the waiting entry. A walk that decides in the
+       cycle of the repair request finalises its entry before the squash
+       removes it. A decision in the squash cycle is ignored by the FTQ. In
+       both cycles an override writes the micro-BTB and restores the history
+       and return stack, and the restart replaces its next PC in the next
+       cycle, as for a block that s3 writes between a repair request and
+       its restart.
    * - Context flush in any cycle of a walk
      - The walk ends. While its block is in s2 or s3, the flush replays the
        oldest block in flight as for any flush. Once the block has left s3,
