@@ -305,7 +305,7 @@ module mbp_fetch_gen
   logic                                    s3_walk_exit;
   logic                                    s3_walk_now;
 
-  // The TAGE result lasts one cycle, so a block that waits on its walk uses a copy
+  // The TAGE result lasts one cycle, so a block that waited in s2 uses a copy
   assign s3_tage = s3_tage_held_q ? s3_tage_q : tage_pred_i;
 
   // Apply the tagged-table directions
@@ -512,43 +512,57 @@ module mbp_fetch_gen
   // Next-PC select
   // ---------------------------------------------------------------------------
 
+  // Pick among the redirects that do not wait for the lookup data first. The s1 and s2 choices
+  // exclude every older redirect by construction, so they take the last two legs and the BTB
+  // data pass only those.
+  pc_t   early_pc;
+  asid_t early_asid;
+  priv_t early_priv;
+
   always_comb begin
     s1_valid_d = s1_valid_q;
-    s1_pc_d    = s1_pc_q;
-    s1_asid_d  = s1_asid_q;
-    s1_priv_d  = s1_priv_q;
+    early_pc   = s1_pc_q;
+    early_asid = s1_asid_q;
+    early_priv = s1_priv_q;
     if (init_busy_i) begin
       s1_valid_d = 1'b0;
-      s1_pc_d    = reset_pc_i;
-      s1_asid_d  = '0;
-      s1_priv_d  = ResetPriv;
+      early_pc   = reset_pc_i;
+      early_asid = '0;
+      early_priv = ResetPriv;
     end else if (restart) begin
       s1_valid_d = 1'b1;
-      s1_pc_d    = restart_i.pc;
-      s1_asid_d  = restart_i.asid;
-      s1_priv_d  = restart_i.priv;
+      early_pc   = restart_i.pc;
+      early_asid = restart_i.asid;
+      early_priv = restart_i.priv;
     end else if (!s1_valid_q) begin
       s1_valid_d = 1'b1;
-      s1_pc_d    = reset_pc_i;
-      s1_asid_d  = '0;
-      s1_priv_d  = ResetPriv;
+      early_pc   = reset_pc_i;
+      early_asid = '0;
+      early_priv = ResetPriv;
     end else if (flush_replay) begin
-      s1_pc_d   = oldest_pc;
-      s1_asid_d = oldest_asid;
-      s1_priv_d = oldest_priv;
+      early_pc   = oldest_pc;
+      early_asid = oldest_asid;
+      early_priv = oldest_priv;
     end else if (walk_override) begin
-      s1_pc_d   = vpc_result_i.target;
-      s1_asid_d = walk_asid_q;
-      s1_priv_d = walk_priv_q;
+      early_pc   = vpc_result_i.target;
+      early_asid = walk_asid_q;
+      early_priv = walk_priv_q;
     end else if (s3_replay) begin
-      s1_pc_d   = s3_pc_q;
-      s1_asid_d = s3_asid_q;
-      s1_priv_d = s3_priv_q;
+      early_pc   = s3_pc_q;
+      early_asid = s3_asid_q;
+      early_priv = s3_priv_q;
     end else if (s3_override) begin
-      s1_pc_d   = s3_shape.target;
-      s1_asid_d = s3_asid_q;
-      s1_priv_d = s3_priv_q;
-    end else if (s2_override) begin
+      early_pc   = s3_shape.target;
+      early_asid = s3_asid_q;
+      early_priv = s3_priv_q;
+    end
+  end
+
+  always_comb begin
+    s1_pc_d   = early_pc;
+    s1_asid_d = early_asid;
+    s1_priv_d = early_priv;
+    if (s2_override) begin
       s1_pc_d   = s2_shape.target;
       s1_asid_d = s2_asid_q;
       s1_priv_d = s2_priv_q;
