@@ -122,7 +122,7 @@ module mbp_model_check
         model.mpp.check_change(mpt_change, !$isunknown(mpt_change.flush));
 
         // Ports first, so requests of this cycle squash this cycle's writes
-        if (fetch_valid_o) model.on_offer(fetch_o, fetch_ready_i);
+        model.on_offer(fetch_valid_o, fetch_o, fetch_ready_i);
         if (fetch_valid_o && fetch_ready_i) begin
           model.on_hint(hint_o);
           model.on_fetch(fetch_o);

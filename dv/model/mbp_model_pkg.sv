@@ -1302,12 +1302,12 @@ package mbp_model_pkg;
     endfunction
 
     // The fetch port offers no entry that waits for its walk, whatever the ready input does
-    function void on_offer(fetch_target_t fetch, logic ready);
+    function void on_offer(logic valid, fetch_target_t fetch, logic ready);
       model_entry entry;
       if (fetch_ptr >= enq_ptr) return;
       entry = ftq[fetch_ptr%FtqDepth];
       if (!entry.waiting) return;
-      if (fetch.ftq_idx == ftq_idx_t'(entry.ptr) && !ready)
+      if (valid && fetch.ftq_idx == ftq_idx_t'(entry.ptr) && !ready)
         report(ChkFetch, $sformatf("block %0d at %h offered before its VPC walk decided",
                                    entry.ptr, entry.block.start_pc));
       vpc_wait_offer(entry, ready);

@@ -79,6 +79,7 @@ package mbp_model_vpc_pkg;
     longint unsigned stat_fin_overrides;
     longint unsigned stat_fin_drops;
     longint unsigned stat_fin_ignored;
+    longint unsigned stat_squashed_overrides;
     longint unsigned stat_ready_waits;
 
     function new();
@@ -123,6 +124,7 @@ package mbp_model_vpc_pkg;
       stat_fin_overrides = 0;
       stat_fin_drops    = 0;
       stat_fin_ignored  = 0;
+      stat_squashed_overrides = 0;
       stat_ready_waits  = 0;
     endfunction
 
@@ -586,6 +588,9 @@ package mbp_model_vpc_pkg;
         // The FTQ ignores a decision that meets a repair squash
         if (restarts.size() != 0) begin
           stat_fin_ignored++;
+          if (verbose) note($sformatf("finalise write to %h (redirect %0b drop %0b) under a repair",
+                                      fin.target, fin.redirect, fin.drop));
+          squashed_override(fin);
           return;
         end
         report(ChkVpc, $sformatf("finalise write (valid %0b drop %0b) while no entry waits",
@@ -601,6 +606,22 @@ package mbp_model_vpc_pkg;
         return;
       end
       finalise(entry, fin);
+    endfunction
+
+    // An override that decides after a repair request and before its restart still writes the
+    // micro-BTB, as a block that s3 writes in that window does, although the repair removes
+    // its entry
+    function void squashed_override(ftq_fin_t fin);
+      model_entry entry;
+      blk_shape_t shape;
+      if (wait_ptr < 0 || wait_snap == null || fin.valid !== 1'b1 || fin.redirect !== 1'b1) return;
+      entry = ftq[wait_ptr%FtqDepth];
+      if (entry == null || entry.ptr != wait_ptr || !entry.waiting) return;
+      entry.waiting = 1'b0;
+      shape         = wait_shape;
+      shape.target  = fin.target;
+      ubtb_write(wait_snap, shape, entry.block.start_pc, wait_remainder || wait_snap.repeated);
+      stat_squashed_overrides++;
     endfunction
 
     function void finalise(model_entry entry, ftq_fin_t fin);
@@ -1036,9 +1057,9 @@ package mbp_model_vpc_pkg;
       $display("model: vpc: %0d writes in the cycle a walk read the same row", stat_same_cycle);
       $display("model: vpc: %0d slot reads seen on vpc_lookup, %0d later than the guide's schedule",
                stat_observed_reads, stat_late_reads);
-      $display("model: vpc: %0d entries written before their walk decided, %0d finalised (%0d overrides), %0d dropped by a context flush, %0d finalise writes met a repair, %0d cycles with the fetch port ready and the next entry waiting",
+      $display("model: vpc: %0d entries written before their walk decided, %0d finalised (%0d overrides), %0d dropped by a context flush, %0d finalise writes met a repair (%0d overrides that wrote the micro-BTB), %0d cycles with the fetch port ready and the next entry waiting",
                stat_waits, stat_fins, stat_fin_overrides, stat_fin_drops, stat_fin_ignored,
-               stat_ready_waits);
+               stat_squashed_overrides, stat_ready_waits);
     endfunction
   endclass
 
