@@ -26,8 +26,7 @@ module mbp_tb_backlog (
   logic pending;
 
   // Probe the fetch generator's s3 block and the FTQ's commit reader
-  assign s3_final = tb_top.dut.u_fetch_gen.s3_act && !tb_top.dut.u_fetch_gen.s3_walk_abort &&
-      !tb_top.dut.u_fetch_gen.s3_wait;
+  assign s3_final = tb_top.dut.u_fetch_gen.s3_act && !tb_top.dut.u_fetch_gen.s3_walk_abort;
   assign enq_ready = tb_top.dut.ftq_enq_ready;
   assign pending = tb_top.dut.commit_pending;
 
