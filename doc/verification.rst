@@ -367,7 +367,8 @@ reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
    * - ``fetch``
      - Every fetch-target transfer against the model's FTQ entry, in FTQ
        order. A transfer up to two cycles after a repair of the same entry
-       may still carry the old shape.
+       may still carry the old shape. No entry that waits for its walk is
+       offered or sent.
    * - ``ubtb``
      - The history and return-stack update at lookup issue against the
        model's micro-BTB prediction, with the link address of a push.
@@ -393,7 +394,8 @@ reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
        operations, and the ``train_drop`` count and event bit against the
        refusals.
    * - ``vpc``
-     - The walk's metadata of every FTQ write and committed block, the
+     - The walk's metadata of every FTQ write, finalise write and committed
+       block, ``ftq_enq_wait`` and the finalise kind, the
        ``vpc_walk`` pulses against the walks that reached the FTQ and the
        ``vpc_new_target`` pulses against the new targets. The walk's target
        and the training walk's writes are compared by ``enq``, ``hist``,
@@ -528,6 +530,10 @@ decides which side changes.
   operation matches only one.
 - A remainder block with an indirect exit is walked from the lookup that
   read its rows.
+- A walk that overrides after a repair request and before its restart
+  still writes its block's shape with the walk target into the micro-BTB,
+  although the repair removes the waiting entry, as a block that s3 writes
+  in that window does.
 
 The operations of a training walk are never refused, so a refusal on the
 ``train_drop`` net takes only the named block's own operations in that
@@ -539,16 +545,18 @@ table write may land in a bank that ``vpc_lookup`` shows in the same cycle.
 It counts the usefulness writes to a set that a walk reads in the same
 cycle, which the walk sees only from the next read on.
 
-The latency and same-cycle figures of the VPC tests come from this model:
-the decision cycle of a walk is the cycle of its FTQ write counted from its
-lookup cycle as 1, kept per winning slot and for a micro-BTB hit and miss.
+The latency and same-cycle figures of the VPC tests come from this model.
+The decision cycle of a walk is the cycle of its FTQ write, or of its
+finalise write for an entry that waited, counted as the requirements'
+bound counts it: from the lookup cycle as 1 when slot 1 was read beside the
+lookup, and from the walk's start as 1 otherwise (a micro-BTB entry with
+another exit, or a wait behind an older walk). It is kept per winning slot
+and for a micro-BTB hit and miss.
 The summary also counts the slot reads that came later than the guide's
 schedule (slots 0 and 1 with the lookup, slot *k* *k*/2 cycles later).
 
-Prediction goes on behind a walk, and the model needs nothing extra for it,
-because it takes each FTQ write from the lookup that matches its own next
-PC and history. The blocks looked up behind a walk that overrides never
-match and are dropped with the older lookups. The model checks the decision
+Prediction goes on behind a walk, and the model takes each FTQ write from
+the lookup that matches its own next PC and history. The model checks the decision
 cycle of every walk that wins against the guide's schedule from the walk's
 own start, which is the cycle of its first pair read after the lookup
 cycle. Slot *k* must be decided ceil((*k*\ +1)/2) cycles after the start
@@ -558,6 +566,48 @@ for an older walk and read slot 1 again. A later decision is a ``vpc``
 mismatch. Walks past ceil(*k*/2)+2 from their lookup are counted by cause: a
 wait for an older walk, an older walk's read in the lookup cycle, a training
 steal on the pair, a micro-BTB entry with another exit, or none of these.
+
+Early FTQ write
+~~~~~~~~~~~~~~~
+
+At the FTQ write of a walked block the model decides from the ``vpc_lookup``
+reads whether the walk has decided. A slot is decided two cycles after its
+newest read, and slot 0 by the block's s3 cycle. When every slot up to the
+winner, or all eight without a winner, is decided, the write must carry the
+walk target and ``meta.vpc`` with ``ftq_enq_wait`` clear, as above.
+Otherwise the model expects ``ftq_enq_wait`` set, a zero ``meta.vpc`` and
+the provisional target: the micro-BTB's target when the lookup hit an entry
+whose exit is a taken ``BrInd`` or ``BrICall`` at the branch's offset, and
+the BTB target otherwise (always for a remainder). The block's shape with
+that target is compared as for any block, and it writes the model's
+micro-BTB. A second waiting entry while one waits is a ``vpc`` mismatch.
+
+At ``ftq_fin`` with ``valid`` set the model walks the slots again from the
+kept lookup and compares the target (``enq``), ``meta.vpc`` and
+``redirect``, which must be set exactly when the walk target differs from
+the provisional one. It then writes the target and metadata into its entry
+and times the decision. On a redirect it removes every entry behind the
+waiting one, drops its kept lookups, restores its history and return stack
+from the entry's checkpoint with the exit and the walk target applied, takes
+the walk target as its next PC, and writes the block's shape with the walk
+target into its micro-BTB. A ``drop`` must come in the cycle of a context
+flush. The model then removes the waiting entry and every entry behind it,
+restores the history from the entry's checkpoint without an exit, expects
+the next block at the entry's start PC, and accepts one restart at that PC.
+A finalise write while no entry waits is ignored while a repair is on its
+way, because the repair's squash has removed the entry, and is a ``vpc``
+mismatch otherwise.
+
+The ``fetch`` group reports a transfer of a waiting entry, and an offer of
+one (``fetch_valid_o`` with its index while ``fetch_ready_i`` is low), up to
+and including the decision cycle. The summary counts the cycles in which the
+fetch port was ready while the next entry waited.
+
+Without the ``ftq_enq_wait`` and ``ftq_fin`` nets, the checker ports stay
+unknown under the simulator. The model then expects every walk to have
+decided by its FTQ write, which holds for a unit that keeps the block in s3
+until the decision, and reports once a block that it expects to wait.
+Verilator cannot build the bind without the nets.
 
 Self-test
 ~~~~~~~~~
@@ -643,7 +693,8 @@ Tests are registered in ``dv/tests.mk`` and ``dv/tb/tests.mk`` and run with
 fixed seeds by ``make test``. Every test whose stimulus is drawn at random
 runs on at least three fixed seeds under both simulators. ``top_random``
 has its three seeds in ``top_random_1`` to ``top_random_3``. Every
-``top_vpc_*`` test, the seven merge-point tests below, the two interpreter
+``top_vpc_*`` test but ``top_vpc_walk_flush`` and ``top_vpc_queue``, the
+seven merge-point tests below, the two interpreter
 traces and ``top_dr03_random_start`` are registered again with the suffixes
 ``_seed2`` and ``_seed3``.
 
@@ -665,9 +716,9 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
        lookup of the second block behind it that stays, beyond one per
        block, without the cycles in which the FTQ was full. The test fails
        when a confirmed micro-BTB target costs more than the lookup repeats
-       that the walk forces, or an override more than its decision cycle
-       minus one plus repeats, and prints how many walks also exceed the
-       guide, which adds the cycles a confirming walk decides after cycle 3.
+       that the walk forces, whatever its decision cycle, or an override
+       more than its decision cycle minus one plus repeats. A walked block
+       that meets a full FTQ at s3 is left out.
    * - ``top_dr01_mid_redirect``
      - Redirect in mid-block after a retired not-taken slot 0
    * - ``top_dr02_same_cycle``
@@ -717,23 +768,41 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
        lookup of the block before it. For the clear, retirement stops until
        training is idle and a redirect empties the FTQ, so the flush clears
        at once while walks go on. The dispatch branch alternates between the
-       targets in slots 7 and 6, so every walk reads all its pairs. The test
-       checks that no block of an aborted walk reaches the FTQ before its
-       block is looked up again, prints the events by walk cycle, and fails
-       when a cycle before the walk's decision was not reached by each event
-       or no table clear came while ``vpc_active`` was set. A hold in the
-       lookup cycle stops the lookup, so holds are required from cycle 2 and
-       clears, which follow their hold, from cycle 3.
+       targets in slots 7 and 6, so every walk reads all its pairs. A walk
+       stays open until its decision, also after its block was written as a
+       waiting entry. The test checks that no block of an aborted walk
+       reaches the FTQ before its block is looked up again, prints the
+       events by walk cycle, and fails when a cycle before the walk's
+       decision was not reached by each event or no table clear came while
+       ``vpc_active`` was set. A hold in the lookup cycle stops the lookup,
+       so holds are required from cycle 2 and clears, which follow their
+       hold, from cycle 3. A hold after the block was written does not abort
+       the walk.
    * - ``top_vpc_queue``
-     - Threaded code, whose handlers each return through an indirect jump,
-       so a second indirect exit reaches s2 during a walk. A queued walk
-       must start in the cycle after the older walk decides, read slots 1
-       and 2 first and decide slot *k* 1 + ceil(*k*/2) cycles after its
-       start, and no lookup may be issued behind it before the older walk
-       decides. Retirement then pauses now and then, and a walk that decides
-       while the FTQ is full must be looked up again before its block is
-       written. The test prints the queued walks that miss ceil(*k*/2)+2
-       counted from their own lookup.
+     - The dispatch branch jumps to one handler block, a conditional and an
+       indirect jump to eight targets in a fixed cycle. The conditional goes
+       its two ways in turn, so on every other visit the micro-BTB gives the
+       block the conditional's exit and the block reaches s2 during the
+       dispatch walk. A queued walk must start in the cycle after the older
+       walk decides, read slots 1 and 2 first, decide slot *k*
+       1 + ceil(*k*/2) cycles after its start and within ceil(*k*/2)+2
+       counted from its start, and no lookup may be issued behind it before
+       the older walk decides. The test needs 100 queued walks. Retirement
+       then pauses now and then, and a dispatch block must meet a full FTQ
+       at s3 and be looked up again before it is written.
+   * - ``top_vpc_wait``
+     - The dispatch branch of ``top_vpc_walk_flush`` with each of its two
+       targets twice in a row, so walks decide late and half of them
+       override a waiting entry. The I-cache never stalls, so the fetch
+       port is ready at waiting entries. The test sweeps back-end redirects,
+       ``CTRL.FLUSH`` holds with training busy and table clears with
+       training idle over the first cycles of the walk, and pauses
+       retirement so the FTQ fills. It needs 1,000 waiting entries, an
+       override, 100 cycles with the fetch port ready at a waiting entry, a
+       redirect while an entry waits, a finalise write with the FTQ full and
+       one during a hold, a drop, and a dispatch block refused by a full FTQ
+       at s3. It prints the mispredicting resolves and corrections that met
+       a waiting entry.
    * - ``top_vpc_dr05``
      - A dispatch branch that takes one target 400 times and then a new one
        with a one-cycle resolve, so that two instances mispredict back to

@@ -671,24 +671,47 @@ package mbp_tb_prog_pkg;
     if (branches) cond_taken_percent = 10;
   endfunction
 
-  // Threaded code: the dispatch branch jumps to handlers that each return through an indirect
-  // jump of their own, so a second indirect exit follows every walked one at once
-  function automatic void build_threaded(input int handlers);
+  // Queued walks: the dispatch branch always jumps to one handler block, a conditional and an
+  // indirect jump to one of several targets in a fixed cycle, each of which jumps back. The
+  // conditional goes its two ways in turn. After a taken visit the micro-BTB gives the block
+  // the conditional's exit, so the next visit is looked up during the dispatch walk and its
+  // own walk waits in s2. The handler lies in the other bank pair, so its lookup never meets
+  // the dispatch walk's reads.
+  function automatic void build_queued_walks(input int targets, input int count);
     addr_t dispatch;
+    addr_t jump;
+    int    k;
     program_begin(ProgramBase, 64 * 1024);
     cursor = region(0);
     put_addi(6);
     dispatch = cursor;
     label["dispatch"] = dispatch;
     put32(enc_jalr(0, 6));
-    for (int h = 0; h < handlers; h++) begin
-      cursor = region(4 + 3 * h) + 2 * addr_t'(h % 8);
-      indirect_targets[dispatch].push_back(cursor);
-      label[$sformatf("handler%0d", h)] = cursor;
-      label[$sformatf("return%0d", h)] = cursor;
-      put32(enc_jalr(0, 7));
-      indirect_targets[label[$sformatf("return%0d", h)]].push_back(region(0));
+
+    // Handler block in the other bank pair
+    k = 4;
+    while (bank_of(region_t'(region(k) >> 5), 1'b0) >> 1 ==
+           bank_of(region_t'(dispatch >> 5), 1'b0) >> 1)
+      k++;
+    cursor = region(k);
+    label["handler"] = cursor;
+    indirect_targets[dispatch].push_back(cursor);
+    cond_pattern[cursor] = "TN";
+    put32(enc_branch(0, 9, 0, cursor, region(k + 2)));
+    jump = cursor;
+    label["return"] = jump;
+    put32(enc_jalr(0, 7));
+
+    // The conditional's target and the indirect targets jump back
+    cursor = region(k + 2);
+    put32(enc_jal(0, cursor, region(0)));
+    for (int t = 0; t < targets; t++) begin
+      cursor = region(k + 4 + 3 * t) + 2 * addr_t'(t % 8);
+      indirect_targets[jump].push_back(cursor);
+      indirect_order[jump].push_back(t);
+      put32(enc_jal(0, cursor, region(0)));
     end
+    program_walk(ProgramBase, count);
   endfunction
 
   // Handlers 0 to prefix-1 in a cycle repeated some times, then handlers first to last in a

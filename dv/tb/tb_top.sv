@@ -139,10 +139,11 @@ module tb_top;
   localparam int WalkEventKinds = 5;
   localparam int WalkCycles = 8;
   localparam string WalkEventNames[WalkEventKinds] = '{"flush clear", "restart", "restart with flush",
-                                                       "hold", "FTQ full at decision"};
+                                                       "hold", "FTQ full at s3"};
   longint walk_lookup_at = -1;
   logic   walk_open = 1'b0;
   logic   walk_aborted = 1'b0;
+  logic   walk_waiting = 1'b0;
   longint flush_request_at = -1;
   longint flush_clear_in_walk = 0;
   int     walk_event_kind = -1;
@@ -171,6 +172,19 @@ module tb_top;
   longint queued_over_bound = 0;
   longint full_decisions = 0;
   longint lookups_behind = 0;
+  longint walks_dropped = 0;
+  longint walks_full = 0;
+
+  // Entries written before their walk decided, and what met them while they waited
+  logic   wait_live = 1'b0;
+  longint wait_entries = 0;
+  longint wait_redirects = 0;
+  longint wait_resolves = 0;
+  longint wait_corrections = 0;
+  longint wait_full_fins = 0;
+  longint wait_hold_fins = 0;
+  longint wait_drops = 0;
+  longint walked_full_s3 = 0;
 
   // Bubbles of walked exits of the dispatch block, by winning slot (VpcSlots for no winner) and
   // by case: confirmed micro-BTB target, overridden target, confirmed BTB target
@@ -301,6 +315,7 @@ module tb_top;
       if (label.exists("dispatch")) begin
         watch_walks();
         track_walk();
+        follow_wait();
       end
       if (fetch_valid && fetch_ready) begin
         for (int s = 0; s < NumSlots; s++) hint_open[fetch.ftq_idx][s] = hint[s];
@@ -352,20 +367,31 @@ module tb_top;
     if (test_name == "bubbles") follow_walk_bubbles(dispatch_region, now);
     if (test_name == "vpc_queue") follow_walk_queue(now);
 
-    // Nothing of an aborted walk may reach the FTQ until the block is looked up again
+    // Nothing of an aborted walk may reach the FTQ until the block is looked up again. A
+    // block written before its walk decides keeps the walk open until the finalise write.
     if (dut.ftq_enq.valid && dut.ftq_enq_ready &&
         region_t'(dut.ftq_enq.block.start_pc >> OffsetWidth) == dispatch_region) begin
       if (walk_aborted)
         tb_error($sformatf("dispatch block written into the FTQ in cycle %0d after its walk met a %s in cycle %0d (walk cycle %0d)",
                            now, WalkEventNames[walk_event_last], walk_event_at, walk_event_cycle));
-      walk_open = 1'b0;
       walk_aborted = 1'b0;
-      walk_written_at = now;
+      walk_waiting = dut.u_model_check.ftq_enq_wait === 1'b1;
+      walk_open = walk_waiting;
+      if (!walk_waiting) walk_written_at = now;
     end
+    if (walk_waiting && dut.u_model_check.ftq_fin.valid === 1'b1) begin
+      walk_waiting = 1'b0;
+      if (!walk_aborted) begin
+        walk_open = 1'b0;
+        walk_written_at = now;
+      end
+    end
+    if (dut.u_model_check.ftq_fin.drop === 1'b1) walk_waiting = 1'b0;
     if (dut.lookup.valid && dut.lookup.region == dispatch_region) begin
       walk_lookup_at = now;
       walk_open = 1'b1;
       walk_aborted = 1'b0;
+      walk_waiting = 1'b0;
       at = 1;
     end else if (dut.lookup.valid) begin
       other_lookup_at = now;
@@ -388,7 +414,11 @@ module tb_top;
     if (flush_request_at == now && walk_open && walk_event_kind == 3) note_walk_event(3, at);
     if (be_redirect.valid && walk_open)
       note_walk_event((be_redirect.flush == FlushNone) ? 1 : 2, at);
-    if (dut.vpc_result.valid && !dut.ftq_enq_ready && walk_open) note_walk_event(4, at);
+    // The dispatch block reaches s3 in walk cycle 3, where a full FTQ refuses it
+    if (walk_open && !walk_waiting && at == 3 && !dut.ftq_enq_ready) begin
+      walked_full_s3++;
+      note_walk_event(4, at);
+    end
     if (dut.context_flush) begin
       if (dut.vpc_active) flush_clear_in_walk++;
       if (walk_open && walk_event_kind == 0) note_walk_event(0, at);
@@ -398,10 +428,10 @@ module tb_top;
   // Bubbles of one walk: the cycles up to the lookup of the second block after the walked
   // block that stays, beyond one per block. Lookups behind an overriding walk are squashed,
   // so those count from the decision on. Cycles with the FTQ full are not counted, because s1
-  // then waits for an entry, and a walk that decides with the FTQ full is left out. The
+  // then waits for an entry, and a walked block that meets a full FTQ at s3 is left out. The
   // requirement allows a confirmed micro-BTB target no bubble but the lookup repeats that the
-  // walk's reads force. The guide adds the cycles the walk decides after cycle 3, and lets an
-  // override cost its decision cycle minus one.
+  // walk's reads force, and so does the guide, whatever the decision cycle. An override may
+  // cost its decision cycle minus one.
   function automatic void follow_walk_bubbles(input region_t dispatch_region, input longint now);
     if (bubble_lookup_at == now - 1) bubble_ubtb = events.ubtb_hit;
     if (events.lookup_replay && bubble_lookup_at >= 0 && now - 1 >= bubble_lookup_at)
@@ -414,8 +444,9 @@ module tb_top;
       bubble_lookup_at = -1;
       bubble_early = -1;
     end
-    // A walk that decides with the FTQ full is predicted again
-    if (dut.vpc_result.valid && !dut.ftq_enq_ready) begin
+    // A walked block that meets a full FTQ at s3, in walk cycle 3, is predicted again
+    if (bubble_lookup_at >= 0 && now == bubble_lookup_at + 2 && !dut.ftq_enq_ready &&
+        !bubble_decided) begin
       bubble_lookup_at = -1;
       bubble_early = -1;
     end
@@ -475,7 +506,7 @@ module tb_top;
     end else if (bubble_ubtb) begin
       kind = WalkConfirmed;
       allowed = int'(bubble_replays);
-      guide = allowed + ((bubble_decision > 3) ? int'(bubble_decision) - 3 : 0);
+      guide = allowed;
     end else begin
       kind = WalkBtb;
       allowed = bubbles;
@@ -499,9 +530,9 @@ module tb_top;
 
   // A block with an indirect exit that reaches s2 during a walk waits there and starts its
   // own walk in the cycle after the older walk decides, reading slots 1 and 2 first. Its
-  // decisions move with its start, so slot k is decided 1 + ceil(k/2) cycles after it. No
-  // lookup is issued behind it before the older walk decides. A walk that decides while the
-  // FTQ is full is squashed and its block is looked up again.
+  // decisions move with its start, so slot k is decided 1 + ceil(k/2) cycles after it, within
+  // ceil(k/2)+2 counted from its start. No lookup is issued behind it before the older walk
+  // decides.
   function automatic void follow_walk_queue(input longint now);
     int bound;
     int k;
@@ -551,13 +582,34 @@ module tb_top;
                                walks_open[w].older_decision + 1,
                                walks_open[w].start_at + 1 + (k + 1) / 2));
           end
-          if (now - walks_open[w].lookup_at + 1 > bound) queued_over_bound++;
+          if (now - walks_open[w].start_at + 1 > bound) begin
+            queued_over_bound++;
+            tb_error($sformatf("vpc_queue: queued walk at %h started in %0d and decided slot %0d in %0d, past ceil(k/2)+2 = %0d counted from its start",
+                               byte_address({walks_open[w].region, 4'd0}), walks_open[w].start_at,
+                               k + 1, now, bound));
+          end
         end
         foreach (walks_open[i])
           if (i > w && walks_open[i].queued && walks_open[i].older_decision < 0)
             walks_open[i].older_decision = now;
         walks_open.delete(w);
       end
+    end
+
+    // A walk ends at s3, the cycle after its start, without a decision when its branch is not
+    // the exit or the FTQ is full
+    foreach (walks_open[i]) begin
+      if (walks_open[i].start_at < 0 || walks_open[i].start_at != now - 1) continue;
+      if (!dut.ftq_enq_ready) begin
+        walks_full++;
+        walks_open.delete(i);
+      end else if (dut.ftq_enq.valid &&
+                   walks_open[i].region == region_t'(dut.ftq_enq.block.start_pc >> OffsetWidth) &&
+                   !dut.ftq_enq.meta.vpc.valid && dut.u_model_check.ftq_enq_wait !== 1'b1) begin
+        walks_dropped++;
+        walks_open.delete(i);
+      end
+      break;
     end
 
     // A lookup during a walk, after the walked block's own lookup cycle
@@ -585,12 +637,36 @@ module tb_top;
       void'(walks_open.pop_front());
   endfunction
 
+  // Count the requests, holds and full FTQ cycles that meet a waiting entry. A finalise write,
+  // a drop or a restart ends the wait.
+  function automatic void follow_wait();
+    logic fin;
+    logic drop;
+    fin  = dut.u_model_check.ftq_fin.valid === 1'b1;
+    drop = dut.u_model_check.ftq_fin.drop === 1'b1;
+    if (wait_live) begin
+      if (be_redirect.valid) wait_redirects++;
+      if ((resolve[0].valid && resolve[0].mispredict) || (resolve[1].valid && resolve[1].mispredict))
+        wait_resolves++;
+      if (predecode.valid) wait_corrections++;
+      if (fin && !dut.ftq_enq_ready) wait_full_fins++;
+      if (fin && dut.pred_hold) wait_hold_fins++;
+      if (drop) wait_drops++;
+    end
+    if (fin || drop || dut.restart.valid) wait_live = 1'b0;
+    if (dut.ftq_enq.valid && dut.ftq_enq_ready && dut.u_model_check.ftq_enq_wait === 1'b1) begin
+      wait_live = 1'b1;
+      wait_entries++;
+    end
+  endfunction
+
   function automatic void note_walk_event(input int kind, input int at);
     if (at < 1 || at > WalkCycles) return;
     walk_event_hits[kind][at]++;
     walk_event_cycle = at;
     walk_event_at = cycle - 1;
     walk_event_last = kind;
+    if (kind == 3 && walk_waiting) return;
     walk_open = 1'b0;
     walk_aborted = 1'b1;
     if (u_monitor.verbose) $display("walk: %s in walk cycle %0d", WalkEventNames[kind], at);
@@ -1819,22 +1895,21 @@ module tb_top;
           tb_error($sformatf("vpc_walk_flush: no %s in walk cycle %0d", WalkEventNames[kind], at));
   endtask
 
-  // Threaded code, where a second indirect exit reaches s2 during every long walk, and the FTQ
-  // is full at some decisions
+  // A handler whose conditional alternates before its indirect jump, so that every other visit
+  // reaches s2 during the dispatch walk, and the FTQ is full at some walked blocks
   task automatic test_vpc_queue();
     fast_models();
-    build_threaded(8);
-    dispatch_cycle(0, 0, 0, 7, 60000);
+    build_queued_walks(8, 60000);
     start_program(1'b0);
     void'(vpc_checked());
-    $display("vpc_queue: eight handlers that each return through an indirect jump");
+    $display("vpc_queue: a conditional before the handler's indirect jump, taken on every other visit");
     run_until(30000, 300000);
 
-    // Pause retirement now and then, so the FTQ fills while walks decide
-    $display("vpc_queue: retirement paused for 200 cycles in every 600");
+    // Pause retirement now and then, so the FTQ fills while walks are in flight
+    $display("vpc_queue: retirement paused for 500 cycles in every 900");
     while (u_backend.retire_next < 50000 && u_backend.retire_next < path_pc.size() - 1) begin
       u_backend.retire_enable = 1'b0;
-      repeat (200) @(posedge clk_i);
+      repeat (500) @(posedge clk_i);
       u_backend.retire_enable = 1'b1;
       u_backend.last_retire_cycle = cycle;
       repeat (400) @(posedge clk_i);
@@ -1843,14 +1918,108 @@ module tb_top;
     vpc_figures();
     $display("vpc_queue: %0d walks queued behind an older walk, %0d checked, %0d started or decided off the rule, %0d lookups issued behind a waiting block",
              queued_walks, queued_checked, queued_late, lookups_behind);
-    $display("vpc_queue: %0d queued walks decided past ceil(k/2)+2 counted from their own lookup",
+    $display("vpc_queue: %0d queued walks decided past ceil(k/2)+2 counted from their start",
              queued_over_bound);
-    $display("vpc_queue: %0d decisions with the FTQ full, %0d dispatch walks squashed by a full FTQ and looked up again",
-             full_decisions, walk_event_hits[4].sum());
+    $display("vpc_queue: %0d walks ended at s3 by another exit, %0d by a full FTQ, %0d decisions with the FTQ full",
+             walks_dropped, walks_full, full_decisions);
+    $display("vpc_queue: %0d dispatch blocks refused by a full FTQ at s3 and looked up again",
+             walk_event_hits[4].sum());
     if (queued_checked < 100) tb_error($sformatf("vpc_queue: only %0d queued walks", queued_checked));
     if (lookups_behind != 0)
       tb_error($sformatf("vpc_queue: %0d lookups issued behind a block waiting in s2", lookups_behind));
-    if (walk_event_hits[4].sum() == 0) tb_error("vpc_queue: no walk decided with the FTQ full");
+    if (walk_event_hits[4].sum() == 0) tb_error("vpc_queue: no dispatch block met a full FTQ at s3");
+  endtask
+
+  // Entries written before their walk decides: the fetch port ready in front of them, repairs,
+  // a full FTQ at s3 and at the decision, holds and table clears while they wait
+  task automatic test_vpc_wait();
+    mbp_model_vpc_pkg::mbp_model_vpc m;
+    longint start;
+    addr_t  dispatch;
+
+    // Place all eight targets, then take each of the targets in slots 7 and 6 twice in a row,
+    // so that every walk decides late and half of them override
+    fast_models();
+    build_dispatch(8, 0);
+    dispatch = label["dispatch"];
+    for (int h = 0; h < 8; h++) indirect_prefix[dispatch].push_back(h);
+    indirect_order[dispatch] = '{1, 1, 2, 2};
+    program_walk(ProgramBase, 400000);
+    start_program(1'b0);
+    void'(vpc_checked());
+    m = dut.u_model_check.vpc_model;
+    run_until(8000, 100000);
+    $display("vpc_wait: warm after %0d cycles, %0d entries waited, %0d cycles with the fetch port ready at a waiting entry",
+             cycle, wait_entries, m.stat_ready_waits);
+
+    // Back-end redirects at each delay after the dispatch lookup
+    for (int pass = 0; pass < 4; pass++) begin
+      for (int delay = 0; delay < 6; delay++) begin
+        wait_walk(delay);
+        u_backend.redirect_wanted = 1'b1;
+        u_backend.redirect_wanted_flush = FlushNone;
+        repeat (40) @(posedge clk_i);
+        run_until(u_backend.retire_next + 100, 100000);
+      end
+      $display("vpc_wait: redirects, pass %0d done in cycle %0d, %0d met a waiting entry", pass,
+               cycle, wait_redirects);
+    end
+
+    // Holds that start while the entry waits, with training busy so the clear comes later
+    for (int pass = 0; pass < 4 && wait_hold_fins == 0; pass++) begin
+      for (int delay = 0; delay < 6; delay++) begin
+        wait_walk(delay);
+        apb_write(RegCtrl, 32'h0000_011f);
+        repeat (40) @(posedge clk_i);
+        run_until(u_backend.retire_next + 600, 100000);
+      end
+      $display("vpc_wait: holds, pass %0d done in cycle %0d, %0d finalise writes during a hold",
+               pass, cycle, wait_hold_fins);
+    end
+
+    // Table clears at once, with training idle, while the entry waits
+    for (int pass = 0; pass < 4 && wait_drops == 0; pass++) begin
+      for (int delay = 0; delay < 6; delay++) begin
+        wait_training_idle();
+        wait_walk(delay);
+        apb_write(RegCtrl, 32'h0000_011f);
+        repeat (40) @(posedge clk_i);
+        u_backend.retire_enable = 1'b1;
+        u_backend.last_retire_cycle = cycle;
+        run_until(u_backend.retire_next + 600, 100000);
+      end
+      $display("vpc_wait: clears, pass %0d done in cycle %0d, %0d drops", pass, cycle, wait_drops);
+    end
+
+    // Pause retirement, so the FTQ fills under walked blocks
+    start = cycle;
+    for (int round = 0; round < 40; round++) begin
+      u_backend.retire_enable = 1'b0;
+      repeat (500) @(posedge clk_i);
+      u_backend.retire_enable = 1'b1;
+      u_backend.last_retire_cycle = cycle;
+      repeat (400) @(posedge clk_i);
+    end
+    drain();
+    vpc_figures();
+
+    $display("vpc_wait: %0d entries waited for their walk, %0d finalised, %0d overrides, %0d drops",
+             wait_entries, m.stat_fins, m.stat_fin_overrides, m.stat_fin_drops);
+    $display("vpc_wait: %0d cycles with the fetch port ready at a waiting entry", m.stat_ready_waits);
+    $display("vpc_wait: while an entry waited: %0d back-end redirects, %0d mispredicting resolves, %0d corrections",
+             wait_redirects, wait_resolves, wait_corrections);
+    $display("vpc_wait: %0d finalise writes with the FTQ full, %0d during a hold, %0d dispatch blocks refused by a full FTQ at s3",
+             wait_full_fins, wait_hold_fins, walked_full_s3);
+    if (wait_entries < 1000) tb_error($sformatf("vpc_wait: only %0d waiting entries", wait_entries));
+    if (m.stat_fin_overrides == 0) tb_error("vpc_wait: no walk overrode a waiting entry");
+    if (m.stat_ready_waits < 100)
+      tb_error($sformatf("vpc_wait: the fetch port was ready at a waiting entry in only %0d cycles",
+                         m.stat_ready_waits));
+    if (wait_redirects == 0) tb_error("vpc_wait: no back-end redirect while an entry waited");
+    if (wait_full_fins == 0) tb_error("vpc_wait: no finalise write with the FTQ full");
+    if (walked_full_s3 == 0) tb_error("vpc_wait: no dispatch block met a full FTQ at s3");
+    if (wait_hold_fins == 0) tb_error("vpc_wait: no finalise write during a hold");
+    if (wait_drops == 0) tb_error("vpc_wait: no table clear while an entry waited");
   endtask
 
   // Two back-to-back mispredicts of the dispatch branch to one new target
@@ -2002,6 +2171,7 @@ module tb_top;
       "vpc_same_cycle": test_vpc_same_cycle();
       "vpc_walk_flush": test_vpc_walk_flush();
       "vpc_queue": test_vpc_queue();
+      "vpc_wait": test_vpc_wait();
       "mp_dr09": test_mp_dr09();
       "mp_dr10": test_mp_dr10();
       "mp_older": test_mp_older();

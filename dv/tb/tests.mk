@@ -216,6 +216,12 @@ top_vpc_queue_FILES := dv/tb/tb.f
 top_vpc_queue_SEED := 1
 top_vpc_queue_ARGS := +test=vpc_queue
 
+TESTS += top_vpc_wait
+top_vpc_wait_TOP := tb_top
+top_vpc_wait_FILES := dv/tb/tb.f
+top_vpc_wait_SEED := 1
+top_vpc_wait_ARGS := +test=vpc_wait
+
 TESTS += top_vpc_random
 top_vpc_random_TOP := tb_top
 top_vpc_random_FILES := dv/tb/tb.f
@@ -253,6 +259,18 @@ top_vpc_latency_seed4_TOP := tb_top
 top_vpc_latency_seed4_FILES := dv/tb/tb.f
 top_vpc_latency_seed4_SEED := 4
 top_vpc_latency_seed4_ARGS := +test=vpc_latency +heavy_training
+
+TESTS += top_vpc_wait_seed2
+top_vpc_wait_seed2_TOP := tb_top
+top_vpc_wait_seed2_FILES := dv/tb/tb.f
+top_vpc_wait_seed2_SEED := 2
+top_vpc_wait_seed2_ARGS := +test=vpc_wait
+
+TESTS += top_vpc_wait_seed3
+top_vpc_wait_seed3_TOP := tb_top
+top_vpc_wait_seed3_FILES := dv/tb/tb.f
+top_vpc_wait_seed3_SEED := 3
+top_vpc_wait_seed3_ARGS := +test=vpc_wait
 
 TESTS += top_vpc_dr05_seed2
 top_vpc_dr05_seed2_TOP := tb_top
