@@ -20,21 +20,6 @@ KNOWN_FAIL += top_mp_overload
 # both floors.
 KNOWN_FAIL += top_mp_throughput_loaded
 
-# A walk that confirms the micro-BTB's target holds the FTQ writes until it
-# decides, so a target in virtual slot 2, 3, 5 or 7 costs one to three bubbles
-# beyond the lookup repeats that the walk's reads force. The microarchitecture
-# guide allows these cycles, and the requirement of zero bubbles on a
-# micro-BTB hit does not. Every walk matches the guide.
-KNOWN_FAIL += top_bubbles_walked
-
-# The first stage now holds a block that may start a walk while an older walk
-# starts or is in progress, so the threaded-code program queues almost no walk
-# in s2 behind another (2 of 33,548 walks, the test needs 100). Only a block
-# whose micro-BTB entry gives another exit can still reach s2 during a walk,
-# and the program has few. No walk in the run missed ceil(k/2)+2 in the
-# model's count, and one queued walk did in the testbench's own count.
-KNOWN_FAIL += top_vpc_queue
-
 # Seed 5 of the random VPC test reports a return-stack checkpoint with
 # pointer 16 where the model expects 0 (block 243, model cycle 4,756). A
 # context flush ends a long hold and resets the return stack, and the restart
