@@ -596,7 +596,8 @@ restores the history from the entry's checkpoint without an exit, expects
 the next block at the entry's start PC, and accepts one restart at that PC.
 A finalise write while no entry waits is ignored while a repair is on its
 way, because the repair's squash has removed the entry, and is a ``vpc``
-mismatch otherwise.
+mismatch otherwise. An ignored one with ``redirect`` set still writes the
+micro-BTB, as listed among the assumptions below.
 
 The ``fetch`` group reports a transfer of a waiting entry, and an offer of
 one (``fetch_valid_o`` with its index while ``fetch_ready_i`` is low), up to
@@ -604,10 +605,10 @@ and including the decision cycle. The summary counts the cycles in which the
 fetch port was ready while the next entry waited.
 
 Without the ``ftq_enq_wait`` and ``ftq_fin`` nets, the checker ports stay
-unknown under the simulator. The model then expects every walk to have
-decided by its FTQ write, which holds for a unit that keeps the block in s3
-until the decision, and reports once a block that it expects to wait.
-Verilator cannot build the bind without the nets.
+unknown under the simulator and the flag cannot be checked. The model then
+reports once a block that it expects to wait, which never happens with a
+unit that keeps the block in s3 until the decision. Verilator cannot build
+the bind without the nets.
 
 Self-test
 ~~~~~~~~~
@@ -793,10 +794,10 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
    * - ``top_vpc_wait``
      - The dispatch branch of ``top_vpc_walk_flush`` with each of its two
        targets twice in a row, so walks decide late and half of them
-       override a waiting entry. The I-cache never stalls, so the fetch
-       port is ready at waiting entries. The test sweeps back-end redirects,
-       ``CTRL.FLUSH`` holds with training busy and table clears with
-       training idle over the first cycles of the walk, and pauses
+       override a waiting entry. The I-cache model adds no stalls of its
+       own, so the fetch port is ready at waiting entries. The test sweeps
+       back-end redirects, ``CTRL.FLUSH`` holds with training busy and table
+       clears with training idle over the first cycles of the walk, and pauses
        retirement so the FTQ fills. It needs 1,000 waiting entries, an
        override, 100 cycles with the fetch port ready at a waiting entry, a
        redirect while an entry waits, a finalise write with the FTQ full and
