@@ -27,9 +27,9 @@ KNOWN_FAIL += top_mp_throughput_loaded
 # under the simulator follows such an override of the same start PC (28 in
 # the switch interpreter, 6 in top_vpc_latency, 14 in top_vpc_dr06 and 32 of
 # the 50 printed in top_vpc_same_cycle), and each FTQ write mismatch follows
-# a micro-BTB mismatch of its block. With
-# the write removed from the squash cycle, all four tests reported more
-# mismatches, so the model's rule is not yet known. Not placed in the model.
+# a micro-BTB mismatch of its block. With the write removed from the squash
+# cycle, all four tests reported more mismatches, so the model's rule is not
+# yet known. Not placed in the model.
 KNOWN_FAIL += top_trace_switch_interp top_vpc_latency top_vpc_dr06 top_vpc_same_cycle
 
 # Seed 5 of the random VPC test reports a return-stack checkpoint with
