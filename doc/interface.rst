@@ -511,10 +511,10 @@ outcome is fixed as follows.
    * - A resolve, correction or redirect while an entry waits for its walk
      - Such a request can only name a sent entry, which is older than the
        waiting one. Its squash removes the waiting entry, and the walk ends
-       when the restart reaches the first stage. A walk that decides in the
-       request cycle or the squash cycle still writes the micro-BTB when it
-       overrides, and the FTQ ignores a finalise write in the squash
-       cycle.
+       when the restart reaches the first stage. A walk that overrides in
+       the request cycle still writes the micro-BTB. In the squash cycle the
+       FTQ ignores a finalise write, and an override writes nothing into the
+       micro-BTB.
    * - A block that may end in an indirect exit (micro-BTB miss or
        indirect exit) reaches the first stage during a walk
      - Its lookup is not issued until the cycle after the walk's decision.

@@ -843,11 +843,12 @@ follows.
        in s2. The repair's squash, one cycle before the restart reaches s1,
        has already removed the waiting entry. A walk that decides in the
        cycle of the repair request finalises its entry before the squash
-       removes it. A decision in the squash cycle is ignored by the FTQ. In
-       both cycles an override writes the micro-BTB and restores the history
-       and return stack, and the restart replaces its next PC in the next
-       cycle, as for a block that s3 writes between a repair request and
-       its restart.
+       removes it, and an override then writes the micro-BTB, as a block
+       that s3 writes in the request cycle does. A decision in the squash
+       cycle is ignored by the FTQ, and an override there writes nothing
+       into the micro-BTB, because the FTQ refuses every write in that
+       cycle. In both cycles an override restores the history and return
+       stack, and the restart replaces its next PC in the next cycle.
    * - Context flush in any cycle of a walk
      - The walk ends. While its block is in s2 or s3, the flush replays the
        oldest block in flight as for any flush. Once the block has left s3,

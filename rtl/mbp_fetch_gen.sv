@@ -42,6 +42,7 @@ module mbp_fetch_gen
     output logic     ftq_offer_o,
     output logic     ftq_enq_wait_o,
     output ftq_fin_t ftq_fin_o,
+    input  logic     ftq_squash_i,
 
     // VPC walk
     output logic                       vpc_s1_want_o,
@@ -798,8 +799,9 @@ module mbp_fetch_gen
   // ---------------------------------------------------------------------------
 
   // A miss counts as a different shape. A walk that overrides writes the shape of its own
-  // block, which then always differs from the one s1 used.
-  assign ubtb_wr_valid = cfg_i.ubtb_en && (walk_override
+  // block, which then always differs from the one s1 used. In the cycle of a repair squash the
+  // FTQ refuses every write, so the override writes nothing there either.
+  assign ubtb_wr_valid = cfg_i.ubtb_en && ((walk_override && !ftq_squash_i)
       || (s3_write && (!s3_pred_hit_q || (s3_shape != s3_pred_shape_q))));
   assign ubtb_wr_pc = walk_override ? walk_pc_q : s3_pc_q;
   assign ubtb_wr_shape = walk_override ? walk_shape : s3_shape;

@@ -162,6 +162,7 @@ module mbp_top
       .ftq_offer_o    (ftq_offer),
       .ftq_enq_wait_o (ftq_enq_wait),
       .ftq_fin_o      (ftq_fin),
+      .ftq_squash_i   (ftq_squash.valid),
       .vpc_s1_want_o  (vpc_s1_want),
       .vpc_s1_read_o  (vpc_s1_read),
       .vpc_s1_offset_o(vpc_s1_offset),

@@ -88,6 +88,7 @@ module tb_fetch_gen;
       .ftq_enq_ready_i(ftq_ready),
       .ftq_enq_wait_o (ftq_enq_wait),
       .ftq_fin_o      (ftq_fin),
+      .ftq_squash_i   (1'b0),
       .vpc_s1_want_o  (vpc_s1_want),
       .vpc_s1_read_o  (vpc_s1_read),
       .vpc_s1_offset_o(vpc_s1_offset),
