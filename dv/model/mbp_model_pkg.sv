@@ -1115,6 +1115,7 @@ package mbp_model_pkg;
         if (snap != null) begin
           pred = form_block(snap, pc_offset(enq.block.start_pc), enq.ckpt.ras.top, 1'b1);
           ubtb_write(snap, pred.shape, enq.block.start_pc, snap.repeated);
+          vpc_squashed_enq(snap, pred, enq.block.start_pc);
         end else if (squashed_remainder_cycle == cycle && squashed_remainder_snap != null &&
                      enq.block.start_pc == make_pc(squashed_remainder_snap.req.region,
                                                    squashed_remainder_start)) begin
@@ -2711,6 +2712,10 @@ package mbp_model_pkg;
     endfunction
 
     virtual function void vpc_wait_offer(model_entry entry, logic ready);
+    endfunction
+
+    // A walked block written while a repair is on its way, which the repair removes
+    virtual function void vpc_squashed_enq(model_snap snap, block_pred_t pred, pc_t start_pc);
     endfunction
 
     // A restart that a walk's drop asked for

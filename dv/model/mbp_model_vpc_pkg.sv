@@ -67,6 +67,10 @@ package mbp_model_vpc_pkg;
 
     // Entry that waits for its walk, with the lookup and shape it was written from
     longint          wait_ptr;
+    bit              orphan_valid;
+    model_snap       orphan_snap;
+    blk_shape_t      orphan_shape;
+    pc_t             orphan_pc;
     model_snap       wait_snap;
     bit              wait_remainder;
     blk_shape_t      wait_shape;
@@ -116,6 +120,7 @@ package mbp_model_vpc_pkg;
       read_cycle        = '1;
       wait_ptr          = -1;
       wait_snap         = null;
+      orphan_valid      = 1'b0;
       finalising        = 1'b0;
       wait_net_reported = 1'b0;
       drop_cycle        = '1;
@@ -431,6 +436,7 @@ package mbp_model_vpc_pkg;
       end
 
       // A waiting entry carries zero metadata until its finalise write
+      orphan_valid = 1'b0;
       if (pred.waiting) begin
         stat_walk_blocks++;
         stat_waits++;
@@ -608,13 +614,31 @@ package mbp_model_vpc_pkg;
       finalise(entry, fin);
     endfunction
 
+    // Keep a waiting block that a repair removes at once, for its override
+    virtual function void vpc_squashed_enq(model_snap snap, block_pred_t pred, pc_t start_pc);
+      if (!pred.waiting && enq_wait !== 1'b1) return;
+      orphan_valid = 1'b1;
+      orphan_snap  = snap;
+      orphan_shape = pred.shape;
+      orphan_pc    = start_pc;
+    endfunction
+
     // An override that decides after a repair request and before its restart still writes the
     // micro-BTB, as a block that s3 writes in that window does, although the repair removes
-    // its entry
+    // its entry. The block may have been written before the request or under it.
     function void squashed_override(ftq_fin_t fin);
       model_entry entry;
       blk_shape_t shape;
-      if (wait_ptr < 0 || wait_snap == null || fin.valid !== 1'b1 || fin.redirect !== 1'b1) return;
+      if (fin.valid !== 1'b1 || fin.redirect !== 1'b1) return;
+      if (orphan_valid) begin
+        orphan_valid = 1'b0;
+        shape        = orphan_shape;
+        shape.target = fin.target;
+        ubtb_write(orphan_snap, shape, orphan_pc, orphan_snap.repeated);
+        stat_squashed_overrides++;
+        return;
+      end
+      if (wait_ptr < 0 || wait_snap == null) return;
       entry = ftq[wait_ptr%FtqDepth];
       if (entry == null || entry.ptr != wait_ptr || !entry.waiting) return;
       entry.waiting = 1'b0;
@@ -1013,7 +1037,8 @@ package mbp_model_vpc_pkg;
     // A walk whose placement is already written had decided, so its missing pulse
     // is still counted against it.
     function void end_walks();
-      wait_ptr   = -1;
+      wait_ptr     = -1;
+      orphan_valid = 1'b0;
       drop_cycle = '1;
       foreach (open_targets[i]) begin
         train_op op;
