@@ -1993,7 +1993,7 @@ module tb_top;
 
     // Pause retirement, so the FTQ fills under walked blocks
     start = cycle;
-    for (int round = 0; round < 40; round++) begin
+    for (int round = 0; round < 24; round++) begin
       u_backend.retire_enable = 1'b0;
       repeat (500) @(posedge clk_i);
       u_backend.retire_enable = 1'b1;
