@@ -840,10 +840,15 @@ follows.
        walk, because s1 holds every block that may walk.
    * - Restart in any cycle of a walk
      - The walk ends with the rest of the pipeline, including a block held
-       in s2. The repair's squash has already removed the waiting entry. A
-       decision in the squash cycle, one cycle before the restart reaches
-       s1, is ignored by the FTQ, and an override in that cycle is replaced
-       by the restart in the next.
+       in s2. The repair's squash, one cycle before the restart reaches s1,
+       has already removed the waiting entry. A walk that decides in the
+       cycle of the repair request finalises its entry before the squash
+       removes it, and an override then writes the micro-BTB, as a block
+       that s3 writes in the request cycle does. A decision in the squash
+       cycle is ignored by the FTQ, and an override there writes nothing
+       into the micro-BTB, because the FTQ refuses every write in that
+       cycle. In both cycles an override restores the history and return
+       stack, and the restart replaces its next PC in the next cycle.
    * - Context flush in any cycle of a walk
      - The walk ends. While its block is in s2 or s3, the flush replays the
        oldest block in flight as for any flush. Once the block has left s3,
@@ -1510,7 +1515,7 @@ RAMs
    * - Tagged tables
      - 8 x 4 banks x 128 sets x 2 ways x 11 to 15 bits
      - 1RW macros (one ``fakeram7_128x64`` per bank)
-   * - FTQ metadata and checkpoints
+   * - FTQ metadata, checkpoints and finalised walk metadata
      - 128 entries
      - 1R1W register-file macros (``fakeregfile_128x64``)
    * - BTB valid bits and usefulness, tagged-table usefulness, micro-BTB, JRS,

@@ -42,6 +42,7 @@ module mbp_fetch_gen
     output logic     ftq_offer_o,
     output logic     ftq_enq_wait_o,
     output ftq_fin_t ftq_fin_o,
+    input  logic     ftq_squash_i,
 
     // VPC walk
     output logic                       vpc_s1_want_o,
@@ -305,7 +306,7 @@ module mbp_fetch_gen
   logic                                    s3_walk_exit;
   logic                                    s3_walk_now;
 
-  // The TAGE result lasts one cycle, so a block that waits on its walk uses a copy
+  // The TAGE result lasts one cycle, so a block that waited in s2 uses a copy
   assign s3_tage = s3_tage_held_q ? s3_tage_q : tage_pred_i;
 
   // Apply the tagged-table directions
@@ -512,43 +513,57 @@ module mbp_fetch_gen
   // Next-PC select
   // ---------------------------------------------------------------------------
 
+  // Pick among the redirects that do not wait for the lookup data first. The s1 and s2 choices
+  // exclude every older redirect by construction, so they take the last two legs and the BTB
+  // data pass only those.
+  pc_t   early_pc;
+  asid_t early_asid;
+  priv_t early_priv;
+
   always_comb begin
     s1_valid_d = s1_valid_q;
-    s1_pc_d    = s1_pc_q;
-    s1_asid_d  = s1_asid_q;
-    s1_priv_d  = s1_priv_q;
+    early_pc   = s1_pc_q;
+    early_asid = s1_asid_q;
+    early_priv = s1_priv_q;
     if (init_busy_i) begin
       s1_valid_d = 1'b0;
-      s1_pc_d    = reset_pc_i;
-      s1_asid_d  = '0;
-      s1_priv_d  = ResetPriv;
+      early_pc   = reset_pc_i;
+      early_asid = '0;
+      early_priv = ResetPriv;
     end else if (restart) begin
       s1_valid_d = 1'b1;
-      s1_pc_d    = restart_i.pc;
-      s1_asid_d  = restart_i.asid;
-      s1_priv_d  = restart_i.priv;
+      early_pc   = restart_i.pc;
+      early_asid = restart_i.asid;
+      early_priv = restart_i.priv;
     end else if (!s1_valid_q) begin
       s1_valid_d = 1'b1;
-      s1_pc_d    = reset_pc_i;
-      s1_asid_d  = '0;
-      s1_priv_d  = ResetPriv;
+      early_pc   = reset_pc_i;
+      early_asid = '0;
+      early_priv = ResetPriv;
     end else if (flush_replay) begin
-      s1_pc_d   = oldest_pc;
-      s1_asid_d = oldest_asid;
-      s1_priv_d = oldest_priv;
+      early_pc   = oldest_pc;
+      early_asid = oldest_asid;
+      early_priv = oldest_priv;
     end else if (walk_override) begin
-      s1_pc_d   = vpc_result_i.target;
-      s1_asid_d = walk_asid_q;
-      s1_priv_d = walk_priv_q;
+      early_pc   = vpc_result_i.target;
+      early_asid = walk_asid_q;
+      early_priv = walk_priv_q;
     end else if (s3_replay) begin
-      s1_pc_d   = s3_pc_q;
-      s1_asid_d = s3_asid_q;
-      s1_priv_d = s3_priv_q;
+      early_pc   = s3_pc_q;
+      early_asid = s3_asid_q;
+      early_priv = s3_priv_q;
     end else if (s3_override) begin
-      s1_pc_d   = s3_shape.target;
-      s1_asid_d = s3_asid_q;
-      s1_priv_d = s3_priv_q;
-    end else if (s2_override) begin
+      early_pc   = s3_shape.target;
+      early_asid = s3_asid_q;
+      early_priv = s3_priv_q;
+    end
+  end
+
+  always_comb begin
+    s1_pc_d   = early_pc;
+    s1_asid_d = early_asid;
+    s1_priv_d = early_priv;
+    if (s2_override) begin
       s1_pc_d   = s2_shape.target;
       s1_asid_d = s2_asid_q;
       s1_priv_d = s2_priv_q;
@@ -784,8 +799,9 @@ module mbp_fetch_gen
   // ---------------------------------------------------------------------------
 
   // A miss counts as a different shape. A walk that overrides writes the shape of its own
-  // block, which then always differs from the one s1 used.
-  assign ubtb_wr_valid = cfg_i.ubtb_en && (walk_override
+  // block, which then always differs from the one s1 used. In the cycle of a repair squash the
+  // FTQ refuses every write, so the override writes nothing there either.
+  assign ubtb_wr_valid = cfg_i.ubtb_en && ((walk_override && !ftq_squash_i)
       || (s3_write && (!s3_pred_hit_q || (s3_shape != s3_pred_shape_q))));
   assign ubtb_wr_pc = walk_override ? walk_pc_q : s3_pc_q;
   assign ubtb_wr_shape = walk_override ? walk_shape : s3_shape;
