@@ -530,10 +530,6 @@ decides which side changes.
   operation matches only one.
 - A remainder block with an indirect exit is walked from the lookup that
   read its rows.
-- A walk that overrides after a repair request and before its restart
-  still writes its block's shape with the walk target into the micro-BTB,
-  although the repair removes the waiting entry, as a block that s3 writes
-  in that window does.
 
 The operations of a training walk are never refused, so a refusal on the
 ``train_drop`` net takes only the named block's own operations in that
@@ -596,8 +592,10 @@ restores the history from the entry's checkpoint without an exit, expects
 the next block at the entry's start PC, and accepts one restart at that PC.
 A finalise write while no entry waits is ignored while a repair is on its
 way, because the repair's squash has removed the entry, and is a ``vpc``
-mismatch otherwise. An ignored one with ``redirect`` set still writes the
-micro-BTB, as listed among the assumptions below.
+mismatch otherwise. An ignored one with ``redirect`` set in the cycle of the
+repair request still writes the block's shape with the walk target into the
+micro-BTB, as a block that s3 writes in that cycle does, and one in a later
+cycle writes nothing.
 
 The ``fetch`` group reports a transfer of a waiting entry, and an offer of
 one (``fetch_valid_o`` with its index while ``fetch_ready_i`` is low), up to

@@ -84,6 +84,7 @@ package mbp_model_vpc_pkg;
     longint unsigned stat_fin_drops;
     longint unsigned stat_fin_ignored;
     longint unsigned stat_squashed_overrides;
+    longint unsigned stat_squash_cycle_overrides;
     longint unsigned stat_ready_waits;
 
     function new();
@@ -130,6 +131,7 @@ package mbp_model_vpc_pkg;
       stat_fin_drops    = 0;
       stat_fin_ignored  = 0;
       stat_squashed_overrides = 0;
+      stat_squash_cycle_overrides = 0;
       stat_ready_waits  = 0;
     endfunction
 
@@ -623,13 +625,18 @@ package mbp_model_vpc_pkg;
       orphan_pc    = start_pc;
     endfunction
 
-    // An override that decides after a repair request and before its restart still writes the
-    // micro-BTB, as a block that s3 writes in that window does, although the repair removes
-    // its entry. The block may have been written before the request or under it.
+    // An override in the cycle of a repair request still writes the micro-BTB, as a block that
+    // s3 writes in that cycle does, although the repair removes its entry. In the squash cycle
+    // after it the FTQ refuses every write, and the override writes nothing. The block may have
+    // been written before the request or under an earlier one.
     function void squashed_override(ftq_fin_t fin);
       model_entry entry;
       blk_shape_t shape;
       if (fin.valid !== 1'b1 || fin.redirect !== 1'b1) return;
+      if (restarts[restarts.size()-1].req_cycle != cycle) begin
+        stat_squash_cycle_overrides++;
+        return;
+      end
       if (orphan_valid) begin
         orphan_valid = 1'b0;
         shape        = orphan_shape;
@@ -1082,9 +1089,9 @@ package mbp_model_vpc_pkg;
       $display("model: vpc: %0d writes in the cycle a walk read the same row", stat_same_cycle);
       $display("model: vpc: %0d slot reads seen on vpc_lookup, %0d later than the guide's schedule",
                stat_observed_reads, stat_late_reads);
-      $display("model: vpc: %0d entries written before their walk decided, %0d finalised (%0d overrides), %0d dropped by a context flush, %0d finalise writes met a repair (%0d overrides that wrote the micro-BTB), %0d cycles with the fetch port ready and the next entry waiting",
+      $display("model: vpc: %0d entries written before their walk decided, %0d finalised (%0d overrides), %0d dropped by a context flush, %0d finalise writes met a repair (%0d overrides in its request cycle wrote the micro-BTB, %0d later ones did not), %0d cycles with the fetch port ready and the next entry waiting",
                stat_waits, stat_fins, stat_fin_overrides, stat_fin_drops, stat_fin_ignored,
-               stat_squashed_overrides, stat_ready_waits);
+               stat_squashed_overrides, stat_squash_cycle_overrides, stat_ready_waits);
     endfunction
   endclass
 
