@@ -67,6 +67,10 @@ package mbp_model_vpc_pkg;
 
     // Entry that waits for its walk, with the lookup and shape it was written from
     longint          wait_ptr;
+    bit              orphan_valid;
+    model_snap       orphan_snap;
+    blk_shape_t      orphan_shape;
+    pc_t             orphan_pc;
     model_snap       wait_snap;
     bit              wait_remainder;
     blk_shape_t      wait_shape;
@@ -80,6 +84,7 @@ package mbp_model_vpc_pkg;
     longint unsigned stat_fin_drops;
     longint unsigned stat_fin_ignored;
     longint unsigned stat_squashed_overrides;
+    longint unsigned stat_squash_cycle_overrides;
     longint unsigned stat_ready_waits;
 
     function new();
@@ -116,6 +121,7 @@ package mbp_model_vpc_pkg;
       read_cycle        = '1;
       wait_ptr          = -1;
       wait_snap         = null;
+      orphan_valid      = 1'b0;
       finalising        = 1'b0;
       wait_net_reported = 1'b0;
       drop_cycle        = '1;
@@ -125,6 +131,7 @@ package mbp_model_vpc_pkg;
       stat_fin_drops    = 0;
       stat_fin_ignored  = 0;
       stat_squashed_overrides = 0;
+      stat_squash_cycle_overrides = 0;
       stat_ready_waits  = 0;
     endfunction
 
@@ -431,6 +438,7 @@ package mbp_model_vpc_pkg;
       end
 
       // A waiting entry carries zero metadata until its finalise write
+      orphan_valid = 1'b0;
       if (pred.waiting) begin
         stat_walk_blocks++;
         stat_waits++;
@@ -608,13 +616,36 @@ package mbp_model_vpc_pkg;
       finalise(entry, fin);
     endfunction
 
-    // An override that decides after a repair request and before its restart still writes the
-    // micro-BTB, as a block that s3 writes in that window does, although the repair removes
-    // its entry
+    // Keep a waiting block that a repair removes at once, for its override
+    virtual function void vpc_squashed_enq(model_snap snap, block_pred_t pred, pc_t start_pc);
+      if (!pred.waiting && enq_wait !== 1'b1) return;
+      orphan_valid = 1'b1;
+      orphan_snap  = snap;
+      orphan_shape = pred.shape;
+      orphan_pc    = start_pc;
+    endfunction
+
+    // An override in the cycle of a repair request still writes the micro-BTB, as a block that
+    // s3 writes in that cycle does, although the repair removes its entry. In the squash cycle
+    // after it the FTQ refuses every write, and the override writes nothing. The block may have
+    // been written before the request or under an earlier one.
     function void squashed_override(ftq_fin_t fin);
       model_entry entry;
       blk_shape_t shape;
-      if (wait_ptr < 0 || wait_snap == null || fin.valid !== 1'b1 || fin.redirect !== 1'b1) return;
+      if (fin.valid !== 1'b1 || fin.redirect !== 1'b1) return;
+      if (restarts[restarts.size()-1].req_cycle != cycle) begin
+        stat_squash_cycle_overrides++;
+        return;
+      end
+      if (orphan_valid) begin
+        orphan_valid = 1'b0;
+        shape        = orphan_shape;
+        shape.target = fin.target;
+        ubtb_write(orphan_snap, shape, orphan_pc, orphan_snap.repeated);
+        stat_squashed_overrides++;
+        return;
+      end
+      if (wait_ptr < 0 || wait_snap == null) return;
       entry = ftq[wait_ptr%FtqDepth];
       if (entry == null || entry.ptr != wait_ptr || !entry.waiting) return;
       entry.waiting = 1'b0;
@@ -1013,7 +1044,8 @@ package mbp_model_vpc_pkg;
     // A walk whose placement is already written had decided, so its missing pulse
     // is still counted against it.
     function void end_walks();
-      wait_ptr   = -1;
+      wait_ptr     = -1;
+      orphan_valid = 1'b0;
       drop_cycle = '1;
       foreach (open_targets[i]) begin
         train_op op;
@@ -1057,9 +1089,9 @@ package mbp_model_vpc_pkg;
       $display("model: vpc: %0d writes in the cycle a walk read the same row", stat_same_cycle);
       $display("model: vpc: %0d slot reads seen on vpc_lookup, %0d later than the guide's schedule",
                stat_observed_reads, stat_late_reads);
-      $display("model: vpc: %0d entries written before their walk decided, %0d finalised (%0d overrides), %0d dropped by a context flush, %0d finalise writes met a repair (%0d overrides that wrote the micro-BTB), %0d cycles with the fetch port ready and the next entry waiting",
+      $display("model: vpc: %0d entries written before their walk decided, %0d finalised (%0d overrides), %0d dropped by a context flush, %0d finalise writes met a repair (%0d overrides in its request cycle wrote the micro-BTB, %0d later ones did not), %0d cycles with the fetch port ready and the next entry waiting",
                stat_waits, stat_fins, stat_fin_overrides, stat_fin_drops, stat_fin_ignored,
-               stat_squashed_overrides, stat_ready_waits);
+               stat_squashed_overrides, stat_squash_cycle_overrides, stat_ready_waits);
     endfunction
   endclass
 
