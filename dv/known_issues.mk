@@ -20,18 +20,6 @@ KNOWN_FAIL += top_mp_overload
 # both floors.
 KNOWN_FAIL += top_mp_throughput_loaded
 
-# A walk override that decides in the FTQ's squash cycle of a repair, one
-# cycle before the restart, writes the micro-BTB as the microarchitecture
-# guide asks (VPC indirect unit, Pipeline), while the reference model expects
-# no write in some of those cycles. Every micro-BTB mismatch of these runs
-# under the simulator follows such an override of the same start PC (28 in
-# the switch interpreter, 6 in top_vpc_latency, 14 in top_vpc_dr06 and 32 of
-# the 50 printed in top_vpc_same_cycle), and each FTQ write mismatch follows
-# a micro-BTB mismatch of its block. With the write removed from the squash
-# cycle, all four tests reported more mismatches, so the model's rule is not
-# yet known. Not placed in the model.
-KNOWN_FAIL += top_trace_switch_interp top_vpc_latency top_vpc_dr06 top_vpc_same_cycle
-
 # Seed 5 of the random VPC test reports a return-stack checkpoint with
 # pointer 16 where the model expects 0 (block 243, model cycle 4,756). A
 # context flush ends a long hold and resets the return stack, and the restart
