@@ -557,6 +557,11 @@ outcome is fixed as follows.
    * - A repair or redirect while a context flush holds prediction
      - It takes effect, and its block reaches the first stage in the cycle
        after the flush releases prediction.
+   * - A context flush clear and the restart of a repair
+     - The later one wins. A restart in any cycle after the clear cycle
+       restores its block's return-stack pointer and top entry, even for a
+       block written before the flush. A restart before the clear or in the
+       clear cycle is overridden, and the clear resets the return stack.
    * - A request in the cycle after a repair of the same entry
      - It is checked against the entry as that repair leaves it, because a
        repair requested in an earlier cycle has taken effect by the start of
@@ -577,6 +582,12 @@ main BTB, micro-BTB and merge-point table, resets the return stack, ends the
 merge-point episode and clears the update list. ``STATUS.FLUSH`` reads 1
 while the flush is in progress. An ASID-selective SFENCE.VMA flushes
 everything, because the ASID tags already separate contexts.
+
+The clear does not cancel a repair. Every repair restores the return stack
+from its block's checkpoint with the block's final exit applied, whatever the
+block's age, so a restart after the clear cycle leaves the return stack as
+that block left it. A restart that comes while the flush still holds
+prediction, or in the clear cycle, is overridden by the clear.
 
 Registers
 ---------

@@ -1412,6 +1412,13 @@ BTB, micro-BTB and merge-point table, resets the return stack, ends the
 episode and clears the update list, and releases prediction in the next
 cycle.
 
+A repair requested before or during the hold is not cancelled by the clear.
+Its restart restores the pointer and top entry from the block's checkpoint
+and applies the block's final exit, whatever the block's age. The later of the
+clear and the restart decides the return stack: a restart in the release cycle
+or later leaves the block's state, and one in an earlier cycle, or in the
+clear cycle itself, is reset by the clear.
+
 Reset is described in the interface guide. The initialization walk writes row
 *i* of every bank of the bimodal and tagged tables in cycle *i*, for *i* from
 0 to 127.
