@@ -68,6 +68,12 @@ saw it, and the model reports a lookup whose front pointer differs from the
 tail pointer. The restore values are taken from the unit, and they are
 checked later through the checkpoints of the blocks that follow.
 
+A context flush resets both pointers in its clear cycle. The model sets the
+tail pointer again from the block's checkpoint and final exit when the
+restart of a repair requested before the clear comes in a later cycle,
+because the later event wins. The summary counts these restarts, and the
+clears that followed a restart before any block was written.
+
 At each table write the model finds the committed block that caused it and
 applies its own update to its copy of the row. Operations on one row are
 kept in commit order. A write must equal the model's row after some prefix

@@ -35,20 +35,6 @@ KNOWN_FAIL += top_bubbles_walked
 # model's count, and one queued walk did in the testbench's own count.
 KNOWN_FAIL += top_vpc_queue
 
-# Seed 5 of the random VPC test reports a return-stack checkpoint with
-# pointer 16 where the model expects 0 (block 243, model cycle 4,756). A
-# context flush ends a long hold and resets the return stack, and the restart
-# in the next cycle restores the checkpoint of a block written before the
-# flush (pointer 15, then a push). The guide says only that the flush resets
-# the return stack. The seed reaches this order of events only since the first
-# stage holds blocks that may walk. Not placed in the unit or the model yet.
-KNOWN_FAIL += top_vpc_random_seed2
-
-# Seed 4 of the same test shows the same order of events on the merged tree
-# (pointer 21 where the model expects 0 after a context flush, block 1,860,
-# cycle 116,595).
-KNOWN_FAIL += top_vpc_random
-
 # Tests that pass under the simulator but fail in the Verilator coverage build,
 # whose random stream gives them other stimulus on the same seed. Under
 # Verilator, top_vpc_random reports a BTB entry written with another target

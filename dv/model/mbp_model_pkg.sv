@@ -586,6 +586,8 @@ package mbp_model_pkg;
     bit              held_valid;
     be_redirect_t    held;
     bit              start_due;
+    longint          clear_cycle;
+    bit              restart_unwritten;
 
     // Training
     op_queue         pending[longint];
@@ -606,6 +608,8 @@ package mbp_model_pkg;
     int unsigned     stat_trained;
     int unsigned     stat_writes;
     int unsigned     stat_restarts;
+    int unsigned     stat_restore_after_clear;
+    int unsigned     stat_clear_after_restore;
     int unsigned     stat_squashed_enq;
     int unsigned     stat_btb_replaced;
     int unsigned     stat_tag_held;
@@ -686,6 +690,8 @@ package mbp_model_pkg;
       held_valid  = 1'b0;
       held        = '0;
       start_due   = 1'b1;
+      clear_cycle = -1;
+      restart_unwritten = 1'b0;
       pending.delete();
       use_alt_due.delete();
       age_due     = 0;
@@ -722,6 +728,9 @@ package mbp_model_pkg;
       end
       foreach (ubtb_valid[i]) ubtb_valid[i] = 1'b0;
       spec_ras.clear();
+      clear_cycle = cycle;
+      if (restart_unwritten) stat_clear_after_restore++;
+      restart_unwritten = 1'b0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1121,6 +1130,7 @@ package mbp_model_pkg;
         return;
       end
 
+      restart_unwritten = 1'b0;
       want_hist = spec_hist.ckpt();
       want_pc   = remainder_due ? make_pc(remainder_snap.req.region, remainder_start) : next_pc;
 
@@ -1675,6 +1685,14 @@ package mbp_model_pkg;
       else if (cycle - want.req_cycle > 3)
         report(ChkRestart, $sformatf("%s: restart %0d cycles after the request", want.why,
                                      cycle - want.req_cycle));
+
+      // A clear between the request and its restart is undone by the restart's restore
+      if (restarts.size() == 0 && clear_cycle >= longint'(want.req_cycle)) begin
+        spec_ras.tos = want.value.ras.tos;
+        spec_ras.move(want.value.ras_act.op);
+        stat_restore_after_clear++;
+      end
+      restart_unwritten = 1'b1;
     endfunction
 
     function bit restart_matches(model_restart want, restart_t seen);
@@ -2654,6 +2672,8 @@ package mbp_model_pkg;
       $display("model: %0d blocks, %0d committed, %0d records trained, %0d table writes, %0d restarts, %0d squashed writes",
                stat_blocks, stat_commits, stat_trained, stat_writes, stat_restarts,
                stat_squashed_enq);
+      $display("model: %0d restarts after a context flush clear restored their block's return stack, %0d clears came after a restart with no FTQ write between",
+               stat_restore_after_clear, stat_clear_after_restore);
       disabled = "";
       for (int i = 0; i < NumChecks; i++) begin
         if (!enabled[i]) disabled = {disabled, " ", check_name(check_e'(i)),
