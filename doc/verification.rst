@@ -79,9 +79,15 @@ applies its own update to its copy of the row. Operations on one row are
 kept in commit order. A write must equal the model's row after some prefix
 of the pending operations, because the arbiter can merge several operations
 into one read-modify-write and can skip an operation that changes nothing.
-Operations that the arbiter merged into a write that changed nothing stay on
-the model's list. At a context flush, and at the end of the test, the
-operations still listed for a row must together leave it unchanged.
+A BTB operation at the head of its row's list that finds its entry as it
+would write it, or finds no entry to invalidate, completes at once and
+leaves the list, because the unit reads it after every older operation on
+the row and cancels its write. It stays with its block for a refusal, and
+its hand-over cycle still opens the window of usefulness values for the
+victim of the row's next write. Operations on the other RAMs that the
+arbiter merged into a write that changed nothing stay on the model's list.
+At a context flush, and at the end of the test, the operations still listed
+for a row must together leave it unchanged.
 
 A provider's usefulness change belongs to the read-modify-write of its set.
 When the model retires the counter update, it takes the way from the row as

@@ -476,6 +476,7 @@ package mbp_model_pkg;
     int              walk_slot = -1;
     tage_useful_row_t sample;
     bit              sampled;
+    bit              unchanged;
 
     function string describe();
       return $sformatf("%s ram %0d row %0h block %0d", kind.name(), ram, key, block_ptr);
@@ -601,6 +602,7 @@ package mbp_model_pkg;
     int unsigned     stat_refused_ops;
     int unsigned     stat_drop_pulses;
     useful_log_t     useful_log[longint][$];
+    longint unsigned quiet_since[longint];
     bit              victim_fixed;
     row_bits_t       victim_useful;
     int unsigned     stat_blocks;
@@ -612,6 +614,7 @@ package mbp_model_pkg;
     int unsigned     stat_clear_after_restore;
     int unsigned     stat_squashed_enq;
     int unsigned     stat_btb_replaced;
+    int unsigned     stat_btb_unchanged;
     int unsigned     stat_tag_held;
 
     cfg_t            cfg;
@@ -700,6 +703,7 @@ package mbp_model_pkg;
       drop_last       = 0;
       drop_counted    = 0;
       useful_log.delete();
+      quiet_since.delete();
       victim_fixed = 1'b0;
       ready_seen.delete();
       if (mpp != null) mpp.reset();
@@ -727,6 +731,7 @@ package mbp_model_pkg;
         btb[b][s].valid = '0;
       end
       foreach (ubtb_valid[i]) ubtb_valid[i] = 1'b0;
+      quiet_since.delete();
       spec_ras.clear();
       clear_cycle = cycle;
       if (restart_unwritten) stat_clear_after_restore++;
@@ -1796,6 +1801,27 @@ package mbp_model_pkg;
       pending[id].ops.push_back(op);
       if (handing != null && queue_of(op) >= 0) handing.queue[queue_of(op)].ops.push_back(op);
       if (verbose) note($sformatf("training operation %s", op.describe()));
+      if (op.ram == RamBtb) settle_btb(id);
+    endfunction
+
+    // Complete the BTB operations at the head of a row's list that leave the row as it is
+    // The unit reads such an operation after every older operation on the row and writes
+    // nothing, so it must not stay listed until a younger block writes the row. It stays
+    // with its block for a refusal, and the row keeps its hand-over cycle for the victim.
+    function void settle_btb(longint id);
+      while (pending.exists(id) && pending[id].ops.size() != 0) begin
+        train_op   op;
+        row_bits_t row;
+        op  = pending[id].ops[0];
+        row = get_row(RamBtb, id & 32'hffff_ffff);
+        if (!(op.kind inside {OpBtbEntry, OpBtbInval}) || !rows_equal(RamBtb, apply_op(op, row), row))
+          return;
+        void'(pending[id].ops.pop_front());
+        op.unchanged = 1'b1;
+        if (!quiet_since.exists(id) || op.cycle < quiet_since[id]) quiet_since[id] = op.cycle;
+        stat_btb_unchanged++;
+        if (verbose) note($sformatf("%s leaves its row as it is", op.describe()));
+      end
     endfunction
 
     // Training queue that holds an operation, or -1 for direct usefulness writes
@@ -2323,7 +2349,10 @@ package mbp_model_pkg;
       sampled = ram == RamBtb || (ram >= RamTag && ram < RamTag + NumTagged);
       victims = '{'0};
       if (ram == RamBtb) begin
-        useful_candidates(RamBtbUseful, key, row_ops.ops[0].cycle, victims);
+        longint unsigned since;
+        since = row_ops.ops[0].cycle;
+        if (quiet_since.exists(id) && quiet_since[id] < since) since = quiet_since[id];
+        useful_candidates(RamBtbUseful, key, since, victims);
         victims.push_back(useful_before(RamBtbUseful, key, row_ops.ops[0].block_ptr));
       end else if (sampled) begin
         foreach (row_ops.ops[k]) begin
@@ -2401,6 +2430,10 @@ package mbp_model_pkg;
       end
       victim_fixed = 1'b0;
       set_row(ram, key, seen, newest);
+      if (ram == RamBtb) begin
+        quiet_since.delete(id);
+        settle_btb(id);
+      end
     endfunction
 
     // A placed entry starts with usefulness 0, and a later operation merged into the same write
@@ -2500,7 +2533,7 @@ package mbp_model_pkg;
           int      walk_pending;
           walk_pending = 0;
           foreach (blk.queue[q].ops[i]) begin
-            if (!is_pending(blk.queue[q].ops[i])) continue;
+            if (!is_pending(blk.queue[q].ops[i]) && !blk.queue[q].ops[i].unchanged) continue;
             if (blk.queue[q].ops[i].walk_slot < 0) refused.push_back(blk.queue[q].ops[i]);
             else walk_pending++;
           end
@@ -2514,7 +2547,7 @@ package mbp_model_pkg;
           foreach (refused[i]) begin
             train_op op;
             op = refused[i];
-            if (remove_pending(op)) stat_refused_ops++;
+            if (remove_pending(op) || op.unchanged) stat_refused_ops++;
             else report(ChkDrop, $sformatf("refused %s was already written", op.describe()));
             if (op.kind == OpTagCtr && op.useful_op != null && !remove_pending(op.useful_op))
               report(ChkDrop, $sformatf("usefulness change of refused %s was already written",
@@ -2525,6 +2558,7 @@ package mbp_model_pkg;
                 break;
               end
             end
+            if (op.ram == RamBtb) settle_btb((longint'(op.ram) << 32) | op.key);
           end
         end
       end
@@ -2686,6 +2720,7 @@ package mbp_model_pkg;
         foreach (pending[id]) open_ops += pending[id].ops.size();
         $display("model: %0d training operations still pending", open_ops);
         $display("model: %0d tagged-table allocations into a way that held the tag", stat_tag_held);
+        $display("model: %0d BTB operations left their row as it was", stat_btb_unchanged);
         $display("model: %0d queue refusals removed %0d operations, %0d cycles with the train_drop bit",
                  stat_refusals, stat_refused_ops, stat_drop_pulses);
         $display("model: %0d ftq_refuse pulses (%0d with ftq_refuse_train), %0d cycles with a block offered and the FTQ not ready",
