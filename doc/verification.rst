@@ -1505,6 +1505,20 @@ that write. The three tests pass under ``make test-verilator`` and are no
 longer known failures. The coverage run has not been repeated, so the
 figures above do not include their data.
 
+The random tests on their three seeds (``top_random_1`` to ``top_random_3``,
+and ``top_dr03_random_start`` and ``top_vpc_random`` with their ``_seed2``
+and ``_seed3`` runs), ``top_vpc_walk_flush``, ``top_mp_context_seed3`` and
+``top_vpc_latency_seed3`` were later run with ``make test-verilator`` and
+passed, 12 of 12, with ``TEST_TIMEOUT=1800`` and the C++ compiled without
+optimization (``OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0`` on the make
+command line), because the optimized build did not finish in half an hour on
+the loaded machine. Before that run the model was given the return-stack rule
+of a restart after a context flush's clear cycle and the early completion of a
+BTB operation that leaves its row unchanged (see *Reference model*). Every
+test left ``VERILATOR_KNOWN_FAIL``, and ``COVERAGE_MISS_KNOWN`` was removed,
+because ``top_vpc_walk_flush`` cleared the tables 53 times while
+``vpc_active`` was set. The coverage run has not been repeated since.
+
 The run took 15 minutes (876 s) on eight cores of a machine that other jobs
 loaded to between 8 and 30 runnable processes.
 

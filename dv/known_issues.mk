@@ -36,34 +36,5 @@ KNOWN_FAIL += top_bubbles_walked
 KNOWN_FAIL += top_vpc_queue
 
 # Tests that pass under the simulator but fail in the Verilator coverage build,
-# whose random stream gives them other stimulus on the same seed. Under
-# Verilator, top_vpc_random reports a BTB entry written with another target
-# and tag, which the VPC designer traced to the model keeping an entry
-# operation that left its row unchanged pending until a later block's write to
-# that row.
-VERILATOR_KNOWN_FAIL := top_vpc_random
-
-# Third seeds that fail only in the Verilator build. In top_mp_context_seed3 a
-# back-end redirect arrives in cycle 144, before any instruction has retired,
-# and the model expects the restart to carry the speculative history of the
-# squashed blocks, while the unit restarts from the reset history, which is
-# what the interface guide asks for when every uncommitted block is removed.
-# The model's redirect rule is at fault. In top_vpc_latency_seed3 slot 8 is
-# decided in cycle 7 against a bound of 6 after a training steal on the pair,
-# the case that the simulator run of the same test shows.
-VERILATOR_KNOWN_FAIL += top_mp_context_seed3 top_vpc_latency_seed3
-
-# In the Verilator build, top_vpc_walk_flush once missed one walk cycle of
-# one event kind (a restart with a flush in walk cycle 4), because that
-# random stream reached the cycle later than the sweep allowed. The sweeps
-# were raised to twelve passes for every kind, and the test passes under the
-# simulator, but its Verilator run had not finished when this was written.
-VERILATOR_KNOWN_FAIL += top_vpc_walk_flush
-
-# Coverage. top_vpc_walk_flush is the only test that reaches the cover point
-# FlushDuringWalk, so a Verilator failure of it would also miss the point.
-# Until its Verilator run passes, a miss of the coverage target is reported
-# and does not fail make coverage. This also hides a miss of the line or
-# branch figure.
-COVERAGE_MISS_KNOWN := 1
-
+# whose random stream gives them other stimulus on the same seed
+VERILATOR_KNOWN_FAIL :=
