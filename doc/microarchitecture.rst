@@ -1519,6 +1519,13 @@ the clear cycle keeps prediction held and starts a new drain, because a block
 that committed in the cycle before the clear may not have reached training
 when the drain ended.
 
+A repair requested before or during the hold is not cancelled by the clear.
+Its restart restores the pointer and top entry from the block's checkpoint
+and applies the block's final exit, whatever the block's age. The later of the
+clear and the restart decides the return stack: a restart in the release cycle
+or later leaves the block's state, and one in an earlier cycle, or in the
+clear cycle itself, is reset by the clear.
+
 Reset is described in the interface guide. The initialization walk writes row
 *i* of every bank of the bimodal and tagged tables in cycle *i*, for *i* from
 0 to 127.

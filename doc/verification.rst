@@ -68,14 +68,26 @@ saw it, and the model reports a lookup whose front pointer differs from the
 tail pointer. The restore values are taken from the unit, and they are
 checked later through the checkpoints of the blocks that follow.
 
+A context flush resets both pointers in its clear cycle. The model sets the
+tail pointer again from the block's checkpoint and final exit when the
+restart of a repair requested before the clear comes in a later cycle,
+because the later event wins. The summary counts these restarts, and the
+clears that followed a restart before any block was written.
+
 At each table write the model finds the committed block that caused it and
 applies its own update to its copy of the row. Operations on one row are
 kept in commit order. A write must equal the model's row after some prefix
 of the pending operations, because the arbiter can merge several operations
 into one read-modify-write and can skip an operation that changes nothing.
-Operations that the arbiter merged into a write that changed nothing stay on
-the model's list. At a context flush, and at the end of the test, the
-operations still listed for a row must together leave it unchanged.
+A BTB operation at the head of its row's list that finds its entry as it
+would write it, or finds no entry to invalidate, completes at once and
+leaves the list, because the unit reads it after every older operation on
+the row and cancels its write. It stays with its block for a refusal, and
+its hand-over cycle still opens the window of usefulness values for the
+victim of the row's next write. Operations on the other RAMs that the
+arbiter merged into a write that changed nothing stay on the model's list.
+At a context flush, and at the end of the test, the operations still listed
+for a row must together leave it unchanged.
 
 A provider's usefulness change belongs to the read-modify-write of its set.
 When the model retires the counter update, it takes the way from the row as
@@ -1628,6 +1640,20 @@ merged BTB write without the zero usefulness of an entry placed earlier in
 that write. The three tests pass under ``make test-verilator`` and are no
 longer known failures. The coverage run has not been repeated, so the
 figures above do not include their data.
+
+The random tests on their three seeds (``top_random_1`` to ``top_random_3``,
+and ``top_dr03_random_start`` and ``top_vpc_random`` with their ``_seed2``
+and ``_seed3`` runs), ``top_vpc_walk_flush``, ``top_mp_context_seed3`` and
+``top_vpc_latency_seed3`` were later run with ``make test-verilator`` and
+passed, 12 of 12, with ``TEST_TIMEOUT=1800`` and the C++ compiled without
+optimization (``OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0`` on the make
+command line), because the optimized build did not finish in half an hour on
+the loaded machine. Before that run the model was given the return-stack rule
+of a restart after a context flush's clear cycle and the early completion of a
+BTB operation that leaves its row unchanged (see *Reference model*). Every
+test left ``VERILATOR_KNOWN_FAIL``, and ``COVERAGE_MISS_KNOWN`` was removed,
+because ``top_vpc_walk_flush`` cleared the tables 53 times while
+``vpc_active`` was set. The coverage run has not been repeated since.
 
 The run took 15 minutes (876 s) on eight cores of a machine that other jobs
 loaded to between 8 and 30 runnable processes.

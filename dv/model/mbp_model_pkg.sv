@@ -479,6 +479,7 @@ package mbp_model_pkg;
     int              walk_slot = -1;
     tage_useful_row_t sample;
     bit              sampled;
+    bit              unchanged;
 
     function string describe();
       return $sformatf("%s ram %0d row %0h block %0d", kind.name(), ram, key, block_ptr);
@@ -590,6 +591,8 @@ package mbp_model_pkg;
     bit              held_valid;
     be_redirect_t    held;
     bit              start_due;
+    longint          clear_cycle;
+    bit              restart_unwritten;
 
     // Training
     op_queue         pending[longint];
@@ -603,6 +606,7 @@ package mbp_model_pkg;
     int unsigned     stat_refused_ops;
     int unsigned     stat_drop_pulses;
     useful_log_t     useful_log[longint][$];
+    longint unsigned quiet_since[longint];
     bit              victim_fixed;
     row_bits_t       victim_useful;
     int unsigned     stat_blocks;
@@ -610,8 +614,11 @@ package mbp_model_pkg;
     int unsigned     stat_trained;
     int unsigned     stat_writes;
     int unsigned     stat_restarts;
+    int unsigned     stat_restore_after_clear;
+    int unsigned     stat_clear_after_restore;
     int unsigned     stat_squashed_enq;
     int unsigned     stat_btb_replaced;
+    int unsigned     stat_btb_unchanged;
     int unsigned     stat_tag_held;
 
     cfg_t            cfg;
@@ -690,6 +697,8 @@ package mbp_model_pkg;
       held_valid  = 1'b0;
       held        = '0;
       start_due   = 1'b1;
+      clear_cycle = -1;
+      restart_unwritten = 1'b0;
       pending.delete();
       use_alt_due.delete();
       age_due     = 0;
@@ -698,6 +707,7 @@ package mbp_model_pkg;
       drop_last       = 0;
       drop_counted    = 0;
       useful_log.delete();
+      quiet_since.delete();
       victim_fixed = 1'b0;
       ready_seen.delete();
       if (mpp != null) mpp.reset();
@@ -725,7 +735,11 @@ package mbp_model_pkg;
         btb[b][s].valid = '0;
       end
       foreach (ubtb_valid[i]) ubtb_valid[i] = 1'b0;
+      quiet_since.delete();
       spec_ras.clear();
+      clear_cycle = cycle;
+      if (restart_unwritten) stat_clear_after_restore++;
+      restart_unwritten = 1'b0;
     endfunction
 
     // -------------------------------------------------------------------------
@@ -1126,6 +1140,7 @@ package mbp_model_pkg;
         return;
       end
 
+      restart_unwritten = 1'b0;
       want_hist = spec_hist.ckpt();
       want_pc   = remainder_due ? make_pc(remainder_snap.req.region, remainder_start) : next_pc;
 
@@ -1697,6 +1712,14 @@ package mbp_model_pkg;
       else if (cycle - want.req_cycle > 3)
         report(ChkRestart, $sformatf("%s: restart %0d cycles after the request", want.why,
                                      cycle - want.req_cycle));
+
+      // A clear between the request and its restart is undone by the restart's restore
+      if (restarts.size() == 0 && clear_cycle >= longint'(want.req_cycle)) begin
+        spec_ras.tos = want.value.ras.tos;
+        spec_ras.move(want.value.ras_act.op);
+        stat_restore_after_clear++;
+      end
+      restart_unwritten = 1'b1;
     endfunction
 
     function bit restart_matches(model_restart want, restart_t seen);
@@ -1800,6 +1823,27 @@ package mbp_model_pkg;
       pending[id].ops.push_back(op);
       if (handing != null && queue_of(op) >= 0) handing.queue[queue_of(op)].ops.push_back(op);
       if (verbose) note($sformatf("training operation %s", op.describe()));
+      if (op.ram == RamBtb) settle_btb(id);
+    endfunction
+
+    // Complete the BTB operations at the head of a row's list that leave the row as it is
+    // The unit reads such an operation after every older operation on the row and writes
+    // nothing, so it must not stay listed until a younger block writes the row. It stays
+    // with its block for a refusal, and the row keeps its hand-over cycle for the victim.
+    function void settle_btb(longint id);
+      while (pending.exists(id) && pending[id].ops.size() != 0) begin
+        train_op   op;
+        row_bits_t row;
+        op  = pending[id].ops[0];
+        row = get_row(RamBtb, id & 32'hffff_ffff);
+        if (!(op.kind inside {OpBtbEntry, OpBtbInval}) || !rows_equal(RamBtb, apply_op(op, row), row))
+          return;
+        void'(pending[id].ops.pop_front());
+        op.unchanged = 1'b1;
+        if (!quiet_since.exists(id) || op.cycle < quiet_since[id]) quiet_since[id] = op.cycle;
+        stat_btb_unchanged++;
+        if (verbose) note($sformatf("%s leaves its row as it is", op.describe()));
+      end
     endfunction
 
     // Training queue that holds an operation, or -1 for direct usefulness writes
@@ -2327,7 +2371,10 @@ package mbp_model_pkg;
       sampled = ram == RamBtb || (ram >= RamTag && ram < RamTag + NumTagged);
       victims = '{'0};
       if (ram == RamBtb) begin
-        useful_candidates(RamBtbUseful, key, row_ops.ops[0].cycle, victims);
+        longint unsigned since;
+        since = row_ops.ops[0].cycle;
+        if (quiet_since.exists(id) && quiet_since[id] < since) since = quiet_since[id];
+        useful_candidates(RamBtbUseful, key, since, victims);
         victims.push_back(useful_before(RamBtbUseful, key, row_ops.ops[0].block_ptr));
       end else if (sampled) begin
         foreach (row_ops.ops[k]) begin
@@ -2405,6 +2452,10 @@ package mbp_model_pkg;
       end
       victim_fixed = 1'b0;
       set_row(ram, key, seen, newest);
+      if (ram == RamBtb) begin
+        quiet_since.delete(id);
+        settle_btb(id);
+      end
     endfunction
 
     // A placed entry starts with usefulness 0, and a later operation merged into the same write
@@ -2504,7 +2555,7 @@ package mbp_model_pkg;
           int      walk_pending;
           walk_pending = 0;
           foreach (blk.queue[q].ops[i]) begin
-            if (!is_pending(blk.queue[q].ops[i])) continue;
+            if (!is_pending(blk.queue[q].ops[i]) && !blk.queue[q].ops[i].unchanged) continue;
             if (blk.queue[q].ops[i].walk_slot < 0) refused.push_back(blk.queue[q].ops[i]);
             else walk_pending++;
           end
@@ -2518,7 +2569,7 @@ package mbp_model_pkg;
           foreach (refused[i]) begin
             train_op op;
             op = refused[i];
-            if (remove_pending(op)) stat_refused_ops++;
+            if (remove_pending(op) || op.unchanged) stat_refused_ops++;
             else report(ChkDrop, $sformatf("refused %s was already written", op.describe()));
             if (op.kind == OpTagCtr && op.useful_op != null && !remove_pending(op.useful_op))
               report(ChkDrop, $sformatf("usefulness change of refused %s was already written",
@@ -2529,6 +2580,7 @@ package mbp_model_pkg;
                 break;
               end
             end
+            if (op.ram == RamBtb) settle_btb((longint'(op.ram) << 32) | op.key);
           end
         end
       end
@@ -2676,6 +2728,8 @@ package mbp_model_pkg;
       $display("model: %0d blocks, %0d committed, %0d records trained, %0d table writes, %0d restarts, %0d squashed writes",
                stat_blocks, stat_commits, stat_trained, stat_writes, stat_restarts,
                stat_squashed_enq);
+      $display("model: %0d restarts after a context flush clear restored their block's return stack, %0d clears came after a restart with no FTQ write between",
+               stat_restore_after_clear, stat_clear_after_restore);
       disabled = "";
       for (int i = 0; i < NumChecks; i++) begin
         if (!enabled[i]) disabled = {disabled, " ", check_name(check_e'(i)),
@@ -2688,6 +2742,7 @@ package mbp_model_pkg;
         foreach (pending[id]) open_ops += pending[id].ops.size();
         $display("model: %0d training operations still pending", open_ops);
         $display("model: %0d tagged-table allocations into a way that held the tag", stat_tag_held);
+        $display("model: %0d BTB operations left their row as it was", stat_btb_unchanged);
         $display("model: %0d queue refusals removed %0d operations, %0d cycles with the train_drop bit",
                  stat_refusals, stat_refused_ops, stat_drop_pulses);
         $display("model: %0d ftq_refuse pulses (%0d with ftq_refuse_train), %0d cycles with a block offered and the FTQ not ready",
