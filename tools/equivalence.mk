@@ -6,20 +6,34 @@
 # of the unit serve as hints. Registers are free (mode replace), so the proof
 # holds through the retiming, merging and buffering of the layout flow. Only
 # exit 0 passes: a difference (1), no answer (2) or a refused input fails.
+#
+# EQUIVALENCE_OF=synthesized checks the netlist of make synth-<unit> instead,
+# which finds a problem of the setup before the unit is laid out. PNR_OUT and
+# SYNTH_OUT can point at another build folder. Its netlist and stages are
+# copied in first, so a later run there cannot change them during the proof.
+#
+# The synthesis stages instantiate the macros without defining them, and the
+# checker drops a stage that it cannot read. The reference's macro boxes are
+# therefore appended to the copied stages.
 
 EQUIVALENCE_OUT := $(BUILD)/equivalence
 EQUIVALENCE_BUILDS ?= $(PNR_BUILDS)
 EQUIVALENCE_WALL_S ?= 3600
 EQUIVALENCE_CLOCK := clk_i
+EQUIVALENCE_OF ?= routed
 
-# $(call routed_netlist,UNIT)
-routed_netlist = $(PNR_OUT)/$(1)/results/asap7/$(1)/base/6_final.v
+# $(call equivalence_netlist,UNIT)
+equivalence_netlist = $(if $(filter synthesized,$(EQUIVALENCE_OF)),$(SYNTH_OUT)/$(1)/$(1).v, \
+  $(PNR_OUT)/$(1)/results/asap7/$(1)/base/6_final.v)
 
-# $(call equivalence_job,UNIT,HINTS)
+# $(call equivalence_dir,UNIT)
+equivalence_dir = $(EQUIVALENCE_OUT)/$(1)$(if $(filter synthesized,$(EQUIVALENCE_OF)),-synthesized)
+
+# $(call equivalence_job,UNIT)
 define equivalence_job
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/routed.v', 'in/ref.v.boxes']
+  - ['in/netlist.v', 'in/ref.v.boxes']
 verilog_design1_top: '$(1)'
 verilog_design2_top: '$(1)'
 liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(CELL_LIBERTY),'$(lib)'))]
@@ -27,7 +41,7 @@ mode: replace
 golden_x: free
 coarse_cells: true
 clock: ['$(EQUIVALENCE_CLOCK)']
-hints: ['$(2)']
+hints: ['in/stages']
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 budget_wall_s: $(EQUIVALENCE_WALL_S)
@@ -52,24 +66,26 @@ equivalence:
 	echo "equivalence: $$proved proved, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-equivalence-%: export JOB = $(call equivalence_job,$*,$(abspath $(SYNTH_OUT)/$*/stages))
+equivalence-%: export JOB = $(call equivalence_job,$*)
 equivalence-%: FORCE
-	@rm -rf $(EQUIVALENCE_OUT)/$*
-	@mkdir -p $(EQUIVALENCE_OUT)/$*/in
-	@echo "equivalence: $* started"
-	@start=$$(date +%s); dir=$(EQUIVALENCE_OUT)/$*; \
-	netlist=$(call routed_netlist,$*); \
-	if [ ! -s $$netlist ] || [ ! -d $(SYNTH_OUT)/$*/stages ]; then \
-	  echo "equivalence: $* FAILED: no routed netlist $$netlist or synthesis stages (run make pnr-$*)"; \
+	@rm -rf $(call equivalence_dir,$*)
+	@mkdir -p $(call equivalence_dir,$*)/in
+	@echo "equivalence: $* started on the $(EQUIVALENCE_OF) netlist"
+	@start=$$(date +%s); dir=$(call equivalence_dir,$*); \
+	netlist=$(strip $(call equivalence_netlist,$*)); stages=$(SYNTH_OUT)/$*/stages; \
+	if [ ! -s $$netlist ] || [ ! -d $$stages ]; then \
+	  echo "equivalence: $* FAILED: no $(EQUIVALENCE_OF) netlist $$netlist or no synthesis stages $$stages"; \
 	  exit 1; \
 	fi; \
-	cp $$netlist $$dir/in/routed.v; \
+	cp $$netlist $$dir/in/netlist.v; \
+	cp -rL $$stages $$dir/in/stages; \
 	if ! gatesyn ref --top $* $(addprefix --blackbox ,$(MACRO_MODULES)) --findings $$dir/findings.txt \
 	    -o $$dir/in/ref.v -f rtl/$*.f $(MACRO_FILES) > $$dir/ref.log 2>&1; then \
 	  tail -n 20 $$dir/ref.log | sed 's/^/  $*: /'; \
 	  echo "equivalence: $* FAILED: the reference was not written"; \
 	  exit 1; \
 	fi; \
+	for stage in $$dir/in/stages/*.v; do cat $$dir/in/ref.v.boxes >> $$stage; done; \
 	printf '%s\n' "$$JOB" > $$dir/job.yaml; \
 	code=0; (cd $$dir && eqcheck --config job.yaml > run.log 2>&1) || code=$$?; \
 	verdict=$$(grep -o 'Verdict: .*' $$dir/run.log | tail -n 1); \
@@ -80,5 +96,5 @@ equivalence-%: FORCE
 	  *) result="FAILED (exit $$code)" ;; \
 	esac; \
 	echo "equivalence: $* $${verdict:-no verdict line}"; \
-	echo "equivalence: $* $$result after $$(( $$(date +%s) - start )) s"; \
+	echo "equivalence: $* $(EQUIVALENCE_OF) $$result after $$(( $$(date +%s) - start )) s"; \
 	if [ $$code -ne 0 ]; then tail -n 20 $$dir/run.log | sed 's/^/  $*: /'; exit 1; fi
