@@ -665,8 +665,11 @@ module tb_top;
     string mp_names[8] = '{"hint_sent", "merge_found", "episode_abandoned", "update_drop",
                            "mp_conf_up", "mp_conf_down", "ftq_refuse", "ftq_refuse_train"};
     logic [31:0] value;
+    string counts;
+    counts = "";
     foreach (names[i]) begin
       apb_read(RegEvent + 12'(4 * i), value);
+      counts = {counts, $sformatf(" %s %0d", names[i], value)};
       if (value != 32'(u_monitor.events_of(names[i])))
         tb_error($sformatf("EVENT[%0d] (%s) reads %0d, %0d pulses seen", i, names[i], value,
                            u_monitor.events_of(names[i])));
@@ -678,6 +681,7 @@ module tb_top;
     end
     foreach (mp_names[i]) begin
       apb_read(RegEvent + 12'(4 * (16 + i)), value);
+      counts = {counts, $sformatf(" %s %0d", mp_names[i], value)};
       if (value != 32'(u_monitor.events_of(mp_names[i])))
         tb_error($sformatf("EVENT[%0d] (%s) reads %0d, %0d pulses seen", 16 + i, mp_names[i],
                            value, u_monitor.events_of(mp_names[i])));
@@ -691,6 +695,7 @@ module tb_top;
     end
     $display("counters: EVENT[0..23] read back, %0d blocks enqueued, %0d commits",
              u_monitor.events_of("block_enq"), u_monitor.events_of("block_commit"));
+    $display("counters:%s", counts);
   endtask
 
   // ---------------------------------------------------------------------------
