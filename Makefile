@@ -462,7 +462,9 @@ synth-%: FORCE
 GATE_OUT := $(BUILD)/gate
 GATE_TEST_OUT := $(GATE_OUT)/test
 GATE_UNITS := $(filter-out $(TOP),$(SYNTH_BUILDS))
-GATE_TRACE_RECORDS ?= 20000
+GATE_TRACE_RECORDS ?= 28000
+# A gate-level trace runs far slower than the RTL, so its limit is its own.
+GATE_TEST_TIMEOUT ?= 2400
 ASAP7_CELL_MODELS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 
 include dv/gate/tests.mk
@@ -483,6 +485,7 @@ gate: $(GATE_TESTS:%=$(GATE_TEST_OUT)/%/status)
 	[ $$failed -eq 0 ]
 
 $(GATE_TEST_OUT)/%/status: KIND := gate
+$(GATE_TEST_OUT)/%/status: TEST_TIMEOUT = $(GATE_TEST_TIMEOUT)
 $(GATE_TEST_OUT)/%/status: FORCE | $(TEST_PREREQUISITES) gate-netlists
 	$(run_test)
 

@@ -1499,7 +1499,7 @@ loaded to between 8 and 30 runnable processes.
 Gate-level tests and equivalence
 --------------------------------
 
-``make gate`` runs two tests on the synthesized netlists. The top holds only
+``make gate`` runs three tests on the synthesized netlists. The top holds only
 wiring, so its gate-level model is ``mbp_top.sv`` with every unit replaced
 by its netlist from ``make synth-<unit>``, the behavioural macro models and
 the ASAP7 cell models. The reference model binds to the top's nets as in the
@@ -1519,11 +1519,55 @@ which read unit internals, are left out.
        ``pready`` is set. At least one fetch target and one status read must
        complete.
    * - ``gate_trace_sort``
-     - The first ``GATE_TRACE_RECORDS`` records of the sort trace (20,000 by
+     - The first ``GATE_TRACE_RECORDS`` records of the sort trace (28,000 by
        default) with every reference-model check on.
+   * - ``gate_trace_threaded_interp``
+     - The first 3,000 records of the threaded interpreter with every
+       reference-model check on.
+
+The gate-level simulation of the sort trace takes about 7 ms of processor
+time per record, compilation included. The wall time depends on the load.
+On a machine loaded with 40 to 55 runnable processes, 30,000 records took
+10 minutes. In ``make gate`` with 70 to 78 runnable processes, where the
+simulator got less than a fifth of a core, 30,000 records took 25 minutes
+and 28,000 took 27 minutes, of which about 20 were simulation and the rest
+compilation. The sort program fills its array for about the first 25,000
+records, which fetch predicts with only 4 mispredicts, and starts sorting
+after that. The default of 28,000 records is therefore the shortest run
+that repairs after a few hundred mispredicts. The sort program has no
+indirect jump, so it never starts a VPC walk, and the threaded interpreter
+covers the walks. A gate-level test may run for up to ``GATE_TEST_TIMEOUT``
+seconds (2,400 by default) instead of the 600 s of an RTL test.
+
+The table gives the event counts of ``make gate``. They are exactly those of
+the RTL testbench run on the same records.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Records
+     - Cycles
+     - Trained records
+     - Mispredicts (repairs)
+     - VPC walks
+   * - ``gate_trace_sort``
+     - 28,000
+     - 10,414
+     - 4,116
+     - 288
+     - 0
+   * - ``gate_trace_threaded_interp``
+     - 3,000
+     - 2,975
+     - 280
+     - 60
+     - 363
 
 ``make equivalence-<unit>`` proves a unit's routed netlist equal to its RTL
-with free registers, and fails on any difference or undecided point. A copy
+with free registers, and fails on any difference or undecided point. With
+``EQUIVALENCE_OF=synthesized`` it checks the unit's synthesized netlist
+instead, which you can run before the unit is laid out. A copy
 of the routed netlist of ``mbp_ras`` with one AND cell changed to an OR cell
 was refused, and a testbench copy that never asserts reset fails
 ``gate_reset`` on unknown outputs.

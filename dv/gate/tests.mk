@@ -19,3 +19,12 @@ gate_trace_sort_FILES := $(GATE_OUT)/trace.f
 gate_trace_sort_SEED := 1
 gate_trace_sort_ARGS := +test=trace +trace=$(BUILD)/traces/sort.trace +image=$(BUILD)/traces/sort.hex \
   +records=$(GATE_TRACE_RECORDS)
+
+# Run the start of the threaded interpreter with every reference-model check
+# on. The sort trace has no indirect jump, so only this test starts VPC walks.
+GATE_TESTS += gate_trace_threaded_interp
+gate_trace_threaded_interp_TOP := tb_top
+gate_trace_threaded_interp_FILES := $(GATE_OUT)/trace.f
+gate_trace_threaded_interp_SEED := 1
+gate_trace_threaded_interp_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace \
+  +image=$(BUILD)/traces/threaded_interp.hex +records=3000
