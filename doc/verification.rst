@@ -1528,19 +1528,22 @@ which read unit internals, are left out.
 The gate-level simulation of the sort trace takes about 7 ms of processor
 time per record, compilation included. The wall time depends on the load.
 On a machine loaded with 40 to 55 runnable processes, 30,000 records took
-10 minutes. In ``make gate`` with 70 to 78 runnable processes, where the
-simulator got less than a fifth of a core, 30,000 records took 25 minutes
-and 28,000 took 27 minutes, of which about 20 were simulation and the rest
-compilation. The sort program fills its array for about the first 25,000
-records, which fetch predicts with only 4 mispredicts, and starts sorting
-after that. The default of 28,000 records is therefore the shortest run
-that repairs after a few hundred mispredicts. The sort program has no
-indirect jump, so it never starts a VPC walk, and the threaded interpreter
-covers the walks. A gate-level test may run for up to ``GATE_TEST_TIMEOUT``
-seconds (2,400 by default) instead of the 600 s of an RTL test.
+10 minutes and 28,000 took 5. In ``make gate`` with 70 to 78 runnable
+processes, where the simulator got less than a fifth of a core, 30,000
+records took 25 minutes and 28,000 took 27 minutes, of which about 20 were
+simulation and the rest compilation. The sort program fills its array for
+about the first 25,000 records, which fetch predicts with only 4
+mispredicts, and starts sorting after that. The default of 28,000 records
+is therefore the shortest run that repairs after a few hundred mispredicts.
+The sort program has no indirect jump, so it never starts a VPC walk, and
+the threaded interpreter covers the walks. A gate-level test may run for up
+to ``GATE_TEST_TIMEOUT`` seconds (2,400 by default) instead of the 600 s of
+an RTL test.
 
-The table gives the event counts of ``make gate``. They are exactly those of
-the RTL testbench run on the same records.
+The table gives the event counts of the two trace tests of ``make gate`` on
+the design with the VPC training that hands two slots of a pair to the
+queues in one cycle. They are exactly those of the RTL testbench run on the
+same records.
 
 .. list-table::
    :header-rows: 1
@@ -1559,7 +1562,7 @@ the RTL testbench run on the same records.
      - 0
    * - ``gate_trace_threaded_interp``
      - 3,000
-     - 2,975
+     - 2,974
      - 280
      - 60
      - 363
