@@ -20,14 +20,6 @@ KNOWN_FAIL += top_mp_overload
 # both floors.
 KNOWN_FAIL += top_mp_throughput_loaded
 
-# A walk override that decides in the FTQ's squash cycle of a repair, one
-# cycle before the restart, writes the micro-BTB as the microarchitecture
-# guide asks (VPC indirect unit, Pipeline), while the reference model expects
-# no write there. Each of the 28 micro-BTB mismatches of seed 1 is that case,
-# and the 19 FTQ write mismatches follow from the micro-BTB content. Not yet
-# placed in the model.
-KNOWN_FAIL += top_trace_switch_interp
-
 # Seed 5 of the random VPC test reports a return-stack checkpoint with
 # pointer 16 where the model expects 0 (block 243, model cycle 4,756). A
 # context flush ends a long hold and resets the return stack, and the restart
