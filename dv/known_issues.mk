@@ -16,7 +16,6 @@ KNOWN_FAIL :=
 # event bits match the model.
 KNOWN_FAIL += top_mp_overload
 
-
 # Tests that pass under the simulator but fail in the Verilator coverage build,
 # whose random stream gives them other stimulus on the same seed
 VERILATOR_KNOWN_FAIL :=
