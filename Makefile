@@ -512,14 +512,14 @@ pnr:
 	  $(MAKE) --no-print-directory pnr-$$build || failed="$$failed $$build"; \
 	done; \
 	echo "pnr: summary at 2.5 ns, slow (WC) and fast (BC) corners, slack in ps"; \
-	printf 'pnr: %-14s %8s %6s %10s %9s %9s %9s %9s %5s %9s %6s  %s\n' build cells macros 'area um2' \
-	  'WC setup' 'WC hold' 'BC setup' 'BC hold' DRC unrouted 'hold buffers' result; \
+	printf 'pnr: %-14s %8s %6s %10s %9s %9s %9s %9s %5s %9s %6s %8s %8s  %s\n' build cells macros 'area um2' \
+	  'WC setup' 'WC hold' 'BC setup' 'BC hold' DRC unrouted 'hold buffers' 'WC tree' 'BC tree' result; \
 	for build in $(PNR_BUILDS); do \
 	  if [ -s $(PNR_OUT)/$$build/summary.tsv ]; then \
-	    IFS=$$'\t' read -r name cells macros area wc_setup wc_hold bc_setup bc_hold drc unrouted hold result \
-	      < $(PNR_OUT)/$$build/summary.tsv; \
-	    printf 'pnr: %-14s %8s %6s %10s %9s %9s %9s %9s %5s %9s %6s  %s\n' $$build $$cells $$macros $$area \
-	      $$wc_setup $$wc_hold $$bc_setup $$bc_hold $$drc $$unrouted $$hold "$$result"; \
+	    IFS=$$'\t' read -r name cells macros area wc_setup wc_hold bc_setup bc_hold drc unrouted hold \
+	      wc_tree bc_tree result < $(PNR_OUT)/$$build/summary.tsv; \
+	    printf 'pnr: %-14s %8s %6s %10s %9s %9s %9s %9s %5s %9s %6s %8s %8s  %s\n' $$build $$cells $$macros $$area \
+	      $$wc_setup $$wc_hold $$bc_setup $$bc_hold $$drc $$unrouted $$hold $$wc_tree $$bc_tree "$$result"; \
 	  else \
 	    printf 'pnr: %-14s FAILED before sign-off\n' $$build; \
 	  fi; \

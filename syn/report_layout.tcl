@@ -17,6 +17,20 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Report the clock tree latency at each corner, from the earliest to the
+# latest register
+foreach corner $::env(CORNERS) {
+  sta::redirect_string_begin
+  report_clock_latency -corner $corner -digits 1
+  set text [sta::redirect_string_end]
+  if {![regexp -line {^\s*(-?[0-9.]+)\s+(-?[0-9.]+)\s+latency\s*$} $text -> earliest latest]} {
+    set earliest unread
+    set latest unread
+  }
+  puts "pnr: $corner clock latency $earliest to $latest ps"
+  puts $summary "$corner clock latency\t$earliest $latest"
+}
+
 # Count signal nets that have no wire
 set signal_nets 0
 set unrouted_nets 0

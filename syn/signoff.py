@@ -41,6 +41,14 @@ def read_signoff(path, corners):
                 figures[name] = float(rows[name])
             except ValueError:
                 raise SignoffError(f"{path}: {name} is {rows[name]!r}, not a slack") from None
+    for corner in corners:
+        name = f"{corner} clock latency"
+        try:
+            earliest, latest = (float(value) for value in rows[name].split())
+        except (KeyError, ValueError):
+            raise SignoffError(f"{path} has no {name} from the earliest to the latest register") from None
+        figures[f"{corner} clock tree middle ps"] = round((earliest + latest) / 2)
+        figures[f"{corner} clock skew ps"] = round(latest - earliest)
     if "unrouted nets" not in rows or not rows["unrouted nets"].isdigit():
         raise SignoffError(f"{path} has no count of unrouted nets")
     figures["unrouted nets"] = int(rows["unrouted nets"])
@@ -69,6 +77,7 @@ def check(args):
     columns = [args.design, figures["cells"], figures["macros"], f"{figures['area um2']:.1f}"]
     columns += [figures[f"{corner} {check} slack"] for corner in args.corners for check in ("setup", "hold")]
     columns += [figures["router DRC violations"], figures["unrouted nets"], figures["hold buffers"]]
+    columns += [figures[f"{corner} clock tree middle ps"] for corner in args.corners]
     columns.append("FAILED " + ", ".join(failures) if failures else "passed")
     (args.work / "summary.tsv").write_text("\t".join(str(column) for column in columns) + "\n")
     return failures
