@@ -401,10 +401,11 @@ synth:
 	if [ -n "$$failed" ]; then echo "synth: failed:$$failed"; exit 1; fi
 
 # Port budgets
-# The budget table is written from the worst path through every net between
+# The budget table is written from the worst path through every bit between
 # units, timed in a netlist of the top synthesized with the units kept in
 # place. Delete build/syn/budgets to synthesize it again.
 BUDGETS := syn/budgets.tsv
+TOP_TREE_LATENCY = $(shell awk -F'\t' '$$1 == "$(TOP)" { print $$2 }' syn/clock_trees.tsv)
 BUDGET_OUT := $(SYNTH_OUT)/budgets
 
 .PHONY: budgets
@@ -419,13 +420,16 @@ $(BUDGET_OUT)/$(TOP).v:
 	@grep '^synth:' $(BUDGET_OUT)/synth.log
 
 budgets: $(BUDGET_OUT)/$(TOP).v
-	@python3 syn/budgets.py nets rtl/$(TOP).sv > $(BUDGET_OUT)/crossing_nets.txt
-	@echo "budgets: timing $$(wc -l < $(BUDGET_OUT)/crossing_nets.txt) nets between units"
+	@$(call port_listing,$(TOP_FILE_LIST),$(basename $(notdir $(UNIT_FILE_LISTS))),$(BUDGET_OUT)/ports.json) \
+	  > $(BUDGET_OUT)/ports.log 2>&1 || { cat $(BUDGET_OUT)/ports.log; echo "budgets: port listing FAILED"; exit 1; }
+	@python3 syn/budgets.py ports rtl/$(TOP).sv $(BUDGET_OUT)/ports.json > $(BUDGET_OUT)/crossing_ports.txt
+	@echo "budgets: timing every bit of $$(wc -l < $(BUDGET_OUT)/crossing_ports.txt) unit ports between units"
 	@$(call crossing_paths,$<,$(TOP),$(CONSTRAINTS),$(CELL_LIBERTY) $(MACRO_LIBERTY), \
-	  $(BUDGET_OUT)/crossing_nets.txt,$(BUDGET_OUT)/crossings.tsv) > $(BUDGET_OUT)/crossings.log 2>&1 || \
+	  $(BUDGET_OUT)/crossing_ports.txt,$(BUDGET_OUT)/crossings.tsv) > $(BUDGET_OUT)/crossings.log 2>&1 || \
 	  { tail -n 20 $(BUDGET_OUT)/crossings.log; echo "budgets: timing FAILED"; exit 1; }
 	@grep '^crossings:' $(BUDGET_OUT)/crossings.log
-	@python3 syn/budgets.py table rtl/$(TOP).sv $(BUDGETS) --crossings $(BUDGET_OUT)/crossings.tsv
+	@python3 syn/budgets.py table rtl/$(TOP).sv $(BUDGET_OUT)/ports.json $(BUDGETS) \
+	  --crossings $(BUDGET_OUT)/crossings.tsv --latency $(TOP_TREE_LATENCY)
 
 synth-%: FORCE
 	@rm -rf $(SYNTH_OUT)/$*

@@ -1469,43 +1469,56 @@ jitter does not act on a check that launches and captures on one edge and the
 skew is timed once the clock tree is built.
 
 A path from a register in one unit to a register in another is cut where it
-crosses the boundary, at the boundary time *b* of that net: the time after
-the launching clock edge by which the data must be at the port. The receiving
-unit takes *b* as its input delay and the driving unit takes the rest of the
-period, less the setup uncertainty, as its output delay. The two budgets of a
-crossing add up to the period less the uncertainty, so when both units meet
-their budgets, the path meets the clock in the top. A path that runs through
-a unit from an input to an output gets the difference of the two boundary
-times.
+crosses the boundary, at the boundary time *b* of the bit that it crosses:
+the time after the launching clock edge by which the data must be at the
+port. The receiving unit takes *b* as its input delay and the driving unit
+takes the rest of the period, less the setup uncertainty, as its output
+delay. The two budgets of a crossing add up to the period less the
+uncertainty, so when both units meet their budgets, the path meets the clock
+in the top. A path that runs through a unit from an input to an output gets
+the difference of the two boundary times.
 
-The boundary time of a net comes from the worst path through it in the top,
-synthesized with its units kept in place. If the path starts at *s*, reaches
-the net at *c*, ends at *a* and is required at *r*, then
+Every bit has its own boundary time, because the bits of one port can arrive
+at very different times. The hint fields of an FTQ entry, for example, leave
+``mbp_fetch_gen`` late in the cycle behind the confidence unit, while other
+fields of the same entry leave a register. The boundary time of a bit comes
+from the top, synthesized with its units kept in place and timed without
+wires. If the bit arrives at *c* and is required at *q*, both counted from
+the clock edge at the registers, then
 
-   *b* = *s* + (*c* - *s*) (*r* - *s*) / (*a* - *s*)
+   *b* = (*c* + *q*) / 2
 
-so the path is scaled to its required time and each side keeps the share of
-the slack that its logic takes of the path. A path that misses the clock in
-the top misses it in both units in the same proportion. The ports of the top
-leave 40% of the period to the logic outside (1,000 ps before an input and
-after an output). An output that nothing in the top reads (``upd_o`` of
-``mbp_conf``) keeps the whole period less the uncertainty, and a net that the
-top does not time is cut at half of that. For hold, every net is cut at 30 ps, the shortest
+so each side keeps half the slack of the worst path through the bit, and a
+path that misses the clock in the top misses it by half on each side. The
+middle is used rather than a split in proportion to the logic on each side,
+because a unit synthesized alone can have longer paths behind a port than
+the same unit in the top, where constants from its neighbours enter it.
+Neighbouring bits of a driving port share the time of their worst bit where
+that time lies between the arrival and the required time of each of them and
+within 25 ps of the bit's own time. This keeps the table short without
+giving any bit a time that its own path in the top cannot meet.
+
+The ports of the top leave 40% of the period to the logic outside (1,000 ps
+before an input and after an output). A bit that no path of the top crosses
+carries a constant (``unit_events_i`` of ``mbp_ctrl`` for an event source
+that counts nothing) or is not read on the other side (``upd_o`` of
+``mbp_conf``, or a field of the FTQ entry that ``mbp_mpt`` ignores). Its
+driver keeps the whole period less the uncertainty, and its receiver has the
+data at the clock edge. A bit that the top leaves out of its netlist is given
+the same times. For hold, every bit is cut at 30 ps, the shortest
 clock-to-output of a register at the fast corner.
 
 The boundary times count from a register behind its clock tree, so the
-constraints add the tree latency of a unit to them. The latency is 100 ps at
-the slow corner, which is also the ideal clock latency before the tree is
-built, and 60 ps at the fast corner for the minimum delays. Clock tree
-synthesis gave the small units about that latency at the slow corner
-(``mbp_vpc`` 95 ps, ``mbp_hist`` 105 ps), but the large units far more
-(``mbp_mpt`` 352 to 357 ps, ``mbp_btb`` 172 to 390 ps, ``mbp_ftq`` 225 to
-485 ps, ``mbp_tage`` 261 to 533 ps, each from ``make pnr-<unit>``). A large
-unit laid out alone therefore loses setup time at its outputs, and every
-input that reaches a register in a few gates needs hold buffers to cover the
-difference. The units with macros also come out of clock tree synthesis
-with 218 to 272 ps of skew, which makes many of their own register-to-register
-paths miss hold.
+constraints add the clock tree latency *L* of the unit to them. Each unit is
+timed as if its neighbours' registers sat behind a tree like its own, which
+is what the clock tree of the chip does when it balances the units. The
+latency of a unit is the middle of its own tree, between its earliest and its
+latest register, at the slow corner for the maximum delays and at the fast
+corner for the minimum delays, as ``make pnr-<unit>`` measured it. These
+figures stand in ``syn/clock_trees.tsv``, which also says where a figure is
+an estimate because the unit has not been laid out yet. The top is
+synthesized only, with an ideal latency of 100 ps at the slow corner and
+60 ps at the fast corner.
 
 .. list-table::
    :header-rows: 1
@@ -1514,20 +1527,20 @@ paths miss hold.
      - Maximum
      - Minimum
    * - Input
-     - *b* + 100 ps
-     - 30 ps + 60 ps
+     - *b* + *L*
+     - 30 ps + *L*\ :sub:`fast`
    * - Output
-     - 2,500 ps - 50 ps - *b* - 100 ps
-     - 10 ps - 30 ps - 60 ps
+     - 2,500 ps - 50 ps - *b* - *L*
+     - 10 ps - 30 ps - *L*\ :sub:`fast`
 
-``syn/budgets.tsv`` holds *b* for every port of every unit and of the top,
-and the constraints refuse a port that has no row. ``make budgets``
-synthesizes the top with every unit kept in place, so that the unit ports
-stay nets, times the worst path through each net between units and writes
-the table again. ``make synth-mbp_top`` is the check of the budgets: a path
-that fails in the top while both of its units meet their budgets is an error
-of the table. The reset vector is static while the block is out of reset and
-is not timed, and the reset input is timed from placement on.
+``syn/budgets.tsv`` holds *b* for every bit of every unit port, in runs of
+bits that share it, and for every port of the top. The constraints refuse a
+port bit that has no row. ``make budgets`` synthesizes the top with every
+unit kept in place, so that the unit ports stay, times every bit of every
+unit port between units and writes the table again. ``make synth-mbp_top`` is the check of the budgets: a path that fails
+in the top while both of its units meet their budgets is an error of the
+table. The reset vector is static while the block is out of reset and is not
+timed, and the reset input is timed from placement on.
 
 Deviations from the plan
 ------------------------

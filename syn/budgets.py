@@ -2,6 +2,7 @@
 """Unit port budgets from the synthesized top level"""
 
 import argparse
+import json
 import re
 import sys
 from pathlib import Path
@@ -20,7 +21,7 @@ class BudgetError(Exception):
 
 
 def read_top(path):
-    """Return the top's ports and, for each net, the unit ports on it"""
+    """Return the top's ports and every unit port with the top net it is on"""
     text = Path(path).read_text()
     header = text.split(");", 1)[0]
     ports = {}
@@ -28,117 +29,202 @@ def read_top(path):
         match = PORT.match(line)
         if match:
             ports[match.group(2)] = match.group(1)
-    nets = {}
+    connections = []
     for match in INSTANCE.finditer(text):
         unit, instance, body = match.groups()
         for port, expression in CONNECTION.findall(body):
             net = NAME.match(expression)
             if not net:
                 raise BudgetError(f"{unit}.{port}: cannot read the connection {expression!r}")
-            nets.setdefault(net.group(1), []).append((unit, port, instance))
-    return ports, nets
+            connections.append((unit, instance, port, net.group(1)))
+    return ports, connections
 
 
-def crossing_nets(ports, nets):
-    """Nets that run from one unit to another"""
-    return sorted(net for net in nets if net not in ports)
+def read_widths(path):
+    """Width and direction of every port of every unit, from the port listing"""
+    modules = json.loads(Path(path).read_text())["modules"]
+    return {
+        unit: {port: (fields["direction"], len(fields["bits"])) for port, fields in body["ports"].items()}
+        for unit, body in modules.items()
+    }
+
+
+def unit_ports(top, widths):
+    """Unit ports between units, each with its unit, width and direction"""
+    ports, connections = read_top(top)
+    rows = []
+    for unit, instance, port, net in connections:
+        if port == CLOCK_PORT or net in ports:
+            continue
+        if unit not in widths or port not in widths[unit]:
+            raise BudgetError(f"{unit}.{port}: not in the port listing")
+        direction, width = widths[unit][port]
+        rows.append((unit, instance, port, direction, width))
+    return rows
 
 
 def read_crossings(path):
-    figures = {}
+    """Arrival and required time of every port bit, by port pin and bit"""
+    bits = {}
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
         if not line or line.startswith("#"):
             continue
         fields = line.split("\t")
-        if len(fields) != 6:
-            raise BudgetError(f"{path}:{number}: expected six fields: {line!r}")
-        net, start, crossing, arrival, required, _ = fields
-        if start in ("untimed", "absent", "inside"):
-            figures[net] = start
+        if len(fields) == 4 and fields[3] in ("untimed", "absent"):
+            bits[(fields[0], int(fields[1]))] = (fields[2], fields[3])
             continue
+        if len(fields) != 5:
+            raise BudgetError(f"{path}:{number}: expected five fields: {line!r}")
+        port, index, net, arrival, required = fields
         try:
-            figures[net] = tuple(float(value) for value in (start, crossing, arrival, required))
+            bits[(port, int(index))] = (net, (float(arrival), float(required)))
         except ValueError:
             raise BudgetError(f"{path}:{number}: not a number in {line!r}") from None
-    return figures
+    return bits
 
 
-def boundary_time(figures, latency):
-    """Scale the path to its required time, so each side keeps its share of the slack"""
-    start, crossing, arrival, required = figures
-    if arrival <= start:
-        raise BudgetError(f"path ends before it starts: {figures}")
-    return start + (crossing - start) * (required - start) / (arrival - start) - latency
+def window(times, latency):
+    """Earliest and latest boundary time of a bit, and the middle between them
+
+    The middle leaves both sides half the slack of the path in the top. A
+    path that misses the clock there misses it by half on each side.
+    """
+    arrival, required = times
+    earliest, latest = arrival - latency, required - latency
+    return earliest, latest, (earliest + latest) / 2
+
+
+def shared_times(bits, drivers, latency, spread):
+    """Boundary time of every timed net, shared by the runs of bits of one driving port
+
+    A run shares the time of its worst bit where that lies within the window
+    of every bit and within the spread of each bit's own time.
+    """
+    times = {}
+    for port, width in drivers:
+        run = []
+        for index in range(width + 1):
+            entry = bits.get((port, index)) if index < width else None
+            timed = entry is not None and isinstance(entry[1], tuple) and entry[0] not in times
+            if timed:
+                earliest, latest, scaled = window(entry[1], latency)
+                candidate = run + [(entry[0], latest - earliest, earliest, latest, scaled)]
+                worst = min(candidate, key=lambda item: item[1])[4]
+                if all(low <= worst <= high and abs(worst - own) <= spread for _, _, low, high, own in candidate):
+                    run = candidate
+                    continue
+
+            # Close the run and start the next
+            if run:
+                worst = min(run, key=lambda item: item[1])[4]
+                for net, *_ in run:
+                    times[net] = worst
+            run = []
+            if timed:
+                earliest, latest, scaled = window(entry[1], latency)
+                run = [(entry[0], latest - earliest, earliest, latest, scaled)]
+    return times
+
+
+def bit_rows(unit, port, width, values):
+    """Rows for the runs of bits of a port that share their budget"""
+    rows = []
+    low = 0
+    for index in range(1, width + 1):
+        if index < width and values[index] == values[low]:
+            continue
+        bits = "-" if low == 0 and index == width else f"{index - 1}:{low}"
+        rows.append((unit, port, bits, *values[low]))
+        low = index
+    return rows
 
 
 def write_table(args):
-    ports, nets = read_top(args.top)
-    figures = read_crossings(args.crossings) if args.crossings else {}
-    half = (args.period - args.setup_uncertainty) / 2
-    external = {
-        "input": args.external,
-        "output": args.period - args.setup_uncertainty - args.external,
-    }
+    ports, connections = read_top(args.top)
+    widths = read_widths(args.ports)
+    bits = read_crossings(args.crossings)
+    whole = args.period - args.setup_uncertainty
+    external = {"input": args.external, "output": whole - args.external}
     rows = []
 
-    # Leave the top's own ports their external budget
+    # Leave the top's own ports, and the unit ports on them, their external budget
     for port, direction in sorted(ports.items()):
         if port == CLOCK_PORT:
             continue
-        rows.append(("mbp_top", port, external[direction], "external"))
-        for unit, unit_port, _ in nets.get(port, []):
-            rows.append((unit, unit_port, external[direction], "external"))
+        rows.append(("mbp_top", port, "-", external[direction], args.minimum, "external"))
+    for unit, instance, port, net in connections:
+        if net in ports and port != CLOCK_PORT:
+            rows.append((unit, port, "-", external[ports[net]], args.minimum, "external"))
 
-    # Cut every crossing at its boundary time, and leave the whole period to
-    # an output that nothing in the top reads
-    for net in crossing_nets(ports, nets):
-        source = figures.get(net, "default")
-        if all(port.endswith("_o") for _, port, _ in nets[net]):
-            time, source = args.period - args.setup_uncertainty, "unread"
-        elif isinstance(source, tuple):
-            time, source = boundary_time(source, args.latency), "measured"
-        else:
-            time = half
-        for unit, unit_port, _ in nets[net]:
-            rows.append((unit, unit_port, time, source))
+    # Share one time among the bits of a driving port where the windows of
+    # their paths overlap
+    between = unit_ports(args.top, widths)
+    drivers = [(f"{instance}/{port}", width) for _, instance, port, direction, width in between if direction == "output"]
+    times = shared_times(bits, drivers, args.latency, args.spread)
+
+    # Give every bit its time. A bit that no path in the top crosses carries a
+    # constant or is not read there, so its driver keeps the whole period and
+    # its receiver gets the data at the clock edge.
+    counts = {}
+    for unit, instance, port, direction, width in between:
+        values = []
+        for index in range(width):
+            entry = bits.get((f"{instance}/{port}", index))
+            if entry is None:
+                raise BudgetError(f"{instance}/{port}[{index}]: not in the crossings")
+            net, figures = entry
+            if isinstance(figures, tuple):
+                if net not in times:
+                    times[net] = window(figures, args.latency)[2]
+                time, source = times[net], "measured"
+            else:
+                time = whole if direction == "output" else 0.0
+                source = "untimed"
+                if figures == "absent":
+                    source = "absent"
+            counts[source] = counts.get(source, 0) + 1
+            values.append((round(time), args.minimum, source))
+        rows.extend(bit_rows(unit, port, width, values))
 
     lines = [
-        "# Generated by syn/budgets.py table from the crossing paths that make budgets timed.",
-        "# unit\tport\tboundary_max_ps\tboundary_min_ps\tsource",
+        "# Generated by syn/budgets.py table from the crossing times that make budgets measured.",
+        "# unit\tport\tbits\tboundary_max_ps\tboundary_min_ps\tsource",
     ]
-    for unit, port, time, source in sorted(rows):
-        lines.append(f"{unit}\t{port}\t{round(time / 5) * 5:.0f}\t{args.minimum:.0f}\t{source}")
+    for unit, port, span, time, minimum, source in sorted(rows, key=lambda row: (row[0], row[1], span_low(row[2]))):
+        lines.append(f"{unit}\t{port}\t{span}\t{time:.0f}\t{minimum:.0f}\t{source}")
     Path(args.output).write_text("\n".join(lines) + "\n")
-    counts = {}
-    for row in rows:
-        counts[row[3]] = counts.get(row[3], 0) + 1
     summary = ", ".join(f"{count} {source}" for source, count in sorted(counts.items()))
-    print(f"budgets: {len(rows)} ports written to {args.output} ({summary})")
+    print(f"budgets: {len(rows)} rows written to {args.output} (bits between units: {summary})")
 
 
-def list_nets(args):
-    """Name each net between units, then its driving ports as the netlist names them"""
-    ports, nets = read_top(args.top)
-    for net in crossing_nets(ports, nets):
-        drivers = [f"{instance}.{port}" for _, port, instance in nets[net] if port.endswith("_o")]
-        print("\t".join([net] + drivers))
+def span_low(span):
+    return -1 if span == "-" else int(span.split(":")[1])
+
+
+def list_ports(args):
+    """Name each unit port between units as a pin of its instance, with its width"""
+    for _, instance, port, _, width in unit_ports(args.top, read_widths(args.ports)):
+        print(f"{instance}/{port}\t{width}")
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
-    nets = commands.add_parser("nets", help="list the nets between units")
-    nets.add_argument("top")
-    nets.set_defaults(run=list_nets)
+    ports = commands.add_parser("ports", help="list the unit ports between units")
+    ports.add_argument("top")
+    ports.add_argument("ports")
+    ports.set_defaults(run=list_ports)
     table = commands.add_parser("table", help="write the budget table")
     table.add_argument("top")
+    table.add_argument("ports")
     table.add_argument("output")
-    table.add_argument("--crossings")
+    table.add_argument("--crossings", required=True)
     table.add_argument("--period", type=float, default=2500)
     table.add_argument("--setup-uncertainty", type=float, default=50)
     table.add_argument("--external", type=float, default=1000)
     table.add_argument("--minimum", type=float, default=30)
     table.add_argument("--latency", type=float, default=100)
+    table.add_argument("--spread", type=float, default=25)
     table.set_defaults(run=write_table)
     args = parser.parse_args()
     try:

@@ -15,15 +15,6 @@ set hold_uncertainty 10
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks core_clock]
 set_clock_uncertainty -hold $hold_uncertainty [get_clocks core_clock]
 
-# Give the ideal clock the insertion delay of a unit's clock tree at the slow
-# corner, and time the minimum delays against the shorter tree of the fast
-# corner. A unit laid out alone then times its ports against a neighbour
-# whose registers sit behind a tree like its own, as they do in the chip.
-# Clock tree synthesis replaces the ideal latency with the real tree.
-set tree_latency 100
-set tree_latency_fast 60
-set_clock_latency $tree_latency [get_clocks core_clock]
-
 # Find the block
 set design [current_design]
 if {![catch {get_name $design} name]} {
@@ -35,38 +26,87 @@ if {[info exists ::env(SDC_FILE)]} {
   set syn_dir [file dirname [info script]]
 }
 
+proc read_rows {path} {
+  set channel [open $path]
+  set rows {}
+  foreach row [split [read $channel] \n] {
+    if {$row ne "" && [string index $row 0] ne "#"} {
+      lappend rows [split $row \t]
+    }
+  }
+  close $channel
+  return $rows
+}
+
+# Clock tree latency
+# Give the ideal clock the insertion delay of the block's own clock tree at
+# the slow corner, and time the minimum delays against its tree at the fast
+# corner. A unit laid out alone then times its ports against neighbours whose
+# registers sit behind a tree like its own, as the clock tree of the chip
+# balances them. syn/clock_trees.tsv gives each block the middle of its tree,
+# between its earliest and latest register, as its layout measured it. Clock
+# tree synthesis replaces the ideal latency with the real tree.
+set tree_latency ""
+foreach row [read_rows [file join $syn_dir clock_trees.tsv]] {
+  lassign $row unit slow fast
+  if {$unit eq $design} {
+    set tree_latency $slow
+    set tree_latency_fast $fast
+  }
+}
+if {$tree_latency eq ""} {
+  error "budgets: $design has no row in clock_trees.tsv"
+}
+set_clock_latency $tree_latency [get_clocks core_clock]
+
 # Port budgets
 # Every path between units is cut at a boundary time, the time after the
 # launching clock edge by which the data must be at the port. syn/budgets.tsv
-# gives it for every port of every unit and of the top. The receiving unit
-# takes the boundary time as its input delay, and the driving unit gets the
-# rest of the period, less the setup uncertainty, as its output delay. The two
-# budgets of a crossing add up to the period less the uncertainty, so both
-# units pass only if the path in the top can. The boundary time comes from the
-# worst path through the net in the synthesized top, scaled to its required
-# time, so that each side keeps the share of the slack that its logic takes of
-# the path (syn/budgets.py). The minimum boundary time is the shortest
-# clock-to-output of a register at the fast corner, and it splits hold in the
-# same way. Both times count from a register behind its clock tree, so the
-# tree latency is added to them and the delays are given as including it.
-set channel [open [file join $syn_dir budgets.tsv]]
-set budget_rows [split [read $channel] \n]
-close $channel
-
-set constrained {}
-foreach row $budget_rows {
-  if {$row eq "" || [string index $row 0] eq "#"} {
-    continue
-  }
-  lassign [split $row \t] unit port boundary_max boundary_min
+# gives it for every bit of every unit port, in runs of bits that share it,
+# and for every port of the top. The receiving unit takes the boundary time
+# as its input delay, and the driving unit gets the rest of the period, less
+# the setup uncertainty, as its output delay. The two budgets of a crossing
+# add up to the period less the uncertainty, so both units pass only if the
+# path in the top can.
+#
+# The boundary time of a bit is the middle between its arrival and its
+# required time in the top synthesized with the units kept in place, so each
+# side keeps half the slack of the worst path through it. Neighbouring bits
+# of a port share one time only where it lies between the arrival and the
+# required time of each of them, so a bit that arrives much later than the
+# others of its port (the hint fields of an FTQ entry) gets its own. A bit
+# that no path of the top crosses carries a constant or is not read there, so
+# its driver keeps the whole period and its receiver has the data at the
+# clock edge (syn/budgets.py).
+#
+# The minimum boundary time is the shortest clock-to-output of a register at
+# the fast corner, and it splits hold in the same way. Both times count from
+# a register behind its clock tree, so the tree latency is added to them and
+# the delays are given as including it.
+set constrained [dict create]
+foreach row [read_rows [file join $syn_dir budgets.tsv]] {
+  lassign $row unit port bits boundary_max boundary_min
   if {$unit ne $design} {
     continue
   }
-  set pins [get_ports -quiet [list $port "$port\[*"]]
+  if {$bits eq "-"} {
+    set pins [get_ports -quiet [list $port "$port\[*"]]
+  } else {
+    lassign [split $bits :] high low
+    set pins {}
+    for {set index $low} {$index <= $high} {incr index} {
+      lappend pins {*}[get_ports -quiet "$port\[$index\]"]
+    }
+    if {[llength $pins] == 0 && $high == 0} {
+      set pins [get_ports -quiet $port]
+    }
+  }
   if {[llength $pins] == 0} {
     continue
   }
-  lappend constrained $port
+  foreach pin $pins {
+    dict set constrained [get_full_name $pin] 1
+  }
   if {[string match *_o $port]} {
     set_output_delay -clock core_clock -network_latency_included -max \
       [expr {$clock_period - $setup_uncertainty - $boundary_max - $tree_latency}] $pins
@@ -80,8 +120,8 @@ foreach row $budget_rows {
 
 # Refuse a port without a budget
 foreach port [concat [all_inputs] [all_outputs]] {
-  set name [regsub {\[.*$} [get_full_name $port] ""]
-  if {$name ne $clock_port && $name ni $constrained} {
+  set name [get_full_name $port]
+  if {[regsub {\[.*$} $name ""] ne $clock_port && ![dict exists $constrained $name]} {
     error "budgets: port $name of $design has no row in budgets.tsv"
   }
 }
