@@ -8,12 +8,14 @@ foreach name {TOP NETLIST SDC PORTS OUT LIBS} {
 }
 set top $::env(CROSSINGS_TOP)
 
-# Read the netlist with its units and the constraints of the top
-puts "crossings: $top: reading $::env(CROSSINGS_NETLIST)"
+# Read the netlists of the top and its units, and the constraints of the top
 foreach lib $::env(CROSSINGS_LIBS) {
   read_liberty $lib
 }
-read_verilog $::env(CROSSINGS_NETLIST)
+foreach netlist $::env(CROSSINGS_NETLIST) {
+  puts "crossings: $top: reading $netlist"
+  read_verilog $netlist
+}
 link_design $top
 read_sdc $::env(CROSSINGS_SDC)
 

@@ -94,10 +94,10 @@ synth_constraint_errors = grep -h 'SDC-002' $(1)
 # $(call synthesize_kept,FILE_LIST,TOP,SDC,OUT_DIR,LIBERTY,LEF,DONT_USE,RESET,EXCLUDED_FILES,UNITS)
 synthesize_kept = $(call synthesize,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8),$(9)) $(addprefix -keep ,$(10))
 
-# Arrival and required time of each bit of the listed ports of a netlist,
-# timed by the router's timer
-# $(call crossing_paths,NETLIST,TOP,SDC,LIBERTY,PORTS,OUTPUT)
-crossing_paths = CROSSINGS_TOP=$(strip $(2)) CROSSINGS_NETLIST=$(strip $(1)) CROSSINGS_SDC=$(strip $(3)) CROSSINGS_LIBS='$(strip $(4))' \
+# Arrival and required time of each bit of the listed ports of a design read
+# from several netlists, timed by the router's timer
+# $(call crossing_paths,NETLISTS,TOP,SDC,LIBERTY,PORTS,OUTPUT)
+crossing_paths = CROSSINGS_TOP=$(strip $(2)) CROSSINGS_NETLIST='$(strip $(1))' CROSSINGS_SDC=$(strip $(3)) CROSSINGS_LIBS='$(strip $(4))' \
   CROSSINGS_PORTS=$(strip $(5)) CROSSINGS_OUT=$(strip $(6)) laypnr -exit $(ROOT)/tools/crossings.tcl
 
 # Ports of the named modules, with their directions and bits, as JSON
