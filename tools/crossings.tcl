@@ -35,6 +35,23 @@ proc edge_time {pin kind pick} {
   return [tcl::mathfunc::$pick {*}$times]
 }
 
+# Find the cell pin or top port that drives a unit pin. The timer gives a
+# unit pin the arrival of its net but not the required time of the loads
+# inside the unit, so the required time is read at the driver, which is
+# told from the other outputs of its cell by its arrival.
+proc driver_of {pin arrival} {
+  foreach source [get_fanin -to $pin -pin_levels 1] {
+    if {[get_property $source is_hierarchical]} {
+      continue
+    }
+    set time [edge_time $source arrival max]
+    if {$time ne "" && abs($time - $arrival) < 0.01} {
+      return $source
+    }
+  }
+  return ""
+}
+
 # Time every bit of every listed unit port. A line of the ports file names
 # the port as a pin of the unit's instance (u_ftq/enq_i) and gives its width.
 set channel [open $::env(CROSSINGS_PORTS)]
@@ -58,7 +75,14 @@ foreach line $ports {
     }
     set net [get_full_name [get_nets -of_objects $pin]]
     set arrival [edge_time $pin arrival max]
-    set required [edge_time $pin required min]
+    set required ""
+    if {$arrival ne ""} {
+      set driver [driver_of $pin $arrival]
+      if {$driver eq ""} {
+        error "crossings: no driver of $port\[$index\] arrives at $arrival ps"
+      }
+      set required [edge_time $driver required min]
+    }
     if {$arrival eq "" || $required eq ""} {
       dict incr counts untimed
       puts $out [join [list $port $index $net untimed] \t]
