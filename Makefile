@@ -401,10 +401,13 @@ synth:
 	if [ -n "$$failed" ]; then echo "synth: failed:$$failed"; exit 1; fi
 
 # Port budgets
-# The budget table is written from the worst path through every bit between
-# units, timed in a netlist of the top synthesized with the units kept in
-# place. Delete build/syn/budgets to synthesize it again.
+# The budget table is written from the arrival and required time of every bit
+# between units, timed in the top assembled from the wiring of a synthesis of
+# the top with the units kept in place and from each unit's own netlist of
+# make synth-<unit>. Delete build/syn/budgets to synthesize the top again.
 BUDGETS := syn/budgets.tsv
+BUDGET_UNITS = $(basename $(notdir $(UNIT_FILE_LISTS)))
+BUDGET_UNIT_NETLISTS = $(foreach unit,$(BUDGET_UNITS),$(SYNTH_OUT)/$(unit)/$(unit).v)
 TOP_TREE_LATENCY = $(shell awk -F'\t' '$$1 == "$(TOP)" { print $$2 }' syn/clock_trees.tsv)
 BUDGET_OUT := $(SYNTH_OUT)/budgets
 
@@ -420,13 +423,16 @@ $(BUDGET_OUT)/$(TOP).v:
 	@grep '^synth:' $(BUDGET_OUT)/synth.log
 
 budgets: $(BUDGET_OUT)/$(TOP).v
-	@$(call port_listing,$(TOP_FILE_LIST),$(basename $(notdir $(UNIT_FILE_LISTS))),$(BUDGET_OUT)/ports.json) \
+	@missing="$(filter-out $(wildcard $(BUDGET_UNIT_NETLISTS)),$(BUDGET_UNIT_NETLISTS))"; \
+	if [ -n "$$missing" ]; then echo "budgets: no unit netlist, run make synth-<unit> first:$$missing"; exit 1; fi
+	@$(call port_listing,$(TOP_FILE_LIST),$(BUDGET_UNITS),$(BUDGET_OUT)/ports.json) \
 	  > $(BUDGET_OUT)/ports.log 2>&1 || { cat $(BUDGET_OUT)/ports.log; echo "budgets: port listing FAILED"; exit 1; }
 	@python3 syn/budgets.py ports rtl/$(TOP).sv $(BUDGET_OUT)/ports.json > $(BUDGET_OUT)/crossing_ports.txt
+	@python3 syn/budgets.py glue $< $(TOP) > $(BUDGET_OUT)/glue.v
 	@echo "budgets: timing every bit of $$(wc -l < $(BUDGET_OUT)/crossing_ports.txt) unit ports between units"
-	@$(call crossing_paths,$<,$(TOP),$(CONSTRAINTS),$(CELL_LIBERTY) $(MACRO_LIBERTY), \
-	  $(BUDGET_OUT)/crossing_ports.txt,$(BUDGET_OUT)/crossings.tsv) > $(BUDGET_OUT)/crossings.log 2>&1 || \
-	  { tail -n 20 $(BUDGET_OUT)/crossings.log; echo "budgets: timing FAILED"; exit 1; }
+	@$(call crossing_paths,$(BUDGET_OUT)/glue.v $(BUDGET_UNIT_NETLISTS),$(TOP),$(CONSTRAINTS), \
+	  $(CELL_LIBERTY) $(MACRO_LIBERTY),$(BUDGET_OUT)/crossing_ports.txt,$(BUDGET_OUT)/crossings.tsv) \
+	  > $(BUDGET_OUT)/crossings.log 2>&1 || { tail -n 20 $(BUDGET_OUT)/crossings.log; echo "budgets: timing FAILED"; exit 1; }
 	@grep '^crossings:' $(BUDGET_OUT)/crossings.log
 	@python3 syn/budgets.py table rtl/$(TOP).sv $(BUDGET_OUT)/ports.json $(BUDGETS) \
 	  --crossings $(BUDGET_OUT)/crossings.tsv --latency $(TOP_TREE_LATENCY)

@@ -1482,21 +1482,30 @@ Every bit has its own boundary time, because the bits of one port can arrive
 at very different times. The hint fields of an FTQ entry, for example, leave
 ``mbp_fetch_gen`` late in the cycle behind the confidence unit, while other
 fields of the same entry leave a register. The boundary time of a bit comes
-from the top, synthesized with its units kept in place and timed without
-wires. If the bit arrives at *c* and is required at *q*, both counted from
-the clock edge at the registers, then
+from the top assembled from every unit's own netlist (``make
+synth-<unit>``), so that the paths behind each port are those that the unit
+has when it is laid out alone. The assembly is timed without wires. If the bit
+arrives at *c* and is required at *q*, both counted from the clock edge at the
+registers, the driver's logic takes *u* = *c* and the receiver's takes
+*d* = *P* - *q*, where *P* is the period less the setup uncertainty, and
 
-   *b* = (*c* + *q*) / 2
+   *b* = *P* *u* / (*u* + *d*)
 
-so each side keeps half the slack of the worst path through the bit, and a
-path that misses the clock in the top misses it by half on each side. The
-middle is used rather than a split in proportion to the logic on each side,
-because a unit synthesized alone can have longer paths behind a port than
-the same unit in the top, where constants from its neighbours enter it.
-Neighbouring bits of a driving port share the time of their worst bit where
-that time lies between the arrival and the required time of each of them and
-within 25 ps of the bit's own time. This keeps the table short without
-giving any bit a time that its own path in the top cannot meet.
+so the worst path through the bit is scaled to the period and each side keeps
+the share of the slack that its logic takes of the path. Every segment of a
+path that crosses several units keeps its share in the same way, and a path
+that misses the clock in the top misses it in every unit in the same
+proportion. Neighbouring bits of a driving port share the time of their worst
+bit where that time lies between the arrival and the required time of each of
+them and within 25 ps of the bit's own time. This keeps the table short
+without giving any bit a time that its own path cannot meet.
+
+The wiring of the assembly comes from a synthesis of the top with every unit
+kept in place, because the top also holds a little logic of its own (the
+assembly of the event counts). The units of that synthesis are not used for
+the budgets, because constants from their neighbours pass into them and can
+remove paths that the unit alone still has. ``start_i`` of ``mbp_vpc``
+reached ``walk_bank_o`` in the unit alone but not in the kept top.
 
 The ports of the top leave 40% of the period to the logic outside (1,000 ps
 before an input and after an output). A bit that no path of the top crosses
@@ -1536,8 +1545,11 @@ synthesized only, with an ideal latency of 100 ps at the slow corner and
 ``syn/budgets.tsv`` holds *b* for every bit of every unit port, in runs of
 bits that share it, and for every port of the top. The constraints refuse a
 port bit that has no row. ``make budgets`` synthesizes the top with every
-unit kept in place, so that the unit ports stay, times every bit of every
-unit port between units and writes the table again. ``make synth-mbp_top`` is the check of the budgets: a path that fails
+unit kept in place for its wiring, assembles it with the netlists that ``make
+synth-<unit>`` left for every unit, times every bit of every unit port
+between units and writes the table again. The unit netlists are synthesized
+against the table that they then help to derive, so after a change of the
+table the units are synthesized again and the table derived once more. ``make synth-mbp_top`` is the check of the budgets: a path that fails
 in the top while both of its units meet their budgets is an error of the
 table. The reset vector is static while the block is out of reset and is not
 timed, and the reset input is timed from placement on.

@@ -83,18 +83,25 @@ def read_crossings(path):
     return bits
 
 
-def window(times, latency):
-    """Earliest and latest boundary time of a bit, and the middle between them
+def window(times, latency, whole):
+    """Earliest and latest boundary time of a bit, and the scaled time
 
-    The middle leaves both sides half the slack of the path in the top. A
-    path that misses the clock there misses it by half on each side.
+    The driver's logic runs from its register behind the clock tree to the
+    arrival, and the receiver's from the required time to the end of the
+    period, so the setup time of the capturing register counts as the
+    receiver's. The path is scaled to the period, so each side keeps the share
+    of the slack that its logic takes of the path, and every segment of a path
+    that crosses several units keeps its share too.
     """
     arrival, required = times
-    earliest, latest = arrival - latency, required - latency
-    return earliest, latest, (earliest + latest) / 2
+    driver = arrival - latency
+    receiver = whole - (required - latency)
+    if driver + receiver <= 0:
+        raise BudgetError(f"no logic on a path: arrival {arrival}, required {required}")
+    return driver, required - latency, driver * whole / (driver + receiver)
 
 
-def shared_times(bits, drivers, latency, spread):
+def shared_times(bits, drivers, latency, whole, spread):
     """Boundary time of every timed net, shared by the runs of bits of one driving port
 
     A run shares the time of its worst bit where that lies within the window
@@ -107,7 +114,7 @@ def shared_times(bits, drivers, latency, spread):
             entry = bits.get((port, index)) if index < width else None
             timed = entry is not None and isinstance(entry[1], tuple) and entry[0] not in times
             if timed:
-                earliest, latest, scaled = window(entry[1], latency)
+                earliest, latest, scaled = window(entry[1], latency, whole)
                 candidate = run + [(entry[0], latest - earliest, earliest, latest, scaled)]
                 worst = min(candidate, key=lambda item: item[1])[4]
                 if all(low <= worst <= high and abs(worst - own) <= spread for _, _, low, high, own in candidate):
@@ -121,7 +128,7 @@ def shared_times(bits, drivers, latency, spread):
                     times[net] = worst
             run = []
             if timed:
-                earliest, latest, scaled = window(entry[1], latency)
+                earliest, latest, scaled = window(entry[1], latency, whole)
                 run = [(entry[0], latest - earliest, earliest, latest, scaled)]
     return times
 
@@ -160,7 +167,7 @@ def write_table(args):
     # their paths overlap
     between = unit_ports(args.top, widths)
     drivers = [(f"{instance}/{port}", width) for _, instance, port, direction, width in between if direction == "output"]
-    times = shared_times(bits, drivers, args.latency, args.spread)
+    times = shared_times(bits, drivers, args.latency, whole, args.spread)
 
     # Give every bit its time. A bit that no path in the top crosses carries a
     # constant or is not read there, so its driver keeps the whole period and
@@ -175,7 +182,7 @@ def write_table(args):
             net, figures = entry
             if isinstance(figures, tuple):
                 if net not in times:
-                    times[net] = window(figures, args.latency)[2]
+                    times[net] = window(figures, args.latency, whole)[2]
                 time, source = times[net], "measured"
             else:
                 time = whole if direction == "output" else 0.0
@@ -201,6 +208,15 @@ def span_low(span):
     return -1 if span == "-" else int(span.split(":")[1])
 
 
+def write_glue(args):
+    """Keep only the top module of a netlist, so that the units can be read from their own netlists"""
+    text = Path(args.netlist).read_text()
+    match = re.search(rf"^module {re.escape(args.top)}\b.*?^endmodule\b", text, re.M | re.S)
+    if not match:
+        raise BudgetError(f"{args.netlist}: no module {args.top}")
+    sys.stdout.write(match.group(0) + "\n")
+
+
 def list_ports(args):
     """Name each unit port between units as a pin of its instance, with its width"""
     for _, instance, port, _, width in unit_ports(args.top, read_widths(args.ports)):
@@ -214,6 +230,10 @@ def main():
     ports.add_argument("top")
     ports.add_argument("ports")
     ports.set_defaults(run=list_ports)
+    glue = commands.add_parser("glue", help="write the top module of a netlist alone")
+    glue.add_argument("netlist")
+    glue.add_argument("top")
+    glue.set_defaults(run=write_glue)
     table = commands.add_parser("table", help="write the budget table")
     table.add_argument("top")
     table.add_argument("ports")

@@ -69,15 +69,15 @@ set_clock_latency $tree_latency [get_clocks core_clock]
 # add up to the period less the uncertainty, so both units pass only if the
 # path in the top can.
 #
-# The boundary time of a bit is the middle between its arrival and its
-# required time in the top synthesized with the units kept in place, so each
-# side keeps half the slack of the worst path through it. Neighbouring bits
-# of a port share one time only where it lies between the arrival and the
-# required time of each of them, so a bit that arrives much later than the
-# others of its port (the hint fields of an FTQ entry) gets its own. A bit
-# that no path of the top crosses carries a constant or is not read there, so
-# its driver keeps the whole period and its receiver has the data at the
-# clock edge (syn/budgets.py).
+# The boundary time of a bit comes from the worst path through it in the top
+# assembled from the units' own netlists, scaled to the period, so that each
+# side keeps the share of the slack that its logic takes of the path.
+# Neighbouring bits of a port share one time only where it lies between the
+# arrival and the required time of each of them, so a bit that arrives much
+# later than the others of its port (the hint fields of an FTQ entry) gets
+# its own. A bit that no path of the top crosses carries a constant or is not
+# read there, so its driver keeps the whole period and its receiver has the
+# data at the clock edge (syn/budgets.py).
 #
 # The minimum boundary time is the shortest clock-to-output of a register at
 # the fast corner, and it splits hold in the same way. Both times count from
