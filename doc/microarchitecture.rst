@@ -1503,9 +1503,8 @@ without giving any bit a time that its own path cannot meet.
 The wiring of the assembly comes from a synthesis of the top with every unit
 kept in place, because the top also holds a little logic of its own (the
 assembly of the event counts). The units of that synthesis are not used for
-the budgets, because constants from their neighbours pass into them and can
-remove paths that the unit alone still has. ``start_i`` of ``mbp_vpc``
-reached ``walk_bank_o`` in the unit alone but not in the kept top.
+the budgets, because synthesis passes constants into kept units, so their
+logic can differ from that of the unit synthesized alone.
 
 The ports of the top leave 40% of the period to the logic outside (1,000 ps
 before an input and after an output). A bit that no path of the top crosses
