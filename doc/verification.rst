@@ -762,6 +762,10 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
        that goes its rare way at random in every handler, and
        ``TRAIN.STARVE`` at 1. Every VPC test also prints the walks decided
        past that bound, by the causes that the model names.
+       The test also counts every decision from its block's lookup as
+       cycle 1, as the requirement states the bound, prints the worst count
+       from the lookup and from the walk's start per slot, and fails on any
+       walk past the bound from the lookup.
    * - ``top_vpc_walk_flush``
      - A table clear, a back-end restart, a restart with a flush and a
        ``CTRL.FLUSH`` hold placed in every cycle of a dispatch walk, counted
@@ -791,6 +795,8 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
        the older walk decides. The test needs 100 queued walks. Retirement
        then pauses now and then, and a dispatch block must meet a full FTQ
        at s3 and be looked up again before it is written.
+       The latency from the lookup is printed and checked as in
+       ``top_vpc_latency``.
    * - ``top_vpc_wait``
      - The dispatch branch of ``top_vpc_walk_flush`` with each of its two
        targets twice in a row, so walks decide late and half of them
@@ -804,6 +810,45 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
        one during a hold, a drop, and a dispatch block refused by a full FTQ
        at s3. It prints the mispredicting resolves and corrections that met
        a waiting entry.
+   * - ``top_vpc_repair_wait_slot2``, ``top_vpc_repair_wait_slot4``
+     - The dispatch branch of ``top_vpc_wait`` always takes the target in
+       slot 2 (or 4), and a conditional in every handler goes its rare way at
+       random, under the back end's default resolve latency of 2 to 12
+       cycles. Mispredicting resolves and corrections then land in every
+       cycle of the walk, including the walked block's s2 cycle, so that the
+       block reaches s3 in the squash cycle and its walk would decide in the
+       restart cycle (slot 2) or later (slot 4). The test fails when a
+       removed FTQ entry is sent before it is written again, when a
+       finalise write comes from the cycle in which the restart reaches s1
+       on, when a waiting entry has no finalise write, drop or repair squash
+       within 8 cycles, or when the fetch port stays idle for 64 cycles
+       without a hold while an entry waits. It needs a repair in each of
+       walk cycles 1 to 5 (counted from the lookup), 20 of them in cycle 2,
+       and one with the entry waiting in each cycle up to the decision
+       (cycle 4 for slot 2, cycles 4 and 5 for slot 4).
+   * - ``top_vpc_flush_wait``
+     - The program of ``top_vpc_wait``, with ``CTRL.FLUSH`` written with
+       training idle and busy, and a back-end redirect of kind
+       ``FlushSfence``, each swept over the walk. It has the checks of
+       ``top_vpc_repair_wait_slot2``, prints how each waiting entry that
+       an event met ended (confirmed, overridden, dropped or squashed), and
+       needs each event in walk cycles 2 to 5 and with an entry waiting in
+       walk cycles 4 and 5.
+   * - ``top_vpc_off_wait``
+     - The same program with ``CTRL.VPC_EN`` cleared over the walk and set
+       again 40 cycles later, with the same checks. It needs a clear in
+       walk cycles 1 to 5 and with an entry waiting in walk cycles 4 and
+       5.
+   * - ``top_dispatch_bubbles_switch_interp``,
+       ``top_dispatch_bubbles_threaded_interp``
+     - The interpreter traces, measuring the bubbles between the lookup of
+       a block that hit in the micro-BTB and the next lookup, for blocks
+       that then walked. Samples with a repair, restart, hold or full FTQ in
+       between are left out. The bubbles are split into the wait in s2
+       before the block's walk started, lookup repeats, and the hold of the
+       next block in s1 behind the walk. The test fails above 0.05 bubbles
+       per walked micro-BTB hit (the requirement is none) or with fewer
+       than 100 samples.
    * - ``top_vpc_dr05``
      - A dispatch branch that takes one target 400 times and then a new one
        with a one-cycle resolve, so that two instances mispredict back to

@@ -1,4 +1,5 @@
 +incdir+dv/model
++incdir+dv/tb
 dv/model/mbp_model_pkg.sv
 dv/model/mbp_model_vpc_pkg.sv
 dv/model/mbp_model_check.sv

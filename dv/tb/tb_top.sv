@@ -234,6 +234,8 @@ module tb_top;
   longint      hints_right = 0;
   longint      hints_wrong = 0;
 
+`include "mbp_tb_walk_cases.svh"
+
   // ---------------------------------------------------------------------------
   // One cycle of the models
   // ---------------------------------------------------------------------------
@@ -312,6 +314,7 @@ module tb_top;
         if (events[NumEvents-1-22]) refuse_pulses++;
         if (events[NumEvents-1-23]) refuse_train_pulses++;
       end
+      walk_cases_step();
       if (label.exists("dispatch")) begin
         watch_walks();
         track_walk();
@@ -1308,6 +1311,7 @@ module tb_top;
     $display("trace: %s, %0d records, image %0d bytes at %h", program_name, count,
              2 * image.size(), image_base);
     start_program(1'b0);
+    dispatch_bubbles = $test$plusargs("dispatch_bubbles");
     if ($test$plusargs("vpc_off")) begin
       $display("trace: VPC off");
       apb_write(RegCtrl, CtrlNoVpc);
@@ -1319,8 +1323,10 @@ module tb_top;
     $display("trace: %s: %.3f fetch blocks per cycle, %.3f instructions per cycle over %0d cycles",
              program_name, real'(u_icache.accepted - start_blocks) / real'(cycles),
              real'(u_backend.retired_total) / real'(cycles), cycles);
+    dispatch_bubbles = 1'b0;
     drain();
     refusal_events();
+    if ($test$plusargs("dispatch_bubbles")) report_dispatch_bubbles();
     $display("trace: %s: %0d indirect mispredicts on the true path, %.2f per thousand instructions with VPC %s",
              program_name, u_backend.path_indirect_mispredicts,
              1000.0 * real'(u_backend.path_indirect_mispredicts) / real'(u_backend.retired_total),
@@ -1754,6 +1760,7 @@ module tb_top;
 
     // Heavy training: a conditional in every handler, and training takes a bank after one cycle
     heavy = $test$plusargs("heavy_training");
+    lookup_latency = 1'b1;
     fast_models();
     build_dispatch(8, 0, heavy);
     dispatch_cycle(0, 0, 0, 7, 60000);
@@ -1788,6 +1795,7 @@ module tb_top;
                              k + 1, m.worst_cycles[k][warm], warm ? "with" : "without", bound));
       end
     end
+    report_lookup_latency();
 
     vpc_figures();
   endtask
@@ -1899,6 +1907,7 @@ module tb_top;
   // reaches s2 during the dispatch walk, and the FTQ is full at some walked blocks
   task automatic test_vpc_queue();
     fast_models();
+    lookup_latency = 1'b1;
     build_queued_walks(8, 60000);
     start_program(1'b0);
     void'(vpc_checked());
@@ -1928,6 +1937,7 @@ module tb_top;
     if (lookups_behind != 0)
       tb_error($sformatf("vpc_queue: %0d lookups issued behind a block waiting in s2", lookups_behind));
     if (walk_event_hits[4].sum() == 0) tb_error("vpc_queue: no dispatch block met a full FTQ at s3");
+    report_lookup_latency();
   endtask
 
   // Entries written before their walk decides: the fetch port ready in front of them, repairs,
@@ -2172,6 +2182,9 @@ module tb_top;
       "vpc_walk_flush": test_vpc_walk_flush();
       "vpc_queue": test_vpc_queue();
       "vpc_wait": test_vpc_wait();
+      "vpc_repair_wait": test_vpc_repair_wait();
+      "vpc_flush_wait": test_vpc_flush_wait();
+      "vpc_off_wait": test_vpc_off_wait();
       "mp_dr09": test_mp_dr09();
       "mp_dr10": test_mp_dr10();
       "mp_older": test_mp_older();

@@ -222,6 +222,44 @@ top_vpc_wait_FILES := dv/tb/tb.f
 top_vpc_wait_SEED := 1
 top_vpc_wait_ARGS := +test=vpc_wait
 
+# Repairs, context flushes and VPC_EN clears while an entry waits for its walk
+TESTS += top_vpc_repair_wait_slot2
+top_vpc_repair_wait_slot2_TOP := tb_top
+top_vpc_repair_wait_slot2_FILES := dv/tb/tb.f
+top_vpc_repair_wait_slot2_SEED := 1
+top_vpc_repair_wait_slot2_ARGS := +test=vpc_repair_wait +winner=2
+
+TESTS += top_vpc_repair_wait_slot4
+top_vpc_repair_wait_slot4_TOP := tb_top
+top_vpc_repair_wait_slot4_FILES := dv/tb/tb.f
+top_vpc_repair_wait_slot4_SEED := 1
+top_vpc_repair_wait_slot4_ARGS := +test=vpc_repair_wait +winner=4
+
+TESTS += top_vpc_flush_wait
+top_vpc_flush_wait_TOP := tb_top
+top_vpc_flush_wait_FILES := dv/tb/tb.f
+top_vpc_flush_wait_SEED := 1
+top_vpc_flush_wait_ARGS := +test=vpc_flush_wait
+
+TESTS += top_vpc_off_wait
+top_vpc_off_wait_TOP := tb_top
+top_vpc_off_wait_FILES := dv/tb/tb.f
+top_vpc_off_wait_SEED := 1
+top_vpc_off_wait_ARGS := +test=vpc_off_wait
+
+# Bubbles per dispatch on the interpreters
+TESTS += top_dispatch_bubbles_switch_interp
+top_dispatch_bubbles_switch_interp_TOP := tb_top
+top_dispatch_bubbles_switch_interp_FILES := dv/tb/tb.f
+top_dispatch_bubbles_switch_interp_SEED := 1
+top_dispatch_bubbles_switch_interp_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +dispatch_bubbles
+
+TESTS += top_dispatch_bubbles_threaded_interp
+top_dispatch_bubbles_threaded_interp_TOP := tb_top
+top_dispatch_bubbles_threaded_interp_FILES := dv/tb/tb.f
+top_dispatch_bubbles_threaded_interp_SEED := 1
+top_dispatch_bubbles_threaded_interp_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +dispatch_bubbles
+
 TESTS += top_vpc_random
 top_vpc_random_TOP := tb_top
 top_vpc_random_FILES := dv/tb/tb.f
