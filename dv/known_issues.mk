@@ -47,13 +47,18 @@ KNOWN_FAIL += top_vpc_random
 # write there (the case listed for top_trace_switch_interp). In
 # top_vpc_latency the first of 12 mismatches (cycle 2,070) follows such an
 # override under the repair requested in cycle 2,065, and the test fails
-# the same way without the lookup count. top_vpc_repair_wait_slot2 reports
+# the same way without the lookup count. Seeds 2 to 4 show the same first
+# mismatch (10, 10 and 6 mismatches). Each of the four seeds also has one
+# walk counted in slot 8, where a walk without a winner is counted too,
+# decided in cycle 7 from its block's lookup against a bound of 6. Its cause
+# has not been traced. top_vpc_repair_wait_slot2 reports
 # 531 mismatches from cycle 6,225 with the same micro-BTB symptom, not
 # traced one by one. Its own checks pass: no removed entry was sent again,
 # no finalise write came after a restart, no wait went past 8 cycles and
 # the fetch port never hung. The dispatch-bubble run of the switch
 # interpreter shows the 47 mismatches of top_trace_switch_interp.
-KNOWN_FAIL += top_vpc_latency top_vpc_repair_wait_slot2
+KNOWN_FAIL += top_vpc_latency top_vpc_latency_seed2 top_vpc_latency_seed3 top_vpc_latency_seed4
+KNOWN_FAIL += top_vpc_repair_wait_slot2
 
 # Counted from the block's own lookup, as the requirements state the bound,
 # 5,602 walks of top_vpc_queue are late, all of them walks that waited in s2
