@@ -763,7 +763,8 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
        The test also counts every decision from its block's lookup as
        cycle 1, as the requirement states the bound, prints the worst count
        from the lookup and from the walk's start per slot, and fails on any
-       walk past the bound from the lookup.
+       walk past the bound from the lookup. Walks without a winner are
+       printed apart and are held to no bound.
    * - ``top_vpc_walk_flush``
      - A table clear, a back-end restart, a restart with a flush and a
        ``CTRL.FLUSH`` hold placed in every cycle of a dispatch walk, counted

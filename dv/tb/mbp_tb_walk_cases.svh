@@ -50,10 +50,10 @@
   region_t  latency_region = '0;
   longint   latency_lookup_at = -1;
   longint   latency_start_at = -1;
-  longint   latency_walks[VpcSlots] = '{default: 0};
-  longint   latency_worst_lookup[VpcSlots] = '{default: 0};
-  longint   latency_worst_start[VpcSlots] = '{default: 0};
-  longint   latency_late[VpcSlots] = '{default: 0};
+  longint   latency_walks[VpcSlots+1] = '{default: 0};
+  longint   latency_worst_lookup[VpcSlots+1] = '{default: 0};
+  longint   latency_worst_start[VpcSlots+1] = '{default: 0};
+  longint   latency_late[VpcSlots+1] = '{default: 0};
 
   // Bubbles behind blocks that hit in the micro-BTB, walked (1) or not (0)
   logic     dispatch_bubbles = 1'b0;
@@ -236,14 +236,21 @@
       end
     end
     if (dut.vpc_result.valid && latency_open) begin
-      k = dut.vpc_result.meta.win ? int'(dut.vpc_result.meta.win_slot) : VpcSlots - 1;
-      bound = (k + 2) / 2 + 2;
+      // A walk without a winner has no slot, so no bound applies to it
+      k = dut.vpc_result.meta.win ? int'(dut.vpc_result.meta.win_slot) : VpcSlots;
+      bound = (k == VpcSlots) ? WalkCycles : (k + 2) / 2 + 2;
       latency_walks[k]++;
       if (now - latency_lookup_at + 1 > latency_worst_lookup[k])
         latency_worst_lookup[k] = now - latency_lookup_at + 1;
       if (now - latency_start_at + 1 > latency_worst_start[k])
         latency_worst_start[k] = now - latency_start_at + 1;
-      if (now - latency_lookup_at + 1 > bound) latency_late[k]++;
+      if (k != VpcSlots && now - latency_lookup_at + 1 > bound) begin
+        latency_late[k]++;
+        if (latency_late.sum() <= 5)
+          $display("%s: walk at %h looked up in cycle %0d, started in %0d, decided slot %0d in %0d (cycle %0d from the lookup, bound %0d)",
+                   test_name, byte_address({latency_region, 4'd0}), latency_lookup_at,
+                   latency_start_at, k + 1, now, now - latency_lookup_at + 1, bound);
+      end
       latency_open = 1'b0;
     end
     if (case_repair_now()) latency_open = 1'b0;
@@ -262,6 +269,9 @@
                latency_late[k]);
       late += latency_late[k];
     end
+    $display("%s: none      -  %5d  %17d  %16d                 -", test_name,
+             latency_walks[VpcSlots], latency_worst_lookup[VpcSlots],
+             latency_worst_start[VpcSlots]);
     if (late != 0)
       tb_error($sformatf("%s: %0d walks decided past ceil(k/2)+2 counted from their block's lookup",
                          test_name, late));
