@@ -52,9 +52,10 @@ KNOWN_FAIL += top_vpc_queue
 # samples the bit or whether a started walk goes on.
 KNOWN_FAIL += top_vpc_off_wait
 
-# Bubbles per walked micro-BTB hit, target 0: THREADED on the threaded-code
-# interpreter and 1.434 on the switch interpreter (0.280 with the next block
-# held in s1 behind the walk, 0.000 waiting in s2, 1.155 lookup repeats).
+# Bubbles per walked micro-BTB hit, target 0: 1.110 on the threaded-code
+# interpreter (0.081 with the next block held in s1 behind the walk, 0.000
+# waiting in s2, 1.029 lookup repeats) and 1.434 on the switch interpreter
+# (0.280, 0.000 and 1.155).
 # The requirement is missed.
 KNOWN_FAIL += top_dispatch_bubbles_threaded_interp top_dispatch_bubbles_switch_interp
 
