@@ -854,8 +854,11 @@ follows.
        that s3 writes in the request cycle does. A decision in the squash
        cycle is ignored by the FTQ, and an override there writes nothing
        into the micro-BTB, because the FTQ refuses every write in that
-       cycle. In both cycles an override restores the history and return
-       stack, and the restart replaces its next PC in the next cycle.
+       cycle. This also holds when a second repair is requested in the
+       squash cycle of a first, although that cycle is then the second
+       repair's request cycle. In both cycles an override restores the
+       history and return stack, and the restart replaces its next PC in the
+       next cycle.
    * - Context flush in any cycle of a walk
      - The walk ends. While its block is in s2 or s3, the flush replays the
        oldest block in flight as for any flush. Once the block has left s3,

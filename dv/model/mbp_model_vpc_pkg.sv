@@ -627,13 +627,17 @@ package mbp_model_vpc_pkg;
 
     // An override in the cycle of a repair request still writes the micro-BTB, as a block that
     // s3 writes in that cycle does, although the repair removes its entry. In the squash cycle
-    // after it the FTQ refuses every write, and the override writes nothing. The block may have
-    // been written before the request or under an earlier one.
+    // after it the FTQ refuses every write, and the override writes nothing. The squash cycle
+    // of an earlier request wins over a new request in the same cycle. The block may have been
+    // written before the request or under an earlier one.
     function void squashed_override(ftq_fin_t fin);
       model_entry entry;
       blk_shape_t shape;
+      bit         squash_cycle;
       if (fin.valid !== 1'b1 || fin.redirect !== 1'b1) return;
-      if (restarts[restarts.size()-1].req_cycle != cycle) begin
+      squash_cycle = 1'b0;
+      foreach (restarts[i]) if (restarts[i].req_cycle + 1 == cycle) squash_cycle = 1'b1;
+      if (squash_cycle || restarts[restarts.size()-1].req_cycle != cycle) begin
         stat_squash_cycle_overrides++;
         return;
       end
