@@ -922,6 +922,9 @@ module tb_ftq;
     value  = '0;
     chance = p_redirect;
     if (last_retire_done) chance = chance * 8;
+
+    // Follow a redirect with another now and then, so the later one replaces it as it goes
+    if (be_redirect.valid && p_redirect != 0) chance = 250;
     if ($urandom_range(0, 999) >= chance) return;
     value.valid = 1'b1;
     value.pc = random_pc();
