@@ -67,6 +67,10 @@ module mbp_fetch_gen
 
   localparam priv_t ResetPriv = priv_t'(3);
 
+  // A walk reads VpcSlots/2 pairs of virtual slots. The bound leaves room for training steals
+  // that delay each pair read.
+  localparam int unsigned WaitBound = 4 * VpcSlots;
+
   // Exit of a shape as the history sees it
   function automatic hist_exit_t hist_exit_of(input pc_t start_pc, input exit_kind_e kind,
                                               input offset_t offset, input pc_t target);
@@ -437,8 +441,10 @@ module mbp_fetch_gen
   assign flush_replay = flush_i && !restart && (walk_wait_q || s2_valid_q || s3_valid_q);
 
   // Finalise the waiting entry when its walk decides, and override when the target changed.
-  // The FTQ's own squash has removed the entry by the time a restart arrives.
-  assign walk_decide = walk_wait_q && vpc_result_i.valid && !restart && !flush_i;
+  // A repair squash ends the walk in its own cycle, because the squash removes the waiting entry
+  // and a late override there would redirect, restore history and write the micro-BTB for a
+  // block that no longer exists.
+  assign walk_decide = walk_wait_q && vpc_result_i.valid && !restart && !flush_i && !ftq_squash_i;
   assign walk_override = walk_decide && vpc_result_i.differs;
   assign walk_drop = walk_wait_q && flush_i && !restart;
 
@@ -707,7 +713,7 @@ module mbp_fetch_gen
       walk_wait_q <= 1'b0;
     end else if (s3_enq_wait) begin
       walk_wait_q <= 1'b1;
-    end else if (restart || flush_i || vpc_result_i.valid) begin
+    end else if (restart || flush_i || ftq_squash_i || vpc_result_i.valid) begin
       walk_wait_q <= 1'b0;
     end
   end
@@ -790,18 +796,18 @@ module mbp_fetch_gen
 
   assign vpc_start_act_o = s2_walk && s2_act && !hold_i;
 
-  // End the walk when its block is not written with the walk's branch as the exit, or the
-  // pipeline restarts
-  assign vpc_abort_o = restart || flush_i || (s3_valid_q && s3_walk_q && !(s3_write && s3_walk_exit));
+  // End the walk when its block is not written with the walk's branch as the exit, or a repair
+  // squashes, or the pipeline restarts
+  assign vpc_abort_o = restart || flush_i || ftq_squash_i
+      || (s3_valid_q && s3_walk_q && !(s3_write && s3_walk_exit));
 
   // ---------------------------------------------------------------------------
   // Micro-BTB update and FTQ write
   // ---------------------------------------------------------------------------
 
   // A miss counts as a different shape. A walk that overrides writes the shape of its own
-  // block, which then always differs from the one s1 used. In the cycle of a repair squash the
-  // FTQ refuses every write, so the override writes nothing there either.
-  assign ubtb_wr_valid = cfg_i.ubtb_en && ((walk_override && !ftq_squash_i)
+  // block, which then always differs from the one s1 used.
+  assign ubtb_wr_valid = cfg_i.ubtb_en && (walk_override
       || (s3_write && (!s3_pred_hit_q || (s3_shape != s3_pred_shape_q))));
   assign ubtb_wr_pc = walk_override ? walk_pc_q : s3_pc_q;
   assign ubtb_wr_shape = walk_override ? walk_shape : s3_shape;
@@ -961,6 +967,9 @@ module mbp_fetch_gen
               clk_i, rst_ni)
   `MBP_ASSERT_NEVER(TwoWaiting, s3_enq_wait && walk_wait_q, clk_i, rst_ni)
   `MBP_ASSERT(WaitingWalkRuns, walk_wait_q |-> vpc_busy_i, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(DecideInSquash, ftq_squash_i && (ftq_fin_o.valid || ftq_enq_wait_o), clk_i,
+                    rst_ni)
+  `MBP_ASSERT(WaitBounded, walk_wait_q |-> ##[1:WaitBound] !walk_wait_q, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(WriteWithWalkOverride, ftq_enq_o.valid && walk_override, clk_i, rst_ni)
   `MBP_ASSERT(WalkExitIsIndirect,
               s3_valid_q && s3_walk_exit |-> s3_shape.exit_type inside {BrInd, BrICall}, clk_i,
