@@ -333,3 +333,56 @@ the row calls a known failure.
      - Only the FTQ's own proof builds a smaller depth, and it holds no other
        unit.
      - ``ftq_safety``, ``ftq_progress`` (FTQ alone at 8 entries)
+   * - R4-1
+     - The guides counted the latency bound from the walk's start for a walk
+       that queued in s2 or whose block did not read slot 1 beside its
+       lookup, while the requirements state it per indirect branch.
+     - high
+     - The bound is counted from the block's lookup for every walk. Walks
+       that queued in s2 or missed the slot 1 read still miss it.
+     - ``top_vpc_queue`` (known failure), ``top_vpc_latency``
+   * - R4-2
+     - A younger dispatch block that may walk is held in s1 while an older
+       walk runs, so dispatch blocks in threaded code still cost bubbles on a
+       micro-BTB hit.
+     - high
+     - None in the RTL. The guide states the cost, and the deviation no
+       longer cites the requirement as met.
+     - ``top_dispatch_bubbles_threaded_interp``,
+       ``top_dispatch_bubbles_switch_interp`` (known failures)
+   * - R4-3
+     - A walk that decided in a repair's squash cycle or later could
+       restore, redirect or finalise for an entry that the squash removed.
+     - high
+     - The squash ends the walk in its own cycle and its decision has no
+       effect from then on. The FTQ refuses every enqueue from the cycle
+       after the request up to the restart, so no wait starts there.
+     - Assertions ``DecideInSquash`` and ``WaitBounded``,
+       ``top_vpc_repair_wait_slot2``, ``top_vpc_repair_wait_slot4``
+   * - R4-4
+     - The cycle of a context flush's drop and the drop of a back-end
+       redirect with a flush kind were not stated.
+     - medium
+     - The drop comes in the clear cycle, and only for a walk still
+       undecided then. A redirect's squash removes the waiting entry, so its
+       flush sends no drop. The flush replay is in the next-PC list.
+     - ``top_vpc_flush_wait``, ``top_vpc_walk_flush``
+   * - R4-5
+     - The copies that a block keeps while it waits in s2 were no longer
+       defined.
+     - medium
+     - The guide states them again as the RTL keeps them.
+     - ``fetch_gen_unit`` (a walk block held in s2)
+   * - R4-6
+     - Clearing ``CTRL.VPC_EN`` while an entry waits could leave it waiting.
+     - medium
+     - The bit is read at the walk's start, and a started walk always
+       decides.
+     - Assertion ``WaitBounded``, ``top_vpc_off_wait``
+   * - R4-7
+     - The interface guide did not say what of a walk reaches the FTQ on a
+       restart, and the microarchitecture guide finalised in the request
+       cycle.
+     - low
+     - Both guides state the request and squash cycles as the RTL has them.
+     - No test, a change of text

@@ -522,23 +522,33 @@ outcome is fixed as follows.
      - Nothing is sent until the cycle after the walk's decision.
    * - A resolve, correction or redirect while an entry waits for its walk
      - Such a request can only name a sent entry, which is older than the
-       waiting one. Its squash removes the waiting entry, and the walk ends
-       when the restart reaches the first stage. A walk that overrides in
-       the request cycle still writes the micro-BTB. In the squash cycle the
-       FTQ ignores a finalise write, and an override writes nothing into the
-       micro-BTB.
+       waiting one. Its squash removes the waiting entry and ends the walk
+       in that cycle. A walk that decides in the request cycle, before the
+       squash, finalises its entry, and an override then also restores,
+       restarts and writes the micro-BTB. A decision from the squash cycle
+       on has no effect, and nothing of the walk reaches the FTQ or the
+       micro-BTB. No block is written into the FTQ after the request cycle
+       up to and including the restart cycle, so no new entry waits in that
+       time. A
+       redirect with a flush kind removes the waiting entry by its squash,
+       and its flush sends no drop.
    * - A block that may end in an indirect exit (micro-BTB miss or
        indirect exit) reaches the first stage during a walk
      - Its lookup is not issued until the cycle after the walk's decision.
    * - A second indirect exit reaches the second stage during a walk
      - Its block waits in the second stage up to and including the walk's
-       decision cycle, and then starts its own walk. The latency bound of
-       that walk counts its start cycle as cycle 1.
+       decision cycle, and then starts its own walk. Counted from the
+       block's lookup, as the latency bound is, that walk can decide late.
    * - Restart or context flush during a VPC walk
-     - The walk is aborted and nothing of it reaches the FTQ. A context flush
-       after the block has been written removes its entry and every entry
-       behind it, and the block is predicted again from its start PC once
-       prediction resumes.
+     - The walk is aborted and nothing of it reaches the FTQ. A walk that
+       has not decided by the clear cycle of a context flush ends there. If
+       its block has been written, the clear removes its entry and every
+       entry behind it, and the block is predicted again from its start PC
+       once prediction resumes. A walk that decides while the flush holds
+       prediction finalises its entry as under ``hold``.
+   * - ``CTRL.VPC_EN`` cleared during a VPC walk
+     - The bit is read when a walk starts. A started walk goes on and
+       finalises its entry.
    * - ``hold`` during a VPC walk
      - While the block is in the second or third stage, the walk is aborted
        and the block is predicted again once prediction resumes. Once the

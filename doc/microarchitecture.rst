@@ -93,11 +93,14 @@ Next-PC select feeds the first stage (s1). Its priority, highest first:
 
 1. initialization walk (nothing is issued),
 2. restart from the FTQ (repair or back-end redirect),
-3. override by a VPC walk whose block has already been written into the FTQ,
-4. s3 override, which includes a walk that decides in its block's s3 cycle,
-5. s2 override,
-6. s1 micro-BTB prediction,
-7. sequential, the base of the next region.
+3. context flush replay, which restarts at the oldest block in flight, and at
+   the block of a waiting FTQ entry when the flush drops that entry,
+4. override by a VPC walk whose block has already been written into the FTQ,
+5. s3 replay of a block that meets a full FTQ or ``hold``,
+6. s3 override, which includes a walk that decides in its block's s3 cycle,
+7. s2 override,
+8. s1 micro-BTB prediction,
+9. sequential, the base of the next region.
 
 **s1** holds the block's start PC. The micro-BTB returns the block's cached
 shape. A return or coroutine exit takes the return-stack top as its target
@@ -434,9 +437,13 @@ The finalise write has three kinds:
        is written.
 
 Every repair squash also removes the waiting entry, because a repair names
-an entry that was sent and the waiting entry was not. A finalise write that
-arrives while no entry waits, or in the cycle of a repair squash, is
-ignored. The squash output names repair squashes only. The entries that a
+an entry that was sent and the waiting entry was not. The wait state is
+cleared by every repair squash, finalise write and drop. The FTQ refuses
+every enqueue after a repair's request cycle up to and including its restart
+cycle, so a block that reaches s3 in the squash cycle is never written and
+never starts a wait. A finalise write that arrives while no entry waits, or in the cycle
+of a repair squash, is ignored. The fetch generator sends none in that
+cycle. The squash output names repair squashes only. The entries that a
 finalise write removes were never sent, so no unit that follows the squash
 output can hold one of them.
 
@@ -648,7 +655,10 @@ truncated to the region width, at the branch's own offset. The salt leaves
 ``r[5:0]`` alone, so slot *k* lies in bank ``bank_of(r, k[0])``: even slots
 in the block's bank and odd slots in the other bank of the pair (bank ^ 1).
 Returns and coroutine exits are never walked. With ``CTRL.VPC_EN`` clear no
-walk starts and an indirect exit takes its BTB target.
+walk starts and an indirect exit takes its BTB target. The bit is sampled in
+the cycle in which a walk starts. A started walk goes on and decides when the
+bit is cleared later, so a waiting entry is always finalised, dropped or
+squashed.
 
 Slot decision
 ~~~~~~~~~~~~~
@@ -733,19 +743,15 @@ after that cycle is discarded.
 
 Slot *k* is therefore decided in cycle ``ceil((k+1)/2) + 2`` both with a
 micro-BTB entry that holds the indirect exit and with none, when the walk
-starts in cycle 2. Slot 1 is not read in cycle 1 when the micro-BTB gives
-another exit for the block. Such a block can reach s2 while an older walk is
-in progress, and its walk then starts later (see *Pipeline*), with all its
-reads and decisions moved by the same number of cycles.
+starts in cycle 2. The latency bound ceil(k/2)+2 of the requirements is
+counted from the block's lookup as cycle 1, for every walk.
 
-The latency bound ceil(k/2)+2 of the requirements counts cycle 1 as the cycle
-of the block's lookup for a walk that read slot 1 beside it. A walk that
-did not, because the micro-BTB gave another exit, counts its start cycle as
-cycle 1, and so does a walk that waited in s2 behind another. Every walk then
-decides slot *k* by cycle ceil((k+1)/2)+2 of its own count, because its reads
-never wait once it has started. Counted from the block's lookup, such a walk
-decides one cycle later for an odd slot when it started in cycle 2, and later
-by the cycles it waited in s2 when it queued.
+Two kinds of walk miss that bound. Slot 1 is not read in cycle 1 when the
+micro-BTB gives another exit for the block, so an odd slot is decided one
+cycle late. Such a block can also reach s2 while an older walk is in
+progress, and its walk then starts later (see *Pipeline*), with all its
+reads and decisions moved by the cycles it waited in s2. The known-issues
+list of the README gives the count that ``top_vpc_queue`` measures.
 
 A block in s1 whose micro-BTB lookup missed or gave a taken ``BrInd`` or
 ``BrICall`` exit issues no lookup while the block in s2 starts a walk or
@@ -822,10 +828,18 @@ slot 1's BTB target, and the walk overrides again at its decision when its
 target differs. A walk in which no slot wins overrides when slot 0's BTB
 target differs from the provisional target.
 
-A walk that confirms the provisional target therefore costs no bubble beyond
-lookup repeats and the cycles in which a younger block that may walk waits
-in s1, whatever its decision cycle. An override loses the blocks looked up
-behind the walked block, and s1 restarts in the cycle after the decision.
+A walk that confirms the provisional target adds no bubble of its own,
+whatever its decision cycle. It still costs the lookup repeats in its pair of
+banks, and a younger block that may walk is held in s1 until the walk has
+decided, which is cycle 3 to 7 of the older walk. In threaded code the next
+handler's dispatch block is often such a block, and it then loses those
+cycles. A
+block whose conditional slot 0 comes before an indirect slot 1 can wait in s2
+behind the older walk instead, and its own walk is then ended at s3 when the
+conditional exit is taken. The requirement of no bubble on a micro-BTB hit
+is therefore not met for dispatch blocks. An override loses the blocks
+looked up behind the walked block, and s1 restarts in the cycle after the
+decision.
 
 One walk is in progress at a time, from its start up to and including its
 decision cycle, and at most one entry waits. The other cases are handled as
@@ -845,24 +859,40 @@ follows.
        its first pair. An override by the older walk squashes it. Only a
        block whose micro-BTB entry gives another exit can reach s2 during a
        walk, because s1 holds every block that may walk.
-   * - Restart in any cycle of a walk
-     - The walk ends with the rest of the pipeline, including a block held
-       in s2. The repair's squash, one cycle before the restart reaches s1,
-       has already removed the waiting entry. A walk that decides in the
-       cycle of the repair request finalises its entry before the squash
-       removes it, and an override then writes the micro-BTB, as a block
-       that s3 writes in the request cycle does. A decision in the squash
-       cycle is ignored by the FTQ, and an override there writes nothing
-       into the micro-BTB, because the FTQ refuses every write in that
-       cycle. In both cycles an override restores the history and return
-       stack, and the restart replaces its next PC in the next cycle.
-   * - Context flush in any cycle of a walk
-     - The walk ends. While its block is in s2 or s3, the flush replays the
-       oldest block in flight as for any flush. Once the block has left s3,
-       the flush sends a drop, which removes the waiting entry and every
-       entry behind it, and prediction restarts at the walked block's start
-       PC with its history checkpoint and no exit. The return stack is reset
-       by the flush. Nothing of the walk reaches the FTQ or the micro-BTB.
+
+       While it waits, the block keeps copies of what has moved on in the
+       RAM outputs. The BTB set and bimodal row of its read are copied in
+       its first s2 cycle, and the TAGE result in the next cycle, when the
+       result arrives. Its s2 override, its remainder read and its walk start
+       are decided from the copies in the cycle in which it leaves s2, and
+       s3 then uses the copied TAGE result. At most one block is in s2,
+       because s1 issues no lookup behind a waiting block.
+   * - Repair or back-end redirect in any cycle of a walk
+     - The walk ends in the repair's squash cycle, one cycle before the
+       restart reaches s1, together with a block held in s2. From that
+       cycle on its decision has no effect: the entry is not finalised, the
+       micro-BTB is not written, and nothing is restored or redirected. The
+       squash removes the waiting entry. A walk that decides in the cycle of
+       the repair request, before the squash, finalises its entry, and an
+       override then restores, redirects and writes the micro-BTB, as a
+       block that s3 writes in the request cycle does. The restart replaces
+       its next PC in the next cycle. A back-end redirect with a flush kind
+       ends the walk in the same way and sends no drop, because its squash
+       has already removed the waiting entry.
+   * - Context flush while a walk is in progress at the clear cycle
+     - The walk ends in the clear cycle with no decision. While its block
+       is in s2 or s3, the flush replays the oldest block in flight as for
+       any flush. Once the block has left s3, the flush sends a drop in the
+       clear cycle, which removes the waiting entry and every entry behind
+       it, and prediction restarts at the walked block's start PC with its
+       history checkpoint and no exit. The return stack is reset by the
+       flush. Nothing of the walk reaches the FTQ or the micro-BTB.
+   * - Context flush requested while an entry waits
+     - ``hold`` covers the request and the drain, and the walk goes on as
+       under ``hold``. A walk that decides during the drain finalises its
+       entry, and the flush then has no waiting entry to drop. A flush
+       requested in the clear cycle of another starts a second drain and
+       clear, and no walk can start between them.
    * - ``hold`` in a cycle in which the walked block is in s2 or s3
      - The walk is aborted. The walked block and every block behind it are
        squashed, and the walked block is predicted again from its start PC
@@ -1697,8 +1727,10 @@ Deviations from the plan
        provisional target, and its entry is finalised when the walk decides
      - The plan keeps the block in s3 until the walk decides. That held the
        blocks behind it in s2 and s1 and cost one to three bubbles for a
-       confirmed target in virtual slots 2, 3, 5 and 7, where the
-       requirements allow none on a micro-BTB hit. The fetch port still
+       confirmed target in virtual slots 2, 3, 5 and 7. The early write
+       removes that cost, but lookup repeats and the hold of a younger
+       dispatch block in s1 remain, so dispatch blocks still miss the
+       requirement of no bubble on a micro-BTB hit. The fetch port still
        sends the entry only with its final target.
    * - Every block waits behind a block that trains through its virtual
        slots, not only later walks
