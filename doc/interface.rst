@@ -529,16 +529,15 @@ outcome is fixed as follows.
        on has no effect, and nothing of the walk reaches the FTQ or the
        micro-BTB. No block is written into the FTQ after the request cycle
        up to and including the restart cycle, so no new entry waits in that
-       time. A
-       redirect with a flush kind removes the waiting entry by its squash,
-       and its flush sends no drop.
+       time. A redirect with a flush kind removes the waiting entry by its
+       squash, and its flush sends no drop.
    * - A block that may end in an indirect exit (micro-BTB miss or
        indirect exit) reaches the first stage during a walk
      - Its lookup is not issued until the cycle after the walk's decision.
    * - A second indirect exit reaches the second stage during a walk
      - Its block waits in the second stage up to and including the walk's
        decision cycle, and then starts its own walk. Counted from the
-       block's lookup, as the latency bound is, that walk can decide late.
+       block's lookup, as the latency bound is, that walk can miss the bound.
    * - Restart or context flush during a VPC walk
      - The walk is aborted and nothing of it reaches the FTQ. A walk that
        has not decided by the clear cycle of a context flush ends there. If
