@@ -405,6 +405,8 @@ module mbp_fetch_gen
   logic       flush_replay;
   logic       walk_decide;
   logic       walk_override;
+  logic       walk_final;
+  logic       walk_redirect;
   logic       walk_drop;
   blk_shape_t walk_shape;
   logic       s3_act;
@@ -441,11 +443,14 @@ module mbp_fetch_gen
   assign flush_replay = flush_i && !restart && (walk_wait_q || s2_valid_q || s3_valid_q);
 
   // Finalise the waiting entry when its walk decides, and override when the target changed.
-  // A repair squash ends the walk in its own cycle, because the squash removes the waiting entry
-  // and a late override there would redirect, restore history and write the micro-BTB for a
-  // block that no longer exists.
-  assign walk_decide = walk_wait_q && vpc_result_i.valid && !restart && !flush_i && !ftq_squash_i;
+  // A repair squash removes the waiting entry, so a decision in the squash cycle sends no
+  // finalise and neither restores nor writes the micro-BTB. Its s1 redirect still goes ahead,
+  // because the restart replaces it before a lookup, and keeping the late squash off the
+  // pipeline controls keeps it off the s3-to-s1 path.
+  assign walk_decide = walk_wait_q && vpc_result_i.valid && !restart && !flush_i;
   assign walk_override = walk_decide && vpc_result_i.differs;
+  assign walk_final = walk_decide && !ftq_squash_i;
+  assign walk_redirect = walk_override && !ftq_squash_i;
   assign walk_drop = walk_wait_q && flush_i && !restart;
 
   always_comb begin
@@ -594,7 +599,7 @@ module mbp_fetch_gen
   // Restore the checkpoint of the block that redirects, with its exit applied. The s2 override
   // takes the last leg of the mux and its payload is driven whenever nothing older restores, so
   // the BTB data pass one mux and only the valid bits wait for the override decision.
-  assign early_restore = restart || flush_replay || walk_override || s3_replay || s3_override;
+  assign early_restore = restart || flush_replay || walk_redirect || s3_replay || s3_override;
 
   always_comb begin
     hist_restore_o.valid = early_restore || s2_override;
@@ -807,7 +812,7 @@ module mbp_fetch_gen
 
   // A miss counts as a different shape. A walk that overrides writes the shape of its own
   // block, which then always differs from the one s1 used.
-  assign ubtb_wr_valid = cfg_i.ubtb_en && (walk_override
+  assign ubtb_wr_valid = cfg_i.ubtb_en && (walk_redirect
       || (s3_write && (!s3_pred_hit_q || (s3_shape != s3_pred_shape_q))));
   assign ubtb_wr_pc = walk_override ? walk_pc_q : s3_pc_q;
   assign ubtb_wr_shape = walk_override ? walk_shape : s3_shape;
@@ -854,8 +859,8 @@ module mbp_fetch_gen
   // Finalise the waiting entry, or drop it on a context flush
   always_comb begin
     ftq_fin_o          = '0;
-    ftq_fin_o.valid    = walk_decide;
-    ftq_fin_o.redirect = walk_override;
+    ftq_fin_o.valid    = walk_final;
+    ftq_fin_o.redirect = walk_redirect;
     ftq_fin_o.drop     = walk_drop;
     ftq_fin_o.target   = vpc_result_i.target;
     ftq_fin_o.vpc      = vpc_result_i.meta;
@@ -883,7 +888,7 @@ module mbp_fetch_gen
     events_o.block_enq     = s3_write;
     events_o.ubtb_hit      = s1_advance && s1_hit;
     events_o.s2_override   = s2_override;
-    events_o.s3_override   = s3_override || walk_override;
+    events_o.s3_override   = s3_override || walk_redirect;
     events_o.remainder     = s2_remainder;
     events_o.lookup_replay = s1_act && s1_stolen;
     events_o.vpc_walk      = vpc_start_act_o;
