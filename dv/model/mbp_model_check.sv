@@ -107,6 +107,7 @@ module mbp_model_check
       logic [NumTagged-1:0] tag_valid;
       logic [NumTagged-1:0] useful_valid;
       model.cycle++;
+      vpc_model.vpc_en_last = model.cfg.vpc_en;
       model.cfg = cfg;
       snap      = null;
 

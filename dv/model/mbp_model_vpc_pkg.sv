@@ -219,6 +219,14 @@ package mbp_model_vpc_pkg;
       return enabled[ChkVpc] && cfg.vpc_en;
     endfunction
 
+    // CTRL.VPC_EN as the walk's start saw it. A block is written one cycle after it leaves
+    // s2, where its walk starts, and a waiting entry's walk has started by definition.
+    bit vpc_en_last;
+
+    function bit vpc_on_at_start();
+      return enabled[ChkVpc] && (finalising || vpc_en_last);
+    endfunction
+
     // -------------------------------------------------------------------------
     // Rows as of a past cycle
     // -------------------------------------------------------------------------
@@ -361,7 +369,7 @@ package mbp_model_vpc_pkg;
       bit              decided;
       longint unsigned observed;
       longint unsigned late;
-      if (!vpc_on()) return;
+      if (!vpc_on_at_start()) return;
       meta          = '0;
       meta.valid    = 1'b1;
       missing_reads = "";
