@@ -869,10 +869,11 @@ follows.
        because s1 issues no lookup behind a waiting block.
    * - Repair or back-end redirect in any cycle of a walk
      - The walk ends in the repair's squash cycle, one cycle before the
-       restart reaches s1, together with a block held in s2. From that
-       cycle on its decision has no effect: the entry is not finalised, the
-       micro-BTB is not written, and nothing is restored or redirected. The
-       squash removes the waiting entry. A walk that decides in the cycle of
+       restart reaches s1, together with a block held in s2. A decision in
+       that cycle sends no finalise write, writes no micro-BTB entry,
+       restores nothing and is not counted as ``s3_override``. Its target
+       can still reach the s1 PC, and the restart replaces it before any
+       lookup. The squash removes the waiting entry. A walk that decides in the cycle of
        the repair request, before the squash, finalises its entry, and an
        override then restores, redirects and writes the micro-BTB, as a
        block that s3 writes in the request cycle does. The restart replaces
