@@ -19,10 +19,8 @@ KNOWN_FAIL += top_mp_overload
 
 # Each seed of top_vpc_latency has one walk counted in slot 8, where a walk
 # without a winner is counted too, decided in cycle 7 from its block's
-# lookup against a bound of 6. On seed 1 the model agrees with the unit (no
-# mismatch) and this walk alone fails the test. Seeds 2 to 4 were last run
-# before walks stopped acting in a repair's squash cycle, with 10, 10 and 6
-# mismatches from an override in that cycle.
+# lookup against a bound of 6. The model agrees with the unit on all four
+# seeds (no mismatch), and this walk alone fails each of them.
 KNOWN_FAIL += top_vpc_latency top_vpc_latency_seed2 top_vpc_latency_seed3 top_vpc_latency_seed4
 
 # Counted from the block's own lookup, as the requirements state the bound,
@@ -32,10 +30,10 @@ KNOWN_FAIL += top_vpc_latency top_vpc_latency_seed2 top_vpc_latency_seed3 top_vp
 # 3, 4, 4, 5, 5, 6. Counted from the walk's start, none is late.
 KNOWN_FAIL += top_vpc_queue
 
-# Bubbles per walked micro-BTB hit, target 0: 1.111 on the threaded-code
-# interpreter (0.081 with the next block held in s1, 0.000 waiting in s2,
-# 1.030 lookup repeats) and 1.644 on the switch interpreter (0.261, 0.000,
-# 1.383). The requirement is missed.
+# Bubbles per walked micro-BTB hit, target 0: 1.116 on the threaded-code
+# interpreter (0.080 with the next block held in s1, 0.000 waiting in s2,
+# 1.036 lookup repeats) and 1.414 on the switch interpreter (0.262, 0.000,
+# 1.153). The requirement is missed.
 KNOWN_FAIL += top_dispatch_bubbles_threaded_interp top_dispatch_bubbles_switch_interp
 
 # Tests that pass under the simulator but fail in the Verilator coverage build,
