@@ -831,9 +831,10 @@ target differs from the provisional target.
 A walk that confirms the provisional target adds no bubble of its own,
 whatever its decision cycle. It still costs the lookup repeats in its pair of
 banks, and a younger block that may walk is held in s1 until the walk has
-decided, which is cycle 3 to 7 of the older walk. In threaded code the next
-handler's dispatch block is often such a block, and it then loses those
-cycles. A
+decided, which is cycle 3 to 7 of the older walk. On the interpreter traces
+the lookup repeats are most of the cost, and the hold in s1 the rest
+(``top_dispatch_bubbles_threaded_interp``,
+``top_dispatch_bubbles_switch_interp``). A
 block whose conditional slot 0 comes before an indirect slot 1 can wait in s2
 behind the older walk instead, and its own walk is then ended at s3 when the
 conditional exit is taken. The requirement of no bubble on a micro-BTB hit
