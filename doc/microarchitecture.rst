@@ -441,9 +441,9 @@ an entry that was sent and the waiting entry was not. The wait state is
 cleared by every repair squash, finalise write and drop. The FTQ refuses
 every enqueue after a repair's request cycle up to and including its restart
 cycle, so a block that reaches s3 in the squash cycle is never written and
-never starts a wait. A finalise write that arrives while no entry waits, or in the cycle
-of a repair squash, is ignored. The fetch generator sends none in that
-cycle. The squash output names repair squashes only. The entries that a
+never starts a wait. A finalise write that arrives while no entry waits, or
+in the cycle of a repair squash, is ignored. The fetch generator sends none
+in that cycle. The squash output names repair squashes only. The entries that a
 finalise write removes were never sent, so no unit that follows the squash
 output can hold one of them.
 
@@ -874,10 +874,10 @@ follows.
        that cycle sends no finalise write, writes no micro-BTB entry,
        restores nothing and is not counted as ``s3_override``. Its target
        can still reach the s1 PC, and the restart replaces it before any
-       lookup. The squash removes the waiting entry. A walk that decides in the cycle of
-       the repair request, before the squash, finalises its entry, and an
-       override then restores, redirects and writes the micro-BTB, as a
-       block that s3 writes in the request cycle does. The restart replaces
+       lookup. The squash removes the waiting entry. A walk that decides in
+       the cycle of the repair request, before the squash, finalises its
+       entry, and an override then restores, redirects and writes the
+       micro-BTB, as a block that s3 writes in the request cycle does. The restart replaces
        its next PC in the next cycle. A back-end redirect with a flush kind
        ends the walk in the same way and sends no drop, because its squash
        has already removed the waiting entry.
