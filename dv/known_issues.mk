@@ -17,23 +17,19 @@ KNOWN_FAIL :=
 KNOWN_FAIL += top_mp_overload
 
 
-# Each seed of top_vpc_latency has one walk counted in slot 8, where a walk
-# without a winner is counted too, decided in cycle 7 from its block's
-# lookup against a bound of 6. The model agrees with the unit on all four
-# seeds (no mismatch), and this walk alone fails each of them.
-KNOWN_FAIL += top_vpc_latency top_vpc_latency_seed2 top_vpc_latency_seed3 top_vpc_latency_seed4
-
 # Counted from the block's own lookup, as the requirements state the bound,
-# 5,602 walks of top_vpc_queue are late, all of them walks that waited in s2
-# behind an older walk (about 700 per slot). The worst decision cycles from
-# the lookup are 4, 5, 5, 6, 6, 7, 7 for slots 1 to 7 against bounds of 3,
-# 3, 4, 4, 5, 5, 6. Counted from the walk's start, none is late.
+# 5,600 walks of top_vpc_queue are late, about 700 per slot, all of them
+# walks that waited in s2 behind an older walk. The worst decision cycles
+# from the lookup are 4, 5, 5, 6, 6, 7, 7 and 8 for slots 1 to 8 against
+# bounds of 3, 3, 4, 4, 5, 5, 6 and 6 (the first: looked up in cycle 653,
+# started in 655, slot 1 decided in 656). Counted from the walk's start,
+# none is late.
 KNOWN_FAIL += top_vpc_queue
 
 # Bubbles per walked micro-BTB hit, target 0: 1.116 on the threaded-code
-# interpreter (0.080 with the next block held in s1, 0.000 waiting in s2,
-# 1.036 lookup repeats) and 1.414 on the switch interpreter (0.262, 0.000,
-# 1.153). The requirement is missed.
+# interpreter (0.080 with the next block held in s1 behind the walk, 0.000
+# waiting in s2, 1.036 lookup repeats) and 1.414 on the switch interpreter
+# (0.262, 0.000 and 1.153). The requirement is missed.
 KNOWN_FAIL += top_dispatch_bubbles_threaded_interp top_dispatch_bubbles_switch_interp
 
 # Tests that pass under the simulator but fail in the Verilator coverage build,
