@@ -25,20 +25,10 @@ KNOWN_FAIL += top_mp_overload
 # none is late.
 KNOWN_FAIL += top_vpc_queue
 
-# Clearing CTRL.VPC_EN while an entry waits never hangs the unit and every
-# waiting entry is finalised (24 confirmed, 12 overridden). Around each
-# change of the bit the model and the unit disagree on which dispatch blocks
-# are walked: the model reports finalise writes for blocks that it does not
-# walk and blocks written without the wait that it expects (99 mismatches,
-# the first in cycle 9,464). The guides do not say in which cycle a walk
-# samples the bit or whether a started walk goes on.
-KNOWN_FAIL += top_vpc_off_wait
-
-# Bubbles per walked micro-BTB hit, target 0: 1.110 on the threaded-code
-# interpreter (0.081 with the next block held in s1 behind the walk, 0.000
-# waiting in s2, 1.029 lookup repeats) and 1.434 on the switch interpreter
-# (0.280, 0.000 and 1.155).
-# The requirement is missed.
+# Bubbles per walked micro-BTB hit, target 0: 1.116 on the threaded-code
+# interpreter (0.080 with the next block held in s1 behind the walk, 0.000
+# waiting in s2, 1.036 lookup repeats) and 1.414 on the switch interpreter
+# (0.262, 0.000 and 1.153). The requirement is missed.
 KNOWN_FAIL += top_dispatch_bubbles_threaded_interp top_dispatch_bubbles_switch_interp
 
 # Tests that pass under the simulator but fail in the Verilator coverage build,
