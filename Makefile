@@ -55,8 +55,19 @@ versions:
 	@$(formal_versions)
 
 # Lint
-lint: $(addprefix lint-verilator.,$(LINT_BUILDS)) $(addprefix lint-slang.,$(LINT_BUILDS)) lint-mutants
+lint: $(addprefix lint-verilator.,$(LINT_BUILDS)) $(addprefix lint-slang.,$(LINT_BUILDS)) lint-mutants lint-format
 	@echo "lint: $(words $(LINT_BUILDS)) builds clean"
+
+# Every SystemVerilog file keeps the formatter's layout
+FORMAT_FILES = $(sort $(wildcard rtl/*.sv rtl/*.svh rtl/macros/*.v rtl/macros/*.sv dv/*/*.sv dv/*/*.svh dv/unit/*/*.sv dv/unit/*/*.svh formal/*.sv))
+
+lint-format: FORCE
+	@echo "lint: format of $(words $(FORMAT_FILES)) files"
+	@bad=0; for file in $(FORMAT_FILES); do \
+	  verible-verilog-format --verify "$$file" > /dev/null 2>&1 || { echo "lint: $$file is not formatted"; bad=1; }; \
+	done; \
+	if [ $$bad -ne 0 ]; then echo "lint: format FAILED (verible-verilog-format --inplace fixes it)"; exit 1; fi; \
+	echo "lint: format clean"
 
 # Every mutant row must name its line's current number (mutate.py place fixes them)
 lint-mutants: FORCE

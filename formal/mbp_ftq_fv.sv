@@ -178,7 +178,7 @@ module mbp_ftq_fv
     end
   end
 
-  assign enq_d = squash.valid ? squash_first : removal ? removal_ptr : enq_q + ptr_t'(enq_fire);
+  assign enq_d   = squash.valid ? squash_first : removal ? removal_ptr : enq_q + ptr_t'(enq_fire);
   assign fetch_d = squash.valid ? squash_first : fetch_q + ptr_t'(fetch_fire);
 
   // Find the blocks that a request of this cycle dooms. Everything younger than a mispredicted

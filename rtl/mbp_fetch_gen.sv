@@ -478,8 +478,9 @@ module mbp_fetch_gen
   // s2 overrides, or builds the remainder next cycle from a repeat of its own read
   assign s2_region = region_of(s2_pc_q);
   assign s2_bank = bank_of(s2_region, 1'b0);
-  assign repeat_stolen = (steal_i.valid && (steal_i.bank == s2_bank))
-      || walk_reads(vpc_walk_read_i, vpc_walk_bank_i, s2_bank);
+  assign repeat_stolen = (steal_i.valid && (steal_i.bank == s2_bank)) || walk_reads(
+      vpc_walk_read_i, vpc_walk_bank_i, s2_bank
+  );
   assign s2_remainder = s2_act && s2_differs && s2_split && !hold_i && !repeat_stolen
       && (s2_pred_shape_q.exit_kind != ExitTaken);
   assign s2_override = s2_act && s2_differs && !s2_remainder;
@@ -494,10 +495,9 @@ module mbp_fetch_gen
   // Keep a block that may walk out of s1 until an older walk has decided. Its lookup then
   // comes after the older walk's reads, so its own walk starts in the next cycle.
   assign s1_walk_wait = s1_vpc_want && (s2_walk || vpc_busy_i);
-  assign s1_stolen = (steal_i.valid && (steal_i.bank == s1_bank))
-      || walk_reads(vpc_walk_read_i, vpc_walk_bank_i, s1_bank)
-      || (s1_vpc_want && !(|vpc_walk_read_i) && steal_i.valid
-      && (steal_i.bank == (s1_bank ^ 2'b01)));
+  assign s1_stolen = (steal_i.valid && (steal_i.bank == s1_bank)) || walk_reads(
+      vpc_walk_read_i, vpc_walk_bank_i, s1_bank
+  ) || (s1_vpc_want && !(|vpc_walk_read_i) && steal_i.valid && (steal_i.bank == (s1_bank ^ 2'b01)));
   assign s1_advance = s1_act && !s1_stolen;
 
   // Pick the oldest block in flight for a flush replay

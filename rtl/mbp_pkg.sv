@@ -548,7 +548,7 @@ package mbp_pkg;
     logic                   pred_taken;
     logic                   btb_hit;
     logic [BtbWayWidth-1:0] btb_way;
-    logic                   false_hit;  // predecode found no such branch
+    logic                   false_hit;   // predecode found no such branch
   } ftq_rec_t;
 
   typedef struct packed {
@@ -577,11 +577,11 @@ package mbp_pkg;
   } ftq_resolve_info_t;
 
   typedef struct packed {
-    logic       valid;
-    ftq_block_t block;
-    ftq_meta_t  meta;
-    ckpt_t      ckpt;
-    mp_hint_t [NumSlots-1:0] hint;  // ftq_idx is filled in by the FTQ
+    logic                    valid;
+    ftq_block_t              block;
+    ftq_meta_t               meta;
+    ckpt_t                   ckpt;
+    mp_hint_t [NumSlots-1:0] hint;   // ftq_idx is filled in by the FTQ
   } ftq_enq_t;
 
   // Entries squashed in one cycle, from the first up to but excluding the old enqueue pointer
@@ -795,14 +795,14 @@ package mbp_pkg;
 
   // Update-list allocation request, in lane order
   typedef struct packed {
-    logic                       valid;
+    logic                    valid;
     logic [MptLaneWidth-1:0] lane;
-    mpt_set_t                   set;
-    mpt_way_t                   way;
-    mpt_gen_t                   gen;
-    pc_t                        merge_pc;
-    dist_t                      distance;
-    reg_vec_t                   reg_vec;
+    mpt_set_t                set;
+    mpt_way_t                way;
+    mpt_gen_t                gen;
+    pc_t                     merge_pc;
+    dist_t                   distance;
+    reg_vec_t                reg_vec;
   } mpt_alloc_t;
 
   // Outcome of one update-list entry
@@ -843,18 +843,18 @@ package mbp_pkg;
 
   // Table changes and event counts of one cycle, for the reference model
   typedef struct packed {
-    logic                                    flush;
-    logic                                    insert;
-    mpt_set_t                                insert_set;
-    mpt_way_t                                insert_way;
-    mpt_entry_t                              insert_entry;
-    mpt_conf_wr_t [UpdateListEntries-1:0]    conf_wr;
-    logic [MptDropWidth-1:0]                 drops;
-    logic [MptCountWidth-1:0]                ups;
-    logic [MptCountWidth-1:0]                downs;
-    logic [MptDropWidth-1:0]                 drops_stale;   // way written since the lookup
-    logic [MptDropWidth-1:0]                 drops_full;    // no free entry, or past the fourth
-    logic [MptDropWidth-1:0]                 drops_insert;  // outcome met an insert on its way
+    logic                                 flush;
+    logic                                 insert;
+    mpt_set_t                             insert_set;
+    mpt_way_t                             insert_way;
+    mpt_entry_t                           insert_entry;
+    mpt_conf_wr_t [UpdateListEntries-1:0] conf_wr;
+    logic [MptDropWidth-1:0]              drops;
+    logic [MptCountWidth-1:0]             ups;
+    logic [MptCountWidth-1:0]             downs;
+    logic [MptDropWidth-1:0]              drops_stale;   // way written since the lookup
+    logic [MptDropWidth-1:0]              drops_full;    // no free entry, or past the fourth
+    logic [MptDropWidth-1:0]              drops_insert;  // outcome met an insert on its way
   } mpt_change_t;
 
   // Refused training operations in one cycle, at most one per queue
@@ -1022,7 +1022,7 @@ package mbp_pkg;
       else if (has_exit) in_block = block.rec[r].offset <= exit_offset;
       else in_block = 1'b1;
       result.trained[r] = block.rec[r].valid && !block.rec[r].false_hit && in_block;
-      result.cond[r]    = result.trained[r] && (block.rec[r].btype == BrCond);
+      result.cond[r] = result.trained[r] && (block.rec[r].btype == BrCond);
       result.taken[r]   = !interrupted && has_exit && (block.exit_rec == exit_rec_e'(r))
           && (block.exit_kind == ExitTaken);
     end

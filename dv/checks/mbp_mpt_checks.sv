@@ -3,42 +3,42 @@
 module mbp_mpt_checks
   import mbp_pkg::*;
 (
-    input logic                                                  clk_i,
-    input logic                                                  rst_ni,
-    input logic                                                  flush_i,
-    input logic         [          MptSets-1:0][ MptWays-1:0]    valid_q,
-    input mpt_gen_t     [          MptSets-1:0][ MptWays-1:0]    gen_q,
-    input logic                                                  insert_write,
-    input mpt_set_t                                              insert_set,
-    input mpt_way_t                                              insert_way,
-    input ftq_enq_t                                              enq_i,
-    input logic                                                  enq_ready_i,
-    input ftq_idx_t                                              enq_idx_i,
-    input retire_t      [      RetireWidth-1:0]                  retire_i,
-    input logic         [         FtqDepth-1:0][NumSlots-1:0]    used_q,
-    input mpt_rec_t     [         FtqDepth-1:0][NumSlots-1:0]    rec_q,
-    input mp_meta_t     [      RetireWidth-1:0]                  cand_q,
-    input logic         [      RetireWidth-1:0]                  check,
-    input mpt_alloc_t   [ UpdateListAllocs-1:0]                  alloc,
-    input logic         [ UpdateListAllocs-1:0]                  alloc_taken,
-    input mp_meta_t     [UpdateListEntries-1:0]                  list_target,
-    input logic         [UpdateListEntries-1:0]                  target_live,
-    input mpt_outcome_t [UpdateListEntries-1:0]                  outcome,
-    input logic         [UpdateListEntries-1:0]                  update_ok
+    input logic                                               clk_i,
+    input logic                                               rst_ni,
+    input logic                                               flush_i,
+    input logic         [          MptSets-1:0][ MptWays-1:0] valid_q,
+    input mpt_gen_t     [          MptSets-1:0][ MptWays-1:0] gen_q,
+    input logic                                               insert_write,
+    input mpt_set_t                                           insert_set,
+    input mpt_way_t                                           insert_way,
+    input ftq_enq_t                                           enq_i,
+    input logic                                               enq_ready_i,
+    input ftq_idx_t                                           enq_idx_i,
+    input retire_t      [      RetireWidth-1:0]               retire_i,
+    input logic         [         FtqDepth-1:0][NumSlots-1:0] used_q,
+    input mpt_rec_t     [         FtqDepth-1:0][NumSlots-1:0] rec_q,
+    input mp_meta_t     [      RetireWidth-1:0]               cand_q,
+    input logic         [      RetireWidth-1:0]               check,
+    input mpt_alloc_t   [ UpdateListAllocs-1:0]               alloc,
+    input logic         [ UpdateListAllocs-1:0]               alloc_taken,
+    input mp_meta_t     [UpdateListEntries-1:0]               list_target,
+    input logic         [UpdateListEntries-1:0]               target_live,
+    input mpt_outcome_t [UpdateListEntries-1:0]               outcome,
+    input logic         [UpdateListEntries-1:0]               update_ok
 );
 
   // Number every write to a way without bound, so that a payload is named by its write and
   // never by a value that repeats. A record whose way did not hold its generation at the
   // enqueue is one that no lookup makes, and it is not followed.
-  int unsigned way_serial    [MptSets][MptWays];
-  int unsigned record_serial [FtqDepth][NumSlots];
-  bit          record_real   [FtqDepth][NumSlots];
-  int unsigned cand_serial_d [RetireWidth];
-  int unsigned cand_serial_q [RetireWidth];
-  bit          cand_real_d   [RetireWidth];
-  bit          cand_real_q   [RetireWidth];
-  int unsigned entry_serial  [UpdateListEntries];
-  bit          entry_real    [UpdateListEntries];
+  int unsigned way_serial   [          MptSets] [ MptWays];
+  int unsigned record_serial[         FtqDepth] [NumSlots];
+  bit          record_real  [         FtqDepth] [NumSlots];
+  int unsigned cand_serial_d[      RetireWidth];
+  int unsigned cand_serial_q[      RetireWidth];
+  bit          cand_real_d  [      RetireWidth];
+  bit          cand_real_q  [      RetireWidth];
+  int unsigned entry_serial [UpdateListEntries];
+  bit          entry_real   [UpdateListEntries];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -65,10 +65,11 @@ module mbp_mpt_checks
       ftq_idx_t idx;
       idx = retire_i[l].ftq_idx;
       cand_serial_d[l] = 0;
-      cand_real_d[l]   = 1'b0;
+      cand_real_d[l] = 1'b0;
       for (int s = NumSlots - 1; s >= 0; s--) begin
-        if (retire_i[l].valid && used_q[idx][s]
-            && rec_q[idx][s].offset == offset_of(retire_i[l].pc)) begin
+        if (retire_i[l].valid && used_q[idx][s] && rec_q[idx][s].offset == offset_of(
+                retire_i[l].pc
+            )) begin
           cand_serial_d[l] = record_serial[idx][s];
           cand_real_d[l]   = record_real[idx][s];
         end

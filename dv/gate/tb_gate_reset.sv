@@ -9,24 +9,24 @@ module tb_gate_reset;
   localparam int unsigned WatchCycles = 400;
   localparam logic [ApbAddrWidth-1:0] StatusAddr = 'h010;
 
-  logic          clk;
-  logic          rst_n;
-  logic          fetch_valid;
-  logic          fetch_ready;
-  fetch_target_t fetch;
-  mp_hint_t     [NumSlots-1:0] hint;
-  predecode_t    predecode;
-  resolve_t     [ResolveWidth-1:0] resolve;
-  retire_t      [RetireWidth-1:0] retire;
-  mp_stream_t    mp_stream;
-  be_redirect_t  be_redirect;
-  apb_req_t      apb_req;
-  apb_rsp_t      apb_rsp;
-  events_t       events;
+  logic                             clk;
+  logic                             rst_n;
+  logic                             fetch_valid;
+  logic                             fetch_ready;
+  fetch_target_t                    fetch;
+  mp_hint_t      [    NumSlots-1:0] hint;
+  predecode_t                       predecode;
+  resolve_t      [ResolveWidth-1:0] resolve;
+  retire_t       [ RetireWidth-1:0] retire;
+  mp_stream_t                       mp_stream;
+  be_redirect_t                     be_redirect;
+  apb_req_t                         apb_req;
+  apb_rsp_t                         apb_rsp;
+  events_t                          events;
 
-  int unsigned   errors;
-  int unsigned   fetches;
-  int unsigned   reads;
+  int unsigned                      errors;
+  int unsigned                      fetches;
+  int unsigned                      reads;
 
   mbp_top dut (
       .clk_i        (clk),
@@ -52,12 +52,29 @@ module tb_gate_reset;
   task automatic check_known(input string phase);
     logic [NumSlots-1:0] hint_valid;
     for (int slot = 0; slot < NumSlots; slot++) hint_valid[slot] = hint[slot].valid;
-    if ($isunknown(fetch_valid) || $isunknown(hint_valid) || $isunknown(apb_rsp.pready) ||
-        $isunknown(apb_rsp.pslverr) || $isunknown(events)) begin
+    if ($isunknown(
+            fetch_valid
+        ) || $isunknown(
+            hint_valid
+        ) || $isunknown(
+            apb_rsp.pready
+        ) || $isunknown(
+            apb_rsp.pslverr
+        ) || $isunknown(
+            events
+        )) begin
       errors++;
       if (errors <= 10)
-        $display("gate_reset: %s: unknown control output at %0t: fetch_valid %b hint valid %b pready %b pslverr %b events %b",
-                 phase, $time, fetch_valid, hint_valid, apb_rsp.pready, apb_rsp.pslverr, events);
+        $display(
+            "gate_reset: %s: unknown control output at %0t: fetch_valid %b hint valid %b pready %b pslverr %b events %b",
+            phase,
+            $time,
+            fetch_valid,
+            hint_valid,
+            apb_rsp.pready,
+            apb_rsp.pslverr,
+            events
+        );
     end
     if (fetch_valid === 1'b1 && $isunknown(fetch)) begin
       errors++;
@@ -117,7 +134,8 @@ module tb_gate_reset;
       errors++;
       $display("gate_reset: no register read completed");
     end
-    $display("gate_reset: %0d fetch targets, %0d register reads, %0d errors", fetches, reads, errors);
+    $display("gate_reset: %0d fetch targets, %0d register reads, %0d errors", fetches, reads,
+             errors);
     if (errors == 0) $display("PASS gate_reset");
     else $display("FAIL gate_reset");
     $finish;

@@ -12,16 +12,16 @@ module mbp_model_check
     input pc_t  reset_pc_i,
 
     // Ports
-    input logic                           fetch_valid_o,
-    input logic                           fetch_ready_i,
-    input fetch_target_t                  fetch_o,
+    input logic                             fetch_valid_o,
+    input logic                             fetch_ready_i,
+    input fetch_target_t                    fetch_o,
     input mp_hint_t      [    NumSlots-1:0] hint_o,
-    input predecode_t                     predecode_i,
+    input predecode_t                       predecode_i,
     input resolve_t      [ResolveWidth-1:0] resolve_i,
     input retire_t       [ RetireWidth-1:0] retire_i,
-    input mp_stream_t                     mp_stream_i,
-    input be_redirect_t                   be_redirect_i,
-    input events_t                        events_o,
+    input mp_stream_t                       mp_stream_i,
+    input be_redirect_t                     be_redirect_i,
+    input events_t                          events_o,
 
     // Control
     input cfg_t cfg,
@@ -41,18 +41,18 @@ module mbp_model_check
     input vpc_lookup_t   vpc_lookup,
 
     // Training
-    input logic                                 commit_valid,
-    input ftq_commit_t                          commit,
-    input logic                                 commit_ready,
-    input btb_wr_t                              btb_train_wr,
-    input btb_useful_wr_t                       btb_useful_wr,
-    input bim_wr_t                              bim_train_wr,
-    input tage_wr_t        [NumTagged-1:0]      tag_train_wr,
-    input tage_useful_wr_t [NumTagged-1:0]      tag_useful_wr,
-    input use_alt_upd_t                         use_alt_upd,
-    input logic                                 tage_age,
-    input train_drop_t                          train_drop,
-    input event_counts_t                        event_counts,
+    input logic                            commit_valid,
+    input ftq_commit_t                     commit,
+    input logic                            commit_ready,
+    input btb_wr_t                         btb_train_wr,
+    input btb_useful_wr_t                  btb_useful_wr,
+    input bim_wr_t                         bim_train_wr,
+    input tage_wr_t        [NumTagged-1:0] tag_train_wr,
+    input tage_useful_wr_t [NumTagged-1:0] tag_useful_wr,
+    input use_alt_upd_t                    use_alt_upd,
+    input logic                            tage_age,
+    input train_drop_t                     train_drop,
+    input event_counts_t                   event_counts,
 
     // Merge-point nets. A net that mbp_top lacks stays unknown, and its group reports
     // that the check cannot run.
@@ -108,8 +108,8 @@ module mbp_model_check
       logic [NumTagged-1:0] useful_valid;
       model.cycle++;
       vpc_model.vpc_en_last = model.cfg.vpc_en;
-      model.cfg = cfg;
-      snap      = null;
+      model.cfg             = cfg;
+      snap                  = null;
 
       if (init_busy) begin
         model.on_requests(resolve_i, predecode_i, be_redirect_i, 1'b1);
@@ -129,7 +129,8 @@ module mbp_model_check
           model.on_fetch(fetch_o);
         end else begin
           for (int s = 0; s < NumSlots; s++)
-            if (hint_o[s].valid) model.report(ChkMerge, $sformatf("hint on slot %0d without a transfer", s));
+          if (hint_o[s].valid)
+            model.report(ChkMerge, $sformatf("hint on slot %0d without a transfer", s));
         end
         model.mpp.begin_cycle(context_flush);
         model.on_retire(retire_i);
@@ -147,7 +148,8 @@ module mbp_model_check
           model.enq_wait = ftq_enq_wait;
           model.on_enq(ftq_enq);
         end
-        if (ftq_fin.valid === 1'b1 || ftq_fin.drop === 1'b1) vpc_model.on_fin(ftq_fin, context_flush);
+        if (ftq_fin.valid === 1'b1 || ftq_fin.drop === 1'b1)
+          vpc_model.on_fin(ftq_fin, context_flush);
         if (restart.valid) model.on_restart(restart);
         if (snap != null) model.keep_lookup(snap);
 
@@ -156,10 +158,25 @@ module mbp_model_check
           tag_valid[t]    = tag_train_wr[t].valid;
           useful_valid[t] = tag_useful_wr[t].valid;
         end
-        if ($isunknown({lookup.valid, ftq_enq.valid, ftq_enq_ready, restart.valid, commit_valid,
-                        commit_ready, btb_train_wr.valid, btb_useful_wr.valid,
-                        bim_train_wr.valid, use_alt_upd.valid, tage_age, tag_valid,
-                        useful_valid, train_drop.valid, events_o.train_drop})) begin
+        if ($isunknown(
+                {
+                  lookup.valid,
+                  ftq_enq.valid,
+                  ftq_enq_ready,
+                  restart.valid,
+                  commit_valid,
+                  commit_ready,
+                  btb_train_wr.valid,
+                  btb_useful_wr.valid,
+                  bim_train_wr.valid,
+                  use_alt_upd.valid,
+                  tage_age,
+                  tag_valid,
+                  useful_valid,
+                  train_drop.valid,
+                  events_o.train_drop
+                }
+            )) begin
           unknown_once(0, ChkEnq, $isunknown({lookup.valid, ftq_enq.valid, ftq_enq_ready}),
                        "lookup or FTQ write valid");
           unknown_once(1, ChkRestart, $isunknown(restart.valid), "restart valid");
@@ -213,14 +230,14 @@ module mbp_model_check
   // episode inserts at most once.
   localparam int unsigned InsertDelay = 3;
 
-  logic                                  episode_q;
-  pc_t                                   episode_pc_q;
-  logic [15:0]                           episode_seq_q;
-  logic [InsertDelay-1:0]                episode_d;
-  pc_t         [InsertDelay-1:0]         episode_pc_d;
-  logic [InsertDelay-1:0][15:0]          episode_seq_d;
-  logic [15:0]                           inserted_seq_q;
-  logic                                  inserted_q;
+  logic                         episode_q;
+  pc_t                          episode_pc_q;
+  logic [           15:0]       episode_seq_q;
+  logic [InsertDelay-1:0]       episode_d;
+  pc_t  [InsertDelay-1:0]       episode_pc_d;
+  logic [InsertDelay-1:0][15:0] episode_seq_d;
+  logic [           15:0]       inserted_seq_q;
+  logic                         inserted_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -255,8 +272,11 @@ module mbp_model_check
       mp_insert.valid === 1'b1 |-> episode_d[InsertDelay-1] &&
           mp_insert.br_pc == episode_pc_d[InsertDelay-1] &&
           !(inserted_q && inserted_seq_q == episode_seq_d[InsertDelay-1]))
-  else model.report(ChkMpTag, $sformatf("insert of %h names no episode live at its merge, or one that already inserted",
-                                        mp_insert.br_pc));
+  else
+    model.report(ChkMpTag, $sformatf(
+                 "insert of %h names no episode live at its merge, or one that already inserted",
+                 mp_insert.br_pc
+                 ));
 
   bit unknown_seen[11];
 

@@ -23,19 +23,19 @@ typedef struct packed {
 
 // JRS and latency-table training of one committed block, written a cycle after the handshake
 typedef struct {
-  longint unsigned cycle;
-  ftq_idx_t        ftq_idx;
-  bit              cond[NumRecords];
-  bit              right[NumRecords];
-  bit              resolved[NumRecords];
-  latency_t        sample[NumRecords];
-  pc_t             br_pc[NumRecords];
-  hist_ckpt_t      hist;
+  longint unsigned              cycle;
+  ftq_idx_t                     ftq_idx;
+  bit                           cond[NumRecords];
+  bit                           right[NumRecords];
+  bit                           resolved[NumRecords];
+  latency_t sample[NumRecords];
+  pc_t                          br_pc[NumRecords];
+  hist_ckpt_t                   hist;
 } mpp_train_t;
 
 // Merge that the wrong-path buffer owes the table
 typedef struct packed {
-  longint unsigned cycle;  // retirement that found it
+  longint unsigned cycle;   // retirement that found it
   mp_insert_t      insert;
 } mpp_due_t;
 
@@ -56,8 +56,8 @@ typedef struct packed {
   dist_t                  distance;
   reg_vec_t               reg_vec;
   int unsigned            count;
-  longint unsigned        group;  // cycle of its branch's retire group
-  int unsigned            lane;   // its branch's lane in that group
+  longint unsigned        group;     // cycle of its branch's retire group
+  int unsigned            lane;      // its branch's lane in that group
 } mpp_list_t;
 
 typedef struct packed {
@@ -155,53 +155,53 @@ class model_mpp;
   mbp_model parent;
 
   // Merge-point table and the slot records of every FTQ index
-  mpp_entry_t   mpt[MptSets][MptWays];
-  offset_t      rec_offset[FtqDepth][NumSlots];
-  mp_meta_t     rec_mp[FtqDepth][NumSlots];
-  bit           rec_written[FtqDepth][NumSlots];
+  mpp_entry_t mpt[MptSets][MptWays];
+  offset_t rec_offset[FtqDepth][NumSlots];
+  mp_meta_t rec_mp[FtqDepth][NumSlots];
+  bit rec_written[FtqDepth][NumSlots];
 
   // Confidence training in flight
-  mpp_train_t   trains[$];
+  mpp_train_t trains[$];
 
   // Wrong-path buffer
-  bit              ep_live;
-  pc_t             ep_br_pc;
-  ftq_idx_t        ep_ftq_idx;
+  bit ep_live;
+  pc_t ep_br_pc;
+  ftq_idx_t ep_ftq_idx;
   longint unsigned ep_ptr;
-  bit              ep_open;
-  bit              ep_probing;
-  int unsigned     ep_captured;
-  int unsigned     ep_steps;
-  reg_vec_t        ep_correct;
-  pc_t             ep_tag_pc[WpbSets][$];
-  int unsigned     ep_tag_num[WpbSets][$];
-  reg_vec_t        ep_union[MergeWindow+1];
-  bit              stream_open;
+  bit ep_open;
+  bit ep_probing;
+  int unsigned ep_captured;
+  int unsigned ep_steps;
+  reg_vec_t ep_correct;
+  pc_t ep_tag_pc[WpbSets][$];
+  int unsigned ep_tag_num[WpbSets][$];
+  reg_vec_t ep_union[MergeWindow+1];
+  bit stream_open;
   longint unsigned stream_ptr;
-  bit              abandoned_now;
-  mpp_due_t        inserts_due[$];
+  bit abandoned_now;
+  mpp_due_t inserts_due[$];
 
   // Update list
-  mpp_list_t    list[$];
-  mpp_group_t   groups[$];
+  mpp_list_t list[$];
+  mpp_group_t groups[$];
   mpp_outcome_t outcomes[$];
-  bit           insert_next;
-  mp_insert_t   insert_pending;
-  mpp_change_t  change_due;
-  bit           change_due_valid;
-  bit           flush_now;
+  bit insert_next;
+  mp_insert_t insert_pending;
+  mpp_change_t change_due;
+  bit change_due_valid;
+  bit flush_now;
 
   // Event pulses owed by the unit, and the counts of the cycles whose pulses are due
-  int unsigned  owed[MppEvents];
-  int unsigned  expected[MppEvents];
+  int unsigned owed[MppEvents];
+  int unsigned expected[MppEvents];
   longint unsigned counted[MppEvents];
   longint unsigned count_cycle[$];
-  int unsigned  count_due[$][MppCountedEvents];
+  int unsigned count_due[$][MppCountedEvents];
 
   // Occurrences that a debt of 255 pulses per event would have lost
-  int unsigned  old_debt[MppCountedEvents];
+  int unsigned old_debt[MppCountedEvents];
   longint unsigned old_lost[MppCountedEvents];
-  int unsigned  old_debt_worst[MppCountedEvents];
+  int unsigned old_debt_worst[MppCountedEvents];
   longint unsigned stat_multi_cycles[MppCountedEvents];
 
   // Most occurrences in one cycle, and the longest stretch of cycles with more occurrences
@@ -210,41 +210,41 @@ class model_mpp;
   // a new lowest sum can be that cycle, so the lowest sums are kept in a list. The list keeps
   // the newest RateLows, so that a quiet run does not grow it without bound, and a stretch
   // longer than that many cycles can be reported short.
-  int unsigned  stat_peak[MppCountedEvents];
-  longint       rate_sum[MppCountedEvents];
-  longint       rate_cycles;
-  longint       rate_low_sum[MppCountedEvents][$];
-  longint       rate_low_cycle[MppCountedEvents][$];
-  longint       stat_longest_above[MppCountedEvents];
+  int unsigned stat_peak[MppCountedEvents];
+  longint rate_sum[MppCountedEvents];
+  longint rate_cycles;
+  longint rate_low_sum[MppCountedEvents][$];
+  longint rate_low_cycle[MppCountedEvents][$];
+  longint stat_longest_above[MppCountedEvents];
 
   // Figures
-  int unsigned  buckets[3][2];
-  int unsigned  stat_slots_used;
-  int unsigned  stat_hints_enq;
-  int unsigned  stat_episodes;
-  int unsigned  stat_probes;
-  int unsigned  stat_merges;
-  int unsigned  stat_allocs;
-  int unsigned  stat_candidates;
-  int unsigned  stat_drops[MppDropReasons];
-  int unsigned  stat_ends[MppEnds];
+  int unsigned buckets[3][2];
+  int unsigned stat_slots_used;
+  int unsigned stat_hints_enq;
+  int unsigned stat_episodes;
+  int unsigned stat_probes;
+  int unsigned stat_merges;
+  int unsigned stat_allocs;
+  int unsigned stat_candidates;
+  int unsigned stat_drops[MppDropReasons];
+  int unsigned stat_ends[MppEnds];
   longint unsigned stat_end_counts[MppEnds];
   longint unsigned stat_full_cycles;
-  int unsigned  stat_insert_kind[4];  // miss, new merge PC, same merge PC, same payload
-  int unsigned  stat_insert_race;
-  int unsigned  stat_window[2];
-  int unsigned  stat_fill_older;
-  int unsigned  stat_flush_live;
-  int unsigned  stat_flush_list;
-  int unsigned  stat_probe_full;
-  int unsigned  stat_eight_probe_full;
-  int unsigned  stat_eight_probe;
-  int unsigned  stat_eight_full;
-  int unsigned  stat_eight_cycles;
-  int unsigned  stat_eight_run;
-  int unsigned  stat_eight_longest;
-  int unsigned  stat_inserts_seen;
-  int unsigned  stat_conf_writes;
+  int unsigned stat_insert_kind[4];  // miss, new merge PC, same merge PC, same payload
+  int unsigned stat_insert_race;
+  int unsigned stat_window[2];
+  int unsigned stat_fill_older;
+  int unsigned stat_flush_live;
+  int unsigned stat_flush_list;
+  int unsigned stat_probe_full;
+  int unsigned stat_eight_probe_full;
+  int unsigned stat_eight_probe;
+  int unsigned stat_eight_full;
+  int unsigned stat_eight_cycles;
+  int unsigned stat_eight_run;
+  int unsigned stat_eight_longest;
+  int unsigned stat_inserts_seen;
+  int unsigned stat_conf_writes;
 
   function new(mbp_model owner);
     parent = owner;
@@ -295,10 +295,10 @@ class model_mpp;
 
   // Decision for a slot from the tables as they stand at the start of the cycle
   function mpp_slot_t decide(ftq_block_t blk, tage_pred_t p, hist_ckpt_t h, int unsigned s);
-    mpp_slot_t  d;
-    pc_t        br_pc;
-    logic [MptSetWidth-1:0] set;
-    bit         pick;
+    mpp_slot_t                   d;
+    pc_t                         br_pc;
+    logic      [MptSetWidth-1:0] set;
+    bit                          pick;
     d = '0;
     d.conf = ConfNone;
     if (!blk.rec[s].valid || blk.rec[s].btype != BrCond) return d;
@@ -336,15 +336,26 @@ class model_mpp;
       mpp_slot_t want;
       want = decide(entry.block, entry.tage[s], entry.hist, s);
       if (enq.meta.conf[s] != want.conf)
-        parent.report(ChkConf, $sformatf("block %0d slot %0d: expected confidence %s, seen %s",
-                                         entry.ptr, s, want.conf.name(), enq.meta.conf[s].name()));
+        parent.report(ChkConf, $sformatf(
+                      "block %0d slot %0d: expected confidence %s, seen %s",
+                      entry.ptr,
+                      s,
+                      want.conf.name(),
+                      enq.meta.conf[s].name()
+                      ));
       if (enq.meta.mp[s] != want.mp || enq.hint[s] != want.hint)
-        parent.report(ChkMerge, $sformatf("block %0d slot %0d: expected metadata %h hint %h, seen %h hint %h",
-                                          entry.ptr, s, want.mp, want.hint, enq.meta.mp[s],
-                                          enq.hint[s]));
+        parent.report(ChkMerge, $sformatf(
+                      "block %0d slot %0d: expected metadata %h hint %h, seen %h hint %h",
+                      entry.ptr,
+                      s,
+                      want.mp,
+                      want.hint,
+                      enq.meta.mp[s],
+                      enq.hint[s]
+                      ));
 
       // Follow the unit after a mismatch so that one fault is reported once
-      entry.mpp_mp[s]   = enq.meta.mp[s];
+      entry.mpp_mp[s] = enq.meta.mp[s];
       entry.mpp_hint[s] = enq.hint[s];
       entry.mpp_hint[s].ftq_idx = ftq_idx_t'(entry.ptr);
       if (want.conf != ConfNone) buckets[want.conf][want.slow]++;
@@ -373,16 +384,21 @@ class model_mpp;
     for (int s = 0; s < NumSlots; s++) begin
       mp_hint_t want;
       mp_hint_t earlier;
-      want        = entry.mpp_hint[s];
-      earlier      = want;
-      want.valid  = hint_kept(want, entry.block, s);
+      want          = entry.mpp_hint[s];
+      earlier       = want;
+      want.valid    = hint_kept(want, entry.block, s);
       earlier.valid = hint_kept(earlier, entry.block_sent, s);
       if (hint[s].valid == want.valid && (!want.valid || hint[s] == want)) continue;
       if (entry.repaired && parent.cycle - entry.repair_cycle <= 2 &&
           hint[s].valid == earlier.valid && (!earlier.valid || hint[s] == earlier))
         continue;
-      parent.report(ChkMerge, $sformatf("hint of block %0d slot %0d: expected %h, seen %h",
-                                        entry.ptr, s, want.valid ? want : '0, hint[s]));
+      parent.report(ChkMerge, $sformatf(
+                    "hint of block %0d slot %0d: expected %h, seen %h",
+                    entry.ptr,
+                    s,
+                    want.valid ? want : '0,
+                    hint[s]
+                    ));
     end
   endfunction
 
@@ -423,15 +439,15 @@ class model_mpp;
         if (!t.cond[r]) continue;
         j = model_jrs_idx(t.br_pc[r], t.hist);
         want.jrs_valid[r] = 1'b1;
-        want.jrs_idx[r]   = j;
+        want.jrs_idx[r] = j;
         if (!t.right[r]) want.jrs_ctr[r] = '0;
         else want.jrs_ctr[r] = (parent.jrs[j] == 4'd15) ? 4'd15 : parent.jrs[j] + 4'd1;
         if (!t.resolved[r]) continue;
         k = model_blt_idx(t.br_pc[r]);
         delta = (int'(t.sample[r]) <<< 4) - int'(parent.blt[k]);
         want.blt_valid[r] = 1'b1;
-        want.blt_idx[r]   = k;
-        want.blt_avg[r]   = BltAvgWidth'(int'(parent.blt[k]) + (delta >>> parent.cfg.lat_weight));
+        want.blt_idx[r] = k;
+        want.blt_avg[r] = BltAvgWidth'(int'(parent.blt[k]) + (delta >>> parent.cfg.lat_weight));
       end
     end
     if (seen_known) begin
@@ -445,7 +461,8 @@ class model_mpp;
       end
       if (a.jrs_valid == '0 && a.blt_valid == '0) {a.ftq_idx, b.ftq_idx} = '0;
       if (a != b) begin
-        parent.report(ChkConf, $sformatf("JRS and latency writes: expected %h, seen %h", want, seen));
+        parent.report(ChkConf, $sformatf("JRS and latency writes: expected %h, seen %h", want, seen
+                      ));
         want = seen;
       end
     end
@@ -474,7 +491,7 @@ class model_mpp;
     int unsigned set;
     set = wpb_set_of(pc);
     for (int k = 0; k < ep_tag_pc[set].size(); k++)
-      if (ep_tag_pc[set][k] == pc) return ep_tag_num[set][k];
+    if (ep_tag_pc[set][k] == pc) return ep_tag_num[set][k];
     return 0;
   endfunction
 
@@ -528,25 +545,25 @@ class model_mpp;
   endfunction
 
   function void on_stream(mp_stream_t beat, retire_t [RetireWidth-1:0] retire);
-    pc_t      known[$];
+    pc_t known[$];
     if (!beat.valid || flush_now) return;
     if (beat.start) begin
       longint unsigned ptr;
       bit live;
       bit older;
       bit own_retired;
-      live  = parent.live_ptr(beat.ftq_idx, ptr);
+      live = parent.live_ptr(beat.ftq_idx, ptr);
       older = live && stream_open && ptr < stream_ptr;
       stream_open = !beat.last;
-      stream_ptr  = ptr;
+      stream_ptr = ptr;
       end_episode("new start beat");
       if (!beat.cond || !parent.cfg.mpp_en) return;
 
       // A start beat after its own branch retired breaks the port rule
       own_retired = 0;
       foreach (retire[l])
-        if (retire[l].valid && retire[l].pc == beat.br_pc && retire[l].ftq_idx == beat.ftq_idx)
-          own_retired = 1;
+      if (retire[l].valid && retire[l].pc == beat.br_pc && retire[l].ftq_idx == beat.ftq_idx)
+        own_retired = 1;
       if (own_retired) begin
         abandon();
         return;
@@ -571,14 +588,18 @@ class model_mpp;
 
       // One live misprediction tags the buffer: the named entry is live and mispredicted there
       if (!live) begin
-        parent.report(ChkMpTag, $sformatf("start beat of %h names block %0d, which is not live",
-                                          beat.br_pc, beat.ftq_idx));
+        parent.report(
+            ChkMpTag, $sformatf(
+            "start beat of %h names block %0d, which is not live", beat.br_pc, beat.ftq_idx));
       end else begin
         int rec;
         rec = parent.find_record(parent.ftq[ptr%FtqDepth].block, pc_offset(beat.br_pc));
         if (rec < 0 || !parent.ftq[ptr%FtqDepth].resolve[rec].mispredict)
-          parent.report(ChkMpTag, $sformatf("start beat of %h in block %0d, which has no mispredicted branch there",
-                                            beat.br_pc, beat.ftq_idx));
+          parent.report(ChkMpTag, $sformatf(
+                        "start beat of %h in block %0d, which has no mispredicted branch there",
+                        beat.br_pc,
+                        beat.ftq_idx
+                        ));
       end
       return;
     end
@@ -587,14 +608,14 @@ class model_mpp;
 
     // PCs in the array at the start of the cycle, and those of earlier lanes, are not inserted
     foreach (ep_tag_pc[s])
-      for (int k = 0; k < ep_tag_pc[s].size(); k++) known.push_back(ep_tag_pc[s][k]);
+    for (int k = 0; k < ep_tag_pc[s].size(); k++) known.push_back(ep_tag_pc[s][k]);
     for (int i = 0; i < WrongPathWidth; i++) begin
       int unsigned n;
       int unsigned set;
       pc_t         pc;
       if (!beat.insn[i].valid || ep_captured >= MergeWindow) continue;
       pc = beat.insn[i].pc;
-      n  = ++ep_captured;
+      n = ++ep_captured;
       ep_union[n] = ep_union[n-1] | mpp_dest(beat.insn[i].rd_valid, beat.insn[i].rd);
       if (pc inside {known}) continue;
       known.push_back(pc);
@@ -616,9 +637,12 @@ class model_mpp;
     if (inserts_due.size() != 0 && inserts_due[0].cycle + 3 == parent.cycle)
       want = inserts_due.pop_front().insert;
     while (inserts_due.size() != 0 && inserts_due[0].cycle + 3 < parent.cycle) begin
-      parent.report(ChkWpb, $sformatf("merge of %h at %h found in cycle %0d was not inserted",
-                                      inserts_due[0].insert.br_pc, inserts_due[0].insert.merge_pc,
-                                      inserts_due[0].cycle));
+      parent.report(ChkWpb, $sformatf(
+                    "merge of %h at %h found in cycle %0d was not inserted",
+                    inserts_due[0].insert.br_pc,
+                    inserts_due[0].insert.merge_pc,
+                    inserts_due[0].cycle
+                    ));
       void'(inserts_due.pop_front());
     end
     if (!seen_known) begin
@@ -644,8 +668,8 @@ class model_mpp;
     if (missing_reported.exists(name)) return;
     missing_reported[name] = 1'b1;
     parent.report((name == "conf_upd") ? ChkConf : (name == "mp_insert") ? ChkWpb : ChkUlist,
-                  $sformatf("mbp_top has no %s net, or it is unknown, so its check cannot run",
-                            name));
+                  $sformatf("mbp_top has no %s net, or it is unknown, so its check cannot run", name
+                  ));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -710,11 +734,11 @@ class model_mpp;
   function void table_cycle(retire_t [RetireWidth-1:0] retire);
     mpp_change_t  ch;
     mpp_group_t   g;
-    mpp_list_t    kept[$];
-    mpp_list_t    added[$];
-    mpp_outcome_t decided[$];
+    mpp_list_t    kept       [$];
+    mpp_list_t    added      [$];
+    mpp_outcome_t decided    [$];
     int unsigned  free_slots;
-    int           sums[int unsigned];
+    int           sums       [int unsigned];
     int           insert_key;
 
     ch.flush  = flush_now;
@@ -755,7 +779,7 @@ class model_mpp;
       for (int s = 0; s < NumSlots; s++) begin
         if (rec_mp[idx][s].used && rec_offset[idx][s] == pc_offset(retire[l].pc)) begin
           g.cand.push_back('{lane: l, set: rec_mp[idx][s].set, way: rec_mp[idx][s].way,
-                             gen: rec_mp[idx][s].gen, written: rec_written[idx][s]});
+                           gen: rec_mp[idx][s].gen, written: rec_written[idx][s]});
           stat_candidates++;
           break;
         end
@@ -774,8 +798,9 @@ class model_mpp;
         stat_drops[DropEntryWritten]++;
         ch.drops++;
         ch.drops_stale++;
-      end else if (groups.size() != 0 && groups[0].cycle + 2 == parent.cycle &&
-          count_group(l, groups[0], right, why)) begin
+      end else if (groups.size() != 0 && groups[0].cycle + 2 == parent.cycle && count_group(
+              l, groups[0], right, why
+          )) begin
         decided.push_back('{set: l.set, way: l.way, gen: l.gen, right: right});
         stat_ends[why]++;
         stat_end_counts[why] += l.count;
@@ -791,17 +816,17 @@ class model_mpp;
         c = groups[0].cand[k];
         e = mpt[c.set][c.way];
         if (!e.valid || e.gen != c.gen || c.written) begin
-          stat_drops[e.valid ? DropCandGen : DropCandInvalid]++;
+          stat_drops[e.valid?DropCandGen : DropCandInvalid]++;
           ch.drops++;
           ch.drops_stale++;
         end else if (added.size() == UpdateListAllocs || added.size() == free_slots) begin
-          stat_drops[(added.size() == UpdateListAllocs) ? DropCandFifth : DropCandFull]++;
+          stat_drops[(added.size()==UpdateListAllocs)?DropCandFifth : DropCandFull]++;
           ch.drops++;
           ch.drops_full++;
         end else begin
           added.push_back('{set: c.set, way: c.way, gen: c.gen, merge_pc: e.merge_pc,
-                            distance: e.distance, reg_vec: e.reg_vec, count: 0,
-                            group: groups[0].cycle, lane: c.lane});
+                          distance: e.distance, reg_vec: e.reg_vec, count: 0,
+                          group: groups[0].cycle, lane: c.lane});
           stat_allocs++;
         end
       end
@@ -817,8 +842,8 @@ class model_mpp;
       set = model_mpt_set(insert_pending.br_pc);
       way = insert_way(set, model_mpt_tag(insert_pending.br_pc));
       hit = mpt[set][way].valid && mpt[set][way].tag == model_mpt_tag(insert_pending.br_pc);
-      ch.insert_set   = set;
-      ch.insert_way   = way;
+      ch.insert_set = set;
+      ch.insert_way = way;
       ch.insert_entry = inserted(mpt[set][way], insert_pending, hit);
       stat_insert_kind[!hit ? 0 : (mpt[set][way].merge_pc != insert_pending.merge_pc) ? 1 :
                        (mpt[set][way].distance == ch.insert_entry.distance &&
@@ -856,7 +881,7 @@ class model_mpp;
       key = o.set * MptWays + o.way;
       // A stale outcome counts as stale also when an insert meets its way in this cycle
       if (!mpt[o.set][o.way].valid || mpt[o.set][o.way].gen != o.gen) begin
-        stat_drops[mpt[o.set][o.way].valid ? DropOutGen : DropOutInvalid]++;
+        stat_drops[mpt[o.set][o.way].valid?DropOutGen : DropOutInvalid]++;
         ch.drops++;
         ch.drops_stale++;
       end else if (int'(key) == insert_key) begin
@@ -939,7 +964,7 @@ class model_mpp;
     rate_sum[e] += longint'(count) - 1;
 
     // Find the earliest kept sum below the new one
-    low = 0;
+    low  = 0;
     high = rate_low_sum[e].size();
     while (low < high) begin
       int middle;
@@ -955,9 +980,9 @@ class model_mpp;
   // Sync point (c): the table-change net shows last cycle's changes. After a mismatch the
   // model takes the unit's table entries, so one fault is reported once.
   function void check_change(mpt_change_t seen, bit seen_known);
-    mpp_change_t want;
-    string       diff;
-    logic [MptConfWidth-1:0] seen_conf[int unsigned];
+    mpp_change_t                    want;
+    string                          diff;
+    logic        [MptConfWidth-1:0] seen_conf[int unsigned];
     if (!change_due_valid) return;
     change_due_valid = 1'b0;
     want = change_due;
@@ -967,31 +992,65 @@ class model_mpp;
       return;
     end
     diff = "";
-    if (seen.flush !== want.flush) diff = {diff, $sformatf(" flush %0b/%0b", want.flush, seen.flush)};
+    if (seen.flush !== want.flush)
+      diff = {diff, $sformatf(" flush %0b/%0b", want.flush, seen.flush)};
     if (seen.insert !== want.insert || seen.insert_set !== want.insert_set ||
         seen.insert_way !== want.insert_way || seen.insert_entry !== want.insert_entry)
-      diff = {diff, $sformatf(" insert %0b %0d/%0d %h / %0b %0d/%0d %h", want.insert,
-                              want.insert_set, want.insert_way, want.insert_entry, seen.insert,
-                              seen.insert_set, seen.insert_way, seen.insert_entry)};
+      diff = {
+        diff,
+        $sformatf(
+            " insert %0b %0d/%0d %h / %0b %0d/%0d %h",
+            want.insert,
+            want.insert_set,
+            want.insert_way,
+            want.insert_entry,
+            seen.insert,
+            seen.insert_set,
+            seen.insert_way,
+            seen.insert_entry
+        )
+      };
     foreach (seen.conf_wr[i]) begin
-      if ($isunknown(seen.conf_wr[i].valid)) diff = {diff, $sformatf(" conf_wr[%0d] valid unknown", i)};
+      if ($isunknown(seen.conf_wr[i].valid))
+        diff = {diff, $sformatf(" conf_wr[%0d] valid unknown", i)};
       if (seen.conf_wr[i].valid !== 1'b1) continue;
-      seen_conf[seen.conf_wr[i].set * MptWays + seen.conf_wr[i].way] = seen.conf_wr[i].conf;
+      seen_conf[seen.conf_wr[i].set*MptWays+seen.conf_wr[i].way] = seen.conf_wr[i].conf;
     end
     if (seen_conf != want.conf) begin
       diff = {diff, " confidence writes (set.way=value) expected"};
-      foreach (want.conf[k]) diff = {diff, $sformatf(" %0d.%0d=%0d", k / MptWays, k % MptWays, want.conf[k])};
+      foreach (want.conf[k])
+      diff = {diff, $sformatf(" %0d.%0d=%0d", k / MptWays, k % MptWays, want.conf[k])};
       diff = {diff, ", seen"};
-      foreach (seen_conf[k]) diff = {diff, $sformatf(" %0d.%0d=%0d", k / MptWays, k % MptWays, seen_conf[k])};
+      foreach (seen_conf[k])
+      diff = {diff, $sformatf(" %0d.%0d=%0d", k / MptWays, k % MptWays, seen_conf[k])};
     end
     if (seen.drops !== want.drops || seen.ups !== want.ups || seen.downs !== want.downs)
-      diff = {diff, $sformatf(" drops/ups/downs %0d/%0d/%0d, seen %0d/%0d/%0d", want.drops,
-                              want.ups, want.downs, seen.drops, seen.ups, seen.downs)};
+      diff = {
+        diff,
+        $sformatf(
+            " drops/ups/downs %0d/%0d/%0d, seen %0d/%0d/%0d",
+            want.drops,
+            want.ups,
+            want.downs,
+            seen.drops,
+            seen.ups,
+            seen.downs
+        )
+      };
     if (seen.drops_stale !== want.drops_stale || seen.drops_full !== want.drops_full ||
         seen.drops_insert !== want.drops_insert)
-      diff = {diff, $sformatf(" drops stale/full/insert %0d/%0d/%0d, seen %0d/%0d/%0d",
-                              want.drops_stale, want.drops_full, want.drops_insert,
-                              seen.drops_stale, seen.drops_full, seen.drops_insert)};
+      diff = {
+        diff,
+        $sformatf(
+            " drops stale/full/insert %0d/%0d/%0d, seen %0d/%0d/%0d",
+            want.drops_stale,
+            want.drops_full,
+            want.drops_insert,
+            seen.drops_stale,
+            seen.drops_full,
+            seen.drops_insert
+        )
+      };
     if (diff == "") return;
     parent.report(ChkUlist, $sformatf("table changes of cycle %0d:%s", parent.cycle - 1, diff));
     if (seen.insert) mpt[seen.insert_set][seen.insert_way] = seen.insert_entry;
@@ -1041,7 +1100,7 @@ class model_mpp;
     if (ep_live) stat_flush_live++;
     end_episode("context flush");
     while (inserts_due.size() != 0 && inserts_due[$].cycle + 3 > parent.cycle)
-      void'(inserts_due.pop_back());
+    void'(inserts_due.pop_back());
   endfunction
 
   function check_e event_group(int unsigned e);
@@ -1051,16 +1110,22 @@ class model_mpp;
   // A pulse pays one occurrence of a single event. The bit of a counted event is set
   // exactly in the second cycle after a cycle with occurrences.
   function void on_events(events_t ev);
-    logic [MppEvents-1:0] seen;
-    int unsigned          due[MppCountedEvents];
-    longint unsigned      due_cycle;
-    seen = {ev.hint_sent, ev.merge_found, ev.episode_abandoned, ev.update_drop, ev.mp_conf_up,
-            ev.mp_conf_down};
+    logic            [MppEvents-1:0] seen;
+    int unsigned                     due       [MppCountedEvents];
+    longint unsigned                 due_cycle;
+    seen = {
+      ev.hint_sent,
+      ev.merge_found,
+      ev.episode_abandoned,
+      ev.update_drop,
+      ev.mp_conf_up,
+      ev.mp_conf_down
+    };
     for (int e = 0; e < MppEvents; e++) begin
       if (e inside {EvDrop, EvUp, EvDown} || !seen[MppEvents-1-e]) continue;
       if (owed[e] == 0)
-        parent.report(event_group(e), $sformatf("%s pulse with no occurrence owed",
-                                                mpp_event_name(e)));
+        parent.report(event_group(e), $sformatf(
+                      "%s pulse with no occurrence owed", mpp_event_name(e)));
       else owed[e]--;
     end
 
@@ -1078,20 +1143,30 @@ class model_mpp;
     end
     for (int e = 0; e < MppCountedEvents; e++) begin
       if (seen[MppEvents-1-(EvDrop+e)] != (due[e] != 0))
-        parent.report(ChkUlist, $sformatf("%s bit %0b in cycle %0d, cycle %0d had %0d occurrences",
-                                          mpp_event_name(EvDrop + e), seen[MppEvents-1-(EvDrop+e)],
-                                          parent.cycle, due_cycle, due[e]));
+        parent.report(ChkUlist, $sformatf(
+                      "%s bit %0b in cycle %0d, cycle %0d had %0d occurrences",
+                      mpp_event_name(
+                          EvDrop + e
+                      ),
+                      seen[MppEvents-1-(EvDrop+e)],
+                      parent.cycle,
+                      due_cycle,
+                      due[e]
+                      ));
     end
   endfunction
 
   function void final_check();
     foreach (owed[e])
-      if (owed[e] != 0)
-        parent.report(event_group(e), $sformatf("%0d %s occurrences never pulsed", owed[e],
-                                                mpp_event_name(e)));
+    if (owed[e] != 0)
+      parent.report(event_group(e), $sformatf(
+                    "%0d %s occurrences never pulsed", owed[e], mpp_event_name(e)));
     foreach (inserts_due[i])
-      parent.report(ChkWpb, $sformatf("merge of %h at %h never reached the insert net",
-                                      inserts_due[i].insert.br_pc, inserts_due[i].insert.merge_pc));
+    parent.report(ChkWpb, $sformatf(
+                  "merge of %h at %h never reached the insert net",
+                  inserts_due[i].insert.br_pc,
+                  inserts_due[i].insert.merge_pc
+                  ));
   endfunction
 
   function int unsigned drop_total();
@@ -1102,32 +1177,48 @@ class model_mpp;
   // Drops by reason, and how the list's entries were decided, from the model's own state
   function void print_drops(string prefix);
     string names[MppEnds] = '{"right", "wrong on a register", "wrong at the distance"};
-    $display("%s: %0d candidates, %0d allocated, %0d dropped, %0d entries removed, %0d outcomes dropped",
-             prefix, stat_candidates, stat_allocs,
-             stat_drops[DropCandInvalid] + stat_drops[DropCandGen] + stat_drops[DropCandFifth] +
-             stat_drops[DropCandFull], stat_drops[DropEntryWritten],
-             stat_drops[DropOutInsert] + stat_drops[DropOutInvalid] + stat_drops[DropOutGen]);
+    $display(
+        "%s: %0d candidates, %0d allocated, %0d dropped, %0d entries removed, %0d outcomes dropped",
+        prefix, stat_candidates, stat_allocs,
+        stat_drops[DropCandInvalid] + stat_drops[DropCandGen] + stat_drops[DropCandFifth] + stat_drops[DropCandFull],
+        stat_drops[DropEntryWritten],
+        stat_drops[DropOutInsert] + stat_drops[DropOutInvalid] + stat_drops[DropOutGen]);
     for (int r = 0; r < MppDropReasons; r++)
-      $display("%s: drops, %s: %0d", prefix, mpp_drop_name(r), stat_drops[r]);
+    $display("%s: drops, %s: %0d", prefix, mpp_drop_name(r), stat_drops[r]);
     for (int e = 0; e < MppEnds; e++)
-      $display("%s: entries decided %s: %0d, after %.1f retirements on average", prefix,
-               names[e], stat_ends[e],
-               (stat_ends[e] == 0) ? 0.0 : real'(stat_end_counts[e]) / real'(stat_ends[e]));
+    $display(
+        "%s: entries decided %s: %0d, after %.1f retirements on average",
+        prefix,
+        names[e],
+        stat_ends[e],
+        (stat_ends[e] == 0) ? 0.0 : real'(stat_end_counts[e]) / real'(stat_ends[e])
+    );
     $display("%s: list full in %0d of %0d cycles", prefix, stat_full_cycles, parent.cycle);
     for (int e = 0; e < MppCountedEvents; e++)
-      $display("%s: %s: %0d occurrences, %0d cycles with more than one, at most %0d in one cycle, longest stretch above one per cycle %0d cycles, a debt of 255 pulses would have reached %0d and lost %0d",
-               prefix, mpp_event_name(EvDrop + e), expected[EvDrop+e], stat_multi_cycles[e],
-               stat_peak[e], stat_longest_above[e], old_debt_worst[e], old_lost[e]);
-    $display("%s: inserts: %0d new entries, %0d with a new merge PC, %0d with the same merge PC and a new payload, %0d with the same payload (not written)",
-             prefix, stat_insert_kind[0], stat_insert_kind[1], stat_insert_kind[2],
-             stat_insert_kind[3]);
+    $display(
+        "%s: %s: %0d occurrences, %0d cycles with more than one, at most %0d in one cycle, longest stretch above one per cycle %0d cycles, a debt of 255 pulses would have reached %0d and lost %0d",
+        prefix,
+        mpp_event_name(
+            EvDrop + e
+        ),
+        expected[EvDrop+e],
+        stat_multi_cycles[e],
+        stat_peak[e],
+        stat_longest_above[e],
+        old_debt_worst[e],
+        old_lost[e]
+    );
+    $display(
+        "%s: inserts: %0d new entries, %0d with a new merge PC, %0d with the same merge PC and a new payload, %0d with the same payload (not written)",
+        prefix, stat_insert_kind[0], stat_insert_kind[1], stat_insert_kind[2], stat_insert_kind[3]);
   endfunction
 
   function void summary();
     $display("model: merge point: %0d episodes, %0d probes, %0d merges, %0d inserts, %0d abandoned",
              stat_episodes, stat_probes, stat_merges, stat_inserts_seen, expected[EvAbandon]);
-    $display("model: merge point: %0d slots used the table, %0d hints at the FTQ write, %0d transfers with hints",
-             stat_slots_used, stat_hints_enq, expected[EvHint]);
+    $display(
+        "model: merge point: %0d slots used the table, %0d hints at the FTQ write, %0d transfers with hints",
+        stat_slots_used, stat_hints_enq, expected[EvHint]);
     $display("model: merge point: %0d list allocations, %0d right, %0d wrong, %0d drops",
              stat_allocs, expected[EvUp], expected[EvDown], expected[EvDrop]);
     print_drops("model: merge point");

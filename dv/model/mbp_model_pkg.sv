@@ -115,8 +115,8 @@ package mbp_model_pkg;
   // Newest min(L, 16) path bits, bit i at position i mod 7
   function automatic logic [TageSetWidth-1:0] model_path_fold(logic [PathWidth-1:0] path,
                                                               int unsigned t);
-    logic [TageSetWidth-1:0] folded;
-    int unsigned             count;
+    logic        [TageSetWidth-1:0] folded;
+    int unsigned                    count;
     folded = '0;
     count  = (hist_len(t) < PathWidth) ? hist_len(t) : PathWidth;
     for (int unsigned i = 0; i < count; i++) folded[i%TageSetWidth] ^= path[i];
@@ -186,8 +186,7 @@ package mbp_model_pkg;
     return (ctr == 2'd0) ? ctr : ctr - 2'd1;
   endfunction
 
-  function automatic logic [TageCtrWidth-1:0] tag_step(logic [TageCtrWidth-1:0] ctr,
-                                                       logic taken);
+  function automatic logic [TageCtrWidth-1:0] tag_step(logic [TageCtrWidth-1:0] ctr, logic taken);
     if (taken) return (ctr == 3'd7) ? ctr : ctr + 3'd1;
     return (ctr == 3'd0) ? ctr : ctr - 3'd1;
   endfunction
@@ -228,17 +227,18 @@ package mbp_model_pkg;
     bit [TageTagMaxWidth-1:0] mask;
     folded = '0;
     mask   = (TageTagMaxWidth'(1) << width) - 1'b1;
-    for (int unsigned k = 0; k < LongestHist; k += width) folded ^= window[k+:TageTagMaxWidth] & mask;
+    for (int unsigned k = 0; k < LongestHist; k += width)
+    folded ^= window[k+:TageTagMaxWidth] & mask;
     return folded;
   endfunction
 
   class model_hist;
-    bit [HistKeep-1:0]    bits;
-    int unsigned          size;
-    longint unsigned      count;
-    logic [PathWidth-1:0] path;
-    local hist_ckpt_t     cached;
-    local bit             cached_ok;
+    bit               [ HistKeep-1:0] bits;
+    int unsigned                      size;
+    longint unsigned                  count;
+    logic             [PathWidth-1:0] path;
+    local hist_ckpt_t                 cached;
+    local bit                         cached_ok;
 
     function new();
       clear();
@@ -290,7 +290,7 @@ package mbp_model_pkg;
       c.path = path;
       for (int unsigned t = 0; t < NumTagged; t++) begin
         fold_window_t window;
-        int unsigned  length;
+        int unsigned length;
         logic [TageTagMaxWidth-1:0] tag1;
         length = hist_len(t);
         if (length > size) length = size;
@@ -316,7 +316,7 @@ package mbp_model_pkg;
   // stage, which writes the entries, and the tail pointer follows the FTQ.
   // Blocks squashed in the pipeline still write entries, as the unit does.
   class model_ras;
-    pc_t                    entry[RasDepth];
+    pc_t                    entry [RasDepth];
     logic [RasPtrWidth-1:0] tos;
     logic [RasPtrWidth-1:0] front;
 
@@ -377,17 +377,17 @@ package mbp_model_pkg;
   // ---------------------------------------------------------------------------
 
   class model_snap;
-    longint unsigned  cycle;
-    lookup_req_t      req;
-    btb_set_t         btb;
-    bim_row_t         bim;
-    tage_row_t        tag_row   [NumTagged];
-    tage_useful_row_t useful_row[NumTagged];
-    logic [UseAltWidth-1:0] use_alt;
-    logic             ubtb_hit;
-    blk_shape_t       s1_shape;
-    ras_ckpt_t        ras;
-    bit               repeated;
+    longint unsigned                    cycle;
+    lookup_req_t                        req;
+    btb_set_t                           btb;
+    bim_row_t                           bim;
+    tage_row_t                          tag_row   [NumTagged];
+    tage_useful_row_t                   useful_row[NumTagged];
+    logic             [UseAltWidth-1:0] use_alt;
+    logic                               ubtb_hit;
+    blk_shape_t                         s1_shape;
+    ras_ckpt_t                          ras;
+    bit                                 repeated;
   endclass
 
   typedef struct packed {
@@ -402,32 +402,32 @@ package mbp_model_pkg;
 
   // Model FTQ entry
   class model_entry;
-    longint unsigned   ptr;
-    longint unsigned   enq_cycle;
-    ftq_block_t        block;
-    ftq_block_t        block_sent;
-    tage_pred_t [NumSlots-1:0] tage;
-    vpc_meta_t         vpc;
-    hist_ckpt_t        hist;
-    longint unsigned   hist_count;
-    logic [PathWidth-1:0] hist_path;
-    ras_ckpt_t         ras;
-    ftq_resolve_info_t resolve[NumRecords];
-    longint unsigned   repair_cycle;
-    bit                repaired;
-    bit                sent;
-    bit                committed;
-    bit                waiting;
-    longint unsigned   fin_cycle;
-    mp_meta_t [NumSlots-1:0] mpp_mp;
-    mp_hint_t [NumSlots-1:0] mpp_hint;
+    longint unsigned                   ptr;
+    longint unsigned                   enq_cycle;
+    ftq_block_t                        block;
+    ftq_block_t                        block_sent;
+    tage_pred_t        [ NumSlots-1:0] tage;
+    vpc_meta_t                         vpc;
+    hist_ckpt_t                        hist;
+    longint unsigned                   hist_count;
+    logic              [PathWidth-1:0] hist_path;
+    ras_ckpt_t                         ras;
+    ftq_resolve_info_t                 resolve      [NumRecords];
+    longint unsigned                   repair_cycle;
+    bit                                repaired;
+    bit                                sent;
+    bit                                committed;
+    bit                                waiting;
+    longint unsigned                   fin_cycle;
+    mp_meta_t          [ NumSlots-1:0] mpp_mp;
+    mp_hint_t          [ NumSlots-1:0] mpp_hint;
   endclass
 
   // Expected restart
   class model_restart;
     longint unsigned req_cycle;
     restart_t        value;
-    bit              hist_after;   // hist already holds the exit (committed redirect)
+    bit              hist_after;  // hist already holds the exit (committed redirect)
     hist_ckpt_t      hist_applied;
     string           why;
   endclass
@@ -458,28 +458,28 @@ package mbp_model_pkg;
   localparam int unsigned RamBtbUseful = 18;
 
   class train_op;
-    op_kind_e        kind;
-    int unsigned     ram;
-    int unsigned     key;
-    longint unsigned block_ptr;
-    longint unsigned cycle;
-    offset_t         offsets[$];
-    bit              takens [$];
-    logic [TageTagMaxWidth-1:0] tag;
-    logic            taken;
-    logic            up;
-    int unsigned     way;
-    btb_entry_t      entry;
-    logic            keep_target;
-    train_op         useful_op;
-    bit              pinned;
-    bit              virt;
-    bit              keep_useful;
-    bit              reuse;
-    int              walk_slot = -1;
-    tage_useful_row_t sample;
-    bit              sampled;
-    bit              unchanged;
+    op_kind_e                               kind;
+    int unsigned                            ram;
+    int unsigned                            key;
+    longint unsigned                        block_ptr;
+    longint unsigned                        cycle;
+    offset_t                                offsets     [$];
+    bit                                     takens      [$];
+    logic             [TageTagMaxWidth-1:0] tag;
+    logic                                   taken;
+    logic                                   up;
+    int unsigned                            way;
+    btb_entry_t                             entry;
+    logic                                   keep_target;
+    train_op                                useful_op;
+    bit                                     pinned;
+    bit                                     virt;
+    bit                                     keep_useful;
+    bit                                     reuse;
+    int                                     walk_slot        = -1;
+    tage_useful_row_t                       sample;
+    bit                                     sampled;
+    bit                                     unchanged;
 
     function string describe();
       return $sformatf("%s ram %0d row %0h block %0d", kind.name(), ram, key, block_ptr);
@@ -504,7 +504,7 @@ package mbp_model_pkg;
   class block_ops;
     longint unsigned ptr;
     longint unsigned cycle;
-    op_queue         queue[NumQueues];
+    op_queue         queue [NumQueues];
 
     function new(longint unsigned block_ptr, longint unsigned handover_cycle);
       ptr   = block_ptr;
@@ -533,99 +533,99 @@ package mbp_model_pkg;
 
   class mbp_model;
     // Options
-    bit              enabled      [NumChecks];
-    int unsigned     errors       [NumChecks];
-    int unsigned     error_total;
-    int unsigned     print_limit;
-    bit              vpc_built;
-    bit              verbose;
-    logic            enq_wait;
+    bit enabled[NumChecks];
+    int unsigned errors[NumChecks];
+    int unsigned error_total;
+    int unsigned print_limit;
+    bit vpc_built;
+    bit verbose;
+    logic enq_wait;
     longint unsigned cycle;
 
     // Tables
-    btb_set_t         btb       [NumBanks][BtbSetsPerBank];
-    bim_row_t         bim       [NumBanks][BimRowsPerBank];
-    tage_row_t        tag       [NumTagged][NumBanks][TageSetsPerBank];
-    tage_useful_row_t useful    [NumTagged][NumBanks][TageSetsPerBank];
+    btb_set_t btb[NumBanks][BtbSetsPerBank];
+    bim_row_t bim[NumBanks][BimRowsPerBank];
+    tage_row_t tag[NumTagged][NumBanks][TageSetsPerBank];
+    tage_useful_row_t useful[NumTagged][NumBanks][TageSetsPerBank];
     logic [UseAltWidth-1:0] use_alt;
     logic [AgePeriodWidth-1:0] age_count;
-    bit               age_low_plane;
-    logic             ubtb_valid[UbtbEntries];
-    pc_t              ubtb_pc   [UbtbEntries];
-    blk_shape_t       ubtb_shape[UbtbEntries];
+    bit age_low_plane;
+    logic ubtb_valid[UbtbEntries];
+    pc_t ubtb_pc[UbtbEntries];
+    blk_shape_t ubtb_shape[UbtbEntries];
     logic [UbtbIdxWidth-1:0] ubtb_rr;
-    logic [JrsCtrWidth-1:0]  jrs[JrsEntries];
-    logic [BltAvgWidth-1:0]  blt[BltEntries];
+    logic [JrsCtrWidth-1:0] jrs[JrsEntries];
+    logic [BltAvgWidth-1:0] blt[BltEntries];
 
     // Speculative state at the FTQ tail
     model_hist spec_hist;
-    model_ras  spec_ras;
-    pc_t       next_pc;
-    asid_t     next_asid;
-    priv_t     next_priv;
-    bit        remainder_due;
+    model_ras spec_ras;
+    pc_t next_pc;
+    asid_t next_asid;
+    priv_t next_priv;
+    bit remainder_due;
     model_snap remainder_snap;
-    offset_t   remainder_start;
+    offset_t remainder_start;
     model_snap squashed_remainder_snap;
-    offset_t   squashed_remainder_start;
+    offset_t squashed_remainder_start;
     longint unsigned squashed_remainder_cycle;
 
     // Committed path
     model_hist commit_hist;
 
     // FTQ
-    model_entry      ftq[FtqDepth];
+    model_entry ftq[FtqDepth];
     longint unsigned enq_ptr;
     longint unsigned fetch_ptr;
     longint unsigned commit_ptr;
     longint unsigned train_ptr;
-    bit              last_valid;
-    pc_t             last_pc;
-    ftq_idx_t        last_idx;
-    bit              last_was_end;
+    bit last_valid;
+    pc_t last_pc;
+    ftq_idx_t last_idx;
+    bit last_was_end;
 
     // Pipeline sync
-    model_snap       lookups[$];
-    model_snap       last_lookup;
-    model_restart    restarts[$];
-    bit              held_valid;
-    be_redirect_t    held;
-    bit              start_due;
-    longint          clear_cycle;
-    bit              restart_unwritten;
+    model_snap lookups[$];
+    model_snap last_lookup;
+    model_restart restarts[$];
+    bit held_valid;
+    be_redirect_t held;
+    bit start_due;
+    longint clear_cycle;
+    bit restart_unwritten;
 
     // Training
-    op_queue         pending[longint];
-    bit              use_alt_due[$];
-    int unsigned     age_due;
-    block_ops        handed[$];
-    block_ops        handing;
-    int unsigned     drop_last;
+    op_queue pending[longint];
+    bit use_alt_due[$];
+    int unsigned age_due;
+    block_ops handed[$];
+    block_ops handing;
+    int unsigned drop_last;
     longint unsigned drop_counted;
-    int unsigned     stat_refusals;
-    int unsigned     stat_refused_ops;
-    int unsigned     stat_drop_pulses;
-    useful_log_t     useful_log[longint][$];
+    int unsigned stat_refusals;
+    int unsigned stat_refused_ops;
+    int unsigned stat_drop_pulses;
+    useful_log_t useful_log[longint][$];
     longint unsigned quiet_since[longint];
-    bit              victim_fixed;
-    row_bits_t       victim_useful;
-    int unsigned     stat_blocks;
-    int unsigned     stat_commits;
-    int unsigned     stat_trained;
-    int unsigned     stat_writes;
-    int unsigned     stat_restarts;
-    int unsigned     stat_restore_after_clear;
-    int unsigned     stat_clear_after_restore;
-    int unsigned     stat_squashed_enq;
-    int unsigned     stat_btb_replaced;
-    int unsigned     stat_btb_unchanged;
-    int unsigned     stat_tag_held;
+    bit victim_fixed;
+    row_bits_t victim_useful;
+    int unsigned stat_blocks;
+    int unsigned stat_commits;
+    int unsigned stat_trained;
+    int unsigned stat_writes;
+    int unsigned stat_restarts;
+    int unsigned stat_restore_after_clear;
+    int unsigned stat_clear_after_restore;
+    int unsigned stat_squashed_enq;
+    int unsigned stat_btb_replaced;
+    int unsigned stat_btb_unchanged;
+    int unsigned stat_tag_held;
 
-    cfg_t            cfg;
-    model_mpp        mpp;
+    cfg_t cfg;
+    model_mpp mpp;
 
     // FTQ refusals
-    logic            ready_seen[$];
+    logic ready_seen[$];
     longint unsigned stat_offers_refused;
     longint unsigned stat_refuse_pulses;
     longint unsigned stat_refuse_train_pulses;
@@ -642,7 +642,7 @@ package mbp_model_pkg;
       spec_ras    = new();
       commit_hist = new();
       foreach (ftq[i]) ftq[i] = null;
-      mpp         = new(this);
+      mpp = new(this);
       reset();
     endfunction
 
@@ -682,30 +682,30 @@ package mbp_model_pkg;
       spec_hist.clear();
       spec_ras.clear();
       commit_hist.clear();
-      remainder_due = 1'b0;
+      remainder_due            = 1'b0;
       squashed_remainder_snap  = null;
       squashed_remainder_cycle = '1;
-      enq_ptr       = 0;
-      fetch_ptr     = 0;
-      commit_ptr    = 0;
-      train_ptr     = 0;
-      last_valid    = 1'b0;
-      last_was_end  = 1'b0;
+      enq_ptr                  = 0;
+      fetch_ptr                = 0;
+      commit_ptr               = 0;
+      train_ptr                = 0;
+      last_valid               = 1'b0;
+      last_was_end             = 1'b0;
       lookups.delete();
       last_lookup = null;
       restarts.delete();
-      held_valid  = 1'b0;
-      held        = '0;
-      start_due   = 1'b1;
-      clear_cycle = -1;
+      held_valid        = 1'b0;
+      held              = '0;
+      start_due         = 1'b1;
+      clear_cycle       = -1;
       restart_unwritten = 1'b0;
       pending.delete();
       use_alt_due.delete();
-      age_due     = 0;
+      age_due = 0;
       handed.delete();
-      handing         = null;
-      drop_last       = 0;
-      drop_counted    = 0;
+      handing      = null;
+      drop_last    = 0;
+      drop_counted = 0;
       useful_log.delete();
       quiet_since.delete();
       victim_fixed = 1'b0;
@@ -724,8 +724,11 @@ package mbp_model_pkg;
         if (!((key >> 32) inside {RamBtb, RamBtbUseful}) || pending[key].ops.size() == 0) continue;
         if (!pending_cancel(key)) begin
           open++;
-          report(ChkBtb, $sformatf("context flush before %s trained (%0d operations)",
-                                   pending[key].ops[0].describe(), pending[key].ops.size()));
+          report(ChkBtb, $sformatf(
+                 "context flush before %s trained (%0d operations)",
+                 pending[key].ops[0].describe(),
+                 pending[key].ops.size()
+                 ));
         end
         pending[key].ops.delete();
       end
@@ -749,12 +752,12 @@ package mbp_model_pkg;
     function model_snap take_snapshot(lookup_req_t req);
       model_snap snap;
       bank_t     bank;
-      snap          = new();
-      snap.cycle    = cycle;
-      snap.req      = req;
-      bank          = model_bank(req.region, 1'b0);
-      snap.btb      = btb[bank][model_btb_set(req.region)];
-      snap.bim      = bim[bank][model_bim_row(req.region)];
+      snap       = new();
+      snap.cycle = cycle;
+      snap.req   = req;
+      bank       = model_bank(req.region, 1'b0);
+      snap.btb   = btb[bank][model_btb_set(req.region)];
+      snap.bim   = bim[bank][model_bim_row(req.region)];
       for (int unsigned t = 0; t < NumTagged; t++) begin
         logic [TageSetWidth-1:0] set;
         set                = model_tage_set(req.region, req.hist, t);
@@ -786,19 +789,19 @@ package mbp_model_pkg;
     endfunction
 
     function tage_pred_t tage_predict(model_snap snap, offset_t o);
-      tage_pred_t                 p;
-      logic [BimCtrWidth-1:0]     bim_ctr;
-      int                         provider;
-      int                         alternate;
-      int unsigned                provider_way;
-      logic [TageCtrWidth-1:0]    provider_ctr;
-      logic                       alt_taken;
-      bim_ctr            = snap.bim[o];
-      p                  = '0;
-      p.provider_taken   = bim_ctr[1];
-      p.alt_taken        = bim_ctr[1];
-      p.provider_ctr     = {1'b0, bim_ctr};
-      p.taken            = bim_ctr[1];
+      tage_pred_t                     p;
+      logic        [ BimCtrWidth-1:0] bim_ctr;
+      int                             provider;
+      int                             alternate;
+      int unsigned                    provider_way;
+      logic        [TageCtrWidth-1:0] provider_ctr;
+      logic                           alt_taken;
+      bim_ctr          = snap.bim[o];
+      p                = '0;
+      p.provider_taken = bim_ctr[1];
+      p.alt_taken      = bim_ctr[1];
+      p.provider_ctr   = {1'b0, bim_ctr};
+      p.taken          = bim_ctr[1];
       if (!cfg.tage_en) return p;
       provider  = -1;
       alternate = -1;
@@ -823,26 +826,26 @@ package mbp_model_pkg;
         end
       end
       if (provider < 0) return p;
-      p.provider       = ProviderWidth'(provider + 1);
-      p.alt            = (alternate < 0) ? '0 : ProviderWidth'(alternate + 1);
+      p.provider = ProviderWidth'(provider + 1);
+      p.alt = (alternate < 0) ? '0 : ProviderWidth'(alternate + 1);
       p.provider_taken = provider_ctr[2];
-      p.alt_taken      = alt_taken;
-      p.provider_ctr   = provider_ctr;
+      p.alt_taken = alt_taken;
+      p.provider_ctr = provider_ctr;
       p.weak_new       = (provider_ctr == 3'd3 || provider_ctr == 3'd4) &&
                          snap.useful_row[provider][provider_way] == 2'd0;
-      p.used_alt       = p.weak_new && snap.use_alt >= 4'd8;
-      p.taken          = p.used_alt ? p.alt_taken : p.provider_taken;
+      p.used_alt = p.weak_new && snap.use_alt >= 4'd8;
+      p.taken = p.used_alt ? p.alt_taken : p.provider_taken;
       return p;
     endfunction
 
     // Block from a BTB set and bimodal row, final shape when use_tage is set
     function block_pred_t form_block(model_snap snap, offset_t start, pc_t ras_top, bit use_tage);
-      block_pred_t r;
-      int unsigned hit_way[$];
-      int unsigned count;
-      int          exit_slot;
-      region_t     region;
-      logic [BtbTagWidth-1:0] want_tag;
+      block_pred_t                   r;
+      int unsigned                   hit_way   [$];
+      int unsigned                   count;
+      int                            exit_slot;
+      region_t                       region;
+      logic        [BtbTagWidth-1:0] want_tag;
       region   = snap.req.region;
       want_tag = model_btb_tag(region);
       r        = '0;
@@ -871,7 +874,7 @@ package mbp_model_pkg;
       for (int unsigned s = 0; s < count; s++) begin
         btb_entry_t e;
         logic       taken;
-        e           = snap.btb.way[hit_way[s]];
+        e = snap.btb.way[hit_way[s]];
         if (e.btype == BrCond) r.tage[s] = tage_predict(snap, e.offset);
         if (e.btype != BrCond) taken = 1'b1;
         else if (use_tage) taken = r.tage[s].taken;
@@ -984,8 +987,15 @@ package mbp_model_pkg;
       ubtb_valid[slot] = 1'b1;
       ubtb_pc[slot]    = start_pc;
       ubtb_shape[slot] = final_shape;
-      if (verbose) note($sformatf("micro-BTB entry %0d: %h exit %s at %0d to %h", slot, start_pc,
-                     final_shape.exit_kind.name(), final_shape.exit_offset, final_shape.target));
+      if (verbose)
+        note($sformatf(
+             "micro-BTB entry %0d: %h exit %s at %0d to %h",
+             slot,
+             start_pc,
+             final_shape.exit_kind.name(),
+             final_shape.exit_offset,
+             final_shape.target
+             ));
     endfunction
 
     // s1 prediction check against the history and return-stack updates
@@ -999,22 +1009,45 @@ package mbp_model_pkg;
         return_exit = shape.exit_type == BrRet || shape.exit_type == BrCoret;
         if (!hist_upd.valid || !hist_upd.exit.taken || hist_upd.exit.br_pc != br_pc ||
             (!return_exit && hist_upd.exit.target != shape.target))
-          report(ChkUbtb, $sformatf("s1 of %h: expected history update taken %h->%h, seen valid %0b taken %0b %h->%h",
-                                    make_pc(snap.req.region, snap.req.start_offset), br_pc,
-                                    shape.target, hist_upd.valid, hist_upd.exit.taken,
-                                    hist_upd.exit.br_pc, hist_upd.exit.target));
-        if (model_ras_op(shape.exit_type) != RasNone &&
-            (!ras_upd.valid || ras_upd.act.op != model_ras_op(shape.exit_type) ||
-             (ras_upd.act.op inside {RasPush, RasPopPush} &&
-              ras_upd.act.push_addr != s1_action(snap).push_addr)))
-          report(ChkUbtb, $sformatf("s1 of %h: expected return-stack %s, seen valid %0b op %s",
-                                    make_pc(snap.req.region, snap.req.start_offset),
-                                    model_ras_op(shape.exit_type).name(), ras_upd.valid,
-                                    ras_upd.act.op.name()));
+          report(ChkUbtb, $sformatf(
+                 "s1 of %h: expected history update taken %h->%h, seen valid %0b taken %0b %h->%h",
+                 make_pc(
+                     snap.req.region, snap.req.start_offset
+                 ),
+                 br_pc,
+                 shape.target,
+                 hist_upd.valid,
+                 hist_upd.exit.taken,
+                 hist_upd.exit.br_pc,
+                 hist_upd.exit.target
+                 ));
+        if (model_ras_op(
+                shape.exit_type
+            ) != RasNone && (!ras_upd.valid || ras_upd.act.op != model_ras_op(
+                shape.exit_type
+            ) || (ras_upd.act.op inside {RasPush, RasPopPush} && ras_upd.act.push_addr != s1_action(
+                snap
+            ).push_addr)))
+          report(ChkUbtb, $sformatf(
+                 "s1 of %h: expected return-stack %s, seen valid %0b op %s",
+                 make_pc(
+                     snap.req.region, snap.req.start_offset
+                 ),
+                 model_ras_op(
+                     shape.exit_type
+                 ).name(),
+                 ras_upd.valid,
+                 ras_upd.act.op.name()
+                 ));
       end else if (hist_upd.valid && hist_upd.exit.taken) begin
-        report(ChkUbtb, $sformatf("s1 of %h: expected no taken exit, seen history update %h->%h",
-                                  make_pc(snap.req.region, snap.req.start_offset),
-                                  hist_upd.exit.br_pc, hist_upd.exit.target));
+        report(ChkUbtb, $sformatf(
+               "s1 of %h: expected no taken exit, seen history update %h->%h",
+               make_pc(
+                   snap.req.region, snap.req.start_offset
+               ),
+               hist_upd.exit.br_pc,
+               hist_upd.exit.target
+               ));
       end
     endfunction
 
@@ -1023,20 +1056,34 @@ package mbp_model_pkg;
                                   bit restoring);
       model_snap snap;
       snap = take_snapshot(req);
-      if (verbose) note($sformatf("lookup %h ptr %0d%s, micro-BTB %s, history update %0b %0b %h->%h",
-                     make_pc(req.region, req.start_offset), req.hist.ptr,
-                     restoring ? " while restoring" : "", snap.ubtb_hit ? "hit" : "miss",
-                     hist_upd.valid, hist_upd.exit.taken, hist_upd.exit.br_pc,
-                     hist_upd.exit.target));
+      if (verbose)
+        note($sformatf(
+             "lookup %h ptr %0d%s, micro-BTB %s, history update %0b %0b %h->%h",
+             make_pc(
+                 req.region, req.start_offset
+             ),
+             req.hist.ptr,
+             restoring ? " while restoring" : "",
+             snap.ubtb_hit ? "hit" : "miss",
+             hist_upd.valid,
+             hist_upd.exit.taken,
+             hist_upd.exit.br_pc,
+             hist_upd.exit.target
+             ));
       snap.ras      = spec_ras.front_ckpt();
       snap.repeated = repeats_lookup(snap);
       last_lookup   = snap;
       if (snap.repeated) begin
         if (verbose) note("repeated lookup for a remainder");
         if (hist_upd.valid || ras_upd.valid)
-          report(ChkUbtb, $sformatf("repeated lookup at %h updates the history (%0b) or return stack (%0b)",
-                                    make_pc(req.region, req.start_offset), hist_upd.valid,
-                                    ras_upd.valid));
+          report(ChkUbtb, $sformatf(
+                 "repeated lookup at %h updates the history (%0b) or return stack (%0b)",
+                 make_pc(
+                     req.region, req.start_offset
+                 ),
+                 hist_upd.valid,
+                 ras_upd.valid
+                 ));
         return snap;
       end
       if (!restoring) begin
@@ -1059,7 +1106,9 @@ package mbp_model_pkg;
       if (prior.s1_shape.exit_kind == ExitTaken) return 1'b0;
       s2 = form_block(prior, prior.req.start_offset, prior.ras.top, 1'b0);
       return s2.remainder && s2.remainder_start == snap.req.start_offset &&
-             prior.s1_shape.target != make_pc(snap.req.region, snap.req.start_offset);
+             prior.s1_shape.target != make_pc(
+          snap.req.region, snap.req.start_offset
+      );
     endfunction
 
     // Return-stack action of the shape s1 used
@@ -1089,8 +1138,11 @@ package mbp_model_pkg;
         model_snap s;
         s = lookups[i];
         if (s.cycle + 2 > cycle) continue;
-        if (s.req.region == pc_region(start_pc) && s.req.start_offset == pc_offset(start_pc) &&
-            s.req.hist == hist && s.req.asid == asid && s.req.priv == priv) begin
+        if (s.req.region == pc_region(
+                start_pc
+            ) && s.req.start_offset == pc_offset(
+                start_pc
+            ) && s.req.hist == hist && s.req.asid == asid && s.req.priv == priv) begin
           return s;
         end
       end
@@ -1117,9 +1169,17 @@ package mbp_model_pkg;
       bit          from_remainder;
       int unsigned mismatches;
       if (verbose)
-        note($sformatf("FTQ write %h ptr %0d exit %s at %0d to %h%s", enq.block.start_pc,
-                       enq.ckpt.hist.ptr, enq.block.exit_kind.name(), exit_offset_of(enq.block),
-                       enq.block.target, restarts.size() != 0 ? " under a repair" : ""));
+        note($sformatf(
+             "FTQ write %h ptr %0d exit %s at %0d to %h%s",
+             enq.block.start_pc,
+             enq.ckpt.hist.ptr,
+             enq.block.exit_kind.name(),
+             exit_offset_of(
+                 enq.block
+             ),
+             enq.block.target,
+             restarts.size() != 0 ? " under a repair" : ""
+             ));
       stat_blocks++;
 
       // Blocks written while a repair is on its way are squashed by it
@@ -1131,10 +1191,11 @@ package mbp_model_pkg;
           ubtb_write(snap, pred.shape, enq.block.start_pc, snap.repeated);
           vpc_squashed_enq(snap, pred, enq.block.start_pc);
         end else if (squashed_remainder_cycle == cycle && squashed_remainder_snap != null &&
-                     enq.block.start_pc == make_pc(squashed_remainder_snap.req.region,
-                                                   squashed_remainder_start)) begin
-          pred = form_block(squashed_remainder_snap, squashed_remainder_start, enq.ckpt.ras.top,
-                            1'b1);
+                     enq.block.start_pc == make_pc(
+                squashed_remainder_snap.req.region, squashed_remainder_start
+            )) begin
+          pred =
+              form_block(squashed_remainder_snap, squashed_remainder_start, enq.ckpt.ras.top, 1'b1);
           ubtb_write(squashed_remainder_snap, pred.shape, enq.block.start_pc, 1'b1);
         end
         return;
@@ -1142,7 +1203,7 @@ package mbp_model_pkg;
 
       restart_unwritten = 1'b0;
       want_hist = spec_hist.ckpt();
-      want_pc   = remainder_due ? make_pc(remainder_snap.req.region, remainder_start) : next_pc;
+      want_pc = remainder_due ? make_pc(remainder_snap.req.region, remainder_start) : next_pc;
 
       // Shape from the lookup that issued this block, or the remainder's shared read
       from_remainder = 1'b0;
@@ -1158,29 +1219,48 @@ package mbp_model_pkg;
       want_ras = spec_ras.ckpt();
       if (snap != null) begin
         if (snap.ras.tos != want_ras.tos)
-          report(ChkEnq, $sformatf("block %0d: return-stack pointer %0d at its lookup, %0d after the blocks before it",
-                                   enq_ptr, snap.ras.tos, want_ras.tos));
+          report(ChkEnq, $sformatf(
+                 "block %0d: return-stack pointer %0d at its lookup, %0d after the blocks before it",
+                 enq_ptr,
+                 snap.ras.tos,
+                 want_ras.tos
+                 ));
         want_ras.top = snap.ras.top;
       end
       if (enq.block.start_pc != want_pc)
-        report(ChkEnq, $sformatf("block %0d: expected start %h, seen %h", enq_ptr, want_pc,
-                                 enq.block.start_pc));
+        report(ChkEnq, $sformatf(
+               "block %0d: expected start %h, seen %h", enq_ptr, want_pc, enq.block.start_pc));
       if (enq.block.asid != next_asid || enq.block.priv != next_priv)
-        report(ChkEnq, $sformatf("block %0d: expected context %h/%0d, seen %h/%0d", enq_ptr,
-                                 next_asid, next_priv, enq.block.asid, enq.block.priv));
+        report(ChkEnq, $sformatf(
+               "block %0d: expected context %h/%0d, seen %h/%0d",
+               enq_ptr,
+               next_asid,
+               next_priv,
+               enq.block.asid,
+               enq.block.priv
+               ));
       if (enq.ckpt.hist != want_hist)
-        report(ChkHist, $sformatf("block %0d at %h: expected history %h, seen %h", enq_ptr,
-                                  enq.block.start_pc, want_hist, enq.ckpt.hist));
+        report(ChkHist, $sformatf(
+               "block %0d at %h: expected history %h, seen %h",
+               enq_ptr,
+               enq.block.start_pc,
+               want_hist,
+               enq.ckpt.hist
+               ));
       if (enq.ckpt.ras != want_ras)
-        report(ChkEnq, $sformatf("block %0d: expected return-stack checkpoint %h, seen %h",
-                                 enq_ptr, want_ras, enq.ckpt.ras));
+        report(ChkEnq, $sformatf(
+               "block %0d: expected return-stack checkpoint %h, seen %h",
+               enq_ptr,
+               want_ras,
+               enq.ckpt.ras
+               ));
 
       if (snap == null) begin
-        report(ChkEnq, $sformatf("block %0d at %h: no lookup was issued for it", enq_ptr,
-                                 enq.block.start_pc));
+        report(ChkEnq, $sformatf(
+               "block %0d at %h: no lookup was issued for it", enq_ptr, enq.block.start_pc));
         pred.block = enq.block;
-        pred.tage  = enq.meta.tage;
-        pred.vpc   = enq.meta.vpc;
+        pred.tage = enq.meta.tage;
+        pred.vpc = enq.meta.vpc;
         pred.remainder = 1'b0;
       end else begin
         if (!from_remainder) drop_lookups_upto(snap);
@@ -1189,8 +1269,7 @@ package mbp_model_pkg;
         ubtb_write(snap, pred.shape, enq.block.start_pc, from_remainder || snap.repeated);
         mismatches = errors[ChkEnq];
         compare_block(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, enq.block, 1'b1);
-        compare_tage(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, pred.tage,
-                     enq.meta.tage);
+        compare_tage(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, pred.tage, enq.meta.tage);
         vpc_enq(snap, from_remainder, pred, enq);
 
         // Follow the unit's block after a mismatch so one fault is reported once
@@ -1255,8 +1334,9 @@ package mbp_model_pkg;
       if (want.target != seen.target)
         diff = {diff, $sformatf(" target %h/%h", want.target, seen.target)};
       if (want.asid != seen.asid || want.priv != seen.priv)
-        diff = {diff, $sformatf(" context %h,%0d/%h,%0d", want.asid, want.priv, seen.asid,
-                                seen.priv)};
+        diff = {
+          diff, $sformatf(" context %h,%0d/%h,%0d", want.asid, want.priv, seen.asid, seen.priv)
+        };
       for (int unsigned i = 0; i < NumRecords; i++) begin
         ftq_rec_t a;
         ftq_rec_t b;
@@ -1273,15 +1353,16 @@ package mbp_model_pkg;
           if (a != b) diff = {diff, $sformatf(" rec%0d %h/%h", i, a, b)};
         end
       end
-      if (diff != "") report(group, $sformatf("%s at %h: expected/seen%s", name, want.start_pc, diff));
+      if (diff != "")
+        report(group, $sformatf("%s at %h: expected/seen%s", name, want.start_pc, diff));
     endfunction
 
     function void compare_tage(check_e group, string name, ftq_block_t blk,
                                tage_pred_t [NumSlots-1:0] want, tage_pred_t [NumSlots-1:0] seen);
       for (int unsigned s = 0; s < NumSlots; s++) begin
         if (blk.rec[s].valid && blk.rec[s].btype == BrCond && want[s] != seen[s])
-          report(group, $sformatf("%s slot %0d: expected TAGE %h, seen %h", name, s, want[s],
-                                  seen[s]));
+          report(group, $sformatf(
+                 "%s slot %0d: expected TAGE %h, seen %h", name, s, want[s], seen[s]));
       end
     endfunction
 
@@ -1292,26 +1373,30 @@ package mbp_model_pkg;
 
     // Fetch-target transfer
     function void on_fetch(fetch_target_t fetch);
-      model_entry   entry;
-      ftq_block_t   blk;
+      model_entry entry;
+      ftq_block_t blk;
       fetch_target_t want;
       if (fetch_ptr >= enq_ptr) begin
-        report(ChkFetch, $sformatf("block %0d sent at %h but the model FTQ holds no unsent block",
-                                   fetch.ftq_idx, fetch.start_pc));
+        report(ChkFetch, $sformatf(
+               "block %0d sent at %h but the model FTQ holds no unsent block",
+               fetch.ftq_idx,
+               fetch.start_pc
+               ));
         return;
       end
       entry = ftq[fetch_ptr%FtqDepth];
       blk   = entry.block;
       want  = fetch_of(entry, blk);
       if (entry.waiting)
-        report(ChkFetch, $sformatf("block %0d at %h sent before its VPC walk decided", fetch_ptr,
-                                   blk.start_pc));
+        report(ChkFetch, $sformatf(
+               "block %0d at %h sent before its VPC walk decided", fetch_ptr, blk.start_pc));
       if (fetch != want) begin
         // A repair may overtake the transfer by a cycle or two
-        if (!(entry.repaired && cycle - entry.repair_cycle <= 2 &&
-              fetch == fetch_of(entry, entry.block_sent)))
-          report(ChkFetch, $sformatf("fetch of block %0d: expected/seen%s", fetch_ptr,
-                                     fetch_diff(want, fetch)));
+        if (!(entry.repaired && cycle - entry.repair_cycle <= 2 && fetch == fetch_of(
+                entry, entry.block_sent
+            )))
+          report(ChkFetch, $sformatf(
+                 "fetch of block %0d: expected/seen%s", fetch_ptr, fetch_diff(want, fetch)));
       end
       entry.sent = 1'b1;
       fetch_ptr++;
@@ -1324,8 +1409,10 @@ package mbp_model_pkg;
       entry = ftq[fetch_ptr%FtqDepth];
       if (!entry.waiting) return;
       if (valid && fetch.ftq_idx == ftq_idx_t'(entry.ptr) && !ready)
-        report(ChkFetch, $sformatf("block %0d at %h offered before its VPC walk decided",
-                                   entry.ptr, entry.block.start_pc));
+        report(
+            ChkFetch, $sformatf(
+            "block %0d at %h offered before its VPC walk decided", entry.ptr, entry.block.start_pc
+            ));
       vpc_wait_offer(entry, ready);
     endfunction
 
@@ -1333,10 +1420,12 @@ package mbp_model_pkg;
       string text;
       text = "";
       if (a.ftq_idx != b.ftq_idx) text = {text, $sformatf(" idx %0d/%0d", a.ftq_idx, b.ftq_idx)};
-      if (a.start_pc != b.start_pc) text = {text, $sformatf(" start %h/%h", a.start_pc, b.start_pc)};
+      if (a.start_pc != b.start_pc)
+        text = {text, $sformatf(" start %h/%h", a.start_pc, b.start_pc)};
       if (a.end_offset != b.end_offset)
         text = {text, $sformatf(" end %0d/%0d", a.end_offset, b.end_offset)};
-      if (a.straddle != b.straddle) text = {text, $sformatf(" straddle %0b/%0b", a.straddle, b.straddle)};
+      if (a.straddle != b.straddle)
+        text = {text, $sformatf(" straddle %0b/%0b", a.straddle, b.straddle)};
       if (a.exit_kind != b.exit_kind)
         text = {text, $sformatf(" exit %s/%s", a.exit_kind.name(), b.exit_kind.name())};
       if (a.exit_slot != b.exit_slot)
@@ -1422,18 +1511,18 @@ package mbp_model_pkg;
     function void expect_restart(model_entry entry, ftq_block_t blk, pc_t pc, string why);
       model_restart r;
       hist_exit_t   ex;
-      r                   = new();
-      r.req_cycle         = cycle;
-      r.why               = why;
-      r.value             = '0;
-      r.value.valid       = 1'b1;
-      r.value.pc          = pc;
-      r.value.asid        = blk.asid;
-      r.value.priv        = blk.priv;
-      r.value.hist        = entry.hist;
-      r.value.hist_exit   = exit_hist(blk);
-      r.value.ras         = entry.ras;
-      r.value.ras_act     = exit_action(blk);
+      r                 = new();
+      r.req_cycle       = cycle;
+      r.why             = why;
+      r.value           = '0;
+      r.value.valid     = 1'b1;
+      r.value.pc        = pc;
+      r.value.asid      = blk.asid;
+      r.value.priv      = blk.priv;
+      r.value.hist      = entry.hist;
+      r.value.hist_exit = exit_hist(blk);
+      r.value.ras       = entry.ras;
+      r.value.ras_act   = exit_action(blk);
       restarts.push_back(r);
       stat_restarts++;
 
@@ -1447,7 +1536,8 @@ package mbp_model_pkg;
       next_pc   = pc;
       next_asid = blk.asid;
       next_priv = blk.priv;
-      if (verbose) note($sformatf("restart expected at %h after block %0d (%s)", pc, entry.ptr, why));
+      if (verbose)
+        note($sformatf("restart expected at %h after block %0d (%s)", pc, entry.ptr, why));
     endfunction
 
     // Truncate a block at offset o with a resolved or decoded exit
@@ -1477,33 +1567,33 @@ package mbp_model_pkg;
       end
 
       if (false_hit) begin
-        blk.rec[rec].false_hit = 1'b1;
+        blk.rec[rec].false_hit        = 1'b1;
         entry.resolve[rec].mispredict = 1'b1;
-        blk.exit_kind          = ExitFall;
-        blk.exit_rec           = RecNone;
-        blk.target             = target;
+        blk.exit_kind                 = ExitFall;
+        blk.exit_rec                  = RecNone;
+        blk.target                    = target;
         if (pc_region(target) != pc_region(blk.start_pc)) blk.end_offset = 4'd15;
         else blk.end_offset = pc_offset(target) - 4'd1;
 
         // A restart at offset 1 of the next region follows a 32-bit instruction at offset 15
         blk.straddle = pc_region(target) == pc_region(blk.start_pc) + 1'b1 &&
-                       pc_offset(target) == 4'd1;
+            pc_offset(target) == 4'd1;
         next = target;
       end else begin
         if (rec < 0) begin
-          rec                 = NumRecords - 1;
-          blk.rec[rec]        = '0;
-          blk.rec[rec].valid  = 1'b1;
-          blk.rec[rec].offset = o;
-          blk.rec[rec].btype  = btype;
-          blk.rec[rec].rvc    = rvc;
+          rec                     = NumRecords - 1;
+          blk.rec[rec]            = '0;
+          blk.rec[rec].valid      = 1'b1;
+          blk.rec[rec].offset     = o;
+          blk.rec[rec].btype      = btype;
+          blk.rec[rec].rvc        = rvc;
           blk.rec[rec].pred_taken = taken;
         end
         exit_end(o, blk.rec[rec].rvc, blk.end_offset, blk.straddle);
-        blk.exit_rec  = exit_rec_e'(rec);
-        blk.exit_kind = taken ? ExitTaken : ExitFall;
-        next          = taken ? target : model_link(br_pc, blk.rec[rec].rvc);
-        blk.target    = next;
+        blk.exit_rec                  = exit_rec_e'(rec);
+        blk.exit_kind                 = taken ? ExitTaken : ExitFall;
+        next                          = taken ? target : model_link(br_pc, blk.rec[rec].rvc);
+        blk.target                    = next;
         entry.resolve[rec].mispredict = 1'b1;
       end
       if (!entry.repaired) entry.block_sent = entry.block;
@@ -1530,7 +1620,7 @@ package mbp_model_pkg;
             longint unsigned wait_cycles;
             wait_cycles = cycle - ftq[ptr%FtqDepth].enq_cycle;
             ftq[ptr%FtqDepth].resolve[rec].resolved = 1'b1;
-            ftq[ptr%FtqDepth].resolve[rec].latency  = (wait_cycles > 255) ? 8'd255 : 8'(wait_cycles);
+            ftq[ptr%FtqDepth].resolve[rec].latency = (wait_cycles > 255) ? 8'd255 : 8'(wait_cycles);
           end
         end
       end
@@ -1557,8 +1647,8 @@ package mbp_model_pkg;
       best_ptr    = 0;
       best_offset = 0;
       for (int lane = 0; lane <= ResolveWidth; lane++) begin
-        bit      valid;
-        offset_t o;
+        bit       valid;
+        offset_t  o;
         ftq_idx_t idx;
         if (lane < ResolveWidth) begin
           valid = resolve[lane].valid && resolve[lane].mispredict;
@@ -1582,31 +1672,31 @@ package mbp_model_pkg;
       if (best_lane < ResolveWidth) begin
         resolve_t r;
         r = resolve[best_lane];
-        repair_at(best_ptr, r.offset, r.taken, r.target, r.br_type, r.rvc, 1'b0,
-                  $sformatf("resolve lane %0d", best_lane));
+        repair_at(best_ptr, r.offset, r.taken, r.target, r.br_type, r.rvc, 1'b0, $sformatf(
+                  "resolve lane %0d", best_lane));
       end else begin
         case (predecode.kind)
           CorrMissedJump:
-            repair_at(best_ptr, predecode.offset, 1'b1, predecode.target, predecode.br_type,
-                      predecode.rvc, 1'b0, "missed jump");
+          repair_at(best_ptr, predecode.offset, 1'b1, predecode.target, predecode.br_type,
+                    predecode.rvc, 1'b0, "missed jump");
           CorrMissedRet:
-            repair_at(best_ptr, predecode.offset, 1'b1, ftq[best_ptr%FtqDepth].ras.top,
-                      predecode.br_type, predecode.rvc, 1'b0, "missed return");
+          repair_at(best_ptr, predecode.offset, 1'b1, ftq[best_ptr%FtqDepth].ras.top,
+                    predecode.br_type, predecode.rvc, 1'b0, "missed return");
           CorrFalseHit:
-            repair_at(best_ptr, predecode.offset, 1'b0, predecode.target, predecode.br_type,
-                      predecode.rvc, 1'b1, "false hit");
+          repair_at(best_ptr, predecode.offset, 1'b0, predecode.target, predecode.br_type,
+                    predecode.rvc, 1'b1, "false hit");
           default: begin
             model_entry entry;
             entry = ftq[best_ptr%FtqDepth];
             if (!entry.repaired) entry.block_sent = entry.block;
-            entry.block.target = predecode.target;
+            entry.block.target                             = predecode.target;
 
             // Keep the hit flag and way, take the decoded type and length
-            entry.block.rec[entry.block.exit_rec].btype = predecode.br_type;
-            entry.block.rec[entry.block.exit_rec].rvc   = predecode.rvc;
+            entry.block.rec[entry.block.exit_rec].btype    = predecode.br_type;
+            entry.block.rec[entry.block.exit_rec].rvc      = predecode.rvc;
             entry.resolve[entry.block.exit_rec].mispredict = 1'b1;
-            entry.repaired     = 1'b1;
-            entry.repair_cycle = cycle;
+            entry.repaired                                 = 1'b1;
+            entry.repair_cycle                             = cycle;
             squash_after(best_ptr);
             expect_restart(entry, entry.block, predecode.target, "wrong target");
           end
@@ -1616,23 +1706,23 @@ package mbp_model_pkg;
 
     // Back-end redirect: cut the block of the last retired instruction
     function void on_redirect(be_redirect_t redirect);
-      model_entry   entry;
+      model_entry entry;
       model_restart r;
       longint unsigned ptr;
       if (!last_valid) begin
         // The committed path is empty, so history and return stack go back to reset
         squash_from(commit_ptr);
         spec_hist.clear();
-        spec_ras.tos    = '0;
-        r               = new();
-        r.req_cycle     = cycle;
-        r.why           = "redirect before any retirement";
-        r.value         = '0;
-        r.value.valid   = 1'b1;
-        r.value.pc      = redirect.pc;
-        r.value.asid    = redirect.asid;
-        r.value.priv    = redirect.priv;
-        r.value.hist    = spec_hist.ckpt();
+        spec_ras.tos  = '0;
+        r             = new();
+        r.req_cycle   = cycle;
+        r.why         = "redirect before any retirement";
+        r.value       = '0;
+        r.value.valid = 1'b1;
+        r.value.pc    = redirect.pc;
+        r.value.asid  = redirect.asid;
+        r.value.priv  = redirect.priv;
+        r.value.hist  = spec_hist.ckpt();
         restarts.push_back(r);
         next_pc   = redirect.pc;
         next_asid = redirect.asid;
@@ -1648,14 +1738,15 @@ package mbp_model_pkg;
         ftq_block_t blk;
         offset_t    o;
         if (!live_ptr(last_idx, ptr)) begin
-          report(ChkRestart, $sformatf("redirect: block %0d of the last retired instruction is not live",
-                                       last_idx));
+          report(ChkRestart, $sformatf(
+                 "redirect: block %0d of the last retired instruction is not live", last_idx));
           return;
         end
         entry = ftq[ptr%FtqDepth];
         blk   = entry.block;
         o     = pc_offset(last_pc);
-        for (int i = 0; i < NumRecords; i++) if (blk.rec[i].valid && blk.rec[i].offset > o) blk.rec[i] = '0;
+        for (int i = 0; i < NumRecords; i++)
+        if (blk.rec[i].valid && blk.rec[i].offset > o) blk.rec[i] = '0;
         blk.end_offset = o;
         blk.straddle   = 1'b0;
         blk.exit_kind  = ExitIntr;
@@ -1705,13 +1796,17 @@ package mbp_model_pkg;
       end
 
       // A later request can supersede an earlier one
-      while (restarts.size() > 1 && !restart_matches(restarts[0], seen)) void'(restarts.pop_front());
+      while (restarts.size() > 1 && !restart_matches(
+          restarts[0], seen
+      ))
+      void'(restarts.pop_front());
       want = restarts.pop_front();
       if (!restart_matches(want, seen))
-        report(ChkRestart, $sformatf("%s: expected restart %h, seen %h", want.why, want.value, seen));
+        report(ChkRestart, $sformatf("%s: expected restart %h, seen %h", want.why, want.value, seen
+               ));
       else if (cycle - want.req_cycle > 3)
-        report(ChkRestart, $sformatf("%s: restart %0d cycles after the request", want.why,
-                                     cycle - want.req_cycle));
+        report(ChkRestart, $sformatf(
+               "%s: restart %0d cycles after the request", want.why, cycle - want.req_cycle));
 
       // A clear between the request and its restart is undone by the restart's restore
       if (restarts.size() == 0 && clear_cycle >= longint'(want.req_cycle)) begin
@@ -1729,7 +1824,7 @@ package mbp_model_pkg;
       b = seen;
       if (!a.hist_exit.taken) begin
         a.hist_exit = '0;
-        b.hist_exit.br_pc  = '0;
+        b.hist_exit.br_pc = '0;
         b.hist_exit.target = '0;
       end
       if (!(a.ras_act.op inside {RasPush, RasPopPush})) begin
@@ -1754,8 +1849,12 @@ package mbp_model_pkg;
         last_was_end = retire[lane].last;
         if (!retire[lane].last) continue;
         if (!live_ptr(retire[lane].ftq_idx, ptr) || ptr != commit_ptr) begin
-          report(ChkCommit, $sformatf("retire of %h names block %0d, expected block %0d",
-                                      retire[lane].pc, retire[lane].ftq_idx, commit_ptr));
+          report(ChkCommit, $sformatf(
+                 "retire of %h names block %0d, expected block %0d",
+                 retire[lane].pc,
+                 retire[lane].ftq_idx,
+                 commit_ptr
+                 ));
           continue;
         end
         commit_entry(ptr);
@@ -1772,34 +1871,48 @@ package mbp_model_pkg;
       model_entry entry;
       hist_ckpt_t committed;
       if (train_ptr >= commit_ptr) begin
-        report(ChkCommit, $sformatf("commit reader hands over block %0d before it committed",
-                                    seen.idx));
+        report(ChkCommit, $sformatf(
+               "commit reader hands over block %0d before it committed", seen.idx));
         return;
       end
       entry = ftq[train_ptr%FtqDepth];
       if (seen.idx != ftq_idx_t'(entry.ptr))
-        report(ChkCommit, $sformatf("commit reader: expected block %0d, seen %0d",
-                                    ftq_idx_t'(entry.ptr), seen.idx));
-      compare_block(ChkCommit, $sformatf("committed block %0d", entry.ptr), entry.block,
-                    seen.block, 1'b0);
-      compare_tage(ChkCommit, $sformatf("committed block %0d", entry.ptr), entry.block,
-                   entry.tage, seen.meta.tage);
+        report(ChkCommit, $sformatf(
+               "commit reader: expected block %0d, seen %0d", ftq_idx_t'(entry.ptr), seen.idx));
+      compare_block(ChkCommit, $sformatf("committed block %0d", entry.ptr), entry.block, seen.block,
+                    1'b0);
+      compare_tage(ChkCommit, $sformatf("committed block %0d", entry.ptr), entry.block, entry.tage,
+                   seen.meta.tage);
       vpc_commit(entry, seen);
       if (seen.ckpt.hist != entry.hist || seen.ckpt.ras != entry.ras)
-        report(ChkCommit, $sformatf("committed block %0d: expected checkpoint %h, seen %h",
-                                    entry.ptr, {entry.hist, entry.ras}, seen.ckpt));
+        report(ChkCommit, $sformatf(
+               "committed block %0d: expected checkpoint %h, seen %h",
+               entry.ptr,
+               {
+                 entry.hist, entry.ras
+               },
+               seen.ckpt
+               ));
       for (int i = 0; i < NumRecords; i++) begin
         if (entry.block.rec[i].valid && seen.resolve[i].mispredict != entry.resolve[i].mispredict)
-          report(ChkCommit, $sformatf("committed block %0d rec%0d: expected mispredict %0b, seen %0b",
-                                      entry.ptr, i, entry.resolve[i].mispredict,
-                                      seen.resolve[i].mispredict));
+          report(ChkCommit, $sformatf(
+                 "committed block %0d rec%0d: expected mispredict %0b, seen %0b",
+                 entry.ptr,
+                 i,
+                 entry.resolve[i].mispredict,
+                 seen.resolve[i].mispredict
+                 ));
       end
 
       // History invariant on the committed path
       committed = commit_hist.ckpt();
       if (committed != entry.hist)
-        report(ChkHist, $sformatf("block %0d: committed-path history %h, block checkpoint %h",
-                                  entry.ptr, committed, entry.hist));
+        report(ChkHist, $sformatf(
+               "block %0d: committed-path history %h, block checkpoint %h",
+               entry.ptr,
+               committed,
+               entry.hist
+               ));
       begin
         hist_exit_t h;
         h = exit_hist(entry.block);
@@ -1831,12 +1944,16 @@ package mbp_model_pkg;
     // nothing, so it must not stay listed until a younger block writes the row. It stays
     // with its block for a refusal, and the row keeps its hand-over cycle for the victim.
     function void settle_btb(longint id);
-      while (pending.exists(id) && pending[id].ops.size() != 0) begin
+      while (pending.exists(
+          id
+      ) && pending[id].ops.size() != 0) begin
         train_op   op;
         row_bits_t row;
         op  = pending[id].ops[0];
         row = get_row(RamBtb, id & 32'hffff_ffff);
-        if (!(op.kind inside {OpBtbEntry, OpBtbInval}) || !rows_equal(RamBtb, apply_op(op, row), row))
+        if (!(op.kind inside {OpBtbEntry, OpBtbInval}) || !rows_equal(
+                RamBtb, apply_op(op, row), row
+            ))
           return;
         void'(pending[id].ops.pop_front());
         op.unchanged = 1'b1;
@@ -1881,12 +1998,12 @@ package mbp_model_pkg;
 
     // Training operations of one committed block
     function void train_block(model_entry entry);
-      ftq_block_t blk;
-      region_t    region;
-      bank_t      bank;
+      ftq_block_t  blk;
+      region_t     region;
+      bank_t       bank;
       int unsigned btb_key;
-      train_op    bim_op;
-      int         order[$];
+      train_op     bim_op;
+      int          order   [$];
       blk     = entry.block;
       region  = pc_region(blk.start_pc);
       bank    = model_bank(region, 1'b0);
@@ -1926,8 +2043,8 @@ package mbp_model_pkg;
         // Main BTB
         if (rec.false_hit) begin
           train_op op;
-          op             = new_op(OpBtbInval, RamBtb, btb_key, entry.ptr);
-          op.entry       = btb_entry_of(blk, rec, 1'b0);
+          op       = new_op(OpBtbInval, RamBtb, btb_key, entry.ptr);
+          op.entry = btb_entry_of(blk, rec, 1'b0);
           add_op(op);
           continue;
         end
@@ -1968,22 +2085,24 @@ package mbp_model_pkg;
         end else begin
           train_op op;
           int unsigned t;
-          t         = p.provider - 1;
-          op        = new_op(OpTagCtr, RamTag + t, tag_key(region, entry.hist, t), entry.ptr);
-          op.tag    = model_tage_tag(region, entry.hist, rec.offset, t);
-          op.taken  = outcome;
+          t        = p.provider - 1;
+          op       = new_op(OpTagCtr, RamTag + t, tag_key(region, entry.hist, t), entry.ptr);
+          op.tag   = model_tage_tag(region, entry.hist, rec.offset, t);
+          op.taken = outcome;
           add_op(op);
           if (p.provider_taken != p.alt_taken) begin
             train_op u;
-            u       = new_op(OpUseful, RamTagUseful + t, op.key, entry.ptr);
-            u.tag   = op.tag;
-            u.up    = p.provider_taken == outcome;
+            u     = new_op(OpUseful, RamTagUseful + t, op.key, entry.ptr);
+            u.tag = op.tag;
+            u.up  = p.provider_taken == outcome;
             add_op(u);
             op.useful_op = u;
           end
-          if (p.weak_new && p.provider_taken != p.alt_taken) use_alt_due.push_back(p.alt_taken == outcome);
+          if (p.weak_new && p.provider_taken != p.alt_taken)
+            use_alt_due.push_back(p.alt_taken == outcome);
         end
-        if (p.taken != outcome && p.provider < NumTagged) allocate(entry, region, rec.offset, p.provider, outcome);
+        if (p.taken != outcome && p.provider < NumTagged)
+          allocate(entry, region, rec.offset, p.provider, outcome);
 
         // Usefulness aging
         age_count = age_count + 1'b1;
@@ -1999,15 +2118,15 @@ package mbp_model_pkg;
 
     function btb_entry_t btb_entry_of(ftq_block_t blk, ftq_rec_t rec, logic taken_exit);
       btb_entry_t e;
-      e        = '0;
-      e.tag    = model_btb_tag(pc_region(blk.start_pc));
-      e.asid   = blk.asid;
-      e.priv   = blk.priv;
+      e = '0;
+      e.tag = model_btb_tag(pc_region(blk.start_pc));
+      e.asid = blk.asid;
+      e.priv = blk.priv;
       e.offset = rec.offset;
-      e.btype  = rec.btype;
-      e.rvc    = rec.rvc;
+      e.btype = rec.btype;
+      e.rvc = rec.rvc;
       e.target = taken_exit ? blk.target :
-                 model_link(make_pc(pc_region(blk.start_pc), rec.offset), rec.rvc);
+          model_link(make_pc(pc_region(blk.start_pc), rec.offset), rec.rvc);
       return e;
     endfunction
 
@@ -2079,8 +2198,7 @@ package mbp_model_pkg;
       return row_bits_t'(btb[b][s].useful);
     endfunction
 
-    function void set_row(int unsigned ram, int unsigned key, row_bits_t value,
-                          longint block = -1);
+    function void set_row(int unsigned ram, int unsigned key, row_bits_t value, longint block = -1);
       int unsigned b;
       int unsigned s;
       b = key >> 8;
@@ -2089,7 +2207,8 @@ package mbp_model_pkg;
       if (ram == RamBim) bim[b][s] = value[$bits(bim_row_t)-1:0];
       else if (ram >= RamTag && ram < RamTag + NumTagged)
         tag[ram-RamTag][b][s] = value[$bits(tage_row_t)-1:0];
-      else if (ram == RamBtb) {btb[b][s].way, btb[b][s].valid} = value[BtbWays*($bits(btb_entry_t)+1)-1:0];
+      else if (ram == RamBtb)
+        {btb[b][s].way, btb[b][s].valid} = value[BtbWays*($bits(btb_entry_t)+1)-1:0];
       else log_useful(ram, key, block);
       if (ram >= RamTagUseful && ram < RamTagUseful + NumTagged)
         useful[ram-RamTagUseful][b][s] = value[$bits(tage_useful_row_t)-1:0];
@@ -2130,7 +2249,7 @@ package mbp_model_pkg;
       id    = (longint'(ram) << 32) | key;
       if (pending.exists(id)) begin
         foreach (pending[id].ops[i])
-          if (pending[id].ops[i].block_ptr < block_ptr) value = apply_op(pending[id].ops[i], value);
+        if (pending[id].ops[i].block_ptr < block_ptr) value = apply_op(pending[id].ops[i], value);
       end
       return value;
     endfunction
@@ -2142,7 +2261,7 @@ package mbp_model_pkg;
       id = (longint'(ram) << 32) | key;
       if (pending.exists(id)) begin
         foreach (pending[id].ops[i])
-          if (pending[id].ops[i].block_ptr <= block_ptr) value = apply_op(pending[id].ops[i], value);
+        if (pending[id].ops[i].block_ptr <= block_ptr) value = apply_op(pending[id].ops[i], value);
       end
       return value;
     endfunction
@@ -2279,14 +2398,14 @@ package mbp_model_pkg;
 
     // BTB set read-modify-write; allocation records its way in op.way
     function row_bits_t apply_btb(train_op op, row_bits_t value);
-      btb_entry_t [BtbWays-1:0] ways;
-      logic [BtbWays-1:0]       valid;
-      logic [BtbWays-1:0][BtbUsefulWidth-1:0] use_count;
-      int                       match;
+      btb_entry_t [BtbWays-1:0]                     ways;
+      logic       [BtbWays-1:0]                     valid;
+      logic       [BtbWays-1:0][BtbUsefulWidth-1:0] use_count;
+      int                                           match;
       {ways, valid} = value[BtbWays*($bits(btb_entry_t)+1)-1:0];
       use_count     = victim_fixed ? victim_useful[BtbWays*BtbUsefulWidth-1:0] :
                                      btb[op.key>>8][op.key&255].useful;
-      match         = -1;
+      match = -1;
       for (int w = 0; w < BtbWays; w++) begin
         if (match < 0 && valid[w] && ways[w].tag == op.entry.tag && ways[w].asid == op.entry.asid &&
             ways[w].priv == op.entry.priv && ways[w].offset == op.entry.offset &&
@@ -2321,8 +2440,8 @@ package mbp_model_pkg;
       if (ram == RamBtb) begin
         btb_entry_t [BtbWays-1:0] wa;
         btb_entry_t [BtbWays-1:0] wb;
-        logic [BtbWays-1:0]       va;
-        logic [BtbWays-1:0]       vb;
+        logic       [BtbWays-1:0] va;
+        logic       [BtbWays-1:0] vb;
         {wa, va} = a[BtbWays*($bits(btb_entry_t)+1)-1:0];
         {wb, vb} = b[BtbWays*($bits(btb_entry_t)+1)-1:0];
         if (va != vb) return 1'b0;
@@ -2341,25 +2460,36 @@ package mbp_model_pkg;
 
     // Sync point (b): a write reaches a table
     function void on_write(int unsigned ram, int unsigned key, row_bits_t seen, string what);
-      longint    id;
-      row_bits_t prior;
-      row_bits_t value;
-      int        matched;
-      int        chosen;
-      op_queue   row_ops;
-      row_bits_t       victims[$];
-      row_bits_t       samples[int][$];
-      int              tries;
-      longint          newest;
-      bit              sampled;
-      logic [BtbWays-1:0] placed;
+      longint                  id;
+      row_bits_t               prior;
+      row_bits_t               value;
+      int                      matched;
+      int                      chosen;
+      op_queue                 row_ops;
+      row_bits_t               victims [$];
+      row_bits_t               samples [int][$];
+      int                      tries;
+      longint                  newest;
+      bit                      sampled;
+      logic      [BtbWays-1:0] placed;
       stat_writes++;
-      id     = (longint'(ram) << 32) | key;
+      id    = (longint'(ram) << 32) | key;
       prior = get_row(ram, key);
       if (!pending.exists(id) || pending[id].ops.size() == 0) begin
         if (!rows_equal(ram, prior, seen))
-          report(ram_group(ram), $sformatf("%s %s: no training pending, row %s written over %s",
-                                           what, op_key_text(ram, key), hex(seen), hex(prior)));
+          report(ram_group(ram), $sformatf(
+                 "%s %s: no training pending, row %s written over %s",
+                 what,
+                 op_key_text(
+                     ram, key
+                 ),
+                 hex(
+                     seen
+                 ),
+                 hex(
+                     prior
+                 )
+                 ));
         set_row(ram, key, seen, -1);
         return;
       end
@@ -2392,12 +2522,12 @@ package mbp_model_pkg;
       chosen  = 0;
       for (int v = 0; v < tries && matched < 0; v++) begin
         victim_fixed  = sampled;
-        victim_useful = victims[(v < victims.size()) ? v : 0];
+        victim_useful = victims[(v<victims.size())?v : 0];
         foreach (samples[k]) begin
           row_ops.ops[k].sampled = 1'b1;
-          row_ops.ops[k].sample  = tage_useful_row_t'(samples[k][(v < samples[k].size()) ? v : 0]);
+          row_ops.ops[k].sample  = tage_useful_row_t'(samples[k][(v<samples[k].size())?v : 0]);
         end
-        value         = prior;
+        value = prior;
         for (int k = 0; k < row_ops.ops.size(); k++) begin
           value = apply_op(row_ops.ops[k], value);
           zero_placed(row_ops.ops[k]);
@@ -2413,18 +2543,41 @@ package mbp_model_pkg;
         victim_fixed  = sampled;
         victim_useful = victims[0];
         foreach (samples[k]) row_ops.ops[k].sample = tage_useful_row_t'(samples[k][0]);
-        value         = apply_op(row_ops.ops[0], prior);
-        report(ram_group(ram), $sformatf("%s %s for %s (%0d pending): expected %s, seen %s, row before %s",
-                                         what, op_key_text(ram, key), row_ops.ops[0].describe(),
-                                         row_ops.ops.size(), hex(value), hex(seen), hex(prior)));
+        value = apply_op(row_ops.ops[0], prior);
+        report(ram_group(ram), $sformatf(
+               "%s %s for %s (%0d pending): expected %s, seen %s, row before %s",
+               what,
+               op_key_text(
+                   ram, key
+               ),
+               row_ops.ops[0].describe(),
+               row_ops.ops.size(),
+               hex(
+                   value
+               ),
+               hex(
+                   seen
+               ),
+               hex(
+                   prior
+               )
+               ));
         matched = 0;
       end
-      if (verbose) note($sformatf("%s %s covers %0d operation(s) from block %0d", what, op_key_text(ram, key),
-                     matched + 1, row_ops.ops[0].block_ptr));
+      if (verbose)
+        note($sformatf(
+             "%s %s covers %0d operation(s) from block %0d",
+             what,
+             op_key_text(
+                 ram, key
+             ),
+             matched + 1,
+             row_ops.ops[0].block_ptr
+             ));
 
       // Replay the matched operations for their side effects
       victim_fixed  = sampled;
-      victim_useful = victims[(chosen < victims.size()) ? chosen : 0];
+      victim_useful = victims[(chosen<victims.size())?chosen : 0];
       value         = prior;
       placed        = '0;
       newest        = -1;
@@ -2483,8 +2636,9 @@ package mbp_model_pkg;
         if (pending[id].ops[i] != u) continue;
         if (way < 0) begin
           pending[id].ops.delete(i);
-          if (verbose) note($sformatf("%s: tag gone from the row as read, no usefulness change",
-                                      u.describe()));
+          if (verbose)
+            note($sformatf("%s: tag gone from the row as read, no usefulness change", u.describe()
+                 ));
         end else begin
           u.pinned = 1'b1;
           u.way    = way;
@@ -2536,22 +2690,36 @@ package mbp_model_pkg;
         if (!drop.valid[q]) continue;
         stat_refusals++;
         if (blk == null) begin
-          report(ChkDrop, $sformatf("%s queue refuses block %0d, which was not handed over lately",
-                                    queue_name(q), drop.ftq_idx));
+          report(ChkDrop, $sformatf(
+                 "%s queue refuses block %0d, which was not handed over lately",
+                 queue_name(
+                     q
+                 ),
+                 drop.ftq_idx
+                 ));
           continue;
         end
         if (blk.queue[q].ops.size() == 0) begin
-          report(ChkDrop, $sformatf("%s queue refuses block %0d, which has no operation for it",
-                                    queue_name(q), blk.ptr));
+          report(ChkDrop, $sformatf(
+                 "%s queue refuses block %0d, which has no operation for it", queue_name(q), blk.ptr
+                 ));
           continue;
         end
-        if (verbose) note($sformatf("%s queue refuses %0d operation(s) of block %0d, handed over in cycle %0d",
-                                    queue_name(q), blk.queue[q].ops.size(), blk.ptr, blk.cycle));
+        if (verbose)
+          note($sformatf(
+               "%s queue refuses %0d operation(s) of block %0d, handed over in cycle %0d",
+               queue_name(
+                   q
+               ),
+               blk.queue[q].ops.size(),
+               blk.ptr,
+               blk.cycle
+               ));
 
         // Remove the refused operations with their usefulness changes. The block's own
         // operations in a queue go as one, and a VPC training walk's are never refused.
         begin
-          train_op refused[$];
+          train_op refused      [$];
           int      walk_pending;
           walk_pending = 0;
           foreach (blk.queue[q].ops[i]) begin
@@ -2560,10 +2728,16 @@ package mbp_model_pkg;
             else walk_pending++;
           end
           if (refused.size() == 0) begin
-            report(ChkDrop, $sformatf("%s queue refuses block %0d, whose %s", queue_name(q),
-                                      blk.ptr, walk_pending != 0 ?
+            report(ChkDrop, $sformatf(
+                   "%s queue refuses block %0d, whose %s",
+                   queue_name(
+                       q
+                   ),
+                   blk.ptr,
+                   walk_pending != 0 ?
                                       "listed operations all belong to its training walk" :
-                                      "operations were all written"));
+                                      "operations were all written"
+                   ));
             continue;
           end
           foreach (refused[i]) begin
@@ -2572,8 +2746,8 @@ package mbp_model_pkg;
             if (remove_pending(op) || op.unchanged) stat_refused_ops++;
             else report(ChkDrop, $sformatf("refused %s was already written", op.describe()));
             if (op.kind == OpTagCtr && op.useful_op != null && !remove_pending(op.useful_op))
-              report(ChkDrop, $sformatf("usefulness change of refused %s was already written",
-                                        op.describe()));
+              report(ChkDrop, $sformatf(
+                     "usefulness change of refused %s was already written", op.describe()));
             foreach (blk.queue[q].ops[j]) begin
               if (blk.queue[q].ops[j] == op) begin
                 blk.queue[q].ops.delete(j);
@@ -2590,22 +2764,26 @@ package mbp_model_pkg;
     // The count reaches the control unit in the cycle of its refusals, and the bit of
     // events_o follows one cycle later. An unknown count or bit is reported once by the
     // checker and skipped here.
-    function void on_train_drop(train_drop_t drop, logic [TrainDropWidth-1:0] count,
-                                logic pulse);
+    function void on_train_drop(train_drop_t drop, logic [TrainDropWidth-1:0] count, logic pulse);
       int unsigned refused;
       refused = $countones(drop.valid);
       if (refused != 0) on_refusal(drop);
 
       // Compare the count of this cycle
       if (!$isunknown(count) && count != refused)
-        report(ChkDrop, $sformatf("train_drop count %0d with %0d refusals on the net", count,
-                                  refused));
+        report(ChkDrop, $sformatf(
+               "train_drop count %0d with %0d refusals on the net", count, refused));
 
       // Compare the bit with the refusals of the cycle before
       if (pulse === 1'b1) stat_drop_pulses++;
       if (!$isunknown(pulse) && pulse != (drop_last != 0))
-        report(ChkDrop, $sformatf("train_drop bit %0b in cycle %0d, cycle %0d had %0d refusals",
-                                  pulse, cycle, cycle - 1, drop_last));
+        report(ChkDrop, $sformatf(
+               "train_drop bit %0b in cycle %0d, cycle %0d had %0d refusals",
+               pulse,
+               cycle,
+               cycle - 1,
+               drop_last
+               ));
       drop_last = refused;
       drop_counted += refused;
     endfunction
@@ -2621,8 +2799,9 @@ package mbp_model_pkg;
       if (ev.ftq_refuse) stat_refuse_pulses++;
       if (ev.ftq_refuse_train) stat_refuse_train_pulses++;
       if (ev.ftq_refuse && ready_seen.size() == 3 && ready_seen[0])
-        report(ChkEnq, $sformatf("ftq_refuse bit in cycle %0d, but the FTQ was ready in cycle %0d",
-                                 cycle, cycle - 2));
+        report(ChkEnq, $sformatf(
+               "ftq_refuse bit in cycle %0d, but the FTQ was ready in cycle %0d", cycle, cycle - 2
+               ));
       if (ev.ftq_refuse_train && !ev.ftq_refuse)
         report(ChkEnq, $sformatf("ftq_refuse_train bit without ftq_refuse in cycle %0d", cycle));
     endfunction
@@ -2647,16 +2826,16 @@ package mbp_model_pkg;
     endfunction
 
     function void on_tag_write(int unsigned t, tage_wr_t w);
-      on_write(RamTag + t, (int'(w.bank) << 8) | w.set, row_bits_t'(w.data),
-               $sformatf("table %0d write", t));
+      on_write(RamTag + t, (int'(w.bank) << 8) | w.set, row_bits_t'(w.data), $sformatf(
+               "table %0d write", t));
     endfunction
 
     function void on_tag_useful(int unsigned t, tage_useful_wr_t w);
       tage_useful_row_t row;
       row = useful[t][w.bank][w.set];
       for (int i = 0; i < TageWays; i++) if (w.mask[i]) row[i] = w.useful[i];
-      on_write(RamTagUseful + t, (int'(w.bank) << 8) | w.set, row_bits_t'(row),
-               $sformatf("table %0d usefulness write", t));
+      on_write(RamTagUseful + t, (int'(w.bank) << 8) | w.set, row_bits_t'(row), $sformatf(
+               "table %0d usefulness write", t));
     endfunction
 
     function void on_use_alt(logic inc);
@@ -2666,7 +2845,8 @@ package mbp_model_pkg;
         bit want;
         want = use_alt_due.pop_front();
         if (want != inc)
-          report(ChkUseAlt, $sformatf("use-alternate update: expected inc %0b, seen %0b", want, inc));
+          report(ChkUseAlt, $sformatf("use-alternate update: expected inc %0b, seen %0b", want, inc
+                 ));
       end
       use_alt_changing();
       if (inc) use_alt = (use_alt == 4'd15) ? use_alt : use_alt + 4'd1;
@@ -2679,7 +2859,7 @@ package mbp_model_pkg;
       foreach (useful[t, b, s]) begin
         tage_useful_row_t aged;
         aged = useful[t][b][s];
-        for (int w = 0; w < TageWays; w++) aged[w][age_low_plane ? 0 : 1] = 1'b0;
+        for (int w = 0; w < TageWays; w++) aged[w][age_low_plane?0 : 1] = 1'b0;
         if (useful[t][b][s] != '0) row_changing(RamTagUseful + t, (b << 8) | s);
         if (aged != useful[t][b][s]) log_useful(RamTagUseful + t, (b << 8) | s, -1);
         useful[t][b][s] = aged;
@@ -2710,32 +2890,43 @@ package mbp_model_pkg;
         prior = get_row(ram, id & 32'hffff_ffff);
         value = prior;
         foreach (pending[id].ops[i]) value = apply_op(pending[id].ops[i], value);
-        report(ChkEnd, $sformatf("update never written: %s and %0d later, row %s would become %s",
-                                 pending[id].ops[0].describe(), pending[id].ops.size() - 1,
-                                 hex(prior), hex(value)));
+        report(ChkEnd, $sformatf(
+               "update never written: %s and %0d later, row %s would become %s",
+               pending[id].ops[0].describe(),
+               pending[id].ops.size() - 1,
+               hex(
+                   prior
+               ),
+               hex(
+                   value
+               )
+               ));
       end
       if (use_alt_due.size() != 0)
         report(ChkEnd, $sformatf("%0d use-alternate updates never arrived", use_alt_due.size()));
       if (age_due != 0) report(ChkEnd, $sformatf("%0d aging pulses never arrived", age_due));
       if (train_ptr != commit_ptr)
-        report(ChkEnd, $sformatf("%0d committed blocks never reached training", commit_ptr - train_ptr));
+        report(ChkEnd, $sformatf(
+               "%0d committed blocks never reached training", commit_ptr - train_ptr));
       vpc_final();
       mpp.final_check();
     endfunction
 
     function void summary();
       string disabled;
-      $display("model: %0d blocks, %0d committed, %0d records trained, %0d table writes, %0d restarts, %0d squashed writes",
-               stat_blocks, stat_commits, stat_trained, stat_writes, stat_restarts,
-               stat_squashed_enq);
-      $display("model: %0d restarts after a context flush clear restored their block's return stack, %0d clears came after a restart with no FTQ write between",
-               stat_restore_after_clear, stat_clear_after_restore);
+      $display(
+          "model: %0d blocks, %0d committed, %0d records trained, %0d table writes, %0d restarts, %0d squashed writes",
+          stat_blocks, stat_commits, stat_trained, stat_writes, stat_restarts, stat_squashed_enq);
+      $display(
+          "model: %0d restarts after a context flush clear restored their block's return stack, %0d clears came after a restart with no FTQ write between",
+          stat_restore_after_clear, stat_clear_after_restore);
       disabled = "";
       for (int i = 0; i < NumChecks; i++) begin
-        if (!enabled[i]) disabled = {disabled, " ", check_name(check_e'(i)),
-                                     $sformatf("(%0d)", errors[i])};
+        if (!enabled[i])
+          disabled = {disabled, " ", check_name(check_e'(i)), $sformatf("(%0d)", errors[i])};
       end
-      if (disabled != "") $display("model: disabled groups with their would-be errors:%s", disabled);
+      if (disabled != "")
+        $display("model: disabled groups with their would-be errors:%s", disabled);
       begin
         int unsigned open_ops;
         open_ops = 0;
@@ -2743,10 +2934,12 @@ package mbp_model_pkg;
         $display("model: %0d training operations still pending", open_ops);
         $display("model: %0d tagged-table allocations into a way that held the tag", stat_tag_held);
         $display("model: %0d BTB operations left their row as it was", stat_btb_unchanged);
-        $display("model: %0d queue refusals removed %0d operations, %0d cycles with the train_drop bit",
-                 stat_refusals, stat_refused_ops, stat_drop_pulses);
-        $display("model: %0d ftq_refuse pulses (%0d with ftq_refuse_train), %0d cycles with a block offered and the FTQ not ready",
-                 stat_refuse_pulses, stat_refuse_train_pulses, stat_offers_refused);
+        $display(
+            "model: %0d queue refusals removed %0d operations, %0d cycles with the train_drop bit",
+            stat_refusals, stat_refused_ops, stat_drop_pulses);
+        $display(
+            "model: %0d ftq_refuse pulses (%0d with ftq_refuse_train), %0d cycles with a block offered and the FTQ not ready",
+            stat_refuse_pulses, stat_refuse_train_pulses, stat_offers_refused);
       end
       vpc_summary();
       mpp.summary();

@@ -27,71 +27,71 @@ package mbp_model_vpc_pkg;
 
   class mbp_model_vpc extends mbp_model;
     // Row values before recent changes, newest last
-    row_change_t     row_log[longint][$];
+    row_change_t                    row_log[longint]                       [$];
 
     // Figures for the tests
-    longint unsigned worst_cycles  [VpcSlots][2];
-    longint unsigned slot_walks    [VpcSlots][2];
-    longint unsigned stat_walk_blocks;
-    longint unsigned stat_overrides;
-    longint unsigned stat_fallbacks;
-    longint unsigned stat_correct;
-    longint unsigned stat_train_walks;
-    longint unsigned stat_found;
-    longint unsigned stat_new_targets;
-    longint unsigned stat_all_useful;
-    longint unsigned stat_same_cycle;
-    longint unsigned walk_pulses;
-    longint unsigned new_target_pulses;
-    longint unsigned stat_reset_targets;
-    train_op         open_targets[$];
-    train_op         placement;
-    longint unsigned stat_late_reads;
-    longint unsigned stat_observed_reads;
-    slot_read_t      reads[$];
-    string           missing_reads;
-    bit              read_rows[longint];
-    logic [NumBanks-1:0] read_banks;
-    longint unsigned read_cycle;
-    longint unsigned stat_bank_writes;
-    longint unsigned over_bound     [VpcSlots][2];
-    longint unsigned over_stolen    [VpcSlots][2];
-    longint unsigned over_other_exit[VpcSlots][2];
-    longint unsigned over_unexplained[VpcSlots][2];
-    longint unsigned over_queued    [VpcSlots][2];
-    longint unsigned over_older_read[VpcSlots][2];
-    longint unsigned stat_queued;
-    longint unsigned stat_late_decisions;
-    longint unsigned steal_cycles[$];
-    bank_t           steal_banks[$];
+    longint unsigned                worst_cycles                [VpcSlots] [2];
+    longint unsigned                slot_walks                  [VpcSlots] [2];
+    longint unsigned                stat_walk_blocks;
+    longint unsigned                stat_overrides;
+    longint unsigned                stat_fallbacks;
+    longint unsigned                stat_correct;
+    longint unsigned                stat_train_walks;
+    longint unsigned                stat_found;
+    longint unsigned                stat_new_targets;
+    longint unsigned                stat_all_useful;
+    longint unsigned                stat_same_cycle;
+    longint unsigned                walk_pulses;
+    longint unsigned                new_target_pulses;
+    longint unsigned                stat_reset_targets;
+    train_op                        open_targets                [       $];
+    train_op                        placement;
+    longint unsigned                stat_late_reads;
+    longint unsigned                stat_observed_reads;
+    slot_read_t                     reads                       [       $];
+    string                          missing_reads;
+    bit                             read_rows[longint];
+    logic            [NumBanks-1:0] read_banks;
+    longint unsigned                read_cycle;
+    longint unsigned                stat_bank_writes;
+    longint unsigned                over_bound                  [VpcSlots] [2];
+    longint unsigned                over_stolen                 [VpcSlots] [2];
+    longint unsigned                over_other_exit             [VpcSlots] [2];
+    longint unsigned                over_unexplained            [VpcSlots] [2];
+    longint unsigned                over_queued                 [VpcSlots] [2];
+    longint unsigned                over_older_read             [VpcSlots] [2];
+    longint unsigned                stat_queued;
+    longint unsigned                stat_late_decisions;
+    longint unsigned                steal_cycles                [       $];
+    bank_t                          steal_banks                 [       $];
 
     // Entry that waits for its walk, with the lookup and shape it was written from
-    longint          wait_ptr;
-    bit              orphan_valid;
-    model_snap       orphan_snap;
-    blk_shape_t      orphan_shape;
-    pc_t             orphan_pc;
-    model_snap       wait_snap;
-    bit              wait_remainder;
-    blk_shape_t      wait_shape;
-    bit              finalising;
-    bit              wait_net_reported;
-    pc_t             drop_pc;
-    longint unsigned drop_cycle;
-    longint unsigned stat_waits;
-    longint unsigned stat_fins;
-    longint unsigned stat_fin_overrides;
-    longint unsigned stat_fin_drops;
-    longint unsigned stat_fin_ignored;
-    longint unsigned stat_squashed_overrides;
-    longint unsigned stat_squash_cycle_overrides;
-    longint unsigned stat_ready_waits;
+    longint                         wait_ptr;
+    bit                             orphan_valid;
+    model_snap                      orphan_snap;
+    blk_shape_t                     orphan_shape;
+    pc_t                            orphan_pc;
+    model_snap                      wait_snap;
+    bit                             wait_remainder;
+    blk_shape_t                     wait_shape;
+    bit                             finalising;
+    bit                             wait_net_reported;
+    pc_t                            drop_pc;
+    longint unsigned                drop_cycle;
+    longint unsigned                stat_waits;
+    longint unsigned                stat_fins;
+    longint unsigned                stat_fin_overrides;
+    longint unsigned                stat_fin_drops;
+    longint unsigned                stat_fin_ignored;
+    longint unsigned                stat_squashed_overrides;
+    longint unsigned                stat_squash_cycle_overrides;
+    longint unsigned                stat_ready_waits;
 
     function new();
       super.new();
       foreach (worst_cycles[k, u]) begin
-        worst_cycles[k][u]  = 0;
-        slot_walks[k][u]    = 0;
+        worst_cycles[k][u]     = 0;
+        slot_walks[k][u]       = 0;
         over_bound[k][u]       = 0;
         over_stolen[k][u]      = 0;
         over_other_exit[k][u]  = 0;
@@ -99,40 +99,40 @@ package mbp_model_vpc_pkg;
         over_queued[k][u]      = 0;
         over_older_read[k][u]  = 0;
       end
-      stat_walk_blocks  = 0;
-      stat_overrides    = 0;
-      stat_fallbacks    = 0;
-      stat_correct      = 0;
-      stat_train_walks  = 0;
-      stat_found        = 0;
-      stat_new_targets  = 0;
-      stat_all_useful   = 0;
-      stat_same_cycle   = 0;
-      walk_pulses       = 0;
-      new_target_pulses = 0;
-      stat_reset_targets = 0;
-      stat_late_reads   = 0;
-      stat_observed_reads = 0;
-      stat_bank_writes  = 0;
-      stat_queued       = 0;
-      stat_late_decisions = 0;
-      missing_reads     = "";
-      read_banks        = '0;
-      read_cycle        = '1;
-      wait_ptr          = -1;
-      wait_snap         = null;
-      orphan_valid      = 1'b0;
-      finalising        = 1'b0;
-      wait_net_reported = 1'b0;
-      drop_cycle        = '1;
-      stat_waits        = 0;
-      stat_fins         = 0;
-      stat_fin_overrides = 0;
-      stat_fin_drops    = 0;
-      stat_fin_ignored  = 0;
-      stat_squashed_overrides = 0;
+      stat_walk_blocks            = 0;
+      stat_overrides              = 0;
+      stat_fallbacks              = 0;
+      stat_correct                = 0;
+      stat_train_walks            = 0;
+      stat_found                  = 0;
+      stat_new_targets            = 0;
+      stat_all_useful             = 0;
+      stat_same_cycle             = 0;
+      walk_pulses                 = 0;
+      new_target_pulses           = 0;
+      stat_reset_targets          = 0;
+      stat_late_reads             = 0;
+      stat_observed_reads         = 0;
+      stat_bank_writes            = 0;
+      stat_queued                 = 0;
+      stat_late_decisions         = 0;
+      missing_reads               = "";
+      read_banks                  = '0;
+      read_cycle                  = '1;
+      wait_ptr                    = -1;
+      wait_snap                   = null;
+      orphan_valid                = 1'b0;
+      finalising                  = 1'b0;
+      wait_net_reported           = 1'b0;
+      drop_cycle                  = '1;
+      stat_waits                  = 0;
+      stat_fins                   = 0;
+      stat_fin_overrides          = 0;
+      stat_fin_drops              = 0;
+      stat_fin_ignored            = 0;
+      stat_squashed_overrides     = 0;
       stat_squash_cycle_overrides = 0;
-      stat_ready_waits  = 0;
+      stat_ready_waits            = 0;
     endfunction
 
     // Keep each lane of a walk's read with its cycle, and the rows and banks it reads
@@ -148,15 +148,15 @@ package mbp_model_vpc_pkg;
         bank_t      bank;
         if (!read.valid[lane]) continue;
         vpc_slot(read.region, read.slot[lane], vr, bank);
-        read_banks[bank] = 1'b1;
-        read_rows[row_id(RamBtb, btb_key(bank, vr))]       = 1'b1;
-        read_rows[row_id(RamBtbUseful, btb_key(bank, vr))] = 1'b1;
-        read_rows[row_id(RamBim, (int'(bank) << 8) | model_bim_row(vr))] = 1'b1;
+        read_banks[bank]                                             = 1'b1;
+        read_rows[row_id(RamBtb, btb_key(bank, vr))]                 = 1'b1;
+        read_rows[row_id(RamBtbUseful, btb_key(bank, vr))]           = 1'b1;
+        read_rows[row_id(RamBim, (int'(bank)<<8)|model_bim_row(vr))] = 1'b1;
         for (int unsigned t = 0; t < NumTagged; t++) begin
           int unsigned key;
           key = (int'(bank) << 8) | model_tage_set(vr, read.hist, t);
-          read_rows[row_id(RamTag + t, key)]       = 1'b1;
-          read_rows[row_id(RamTagUseful + t, key)] = 1'b1;
+          read_rows[row_id(RamTag+t, key)] = 1'b1;
+          read_rows[row_id(RamTagUseful+t, key)] = 1'b1;
         end
         r.cycle  = cycle;
         r.region = read.region;
@@ -238,7 +238,7 @@ package mbp_model_vpc_pkg;
     virtual function void row_changing(int unsigned ram, int unsigned key);
       longint      id;
       row_change_t change;
-      id           = row_id(ram, key);
+      id = row_id(ram, key);
       if (read_cycle == cycle) note_walk_cycle_write(ram, key, id);
       change.cycle = cycle;
       change.value = get_row(ram, key);
@@ -277,13 +277,17 @@ package mbp_model_vpc_pkg;
       in_ram = ram == RamBtb || ram == RamBim || (ram >= RamTag && ram < RamTag + NumTagged);
       if (in_ram && read_banks[key>>8]) begin
         stat_bank_writes++;
-        report(ChkVpc, $sformatf("training writes ram %0d bank %0d row %0d in a cycle a walk reads that bank",
-                                 ram, key >> 8, key & 255));
+        report(ChkVpc, $sformatf(
+               "training writes ram %0d bank %0d row %0d in a cycle a walk reads that bank",
+               ram,
+               key >> 8,
+               key & 255
+               ));
       end
       if (read_rows.exists(id)) begin
         stat_same_cycle++;
-        if (verbose) note($sformatf("ram %0d row %0h written in the cycle a walk reads it", ram,
-                                    key));
+        if (verbose)
+          note($sformatf("ram %0d row %0h written in the cycle a walk reads it", ram, key));
       end
     endfunction
 
@@ -305,12 +309,12 @@ package mbp_model_vpc_pkg;
     function int virtual_way(row_bits_t row, int unsigned k, region_t vr, offset_t o, asid_t asid,
                              priv_t priv);
       btb_entry_t [BtbWays-1:0] ways;
-      logic [BtbWays-1:0]       valid;
+      logic       [BtbWays-1:0] valid;
       {ways, valid} = row[BtbWays*($bits(btb_entry_t)+1)-1:0];
       for (int w = 0; w < BtbWays; w++) begin
-        if (valid[w] && (ways[w].btype == BrVirt) == (k != 0) &&
-            ways[w].tag == model_btb_tag(vr) && ways[w].asid == asid && ways[w].priv == priv &&
-            ways[w].offset == o)
+        if (valid[w] && (ways[w].btype == BrVirt) == (k != 0) && ways[w].tag == model_btb_tag(
+                vr
+            ) && ways[w].asid == asid && ways[w].priv == priv && ways[w].offset == o)
           return w;
       end
       return -1;
@@ -318,7 +322,7 @@ package mbp_model_vpc_pkg;
 
     function btb_entry_t way_entry(row_bits_t row, int w);
       btb_entry_t [BtbWays-1:0] ways;
-      logic [BtbWays-1:0]       valid;
+      logic       [BtbWays-1:0] valid;
       {ways, valid} = row[BtbWays*($bits(btb_entry_t)+1)-1:0];
       return ways[w];
     endfunction
@@ -333,8 +337,8 @@ package mbp_model_vpc_pkg;
       view.req.region = vr;
       view.req.hist   = h;
       view.req.bank   = bank;
-      value     = row_at(RamBim, (int'(bank) << 8) | model_bim_row(vr), c);
-      view.bim  = value[$bits(bim_row_t)-1:0];
+      value           = row_at(RamBim, (int'(bank) << 8) | model_bim_row(vr), c);
+      view.bim        = value[$bits(bim_row_t)-1:0];
       for (int unsigned t = 0; t < NumTagged; t++) begin
         int unsigned key;
         key                = (int'(bank) << 8) | model_tage_set(vr, h, t);
@@ -353,9 +357,10 @@ package mbp_model_vpc_pkg;
     function pc_t provisional_target(model_snap snap, btb_entry_t e, pc_t start_pc);
       blk_shape_t shape;
       shape = snap.s1_shape;
-      if (snap.ubtb_hit && !snap.repeated && pc_offset(start_pc) == snap.req.start_offset &&
-          shape.exit_kind == ExitTaken && shape.exit_branch && shape.exit_offset == e.offset &&
-          shape.exit_type inside {BrInd, BrICall})
+      if (snap.ubtb_hit && !snap.repeated && pc_offset(
+              start_pc
+          ) == snap.req.start_offset && shape.exit_kind == ExitTaken && shape.exit_branch &&
+              shape.exit_offset == e.offset && shape.exit_type inside {BrInd, BrICall})
         return shape.target;
       return e.target;
     endfunction
@@ -370,12 +375,12 @@ package mbp_model_vpc_pkg;
       longint unsigned observed;
       longint unsigned late;
       if (!vpc_on_at_start()) return;
-      meta          = '0;
-      meta.valid    = 1'b1;
-      missing_reads = "";
-      decided       = 1'b1;
-      observed      = 0;
-      late          = 0;
+      meta           = '0;
+      meta.valid     = 1'b1;
+      missing_reads  = "";
+      decided        = 1'b1;
+      observed       = 0;
+      late           = 0;
       r.block.target = e.target;
       for (int unsigned k = 0; k < VpcSlots; k++) begin
         region_t         vr;
@@ -404,10 +409,10 @@ package mbp_model_vpc_pkg;
         end
         row = row_at(RamBtb, btb_key(bank, vr), c);
         way = (k == 0) ? 0 : virtual_way(row, k, vr, e.offset, snap.req.asid, snap.req.priv);
-        p   = virtual_tage(vr, bank, snap.req.hist, e.offset, c);
-        meta.provider[k]       = p.provider;
+        p = virtual_tage(vr, bank, snap.req.hist, e.offset, c);
+        meta.provider[k] = p.provider;
         meta.provider_taken[k] = p.provider_taken;
-        meta.btb_hit[k]        = way >= 0;
+        meta.btb_hit[k] = way >= 0;
         if (p.taken && way >= 0) begin
           meta.win      = 1'b1;
           meta.win_slot = VpcSlotWidth'(k);
@@ -451,11 +456,21 @@ package mbp_model_vpc_pkg;
         stat_walk_blocks++;
         stat_waits++;
         if (seen != '0)
-          report(ChkVpc, $sformatf("block %0d at %h: walk metadata %s on an entry that waits for its walk",
-                                   enq_ptr, enq.block.start_pc, vpc_text(seen)));
+          report(ChkVpc, $sformatf(
+                 "block %0d at %h: walk metadata %s on an entry that waits for its walk",
+                 enq_ptr,
+                 enq.block.start_pc,
+                 vpc_text(
+                     seen
+                 )
+                 ));
         if (waiting_entry() != null)
-          report(ChkVpc, $sformatf("block %0d at %h: a second entry waits while block %0d waits",
-                                   enq_ptr, enq.block.start_pc, wait_ptr));
+          report(ChkVpc, $sformatf(
+                 "block %0d at %h: a second entry waits while block %0d waits",
+                 enq_ptr,
+                 enq.block.start_pc,
+                 wait_ptr
+                 ));
         wait_ptr       = enq_ptr;
         wait_snap      = snap;
         wait_remainder = from_remainder;
@@ -465,22 +480,41 @@ package mbp_model_vpc_pkg;
       end
       if (!want.valid) begin
         if (seen.valid)
-          report(ChkVpc, $sformatf("block %0d at %h: walk metadata %s where no walk was expected",
-                                   enq_ptr, enq.block.start_pc, vpc_text(seen)));
+          report(ChkVpc, $sformatf(
+                 "block %0d at %h: walk metadata %s where no walk was expected",
+                 enq_ptr,
+                 enq.block.start_pc,
+                 vpc_text(
+                     seen
+                 )
+                 ));
         pred.vpc = seen;
         return;
       end
       stat_walk_blocks++;
       if (missing_reads != "")
-        report(ChkVpc, $sformatf("block %0d at %h: the walk never read slots%s on vpc_lookup",
-                                 enq_ptr, enq.block.start_pc, missing_reads));
+        report(ChkVpc, $sformatf(
+               "block %0d at %h: the walk never read slots%s on vpc_lookup",
+               enq_ptr,
+               enq.block.start_pc,
+               missing_reads
+               ));
       if (snap.s1_shape.target != pred.block.target) stat_overrides++;
       if (!want.win) stat_fallbacks++;
       want = mask_after_winner(want, seen);
       pred.vpc = want;
       if (want != seen) begin
-        report(ChkVpc, $sformatf("block %0d at %h: expected walk %s, seen %s", enq_ptr,
-                                 enq.block.start_pc, vpc_text(want), vpc_text(enq.meta.vpc)));
+        report(ChkVpc, $sformatf(
+               "block %0d at %h: expected walk %s, seen %s",
+               enq_ptr,
+               enq.block.start_pc,
+               vpc_text(
+                   want
+               ),
+               vpc_text(
+                   enq.meta.vpc
+               )
+               ));
         pred.vpc = enq.meta.vpc;
       end
       if (want.win && !from_remainder) time_walk(snap, want, enq_ptr, enq.block.start_pc);
@@ -492,14 +526,22 @@ package mbp_model_vpc_pkg;
       if ($isunknown(enq_wait)) begin
         if (want && !wait_net_reported) begin
           wait_net_reported = 1'b1;
-          report(ChkVpc, $sformatf("block %0d at %h: the walk has not decided at the FTQ write, and ftq_enq_wait is unknown (reported once)",
-                                   enq_ptr, enq.block.start_pc));
+          report(ChkVpc, $sformatf(
+                 "block %0d at %h: the walk has not decided at the FTQ write, and ftq_enq_wait is unknown (reported once)",
+                 enq_ptr,
+                 enq.block.start_pc
+                 ));
         end
         return;
       end
       if (enq_wait != want)
-        report(ChkVpc, $sformatf("block %0d at %h: expected ftq_enq_wait %0b, seen %0b", enq_ptr,
-                                 enq.block.start_pc, want, enq_wait));
+        report(ChkVpc, $sformatf(
+               "block %0d at %h: expected ftq_enq_wait %0b, seen %0b",
+               enq_ptr,
+               enq.block.start_pc,
+               want,
+               enq_wait
+               ));
     endfunction
 
     // Slots after the winner were not needed, so only the walk up to it is compared
@@ -535,9 +577,9 @@ package mbp_model_vpc_pkg;
       // cycles after the start when slot 1 was read beside the lookup in the cycle before,
       // and 1 + ceil(k/2) cycles after it otherwise, in particular when the walk read
       // slot 1 again with its first pair.
-      beside = slot_read_cycle(snap, 1) == longint'(snap.cycle);
-      start  = beside ? slot_read_cycle(snap, 2) : slot_read_cycle(snap, 1);
-      queued = start > longint'(snap.cycle) + 1;
+      beside      = slot_read_cycle(snap, 1) == longint'(snap.cycle);
+      start       = beside ? slot_read_cycle(snap, 2) : slot_read_cycle(snap, 1);
+      queued      = start > longint'(snap.cycle) + 1;
       if (queued) stat_queued++;
       taken_cycles = (beside || start < 0) ? from_lookup : cycle - longint'(start) + 1;
       slot_walks[want.win_slot][warm]++;
@@ -547,10 +589,16 @@ package mbp_model_vpc_pkg;
         expected = beside ? start + (want.win_slot + 2) / 2 : start + 1 + (want.win_slot + 1) / 2;
         if (longint'(cycle) > expected) begin
           stat_late_decisions++;
-          report(ChkVpc, $sformatf("block %0d at %h: slot %0d decided in cycle %0d, the walk started in cycle %0d%s, so the guide gives cycle %0d",
-                                   ptr, start_pc, want.win_slot + 1, cycle, start,
-                                   beside ? " after slot 1 was read beside the lookup" : "",
-                                   expected));
+          report(ChkVpc, $sformatf(
+                 "block %0d at %h: slot %0d decided in cycle %0d, the walk started in cycle %0d%s, so the guide gives cycle %0d",
+                 ptr,
+                 start_pc,
+                 want.win_slot + 1,
+                 cycle,
+                 start,
+                 beside ? " after slot 1 was read beside the lookup" : "",
+                 expected
+                 ));
         end
       end
 
@@ -559,7 +607,7 @@ package mbp_model_vpc_pkg;
       // entry with another exit, delay the walk.
       if (from_lookup > bound) begin
         bit other_exit;
-        stolen     = pair_steals(snap, cycle);
+        stolen = pair_steals(snap, cycle);
         other_exit = snap.ubtb_hit && !(snap.s1_shape.exit_kind == ExitTaken &&
                                         snap.s1_shape.exit_branch &&
                                         snap.s1_shape.exit_type inside {BrInd, BrICall});
@@ -570,11 +618,19 @@ package mbp_model_vpc_pkg;
         else if (other_exit) over_other_exit[want.win_slot][warm]++;
         else over_unexplained[want.win_slot][warm]++;
         if (!queued)
-          $display("model: vpc: block %0d at %h: slot %0d decided in cycle %0d, bound %0d, %s, training took a bank of the pair in %0d cycle(s) of the walk (cycle %0d)",
-                   ptr, start_pc, want.win_slot + 1, from_lookup, bound,
-                   !warm ? "micro-BTB miss" :
+          $display(
+              "model: vpc: block %0d at %h: slot %0d decided in cycle %0d, bound %0d, %s, training took a bank of the pair in %0d cycle(s) of the walk (cycle %0d)",
+              ptr,
+              start_pc,
+              want.win_slot + 1,
+              from_lookup,
+              bound,
+              !warm ? "micro-BTB miss" :
                    other_exit ? "micro-BTB entry with another exit" :
-                   "micro-BTB entry with the indirect exit", stolen, cycle);
+                   "micro-BTB entry with the indirect exit",
+              stolen,
+              cycle
+          );
       end
     endfunction
 
@@ -604,18 +660,24 @@ package mbp_model_vpc_pkg;
         // The FTQ ignores a decision that meets a repair squash
         if (restarts.size() != 0) begin
           stat_fin_ignored++;
-          if (verbose) note($sformatf("finalise write to %h (redirect %0b drop %0b) under a repair",
-                                      fin.target, fin.redirect, fin.drop));
+          if (verbose)
+            note($sformatf(
+                 "finalise write to %h (redirect %0b drop %0b) under a repair",
+                 fin.target,
+                 fin.redirect,
+                 fin.drop
+                 ));
           squashed_override(fin);
           return;
         end
-        report(ChkVpc, $sformatf("finalise write (valid %0b drop %0b) while no entry waits",
-                                 fin.valid, fin.drop));
+        report(ChkVpc, $sformatf(
+               "finalise write (valid %0b drop %0b) while no entry waits", fin.valid, fin.drop));
         return;
       end
       if (fin.drop === 1'b1) begin
         if (fin.valid === 1'b1)
-          report(ChkVpc, $sformatf("block %0d: finalise write with both valid and drop", entry.ptr));
+          report(ChkVpc, $sformatf("block %0d: finalise write with both valid and drop", entry.ptr
+                 ));
         if (flush !== 1'b1)
           report(ChkVpc, $sformatf("block %0d: finalise drop without a context flush", entry.ptr));
         drop_waiting(entry);
@@ -680,38 +742,63 @@ package mbp_model_vpc_pkg;
 
       // Walk result against the finalise write
       if (!pred.vpc.valid) begin
-        report(ChkVpc, $sformatf("block %0d at %h: finalise write for a block whose exit is not walked",
-                                 entry.ptr, entry.block.start_pc));
+        report(ChkVpc, $sformatf(
+               "block %0d at %h: finalise write for a block whose exit is not walked",
+               entry.ptr,
+               entry.block.start_pc
+               ));
         want = fin.vpc;
       end else begin
         if (missing_reads != "")
-          report(ChkVpc, $sformatf("block %0d at %h: the walk never read slots%s on vpc_lookup",
-                                   entry.ptr, entry.block.start_pc, missing_reads));
+          report(ChkVpc, $sformatf(
+                 "block %0d at %h: the walk never read slots%s on vpc_lookup",
+                 entry.ptr,
+                 entry.block.start_pc,
+                 missing_reads
+                 ));
         want = mask_after_winner(pred.vpc, fin.vpc);
         if (want != fin.vpc)
-          report(ChkVpc, $sformatf("block %0d at %h: expected finalised walk %s, seen %s",
-                                   entry.ptr, entry.block.start_pc, vpc_text(want),
-                                   vpc_text(fin.vpc)));
+          report(ChkVpc, $sformatf(
+                 "block %0d at %h: expected finalised walk %s, seen %s",
+                 entry.ptr,
+                 entry.block.start_pc,
+                 vpc_text(
+                     want
+                 ),
+                 vpc_text(
+                     fin.vpc
+                 )
+                 ));
         if (pred.block.target != fin.target)
-          report(ChkEnq, $sformatf("block %0d at %h: expected finalised target %h, seen %h",
-                                   entry.ptr, entry.block.start_pc, pred.block.target,
-                                   fin.target));
+          report(ChkEnq, $sformatf(
+                 "block %0d at %h: expected finalised target %h, seen %h",
+                 entry.ptr,
+                 entry.block.start_pc,
+                 pred.block.target,
+                 fin.target
+                 ));
         if ((pred.block.target != provisional) != fin.redirect)
-          report(ChkVpc, $sformatf("block %0d at %h: walk target %h against provisional %h, expected redirect %0b, seen %0b",
-                                   entry.ptr, entry.block.start_pc, pred.block.target,
-                                   provisional, pred.block.target != provisional, fin.redirect));
+          report(ChkVpc, $sformatf(
+                 "block %0d at %h: walk target %h against provisional %h, expected redirect %0b, seen %0b",
+                 entry.ptr,
+                 entry.block.start_pc,
+                 pred.block.target,
+                 provisional,
+                 pred.block.target != provisional,
+                 fin.redirect
+                 ));
         if (!want.win) stat_fallbacks++;
         if (want.win && !wait_remainder)
           time_walk(wait_snap, want, entry.ptr, entry.block.start_pc);
       end
 
       // Follow the unit from here, so one fault is reported once
-      redirect              = fin.redirect;
-      entry.block.target    = fin.target;
-      entry.block_sent      = entry.block;
-      entry.vpc             = (want == fin.vpc) ? want : fin.vpc;
-      entry.waiting         = 1'b0;
-      entry.fin_cycle       = cycle;
+      redirect           = fin.redirect;
+      entry.block.target = fin.target;
+      entry.block_sent   = entry.block;
+      entry.vpc          = (want == fin.vpc) ? want : fin.vpc;
+      entry.waiting      = 1'b0;
+      entry.fin_cycle    = cycle;
       stat_fins++;
       if (!redirect) return;
 
@@ -771,16 +858,25 @@ package mbp_model_vpc_pkg;
       if (!m.valid) return "none";
       text = m.win ? $sformatf("slot %0d", m.win_slot) : "no winner";
       for (int unsigned k = 0; k < VpcSlots; k++)
-        text = {text, $sformatf(" %0d:%0d%0b%0b", k, m.provider[k], m.provider_taken[k],
-                                m.btb_hit[k])};
+      text = {
+        text, $sformatf(" %0d:%0d%0b%0b", k, m.provider[k], m.provider_taken[k], m.btb_hit[k])
+      };
       return text;
     endfunction
 
     virtual function void vpc_commit(model_entry entry, ftq_commit_t seen);
       if (!enabled[ChkVpc]) return;
       if (entry.vpc.valid && seen.meta.vpc != entry.vpc)
-        report(ChkVpc, $sformatf("committed block %0d: expected walk %s, seen %s", entry.ptr,
-                                 vpc_text(entry.vpc), vpc_text(seen.meta.vpc)));
+        report(ChkVpc, $sformatf(
+               "committed block %0d: expected walk %s, seen %s",
+               entry.ptr,
+               vpc_text(
+                   entry.vpc
+               ),
+               vpc_text(
+                   seen.meta.vpc
+               )
+               ));
     endfunction
 
     // -------------------------------------------------------------------------
@@ -800,21 +896,21 @@ package mbp_model_vpc_pkg;
     // Decided at hand-over from the rows with every earlier operation applied, so a
     // walk sees the writes of the walks before it
     virtual function void vpc_train(model_entry entry);
-      ftq_block_t blk;
-      ftq_rec_t   rec;
-      int         exit_rec;
-      region_t    region;
-      pc_t        target;
-      int         found;
-      int         ways[VpcSlots];
-      logic [1:0] use_count[VpcSlots];
-      pc_t        targets[VpcSlots];
+      ftq_block_t       blk;
+      ftq_rec_t         rec;
+      int               exit_rec;
+      region_t          region;
+      pc_t              target;
+      int               found;
+      int               ways     [VpcSlots];
+      logic       [1:0] use_count[VpcSlots];
+      pc_t              targets  [VpcSlots];
       blk = entry.block;
       if (!vpc_owns_exit(entry)) return;
       exit_rec = blk.exit_rec;
       rec      = blk.rec[exit_rec];
-      region = pc_region(blk.start_pc);
-      target = blk.target;
+      region   = pc_region(blk.start_pc);
+      target   = blk.target;
 
       // A correct prediction trains the slot that gave it, slot 0 when no slot won
       if (!entry.resolve[exit_rec].mispredict) begin
@@ -827,11 +923,11 @@ package mbp_model_vpc_pkg;
       stat_train_walks++;
       found = -1;
       for (int unsigned k = 0; k < VpcSlots; k++) begin
-        region_t   vr;
-        bank_t     bank;
-        row_bits_t row;
-        row_bits_t useful_row;
-        logic [BtbWays-1:0][BtbUsefulWidth-1:0] counts;
+        region_t                                     vr;
+        bank_t                                       bank;
+        row_bits_t                                   row;
+        row_bits_t                                   useful_row;
+        logic      [BtbWays-1:0][BtbUsefulWidth-1:0] counts;
         vpc_slot(region, k, vr, bank);
         row          = projected(RamBtb, btb_key(bank, vr));
         useful_row   = projected(RamBtbUseful, btb_key(bank, vr));
@@ -845,9 +941,10 @@ package mbp_model_vpc_pkg;
         string text;
         text = "";
         for (int k = 0; k < VpcSlots; k++)
-          text = {text, (ways[k] < 0) ? " -" : $sformatf(" %h/%0d", targets[k], use_count[k])};
-        note($sformatf("block %0d at %h: training walk for %h reads%s", entry.ptr, blk.start_pc,
-                       target, text));
+        text = {text, (ways[k] < 0) ? " -" : $sformatf(" %h/%0d", targets[k], use_count[k])};
+        note($sformatf(
+             "block %0d at %h: training walk for %h reads%s", entry.ptr, blk.start_pc, target, text
+             ));
       end
       if (found >= 0) begin
         stat_found++;
@@ -866,9 +963,17 @@ package mbp_model_vpc_pkg;
           if (use_count[k] == 0) all_useful = 1'b0;
         end
         stat_new_targets++;
-        if (verbose) note($sformatf("block %0d at %h: new target %h of the %s at %0d into virtual slot %0d%s",
-                                    entry.ptr, blk.start_pc, target, rec.btype.name(), rec.offset,
-                                    victim, all_useful ? ", all eight useful" : ""));
+        if (verbose)
+          note($sformatf(
+               "block %0d at %h: new target %h of the %s at %0d into virtual slot %0d%s",
+               entry.ptr,
+               blk.start_pc,
+               target,
+               rec.btype.name(),
+               rec.offset,
+               victim,
+               all_useful ? ", all eight useful" : ""
+               ));
 
         // Place the target in the victim first, then lower the other slots
         place_target(entry, rec, region, victim, target);
@@ -886,15 +991,15 @@ package mbp_model_vpc_pkg;
 
     // Write a target into slot k, with usefulness 0 in the way it takes
     function void place_target(model_entry entry, ftq_rec_t rec, region_t region, int unsigned k,
-                              pc_t target);
-      region_t   vr;
-      bank_t     bank;
-      train_op   op;
-      row_bits_t row;
-      logic [BtbWays-1:0][BtbUsefulWidth-1:0] counts;
-      btb_entry_t [BtbWays-1:0] ways;
-      logic [BtbWays-1:0]       valid;
-      int        way;
+                               pc_t target);
+      region_t                                      vr;
+      bank_t                                        bank;
+      train_op                                      op;
+      row_bits_t                                    row;
+      logic       [BtbWays-1:0][BtbUsefulWidth-1:0] counts;
+      btb_entry_t [BtbWays-1:0]                     ways;
+      logic       [BtbWays-1:0]                     valid;
+      int                                           way;
       vpc_slot(region, k, vr, bank);
       op              = new_op(OpBtbEntry, RamBtb, btb_key(bank, vr), entry.ptr);
       op.virt         = k != 0;
@@ -975,11 +1080,11 @@ package mbp_model_vpc_pkg;
 
     // Direction training of one virtual branch with the provider its walk recorded
     function void train_direction(model_entry entry, ftq_rec_t rec, int unsigned k, logic outcome);
-      region_t   region;
-      region_t   vr;
-      bank_t     bank;
-      logic [ProviderWidth-1:0] provider;
-      logic      provider_taken;
+      region_t                     region;
+      region_t                     vr;
+      bank_t                       bank;
+      logic    [ProviderWidth-1:0] provider;
+      logic                        provider_taken;
       region = pc_region(entry.block.start_pc);
       vpc_slot(region, k, vr, bank);
       provider       = entry.vpc.provider[k];
@@ -994,10 +1099,10 @@ package mbp_model_vpc_pkg;
       end else begin
         train_op     op;
         int unsigned t;
-        t        = provider - 1;
-        op       = new_op(OpTagCtr, RamTag + t, (int'(bank) << 8) | model_tage_set(vr, entry.hist, t),
-                          entry.ptr);
-        op.tag   = model_tage_tag(vr, entry.hist, rec.offset, t);
+        t = provider - 1;
+        op = new_op(OpTagCtr, RamTag + t, (int'(bank) << 8) | model_tage_set(vr, entry.hist, t),
+                    entry.ptr);
+        op.tag = model_tage_tag(vr, entry.hist, rec.offset, t);
         op.taken = outcome;
         add_walk_op(op, k);
       end
@@ -1034,8 +1139,14 @@ package mbp_model_vpc_pkg;
       end
       for (int unsigned t = provider; t < NumTagged; t++) begin
         train_op op;
-        op = new_op(OpUsefulDecBoth, RamTagUseful + t,
-                    (int'(bank) << 8) | model_tage_set(vr, entry.hist, t), entry.ptr);
+        op = new_op(
+            OpUsefulDecBoth,
+            RamTagUseful + t,
+            (int'(bank) << 8) | model_tage_set(
+                vr, entry.hist, t
+            ),
+            entry.ptr
+        );
         add_walk_op(op, k);
       end
     endfunction
@@ -1058,7 +1169,7 @@ package mbp_model_vpc_pkg;
     function void end_walks();
       wait_ptr     = -1;
       orphan_valid = 1'b0;
-      drop_cycle = '1;
+      drop_cycle   = '1;
       foreach (open_targets[i]) begin
         train_op op;
         longint  id;
@@ -1071,7 +1182,8 @@ package mbp_model_vpc_pkg;
         if (queued) begin
           stat_new_targets--;
           stat_reset_targets++;
-          note($sformatf("reset ends the training walk of block %0d before its decision", op.block_ptr));
+          note($sformatf(
+               "reset ends the training walk of block %0d before its decision", op.block_ptr));
         end
       end
       open_targets.delete();
@@ -1081,29 +1193,38 @@ package mbp_model_vpc_pkg;
     virtual function void vpc_final();
       if (!enabled[ChkVpc]) return;
       if (walk_pulses < stat_walk_blocks)
-        report(ChkVpc, $sformatf("%0d vpc_walk pulses for %0d blocks predicted by a walk",
-                                 walk_pulses, stat_walk_blocks));
+        report(
+            ChkVpc, $sformatf(
+            "%0d vpc_walk pulses for %0d blocks predicted by a walk", walk_pulses, stat_walk_blocks
+            ));
       if (new_target_pulses != stat_new_targets)
-        report(ChkVpc, $sformatf("%0d vpc_new_target pulses, %0d new targets expected",
-                                 new_target_pulses, stat_new_targets));
+        report(ChkVpc, $sformatf(
+               "%0d vpc_new_target pulses, %0d new targets expected",
+               new_target_pulses,
+               stat_new_targets
+               ));
     endfunction
 
     virtual function void vpc_summary();
       string text;
       if (!enabled[ChkVpc]) return;
-      $display("model: vpc: %0d walks reached the FTQ, %0d overrides, %0d without a winner, %0d vpc_walk pulses",
-               stat_walk_blocks, stat_overrides, stat_fallbacks, walk_pulses);
-      $display("model: vpc: %0d correct slots trained, %0d training walks, %0d found the target, %0d new targets (%0d with all eight useful), %0d pulses",
-               stat_correct, stat_train_walks, stat_found, stat_new_targets, stat_all_useful,
-               new_target_pulses);
-      $display("model: vpc: %0d new targets of training walks ended by a reset before their decision",
-               stat_reset_targets);
+      $display(
+          "model: vpc: %0d walks reached the FTQ, %0d overrides, %0d without a winner, %0d vpc_walk pulses",
+          stat_walk_blocks, stat_overrides, stat_fallbacks, walk_pulses);
+      $display(
+          "model: vpc: %0d correct slots trained, %0d training walks, %0d found the target, %0d new targets (%0d with all eight useful), %0d pulses",
+          stat_correct, stat_train_walks, stat_found, stat_new_targets, stat_all_useful,
+          new_target_pulses);
+      $display(
+          "model: vpc: %0d new targets of training walks ended by a reset before their decision",
+          stat_reset_targets);
       $display("model: vpc: %0d writes in the cycle a walk read the same row", stat_same_cycle);
       $display("model: vpc: %0d slot reads seen on vpc_lookup, %0d later than the guide's schedule",
                stat_observed_reads, stat_late_reads);
-      $display("model: vpc: %0d entries written before their walk decided, %0d finalised (%0d overrides), %0d dropped by a context flush, %0d finalise writes met a repair (%0d overrides in its request cycle wrote the micro-BTB, %0d later ones did not), %0d cycles with the fetch port ready and the next entry waiting",
-               stat_waits, stat_fins, stat_fin_overrides, stat_fin_drops, stat_fin_ignored,
-               stat_squashed_overrides, stat_squash_cycle_overrides, stat_ready_waits);
+      $display(
+          "model: vpc: %0d entries written before their walk decided, %0d finalised (%0d overrides), %0d dropped by a context flush, %0d finalise writes met a repair (%0d overrides in its request cycle wrote the micro-BTB, %0d later ones did not), %0d cycles with the fetch port ready and the next entry waiting",
+          stat_waits, stat_fins, stat_fin_overrides, stat_fin_drops, stat_fin_ignored,
+          stat_squashed_overrides, stat_squash_cycle_overrides, stat_ready_waits);
     endfunction
   endclass
 

@@ -16,21 +16,21 @@ module tb_model;
   localparam logic [47:0] AfterLoop = 48'h1200;
   localparam logic [47:0] TrapAddr = 48'h2000;
 
-  logic clk;
-  logic rst_n;
+  logic                             clk;
+  logic                             rst_n;
 
-  logic                              fetch_valid;
-  logic                              fetch_ready;
-  fetch_target_t                     fetch;
+  logic                             fetch_valid;
+  logic                             fetch_ready;
+  fetch_target_t                    fetch;
   mp_hint_t      [    NumSlots-1:0] hint;
-  predecode_t                        predecode;
+  predecode_t                       predecode;
   resolve_t      [ResolveWidth-1:0] resolve;
   retire_t       [ RetireWidth-1:0] retire;
-  mp_stream_t                        mp_stream;
-  be_redirect_t                      be_redirect;
-  apb_req_t                          apb_req;
-  apb_rsp_t                          apb_rsp;
-  events_t                           events;
+  mp_stream_t                       mp_stream;
+  be_redirect_t                     be_redirect;
+  apb_req_t                         apb_req;
+  apb_rsp_t                         apb_rsp;
+  events_t                          events;
 
   mbp_top u_dut (
       .clk_i        (clk),
@@ -87,7 +87,7 @@ module tb_model;
 
   // Fetch capture
   fetch_target_t blocks[$];
-  int unsigned   drop_until;
+  int unsigned drop_until;
 
   always @(posedge clk) begin
     if (rst_n && fetch_valid && fetch_ready && cycle >= drop_until) blocks.push_back(fetch);
@@ -169,8 +169,15 @@ module tb_model;
 
       // Predecode: a predicted branch that is not there, or a missed jump
       if (predicted && !branches.exists(pc)) begin
-        predecode = '{valid: 1'b1, ftq_idx: blk.ftq_idx, offset: o, kind: CorrFalseHit,
-                       br_type: BrJump, rvc: 1'b0, target: pc + 2};
+        predecode = '{
+            valid: 1'b1,
+            ftq_idx: blk.ftq_idx,
+            offset: o,
+            kind: CorrFalseHit,
+            br_type: BrJump,
+            rvc: 1'b0,
+            target: pc + 2
+        };
         @(posedge clk) #1;
         predecode = '0;
         squash();
@@ -182,8 +189,15 @@ module tb_model;
       if (!branches.exists(pc)) continue;
       if (branches[pc].btype == BrJump && !predicted) begin
         $display("tb: missed jump at %h", pc << 1);
-        predecode = '{valid: 1'b1, ftq_idx: blk.ftq_idx, offset: o, kind: CorrMissedJump,
-                       br_type: BrJump, rvc: 1'b0, target: target};
+        predecode = '{
+            valid: 1'b1,
+            ftq_idx: blk.ftq_idx,
+            offset: o,
+            kind: CorrMissedJump,
+            br_type: BrJump,
+            rvc: 1'b0,
+            target: target
+        };
         @(posedge clk) #1;
         predecode = '0;
         squash();
@@ -198,8 +212,16 @@ module tb_model;
       begin
         bit wrong;
         wrong = (taken != predicted) || (taken && target != blk.target);
-        resolve[0] = '{valid: 1'b1, ftq_idx: blk.ftq_idx, offset: o, br_type: branches[pc].btype,
-                        rvc: 1'b0, taken: taken, target: target, mispredict: wrong};
+        resolve[0] = '{
+            valid: 1'b1,
+            ftq_idx: blk.ftq_idx,
+            offset: o,
+            br_type: branches[pc].btype,
+            rvc: 1'b0,
+            taken: taken,
+            target: target,
+            mispredict: wrong
+        };
         @(posedge clk) #1;
         resolve = '0;
         if (wrong) begin
@@ -224,29 +246,31 @@ module tb_model;
     fetch_target_t blk;
     pc_t           true_pc;
     int unsigned   late_repairs;
-    cycle            = 0;
-    drop_until       = 0;
-    repairs          = 0;
-    loop_repairs     = 0;
-    trips            = 0;
-    redirect_pending = 1'b0;
+    cycle                     = 0;
+    drop_until                = 0;
+    repairs                   = 0;
+    loop_repairs              = 0;
+    trips                     = 0;
+    redirect_pending          = 1'b0;
     branches[pc_of(ExitCond)] = '{btype: BrCond, target: pc_of(AfterLoop)};
     branches[pc_of(JumpOut)]  = '{btype: BrJump, target: pc_of(JumpMid)};
     branches[pc_of(JumpBack)] = '{btype: BrJump, target: pc_of(LoopHead)};
-    rst_n       = 1'b0;
-    fetch_ready = 1'b1;
-    mp_stream   = '0;
-    apb_req     = '0;
+    rst_n                     = 1'b0;
+    fetch_ready               = 1'b1;
+    mp_stream                 = '0;
+    apb_req                   = '0;
     idle_ports();
 
     $display("tb: reset");
     repeat (4) @(posedge clk) #1;
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
     true_pc = pc_of(ResetAddr);
 
     // Sequential blocks up to the loop
     $display("tb: sequential blocks");
-    while (true_pc != pc_of(LoopHead)) begin
+    while (true_pc != pc_of(
+        LoopHead
+    )) begin
       next_block(blk);
       execute(blk, true_pc);
     end
@@ -254,7 +278,9 @@ module tb_model;
     // Loop of two taken jumps, left by the conditional on the last trip
     $display("tb: loop of %0d trips", LoopTrips);
     late_repairs = 0;
-    while (true_pc != pc_of(AfterLoop)) begin
+    while (true_pc != pc_of(
+        AfterLoop
+    )) begin
       if (true_pc == pc_of(LoopHead)) begin
         trips++;
         if (trips == LoopTrips - 4) loop_repairs = 0;
@@ -282,7 +308,8 @@ module tb_model;
     errors = u_dut.u_model_check.finish();
     $display("tb: %0d repairs, %0d model errors", repairs, errors);
     if (errors != 0) $display("FAIL: %0d model mismatches", errors);
-    else if (late_repairs != 1) $display("FAIL: %0d repairs in the last trips, expected only the loop exit", late_repairs);
+    else if (late_repairs != 1)
+      $display("FAIL: %0d repairs in the last trips, expected only the loop exit", late_repairs);
     else $display("PASS");
     if (errors != 0 || late_repairs != 1) $fatal(1, "tb_model failed");
     $finish;

@@ -13,127 +13,127 @@ module mbp_tb_backend
 );
 
   // Settings
-  logic        verbose = 1'b0;
-  int unsigned dispatch_width = 16;
-  int unsigned retire_width = RetireWidth;
-  int unsigned resolve_min = 2;
-  int unsigned resolve_max = 12;
-  int unsigned execute_max = 3;
-  int unsigned wrong_flip_percent = 20;
-  int unsigned trap_per_mille = 0;
-  int unsigned asid_change_percent = 0;
-  int unsigned flush_percent = 0;
-  int unsigned redirect_resolve_percent = 0;
-  int unsigned late_resolve_percent = 0;
-  logic        pair_mode = 1'b0;
-  logic        retire_enable = 1'b1;
-  logic        sparse_lanes = 1'b0;
-  int unsigned rob_limit = RobDepth;
+  logic                            verbose = 1'b0;
+  int unsigned                     dispatch_width = 16;
+  int unsigned                     retire_width = RetireWidth;
+  int unsigned                     resolve_min = 2;
+  int unsigned                     resolve_max = 12;
+  int unsigned                     execute_max = 3;
+  int unsigned                     wrong_flip_percent = 20;
+  int unsigned                     trap_per_mille = 0;
+  int unsigned                     asid_change_percent = 0;
+  int unsigned                     flush_percent = 0;
+  int unsigned                     redirect_resolve_percent = 0;
+  int unsigned                     late_resolve_percent = 0;
+  logic                            pair_mode = 1'b0;
+  logic                            retire_enable = 1'b1;
+  logic                            sparse_lanes = 1'b0;
+  int unsigned                     rob_limit = RobDepth;
 
   // Cycles that retired fewer than eight, by what stopped them: empty, not executed,
   // unresolved branch, open stream, other
-  longint      short_retire[5] = '{default: 0};
+  longint                          short_retire                      [     5] = '{default: 0};
 
   // Cycles from a true-path mispredict to the dispatch of its correct path
-  longint      refetch_from = -1;
-  longint      refetch_sum = 0;
-  longint      refetch_count = 0;
-  longint      refetch_max = 0;
-  int unsigned resolve_window = 0;
-  int          resolve_latency_at[addr_t];
+  longint                          refetch_from = -1;
+  longint                          refetch_sum = 0;
+  longint                          refetch_count = 0;
+  longint                          refetch_max = 0;
+  int unsigned                     resolve_window = 0;
+  int                              resolve_latency_at                [addr_t];
 
   // Cycles from one data beat to the next. Streams that break the second port rule on
   // purpose use their own gap and let younger instructions retire before the last beat.
-  int unsigned stream_beat_gap = 1;
-  int unsigned break_rule_percent = 0;
-  int unsigned break_beat_gap = 3;
-  logic        stream_breaks = 1'b0;
-  longint      next_beat_cycle = 0;
-  longint      broken_streams = 0;
+  int unsigned                     stream_beat_gap = 1;
+  int unsigned                     break_rule_percent = 0;
+  int unsigned                     break_beat_gap = 3;
+  logic                            stream_breaks = 1'b0;
+  longint                          next_beat_cycle = 0;
+  longint                          broken_streams = 0;
 
   // Traps and redirects may also come while a stream is still being sent
-  logic        trap_in_stream = 1'b0;
-  longint      stream_traps = 0;
+  logic                            trap_in_stream = 1'b0;
+  longint                          stream_traps = 0;
 
   // Redirect requested by the test for the next step, with its flush kind
-  logic        redirect_wanted = 1'b0;
-  flush_kind_e redirect_wanted_flush = FlushNone;
+  logic                            redirect_wanted = 1'b0;
+  flush_kind_e                     redirect_wanted_flush = FlushNone;
 
   // Redirect right after an instruction at a PC retires, on every n-th retirement
-  addr_t       hook_pc = '1;
-  int          redirect_at_record = -1;
-  logic        record_redirect_now;
-  int unsigned hook_every = 1;
-  int unsigned hook_seen = 0;
-  int unsigned hook_fired = 0;
+  addr_t                           hook_pc = '1;
+  int                              redirect_at_record = -1;
+  logic                            record_redirect_now;
+  int unsigned                     hook_every = 1;
+  int unsigned                     hook_seen = 0;
+  int unsigned                     hook_fired = 0;
 
   // Redirect once in the next cycle on request of the test, also before anything retired
-  logic        redirect_request = 1'b0;
-  logic        redirect_new_context = 1'b0;
-  int unsigned first_redirects = 0;
+  logic                            redirect_request = 1'b0;
+  logic                            redirect_new_context = 1'b0;
+  int unsigned                     first_redirects = 0;
 
   // Instructions from the decoder and the reorder buffer
-  tb_insn_t    in_q[$];
-  tb_insn_t    rob[$];
-  longint      next_id = 1;
+  tb_insn_t                        in_q                              [     $];
+  tb_insn_t                        rob                               [     $];
+  longint                          next_id = 1;
 
   // Position on the true path
-  logic        on_path;
-  int          path_next;
-  int          retire_next;
-  int          epoch_record;
-  int          epoch_taken;
+  logic                            on_path;
+  int                              path_next;
+  int                              retire_next;
+  int                              epoch_record;
+  int                              epoch_taken;
 
   // Last retired instruction
-  logic        last_valid;
-  ftq_idx_t    last_idx;
-  offset_t     last_offset;
-  logic        last_last;
+  logic                            last_valid;
+  ftq_idx_t                        last_idx;
+  offset_t                         last_offset;
+  logic                            last_last;
 
   // Wrong-path stream
-  mp_stream_t  beats[$];
-  longint      stream_id;
-  longint      stream_done;
+  mp_stream_t                      beats                             [     $];
+  longint                          stream_id;
+  longint                          stream_done;
 
   // Context
-  asid_t       asid;
-  priv_t       priv;
+  asid_t                           asid;
+  priv_t                           priv;
 
   // Squash records for the port-rule check
-  longint      kill_cycle[$];
-  longint      kill_max_id[$];
-  longint      kill_seq[$];
-  offset_t     kill_offset[$];
-  logic        kill_all[$];
+  longint                          kill_cycle                        [     $];
+  longint                          kill_max_id                       [     $];
+  longint                          kill_seq                          [     $];
+  offset_t                         kill_offset                       [     $];
+  logic                            kill_all                          [     $];
 
   // Late resolve sent on purpose against the first port rule
-  resolve_t    late;
-  longint      late_cycle = -1;
+  resolve_t                        late;
+  longint                          late_cycle = -1;
 
   // Results of the current step for the other models
-  tb_squash_t  squash_now;
-  tb_restart_t restart_now;
-  tb_restart_t late_checks[$];
-  tb_insn_t    stale[$];
-  tb_insn_t    retired_now[$];
-  logic        cut_now;
-  ftq_idx_t    cut_idx;
-  offset_t     cut_offset;
-  logic        pair_toggle = 1'b0;
+  tb_squash_t                      squash_now;
+  tb_restart_t                     restart_now;
+  tb_restart_t                     late_checks                       [     $];
+  tb_insn_t                        stale                             [     $];
+  tb_insn_t                        retired_now                       [     $];
+  logic                            cut_now;
+  ftq_idx_t                        cut_idx;
+  offset_t                         cut_offset;
+  logic                            pair_toggle = 1'b0;
 
   // Counters
-  longint      retired_total = 0;
-  longint      path_mispredicts = 0;
-  longint      path_indirect_mispredicts = 0;
-  longint      wrong_mispredicts = 0;
-  longint      redirects = 0;
-  longint      same_cycle_pairs = 0;
-  longint      late_sent = 0;
-  longint      streams = 0;
-  longint      last_retire_cycle = 0;
-  longint      walk_end = 0;
-  int          path_repairs_at[addr_t];
-  int          path_repair_records[addr_t][$];
+  longint                          retired_total = 0;
+  longint                          path_mispredicts = 0;
+  longint                          path_indirect_mispredicts = 0;
+  longint                          wrong_mispredicts = 0;
+  longint                          redirects = 0;
+  longint                          same_cycle_pairs = 0;
+  longint                          late_sent = 0;
+  longint                          streams = 0;
+  longint                          last_retire_cycle = 0;
+  longint                          walk_end = 0;
+  int                              path_repairs_at                   [addr_t];
+  int                              path_repair_records               [addr_t]                 [$];
 
   resolve_t     [ResolveWidth-1:0] resolve_q;
   retire_t      [ RetireWidth-1:0] retire_q;
@@ -177,8 +177,8 @@ module mbp_tb_backend
       if (kill_cycle[k] < cycle && x.id <= kill_max_id[k] &&
           (kill_all[k] || x.block_seq > kill_seq[k] ||
            (x.block_seq == kill_seq[k] && x.offset > kill_offset[k])))
-        tb_error($sformatf("port rule: %s carries %h squashed in cycle %0d", port, x.pc,
-                           kill_cycle[k]));
+        tb_error($sformatf(
+                 "port rule: %s carries %h squashed in cycle %0d", port, x.pc, kill_cycle[k]));
     end
   endfunction
 
@@ -210,8 +210,11 @@ module mbp_tb_backend
     x.rd = x.dec.rd;
     if (on_path && path_next < path_pc.size() - 1) begin
       if (x.pc != path_pc[path_next])
-        tb_error($sformatf("fetched %h where the true path has %h and nothing mispredicted",
-                           x.pc, path_pc[path_next]));
+        tb_error($sformatf(
+                 "fetched %h where the true path has %h and nothing mispredicted",
+                 x.pc,
+                 path_pc[path_next]
+                 ));
       x.on_path = 1'b1;
       x.tidx = path_next;
       if (refetch_from >= 0) begin
@@ -229,8 +232,8 @@ module mbp_tb_backend
         x.mispredict = shape_wrong(x);
       end else if (x.pred_next != x.next) begin
         x.mispredict = 1'b1;
-        tb_error($sformatf("%h is no branch but its block leaves the true path to %h", x.pc,
-                           x.pred_next));
+        tb_error($sformatf(
+                 "%h is no branch but its block leaves the true path to %h", x.pc, x.pred_next));
       end
       if (x.mispredict) on_path = 1'b0;
 
@@ -257,7 +260,7 @@ module mbp_tb_backend
         x.next = x.taken ? x.dec.target : x.pc + addr_t'(x.len);
       end else if (x.dec.branch && x.dec.direct) begin
         x.taken = 1'b1;
-        x.next = x.dec.target;
+        x.next  = x.dec.target;
       end else if (x.dec.branch) begin
         x.taken = 1'b1;
       end else begin
@@ -266,12 +269,24 @@ module mbp_tb_backend
       x.mispredict = x.dec.branch && shape_wrong(x);
     end
     if (verbose)
-      $display("dispatch: cycle %0d %h idx %0d offset %0d last %0d pred %h next %h%s%s", cycle,
-               x.pc, x.ftq_idx, x.offset, x.last, x.pred_next, x.next,
-               x.on_path ? "" : " wrong path", x.mispredict ? " mispredict" : "");
+      $display(
+          "dispatch: cycle %0d %h idx %0d offset %0d last %0d pred %h next %h%s%s",
+          cycle,
+          x.pc,
+          x.ftq_idx,
+          x.offset,
+          x.last,
+          x.pred_next,
+          x.next,
+          x.on_path ? "" : " wrong path",
+          x.mispredict ? " mispredict" : ""
+      );
     if (x.dec.branch)
-      x.ready_cycle = cycle + (resolve_latency_at.exists(x.pc) ? resolve_latency_at[x.pc] :
-                               $urandom_range(resolve_max, resolve_min));
+      x.ready_cycle = cycle + (resolve_latency_at.exists(
+          x.pc
+      ) ? resolve_latency_at[x.pc] : $urandom_range(
+          resolve_max, resolve_min
+      ));
     else x.ready_cycle = cycle + $urandom_range(execute_max, 1);
     rob.push_back(x);
   endfunction
@@ -337,7 +352,7 @@ module mbp_tb_backend
     stream_id = x.id;
     streams++;
     stream_breaks = count != 0 && break_rule_percent != 0 &&
-                    $urandom_range(99) < break_rule_percent;
+        $urandom_range(99) < break_rule_percent;
     if (stream_breaks) broken_streams++;
     next_beat_cycle = cycle;
   endfunction
@@ -354,7 +369,9 @@ module mbp_tb_backend
     if (!pair_mode || !rob[i].mispredict) return 1'b0;
     foreach (rob[j]) begin
       if (j != i && rob[j].block_seq == rob[i].block_seq && rob[j].dec.branch &&
-          !rob[j].resolved && !eligible(j))
+          !rob[j].resolved && !eligible(
+              j
+          ))
         return 1'b1;
     end
     return 1'b0;
@@ -467,7 +484,9 @@ module mbp_tb_backend
     // Decide on a trap or interrupt this cycle
     trap_mode = 0;
     if (trap_per_mille != 0 && (beats.size() == 0 || trap_in_stream) && retire_enable &&
-        $urandom_range(999) < trap_per_mille)
+        $urandom_range(
+            999
+        ) < trap_per_mille)
       trap_mode = 1 + $urandom_range(2);
 
     // A trap in mid-stream redirects at once, because nothing younger may retire yet
@@ -561,7 +580,7 @@ module mbp_tb_backend
       end
     end
 
-    if (count < RetireWidth) short_retire[(rob.size() == 0) ? 0 : why_short]++;
+    if (count < RetireWidth) short_retire[(rob.size()==0)?0 : why_short]++;
 
     // Resolve up to two branches, or send a stale pair under a redirect
     if (red.valid) begin
@@ -584,10 +603,18 @@ module mbp_tb_backend
       foreach (picked[k]) rob[picked[k]].resolved = 1'b1;
       if (verbose)
         foreach (picked[k])
-          $display("resolve: cycle %0d lane %0d %h idx %0d offset %0d taken %0d next %h mispredict %0d%s",
-                   cycle, k, rob[picked[k]].pc, rob[picked[k]].ftq_idx, rob[picked[k]].offset,
-                   rob[picked[k]].taken, rob[picked[k]].next, rob[picked[k]].mispredict,
-                   rob[picked[k]].on_path ? "" : " wrong path");
+        $display(
+            "resolve: cycle %0d lane %0d %h idx %0d offset %0d taken %0d next %h mispredict %0d%s",
+            cycle,
+            k,
+            rob[picked[k]].pc,
+            rob[picked[k]].ftq_idx,
+            rob[picked[k]].offset,
+            rob[picked[k]].taken,
+            rob[picked[k]].next,
+            rob[picked[k]].mispredict,
+            rob[picked[k]].on_path ? "" : " wrong path"
+        );
 
       // Repair at the oldest mispredict
       if (winner >= 0) begin
@@ -659,16 +686,16 @@ module mbp_tb_backend
       count++;
     end
 
-    resolve_q <= res;
-    retire_q <= ret;
-    stream_q <= beat;
+    resolve_q  <= res;
+    retire_q   <= ret;
+    stream_q   <= beat;
     redirect_q <= red;
   endtask
 
   task automatic hold_reset();
-    resolve_q <= '0;
-    retire_q <= '0;
-    stream_q <= '0;
+    resolve_q  <= '0;
+    retire_q   <= '0;
+    stream_q   <= '0;
     redirect_q <= '0;
   endtask
 
@@ -701,9 +728,9 @@ module mbp_tb_backend
     red.priv = new_priv;
     asid = new_asid;
     priv = new_priv;
-    resolve_q <= res;
-    retire_q <= '0;
-    stream_q <= beat;
+    resolve_q  <= res;
+    retire_q   <= '0;
+    stream_q   <= beat;
     redirect_q <= red;
   endtask
 

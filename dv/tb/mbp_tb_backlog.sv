@@ -26,9 +26,9 @@ module mbp_tb_backlog (
   logic pending;
 
   // Probe the fetch generator's s3 block and the FTQ's commit reader
-  assign s3_final = tb_top.dut.u_fetch_gen.s3_act && !tb_top.dut.u_fetch_gen.s3_walk_abort;
+  assign s3_final  = tb_top.dut.u_fetch_gen.s3_act && !tb_top.dut.u_fetch_gen.s3_walk_abort;
   assign enq_ready = tb_top.dut.ftq_enq_ready;
-  assign pending = tb_top.dut.commit_pending;
+  assign pending   = tb_top.dut.commit_pending;
 
   initial begin
     cycles = 0;
@@ -61,7 +61,8 @@ module mbp_tb_backlog (
         if (tb_top.dut.u_train.u_gen.alloc_wait_q) held_alloc++;
         if (tb_top.dut.u_train.u_vpc.state_q == 2'd1) held_probe++;
         if (tb_top.dut.u_train.u_vpc.slot_phase) held_slots++;
-        if (tb_top.dut.u_train.u_vpc.state_q == 2'd2 && tb_top.dut.u_train.u_vpc.tage_done_q) held_tail++;
+        if (tb_top.dut.u_train.u_vpc.state_q == 2'd2 && tb_top.dut.u_train.u_vpc.tage_done_q)
+          held_tail++;
       end
       if (tb_top.dut.u_train.u_vpc.start) begin
         walks++;
@@ -77,14 +78,17 @@ module mbp_tb_backlog (
 
   // Print the figures of the run
   function automatic void report(input string name);
-    $display("backlog: %s: %0d cycles, FTQ refused an s3 block in %0d (%.3f%%), %0d of them with a committed block waiting for training (%.3f%%)",
-             name, cycles, refused, share(refused), refused_behind_training,
-             share(refused_behind_training));
-    $display("backlog: %s: FTQ full in %0d cycles (%.3f%%), %0d of them with a committed block waiting for training (%.3f%%), commit reader held in %0d (%.3f%%)",
-             name, full_cycles, share(full_cycles), full_behind_training,
-             share(full_behind_training), reader_held, share(reader_held));
-    $display("backlog: %s: commit reader held by a VPC walk in %0d cycles (%.3f%%) and by an allocation in %0d (%.3f%%), %0d walks, %0d of them probing",
-             name, held_walk, share(held_walk), held_alloc, share(held_alloc), walks, walks_probed);
+    $display(
+        "backlog: %s: %0d cycles, FTQ refused an s3 block in %0d (%.3f%%), %0d of them with a committed block waiting for training (%.3f%%)",
+        name, cycles, refused, share(refused), refused_behind_training, share(
+        refused_behind_training));
+    $display(
+        "backlog: %s: FTQ full in %0d cycles (%.3f%%), %0d of them with a committed block waiting for training (%.3f%%), commit reader held in %0d (%.3f%%)",
+        name, full_cycles, share(full_cycles), full_behind_training, share(full_behind_training),
+        reader_held, share(reader_held));
+    $display(
+        "backlog: %s: commit reader held by a VPC walk in %0d cycles (%.3f%%) and by an allocation in %0d (%.3f%%), %0d walks, %0d of them probing",
+        name, held_walk, share(held_walk), held_alloc, share(held_alloc), walks, walks_probed);
     $display("backlog: %s: held in probe %0d, slots %0d, tail %0d, winner sum of correct walks %0d",
              name, held_probe, held_slots, held_tail, win_sum);
   endfunction

@@ -13,27 +13,27 @@ module mbp_tb_decoder
   int unsigned backlog_limit = 32;
 
   // Decoded instructions for the back end
-  tb_insn_t out[$];
+  tb_insn_t    out                [$];
 
   // Sequential continuation of the last block
-  logic  skip_valid;
-  addr_t skip_pc;
-  addr_t fall_end;
+  logic        skip_valid;
+  addr_t       skip_pc;
+  addr_t       fall_end;
 
   // Block held until the return stack's target shows on the fetch port
-  logic      hold_valid;
-  tb_insn_t  hold[$];
+  logic        hold_valid;
+  tb_insn_t    hold               [$];
 
   // Corrections sent
-  longint corrections[4] = '{0, 0, 0, 0};
-  longint stale_sent = 0;
+  longint      corrections        [4] = '{0, 0, 0, 0};
+  longint      stale_sent = 0;
   int unsigned stale_percent = 0;
 
   // Results of the current step
   tb_squash_t  squash_now;
   tb_restart_t restart_now;
 
-  predecode_t predecode_q;
+  predecode_t  predecode_q;
   assign predecode_o = predecode_q;
 
   function automatic void reset_state();
@@ -41,7 +41,7 @@ module mbp_tb_decoder
     hold.delete();
     hold_valid = 1'b0;
     skip_valid = 1'b0;
-    fall_end = '1;
+    fall_end   = '1;
   endfunction
 
   function automatic void squash(input tb_squash_t sq);
@@ -55,7 +55,7 @@ module mbp_tb_decoder
       hold_valid = 1'b0;
     end
     skip_valid = 1'b0;
-    fall_end = '1;
+    fall_end   = '1;
   endfunction
 
   function automatic logic [15:0] halfword(input tb_block_t block, input addr_t address);
@@ -143,11 +143,12 @@ module mbp_tb_decoder
           x.pred_next = d.target;
         end else begin
           x.pred_taken = 1'b1;
-          x.pred_next = byte_address(block.ft.target);
+          x.pred_next  = byte_address(block.ft.target);
         end
         if (len == 4 && exit_pc == base + 30 && !block.ft.straddle && x.pred_next != pc + 4)
-          tb_error($sformatf("fetch %0d: taken 32-bit exit at halfword 15 without straddle",
-                             block.ft.ftq_idx));
+          tb_error($sformatf(
+                   "fetch %0d: taken 32-bit exit at halfword 15 without straddle", block.ft.ftq_idx
+                   ));
       end else if (d.branch && d.btype inside {BrJump, BrCall}) begin
         done = 1'b1;
         corr = correction(block, pc, CorrMissedJump, d, len, d.target);
@@ -167,8 +168,13 @@ module mbp_tb_decoder
 
     if (dry) return;
     if (list.size() == 0) begin
-      tb_error($sformatf("fetch %0d at %h holds no instruction of its own", block.ft.ftq_idx,
-                         byte_address(block.ft.start_pc)));
+      tb_error($sformatf(
+               "fetch %0d at %h holds no instruction of its own",
+               block.ft.ftq_idx,
+               byte_address(
+                   block.ft.start_pc
+               )
+               ));
       return;
     end
     list[$].last = 1'b1;
@@ -216,7 +222,7 @@ module mbp_tb_decoder
         return;
       end
       hold[$].pred_known = 1'b1;
-      hold[$].pred_next = restart_pc;
+      hold[$].pred_next  = restart_pc;
       foreach (hold[i]) out.push_back(hold[i]);
       hold.delete();
       hold_valid = 1'b0;

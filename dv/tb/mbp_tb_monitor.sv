@@ -19,23 +19,23 @@ module mbp_tb_monitor
     hist_ckpt_t hist;
   } lookup_entry_t;
 
-  lookup_entry_t lookups[$];
-  longint        requests[$];
-  longint        replays[$];
-  longint        full_cycles[$];
-  logic          full_seen[longint];
-  longint        flush_requests[$];
-  longint        flush_clears[$];
-  tb_restart_t   checks[$];
+  lookup_entry_t lookups                 [       $];
+  longint        requests                [       $];
+  longint        replays                 [       $];
+  longint        full_cycles             [       $];
+  logic          full_seen               [longint];
+  longint        flush_requests          [       $];
+  longint        flush_clears            [       $];
+  tb_restart_t   checks                  [       $];
 
   // Blocks by FTQ index
-  logic          block_live[FtqDepth];
-  addr_t         block_start[FtqDepth];
-  logic          block_done[FtqDepth];
-  logic          block_cut[FtqDepth];
-  offset_t       block_cut_offset[FtqDepth];
-  logic          block_committed[FtqDepth];
-  tb_insn_t      block_retired[FtqDepth][$];
+  logic          block_live              [FtqDepth];
+  addr_t         block_start             [FtqDepth];
+  logic          block_done              [FtqDepth];
+  logic          block_cut               [FtqDepth];
+  offset_t       block_cut_offset        [FtqDepth];
+  logic          block_committed         [FtqDepth];
+  tb_insn_t      block_retired           [FtqDepth] [$];
   logic          commit_seen;
   ftq_idx_t      commit_last;
 
@@ -54,7 +54,7 @@ module mbp_tb_monitor
   longint        three_record_blocks = 0;
   longint        cut_commits = 0;
   longint        cut_trained = 0;
-  longint        event_count[string];
+  longint        event_count             [string];
   event_counts_t last_counts;
 
   // One bimodal counter under watch, with the model of its value
@@ -144,7 +144,7 @@ module mbp_tb_monitor
     tb_insn_t final_insn;
 
     idx = c.idx;
-    b = c.block;
+    b   = c.block;
     if (commit_seen && idx != commit_last + 1'b1)
       tb_error($sformatf("commit of entry %0d follows entry %0d", idx, commit_last));
     commit_seen = 1'b1;
@@ -159,8 +159,14 @@ module mbp_tb_monitor
     if (block_committed[idx]) tb_error($sformatf("entry %0d committed twice", idx));
     block_committed[idx] = 1'b1;
     if (byte_address(b.start_pc) != block_start[idx])
-      tb_error($sformatf("commit of entry %0d starts at %h, fetched at %h", idx,
-                         byte_address(b.start_pc), block_start[idx]));
+      tb_error($sformatf(
+               "commit of entry %0d starts at %h, fetched at %h",
+               idx,
+               byte_address(
+                   b.start_pc
+               ),
+               block_start[idx]
+               ));
 
     // Every valid record that is not a false hit trains, and none lies past the exit
     limit = 4'hf;
@@ -176,20 +182,28 @@ module mbp_tb_monitor
       trained[r] = b.rec[r].valid && !b.rec[r].false_hit;
       if (!trained[r]) continue;
       if (b.rec[r].offset > limit)
-        tb_error($sformatf("commit of entry %0d: record %0d at offset %0d lies past the exit at %0d",
-                           idx, r, b.rec[r].offset, limit));
+        tb_error($sformatf(
+                 "commit of entry %0d: record %0d at offset %0d lies past the exit at %0d",
+                 idx,
+                 r,
+                 b.rec[r].offset,
+                 limit
+                 ));
       count++;
       for (int q = 0; q < r; q++)
-        if (trained[q] && b.rec[q].offset == b.rec[r].offset)
-          tb_error($sformatf("commit of entry %0d trains offset %0d twice", idx,
-                             b.rec[r].offset));
+      if (trained[q] && b.rec[q].offset == b.rec[r].offset)
+        tb_error($sformatf("commit of entry %0d trains offset %0d twice", idx, b.rec[r].offset));
       found = 1'b0;
       for (int i = 0; i < block_retired[idx].size(); i++)
-        if (block_retired[idx][i].offset == b.rec[r].offset && block_retired[idx][i].dec.branch)
-          found = 1'b1;
+      if (block_retired[idx][i].offset == b.rec[r].offset && block_retired[idx][i].dec.branch)
+        found = 1'b1;
       if (!found)
-        tb_error($sformatf("commit of entry %0d trains record %0d at offset %0d, where no branch retired",
-                           idx, r, b.rec[r].offset));
+        tb_error($sformatf(
+                 "commit of entry %0d trains record %0d at offset %0d, where no branch retired",
+                 idx,
+                 r,
+                 b.rec[r].offset
+                 ));
       if (b.rec[r].valid && watch_pc != '1 &&
           block_start[idx] - (block_start[idx] & 31) + 2 * addr_t'(b.rec[r].offset) == watch_pc) begin
         watch_trained++;
@@ -206,7 +220,8 @@ module mbp_tb_monitor
       x = block_retired[idx][i];
       if (!x.dec.branch) continue;
       found = 1'b0;
-      for (int r = 0; r < NumRecords; r++) if (trained[r] && b.rec[r].offset == x.offset) found = 1'b1;
+      for (int r = 0; r < NumRecords; r++)
+      if (trained[r] && b.rec[r].offset == x.offset) found = 1'b1;
       if ((x.taken || x.mispredict || x.corrected) && !found)
         tb_error($sformatf("branch %h retired in entry %0d but does not train", x.pc, idx));
       if (x.taken && !(b.exit_kind == ExitTaken && b.exit_rec != RecNone &&
@@ -219,15 +234,26 @@ module mbp_tb_monitor
       cut_commits++;
       if (count != 0) cut_trained++;
       if (b.exit_kind != ExitIntr || b.end_offset != block_cut_offset[idx])
-        tb_error($sformatf("entry %0d cut after offset %0d commits with exit %0d end %0d", idx,
-                           block_cut_offset[idx], b.exit_kind, b.end_offset));
+        tb_error($sformatf(
+                 "entry %0d cut after offset %0d commits with exit %0d end %0d",
+                 idx,
+                 block_cut_offset[idx],
+                 b.exit_kind,
+                 b.end_offset
+                 ));
     end else if (block_retired[idx].size() != 0) begin
       final_insn = block_retired[idx][$];
       if (b.exit_kind == ExitIntr)
         tb_error($sformatf("entry %0d commits as interrupted without a redirect", idx));
       if (final_insn.taken && byte_address(b.target) != final_insn.next)
-        tb_error($sformatf("entry %0d commits with target %h, the branch went to %h", idx,
-                           byte_address(b.target), final_insn.next));
+        tb_error($sformatf(
+                 "entry %0d commits with target %h, the branch went to %h",
+                 idx,
+                 byte_address(
+                     b.target
+                 ),
+                 final_insn.next
+                 ));
     end
   endfunction
 
@@ -333,7 +359,9 @@ module mbp_tb_monitor
     superseded = next_request(r.request);
     waited = 0;
     if (r.timed)
-      last = restart_deadline(r.request, r.request + RestartCycles, r.request + UntimedLimit, waited);
+      last = restart_deadline(
+          r.request, r.request + RestartCycles, r.request + UntimedLimit, waited
+      );
     else last = r.request + UntimedLimit;
 
     // A request under a context flush reaches s1 in the cycle after the flush clears the tables
@@ -344,8 +372,11 @@ module mbp_tb_monitor
       if (clear == -1) begin
         if (cycle - 1 <= r.request + UntimedLimit) return 1'b0;
         history_checks++;
-        tb_error($sformatf("context flush holding the restart at %h requested in cycle %0d never cleared",
-                           r.pc, r.request));
+        tb_error($sformatf(
+                 "context flush holding the restart at %h requested in cycle %0d never cleared",
+                 r.pc,
+                 r.request
+                 ));
         return 1'b1;
       end
       if (clear >= 0 && clear + 1 > last) begin
@@ -389,29 +420,62 @@ module mbp_tb_monitor
     end
 
     if (verbose)
-      $display("check: request %0d pc %h window to %0d seen %0d match %0d lookups %0d", r.request,
-               r.pc, last, seen, match, lookups.size());
+      $display(
+          "check: request %0d pc %h window to %0d seen %0d match %0d lookups %0d",
+          r.request,
+          r.pc,
+          last,
+          seen,
+          match,
+          lookups.size()
+      );
     if (!seen) begin
       if (superseded >= 0 && (superseded <= deadline || !r.timed)) history_superseded++;
       else if (r.timed) begin
         late = "";
         foreach (lookups[i]) begin
           if (late == "" && lookups[i].at > last && lookups[i].pc == r.pc)
-            late = $sformatf(" (it came in cycle %0d with %s history)", lookups[i].at,
-                             lookups[i].hist == expected ? "the expected" : "a wrong");
+            late = $sformatf(
+                " (it came in cycle %0d with %s history)",
+                lookups[i].at,
+                lookups[i].hist == expected ? "the expected" : "a wrong"
+            );
         end
-        tb_error($sformatf("restart at %h requested in cycle %0d did not reach s1 by cycle %0d%s%s%s",
-                           r.pc, r.request, last, late,
-                           full_at(last) ? ", the FTQ was full in that cycle" : "",
-                           held_until >= 0 ? $sformatf(", the flush cleared the tables in cycle %0d", held_until) : ""));
-      end
-      else tb_error($sformatf("restart at %h requested in cycle %0d never came", r.pc, r.request));
+        tb_error($sformatf(
+                 "restart at %h requested in cycle %0d did not reach s1 by cycle %0d%s%s%s",
+                 r.pc,
+                 r.request,
+                 last,
+                 late,
+                 full_at(
+                     last
+                 ) ? ", the FTQ was full in that cycle" : "",
+                 held_until >= 0 ? $sformatf(
+                     ", the flush cleared the tables in cycle %0d", held_until
+                 ) : ""
+                 ));
+      end else
+        tb_error($sformatf("restart at %h requested in cycle %0d never came", r.pc, r.request));
     end else if (held_until >= 0 && first.at <= held_until) begin
-      tb_error($sformatf("restart at %h requested in cycle %0d reached s1 in cycle %0d, while the flush held prediction until cycle %0d",
-                         r.pc, r.request, first.at, held_until));
+      tb_error($sformatf(
+               "restart at %h requested in cycle %0d reached s1 in cycle %0d, while the flush held prediction until cycle %0d",
+               r.pc,
+               r.request,
+               first.at,
+               held_until
+               ));
     end else if (!match) begin
-      tb_error($sformatf("history after the repair in cycle %0d (restart %h): %s, expected %s",
-                         r.request, r.pc, history_text(first.hist), history_text(expected)));
+      tb_error($sformatf(
+               "history after the repair in cycle %0d (restart %h): %s, expected %s",
+               r.request,
+               r.pc,
+               history_text(
+                   first.hist
+               ),
+               history_text(
+                   expected
+               )
+               ));
     end
     return 1'b1;
   endfunction
@@ -420,18 +484,26 @@ module mbp_tb_monitor
   // Sampling
   // ---------------------------------------------------------------------------
 
-  task automatic sample(input lookup_req_t lookup, input logic enq_ready, input logic commit_valid,
-                        input logic commit_ready, input ftq_commit_t commit, input events_t ev,
-                        input event_counts_t counts, input bim_wr_t bim_wr);
+  task automatic sample (input lookup_req_t lookup, input logic enq_ready, input logic commit_valid,
+                         input logic commit_ready, input ftq_commit_t commit, input events_t ev,
+                         input event_counts_t counts, input bim_wr_t bim_wr);
     lookup_entry_t e;
     addr_t region;
 
     if (lookup.valid) begin
       if (verbose)
-        $display("lookup: cycle %0d pc %h %s", cycle - 1,
-                 {16'd0, lookup.region, lookup.start_offset, 1'b0}, history_text(lookup.hist));
-      e.at = cycle - 1;
-      e.pc = {16'd0, lookup.region, lookup.start_offset, 1'b0};
+        $display(
+            "lookup: cycle %0d pc %h %s",
+            cycle - 1,
+            {
+              16'd0, lookup.region, lookup.start_offset, 1'b0
+            },
+            history_text(
+                lookup.hist
+            )
+        );
+      e.at   = cycle - 1;
+      e.pc   = {16'd0, lookup.region, lookup.start_offset, 1'b0};
       e.hist = lookup.hist;
       lookups.push_back(e);
     end
@@ -492,10 +564,17 @@ module mbp_tb_monitor
         || ev.update_drop !== (last_counts.update_drop != '0)
         || ev.mp_conf_up !== (last_counts.mp_conf_up != '0)
         || ev.mp_conf_down !== (last_counts.mp_conf_down != '0))
-      tb_error($sformatf("counted events show %b%b%b%b after counts %0d %0d %0d %0d",
-                         ev.train_drop, ev.update_drop, ev.mp_conf_up, ev.mp_conf_down,
-                         last_counts.train_drop, last_counts.update_drop, last_counts.mp_conf_up,
-                         last_counts.mp_conf_down));
+      tb_error($sformatf(
+               "counted events show %b%b%b%b after counts %0d %0d %0d %0d",
+               ev.train_drop,
+               ev.update_drop,
+               ev.mp_conf_up,
+               ev.mp_conf_down,
+               last_counts.train_drop,
+               last_counts.update_drop,
+               last_counts.mp_conf_up,
+               last_counts.mp_conf_down
+               ));
     event_count["train_drop"] = events_of("train_drop") + counts.train_drop;
     event_count["update_drop"] = events_of("update_drop") + counts.update_drop;
     event_count["mp_conf_up"] = events_of("mp_conf_up") + counts.mp_conf_up;
@@ -520,11 +599,14 @@ module mbp_tb_monitor
     pending = done_blocks - committed_blocks;
     if (pending != 0) begin
       for (int i = 0; i < FtqDepth; i++)
-        if (block_live[i] && block_done[i] && !block_committed[i])
-          $display("uncommitted: entry %0d at %h%s", i, block_start[i],
-                   block_cut[i] ? " cut by a redirect" : "");
-      tb_error($sformatf("%0d blocks completed but %0d committed", done_blocks,
-                         committed_blocks));
+      if (block_live[i] && block_done[i] && !block_committed[i])
+        $display(
+            "uncommitted: entry %0d at %h%s",
+            i,
+            block_start[i],
+            block_cut[i] ? " cut by a redirect" : ""
+        );
+      tb_error($sformatf("%0d blocks completed but %0d committed", done_blocks, committed_blocks));
     end
   endfunction
 

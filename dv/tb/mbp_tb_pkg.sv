@@ -25,58 +25,58 @@ package mbp_tb_pkg;
 
   // Fetch block handed from the I-cache to the decoder
   typedef struct packed {
-    longint                                  seq;
-    fetch_target_t                           ft;
-    logic [BlockHalfwords-1:0][15:0]         hw;
+    longint                          seq;
+    fetch_target_t                   ft;
+    logic [BlockHalfwords-1:0][15:0] hw;
   } tb_block_t;
 
   // Instruction in flight between the decoder and retirement
   typedef struct packed {
-    longint   id;
-    longint   block_seq;
-    ftq_idx_t ftq_idx;
-    addr_t    pc;
-    offset_t  offset;
+    longint      id;
+    longint      block_seq;
+    ftq_idx_t    ftq_idx;
+    addr_t       pc;
+    offset_t     offset;
     logic [31:0] insn;
     logic [2:0]  len;
-    decoded_t dec;
-    logic     last;
-    logic     pred_known;
-    logic     pred_taken;
-    addr_t    pred_next;
-    logic     on_path;
-    int       tidx;
-    logic     taken;
-    addr_t    next;
-    logic     mispredict;
-    logic     corrected;
-    logic     resolved;
-    longint   ready_cycle;
-    logic     rd_valid;
-    reg_idx_t rd;
-    longint   corr_cycle;
+    decoded_t    dec;
+    logic        last;
+    logic        pred_known;
+    logic        pred_taken;
+    addr_t       pred_next;
+    logic        on_path;
+    int          tidx;
+    logic        taken;
+    addr_t       next;
+    logic        mispredict;
+    logic        corrected;
+    logic        resolved;
+    longint      ready_cycle;
+    logic        rd_valid;
+    reg_idx_t    rd;
+    longint      corr_cycle;
   } tb_insn_t;
 
   // Restart that a repair or redirect asks of the predictor
   typedef struct packed {
     logic     valid;
-    longint   request;     // cycle of the request
+    longint   request;        // cycle of the request
     logic     idx_valid;
     ftq_idx_t idx;
     logic     pc_valid;
     addr_t    pc;
     logic     check_history;
-    int       taken;       // taken branches of the committed path behind the restart
-    int       first;       // taken branches before the last reset
-    logic     timed;       // restart must reach s1 within three cycles
-    logic     flush;       // the request starts a context flush
+    int       taken;          // taken branches of the committed path behind the restart
+    int       first;          // taken branches before the last reset
+    logic     timed;          // restart must reach s1 within three cycles
+    logic     flush;          // the request starts a context flush
   } tb_restart_t;
 
   // Squash broadcast from the back end or the decoder
   typedef struct packed {
-    logic   valid;
-    logic   all;         // back-end redirect or reset, drop everything
-    longint block_seq;   // keep this block up to offset
+    logic    valid;
+    logic    all;        // back-end redirect or reset, drop everything
+    longint  block_seq;  // keep this block up to offset
     offset_t offset;
   } tb_squash_t;
 
@@ -85,9 +85,9 @@ package mbp_tb_pkg;
   // ---------------------------------------------------------------------------
 
   longint cycle = 0;
-  longint repair_cycle = -1;   // cycle of the last request that squashes younger work
-  int     error_count = 0;
-  string  first_error = "";
+  longint repair_cycle = -1;  // cycle of the last request that squashes younger work
+  int error_count = 0;
+  string first_error = "";
 
   function automatic void tb_error(input string message);
     error_count++;
@@ -143,14 +143,14 @@ package mbp_tb_pkg;
   // True path
   // ---------------------------------------------------------------------------
 
-  addr_t       path_pc[$];
+  addr_t path_pc[$];
   logic [31:0] path_insn[$];
-  byte         path_len[$];
-  int          path_rd[$];
-  int          taken_after[$];   // taken branches on the path up to and including record i
-  logic        path_bits[$];     // path bit of each taken branch
-  logic        hist_bits[$];     // footprint bits in the order they enter the history
-  string       program_name = "none";
+  byte path_len[$];
+  int path_rd[$];
+  int taken_after[$];  // taken branches on the path up to and including record i
+  logic path_bits[$];  // path bit of each taken branch
+  logic hist_bits[$];  // footprint bits in the order they enter the history
+  string program_name = "none";
 
   function automatic void path_clear();
     path_pc.delete();
@@ -273,8 +273,18 @@ package mbp_tb_pkg;
             d.branch = 1'b1;
             d.direct = 1'b1;
             d.btype = BrJump;
-            imm = {20'd0, insn[12], insn[8], insn[10:9], insn[6], insn[7], insn[2], insn[11],
-                   insn[5:3], 1'b0};
+            imm = {
+              20'd0,
+              insn[12],
+              insn[8],
+              insn[10:9],
+              insn[6],
+              insn[7],
+              insn[2],
+              insn[11],
+              insn[5:3],
+              1'b0
+            };
             d.target = pc + sext(imm, 12);
           end
           3'b110, 3'b111: begin
@@ -429,9 +439,11 @@ package mbp_tb_pkg;
     base = ProgramBase;
 
     // Read the trace records
-    fd = $fopen(trace_file, "r");
+    fd   = $fopen(trace_file, "r");
     if (fd == 0) return 0;
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       code = $fgets(line, fd);
       if (code <= 0) break;
       if (line.len() > 0 && line[0] == "#") begin
@@ -452,7 +464,9 @@ package mbp_tb_pkg;
     fd = $fopen(image_file, "r");
     if (fd == 0) return 0;
     code = $fgets(line, fd);
-    while (!$feof(fd)) begin
+    while (!$feof(
+        fd
+    )) begin
       code = $fscanf(fd, "%h", word);
       if (code != 1) break;
       words.push_back(word);

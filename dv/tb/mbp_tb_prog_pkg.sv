@@ -7,21 +7,21 @@ package mbp_tb_prog_pkg;
   // Direction of each conditional branch on the true path, by branch address
   string cond_prefix[addr_t];
   string cond_pattern[addr_t];
-  int    cond_visits[addr_t];
-  int    cond_taken_percent = 50;
+  int cond_visits[addr_t];
+  int cond_taken_percent = 50;
 
   // Targets of indirect jumps that are not returns, chosen at random unless an order is given:
   // the prefix once, then the order over and over, as indexes into the target list
   addr_t indirect_targets[addr_t][$];
-  int    indirect_prefix[addr_t][$];
-  int    indirect_order[addr_t][$];
-  int    indirect_visits[addr_t];
-  int    indirect_percent = 4;
+  int indirect_prefix[addr_t][$];
+  int indirect_order[addr_t][$];
+  int indirect_visits[addr_t];
+  int indirect_percent = 4;
 
   // Branches taken in turn, one per pass through a loop. The pass count advances at the
   // first branch, which every pass visits.
   addr_t rotation[$];
-  int    rotation_pass = -1;
+  int rotation_pass = -1;
 
   // Labels that tests look up after building
   addr_t label[string];
@@ -230,7 +230,7 @@ package mbp_tb_prog_pkg;
     addr_t start;
     program_begin(ProgramBase, 64 * 1024);
     for (int l = 0; l < 8; l++) begin
-      start = region(8 * l);
+      start  = region(8 * l);
       cursor = start;
       fill_addi_to(region(8 * l + (l % 4)) + 24, 11);
       cond_pattern[cursor] = {{31{"T"}}, "N"};
@@ -446,7 +446,7 @@ package mbp_tb_prog_pkg;
     addr_t routine;
     program_begin(ProgramBase, 64 * 1024);
     routine = region(4);
-    cursor = region(0);
+    cursor  = region(0);
     put_addi(23);
     put32(enc_jal(5, cursor, routine));
     label["resume"] = cursor;
@@ -509,10 +509,10 @@ package mbp_tb_prog_pkg;
     cond_prefix[cursor] = {repeat_text("N", warm), "T"};
     cond_pattern[cursor] = "N";
     put32(enc_branch(0, 26, 0, cursor, fence));
-    cond_prefix[cursor] = repeat_text("TN", warm / 2);
+    cond_prefix[cursor]  = repeat_text("TN", warm / 2);
     cond_pattern[cursor] = "N";
     put32(enc_branch(0, 26, 0, cursor, label["fourth"]));
-    cond_prefix[cursor] = {repeat_text("N", warm / 2 + refill), "T"};
+    cond_prefix[cursor]  = {repeat_text("N", warm / 2 + refill), "T"};
     cond_pattern[cursor] = "NNNNNNNT";
     put32(enc_branch(1, 26, 0, cursor, label["slow"]));
     put32(enc_jal(0, cursor, set_region));
@@ -604,8 +604,9 @@ package mbp_tb_prog_pkg;
     foreach (slots[i]) begin
       cursor = slots[i].pc;
       case (slots[i].kind)
-        0: if (slots[i].len == 4) put_addi(22);
-           else put16(enc_c_addi(22, 1));
+        0:
+        if (slots[i].len == 4) put_addi(22);
+        else put16(enc_c_addi(22, 1));
         1, 2, 3, 4: begin
           pick = i + 1 + $urandom_range(slots[i].kind == 2 ? 6 : 12);
           if (pick >= starts.size()) pick = starts.size() - 1;
@@ -690,9 +691,12 @@ package mbp_tb_prog_pkg;
 
     // Handler block in the other bank pair
     k = 4;
-    while (bank_of(region_t'(region(k) >> 5), 1'b0) >> 1 ==
-           bank_of(region_t'(dispatch >> 5), 1'b0) >> 1)
-      k++;
+    while (bank_of(
+        region_t'(region(k) >> 5), 1'b0
+    ) >> 1 == bank_of(
+        region_t'(dispatch >> 5), 1'b0
+    ) >> 1)
+    k++;
     cursor = region(k);
     label["handler"] = cursor;
     indirect_targets[dispatch].push_back(cursor);
@@ -721,7 +725,7 @@ package mbp_tb_prog_pkg;
     addr_t dispatch;
     dispatch = label["dispatch"];
     for (int r = 0; r < repeats; r++)
-      for (int h = 0; h < prefix; h++) indirect_prefix[dispatch].push_back(h);
+    for (int h = 0; h < prefix; h++) indirect_prefix[dispatch].push_back(h);
     for (int h = first; h <= last; h++) indirect_order[dispatch].push_back(h);
     program_walk(ProgramBase, count);
   endfunction
@@ -801,7 +805,7 @@ package mbp_tb_prog_pkg;
       if (period > 0) begin
         cond_pattern[branch[k]] = "";
         for (int v = 0; v < period; v++)
-          cond_pattern[branch[k]] = {cond_pattern[branch[k]], (v == k % period) ? "T" : "N"};
+        cond_pattern[branch[k]] = {cond_pattern[branch[k]], (v == k % period) ? "T" : "N"};
       end
     end
     cond_taken_percent = taken_percent;
@@ -850,7 +854,9 @@ package mbp_tb_prog_pkg;
       put16(enc_c_addi(10 + i % 12, 1));
     end
     jump = pc_of(cursor);
-    while (footprint(cursor, ProgramBase) != 0 || jump[1]) begin
+    while (footprint(
+        cursor, ProgramBase
+    ) != 0 || jump[1]) begin
       starts.push_back(cursor);
       put16(enc_c_addi(10, 1));
       jump = pc_of(cursor);
@@ -860,7 +866,7 @@ package mbp_tb_prog_pkg;
 
     // Point each branch at the first instruction from reach places ahead with footprint 0
     foreach (rotation[k]) begin
-      int target;
+      int  target;
       pc_t branch;
       branch = pc_of(rotation[k]);
       if (branch[1]) $fatal(1, "rotation: branch %0d at %h has path bit 1", k, rotation[k]);

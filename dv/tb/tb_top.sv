@@ -26,19 +26,19 @@ module tb_top;
   initial #1 rst_ni = 1'b0;
 
   // Ports
-  pc_t                                   reset_pc;
-  logic                                  fetch_valid;
-  logic                                  fetch_ready;
-  fetch_target_t                         fetch;
-  mp_hint_t      [      NumSlots-1:0]    hint;
-  predecode_t                            predecode;
-  resolve_t      [  ResolveWidth-1:0]    resolve;
-  retire_t       [   RetireWidth-1:0]    retire;
-  mp_stream_t                            mp_stream;
-  be_redirect_t                          be_redirect;
-  apb_req_t                              apb_req = '0;
-  apb_rsp_t                              apb_rsp;
-  events_t                               events;
+  pc_t                              reset_pc;
+  logic                             fetch_valid;
+  logic                             fetch_ready;
+  fetch_target_t                    fetch;
+  mp_hint_t      [    NumSlots-1:0] hint;
+  predecode_t                       predecode;
+  resolve_t      [ResolveWidth-1:0] resolve;
+  retire_t       [ RetireWidth-1:0] retire;
+  mp_stream_t                       mp_stream;
+  be_redirect_t                     be_redirect;
+  apb_req_t                         apb_req = '0;
+  apb_rsp_t                         apb_rsp;
+  events_t                          events;
 
   mbp_top dut (
       .clk_i        (clk_i),
@@ -123,13 +123,13 @@ module tb_top;
 `endif
 
   // Test-specific state
-  addr_t  chain_start[$];
-  logic   chain_seen[addr_t];
+  addr_t  chain_start        [     $];
+  logic   chain_seen         [addr_t];
   int     flush_epoch = 0;
   logic   ras_checked = 1'b0;
   longint ras_shown = 0;
   int     ras_armed = 0;
-  addr_t  ras_exits[$];
+  addr_t  ras_exits          [     $];
   longint ras_requests = 0;
   longint ras_skipped = 0;
   longint walk_flushes = 0;
@@ -138,8 +138,13 @@ module tb_top;
   // Events that meet a walk of the dispatch block, by kind and by walk cycle (its lookup is 1)
   localparam int WalkEventKinds = 5;
   localparam int WalkCycles = 8;
-  localparam string WalkEventNames[WalkEventKinds] = '{"flush clear", "restart", "restart with flush",
-                                                       "hold", "FTQ full at s3"};
+  localparam string WalkEventNames[WalkEventKinds] = '{
+      "flush clear",
+      "restart",
+      "restart with flush",
+      "hold",
+      "FTQ full at s3"
+  };
   longint walk_lookup_at = -1;
   logic   walk_open = 1'b0;
   logic   walk_aborted = 1'b0;
@@ -148,8 +153,8 @@ module tb_top;
   longint flush_clear_in_walk = 0;
   int     walk_event_kind = -1;
   int     walk_event_cycle = 0;
-  longint walk_event_hits[WalkEventKinds][WalkCycles+1] = '{default: 0};
-  longint walk_event_decided[WalkEventKinds] = '{default: 0};
+  longint walk_event_hits         [WalkEventKinds]                 [WalkCycles+1] = '{default: 0};
+  longint walk_event_decided      [WalkEventKinds] = '{default: 0};
   longint walk_event_at = -1;
   longint other_lookup_at = -1;
   longint walk_written_at = -1;
@@ -165,7 +170,7 @@ module tb_top;
     logic    queued;
   } walk_t;
 
-  walk_t  walks_open[$];
+  walk_t walks_open[$];
   longint queued_walks = 0;
   longint queued_checked = 0;
   longint queued_late = 0;
@@ -176,7 +181,7 @@ module tb_top;
   longint walks_full = 0;
 
   // Entries written before their walk decided, and what met them while they waited
-  logic   wait_live = 1'b0;
+  logic wait_live = 1'b0;
   longint wait_entries = 0;
   longint wait_redirects = 0;
   longint wait_resolves = 0;
@@ -201,25 +206,25 @@ module tb_top;
   localparam int WalkConfirmed = 0;
   localparam int WalkOverridden = 1;
   localparam int WalkBtb = 2;
-  walk_bubbles_t walk_bubbles[VpcSlots+1][3];
-  longint bubble_lookup_at = -1;
-  logic   bubble_ubtb = 1'b0;
-  logic   bubble_decided = 1'b0;
-  longint bubble_decision = 0;
-  int     bubble_slot = 0;
-  logic   bubble_differs = 1'b0;
-  longint bubble_replays = 0;
-  logic   bubble_measure = 1'b0;
-  longint bubble_full_cycles = 0;
-  longint bubble_early = -1;
-  longint bubble_full_walks = 0;
-  longint bubble_lookups_before = 0;
-  longint bubble_lookups_after = 0;
-  longint bubble_second_before = -1;
-  longint bubble_second_after = -1;
-  int     walk_event_last = 0;
-  longint asid_changes = 0;
-  asid_t  last_asid = '0;
+  walk_bubbles_t walk_bubbles              [VpcSlots+1][3];
+  longint        bubble_lookup_at = -1;
+  logic          bubble_ubtb = 1'b0;
+  logic          bubble_decided = 1'b0;
+  longint        bubble_decision = 0;
+  int            bubble_slot = 0;
+  logic          bubble_differs = 1'b0;
+  longint        bubble_replays = 0;
+  logic          bubble_measure = 1'b0;
+  longint        bubble_full_cycles = 0;
+  longint        bubble_early = -1;
+  longint        bubble_full_walks = 0;
+  longint        bubble_lookups_before = 0;
+  longint        bubble_lookups_after = 0;
+  longint        bubble_second_before = -1;
+  longint        bubble_second_after = -1;
+  int            walk_event_last = 0;
+  longint        asid_changes = 0;
+  asid_t         last_asid = '0;
 
   // Hints waiting for their branch to retire, and merge points being watched
   typedef struct packed {
@@ -228,13 +233,13 @@ module tb_top;
     longint count;
   } hint_watch_t;
 
-  mp_hint_t    hint_open[FtqDepth][NumSlots] = '{default: '0};
-  hint_watch_t hint_watch[$];
+  mp_hint_t    hint_open         [FtqDepth] [NumSlots] = '{default: '0};
+  hint_watch_t hint_watch        [       $];
   longint      hints_retired = 0;
   longint      hints_right = 0;
   longint      hints_wrong = 0;
 
-`include "mbp_tb_walk_cases.svh"
+  `include "mbp_tb_walk_cases.svh"
 
   // ---------------------------------------------------------------------------
   // One cycle of the models
@@ -277,8 +282,10 @@ module tb_top;
     u_decoder.step(u_icache.ready, u_backend.in_q.size(), corr, u_icache.restart_pc_valid,
                    u_icache.restart_pc);
     if (u_backend.squash_now.valid && head_valid && !corr.valid &&
-        u_decoder.stale_percent != 0 && $urandom_range(99) < u_decoder.stale_percent &&
-        (u_backend.squash_now.all || head.seq > u_backend.squash_now.block_seq))
+        u_decoder.stale_percent != 0 && $urandom_range(
+            99
+        ) < u_decoder.stale_percent &&
+            (u_backend.squash_now.all || head.seq > u_backend.squash_now.block_seq))
       u_decoder.stale_correction(head, stale);
     if (u_decoder.squash_now.valid) begin
       u_icache.squash(u_decoder.squash_now);
@@ -304,8 +311,10 @@ module tb_top;
       if (fetch_valid && first_fetch < 0) begin
         first_fetch = cycle - 1;
         if (first_fetch - reset_release < InitWalkCycles)
-          tb_error($sformatf("fetch target %0d cycles after reset, before the walk ends",
-                             first_fetch - reset_release));
+          tb_error($sformatf(
+                   "fetch target %0d cycles after reset, before the walk ends",
+                   first_fetch - reset_release
+                   ));
       end
 
       u_monitor.sample(dut.lookup, dut.ftq_enq_ready, dut.commit_valid, dut.commit_ready,
@@ -375,8 +384,13 @@ module tb_top;
     if (dut.ftq_enq.valid && dut.ftq_enq_ready &&
         region_t'(dut.ftq_enq.block.start_pc >> OffsetWidth) == dispatch_region) begin
       if (walk_aborted)
-        tb_error($sformatf("dispatch block written into the FTQ in cycle %0d after its walk met a %s in cycle %0d (walk cycle %0d)",
-                           now, WalkEventNames[walk_event_last], walk_event_at, walk_event_cycle));
+        tb_error($sformatf(
+                 "dispatch block written into the FTQ in cycle %0d after its walk met a %s in cycle %0d (walk cycle %0d)",
+                 now,
+                 WalkEventNames[walk_event_last],
+                 walk_event_at,
+                 walk_event_cycle
+                 ));
       walk_aborted = 1'b0;
       walk_waiting = dut.u_model_check.ftq_enq_wait === 1'b1;
       walk_open = walk_waiting;
@@ -403,7 +417,7 @@ module tb_top;
     // An event in the cycle of the FTQ write comes after the walk decided
     if (walk_written_at == now && (be_redirect.valid || dut.context_flush ||
                                    (flush_request_at == now && walk_event_kind == 3))) begin
-      if (be_redirect.valid) walk_event_decided[(be_redirect.flush == FlushNone) ? 1 : 2]++;
+      if (be_redirect.valid) walk_event_decided[(be_redirect.flush==FlushNone)?1 : 2]++;
       else if (dut.context_flush && walk_event_kind == 0) walk_event_decided[0]++;
       else if (walk_event_kind == 3) walk_event_decided[3]++;
     end
@@ -472,7 +486,8 @@ module tb_top;
     if (!(dut.lookup.valid && dut.lookup.region == dispatch_region)) return;
     if (bubble_lookup_at < 0) open_walk_bubbles(now);
     else if (!bubble_decided) bubble_early = now;
-    else if (!bubble_differs || now > bubble_lookup_at + bubble_decision - 1) close_walk_bubbles(now);
+    else if (!bubble_differs || now > bubble_lookup_at + bubble_decision - 1)
+      close_walk_bubbles(now);
   endfunction
 
   function automatic void open_walk_bubbles(input longint at);
@@ -557,9 +572,15 @@ module tb_top;
         if (walks_open[i].queued) lookups_behind += walks_open[i].behind;
         if (walks_open[i].queued && !(dut.vpc_lookup.valid == 2'b11 &&
                                       dut.vpc_lookup.slot[1] == 1 && dut.vpc_lookup.slot[0] == 2))
-          tb_error($sformatf("vpc_queue: queued walk at %h read slots %0d/%0d (lanes %b) first, not 1 and 2",
-                             byte_address({walks_open[i].region, 4'd0}), dut.vpc_lookup.slot[1],
-                             dut.vpc_lookup.slot[0], dut.vpc_lookup.valid));
+          tb_error($sformatf(
+                   "vpc_queue: queued walk at %h read slots %0d/%0d (lanes %b) first, not 1 and 2",
+                   byte_address(
+                       {walks_open[i].region, 4'd0}
+                   ),
+                   dut.vpc_lookup.slot[1],
+                   dut.vpc_lookup.slot[0],
+                   dut.vpc_lookup.valid
+                   ));
         break;
       end
     end
@@ -579,22 +600,37 @@ module tb_top;
           if (walks_open[w].start_at != walks_open[w].older_decision + 1 ||
               now != walks_open[w].start_at + 1 + (k + 1) / 2) begin
             queued_late++;
-            tb_error($sformatf("vpc_queue: queued walk at %h looked up in %0d, older walk decided in %0d, started in %0d, slot %0d decided in %0d (expected start %0d, decision %0d)",
-                               byte_address({walks_open[w].region, 4'd0}), walks_open[w].lookup_at,
-                               walks_open[w].older_decision, walks_open[w].start_at, k, now,
-                               walks_open[w].older_decision + 1,
-                               walks_open[w].start_at + 1 + (k + 1) / 2));
+            tb_error($sformatf(
+                     "vpc_queue: queued walk at %h looked up in %0d, older walk decided in %0d, started in %0d, slot %0d decided in %0d (expected start %0d, decision %0d)",
+                     byte_address(
+                         {walks_open[w].region, 4'd0}
+                     ),
+                     walks_open[w].lookup_at,
+                     walks_open[w].older_decision,
+                     walks_open[w].start_at,
+                     k,
+                     now,
+                     walks_open[w].older_decision + 1,
+                     walks_open[w].start_at + 1 + (k + 1) / 2
+                     ));
           end
           if (now - walks_open[w].start_at + 1 > bound) begin
             queued_over_bound++;
-            tb_error($sformatf("vpc_queue: queued walk at %h started in %0d and decided slot %0d in %0d, past ceil(k/2)+2 = %0d counted from its start",
-                               byte_address({walks_open[w].region, 4'd0}), walks_open[w].start_at,
-                               k + 1, now, bound));
+            tb_error($sformatf(
+                     "vpc_queue: queued walk at %h started in %0d and decided slot %0d in %0d, past ceil(k/2)+2 = %0d counted from its start",
+                     byte_address(
+                         {walks_open[w].region, 4'd0}
+                     ),
+                     walks_open[w].start_at,
+                     k + 1,
+                     now,
+                     bound
+                     ));
           end
         end
         foreach (walks_open[i])
-          if (i > w && walks_open[i].queued && walks_open[i].older_decision < 0)
-            walks_open[i].older_decision = now;
+        if (i > w && walks_open[i].queued && walks_open[i].older_decision < 0)
+          walks_open[i].older_decision = now;
         walks_open.delete(w);
       end
     end
@@ -618,12 +654,12 @@ module tb_top;
     // A lookup during a walk, after the walked block's own lookup cycle
     if (dut.lookup.valid) begin
       walk_t x;
-      logic busy;
+      logic  busy;
       busy = 1'b0;
       foreach (walks_open[i]) if (walks_open[i].start_at >= 0) busy = 1'b1;
       foreach (walks_open[i])
-        if (walks_open[i].queued && walks_open[i].older_decision < 0 && walks_open[i].lookup_at < now)
-          walks_open[i].behind++;
+      if (walks_open[i].queued && walks_open[i].older_decision < 0 && walks_open[i].lookup_at < now)
+        walks_open[i].behind++;
       x.region = dut.lookup.region;
       x.lookup_at = now;
       x.start_at = -1;
@@ -637,7 +673,7 @@ module tb_top;
 
     // Drop lookups that never walked
     while (walks_open.size() != 0 && walks_open[0].start_at < 0 && walks_open[0].lookup_at < now - 12)
-      void'(walks_open.pop_front());
+    void'(walks_open.pop_front());
   endfunction
 
   // Count the requests, holds and full FTQ cycles that meet a waiting entry. A finalise write,
@@ -715,7 +751,8 @@ module tb_top;
     @(posedge clk_i);
     apb_req <= r;
     do @(posedge clk_i); while (!apb_rsp.pready);
-    if (apb_rsp.pslverr) tb_error($sformatf("register write to %03h answered with an error", address));
+    if (apb_rsp.pslverr)
+      tb_error($sformatf("register write to %03h answered with an error", address));
     apb_req <= '0;
   endtask
 
@@ -731,18 +768,41 @@ module tb_top;
     apb_req <= r;
     do @(posedge clk_i); while (!apb_rsp.pready);
     data = apb_rsp.prdata;
-    if (apb_rsp.pslverr) tb_error($sformatf("register read of %03h answered with an error", address));
+    if (apb_rsp.pslverr)
+      tb_error($sformatf("register read of %03h answered with an error", address));
     apb_req <= '0;
   endtask
 
   // Compare the event counters with the pulses seen since reset
   task automatic check_counters();
-    string names[16] = '{"block_enq", "fetch_sent", "ubtb_hit", "s2_override", "s3_override",
-                         "remainder", "lookup_replay", "mispredict", "correction", "be_redirect",
-                         "context_flush", "block_commit", "train_drop", "train_starve",
-                         "vpc_walk", "vpc_new_target"};
-    string mp_names[8] = '{"hint_sent", "merge_found", "episode_abandoned", "update_drop",
-                           "mp_conf_up", "mp_conf_down", "ftq_refuse", "ftq_refuse_train"};
+    string names[16] = '{
+        "block_enq",
+        "fetch_sent",
+        "ubtb_hit",
+        "s2_override",
+        "s3_override",
+        "remainder",
+        "lookup_replay",
+        "mispredict",
+        "correction",
+        "be_redirect",
+        "context_flush",
+        "block_commit",
+        "train_drop",
+        "train_starve",
+        "vpc_walk",
+        "vpc_new_target"
+    };
+    string mp_names[8] = '{
+        "hint_sent",
+        "merge_found",
+        "episode_abandoned",
+        "update_drop",
+        "mp_conf_up",
+        "mp_conf_down",
+        "ftq_refuse",
+        "ftq_refuse_train"
+    };
     logic [31:0] value;
     string counts;
     counts = "";
@@ -750,27 +810,49 @@ module tb_top;
       apb_read(RegEvent + 12'(4 * i), value);
       counts = {counts, $sformatf(" %s %0d", names[i], value)};
       if (value != 32'(u_monitor.events_of(names[i])))
-        tb_error($sformatf("EVENT[%0d] (%s) reads %0d, %0d pulses seen", i, names[i], value,
-                           u_monitor.events_of(names[i])));
+        tb_error($sformatf(
+                 "EVENT[%0d] (%s) reads %0d, %0d pulses seen",
+                 i,
+                 names[i],
+                 value,
+                 u_monitor.events_of(
+                     names[i]
+                 )
+                 ));
 
       // Hold the refusal counter to the model's refusals as well
       if (names[i] == "train_drop" && value != 32'(dut.u_model_check.model.drop_counted))
-        tb_error($sformatf("EVENT[%0d] (train_drop) reads %0d, the model counted %0d", i, value,
-                           dut.u_model_check.model.drop_counted));
+        tb_error($sformatf(
+                 "EVENT[%0d] (train_drop) reads %0d, the model counted %0d",
+                 i,
+                 value,
+                 dut.u_model_check.model.drop_counted
+                 ));
     end
     foreach (mp_names[i]) begin
       apb_read(RegEvent + 12'(4 * (16 + i)), value);
       counts = {counts, $sformatf(" %s %0d", mp_names[i], value)};
       if (value != 32'(u_monitor.events_of(mp_names[i])))
-        tb_error($sformatf("EVENT[%0d] (%s) reads %0d, %0d pulses seen", 16 + i, mp_names[i],
-                           value, u_monitor.events_of(mp_names[i])));
+        tb_error($sformatf(
+                 "EVENT[%0d] (%s) reads %0d, %0d pulses seen",
+                 16 + i,
+                 mp_names[i],
+                 value,
+                 u_monitor.events_of(
+                     mp_names[i]
+                 )
+                 ));
 
       // Hold the counted events to the model's own occurrences as well
       if (i >= 3 && i <= 5 &&
           value != 32'(dut.u_model_check.model.mpp.counted[mbp_model_pkg::EvDrop + i - 3]))
-        tb_error($sformatf("EVENT[%0d] (%s) reads %0d, the model counted %0d", 16 + i,
-                           mp_names[i], value,
-                           dut.u_model_check.model.mpp.counted[mbp_model_pkg::EvDrop + i - 3]));
+        tb_error($sformatf(
+                 "EVENT[%0d] (%s) reads %0d, the model counted %0d",
+                 16 + i,
+                 mp_names[i],
+                 value,
+                 dut.u_model_check.model.mpp.counted[mbp_model_pkg::EvDrop+i-3]
+                 ));
     end
     $display("counters: EVENT[0..23] read back, %0d blocks enqueued, %0d commits",
              u_monitor.events_of("block_enq"), u_monitor.events_of("block_commit"));
@@ -791,7 +873,7 @@ module tb_top;
     @(negedge clk_i);
     rst_ni = 1'b0;
     repeat (cycles) @(negedge clk_i);
-    record = u_backend.retire_next;
+    record   = u_backend.retire_next;
     reset_pc = pc_of(start_pc);
     u_backend.reset_state(record);
     u_icache.reset_state(pc_of(first_requests ? redirect_pc : start_pc));
@@ -805,9 +887,15 @@ module tb_top;
     if (first_requests) begin
       // Nothing is fetched yet, so no retirement can be offered in this cycle
       u_backend.first_cycle_requests(redirect_pc, 16'h1234, 2'd1);
-      u_decoder.predecode_q = '{valid: 1'b1, ftq_idx: ftq_idx_t'($urandom), offset: '0,
-                                kind: CorrMissedJump, br_type: BrJump, rvc: 1'b0,
-                                target: pc_of(redirect_pc + 128)};
+      u_decoder.predecode_q = '{
+          valid: 1'b1,
+          ftq_idx: ftq_idx_t'($urandom),
+          offset: '0,
+          kind: CorrMissedJump,
+          br_type: BrJump,
+          rvc: 1'b0,
+          target: pc_of(redirect_pc + 128)
+      };
       u_icache.ready_q = 1'b1;
       u_icache.expect_context(16'h1234, 2'd1);
       u_monitor.note_request(cycle + 1);
@@ -822,11 +910,25 @@ module tb_top;
       $display("reset: requests on every port in the first cycle, redirect to %h", redirect_pc);
 
       // Read STATUS with the setup phase in the first cycle
-      apb_req = '{psel: 1'b1, penable: 1'b0, pwrite: 1'b0, paddr: RegStatus, pwdata: '0,
-                  pstrb: '0, pprot: '0};
+      apb_req = '{
+          psel: 1'b1,
+          penable: 1'b0,
+          pwrite: 1'b0,
+          paddr: RegStatus,
+          pwdata: '0,
+          pstrb: '0,
+          pprot: '0
+      };
       @(posedge clk_i);
-      apb_req <= '{psel: 1'b1, penable: 1'b1, pwrite: 1'b0, paddr: RegStatus, pwdata: '0,
-                   pstrb: '0, pprot: '0};
+      apb_req <= '{
+          psel: 1'b1,
+          penable: 1'b1,
+          pwrite: 1'b0,
+          paddr: RegStatus,
+          pwdata: '0,
+          pstrb: '0,
+          pprot: '0
+      };
       do @(posedge clk_i); while (!apb_rsp.pready);
       status = apb_rsp.prdata;
       apb_req <= '0;
@@ -859,8 +961,12 @@ module tb_top;
       end
     end
     if (u_backend.retire_next < records && u_backend.retire_next < path_pc.size() - 1)
-      tb_error($sformatf("watchdog: %0d of %0d instructions retired after %0d cycles",
-                         u_backend.retire_next, records, max_cycles));
+      tb_error($sformatf(
+               "watchdog: %0d of %0d instructions retired after %0d cycles",
+               u_backend.retire_next,
+               records,
+               max_cycles
+               ));
   endtask
 
   // Stop the models, let training settle and close the open checks. Training walks can
@@ -876,8 +982,8 @@ module tb_top;
       @(posedge clk_i);
       extra++;
     end
-    if (extra != 0) $display("drain: %0d cycles past %0d until every block committed", extra,
-                             DrainCycles);
+    if (extra != 0)
+      $display("drain: %0d cycles past %0d until every block committed", extra, DrainCycles);
     repeat (DrainCycles) @(posedge clk_i);
     u_monitor.final_checks();
     check_counters();
@@ -914,7 +1020,7 @@ module tb_top;
   function automatic void fetch_hooks(input tb_block_t block);
     addr_t start;
     addr_t exit_pc;
-    start = byte_address(block.ft.start_pc);
+    start   = byte_address(block.ft.start_pc);
     exit_pc = region_address(block.ft.start_pc) + 2 * addr_t'(block.ft.exit_offset);
 
     // No old jump may hit after a fence
@@ -927,16 +1033,18 @@ module tb_top;
     // After the branch repaired, the caller's return shows the pointer-and-top limit. The
     // check needs a clean wrong path: two returns, the second call, then only the callee.
     if (test_name == "dr07_ras_limit") begin
-      if (u_backend.path_repairs_at.exists(label["branch"]) &&
-          u_backend.path_repairs_at[label["branch"]] > ras_armed) begin
+      if (u_backend.path_repairs_at.exists(
+              label["branch"]
+          ) && u_backend.path_repairs_at[label["branch"]] > ras_armed) begin
         ras_armed = u_backend.path_repairs_at[label["branch"]];
         ras_checked = ras_exits.size() == 3 && ras_exits[0] == label["ret_b"] &&
                       ras_exits[1] == label["ret_a"] && ras_exits[2] == label["call_c"] &&
                       u_monitor.request_count == ras_requests + 1;
         if (!ras_checked) ras_skipped++;
         if (u_monitor.verbose)
-          $display("dr07: wrong path %p, %0d requests", ras_exits,
-                   u_monitor.request_count - ras_requests);
+          $display(
+              "dr07: wrong path %p, %0d requests", ras_exits, u_monitor.request_count - ras_requests
+          );
         ras_exits.delete();
       end
       if (start == label["branch"] && block.ft.exit_kind == ExitTaken) begin
@@ -953,8 +1061,14 @@ module tb_top;
         $display("dr07: return at %h predicted to %h after the repair (limit gives %h)", exit_pc,
                  byte_address(block.ft.target), label["after_c"]);
         if (byte_address(block.ft.target) != label["after_c"])
-          tb_error($sformatf("return at %h predicted to %h, the pointer-and-top limit gives %h",
-                             exit_pc, byte_address(block.ft.target), label["after_c"]));
+          tb_error($sformatf(
+                   "return at %h predicted to %h, the pointer-and-top limit gives %h",
+                   exit_pc,
+                   byte_address(
+                       block.ft.target
+                   ),
+                   label["after_c"]
+                   ));
       end
     end
   endfunction
@@ -1042,8 +1156,10 @@ module tb_top;
     drain();
     vpc_figures();
 
-    $display("bubbles: %0d walks met a full FTQ, whose cycles are not counted as bubbles", bubble_full_walks);
-    $display("bubbles: per walked indirect exit, by winning virtual slot: walks, bubbles, lookup repeats, decision cycle, walks above the requirement's rule, walks above the guide");
+    $display("bubbles: %0d walks met a full FTQ, whose cycles are not counted as bubbles",
+             bubble_full_walks);
+    $display(
+        "bubbles: per walked indirect exit, by winning virtual slot: walks, bubbles, lookup repeats, decision cycle, walks above the requirement's rule, walks above the guide");
     for (int k = 0; k <= VpcSlots; k++) begin
       string name;
       name = (k == VpcSlots) ? "none" : $sformatf("%0d", k);
@@ -1051,23 +1167,33 @@ module tb_top;
         walk_bubbles_t w;
         w = walk_bubbles[k][kind];
         if (w.walks == 0) continue;
-        $display("bubbles: slot %4s %s: %5d walks %6.3f bubbles %6.3f repeats decided in %5.2f, %0d above the rule (worst +%0d), %0d above the guide",
-                 name, (kind == WalkConfirmed) ? "confirmed micro-BTB target" :
-                 (kind == WalkOverridden) ? "overridden target" : "confirmed BTB target",
-                 w.walks, real'(w.bubbles) / real'(w.walks), real'(w.replays) / real'(w.walks),
-                 real'(w.decision) / real'(w.walks), w.over, w.worst_over, w.over_guide);
+        $display(
+            "bubbles: slot %4s %s: %5d walks %6.3f bubbles %6.3f repeats decided in %5.2f, %0d above the rule (worst +%0d), %0d above the guide",
+            name,
+            (kind == WalkConfirmed) ? "confirmed micro-BTB target" : (kind == WalkOverridden) ? "overridden target" : "confirmed BTB target",
+            w.walks, real'(w.bubbles) / real'(w.walks), real'(w.replays) / real'(w.walks),
+            real'(w.decision) / real'(w.walks), w.over, w.worst_over, w.over_guide);
       end
       if (walk_bubbles[k][WalkConfirmed].over != 0)
-        tb_error($sformatf("bubbles: %0d walks confirming a micro-BTB target at slot %s cost more than their lookup repeats",
-                           walk_bubbles[k][WalkConfirmed].over, name));
+        tb_error($sformatf(
+                 "bubbles: %0d walks confirming a micro-BTB target at slot %s cost more than their lookup repeats",
+                 walk_bubbles[k][WalkConfirmed].over,
+                 name
+                 ));
       if (walk_bubbles[k][WalkOverridden].over != 0)
-        tb_error($sformatf("bubbles: %0d overriding walks at slot %s cost more than the decision cycle minus one",
-                           walk_bubbles[k][WalkOverridden].over, name));
+        tb_error($sformatf(
+                 "bubbles: %0d overriding walks at slot %s cost more than the decision cycle minus one",
+                 walk_bubbles[k][WalkOverridden].over,
+                 name
+                 ));
       if (k < VpcSlots && (walk_bubbles[k][WalkConfirmed].walks == 0 ||
                            walk_bubbles[k][WalkOverridden].walks == 0))
-        tb_error($sformatf("bubbles: slot %0d has %0d confirming and %0d overriding walks, needs both",
-                           k, walk_bubbles[k][WalkConfirmed].walks,
-                           walk_bubbles[k][WalkOverridden].walks));
+        tb_error($sformatf(
+                 "bubbles: slot %0d has %0d confirming and %0d overriding walks, needs both",
+                 k,
+                 walk_bubbles[k][WalkConfirmed].walks,
+                 walk_bubbles[k][WalkOverridden].walks
+                 ));
     end
   endtask
 
@@ -1078,8 +1204,9 @@ module tb_top;
     start_program(1'b0);
     run_until(25000, 200000);
     drain();
-    $display("dr01: %0d redirects after slot 0, %0d interrupted commits, %0d of them trained slot 0",
-             u_backend.hook_fired, u_monitor.cut_commits, u_monitor.cut_trained);
+    $display(
+        "dr01: %0d redirects after slot 0, %0d interrupted commits, %0d of them trained slot 0",
+        u_backend.hook_fired, u_monitor.cut_commits, u_monitor.cut_trained);
     if (u_backend.hook_fired < 10) tb_error("dr01: too few mid-block redirects");
     if (u_monitor.cut_trained < u_backend.hook_fired - 2)
       tb_error("dr01: interrupted blocks did not train slot 0");
@@ -1124,8 +1251,8 @@ module tb_top;
       end
     end
     drain();
-    $display("dr04: %0d FENCE.I redirects, %0d context flushes", flush_epoch,
-             u_monitor.events_of("context_flush"));
+    $display("dr04: %0d FENCE.I redirects, %0d context flushes", flush_epoch, u_monitor.events_of(
+             "context_flush"));
     if (flush_epoch < 3) tb_error("dr04: too few fences");
   endtask
 
@@ -1152,8 +1279,11 @@ module tb_top;
              u_monitor.watch_writes);
     if (u_monitor.watch_trained < 100) tb_error("dr08: too few trainings of the branch");
     if (u_monitor.watch_written != u_monitor.watch_model)
-      tb_error($sformatf("dr08: bimodal counter last written %0d, training model gives %0d",
-                         u_monitor.watch_written, u_monitor.watch_model));
+      tb_error($sformatf(
+               "dr08: bimodal counter last written %0d, training model gives %0d",
+               u_monitor.watch_written,
+               u_monitor.watch_model
+               ));
   endtask
 
   task automatic test_after_commit();
@@ -1206,7 +1336,8 @@ module tb_top;
     $display("redirect_first: %0d redirects before the first retirement, %0d after corrections",
              u_backend.first_redirects, corrected);
     if (u_backend.first_redirects != 6 || corrected != 6)
-      tb_error("redirect_first: not every round redirected after corrections and before a retirement");
+      tb_error(
+          "redirect_first: not every round redirected after corrections and before a retirement");
   endtask
 
   // Two new jumps in back-to-back blocks after a fence left one invalid way with old usefulness
@@ -1220,7 +1351,8 @@ module tb_top;
              dut.u_model_check.model.stat_btb_replaced, u_monitor.events_of("context_flush"));
     if (u_monitor.events_of("context_flush") == 0) tb_error("btb_merge: the fence flushed nothing");
     if (dut.u_model_check.model.stat_btb_replaced == 0)
-      tb_error("btb_merge: no write placed an entry in the way that its own earlier operation took");
+      tb_error(
+          "btb_merge: no write placed an entry in the way that its own earlier operation took");
   endtask
 
   task automatic test_straddle();
@@ -1288,9 +1420,10 @@ module tb_top;
     drain();
     if (indirect_percent > 4) begin
       if (vpc_checked()) vpc_figures();
-      $display("random: %0d indirect mispredicts on the true path, %.2f per thousand instructions",
-               u_backend.path_indirect_mispredicts,
-               1000.0 * real'(u_backend.path_indirect_mispredicts) / real'(u_backend.retired_total));
+      $display(
+          "random: %0d indirect mispredicts on the true path, %.2f per thousand instructions",
+          u_backend.path_indirect_mispredicts,
+          1000.0 * real'(u_backend.path_indirect_mispredicts) / real'(u_backend.retired_total));
     end
   endtask
 
@@ -1321,7 +1454,7 @@ module tb_top;
       $display("trace: VPC off");
       apb_write(RegCtrl, CtrlNoVpc);
     end
-    start_cycle = cycle;
+    start_cycle  = cycle;
     start_blocks = u_icache.accepted;
     run_until(records, 40 * records);
     cycles = cycle - start_cycle;
@@ -1332,12 +1465,13 @@ module tb_top;
     drain();
     refusal_events();
     if ($test$plusargs("dispatch_bubbles")) report_dispatch_bubbles();
-    $display("trace: %s: %0d indirect mispredicts on the true path, %.2f per thousand instructions with VPC %s",
-             program_name, u_backend.path_indirect_mispredicts,
-             1000.0 * real'(u_backend.path_indirect_mispredicts) / real'(u_backend.retired_total),
-             $test$plusargs("vpc_off") ? "off" : "on");
+    $display(
+        "trace: %s: %0d indirect mispredicts on the true path, %.2f per thousand instructions with VPC %s",
+        program_name, u_backend.path_indirect_mispredicts,
+        1000.0 * real'(u_backend.path_indirect_mispredicts) / real'(u_backend.retired_total),
+        $test$plusargs("vpc_off") ? "off" : "on");
     drop = (u_monitor.trained_records == 0) ? 0.0 :
-           100.0 * real'(u_monitor.events_of("train_drop")) / real'(u_monitor.trained_records);
+        100.0 * real'(u_monitor.events_of("train_drop")) / real'(u_monitor.trained_records);
     $display("trace: %s: %0d instructions in %0d cycles, %0d mispredicts on the true path",
              program_name, u_backend.retired_total, cycle, u_backend.path_mispredicts);
     $display("trace: %s: %0d training drops for %0d trained records (%.3f%%, target below 1%%)",
@@ -1357,16 +1491,22 @@ module tb_top;
     logic [31:0] refuse;
     logic [31:0] refuse_train;
     if (NumEvents < 24) begin
-      $display("trace: %s: ftq_refuse and ftq_refuse_train are not events of this design (%0d events), not reported",
-               program_name, NumEvents);
+      $display(
+          "trace: %s: ftq_refuse and ftq_refuse_train are not events of this design (%0d events), not reported",
+          program_name, NumEvents);
       return;
     end
     apb_read(RegEvent + 12'(4 * 22), refuse);
     apb_read(RegEvent + 12'(4 * 23), refuse_train);
     $display("trace: %s: ftq_refuse %0d, ftq_refuse_train %0d", program_name, refuse, refuse_train);
     if (refuse != 32'(refuse_pulses) || refuse_train != 32'(refuse_train_pulses))
-      tb_error($sformatf("trace: ftq_refuse and ftq_refuse_train read %0d and %0d, %0d and %0d pulses seen",
-                         refuse, refuse_train, refuse_pulses, refuse_train_pulses));
+      tb_error($sformatf(
+               "trace: ftq_refuse and ftq_refuse_train read %0d and %0d, %0d and %0d pulses seen",
+               refuse,
+               refuse_train,
+               refuse_pulses,
+               refuse_train_pulses
+               ));
     if (refuse_train > refuse)
       tb_error($sformatf("trace: ftq_refuse_train %0d above ftq_refuse %0d", refuse_train, refuse));
   endtask
@@ -1386,16 +1526,20 @@ module tb_top;
     $display("%s: %0d hinted branches retired, merge point right for %0d of %0d followed (%.1f%%)",
              test_name, hints_retired, hints_right, hints_right + hints_wrong, share);
     $display("%s: update list %0d allocations, %0d confidence rises, %0d falls, %0d drops",
-             test_name, dut.u_model_check.model.mpp.stat_allocs,
-             u_monitor.events_of("mp_conf_up"), u_monitor.events_of("mp_conf_down"),
-             u_monitor.events_of("update_drop"));
+             test_name, dut.u_model_check.model.mpp.stat_allocs, u_monitor.events_of("mp_conf_up"),
+             u_monitor.events_of("mp_conf_down"), u_monitor.events_of("update_drop"));
 
     // Break the drops down by reason and hold the reasons to the unit's counts
     dut.u_model_check.model.mpp.print_drops(test_name);
     if (dut.u_model_check.model.mpp.drop_total() != u_monitor.events_of("update_drop"))
-      tb_error($sformatf("%s: the model gives reasons for %0d update-list drops, the unit counted %0d",
-                         test_name, dut.u_model_check.model.mpp.drop_total(),
-                         u_monitor.events_of("update_drop")));
+      tb_error($sformatf(
+               "%s: the model gives reasons for %0d update-list drops, the unit counted %0d",
+               test_name,
+               dut.u_model_check.model.mpp.drop_total(),
+               u_monitor.events_of(
+                   "update_drop"
+               )
+               ));
   endfunction
 
   // Threshold 1.0 cycle makes every conditional slow, so medium confidence picks merge points
@@ -1422,7 +1566,8 @@ module tb_top;
     run_until(25000, 200000);
     drain();
     mp_figures();
-    mp_require("inserts into an entry that a sent hint used", dut.u_model_check.model.mpp.stat_insert_race, 1);
+    mp_require("inserts into an entry that a sent hint used",
+               dut.u_model_check.model.mpp.stat_insert_race, 1);
     mp_require("drops of generation-changed candidates",
                dut.u_model_check.model.mpp.stat_drops[mbp_model_pkg::DropCandGen], 1);
     mp_require("insert and confidence update on one entry in one cycle",
@@ -1431,8 +1576,8 @@ module tb_top;
 
   // Streams that break the port rule, and merges on short hammocks
   task automatic test_mp_dr10();
-    build_hammocks('{1, 2, 1, 3, 2, 1, 4, 2}, '{0, 1, 2, 0, 0, 1, 0, 2}, '{"", "", "", "", "", "", "", ""},
-                   30000);
+    build_hammocks('{1, 2, 1, 3, 2, 1, 4, 2}, '{0, 1, 2, 0, 0, 1, 0, 2},
+                   '{"", "", "", "", "", "", "", ""}, 30000);
     u_backend.break_rule_percent = 30;
     u_backend.break_beat_gap = 8;
     u_backend.resolve_min = 6;
@@ -1490,8 +1635,10 @@ module tb_top;
     drain();
     mp_figures();
     mp_require("redirects while a stream was sent", u_backend.stream_traps, 5);
-    mp_require("context flushes with a live episode", dut.u_model_check.model.mpp.stat_flush_live, 3);
-    mp_require("context flushes with live list entries", dut.u_model_check.model.mpp.stat_flush_list, 3);
+    mp_require("context flushes with a live episode", dut.u_model_check.model.mpp.stat_flush_live,
+               3);
+    mp_require("context flushes with live list entries",
+               dut.u_model_check.model.mpp.stat_flush_list, 3);
   endtask
 
   // Every confidence and latency bucket under two threshold and weight settings, each with
@@ -1511,7 +1658,8 @@ module tb_top;
       patterns.push_back((h / 2 == 0) ? "" : (h / 2 == 1) ? biased : "T");
     end
     build_hammocks(then_len, else_len, patterns, 90000);
-    for (int h = 1; h < 6; h += 2) u_backend.resolve_latency_at[label[$sformatf("branch%0d", h)]] = 60;
+    for (int h = 1; h < 6; h += 2)
+      u_backend.resolve_latency_at[label[$sformatf("branch%0d", h)]] = 60;
     start_program(1'b0);
     foreach (settings[p]) begin
       int unsigned start_counts[3][2];
@@ -1530,11 +1678,16 @@ module tb_top;
                dut.u_model_check.model.mpp.buckets[2][0] - start_counts[2][0],
                dut.u_model_check.model.mpp.buckets[2][1] - start_counts[2][1]);
       for (int c = 0; c < 3; c++)
-        for (int l = 0; l < 2; l++)
-          if (dut.u_model_check.model.mpp.buckets[c][l] == start_counts[c][l]) missing++;
+      for (int l = 0; l < 2; l++)
+      if (dut.u_model_check.model.mpp.buckets[c][l] == start_counts[c][l]) missing++;
       if (missing != 0)
-        tb_error($sformatf("%s: %0d buckets not reached with LATENCY %08h CTRL %08h", test_name,
-                           missing, settings[p], controls[p]));
+        tb_error($sformatf(
+                 "%s: %0d buckets not reached with LATENCY %08h CTRL %08h",
+                 test_name,
+                 missing,
+                 settings[p],
+                 controls[p]
+                 ));
     end
     drain();
     mp_figures();
@@ -1585,19 +1738,36 @@ module tb_top;
     if (!$value$plusargs("branch_latency=%d", latency)) latency = rotation_mode ? 1 : 0;
     if (!$value$plusargs("sustained=%d", sustained)) sustained = rotation_mode ? 400000 : 240000;
     if (rotation_mode)
-      $display("%s: %0d branches every %0d instructions taken one per pass in turn, reach %0d, %0d filler instructions, %s, %0d in the back end, resolves in the oldest %0d, %0d instructions sustained",
-               test_name, branches, spacing, reach, filler,
-               tage_on ? "TAGE on" : "bimodal table alone", rob_limit, window, sustained);
+      $display(
+          "%s: %0d branches every %0d instructions taken one per pass in turn, reach %0d, %0d filler instructions, %s, %0d in the back end, resolves in the oldest %0d, %0d instructions sustained",
+          test_name,
+          branches,
+          spacing,
+          reach,
+          filler,
+          tage_on ? "TAGE on" : "bimodal table alone",
+          rob_limit,
+          window,
+          sustained
+      );
     else
-      $display("%s: branches every %0d instructions, %0d%% taken, period %0d, %0d in the back end, resolves in the oldest %0d",
-               test_name, spacing, taken_percent, period, rob_limit, window);
+      $display(
+          "%s: branches every %0d instructions, %0d%% taken, period %0d, %0d in the back end, resolves in the oldest %0d",
+          test_name,
+          spacing,
+          taken_percent,
+          period,
+          rob_limit,
+          window
+      );
     if (rotation_mode) build_rotation(branches, spacing, reach, sustained + 80000, filler);
     else build_overlap(64, spacing, 96, taken_percent, sustained + 80000, 1'b1, period);
     if (branches == 0) branches = 64;
     fast_models();
 
     // Fill the table: slow branches let the wrong path run past the merge
-    for (int k = 0; k < branches; k++) u_backend.resolve_latency_at[label[$sformatf("branch%0d", k)]] = 16;
+    for (int k = 0; k < branches; k++)
+      u_backend.resolve_latency_at[label[$sformatf("branch%0d", k)]] = 16;
     start_program(1'b0);
     m = dut.u_model_check.model.mpp;
     mp_favour_merge();
@@ -1609,7 +1779,8 @@ module tb_top;
     // Sustain eight retirements per cycle with the update list loaded
     u_backend.resolve_latency_at.delete();
     if (latency != 0)
-      for (int k = 0; k < branches; k++) u_backend.resolve_latency_at[label[$sformatf("branch%0d", k)]] = latency;
+      for (int k = 0; k < branches; k++)
+        u_backend.resolve_latency_at[label[$sformatf("branch%0d", k)]] = latency;
     u_backend.rob_limit = rob_limit;
     u_backend.resolve_window = window;
     start_cycle = cycle;
@@ -1626,32 +1797,37 @@ module tb_top;
     m.stat_eight_longest = 0;
     run_until(60000 + sustained, 4 * (60000 + sustained));
     cycles = cycle - start_cycle;
-    eight = m.stat_eight_cycles - start_eight;
-    both = m.stat_eight_probe_full - start_both;
-    $display("%s: sustained phase: %0d instructions in %0d cycles (%.3f per cycle), %0d cycles retired eight (%.3f)",
-             test_name, u_backend.retired_total - start_retired, cycles,
-             real'(u_backend.retired_total - start_retired) / real'(cycles), eight,
-             real'(eight) / real'(cycles));
+    eight  = m.stat_eight_cycles - start_eight;
+    both   = m.stat_eight_probe_full - start_both;
+    $display(
+        "%s: sustained phase: %0d instructions in %0d cycles (%.3f per cycle), %0d cycles retired eight (%.3f)",
+        test_name, u_backend.retired_total - start_retired, cycles,
+        real'(u_backend.retired_total - start_retired) / real'(cycles), eight,
+        real'(eight) / real'(cycles));
     $display("%s: sustained phase: longest run of cycles that each retired eight: %0d", test_name,
              m.stat_eight_longest);
-    $display("%s: sustained phase: cycles short of eight with the back end empty %0d, waiting on execution %0d, on a branch %0d, on a stream %0d, other %0d",
-             test_name, u_backend.short_retire[0], u_backend.short_retire[1],
-             u_backend.short_retire[2], u_backend.short_retire[3], u_backend.short_retire[4]);
-    $display("%s: sustained phase: %0d mispredicts on the true path, correct path dispatched %.1f cycles after the resolve on average, %0d at most",
-             test_name, u_backend.refetch_count,
-             (u_backend.refetch_count == 0) ? 0.0 :
-             real'(u_backend.refetch_sum) / real'(u_backend.refetch_count), u_backend.refetch_max);
-    $display("%s: sustained phase: of the cycles that retired eight, %0d with an episode probing, %0d with the list full, %0d with both (%.3f)",
-             test_name, m.stat_eight_probe - start_probe, m.stat_eight_full - start_full, both,
-             (eight == 0) ? 0.0 : real'(both) / real'(eight));
+    $display(
+        "%s: sustained phase: cycles short of eight with the back end empty %0d, waiting on execution %0d, on a branch %0d, on a stream %0d, other %0d",
+        test_name, u_backend.short_retire[0], u_backend.short_retire[1], u_backend.short_retire[2],
+        u_backend.short_retire[3], u_backend.short_retire[4]);
+    $display(
+        "%s: sustained phase: %0d mispredicts on the true path, correct path dispatched %.1f cycles after the resolve on average, %0d at most",
+        test_name, u_backend.refetch_count,
+        (u_backend.refetch_count == 0) ? 0.0 : real'(u_backend.refetch_sum) / real'(u_backend.refetch_count),
+        u_backend.refetch_max);
+    $display(
+        "%s: sustained phase: of the cycles that retired eight, %0d with an episode probing, %0d with the list full, %0d with both (%.3f)",
+        test_name, m.stat_eight_probe - start_probe, m.stat_eight_full - start_full, both,
+        (eight == 0) ? 0.0 : real'(both) / real'(eight));
     drain();
     mp_figures();
     $display("%s: whole run: %0d instructions in %0d cycles, %0d cycles retired eight", test_name,
              u_backend.retired_total, cycle, m.stat_eight_cycles);
     $display("%s: sustained phase: %0d episodes abandoned", test_name,
              m.expected[mbp_model_pkg::EvAbandon] - start_abandoned);
-    mp_require("cycles in the sustained phase that retired eight with an episode probing and the list full",
-               both, 5000);
+    mp_require(
+        "cycles in the sustained phase that retired eight with an episode probing and the list full",
+        both, 5000);
     mp_require("longest run of cycles that each retired eight", m.stat_eight_longest, 1000);
   endtask
 
@@ -1681,8 +1857,9 @@ module tb_top;
     if (!$value$plusargs("rob_limit=%d", rob_limit)) rob_limit = 0;
     if (!$value$plusargs("resolve_window=%d", window)) window = 0;
     if (!$value$plusargs("events=%s", events)) events = keys;
-    $display("%s: branches every %0d instructions, reach %0d, %0d%% taken, period %0d, %0d instructions, %0d in the back end, resolves in the oldest %0d",
-             test_name, spacing, reach, taken_percent, period, count, rob_limit, window);
+    $display(
+        "%s: branches every %0d instructions, reach %0d, %0d%% taken, period %0d, %0d instructions, %0d in the back end, resolves in the oldest %0d",
+        test_name, spacing, reach, taken_percent, period, count, rob_limit, window);
     build_overlap(64, spacing, reach, taken_percent, count + 2000, 1'b1, period);
     fast_models();
 
@@ -1724,8 +1901,9 @@ module tb_top;
 
   function automatic longint dispatch_mispredicts();
     if (!label.exists("dispatch")) return 0;
-    return u_backend.path_repairs_at.exists(label["dispatch"]) ?
-        u_backend.path_repairs_at[label["dispatch"]] : 0;
+    return u_backend.path_repairs_at.exists(
+        label["dispatch"]
+    ) ? u_backend.path_repairs_at[label["dispatch"]] : 0;
   endfunction
 
   function automatic void vpc_figures();
@@ -1737,11 +1915,13 @@ module tb_top;
     longint other_exit;
     longint unexplained;
     m = dut.u_model_check.vpc_model;
-    $display("%s: %0d walks, %0d overrides, %0d without a winner, %0d training walks, %0d new targets, %0d with all eight useful",
-             test_name, m.stat_walk_blocks, m.stat_overrides, m.stat_fallbacks,
-             m.stat_train_walks, m.stat_new_targets, m.stat_all_useful);
-    $display("%s: %0d mispredicts of the dispatch branch, %0d indirect mispredicts on the true path",
-             test_name, dispatch_mispredicts(), u_backend.path_indirect_mispredicts);
+    $display(
+        "%s: %0d walks, %0d overrides, %0d without a winner, %0d training walks, %0d new targets, %0d with all eight useful",
+        test_name, m.stat_walk_blocks, m.stat_overrides, m.stat_fallbacks, m.stat_train_walks,
+        m.stat_new_targets, m.stat_all_useful);
+    $display(
+        "%s: %0d mispredicts of the dispatch branch, %0d indirect mispredicts on the true path",
+        test_name, dispatch_mispredicts(), u_backend.path_indirect_mispredicts);
 
     // Count the late walks by the cause the guide allows
     late = 0;
@@ -1758,10 +1938,12 @@ module tb_top;
       other_exit += m.over_other_exit[k][warm];
       unexplained += m.over_unexplained[k][warm];
     end
-    $display("%s: %0d walks past the bound: %0d after waiting for an older walk, %0d after an older walk's read in the lookup cycle, %0d after a training steal on the pair, %0d after a micro-BTB entry with another exit, %0d with none of these",
-             test_name, late, queued, older_read, stolen, other_exit, unexplained);
-    $display("%s: %0d walks waited for an older walk, %0d decided later than the guide's schedule from their start",
-             test_name, m.stat_queued, m.stat_late_decisions);
+    $display(
+        "%s: %0d walks past the bound: %0d after waiting for an older walk, %0d after an older walk's read in the lookup cycle, %0d after a training steal on the pair, %0d after a micro-BTB entry with another exit, %0d with none of these",
+        test_name, late, queued, older_read, stolen, other_exit, unexplained);
+    $display(
+        "%s: %0d walks waited for an older walk, %0d decided later than the guide's schedule from their start",
+        test_name, m.stat_queued, m.stat_late_decisions);
   endfunction
 
   // Worst decision cycle per slot against ceil(k/2)+2, with and without a micro-BTB entry
@@ -1788,22 +1970,29 @@ module tb_top;
     apb_write(RegCtrl, CtrlNoUbtb);
     run_until(50000, 200000);
     drain();
-    $display("vpc_latency: %0d lookup repeats, %0d training steals", u_monitor.events_of("lookup_replay"),
-             u_monitor.events_of("train_starve"));
+    $display("vpc_latency: %0d lookup repeats, %0d training steals", u_monitor.events_of(
+             "lookup_replay"), u_monitor.events_of("train_starve"));
     $display("vpc_latency: slot  bound  worst warm (walks)  worst cold (walks)");
     for (int k = 0; k < VpcSlots; k++) begin
       int bound;
       bound = (k + 2) / 2 + 2;
-      $display("vpc_latency: %4d  %5d  %10d (%5d)  %10d (%5d)", k + 1, bound,
-               m.worst_cycles[k][1], m.slot_walks[k][1], m.worst_cycles[k][0],
-               m.slot_walks[k][0]);
+      $display("vpc_latency: %4d  %5d  %10d (%5d)  %10d (%5d)", k + 1, bound, m.worst_cycles[k][1],
+               m.slot_walks[k][1], m.worst_cycles[k][0], m.slot_walks[k][0]);
       for (int warm = 0; warm < 2; warm++) begin
         if (m.slot_walks[k][warm] == 0)
-          tb_error($sformatf("vpc_latency: no walk won at slot %0d %s a micro-BTB entry", k + 1,
-                             warm ? "with" : "without"));
+          tb_error($sformatf(
+                   "vpc_latency: no walk won at slot %0d %s a micro-BTB entry",
+                   k + 1,
+                   warm ? "with" : "without"
+                   ));
         else if (m.worst_cycles[k][warm] > bound)
-          tb_error($sformatf("vpc_latency: slot %0d decided in cycle %0d %s a micro-BTB entry, bound %0d",
-                             k + 1, m.worst_cycles[k][warm], warm ? "with" : "without", bound));
+          tb_error($sformatf(
+                   "vpc_latency: slot %0d decided in cycle %0d %s a micro-BTB entry, bound %0d",
+                   k + 1,
+                   m.worst_cycles[k][warm],
+                   warm ? "with" : "without",
+                   bound
+                   ));
       end
     end
     report_lookup_latency();
@@ -1816,7 +2005,7 @@ module tb_top;
   task automatic wait_walk(input int delay);
     longint last;
     longint start;
-    last = other_lookup_at;
+    last  = other_lookup_at;
     start = cycle;
     while (other_lookup_at == last && cycle - start < 2000) @(posedge clk_i);
     if (other_lookup_at == last) tb_error("no lookup for 2000 cycles");
@@ -1887,10 +2076,12 @@ module tb_top;
     for (int kind = 0; kind < 4; kind++) begin
       for (int pass = 0; pass < 12; pass++) begin
         missing = 0;
-        for (int at = first_cycle[kind]; at < longest; at++) if (walk_event_hits[kind][at] == 0) missing++;
+        for (int at = first_cycle[kind]; at < longest; at++)
+        if (walk_event_hits[kind][at] == 0) missing++;
         if (missing == 0 && (kind != 0 || flush_clear_in_walk != 0)) break;
         for (int delay = 0; delay < 9; delay++) walk_event(kind, delay);
-        $display("vpc_walk_flush: %s, pass %0d done in cycle %0d", WalkEventNames[kind], pass, cycle);
+        $display("vpc_walk_flush: %s, pass %0d done in cycle %0d", WalkEventNames[kind], pass,
+                 cycle);
       end
     end
     drain();
@@ -1900,14 +2091,19 @@ module tb_top;
     for (int kind = 0; kind < WalkEventKinds; kind++) begin
       string line;
       line = "";
-      for (int at = 1; at <= WalkCycles; at++) line = {line, $sformatf(" %4d", walk_event_hits[kind][at])};
+      for (int at = 1; at <= WalkCycles; at++)
+      line = {line, $sformatf(" %4d", walk_event_hits[kind][at])};
       $display("vpc_walk_flush: %s:%s", WalkEventNames[kind], line);
     end
     for (int kind = 0; kind < WalkEventKinds; kind++)
-      $display("vpc_walk_flush: %s in the decision cycle of a walk (not counted): %0d",
-               WalkEventNames[kind], walk_event_decided[kind]);
+      $display(
+          "vpc_walk_flush: %s in the decision cycle of a walk (not counted): %0d",
+          WalkEventNames[kind],
+          walk_event_decided[kind]
+      );
     $display("vpc_walk_flush: %0d table clears while vpc_active was set", flush_clear_in_walk);
-    if (flush_clear_in_walk == 0) tb_error("vpc_walk_flush: no table clear while vpc_active was set");
+    if (flush_clear_in_walk == 0)
+      tb_error("vpc_walk_flush: no table clear while vpc_active was set");
     for (int kind = 0; kind < 4; kind++)
       for (int at = first_cycle[kind]; at < longest; at++)
         if (walk_event_hits[kind][at] == 0)
@@ -1922,7 +2118,8 @@ module tb_top;
     build_queued_walks(8, 60000);
     start_program(1'b0);
     void'(vpc_checked());
-    $display("vpc_queue: a conditional before the handler's indirect jump, taken on every other visit");
+    $display(
+        "vpc_queue: a conditional before the handler's indirect jump, taken on every other visit");
     run_until(30000, 300000);
 
     // Pause retirement now and then, so the FTQ fills while walks are in flight
@@ -1936,18 +2133,23 @@ module tb_top;
     end
     drain();
     vpc_figures();
-    $display("vpc_queue: %0d walks queued behind an older walk, %0d checked, %0d started or decided off the rule, %0d lookups issued behind a waiting block",
-             queued_walks, queued_checked, queued_late, lookups_behind);
+    $display(
+        "vpc_queue: %0d walks queued behind an older walk, %0d checked, %0d started or decided off the rule, %0d lookups issued behind a waiting block",
+        queued_walks, queued_checked, queued_late, lookups_behind);
     $display("vpc_queue: %0d queued walks decided past ceil(k/2)+2 counted from their start",
              queued_over_bound);
-    $display("vpc_queue: %0d walks ended at s3 by another exit, %0d by a full FTQ, %0d decisions with the FTQ full",
-             walks_dropped, walks_full, full_decisions);
+    $display(
+        "vpc_queue: %0d walks ended at s3 by another exit, %0d by a full FTQ, %0d decisions with the FTQ full",
+        walks_dropped, walks_full, full_decisions);
     $display("vpc_queue: %0d dispatch blocks refused by a full FTQ at s3 and looked up again",
              walk_event_hits[4].sum());
-    if (queued_checked < 100) tb_error($sformatf("vpc_queue: only %0d queued walks", queued_checked));
+    if (queued_checked < 100)
+      tb_error($sformatf("vpc_queue: only %0d queued walks", queued_checked));
     if (lookups_behind != 0)
-      tb_error($sformatf("vpc_queue: %0d lookups issued behind a block waiting in s2", lookups_behind));
-    if (walk_event_hits[4].sum() == 0) tb_error("vpc_queue: no dispatch block met a full FTQ at s3");
+      tb_error($sformatf(
+               "vpc_queue: %0d lookups issued behind a block waiting in s2", lookups_behind));
+    if (walk_event_hits[4].sum() == 0)
+      tb_error("vpc_queue: no dispatch block met a full FTQ at s3");
     report_lookup_latency();
   endtask
 
@@ -1956,7 +2158,7 @@ module tb_top;
   task automatic test_vpc_wait();
     mbp_model_vpc_pkg::mbp_model_vpc m;
     longint start;
-    addr_t  dispatch;
+    addr_t dispatch;
 
     // Place all eight targets, then take each of the targets in slots 7 and 6 twice in a row,
     // so that every walk decides late and half of them override
@@ -1970,8 +2172,9 @@ module tb_top;
     void'(vpc_checked());
     m = dut.u_model_check.vpc_model;
     run_until(8000, 100000);
-    $display("vpc_wait: warm after %0d cycles, %0d entries waited, %0d cycles with the fetch port ready at a waiting entry",
-             cycle, wait_entries, m.stat_ready_waits);
+    $display(
+        "vpc_wait: warm after %0d cycles, %0d entries waited, %0d cycles with the fetch port ready at a waiting entry",
+        cycle, wait_entries, m.stat_ready_waits);
 
     // Back-end redirects at each delay after the dispatch lookup
     for (int pass = 0; pass < 4; pass++) begin
@@ -2026,16 +2229,22 @@ module tb_top;
 
     $display("vpc_wait: %0d entries waited for their walk, %0d finalised, %0d overrides, %0d drops",
              wait_entries, m.stat_fins, m.stat_fin_overrides, m.stat_fin_drops);
-    $display("vpc_wait: %0d cycles with the fetch port ready at a waiting entry", m.stat_ready_waits);
-    $display("vpc_wait: while an entry waited: %0d back-end redirects, %0d mispredicting resolves, %0d corrections",
-             wait_redirects, wait_resolves, wait_corrections);
-    $display("vpc_wait: %0d finalise writes with the FTQ full, %0d during a hold, %0d dispatch blocks refused by a full FTQ at s3",
-             wait_full_fins, wait_hold_fins, walked_full_s3);
-    if (wait_entries < 1000) tb_error($sformatf("vpc_wait: only %0d waiting entries", wait_entries));
+    $display("vpc_wait: %0d cycles with the fetch port ready at a waiting entry",
+             m.stat_ready_waits);
+    $display(
+        "vpc_wait: while an entry waited: %0d back-end redirects, %0d mispredicting resolves, %0d corrections",
+        wait_redirects, wait_resolves, wait_corrections);
+    $display(
+        "vpc_wait: %0d finalise writes with the FTQ full, %0d during a hold, %0d dispatch blocks refused by a full FTQ at s3",
+        wait_full_fins, wait_hold_fins, walked_full_s3);
+    if (wait_entries < 1000)
+      tb_error($sformatf("vpc_wait: only %0d waiting entries", wait_entries));
     if (m.stat_fin_overrides == 0) tb_error("vpc_wait: no walk overrode a waiting entry");
     if (m.stat_ready_waits < 100)
-      tb_error($sformatf("vpc_wait: the fetch port was ready at a waiting entry in only %0d cycles",
-                         m.stat_ready_waits));
+      tb_error($sformatf(
+               "vpc_wait: the fetch port was ready at a waiting entry in only %0d cycles",
+               m.stat_ready_waits
+               ));
     if (wait_redirects == 0) tb_error("vpc_wait: no back-end redirect while an entry waited");
     if (wait_full_fins == 0) tb_error("vpc_wait: no finalise write with the FTQ full");
     if (walked_full_s3 == 0) tb_error("vpc_wait: no dispatch block met a full FTQ at s3");
@@ -2045,10 +2254,10 @@ module tb_top;
 
   // Two back-to-back mispredicts of the dispatch branch to one new target
   task automatic test_vpc_dr05();
-    int visit;
-    int run;
-    int first_new;
-    logic repaired[int];
+    int   visit;
+    int   run;
+    int   first_new;
+    logic repaired  [int];
     fast_models();
     build_dispatch(2, 0);
     dispatch_cycle(1, 400, 1, 1, 20000);
@@ -2075,13 +2284,18 @@ module tb_top;
       run++;
     end
     vpc_figures();
-    $display("vpc_dr05: %0d back-to-back mispredicts of the dispatch branch to the new target, %0d vpc_new_target pulses",
-             run, u_monitor.events_of("vpc_new_target"));
+    $display(
+        "vpc_dr05: %0d back-to-back mispredicts of the dispatch branch to the new target, %0d vpc_new_target pulses",
+        run, u_monitor.events_of("vpc_new_target"));
     if (run < 2) tb_error($sformatf("vpc_dr05: only %0d mispredicts to the new target", run));
     // The first target is the branch's own BTB entry, slot 0, so only the second is new
     if (u_monitor.events_of("vpc_new_target") != 1)
-      tb_error($sformatf("vpc_dr05: %0d new targets written for one new target",
-                         u_monitor.events_of("vpc_new_target")));
+      tb_error($sformatf(
+               "vpc_dr05: %0d new targets written for one new target",
+               u_monitor.events_of(
+                   "vpc_new_target"
+               )
+               ));
   endtask
 
   // History after walks that override and after the repairs that follow
@@ -2096,7 +2310,8 @@ module tb_top;
     $display("vpc_dr06: %0d history checks after repairs", u_monitor.history_checks);
     if (dut.u_model_check.vpc_model.stat_overrides < 50)
       tb_error("vpc_dr06: fewer than 50 walks overrode the first stage");
-    if (dispatch_mispredicts() < 50) tb_error("vpc_dr06: fewer than 50 repairs of the dispatch branch");
+    if (dispatch_mispredicts() < 50)
+      tb_error("vpc_dr06: fewer than 50 repairs of the dispatch branch");
   endtask
 
   // A ninth target arrives when all eight slots are useful
@@ -2125,9 +2340,11 @@ module tb_top;
     run_until(30000, 300000);
     drain();
     vpc_figures();
-    $display("vpc_context: %0d ASID changes with virtual entries written, %0d redirects and %0d flushes during a walk",
-             asid_changes, walk_redirects, walk_flushes);
-    if (asid_changes == 0) tb_error("vpc_context: no ASID change after a virtual entry was written");
+    $display(
+        "vpc_context: %0d ASID changes with virtual entries written, %0d redirects and %0d flushes during a walk",
+        asid_changes, walk_redirects, walk_flushes);
+    if (asid_changes == 0)
+      tb_error("vpc_context: no ASID change after a virtual entry was written");
     if (walk_flushes == 0) tb_error("vpc_context: no context flush arrived during a walk");
   endtask
 
@@ -2140,9 +2357,9 @@ module tb_top;
     run_until(30000, 300000);
     drain();
     vpc_figures();
-    $display("vpc_same_cycle: %0d usefulness writes to a set in the cycle a walk read it, %0d RAM writes in a bank a walk read",
-             dut.u_model_check.vpc_model.stat_same_cycle,
-             dut.u_model_check.vpc_model.stat_bank_writes);
+    $display(
+        "vpc_same_cycle: %0d usefulness writes to a set in the cycle a walk read it, %0d RAM writes in a bank a walk read",
+        dut.u_model_check.vpc_model.stat_same_cycle, dut.u_model_check.vpc_model.stat_bank_writes);
     if (dut.u_model_check.vpc_model.stat_same_cycle == 0)
       tb_error("vpc_same_cycle: no write met a walk's read of its set");
   endtask
@@ -2156,7 +2373,7 @@ module tb_top;
     reset_pc = pc_of(ProgramBase);
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     u_monitor.verbose = $test$plusargs("verbose");
-    u_icache.verbose = u_monitor.verbose;
+    u_icache.verbose  = u_monitor.verbose;
     u_backend.verbose = u_monitor.verbose;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     $display("test: %s", test_name);
@@ -2208,18 +2425,21 @@ module tb_top;
     endcase
 
     close_model();
-    $display("summary: %0d cycles, %0d retired, %0d fetch blocks (%0d dropped), %0d mispredicts on the true path, %0d on wrong paths",
-             cycle, u_backend.retired_total, u_icache.accepted, u_icache.dropped,
-             u_backend.path_mispredicts, u_backend.wrong_mispredicts);
-    $display("summary: corrections %0d missed jump, %0d missed return, %0d false hit, %0d wrong target, %0d under an older repair",
-             u_decoder.corrections[0], u_decoder.corrections[1], u_decoder.corrections[2],
-             u_decoder.corrections[3], u_decoder.stale_sent);
-    $display("summary: %0d redirects, %0d streams, %0d history checks (%0d superseded), %0d blocks committed, %0d records trained",
-             u_backend.redirects, u_backend.streams, u_monitor.history_checks,
-             u_monitor.history_superseded, u_monitor.committed_blocks,
-             u_monitor.trained_records);
-    $display("summary: %0d restarts waited in s1 for a free FTQ entry, up to %0d cycles, %0d for a second flush clear",
-             u_monitor.full_waits, u_monitor.full_wait_worst, u_monitor.second_clears);
+    $display(
+        "summary: %0d cycles, %0d retired, %0d fetch blocks (%0d dropped), %0d mispredicts on the true path, %0d on wrong paths",
+        cycle, u_backend.retired_total, u_icache.accepted, u_icache.dropped,
+        u_backend.path_mispredicts, u_backend.wrong_mispredicts);
+    $display(
+        "summary: corrections %0d missed jump, %0d missed return, %0d false hit, %0d wrong target, %0d under an older repair",
+        u_decoder.corrections[0], u_decoder.corrections[1], u_decoder.corrections[2],
+        u_decoder.corrections[3], u_decoder.stale_sent);
+    $display(
+        "summary: %0d redirects, %0d streams, %0d history checks (%0d superseded), %0d blocks committed, %0d records trained",
+        u_backend.redirects, u_backend.streams, u_monitor.history_checks,
+        u_monitor.history_superseded, u_monitor.committed_blocks, u_monitor.trained_records);
+    $display(
+        "summary: %0d restarts waited in s1 for a free FTQ entry, up to %0d cycles, %0d for a second flush clear",
+        u_monitor.full_waits, u_monitor.full_wait_worst, u_monitor.second_clears);
     if (u_backend.retired_total == 0) tb_error("nothing retired");
     if (error_count == 0) begin
       $display("PASS: %s", test_name);

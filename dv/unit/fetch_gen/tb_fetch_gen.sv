@@ -1469,7 +1469,7 @@ module tb_fetch_gen;
         // Hold after the block has been written, which the walk outlives
         do @(negedge clk); while (!dut.walk_wait_q);
         finals = walk_finals;
-        hold = 1'b1;
+        hold   = 1'b1;
         repeat (8) @(negedge clk);
         hold = 1'b0;
         if (walk_finals == finals) fail("held walk did not finalise its block");
@@ -1479,8 +1479,9 @@ module tb_fetch_gen;
     end
     wait_cycles(40);
     if (walk_blocks - written < 10) fail("dispatch blocks stopped after the aborted walks");
-    $display("[%0d] walk-abort: 16 walks aborted, %0d finalised under hold, %0d walk blocks written since",
-             cycle, held, walk_blocks - written);
+    $display(
+        "[%0d] walk-abort: 16 walks aborted, %0d finalised under hold, %0d walk blocks written since",
+        cycle, held, walk_blocks - written);
   endtask
 
   // Clear the tables while a written block waits for its walk. The block is dropped from the

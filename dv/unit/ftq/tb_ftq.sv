@@ -43,32 +43,32 @@ module tb_ftq;
   ftq_fin_t fin;
 
   mbp_ftq dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_ni),
-      .cfg_i           (cfg),
-      .init_busy_i     (init_busy),
-      .enq_i           (enq),
-      .enq_offer_i     (enq.valid),
-      .enq_ready_o     (enq_ready),
-      .enq_idx_o       (enq_idx),
-      .enq_wait_i      (enq_wait),
-      .fin_i           (fin),
-      .fetch_valid_o   (fetch_valid),
-      .fetch_ready_i   (fetch_ready),
-      .fetch_o         (fetch),
-      .hint_o          (hint),
-      .predecode_i     (predecode),
-      .resolve_i       (resolve),
-      .retire_i        (retire),
-      .be_redirect_i   (be_redirect),
-      .restart_o       (restart),
-      .commit_valid_o  (commit_valid),
-      .commit_o        (commit),
-      .commit_ready_i  (commit_ready),
-      .commit_pending_o(commit_pending),
-      .squash_o        (squash),
-      .flush_req_o     (flush_req),
-      .events_o        (events),
+      .clk_i                 (clk),
+      .rst_ni                (rst_ni),
+      .cfg_i                 (cfg),
+      .init_busy_i           (init_busy),
+      .enq_i                 (enq),
+      .enq_offer_i           (enq.valid),
+      .enq_ready_o           (enq_ready),
+      .enq_idx_o             (enq_idx),
+      .enq_wait_i            (enq_wait),
+      .fin_i                 (fin),
+      .fetch_valid_o         (fetch_valid),
+      .fetch_ready_i         (fetch_ready),
+      .fetch_o               (fetch),
+      .hint_o                (hint),
+      .predecode_i           (predecode),
+      .resolve_i             (resolve),
+      .retire_i              (retire),
+      .be_redirect_i         (be_redirect),
+      .restart_o             (restart),
+      .commit_valid_o        (commit_valid),
+      .commit_o              (commit),
+      .commit_ready_i        (commit_ready),
+      .commit_pending_o      (commit_pending),
+      .squash_o              (squash),
+      .flush_req_o           (flush_req),
+      .events_o              (events),
       .evt_ftq_refuse_o      (evt_refuse),
       .evt_ftq_refuse_train_o(evt_refuse_train)
   );
@@ -317,7 +317,7 @@ module tb_ftq;
     last_offset = '0;
     restarts.delete();
     held_redirect = '0;
-    cursor_valid  = 1'b0;
+    cursor_valid = 1'b0;
     cut_last_step = 1'b0;
     prev_hint_sent = 1'b0;
     squash_due = 1'b0;
@@ -370,7 +370,7 @@ module tb_ftq;
     int unsigned idx;
     logic sent;
     sent = 1'b0;
-    idx = idx_of(fetch_count);
+    idx  = idx_of(fetch_count);
     for (int s = 0; s < NumSlots; s++) begin
       want = '0;
       if (fire && entry[idx].hint[s].valid) begin
@@ -618,7 +618,8 @@ module tb_ftq;
       e.block.rec[k].offset = req.offset;
       e.block.rec[k].btype = req.btype;
       e.block.rec[k].rvc = req.rvc;
-      if (req.from_resolve) e.info[k] = '{resolved: 1'b1, mispredict: 1'b1, latency: req.latency};
+      if (req.from_resolve)
+        e.info[k] = '{resolved: 1'b1, mispredict: 1'b1, latency: req.latency};
       else e.info[k] = '{resolved: 1'b0, mispredict: 1'b1, latency: '0};
       e.block.exit_rec = exit_rec_e'(k);
 
@@ -730,8 +731,10 @@ module tb_ftq;
       if (info_ok[lane]) begin
         entry[lanes[lane].ftq_idx].info[info_rec[lane]] = '{
             resolved: 1'b1,
-            mispredict: lanes[lane].mispredict
-                | entry[lanes[lane].ftq_idx].info[info_rec[lane]].mispredict,
+            mispredict:
+            lanes[lane].mispredict
+            |
+            entry[lanes[lane].ftq_idx].info[info_rec[lane]].mispredict,
             latency: latency_of(lanes[lane].ftq_idx)
         };
         n_info++;
@@ -1192,8 +1195,8 @@ module tb_ftq;
       if (squash_due) begin
         if (squash.valid !== 1'b1 || squash.first !== ftq_ptr_t'(squash_first)
             || squash.last !== ftq_ptr_t'(squash_last)) begin
-          fail($sformatf("squash %p, expected entries %0d up to %0d", squash, squash_first,
-                         squash_last));
+          fail($sformatf(
+               "squash %p, expected entries %0d up to %0d", squash, squash_first, squash_last));
         end
         if (squash_first == squash_last) n_squash_empty++;
       end else if (squash.valid !== 1'b0) begin
@@ -1243,7 +1246,7 @@ module tb_ftq;
       prev_refuse_train_known = pending_known;
       if (prev_refuse) n_refuse++;
       if (prev_refuse_train) n_refuse_train++;
-      fetch_fire = fetch_valid === 1'b1 && fetch_ready;
+      fetch_fire  = fetch_valid === 1'b1 && fetch_ready;
       commit_fire = commit_valid === 1'b1 && commit_ready;
       if (restarts.size() > 0 && commit_valid === 1'b1 && !commit_ready) n_stalled_repair++;
 
@@ -1256,7 +1259,7 @@ module tb_ftq;
       model_finalise(fin, squash_due);
       if (enq_fire && enq_wait) begin
         wait_valid = 1'b1;
-        wait_pos = enq_count;
+        wait_pos   = enq_count;
         n_wait++;
       end
       if (enq_fire) model_enqueue(enq);
@@ -1266,11 +1269,14 @@ module tb_ftq;
         if (retire[lane].valid) last_retire_done = retire[lane].last;
       end
 
-      requested = be_redirect.valid
-                  || request_open(predecode.valid, predecode.ftq_idx, predecode.offset);
+      requested = be_redirect.valid ||
+          request_open(predecode.valid, predecode.ftq_idx, predecode.offset);
       for (int lane = 0; lane < ResolveWidth; lane++) begin
-        if (request_open(resolve[lane].valid && resolve[lane].mispredict, resolve[lane].ftq_idx,
-                         resolve[lane].offset)) begin
+        if (request_open(
+                resolve[lane].valid && resolve[lane].mispredict,
+                resolve[lane].ftq_idx,
+                resolve[lane].offset
+            )) begin
           requested = 1'b1;
         end
       end
@@ -1303,7 +1309,7 @@ module tb_ftq;
         if (restarts.size() > 0 && restarts[$].due == cycle + 1 && requested) n_double_repair++;
         model_requests(resolve, predecode);
       end
-      squash_due = restarts.size() > restarts_before;
+      squash_due   = restarts.size() > restarts_before;
       squash_first = enq_count;
 
       // A repair names a sent entry, so its squash removes the waiting one

@@ -12,20 +12,20 @@ module tb_mpt;
   // Unit under test
   // -------------------------------------------------------------------------
 
-  logic                          clk;
-  logic                          rst_n;
-  cfg_t                          cfg;
-  logic                          flush;
-  logic        [   NumSlots-1:0] lookup_valid;
-  pc_t         [   NumSlots-1:0] lookup_pc;
-  mp_lookup_t  [   NumSlots-1:0] lookup;
-  mp_insert_t                    insert;
-  ftq_enq_t                      enq;
-  logic                          enq_ready;
-  ftq_idx_t                      enq_idx;
-  retire_t     [RetireWidth-1:0] retire;
-  event_counts_t                 counts;
-  mpt_change_t                   change;
+  logic                            clk;
+  logic                            rst_n;
+  cfg_t                            cfg;
+  logic                            flush;
+  logic          [   NumSlots-1:0] lookup_valid;
+  pc_t           [   NumSlots-1:0] lookup_pc;
+  mp_lookup_t    [   NumSlots-1:0] lookup;
+  mp_insert_t                      insert;
+  ftq_enq_t                        enq;
+  logic                            enq_ready;
+  ftq_idx_t                        enq_idx;
+  retire_t       [RetireWidth-1:0] retire;
+  event_counts_t                   counts;
+  mpt_change_t                     change;
 
   mbp_mpt dut (
       .clk_i         (clk),
@@ -347,7 +347,9 @@ module tb_mpt;
   function automatic void check_counts();
     checks++;
     if (int'(counts.update_drop) != last_change.drops || int'(counts.mp_conf_up) != last_change.ups
-        || int'(counts.mp_conf_down) != last_change.downs || $isunknown(counts)) begin
+        || int'(counts.mp_conf_down) != last_change.downs || $isunknown(
+            counts
+        )) begin
       fail($sformatf(
            "event counts drop %0d up %0d down %0d, expected %0d %0d %0d",
            counts.update_drop,
@@ -408,8 +410,8 @@ module tb_mpt;
             new_cands[l].written = r.written;
             new_cands[l].match   = tbl[r.set][r.way].valid && tbl[r.set][r.way].gen == r.gen;
             new_cands[l].set     = r.set;
-            new_cands[l].way   = r.way;
-            new_cands[l].gen   = r.gen;
+            new_cands[l].way     = r.way;
+            new_cands[l].gen     = r.gen;
           end
         end
       end
@@ -1188,7 +1190,13 @@ module tb_mpt;
     merge_u = pc_u + 47'h60;
     for (int k = 0; k < 3; k++) begin
       idle();
-      insert = '{valid: 1'b1, br_pc: pc_u, merge_pc: merge_u + 47'(k), distance: 7'd8, reg_vec: '1};
+      insert = '{
+          valid: 1'b1,
+          br_pc: pc_u,
+          merge_pc: merge_u + 47'(k),
+          distance: 7'd8,
+          reg_vec: '1
+      };
       tick();
     end
     idle();
@@ -1206,17 +1214,35 @@ module tb_mpt;
 
     // Repeat the same branch with an insert cancelled by a flush in between
     idle();
-    insert = '{valid: 1'b1, br_pc: pc_u, merge_pc: merge_u + 47'h8, distance: 7'd8, reg_vec: '1};
+    insert = '{
+        valid: 1'b1,
+        br_pc: pc_u,
+        merge_pc: merge_u + 47'h8,
+        distance: 7'd8,
+        reg_vec: '1
+    };
     tick();
     idle();
-    flush = 1'b1;
+    flush  = 1'b1;
     insert = '{valid: 1'b1, br_pc: pc_u, merge_pc: merge_u + 47'h9, distance: 7'd8, reg_vec: '1};
     tick();
     idle();
-    insert = '{valid: 1'b1, br_pc: pc_u, merge_pc: merge_u + 47'ha, distance: 7'd8, reg_vec: '1};
+    insert = '{
+        valid: 1'b1,
+        br_pc: pc_u,
+        merge_pc: merge_u + 47'ha,
+        distance: 7'd8,
+        reg_vec: '1
+    };
     tick();
     idle();
-    insert = '{valid: 1'b1, br_pc: pc_u, merge_pc: merge_u + 47'hb, distance: 7'd8, reg_vec: '1};
+    insert = '{
+        valid: 1'b1,
+        br_pc: pc_u,
+        merge_pc: merge_u + 47'hb,
+        distance: 7'd8,
+        reg_vec: '1
+    };
     tick();
     settle(2);
     expect_entry("inserts after a flush", pc_u, 1'b1, 0, 0, 6, 8);
@@ -1356,8 +1382,9 @@ module tb_mpt;
     end
     settle(4);
     expected_drops = RetireWidth * overload_cycles;
-    $display("tb_mpt: overload: %0d drops counted in %0d cycles, %0d expected, %0d with the old owed-pulse scheme",
-             counted[0] - counted_before, overload_cycles, expected_drops, old_pulses + old_debt);
+    $display(
+        "tb_mpt: overload: %0d drops counted in %0d cycles, %0d expected, %0d with the old owed-pulse scheme",
+        counted[0] - counted_before, overload_cycles, expected_drops, old_pulses + old_debt);
     if (counted[0] - counted_before != expected_drops) fail("drops lost under overload");
     if (old_pulses + old_debt >= expected_drops) fail("the overload did not exceed the old scheme");
 

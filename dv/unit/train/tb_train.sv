@@ -19,39 +19,39 @@ module tb_train;
   // Design under test with the real BTB and TAGE
   // -------------------------------------------------------------------------
 
-  logic                             clk;
-  logic                             rst_n;
-  cfg_t                             cfg;
-  logic                             init_busy;
-  logic                             commit_valid;
-  logic                             commit_ready;
-  ftq_commit_t                      commit;
-  lookup_req_t                      lookup;
-  bank_steal_t                      steal;
-  vpc_lookup_t                      vpc_lookup;
-  logic                             vpc_active;
-  btb_addr_t                        btb_rd;
-  btb_set_t                         btb_rd_data;
-  btb_wr_t                          btb_wr;
-  btb_useful_wr_t                   btb_useful_wr;
-  bim_addr_t                        bim_rd;
-  bim_row_t                         bim_rd_data;
-  bim_wr_t                          bim_wr;
-  tage_addr_t       [NumTagged-1:0] tag_rd;
-  tage_row_t        [NumTagged-1:0] tag_rd_data;
-  tage_wr_t         [NumTagged-1:0] tag_wr;
-  tage_addr_t       [NumTagged-1:0] useful_rd;
-  tage_useful_row_t [NumTagged-1:0] useful_rd_data;
-  tage_useful_wr_t  [NumTagged-1:0] useful_wr;
-  use_alt_upd_t                     use_alt_upd;
-  logic                             age;
-  logic                             idle;
-  train_drop_t                      train_drop;
+  logic                                  clk;
+  logic                                  rst_n;
+  cfg_t                                  cfg;
+  logic                                  init_busy;
+  logic                                  commit_valid;
+  logic                                  commit_ready;
+  ftq_commit_t                           commit;
+  lookup_req_t                           lookup;
+  bank_steal_t                           steal;
+  vpc_lookup_t                           vpc_lookup;
+  logic                                  vpc_active;
+  btb_addr_t                             btb_rd;
+  btb_set_t                              btb_rd_data;
+  btb_wr_t                               btb_wr;
+  btb_useful_wr_t                        btb_useful_wr;
+  bim_addr_t                             bim_rd;
+  bim_row_t                              bim_rd_data;
+  bim_wr_t                               bim_wr;
+  tage_addr_t       [     NumTagged-1:0] tag_rd;
+  tage_row_t        [     NumTagged-1:0] tag_rd_data;
+  tage_wr_t         [     NumTagged-1:0] tag_wr;
+  tage_addr_t       [     NumTagged-1:0] useful_rd;
+  tage_useful_row_t [     NumTagged-1:0] useful_rd_data;
+  tage_useful_wr_t  [     NumTagged-1:0] useful_wr;
+  use_alt_upd_t                          use_alt_upd;
+  logic                                  age;
+  logic                                  idle;
+  train_drop_t                           train_drop;
   logic             [TrainDropWidth-1:0] drop_count;
-  events_t                          events;
-  btb_set_t                         btb_lookup_rsp;
-  bim_row_t                         bim_lookup_row;
-  tage_pred_t       [ NumSlots-1:0] tage_pred;
+  events_t                               events;
+  btb_set_t                              btb_lookup_rsp;
+  bim_row_t                              bim_lookup_row;
+  tage_pred_t       [      NumSlots-1:0] tage_pred;
 
   mbp_train #(
       .AgeWidth(AgeWidth)
@@ -165,36 +165,36 @@ module tb_train;
 
   typedef logic [BtbWays-1:0][BtbUsefulWidth-1:0] btb_useful_t;
 
-  bim_row_t         m_bim           [ NumBanks] [BimRowsPerBank];
-  tage_row_t        m_tag           [NumTagged] [      NumBanks] [TageSetsPerBank];
-  tage_useful_row_t m_tuse          [NumTagged] [      NumBanks] [TageSetsPerBank];
-  btb_canon_t       m_btb           [ NumBanks] [BtbSetsPerBank];
-  btb_useful_t      m_buse          [ NumBanks] [BtbSetsPerBank];
+  bim_row_t         m_bim                 [ NumBanks] [BimRowsPerBank];
+  tage_row_t        m_tag                 [NumTagged] [      NumBanks] [TageSetsPerBank];
+  tage_useful_row_t m_tuse                [NumTagged] [      NumBanks] [TageSetsPerBank];
+  btb_canon_t       m_btb                 [ NumBanks] [BtbSetsPerBank];
+  btb_useful_t      m_buse                [ NumBanks] [BtbSetsPerBank];
   int unsigned      m_use_alt;
   int unsigned      m_age_count;
   bit               m_age_low;
 
   // Rows as written through the ports
-  bim_row_t         o_bim           [ NumBanks] [BimRowsPerBank];
-  tage_row_t        o_tag           [NumTagged] [      NumBanks] [TageSetsPerBank];
-  tage_useful_row_t o_tuse          [NumTagged] [      NumBanks] [TageSetsPerBank];
-  btb_canon_t       o_btb           [ NumBanks] [BtbSetsPerBank];
-  btb_useful_t      o_buse          [ NumBanks] [BtbSetsPerBank];
+  bim_row_t         o_bim                 [ NumBanks] [BimRowsPerBank];
+  tage_row_t        o_tag                 [NumTagged] [      NumBanks] [TageSetsPerBank];
+  tage_useful_row_t o_tuse                [NumTagged] [      NumBanks] [TageSetsPerBank];
+  btb_canon_t       o_btb                 [ NumBanks] [BtbSetsPerBank];
+  btb_useful_t      o_buse                [ NumBanks] [BtbSetsPerBank];
 
   // Every value a row takes in commit order; each write must match one at or after the last match
-  bim_row_t         h_bim           [int]       [             $];
-  tage_row_t        h_tag           [int]       [             $];
-  tage_useful_row_t h_tuse          [int]       [             $];
-  btb_canon_t       h_btb           [int]       [             $];
-  btb_useful_t      h_buse          [int]       [             $];
-  int               p_bim           [int];
-  int               p_tag           [int];
-  int               p_tuse          [int];
-  int               p_btb           [int];
-  int               p_buse          [int];
+  bim_row_t         h_bim                 [int]       [             $];
+  tage_row_t        h_tag                 [int]       [             $];
+  tage_useful_row_t h_tuse                [int]       [             $];
+  btb_canon_t       h_btb                 [int]       [             $];
+  btb_useful_t      h_buse                [int]       [             $];
+  int               p_bim                 [int];
+  int               p_tag                 [int];
+  int               p_tuse                [int];
+  int               p_btb                 [int];
+  int               p_buse                [int];
 
-  bit               exp_alt         [        $];
-  int unsigned      exp_age_block   [        $];
+  bit               exp_alt               [        $];
+  int unsigned      exp_age_block         [        $];
 
   // Counters
   int unsigned      blocks_accepted;
@@ -505,8 +505,9 @@ module tb_train;
       bit placed = 1'b0;
       for (int t = prov[alloc_rec]; t < NumTagged && !placed; t++) begin
         int set = int'(tage_set_of(region, c.ckpt.hist, t));
-        logic [TageTagMaxWidth-1:0] tag = tage_tag_of(region, c.ckpt.hist,
-                                                      blk.rec[alloc_rec].offset, t);
+        logic [TageTagMaxWidth-1:0] tag = tage_tag_of(
+            region, c.ckpt.hist, blk.rec[alloc_rec].offset, t
+        );
         int held = -1;
         for (int w = TageWays - 1; w >= 0; w--) if (m_tag[t][bank][set][w].tag == tag) held = w;
         for (int w = 0; w < TageWays && !placed; w++) begin
@@ -562,9 +563,10 @@ module tb_train;
     region_t vregion = vpc_region(region, VpcSlotWidth'(slot));
     btb_canon_t row = m_btb[vslot_bank(region, slot)][vslot_set(region, slot)];
     for (int w = 0; w < BtbWays; w++) begin
-      if (row.valid[w] && row.way[w].tag == btb_tag_of(vregion) && row.way[w].asid == asid &&
-          row.way[w].priv == priv && row.way[w].offset == offset &&
-          (row.way[w].btype == BrVirt) == (slot != 0))
+      if (row.valid[w] && row.way[w].tag == btb_tag_of(
+              vregion
+          ) && row.way[w].asid == asid && row.way[w].priv == priv && row.way[w].offset == offset &&
+              (row.way[w].btype == BrVirt) == (slot != 0))
         return w;
     end
     return -1;
@@ -1096,8 +1098,8 @@ module tb_train;
 
   // Build a committed block whose indirect exit a prediction walk predicted from the model tables
   function automatic ftq_commit_t make_vpc_block(input region_t region, input offset_t offset,
-                                                 input pc_t target, input int hi,
-                                                 input bit walk, input bit with_cond = 1'b0);
+                                                 input pc_t target, input int hi, input bit walk,
+                                                 input bit with_cond = 1'b0);
     ftq_commit_t c = '0;
     int way = vslot_way(region, 0, offset, block_asid, 2'd3);
     int win = -1;
@@ -1120,8 +1122,9 @@ module tb_train;
     c.resolve[0].resolved = 1'b1;
     c.meta.vpc.valid = walk;
     for (int s = 0; s < VpcSlots; s++) begin
-      tage_pred_t p = predict_at(vpc_region(region, VpcSlotWidth'(s)), vslot_bank(region, s),
-                                 hists[hi], offset);
+      tage_pred_t p = predict_at(
+          vpc_region(region, VpcSlotWidth'(s)), vslot_bank(region, s), hists[hi], offset
+      );
       int w = vslot_way(region, s, offset, block_asid, 2'd3);
       c.meta.vpc.provider[s] = p.provider;
       c.meta.vpc.provider_taken[s] = p.provider_taken;
@@ -1150,7 +1153,11 @@ module tb_train;
     begin
       int ps = win < 0 ? 0 : win;
       int w = vslot_way(region, ps, offset, block_asid, 2'd3);
-      pc_t predicted = w < 0 ? '0 : m_btb[vslot_bank(region, ps)][vslot_set(region, ps)].way[w].target;
+      pc_t predicted = w < 0 ? '0 : m_btb[vslot_bank(
+          region, ps
+      )][vslot_set(
+          region, ps
+      )].way[w].target;
       c.resolve[0].mispredict = w < 0 || predicted != target;
     end
     // Keep the exit's resolve with its record
@@ -1185,7 +1192,7 @@ module tb_train;
     c.meta.tage[0] = '0;
     case (kind)
       0: begin
-        c.meta.tage[0].provider = ProviderWidth'(NumTagged - 1);
+        c.meta.tage[0].provider   = ProviderWidth'(NumTagged - 1);
         c.block.rec[0].pred_taken = 1'b0;
       end
       1: begin
@@ -1209,7 +1216,7 @@ module tb_train;
   // Drivers
   // -------------------------------------------------------------------------
 
-  ftq_commit_t pending_blocks                                 [$];
+  ftq_commit_t pending_blocks                                                            [ $];
   ftq_commit_t issued_block;
   bit          issue_next;
   int unsigned accepted_now;
@@ -1220,9 +1227,9 @@ module tb_train;
   int          random_left;
   int          vpc_lookup_mode;  // 0 none, 1 slot 1 with every lookup, 2 held banks
   bank_t       vpc_hold_bank;
-  int          vpc_percent;      // share of random blocks that end in a walked indirect exit
-  region_t     vpc_regions[4];
-  pc_t         vpc_targets[12];
+  int          vpc_percent;  // share of random blocks that end in a walked indirect exit
+  region_t     vpc_regions                                                               [ 4];
+  pc_t         vpc_targets                                                               [12];
 
   // Pick the next lookup, repeating one whose bank training took
   lookup_req_t next_lookup;
@@ -1258,12 +1265,22 @@ module tb_train;
     end
 
     if (rst_n && !init_busy && gen_random && random_left > 0 && pending_blocks.size() < 2 &&
-        $urandom_range(0, 99) < vpc_percent) begin
-      automatic int vi = $urandom_range(0, 3);
-      automatic pc_t vt = vpc_targets[$urandom_range(0, $urandom_range(0, 1) ? 3 : 11)];
-      pending_blocks.push_back(make_vpc_block(vpc_regions[vi], offset_t'(vi * 3 + 1), vt,
-                                              $urandom_range(0, NumHists - 1), 1'b1,
-                                              $urandom_range(0, 3) == 0));
+        $urandom_range(
+            0, 99
+        ) < vpc_percent) begin
+      automatic int  vi = $urandom_range(0, 3);
+      automatic pc_t vt = vpc_targets[$urandom_range(0, $urandom_range(0, 1)?3 : 11)];
+      pending_blocks.push_back(make_vpc_block(
+                               vpc_regions[vi],
+                               offset_t'(vi * 3 + 1),
+                               vt,
+                               $urandom_range(
+                                   0, NumHists - 1
+                               ),
+                               1'b1,
+                               $urandom_range(
+                                   0, 3) == 0
+                               ));
       random_left--;
     end else if (rst_n && !init_busy && gen_random && random_left > 0 &&
                  pending_blocks.size() < 2) begin
@@ -1302,8 +1319,8 @@ module tb_train;
         drops_seen += $countones(drop);
         if (vpc_exit(issued_block) >= 0) model_vpc(issued_block, vpc_exit(issued_block));
       end
-      issue_next   = 1'b0;
-      accepted_now   = commit_valid && commit_ready;
+      issue_next = 1'b0;
+      accepted_now = commit_valid && commit_ready;
       accepted_aging = 1'b0;
       if (commit_valid && commit_ready) begin
         issued_block = pending_blocks.pop_front();
@@ -1593,9 +1610,10 @@ module tb_train;
         tx = tage_tag_of(region, hists[0], ox, t);
         ty = tage_tag_of(region, hists[0], oy, t);
         tries++;
-      end while (tries < 1000 && (m_tuse[t][bank][set] != '0 || tx == ty ||
-                 m_tag[t][bank][set][0].tag == tx || m_tag[t][bank][set][0].tag == ty ||
-                 m_tag[t][bank][set][1].tag == tx || m_tag[t][bank][set][1].tag == ty));
+      end while (tries < 1000 &&
+                 (m_tuse[t][bank][set] != '0 || tx == ty || m_tag[t][bank][set][0].tag == tx ||
+                  m_tag[t][bank][set][0].tag == ty || m_tag[t][bank][set][1].tag == tx ||
+                  m_tag[t][bank][set][1].tag == ty));
       tries = 0;
       while (!dut.u_gen.age_room_o && tries < 300) begin
         @(posedge clk);
@@ -1621,8 +1639,9 @@ module tb_train;
       if (holding != 1 || o_tag[t][bank][set][1].tag != tx)
         fail($sformatf("tag uniqueness: X held by %0d ways after the second allocation", holding));
       if (alloc_held != held_before + 1)
-        fail($sformatf("tag uniqueness: %0d allocations found their tag, expected 1",
-                       alloc_held - held_before));
+        fail($sformatf(
+             "tag uniqueness: %0d allocations found their tag, expected 1", alloc_held - held_before
+             ));
       compare_all("tag uniqueness");
       $display("[%0d] tag uniqueness: the second allocation of one tag wrote way 1 again", cycle);
     end
@@ -1704,9 +1723,10 @@ module tb_train;
       $display("[%0d] full load: %0d blocks in %0d cycles, %0d operations, %0d dropped (%0.3f%%)",
                cycle, blocks_accepted - blocks_start, cycle - start_cycle, ops_total - ops_start,
                drops_seen - drops_start, rate);
-      $display("[%0d] full load: the commit reader held an offered block in %0d of %0d cycles (%0.3f%%)",
-               cycle, held_cycles - held_start, cycle - start_cycle,
-               100.0 * real'(held_cycles - held_start) / real'(cycle - start_cycle));
+      $display(
+          "[%0d] full load: the commit reader held an offered block in %0d of %0d cycles (%0.3f%%)",
+          cycle, held_cycles - held_start, cycle - start_cycle,
+          100.0 * real'(held_cycles - held_start) / real'(cycle - start_cycle));
       if (rate >= 1.0) fail($sformatf("drop rate %0.3f%% is not under 1%%", rate));
     end
 
@@ -1809,11 +1829,13 @@ module tb_train;
           if (dut.u_btb_queue.sel_fw) forwards++;
         end
       end
-      $display("[%0d] passed-over read: served after %0d cycles, %0d reads and %0d forwards went ahead, limit %0d",
-               cycle, waited, reads_ahead, forwards, StarveLimit);
+      $display(
+          "[%0d] passed-over read: served after %0d cycles, %0d reads and %0d forwards went ahead, limit %0d",
+          cycle, waited, reads_ahead, forwards, StarveLimit);
       if (!served) fail($sformatf("passed-over read: not served after %0d cycles", waited));
       else if (waited > StarveLimit + 2 * StarveSlack)
-        fail($sformatf("passed-over read: served after %0d cycles, limit %0d", waited, StarveLimit));
+        fail($sformatf("passed-over read: served after %0d cycles, limit %0d", waited, StarveLimit
+             ));
       if (forwards == 0) fail("passed-over read: no forward while the read waited");
       lookup_mode = 0;
       wait_idle("passed-over read");
@@ -1868,7 +1890,8 @@ module tb_train;
       pending_blocks.push_back(make_vpc_block(vr, vo, vt[0], 0, 1'b0));
       wait_idle("VPC slot 0");
       compare_all("VPC block without a walk");
-      if (slot_of_target(vr, vo, vt[0]) != 0) fail("VPC: a block without a walk did not place slot 0");
+      if (slot_of_target(vr, vo, vt[0]) != 0)
+        fail("VPC: a block without a walk did not place slot 0");
 
       // A new target takes the highest free slot and trains it
       events_before = new_target_events;
@@ -1876,8 +1899,15 @@ module tb_train;
       wait_idle("VPC new target");
       compare_all("VPC new target, free slot");
       if (slot_of_target(vr, vo, vt[1]) != 7 || slot_useful(vr, vo, 7) != 1)
-        fail($sformatf("VPC new target: slot %0d, usefulness %0d, expected slot 7 at 1",
-                       slot_of_target(vr, vo, vt[1]), slot_useful(vr, vo, 7)));
+        fail($sformatf(
+             "VPC new target: slot %0d, usefulness %0d, expected slot 7 at 1",
+             slot_of_target(
+                 vr, vo, vt[1]
+             ),
+             slot_useful(
+                 vr, vo, 7
+             )
+             ));
       if (new_target_events != events_before + 1) fail("VPC new target: no vpc_new_target event");
 
       // A correct prediction from slot 7 raises its usefulness
@@ -1909,18 +1939,25 @@ module tb_train;
       wait_idle("VPC back-to-back");
       compare_all("VPC back-to-back mispredicts");
       if (slot_of_target(vr, vo, vt[2]) != 6 || slot_useful(vr, vo, 6) != 2)
-        fail($sformatf("VPC back-to-back: slot %0d, usefulness %0d, expected slot 6 at 2",
-                       slot_of_target(vr, vo, vt[2]), slot_useful(vr, vo, 6)));
+        fail($sformatf(
+             "VPC back-to-back: slot %0d, usefulness %0d, expected slot 6 at 2",
+             slot_of_target(
+                 vr, vo, vt[2]
+             ),
+             slot_useful(
+                 vr, vo, 6
+             )
+             ));
       if (new_target_events != events_before + 1)
-        fail($sformatf("VPC back-to-back: %0d new targets, expected 1",
-                       new_target_events - events_before));
+        fail($sformatf(
+             "VPC back-to-back: %0d new targets, expected 1", new_target_events - events_before));
 
       // Fill slots 5 to 1, then a ninth target finds all eight useful
       for (int i = 3; i < 8; i++) begin
         pending_blocks.push_back(make_vpc_block(vr, vo, vt[i], i % NumHists, 1'b1));
         wait_idle("VPC fill");
-        if (slot_of_target(vr, vo, vt[i]) != 8 - i) fail($sformatf("VPC fill: target %0d in slot %0d",
-                                                                   i, slot_of_target(vr, vo, vt[i])));
+        if (slot_of_target(vr, vo, vt[i]) != 8 - i)
+          fail($sformatf("VPC fill: target %0d in slot %0d", i, slot_of_target(vr, vo, vt[i])));
       end
       compare_all("VPC slots filled");
       for (int k = 0; k < VpcSlots; k++) begin
@@ -1936,15 +1973,21 @@ module tb_train;
       for (int k = 0; k < VpcSlots; k++) begin
         automatic int expected = k == 5 ? 1 : (prior[k] > 0 ? prior[k] - 1 : 0);
         if (slot_useful(vr, vo, k) != expected)
-          fail($sformatf("VPC all useful: slot %0d usefulness %0d, expected %0d", k,
-                         slot_useful(vr, vo, k), expected));
+          fail($sformatf(
+               "VPC all useful: slot %0d usefulness %0d, expected %0d",
+               k,
+               slot_useful(
+                   vr, vo, k
+               ),
+               expected
+               ));
       end
       if (new_target_events != events_before + 1) fail("VPC all useful: no vpc_new_target event");
       $display("[%0d] VPC walks: %0d modelled, %0d new targets", cycle, walks_modelled,
                new_target_events);
 
       // A walk whose banks a prediction walk holds waits without a training access or a steal
-      vpc_hold_bank = bank_of(vr, 1'b0);
+      vpc_hold_bank   = bank_of(vr, 1'b0);
       vpc_lookup_mode = 2;
       repeat (2) @(posedge clk);
       begin
@@ -1973,8 +2016,10 @@ module tb_train;
         repeat (40) @(posedge clk);
         if (idle) fail("VPC pass: the walk finished while its banks were held");
         if (pending_blocks.size() != 1)
-          fail($sformatf("VPC pass: %0d blocks wait, expected only the one on slot 0's set",
-                         pending_blocks.size()));
+          fail($sformatf(
+               "VPC pass: %0d blocks wait, expected only the one on slot 0's set",
+               pending_blocks.size()
+               ));
         vpc_lookup_mode = 0;
         wait_idle("VPC pass");
         compare_all("VPC blocks passing a walk");
@@ -2001,8 +2046,10 @@ module tb_train;
         repeat (40) @(posedge clk);
         if (idle) fail("VPC conditional pass: the walk finished while its banks were held");
         if (pending_blocks.size() != 1)
-          fail($sformatf("VPC conditional pass: %0d blocks wait, expected only the one in the walk's pair",
-                         pending_blocks.size()));
+          fail($sformatf(
+               "VPC conditional pass: %0d blocks wait, expected only the one in the walk's pair",
+               pending_blocks.size()
+               ));
         vpc_lookup_mode = 0;
         wait_idle("VPC conditional pass");
         compare_all("VPC conditional blocks passing a walk");
@@ -2049,8 +2096,10 @@ module tb_train;
         if (!handed || dut.u_vpc.state_q != 2'd2)
           fail("VPC handed-over pass: the walk did not wait with its slot handed over");
         if (pending_blocks.size() != 1)
-          fail($sformatf("VPC handed-over pass: %0d blocks wait, expected only the one in the walk's pair",
-                         pending_blocks.size()));
+          fail($sformatf(
+               "VPC handed-over pass: %0d blocks wait, expected only the one in the walk's pair",
+               pending_blocks.size()
+               ));
         vpc_lookup_mode = 0;
         wait_idle("VPC handed-over pass");
         compare_all("VPC conditional blocks after the slots are handed over");
@@ -2070,9 +2119,11 @@ module tb_train;
         automatic bit free_waited = 1'b0;
         pending_blocks.push_back(make_jump_block(vr ^ region_t'(1 << 7), 4'd11, vt[11]));
         repeat (2 * StarveLimit) @(posedge clk);
-        if (dut.u_btb_queue.at_limit_q == '0) fail("held bank at the limit: no operation at the limit");
+        if (dut.u_btb_queue.at_limit_q == '0)
+          fail("held bank at the limit: no operation at the limit");
         for (int k = 1; k <= 4; k++) begin
-          pending_blocks.push_back(make_jump_block(far ^ (region_t'(k) << 7), offset_t'(k), vt[11]));
+          pending_blocks.push_back(make_jump_block(far ^ (region_t'(k) << 7), offset_t'(k), vt[11]
+                                   ));
         end
         repeat (40) begin
           automatic bit free_waits = 1'b0;
@@ -2088,10 +2139,11 @@ module tb_train;
           free_waited = free_waits;
         end
         if (free_reads < 4)
-          fail($sformatf("held bank at the limit: %0d reads in free banks, expected 4", free_reads));
+          fail($sformatf("held bank at the limit: %0d reads in free banks, expected 4", free_reads
+               ));
         if (lost_reads != 0)
-          fail($sformatf("held bank at the limit: %0d cancelled reads while a free bank waited",
-                         lost_reads));
+          fail($sformatf(
+               "held bank at the limit: %0d cancelled reads while a free bank waited", lost_reads));
         vpc_lookup_mode = 0;
         wait_idle("held bank at the limit");
         compare_all("held bank at the limit");
@@ -2138,16 +2190,19 @@ module tb_train;
       automatic real rate;
       run_random(6000, "full lookup load with VPC");
       rate = 100.0 * real'(drops_seen - drops_start) / real'(ops_total - ops_start);
-      $display("[%0d] full load with VPC: %0d blocks in %0d cycles, %0d operations, %0d dropped (%0.3f%%)",
-               cycle, blocks_accepted - blocks_start, cycle - start_cycle, ops_total - ops_start,
-               drops_seen - drops_start, rate);
-      $display("[%0d] full load with VPC: %0d walked blocks held the commit reader %0d cycles on average",
-               cycle, walks_modelled - walks_start,
-               (walk_cycles - walk_cycles_start) / (walks_modelled - walks_start));
-      $display("[%0d] full load with VPC: the commit reader held an offered block in %0d of %0d cycles (%0.3f%%), %0d slot pairs",
-               cycle, held_cycles - held_start, cycle - start_cycle,
-               100.0 * real'(held_cycles - held_start) / real'(cycle - start_cycle),
-               pairs_seen - pairs_start);
+      $display(
+          "[%0d] full load with VPC: %0d blocks in %0d cycles, %0d operations, %0d dropped (%0.3f%%)",
+          cycle, blocks_accepted - blocks_start, cycle - start_cycle, ops_total - ops_start,
+          drops_seen - drops_start, rate);
+      $display(
+          "[%0d] full load with VPC: %0d walked blocks held the commit reader %0d cycles on average",
+          cycle, walks_modelled - walks_start,
+          (walk_cycles - walk_cycles_start) / (walks_modelled - walks_start));
+      $display(
+          "[%0d] full load with VPC: the commit reader held an offered block in %0d of %0d cycles (%0.3f%%), %0d slot pairs",
+          cycle, held_cycles - held_start, cycle - start_cycle,
+          100.0 * real'(held_cycles - held_start) / real'(cycle - start_cycle),
+          pairs_seen - pairs_start);
       if (rate >= 1.0) fail($sformatf("drop rate with VPC %0.3f%% is not under 1%%", rate));
     end
     vpc_lookup_mode = 0;
@@ -2160,8 +2215,8 @@ module tb_train;
     if (shared_reads == 0) fail("no training read shared the lookup's access");
     if (ages_seen == 0) fail("aging never happened");
     if (pairs_seen == 0) fail("no two virtual slots were handed over in one cycle");
-    $display("[%0d] shared reads %0d, steals %0d, ages %0d, conditionals %0d, slot pairs %0d", cycle,
-             shared_reads, steal_events, ages_seen, conds_trained, pairs_seen);
+    $display("[%0d] shared reads %0d, steals %0d, ages %0d, conditionals %0d, slot pairs %0d",
+             cycle, shared_reads, steal_events, ages_seen, conds_trained, pairs_seen);
     if (errors == 0) begin
       $display("PASS");
       $finish;
