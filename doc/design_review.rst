@@ -6,7 +6,11 @@ They worked concrete cases through it and reported the faults they could
 show. A second review of the plan later added five cases (R2). A third
 review read the changes that let the VPC prediction walk run behind the first
 stage, the new training, merge-point and event rules and the FTQ's registered
-repair writes, and added eleven cases (R3). Each row gives
+repair writes, and added eleven cases (R3). A fourth review read the early
+FTQ write of a walked block and the training of two virtual slots in one
+cycle, and added seven cases (R4), none of them in the paired training. One
+more case (IF-1) was found when the interface guide was read against the
+RTL. Each row gives
 the failing case, its severity, the fix, and the test or run that covers it.
 Tests are run by ``make test`` unless the row says otherwise. Every test
 named in the last column passed in the last full run, except those that
@@ -386,3 +390,11 @@ the row calls a known failure.
      - low
      - Both guides state the request and squash cycles as the RTL has them.
      - No test, a change of text
+   * - IF-1
+     - A context flush requested in the clear cycle of another joined it, so
+       a block that committed in the cycle before the clear could train
+       after the tables were cleared.
+     - medium
+     - A request in the clear cycle starts a new drain and clear.
+     - ``ctrl_unit`` (a request in the clear cycle with commits pending),
+       assertion ``RequestInClearDrains``
