@@ -68,7 +68,7 @@ coverage and the tests.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the top build and every unit build |
+| `make lint` | Verilator `-Wall` and slang on the top build and every unit build, Verible's format check of every SystemVerilog file, and a check that every mutant row names its line |
 | `make elab` | Synthesis reads the whole design and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | Every registered test under the simulator, ending with `N passed, N failed` |
 | `make test-verilator` | The same tests under Verilator |
