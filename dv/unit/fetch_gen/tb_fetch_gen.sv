@@ -715,7 +715,10 @@ module tb_fetch_gen;
           if (ftq_fin.redirect != (ftq_fin.target != head.block.target)) begin
             fail("walk override does not follow a changed target");
           end
-          if (ftq_fin.redirect != events.s3_override) fail("walk override not counted");
+          // A younger block in s3 can override in the cycle of a confirming decision
+          if (ftq_fin.redirect != (events.s3_override && !dut.s3_override)) begin
+            fail("walk override not counted");
+          end
           head.block.target = ftq_fin.target;
           head.meta.vpc = ftq_fin.vpc;
           walk_finals++;
