@@ -37,6 +37,8 @@ VERILATOR_TEST_OUT := $(BUILD)/test-verilator
 VERILATOR_BUILD_OUT := $(BUILD)/verilator-build
 COVERAGE_OUT := $(BUILD)/coverage
 TEST_TIMEOUT ?= 600
+# The coverage build runs C++ compiled without optimization, several times slower
+COVERAGE_TEST_TIMEOUT ?= 1800
 BUILD_TIMEOUT ?= 3600
 BUILD_JOBS ?= 3
 TEST_NEEDS_TRACES ?= 0
@@ -119,6 +121,7 @@ elab: FORCE
 $(TEST_OUT)/%/status: KIND := sim
 $(VERILATOR_TEST_OUT)/%/status: KIND := verilator
 $(COVERAGE_OUT)/test/%/status: KIND := coverage
+$(COVERAGE_OUT)/test/%/status: TEST_TIMEOUT := $(COVERAGE_TEST_TIMEOUT)
 
 define run_test
 	@rm -rf $(@D)
