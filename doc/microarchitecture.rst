@@ -1614,6 +1614,13 @@ bit where that time lies between the arrival and the required time of each of
 them and within 25 ps of the bit's own time. This keeps the table short
 without giving any bit a time that its own path cannot meet.
 
+Each side of a timed crossing keeps at least 150 ps, so *b* lies between
+150 ps and *P* - 150 ps. The layout buffers the receiver's input paths for
+hold, which added about 50 ps to an input of ``mbp_ctrl`` whose scaled share
+was about 100 ps, and that input then missed setup. The floor takes the
+difference from the other side, and the two budgets of the crossing still
+add up to *P*.
+
 The wiring of the assembly comes from a synthesis of the top with every unit
 kept in place, because the top also holds a little logic of its own (the
 assembly of the event counts). The units of that synthesis are not used for

@@ -171,8 +171,10 @@ def write_table(args):
 
     # Give every bit its time. A bit that no path in the top crosses carries a
     # constant or is not read there, so its driver keeps the whole period and
-    # its receiver gets the data at the clock edge.
+    # its receiver gets the data at the clock edge. A timed bit leaves at
+    # least the floor to each side.
     counts = {}
+    floored = 0
     for unit, instance, port, direction, width in between:
         values = []
         for index in range(width):
@@ -183,7 +185,10 @@ def write_table(args):
             if isinstance(figures, tuple):
                 if net not in times:
                     times[net] = window(figures, args.latency, whole)[2]
-                time, source = times[net], "measured"
+                time = min(max(times[net], args.floor), whole - args.floor)
+                source = "measured"
+                if time != times[net]:
+                    floored += 1
             else:
                 time = whole if direction == "output" else 0.0
                 source = "untimed"
@@ -202,6 +207,7 @@ def write_table(args):
     Path(args.output).write_text("\n".join(lines) + "\n")
     summary = ", ".join(f"{count} {source}" for source, count in sorted(counts.items()))
     print(f"budgets: {len(rows)} rows written to {args.output} (bits between units: {summary})")
+    print(f"budgets: {floored} timed unit port bits held at the floor of {args.floor:.0f} ps on one side")
 
 
 def span_low(span):
@@ -245,6 +251,7 @@ def main():
     table.add_argument("--minimum", type=float, default=30)
     table.add_argument("--latency", type=float, default=100)
     table.add_argument("--spread", type=float, default=25)
+    table.add_argument("--floor", type=float, default=150)
     table.set_defaults(run=write_table)
     args = parser.parse_args()
     try:

@@ -79,6 +79,11 @@ set_clock_latency $tree_latency [get_clocks core_clock]
 # read there, so its driver keeps the whole period and its receiver has the
 # data at the clock edge (syn/budgets.py).
 #
+# Each side of a timed crossing keeps at least 150 ps, whatever its share of
+# the path. The layout buffers a receiver's input paths for hold, which added
+# about 50 ps to them in mbp_ctrl, and an input left with about 100 ps of the
+# period then missed setup.
+#
 # The minimum boundary time is the shortest clock-to-output of a register at
 # the fast corner, and it splits hold in the same way. Both times count from
 # a register behind its clock tree, so the tree latency is added to them and
