@@ -1603,23 +1603,20 @@ arrives at *c* and is required at *q*, both counted from the clock edge at the
 registers, the driver's logic takes *u* = *c* and the receiver's takes
 *d* = *P* - *q*, where *P* is the period less the setup uncertainty, and
 
-   *b* = *P* *u* / (*u* + *d*)
+   *b* = *F* + (*P* - 2 *F*) *u* / (*u* + *d*)
 
-so the worst path through the bit is scaled to the period and each side keeps
-the share of the slack that its logic takes of the path. Every segment of a
-path that crosses several units keeps its share in the same way, and a path
-that misses the clock in the top misses it in every unit in the same
-proportion. Neighbouring bits of a driving port share the time of their worst
-bit where that time lies between the arrival and the required time of each of
-them and within 25 ps of the bit's own time. This keeps the table short
-without giving any bit a time that its own path cannot meet.
-
-Each side of a timed crossing keeps at least 150 ps, so *b* lies between
-150 ps and *P* - 150 ps. The layout buffers the receiver's input paths for
-hold, which added about 50 ps to an input of ``mbp_ctrl`` whose scaled share
-was about 100 ps, and that input then missed setup. The floor takes the
-difference from the other side, and the two budgets of the crossing still
-add up to *P*.
+with a floor *F* of 150 ps. Each side keeps the floor, and the worst path
+through the bit is scaled to the rest of the period, so each side also keeps
+the share of the slack that its logic takes of the path. The floor is there
+because the layout buffers the receiver's input paths for hold. Those buffers
+added about 50 ps to an input of ``mbp_ctrl`` whose share of the period had
+been about 100 ps, and the input then missed setup. Every segment of a path
+that crosses several units keeps its share of the rest of the period in the
+same way, and a path that misses the clock in the top misses it in every unit
+in the same proportion. Neighbouring bits of a driving port share the time of
+their worst bit where that time lies between the arrival and the required
+time of each of them and within 25 ps of the bit's own time. This keeps the
+table short without giving any bit a time that its own path cannot meet.
 
 The wiring of the assembly comes from a synthesis of the top with every unit
 kept in place, because the top also holds a little logic of its own (the

@@ -83,25 +83,26 @@ def read_crossings(path):
     return bits
 
 
-def window(times, latency, whole):
+def window(times, latency, whole, floor):
     """Earliest and latest boundary time of a bit, and the scaled time
 
     The driver's logic runs from its register behind the clock tree to the
     arrival, and the receiver's from the required time to the end of the
     period, so the setup time of the capturing register counts as the
-    receiver's. The path is scaled to the period, so each side keeps the share
-    of the slack that its logic takes of the path, and every segment of a path
-    that crosses several units keeps its share too.
+    receiver's. Each side keeps the floor, and the path is scaled to the rest
+    of the period, so each side keeps the share of the slack that its logic
+    takes of the path, and every segment of a path that crosses several units
+    keeps its share too.
     """
     arrival, required = times
     driver = arrival - latency
     receiver = whole - (required - latency)
     if driver + receiver <= 0:
         raise BudgetError(f"no logic on a path: arrival {arrival}, required {required}")
-    return driver, required - latency, driver * whole / (driver + receiver)
+    return driver, required - latency, floor + driver * (whole - 2 * floor) / (driver + receiver)
 
 
-def shared_times(bits, drivers, latency, whole, spread):
+def shared_times(bits, drivers, latency, whole, spread, floor):
     """Boundary time of every timed net, shared by the runs of bits of one driving port
 
     A run shares the time of its worst bit where that lies within the window
@@ -114,7 +115,7 @@ def shared_times(bits, drivers, latency, whole, spread):
             entry = bits.get((port, index)) if index < width else None
             timed = entry is not None and isinstance(entry[1], tuple) and entry[0] not in times
             if timed:
-                earliest, latest, scaled = window(entry[1], latency, whole)
+                earliest, latest, scaled = window(entry[1], latency, whole, floor)
                 candidate = run + [(entry[0], latest - earliest, earliest, latest, scaled)]
                 worst = min(candidate, key=lambda item: item[1])[4]
                 if all(low <= worst <= high and abs(worst - own) <= spread for _, _, low, high, own in candidate):
@@ -128,7 +129,7 @@ def shared_times(bits, drivers, latency, whole, spread):
                     times[net] = worst
             run = []
             if timed:
-                earliest, latest, scaled = window(entry[1], latency, whole)
+                earliest, latest, scaled = window(entry[1], latency, whole, floor)
                 run = [(entry[0], latest - earliest, earliest, latest, scaled)]
     return times
 
@@ -167,14 +168,12 @@ def write_table(args):
     # their paths overlap
     between = unit_ports(args.top, widths)
     drivers = [(f"{instance}/{port}", width) for _, instance, port, direction, width in between if direction == "output"]
-    times = shared_times(bits, drivers, args.latency, whole, args.spread)
+    times = shared_times(bits, drivers, args.latency, whole, args.spread, args.floor)
 
     # Give every bit its time. A bit that no path in the top crosses carries a
     # constant or is not read there, so its driver keeps the whole period and
-    # its receiver gets the data at the clock edge. A timed bit leaves at
-    # least the floor to each side.
+    # its receiver gets the data at the clock edge.
     counts = {}
-    floored = 0
     for unit, instance, port, direction, width in between:
         values = []
         for index in range(width):
@@ -184,11 +183,8 @@ def write_table(args):
             net, figures = entry
             if isinstance(figures, tuple):
                 if net not in times:
-                    times[net] = window(figures, args.latency, whole)[2]
-                time = min(max(times[net], args.floor), whole - args.floor)
-                source = "measured"
-                if time != times[net]:
-                    floored += 1
+                    times[net] = window(figures, args.latency, whole, args.floor)[2]
+                time, source = times[net], "measured"
             else:
                 time = whole if direction == "output" else 0.0
                 source = "untimed"
@@ -207,7 +203,6 @@ def write_table(args):
     Path(args.output).write_text("\n".join(lines) + "\n")
     summary = ", ".join(f"{count} {source}" for source, count in sorted(counts.items()))
     print(f"budgets: {len(rows)} rows written to {args.output} (bits between units: {summary})")
-    print(f"budgets: {floored} timed unit port bits held at the floor of {args.floor:.0f} ps on one side")
 
 
 def span_low(span):

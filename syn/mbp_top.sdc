@@ -70,8 +70,9 @@ set_clock_latency $tree_latency [get_clocks core_clock]
 # path in the top can.
 #
 # The boundary time of a bit comes from the worst path through it in the top
-# assembled from the units' own netlists, scaled to the period, so that each
-# side keeps the share of the slack that its logic takes of the path.
+# assembled from the units' own netlists. Each side of the crossing keeps a
+# floor of 150 ps, and the path is scaled to the rest of the period, so that
+# each side also keeps the share of the slack that its logic takes of it.
 # Neighbouring bits of a port share one time only where it lies between the
 # arrival and the required time of each of them, so a bit that arrives much
 # later than the others of its port (the hint fields of an FTQ entry) gets
@@ -79,10 +80,9 @@ set_clock_latency $tree_latency [get_clocks core_clock]
 # read there, so its driver keeps the whole period and its receiver has the
 # data at the clock edge (syn/budgets.py).
 #
-# Each side of a timed crossing keeps at least 150 ps, whatever its share of
-# the path. The layout buffers a receiver's input paths for hold, which added
-# about 50 ps to them in mbp_ctrl, and an input left with about 100 ps of the
-# period then missed setup.
+# The floor is there because the layout buffers a receiver's input paths for
+# hold. The buffers added about 50 ps to them in mbp_ctrl, and an input left
+# with about 100 ps of the period then missed setup.
 #
 # The minimum boundary time is the shortest clock-to-output of a register at
 # the fast corner, and it splits hold in the same way. Both times count from
