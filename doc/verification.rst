@@ -1501,7 +1501,9 @@ sources with the count of every point.
 The tests of one testbench share one Verilator build, and ``BUILD_JOBS``
 sets the compile jobs of each build (3 by default). The coverage build is
 compiled without C++ optimization, because the instrumented top level then
-compiles several times faster and its tests are short. With ``SELECT`` the
+compiles several times faster. Its tests run slower for it, so each has
+``COVERAGE_TEST_TIMEOUT`` seconds (1,800 by default) instead of the 600 of
+``TEST_TIMEOUT``. With ``SELECT`` the
 figures cover only the selected tests, so quote figures from a run of the
 whole suite.
 
