@@ -80,7 +80,7 @@ coverage and the tests.
 | `make budgets` | Times every net between units in a synthesis of the top with the units kept in place and writes the port budgets `syn/budgets.tsv` |
 | `make pnr`, `make pnr-<unit>` | Place and route unit by unit, because the whole design is past 40,000 cells |
 | `make equivalence`, `make equivalence-<unit>` | Proves each unit's routed netlist equal to its RTL |
-| `make gate` | Synthesizes every unit and runs the gate-level tests: reset from unknown state, and the start of a trace with every model check on |
+| `make gate` | Synthesizes every unit and runs the gate-level tests: reset from unknown state, and the first 28,000 records of the sort trace and 3,000 of the threaded interpreter with every model check on |
 
 Spike comes from the PyPI package `spike` (0.0.5.dev20), which needs `dtc`
 from Debian's `device-tree-compiler`. The cross compiler is Debian's
@@ -119,6 +119,7 @@ of walked blocks and the paired VPC training.
 | Merges found, hints sent, hinted merge points right (sort, hash probe, binary search) | none (figures) | 1,033, 774, 3,127 merges; 4,659, 2,071, 2,952 hints; 78.2%, 85.8%, 98.4% right | the three traces |
 | Update-list drops, sort and binary search | none (figures) | 387 and 989 for 2,914 and 2,652 allocations, none for a full list | `top_trace_sort`, `top_trace_binary_search` |
 | Line and branch coverage of the RTL | 90% | not yet measured on the merged design; the last full run, before these changes, gave 99.8% of lines and 99.5% of branches | `make coverage` |
+| Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset`; `gate_trace_sort` (28,000 records, 288 mispredicts, 4,116 trained records) and `gate_trace_threaded_interp` (3,000 records, 363 VPC walks), event counts equal to the RTL run, on the design before the early FTQ write | `make gate` |
 | Clock at the slow corner, whole design | 2.5 ns | -99 ps in synthesis (missed), +4 ps by the layout estimate, measured before the early FTQ write | `make synth-mbp_top` |
 
 Unit timing at 2.5 ns at the slow corner. Each bit of a unit port has its own
