@@ -115,7 +115,7 @@ of walked blocks and the paired VPC training.
 | Cycles in which the FTQ refuses a block (`ftq_refuse`), and those with a committed block waiting for training (`ftq_refuse_train`) | below 1% for the second | switch 1,018 and 908 of 55,899 cycles (1.62%, missed), threaded 260 and 139 of 27,451 (0.51%) (before: switch 1,144 and 1,044 of 56,716, 1.84%, threaded 235 and 116 of 27,151) | the same two |
 | Retirements per cycle through the wrong-path buffer, unit alone | eight, no backpressure | 8.00 over 260 probing cycles, every probe checked | `wpb_unit` |
 | Retirements per cycle through the update list, unit alone | eight, no backpressure | 8.00 with short and with long hammocks, over 10,000 cycles each | `mpt_unit` |
-| Eight retirements per cycle with an episode probing and the update list full, top level | 5,000 such cycles and a run of 1,000 eight-wide cycles | 5,201 and 5,213 such cycles, longest eight-wide runs 1,033 and 1,033, 7.85 retirements per cycle on seed 1 (simulator runs of `make test` before the final merge, with TAGE off) | `top_mp_throughput`, `top_mp_throughput_seed2` |
+| Eight retirements per cycle with an episode probing and the update list full, top level | 5,000 such cycles and a run of 1,000 eight-wide cycles | 7,968 and 7,966 such cycles, longest eight-wide runs 1,316 and 1,316, 7.93 retirements per cycle (seeds 1 and 2, TAGE off); with TAGE on 7,828, 1,236 and 7.79 | `top_mp_throughput`, `top_mp_throughput_seed2`, `top_mp_throughput_loaded` |
 | Merges found, hints sent, hinted merge points right (sort, hash probe, binary search) | none (figures) | 1,033, 774, 3,127 merges; 4,659, 2,071, 2,952 hints; 78.2%, 85.8%, 98.4% right | the three traces |
 | Update-list drops, sort and binary search | none (figures) | 387 and 989 for 2,914 and 2,652 allocations, none for a full list | `top_trace_sort`, `top_trace_binary_search` |
 | Line and branch coverage of the RTL | 90% | not yet measured on the merged design; the last full run, before these changes, gave 99.8% of lines and 99.5% of branches | `make coverage` |
