@@ -107,7 +107,7 @@ of walked blocks and the paired VPC training.
 | Bubbles per dispatch branch that hits in the micro-BTB and walks, interpreter traces | 0 | threaded 1.112 (0.078 next block held in s1, 1.033 lookup repeats), switch 1.819 (0.259 held in s1, 1.560 lookup repeats) (missed) | `top_dispatch_bubbles_threaded_interp`, `top_dispatch_bubbles_switch_interp` |
 | Indirect target in virtual slot *k*, heavy training, counted from the block's lookup | within ceil(k/2)+2 cycles | 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8, with and without a micro-BTB entry, no walk past the bound on seeds 1 to 4 | `top_vpc_latency` and its `_seed2` to `_seed4` runs |
 | The same, for walks that queue behind an older walk | within ceil(k/2)+2 cycles | 5,599 of 5,600 checked walks late, worst one to two cycles past the bound (missed) | `top_vpc_queue` |
-| Training updates dropped, full lookup load, unit testbench | below 1% | 0.121%, and 0.056% with a quarter of the blocks trained through VPC (a walked block holds the commit reader 21 cycles on average) | `train_unit` |
+| Training updates dropped, full lookup load, unit testbench | below 1% | 0.095%, and 0.081% with a quarter of the blocks trained through VPC (a walked block holds the commit reader 22 cycles on average), from `make test SELECT=train_unit` under the simulator | `train_unit` |
 | Training updates dropped, interpreter traces, VPC on | below 1% | switch 0.008%, threaded 0.133% | `top_trace_switch_interp`, `top_trace_threaded_interp` |
 | Training updates dropped, sort, hash probe, binary search | below 1% | 0.425%, 0.063%, 0.657% | `top_trace_sort`, `top_trace_hash_probe`, `top_trace_binary_search` |
 | Fetch blocks and instructions per cycle, interpreter traces | none (figures) | switch 0.488 and 1.649, threaded 0.421 and 2.081 (before the early FTQ write and paired training: switch 0.478 and 1.600, threaded 0.421 and 2.036) | `top_trace_switch_interp`, `top_trace_threaded_interp` |
@@ -118,7 +118,7 @@ of walked blocks and the paired VPC training.
 | Eight retirements per cycle with an episode probing and the update list full, top level | 5,000 such cycles and a run of 1,000 eight-wide cycles | 7,968 and 7,966 such cycles, longest eight-wide runs 1,316 and 1,316, 7.93 retirements per cycle (seeds 1 and 2, TAGE off); with TAGE on 7,828, 1,236 and 7.79 | `top_mp_throughput`, `top_mp_throughput_seed2`, `top_mp_throughput_loaded` |
 | Merges found, hints sent, hinted merge points right (sort, hash probe, binary search) | none (figures) | 1,033, 774, 3,127 merges; 4,659, 2,071, 2,952 hints; 78.2%, 85.8%, 98.4% right | the three traces |
 | Update-list drops, sort and binary search | none (figures) | 387 and 989 for 2,914 and 2,652 allocations, none for a full list | `top_trace_sort`, `top_trace_binary_search` |
-| Line and branch coverage of the RTL | 90% | not yet measured on the merged design; the last full run, before these changes, gave 99.8% of lines and 99.5% of branches | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.7% of lines (2,062 of 2,069) and 99.4% of branches (895 of 900), every cover point reached; the run had no data from `fetch_gen_unit` and `top_vpc_context`, which failed there and were fixed after it (a testbench check, and the coverage time limit), nor from the four known failures | `make coverage` |
 | Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset`; `gate_trace_sort` (28,000 records, 288 mispredicts, 4,116 trained records) and `gate_trace_threaded_interp` (3,000 records, 363 VPC walks), event counts equal to the RTL run, on the design before the early FTQ write | `make gate` |
 | Clock at the slow corner, whole design | 2.5 ns | -99 ps in synthesis (missed), +4 ps by the layout estimate, measured before the early FTQ write | `make synth-mbp_top` |
 
