@@ -670,7 +670,21 @@ module tb_fetch_gen;
   int unsigned walk_drops;
   int unsigned watch_ubtb_flush;
 
-  logic        trace;
+  // Check the history restore of a walk override on the watched block
+  task automatic check_walk_restore(input hist_ckpt_t ckpt, input pc_t target,
+                                    input offset_t offset);
+    if (!hist_restore.valid || hist_restore.ckpt != ckpt || !hist_restore.exit.taken
+        || hist_restore.exit.target != target
+        || hist_restore.exit.br_pc != {region_of(
+            watch_pc
+        ), offset}) begin
+      fail("walk override did not restore the block's history with the walk target");
+    end else begin
+      watch_restores++;
+    end
+  endtask
+
+  logic trace;
   initial trace = $test$plusargs("trace");
 
   // Print the port activity of every cycle
@@ -727,15 +741,7 @@ module tb_fetch_gen;
           if (head.block.start_pc == watch_pc) begin
             watch_latency.push_back(cycle - pending_lookup + 1);
             if (ftq_fin.redirect) begin
-              if (!hist_restore.valid || hist_restore.ckpt != head.ckpt.hist
-                  || !hist_restore.exit.taken || hist_restore.exit.target != ftq_fin.target
-                  || hist_restore.exit.br_pc != {region_of(
-                      watch_pc
-                  ), head.block.rec[0].offset}) begin
-                fail("walk override did not restore the block's history with the walk target");
-              end else begin
-                watch_restores++;
-              end
+              check_walk_restore(head.ckpt.hist, ftq_fin.target, head.block.rec[0].offset);
             end
           end
           model_check(head);
@@ -769,15 +775,8 @@ module tb_fetch_gen;
           else watch_latency.push_back(cycle - watch_lookup.pop_front() + 1);
           watch_ckpt = ftq_enq.ckpt;
           if (events.s3_override && !ftq_enq_wait) begin
-            if (!hist_restore.valid || hist_restore.ckpt != ftq_enq.ckpt.hist
-                || !hist_restore.exit.taken || hist_restore.exit.target != ftq_enq.block.target
-                || hist_restore.exit.br_pc != {region_of(
-                    watch_pc
-                ), ftq_enq.block.rec[0].offset}) begin
-              fail("walk override did not restore the block's history with the walk target");
-            end else begin
-              watch_restores++;
-            end
+            check_walk_restore(ftq_enq.ckpt.hist, ftq_enq.block.target,
+                               ftq_enq.block.rec[0].offset);
           end
         end
         if (ftq_enq_wait || pending.size() != 0) pending.push_back(ftq_enq);
