@@ -227,6 +227,9 @@ define shared_build
 	timeout -k 10 $(BUILD_TIMEOUT) \
 	  $(call test_build_$(KIND),$(@D),$($(BUILD_EXAMPLE.$*)_FILES),$($(BUILD_EXAMPLE.$*)_TOP),$($(BUILD_EXAMPLE.$*)_RANDOM_START)) \
 	  > $(@D)/build.log 2>&1 || code=$$?; \
+	if [ $$code -eq 0 ]; then \
+	  $(call test_tidy_$(KIND),$(@D),$($(BUILD_EXAMPLE.$*)_TOP)) >> $(@D)/build.log 2>&1 || code=$$?; \
+	fi; \
 	echo $$code > $@; \
 	if [ $$code -eq 0 ]; then label=done; else label="FAILED ($$code)"; fi; \
 	echo "build: $* $$label after $$(( $$(date +%s) - start )) s"

@@ -49,12 +49,21 @@ test_build_verilator = verilator --binary --timing --assert -Wno-fatal -Wno-lint
 test_run_verilator = $(1)/obj/$(3) +verilator+seed+$(4) \
   $(if $(6),+verilator+rand+reset+2) $(5)
 
+# A finished Verilator build keeps only its binary: the object files and the
+# two precompiled headers of one testbench take up to 400 MB, and a full
+# coverage run holds nineteen builds.
+# $(call test_tidy_verilator,DIR,TOP)
+test_tidy_verilator = find $(1)/obj -type f ! -name '$(2)' -delete
+
 # Line, branch and cover-point coverage under Verilator
 # The C++ is compiled without optimization, because the instrumented top level
 # compiles several times faster that way and its tests are short.
 # $(call test_build_coverage,DIR,FILE_LIST,TOP,RANDOM_START_MODULE)
 test_build_coverage = $(call test_build_verilator,$(1),$(2),$(3),$(4)) \
   --coverage-line --coverage-user -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
+
+# $(call test_tidy_coverage,DIR,TOP)
+test_tidy_coverage = $(call test_tidy_verilator,$(1),$(2))
 
 # Each run writes its points to coverage.dat in the folder of the test
 # $(call test_run_coverage,DIR,FILE_LIST,TOP,SEED,PLUSARGS,RANDOM_START_MODULE,TEST_DIR)
