@@ -21,6 +21,11 @@ addresses. ``region_t`` is ``pc[46:4]`` and ``offset_t`` is ``pc[3:0]``, the
 halfword inside the region. A register index is 0 to 31 for x0 to x31 and 32
 to 63 for f0 to f31. An FTQ index is 7 bits.
 
+An FTQ entry is live from the cycle after its block's fetch-target transfer
+up to the cycle before the one in which its block's last instruction retires.
+The decoder and back end can only name live entries, and a repair is taken
+only for an entry that is live in the cycle of the request.
+
 Every transfer is sampled on the rising edge of ``clk_i``. Valid-only ports
 carry a transfer in every cycle whose valid bit is set. Only the fetch-target
 port has flow control. The register bus adds a wait state only in the first
@@ -127,7 +132,7 @@ Fetch target
 ~~~~~~~~~~~~
 
 A block is transferred when ``fetch_valid_o`` and ``fetch_ready_i`` are both
-high. Blocks leave in FTQ order, and each live block is sent exactly once. A
+high. Blocks leave in FTQ order, and each block is sent exactly once. A
 block that a repair truncates after it was sent is not sent again, because
 its instructions up to the new exit were already requested. ``fetch_valid_o``
 never depends combinationally on ``fetch_ready_i``. A block whose VPC walk has
@@ -485,12 +490,37 @@ outcome is fixed as follows.
      - Ignored.
    * - A request whose offset lies beyond the entry's current end offset
      - Ignored.
+   * - A resolve or correction in the cycle its block is transferred
+     - No repair, because the entry is live only from the next cycle. A
+       resolve of a branch that the block holds in a record still records
+       its latency, and with ``mispredict`` set it also marks the record as
+       mispredicted for training. A decoder or back end that has not yet
+       received the block cannot send such a request.
+   * - Two resolves of one branch in one cycle
+     - Both record the same latency. Only a lane with ``mispredict`` set can
+       repair, and lane 0 wins when both have it.
+   * - Two resolves of one entry in different cycles
+     - The later one is checked against the entry as the earlier one left
+       it. A resolve at an offset that an earlier repair placed beyond the
+       end records no latency and repairs nothing.
    * - Resolve with ``mispredict`` clear
      - Records latency only. The shape is unchanged.
    * - Commit of a block and a repair of a younger block in one cycle
      - Both take effect.
+   * - Retirements and a repair in one cycle, every retiring instruction
+       older than the repaired branch
+     - Both take effect. The retirements commit their blocks, and the
+       repair squashes only the entries younger than its own.
    * - Training write and lookup of the same table row in one cycle
      - The lookup sees the value before the write.
+   * - Micro-BTB write and lookup of the same start PC in one cycle
+     - The lookup sees the entry before the write. A write in the clear
+       cycle of a context flush is dropped.
+   * - Usefulness aging pulse and a usefulness write to one tagged-table row
+       in one cycle
+     - The write lands, and the pulse clears its bit plane in the written
+       value too, so the plane is clear in every way of the row. A lookup
+       in that cycle sees the row before both.
    * - Training read and lookup of the same row in one cycle
      - Both get the same data from one access.
    * - Lookup and VPC walk read in one bank in one cycle
@@ -548,6 +578,21 @@ outcome is fixed as follows.
    * - ``CTRL.VPC_EN`` cleared during a VPC walk
      - The bit is read when a walk starts. A started walk goes on and
        finalises its entry.
+   * - ``CTRL.UBTB_EN`` written during a VPC walk
+     - The micro-BTB write of an overriding walk reads the bit in the
+       decision cycle.
+   * - ``CTRL.TAGE_EN`` written during a VPC walk
+     - Each virtual slot takes the bit as it stands in the cycle after the
+       slot's read, so slots read before and after the write can differ.
+   * - ``CTRL.MPP_EN``, ``HINT.CONF`` or ``LATENCY.THRESHOLD`` written while
+       an entry waits for its walk
+     - The decision and hint made at the entry's FTQ write stand, because
+       the finalise write does not decide again. The hint is sent only if
+       ``CTRL.MPP_EN`` is set in the cycle of the transfer.
+   * - ``CTRL.RAS_EN``, ``CTRL.UPDATE_MAX``, ``LATENCY.WEIGHT`` or
+       ``TRAIN.STARVE`` written during a VPC walk
+     - The walk does not read them. An operation that the walk holds back
+       counts toward the limit as usual.
    * - ``hold`` during a VPC walk
      - While the block is in the second or third stage, the walk is aborted
        and the block is predicted again once prediction resumes. Once the
@@ -562,6 +607,11 @@ outcome is fixed as follows.
        ``TRAIN.STARVE`` cycles. That operation then takes the bank for one
        cycle and the lookup repeats one cycle later (``lookup_replay``,
        ``train_starve``).
+   * - ``TRAIN.STARVE`` written while operations wait
+     - Waiting operations keep their counts. The new limit is compared with
+       every count from the second cycle after the access phase, so an
+       operation whose count already reaches a lowered limit takes priority
+       in that cycle, and one below a raised limit loses it.
    * - Two committed instances of one branch before either trains
      - Both train. Each update is computed from the row as it is read at
        training time.
@@ -602,9 +652,31 @@ outcome is fixed as follows.
        in the cycle of the start beat.
    * - A start beat in the cycle its own branch retires
      - No episode starts and ``episode_abandoned`` is counted.
+   * - ``CTRL.MPP_EN`` cleared while an episode is live
+     - The episode goes on and can insert its merge. From the cycle after
+       the access phase a start beat starts no episode, although it still
+       ends the live one, and no hint is sent, also for blocks already in the
+       FTQ. The update list goes on, so slots recorded with a merge-point
+       entry still become candidates and their outcomes still change
+       confidence.
    * - A context flush while a merge insert is on its way to the table
-     - Every insert that would reach the table after the flush cycle is
-       cancelled.
+     - The insert is written only if its write cycle, the cycle after it
+       appears on ``mp_insert``, comes before the clear cycle. A merge
+       found by the retirements of the clear cycle or of the two cycles
+       before it does not appear on ``mp_insert`` at all.
+   * - A context flush while a merge-point episode is live
+     - The episode ends in the clear cycle, and ``episode_abandoned`` is not
+       counted. The retirements of the clear cycle are not probed.
+   * - A start beat in the clear cycle of a context flush
+     - The beat is dropped. It starts no episode, counts no
+       ``episode_abandoned``, and the data beats of its stream are ignored.
+   * - Update-list work at a context flush
+     - In the clear cycle the list entries, the candidates of the
+       retirements of that cycle and the cycle before, and the outcomes not
+       yet applied are discarded. None of them counts ``update_drop``,
+       ``mp_conf_up`` or ``mp_conf_down``. A slot recorded before the clear
+       whose branch retires later counts one ``update_drop``, because its
+       way is no longer valid.
    * - Context flush requested while training is in flight
      - Prediction is held until every block committed before the flush has
        trained and its writes have landed, then the tables are cleared.
@@ -626,6 +698,25 @@ outcome is fixed as follows.
    * - A flush request in the clear cycle of another
      - It starts a flush of its own, which drains and clears again, because
        blocks committed just before it may not have trained.
+   * - A write to ``CTRL.UBTB_EN``, ``CTRL.TAGE_EN`` or ``CTRL.RAS_EN``
+       while blocks are in flight
+     - A block looked up in the cycle after the access phase or later is
+       predicted with the new value throughout. A block already in s2 or s3
+       reads each bit in the stage that uses it, so it can follow the old
+       value in one stage and the new value in a later one. ``UBTB_EN`` is
+       read at s1 for the hit and in the cycle of each micro-BTB write.
+       ``RAS_EN`` is read at s1 for a cached return and at s2 for a return
+       found in the BTB. ``TAGE_EN`` is read at s2, where it selects the
+       provider that the metadata keeps, and at s3, where it applies the
+       tagged directions. Training reads none of the three, so every block
+       trains its tables from its metadata whatever the bits are.
+   * - A write to ``CTRL.VPC_EN`` while blocks are in flight
+     - The bit is read at s1 (whether virtual slot 1 is read beside the
+       lookup), at s2 (whether an indirect exit uses the micro-BTB target,
+       is compared by the tagged tables and starts a walk), and by training
+       in the cycle the commit reader takes a block. A block with a walked
+       indirect exit trains through its virtual slots only if the bit is set
+       in that cycle.
    * - Register write and a counter increment in one cycle
      - Counters are read-only. A write to them is refused with ``pslverr``.
 
@@ -809,7 +900,8 @@ Event 0 is the most significant bit of ``events_t``.
      - An episode ends because the port rule was broken.
    * - 19
      - ``update_drop``
-     - An update-list candidate or confidence update is dropped.
+     - An update-list candidate, list entry or confidence update is
+       dropped. Work that a context flush discards is not counted.
    * - 20
      - ``mp_conf_up``
      - A right update-list outcome is applied to the merge-point table.
@@ -946,9 +1038,11 @@ named for the model.
        them from ``ftq_fin``.
    * - ``mp_insert``
      - ``mp_insert_t``
-     - The third cycle after the retirement that found the merge, which is
-       the cycle the merge-point table applies it
-     - The merge insert from the wrong-path buffer.
+     - The third cycle after the retirement that found the merge
+     - The merge insert from the wrong-path buffer. The merge-point table
+       registers it and writes it at the end of the next cycle, unless a
+       context flush falls in either cycle, and ``mpt_change`` shows the
+       write one cycle later.
    * - ``mpt_change``
      - ``mpt_change_t``
      - The cycle after the changes, as described below
