@@ -26,6 +26,68 @@ up to the cycle before the one in which its block's last instruction retires.
 The decoder and back end can only name live entries, and a repair is taken
 only for an entry that is live in the cycle of the request.
 
+The enumerations of the port payloads have these encodings.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Value
+     - Name
+     - Meaning
+   * - ``br_type_e``
+     - 0
+     - ``BrCond``
+     - Conditional branch
+   * - ``br_type_e``
+     - 1
+     - ``BrJump``
+     - Direct jump whose rd is not a link register
+   * - ``br_type_e``
+     - 2
+     - ``BrCall``
+     - Direct call (rd x1 or x5)
+   * - ``br_type_e``
+     - 3
+     - ``BrRet``
+     - ``jalr`` with a link register as rs1 and none as rd
+   * - ``br_type_e``
+     - 4
+     - ``BrInd``
+     - Any other ``jalr`` without a link register as rd
+   * - ``br_type_e``
+     - 5
+     - ``BrICall``
+     - ``jalr`` with a link register as rd, rs1 not a different link
+       register
+   * - ``br_type_e``
+     - 6
+     - ``BrCoret``
+     - ``jalr`` with different link registers as rd and rs1
+   * - ``br_type_e``
+     - 7
+     - ``BrVirt``
+     - Used inside the BTB only, never on a port
+   * - ``exit_kind_e``
+     - 0, 1, 2
+     - ``ExitFall``, ``ExitTaken``, ``ExitIntr``
+     - Fall-through exit, taken exit, block cut by a back-end redirect
+       (never sent)
+   * - ``exit_rec_e``
+     - 0, 1, 2, 3
+     - ``RecSlot0``, ``RecSlot1``, ``RecCorr``, ``RecNone``
+     - Record of the exit branch
+   * - ``corr_kind_e``
+     - 0, 1, 2, 3
+     - ``CorrMissedJump``, ``CorrMissedRet``, ``CorrFalseHit``,
+       ``CorrWrongTarget``
+     - Predecode correction kind
+   * - ``flush_kind_e``
+     - 0, 1, 2, 3
+     - ``FlushNone``, ``FlushSfence``, ``FlushFencei``, ``FlushBoth``
+     - Flush kind of a back-end redirect. Every value other than 0 requests
+       the same context flush.
+
 Every transfer is sampled on the rising edge of ``clk_i``. Valid-only ports
 carry a transfer in every cycle whose valid bit is set. Only the fetch-target
 port has flow control. The register bus adds a wait state only in the first
@@ -731,6 +793,14 @@ main BTB, micro-BTB and merge-point table, resets the return stack, ends the
 merge-point episode and clears the update list. ``STATUS.FLUSH`` reads 1
 while the flush is in progress. An ASID-selective SFENCE.VMA flushes
 everything, because the ASID tags already separate contexts.
+
+A write of ``CTRL.FLUSH`` requests the flush in its access phase, and a
+back-end redirect two cycles after it arrives. Prediction is held from the
+cycle after the request. The clear cycle follows the first cycle in which no
+committed block waits for the commit reader and training is idle, so it
+comes two cycles after the request at the earliest. Prediction resumes in the
+cycle after the clear cycle. ``STATUS.FLUSH`` reads 1 from the cycle after
+the request up to and including the clear cycle.
 
 The clear does not cancel a repair. Every repair restores the return stack
 from its block's checkpoint with the block's final exit applied, whatever the
