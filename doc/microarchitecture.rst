@@ -139,9 +139,10 @@ next PC comes from s2.
 final shape with the same exit rule. If it differs from the s2 shape, s3
 overrides s2 and s1 in the same way. s3 writes the block, its metadata and
 its checkpoint into the FTQ, and writes the micro-BTB when the final shape
-differs from the one s1 used. A block that s3 writes into the FTQ after a repair request and
-before its restart also writes the micro-BTB, even though the repair then
-squashes its entry. While the FTQ is full, s1 issues no lookup. A
+differs from the one s1 used. A block that s3 writes into the FTQ in the cycle
+of a repair request also writes the micro-BTB, even though the repair
+squashes its entry in the next cycle. From that cycle up to the restart the
+FTQ takes no block. While the FTQ is full, s1 issues no lookup. A
 block that reaches s3 while the FTQ is full is squashed and predicted again
 from its own start PC and checkpoint, because the TAGE result at s3 is valid
 for one cycle only.
@@ -562,8 +563,10 @@ that the lookup reads in the same cycle shares the lookup's access. Otherwise
 training reads and writes only in banks the lookup does not use, one read and
 one write per table per cycle in different banks. An operation that has
 waited ``TRAIN.STARVE`` cycles takes its bank for one cycle, announced one
-cycle ahead, and the lookup repeats. A new ``TRAIN.STARVE`` value applies from
-the cycle after it is written.
+cycle ahead, and the lookup repeats. Each operation's place against the limit
+is decided one cycle ahead, so a new ``TRAIN.STARVE`` value applies from the
+second cycle after its access phase, to the counts that the waiting
+operations already have.
 
 An operation waits in two ways, and both count toward ``TRAIN.STARVE``. Every
 operation counts the cycles in which the lookup or a walk holds its bank. The
@@ -1542,9 +1545,10 @@ add the whole number, so none is lost at any rate.
 Context flush and reset
 -----------------------
 
-A context flush holds prediction until the FTQ's commit reader has passed
-every block committed before the request and every training queue is empty
-with no write in flight. It then clears, in one cycle, the valid bits of the
+A context flush holds prediction from the cycle after the request until, in
+some cycle, no committed block waits for the FTQ's commit reader and training
+is idle (every queue empty, no block or VPC walk in the operation generator
+and no BTB usefulness write in flight). It then clears, in one cycle, the valid bits of the
 BTB, micro-BTB and merge-point table, resets the return stack, ends the
 episode and clears the update list, and releases prediction in the next
 cycle. A request that arrives during the drain joins the flush. A request in
