@@ -943,6 +943,10 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
    * - ``*_unit``
      - Unit testbenches of the FTQ, fetch generator, history, return stack,
        TAGE, training arbiter, control unit and merge-point table
+   * - ``fetch_gen_unit_random``, ``ftq_unit_random``,
+       ``mpt_unit_random``
+     - The fetch generator, FTQ and merge-point table testbenches on another
+       seed, each unit starting from random register values
    * - ``mpt_unit``
      - Besides its model of the table and list rules: inserts of one branch
        in back-to-back cycles and around a flush, which must find the way
@@ -1628,8 +1632,18 @@ older mispredict from a younger one.
 Results
 ~~~~~~~
 
-``make -j8 coverage`` on the whole suite gave these totals, with every test
-except the nine below leaving data:
+The last ``make coverage`` on the whole suite, on the design with the early
+FTQ write and the paired VPC training, reached 99.7% of lines (2,062 of
+2,069) and 99.4% of branches (895 of 900), and every cover point. It has no
+data from ``fetch_gen_unit`` and ``top_vpc_context``, which failed in that
+run and were fixed after it (a testbench check, and the coverage time limit),
+nor from the four known failures of ``dv/known_issues.mk``. The lines and
+branches that it missed are not listed here, and the run has not been
+repeated since those fixes.
+
+An earlier ``make -j8 coverage``, before the first stage ran during a VPC
+walk, gave these totals, with every test except the nine below leaving
+data:
 
 .. list-table::
    :header-rows: 1
