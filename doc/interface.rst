@@ -378,10 +378,11 @@ once and in any order, including branches on the wrong path.
      - The block's shape was wrong at this branch (direction, or target of a
        taken exit, or a taken branch that the block did not predict).
 
-A resolve of a live block records the branch's resolve latency, the cycles
-from the block's enqueue to the resolve, saturated at 255. The latency is kept
-only for a branch that the block holds in a record (one of its two slots, or
-an exit that a repair added), and a resolve that wins a repair keeps it in the
+A resolve of a live block, or of a block in the cycle of its transfer,
+records the branch's resolve latency, the cycles from the block's enqueue to
+the resolve, saturated at 255. The latency is kept only for a branch that the
+block holds in a record (one of its two slots, or an exit that a repair
+added), and a resolve that wins a repair keeps it in the
 new exit's record. A later resolve of the same branch replaces the value, and
 a predecode correction that repairs at the branch clears it. A resolve with
 ``mispredict`` set repairs the block as described under *Repair*.

@@ -994,6 +994,16 @@ saturates at 100 is reached by ``top_mp_window``, and an older mispredict
 while the wrong-path buffer fills by ``top_mp_older_mispredict``.
 ``wpb_unit`` reaches both in the buffer alone.
 
+Several rows of the interface guide's *Requests that meet* have no directed
+test yet: register writes to the enables, ``TRAIN.STARVE`` and the
+merge-point fields with blocks in flight or during a VPC walk, a request in
+the cycle of its block's transfer, an aging pulse with a usefulness write to
+the same row, and a start beat or update-list work in the clear cycle of a
+context flush. The random tests write none of these registers while blocks
+are in flight, and ``top_mp_buckets`` changes only ``CTRL.UPDATE_MAX`` and
+``LATENCY`` at the start of each phase, with blocks in flight. A flush with a live episode and with live
+list entries is reached by ``top_mp_context``, which requires three of each.
+
 Each merge-point test requires a least count of its case, taken from the
 model or the back end, and prints it. The counts are coverage floors, not
 targets. Every merge-point test also runs on seeds 2 and 3.
