@@ -398,3 +398,136 @@ the row calls a known failure.
      - A request in the clear cycle starts a new drain and clear.
      - ``ctrl_unit`` (a request in the clear cycle with commits pending),
        assertion ``RequestInClearDrains``
+
+Changes after the plan
+----------------------
+
+The design also changed the plan in ways that no failing case above asked
+for, mostly to meet the clock. Each such change of a pipeline stage, an
+ordering or a table rule is listed below with the review that read it, if
+any, and the tests that cover it. A change marked as not reviewed was made
+after the review of its area, or no review record names it, and no reviewer
+worked cases through it. Every test named here was run with ``make test``
+after the change and passed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 46 18 30
+
+   * - ID
+     - Change
+     - Review
+     - Covering test
+   * - AC-1
+     - The TAGE provider and alternate are selected at s2 and registered,
+       and s3 only applies the tagged directions. The plan selected them at
+       s3.
+     - Not reviewed
+     - ``tage_unit``, ``fetch_gen_unit``, ``top_random_1`` (the model
+       compares every block's shape and TAGE metadata)
+   * - AC-2
+     - The JRS, latency and merge-point tables are read at s3 from registered
+       slot PCs instead of at s2.
+     - Not reviewed
+     - ``conf_unit``, ``top_mp_buckets``
+   * - AC-3
+     - The BTB valid bits and usefulness counters are sampled in the cycle
+       of each lookup, walk or training read, so a usefulness change after
+       the read never reaches that lookup or the victim chosen from it.
+     - Not reviewed
+     - ``top_vpc_all_useful``, ``top_dr08_two_instances``, and the
+       assertions ``SampleAsRead`` and ``TrainReadAsRead`` in every
+       top-level test
+   * - AC-4
+     - The register bus samples its read data in the setup phase, so a read
+       returns the register as it stood then.
+     - Not reviewed
+     - ``ctrl_unit``
+   * - AC-5
+     - Each training queue chooses its read and its write in the cycle
+       before, and the lookup of the cycle itself can only cancel them.
+     - Not reviewed
+     - ``train_unit``
+   * - AC-6
+     - An operation also counts toward ``TRAIN.STARVE`` the cycles in which
+       it is passed over inside its queue, and at the limit it goes first in
+       its queue. The limit is compared one cycle ahead, so a new value
+       applies from the second cycle after its write.
+     - The count and priority by the third review (R3-8). The compare one
+       cycle ahead came later and was not reviewed.
+     - ``train_unit`` (starvation, starvation bound, held bank at the
+       limit)
+   * - AC-7
+     - A tagged-table allocation is written into the way that already holds
+       its tag, if any, so no set holds a tag twice.
+     - Not reviewed
+     - ``train_unit`` (tag uniqueness), ``top_random_1``
+   * - AC-8
+     - A block whose counter updates a tagged table's queue refused
+       allocates nothing when the allocation falls to that table, and no
+       other table is tried.
+     - Not reviewed
+     - ``train_unit``, ``top_trace_threaded_interp``
+   * - AC-9
+     - A correct VPC prediction skips, in its TAGE training, the virtual
+       slots before the trained slot that were predicted not taken.
+     - Not reviewed
+     - ``top_vpc_random``, ``top_vpc_all_useful`` (every TAGE write
+       compared with the model)
+   * - AC-10
+     - The merge-point table registers each insert and writes it one cycle
+       after it appears on ``mp_insert``. The table-change net is
+       registered as well.
+     - Not reviewed
+     - ``mpt_unit``, ``mpt_unit_random``, ``top_mp_dr09_insert_race``
+   * - AC-11
+     - Update-list candidates are compared with the table one cycle before
+       their check, and the check takes an insert written in between from a
+       copy of the written way.
+     - Not reviewed
+     - ``mpt_unit``, ``top_mp_dr09_insert_race``
+   * - AC-12
+     - The control unit registers every event bit and count before the
+       ``events_o`` port and the counters. Merge-point counts reach the
+       counters two cycles after the cycle of their occurrences.
+     - Training refusals by the third review (R3-9). The rest was not
+       reviewed.
+     - ``ctrl_unit``, ``top_mp_buckets``
+   * - AC-13
+     - Two events were added, ``ftq_refuse`` and ``ftq_refuse_train``.
+     - Not reviewed
+     - ``ftq_unit``, ``top_random_1`` (pulses checked against the
+       ``ftq_enq`` net)
+   * - AC-14
+     - The FTQ registers a repair's entry writes, so they land at the end of
+       the cycle after the winner is chosen, and every read of the entry in
+       that cycle takes the pending shape.
+     - Read by the third review, which recorded no case on it
+     - ``ftq_unit``, ``ftq_unit_random``, ``top_random_1``
+   * - AC-15
+     - The return stack keeps its top entry in a register of its own. A
+       restart after a context flush's clear cycle restores its block's
+       return-stack pointer and top entry, and the clear overrides a
+       restart in or before the clear cycle.
+     - Not reviewed
+     - ``ras_unit``, ``top_vpc_walk_flush``, ``top_mp_context``
+   * - AC-16
+     - A VPC training walk's usefulness changes are read-modify-writes of
+       their sets in the BTB queue, so a walk reads nine sets, or sixteen
+       when all eight slots are useful.
+     - Not reviewed
+     - ``top_vpc_all_useful``, ``top_trace_threaded_interp`` (drop rate)
+   * - AC-17
+     - A VPC walk starts at s2, and it also covers an indirect slot 1 behind
+       a conditional slot 0.
+     - Not reviewed
+     - ``fetch_gen_unit``, ``top_vpc_latency``
+   * - AC-18
+     - The bimodal and tagged-table banks have 128 rows, so the
+       initialization walk takes 128 cycles instead of 256.
+     - Not reviewed
+     - ``tage_unit``, ``top_dr03_reset``
+   * - AC-19
+     - Control registers reset to working values instead of zero.
+     - Not reviewed
+     - ``ctrl_unit``
