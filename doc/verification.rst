@@ -994,15 +994,21 @@ saturates at 100 is reached by ``top_mp_window``, and an older mispredict
 while the wrong-path buffer fills by ``top_mp_older_mispredict``.
 ``wpb_unit`` reaches both in the buffer alone.
 
-Several rows of the interface guide's *Requests that meet* have no directed
-test yet: register writes to the enables, ``TRAIN.STARVE`` and the
-merge-point fields with blocks in flight or during a VPC walk, a request in
-the cycle of its block's transfer, an aging pulse with a usefulness write to
-the same row, and a start beat or update-list work in the clear cycle of a
-context flush. The random tests write none of these registers while blocks
-are in flight, and ``top_mp_buckets`` changes only ``CTRL.UPDATE_MAX`` and
-``LATENCY`` at the start of each phase, with blocks in flight. A flush with a live episode and with live
-list entries is reached by ``top_mp_context``, which requires three of each.
+The ``top_meet_*`` tests reach these rows of the interface guide's
+*Requests that meet*: repair requests in a cycle in which the fetch port
+transfers a younger block (``top_meet_repair_transfer``), enable writes with blocks in flight
+(``top_meet_enables``), ``TRAIN.STARVE`` written while training waits
+(``top_meet_starve``), ``CTRL.MPP_EN`` cleared with a live episode
+(``top_meet_mpp_clear``), a flush request in the clear cycle of another
+(``top_meet_flush_clear``), a flush with a live episode
+(``top_meet_flush_episode``) and register writes during a VPC walk
+(``top_meet_vpc_write``). ``top_meet_commit_repair`` sends a commit and a
+repair of one block in one cycle, for which the guide gives no outcome. No
+directed test sends a request that names the block of its own transfer
+cycle, an aging pulse with a usefulness write to the same row, or a start
+beat or update-list work in the clear cycle of a context flush.
+``top_mp_context`` reaches flushes with a live episode and with live list
+entries, three of each at least, in random traffic.
 
 Each merge-point test requires a least count of its case, taken from the
 model or the back end, and prints it. The counts are coverage floors, not
