@@ -1003,12 +1003,12 @@ transfers a younger block (``top_meet_repair_transfer``), enable writes with blo
 (``top_meet_flush_clear``), a flush with a live episode
 (``top_meet_flush_episode``) and register writes during a VPC walk
 (``top_meet_vpc_write``). ``top_meet_commit_repair`` sends a commit and a
-repair of one block in one cycle, for which the guide gives no outcome. No
-directed test sends a request that names the block of its own transfer
-cycle, an aging pulse with a usefulness write to the same row, or a start
-beat or update-list work in the clear cycle of a context flush.
-``top_mp_context`` reaches flushes with a live episode and with live list
-entries, three of each at least, in random traffic.
+repair of one block in one cycle, for which the guide gives no outcome.
+``top_mp_context`` requires three context flushes with a live episode and
+three with live update-list entries, in random traffic. No test is known to
+send a request that names the block of its own transfer cycle, an aging
+pulse with a usefulness write to the same row, or a start beat in the clear
+cycle of a context flush.
 
 Each merge-point test requires a least count of its case, taken from the
 model or the back end, and prints it. The counts are coverage floors, not
