@@ -8,9 +8,9 @@ review read the changes that let the VPC prediction walk run behind the first
 stage, the new training, merge-point and event rules and the FTQ's registered
 repair writes, and added eleven cases (R3). A fourth review read the early
 FTQ write of a walked block and the training of two virtual slots in one
-cycle, and added seven cases (R4), none of them in the paired training. One
-more case (IF-1) was found when the interface guide was read against the
-RTL. Each row gives
+cycle, and added seven cases (R4), none of them in the paired training.
+Four more cases (IF-1 to IF-4) were found when the interface guide was read
+against the RTL, and three of them have no fix yet. Each row gives
 the failing case, its severity, the fix, and the test or run that covers it.
 Tests are run by ``make test`` unless the row says otherwise. Every test
 named in the last column passed in the last full run, except those that
@@ -398,6 +398,34 @@ the row calls a known failure.
      - A request in the clear cycle starts a new drain and clear.
      - ``ctrl_unit`` (a request in the clear cycle with commits pending),
        assertion ``RequestInClearDrains``
+   * - IF-2
+     - A mispredicted branch that ends its block is resolved in the cycle in
+       which it retires. The unit commits the block with its old exit and
+       drops the repair, so the branch trains its predicted direction and
+       fetch stays on the wrong path until the back end redirects. The
+       reference model applies the repair.
+     - high
+     - None yet. The interface guide gives no outcome for the case.
+     - ``top_meet_commit_repair`` (known failure)
+   * - IF-3
+     - ``CTRL.TAGE_EN`` or ``CTRL.RAS_EN`` is written while a block is in s2
+       or s3. The unit reads each bit in the stage that uses it, so the block
+       can mix the old and new value, while the reference model reads the
+       bit once at the FTQ write and reports TAGE, walk metadata and target
+       mismatches.
+     - low
+     - None yet. The interface guide states the unit's rule, so the model
+       is to follow it.
+     - ``top_meet_enables`` (known failure)
+   * - IF-4
+     - A resolve or correction names the block of its own transfer cycle.
+       The unit repairs nothing, but a resolve still records its latency and
+       its mispredict flag. The reference model takes every written entry as
+       live and would repair. No decoder or back end that has received the
+       block can send such a request.
+     - low
+     - None yet. The interface guide states the unit's behaviour.
+     - No test
 
 Changes after the plan
 ----------------------
