@@ -943,6 +943,10 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
    * - ``*_unit``
      - Unit testbenches of the FTQ, fetch generator, history, return stack,
        TAGE, training arbiter, control unit and merge-point table
+   * - ``fetch_gen_unit_random``, ``ftq_unit_random``,
+       ``mpt_unit_random``
+     - The fetch generator, FTQ and merge-point table testbenches on another
+       seed, each unit starting from random register values
    * - ``mpt_unit``
      - Besides its model of the table and list rules: inserts of one branch
        in back-to-back cycles and around a flush, which must find the way
@@ -989,6 +993,22 @@ merge-point episode is sent in ``top_mp_context``. A merge distance that
 saturates at 100 is reached by ``top_mp_window``, and an older mispredict
 while the wrong-path buffer fills by ``top_mp_older_mispredict``.
 ``wpb_unit`` reaches both in the buffer alone.
+
+The ``top_meet_*`` tests reach these rows of the interface guide's
+*Requests that meet*: repair requests in a cycle in which the fetch port
+transfers a younger block (``top_meet_repair_transfer``), enable writes with blocks in flight
+(``top_meet_enables``), ``TRAIN.STARVE`` written while training waits
+(``top_meet_starve``), ``CTRL.MPP_EN`` cleared with a live episode
+(``top_meet_mpp_clear``), a flush request in the clear cycle of another
+(``top_meet_flush_clear``), a flush with a live episode
+(``top_meet_flush_episode``) and register writes during a VPC walk
+(``top_meet_vpc_write``). ``top_meet_commit_repair`` sends a commit and a
+repair of one block in one cycle, for which the guide gives no outcome.
+``top_mp_context`` requires three context flushes with a live episode and
+three with live update-list entries, in random traffic. No test is known to
+send a request that names the block of its own transfer cycle, an aging
+pulse with a usefulness write to the same row, or a start beat in the clear
+cycle of a context flush.
 
 Each merge-point test requires a least count of its case, taken from the
 model or the back end, and prints it. The counts are coverage floors, not
@@ -1628,8 +1648,18 @@ older mispredict from a younger one.
 Results
 ~~~~~~~
 
-``make -j8 coverage`` on the whole suite gave these totals, with every test
-except the nine below leaving data:
+The last ``make coverage`` on the whole suite, on the design with the early
+FTQ write and the paired VPC training, reached 99.7% of lines (2,062 of
+2,069) and 99.4% of branches (895 of 900), and every cover point. It has no
+data from ``fetch_gen_unit`` and ``top_vpc_context``, which failed in that
+run and were fixed after it (a testbench check, and the coverage time limit),
+nor from the four known failures of ``dv/known_issues.mk``. The lines and
+branches that it missed are not listed here, and the run has not been
+repeated since those fixes.
+
+An earlier ``make -j8 coverage``, before the first stage ran during a VPC
+walk, gave these totals, with every test except the nine below leaving
+data:
 
 .. list-table::
    :header-rows: 1
