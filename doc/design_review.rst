@@ -405,8 +405,11 @@ the row calls a known failure.
        fetch stays on the wrong path until the back end redirects. The
        reference model applies the repair.
      - high
-     - None yet. The interface guide gives no outcome for the case.
-     - ``top_meet_commit_repair`` (known failure)
+     - The interface guide now states the unit's outcome: the entry is no
+       longer live in the cycle in which its last instruction retires, so
+       the request is ignored, and a back end must resolve a mispredicted
+       branch before it retires it. The reference model is to follow.
+     - ``top_meet_commit_repair``
    * - IF-3
      - ``CTRL.TAGE_EN`` or ``CTRL.RAS_EN`` is written while a block is in s2
        or s3. The unit reads each bit in the stage that uses it, so the block

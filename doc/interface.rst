@@ -570,6 +570,12 @@ outcome is fixed as follows.
      - Records latency only. The shape is unchanged.
    * - Commit of a block and a repair of a younger block in one cycle
      - Both take effect.
+   * - A resolve or correction in the cycle in which its block's last
+       instruction retires
+     - No repair, because the entry is no longer live in that cycle. The
+       block commits and trains with its predicted exit. A back end must
+       resolve a mispredicted branch in a cycle before the branch retires,
+       or else redirect with ``be_redirect``.
    * - Retirements and a repair in one cycle, every retiring instruction
        older than the repaired branch
      - Both take effect. The retirements commit their blocks, and the
