@@ -4,6 +4,7 @@
 set options [dict create -top "" -f "" -sdc "" -out "" -threads 1 -reset ""]
 set libs {}
 set kept {}
+set boxes {}
 set lefs {}
 set excluded {}
 set dont_use {}
@@ -13,6 +14,7 @@ foreach {name value} $argv {
     -lef { lappend lefs $value }
     -exclude { lappend excluded $value }
     -keep { lappend kept $value }
+    -blackbox { lappend boxes $value }
     -dont_use { lappend dont_use {*}$value }
     default {
       if {![dict exists $options $name]} {
@@ -69,6 +71,9 @@ set rtl_options [list -top $top]
 foreach folder $includes {
   lappend rtl_options -include $folder
 }
+foreach module $boxes {
+  lappend rtl_options -blackbox $module
+}
 read_rtl {*}$rtl_options $sources
 if {[dict get $options -reset] ne ""} {
   set_reset_inputs [dict get $options -reset]
@@ -103,6 +108,13 @@ set results [read_text $out/results.txt]
 if {![regexp -line {^cells (\d+)$} $results -> cells]
     || ![regexp -line {^area ([0-9.]+)$} $results -> area]} {
   error "synth: $top: no cell count or area in $out/results.txt"
+}
+
+# Stop at the wiring where the units are black boxes, because no path is
+# timed then
+if {[llength $boxes] > 0} {
+  puts [format "synth: %s: %d cells, wiring of %d black boxes written" $top $cells [llength $boxes]]
+  exit 0
 }
 set slack [worst_slack -max -as_given]
 if {$slack >= 1e29} {

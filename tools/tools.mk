@@ -99,15 +99,16 @@ place_and_route = $(MAKE) --no-print-directory -C $(1) -f $$FLOW_HOME/Makefile \
 # $(call synth_constraint_errors,LOG)
 synth_constraint_errors = grep -h 'SDC-002' $(1)
 
-# Synthesis with the units kept in place, so that their ports stay nets
-# $(call synthesize_kept,FILE_LIST,TOP,SDC,OUT_DIR,LIBERTY,LEF,DONT_USE,RESET,EXCLUDED_FILES,UNITS)
-synthesize_kept = $(call synthesize,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8),$(9)) $(addprefix -keep ,$(10))
+# Synthesis of the top's own logic with the units as black boxes, so that
+# their ports stay nets
+# $(call synthesize_boxed,FILE_LIST,TOP,SDC,OUT_DIR,LIBERTY,LEF,DONT_USE,RESET,EXCLUDED_FILES,UNITS)
+synthesize_boxed = $(call synthesize,$(1),$(2),$(3),$(4),$(5),$(6),$(7),$(8),$(9)) $(addprefix -blackbox ,$(10))
 
-# Arrival and required time of each bit of the listed ports of a design read
-# from several netlists, timed by the router's timer
-# $(call crossing_paths,NETLISTS,TOP,SDC,LIBERTY,PORTS,OUTPUT)
-crossing_paths = CROSSINGS_TOP=$(strip $(2)) CROSSINGS_NETLIST='$(strip $(1))' CROSSINGS_SDC=$(strip $(3)) CROSSINGS_LIBS='$(strip $(4))' \
-  CROSSINGS_PORTS=$(strip $(5)) CROSSINGS_OUT=$(strip $(6)) laypnr -exit $(ROOT)/tools/crossings.tcl
+# Segment times of each unit timed alone under its constraints, by the
+# router's timer
+# $(call crossing_paths,NETLISTS,UNITS,SDC,LIBERTY,OUTPUT)
+crossing_paths = CROSSINGS_UNITS='$(strip $(2))' CROSSINGS_NETLIST='$(strip $(1))' CROSSINGS_SDC=$(strip $(3)) \
+  CROSSINGS_LIBS='$(strip $(4))' CROSSINGS_OUT=$(strip $(5)) laypnr -exit $(ROOT)/tools/crossings.tcl
 
 # Ports of the named modules, with their directions and bits, as JSON
 # $(call port_listing,FILE_LIST,MODULES,OUTPUT)
