@@ -418,22 +418,21 @@ synth:
 	if [ -n "$$failed" ]; then echo "synth: failed:$$failed"; exit 1; fi
 
 # Port budgets
-# The budget table is written from the arrival and required time of every bit
-# between units, timed in the top assembled from the wiring of a synthesis of
-# the top with the units kept in place and from each unit's own netlist of
-# make synth-<unit>. Delete build/syn/budgets to synthesize the top again.
+# The budget table is written from the segment times of every unit, timed
+# alone from its own netlist of make synth-<unit>, joined by the wiring of a
+# synthesis of the top with the units as black boxes. Delete build/syn/budgets
+# to synthesize the wiring again.
 BUDGETS := syn/budgets.tsv
 BUDGET_UNITS = $(basename $(notdir $(UNIT_FILE_LISTS)))
 BUDGET_UNIT_NETLISTS = $(foreach unit,$(BUDGET_UNITS),$(SYNTH_OUT)/$(unit)/$(unit).v)
-TOP_TREE_LATENCY = $(shell awk -F'\t' '$$1 == "$(TOP)" { print $$2 }' syn/clock_trees.tsv)
 BUDGET_OUT := $(SYNTH_OUT)/budgets
 
 .PHONY: budgets
 $(BUDGET_OUT)/$(TOP).v:
 	@rm -rf $(BUDGET_OUT)
 	@mkdir -p $(BUDGET_OUT)
-	@echo "budgets: synthesizing $(TOP) with the units kept in place"
-	@$(call synthesize_kept,$(TOP_FILE_LIST),$(TOP),$(CONSTRAINTS),$(BUDGET_OUT),$(CELL_LIBERTY) $(MACRO_LIBERTY), \
+	@echo "budgets: synthesizing the wiring of $(TOP) with the units as black boxes"
+	@$(call synthesize_boxed,$(TOP_FILE_LIST),$(TOP),$(CONSTRAINTS),$(BUDGET_OUT),$(CELL_LIBERTY) $(MACRO_LIBERTY), \
 	  $(CELL_LEF) $(MACRO_LEF),$(DONT_USE_CELLS),$(RESET_INPUT),$(MACRO_FILES), \
 	  $(basename $(notdir $(UNIT_FILE_LISTS)))) > $(BUDGET_OUT)/synth.log 2>&1 || \
 	  { tail -n 20 $(BUDGET_OUT)/synth.log; echo "budgets: synthesis FAILED"; exit 1; }
@@ -444,15 +443,14 @@ budgets: $(BUDGET_OUT)/$(TOP).v
 	if [ -n "$$missing" ]; then echo "budgets: no unit netlist, run make synth-<unit> first:$$missing"; exit 1; fi
 	@$(call port_listing,$(TOP_FILE_LIST),$(BUDGET_UNITS),$(BUDGET_OUT)/ports.json) \
 	  > $(BUDGET_OUT)/ports.log 2>&1 || { cat $(BUDGET_OUT)/ports.log; echo "budgets: port listing FAILED"; exit 1; }
-	@python3 syn/budgets.py ports rtl/$(TOP).sv $(BUDGET_OUT)/ports.json > $(BUDGET_OUT)/crossing_ports.txt
 	@python3 syn/budgets.py glue $< $(TOP) > $(BUDGET_OUT)/glue.v
-	@echo "budgets: timing every bit of $$(wc -l < $(BUDGET_OUT)/crossing_ports.txt) unit ports between units"
-	@$(call crossing_paths,$(BUDGET_OUT)/glue.v $(BUDGET_UNIT_NETLISTS),$(TOP),$(CONSTRAINTS), \
-	  $(CELL_LIBERTY) $(MACRO_LIBERTY),$(BUDGET_OUT)/crossing_ports.txt,$(BUDGET_OUT)/crossings.tsv) \
+	@echo "budgets: timing the segments of $(words $(BUDGET_UNITS)) units alone"
+	@$(call crossing_paths,$(BUDGET_UNIT_NETLISTS),$(BUDGET_UNITS),$(CONSTRAINTS), \
+	  $(CELL_LIBERTY) $(MACRO_LIBERTY),$(BUDGET_OUT)/segments.tsv) \
 	  > $(BUDGET_OUT)/crossings.log 2>&1 || { tail -n 20 $(BUDGET_OUT)/crossings.log; echo "budgets: timing FAILED"; exit 1; }
 	@grep '^crossings:' $(BUDGET_OUT)/crossings.log
-	@python3 syn/budgets.py table rtl/$(TOP).sv $(BUDGET_OUT)/ports.json $(BUDGETS) \
-	  --crossings $(BUDGET_OUT)/crossings.tsv --latency $(TOP_TREE_LATENCY)
+	@python3 syn/budgets.py table rtl/$(TOP).sv $(BUDGET_OUT)/ports.json $(BUDGET_OUT)/glue.v $(BUDGETS) \
+	  --segments $(BUDGET_OUT)/segments.tsv
 
 synth-%: FORCE
 	@rm -rf $(SYNTH_OUT)/$*

@@ -1616,55 +1616,79 @@ jitter does not act on a check that launches and captures on one edge and the
 skew is timed once the clock tree is built.
 
 A path from a register in one unit to a register in another is cut where it
-crosses the boundary, at the boundary time *b* of the bit that it crosses:
-the time after the launching clock edge by which the data must be at the
-port. The receiving unit takes *b* as its input delay and the driving unit
-takes the rest of the period, less the setup uncertainty, as its output
-delay. The two budgets of a crossing add up to the period less the
-uncertainty, so when both units meet their budgets, the path meets the clock
-in the top. A path that runs through a unit from an input to an output gets
-the difference of the two boundary times.
+crosses a boundary, at the boundary time *b* of the bit that it crosses: the
+time after the launching clock edge by which the data must be at the port.
+The receiving unit takes *b* as its input delay and the driving unit takes
+the rest of the period, less the setup uncertainty, as its output delay. The
+two budgets of a crossing add up to the period less the uncertainty.
+
+The boundary times are placed along whole paths. A path holds one segment in
+every unit on its way: in the driver from its register to its output, in
+each unit that it runs through from an input to an output, and in the
+receiver from its input to its register. Every unit is timed alone from its
+own netlist (``make synth-<unit>``) for its segments: the worst delay from
+its registers to each output bit, from each input bit to its registers, and
+from each input bit to each output bit whose fan-in holds it. The delay of
+such a pair is taken as the lesser of the worst delay from the input's port
+to the output bit and from the input bit to the output's port. The wiring of
+the top then joins the segments into paths.
+
+Each segment of delay *w* gets its floor *F* plus *s* *w*, where the scale *s*
+is that of the worst path through the bit: the largest scale at which every
+path through the bit still fits between the registers, or the ports of the
+top, at its ends. For a bit that only a driver and a receiver share, with
+logic *u* and *d* on the two sides, this gives
+
+   *b* = *F* + (*P* - 2 *F*) *u* / (*u* + *d*)
+
+where *P* is the period less the setup uncertainty. A segment that two bits
+bound keeps at least its floor plus its delay times the lesser of their two
+scales, so the times of a path never cross. A path through a unit thus gets
+its own share of the period, and a path that misses the clock in the top
+misses it in every unit on its way in the same proportion. When both units of
+every crossing meet their budgets, every path meets the clock in the top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Segment
+     - Floor *F*
+   * - From a register to an output, or through a unit
+     - 150 ps
+   * - From an input to registers
+     - 150 ps
+   * - From an input to a macro pin or to 64 registers or more
+     - 300 ps
+
+The floor is there because layout adds buffers at the ports that synthesis
+does not see. It buffers a unit's input paths for hold, which added about
+50 ps to an input of ``mbp_ctrl``, and it puts a buffer at each port, so the
+path from ``start_i`` to ``walk_read_o`` of ``mbp_vpc``, with 50 ps of logic,
+took about 100 ps in layout. An input that fans out to a macro or a wide
+register array is spread over a buffer tree and long wires. The training
+write into the macros of ``mbp_btb`` and the FTQ entry into the record array
+of ``mbp_mpt`` took 76 ps and 24 ps more in layout than their budgets of
+283 ps and 370 ps, which held the 150 ps floor, so those receivers keep
+300 ps.
 
 Every bit has its own boundary time, because the bits of one port can arrive
 at very different times. The hint fields of an FTQ entry, for example, leave
 ``mbp_fetch_gen`` late in the cycle behind the confidence unit, while other
-fields of the same entry leave a register. The boundary time of a bit comes
-from the top assembled from every unit's own netlist (``make
-synth-<unit>``), so that the paths behind each port are those that the unit
-has when it is laid out alone. The assembly is timed without wires. If the bit
-arrives at *c* and is required at *q*, both counted from the clock edge at the
-registers, the driver's logic takes *u* = *c* and the receiver's takes
-*d* = *P* - *q*, where *P* is the period less the setup uncertainty, and
+fields of the same entry leave a register. Runs of neighbouring bits with the
+same time share one row of the table.
 
-   *b* = *F* + (*P* - 2 *F*) *u* / (*u* + *d*)
-
-with a floor *F* of 150 ps. Each side keeps the floor, and the worst path
-through the bit is scaled to the rest of the period, so each side also keeps
-the share of the slack that its logic takes of the path. The floor is there
-because the layout buffers the receiver's input paths for hold. Those buffers
-added about 50 ps to an input of ``mbp_ctrl`` whose share of the period had
-been about 100 ps, and the input then missed setup. Every segment of a path
-that crosses several units keeps its share of the rest of the period in the
-same way, and a path that misses the clock in the top misses it in every unit
-in the same proportion. Neighbouring bits of a driving port share the time of
-their worst bit where that time lies between the arrival and the required
-time of each of them and within 25 ps of the bit's own time. This keeps the
-table short without giving any bit a time that its own path cannot meet.
-
-The wiring of the assembly comes from a synthesis of the top with every unit
-kept in place, because the top also holds a little logic of its own (the
-assembly of the event counts). The units of that synthesis are not used for
-the budgets, because synthesis passes constants into kept units, so their
-logic can differ from that of the unit synthesized alone.
+The wiring of the top comes from a synthesis of the top with every unit as a
+black box, because the top also holds a little logic of its own (the
+assembly of the event counts).
 
 The ports of the top leave 40% of the period to the logic outside (1,000 ps
-before an input and after an output). A bit that no path of the top crosses
+before an input and after an output). A bit on no path between registers
 carries a constant (``unit_events_i`` of ``mbp_ctrl`` for an event source
 that counts nothing) or is not read on the other side (``upd_o`` of
 ``mbp_conf``, or a field of the FTQ entry that ``mbp_mpt`` ignores). Its
-driver keeps the whole period less the uncertainty, and its receiver has the
-data at the clock edge. A bit that the top leaves out of its netlist is given
-the same times. For hold, every bit is cut at 30 ps, the shortest
+receiver has the data at the clock edge. Its driver keeps the whole period
+less the uncertainty and the floor, or more where a path through the driver
+reaches the bit later with its own floor and logic. For hold, every bit is cut at 30 ps, the shortest
 clock-to-output of a register at the fast corner.
 
 The boundary times count from a register behind its clock tree, so the
@@ -1694,14 +1718,14 @@ synthesized only, with an ideal latency of 100 ps at the slow corner and
 
 ``syn/budgets.tsv`` holds *b* for every bit of every unit port, in runs of
 bits that share it, and for every port of the top. The constraints refuse a
-port bit that has no row. ``make budgets`` synthesizes the top with every
-unit kept in place for its wiring, assembles it with the netlists that ``make
-synth-<unit>`` left for every unit, times every bit of every unit port
-between units and writes the table again. The unit netlists are synthesized
-against the table that they then help to derive, so after a change of the
-table the units are synthesized again and the table derived once more. ``make synth-mbp_top`` is the check of the budgets: a path that fails
-in the top while both of its units meet their budgets is an error of the
-table. The reset vector is static while the block is out of reset and is not
+port bit that has no row. ``make budgets`` synthesizes the wiring of the top,
+times the segments of every unit from the netlist that ``make synth-<unit>``
+left for it and writes the table again (``syn/budgets.py``). The unit
+netlists are synthesized against the table that they then help to derive, so
+after a change of the table the units are synthesized again and the table
+derived once more. ``make synth-mbp_top`` is the check of the budgets: a path
+that fails in the top while every unit on it meets its budgets is an error of
+the table. The reset vector is static while the block is out of reset and is not
 timed, and the reset input is timed from placement on.
 
 Deviations from the plan

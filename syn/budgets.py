@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
-"""Unit port budgets from the synthesized top level"""
+"""Unit port budgets from the segment times of the units and the wiring of the top"""
 
 import argparse
 import json
 import re
 import sys
 from pathlib import Path
+
+import numpy as np
 
 CLOCK_PORT = "clk_i"
 RESET_PORT = "rst_ni"
@@ -14,6 +16,9 @@ PORT = re.compile(r"^\s*(input|output)\b[^;]*?\b(\w+)\s*(?:\[[^\]]*\]\s*)*,?\s*(
 INSTANCE = re.compile(r"^\s*(mbp_\w+)\s*(?:#\s*\(.*?\)\s*)?(u_\w+)\s*\((.*?)\);", re.M | re.S)
 CONNECTION = re.compile(r"\.(\w+)\s*\(\s*([^)]*?)\s*\)")
 NAME = re.compile(r"^(\w+)")
+WIRE = re.compile(r"^\s*(?:input|output|wire)\s*\[(\d+):(\d+)\]\s*(\w+)\s*;", re.M)
+GLUE_INSTANCE = re.compile(r"^\s*(mbp_\w+)\s+(u_\w+)\s*\((.*?)\);", re.M | re.S)
+GLUE_CONNECTION = re.compile(r"\.(\w+)\((.*?)\)(?=\s*[,)]?\s*(?:\.|$))", re.S)
 
 
 class BudgetError(Exception):
@@ -63,75 +68,237 @@ def unit_ports(top, widths):
     return rows
 
 
-def read_crossings(path):
-    """Arrival and required time of every port bit, by port pin and bit"""
-    bits = {}
+def read_glue(path):
+    """Net of every bit of every unit port in the wiring of the top, lowest bit first"""
+    text = Path(path).read_text()
+    vectors = {name: (int(high), int(low)) for high, low, name in WIRE.findall(text)}
+    pins = {}
+    for unit, instance, body in GLUE_INSTANCE.findall(text):
+        for port, expression in GLUE_CONNECTION.findall(body):
+            expression = expression.strip()
+            parts = [part.strip() for part in expression.strip("{} ").split(",")] if expression.startswith("{") else [expression]
+            nets = []
+            for part in parts:
+                if part in vectors:
+                    high, low = vectors[part]
+                    nets.extend(f"{part}[{index}]" for index in range(high, low - 1, -1))
+                elif part:
+                    nets.append(part)
+            pins[(unit, instance, port)] = list(reversed(nets))
+    if not pins:
+        raise BudgetError(f"{path}: no unit instance")
+    return pins
+
+
+def read_segments(path):
+    """Segments of every unit timed alone: launch, capture and through paths by port bit"""
+    launch, capture, through = {}, {}, {}
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
         if not line or line.startswith("#"):
             continue
         fields = line.split("\t")
-        if len(fields) == 4 and fields[3] in ("untimed", "absent"):
-            bits[(fields[0], int(fields[1]))] = (fields[2], fields[3])
-            continue
-        if len(fields) != 5:
-            raise BudgetError(f"{path}:{number}: expected five fields: {line!r}")
-        port, index, net, arrival, required = fields
         try:
-            bits[(port, int(index))] = (net, (float(arrival), float(required)))
+            if fields[0] == "latency":
+                continue
+            if fields[0] == "launch" and len(fields) == 5:
+                launch[(fields[1], fields[2], int(fields[3]))] = float(fields[4])
+            elif fields[0] == "capture" and len(fields) == 7:
+                capture[(fields[1], fields[2], int(fields[3]))] = (float(fields[4]), int(fields[5]), int(fields[6]))
+            elif fields[0] == "through" and len(fields) == 7:
+                key = (fields[1], fields[2], int(fields[3]))
+                through.setdefault(key, []).append((fields[4], int(fields[5]), float(fields[6])))
+            else:
+                raise ValueError
         except ValueError:
-            raise BudgetError(f"{path}:{number}: not a number in {line!r}") from None
-    return bits
+            raise BudgetError(f"{path}:{number}: cannot read {line!r}") from None
+    return launch, capture, through
 
 
-def window(times, latency, whole, floor):
-    """Earliest and latest boundary time of a bit, and the scaled time
+class Graph:
+    """Crossing nets between the fixed times of registers and top ports
 
-    The driver's logic runs from its register behind the clock tree to the
-    arrival, and the receiver's from the required time to the end of the
-    period, so the setup time of the capturing register counts as the
-    receiver's. Each side keeps the floor, and the path is scaled to the rest
-    of the period, so each side keeps the share of the slack that its logic
-    takes of the path, and every segment of a path that crosses several units
-    keeps its share too.
+    Every segment of a path is an edge with a floor and the delay of its logic.
+    The floor is kept whatever the scale, and the logic is scaled.
     """
-    arrival, required = times
-    driver = arrival - latency
-    receiver = whole - (required - latency)
-    if driver + receiver <= 0:
-        raise BudgetError(f"no logic on a path: arrival {arrival}, required {required}")
-    return driver, required - latency, floor + driver * (whole - 2 * floor) / (driver + receiver)
+
+    def __init__(self):
+        self.fixed = {}
+        self.edges = {}
+        self.labels = {}
+
+    def node(self, name, time=None):
+        if time is not None:
+            self.fixed[name] = time
+        return name
+
+    def edge(self, source, target, floor, delay, label):
+        key = (source, target)
+        old = self.edges.get(key)
+        if old is None or floor + delay > old[0] + old[1]:
+            self.edges[key] = (floor, max(delay, 0.0))
+            self.labels[key] = label
+
+    def worst_path(self, node, placed):
+        """Segments of the worst path through a placed node, with their delay and budget"""
+        time, scale = placed[node]
+
+        def when(other):
+            return self.fixed[other] if other in self.fixed else placed[other][0]
+
+        def tightest(candidates):
+            return min(candidates, key=lambda item: item[0]) if candidates else None
+
+        segments = []
+        current = node
+        while current not in self.fixed:
+            step = tightest([
+                (when(current) - when(source) - floor - scale * delay, source)
+                for (source, target), (floor, delay) in self.edges.items()
+                if target == current and (source in self.fixed or source in placed)
+            ])
+            if step is None:
+                break
+            source = step[1]
+            segments.insert(0, (self.labels[(source, current)], self.edges[(source, current)][1], when(current) - when(source)))
+            current = source
+        current = node
+        while current not in self.fixed:
+            step = tightest([
+                (when(target) - when(current) - floor - scale * delay, target)
+                for (source, target), (floor, delay) in self.edges.items()
+                if source == current and (target in self.fixed or target in placed)
+            ])
+            if step is None:
+                break
+            target = step[1]
+            segments.append((self.labels[(current, target)], self.edges[(current, target)][1], when(target) - when(current)))
+            current = target
+        return segments
+
+    def order(self):
+        """Free nodes in an order where every edge runs forward"""
+        free = {node for edge in self.edges for node in edge if node not in self.fixed}
+        incoming = {node: 0 for node in free}
+        outgoing = {}
+        for source, target in self.edges:
+            outgoing.setdefault(source, []).append(target)
+            if target in free and source in free:
+                incoming[target] += 1
+        ready = sorted(node for node in free if incoming[node] == 0)
+        order = []
+        while ready:
+            node = ready.pop()
+            order.append(node)
+            for target in outgoing.get(node, []):
+                if target in free:
+                    incoming[target] -= 1
+                    if incoming[target] == 0:
+                        ready.append(target)
+        if len(order) != len(free):
+            raise BudgetError("the paths between units form a loop")
+        return order
 
 
-def shared_times(bits, drivers, latency, whole, spread, floor):
-    """Boundary time of every timed net, shared by the runs of bits of one driving port
+def scales():
+    """Scales at which the graph is timed, finest around the clock"""
+    values = [-2.0 + 0.05 * index for index in range(50)]
+    values += [0.5 + 0.002 * index for index in range(1000)]
+    values += [2.5 * 1.05**index for index in range(1, 120)]
+    return np.array(values)
 
-    A run shares the time of its worst bit where that lies within the window
-    of every bit and within the spread of each bit's own time.
+
+def solve(graph, latest):
+    """Boundary time and scale of every free node
+
+    At scale s every edge takes its floor plus s times its delay. For each
+    node the earliest time E(s) after its fixed predecessors and the latest
+    time L(s) before its fixed successors are found, and the node is placed at
+    the largest scale at which E(s) <= L(s), where the two meet. That is the
+    scale of the node's worst path, and every edge then keeps its floor plus
+    its delay times the scale of the worse of its two nodes.
     """
-    times = {}
-    for port, width in drivers:
-        run = []
-        for index in range(width + 1):
-            entry = bits.get((port, index)) if index < width else None
-            timed = entry is not None and isinstance(entry[1], tuple) and entry[0] not in times
-            if timed:
-                earliest, latest, scaled = window(entry[1], latency, whole, floor)
-                candidate = run + [(entry[0], latest - earliest, earliest, latest, scaled)]
-                worst = min(candidate, key=lambda item: item[1])[4]
-                if all(low <= worst <= high and abs(worst - own) <= spread for _, _, low, high, own in candidate):
-                    run = candidate
-                    continue
+    grid = scales()
+    order = graph.order()
+    before = {node: [] for node in order}
+    after = {node: [] for node in order}
+    for (source, target), (floor, delay) in graph.edges.items():
+        if target in before:
+            before[target].append((source, floor, delay))
+        if source in after:
+            after[source].append((target, floor, delay))
 
-            # Close the run and start the next
-            if run:
-                worst = min(run, key=lambda item: item[1])[4]
-                for net, *_ in run:
-                    times[net] = worst
-            run = []
-            if timed:
-                earliest, latest, scaled = window(entry[1], latency, whole, floor)
-                run = [(entry[0], latest - earliest, earliest, latest, scaled)]
-    return times
+    early, late = {}, {}
+    for node in order:
+        times = np.full(len(grid), -np.inf)
+        for source, floor, delay in before[node]:
+            start = graph.fixed.get(source)
+            start = early[source] if start is None else start
+            np.maximum(times, start + floor + grid * delay, out=times)
+        early[node] = times
+    for node in reversed(order):
+        times = np.full(len(grid), np.inf)
+        for target, floor, delay in after[node]:
+            end = graph.fixed.get(target)
+            end = late[target] if end is None else end
+            np.minimum(times, end - floor - grid * delay, out=times)
+        late[node] = times
+
+    placed = {}
+    for node in order:
+        first, last = early[node], late[node]
+        if not np.isfinite(first[0]) or not np.isfinite(last[0]):
+            continue
+        fits = np.nonzero(first <= last)[0]
+        if len(fits) == 0:
+            placed[node] = ((first[0] + last[0]) / 2, grid[0])
+            continue
+        index = fits[-1]
+        if index == len(grid) - 1:
+            placed[node] = ((first[index] + last[index]) / 2, np.inf)
+            continue
+        room = last[index] - first[index]
+        over = first[index + 1] - last[index + 1]
+        part = room / (room + over) if room + over > 0 else 0.0
+        placed[node] = (
+            first[index] + part * (first[index + 1] - first[index]),
+            grid[index] + part * (grid[index + 1] - grid[index]),
+        )
+
+    # Settle the rounding of the grid, worst nodes first, against the nodes
+    # already placed
+    settled = {}
+    for node in sorted(placed, key=lambda node: placed[node][1]):
+        time, scale = placed[node]
+        low, high = -np.inf, np.inf
+        for source, floor, delay in before[node]:
+            if source in graph.fixed:
+                low = max(low, graph.fixed[source] + floor + min(scale, 1e3) * delay)
+            elif source in settled:
+                low = max(low, settled[source][0] + floor + min(scale, settled[source][1]) * delay)
+        for target, floor, delay in after[node]:
+            if target in graph.fixed:
+                high = min(high, graph.fixed[target] - floor - min(scale, 1e3) * delay)
+            elif target in settled:
+                high = min(high, settled[target][0] - floor - min(scale, settled[target][1]) * delay)
+        if low <= high:
+            time = min(max(time, low), high)
+        settled[node] = (time, scale)
+
+    # Give a node that no path leaves, because nothing reads it, all of the
+    # period but the floor, or more where a path through its driver reaches
+    # it later with its logic
+    unread = {}
+    for node in order:
+        if node in settled or not np.isfinite(early[node][0]):
+            continue
+        time = latest
+        for source, floor, delay in before[node]:
+            start = graph.fixed.get(source)
+            start = start if start is not None else settled.get(source, unread.get(source, (None,)))[0]
+            if start is not None:
+                time = max(time, start + floor + delay)
+        unread[node] = (time, np.inf)
+    return settled, unread
 
 
 def bit_rows(unit, port, width, values):
@@ -150,7 +317,7 @@ def bit_rows(unit, port, width, values):
 def write_table(args):
     ports, connections = read_top(args.top)
     widths = read_widths(args.ports)
-    bits = read_crossings(args.crossings)
+    launch, capture, through = read_segments(args.segments)
     whole = args.period - args.setup_uncertainty
     external = {"input": args.external, "output": whole - args.external}
     rows = []
@@ -160,49 +327,109 @@ def write_table(args):
         if port == CLOCK_PORT:
             continue
         rows.append(("mbp_top", port, "-", external[direction], args.minimum, "external"))
+    outside = {}
     for unit, instance, port, net in connections:
         if net in ports and port != CLOCK_PORT:
             rows.append((unit, port, "-", external[ports[net]], args.minimum, "external"))
+            outside[(unit, port)] = ports[net]
 
-    # Share one time among the bits of a driving port where the windows of
-    # their paths overlap
+    # Name every crossing net by the driver of its bits
     between = unit_ports(args.top, widths)
-    drivers = [(f"{instance}/{port}", width) for _, instance, port, direction, width in between if direction == "output"]
-    times = shared_times(bits, drivers, args.latency, whole, args.spread, args.floor)
+    glue = read_glue(args.glue)
+    pin_net = {}
+    drivers = {}
+    for unit, instance, port, direction, width in between:
+        nets = glue.get((unit, instance, port))
+        if nets is None or len(nets) != width:
+            raise BudgetError(f"{instance}/{port}: the wiring holds {len(nets or [])} of its {width} bits")
+        for index, net in enumerate(nets):
+            if "'" in net:
+                continue
+            pin_net[(unit, port, index)] = net
+            if direction == "output":
+                drivers[net] = (unit, port, index)
 
-    # Give every bit its time. A bit that no path in the top crosses carries a
-    # constant or is not read there, so its driver keeps the whole period and
-    # its receiver gets the data at the clock edge.
+    # Build the paths: from the driver's registers to its output, from a
+    # receiver's input to its registers, and through a unit from an input to
+    # an output
+    graph = Graph()
+    start = graph.node("registers launch", 0.0)
+    end = graph.node("registers capture", whole)
+    port_in = graph.node("top inputs", external["input"])
+    port_out = graph.node("top outputs", external["output"])
+    wide = set()
+    for (unit, port, index), net in pin_net.items():
+        if net not in drivers:
+            continue
+        if drivers[net] == (unit, port, index):
+            if (unit, port, index) in launch:
+                graph.edge(start, net, args.floor, launch[(unit, port, index)], (unit, "registers", f"{port}[{index}]"))
+            continue
+        if (unit, port, index) in capture:
+            required, registers, macros = capture[(unit, port, index)]
+            floor = args.floor
+            if macros > 0 or registers >= args.wide_registers:
+                floor = args.wide_floor
+                wide.add(net)
+            graph.edge(net, end, floor, whole - required, (unit, f"{port}[{index}]", "registers"))
+    for (unit, port, index), reaches in through.items():
+        if (unit, port) in outside:
+            source = port_in if outside[(unit, port)] == "input" else None
+        else:
+            source = pin_net.get((unit, port, index))
+            source = source if source in drivers else None
+        if source is None:
+            continue
+        for out_port, out_index, delay in reaches:
+            if (unit, out_port) in outside:
+                target = port_out if outside[(unit, out_port)] == "output" else None
+            else:
+                target = pin_net.get((unit, out_port, out_index))
+                target = target if target in drivers else None
+            if target is None or (source in graph.fixed and target in graph.fixed):
+                continue
+            graph.edge(source, target, args.through_floor, delay, (unit, f"{port}[{index}]", f"{out_port}[{out_index}]"))
+    placed, unread = solve(graph, whole - args.floor)
+
+    # Give every bit its time. A bit on no path between registers carries a
+    # constant or is not read on the other side. Its receiver gets the data at
+    # the clock edge, and its driver keeps all of the period but the floor.
     counts = {}
+    worst = {}
     for unit, instance, port, direction, width in between:
         values = []
         for index in range(width):
-            entry = bits.get((f"{instance}/{port}", index))
-            if entry is None:
-                raise BudgetError(f"{instance}/{port}[{index}]: not in the crossings")
-            net, figures = entry
-            if isinstance(figures, tuple):
-                if net not in times:
-                    times[net] = window(figures, args.latency, whole, args.floor)[2]
-                time, source = times[net], "measured"
+            net = pin_net.get((unit, port, index))
+            if net in placed:
+                time, scale = placed[net]
+                source = "measured"
+                worst.setdefault(unit, []).append((scale, port, index))
+            elif net in unread:
+                time, source = unread[net][0], "unread"
             else:
-                time = whole if direction == "output" else 0.0
+                time = whole - args.floor if direction == "output" else 0.0
                 source = "untimed"
-                if figures == "absent":
-                    source = "absent"
             counts[source] = counts.get(source, 0) + 1
             values.append((round(time), args.minimum, source))
         rows.extend(bit_rows(unit, port, width, values))
 
     lines = [
-        "# Generated by syn/budgets.py table from the crossing times that make budgets measured.",
+        "# Generated by syn/budgets.py table from the segment times that make budgets measured.",
         "# unit\tport\tbits\tboundary_max_ps\tboundary_min_ps\tsource",
     ]
     for unit, port, span, time, minimum, source in sorted(rows, key=lambda row: (row[0], row[1], span_low(row[2]))):
         lines.append(f"{unit}\t{port}\t{span}\t{time:.0f}\t{minimum:.0f}\t{source}")
     Path(args.output).write_text("\n".join(lines) + "\n")
+
+    # Report the scale of the worst path of every unit
     summary = ", ".join(f"{count} {source}" for source, count in sorted(counts.items()))
     print(f"budgets: {len(rows)} rows written to {args.output} (bits between units: {summary})")
+    print(f"budgets: {len(graph.edges)} segments, {len(wide)} nets into macros or wide register arrays")
+    for unit in sorted(worst):
+        scale, port, index = min(worst[unit])
+        print(f"budgets: {unit}: worst path through {port}[{index}] at {scale:.3f} times its logic")
+        for (owner, source, target), delay, budget in graph.worst_path(pin_net[(unit, port, index)], placed):
+            print(f"budgets:   {owner}: {source} to {target}, logic {delay:.0f} ps, budget {budget:.0f} ps")
 
 
 def span_low(span):
@@ -218,19 +445,9 @@ def write_glue(args):
     sys.stdout.write(match.group(0) + "\n")
 
 
-def list_ports(args):
-    """Name each unit port between units as a pin of its instance, with its width"""
-    for _, instance, port, _, width in unit_ports(args.top, read_widths(args.ports)):
-        print(f"{instance}/{port}\t{width}")
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
-    ports = commands.add_parser("ports", help="list the unit ports between units")
-    ports.add_argument("top")
-    ports.add_argument("ports")
-    ports.set_defaults(run=list_ports)
     glue = commands.add_parser("glue", help="write the top module of a netlist alone")
     glue.add_argument("netlist")
     glue.add_argument("top")
@@ -238,15 +455,17 @@ def main():
     table = commands.add_parser("table", help="write the budget table")
     table.add_argument("top")
     table.add_argument("ports")
+    table.add_argument("glue")
     table.add_argument("output")
-    table.add_argument("--crossings", required=True)
     table.add_argument("--period", type=float, default=2500)
     table.add_argument("--setup-uncertainty", type=float, default=50)
     table.add_argument("--external", type=float, default=1000)
     table.add_argument("--minimum", type=float, default=30)
-    table.add_argument("--latency", type=float, default=100)
-    table.add_argument("--spread", type=float, default=25)
+    table.add_argument("--segments", required=True)
     table.add_argument("--floor", type=float, default=150)
+    table.add_argument("--through-floor", type=float, default=150)
+    table.add_argument("--wide-floor", type=float, default=300)
+    table.add_argument("--wide-registers", type=int, default=64)
     table.set_defaults(run=write_table)
     args = parser.parse_args()
     try:

@@ -66,23 +66,34 @@ set_clock_latency $tree_latency [get_clocks core_clock]
 # and for every port of the top. The receiving unit takes the boundary time
 # as its input delay, and the driving unit gets the rest of the period, less
 # the setup uncertainty, as its output delay. The two budgets of a crossing
-# add up to the period less the uncertainty, so both units pass only if the
-# path in the top can.
+# add up to the period less the uncertainty.
 #
-# The boundary time of a bit comes from the worst path through it in the top
-# assembled from the units' own netlists. Each side of the crossing keeps a
-# floor of 150 ps, and the path is scaled to the rest of the period, so that
-# each side also keeps the share of the slack that its logic takes of it.
-# Neighbouring bits of a port share one time only where it lies between the
-# arrival and the required time of each of them, so a bit that arrives much
-# later than the others of its port (the hint fields of an FTQ entry) gets
-# its own. A bit that no path of the top crosses carries a constant or is not
-# read there, so its driver keeps the whole period and its receiver has the
-# data at the clock edge (syn/budgets.py).
+# The times are placed along whole paths (syn/budgets.py). A path from a
+# register to a register holds one segment in each unit on its way: the
+# driver from its register to its output, each unit that the path runs
+# through from an input to an output, and the receiver from its input to its
+# register. Every unit is timed alone for its segments, and each input bit is
+# paired with the output bits whose fan-in holds it. Each segment keeps a
+# floor of 150 ps and its logic times one scale for the path, the scale at
+# which the worst path through the bit just fits the period. A path through a
+# unit so gets its own share of the period, with the floor for the logic
+# inside, and when every unit meets its budgets the path meets the clock in
+# the top. A bit on no path carries a constant or is not read on the other
+# side. Its receiver has the data at the clock edge, and its driver keeps all
+# of the period but the floor, or more where a path through the driver
+# reaches the bit later with its own floor and logic.
 #
-# The floor is there because the layout buffers a receiver's input paths for
-# hold. The buffers added about 50 ps to them in mbp_ctrl, and an input left
-# with about 100 ps of the period then missed setup.
+# The floor is there because the layout buffers a unit's input paths for hold
+# and puts a buffer at its ports. The buffers added about 50 ps to an input of
+# mbp_ctrl, and the path from start_i to walk_read_o of mbp_vpc, with 50 ps of
+# logic, took about 100 ps in layout.
+#
+# A receiver whose input bit reaches a macro pin, or 64 registers or more,
+# keeps a floor of 300 ps instead, because the layout spreads that net over a
+# buffer tree and long wires. The training write into the macros of mbp_btb
+# and the FTQ entry into the record array of mbp_mpt took 76 ps and 24 ps more
+# in layout than their budgets of 283 ps and 370 ps, which held the 150 ps
+# floor.
 #
 # The minimum boundary time is the shortest clock-to-output of a register at
 # the fast corner, and it splits hold in the same way. Both times count from
