@@ -1688,8 +1688,8 @@ that counts nothing) or is not read on the other side (``upd_o`` of
 ``mbp_conf``, or a field of the FTQ entry that ``mbp_mpt`` ignores). Its
 receiver has the data at the clock edge. Its driver keeps the whole period
 less the uncertainty and the floor, or more where a path through the driver
-reaches the bit later with its own floor and logic. For hold, every bit is cut at 30 ps, the shortest
-clock-to-output of a register at the fast corner.
+reaches the bit later with its own floor and logic. For hold, every bit is
+cut at 30 ps, the shortest clock-to-output of a register at the fast corner.
 
 The boundary times count from a register behind its clock tree, so the
 constraints add the clock tree latency *L* of the unit to them. Each unit is
@@ -1718,14 +1718,18 @@ synthesized only, with an ideal latency of 100 ps at the slow corner and
 
 ``syn/budgets.tsv`` holds *b* for every bit of every unit port, in runs of
 bits that share it, and for every port of the top. The constraints refuse a
-port bit that has no row. ``make budgets`` synthesizes the wiring of the top,
-times the segments of every unit from the netlist that ``make synth-<unit>``
-left for it and writes the table again (``syn/budgets.py``). The unit
-netlists are synthesized against the table that they then help to derive, so
-after a change of the table the units are synthesized again and the table
-derived once more. ``make synth-mbp_top`` is the check of the budgets: a path
-that fails in the top while every unit on it meets its budgets is an error of
-the table. The reset vector is static while the block is out of reset and is not
+port bit that has no row. ``make budgets`` synthesizes the wiring of the
+top, times the segments of every unit from the netlist that ``make
+synth-<unit>`` left for it and writes the table again (``syn/budgets.py``).
+The unit netlists are synthesized against the table that they then help to
+derive, so after a change of the table the units are synthesized again and
+the table derived once more. ``make budgets`` prints, for every unit, the
+scale of its worst path and the segments of that path. A scale below 1 means
+that the logic of the path, with its floors, does not fit the period, and a
+segment with more logic than its floor divided by 1 - *s* gets less than its
+logic. ``make synth-mbp_top`` is the check of the budgets: a path that fails
+in the top while every unit on it meets its budgets is an error of the
+table. The reset vector is static while the block is out of reset and is not
 timed, and the reset input is timed from placement on.
 
 Deviations from the plan
