@@ -111,6 +111,7 @@ foreach block $::env(CROSSINGS_UNITS) {
           incr registers
         }
       }
+      # Give the latest boundary time that the unit's registers accept
       set receiver [expr {$required - $latency - [dict get $drive $name]}]
       puts $out [join [list capture $unit {*}[port_bit $name] [format %.1f $receiver] $registers $macros] \t]
     }
