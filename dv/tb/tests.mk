@@ -593,3 +593,89 @@ top_mp_throughput_seed3_TOP := tb_top
 top_mp_throughput_seed3_FILES := dv/tb/tb.f
 top_mp_throughput_seed3_SEED := 3
 top_mp_throughput_seed3_ARGS := +test=mp_throughput
+
+# Walk queue, walk abort and waiting-entry tests on further seeds
+
+TESTS += top_vpc_queue_seed2
+top_vpc_queue_seed2_TOP := tb_top
+top_vpc_queue_seed2_FILES := dv/tb/tb.f
+top_vpc_queue_seed2_SEED := 2
+top_vpc_queue_seed2_ARGS := +test=vpc_queue
+
+TESTS += top_vpc_queue_seed3
+top_vpc_queue_seed3_TOP := tb_top
+top_vpc_queue_seed3_FILES := dv/tb/tb.f
+top_vpc_queue_seed3_SEED := 3
+top_vpc_queue_seed3_ARGS := +test=vpc_queue
+
+TESTS += top_vpc_walk_flush_seed2
+top_vpc_walk_flush_seed2_TOP := tb_top
+top_vpc_walk_flush_seed2_FILES := dv/tb/tb.f
+top_vpc_walk_flush_seed2_SEED := 2
+top_vpc_walk_flush_seed2_ARGS := +test=vpc_walk_flush
+
+TESTS += top_vpc_walk_flush_seed3
+top_vpc_walk_flush_seed3_TOP := tb_top
+top_vpc_walk_flush_seed3_FILES := dv/tb/tb.f
+top_vpc_walk_flush_seed3_SEED := 3
+top_vpc_walk_flush_seed3_ARGS := +test=vpc_walk_flush
+
+TESTS += top_vpc_wait_seed4
+top_vpc_wait_seed4_TOP := tb_top
+top_vpc_wait_seed4_FILES := dv/tb/tb.f
+top_vpc_wait_seed4_SEED := 4
+top_vpc_wait_seed4_ARGS := +test=vpc_wait
+
+TESTS += top_vpc_wait_seed5
+top_vpc_wait_seed5_TOP := tb_top
+top_vpc_wait_seed5_FILES := dv/tb/tb.f
+top_vpc_wait_seed5_SEED := 5
+top_vpc_wait_seed5_ARGS := +test=vpc_wait
+
+TESTS += top_vpc_repair_wait_slot2_seed2
+top_vpc_repair_wait_slot2_seed2_TOP := tb_top
+top_vpc_repair_wait_slot2_seed2_FILES := dv/tb/tb.f
+top_vpc_repair_wait_slot2_seed2_SEED := 2
+top_vpc_repair_wait_slot2_seed2_ARGS := +test=vpc_repair_wait +winner=2
+
+TESTS += top_vpc_repair_wait_slot2_seed3
+top_vpc_repair_wait_slot2_seed3_TOP := tb_top
+top_vpc_repair_wait_slot2_seed3_FILES := dv/tb/tb.f
+top_vpc_repair_wait_slot2_seed3_SEED := 3
+top_vpc_repair_wait_slot2_seed3_ARGS := +test=vpc_repair_wait +winner=2
+
+TESTS += top_vpc_repair_wait_slot4_seed2
+top_vpc_repair_wait_slot4_seed2_TOP := tb_top
+top_vpc_repair_wait_slot4_seed2_FILES := dv/tb/tb.f
+top_vpc_repair_wait_slot4_seed2_SEED := 2
+top_vpc_repair_wait_slot4_seed2_ARGS := +test=vpc_repair_wait +winner=4
+
+TESTS += top_vpc_repair_wait_slot4_seed3
+top_vpc_repair_wait_slot4_seed3_TOP := tb_top
+top_vpc_repair_wait_slot4_seed3_FILES := dv/tb/tb.f
+top_vpc_repair_wait_slot4_seed3_SEED := 3
+top_vpc_repair_wait_slot4_seed3_ARGS := +test=vpc_repair_wait +winner=4
+
+TESTS += top_vpc_flush_wait_seed2
+top_vpc_flush_wait_seed2_TOP := tb_top
+top_vpc_flush_wait_seed2_FILES := dv/tb/tb.f
+top_vpc_flush_wait_seed2_SEED := 2
+top_vpc_flush_wait_seed2_ARGS := +test=vpc_flush_wait
+
+TESTS += top_vpc_flush_wait_seed3
+top_vpc_flush_wait_seed3_TOP := tb_top
+top_vpc_flush_wait_seed3_FILES := dv/tb/tb.f
+top_vpc_flush_wait_seed3_SEED := 3
+top_vpc_flush_wait_seed3_ARGS := +test=vpc_flush_wait
+
+TESTS += top_vpc_off_wait_seed2
+top_vpc_off_wait_seed2_TOP := tb_top
+top_vpc_off_wait_seed2_FILES := dv/tb/tb.f
+top_vpc_off_wait_seed2_SEED := 2
+top_vpc_off_wait_seed2_ARGS := +test=vpc_off_wait
+
+TESTS += top_vpc_off_wait_seed3
+top_vpc_off_wait_seed3_TOP := tb_top
+top_vpc_off_wait_seed3_FILES := dv/tb/tb.f
+top_vpc_off_wait_seed3_SEED := 3
+top_vpc_off_wait_seed3_ARGS := +test=vpc_off_wait
