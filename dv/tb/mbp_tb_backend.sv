@@ -55,6 +55,12 @@ module mbp_tb_backend
   logic                            trap_in_stream = 1'b0;
   longint                          stream_traps = 0;
 
+  // A mispredicted branch at the head of the ROB that ends its block as fetched is resolved in
+  // the cycle it retires, in this share of the cases where it is ready. A branch inside its
+  // block is left alone, because its retirement would name an end that the block has not yet.
+  int unsigned                     head_resolve_percent = 0;
+  longint                          head_resolves = 0;
+
   // Redirect requested by the test for the next step, with its flush kind
   logic                            redirect_wanted = 1'b0;
   flush_kind_e                     redirect_wanted_flush = FlushNone;
@@ -453,6 +459,54 @@ module mbp_tb_backend
     if (cut_now) last_last = 1'b1;
   endfunction
 
+  // Repair at a mispredicted branch: squash what is younger, stream the wrong path, restart
+  function automatic void repair_at(input int winner);
+    tb_insn_t x;
+    tb_insn_t killed[$];
+    x = rob[winner];
+    rob[winner].last = 1'b1;
+    rob[winner].pred_next = x.next;
+    rob[winner].pred_taken = x.taken;
+    squash_after(winner, killed);
+    if (x.dec.btype == BrCond) start_stream(x, killed);
+    if (x.on_path) begin
+      path_mispredicts++;
+      refetch_from = cycle;
+      on_path = 1'b1;
+      path_next = x.tidx + 1;
+      if (path_repairs_at.exists(x.pc)) path_repairs_at[x.pc]++;
+      else path_repairs_at[x.pc] = 1;
+      path_repair_records[x.pc].push_back(x.tidx);
+      if (x.dec.btype inside {BrInd, BrICall}) path_indirect_mispredicts++;
+    end else begin
+      wrong_mispredicts++;
+    end
+    restart_now = '0;
+    restart_now.valid = 1'b1;
+    restart_now.request = cycle;
+    restart_now.idx_valid = 1'b1;
+    restart_now.idx = x.ftq_idx + 1'b1;
+    restart_now.pc_valid = 1'b1;
+    restart_now.pc = x.next;
+    restart_now.check_history = x.on_path;
+    restart_now.taken = x.on_path ? taken_after[x.tidx] : 0;
+    restart_now.first = epoch_taken;
+    restart_now.timed = 1'b1;
+
+    // Send one squashed branch of the same block again later, which must be ignored
+    if (late_resolve_percent != 0 && $urandom_range(99) < late_resolve_percent) begin
+      foreach (killed[k]) begin
+        if (killed[k].block_seq == x.block_seq && killed[k].dec.branch) begin
+          late = resolve_of(killed[k]);
+          late.mispredict = 1'b1;
+          late.taken = !late.taken;
+          late_cycle = cycle + 1 + $urandom_range(1);
+          break;
+        end
+      end
+    end
+  endfunction
+
   // One cycle of the back end
   task automatic step();
     resolve_t [ResolveWidth-1:0] res;
@@ -466,8 +520,8 @@ module mbp_tb_backend
     int lane;
     flush_kind_e trap_flush;
     tb_insn_t x;
-    tb_insn_t killed[$];
     logic stop;
+    logic head_repair;
     int why_short;
 
     res = '0;
@@ -514,6 +568,21 @@ module mbp_tb_backend
       redirect_request = 1'b0;
       stop = 1'b1;
     end
+    // Resolve a mispredicted head branch in its retirement cycle, which commits its block
+    head_repair = 1'b0;
+    if (!stop && retire_enable && head_resolve_percent != 0 && rob.size() != 0 &&
+        retire_next < path_pc.size() - 1 && eligible(
+            0
+        ) && rob[0].last && rob[0].mispredict && rob[0].on_path && $urandom_range(
+            99
+        ) < head_resolve_percent) begin
+      res[0] = resolve_of(rob[0]);
+      rob[0].resolved = 1'b1;
+      repair_at(0);
+      head_repair = 1'b1;
+      head_resolves++;
+    end
+
     count = 0;
     lane = 0;
     why_short = 4;
@@ -592,7 +661,7 @@ module mbp_tb_backend
           res[k].taken = !res[k].taken;
         end
       end
-    end else begin
+    end else if (!head_repair) begin
       pick_resolves(picked);
       winner = -1;
       foreach (picked[k]) begin
@@ -617,50 +686,7 @@ module mbp_tb_backend
         );
 
       // Repair at the oldest mispredict
-      if (winner >= 0) begin
-        x = rob[winner];
-        rob[winner].last = 1'b1;
-        rob[winner].pred_next = x.next;
-        rob[winner].pred_taken = x.taken;
-        squash_after(winner, killed);
-        if (x.dec.btype == BrCond) start_stream(x, killed);
-        if (x.on_path) begin
-          path_mispredicts++;
-          refetch_from = cycle;
-          on_path = 1'b1;
-          path_next = x.tidx + 1;
-          if (path_repairs_at.exists(x.pc)) path_repairs_at[x.pc]++;
-          else path_repairs_at[x.pc] = 1;
-          path_repair_records[x.pc].push_back(x.tidx);
-          if (x.dec.btype inside {BrInd, BrICall}) path_indirect_mispredicts++;
-        end else begin
-          wrong_mispredicts++;
-        end
-        restart_now = '0;
-        restart_now.valid = 1'b1;
-        restart_now.request = cycle;
-        restart_now.idx_valid = 1'b1;
-        restart_now.idx = x.ftq_idx + 1'b1;
-        restart_now.pc_valid = 1'b1;
-        restart_now.pc = x.next;
-        restart_now.check_history = x.on_path;
-        restart_now.taken = x.on_path ? taken_after[x.tidx] : 0;
-        restart_now.first = epoch_taken;
-        restart_now.timed = 1'b1;
-
-        // Send one squashed branch of the same block again later, which must be ignored
-        if (late_resolve_percent != 0 && $urandom_range(99) < late_resolve_percent) begin
-          foreach (killed[k]) begin
-            if (killed[k].block_seq == x.block_seq && killed[k].dec.branch) begin
-              late = resolve_of(killed[k]);
-              late.mispredict = 1'b1;
-              late.taken = !late.taken;
-              late_cycle = cycle + 1 + $urandom_range(1);
-              break;
-            end
-          end
-        end
-      end
+      if (winner >= 0) repair_at(winner);
 
       // Resolve a squashed branch again on purpose
       if (late_cycle == cycle) begin

@@ -240,6 +240,7 @@ module tb_top;
   longint      hints_wrong = 0;
 
   `include "mbp_tb_walk_cases.svh"
+  `include "mbp_tb_meet_cases.svh"
 
   // ---------------------------------------------------------------------------
   // One cycle of the models
@@ -324,6 +325,7 @@ module tb_top;
         if (events[NumEvents-1-23]) refuse_train_pulses++;
       end
       walk_cases_step();
+      meet_cases_step();
       if (label.exists("dispatch")) begin
         watch_walks();
         track_walk();
@@ -2413,6 +2415,14 @@ module tb_top;
       "vpc_repair_wait": test_vpc_repair_wait();
       "vpc_flush_wait": test_vpc_flush_wait();
       "vpc_off_wait": test_vpc_off_wait();
+      "meet_commit_repair": test_meet_commit_repair();
+      "meet_repair_transfer": test_meet_repair_transfer();
+      "meet_enables": test_meet_enables();
+      "meet_starve": test_meet_starve();
+      "meet_mpp_clear": test_meet_mpp_clear();
+      "meet_flush_clear": test_meet_flush_clear();
+      "meet_flush_episode": test_meet_flush_episode();
+      "meet_vpc_write": test_meet_vpc_write();
       "mp_dr09": test_mp_dr09();
       "mp_dr10": test_mp_dr10();
       "mp_older": test_mp_older();

@@ -679,3 +679,53 @@ top_vpc_off_wait_seed3_TOP := tb_top
 top_vpc_off_wait_seed3_FILES := dv/tb/tb.f
 top_vpc_off_wait_seed3_SEED := 3
 top_vpc_off_wait_seed3_ARGS := +test=vpc_off_wait
+
+# Requests that meet
+
+TESTS += top_meet_commit_repair
+top_meet_commit_repair_TOP := tb_top
+top_meet_commit_repair_FILES := dv/tb/tb.f
+top_meet_commit_repair_SEED := 1
+top_meet_commit_repair_ARGS := +test=meet_commit_repair
+
+TESTS += top_meet_repair_transfer
+top_meet_repair_transfer_TOP := tb_top
+top_meet_repair_transfer_FILES := dv/tb/tb.f
+top_meet_repair_transfer_SEED := 1
+top_meet_repair_transfer_ARGS := +test=meet_repair_transfer
+
+TESTS += top_meet_enables
+top_meet_enables_TOP := tb_top
+top_meet_enables_FILES := dv/tb/tb.f
+top_meet_enables_SEED := 1
+top_meet_enables_ARGS := +test=meet_enables
+
+TESTS += top_meet_starve
+top_meet_starve_TOP := tb_top
+top_meet_starve_FILES := dv/tb/tb.f
+top_meet_starve_SEED := 1
+top_meet_starve_ARGS := +test=meet_starve
+
+TESTS += top_meet_mpp_clear
+top_meet_mpp_clear_TOP := tb_top
+top_meet_mpp_clear_FILES := dv/tb/tb.f
+top_meet_mpp_clear_SEED := 1
+top_meet_mpp_clear_ARGS := +test=meet_mpp_clear
+
+TESTS += top_meet_flush_clear
+top_meet_flush_clear_TOP := tb_top
+top_meet_flush_clear_FILES := dv/tb/tb.f
+top_meet_flush_clear_SEED := 1
+top_meet_flush_clear_ARGS := +test=meet_flush_clear
+
+TESTS += top_meet_flush_episode
+top_meet_flush_episode_TOP := tb_top
+top_meet_flush_episode_FILES := dv/tb/tb.f
+top_meet_flush_episode_SEED := 1
+top_meet_flush_episode_ARGS := +test=meet_flush_episode
+
+TESTS += top_meet_vpc_write
+top_meet_vpc_write_TOP := tb_top
+top_meet_vpc_write_FILES := dv/tb/tb.f
+top_meet_vpc_write_SEED := 1
+top_meet_vpc_write_ARGS := +test=meet_vpc_write
