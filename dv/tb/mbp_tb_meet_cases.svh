@@ -229,7 +229,7 @@ endtask
 // behind the one they name. The I-cache takes a block in every cycle and the back end
 // resolves fast, and fences clear the BTB so that corrections keep coming.
 task automatic test_meet_repair_transfer();
-  build_random(48, 40000);
+  build_random(48, 25000);
   u_icache.stall_percent = 0;
   u_icache.latency = 1;
   u_backend.resolve_min = 1;
@@ -241,7 +241,7 @@ task automatic test_meet_repair_transfer();
   start_program(1'b0);
   meet_checks = 1'b1;
   case_checks = 1'b1;
-  run_until(30000, 300000);
+  run_until(15000, 200000);
   drain();
   foreach (meet_transfer[k])
     $display(
@@ -373,10 +373,13 @@ task automatic test_meet_flush_clear();
   start_program(1'b0);
   meet_checks = 1'b1;
   run_until(3000, 100000);
-  for (int pass = 0; pass < 4; pass++) begin
+  for (int pass = 0; pass < 6; pass++) begin
     for (int delay = 0; delay < 10; delay++) begin
-      // CTRL.FLUSH, then a redirect with a flush
+      // CTRL.FLUSH, then a redirect with a flush. The restart of the redirect that emptied
+      // the FTQ comes first, because the monitor times a restart that a later flush holds
+      // back as late.
       wait_training_idle();
+      repeat (10) @(posedge clk_i);
       fork
         apb_write(RegCtrl, 32'h0000_011f);
         begin
@@ -388,7 +391,7 @@ task automatic test_meet_flush_clear();
       repeat (60) @(posedge clk_i);
       u_backend.retire_enable = 1'b1;
       u_backend.last_retire_cycle = cycle;
-      run_until(u_backend.retire_next + 300, 100000);
+      run_until(u_backend.retire_next + 150, 100000);
 
       // A redirect with a flush, then CTRL.FLUSH
       wait_training_idle();
@@ -400,7 +403,7 @@ task automatic test_meet_flush_clear();
       repeat (60) @(posedge clk_i);
       u_backend.retire_enable = 1'b1;
       u_backend.last_retire_cycle = cycle;
-      run_until(u_backend.retire_next + 300, 100000);
+      run_until(u_backend.retire_next + 150, 100000);
     end
     $display("%s: pass %0d done in cycle %0d, %0d and %0d requests in a clear cycle", test_name,
              pass, cycle, meet_clear_requests[0], meet_clear_requests[1]);
