@@ -704,10 +704,10 @@ Tests are registered in ``dv/tests.mk`` and ``dv/tb/tests.mk`` and run with
 fixed seeds by ``make test``. Every test whose stimulus is drawn at random
 runs on at least three fixed seeds under both simulators. ``top_random``
 has its three seeds in ``top_random_1`` to ``top_random_3``. Every
-``top_vpc_*`` test but ``top_vpc_walk_flush`` and ``top_vpc_queue``, the
-seven merge-point tests below, the two interpreter
+``top_vpc_*`` test, the seven merge-point tests below, the two interpreter
 traces and ``top_dr03_random_start`` are registered again with the suffixes
-``_seed2`` and ``_seed3``.
+``_seed2`` and ``_seed3``, except ``top_vpc_wait``, whose further seeds are
+``_seed2`` to ``_seed5``. The ``top_meet_*`` tests run on seed 1 only.
 
 .. list-table::
    :header-rows: 1
@@ -760,6 +760,54 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
    * - ``top_random_1`` to ``top_random_3``
      - Random programs with backpressure, redirects, flushes, context changes
        and resets under traffic
+   * - ``top_meet_commit_repair``
+     - A mispredicted branch that ends its block as fetched resolves in the
+       cycle it retires, so the block commits in the cycle of its own repair.
+       The back end's ``head_resolve_percent`` setting does this, and slow
+       resolves (12 to 24 cycles) bring the branches to the head unresolved.
+       It needs 100 such commits, 20 of them at conditional branches and 5 at
+       other branches.
+   * - ``top_meet_repair_transfer``
+     - Random programs with an I-cache that takes a block in every cycle,
+       resolves after 1 to 6 cycles, and traps and fences that keep
+       corrections coming. It counts mispredicting resolves, corrections and
+       redirects in a cycle in which the fetch port transfers a block, which
+       always lies behind the entry that they name, and needs 100, 20 and 5
+       of them. The waiting-entry checks of ``top_vpc_repair_wait_slot2`` are
+       on, and nothing may be offered in the cycle after a redirect.
+   * - ``top_meet_enables``
+     - ``CTRL.UBTB_EN``, ``TAGE_EN`` and ``RAS_EN`` each cleared and set again
+       50 times at random points of a random program, one bit per phase, so
+       that a mismatch names its bit. Each bit needs 15 clears and 15 sets in
+       a cycle in which the back end holds unretired blocks, and 3 changes in
+       a cycle in which a lookup is also issued. Each phase prints its
+       testbench errors and model mismatches.
+   * - ``top_meet_starve``
+     - ``TRAIN.STARVE`` rewritten 360 times with 0, 1, 2, 5, 16 and 255 under
+       a random program. It needs 200 writes that take effect while training
+       is busy (``train_idle`` of ``mbp_top`` low) and a training steal.
+   * - ``top_meet_mpp_clear``
+     - ``CTRL.MPP_EN`` cleared while the model holds a live merge-point
+       episode and set again 20 to 150 cycles later, on the hammocks of
+       ``top_mp_context``. It needs 30 clears with an episode live, and
+       prints the merges found while the bit was clear.
+   * - ``top_meet_flush_clear``
+     - A flush requested in the clear cycle of another. With training idle
+       and the FTQ empty, a ``CTRL.FLUSH`` write is followed by a redirect of
+       kind ``FlushSfence``, and a redirect of kind ``FlushFencei`` by a
+       ``CTRL.FLUSH`` write, over ten delays. Every request that arrives in a
+       clear cycle must be followed by a clear of its own within 20,000
+       cycles. It needs three requests of each kind in a clear cycle.
+   * - ``top_meet_flush_episode``
+     - ``CTRL.FLUSH`` written while the model holds a live episode, on the
+       hammocks of ``top_mp_context``. It needs 15 clears that end a live
+       episode.
+   * - ``top_meet_vpc_write``
+     - ``CTRL`` (the other enables and ``UPDATE_MAX``, with ``VPC_EN`` kept
+       set), ``LATENCY``, ``HINT`` and ``TRAIN`` written at swept delays
+       after the dispatch walk's lookup, on the program of ``top_vpc_wait``
+       with the waiting-entry checks on. It needs a write of each register
+       in walk cycles 1 to 5.
    * - ``top_trace_*``
      - The five RISC-V programs, with the training drop rate (below 1% needed
        on the threaded-code interpreter, DR-13)
