@@ -1038,6 +1038,12 @@ saturates at 100 is reached by ``top_mp_window``, and an older mispredict
 while the wrong-path buffer fills by ``top_mp_older_mispredict``.
 ``wpb_unit`` reaches both in the buffer alone.
 
+The interface guide (*Requests that meet*, *Context flush*) gives the outcome
+of a flush requested in the clear cycle of another and of a context flush
+with a live episode, which the clear ends. It gives none for the other cases
+of the ``top_meet_*`` tests, and there the reference model's outcome is the
+expected one.
+
 Each merge-point test requires a least count of its case, taken from the
 model or the back end, and prints it. The counts are coverage floors, not
 targets. Every merge-point test also runs on seeds 2 and 3.
