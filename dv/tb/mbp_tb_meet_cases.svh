@@ -199,7 +199,8 @@ endtask
 
 // A mispredicted branch at the head of the back end resolves in the cycle it retires, so
 // its block commits in the cycle of its own repair. Slow resolves keep branches unresolved
-// until they reach the head.
+// until they reach the head. The run stops at its first testbench error, because the back
+// end cannot follow the true path once a restart goes astray.
 task automatic test_meet_commit_repair();
   longint total;
   build_random(48, 40000);
@@ -209,7 +210,12 @@ task automatic test_meet_commit_repair();
   u_backend.head_resolve_percent = 100;
   start_program(1'b0);
   meet_checks = 1'b1;
-  run_until(30000, 300000);
+  while (u_backend.retire_next < 30000 && error_count == 0) begin
+    run_until(u_backend.retire_next + 1000, 20000);
+    $display("%s: cycle %0d, %0d retired, %0d commits in the cycle of their mispredict", test_name,
+             cycle, u_backend.retire_next, u_backend.head_resolves);
+  end
+  if (error_count != 0) $display("%s: stopped at the first error in cycle %0d", test_name, cycle);
   drain();
   total = 0;
   foreach (meet_commit_repair[t]) total += meet_commit_repair[t];
