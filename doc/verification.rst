@@ -766,7 +766,8 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
        The back end's ``head_resolve_percent`` setting does this, and slow
        resolves (12 to 24 cycles) bring the branches to the head unresolved.
        It needs 100 such commits, 20 of them at conditional branches and 5 at
-       other branches.
+       other branches, and it stops at its first testbench error, because the
+       back end cannot follow the true path after a restart goes astray.
    * - ``top_meet_repair_transfer``
      - Random programs with an I-cache that takes a block in every cycle,
        resolves after 1 to 6 cycles, and traps and fences that keep
