@@ -53,8 +53,9 @@ KNOWN_FAIL += top_meet_commit_repair
 # target, also more than 100 cycles after the write. CTRL.UBTB_EN moves cleanly.
 KNOWN_FAIL += top_meet_enables
 
-# Seeds 2 and 3 of top_vpc_flush_wait: the model reports a training write to
-# RAM 17, bank 1, row 240 in a cycle in which a prediction walk reads that bank
+# Seeds 2 and 3 of top_vpc_flush_wait: the model reports a BTB training write
+# (its RAM 17) to bank 1, row 240 in a cycle in which a prediction walk reads
+# that bank
 # (seed 2 in cycles 32,096, 55,945 and 92,968, seed 3 in cycle 53,183). The
 # interface guide has training wait in that case. Seed 1 passes.
 KNOWN_FAIL += top_vpc_flush_wait_seed2 top_vpc_flush_wait_seed3
