@@ -103,21 +103,14 @@ module mbp_vpc
     end
   end
 
-  // Give the lanes to the walk first, so the lookup's slot-1 read never delays it
+  // Give the lanes to the walk first, so the lookup's slot-1 read never delays it. A slot-1 read
+  // comes only while no walk runs or starts, so the payload is picked from registers and the
+  // start valid, and the late read request drives the valid bit alone.
   always_comb begin
     count_t slot;
     vpc_lookup_o = '0;
     slot         = '0;
-    if (!pair_read && s1_read_i) begin
-      vpc_lookup_o.valid[1] = 1'b1;
-      vpc_lookup_o.slot[1]  = slot_t'(1);
-      vpc_lookup_o.region   = lookup_i.region;
-      vpc_lookup_o.offset   = s1_offset_i;
-      vpc_lookup_o.bank     = lookup_i.bank;
-      vpc_lookup_o.hist     = lookup_i.hist;
-      vpc_lookup_o.asid     = lookup_i.asid;
-      vpc_lookup_o.priv     = lookup_i.priv;
-    end else begin
+    if (active_q || start_i.valid) begin
       vpc_lookup_o.region = active_q ? region_q : start_i.region;
       vpc_lookup_o.offset = active_q ? offset_q : start_i.offset;
       vpc_lookup_o.bank   = read_bank;
@@ -128,11 +121,18 @@ module mbp_vpc
       // Even slots go to lane 0 and odd ones to lane 1
       for (int i = 0; i < NumLanes; i++) begin
         slot = read_from + count_t'(i);
-        if (pair_read && (slot < SlotEnd)) begin
-          vpc_lookup_o.valid[slot[0]] = 1'b1;
-          vpc_lookup_o.slot[slot[0]]  = slot_t'(slot);
-        end
+        vpc_lookup_o.slot[slot[0]] = slot_t'(slot);
+        if (pair_read && (slot < SlotEnd)) vpc_lookup_o.valid[slot[0]] = 1'b1;
       end
+    end else begin
+      vpc_lookup_o.valid[1] = s1_read_i;
+      vpc_lookup_o.slot[1]  = slot_t'(1);
+      vpc_lookup_o.region   = lookup_i.region;
+      vpc_lookup_o.offset   = s1_offset_i;
+      vpc_lookup_o.bank     = lookup_i.bank;
+      vpc_lookup_o.hist     = lookup_i.hist;
+      vpc_lookup_o.asid     = lookup_i.asid;
+      vpc_lookup_o.priv     = lookup_i.priv;
     end
   end
 
@@ -370,6 +370,7 @@ module mbp_vpc
   `MBP_ASSERT_NEVER(StartActWhileActive, start_act_i && active_q, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(S1ReadWithWalkRead, s1_read_i && pair_read, clk_i, rst_ni)
   `MBP_ASSERT(S1ReadNeedsWant, s1_read_i |-> s1_want_i, clk_i, rst_ni)
+  `MBP_ASSERT(S1ReadWithoutWalk, s1_read_i |-> !active_q && !start_i.valid, clk_i, rst_ni)
   `MBP_ASSERT(StartActNeedsStart, start_act_i |-> start_i.valid, clk_i, rst_ni)
   `MBP_ASSERT(OneWinner, $onehot0(lane_pick), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(
