@@ -163,13 +163,14 @@ module mbp_tage
     assign we = init_busy_q || write_hit;
     assign wdata = init_busy_q ? '0 : bim_wr_i.data;
 
+    // Pick a walk lane by its bank alone, as in the tagged tables
     always_comb begin
       if (init_busy_q) addr = bim_idx_t'(init_row_q);
       else if (write_hit) addr = bim_wr_i.row;
       else if (lookup_hit) addr = lookup_bim_row;
-      else if (vpc_hit[0]) addr = vpc_bim_row[0];
-      else if (vpc_hit[1]) addr = vpc_bim_row[1];
-      else addr = bim_rd_i.row;
+      else if (read_hit) addr = bim_rd_i.row;
+      else if (vpc_bank[0] == bank_t'(bank)) addr = vpc_bim_row[0];
+      else addr = vpc_bim_row[1];
     end
 
     mbp_ram_1rw #(
@@ -320,11 +321,10 @@ module mbp_tage
       vpc_tage_en_q     <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
-        vpc_valid_q[lane] <= vpc_lookup_i.valid[lane] && !init_busy_q;
-        if (vpc_lookup_i.valid[lane] && !init_busy_q) begin
-          vpc_bank_q[lane]    <= vpc_bank[lane];
-          vpc_use_alt_q[lane] <= use_alt_q[UseAltWidth-1];
-        end
+        // Take the payload in every cycle, so the late slot-1 read request gates no register
+        vpc_valid_q[lane]   <= vpc_lookup_i.valid[lane] && !init_busy_q;
+        vpc_bank_q[lane]    <= vpc_bank[lane];
+        vpc_use_alt_q[lane] <= use_alt_q[UseAltWidth-1];
         if (vpc_valid_q[lane]) begin
           vpc_bim_ctr_q[lane]     <= bim_rdata[vpc_bank_q[lane]][vpc_offset_i];
           vpc_use_alt_sel_q[lane] <= vpc_use_alt_q[lane];

@@ -131,13 +131,15 @@ module mbp_tage_table
     assign we = init_i || write_hit;
     assign wdata = init_i ? '0 : wr_word;
 
+    // Pick a walk lane by its bank alone. A walk read never meets another access in its bank,
+    // so its late valid bit drives only the request.
     always_comb begin
       if (init_i) addr = init_set_i;
       else if (write_hit) addr = wr_i.set;
       else if (lookup_hit) addr = lookup_set;
-      else if (vpc_hit[0]) addr = vpc_set[0];
-      else if (vpc_hit[1]) addr = vpc_set[1];
-      else addr = rd_i.set;
+      else if (read_hit) addr = rd_i.set;
+      else if (vpc_bank[0] == bank_t'(bank)) addr = vpc_set[0];
+      else addr = vpc_set[1];
     end
 
     mbp_ram_1rw #(
@@ -225,7 +227,9 @@ module mbp_tage_table
   assign ctr_o    = slot_ctr;
   assign useful_o = slot_useful;
 
-  // Register the walk reads, sampling usefulness with the RAM as for the lookup
+  // Register the walk reads, sampling usefulness with the RAM as for the lookup. The payload is
+  // taken in every cycle and qualified by the valid bit, because a slot-1 read beside a lookup
+  // is requested late in the cycle and must not gate the usefulness row.
   logic             [1:0] vpc_valid_q;
   bank_t            [1:0] vpc_bank_q;
   tag_t             [1:0] vpc_tag_base_q;
@@ -239,12 +243,10 @@ module mbp_tage_table
       vpc_useful_row_q <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
-        vpc_valid_q[lane] <= vpc_lookup_i.valid[lane] && !init_i;
-        if (vpc_lookup_i.valid[lane] && !init_i) begin
-          vpc_bank_q[lane]       <= vpc_bank[lane];
-          vpc_tag_base_q[lane]   <= vpc_tag_base[lane];
-          vpc_useful_row_q[lane] <= useful_q[vpc_bank[lane]][vpc_set[lane]];
-        end
+        vpc_valid_q[lane]      <= vpc_lookup_i.valid[lane] && !init_i;
+        vpc_bank_q[lane]       <= vpc_bank[lane];
+        vpc_tag_base_q[lane]   <= vpc_tag_base[lane];
+        vpc_useful_row_q[lane] <= useful_q[vpc_bank[lane]][vpc_set[lane]];
       end
     end
   end
