@@ -719,6 +719,15 @@ state as of the read cycle. The slots read in cycle *c* are decided in cycle
 the first cycle whose slots hold a winner, or in the cycle slot 7 is decided. A read issued in or
 after that cycle is discarded.
 
+The fields of a read (region, bank, history and slots) come from the walk's
+registers while a walk is in progress, from the s2 block when a walk starts,
+and from the s1 lookup otherwise. The slot-1 request depends on the
+micro-BTB hit and arrives late in the cycle, so it sets only the valid bit of
+lane 1. The tagged tables and the bimodal table take the fields and the
+usefulness row in every cycle and use them only behind the valid bit. A bank
+picks the walk lane by its bank alone, because a walk read never shares a
+bank with another access.
+
 .. list-table::
    :header-rows: 1
 
