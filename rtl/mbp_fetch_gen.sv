@@ -420,6 +420,7 @@ module mbp_fetch_gen
   logic       s2_stay;
   logic       s2_hold;
   logic       s2_remainder;
+  logic       s2_remainder_fields;
   logic       s2_override;
   logic       s1_act;
   logic       s1_stolen;
@@ -484,6 +485,11 @@ module mbp_fetch_gen
   assign s2_remainder = s2_act && s2_differs && s2_split && !hold_i && !repeat_stolen
       && (s2_pred_shape_q.exit_kind != ExitTaken);
   assign s2_override = s2_act && s2_differs && !s2_remainder;
+
+  // Pick the lookup fields without the redirects of s3 and the walk. Each of them also stops the
+  // s1 lookup, so the fields are read only where this choice equals s2_remainder.
+  assign s2_remainder_fields = s2_valid_q && !s2_stay && s2_differs && s2_split && !hold_i
+      && !repeat_stolen && (s2_pred_shape_q.exit_kind != ExitTaken);
 
   // s1 issues its lookup unless held, squashed, queued behind a held s2 block or its bank is
   // taken. A block that would read virtual slot 1 also waits for a steal of that bank.
@@ -651,7 +657,7 @@ module mbp_fetch_gen
   always_comb begin
     lookup_o       = s1_lookup;
     lookup_o.valid = s1_advance || s2_remainder;
-    if (s2_remainder) begin
+    if (s2_remainder_fields) begin
       lookup_o.region       = s2_region;
       lookup_o.start_offset = s2_third_offset;
       lookup_o.bank         = s2_bank;
@@ -958,6 +964,8 @@ module mbp_fetch_gen
       S2SplitAfterTwoSlots,
       s2_valid_q && s2_split |-> s2_slot[1].valid && s2_third_valid && (s2_shape.target == {region_of(
       s2_pc_q), s2_third_offset}), clk_i, rst_ni)
+  `MBP_ASSERT(RemainderFields, lookup_o.valid |-> s2_remainder_fields == s2_remainder, clk_i,
+              rst_ni)
   `MBP_ASSERT(RemainderOnlyOnSplit, s2_remainder |-> s2_split && s2_slot[1].valid, clk_i, rst_ni)
   `MBP_ASSERT(RemainderSameCheckpoint,
               s2_remainder |-> (hist_ckpt_i == s2_ckpt_q.hist) && (ras_ckpt_i == s2_ckpt_q.ras),
