@@ -163,14 +163,13 @@ module mbp_tage
     assign we = init_busy_q || write_hit;
     assign wdata = init_busy_q ? '0 : bim_wr_i.data;
 
-    // Pick a walk lane by its bank alone, as in the tagged tables
     always_comb begin
       if (init_busy_q) addr = bim_idx_t'(init_row_q);
       else if (write_hit) addr = bim_wr_i.row;
       else if (lookup_hit) addr = lookup_bim_row;
-      else if (read_hit) addr = bim_rd_i.row;
-      else if (vpc_bank[0] == bank_t'(bank)) addr = vpc_bim_row[0];
-      else addr = vpc_bim_row[1];
+      else if (vpc_hit[0]) addr = vpc_bim_row[0];
+      else if (vpc_hit[1]) addr = vpc_bim_row[1];
+      else addr = bim_rd_i.row;
     end
 
     mbp_ram_1rw #(

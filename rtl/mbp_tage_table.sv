@@ -131,15 +131,13 @@ module mbp_tage_table
     assign we = init_i || write_hit;
     assign wdata = init_i ? '0 : wr_word;
 
-    // Pick a walk lane by its bank alone. A walk read never meets another access in its bank,
-    // so its late valid bit drives only the request.
     always_comb begin
       if (init_i) addr = init_set_i;
       else if (write_hit) addr = wr_i.set;
       else if (lookup_hit) addr = lookup_set;
-      else if (read_hit) addr = rd_i.set;
-      else if (vpc_bank[0] == bank_t'(bank)) addr = vpc_set[0];
-      else addr = vpc_set[1];
+      else if (vpc_hit[0]) addr = vpc_set[0];
+      else if (vpc_hit[1]) addr = vpc_set[1];
+      else addr = rd_i.set;
     end
 
     mbp_ram_1rw #(
