@@ -724,9 +724,7 @@ registers while a walk is in progress, from the s2 block when a walk starts,
 and from the s1 lookup otherwise. The slot-1 request depends on the
 micro-BTB hit and arrives late in the cycle, so it sets only the valid bit of
 lane 1. The tagged tables and the bimodal table take the fields and the
-usefulness row in every cycle and use them only behind the valid bit. A bank
-picks the walk lane by its bank alone, because a walk read never shares a
-bank with another access.
+usefulness row in every cycle and use them only behind the valid bit.
 
 .. list-table::
    :header-rows: 1
