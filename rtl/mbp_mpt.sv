@@ -49,6 +49,7 @@ module mbp_mpt
   // Per-FTQ-entry record
   logic         [         FtqDepth-1:0][NumSlots-1:0] used_q;
   logic         [         FtqDepth-1:0][NumSlots-1:0] written_q;
+  logic         [         FtqDepth-1:0][NumSlots-1:0] live_q;
   mpt_rec_t     [         FtqDepth-1:0][NumSlots-1:0] rec_q;
 
   // Retirement pipeline
@@ -56,10 +57,11 @@ module mbp_mpt
   mp_meta_t     [      RetireWidth-1:0]               cand_q;
   logic         [      RetireWidth-1:0]               cand_written_d;
   logic         [      RetireWidth-1:0]               cand_written_q;
-  logic         [      RetireWidth-1:0]               cand_match_d;
-  logic         [      RetireWidth-1:0]               cand_match_q;
+  logic         [      RetireWidth-1:0]               cand_live_d;
+  logic         [      RetireWidth-1:0]               cand_live_q;
   mpt_lane_t    [      RetireWidth-1:0]               lane_d;
   mpt_lane_t    [      RetireWidth-1:0]               lane_q;
+  logic         [      RetireWidth-1:0]               cand_match;
   logic         [      RetireWidth-1:0]               check;
   mpt_alloc_t   [ UpdateListAllocs-1:0]               alloc;
   logic         [ UpdateListAllocs-1:0]               alloc_taken;
@@ -70,6 +72,12 @@ module mbp_mpt
   logic                                               inserted_q;
   mpt_set_t                                           inserted_set_q;
   mpt_way_t                                           inserted_way_q;
+  logic                                               previous_q;
+  mpt_set_t                                           previous_set_q;
+  mpt_way_t                                           previous_way_q;
+  mpt_gen_t                                           previous_gen_q;
+  logic                                               flushed_q;
+  logic                                               group_flushed_q;
   logic                                               mark_q;
   mpt_set_t                                           mark_set_q;
   mpt_way_t                                           mark_way_q;
@@ -340,6 +348,45 @@ module mbp_mpt
     end
   end
 
+  // Keep the last enqueue's slots to compare them with the table in the next cycle
+  logic                    enqueued_q;
+  ftq_idx_t                enqueued_idx_q;
+  mp_meta_t [NumSlots-1:0] enqueued_mp_q;
+  logic     [NumSlots-1:0] enqueued_live;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enqueued_q <= 1'b0;
+    end else begin
+      enqueued_q <= enq_i.valid && enq_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    enqueued_idx_q <= enq_idx_i;
+    enqueued_mp_q  <= enq_i.meta.mp;
+  end
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      enqueued_live[s] = valid_q[enqueued_mp_q[s].set][enqueued_mp_q[s].way]
+          && gen_q[enqueued_mp_q[s].set][enqueued_mp_q[s].way] == enqueued_mp_q[s].gen;
+    end
+  end
+
+  // Track whether each recorded slot still matches its way. The compare is made in the cycle
+  // after the enqueue, and a later flush clears the bit. Writes to the way are left to the mark
+  // and to the check, so the bit never waits for the table read of a retiring lane.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+    end else if (flushed_q) begin
+      live_q <= '0;
+    end else if (enqueued_q) begin
+      live_q[enqueued_idx_q] <= enqueued_live;
+    end
+  end
+
   // -------------------------------------------------------------------------
   // Retirement: candidates, check and allocation
   // -------------------------------------------------------------------------
@@ -351,17 +398,17 @@ module mbp_mpt
       idx               = retire_i[l].ftq_idx;
       cand_d[l]         = '0;
       cand_written_d[l] = 1'b0;
+      cand_live_d[l]    = 1'b0;
       for (int s = NumSlots - 1; s >= 0; s--) begin
         if (retire_i[l].valid && used_q[idx][s] && rec_q[idx][s].offset == offset_of(
                 retire_i[l].pc
             )) begin
-          cand_d[l]         = rec_q[idx][s].mp;
-          cand_d[l].used    = 1'b1;
+          cand_d[l] = rec_q[idx][s].mp;
+          cand_d[l].used = 1'b1;
           cand_written_d[l] = written_q[idx][s];
+          cand_live_d[l] = enqueued_q && idx == enqueued_idx_q ? enqueued_live[s] : live_q[idx][s];
         end
       end
-      cand_match_d[l] = valid_q[cand_d[l].set][cand_d[l].way]
-          && gen_q[cand_d[l].set][cand_d[l].way] == cand_d[l].gen;
       lane_d[l].valid = retire_i[l].valid;
       lane_d[l].pc = retire_i[l].pc;
       lane_d[l].rd_valid = retire_i[l].rd_valid;
@@ -373,30 +420,55 @@ module mbp_mpt
     if (!rst_ni) begin
       cand_q         <= '0;
       cand_written_q <= '0;
-      cand_match_q   <= '0;
+      cand_live_q    <= '0;
       lane_q         <= '0;
     end else if (flush_i) begin
       cand_q         <= '0;
       cand_written_q <= '0;
-      cand_match_q   <= '0;
+      cand_live_q    <= '0;
       lane_q         <= '0;
     end else begin
       cand_q         <= cand_d;
       cand_written_q <= cand_written_d;
-      cand_match_q   <= cand_match_d;
+      cand_live_q    <= cand_live_d;
       lane_q         <= lane_d;
     end
   end
 
-  // Check each candidate and give the first four ports. The way was compared with the table a
-  // cycle early to keep the table read off the allocation path, so only the insert written since
-  // can have changed it.
+  // Keep the write and the flush of the cycle before the group
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      previous_q      <= 1'b0;
+      previous_set_q  <= '0;
+      previous_way_q  <= '0;
+      previous_gen_q  <= '0;
+      flushed_q       <= 1'b0;
+      group_flushed_q <= 1'b0;
+    end else begin
+      previous_q      <= inserted_q;
+      previous_set_q  <= inserted_set_q;
+      previous_way_q  <= inserted_way_q;
+      previous_gen_q  <= inserted_entry_q.gen;
+      flushed_q       <= flush_i;
+      group_flushed_q <= flushed_q;
+    end
+  end
+
+  // Check each candidate and give the first four ports. The way is valid with the recorded
+  // generation at the start of the group's cycle when the record still matched it after the
+  // flushes up to two cycles before, or when the write of the cycle before gave it that
+  // generation. Comparing here keeps the table read off the retire port.
   always_comb begin
     lane_count_t rank;
     rank  = '0;
     alloc = '0;
     for (int unsigned l = 0; l < RetireWidth; l++) begin
-      check[l] = cand_q[l].used && !cand_written_q[l] && cand_match_q[l]
+      if (previous_q && previous_set_q == cand_q[l].set && previous_way_q == cand_q[l].way) begin
+        cand_match[l] = previous_gen_q == cand_q[l].gen;
+      end else begin
+        cand_match[l] = cand_live_q[l] && !group_flushed_q;
+      end
+      check[l] = cand_q[l].used && !cand_written_q[l] && cand_match[l]
           && !(inserted_q && inserted_set_q == cand_q[l].set && inserted_way_q == cand_q[l].way);
       for (int unsigned k = 0; k < UpdateListAllocs; k++) begin
         if (check[l] && rank == lane_count_t'(k)) begin
@@ -715,10 +787,26 @@ module mbp_mpt
   end
 
   for (genvar l = 0; l < RetireWidth; l++) begin : g_lane_check
+    logic table_match;
+    logic split_match;
+
+    // Compare the split check with a direct read of the table in the retire cycle
+    always_comb begin
+      table_match = valid_q[cand_d[l].set][cand_d[l].way]
+          && gen_q[cand_d[l].set][cand_d[l].way] == cand_d[l].gen;
+      if (inserted_q && inserted_set_q == cand_d[l].set && inserted_way_q == cand_d[l].way) begin
+        split_match = inserted_entry_q.gen == cand_d[l].gen;
+      end else begin
+        split_match = cand_live_d[l] && !flushed_q;
+      end
+    end
+
     `MBP_ASSERT_KNOWN(LaneValidKnown, retire_i[l].valid, clk_i, rst_ni)
     `MBP_ASSERT(RetireKnown,
                 retire_i[l].valid |-> !$isunknown({retire_i[l].pc, retire_i[l].ftq_idx}), clk_i,
                 rst_ni)
+    `MBP_ASSERT(SplitCheckMatchesTable,
+                cand_d[l].used && !cand_written_d[l] |-> split_match == table_match, clk_i, rst_ni)
   end
 
 endmodule
