@@ -36,6 +36,9 @@ module mbp_conf
 
   localparam jrs_ctr_t JrsMax = '1;
   localparam int unsigned DiffWidth = BltAvgWidth + 1;
+  localparam int unsigned BltBanks = 4;
+  localparam int unsigned BltBankWidth = $clog2(BltBanks);
+  localparam int unsigned BltRowWidth = BltIdxWidth - BltBankWidth;
 
   typedef logic signed [DiffWidth-1:0] blt_diff_t;
 
@@ -47,13 +50,31 @@ module mbp_conf
   endfunction
 
   // Move the average toward the sample, with an arithmetic shift
-  function automatic blt_avg_t blt_step(input blt_avg_t avg, input latency_t sample,
-                                        input logic [3:0] weight);
+  function automatic blt_avg_t blt_step_direct(input blt_avg_t avg, input latency_t sample,
+                                               input logic [3:0] weight);
     blt_diff_t diff;
     blt_diff_t step;
     diff = blt_diff_t'({1'b0, sample, 4'b0}) - blt_diff_t'({1'b0, avg});
     step = diff >>> weight;
     return blt_avg_t'(blt_diff_t'({1'b0, avg}) + step);
+  endfunction
+
+  // Compute the same step as avg - (avg >> weight) + (target >> weight) - borrow, where the
+  // borrow comes from the bits shifted out. Only avg arrives late, from the table read, so the
+  // shifted target and the mask do not wait for it and the sum needs one adder instead of two.
+  function automatic blt_avg_t blt_step(input blt_avg_t avg, input latency_t sample,
+                                        input logic [3:0] weight);
+    blt_avg_t target;
+    blt_avg_t mask;
+    blt_avg_t drop;
+    blt_avg_t rise;
+    logic     borrow;
+    target = {sample, 4'b0};
+    mask   = blt_avg_t'((1 << weight) - 1);
+    drop   = avg >> weight;
+    rise   = target >> weight;
+    borrow = (target & mask) < (avg & mask);
+    return avg + ~drop + rise + blt_avg_t'(!borrow);
   endfunction
 
   // Tables
@@ -179,9 +200,12 @@ module mbp_conf
   end
 
   // Compute the new counter and average of each record
-  jrs_ctr_t [NumRecords-1:0] jrs_old;
-  jrs_ctr_t [NumRecords-1:0] jrs_new;
-  blt_avg_t [NumRecords-1:0] blt_new;
+  jrs_ctr_t [NumRecords-1:0]                   jrs_old;
+  jrs_ctr_t [NumRecords-1:0]                   jrs_new;
+  blt_avg_t [  BltBanks-1:0][  NumRecords-1:0] blt_bank_new;
+  blt_avg_t [NumRecords-1:0]                   blt_new;
+  logic     [NumRecords-1:0][BltBankWidth-1:0] blt_bank;
+  logic     [NumRecords-1:0][ BltRowWidth-1:0] blt_row;
 
   always_comb begin
     for (int r = 0; r < NumRecords; r++) begin
@@ -189,7 +213,19 @@ module mbp_conf
       if (!train_right_q[r]) jrs_new[r] = '0;
       else if (jrs_old[r] == JrsMax) jrs_new[r] = JrsMax;
       else jrs_new[r] = jrs_old[r] + jrs_ctr_t'(1);
-      blt_new[r] = blt_step(blt_q[train_blt_idx_q[r]], train_sample_q[r], cfg_i.lat_weight);
+    end
+  end
+
+  // Step the average in each bank of 64 entries, so every copy reads a quarter of the table and
+  // drives only the entries of its own bank
+  always_comb begin
+    for (int r = 0; r < NumRecords; r++) begin
+      {blt_bank[r], blt_row[r]} = train_blt_idx_q[r];
+      for (int b = 0; b < BltBanks; b++) begin
+        blt_bank_new[b][r] =
+            blt_step(blt_q[{BltBankWidth'(b), blt_row[r]}], train_sample_q[r], cfg_i.lat_weight);
+      end
+      blt_new[r] = blt_bank_new[blt_bank[r]][r];
     end
   end
 
@@ -201,7 +237,11 @@ module mbp_conf
     end else begin
       for (int r = 0; r < NumRecords; r++) begin
         if (train_jrs_q[r]) jrs_q[train_jrs_idx_q[r]] <= jrs_new[r];
-        if (train_blt_q[r]) blt_q[train_blt_idx_q[r]] <= blt_new[r];
+        for (int b = 0; b < BltBanks; b++) begin
+          if (train_blt_q[r] && blt_bank[r] == BltBankWidth'(b)) begin
+            blt_q[{BltBankWidth'(b), blt_row[r]}] <= blt_bank_new[b][r];
+          end
+        end
       end
     end
   end
@@ -232,6 +272,14 @@ module mbp_conf
   `MBP_ASSERT_KNOWN(S3ValidKnown, s3_i.valid, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(TrainKnown, {train_jrs_q, train_blt_q}, clk_i, rst_ni)
   `MBP_ASSERT(TrainOnlyAfterCommit, (|{train_jrs_q, train_blt_q}) |-> train_valid_q, clk_i, rst_ni)
+
+  for (genvar r = 0; r < NumRecords; r++) begin : g_step_check
+    `MBP_ASSERT(BltStepExact,
+                train_blt_q[r] |-> blt_new[r] == blt_step_direct(
+                    blt_q[train_blt_idx_q[r]], train_sample_q[r], cfg_i.lat_weight
+                ),
+                clk_i, rst_ni)
+  end
 
   // Records of one block sit at different offsets, so they name different entries
   for (genvar a = 0; a < NumRecords; a++) begin : g_distinct
