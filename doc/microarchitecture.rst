@@ -1451,9 +1451,14 @@ three parts. In cycle *t* it reads the mark, which covers the writes up to the
 end of cycle *t* - 2, and requires the way to be valid with the recorded
 generation at the start of cycle *t*, which covers the write at the end of
 cycle *t* - 1. In cycle *t* + 1 it fails the candidate if an insert wrote the
-way at the end of cycle *t*. The passing candidates take free entries in lane
-order, lowest free entry first, up to four and up to the number of entries
-free at the start of the cycle. An entry
+way at the end of cycle *t*. The retire lanes do not read the table. Each
+recorded slot keeps a match bit, set in the cycle after the enqueue when its
+way is valid with the recorded generation and cleared by a flush, and the
+write at the end of cycle *t* - 1 is compared with the candidate in cycle
+*t* + 1. The result is the same as a read of the table at the start of cycle
+*t*. The passing
+candidates take free entries in lane order, lowest free entry first, up to
+four and up to the number of entries free at the start of the cycle. An entry
 that is decided in the same cycle is not yet free. The new entry copies the
 merge PC, distance and register vector from the table. A candidate that fails
 the check, a fifth passing candidate and a candidate that finds no free entry
