@@ -18,7 +18,7 @@ module mbp_ram_1r1w #(
 
   `include "mbp_assert.svh"
 
-  localparam int unsigned MacroWidth = (Depth == 32) ? 46 : (Depth == 64 || Depth == 128) ? 64 : 0;
+  localparam int unsigned MacroWidth = (Depth == 128) ? 64 : 0;
   localparam int unsigned Tiles = (MacroWidth == 0) ? 1 : (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned PadWidth = Tiles * MacroWidth;
 
@@ -61,43 +61,17 @@ module mbp_ram_1r1w #(
     assign rdata_o = read_q ? rdata_pad[Width-1:0] : hold_q;
 
     for (genvar tile = 0; tile < Tiles; tile++) begin : g_tile
-      if (Depth == 32) begin : g_32x46
-        fakeregfile_32x46 u_macro (
-            .rclk     (clk_i),
-            .ren_in   (re_i),
-            .raddr_in (raddr_i),
-            .rdata_out(rdata_pad[tile*MacroWidth+:MacroWidth]),
-            .wclk     (clk_i),
-            .wen_in   (we_i),
-            .waddr_in (waddr_i),
-            .wdata_in (wdata_pad[tile*MacroWidth+:MacroWidth]),
-            .wmask_in ({MacroWidth{1'b1}})
-        );
-      end else if (Depth == 64) begin : g_64x64
-        fakeregfile_64x64 u_macro (
-            .rclk     (clk_i),
-            .ren_in   (re_i),
-            .raddr_in (raddr_i),
-            .rdata_out(rdata_pad[tile*MacroWidth+:MacroWidth]),
-            .wclk     (clk_i),
-            .wen_in   (we_i),
-            .waddr_in (waddr_i),
-            .wdata_in (wdata_pad[tile*MacroWidth+:MacroWidth]),
-            .wmask_in ({MacroWidth{1'b1}})
-        );
-      end else begin : g_128x64
-        fakeregfile_128x64 u_macro (
-            .rclk     (clk_i),
-            .ren_in   (re_i),
-            .raddr_in (raddr_i),
-            .rdata_out(rdata_pad[tile*MacroWidth+:MacroWidth]),
-            .wclk     (clk_i),
-            .wen_in   (we_i),
-            .waddr_in (waddr_i),
-            .wdata_in (wdata_pad[tile*MacroWidth+:MacroWidth]),
-            .wmask_in ({MacroWidth{1'b1}})
-        );
-      end
+      fakeregfile_128x64 u_macro (
+          .rclk     (clk_i),
+          .ren_in   (re_i),
+          .raddr_in (raddr_i),
+          .rdata_out(rdata_pad[tile*MacroWidth+:MacroWidth]),
+          .wclk     (clk_i),
+          .wen_in   (we_i),
+          .waddr_in (waddr_i),
+          .wdata_in (wdata_pad[tile*MacroWidth+:MacroWidth]),
+          .wmask_in ({MacroWidth{1'b1}})
+      );
     end
   end
 

@@ -18,11 +18,7 @@ module mbp_ram_1rw #(
   `include "mbp_assert.svh"
 
   // Pick the macro of matching depth
-  localparam int unsigned MacroWidth =
-      (Depth == 64)   ? ((Width <= 21) ? 21 : (Width <= 25) ? 25 : (Width <= 28) ? 28 : 256) :
-      (Depth == 128)  ? 64 :
-      (Depth == 256)  ? ((Width <= 32) ? 32 : (Width <= 34) ? 34 : 256) :
-      (Depth == 2048) ? 39 : 0;
+  localparam int unsigned MacroWidth = (Depth == 128) ? 64 : (Depth == 256) ? 256 : 0;
   localparam int unsigned Tiles = (MacroWidth == 0) ? 1 : (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned PadWidth = Tiles * MacroWidth;
 
@@ -65,43 +61,7 @@ module mbp_ram_1rw #(
     assign rdata_o = read_q ? rdata_pad[Width-1:0] : hold_q;
 
     for (genvar tile = 0; tile < Tiles; tile++) begin : g_tile
-      if (Depth == 64 && MacroWidth == 21) begin : g_64x21
-        fakeram7_64x21 u_macro (
-            .clk    (clk_i),
-            .ce_in  (req_i),
-            .we_in  (we_i),
-            .addr_in(addr_i),
-            .wd_in  (wdata_pad[tile*MacroWidth+:MacroWidth]),
-            .rd_out (rdata_pad[tile*MacroWidth+:MacroWidth])
-        );
-      end else if (Depth == 64 && MacroWidth == 25) begin : g_64x25
-        fakeram7_64x25 u_macro (
-            .clk    (clk_i),
-            .ce_in  (req_i),
-            .we_in  (we_i),
-            .addr_in(addr_i),
-            .wd_in  (wdata_pad[tile*MacroWidth+:MacroWidth]),
-            .rd_out (rdata_pad[tile*MacroWidth+:MacroWidth])
-        );
-      end else if (Depth == 64 && MacroWidth == 28) begin : g_64x28
-        fakeram7_64x28 u_macro (
-            .clk    (clk_i),
-            .ce_in  (req_i),
-            .we_in  (we_i),
-            .addr_in(addr_i),
-            .wd_in  (wdata_pad[tile*MacroWidth+:MacroWidth]),
-            .rd_out (rdata_pad[tile*MacroWidth+:MacroWidth])
-        );
-      end else if (Depth == 64) begin : g_64x256
-        fakeram7_64x256 u_macro (
-            .clk    (clk_i),
-            .ce_in  (req_i),
-            .we_in  (we_i),
-            .addr_in(addr_i),
-            .wd_in  (wdata_pad[tile*MacroWidth+:MacroWidth]),
-            .rd_out (rdata_pad[tile*MacroWidth+:MacroWidth])
-        );
-      end else if (Depth == 128) begin : g_128x64
+      if (Depth == 128) begin : g_128x64
         fakeram7_128x64 u_macro (
             .clk    (clk_i),
             .ce_in  (req_i),
@@ -110,35 +70,8 @@ module mbp_ram_1rw #(
             .wd_in  (wdata_pad[tile*MacroWidth+:MacroWidth]),
             .rd_out (rdata_pad[tile*MacroWidth+:MacroWidth])
         );
-      end else if (Depth == 256 && MacroWidth == 32) begin : g_256x32
-        fakeram7_256x32 u_macro (
-            .clk    (clk_i),
-            .ce_in  (req_i),
-            .we_in  (we_i),
-            .addr_in(addr_i),
-            .wd_in  (wdata_pad[tile*MacroWidth+:MacroWidth]),
-            .rd_out (rdata_pad[tile*MacroWidth+:MacroWidth])
-        );
-      end else if (Depth == 256 && MacroWidth == 34) begin : g_256x34
-        fakeram7_256x34 u_macro (
-            .clk    (clk_i),
-            .ce_in  (req_i),
-            .we_in  (we_i),
-            .addr_in(addr_i),
-            .wd_in  (wdata_pad[tile*MacroWidth+:MacroWidth]),
-            .rd_out (rdata_pad[tile*MacroWidth+:MacroWidth])
-        );
-      end else if (Depth == 256) begin : g_256x256
+      end else begin : g_256x256
         fakeram7_256x256 u_macro (
-            .clk    (clk_i),
-            .ce_in  (req_i),
-            .we_in  (we_i),
-            .addr_in(addr_i),
-            .wd_in  (wdata_pad[tile*MacroWidth+:MacroWidth]),
-            .rd_out (rdata_pad[tile*MacroWidth+:MacroWidth])
-        );
-      end else begin : g_2048x39
-        fakeram7_2048x39 u_macro (
             .clk    (clk_i),
             .ce_in  (req_i),
             .we_in  (we_i),
