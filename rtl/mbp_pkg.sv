@@ -974,10 +974,6 @@ package mbp_pkg;
     endcase
   endfunction
 
-  function automatic logic is_indirect(input br_type_e btype);
-    return btype inside {BrRet, BrInd, BrICall, BrCoret};
-  endfunction
-
   // VPC virtual region for virtual slot k (0 is the branch itself)
   localparam logic [RegionWidth-7:0] VpcSalt = 37'h0_9e37_79b9;
 
