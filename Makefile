@@ -524,7 +524,7 @@ gate-netlists: $(addprefix synth-,$(GATE_UNITS))
 	  printf '%s\n' $(ASAP7_CELL_MODELS) $(MACRO_FILES); \
 	  printf '$(SYNTH_OUT)/%s/%s.v\n' $(foreach unit,$(GATE_UNITS),$(unit) $(unit)); \
 	  echo rtl/mbp_top.sv; } > $(GATE_OUT)/design.f
-	@printf -- '-f %s\n%s\n' $(GATE_OUT)/design.f dv/gate/tb_gate_reset.sv > $(GATE_OUT)/reset.f
+	@printf -- '-f %s\n+incdir+dv/tb\n%s\n' $(GATE_OUT)/design.f dv/gate/tb_gate_reset.sv > $(GATE_OUT)/reset.f
 	@printf -- '-f %s\n-f %s\n' $(GATE_OUT)/design.f dv/tb/bench.f > $(GATE_OUT)/trace.f
 	@echo "gate: file lists of $(words $(GATE_UNITS)) unit netlists in $(GATE_OUT)"
 

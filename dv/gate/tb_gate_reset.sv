@@ -9,44 +9,18 @@ module tb_gate_reset;
   localparam int unsigned WatchCycles = 400;
   localparam logic [ApbAddrWidth-1:0] StatusAddr = 'h010;
 
-  logic                             clk;
-  logic                             rst_n;
-  logic                             fetch_valid;
-  logic                             fetch_ready;
-  fetch_target_t                    fetch;
-  mp_hint_t      [    NumSlots-1:0] hint;
-  predecode_t                       predecode;
-  resolve_t      [ResolveWidth-1:0] resolve;
-  retire_t       [ RetireWidth-1:0] retire;
-  mp_stream_t                       mp_stream;
-  be_redirect_t                     be_redirect;
-  apb_req_t                         apb_req;
-  apb_rsp_t                         apb_rsp;
-  events_t                          events;
+  logic clk_i;
+  logic rst_ni;
 
-  int unsigned                      errors;
-  int unsigned                      fetches;
-  int unsigned                      reads;
+  `include "mbp_tb_dut.svh"
 
-  mbp_top dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .reset_pc_i   (47'h0000_4000_0000),
-      .fetch_valid_o(fetch_valid),
-      .fetch_ready_i(fetch_ready),
-      .fetch_o      (fetch),
-      .hint_o       (hint),
-      .predecode_i  (predecode),
-      .resolve_i    (resolve),
-      .retire_i     (retire),
-      .mp_stream_i  (mp_stream),
-      .be_redirect_i(be_redirect),
-      .apb_i        (apb_req),
-      .apb_o        (apb_rsp),
-      .events_o     (events)
-  );
+  assign reset_pc = 47'h0000_4000_0000;
 
-  always #1.25 clk = ~clk;
+  int unsigned errors;
+  int unsigned fetches;
+  int unsigned reads;
+
+  always #1.25 clk_i = ~clk_i;
 
   // Check the control outputs
   task automatic check_known(input string phase);
@@ -87,8 +61,8 @@ module tb_gate_reset;
   endtask
 
   initial begin
-    clk         = 1'b0;
-    rst_n       = 1'b0;
+    clk_i       = 1'b0;
+    rst_ni      = 1'b0;
     fetch_ready = 1'b1;
     predecode   = '0;
     resolve     = '0;
@@ -102,14 +76,14 @@ module tb_gate_reset;
 
     // Hold the reset from time zero
     $display("gate_reset: holding reset for %0d cycles", ResetCycles);
-    repeat (ResetCycles) @(posedge clk);
+    repeat (ResetCycles) @(posedge clk_i);
     #0.5 check_known("in reset");
-    rst_n = 1'b1;
+    rst_ni = 1'b1;
 
     // Watch the outputs through the initialization walk
     $display("gate_reset: reset released, watching %0d cycles", WatchCycles);
     for (int cycle = 0; cycle < WatchCycles; cycle++) begin
-      @(negedge clk);
+      @(negedge clk_i);
       check_known("after reset");
       if (fetch_valid === 1'b1) fetches++;
 

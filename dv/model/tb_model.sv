@@ -16,46 +16,19 @@ module tb_model;
   localparam logic [47:0] AfterLoop = 48'h1200;
   localparam logic [47:0] TrapAddr = 48'h2000;
 
-  logic                             clk;
-  logic                             rst_n;
+  logic clk_i;
+  logic rst_ni;
 
-  logic                             fetch_valid;
-  logic                             fetch_ready;
-  fetch_target_t                    fetch;
-  mp_hint_t      [    NumSlots-1:0] hint;
-  predecode_t                       predecode;
-  resolve_t      [ResolveWidth-1:0] resolve;
-  retire_t       [ RetireWidth-1:0] retire;
-  mp_stream_t                       mp_stream;
-  be_redirect_t                     be_redirect;
-  apb_req_t                         apb_req;
-  apb_rsp_t                         apb_rsp;
-  events_t                          events;
+  `include "mbp_tb_dut.svh"
 
-  mbp_top u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .reset_pc_i   (pc_t'(ResetAddr >> 1)),
-      .fetch_valid_o(fetch_valid),
-      .fetch_ready_i(fetch_ready),
-      .fetch_o      (fetch),
-      .hint_o       (hint),
-      .predecode_i  (predecode),
-      .resolve_i    (resolve),
-      .retire_i     (retire),
-      .mp_stream_i  (mp_stream),
-      .be_redirect_i(be_redirect),
-      .apb_i        (apb_req),
-      .apb_o        (apb_rsp),
-      .events_o     (events)
-  );
+  assign reset_pc = pc_t'(ResetAddr >> 1);
 
   // Clock and watchdog
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  initial clk_i = 1'b0;
+  always #5 clk_i = ~clk_i;
 
   longint unsigned cycle;
-  always @(posedge clk) begin
+  always @(posedge clk_i) begin
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) begin
       $display("FAIL: watchdog after %0d cycles", cycle);
@@ -89,8 +62,8 @@ module tb_model;
   fetch_target_t blocks[$];
   int unsigned drop_until;
 
-  always @(posedge clk) begin
-    if (rst_n && fetch_valid && fetch_ready && cycle >= drop_until) blocks.push_back(fetch);
+  always @(posedge clk_i) begin
+    if (rst_ni && fetch_valid && fetch_ready && cycle >= drop_until) blocks.push_back(fetch);
   end
 
   // Drive tasks
@@ -102,7 +75,7 @@ module tb_model;
   endtask
 
   task automatic next_block(output fetch_target_t blk);
-    while (blocks.size() == 0) @(posedge clk) #1;
+    while (blocks.size() == 0) @(posedge clk_i) #1;
     blk = blocks.pop_front();
   endtask
 
@@ -125,7 +98,7 @@ module tb_model;
       lane++;
     end
     retire = lanes;
-    @(posedge clk) #1;
+    @(posedge clk_i) #1;
     retire = '0;
   endtask
 
@@ -178,7 +151,7 @@ module tb_model;
             rvc: 1'b0,
             target: pc + 2
         };
-        @(posedge clk) #1;
+        @(posedge clk_i) #1;
         predecode = '0;
         squash();
         repairs++;
@@ -198,7 +171,7 @@ module tb_model;
             rvc: 1'b0,
             target: target
         };
-        @(posedge clk) #1;
+        @(posedge clk_i) #1;
         predecode = '0;
         squash();
         repairs++;
@@ -222,7 +195,7 @@ module tb_model;
             target: target,
             mispredict: wrong
         };
-        @(posedge clk) #1;
+        @(posedge clk_i) #1;
         resolve = '0;
         if (wrong) begin
           $display("tb: mispredict at %h, taken %0b", pc << 1, taken);
@@ -255,15 +228,15 @@ module tb_model;
     branches[pc_of(ExitCond)] = '{btype: BrCond, target: pc_of(AfterLoop)};
     branches[pc_of(JumpOut)]  = '{btype: BrJump, target: pc_of(JumpMid)};
     branches[pc_of(JumpBack)] = '{btype: BrJump, target: pc_of(LoopHead)};
-    rst_n                     = 1'b0;
+    rst_ni                    = 1'b0;
     fetch_ready               = 1'b1;
     mp_stream                 = '0;
     apb_req                   = '0;
     idle_ports();
 
     $display("tb: reset");
-    repeat (4) @(posedge clk) #1;
-    rst_n   = 1'b1;
+    repeat (4) @(posedge clk_i) #1;
+    rst_ni  = 1'b1;
     true_pc = pc_of(ResetAddr);
 
     // Sequential blocks up to the loop
@@ -304,8 +277,8 @@ module tb_model;
     end
 
     // Let training drain, then close the model
-    repeat (200) @(posedge clk);
-    errors = u_dut.u_model_check.finish();
+    repeat (200) @(posedge clk_i);
+    errors = dut.u_model_check.finish();
     $display("tb: %0d repairs, %0d model errors", repairs, errors);
     if (errors != 0) $display("FAIL: %0d model mismatches", errors);
     else if (late_repairs != 1)
