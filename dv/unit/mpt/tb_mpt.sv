@@ -1033,8 +1033,8 @@ module tb_mpt;
   pc_t         merge_u;
   mpt_gen_t    gen_before;
   int unsigned overload_cycles;
-  int unsigned old_debt;
-  int unsigned old_pulses;
+  int unsigned pulse_debt;
+  int unsigned pulses;
   int unsigned expected_drops;
 
   initial begin
@@ -1354,8 +1354,8 @@ module tb_mpt;
     end
     $display("tb_mpt: reset in mid-traffic");
 
-    // Overload the drop count with eight stale candidates in every cycle, far past what the old
-    // one-pulse-per-cycle scheme, which owed at most 255, could carry
+    // Overload the drop count with eight stale candidates in every cycle, far past what a counter
+    // of one pulse per cycle with at most 255 owed could carry
     for (int i = 0; i < RetireWidth; i++) begin
       idle();
       enqueue_used(ftq_idx_t'(80 + i), pc_u, 0);
@@ -1365,28 +1365,29 @@ module tb_mpt;
     settle(2);
     counted_before = counted[0];
     overload_cycles = 1000;
-    old_debt = 0;
-    old_pulses = 0;
+    pulse_debt = 0;
+    pulses = 0;
     for (int n = 0; n < int'(overload_cycles); n++) begin
       idle();
       for (int l = 0; l < RetireWidth; l++) retire[l] = lane(pc_u, ftq_idx_t'(80 + l));
       tick();
       if (n >= 1) begin
-        old_debt = old_debt + counts.update_drop;
-        if (old_debt > 255) old_debt = 255;
-        if (old_debt != 0) begin
-          old_pulses++;
-          old_debt--;
+        pulse_debt = pulse_debt + counts.update_drop;
+        if (pulse_debt > 255) pulse_debt = 255;
+        if (pulse_debt != 0) begin
+          pulses++;
+          pulse_debt--;
         end
       end
     end
     settle(4);
     expected_drops = RetireWidth * overload_cycles;
     $display(
-        "tb_mpt: overload: %0d drops counted in %0d cycles, %0d expected, %0d with the old owed-pulse scheme",
-        counted[0] - counted_before, overload_cycles, expected_drops, old_pulses + old_debt);
+        "tb_mpt: overload: %0d drops counted in %0d cycles, %0d expected, %0d with one pulse per cycle and 255 owed",
+        counted[0] - counted_before, overload_cycles, expected_drops, pulses + pulse_debt);
     if (counted[0] - counted_before != expected_drops) fail("drops lost under overload");
-    if (old_pulses + old_debt >= expected_drops) fail("the overload did not exceed the old scheme");
+    if (pulses + pulse_debt >= expected_drops)
+      fail("the overload stayed within one pulse per cycle");
 
     // Run eight retirements every cycle, first with short hammocks, then with long overlapping
     // ones that often fill the list
