@@ -1,25 +1,13 @@
 # Registered tests
-#
-# Register a test by adding its name to TESTS and setting its fields:
-#
-#   TESTS += ftq_smoke
-#   ftq_smoke_TOP   := tb_mbp_ftq
-#   ftq_smoke_FILES := dv/unit/mbp_ftq/tb.f
-#   ftq_smoke_SEED  := 1
-#   ftq_smoke_ARGS  := +cycles=20000
-#
-# TOP, FILES and SEED are required. FILES is one file list with paths
-# relative to the repository root, where the simulator also runs. Set
-# <name>_RANDOM_START to a module name to start every instance of that
-# module from random register values instead of X.
-#
-# A test passes when the simulator exits with 0 and the log holds a line
-# that starts with PASS and none that starts with FAIL. Run a subset with
-# make test SELECT="ftq_smoke btb_smoke".
 
-# Set to 1 once a top-level test reads the program traces
+# Build the program traces before the tests
 TEST_NEEDS_TRACES := 1
 
+# A test names its top module (TOP), one file list relative to the repository
+# root (FILES) and a seed (SEED), and may add plusargs (ARGS) and a module that
+# starts from random register values instead of X (RANDOM_START). It passes
+# when the simulator exits with 0 and its log holds a line that starts with
+# PASS and none that starts with FAIL.
 TESTS :=
 
 TESTS += ram_unit

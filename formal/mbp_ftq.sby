@@ -1,3 +1,5 @@
+# FTQ proofs
+
 [tasks]
 safety
 progress

@@ -1,3 +1,5 @@
+# Update list proofs
+
 [tasks]
 safety
 progress

@@ -1,3 +1,5 @@
+# Return stack proof
+
 [options]
 mode prove
 depth 4

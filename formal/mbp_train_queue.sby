@@ -1,3 +1,5 @@
+# Training queue proofs
+
 [tasks]
 safety
 progress

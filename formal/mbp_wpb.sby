@@ -1,3 +1,5 @@
+# Wrong-path buffer proof
+
 [options]
 mode prove
 depth 4

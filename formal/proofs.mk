@@ -1,15 +1,7 @@
 # Registered proofs
-#
-# Register a proof by adding its name to PROOFS and naming its proof file
-# and, for a file with several tasks, the task:
-#
-#   PROOFS += ras
-#   ras_FILE := formal/mbp_ras.sby
-#   ras_TASK :=
-#
-# A proof passes only when every assertion of the task is proved. A
-# counterexample, an undecided induction, a time-out or an error fails it.
 
+# A proof names its proof file (FILE) and, for a file with several tasks, the
+# task (TASK). It passes only when every assertion of the task is proved.
 PROOFS :=
 
 PROOFS += ras

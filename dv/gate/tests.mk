@@ -1,9 +1,6 @@
 # Gate-level tests
-#
-# These run on the units' synthesized netlists (make gate), outside the
-# registered tests of make test. Their file lists are written into the build
-# folder, so FILES names them there.
 
+# The file lists are written into the build folder by make gate-netlists
 GATE_TESTS :=
 
 # Start from unknown values and leave reset with known control outputs
