@@ -1,20 +1,8 @@
 # Equivalence of routed netlists with the RTL
-#
-# Each unit's routed netlist from make pnr-<unit> is proved equal to its RTL
-# by eqcheck. The reference is the RTL as written by gatesyn ref, flat, with
-# the macros as black boxes compared at their pins, and the synthesis stages
-# of the unit serve as hints. Registers are free (mode replace), so the proof
-# holds through the retiming, merging and buffering of the layout flow. Only
-# exit 0 passes: a difference (1), no answer (2) or a refused input fails.
-#
+
 # EQUIVALENCE_OF=synthesized checks the netlist of make synth-<unit> instead,
 # which finds a problem of the setup before the unit is laid out. PNR_OUT and
-# SYNTH_OUT can point at another build folder. Its netlist and stages are
-# copied in first, so a later run there cannot change them during the proof.
-#
-# The synthesis stages instantiate the macros without defining them, and the
-# checker drops a stage that it cannot read. The reference's macro boxes are
-# therefore appended to the copied stages.
+# SYNTH_OUT can point at another build folder.
 
 EQUIVALENCE_OUT := $(BUILD)/equivalence
 EQUIVALENCE_BUILDS ?= $(PNR_BUILDS)
@@ -30,6 +18,10 @@ equivalence_netlist = $(if $(filter synthesized,$(EQUIVALENCE_OF)),$(SYNTH_OUT)/
 equivalence_dir = $(EQUIVALENCE_OUT)/$(1)$(if $(filter synthesized,$(EQUIVALENCE_OF)),-synthesized)
 
 # $(call equivalence_job,UNIT)
+# The reference is the RTL as written by gatesyn ref, flat, with the macros as
+# black boxes compared at their pins, and the unit's synthesis stages serve as
+# hints. Registers are free (mode replace), so the proof holds through the
+# retiming, merging and buffering of the layout flow.
 define equivalence_job
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -66,6 +58,10 @@ equivalence:
 	echo "equivalence: $$proved proved, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
+# The netlist and stages are copied in first, so a later run in their build
+# folder cannot change them during the proof. The synthesis stages instantiate
+# the macros without defining them, and the checker drops a stage that it
+# cannot read, so the reference's macro boxes are appended to the copied stages.
 equivalence-%: export JOB = $(call equivalence_job,$*)
 equivalence-%: FORCE
 	@rm -rf $(call equivalence_dir,$*)
