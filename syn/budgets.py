@@ -8,7 +8,6 @@ import sys
 from pathlib import Path
 
 CLOCK_PORT = "clk_i"
-RESET_PORT = "rst_ni"
 
 PORT = re.compile(r"^\s*(input|output)\b[^;]*?\b(\w+)\s*(?:\[[^\]]*\]\s*)*,?\s*(?://.*)?$")
 INSTANCE = re.compile(r"^\s*(mbp_\w+)\s*(?:#\s*\(.*?\)\s*)?(u_\w+)\s*\((.*?)\);", re.M | re.S)
