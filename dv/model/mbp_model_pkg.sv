@@ -537,7 +537,6 @@ package mbp_model_pkg;
     int unsigned errors[NumChecks];
     int unsigned error_total;
     int unsigned print_limit;
-    bit vpc_built;
     bit verbose;
     logic enq_wait;
     longint unsigned cycle;
@@ -590,7 +589,6 @@ package mbp_model_pkg;
     model_restart restarts[$];
     bit held_valid;
     be_redirect_t held;
-    bit start_due;
     longint clear_cycle;
     bit restart_unwritten;
 
@@ -635,7 +633,6 @@ package mbp_model_pkg;
       foreach (errors[i]) errors[i] = 0;
       error_total = 0;
       print_limit = 50;
-      vpc_built   = 1'b0;
       verbose     = 1'b0;
       cycle       = 0;
       spec_hist   = new();
@@ -696,7 +693,6 @@ package mbp_model_pkg;
       restarts.delete();
       held_valid        = 1'b0;
       held              = '0;
-      start_due         = 1'b1;
       clear_cycle       = -1;
       restart_unwritten = 1'b0;
       pending.delete();
@@ -1771,7 +1767,6 @@ package mbp_model_pkg;
 
     // The walk ended: start at the reset vector or the held redirect
     function void walk_done(pc_t reset_pc);
-      start_due = 1'b0;
       next_pc   = reset_pc;
       next_asid = '0;
       next_priv = 2'd3;
@@ -2999,18 +2994,13 @@ package mbp_model_pkg;
     endfunction
 
     // -------------------------------------------------------------------------
-    // VPC rules (checks disabled)
+    // VPC slot geometry
     // -------------------------------------------------------------------------
 
     // Virtual slot k of an indirect branch: its region and bank
     function void vpc_slot(region_t r, int unsigned k, output region_t vr, output bank_t bank);
       vr   = model_vpc_region(r, k);
       bank = model_bank(vr, k[0]);
-    endfunction
-
-    // Cycle in which slot k (0 to 7) decides, counting s1 as 1
-    function int unsigned vpc_decide_cycle(int unsigned k);
-      return (k + 2) / 2 + 2;
     endfunction
   endclass
 

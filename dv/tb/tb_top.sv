@@ -1108,7 +1108,6 @@ module tb_top;
   // The handlers return through a shared chain of 12 jumps, which keeps training ahead of
   // prediction, so the FTQ has room, and every block of the loop fits in the micro-BTB.
   task automatic walked_bubbles();
-    string rule;
     fast_models();
     build_dispatch(8, 0, 1'b0, 12);
     for (int h = 0; h < 8; h++) begin
@@ -2129,7 +2128,6 @@ module tb_top;
   // a full FTQ at s3 and at the decision, holds and table clears while they wait
   task automatic test_vpc_wait();
     mbp_model_vpc_pkg::mbp_model_vpc m;
-    longint start;
     addr_t dispatch;
 
     // Place all eight targets, then take each of the targets in slots 7 and 6 twice in a row,
@@ -2188,7 +2186,6 @@ module tb_top;
     end
 
     // Pause retirement, so the FTQ fills under walked blocks
-    start = cycle;
     for (int round = 0; round < 24; round++) begin
       u_backend.retire_enable = 1'b0;
       repeat (500) @(posedge clk_i);
