@@ -644,8 +644,8 @@ package mbp_tb_prog_pkg;
   // With branches set, each handler begins with a conditional that skips one instruction in
   // a tenth of its visits, at random, which adds training and repairs. With length set, the
   // handlers return through a chain of that many regions of one jump each, which they share.
-  function automatic void build_dispatch(input int handlers, input int count,
-                                         input logic branches = 1'b0, input int length = 0);
+  function automatic void build_dispatch(input int handlers, input logic branches = 1'b0,
+                                         input int length = 0);
     addr_t dispatch;
     program_begin(ProgramBase, 64 * 1024);
     cursor = region(0);

@@ -425,7 +425,7 @@ endfunction
 // Dispatch program whose walks decide late: every target placed once, then an order
 function automatic void case_program(input logic branches, input int order[$]);
   addr_t dispatch;
-  build_dispatch(8, 0, branches);
+  build_dispatch(8, branches);
   dispatch = label["dispatch"];
   for (int h = 0; h < 8; h++) indirect_prefix[dispatch].push_back(h);
   indirect_order[dispatch] = order;

@@ -1109,7 +1109,7 @@ module tb_top;
   // prediction, so the FTQ has room, and every block of the loop fits in the micro-BTB.
   task automatic walked_bubbles();
     fast_models();
-    build_dispatch(8, 0, 1'b0, 12);
+    build_dispatch(8, 1'b0, 12);
     for (int h = 0; h < 8; h++) begin
       indirect_order[label["dispatch"]].push_back(h);
       indirect_order[label["dispatch"]].push_back(h);
@@ -1926,7 +1926,7 @@ module tb_top;
     heavy = $test$plusargs("heavy_training");
     lookup_latency = 1'b1;
     fast_models();
-    build_dispatch(8, 0, heavy);
+    build_dispatch(8, heavy);
     dispatch_cycle(0, 0, 0, 7, 60000);
     start_program(1'b0);
     void'(vpc_checked());
@@ -2029,7 +2029,7 @@ module tb_top;
     // Place all eight targets once, then alternate between the two in slots 7 and 6, so every
     // walk reads all its pairs
     fast_models();
-    build_dispatch(8, 0);
+    build_dispatch(8);
     dispatch_cycle(8, 1, 1, 2, 400000);
     start_program(1'b0);
     void'(vpc_checked());
@@ -2133,7 +2133,7 @@ module tb_top;
     // Place all eight targets, then take each of the targets in slots 7 and 6 twice in a row,
     // so that every walk decides late and half of them override
     fast_models();
-    build_dispatch(8, 0);
+    build_dispatch(8);
     dispatch = label["dispatch"];
     for (int h = 0; h < 8; h++) indirect_prefix[dispatch].push_back(h);
     indirect_order[dispatch] = '{1, 1, 2, 2};
@@ -2228,7 +2228,7 @@ module tb_top;
     int   first_new;
     logic repaired  [int];
     fast_models();
-    build_dispatch(2, 0);
+    build_dispatch(2);
     dispatch_cycle(1, 400, 1, 1, 20000);
     u_backend.resolve_latency_at[label["dispatch"]] = 1;
     start_program(1'b0);
@@ -2269,7 +2269,7 @@ module tb_top;
 
   // History after walks that override and after the repairs that follow
   task automatic test_vpc_dr06();
-    build_dispatch(6, 0);
+    build_dispatch(6);
     program_walk(ProgramBase, 40000);
     start_program(1'b0);
     void'(vpc_checked());
@@ -2286,7 +2286,7 @@ module tb_top;
   // A ninth target arrives when all eight slots are useful
   task automatic test_vpc_all_useful();
     fast_models();
-    build_dispatch(9, 0);
+    build_dispatch(9);
     dispatch_cycle(8, 200, 0, 8, 40000);
     start_program(1'b0);
     void'(vpc_checked());
@@ -2299,7 +2299,7 @@ module tb_top;
 
   // Context changes and flushes while virtual entries of the old context are live
   task automatic test_vpc_context();
-    build_dispatch(4, 0);
+    build_dispatch(4);
     program_walk(ProgramBase, 40000);
     u_backend.trap_per_mille = 15;
     u_backend.asid_change_percent = 60;
@@ -2319,7 +2319,7 @@ module tb_top;
 
   // Usefulness and row writes in the cycle a walk reads the same row
   task automatic test_vpc_same_cycle();
-    build_dispatch(8, 0);
+    build_dispatch(8);
     program_walk(ProgramBase, 40000);
     start_program(1'b0);
     void'(vpc_checked());
