@@ -4,8 +4,6 @@ module mbp_tb_backend
   import mbp_pkg::*;
   import mbp_tb_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
     output resolve_t     [ResolveWidth-1:0] resolve_o,
     output retire_t      [ RetireWidth-1:0] retire_o,
     output mp_stream_t                      mp_stream_o,

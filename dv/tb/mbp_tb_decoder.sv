@@ -4,8 +4,6 @@ module mbp_tb_decoder
   import mbp_pkg::*;
   import mbp_tb_pkg::*;
 (
-    input  logic       clk_i,
-    input  logic       rst_ni,
     output predecode_t predecode_o
 );
 

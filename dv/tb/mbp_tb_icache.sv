@@ -4,8 +4,6 @@ module mbp_tb_icache
   import mbp_pkg::*;
   import mbp_tb_pkg::*;
 (
-    input  logic          clk_i,
-    input  logic          rst_ni,
     input  logic          fetch_valid_i,
     input  fetch_target_t fetch_i,
     output logic          fetch_ready_o

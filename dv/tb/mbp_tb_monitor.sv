@@ -3,10 +3,7 @@
 module mbp_tb_monitor
   import mbp_pkg::*;
   import mbp_tb_pkg::*;
-(
-    input logic clk_i,
-    input logic rst_ni
-);
+();
 
   localparam int RestartCycles = 3;
   localparam int UntimedLimit = 5000;

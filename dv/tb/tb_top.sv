@@ -31,32 +31,21 @@ module tb_top;
   initial apb_req = '0;
 
   mbp_tb_icache u_icache (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
       .fetch_valid_i(fetch_valid),
       .fetch_i      (fetch),
       .fetch_ready_o(fetch_ready)
   );
 
-  mbp_tb_decoder u_decoder (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .predecode_o(predecode)
-  );
+  mbp_tb_decoder u_decoder (.predecode_o(predecode));
 
   mbp_tb_backend u_backend (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
       .resolve_o    (resolve),
       .retire_o     (retire),
       .mp_stream_o  (mp_stream),
       .be_redirect_o(be_redirect)
   );
 
-  mbp_tb_monitor u_monitor (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni)
-  );
+  mbp_tb_monitor u_monitor ();
 
   // Nothing transfers while reset is asserted
   property p_idle_in_reset;
