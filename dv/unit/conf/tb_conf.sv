@@ -40,18 +40,8 @@ module tb_conf;
       .upd_o             (upd)
   );
 
-  // Clock
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  // Watchdog
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("FAIL: watchdog expired after %0d cycles", cycle);
-      $fatal(1);
-    end
-  end
+  // Clock and watchdog
+  `include "mbp_tb_clock.svh"
 
   // ---------------------------------------------------------------------------
   // Reference tables, written from the guide's formulas

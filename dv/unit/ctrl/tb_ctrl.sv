@@ -63,18 +63,8 @@ module tb_ctrl;
       .events_o        (events)
   );
 
-  // Clock
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  // Watchdog
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("FAIL: watchdog expired after %0d cycles", cycle);
-      $fatal(1);
-    end
-  end
+  // Clock and watchdog
+  `include "mbp_tb_clock.svh"
 
   task automatic fail(input string why);
     $display("FAIL: %s (cycle %0d)", why, cycle);

@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/unit
 rtl/mbp_pkg.sv
 rtl/mbp_hist_fold.sv
 rtl/mbp_hist.sv

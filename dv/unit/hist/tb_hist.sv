@@ -51,18 +51,8 @@ module tb_hist;
   int unsigned     wraps;
   logic            last_was_restore;
 
-  // Clock
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  // Watchdog
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("FAIL: watchdog expired after %0d cycles", cycle);
-      $fatal(1);
-    end
-  end
+  // Clock and watchdog
+  `include "mbp_tb_clock.svh"
 
   // Fold of the newest length bits onto width bits, from the definition
   function automatic logic [TageTagMaxWidth-1:0] direct_fold(

@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/unit
 rtl/mbp_pkg.sv
 rtl/mbp_mpt_ulist.sv
 rtl/mbp_mpt.sv

@@ -44,19 +44,11 @@ module tb_mpt;
       .change_o      (change)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
   int unsigned cycle;
   int unsigned checks;
 
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("FAIL: watchdog expired after %0d cycles", cycle);
-      $fatal(1);
-    end
-  end
+  // Clock and watchdog
+  `include "mbp_tb_clock.svh"
 
   function automatic void fail(input string what);
     $display("FAIL: cycle %0d: %s", cycle, what);

@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/unit
 rtl/mbp_ram_1rw.sv
 rtl/mbp_ram_1r1w.sv
 -f rtl/macros_sim.f

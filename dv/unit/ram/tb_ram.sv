@@ -118,18 +118,8 @@ module tb_ram;
       .wdata_i(file_wdata)
   );
 
-  // Clock
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  // Watchdog
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("FAIL: cycle watchdog expired after %0d cycles", cycle);
-      $fatal(1);
-    end
-  end
+  // Clock and watchdog
+  `include "mbp_tb_clock.svh"
 
   // Reference arrays and the word each output must show
   narrow_t narrow_model[NarrowDepth];

@@ -24,18 +24,8 @@ module tb_ras;
       .ckpt_o   (ckpt)
   );
 
-  // Clock
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
-
-  // Watchdog
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WatchdogCycles) begin
-      $display("FAIL: watchdog expired after %0d cycles", cycle);
-      $fatal(1);
-    end
-  end
+  // Clock and watchdog
+  `include "mbp_tb_clock.svh"
 
   // Distinct return addresses
   function automatic pc_t addr(input int unsigned n);
