@@ -57,11 +57,6 @@ package mbp_model_pkg;
     endcase
   endfunction
 
-  // Every group starts enabled
-  function automatic bit check_default(check_e group);
-    return 1'b1;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Geometry and hashes
   // ---------------------------------------------------------------------------
@@ -629,7 +624,7 @@ package mbp_model_pkg;
     longint unsigned stat_refuse_train_pulses;
 
     function new();
-      foreach (enabled[i]) enabled[i] = check_default(check_e'(i));
+      foreach (enabled[i]) enabled[i] = 1'b1;
       foreach (errors[i]) errors[i] = 0;
       error_total = 0;
       print_limit = 50;

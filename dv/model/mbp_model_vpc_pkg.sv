@@ -1206,7 +1206,6 @@ package mbp_model_vpc_pkg;
     endfunction
 
     virtual function void vpc_summary();
-      string text;
       if (!enabled[ChkVpc]) return;
       $display(
           "model: vpc: %0d walks reached the FTQ, %0d overrides, %0d without a winner, %0d vpc_walk pulses",
