@@ -1599,6 +1599,11 @@ that is written in parts of a word (the usefulness counters), cleared in one
 cycle or read by more than one port stays in flops, because the single-port
 macros have no write mask, no macro can be cleared in one cycle and each has
 one read port. A bank narrower than its macro leaves the upper bits unused.
+The wrappers hold only the macros that the design uses: ``fakeram7_128x64``
+for 128 rows and ``fakeram7_256x256`` for 256 rows behind ``mbp_ram_1rw``,
+and ``fakeregfile_128x64`` for 128 entries behind ``mbp_ram_1r1w``, each
+tiled across the word. Another depth with ``Macro`` set fails the wrapper's
+``MacroExists`` check.
 
 Read data appears in the cycle after the read and holds until the next read.
 A macro output is undefined after a write or an idle cycle, so the wrapper
