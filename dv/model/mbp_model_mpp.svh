@@ -112,7 +112,7 @@ localparam int unsigned DropEntryWritten = 7;
 
 // Events that can occur several times in one cycle and reach the counters as counts
 localparam int unsigned MppCountedEvents = 3;
-localparam int unsigned OldPulseDebt = 255;
+localparam int unsigned DebtLimit = 255;
 localparam int unsigned RateLows = 65536;
 
 function automatic string mpp_drop_name(int unsigned r);
@@ -199,9 +199,9 @@ class model_mpp;
   int unsigned count_due[$][MppCountedEvents];
 
   // Occurrences that a debt of 255 pulses per event would have lost
-  int unsigned old_debt[MppCountedEvents];
-  longint unsigned old_lost[MppCountedEvents];
-  int unsigned old_debt_worst[MppCountedEvents];
+  int unsigned debt_owed[MppCountedEvents];
+  longint unsigned debt_lost[MppCountedEvents];
+  int unsigned debt_worst[MppCountedEvents];
   longint unsigned stat_multi_cycles[MppCountedEvents];
 
   // Most occurrences in one cycle, and the longest stretch of cycles with more occurrences
@@ -269,7 +269,7 @@ class model_mpp;
     change_due_valid = 1'b0;
     foreach (owed[e]) owed[e] = 0;
     foreach (counted[e]) counted[e] = 0;
-    foreach (old_debt[e]) old_debt[e] = 0;
+    foreach (debt_owed[e]) debt_owed[e] = 0;
     count_cycle.delete();
     count_due.delete();
   endfunction
@@ -937,13 +937,13 @@ class model_mpp;
     for (int e = 0; e < MppCountedEvents; e++) begin
       int unsigned debt;
       if (n[e] > 1) stat_multi_cycles[e]++;
-      debt = old_debt[e] + n[e] - ((old_debt[e] != 0) ? 1 : 0);
-      if (debt > OldPulseDebt) begin
-        old_lost[e] += debt - OldPulseDebt;
-        debt = OldPulseDebt;
+      debt = debt_owed[e] + n[e] - ((debt_owed[e] != 0) ? 1 : 0);
+      if (debt > DebtLimit) begin
+        debt_lost[e] += debt - DebtLimit;
+        debt = DebtLimit;
       end
-      if (debt > old_debt_worst[e]) old_debt_worst[e] = debt;
-      old_debt[e] = debt;
+      if (debt > debt_worst[e]) debt_worst[e] = debt;
+      debt_owed[e] = debt;
       track_rate(e, n[e]);
     end
     rate_cycles++;
@@ -1205,8 +1205,8 @@ class model_mpp;
         stat_multi_cycles[e],
         stat_peak[e],
         stat_longest_above[e],
-        old_debt_worst[e],
-        old_lost[e]
+        debt_worst[e],
+        debt_lost[e]
     );
     $display(
         "%s: inserts: %0d new entries, %0d with a new merge PC, %0d with the same merge PC and a new payload, %0d with the same payload (not written)",

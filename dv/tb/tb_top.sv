@@ -1844,7 +1844,7 @@ module tb_top;
       for (int i = 0; i < events.len(); i++) if (events[i] == keys[e]) wanted = 1'b1;
       if (wanted)
         mp_require($sformatf("%s occurrences that a debt of 255 pulses would have lost", names[e]),
-                   m.old_lost[e], 1);
+                   m.debt_lost[e], 1);
     end
   endtask
 
