@@ -1794,3 +1794,68 @@ mutants``). A unit's share joins the table when its own tests first pass.
 Survivors get a new test, or are proved equal to the original with
 ``python3 dv/mutants/mutate.py equiv ID`` and listed in
 ``dv/mutants/equivalent.tsv``.
+
+Planted faults in the waiting-entry logic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checks of the waiting-entry tests were tried against the deliberate test
+bugs below. Each bug was applied to a copy of the RTL, never to ``rtl/``
+itself, and the five tests ``top_vpc_wait``, ``top_vpc_repair_wait_slot2``,
+``top_vpc_repair_wait_slot4``, ``top_vpc_flush_wait`` and
+``top_vpc_off_wait`` ran against each copy under the simulator with seed 1.
+A copy without a bug passed all five. A test that reached its wall-clock
+limit (600 s, and 1,800 s for the last two bugs) counts as no kill, even
+where its log already held errors. A bug that some test killed joins the
+mutant table with the fastest of those tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bug
+     - Result
+     - Mutant
+   * - The fetch generator finalises the waiting entry with the target that
+       the block had before its walk
+     - Killed by ``top_vpc_wait``, both ``top_vpc_repair_wait`` tests and
+       ``top_vpc_off_wait``. The model reports the finalise write
+       (``expected finalised target``), and the testbench then fails on the
+       fetch order. ``top_vpc_flush_wait`` reached its time limit after the
+       same errors.
+     - ``m061``
+   * - The FTQ sends a waiting entry to fetch before its walk decides
+     - Killed by both ``top_vpc_repair_wait`` tests. The model reports the
+       early transfer (``sent before its VPC walk decided``), and the FTQ
+       assertions ``FetchWaiting_A`` and ``WaitUnsent_A`` fire in the same
+       cycle. The other three tests logged the same errors and reached their
+       time limit.
+     - ``m062``
+   * - The FTQ takes a finalise write in a repair's squash cycle
+     - Survived ``top_vpc_wait``, both ``top_vpc_repair_wait`` tests and
+       ``top_vpc_off_wait``, and ``top_vpc_flush_wait`` reached its time
+       limit. ``ftq_unit`` and ``checks_ftq_unit`` passed as well. The fetch
+       generator never sends a finalise write in a squash cycle (assertion
+       ``DecideInSquash``), so the FTQ's own squash term cannot be reached
+       from the top level, and neither unit test reaches it.
+     - none
+   * - The fetch generator skips the history and return-stack restore of a
+       walk override
+     - Killed by ``top_vpc_wait``, both ``top_vpc_repair_wait`` tests and
+       ``top_vpc_off_wait``. The model reports the history of the next block
+       (``model hist``). ``top_vpc_flush_wait`` reached its time limit after
+       the same errors.
+     - ``m063``
+   * - The FTQ keeps a waiting entry that a context flush drops
+     - Killed by ``top_vpc_wait`` and ``top_vpc_flush_wait``. The model
+       reports a transfer of a block that its FTQ no longer holds (``holds
+       no unsent block``), and the testbench fails on the fetch order in
+       ``top_vpc_wait`` and on a removed entry sent before it was written
+       again in ``top_vpc_flush_wait``. A drop follows a context flush.
+       Both ``top_vpc_repair_wait`` tests and ``top_vpc_off_wait`` passed.
+     - ``m065``
+   * - The fetch generator keeps its waiting mark through a repair squash
+     - Killed by ``top_vpc_repair_wait_slot2`` through the assertion
+       ``WaitingWalkRuns`` alone. The model and the testbench found no
+       difference in that run. ``top_vpc_wait`` reached its time limit after
+       the same assertion fired, and the other three runs were stopped
+       before a verdict.
+     - ``m064``
