@@ -1835,7 +1835,7 @@ mutant table with the fastest of those tests.
        limit. ``ftq_unit`` and ``checks_ftq_unit`` passed as well. The fetch
        generator never sends a finalise write in a squash cycle (assertion
        ``DecideInSquash``), so the FTQ's own squash term cannot be reached
-       from the top level, and neither unit test reaches it.
+       from the top level. Neither unit test killed it.
      - none
    * - The fetch generator skips the history and return-stack restore of a
        walk override
