@@ -946,7 +946,6 @@ module tb_ftq;
   logic prev_refuse_train;
   logic prev_refuse_train_known;
   logic prev_restart[3];
-  int prev_restart_source;
 
   task automatic check_restart();
     expect_restart_t item;

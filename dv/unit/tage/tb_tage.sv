@@ -740,7 +740,6 @@ module tb_tage;
   int unsigned vpc_tagged;
 
   task automatic directed_vpc_lanes(int unsigned n);
-    lookup_rec_t rec_new[2];
     lookup_rec_t rec_data[2];
     lookup_rec_t rec_pred[2];
     logic [1:0] valid_data;

@@ -206,7 +206,6 @@ module tb_train;
   int unsigned      drop_events;
   int unsigned      steal_events;
   int unsigned      shared_reads;
-  int unsigned      merges_possible;
   int unsigned      lookups_valid;
   int unsigned      bim_writes;
   int unsigned      conds_trained;
@@ -1232,7 +1231,6 @@ module tb_train;
   pc_t         vpc_targets                                                               [12];
 
   // Pick the next lookup, repeating one whose bank training took
-  lookup_req_t next_lookup;
 
   always @(negedge clk) begin
     automatic lookup_req_t l = '0;
