@@ -10,7 +10,6 @@ from pathlib import Path
 import numpy as np
 
 CLOCK_PORT = "clk_i"
-RESET_PORT = "rst_ni"
 
 PORT = re.compile(r"^\s*(input|output)\b[^;]*?\b(\w+)\s*(?:\[[^\]]*\]\s*)*,?\s*(?://.*)?$")
 INSTANCE = re.compile(r"^\s*(mbp_\w+)\s*(?:#\s*\(.*?\)\s*)?(u_\w+)\s*\((.*?)\);", re.M | re.S)

@@ -26,65 +26,26 @@ module tb_top;
   initial #1 rst_ni = 1'b0;
 
   // Ports
-  pc_t                              reset_pc;
-  logic                             fetch_valid;
-  logic                             fetch_ready;
-  fetch_target_t                    fetch;
-  mp_hint_t      [    NumSlots-1:0] hint;
-  predecode_t                       predecode;
-  resolve_t      [ResolveWidth-1:0] resolve;
-  retire_t       [ RetireWidth-1:0] retire;
-  mp_stream_t                       mp_stream;
-  be_redirect_t                     be_redirect;
-  apb_req_t                         apb_req = '0;
-  apb_rsp_t                         apb_rsp;
-  events_t                          events;
+  `include "mbp_tb_dut.svh"
 
-  mbp_top dut (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .reset_pc_i   (reset_pc),
-      .fetch_valid_o(fetch_valid),
-      .fetch_ready_i(fetch_ready),
-      .fetch_o      (fetch),
-      .hint_o       (hint),
-      .predecode_i  (predecode),
-      .resolve_i    (resolve),
-      .retire_i     (retire),
-      .mp_stream_i  (mp_stream),
-      .be_redirect_i(be_redirect),
-      .apb_i        (apb_req),
-      .apb_o        (apb_rsp),
-      .events_o     (events)
-  );
+  initial apb_req = '0;
 
   mbp_tb_icache u_icache (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
       .fetch_valid_i(fetch_valid),
       .fetch_i      (fetch),
       .fetch_ready_o(fetch_ready)
   );
 
-  mbp_tb_decoder u_decoder (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .predecode_o(predecode)
-  );
+  mbp_tb_decoder u_decoder (.predecode_o(predecode));
 
   mbp_tb_backend u_backend (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
       .resolve_o    (resolve),
       .retire_o     (retire),
       .mp_stream_o  (mp_stream),
       .be_redirect_o(be_redirect)
   );
 
-  mbp_tb_monitor u_monitor (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni)
-  );
+  mbp_tb_monitor u_monitor ();
 
   // Nothing transfers while reset is asserted
   property p_idle_in_reset;
@@ -1138,9 +1099,8 @@ module tb_top;
   // The handlers return through a shared chain of 12 jumps, which keeps training ahead of
   // prediction, so the FTQ has room, and every block of the loop fits in the micro-BTB.
   task automatic walked_bubbles();
-    string rule;
     fast_models();
-    build_dispatch(8, 0, 1'b0, 12);
+    build_dispatch(8, 1'b0, 12);
     for (int h = 0; h < 8; h++) begin
       indirect_order[label["dispatch"]].push_back(h);
       indirect_order[label["dispatch"]].push_back(h);
@@ -1886,7 +1846,7 @@ module tb_top;
       for (int i = 0; i < events.len(); i++) if (events[i] == keys[e]) wanted = 1'b1;
       if (wanted)
         mp_require($sformatf("%s occurrences that a debt of 255 pulses would have lost", names[e]),
-                   m.old_lost[e], 1);
+                   m.debt_lost[e], 1);
     end
   endtask
 
@@ -1957,7 +1917,7 @@ module tb_top;
     heavy = $test$plusargs("heavy_training");
     lookup_latency = 1'b1;
     fast_models();
-    build_dispatch(8, 0, heavy);
+    build_dispatch(8, heavy);
     dispatch_cycle(0, 0, 0, 7, 60000);
     start_program(1'b0);
     void'(vpc_checked());
@@ -2060,7 +2020,7 @@ module tb_top;
     // Place all eight targets once, then alternate between the two in slots 7 and 6, so every
     // walk reads all its pairs
     fast_models();
-    build_dispatch(8, 0);
+    build_dispatch(8);
     dispatch_cycle(8, 1, 1, 2, 400000);
     start_program(1'b0);
     void'(vpc_checked());
@@ -2159,13 +2119,12 @@ module tb_top;
   // a full FTQ at s3 and at the decision, holds and table clears while they wait
   task automatic test_vpc_wait();
     mbp_model_vpc_pkg::mbp_model_vpc m;
-    longint start;
     addr_t dispatch;
 
     // Place all eight targets, then take each of the targets in slots 7 and 6 twice in a row,
     // so that every walk decides late and half of them override
     fast_models();
-    build_dispatch(8, 0);
+    build_dispatch(8);
     dispatch = label["dispatch"];
     for (int h = 0; h < 8; h++) indirect_prefix[dispatch].push_back(h);
     indirect_order[dispatch] = '{1, 1, 2, 2};
@@ -2218,7 +2177,6 @@ module tb_top;
     end
 
     // Pause retirement, so the FTQ fills under walked blocks
-    start = cycle;
     for (int round = 0; round < 24; round++) begin
       u_backend.retire_enable = 1'b0;
       repeat (500) @(posedge clk_i);
@@ -2261,7 +2219,7 @@ module tb_top;
     int   first_new;
     logic repaired  [int];
     fast_models();
-    build_dispatch(2, 0);
+    build_dispatch(2);
     dispatch_cycle(1, 400, 1, 1, 20000);
     u_backend.resolve_latency_at[label["dispatch"]] = 1;
     start_program(1'b0);
@@ -2302,7 +2260,7 @@ module tb_top;
 
   // History after walks that override and after the repairs that follow
   task automatic test_vpc_dr06();
-    build_dispatch(6, 0);
+    build_dispatch(6);
     program_walk(ProgramBase, 40000);
     start_program(1'b0);
     void'(vpc_checked());
@@ -2319,7 +2277,7 @@ module tb_top;
   // A ninth target arrives when all eight slots are useful
   task automatic test_vpc_all_useful();
     fast_models();
-    build_dispatch(9, 0);
+    build_dispatch(9);
     dispatch_cycle(8, 200, 0, 8, 40000);
     start_program(1'b0);
     void'(vpc_checked());
@@ -2332,7 +2290,7 @@ module tb_top;
 
   // Context changes and flushes while virtual entries of the old context are live
   task automatic test_vpc_context();
-    build_dispatch(4, 0);
+    build_dispatch(4);
     program_walk(ProgramBase, 40000);
     u_backend.trap_per_mille = 15;
     u_backend.asid_change_percent = 60;
@@ -2352,7 +2310,7 @@ module tb_top;
 
   // Usefulness and row writes in the cycle a walk reads the same row
   task automatic test_vpc_same_cycle();
-    build_dispatch(8, 0);
+    build_dispatch(8);
     program_walk(ProgramBase, 40000);
     start_program(1'b0);
     void'(vpc_checked());
