@@ -591,7 +591,10 @@ outcome is fixed as follows.
        value too, so the plane is clear in every way of the row. A lookup
        in that cycle sees the row before both.
    * - Training read and lookup of the same row in one cycle
-     - Both get the same data from one access.
+     - Both get the same RAM row from one access. Valid bits and usefulness
+       come from separate samples, and a BTB usefulness write decided in the
+       cycle before is seen by the training read only (microarchitecture
+       guide, *Training*).
    * - Lookup and VPC walk read in one bank in one cycle
      - The walk reads. The lookup is not issued and repeats one cycle later
        (``lookup_replay``).
@@ -758,9 +761,10 @@ outcome is fixed as follows.
        block written before the flush. A restart before the clear or in the
        clear cycle is overridden, and the clear resets the return stack.
    * - A request in the cycle after a repair of the same entry
-     - It is checked against the entry as that repair leaves it, because a
-       repair requested in an earlier cycle has taken effect by the start of
-       the request's arrival cycle.
+     - It is checked against the entry as that repair leaves it, although
+       the repair's entry write lands only later. A resolve of the same
+       branch with ``mispredict`` clear records its latency after the
+       repair's write, so its value replaces the one that the repair kept.
    * - Software flush and a back-end flush together, or a second request
        before the clear cycle
      - Merged into one flush.
@@ -971,7 +975,9 @@ Event 0 is the most significant bit of ``events_t``.
        slots counts once.
    * - 17
      - ``merge_found``
-     - A merge point is found and inserted.
+     - A merge point is found and its insert appears on ``mp_insert``. An
+       insert that a context flush then keeps out of the table still
+       counts.
    * - 18
      - ``episode_abandoned``
      - An episode ends because the port rule was broken.
@@ -1018,7 +1024,10 @@ aging count has room, so the walk's slots keep their place in the aging
 count. A model can therefore apply each committed block, a walk included, in
 the cycle of its commit handshake. Each refusal on the
 ``train_drop`` net takes exactly one operation: the named block's own
-operation in that queue, never one of a training walk's.
+operation in that queue, never one of a training walk's. When the block's
+allocation then falls to that table, the allocation is lost with the refused
+operation and adds no refusal, even when it belongs to another record of the
+block.
 
 The wrong-path buffer has no table that a lookup reads. A model follows it
 from the ports alone, applying the rules of the microarchitecture guide

@@ -287,7 +287,11 @@ usefulness is 0. The final direction is the alternate's when ``weak_new`` is
 set and the 4-bit use-alternate counter is 8 or more, and the provider's
 otherwise. With ``CTRL.TAGE_EN`` clear, the bimodal table is the provider for
 every slot. The selection is made at s2 from the tag compares and registered,
-so the s3 decision starts from flops.
+so the s3 decision starts from flops. The usefulness of the set's two ways and
+bit 3 of the use-alternate counter are sampled in the lookup cycle, before the
+writes of that cycle, and carried to s2 with the RAM read. A usefulness
+change, aging pulse or use-alternate update in the lookup cycle therefore
+reaches the next lookup only.
 
 Update
 ~~~~~~
@@ -319,11 +323,13 @@ metadata:
    one usefulness bit plane of every table is cleared, the high plane first
    and the low plane the next time.
 
-The tag check of step 4 keeps every tag in at most one way of a set, also
-when two in-flight instances of one branch both mispredict and allocate in
-one set. Tagged entries have no valid bit, so the zero tag that the
-initialization walk leaves in every way counts as held, and an allocation of
-tag 0 goes to way 0.
+The tag check of step 4 keeps every tag that training writes in at most one
+way of a set, also when two in-flight instances of one branch both mispredict
+and allocate in one set. Tagged entries have no valid bit, so the zero tag
+that the initialization walk leaves in both ways counts as held. Until one of
+the ways is replaced, a set holds tag 0 twice, and an allocation of tag 0
+goes to way 0 and leaves way 1 holding it too. A check of tag uniqueness must
+therefore exclude tag 0 in sets that still hold the walk's value.
 
 A bimodal provider has the bimodal table as its alternate too, with the same
 prediction. Record 2 of an FTQ entry has no TAGE metadata, because no lookup
@@ -361,8 +367,12 @@ checkpoint leaves the unit from flops and not through a read of the stack.
        with the link address. The pointer is unchanged.
 
 A block has at most one return-stack action, its taken exit. A checkpoint is
-the top pointer and the top entry before the block. A repair restores both
-and then applies the corrected exit's action. Overflow wraps and overwrites
+the top pointer and the top entry before the block. A repair restores both,
+writing the top entry into the register and into the stack entry at the
+restored pointer, and then applies the corrected exit's action. A call and a
+return on the repaired path therefore predict the restored top again, also
+after a context flush has cleared the stack or a wrong path has overwritten
+that entry. Overflow wraps and overwrites
 the oldest entry.
 
 The checkpoint does not restore an entry below the top that a wrong path
@@ -460,13 +470,22 @@ Repair in detail
 The winning request of a cycle is registered, its checkpoint is read in the
 next cycle, and the restart reaches s1 in the cycle after that. The new shape
 of the entry is decided with the winner and written into the entry at the end
-of the checkpoint read, together with the resolve information of the lanes.
-In that cycle every read of the entry by the repair logic takes the pending
-write through a bypass, so a request that arrives in the cycle after a repair
-is still checked against the entry as that repair leaves it. Fetch and the
-commit reader are held in that cycle by the restart, and the commit reader
-takes a lane's resolve information from the bypass as well. None of this
-changes the restart latency. The new shape is:
+of the checkpoint read, together with the resolve information of the lanes
+that arrived with the winner. Where the repair and a lane of that cycle write
+the same record, the repair's write is kept. It holds the winner's own
+latency, and a lane that names the same branch in that cycle carries the
+same latency.
+
+A request that arrives in the cycle after the winning request is checked
+while that write is pending. Every read of the entry in that cycle takes the
+pending write through a bypass: the liveness, end offset and record checks of
+the request, the record match that places its latency, and the entry that a
+back-end redirect cuts. Its own resolve information is written one cycle
+after the repair's write, so a later resolve of the same branch replaces the
+latency and keeps the mispredict flag that the repair set. Fetch and the
+commit reader are held in the checkpoint read cycle by the restart, and the
+commit reader takes a lane's resolve information from the bypass as well.
+None of this changes the restart latency. The new shape is:
 
 .. list-table::
    :header-rows: 1
@@ -551,10 +570,22 @@ already match, nothing is written. Otherwise the entry is updated in place,
 or a new entry is placed in the lowest invalid way, or else in the way with
 the lowest usefulness (lowest way on ties) with usefulness 0. Valid bits and
 usefulness are sampled with the set read, so a usefulness change made after
-the read never affects the victim. A BTB usefulness write reaches the flops
-one cycle after training decides it, and a training read of the same set in
-that cycle gets the write applied to the usefulness it returns. A lookup in
-that cycle sees the value before the write.
+the read never affects the victim. Training registers a BTB usefulness write
+and presents it to the BTB in the cycle after it decides it, and the BTB
+writes its flops a cycle later still (*Main BTB*). Each reader sees the write
+from a cycle of its own:
+
+- A training read sees it from the cycle in which it is presented, because
+  training applies the presented write to the usefulness that its read of the
+  same set returns.
+- A lookup or walk read sees it from the cycle after that, when the BTB
+  samples the flops together with the write held in its delay registers.
+
+A usefulness write decided in cycle *d* is therefore seen by a training read
+in cycle *d* + 1 and by a lookup in cycle *d* + 2. A training read that shares
+the lookup's access shares only the RAM row. The valid bits and usefulness of
+each come from its own sample, so in cycle *d* + 1 the training read has the
+write and the lookup has not.
 
 The BTB has an eight-entry queue and every other RAM a four-entry queue.
 Operations on the same row merge into one read-modify-write. An operation that has read its row and waits to write
@@ -619,7 +650,10 @@ later. The allocation's table and way are chosen from the usefulness sample,
 and the apply stage then looks for the tag in the row as read. A way that
 already holds the tag takes the allocation in place of the chosen way. When a table's queue refuses the block's counter updates and the
 allocation falls to that table, the block allocates nothing, and no other
-table is tried. An allocation itself is never refused, because it waits for
+table is tried. That allocation can belong to another record of the block
+than the refused counter update, and it is lost without a ``train_drop`` of
+its own, so the count can be lower than the number of training updates that
+are lost. An allocation itself is never refused, because it waits for
 empty queues. Each refused operation counts one ``train_drop``, and the
 refusals of one cycle reach the event counter as one count. The
 ``mbp_top`` net ``train_drop`` (``train_drop_t``) shows each refusal in the
@@ -758,7 +792,9 @@ counted from the block's lookup as cycle 1, for every walk.
 
 Two kinds of walk miss that bound. Slot 1 is not read in cycle 1 when the
 micro-BTB gives another exit for the block, so an odd slot is decided one
-cycle late. Such a block can also reach s2 while an older walk is in
+cycle late. A common case is an indirect slot 1 behind a conditional slot 0
+that the micro-BTB caches as taken: s3 finds slot 0 not taken and overrides to
+the indirect exit, and virtual slot 1 is decided in cycle 4. Such a block can also reach s2 while an older walk is in
 progress, and its walk then starts later (see *Pipeline*), with all its
 reads and decisions moved by the cycles it waited in s2. The known-issues
 list of the README gives the count that ``top_vpc_queue`` measures.
@@ -1071,8 +1107,10 @@ written in commit order and aging falls where it would fall without it.
 Every other block waits until the walk's last operation is queued.
 
 A walk's operations are never refused. Each waits until its queue has two
-free entries, which leaves one for a block that passes the walk. The BTB
-queue has eight entries, as many as the reads of one walk.
+free entries, which leaves one for a block that passes the walk. A walk
+reads nine BTB sets, or sixteen when all eight slots are useful, so its BTB
+operations do not fit in the eight-entry BTB queue at once, and the later
+ones enter as the earlier ones write.
 
 A branch that moves to a new target keeps mispredicting until slot 0, which
 held the old target and was predicted taken, trains below the taken
@@ -1337,9 +1375,11 @@ of an input cycle take effect together in the following cycle, so capture and
 probing each sustain eight instructions per cycle. A merge found by a
 retirement presented in cycle *t* appears on ``insert_o`` in cycle *t* + 3,
 and ``merge_found`` is counted in that cycle. An ``episode_abandoned`` caused
-in cycle *t* is counted in cycle *t* + 2. A context flush in cycle *f*
-cancels every insert that would appear after cycle *f*, and an insert on
-``insert_o`` in cycle *f* itself stands.
+in cycle *t* is counted in cycle *t* + 2. A context flush with clear cycle
+*f* cancels every insert that would appear on ``insert_o`` after cycle *f*.
+The table writes an insert in the cycle after it appears and drops the ones
+that appear in cycle *f* - 1 or *f* (*Update list*). Those two still count
+``merge_found``, because the buffer counts an insert when it sends it.
 
 The buffer cannot see a start beat that arrives after its branch has retired.
 Such an episode waits for a retirement that has already happened and ends at
@@ -1782,7 +1822,11 @@ Deviations from the plan
        conditional slot 0
      - Starting at s1 from the micro-BTB shape would make the target of an
        indirect exit depend on the micro-BTB and the bimodal direction at s2.
-       Slot 1 is still read in the s1 cycle, so the bound holds.
+       Slot 1 is read in the s1 cycle only when the micro-BTB missed or gave
+       the indirect exit. An indirect slot 1 behind a conditional slot 0 that
+       the micro-BTB holds as the taken exit is walked without that read, so
+       its odd slots miss the latency bound by one cycle (*Reads and
+       timing*).
    * - s1 goes on during a VPC prediction walk, and the walk overrides at
        its decision only when its target differs from the one the younger
        blocks followed
@@ -1802,8 +1846,8 @@ Deviations from the plan
        dispatch block in s1 remain, so dispatch blocks still miss the
        requirement of no bubble on a micro-BTB hit. The fetch port still
        sends the entry only with its final target.
-   * - Every block waits behind a block that trains through its virtual
-       slots, not only later walks
+   * - Every block that cannot pass a training walk by the rules of *VPC
+       training* waits behind it, not only later walks
      - The walk's reads then see exactly the writes of earlier blocks, and
        its writes land before those of later blocks, so every table write
        follows commit order.
