@@ -829,8 +829,10 @@ misaligned address counts as unmapped, and ``pprot`` is ignored. ``pstrb`` selec
 bytes written. An access to an unmapped address, or a write to a read-only
 register, returns ``pslverr`` and changes nothing. A read returns the
 register as it stood in the setup phase of the transfer, because the read
-data are registered there. A read whose setup phase falls while ``rst_ni`` is
-low therefore returns 0. ``sw/mbp_regs.h`` gives the same map for software.
+data are registered there. A read set up while ``rst_ni`` is low waits in its
+access phase until ``pready`` rises and returns the register as it stood in
+the first cycle after reset, which is its reset value (``STATUS`` reads 0x1
+while the initialization walk runs). ``sw/mbp_regs.h`` gives the same map for software.
 
 .. list-table::
    :header-rows: 1

@@ -256,11 +256,13 @@ module mbp_ctrl
     end
   end
 
-  // Sample the read data in the setup phase, so that the bus output comes from a register
+  // Sample the read data in the setup phase, so that the bus output comes from a register. A
+  // transfer set up in reset samples again in the first cycle after it, while pready is still
+  // low, so that it returns the registers out of reset instead of 0.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_data_q <= '0;
-    end else if (apb_i.psel && !apb_i.penable) begin
+    end else if (apb_i.psel && (!apb_i.penable || !ready_q)) begin
       read_data_q <= apb_i.pwrite ? '0 : read_data;
     end
   end
