@@ -792,9 +792,9 @@ counted from the block's lookup as cycle 1, for every walk.
 
 Two kinds of walk miss that bound. Slot 1 is not read in cycle 1 when the
 micro-BTB gives another exit for the block, so an odd slot is decided one
-cycle late. A common case is an indirect slot 1 behind a conditional slot 0
-that the micro-BTB caches as taken: s3 finds slot 0 not taken and overrides to
-the indirect exit, and virtual slot 1 is decided in cycle 4. Such a block can also reach s2 while an older walk is in
+cycle late. This includes an indirect slot 1 behind a conditional slot 0
+that the micro-BTB caches as the taken exit, whose virtual slot 1 is decided
+in cycle 4. Such a block can also reach s2 while an older walk is in
 progress, and its walk then starts later (see *Pipeline*), with all its
 reads and decisions moved by the cycles it waited in s2. The known-issues
 list of the README gives the count that ``top_vpc_queue`` measures.
@@ -1825,8 +1825,8 @@ Deviations from the plan
        Slot 1 is read in the s1 cycle only when the micro-BTB missed or gave
        the indirect exit. An indirect slot 1 behind a conditional slot 0 that
        the micro-BTB holds as the taken exit is walked without that read, so
-       its odd slots miss the latency bound by one cycle (*Reads and
-       timing*).
+       its odd slots are decided one cycle late and miss the latency bound
+       (*Reads and timing*).
    * - s1 goes on during a VPC prediction walk, and the walk overrides at
        its decision only when its target differs from the one the younger
        blocks followed
