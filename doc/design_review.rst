@@ -10,7 +10,9 @@ repair writes, and added eleven cases (R3). A fourth review read the early
 FTQ write of a walked block and the training of two virtual slots in one
 cycle, and added seven cases (R4), none of them in the paired training.
 Four more cases (IF-1 to IF-4) were found when the interface guide was read
-against the RTL, and three of them have no fix yet. Each row gives
+against the RTL, and three of them have no fix yet. A fifth review read the
+changes made after the plan and added eleven cases (R5), listed after those
+changes below. Each row gives
 the failing case, its severity, the fix, and the test or run that covers it.
 Tests are run by ``make test`` unless the row says otherwise. Every test
 named in the last column passed in the last full run, except those that
@@ -436,10 +438,9 @@ Changes after the plan
 The design also changed the plan in ways that no failing case above asked
 for, mostly to meet the clock. Each such change of a pipeline stage, an
 ordering or a table rule is listed below with the review that read it, if
-any, and the tests that cover it. A change marked as not reviewed was made
-after the review of its area, or no review record names it, and no reviewer
-worked cases through it. Every test named here was run with ``make test``
-after the change and passed.
+any, and the tests that cover it. The fifth review worked cases through all
+nineteen changes and found no fault in eight of them. Every test named here
+was run with ``make test`` after the change and passed.
 
 .. list-table::
    :header-rows: 1
@@ -453,112 +454,238 @@ after the change and passed.
      - The TAGE provider and alternate are selected at s2 and registered,
        and s3 only applies the tagged directions. The plan selected them at
        s3.
-     - Not reviewed
+     - Fifth review (R5-9)
      - ``tage_unit``, ``fetch_gen_unit``, ``top_random_1`` (the model
        compares every block's shape and TAGE metadata)
    * - AC-2
      - The JRS, latency and merge-point tables are read at s3 from registered
        slot PCs instead of at s2.
-     - Not reviewed
+     - Fifth review, no fault
      - ``conf_unit``, ``top_mp_buckets``
    * - AC-3
      - The BTB valid bits and usefulness counters are sampled in the cycle
        of each lookup, walk or training read, so a usefulness change after
        the read never reaches that lookup or the victim chosen from it.
-     - Not reviewed
+     - Fifth review (R5-1)
      - ``top_vpc_all_useful``, ``top_dr08_two_instances``, and the
        assertions ``SampleAsRead`` and ``TrainReadAsRead`` in every
        top-level test
    * - AC-4
      - The register bus samples its read data in the setup phase, so a read
        returns the register as it stood then.
-     - Not reviewed
+     - Fifth review (R5-5, with AC-19)
      - ``ctrl_unit``
    * - AC-5
      - Each training queue chooses its read and its write in the cycle
        before, and the lookup of the cycle itself can only cancel them.
-     - Not reviewed
+     - Fifth review, no fault
      - ``train_unit``
    * - AC-6
      - An operation also counts toward ``TRAIN.STARVE`` the cycles in which
        it is passed over inside its queue, and at the limit it goes first in
        its queue. The limit is compared one cycle ahead, so a new value
        applies from the second cycle after its write.
-     - The count and priority by the third review (R3-8). The compare one
-       cycle ahead came later and was not reviewed.
+     - The count and priority by the third review (R3-8), the compare one
+       cycle ahead by the fifth review, no fault
      - ``train_unit`` (starvation, starvation bound, held bank at the
        limit)
    * - AC-7
      - A tagged-table allocation is written into the way that already holds
-       its tag, if any, so no set holds a tag twice.
-     - Not reviewed
+       its tag, if any, so no set holds a tag that training wrote twice.
+     - Fifth review (R5-11)
      - ``train_unit`` (tag uniqueness), ``top_random_1``
    * - AC-8
      - A block whose counter updates a tagged table's queue refused
        allocates nothing when the allocation falls to that table, and no
        other table is tried.
-     - Not reviewed
+     - Fifth review (R5-4)
      - ``train_unit``, ``top_trace_threaded_interp``
    * - AC-9
      - A correct VPC prediction skips, in its TAGE training, the virtual
        slots before the trained slot that were predicted not taken.
-     - Not reviewed
+     - Fifth review, no fault
      - ``top_vpc_random``, ``top_vpc_all_useful`` (every TAGE write
        compared with the model)
    * - AC-10
      - The merge-point table registers each insert and writes it one cycle
        after it appears on ``mp_insert``. The table-change net is
        registered as well.
-     - Not reviewed
+     - Fifth review (R5-8)
      - ``mpt_unit``, ``mpt_unit_random``, ``top_mp_dr09_insert_race``
    * - AC-11
      - Update-list candidates are compared with the table one cycle before
        their check, and the check takes an insert written in between from a
        copy of the written way.
-     - Not reviewed
+     - Fifth review, no fault
      - ``mpt_unit``, ``top_mp_dr09_insert_race``
    * - AC-12
      - The control unit registers every event bit and count before the
        ``events_o`` port and the counters. Merge-point counts reach the
        counters two cycles after the cycle of their occurrences.
-     - Training refusals by the third review (R3-9). The rest was not
-       reviewed.
+     - Training refusals by the third review (R3-9), all of it by the fifth
+       review, no fault
      - ``ctrl_unit``, ``top_mp_buckets``
    * - AC-13
      - Two events were added, ``ftq_refuse`` and ``ftq_refuse_train``.
-     - Not reviewed
+     - Fifth review, no fault
      - ``ftq_unit``, ``top_random_1`` (pulses checked against the
        ``ftq_enq`` net)
    * - AC-14
      - The FTQ registers a repair's entry writes, so they land at the end of
        the cycle after the winner is chosen, and every read of the entry in
        that cycle takes the pending shape.
-     - Read by the third review, which recorded no case on it
+     - Read by the third review, which recorded no case on it, and by the
+       fifth review (R5-2, R5-3)
      - ``ftq_unit``, ``ftq_unit_random``, ``top_random_1``
    * - AC-15
      - The return stack keeps its top entry in a register of its own. A
        restart after a context flush's clear cycle restores its block's
        return-stack pointer and top entry, and the clear overrides a
        restart in or before the clear cycle.
-     - Not reviewed
+     - Fifth review (R5-7)
      - ``ras_unit``, ``top_vpc_walk_flush``, ``top_mp_context``
    * - AC-16
      - A VPC training walk's usefulness changes are read-modify-writes of
        their sets in the BTB queue, so a walk reads nine sets, or sixteen
        when all eight slots are useful.
-     - Not reviewed
+     - Fifth review (R5-10)
      - ``top_vpc_all_useful``, ``top_trace_threaded_interp`` (drop rate)
    * - AC-17
      - A VPC walk starts at s2, and it also covers an indirect slot 1 behind
        a conditional slot 0.
-     - Not reviewed
+     - Fifth review (R5-6)
      - ``fetch_gen_unit``, ``top_vpc_latency``
    * - AC-18
      - The bimodal and tagged-table banks have 128 rows, so the
        initialization walk takes 128 cycles instead of 256.
-     - Not reviewed
+     - Fifth review, no fault
      - ``tage_unit``, ``top_dr03_reset``
    * - AC-19
      - Control registers reset to working values instead of zero.
-     - Not reviewed
+     - Fifth review (R5-5, with AC-4)
      - ``ctrl_unit``
+
+Fifth review
+------------
+
+The fifth review read the requirements and the two guides and worked cases
+through the nineteen changes above. Each case was then read against the RTL,
+and against the reference model where it concerns what a table sees. Eight findings
+were only a silent or contradictory guide, one was a fault fixed in the RTL,
+and two are faults left as known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 6 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R5-1
+     - The guides gave three rules for the cycle from which a BTB usefulness
+       write is seen, one of them saying that a lookup and a training read
+       that share an access get the same usefulness. A victim chosen from a
+       shared access could then differ from the model's.
+     - high
+     - None in the RTL. The training guide states each reader's rule once.
+       A write decided in cycle *d* is seen by a training read from *d* + 1
+       and by a lookup or walk read from *d* + 2. A shared access shares only
+       the RAM row, so in *d* + 1 the training read has the write and the
+       lookup has not.
+     - ``top_vpc_all_useful``, assertions ``SampleAsRead`` and
+       ``TrainReadAsRead`` (the BTB's own port rule). No test was shown to
+       reach a shared access in cycle *d* + 1.
+   * - R5-2
+     - A resolve with ``mispredict`` clear in the cycle after a repair of the
+       same branch was thought to meet the registered repair write at the
+       same clock edge.
+     - medium
+     - None in the RTL. The lane writes follow their request by the same
+       two cycles as the repair write, so the later resolve is written one
+       cycle after the repair and its latency replaces the repair's. Only
+       lanes of the winner's own cycle meet the repair write, and they carry
+       its latency. The microarchitecture guide states both.
+     - ``ftq_unit`` (back-to-back repairs), ``top_random_1``
+   * - R5-3
+     - The interface guide said that a repair has taken effect at the start
+       of the next request's cycle, and the microarchitecture guide limited
+       the bypass to the repair logic.
+     - low
+     - Both guides say that the request is checked against the pending
+       write, and the microarchitecture guide names every read of the entry
+       in that cycle, the latency's record match included.
+     - ``ftq_unit`` (back-to-back repairs)
+   * - R5-4
+     - An allocation that falls to a table whose queue refused the block's
+       counter updates is lost without a ``train_drop`` of its own, even
+       when it belongs to another record of the block. The measured drop
+       rate can therefore be lower than the training updates lost.
+     - medium
+     - None in the RTL, because a second count would change the training
+       unit's refusal net, which the model and ``train_unit`` count as one
+       per refused operation. Both guides state the rule, and the case is a
+       known issue. How often it happens was not measured.
+     - No test reaches it on purpose
+   * - R5-5
+     - A register read set up while ``rst_ni`` was low returned 0, so
+       ``STATUS`` read as if the initialization walk had ended.
+     - medium
+     - The read data are sampled again in the first cycle after reset while
+       ``pready`` is low, so the read returns the registers out of reset.
+       The interface guide states it.
+     - ``ctrl_unit``, ``top_dr03_reset``, ``top_random_1`` and
+       ``top_vpc_latency`` on the changed RTL, ``make synth-mbp_ctrl``. No
+       test sets up a read in reset.
+   * - R5-6
+     - An indirect slot 1 behind a conditional slot 0 that the micro-BTB
+       caches as taken is walked without the slot 1 read beside the lookup,
+       so its odd slots miss the latency bound by a cycle. The deviation for
+       the walk's start at s2 said that the bound holds.
+     - medium
+     - None in the RTL. The deviation and *Reads and timing* state the
+       miss, and the case is a known issue with the walks that wait in s2.
+       A fix needs a micro-BTB bit for a walked slot 1 behind the cached
+       exit.
+     - No test builds such a block. ``top_random_1`` prints one late walk
+       whose micro-BTB entry gave another exit (slot 8 in cycle 7 against a
+       bound of 6) and does not fail on it.
+   * - R5-7
+     - The guides did not say whether a restore of the return stack also
+       writes the stack entry at the restored pointer.
+     - medium
+     - None in the RTL, which writes both, as does the model. The
+       microarchitecture guide states it.
+     - ``ras_unit``, assertion ``TopMatchesStack`` in every test that holds
+       the return stack
+   * - R5-8
+     - An insert on ``mp_insert`` in the clear cycle stood in the buffer's
+       rule and was dropped in the table's, and ``merge_found`` counted it.
+     - medium
+     - None in the RTL. The table drops inserts that appear in the cycle
+       before the clear cycle or in it, and the buffer still counts them.
+       The wrong-path buffer section and event 17 say so.
+     - ``mpt_unit`` (random flushes beside inserts, which the testbench's
+       table drops by the same rule). Hits of the two cycles were not
+       counted.
+   * - R5-9
+     - The cycle in which s2 selection reads tagged usefulness and the
+       use-alternate counter was not given.
+     - medium
+     - None in the RTL. Both are sampled in the lookup cycle before its
+       writes and carried to s2, which the guide now states.
+     - ``tage_unit``, ``top_random_1`` (TAGE metadata compared)
+   * - R5-10
+     - The guide still said that the BTB queue is as deep as the reads of one
+       walk, which can be sixteen.
+     - low
+     - The guide says that the walk's later operations enter as the earlier
+       ones write.
+     - No test, a change of text
+   * - R5-11
+     - The tag uniqueness rule did not hold from reset, because every set
+       holds the walk's tag 0 in both ways.
+     - low
+     - The guide limits the rule to tags that training writes.
+     - ``train_unit`` (tag uniqueness)
