@@ -108,8 +108,8 @@ module mbp_model_check
       logic [NumTagged-1:0] useful_valid;
       model.cycle++;
       vpc_model.vpc_en_last = model.cfg.vpc_en;
-      model.cfg             = cfg;
-      snap                  = null;
+      model.set_cfg(cfg);
+      snap = null;
 
       if (init_busy) begin
         model.on_requests(resolve_i, predecode_i, be_redirect_i, 1'b1);

@@ -400,6 +400,13 @@ package mbp_model_pkg;
     logic                      waiting;
   } block_pred_t;
 
+  // Enables of one block as the stages that use them read them
+  typedef struct packed {
+    logic tage_s2;
+    logic tage_s3;
+    logic ras_s2;
+  } stage_en_t;
+
   // Model FTQ entry
   class model_entry;
     longint unsigned                   ptr;
@@ -416,6 +423,8 @@ package mbp_model_pkg;
     longint unsigned                   repair_cycle;
     bit                                repaired;
     bit                                sent;
+    longint unsigned                   sent_cycle;
+    stage_en_t                         stage;
     bit                                committed;
     bit                                waiting;
     longint unsigned                   fin_cycle;
@@ -624,6 +633,19 @@ package mbp_model_pkg;
     cfg_t cfg;
     model_mpp mpp;
 
+    // Configuration changes, newest last, and the enables a block is formed with
+    longint unsigned cfg_cycles[$];
+    cfg_t cfg_values[$];
+    bit stage_fixed;
+    stage_en_t stage;
+    int tage_override;
+    bit trial;
+    int unsigned stat_stage_mixed;
+    int unsigned stat_tage_split;
+    int unsigned stat_transfer_requests;
+    int unsigned stat_transfer_flags;
+    int unsigned stat_unsent_requests;
+
     // FTQ refusals
     logic ready_seen[$];
     longint unsigned stat_offers_refused;
@@ -633,14 +655,17 @@ package mbp_model_pkg;
     function new();
       foreach (enabled[i]) enabled[i] = check_default(check_e'(i));
       foreach (errors[i]) errors[i] = 0;
-      error_total = 0;
-      print_limit = 50;
-      vpc_built   = 1'b0;
-      verbose     = 1'b0;
-      cycle       = 0;
-      spec_hist   = new();
-      spec_ras    = new();
-      commit_hist = new();
+      error_total   = 0;
+      print_limit   = 50;
+      stage_fixed   = 1'b0;
+      tage_override = -1;
+      trial         = 1'b0;
+      vpc_built     = 1'b0;
+      verbose       = 1'b0;
+      cycle         = 0;
+      spec_hist     = new();
+      spec_ras      = new();
+      commit_hist   = new();
       foreach (ftq[i]) ftq[i] = null;
       mpp = new(this);
       reset();
@@ -660,6 +685,103 @@ package mbp_model_pkg;
 
     function void note(string text);
       if (verbose) $display("model: %s (cycle %0d)", text, cycle);
+    endfunction
+
+    // Take the configuration of this cycle and log a change
+    function void set_cfg(cfg_t value);
+      if (cfg_values.size() == 0 || value != cfg) begin
+        cfg_cycles.push_back(cycle);
+        cfg_values.push_back(value);
+        if (cfg_cycles.size() > 64) begin
+          void'(cfg_cycles.pop_front());
+          void'(cfg_values.pop_front());
+        end
+      end
+      cfg = value;
+    endfunction
+
+    // Configuration in effect in cycle c
+    function cfg_t cfg_at(longint unsigned c);
+      for (int i = cfg_cycles.size() - 1; i >= 0; i--) if (cfg_cycles[i] <= c) return cfg_values[i];
+      return (cfg_values.size() != 0) ? cfg_values[0] : cfg;
+    endfunction
+
+    // Enables that a block looked up in cycle lookup_cycle and written now can have met. The
+    // guess that s2 follows the lookup by one cycle comes first, then every other value that
+    // the bits held while the block could be in s2. A cached return reads RAS_EN at s1.
+    function void stage_choices(longint unsigned lookup_cycle, ref stage_en_t choices[$]);
+      stage_en_t first;
+      cfg_t      at_s2;
+      at_s2         = cfg_at(lookup_cycle + 1);
+      first.tage_s2 = at_s2.tage_en;
+      first.ras_s2  = at_s2.ras_en;
+      first.tage_s3 = cfg.tage_en;
+      choices.delete();
+      choices.push_back(first);
+      for (longint unsigned c = lookup_cycle; c < cycle; c++) begin
+        cfg_t      at;
+        stage_en_t other;
+        at            = cfg_at(c);
+        other.tage_s3 = cfg.tage_en;
+        other.ras_s2  = at.ras_en;
+        other.tage_s2 = (c == lookup_cycle) ? first.tage_s2 : at.tage_en;
+        if (!has_choice(choices, other)) choices.push_back(other);
+        if (c - lookup_cycle > 16) break;
+      end
+    endfunction
+
+    function bit has_choice(ref stage_en_t choices[$], input stage_en_t value);
+      foreach (choices[i]) if (choices[i] == value) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Form a block with the first enables under which it matches the FTQ write, or the
+    // first guess when none does
+    function block_pred_t form_staged(model_snap snap, offset_t start, pc_t ras_top, ftq_enq_t enq,
+                                      output stage_en_t chosen);
+      stage_en_t   choices[$];
+      block_pred_t pred;
+      stage_choices(snap.cycle, choices);
+      stage_fixed = 1'b1;
+      chosen      = choices[0];
+      if (choices.size() > 1) begin
+        trial = 1'b1;
+        foreach (choices[i]) begin
+          stage = choices[i];
+          pred  = form_block(snap, start, ras_top, 1'b1);
+          if (block_diff(
+                  pred.block, enq.block, 1'b1
+              ) == "" && tage_diff(
+                  pred.block, pred.tage, enq.meta.tage
+              ) == "") begin
+            chosen = choices[i];
+            break;
+          end
+        end
+        trial = 1'b0;
+        if (chosen != choices[0]) stat_stage_mixed++;
+      end
+      stage       = chosen;
+      pred        = form_block(snap, start, ras_top, 1'b1);
+      stage_fixed = 1'b0;
+      if (chosen.tage_s2 != chosen.tage_s3 &&
+          ((pred.block.rec[0].valid && pred.block.rec[0].btype == BrCond) ||
+           (pred.block.rec[1].valid && pred.block.rec[1].btype == BrCond)))
+        stat_tage_split++;
+      return pred;
+    endfunction
+
+    function bit tage_meta_on();
+      if (tage_override >= 0) return tage_override[0];
+      return stage_fixed ? stage.tage_s2 : cfg.tage_en;
+    endfunction
+
+    function bit tage_dir_on();
+      return stage_fixed ? stage.tage_s3 : cfg.tage_en;
+    endfunction
+
+    function bit ras_on();
+      return stage_fixed ? stage.ras_s2 : cfg.ras_en;
     endfunction
 
     // Reset and the initialization walk leave every table at zero
@@ -802,7 +924,7 @@ package mbp_model_pkg;
       p.alt_taken      = bim_ctr[1];
       p.provider_ctr   = {1'b0, bim_ctr};
       p.taken          = bim_ctr[1];
-      if (!cfg.tage_en) return p;
+      if (!tage_meta_on()) return p;
       provider  = -1;
       alternate = -1;
       alt_taken = bim_ctr[1];
@@ -877,7 +999,7 @@ package mbp_model_pkg;
         e = snap.btb.way[hit_way[s]];
         if (e.btype == BrCond) r.tage[s] = tage_predict(snap, e.offset);
         if (e.btype != BrCond) taken = 1'b1;
-        else if (use_tage) taken = r.tage[s].taken;
+        else if (use_tage) taken = tage_dir_on() ? r.tage[s].taken : snap.bim[e.offset][1];
         else if (snap.ubtb_hit)
           taken = snap.s1_shape.exit_kind == ExitTaken && snap.s1_shape.exit_offset == e.offset;
         else taken = snap.bim[e.offset][1];
@@ -901,7 +1023,7 @@ package mbp_model_pkg;
         exit_end(e.offset, e.rvc, r.block.end_offset, r.block.straddle);
         r.block.exit_kind = ExitTaken;
         r.block.exit_rec  = exit_rec_e'(exit_slot);
-        if ((e.btype == BrRet || e.btype == BrCoret) && cfg.ras_en) r.block.target = ras_top;
+        if ((e.btype == BrRet || e.btype == BrCoret) && ras_on()) r.block.target = ras_top;
         else r.block.target = e.target;
         if (use_tage && e.btype inside {BrInd, BrICall}) vpc_exit(snap, e, r);
         r.shape.exit_branch = 1'b1;
@@ -1168,6 +1290,8 @@ package mbp_model_pkg;
       offset_t     start;
       bit          from_remainder;
       int unsigned mismatches;
+      stage_en_t   chosen;
+      chosen = '{tage_s2: cfg.tage_en, tage_s3: cfg.tage_en, ras_s2: cfg.ras_en};
       if (verbose)
         note($sformatf(
              "FTQ write %h ptr %0d exit %s at %0d to %h%s",
@@ -1187,7 +1311,7 @@ package mbp_model_pkg;
         stat_squashed_enq++;
         snap = find_lookup(enq.block.start_pc, enq.ckpt.hist, enq.block.asid, enq.block.priv);
         if (snap != null) begin
-          pred = form_block(snap, pc_offset(enq.block.start_pc), enq.ckpt.ras.top, 1'b1);
+          pred = form_staged(snap, pc_offset(enq.block.start_pc), enq.ckpt.ras.top, enq, chosen);
           ubtb_write(snap, pred.shape, enq.block.start_pc, snap.repeated);
           vpc_squashed_enq(snap, pred, enq.block.start_pc);
         end else if (squashed_remainder_cycle == cycle && squashed_remainder_snap != null &&
@@ -1265,7 +1389,7 @@ package mbp_model_pkg;
       end else begin
         if (!from_remainder) drop_lookups_upto(snap);
         start = pc_offset(enq.block.start_pc);
-        pred  = form_block(snap, start, want_ras.top, 1'b1);
+        pred  = form_staged(snap, start, want_ras.top, enq, chosen);
         ubtb_write(snap, pred.shape, enq.block.start_pc, from_remainder || snap.repeated);
         mismatches = errors[ChkEnq];
         compare_block(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, enq.block, 1'b1);
@@ -1288,6 +1412,7 @@ package mbp_model_pkg;
       entry.block_sent = pred.block;
       entry.tage       = pred.tage;
       entry.vpc        = pred.vpc;
+      entry.stage      = chosen;
       entry.waiting    = $isunknown(enq_wait) ? pred.waiting : enq_wait;
       entry.hist       = want_hist;
       entry.hist_count = spec_hist.count;
@@ -1319,6 +1444,13 @@ package mbp_model_pkg;
 
     function void compare_block(check_e group, string name, ftq_block_t want, ftq_block_t seen,
                                 bit with_prediction);
+      string diff;
+      diff = block_diff(want, seen, with_prediction);
+      if (diff != "")
+        report(group, $sformatf("%s at %h: expected/seen%s", name, want.start_pc, diff));
+    endfunction
+
+    function string block_diff(ftq_block_t want, ftq_block_t seen, bit with_prediction);
       string diff;
       diff = "";
       if (want.start_pc != seen.start_pc)
@@ -1353,8 +1485,7 @@ package mbp_model_pkg;
           if (a != b) diff = {diff, $sformatf(" rec%0d %h/%h", i, a, b)};
         end
       end
-      if (diff != "")
-        report(group, $sformatf("%s at %h: expected/seen%s", name, want.start_pc, diff));
+      return diff;
     endfunction
 
     function void compare_tage(check_e group, string name, ftq_block_t blk,
@@ -1364,6 +1495,17 @@ package mbp_model_pkg;
           report(group, $sformatf(
                  "%s slot %0d: expected TAGE %h, seen %h", name, s, want[s], seen[s]));
       end
+    endfunction
+
+    function string tage_diff(ftq_block_t blk, tage_pred_t [NumSlots-1:0] want,
+                              tage_pred_t [NumSlots-1:0] seen);
+      string diff;
+      diff = "";
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        if (blk.rec[s].valid && blk.rec[s].btype == BrCond && want[s] != seen[s])
+          diff = {diff, $sformatf(" slot %0d %h/%h", s, want[s], seen[s])};
+      end
+      return diff;
     endfunction
 
     // Hints of the block that the next fetch-target transfer carries
@@ -1398,7 +1540,8 @@ package mbp_model_pkg;
           report(ChkFetch, $sformatf(
                  "fetch of block %0d: expected/seen%s", fetch_ptr, fetch_diff(want, fetch)));
       end
-      entry.sent = 1'b1;
+      entry.sent       = 1'b1;
+      entry.sent_cycle = cycle;
       fetch_ptr++;
     endfunction
 
@@ -1469,6 +1612,16 @@ package mbp_model_pkg;
       return ptr < enq_ptr;
     endfunction
 
+    // An entry is live from the cycle after its transfer. In the transfer cycle a request
+    // repairs nothing, but a resolve still records its latency and mispredict flag.
+    function bit live_entry(ftq_idx_t idx, output longint unsigned ptr, output bit in_transfer);
+      in_transfer = 1'b0;
+      if (!live_ptr(idx, ptr)) return 1'b0;
+      if (!ftq[ptr%FtqDepth].sent) return 1'b0;
+      in_transfer = ftq[ptr%FtqDepth].sent_cycle == cycle;
+      return !in_transfer;
+    endfunction
+
     function int find_record(ftq_block_t blk, offset_t o);
       for (int i = 0; i < NumRecords; i++) begin
         if (blk.rec[i].valid && !blk.rec[i].false_hit && blk.rec[i].offset == o) return i;
@@ -1481,7 +1634,11 @@ package mbp_model_pkg;
                                  output longint unsigned ptr);
       ftq_block_t blk;
       int         rec;
-      if (!live_ptr(idx, ptr)) return 1'b0;
+      bit         in_transfer;
+      if (!live_entry(idx, ptr, in_transfer)) begin
+        if (live_ptr(idx, ptr) && !in_transfer) stat_unsent_requests++;
+        return 1'b0;
+      end
       blk = ftq[ptr%FtqDepth].block;
       if (o > blk.end_offset) return 1'b0;
       if (is_corr && kind == CorrWrongTarget) begin
@@ -1611,18 +1768,30 @@ package mbp_model_pkg;
       int              best_lane;
       longint unsigned ptr;
 
-      // Latency and resolved flags
+      // Latency and resolved flags, and the mispredict flag of a request in the transfer cycle
       for (int lane = 0; lane < ResolveWidth; lane++) begin
-        if (resolve[lane].valid && live_ptr(resolve[lane].ftq_idx, ptr)) begin
+        bit in_transfer;
+        if (!resolve[lane].valid) continue;
+        if (live_entry(resolve[lane].ftq_idx, ptr, in_transfer) || in_transfer) begin
           int rec;
           rec = find_record(ftq[ptr%FtqDepth].block, resolve[lane].offset);
-          if (rec >= 0) begin
+          if (in_transfer) stat_transfer_requests++;
+          if (rec >= 0 && resolve[lane].offset <= ftq[ptr%FtqDepth].block.end_offset) begin
             longint unsigned wait_cycles;
             wait_cycles = cycle - ftq[ptr%FtqDepth].enq_cycle;
             ftq[ptr%FtqDepth].resolve[rec].resolved = 1'b1;
             ftq[ptr%FtqDepth].resolve[rec].latency = (wait_cycles > 255) ? 8'd255 : 8'(wait_cycles);
+            if (in_transfer && resolve[lane].mispredict) begin
+              ftq[ptr%FtqDepth].resolve[rec].mispredict = 1'b1;
+              stat_transfer_flags++;
+            end
           end
         end
+      end
+      if (predecode.valid) begin
+        bit in_transfer;
+        if (!live_entry(predecode.ftq_idx, ptr, in_transfer) && in_transfer)
+          stat_transfer_requests++;
       end
 
       // Redirects during the walk are held
@@ -2920,6 +3089,10 @@ package mbp_model_pkg;
       $display(
           "model: %0d restarts after a context flush clear restored their block's return stack, %0d clears came after a restart with no FTQ write between",
           stat_restore_after_clear, stat_clear_after_restore);
+      $display(
+          "model: %0d requests in their block's transfer cycle (%0d mispredict flags recorded), %0d requests naming an unsent entry, %0d blocks matched only with enables other than those of the cycle after their lookup, %0d blocks with a conditional slot saw TAGE_EN change between s2 and s3",
+          stat_transfer_requests, stat_transfer_flags, stat_unsent_requests, stat_stage_mixed,
+          stat_tage_split);
       disabled = "";
       for (int i = 0; i < NumChecks; i++) begin
         if (!enabled[i])

@@ -329,9 +329,10 @@ package mbp_model_vpc_pkg;
 
     // TAGE prediction of a virtual branch from the rows as of cycle c
     function tage_pred_t virtual_tage(region_t vr, bank_t bank, hist_ckpt_t h, offset_t o,
-                                      longint unsigned c);
-      model_snap view;
-      row_bits_t value;
+                                      longint unsigned c, bit own_lookup = 1'b0);
+      model_snap  view;
+      row_bits_t  value;
+      tage_pred_t p;
       view            = new();
       view.req        = '0;
       view.req.region = vr;
@@ -349,7 +350,13 @@ package mbp_model_vpc_pkg;
       end
       value        = row_at(UseAltRam, 0, c);
       view.use_alt = value[UseAltWidth-1:0];
-      return tage_predict(view, o);
+
+      // Each slot takes TAGE_EN as it stands in the cycle after its read, and slot 0 as its
+      // block's s2 took it
+      if (!own_lookup) tage_override = cfg_at(c + 1).tage_en;
+      p             = tage_predict(view, o);
+      tage_override = -1;
+      return p;
     endfunction
 
     // Target that s2 gave the walk's branch: the micro-BTB's when it cached the same indirect
@@ -409,7 +416,7 @@ package mbp_model_vpc_pkg;
         end
         row = row_at(RamBtb, btb_key(bank, vr), c);
         way = (k == 0) ? 0 : virtual_way(row, k, vr, e.offset, snap.req.asid, snap.req.priv);
-        p = virtual_tage(vr, bank, snap.req.hist, e.offset, c);
+        p = virtual_tage(vr, bank, snap.req.hist, e.offset, c, k == 0);
         meta.provider[k] = p.provider;
         meta.provider_taken[k] = p.provider_taken;
         meta.btb_hit[k] = way >= 0;
@@ -429,8 +436,10 @@ package mbp_model_vpc_pkg;
         missing_reads  = "";
         return;
       end
-      stat_observed_reads += observed;
-      stat_late_reads += late;
+      if (!trial) begin
+        stat_observed_reads += observed;
+        stat_late_reads += late;
+      end
       r.vpc = meta;
     endfunction
 
@@ -737,7 +746,10 @@ package mbp_model_vpc_pkg;
       bit          redirect;
       provisional = entry.block.target;
       finalising  = 1'b1;
+      stage_fixed = 1'b1;
+      stage       = entry.stage;
       pred        = form_block(wait_snap, pc_offset(entry.block.start_pc), entry.ras.top, 1'b1);
+      stage_fixed = 1'b0;
       finalising  = 1'b0;
 
       // Walk result against the finalise write
