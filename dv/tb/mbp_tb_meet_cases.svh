@@ -21,6 +21,9 @@ longint meet_commit_repair[8] = '{default: 0};
 
 // Repair requests in the cycle of a fetch-target transfer
 longint meet_transfer[MeetKinds] = '{default: 0};
+longint meet_own_transfer = 0;
+int unsigned meet_own_transfer_percent = 0;
+logic meet_own_transfer_draw = 1'b0;
 longint meet_transfer_same = 0;
 logic meet_redirect_last = 1'b0;
 longint meet_after_redirect = 0;
@@ -53,6 +56,27 @@ longint meet_flush_written = 0;
 // Register writes by walk cycle of the dispatch block (0 when no walk is open)
 longint meet_walk_writes[WrittenRegs][WalkCycles+1] = '{default: 0};
 int meet_write_next = -1;
+
+// Resolve lane 1 names the exit branch of the block transferred in the same cycle, with the
+// opposite direction and the mispredict flag, in a cycle without other repair requests. No
+// decoder or back end can send this, because neither has the block yet.
+always @(posedge clk_i) meet_own_transfer_draw <= $urandom_range(99) < meet_own_transfer_percent;
+
+always_comb begin
+  resolve = backend_resolve;
+  if (meet_own_transfer_draw && fetch_valid && fetch_ready && fetch.exit_slot != RecNone &&
+      !backend_resolve[1].valid && !(backend_resolve[0].valid && backend_resolve[0].mispredict) &&
+      !predecode.valid && !be_redirect.valid) begin
+    resolve[1]            = '0;
+    resolve[1].valid      = 1'b1;
+    resolve[1].ftq_idx    = fetch.ftq_idx;
+    resolve[1].offset     = fetch.exit_offset;
+    resolve[1].br_type    = BrCond;
+    resolve[1].taken      = fetch.exit_kind != ExitTaken;
+    resolve[1].target     = fetch.target;
+    resolve[1].mispredict = 1'b1;
+  end
+end
 
 function automatic int meet_written_reg(input logic [ApbAddrWidth-1:0] address);
   case (address)
@@ -93,13 +117,16 @@ function automatic void meet_cases_step();
 
   // Repair requests while a block is transferred, which the request squashes
   if (fetch_valid && fetch_ready) begin
-    if ((resolve[0].valid && resolve[0].mispredict) || (resolve[1].valid && resolve[1].mispredict))
+    if ((backend_resolve[0].valid && backend_resolve[0].mispredict) ||
+        (backend_resolve[1].valid && backend_resolve[1].mispredict))
       meet_transfer[0]++;
     if (predecode.valid) meet_transfer[1]++;
     if (be_redirect.valid) meet_transfer[2]++;
     for (int l = 0; l < ResolveWidth; l++)
-    if (resolve[l].valid && resolve[l].mispredict && resolve[l].ftq_idx == fetch.ftq_idx)
+    if (backend_resolve[l].valid && backend_resolve[l].mispredict &&
+        backend_resolve[l].ftq_idx == fetch.ftq_idx)
       meet_transfer_same++;
+    if (resolve[1] != backend_resolve[1]) meet_own_transfer++;
     if (predecode.valid && predecode.ftq_idx == fetch.ftq_idx) meet_transfer_same++;
   end
 
@@ -247,7 +274,9 @@ task automatic test_meet_repair_transfer();
   start_program(1'b0);
   meet_checks = 1'b1;
   case_checks = 1'b1;
+  meet_own_transfer_percent = 5;
   run_until(15000, 200000);
+  meet_own_transfer_percent = 0;
   drain();
   foreach (meet_transfer[k])
     $display(
@@ -259,6 +288,19 @@ task automatic test_meet_repair_transfer();
   meet_require("mispredicting resolves in the cycle of a transfer", meet_transfer[0], 100);
   meet_require("corrections in the cycle of a transfer", meet_transfer[1], 20);
   meet_require("redirects in the cycle of a transfer", meet_transfer[2], 5);
+  $display(
+      "%s: %0d resolves sent in their own block's transfer cycle, the model counted %0d and recorded %0d mispredict flags",
+      test_name, meet_own_transfer, dut.u_model_check.model.stat_transfer_requests,
+      dut.u_model_check.model.stat_transfer_flags);
+  meet_require("resolves in their own block's transfer cycle", meet_own_transfer, 50);
+  // Every such resolve names a record, so the model must have marked it
+  if (dut.u_model_check.model.stat_transfer_flags < meet_own_transfer)
+    tb_error($sformatf(
+             "%s: the model recorded %0d mispredict flags in transfer cycles, %0d were sent",
+             test_name,
+             dut.u_model_check.model.stat_transfer_flags,
+             meet_own_transfer
+             ));
 endtask
 
 // CTRL.UBTB_EN, TAGE_EN and RAS_EN cleared and set again while lookups run and blocks wait in

@@ -73,10 +73,12 @@ longint db_wait = 0;
 longint db_repeat = 0;
 longint db_hold = 0;
 
+// Repair requests as the back end and decoder send them. A resolve that names the block of
+// its own transfer cycle repairs nothing.
 function automatic logic case_repair_now();
   return be_redirect.valid || predecode.valid ||
-           (resolve[0].valid && resolve[0].mispredict) ||
-           (resolve[1].valid && resolve[1].mispredict);
+           (backend_resolve[0].valid && backend_resolve[0].mispredict) ||
+           (backend_resolve[1].valid && backend_resolve[1].mispredict);
 endfunction
 
 function automatic void case_mark_dead(input ftq_idx_t first, input int count, input longint now);
@@ -122,7 +124,7 @@ function automatic void walk_cases_step();
   at = case_walk_cycle(now);
 
   // Place the events of the cycle in the dispatch walk
-  if ((resolve[0].valid && resolve[0].mispredict) || (resolve[1].valid && resolve[1].mispredict) ||
+  if ((backend_resolve[0].valid && backend_resolve[0].mispredict) || (backend_resolve[1].valid && backend_resolve[1].mispredict) ||
         predecode.valid)
     case_note(CaseRepair, at, walk_waiting);
   // A CTRL write takes effect in the cycle after its access phase

@@ -33,6 +33,7 @@ module tb_top;
   mp_hint_t      [    NumSlots-1:0] hint;
   predecode_t                       predecode;
   resolve_t      [ResolveWidth-1:0] resolve;
+  resolve_t      [ResolveWidth-1:0] backend_resolve;
   retire_t       [ RetireWidth-1:0] retire;
   mp_stream_t                       mp_stream;
   be_redirect_t                     be_redirect;
@@ -75,7 +76,7 @@ module tb_top;
   mbp_tb_backend u_backend (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .resolve_o    (resolve),
+      .resolve_o    (backend_resolve),
       .retire_o     (retire),
       .mp_stream_o  (mp_stream),
       .be_redirect_o(be_redirect)
@@ -458,8 +459,8 @@ module tb_top;
     if (!dut.ftq_enq_ready && bubble_lookup_at >= 0 && now > bubble_lookup_at &&
         (bubble_second_before < 0 || bubble_second_after < 0))
       bubble_full_cycles++;
-    if (be_redirect.valid || (|{resolve[0].valid && resolve[0].mispredict,
-                                resolve[1].valid && resolve[1].mispredict}) || predecode.valid) begin
+    if (be_redirect.valid || (|{backend_resolve[0].valid && backend_resolve[0].mispredict,
+                                backend_resolve[1].valid && backend_resolve[1].mispredict}) || predecode.valid) begin
       bubble_lookup_at = -1;
       bubble_early = -1;
     end
@@ -558,8 +559,8 @@ module tb_top;
     int k;
 
     // A restart ends every walk
-    if (be_redirect.valid || (|{resolve[0].valid && resolve[0].mispredict,
-                                resolve[1].valid && resolve[1].mispredict}) || predecode.valid) begin
+    if (be_redirect.valid || (|{backend_resolve[0].valid && backend_resolve[0].mispredict,
+                                backend_resolve[1].valid && backend_resolve[1].mispredict}) || predecode.valid) begin
       walks_open.delete();
       return;
     end
@@ -687,7 +688,7 @@ module tb_top;
     drop = dut.u_model_check.ftq_fin.drop === 1'b1;
     if (wait_live) begin
       if (be_redirect.valid) wait_redirects++;
-      if ((resolve[0].valid && resolve[0].mispredict) || (resolve[1].valid && resolve[1].mispredict))
+      if ((backend_resolve[0].valid && backend_resolve[0].mispredict) || (backend_resolve[1].valid && backend_resolve[1].mispredict))
         wait_resolves++;
       if (predecode.valid) wait_corrections++;
       if (fin && !dut.ftq_enq_ready) wait_full_fins++;
