@@ -59,24 +59,36 @@ int meet_write_next = -1;
 
 // Resolve lane 1 names the exit branch of the block transferred in the same cycle, with the
 // opposite direction and the mispredict flag, in a cycle without other repair requests. No
-// decoder or back end can send this, because neither has the block yet.
-always @(posedge clk_i) meet_own_transfer_draw <= $urandom_range(99) < meet_own_transfer_percent;
-
-always_comb begin
-  resolve = backend_resolve;
-  if (meet_own_transfer_draw && fetch_valid && fetch_ready && fetch.exit_slot != RecNone &&
-      !backend_resolve[1].valid && !(backend_resolve[0].valid && backend_resolve[0].mispredict) &&
-      !predecode.valid && !be_redirect.valid) begin
-    resolve[1]            = '0;
-    resolve[1].valid      = 1'b1;
-    resolve[1].ftq_idx    = fetch.ftq_idx;
-    resolve[1].offset     = fetch.exit_offset;
-    resolve[1].br_type    = BrCond;
-    resolve[1].taken      = fetch.exit_kind != ExitTaken;
-    resolve[1].target     = fetch.target;
-    resolve[1].mispredict = 1'b1;
+// decoder or back end can send this, because neither has the block yet. A continuous
+// assignment and a draw only while the setting is on leave the random streams of the other
+// tests as they were.
+function automatic resolve_t [ResolveWidth-1:0] meet_resolve_lanes(
+    input resolve_t [ResolveWidth-1:0] lanes, input logic draw, input logic transfer,
+    input fetch_target_t target, input logic corrected, input logic redirected);
+  resolve_t [ResolveWidth-1:0] result;
+  result = lanes;
+  if (draw && transfer && target.exit_slot != RecNone && !lanes[1].valid &&
+      !(lanes[0].valid && lanes[0].mispredict) && !corrected && !redirected) begin
+    result[1]            = '0;
+    result[1].valid      = 1'b1;
+    result[1].ftq_idx    = target.ftq_idx;
+    result[1].offset     = target.exit_offset;
+    result[1].br_type    = BrCond;
+    result[1].taken      = target.exit_kind != ExitTaken;
+    result[1].target     = target.target;
+    result[1].mispredict = 1'b1;
   end
-end
+  return result;
+endfunction
+
+assign resolve = meet_resolve_lanes(
+    backend_resolve,
+    meet_own_transfer_draw,
+    fetch_valid && fetch_ready,
+    fetch,
+    predecode.valid,
+    be_redirect.valid
+);
 
 function automatic int meet_written_reg(input logic [ApbAddrWidth-1:0] address);
   case (address)

@@ -327,6 +327,9 @@ module tb_top;
       end
       walk_cases_step();
       meet_cases_step();
+      meet_own_transfer_draw <= meet_own_transfer_percent != 0 && $urandom_range(
+          99
+      ) < meet_own_transfer_percent;
       if (label.exists("dispatch")) begin
         watch_walks();
         track_walk();
