@@ -60,6 +60,7 @@ module mbp_tb_backend
   // block is left alone, because its retirement would name an end that the block has not yet.
   int unsigned                     head_resolve_percent = 0;
   longint                          head_resolves = 0;
+  logic                            head_redirect_due = 1'b0;
 
   // Redirect requested by the test for the next step, with its flush kind
   logic                            redirect_wanted = 1'b0;
@@ -459,6 +460,28 @@ module mbp_tb_backend
     if (cut_now) last_last = 1'b1;
   endfunction
 
+  // The committed history takes the predicted exit of a block that committed without its
+  // repair, so the footprint of the true exit is replaced by the predicted one
+  function automatic void commit_predicted_exit(input tb_insn_t x);
+    int    earlier;
+    int    delta;
+    addr_t fp;
+    earlier = (x.tidx > 0) ? taken_after[x.tidx-1] : 0;
+    if (x.taken) begin
+      hist_bits.delete(2 * earlier);
+      hist_bits.delete(2 * earlier);
+      path_bits.delete(earlier);
+    end
+    if (x.pred_taken) begin
+      fp = footprint_bits(x.pc, x.pred_next);
+      hist_bits.insert(2 * earlier, fp[0]);
+      hist_bits.insert(2 * earlier, fp[1]);
+      path_bits.insert(earlier, x.pc[2]);
+    end
+    delta = int'(x.pred_taken) - int'(x.taken);
+    for (int i = x.tidx; i < taken_after.size(); i++) taken_after[i] += delta;
+  endfunction
+
   // Repair at a mispredicted branch: squash what is younger, stream the wrong path, restart
   function automatic void repair_at(input int winner);
     tb_insn_t x;
@@ -568,7 +591,17 @@ module mbp_tb_backend
       redirect_request = 1'b0;
       stop = 1'b1;
     end
-    // Resolve a mispredicted head branch in its retirement cycle, which commits its block
+    // The block of a head branch resolved in its retirement cycle committed as predicted,
+    // so fetch is still on the predicted path and only a redirect brings it back
+    if (head_redirect_due && !stop) begin
+      redirect(red, FlushNone, 1'b0);
+      stop = 1'b1;
+    end
+    head_redirect_due = 1'b0;
+
+    // Resolve a mispredicted head branch in its retirement cycle. Its entry is no longer
+    // live, so the unit repairs nothing and the block commits and trains with its
+    // predicted exit.
     head_repair = 1'b0;
     if (!stop && retire_enable && head_resolve_percent != 0 && rob.size() != 0 &&
         retire_next < path_pc.size() - 1 && eligible(
@@ -578,7 +611,8 @@ module mbp_tb_backend
         ) < head_resolve_percent) begin
       res[0] = resolve_of(rob[0]);
       rob[0].resolved = 1'b1;
-      repair_at(0);
+      rob[0].unrepaired = 1'b1;
+      commit_predicted_exit(rob[0]);
       head_repair = 1'b1;
       head_resolves++;
     end
@@ -588,6 +622,7 @@ module mbp_tb_backend
     why_short = 4;
     while (!stop && retire_enable && count < retire_width && rob.size() != 0 &&
            lane < RetireWidth) begin
+      if (head_repair && count != 0) break;
       x = rob[0];
       if (retire_next >= path_pc.size() - 1) break;
       if (x.ready_cycle > cycle || (x.dec.branch && !x.resolved)) begin
@@ -650,6 +685,7 @@ module mbp_tb_backend
     end
 
     if (count < RetireWidth) short_retire[(rob.size()==0)?0 : why_short]++;
+    if (head_repair && !red.valid) head_redirect_due = 1'b1;
 
     // Resolve up to two branches, or send a stale pair under a redirect
     if (red.valid) begin

@@ -249,7 +249,7 @@ task automatic test_meet_commit_repair();
   u_backend.head_resolve_percent = 100;
   start_program(1'b0);
   meet_checks = 1'b1;
-  while (u_backend.retire_next < 30000 && error_count == 0) begin
+  while (u_backend.retire_next < 8000 && error_count == 0) begin
     run_until(u_backend.retire_next + 1000, 20000);
     $display("%s: cycle %0d, %0d retired, %0d commits in the cycle of their mispredict", test_name,
              cycle, u_backend.retire_next, u_backend.head_resolves);

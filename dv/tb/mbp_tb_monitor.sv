@@ -222,6 +222,8 @@ module mbp_tb_monitor
       found = 1'b0;
       for (int r = 0; r < NumRecords; r++)
       if (trained[r] && b.rec[r].offset == x.offset) found = 1'b1;
+      // A branch resolved in its retirement cycle trains as its block predicted it
+      if (x.unrepaired) continue;
       if ((x.taken || x.mispredict || x.corrected) && !found)
         tb_error($sformatf("branch %h retired in entry %0d but does not train", x.pc, idx));
       if (x.taken && !(b.exit_kind == ExitTaken && b.exit_rec != RecNone &&
@@ -245,7 +247,7 @@ module mbp_tb_monitor
       final_insn = block_retired[idx][$];
       if (b.exit_kind == ExitIntr)
         tb_error($sformatf("entry %0d commits as interrupted without a redirect", idx));
-      if (final_insn.taken && byte_address(b.target) != final_insn.next)
+      if (final_insn.taken && !final_insn.unrepaired && byte_address(b.target) != final_insn.next)
         tb_error($sformatf(
                  "entry %0d commits with target %h, the branch went to %h",
                  idx,

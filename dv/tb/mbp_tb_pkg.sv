@@ -55,6 +55,7 @@ package mbp_tb_pkg;
     logic        rd_valid;
     reg_idx_t    rd;
     longint      corr_cycle;
+    logic        unrepaired;   // resolved in its retirement cycle, commits as predicted
   } tb_insn_t;
 
   // Restart that a repair or redirect asks of the predictor
