@@ -1054,18 +1054,17 @@ package mbp_model_pkg;
       return r;
     endfunction
 
-    function bit shapes_equal(blk_shape_t a, blk_shape_t b);
-      blk_shape_t x;
-      blk_shape_t y;
-      x = a;
-      y = b;
-      // A return target comes from the return stack at s1, not the cached shape
-      if (x.exit_branch && y.exit_branch && x.exit_type == y.exit_type &&
-          (x.exit_type == BrRet || x.exit_type == BrCoret)) begin
-        x.target = '0;
-        y.target = '0;
-      end
-      return x == y;
+    // Shape that s1 used. A cached return takes the return-stack top while RAS_EN is set
+    // at s1, and its cached target otherwise.
+    function blk_shape_t s1_used(model_snap snap);
+      blk_shape_t shape;
+      shape = snap.s1_shape;
+      if (shape.exit_kind == ExitTaken && shape.exit_branch &&
+          shape.exit_type inside {BrRet, BrCoret} && cfg_at(
+              snap.cycle
+          ).ras_en)
+        shape.target = snap.ras.top;
+      return shape;
     endfunction
 
     function ras_action_t exit_action(ftq_block_t blk);
@@ -1094,7 +1093,7 @@ package mbp_model_pkg;
                              bit remainder);
       int slot;
       if (!cfg.ubtb_en) return;
-      if (!remainder && snap.ubtb_hit && shapes_equal(snap.s1_shape, final_shape)) return;
+      if (!remainder && snap.ubtb_hit && s1_used(snap) == final_shape) return;
       slot = -1;
       for (int i = 0; i < UbtbEntries; i++) begin
         if (ubtb_valid[i] && ubtb_pc[i] == start_pc) slot = i;
