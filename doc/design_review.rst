@@ -10,7 +10,7 @@ repair writes, and added eleven cases (R3). A fourth review read the early
 FTQ write of a walked block and the training of two virtual slots in one
 cycle, and added seven cases (R4), none of them in the paired training.
 Four more cases (IF-1 to IF-4) were found when the interface guide was read
-against the RTL, and three of them have no fix yet. Each row gives
+against the RTL. Each row gives
 the failing case, its severity, the fix, and the test or run that covers it.
 Tests are run by ``make test`` unless the row says otherwise. Every test
 named in the last column passed in the last full run, except those that
@@ -403,12 +403,17 @@ the row calls a known failure.
        which it retires. The unit commits the block with its old exit and
        drops the repair, so the branch trains its predicted direction and
        fetch stays on the wrong path until the back end redirects. The
-       reference model applies the repair.
+       top-level test failed.
      - high
      - The interface guide now states the unit's outcome: the entry is no
        longer live in the cycle in which its last instruction retires, so
        the request is ignored, and a back end must resolve a mispredicted
-       branch before it retires it. The reference model is to follow.
+       branch before it retires it or redirect. The reference model already
+       applied the retirements of a cycle before its requests and so made no
+       repair. The failures came from the testbench, whose back end expected
+       the repair and never redirected. Its back end now retires nothing
+       else in that cycle and redirects in the next, and its committed
+       history takes the block's predicted exit.
      - ``top_meet_commit_repair``
    * - IF-3
      - ``CTRL.TAGE_EN`` or ``CTRL.RAS_EN`` is written while a block is in s2
@@ -417,9 +422,16 @@ the row calls a known failure.
        bit once at the FTQ write and reports TAGE, walk metadata and target
        mismatches.
      - low
-     - None yet. The interface guide states the unit's rule, so the model
-       is to follow it.
-     - ``top_meet_enables`` (known failure)
+     - The reference model reads each bit in the stage that uses it. The
+       return targets reported with ``CTRL.RAS_EN`` had the same cause. Each
+       came in the first two cycles after the bit was set again, more than
+       100 cycles after it was cleared, for a return whose BTB target s2 had
+       taken while the bit was still clear. The model also took every cached
+       return as following the return stack when it decided a micro-BTB
+       write, so with another random stream its micro-BTB lost entries that
+       the unit kept. It now compares the target that s1 used, which is the
+       cached one while the bit is clear.
+     - ``top_meet_enables``
    * - IF-4
      - A resolve or correction names the block of its own transfer cycle.
        The unit repairs nothing, but a resolve still records its latency and
@@ -427,8 +439,10 @@ the row calls a known failure.
        live and would repair. No decoder or back end that has received the
        block can send such a request.
      - low
-     - None yet. The interface guide states the unit's behaviour.
-     - No test
+     - The reference model takes an entry as live only from the cycle after
+       its transfer. In the transfer cycle a resolve records its latency and
+       mispredict flag and repairs nothing.
+     - ``top_meet_repair_transfer``, which sends such resolves
 
 Changes after the plan
 ----------------------

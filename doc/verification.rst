@@ -40,6 +40,29 @@ the block is written into the FTQ (``ftq_enq``), the model forms its final
 shape from the newest snapshot with the block's start PC and history that is
 at least two cycles old, and compares it with the written block.
 
+The enable bits are read where the interface guide (*Requests that meet*)
+places them, so the model logs the configuration of every cycle. The micro-BTB
+hit takes ``CTRL.UBTB_EN`` of the lookup cycle and each micro-BTB write that of
+its FTQ write. The TAGE metadata of a slot takes ``CTRL.TAGE_EN`` as it stood
+in s2, the direction of a conditional slot takes it as it stands in s3 (the
+cycle of the FTQ write), and the target of a return found in the BTB takes
+``CTRL.RAS_EN`` as it stood in s2. A finalise write uses the values of its
+entry's FTQ write. Each virtual slot of a walk takes ``CTRL.TAGE_EN`` as it
+stands in the cycle after the slot's read, and slot 0 as its block's s2 took
+it. The micro-BTB is written when the final shape differs from the shape that
+s1 used, target included. A cached return in that shape takes the
+return-stack top while ``CTRL.RAS_EN`` is set in the lookup cycle, and its
+cached target otherwise.
+
+No net shows the cycle in which a block was in s2. The model therefore first
+forms the block with the values of the cycle after its lookup. When a bit
+changed between the lookup and the FTQ write, it also tries each value that
+the bits held in those cycles (for ``RAS_EN`` from the lookup cycle on) and
+keeps the first that gives the written block and TAGE metadata, so a unit
+that read a bit in the wrong one of those cycles is not caught. The summary
+line counts the blocks that needed a value other than the first, and the
+blocks with a conditional slot whose ``TAGE_EN`` differed between s2 and s3.
+
 A lookup is taken as the repeated lookup of a remainder when it follows the
 lookup of the block before it by one cycle with the same region, history and
 context, that block's first-stage shape was not taken and did not lead to the
@@ -132,6 +155,18 @@ keeps a tag in at most one way of a set. Tagged entries have no valid bit, so
 a way that still holds the zero tag of the initialization walk holds tag 0.
 The same rule applies to the allocations of a VPC training walk. The summary
 line gives the number of allocations that found their tag.
+
+An FTQ entry is live from the cycle after its transfer up to the cycle before
+the one in which its last instruction retires, as the interface guide defines
+it. The model applies the retirements of a cycle before its requests, so a
+resolve or correction in the cycle in which its block commits repairs nothing,
+and the block commits and trains with its predicted exit. A request that
+names an entry in its transfer cycle repairs nothing either, but a resolve at
+a record still records its latency and, with ``mispredict`` set, the record's
+mispredict flag, which the ``commit`` group compares when the block trains. A
+request that names an entry not yet sent is ignored. The summary line counts
+requests in their block's transfer cycle, the flags they recorded and the
+requests that named an unsent entry.
 
 Every repair at an offset with a record writes the request's type and RVC bit
 into that record, except a false hit, whose record keeps the type and RVC bit
@@ -762,9 +797,13 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
        and resets under traffic
    * - ``top_meet_commit_repair``
      - A mispredicted branch that ends its block as fetched resolves in the
-       cycle it retires, so the block commits in the cycle of its own repair.
+       cycle it retires, so the resolve meets the commit of its own block.
        The back end's ``head_resolve_percent`` setting does this, and slow
        resolves (12 to 24 cycles) bring the branches to the head unresolved.
+       The block must commit and train with its predicted exit and no restart
+       may follow. The back end retires nothing else in that cycle and
+       redirects to the true path in the next, and the testbench's committed
+       history takes the predicted exit of the block instead of the true one.
        It needs 100 such commits, 20 of them at conditional branches and 5 at
        other branches.
    * - ``top_meet_repair_transfer``
@@ -774,7 +813,12 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
        redirects in a cycle in which the fetch port transfers a block, which
        always lies behind the entry that they name, and needs 100, 20 and 5
        of them. The waiting-entry checks of ``top_vpc_repair_wait_slot2`` are
-       on, and nothing may be offered in the cycle after a redirect.
+       on, and nothing may be offered in the cycle after a redirect. In 5% of
+       the transfers whose block has an exit branch, and that meet no other
+       repair request, resolve lane 1 names that exit in the transfer cycle
+       with the opposite direction and ``mispredict`` set. No restart may
+       follow, the model must record a mispredict flag for each, and the test
+       needs 50 of them.
    * - ``top_meet_enables``
      - ``CTRL.UBTB_EN``, ``TAGE_EN`` and ``RAS_EN`` each cleared and set again
        50 times at random points of a random program, one bit per phase, so
@@ -1051,12 +1095,12 @@ transfers a younger block (``top_meet_repair_transfer``), enable writes with blo
 (``top_meet_flush_clear``), a flush with a live episode
 (``top_meet_flush_episode``) and register writes during a VPC walk
 (``top_meet_vpc_write``). ``top_meet_commit_repair`` sends a commit and a
-repair of one block in one cycle.
+repair of one block in one cycle, and ``top_meet_repair_transfer`` also sends
+resolves that name the block of their own transfer cycle.
 ``top_mp_context`` requires three context flushes with a live episode and
 three with live update-list entries, in random traffic. No test is known to
-send a request that names the block of its own transfer cycle, an aging
-pulse with a usefulness write to the same row, or a start beat in the clear
-cycle of a context flush.
+send an aging pulse with a usefulness write to the same row, or a start beat
+in the clear cycle of a context flush.
 
 Each merge-point test requires a least count of its case, taken from the
 model or the back end, and prints it. The counts are coverage floors, not
