@@ -39,16 +39,3 @@ VERILATOR_KNOWN_FAIL :=
 # block's lookup for the same reason as seed 1: 5,600 (seed 2) and 5,597 (seed 3)
 # late walks, every one of them queued in s2 behind an older walk.
 KNOWN_FAIL += top_vpc_queue_seed2 top_vpc_queue_seed3
-
-# A mispredicted branch that ends its block, resolved in the cycle it retires:
-# the unit commits the block with its old exit and drops the repair (no
-# restart), while the reference model applies the repair to the committing
-# block and restarts. The interface guide states no outcome for a commit and a
-# repair of the same block in one cycle, so the model's outcome is expected.
-KNOWN_FAIL += top_meet_commit_repair
-
-# With CTRL.TAGE_EN moved under a random program the model reports TAGE
-# metadata and VPC walk metadata mismatches at FTQ and finalise writes, and
-# with CTRL.RAS_EN clear it reports return targets that differ from the BTB
-# target, also more than 100 cycles after the write. CTRL.UBTB_EN moves cleanly.
-KNOWN_FAIL += top_meet_enables
