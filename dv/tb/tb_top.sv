@@ -27,6 +27,7 @@ module tb_top;
 
   // Ports
   `include "mbp_tb_dut.svh"
+  resolve_t [ResolveWidth-1:0] backend_resolve;
 
   initial apb_req = '0;
 
@@ -40,6 +41,7 @@ module tb_top;
 
   mbp_tb_backend u_backend (
       .resolve_o    (resolve),
+  resolve_t [ResolveWidth-1:0] backend_resolve;
       .retire_o     (retire),
       .mp_stream_o  (mp_stream),
       .be_redirect_o(be_redirect)
@@ -287,6 +289,9 @@ module tb_top;
       end
       walk_cases_step();
       meet_cases_step();
+      meet_own_transfer_draw <= meet_own_transfer_percent != 0 && $urandom_range(
+          99
+      ) < meet_own_transfer_percent;
       if (label.exists("dispatch")) begin
         watch_walks();
         track_walk();
@@ -419,8 +424,8 @@ module tb_top;
     if (!dut.ftq_enq_ready && bubble_lookup_at >= 0 && now > bubble_lookup_at &&
         (bubble_second_before < 0 || bubble_second_after < 0))
       bubble_full_cycles++;
-    if (be_redirect.valid || (|{resolve[0].valid && resolve[0].mispredict,
-                                resolve[1].valid && resolve[1].mispredict}) || predecode.valid) begin
+    if (be_redirect.valid || (|{backend_resolve[0].valid && backend_resolve[0].mispredict,
+                                backend_resolve[1].valid && backend_resolve[1].mispredict}) || predecode.valid) begin
       bubble_lookup_at = -1;
       bubble_early = -1;
     end
@@ -519,8 +524,8 @@ module tb_top;
     int k;
 
     // A restart ends every walk
-    if (be_redirect.valid || (|{resolve[0].valid && resolve[0].mispredict,
-                                resolve[1].valid && resolve[1].mispredict}) || predecode.valid) begin
+    if (be_redirect.valid || (|{backend_resolve[0].valid && backend_resolve[0].mispredict,
+                                backend_resolve[1].valid && backend_resolve[1].mispredict}) || predecode.valid) begin
       walks_open.delete();
       return;
     end
@@ -648,7 +653,7 @@ module tb_top;
     drop = dut.u_model_check.ftq_fin.drop === 1'b1;
     if (wait_live) begin
       if (be_redirect.valid) wait_redirects++;
-      if ((resolve[0].valid && resolve[0].mispredict) || (resolve[1].valid && resolve[1].mispredict))
+      if ((backend_resolve[0].valid && backend_resolve[0].mispredict) || (backend_resolve[1].valid && backend_resolve[1].mispredict))
         wait_resolves++;
       if (predecode.valid) wait_corrections++;
       if (fin && !dut.ftq_enq_ready) wait_full_fins++;
