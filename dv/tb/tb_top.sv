@@ -27,6 +27,8 @@ module tb_top;
 
   // Ports
   `include "mbp_tb_dut.svh"
+
+  // Back-end resolves before the transfer-cycle lane is added
   resolve_t [ResolveWidth-1:0] backend_resolve;
 
   initial apb_req = '0;
@@ -40,8 +42,7 @@ module tb_top;
   mbp_tb_decoder u_decoder (.predecode_o(predecode));
 
   mbp_tb_backend u_backend (
-      .resolve_o    (resolve),
-  resolve_t [ResolveWidth-1:0] backend_resolve;
+      .resolve_o    (backend_resolve),
       .retire_o     (retire),
       .mp_stream_o  (mp_stream),
       .be_redirect_o(be_redirect)
