@@ -680,11 +680,15 @@ module mbp_train
   // -------------------------------------------------------------------------
 
   logic [NumTagged-1:0] tag_access;
+  logic [NumTagged-1:0] tag_walk_bank;
 
+  // Only the tag rows sit in banked macros, the usefulness rows are flops
   always_comb begin
     for (int unsigned t = 0; t < NumTagged; t++) begin
       tag_access[t] = tag_rd_o[t].valid || tag_wr_o[t].valid || useful_rd_o[t].valid ||
           useful_wr_o[t].valid;
+      tag_walk_bank[t] = (tag_rd_o[t].valid && walk_banks[tag_rd_o[t].bank]) ||
+          (tag_wr_o[t].valid && walk_banks[tag_wr_o[t].bank]);
     end
   end
 
@@ -696,6 +700,7 @@ module mbp_train
       TrainBimWalkBank,
       (bim_rd_o.valid && walk_banks[bim_rd_o.bank]) || (bim_wr_o.valid && walk_banks[bim_wr_o.bank]),
       clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(TrainTagWalkBank, |tag_walk_bank, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(TrainStealDuringWalk, steal_d.valid && vpc_active_i, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(TrainWalkRefused, !btb_ins_valid && queue_drop[0], clk_i, rst_ni)
   `MBP_ASSERT_NEVER(
