@@ -9,8 +9,8 @@ stage, the new training, merge-point and event rules and the FTQ's registered
 repair writes, and added eleven cases (R3). A fourth review read the early
 FTQ write of a walked block and the training of two virtual slots in one
 cycle, and added seven cases (R4), none of them in the paired training.
-Four more cases (IF-1 to IF-4) were found when the interface guide was read
-against the RTL, and three of them have no fix yet. Each row gives
+Five more cases (IF-1 to IF-5) were found when the interface guide was read
+against the RTL, and four of them have no fix yet. Each row gives
 the failing case, its severity, the fix, and the test or run that covers it.
 Tests are run by ``make test`` unless the row says otherwise. Every test
 named in the last column passed in the last full run, except those that
@@ -429,6 +429,23 @@ the row calls a known failure.
      - low
      - None yet. The interface guide states the unit's behaviour.
      - No test
+   * - IF-5
+     - A context flush is requested while an entry waits for its walk. The
+       walk goes on under the flush's hold and reads a bank of the BTB in
+       the clear cycle, before it ends there. The reference model reports a
+       training write to that bank in the same cycle, which would break the
+       rule that training waits for a walk read of its bank. Training makes
+       no write then. The model takes the clear of the BTB valid bits, which
+       are flops, for a write to the bank's macro.
+     - low
+     - None in the unit, which follows the interface guide. The model is to
+       leave the flush's clear out of its bank check. Assertion
+       ``TrainTagWalkBank`` now checks the tagged tables as
+       ``TrainBtbWalkBank`` and ``TrainBimWalkBank`` check the BTB and
+       bimodal table, so every test checks that no training access meets a
+       walk read in one bank.
+     - ``top_vpc_flush_wait`` (seeds 2 and 3 are known failures),
+       ``top_vpc_wait``, ``top_vpc_walk_flush``, ``train_unit``
 
 Changes after the plan
 ----------------------
