@@ -9,7 +9,7 @@ stage, the new training, merge-point and event rules and the FTQ's registered
 repair writes, and added eleven cases (R3). A fourth review read the early
 FTQ write of a walked block and the training of two virtual slots in one
 cycle, and added seven cases (R4), none of them in the paired training.
-Four more cases (IF-1 to IF-4) were found when the interface guide was read
+Five more cases (IF-1 to IF-5) were found when the interface guide was read
 against the RTL. A fifth review read the
 changes made after the plan and added eleven cases (R5), listed after those
 changes below. Each row gives
@@ -445,6 +445,23 @@ the row calls a known failure.
        its transfer. In the transfer cycle a resolve records its latency and
        mispredict flag and repairs nothing.
      - ``top_meet_repair_transfer``, which sends such resolves
+   * - IF-5
+     - A context flush is requested while an entry waits for its walk. The
+       walk goes on under the flush's hold and reads a bank of the BTB in
+       the clear cycle, before it ends there. The reference model reports a
+       training write to that bank in the same cycle, which would break the
+       rule that training waits for a walk read of its bank. Training makes
+       no write then. The model takes the clear of the BTB valid bits, which
+       are flops, for a write to the bank's macro.
+     - low
+     - None in the unit, which follows the interface guide. The model is to
+       leave the flush's clear out of its bank check. Assertion
+       ``TrainTagWalkBank`` now checks the tagged tables as
+       ``TrainBtbWalkBank`` and ``TrainBimWalkBank`` check the BTB and
+       bimodal table, so every test checks that no training access meets a
+       walk read in one bank.
+     - ``top_vpc_flush_wait`` (seeds 2 and 3 are known failures),
+       ``top_vpc_wait``, ``top_vpc_walk_flush``, ``train_unit``
 
 Changes after the plan
 ----------------------
