@@ -596,6 +596,9 @@ package mbp_model_pkg;
     longint clear_cycle;
     bit restart_unwritten;
 
+    // Set while a context flush clears the BTB valid flops, which no walk bank sees
+    bit flush_clearing;
+
     // Training
     op_queue pending[longint];
     bit use_alt_due[$];
@@ -653,7 +656,6 @@ package mbp_model_pkg;
       stage_fixed   = 1'b0;
       tage_override = -1;
       trial         = 1'b0;
-      vpc_built     = 1'b0;
       verbose       = 1'b0;
       cycle         = 0;
       spec_hist     = new();
@@ -847,10 +849,12 @@ package mbp_model_pkg;
         pending[key].ops.delete();
       end
       if (verbose) note($sformatf("context flush, %0d BTB rows with training left", open));
+      flush_clearing = 1'b1;
       foreach (btb[b, s]) begin
         if (btb[b][s].valid != '0) row_changing(RamBtb, (b << 8) | s);
         btb[b][s].valid = '0;
       end
+      flush_clearing = 1'b0;
       foreach (ubtb_valid[i]) ubtb_valid[i] = 1'b0;
       quiet_since.delete();
       spec_ras.clear();

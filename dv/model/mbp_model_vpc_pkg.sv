@@ -275,7 +275,7 @@ package mbp_model_vpc_pkg;
     function void note_walk_cycle_write(int unsigned ram, int unsigned key, longint id);
       bit in_ram;
       in_ram = ram == RamBtb || ram == RamBim || (ram >= RamTag && ram < RamTag + NumTagged);
-      if (in_ram && read_banks[key>>8]) begin
+      if (in_ram && !flush_clearing && read_banks[key>>8]) begin
         stat_bank_writes++;
         report(ChkVpc, $sformatf(
                "training writes ram %0d bank %0d row %0d in a cycle a walk reads that bank",
