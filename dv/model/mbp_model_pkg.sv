@@ -1005,7 +1005,10 @@ package mbp_model_pkg;
         r.block.rec[s].rvc        = e.rvc;
         r.block.rec[s].pred_taken = taken;
         r.block.rec[s].btb_hit    = 1'b1;
-        r.block.rec[s].btb_way    = BtbWayWidth'(hit_way[s]);
+
+        // The metadata keeps the direction that the block used
+        if (e.btype == BrCond) r.tage[s].taken = taken;
+        r.block.rec[s].btb_way = BtbWayWidth'(hit_way[s]);
         if (taken && exit_slot < 0) exit_slot = s;
       end
 

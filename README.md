@@ -1,9 +1,11 @@
 # Maracay-BPU
 
+Release 1.0.
+
 Maracay-BPU is a decoupled branch prediction unit for an eight-wide RV64GC
 server core. It predicts one 32-byte fetch block per cycle into a 128-entry
-fetch target queue (FTQ), runs on one clock at 400 MHz on ASAP7, and trains
-its tables only from retired blocks. Indirect branches are predicted through
+fetch target queue (FTQ), is built for one clock at 400 MHz on ASAP7, and
+trains its tables only from retired blocks. Indirect branches are predicted through
 eight virtual slots (VPC), and hard-to-predict conditional branches get a
 merge-point hint for rename.
 
@@ -27,6 +29,12 @@ merge-point hint for rename.
   |   mbp_ctrl: registers, context flush, event counters                    |
   +-------------------------------------------------------------------------+
 ```
+
+This release has every feature of the requirements and no known data
+corruption or hang. It does not yet meet every figure of the sign-off: the
+whole design misses 2.5 ns in synthesis, several units fail setup in layout,
+and a few performance figures are missed. Each miss is listed under *Known
+issues* with its best figure.
 
 ## Features
 
