@@ -10,7 +10,7 @@ repair writes, and added eleven cases (R3). A fourth review read the early
 FTQ write of a walked block and the training of two virtual slots in one
 cycle, and added seven cases (R4), none of them in the paired training.
 Five more cases (IF-1 to IF-5) were found when the interface guide was read
-against the RTL. A fifth review read the
+against the RTL or by new tests. A fifth review read the
 changes made after the plan and added eleven cases (R5), listed after those
 changes below. Each row gives
 the failing case, its severity, the fix, and the test or run that covers it.
@@ -454,14 +454,14 @@ the row calls a known failure.
        no write then. The model takes the clear of the BTB valid bits, which
        are flops, for a write to the bank's macro.
      - low
-     - None in the unit, which follows the interface guide. The model is to
-       leave the flush's clear out of its bank check. Assertion
+     - None in the unit, which follows the interface guide. The model leaves
+       the flush's clear of the valid flops out of its bank check. Assertion
        ``TrainTagWalkBank`` now checks the tagged tables as
        ``TrainBtbWalkBank`` and ``TrainBimWalkBank`` check the BTB and
        bimodal table, so every test checks that no training access meets a
        walk read in one bank.
-     - ``top_vpc_flush_wait`` (seeds 2 and 3 are known failures),
-       ``top_vpc_wait``, ``top_vpc_walk_flush``, ``train_unit``
+     - ``top_vpc_flush_wait`` and its seeds 2 and 3, ``top_vpc_wait``,
+       ``top_vpc_walk_flush``, ``train_unit``
 
 Changes after the plan
 ----------------------

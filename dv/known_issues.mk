@@ -39,14 +39,3 @@ VERILATOR_KNOWN_FAIL :=
 # block's lookup for the same reason as seed 1: 5,600 (seed 2) and 5,597 (seed 3)
 # late walks, every one of them queued in s2 behind an older walk.
 KNOWN_FAIL += top_vpc_queue_seed2 top_vpc_queue_seed3
-
-# Seeds 2 and 3 of top_vpc_flush_wait: the model reports a BTB training write
-# (its RAM 17) to bank 1, row 240 in a cycle in which a prediction walk reads
-# that bank (seed 2 in cycles 32,096, 55,945 and 92,968, seed 3 in cycle
-# 53,183). Training makes no BTB write in those cycles. Each is the clear
-# cycle of a context flush, in which a walk that goes on under the flush's
-# hold makes its last read before it ends. The model takes the clear of the
-# BTB valid bits, which are flops, for a write to the bank's macro. The
-# assertions TrainBtbWalkBank and VpcTrainSameBank hold in both runs. Seed 1
-# passes.
-KNOWN_FAIL += top_vpc_flush_wait_seed2 top_vpc_flush_wait_seed3
