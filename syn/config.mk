@@ -15,7 +15,11 @@ export SDC_FILE = $(SYN_DIR)/mbp_top.sdc
 MACROS := $(sort $(shell grep -o '\bfake\(ram7\|regfile\)_[0-9]*x[0-9]*\b' $(SYNTH_NETLIST_FILES) 2>/dev/null))
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+# Keep 8 um beside the pin edge of every macro. With 2 um the macro placer
+# put the pin edge of an FTQ register file 2 um from the back of another, and
+# the 212 pins of that edge could not leave the gap (1,787 router DRC
+# violations on M4 and M5 in mbp_ftq).
+export MACRO_PLACE_HALO = 8 8
 # The macros have no layout of their own in the platform.
 export GDS_ALLOW_EMPTY = fake.*
 
