@@ -20,6 +20,8 @@ export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(ma
 # the 212 pins of that edge could not leave the gap (1,787 router DRC
 # violations on M4 and M5 in mbp_ftq).
 export MACRO_PLACE_HALO = 8 8
+# Keep macro pins between the M5 tracks (syn/macro_tracks.tcl)
+export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_tracks.tcl
 # The macros have no layout of their own in the platform.
 export GDS_ALLOW_EMPTY = fake.*
 
