@@ -16,9 +16,8 @@ MACROS := $(sort $(shell grep -o '\bfake\(ram7\|regfile\)_[0-9]*x[0-9]*\b' $(SYN
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 # Keep 8 um beside the pin edge of every macro. With 2 um the macro placer
-# put the pin edge of an FTQ register file 2 um from the back of another, and
-# the 212 pins of that edge could not leave the gap (1,787 router DRC
-# violations on M4 and M5 in mbp_ftq).
+# turned the pin edges of FTQ register files toward the backs of others, 2 um
+# away, which leaves little room for the 212 pins of an edge.
 export MACRO_PLACE_HALO = 8 8
 # Keep macro pins between the M5 tracks (syn/macro_tracks.tcl)
 export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_tracks.tcl
