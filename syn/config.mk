@@ -15,7 +15,12 @@ export SDC_FILE = $(SYN_DIR)/mbp_top.sdc
 MACROS := $(sort $(shell grep -o '\bfake\(ram7\|regfile\)_[0-9]*x[0-9]*\b' $(SYNTH_NETLIST_FILES) 2>/dev/null))
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+# Keep 8 um beside the pin edge of every macro. With 2 um the macro placer
+# turned the pin edges of FTQ register files toward the backs of others, 2 um
+# away, which leaves little room for the 212 pins of an edge.
+export MACRO_PLACE_HALO = 8 8
+# Keep macro pins between the M5 tracks (syn/macro_tracks.tcl)
+export POST_MACRO_PLACE_TCL = $(SYN_DIR)/macro_tracks.tcl
 # The macros have no layout of their own in the platform.
 export GDS_ALLOW_EMPTY = fake.*
 
