@@ -5,7 +5,8 @@
 # the macros as black boxes compared at their pins, and the synthesis stages
 # of the unit serve as hints. Registers are free (mode replace), so the proof
 # holds through the retiming, merging and buffering of the layout flow. Only
-# exit 0 passes: a difference (1), no answer (2) or a refused input fails.
+# exit 0 passes: a difference (1), no answer (2) or a refused input fails,
+# and so does a run without a readable report.
 #
 # EQUIVALENCE_OF=synthesized checks the netlist of make synth-<unit> instead,
 # which finds a problem of the setup before the unit is laid out. PNR_OUT and
@@ -19,6 +20,9 @@
 EQUIVALENCE_OUT := $(BUILD)/equivalence
 EQUIVALENCE_BUILDS ?= $(PNR_BUILDS)
 EQUIVALENCE_WALL_S ?= 3600
+# The checker stops with no answer at this memory, before the kernel's
+# out-of-memory killer ends it or another job on a shared machine.
+EQUIVALENCE_RSS_GB ?= 6
 EQUIVALENCE_CLOCK := clk_i
 EQUIVALENCE_OF ?= routed
 
@@ -45,6 +49,7 @@ hints: ['in/stages']
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 budget_wall_s: $(EQUIVALENCE_WALL_S)
+budget_rss_gb: $(EQUIVALENCE_RSS_GB)
 endef
 
 empty :=
@@ -89,12 +94,13 @@ equivalence-%: FORCE
 	printf '%s\n' "$$JOB" > $$dir/job.yaml; \
 	code=0; (cd $$dir && eqcheck --config job.yaml > run.log 2>&1) || code=$$?; \
 	verdict=$$(grep -o 'Verdict: .*' $$dir/run.log | tail -n 1); \
+	echo "equivalence: $* $${verdict:-no verdict line}"; \
+	report=0; python3 $(ROOT)/tools/eqcheck_report.py $$dir/report.json $* || report=1; \
 	case $$code in \
-	  0) result=proved ;; \
+	  0) if [ $$report -eq 0 ]; then result=proved; else result="FAILED (no report)"; code=1; fi ;; \
 	  1) result="FAILED (not equivalent)" ;; \
 	  2) result="FAILED (no answer)" ;; \
 	  *) result="FAILED (exit $$code)" ;; \
 	esac; \
-	echo "equivalence: $* $${verdict:-no verdict line}"; \
 	echo "equivalence: $* $(EQUIVALENCE_OF) $$result after $$(( $$(date +%s) - start )) s"; \
 	if [ $$code -ne 0 ]; then tail -n 20 $$dir/run.log | sed 's/^/  $*: /'; exit 1; fi
