@@ -1741,8 +1741,9 @@ On a machine loaded with 40 to 55 runnable processes, 30,000 records took
 10 minutes and 28,000 took 5. In ``make gate`` with 70 to 78 runnable
 processes, where the simulator got less than a fifth of a core, 30,000
 records took 25 minutes and 28,000 took 27 minutes, of which about 20 were
-simulation and the rest compilation. The sort program fills its array for
-about the first 25,000 records, which fetch predicts with only 4
+simulation and the rest compilation. With 130 to 170 runnable processes
+the three tests took 215 s, 1,273 s and 278 s. The sort program fills its
+array for about the first 25,000 records, which fetch predicts with only 4
 mispredicts, and starts sorting after that. The default of 28,000 records
 is therefore the shortest run that repairs after a few hundred mispredicts.
 The sort program has no indirect jump, so it never starts a VPC walk, and
@@ -1751,9 +1752,9 @@ to ``GATE_TEST_TIMEOUT`` seconds (2,400 by default) instead of the 600 s of
 an RTL test.
 
 The table gives the event counts of the two trace tests of ``make gate`` on
-the design with the VPC training that hands two slots of a pair to the
-queues in one cycle. They are exactly those of the RTL testbench run on the
-same records.
+the design with the early FTQ write of walked blocks. Every counter, summary
+and model line of both tests is exactly that of the RTL testbench run on the
+same records with the same seed.
 
 .. list-table::
    :header-rows: 1
@@ -1772,10 +1773,10 @@ same records.
      - 0
    * - ``gate_trace_threaded_interp``
      - 3,000
-     - 2,974
+     - 2,900
      - 280
-     - 60
-     - 363
+     - 54
+     - 352
 
 ``make equivalence-<unit>`` proves a unit's routed netlist equal to its RTL
 with free registers, and fails on any difference or undecided point. With
