@@ -320,11 +320,10 @@ module mbp_tage
       vpc_tage_en_q     <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
-        vpc_valid_q[lane] <= vpc_lookup_i.valid[lane] && !init_busy_q;
-        if (vpc_lookup_i.valid[lane] && !init_busy_q) begin
-          vpc_bank_q[lane]    <= vpc_bank[lane];
-          vpc_use_alt_q[lane] <= use_alt_q[UseAltWidth-1];
-        end
+        // Take the payload in every cycle, so the late slot-1 read request gates no register
+        vpc_valid_q[lane]   <= vpc_lookup_i.valid[lane] && !init_busy_q;
+        vpc_bank_q[lane]    <= vpc_bank[lane];
+        vpc_use_alt_q[lane] <= use_alt_q[UseAltWidth-1];
         if (vpc_valid_q[lane]) begin
           vpc_bim_ctr_q[lane]     <= bim_rdata[vpc_bank_q[lane]][vpc_offset_i];
           vpc_use_alt_sel_q[lane] <= vpc_use_alt_q[lane];
