@@ -1752,7 +1752,9 @@ to ``GATE_TEST_TIMEOUT`` seconds (2,400 by default) instead of the 600 s of
 an RTL test.
 
 The table gives the event counts of the two trace tests of ``make gate`` on
-the design with the early FTQ write of walked blocks. Every counter, summary
+the design with the early FTQ write of walked blocks, both before and after
+the register-path fixes of the fetch generator, VPC, TAGE, confidence and
+merge-point units, which left the counts unchanged. Every counter, summary
 and model line of both tests is exactly that of the RTL testbench run on the
 same records with the same seed.
 
@@ -1785,6 +1787,164 @@ instead, which you can run before the unit is laid out. A copy
 of the routed netlist of ``mbp_ras`` with one AND cell changed to an OR cell
 was refused, and a testbench copy that never asserts reset fails
 ``gate_reset`` on unknown outputs.
+
+The check stops with no answer when it reaches ``EQUIVALENCE_RSS_GB`` of
+memory (6 GB by default) or ``EQUIVALENCE_WALL_S`` seconds (3,600). Set both
+on the make command line for a large unit, and start it only when the machine
+has that much memory free. A check that the machine ends for lack of memory
+starts again without the synthesis stages as hints, and a large unit then
+gets no answer. The table gives the last run of each unit. The RTL of
+``mbp_ctrl``, ``mbp_ras``, ``mbp_hist``, ``mbp_wpb``, ``mbp_btb``,
+``mbp_train`` and ``mbp_ftq`` is the same before and after the register-path
+fixes of the other five units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Netlist
+     - RTL
+     - Result
+     - Wall time
+     - Peak memory
+   * - ``mbp_btb``
+     - synthesized
+     - unchanged
+     - proved
+     - 483 s
+     - 1,598 MB
+   * - ``mbp_btb``
+     - routed
+     - unchanged
+     - proved
+     - 59 s
+     - 1,743 MB
+   * - ``mbp_conf``
+     - synthesized
+     - with the fixes
+     - proved
+     - 515 s
+     - 2,171 MB
+   * - ``mbp_conf``
+     - routed
+     - with the fixes
+     - proved
+     - 151 s
+     - 1,966 MB
+   * - ``mbp_ctrl``
+     - synthesized
+     - unchanged
+     - proved
+     - 19 s
+     - 299 MB
+   * - ``mbp_ctrl``
+     - routed
+     - unchanged
+     - proved
+     - 28 s
+     - 271 MB
+   * - ``mbp_fetch_gen``
+     - synthesized
+     - before the fixes
+     - proved
+     - 261 s
+     - 1,142 MB
+   * - ``mbp_fetch_gen``
+     - synthesized
+     - with the fixes
+     - proved
+     - 224 s
+     - 1,198 MB
+   * - ``mbp_fetch_gen``
+     - routed
+     - with the fixes
+     - proved
+     - 139 s
+     - 1,157 MB
+   * - ``mbp_ftq``
+     - synthesized
+     - unchanged
+     - no answer at the 3,000 s budget, 7,457 of its points open
+     - 2,989 s
+     - 8,167 MB
+   * - ``mbp_hist``
+     - routed
+     - unchanged
+     - proved
+     - 184 s
+     - 691 MB
+   * - ``mbp_mpt``
+     - synthesized
+     - before the fixes
+     - no answer, stopped at 3,961 s of a 5,400 s budget
+     - 3,961 s
+     - 4.2 GB (sampled)
+   * - ``mbp_ras``
+     - synthesized
+     - unchanged
+     - proved
+     - 52 s
+     - 528 MB
+   * - ``mbp_ras``
+     - routed
+     - unchanged
+     - proved
+     - 103 s
+     - 539 MB
+   * - ``mbp_tage``
+     - synthesized
+     - before the fixes
+     - proved
+     - 234 s
+     - 3,123 MB
+   * - ``mbp_tage``
+     - synthesized
+     - with the fixes
+     - proved
+     - 413 s
+     - 3,047 MB
+   * - ``mbp_tage``
+     - routed
+     - with the fixes
+     - proved
+     - 105 s
+     - 2,979 MB
+   * - ``mbp_train``
+     - synthesized
+     - unchanged
+     - proved
+     - 819 s
+     - 1,706 MB
+   * - ``mbp_train``
+     - routed
+     - unchanged
+     - proved
+     - 65 s
+     - 1,580 MB
+   * - ``mbp_vpc``
+     - synthesized
+     - before the fixes
+     - proved
+     - 24 s
+     - 297 MB
+   * - ``mbp_vpc``
+     - synthesized
+     - with the fixes
+     - proved
+     - 6 s
+     - 300 MB
+   * - ``mbp_vpc``
+     - routed
+     - with the fixes
+     - proved
+     - 15 s
+     - 289 MB
+   * - ``mbp_wpb``
+     - routed
+     - unchanged
+     - no answer, the stages left out at 3,200 s of 5,400 s and the run stopped at 4,270 s
+     - 4,270 s
+     - 2.9 GB (sampled)
 
 Mutants
 -------
