@@ -127,59 +127,72 @@ of walked blocks and the paired VPC training.
 | Merges found, hints sent, hinted merge points right (sort, hash probe, binary search) | none (figures) | 1,033, 774, 3,127 merges; 4,659, 2,071, 2,952 hints; 78.2%, 85.8%, 98.4% right | the three traces |
 | Update-list drops, sort and binary search | none (figures) | 387 and 989 for 2,914 and 2,652 allocations, none for a full list | `top_trace_sort`, `top_trace_binary_search` |
 | Line and branch coverage of the RTL | 90% | 99.7% of lines (2,062 of 2,069) and 99.4% of branches (895 of 900), every cover point reached; the run had no data from `fetch_gen_unit` and `top_vpc_context`, which failed there and were fixed after it (a testbench check, and the coverage time limit), nor from the four known failures | `make coverage` |
-| Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset`; `gate_trace_sort` (28,000 records, 288 mispredicts, 4,116 trained records) and `gate_trace_threaded_interp` (3,000 records, 363 VPC walks), event counts equal to the RTL run, on the design before the early FTQ write | `make gate` |
-| Clock at the slow corner, whole design | 2.5 ns | -99 ps in synthesis (missed), +4 ps by the layout estimate, measured before the early FTQ write | `make synth-mbp_top` |
+| Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset` (128 fetch targets, 25 register reads); `gate_trace_sort` (28,000 records, 288 mispredicts, 4,116 trained records) and `gate_trace_threaded_interp` (3,000 records, 352 VPC walks), every counter and model line equal to the RTL run, on this design before the control unit's register-read change | `make gate` |
+| Clock at the slow corner, whole design | 2.5 ns | -116 ps in synthesis (missed), +26 ps by the layout estimate | `make synth-mbp_top` |
 
 Unit timing at 2.5 ns at the slow corner. Each bit of a unit port has its own
 input or output delay from the budget table `syn/budgets.tsv`, which `make
-budgets` derives from the top assembled from the units' own netlists. Each
-side of a crossing keeps at least 150 ps, and the rest of the period is
-shared in proportion to the logic on each side. The rule is in
-`syn/mbp_top.sdc` and in the microarchitecture guide (*Timing budgets*). The
-synthesis slack times the netlist before any repair, and the layout estimate
-adds a clock tree, placed wires and buffers. The unit rows were measured by
-`make synth-<unit>` on this design under the current table. The `mbp_top`
-row was measured by `make synth-mbp_top` before the early FTQ write of
-walked blocks and has not been repeated.
+budgets` derives from each unit timed alone and the top's wiring. Every path
+between registers is split into one segment per unit that it crosses, and each
+segment gets a floor (150 ps, or 300 ps for a receiver that ends in a macro pin
+or a wide register array) plus its logic delay scaled so that the worst path
+through the bit fits the period. The rule is in `syn/mbp_top.sdc` and in the
+microarchitecture guide (*Timing budgets*). The synthesis slack times the
+netlist before any repair, and the layout estimate adds a clock tree, placed
+wires and buffers. The rows were measured by `make synth-<unit>` and `make
+synth-mbp_top` on this design under the current table, with three
+exceptions. `mbp_btb` and `mbp_train` were measured before the timing changes
+of other units and the training unit's new assertion, which synthesis does not
+read. `mbp_top` was measured before the control unit's change to register
+reads set up in reset, which moved no path near its worst, and before unused
+macro models were removed.
 
 | Build | Cells | Slack in synthesis | Layout estimate | Worst path in synthesis |
 |---|---|---|---|---|
-| `mbp_top` | 819,626 | -99 ps | +4 ps | `retire_i` to the merge-point table's candidate match (`u_mpt.cand_match_q`); worst between registers -47.5 ps, `u_tage.vpc_tage_en_q` to a walk read's usefulness sample |
-| `mbp_fetch_gen` | 44,307 | -110 ps | -68 ps | `btb_rsp_i` to `lookup_o`; worst between registers -34 ps, `s2_pc_q` to `s1_pc_q` |
-| `mbp_ftq` | 162,171 | -6 ps | -105 ps | `enq_i` to `full_q` |
-| `mbp_btb` | 68,822 | -219 ps | -6 ps | `vpc_lookup_i` to the usefulness sample |
-| `mbp_tage` | 127,068 | -35 ps | 0 ps | `vpc_lookup_i` to a walk read's usefulness row |
-| `mbp_vpc` | 3,978 | -7 ps | -66 ps | `start_i` to `walk_read_o` |
-| `mbp_train` | 57,073 | -74 ps | -9 ps | `lookup_i` to the BTB queue's read choice |
-| `mbp_conf` | 55,228 | -44 ps | -39 ps | `train_blt_idx_q` to `blt_q` (between registers) |
-| `mbp_mpt` | 193,772 | -28 ps | +10 ps | `retire_i` to `cand_match_q` |
-| `mbp_hist` | 7,601 | +48 ps | +7 ps | `restore_i` to the folded history |
-| `mbp_ras` | 5,876 | +56 ps | +7 ps | `upd_i` to the stack entries |
-| `mbp_ctrl` | 3,147 | +79 ps | +18 ps | `apb_i` to `apb_o` |
-| `mbp_wpb` | 104,352 | +24 ps | +28 ps | branch PC register to the merge register (between registers) |
+| `mbp_top` | 828,867 | -116.0 ps | +26 ps | `u_tage.vpc_tage_en_q` to the micro-BTB tags (`u_fetch_gen.u_ubtb.tag_q`), between registers: a walk's TAGE read deciding an override whose micro-BTB write lands in the same cycle |
+| `mbp_fetch_gen` | 43,896 | -51.5 ps | -54 ps | `vpc_result_i` to the micro-BTB shape; worst between registers +215 ps |
+| `mbp_ftq` | 162,639 | -188.4 ps | +15 ps | `u_repair.corr_q` to `u_repair.restart_pc_q` (between registers) |
+| `mbp_btb` | 67,244 | -112.2 ps | -154 ps | `lookup_bank_q` to `lookup_rsp_o` |
+| `mbp_tage` | 120,564 | -194.8 ps | -50 ps | `useful_wr_i` to the usefulness flops; worst between registers +874 ps |
+| `mbp_vpc` | 3,876 | +92.5 ps | +14 ps | `tage_pred_i` to `result_o` |
+| `mbp_train` | 57,477 | -108.4 ps | -26 ps | `vpc_lookup_i` to the BTB queue's read choice |
+| `mbp_conf` | 56,329 | -15.9 ps | +8 ps | `cfg_i` to `upd_o`; worst between registers +210 ps |
+| `mbp_mpt` | 195,556 | -284.0 ps | -40 ps | `lookup_pc_i` to `lookup_o`; worst between registers +137 ps, and `retire_i` to the candidates +222 ps |
+| `mbp_hist` | 7,614 | +58.4 ps | +2 ps | `restore_i` to the folded history |
+| `mbp_ras` | 5,950 | +58.4 ps | +9 ps | `upd_i` to the stack entries |
+| `mbp_ctrl` | 3,155 | +71.1 ps | +38 ps | `flush_state_q` to `flush_o` |
+| `mbp_wpb` | 107,363 | -22.1 ps | +12 ps | `stream_q` to the wrong-path tags (between registers) |
 
 The whole design is past 40,000 cells, so it is laid out unit by unit with
-`make pnr-<unit>` from one config (`syn/config.mk`) and the same SDC. Every
-unit that was laid out routed every net with no router DRC violation. The
-rows of `mbp_hist`, `mbp_ras` and `mbp_wpb` ran under the bit table before
-the 150 ps floor, and `mbp_ras` before its top register was added.
+`make pnr-<unit>` from one config (`syn/config.mk`) and the same SDC, under the
+current budget table. Every unit routed every net with no router DRC
+violation. Seven units pass at both corners, and five fail setup on paths that
+start at an input port. `mbp_ctrl`, `mbp_ras`, `mbp_hist`, `mbp_wpb`,
+`mbp_train` and `mbp_btb` ran before the timing changes of the fetch
+generator, VPC, TAGE, confidence and merge-point units, which do not touch
+their RTL, and `mbp_btb` before the wider macro halo. Slack is in ps.
 
 | Unit | Cells | Macros | Area um2 | WC setup | WC hold | BC setup | BC hold | Hold buffers | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| `mbp_ctrl` | 4,068 | 0 | 646 | +98.3 ps | +15.1 ps | +172.0 ps | +28.5 ps | 96 | passed |
-| `mbp_train` | 67,092 | 0 | 8,430 | +49.7 ps | +32.1 ps | +176.3 ps | +22.4 ps | 1,430 | passed |
-| `mbp_hist` (earlier table) | 9,593 | 0 | 1,255 | +22.3 ps | +18.2 ps | +57.1 ps | +27.8 ps | 109 | passed |
-| `mbp_ras` (earlier table and RTL) | 7,004 | 0 | 1,055 | +70.7 ps | +46.0 ps | +172.7 ps | +34.9 ps | 80 | passed |
-| `mbp_wpb` (earlier table) | 134,901 | 0 | 17,518 | +67.6 ps | +44.1 ps | +141.7 ps | +11.8 ps | 4,988 | passed |
-| `mbp_vpc` | 6,911 | 0 | 842 | -49.0 ps | +18.3 ps | -2.3 ps | +26.0 ps | 432 | failed (setup, `start_i` to `walk_read_o`) |
-| `mbp_conf` | 65,416 | 0 | 8,731 | -58.9 ps | +12.6 ps | -16.7 ps | +6.1 ps | 632 | failed (setup, `mpt_lookup_i` to `s3_o`) |
-| `mbp_fetch_gen` | 56,498 | 0 | 7,128 | -44.0 ps | +25.7 ps | -1.0 ps | +23.7 ps | 2,923 | failed (setup, `conf_s3_i` to `ftq_enq_o`) |
-| `mbp_btb` | 90,853 | 8 | 34,663 | -76.0 ps | +26.5 ps | -64.7 ps | +24.6 ps | 1,681 | failed (setup, `train_wr_i` into a macro) |
-| `mbp_mpt` | 234,441 | 0 | 29,507 | -24.1 ps | +45.1 ps | +16.3 ps | +7.8 ps | 4,459 | failed (setup, `enq_i` to `rec_q`) |
-| `mbp_ftq`, `mbp_tage` | | | | | | | | | not laid out under the current budgets |
+| `mbp_ctrl` | 4,084 | 0 | 646 | +77.3 | +21.9 | +160.9 | +28.6 | 100 | passed |
+| `mbp_ras` | 7,329 | 0 | 1,098 | +117.5 | +26.6 | +230.5 | +34.6 | 68 | passed |
+| `mbp_hist` | 9,348 | 0 | 1,233 | +134.0 | +32.6 | +192.4 | +28.0 | 103 | passed |
+| `mbp_wpb` | 133,132 | 0 | 17,362 | +101.3 | +48.9 | +166.0 | +16.7 | 5,001 | passed |
+| `mbp_train` | 67,360 | 0 | 8,455 | +11.1 | +46.2 | +204.2 | +21.7 | 1,705 | passed |
+| `mbp_vpc` | 7,102 | 0 | 847 | +54.9 | +12.5 | +126.1 | +26.6 | 776 | passed |
+| `mbp_conf` | 65,435 | 0 | 8,743 | +48.5 | +29.1 | +119.6 | +35.2 | 683 | passed |
+| `mbp_fetch_gen` | 54,956 | 0 | 7,000 | -4.4 | +15.0 | +108.1 | +21.5 | 1,858 | failed (setup, `btb_rsp_i` to `vpc_start_o`) |
+| `mbp_ftq` | 217,674 | 12 | 30,877 | -85.2 | +22.4 | +11.7 | +18.2 | 17,458 | failed (setup, `enq_i` to the hint bypass) |
+| `mbp_mpt` | 238,524 | 0 | 30,476 | -105.9 | +54.5 | +47.8 | +14.6 | 4,471 | failed (setup, `lookup_pc_i` to `lookup_o`) |
+| `mbp_tage` | 153,038 | 36 | 33,246 | -122.6 | +58.2 | -101.5 | +1.7 | 5,457 | failed (setup, `vpc_lookup_i` to the walk's tag base) |
+| `mbp_btb` | 89,404 | 8 | 34,413 | -134.0 | +42.5 | +15.1 | +28.0 | 2,187 | failed (setup, `vpc_lookup_i` to the usefulness sample) |
 
-Each row was measured by `make pnr-<unit>`. `make equivalence` and `make
-gate` are described in `tools/README.rst`.
+Each row was measured by `make pnr-<unit>`. `make equivalence-<unit>` proved
+the routed netlists of `mbp_ctrl`, `mbp_ras`, `mbp_hist`, `mbp_train`,
+`mbp_btb`, `mbp_vpc`, `mbp_fetch_gen`, `mbp_tage` and `mbp_conf` equal to their
+RTL. The checks of `mbp_ftq`, `mbp_mpt` and `mbp_wpb` gave no answer (see
+*Known issues*). `make equivalence` and `make gate` are described in
+`tools/README.rst`.
 
 ## Known issues
 
@@ -187,9 +200,11 @@ Each line is a missed target, a failing test or a known weakness.
 
 | Issue | Reason |
 |---|---|
-| The whole design misses 2.5 ns in synthesis by 99 ps and meets it by 4 ps by the layout estimate, `make synth-mbp_top` | Measured before the early FTQ write of walked blocks and not repeated since. The worst path runs from the `retire_i` port into the merge-point table's candidate match (`u_mpt.cand_match_q`); the worst register-to-register path is -47.5 ps, from `u_tage.vpc_tage_en_q` to a walk read's usefulness sample in TAGE. The BTB path through the training queue's read choice now meets the clock (+57 ps). Slack in unit synthesis moves by up to about 300 ps between runs of nearly the same RTL. |
-| Every unit except `mbp_hist`, `mbp_ras`, `mbp_ctrl` and `mbp_wpb` misses its budgets in synthesis (worst `mbp_btb` -219 ps), and `mbp_vpc`, `mbp_conf`, `mbp_fetch_gen`, `mbp_btb` and `mbp_mpt` fail setup in layout (-24 to -76 ps), `make synth-<unit>`, `make pnr-<unit>` | A path that runs through a unit from an input to an output gets only the difference of two boundary times, which the floor does not cover, and layout adds a buffer at each end. The receivers of `train_wr_i` in the BTB and `enq_i` in the merge-point table keep 283 and 370 ps, which the wires to a macro or a wide register array exceed. The table does not settle between derivations for bits with short logic on both sides, because a unit synthesized against a new time rebuilds the logic that the next derivation measures. The top assembled from units kept in place misses by 412 ps on `u_fetch_gen` `s1_pc_q` to a TAGE walk read's usefulness row, an RTL path. `mbp_conf` (-44 ps) and `mbp_fetch_gen` (-34 ps) miss between registers. |
-| `mbp_ftq` and `mbp_tage` are not laid out under the current budgets, and `syn/clock_trees.tsv` still holds estimates for several units | Not run for lack of time. The layouts measured clock tree middles of ctrl 81/48, vpc 82/50, conf 198/122, fetch_gen 185/106, train 192/112, btb 262/157 and mpt 339/202 ps (slow/fast), which the table does not hold yet. |
+| The whole design misses 2.5 ns in synthesis by 116 ps and meets it by 26 ps by the layout estimate, `make synth-mbp_top` (best earlier figure -99 ps on the design before the early FTQ write) | The worst path runs between registers from TAGE's walk enable (`u_tage.vpc_tage_en_q`) through the walk's decision into the micro-BTB tags (`u_fetch_gen.u_ubtb.tag_q`), because an overriding walk writes the micro-BTB in its decision cycle. Registering that write moves the micro-BTB write rule by a cycle, a pipeline change that has not been planned and reviewed. Two rounds of RTL fixes were made (the BTB address through the training queue, the merge-point candidate match, the walk-read and lookup fields); each moved the worst path elsewhere. Slack in unit synthesis moves by up to about 300 ps between runs of nearly the same RTL. |
+| `mbp_btb` (-134.0 ps), `mbp_tage` (-122.6 ps slow, -101.5 ps fast corner), `mbp_mpt` (-105.9 ps), `mbp_ftq` (-85.2 ps) and `mbp_fetch_gen` (-4.4 ps) fail setup in layout, `make pnr-<unit>` | Every failing path starts at an input port: `vpc_lookup_i` into the BTB usefulness sample and TAGE's walk registers, `enq_i` into the FTQ hint bypass, and paths through `mbp_mpt` (`lookup_pc_i` to `lookup_o`) and `mbp_fetch_gen` (`btb_rsp_i` to `vpc_start_o`). Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor, so `make budgets` shares them below the logic's own delay: the BTB response through the fetch generator, VPC (twice) and training into TAGE's usefulness registers (seven segments, 1,918 ps of logic, scale 0.652), and the s3 lookup through the confidence unit, the merge-point table and back to the FTQ write (six segments, scale 0.777). A register on each chain is an RTL change that has not been planned. The clock-tree rows of `mbp_tage` (397/238 ps) and `mbp_ftq` (355/213 ps) in `syn/clock_trees.tsv` are above the middles their layouts measured (282/174 and 336/198) and were not updated, because the table would then have to be derived and every unit laid out again. |
+| Units miss their budgets in synthesis: `mbp_mpt` -284.0 ps, `mbp_tage` -194.8, `mbp_ftq` -188.4 (between registers, `u_repair.corr_q` to `restart_pc_q`), `mbp_btb` -112.2, `mbp_train` -108.4, `mbp_fetch_gen` -51.5, `mbp_wpb` -22.1 (between registers) and `mbp_conf` -15.9, `make synth-<unit>` | The port paths lie on the chains above. The two register paths are near the limit in synthesis and meet the layout estimate (+15 and +12 ps). |
+| The budget table does not settle between derivations | A second derivation from units synthesized under the new table made the sum of negative layout estimates worse (-401 against -310 ps) and was not kept. |
+| `mbp_ftq` needs 17,458 hold buffers in layout | Its clock skew is 256 ps at the slow corner, with twelve register-file macros. |
 | Walks that queued in s2 behind an older walk miss ceil(k/2)+2 counted from the block's lookup (`top_vpc_queue`, 5,600 late walks, worst 4, 5, 5, 6, 6, 7, 7 and 8 cycles for slots 1 to 8 against 3, 3, 4, 4, 5, 5, 6 and 6) | The block waits for the older walk's decision before its own walk starts. A micro-BTB bit that would hold such blocks in s1, so that they read slot 1 beside their lookup, is not built. Counted from their own start, every walk meets the bound. |
 | A dispatch branch that hits in the micro-BTB and walks still costs bubbles: 1.112 bubbles per dispatch on the threaded interpreter and 1.819 on the switch interpreter (`top_dispatch_bubbles_*`), against 0 | Most of it is lookups repeated because the walk reads their bank pair, and the rest is the next dispatch block held in s1 while the walk runs. A walk that confirms the micro-BTB target costs nothing beyond those repeats (`top_bubbles_walked`). |
 | Training holds back prediction on the switch interpreter in more than 1% of cycles: the FTQ refuses a block while a committed block waits for training in 908 of 55,899 cycles (1.62%, 1.84% before the paired training and the early FTQ write), `top_trace_switch_interp` | Mispredicted VPC training walks spend 16 to 19 cycles reading slots in the pair's banks, and the next dispatch walk of the same branch waits behind each. Two slots of the pair are handed to the queues in one cycle when they lie in different banks and queues. Reading both slots of a pair in one cycle needs a second training read in the BTB and its queue and is not built. With VPC off, training holds back prediction in 1.57% (switch) and 1.41% (threaded) of cycles, which was not investigated. |
@@ -199,14 +214,20 @@ Each line is a missed target, a failing test or a known weakness.
 | An operation at the starvation limit whose bank a walk holds waits for the walk to leave the bank | No bank is announced during a walk. The other operations of its queue go ahead meanwhile. |
 | `top_mp_overload` misses its floor | Each counted update-list event belongs to one of at most two used slots per block, and the medium-confidence route costs a mispredict per 15 visits, which holds one event to about 0.77 per cycle. The one route without mispredicts (two branches of opposite directions sharing one weak tagged entry) is capped at 1.33 per cycle and no program reaches it yet. The longest stretch above one per cycle is 38 cycles under the simulator and 42 under Verilator on seed 1. The counters match the model. |
 | A context flush drops a waiting FTQ entry in its clear cycle, not at its request | A walk that decides during the drain finalises its entry under `hold`, so the entry keeps the walk's target from before the flush. Nothing hangs, and the unit and the model agree (`top_vpc_flush_wait`). |
-| A context flush requested in the clear cycle of another now starts a second drain and clear | Blocks that committed just before it may not have trained when the first drain ended. The reference model follows the unit's clear pulse, and `ctrl_unit` tests the case, but no top-level test requests a flush in a clear cycle on purpose. |
 | The bound of the assertion `WaitBounded` (32 cycles for a waiting FTQ entry) was chosen, not derived | A walk decides within 8 cycles of its start; the margin covers holds. |
 | `fetch_gen_unit` ties `ftq_squash_i` low | The end of a walk in a repair's squash cycle is covered only by the top-level tests (`top_vpc_repair_wait_slot2`, `_slot4`) and the assertion `DecideInSquash`. |
-| `top_vpc_queue`, `top_vpc_walk_flush` and the new waiting-entry tests run on one seed | Further seeds are not registered. |
-| The checks of the new waiting-entry tests were not tried against planted faults | `DecideInSquash` was: a copy of the fetch generator without the squash-cycle rule failed `top_vpc_repair_wait_slot2` with 232 firings. |
-| The interface guide states no outcome for some requests that meet: a commit and a mispredict of the same block in one cycle, a repair request arriving with its block's transfer, enable bits (`CTRL.UBTB_EN`, `TAGE_EN`, `RAS_EN`) written with blocks in flight, `TRAIN.STARVE` written while operations wait, `CTRL.MPP_EN` cleared with an episode live, a micro-BTB write and a lookup of one entry in one cycle, an aging pulse and a usefulness write to one row in one cycle | Found when the guide was read against the RTL. The RTL's behaviour in each case is fixed but not yet written down. |
-| Equivalence with the RTL is proved for the routed netlists of `mbp_ctrl`, `mbp_ras`, `mbp_hist` and `mbp_wpb` only, `make equivalence-<unit>`, and those of `mbp_ctrl` and `mbp_ras` were laid out before their last RTL changes (the flush drain in the clear cycle, the return stack's top register) | The other units had no layout under the current budgets. The synthesized netlists of the other units except `mbp_ftq`, `mbp_mpt` and `mbp_tage` were proved too (`make equivalence-<unit> EQUIVALENCE_OF=synthesized`), on the RTL from before the early FTQ write, the timing changes of the BTB, training queue and return stack, and the paired training, so `mbp_fetch_gen`, `mbp_vpc`, `mbp_btb`, `mbp_ras` and `mbp_train` have changed since. `mbp_ftq` gave no answer (the checker ran out of memory at 7.2 GB after 3,295 s on a loaded machine), and `mbp_mpt` and `mbp_tage` were not run. |
-| `gate_trace_sort` starts no VPC walk | The sort program has no indirect jump. `gate_trace_threaded_interp` runs 363 walks in its 3,000 records. |
-| The mutant table has 45 rows instead of 30 | Each unit drew its own share when its tests first passed, and the rows are kept. Seven rows left when their lines were rewritten. Every row is killed or proved equivalent. |
+| The tests for requests that meet (`top_meet_*`) run on seed 1 only | Further seeds were not registered for lack of time. The waiting-entry and walk-abort tests now run on three seeds each. |
+| A finalise write in a repair's squash cycle is not checked in the FTQ | A planted fault that drops the FTQ's squash term on the finalise write survived the five waiting-entry tests, `ftq_unit` and `checks_ftq_unit`. The fetch generator never sends a finalise in a squash cycle (assertion `DecideInSquash`), so only a unit-level test could reach it. The other five planted faults in the waiting-entry logic were caught and are mutant rows m061 to m065 (verification guide, *Mutants*). |
+| A fault that keeps the fetch generator's waiting mark through a repair squash is caught only by the assertion `WaitingWalkRuns` (`top_vpc_repair_wait_slot2`) | The reference model and the testbench's checks saw no difference in that run. The testbench's waiting-entry checks follow only the newest waiting entry, and the model and the assertion `TwoWaiting_A` cover a second one. |
+| When an enable bit changes between a block's lookup and its FTQ write, the reference model accepts each value the bit held in those cycles | No net shows the cycle in which a block was in s2. A unit that read the bit in the wrong one of those cycles would not be caught. On `top_meet_enables` no block needed a value other than that of the cycle after its lookup. |
+| A tagged-table allocation that falls to a table whose queue refused the block's counter updates is lost without a `train_drop` of its own, so the measured drop rate can be lower than the training updates lost | The interface guide states the rule. Counting it would change the refusal net, which the reference model and `train_unit` count once per refused operation. How often it happens was not measured. |
+| An indirect slot 1 behind a conditional slot 0 that the micro-BTB caches as taken misses ceil(k/2)+2 for its odd virtual slots | The slot-1 read beside the lookup is made only on a micro-BTB miss or a cached indirect exit. A micro-BTB bit for that case is not built. No test builds the shape; `top_random_1` prints one such late walk (slot 8 decided in cycle 7 against 6). |
+| `merge_found` counts inserts that a context flush keeps out of the merge-point table (those on `mp_insert` in the cycle before the clear cycle or in it) | The buffer counts an insert when it sends it, as the interface guide defines the event. |
+| No test sets up a register read while `rst_ni` is low | The control unit returns reset values for it (fifth review, R5-5), and `ctrl_unit` starts its first transfer after reset. |
+| `mp_throughput` and `mp_overload` keep tuning plusargs and an overlapping-branch mode that no registered test sets | Not removed, because the long tests that use them could not be rerun in time. |
+| `make traces-deps` needs Python 3.8 to 3.12 | Spike comes from the PyPI package `spike` 0.0.5.dev20, which has wheels for those versions only. |
+| Equivalence is not proved for `mbp_ftq`, `mbp_mpt` and the routed `mbp_wpb`, `make equivalence-<unit>` | With a 10 GB memory and 3,000 s budget the checker reached 8,167 MB on the synthesized FTQ and stopped at its time budget with 7,457 points undecided; earlier runs were killed when the shared machine ran out of memory. The synthesized `mbp_mpt` was stopped at 3,961 s without an answer, and its routed netlist was not checked. The routed `mbp_wpb` check dropped its synthesis stages at about 3,200 s and was stopped at 4,270 s. Every other routed netlist (`mbp_ctrl`, `mbp_ras`, `mbp_hist`, `mbp_train`, `mbp_btb`, `mbp_vpc`, `mbp_fetch_gen`, `mbp_tage`, `mbp_conf`) was proved equal to its RTL, including those that failed layout sign-off on setup. |
+| `gate_trace_sort` starts no VPC walk | The sort program has no indirect jump. `gate_trace_threaded_interp` runs 352 walks in its 3,000 records. |
+| The mutant table has 50 rows instead of 30 | Each unit drew its own share when its tests first passed, and the rows are kept, and five rows came from planted faults in the waiting-entry logic. Seven rows left when their lines were rewritten. Every row is killed or proved equivalent. |
 | The FTQ is proved at 8 entries, with its metadata, checkpoint and hint RAMs cut | The full depth is too large for the proof tools. A simulation checker covers 128 entries. |
 | Unit testbenches were written by the designers of their units | The top-level testbench, the reference model and the formal harnesses were written without reading the RTL bodies. |
