@@ -98,12 +98,13 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 
 Figures from tests were read from the logs of the named tests in the
 coverage run (`make coverage`, every test under Verilator with every
-reference-model check on) of this design, except where a row names another
-run. `make test SELECT=...` runs the same tests under the simulator, whose
-random stream differs, so its figures differ slightly. Tests that fail for a
-known reason are listed in `dv/known_issues.mk` and below. The figures marked
-"before" come from the coverage run of the design before the early FTQ write
-of walked blocks and the paired VPC training.
+reference-model check on) of this release, which ran from a fresh clone, except
+where a row names another run. `make test SELECT=...` runs the same tests
+under the simulator, whose random stream differs, so its figures differ
+slightly. Tests that fail for a known reason are listed in
+`dv/known_issues.mk` and below. The figures marked "before" come from the
+coverage run of the design before the early FTQ write of walked blocks and the
+paired VPC training.
 
 | Figure | Target | Result | Test |
 |---|---|---|---|
@@ -126,7 +127,7 @@ of walked blocks and the paired VPC training.
 | Eight retirements per cycle with an episode probing and the update list full, top level | 5,000 such cycles and a run of 1,000 eight-wide cycles | 7,968 and 7,966 such cycles, longest eight-wide runs 1,316 and 1,316, 7.93 retirements per cycle (seeds 1 and 2, TAGE off); with TAGE on 7,828, 1,236 and 7.79 | `top_mp_throughput`, `top_mp_throughput_seed2`, `top_mp_throughput_loaded` |
 | Merges found, hints sent, hinted merge points right (sort, hash probe, binary search) | none (figures) | 1,033, 774, 3,127 merges; 4,659, 2,071, 2,952 hints; 78.2%, 85.8%, 98.4% right | the three traces |
 | Update-list drops, sort and binary search | none (figures) | 387 and 989 for 2,914 and 2,652 allocations, none for a full list | `top_trace_sort`, `top_trace_binary_search` |
-| Line and branch coverage of the RTL | 90% | 99.7% of lines (2,062 of 2,069) and 99.4% of branches (895 of 900), every cover point reached; the run had no data from `fetch_gen_unit` and `top_vpc_context`, which failed there and were fixed after it (a testbench check, and the coverage time limit), nor from the four known failures | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.7% of lines (2,104 of 2,111) and 99.4% of branches (903 of 908), every cover point reached, 138 tests passed and the 6 known failures ran to their end | `make coverage` |
 | Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset` (128 fetch targets, 25 register reads); `gate_trace_sort` (28,000 records, 288 mispredicts, 4,116 trained records) and `gate_trace_threaded_interp` (3,000 records, 352 VPC walks), every counter and model line equal to the RTL run, on this design before the control unit's register-read change | `make gate` |
 | Clock at the slow corner, whole design | 2.5 ns | -116 ps in synthesis (missed), +26 ps by the layout estimate | `make synth-mbp_top` |
 
