@@ -3,19 +3,6 @@
 
 KNOWN_FAIL :=
 
-# The overload test misses its floor. Every occurrence of the three counted
-# update-list events belongs to one candidate, and a block has two slots, so
-# the three together stay at two per cycle or below. Medium confidence needs
-# a mispredict for every 15 visits of a JRS index, which holds one event to
-# about 0.77 per cycle, and a weak bimodal or newly allocated tagged counter
-# follows a mispredict as well. Two branches of opposite directions that share
-# one weak tagged entry could stay at low confidence without mispredicts, but
-# no program reaches that state yet (see the verification guide). On seed 1
-# no event stayed above one per cycle for more than 38 cycles under the
-# simulator and 42 in the Verilator build. The counters and the per-cycle
-# event bits match the model.
-KNOWN_FAIL += top_mp_overload
-
 # Counted from the block's own lookup, as the requirements state the bound,
 # 5,600 walks of top_vpc_queue are late, about 700 per slot, all of them
 # walks that waited in s2 behind an older walk. The worst decision cycles

@@ -879,4 +879,207 @@ package mbp_tb_prog_pkg;
     program_walk(ProgramBase, count);
   endfunction
 
+  // Overload rings. Each block holds two compressed conditional branches: A at halfword 0, not
+  // taken once the ring is warm, and B at halfword 1, taken to the next block. Halfwords 2 and
+  // 3 are c.nop and halfword 4 jumps to the next block, so B falls through to the place it
+  // jumps to. Blocks lie in regions 3 mod 4, where every taken exit of the warm ring has
+  // footprint 0 and path bit 0, so the history stays zero and each branch keeps one JRS
+  // entry. A segment holds 16 blocks, one every four regions, and segment s starts at region
+  // 128s, so that no two branches of any ring share a JRS entry. A link block after each
+  // segment jumps to the next one. The last link loops back to the first block or, in the
+  // last pass, leaves through a FENCE.I to the next ring.
+  localparam int OverloadSegment = 16;
+  localparam int OverloadTailRegion = 1536;
+
+  // Record at which each ring starts and ends its sustained passes, and the end of the program
+  int overload_sustain_record[$];
+  int overload_leave_record[$];
+  int overload_end_record;
+
+  // Block k, and the link after the segment of block k, of the ring whose first segment is first
+  function automatic addr_t overload_block(input int first, input int k);
+    return region(128 * (first + k / OverloadSegment) + 3 + 4 * (k % OverloadSegment));
+  endfunction
+
+  function automatic addr_t overload_link(input int first, input int k);
+    return region(128 * (first + k / OverloadSegment) + 67);
+  endfunction
+
+  // Pad with c.nop until a jump at the cursor to target has footprint 0 and path bit 0
+  function automatic void pad_for_jump(input addr_t target);
+    pc_t at;
+    at = pc_of(cursor);
+    while (footprint(
+        cursor, target
+    ) != 0 || at[1]) begin
+      put16(enc_c_addi(0, 0));
+      at = pc_of(cursor);
+    end
+  endfunction
+
+  // Ring kinds. Kind 0 takes A to a tail that rejoins the block at halfword 2, so A's merge
+  // lies off the warm path at a distance of about 90. Kind 1 takes A straight to halfword 2,
+  // which the warm path does not reach within the distance of 2. A of both kinds is taken in
+  // the first pass, while B is not yet in the BTB and the wrong path falls through B. In kind
+  // 1 the fall-through of B also detours through a branch two regions down whose PC differs
+  // from B's in bits 0 and 5, so it has B's set and tag in the merge-point table. B is not
+  // taken once, in the sixth pass, and the twin branch mispredicts and writes a merge that
+  // the warm path never reaches into B's entry. Kind 2 takes A to halfword 2 in the third
+  // pass for even blocks and the fourth for odd ones, once B predicts taken, so A's merge is
+  // the next block's A and every outcome is right. B of kinds 0 and 2 merges at the next
+  // block's A.
+  function automatic void build_overload(input int kinds[$], input int blocks, input int tail,
+                                         input int sustained, input int count);
+    int passes[$];
+    int segments;
+    addr_t final_loop;
+    program_begin(ProgramBase, 128 * 1024);
+    segments = (blocks + OverloadSegment - 1) / OverloadSegment;
+    foreach (kinds[r])
+    passes.push_back(((kinds[r] == 1) ? 6 : (kinds[r] == 2) ? 4 : 3) + sustained);
+
+    foreach (kinds[r]) begin
+      int first;
+      first = segments * r;
+      for (int k = 0; k < blocks; k++) begin
+        addr_t base;
+        addr_t next;
+        addr_t after_b;
+        base = overload_block(first, k);
+        next = (k == blocks - 1 || k % OverloadSegment == OverloadSegment - 1) ?
+            overload_link(first, k) : overload_block(first, k + 1);
+        after_b = base + 4;
+        label[$sformatf("a%0d_%0d", r, k)] = base;
+        label[$sformatf("b%0d_%0d", r, k)] = base + 2;
+
+        // B and the fall-through path
+        cursor = base + 2;
+        put16(enc_c_beqz(8, cursor, next));
+        cond_pattern[base+2] = "T";
+        cursor = base + 8;
+        if (kinds[r] != 1) put16(enc_c_j(cursor, next));
+        else begin
+          addr_t twin;
+
+          // Detour through a branch that shares B's table entry, two regions down
+          twin = base - 64;
+          put16(enc_c_j(cursor, twin));
+          label[$sformatf("c%0d_%0d", r, k)] = twin;
+          cursor = twin;
+          put16(enc_c_beqz(8, cursor, twin + 12));
+          cond_pattern[twin] = "T";
+          cursor = twin + 24;
+          put16(enc_c_j(cursor, next));
+          cond_prefix[base+2] = "TTTTN";
+        end
+
+        // A
+        case (kinds[r])
+          0: begin
+            addr_t tail_start;
+            addr_t jump_start;
+            addr_t trampoline;
+            int length;
+            int steps;
+            cursor = base + 32;
+            while (footprint(base, cursor) != 0) put16(enc_c_addi(0, 0));
+            image_put(base, enc_c_beqz(8, base, cursor), 2);
+            jump_start = cursor;
+            tail_start = region(OverloadTailRegion + 8 * (r * blocks + k));
+            pad_for_jump(tail_start);
+            trampoline = cursor;
+            put32(enc_jal(0, cursor, tail_start));
+
+            // Trim the tail so that the merge is found within the buffer's window
+            length = tail + 1;
+            do begin
+              length--;
+              cursor = tail_start;
+              for (int i = 0; i < length; i++) put16(enc_c_addi(10, 1));
+              pad_for_jump(after_b);
+              steps = int'((cursor - tail_start) / 2) + int'((trampoline - jump_start) / 2) + 3;
+            end while (steps > MergeWindow);
+            put32(enc_jal(0, cursor, after_b));
+            cond_prefix[base] = "T";
+          end
+          1: begin
+            image_put(base, enc_c_beqz(8, base, after_b), 2);
+            cond_prefix[base] = "T";
+          end
+          default: begin
+            image_put(base, enc_c_beqz(8, base, after_b), 2);
+            cond_prefix[base] = (k % 2 == 0) ? "NNT" : "NNNT";
+          end
+        endcase
+        cond_pattern[base] = "N";
+      end
+
+      // Links between segments
+      for (int k = OverloadSegment - 1; k < blocks - 1; k += OverloadSegment) begin
+        cursor = overload_link(first, k) + 8;
+        put32(enc_jal(0, cursor, overload_block(first, k + 1)));
+      end
+
+      // Last link: loop back, or leave in the last pass
+      begin
+        addr_t link;
+        addr_t leave;
+        link = overload_link(first, blocks - 1);
+        leave = link + 32;
+        cursor = link + 2;
+        label[$sformatf("loop%0d", r)] = cursor;
+        put16(enc_c_beqz(8, cursor, leave));
+        cond_prefix[link+2] = "";
+        for (int p = 1; p < passes[r]; p++) cond_prefix[link+2] = {cond_prefix[link+2], "N"};
+        cond_pattern[link+2] = "T";
+        cursor = link + 8;
+        put32(enc_jal(0, cursor, overload_block(first, 0)));
+        cursor = leave;
+        put32(FenceI);
+        if (r + 1 < kinds.size()) begin
+          pad_for_jump(overload_block(first + segments, 0));
+          put32(enc_jal(0, cursor, overload_block(first + segments, 0)));
+        end else begin
+          final_loop = cursor;
+          put32(enc_jal(0, cursor, cursor));
+        end
+      end
+    end
+    cursor = ProgramBase;
+    put32(enc_jal(0, cursor, overload_block(0, 0)));
+    program_walk(ProgramBase, count);
+
+    // Find where each ring's sustained passes start and end, and where the program ends
+    overload_sustain_record.delete();
+    overload_leave_record.delete();
+    overload_end_record = path_pc.size();
+    foreach (kinds[r]) begin
+      int seen;
+      seen = 0;
+      for (int i = 0; i < path_pc.size(); i++) begin
+        if (path_pc[i] == overload_block(segments * r, 0)) seen++;
+        if (seen == passes[r] - sustained + 1) begin
+          overload_sustain_record.push_back(i);
+          break;
+        end
+      end
+      seen = 0;
+      for (int i = 0; i < path_pc.size(); i++) begin
+        if (path_pc[i] == overload_link(segments * r, blocks - 1) + 2) seen++;
+        if (seen == passes[r]) begin
+          overload_leave_record.push_back(i);
+          break;
+        end
+      end
+    end
+    for (int i = 0; i < path_pc.size(); i++) begin
+      if (path_pc[i] == final_loop) begin
+        overload_end_record = i;
+        break;
+      end
+    end
+    if (overload_leave_record.size() != kinds.size() || overload_end_record == path_pc.size())
+      $fatal(1, "overload: the walk of %0d records ends before the last ring", count);
+  endfunction
+
 endpackage

@@ -1800,50 +1800,88 @@ module tb_top;
   endtask
 
   // Update-list occurrences above one per cycle for long enough that a debt of 255 pulses per
-  // event would have lost some. The program is the throughput test's, with short reaches so
-  // that entries are decided within a few groups. The events plusarg names the events that
-  // must overflow such a debt, as a string of d (update_drop), u (up) and w (down).
+  // event would have lost some. Each ring of the overload program gives two used slots per
+  // block on the bimodal table with its JRS entries still below 15. The events plusarg names
+  // the events that must overflow such a debt, as a string of d (update_drop), u (up) and w
+  // (down).
   task automatic test_mp_overload();
     mbp_model_pkg::model_mpp m;
     string names[3] = '{"update_drop", "mp_conf_up", "mp_conf_down"};
     string keys = "duw";
+    string ring_names[3] = '{"long merges", "merges off the path", "right merges"};
     string events;
-    int spacing;
-    int reach;
-    int taken_percent;
-    int period;
-    int count;
-    int fill_latency;
-    int rob_limit;
-    int window;
-    if (!$value$plusargs("spacing=%d", spacing)) spacing = 3;
-    if (!$value$plusargs("reach=%d", reach)) reach = 12;
-    if (!$value$plusargs("taken_percent=%d", taken_percent)) taken_percent = 4;
-    if (!$value$plusargs("period=%d", period)) period = 0;
-    if (!$value$plusargs("records=%d", count)) count = 120000;
-    if (!$value$plusargs("fill_latency=%d", fill_latency)) fill_latency = 16;
-    if (!$value$plusargs("rob_limit=%d", rob_limit)) rob_limit = 0;
-    if (!$value$plusargs("resolve_window=%d", window)) window = 0;
+    string order;
+    int kinds[$];
+    int blocks;
+    int tail;
+    int sustained;
+    int a_latency;
+    int b_latency;
+    if (!$value$plusargs("blocks=%d", blocks)) blocks = 48;
+    if (!$value$plusargs("tail=%d", tail)) tail = 88;
+    if (!$value$plusargs("sustained=%d", sustained)) sustained = 12;
+    if (!$value$plusargs("a_latency=%d", a_latency)) a_latency = 40;
+    if (!$value$plusargs("b_latency=%d", b_latency)) b_latency = 60;
+    if (!$value$plusargs("rings=%s", order)) order = "012";
     if (!$value$plusargs("events=%s", events)) events = keys;
+    for (int i = 0; i < order.len(); i++) kinds.push_back(order[i] - "0");
+    build_overload(kinds, blocks, tail, sustained, 40000 * kinds.size());
+    foreach (kinds[r])
+      $display(
+          "%s: ring %0d (%s): %0d blocks, %0d sustained passes from record %0d",
+          test_name,
+          r,
+          ring_names[kinds[r]],
+          blocks,
+          sustained,
+          overload_sustain_record[r]
+      );
     $display(
-        "%s: branches every %0d instructions, reach %0d, %0d%% taken, period %0d, %0d instructions, %0d in the back end, resolves in the oldest %0d",
-        test_name, spacing, reach, taken_percent, period, count, rob_limit, window);
-    build_overlap(64, spacing, reach, taken_percent, count + 2000, 1'b1, period);
+        "%s: tail %0d instructions, A and B resolve %0d and %0d cycles after dispatch, %0d records",
+        test_name, tail, a_latency, b_latency, overload_end_record);
     fast_models();
-
-    // Fill the table from long wrong paths, then let the branches resolve early
-    for (int k = 0; k < 64; k++)
-      u_backend.resolve_latency_at[label[$sformatf("branch%0d", k)]] = fill_latency;
+    foreach (label[name])
+      if (name.substr(0, 0) == "b") u_backend.resolve_latency_at[label[name]] = b_latency;
+      else if (name.substr(0, 0) == "c") u_backend.resolve_latency_at[label[name]] = 8;
+      else u_backend.resolve_latency_at[label[name]] = a_latency;
     start_program(1'b0);
     m = dut.u_model_check.model.mpp;
     mp_favour_merge();
-    run_until(count / 4, 2000000);
-    $display("%s: table filled after %0d cycles, %0d merges found", test_name, cycle,
-             u_monitor.events_of("merge_found"));
-    u_backend.resolve_latency_at.delete();
-    if (rob_limit != 0) u_backend.rob_limit = rob_limit;
-    u_backend.resolve_window = window;
-    run_until(count, 4000000);
+    apb_write(RegCtrl, 32'h0000_001d);
+    foreach (kinds[r]) begin
+      longint start_cycle;
+      longint start_count[3];
+      longint start_mispredicts;
+      longint cycles;
+      run_until(overload_sustain_record[r], 40 * overload_end_record);
+
+      // Resolve A and B together, so that each retire group starts with an A
+      for (int k = 0; k < blocks; k++)
+      u_backend.resolve_latency_at[label[$sformatf("b%0d_%0d", r, k)]] = a_latency;
+      start_cycle = cycle;
+      foreach (names[e]) start_count[e] = u_monitor.events_of(names[e]);
+      start_mispredicts = u_monitor.events_of("mispredict");
+      run_until(overload_leave_record[r], 40 * overload_end_record);
+      cycles = cycle - start_cycle;
+      $display(
+          "%s: ring %0d sustained: %0d instructions in %0d cycles from cycle %0d, %0d mispredicts",
+          test_name, r, overload_leave_record[r] - overload_sustain_record[r], cycles, start_cycle,
+          u_monitor.events_of("mispredict") - start_mispredicts);
+      foreach (names[e])
+      $display(
+          "%s: ring %0d sustained: %s %0d (%.3f per cycle)",
+          test_name,
+          r,
+          names[e],
+          u_monitor.events_of(
+              names[e]
+          ) - start_count[e],
+          real'(u_monitor.events_of(
+              names[e]
+          ) - start_count[e]) / real'(cycles)
+      );
+    end
+    run_until(overload_end_record, 40 * overload_end_record);
     drain();
     mp_figures();
     foreach (names[e]) begin

@@ -474,6 +474,12 @@ top_mp_throughput_seed2_FILES := dv/tb/tb.f
 top_mp_throughput_seed2_SEED := 2
 top_mp_throughput_seed2_ARGS := +test=mp_throughput
 
+TESTS += top_mp_overload_seed2
+top_mp_overload_seed2_TOP := tb_top
+top_mp_overload_seed2_FILES := dv/tb/tb.f
+top_mp_overload_seed2_SEED := 2
+top_mp_overload_seed2_ARGS := +test=mp_overload
+
 # Random tests on further seeds
 
 TESTS += top_dr03_random_start_seed2
