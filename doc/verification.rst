@@ -296,8 +296,8 @@ equal the model's total since the last reset. The figure lines also give,
 for each of the three, the cycles with more than one occurrence, the most
 occurrences in one cycle, the longest stretch of cycles in which the
 occurrences outnumber the cycles, and what a debt of 255 pulses per event,
-paid one per cycle, would have reached and lost. ``top_mp_overload`` requires that such a debt would have lost
-occurrences of all three.
+paid one per cycle, would have reached and lost. ``top_mp_overload``
+requires that such a debt would have lost occurrences of all three.
 
 ``ftq_refuse`` depends on whether s3 holds a block that is ready to be
 written, which no net shows, so the model checks only what the nets allow.
@@ -1016,14 +1016,16 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
    * - ``top_mp_throughput_loaded``
      - The same with TAGE on, so that every visit is predicted and trained
        through the tagged tables as well
-   * - ``top_mp_overload``
-     - Overlapping forward branches in compressed code with short reaches,
-       so that the update list takes and decides several entries per cycle.
-       The figure lines give what a debt of 255 pulses per event would have
-       lost, and the test requires a loss for each event named by its
-       ``events`` plusarg. The ``spacing``, ``reach``, ``taken_percent``,
-       ``period``, ``records``, ``fill_latency``, ``rob_limit`` and
-       ``resolve_window`` plusargs change the program and the back end.
+   * - ``top_mp_overload``, ``top_mp_overload_seed2``
+     - Three rings of blocks that each hold two used slots on the bimodal
+       table, one ring for each counted update-list event, run one after
+       the other on seeds 1 and 2 (see *Counted events above one per
+       cycle*). The figure lines give each event per cycle in the sustained
+       passes of each ring and what a debt of 255 pulses per event would
+       have lost, and the test requires a loss for each event named by its
+       ``events`` plusarg (all three unless it is given). The ``blocks``,
+       ``tail``, ``sustained``, ``a_latency``, ``b_latency`` and ``rings``
+       plusargs change the program and the back end.
    * - ``top_mp_*_seed2``, ``top_mp_*_seed3``
      - The seven merge-point tests above on seeds 2 and 3
    * - ``top_vpc_trace_*_off``
@@ -1162,61 +1164,117 @@ sustained phase.
 Counted events above one per cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``top_mp_overload`` misses its floor, and the guides bound how far any
-stimulus can load the three counted update-list events. Every occurrence of
-``update_drop``, ``mp_conf_up`` and ``mp_conf_down`` belongs to exactly one
-candidate. A candidate that fails its check or finds no entry counts one
-drop. An entry that it allocates is removed (one drop), or is decided and
-its outcome is applied (one rise or one fall) or dropped (one drop), or is
-cleared by a context flush (nothing). A candidate is the retirement at the
-offset of a recorded slot with ``used`` set, and a block lies in one region,
-so each slot gives at most one candidate. A block has two slots and the FTQ
-takes at most one block per cycle. The three events together therefore occur
-at most twice per written block. Over a long stretch they average at most two
-per cycle, and a burst of retirements adds no more than the 256 slots that
-the FTQ's 128 entries hold. One event exceeds one per cycle for long only
-when more than half of the cycles write a true-path block whose two slots are
-both used and both end in that event.
+Every occurrence of ``update_drop``, ``mp_conf_up`` and ``mp_conf_down``
+belongs to exactly one candidate. A candidate that fails its check or finds
+no entry counts one drop. An entry that it allocates is removed (one drop),
+or is decided and its outcome is applied (one rise or one fall) or dropped
+(one drop), or is cleared by a context flush (nothing). A candidate is the
+retirement at the offset of a recorded slot with ``used`` set, and a block
+lies in one region, so each slot gives at most one candidate. A block has
+two slots and the FTQ takes at most one block per cycle, so the three events
+together average at most two per cycle over a long stretch, and a burst of
+retirements adds no more than the 256 slots that the FTQ's 128 entries hold.
+One event stays above one per cycle only when more than half of the cycles
+write a block whose two slots are both used and both end in that event.
 
-A slot is used only for low confidence, or for medium confidence with high
-latency. The routes to those decisions cost mispredicts:
+A slot is used when its table entry hits and its confidence is low, or medium
+with high latency. Medium confidence needs a JRS counter below 15, which rises
+on every right direction at its index and is cleared by a wrong one. Each JRS
+entry therefore gives at most 15 medium visits per clear, but the entries are
+independent, and they start at 0 after reset. A program whose branches have
+entries of their own can clear or leave them low during a warm-up and then
+visit every branch 12 to 15 times without a mispredict. Branches that keep one
+entry each need a history that does not change, which every taken exit with
+footprint 0 and path bit 0 gives. With 48 blocks of two such branches, 12
+passes hold both slots used for about 600 cycles, more than the 255 cycles
+that a debt at two per cycle needs before it loses occurrences. Charging a
+stretch one mispredict per 15 medium visits, which gives 0.77 per cycle,
+counts only the clears inside the stretch and is not a bound.
 
-* Medium confidence needs a JRS counter below 15. The counter rises on every
-  right direction at its index and is cleared only by a wrong one, which is
-  a true-path mispredict, so one mispredict gives at most 15 medium visits at
-  one index, 7.5 cycles of two-slot blocks. The figure lines of
-  ``top_mp_throughput`` give 11 cycles from a resolve to the dispatch of the
-  correct path, and the resolve comes at least one cycle after the dispatch
-  of the branch, so fetch writes no true-path block for about 12 cycles per
-  mispredict. This route gives at most 15 occurrences in 19.5 cycles, 0.77
-  per cycle.
-* A bimodal counter of 1 or 2 follows a training in which the counter
-  predicted wrong, and a bimodal provider gives the final direction, so
-  every such visit follows its own mispredict.
-* A tagged entry that an allocation writes with counter 3 or 4 stays weak
-  until it is trained once or twice toward its branch's direction.
+``top_mp_overload`` builds three rings on the bimodal table
+(``CTRL.TAGE_EN`` clear, ``LATENCY.THRESHOLD`` of one cycle). Each block
+holds a conditional branch A at halfword 0, not taken once the ring is warm,
+and a conditional branch B at halfword 1, taken to the next block. B falls
+through to two c.nop and a jump to the next block. The blocks lie in regions
+3 mod 4, where every taken exit has footprint 0 and path bit 0, and in
+segments of 16 that are placed so that no two branches of the program share
+a JRS entry. A link block after each segment jumps to the next one, and the
+last loops back or, after the last pass, leaves through a FENCE.I, whose
+context flush clears the merge-point table for the next ring. Each ring has
+48 blocks, a warm-up of three to six passes in which A and B mispredict and
+their episodes find the merges below, and 12 sustained passes. In the
+warm-up A resolves 40 cycles after dispatch and B 60, so that no younger
+mispredict ends an episode before its merge. In the sustained passes both
+resolve after 40 cycles, so that each retire group starts with an A. The
+second branch of ring 1, described below, resolves after 8 cycles.
 
-One route is left open. Two branches with opposite fixed directions that
-share one tagged entry (same bank, set and tag under the same history, for
-example regions that differ in bits 0, 2 and 9 with every taken exit of the
-program giving the same footprint and path bit) train its counter up and
-down. With usefulness 0 and the use-alternate counter at 8 or more, the
-final direction is the alternate's, which the bimodal table gives right for
-both branches, so both stay at low confidence without mispredicts. This
-holds only while the shared entry is the only tagged hit of the pair and
-its counter alternates between 3 and 4, which needs the first training after
-the allocation to come from the branch of the other direction. A counter
-that alternates between 4 and 5, or 2 and 3, predicts one branch wrong
-with a strong counter. That mispredict allocates a second shared entry in
-the next table and leaves the first one as an alternate that is no longer
-trained and predicts one of the two branches wrong in every visit. The
-route has a limit of its own. The tagged set does not depend on the offset
-and has two ways, so at most two pairs can hold shared entries in one pair
-of regions. One region then has a block with both of its used slots, and the
-other region has them in two blocks, which gives four used slots in three
-blocks, 1.33 per cycle with no fetch bubble at all. No program yet reaches
-and keeps that state, so ``top_mp_overload`` runs the overlapping branches
-described in the test table and stays a known failure.
+An outcome is wrong only when the path after the branch misses the merge
+within the distance or writes a register outside the vector. The vector
+holds the destinations of both paths of the episode up to the merge, and the
+distance is the larger of the two positions, so an entry is wrong only when
+the warm path differs from both paths of the episode that wrote it. A's
+episode in the first pass has that property, because B is not yet in the
+BTB and the wrong path falls through B to the c.nop after it. B's own
+episodes merge at the next block's A, which the warm path reaches at once.
+Ring 1 therefore lets B's fall-through detour through a second branch two
+regions down, whose PC differs from B's in bits 0 and 5 and so has B's set
+and tag in the merge-point table. In the sixth pass B is not taken once, the
+second branch mispredicts, and its merge, which the warm path never reaches,
+replaces the payload of B's entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ring
+     - A's merge
+     - B's merge
+     - Outcome in the sustained passes
+   * - 0
+     - Taken in the first pass to a tail of up to 88 instructions that
+       rejoins the block after B, trimmed so that the merge lies within the
+       window. The merge is the c.nop after B, at a distance of about 90.
+     - The next block's A, distance 4
+     - A's entries live about 45 cycles before they are wrong at the
+       distance, so the list stays full and most candidates are dropped.
+   * - 1
+     - Taken in the first pass to the c.nop after B, at distance 2
+     - Written by the second branch: a c.nop in its region, at distance 6
+     - A is wrong at its second retirement and B at its sixth.
+   * - 2
+     - Taken in the third or fourth pass, once B predicts taken, so the
+       merge is the next block's A at distance 4.
+     - The next block's A, distance 4
+     - Every outcome is right.
+
+The figure lines of ``make test SELECT="top_mp_overload
+top_mp_overload_seed2"`` give these events per cycle in the sustained passes
+on seeds 1 and 2:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ring
+     - ``update_drop``
+     - ``mp_conf_up``
+     - ``mp_conf_down``
+   * - 0
+     - 1.58 and 1.56
+     - 0.02 and 0.05
+     - 0.17 and 0.17
+   * - 1
+     - 0.06 and 0.04
+     - 0 and 0.02
+     - 1.65 and 1.48
+   * - 2
+     - 0.03 and 0.04
+     - 1.68 and 1.67
+     - 0
+
+A debt of 255 pulses would have lost 146 and 128 occurrences of
+``update_drop``, 206 and 200 of ``mp_conf_up`` and 192 and 167 of
+``mp_conf_down``, and the event counters read back at the end equal the
+model's totals. Ring 1 has one mispredict in its sustained passes on seed 2,
+and none on seed 1.
 
 Formal proofs
 -------------
