@@ -1274,7 +1274,8 @@ A debt of 255 pulses would have lost 146 and 128 occurrences of
 ``update_drop``, 206 and 200 of ``mp_conf_up`` and 192 and 167 of
 ``mp_conf_down``, and the event counters read back at the end equal the
 model's totals. Ring 1 has one mispredict in its sustained passes on seed 2,
-and none on seed 1.
+and none on seed 1. Under Verilator (``make test-verilator``, same tests)
+the losses are 154 and 120, 197 and 208, and 185 and 179.
 
 Formal proofs
 -------------
