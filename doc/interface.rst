@@ -582,9 +582,18 @@ outcome is fixed as follows.
        repair squashes only the entries younger than its own.
    * - Training write and lookup of the same table row in one cycle
      - The lookup sees the value before the write.
-   * - Micro-BTB write and lookup of the same start PC in one cycle
-     - The lookup sees the entry before the write. A write in the clear
-       cycle of a context flush is dropped.
+   * - Micro-BTB write and lookup of the same start PC
+     - A write requested in cycle *w* (at s3, or in the decision cycle of an
+       overriding walk) is applied in cycle *w* + 1, search for a hitting
+       entry included. Lookups in cycles *w* and *w* + 1 see the entry before
+       the write, and a lookup in cycle *w* + 2 or later sees it. A block
+       that overrides to its own start PC is therefore looked up once with
+       its old entry (microarchitecture guide, *Micro-BTB*).
+   * - Two micro-BTB writes for one start PC in consecutive cycles
+     - The second finds the entry that the first took and overwrites it.
+   * - Micro-BTB write and context flush
+     - A write applied in the clear cycle is dropped, and none is requested
+       in the clear cycle.
    * - Usefulness aging pulse and a usefulness write to one tagged-table row
        in one cycle
      - The write lands, and the pulse clears its bit plane in the written
@@ -633,13 +642,16 @@ outcome is fixed as follows.
        up to and including the restart cycle, so no new entry waits in that
        time. A redirect with a flush kind removes the waiting entry by its
        squash, and its flush sends no drop.
-   * - A block that may end in an indirect exit (micro-BTB miss or
-       indirect exit) reaches the first stage during a walk
+   * - A block that may walk (micro-BTB miss, cached indirect exit, set
+       walk bit or repeat) reaches the first stage during a walk
      - Its lookup is not issued until the cycle after the walk's decision.
-   * - A second indirect exit reaches the second stage during a walk
-     - Its block waits in the second stage up to and including the walk's
-       decision cycle, and then starts its own walk. Counted from the
-       block's lookup, as the latency bound is, that walk can miss the bound.
+   * - A block whose slots start a walk reaches the second stage, and the
+       first stage did not treat it as a block that may walk (also during a
+       walk)
+     - The block is repeated from the first stage as a block that may walk
+       and starts its walk after the repeated lookup
+       (microarchitecture guide, *VPC indirect unit*). No block waits in
+       the second stage for an older walk.
    * - Restart or context flush during a VPC walk
      - The walk is aborted and nothing of it reaches the FTQ. A walk that
        has not decided by the clear cycle of a context flush ends there. If
@@ -652,7 +664,7 @@ outcome is fixed as follows.
        finalises its entry.
    * - ``CTRL.UBTB_EN`` written during a VPC walk
      - The micro-BTB write of an overriding walk reads the bit in the
-       decision cycle.
+       decision cycle, which is its request cycle.
    * - ``CTRL.TAGE_EN`` written during a VPC walk
      - Each virtual slot takes the bit as it stands in the cycle after the
        slot's read, so slots read before and after the write can differ.
@@ -777,16 +789,19 @@ outcome is fixed as follows.
        predicted with the new value throughout. A block already in s2 or s3
        reads each bit in the stage that uses it, so it can follow the old
        value in one stage and the new value in a later one. ``UBTB_EN`` is
-       read at s1 for the hit and in the cycle of each micro-BTB write.
+       read at s1 for the hit and in the request cycle of each micro-BTB
+       write.
        ``RAS_EN`` is read at s1 for a cached return and at s2 for a return
        found in the BTB. ``TAGE_EN`` is read at s2, where it selects the
        provider that the metadata keeps, and at s3, where it applies the
        tagged directions. Training reads none of the three, so every block
        trains its tables from its metadata whatever the bits are.
    * - A write to ``CTRL.VPC_EN`` while blocks are in flight
-     - The bit is read at s1 (whether virtual slot 1 is read beside the
-       lookup), at s2 (whether an indirect exit uses the micro-BTB target,
-       is compared by the tagged tables and starts a walk), and by training
+     - The bit is read at s1 (whether the block may walk and virtual slot 1
+       is read beside the lookup), at s2 (whether an indirect exit uses the
+       micro-BTB target, is compared by the tagged tables, and starts a walk
+       or, when s1 did not treat the block as one that may walk, is
+       repeated), and by training
        in the cycle the commit reader takes a block. A block with a walked
        indirect exit trains through its virtual slots only if the bit is set
        in that cycle.
@@ -1048,12 +1063,15 @@ walk target and ``meta.vpc`` for that entry, which the model writes into its
 copy of the entry. When ``ftq_fin.redirect`` is set, the model also removes
 every entry behind it, drops its predictions of every block looked up after
 the walked block, restores its history and return stack from the walked
-block's checkpoint with its exit and the walk target applied, writes the
-walked block's shape with the walk target into its micro-BTB, and takes the
-next lookup, which starts at the walk target. A walk that decides in its
-block's s3 cycle is part of that block's s3 shape, as before, and sends no
-``ftq_fin``. A lookup that repeats because a walk read its bank is followed
-in the cycle in which it is issued.
+block's checkpoint with its exit and the walk target applied, requests a
+micro-BTB write of the walked block's shape with the walk target and a set
+walk bit, and takes the next lookup, which starts at the walk target. A walk
+that decides in its block's s3 cycle is part of that block's s3 shape, as
+before, and sends no ``ftq_fin``. A lookup that repeats because a walk read
+its bank is followed in the cycle in which it is issued. A block repeated at
+s2 because s1 did not treat it as a block that may walk is predicted from its
+repeated lookup, and the model drops what it predicted from the first lookup
+and the lookup behind it.
 
 A VPC walk reads its virtual slots in later cycles than the block's lookup,
 so a model that follows it needs the cycle of each read. These ``mbp_top``

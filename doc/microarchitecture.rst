@@ -98,7 +98,8 @@ Next-PC select feeds the first stage (s1). Its priority, highest first:
 4. override by a VPC walk whose block has already been written into the FTQ,
 5. s3 replay of a block that meets a full FTQ or ``hold``,
 6. s3 override, which includes a walk that decides in its block's s3 cycle,
-7. s2 override,
+7. s2 override, which includes the repeat of a block whose walk s1 did not
+   announce (see *VPC indirect unit*),
 8. s1 micro-BTB prediction,
 9. sequential, the base of the next region.
 
@@ -138,10 +139,10 @@ next PC comes from s2.
 **s3** receives the TAGE prediction for each conditional slot and forms the
 final shape with the same exit rule. If it differs from the s2 shape, s3
 overrides s2 and s1 in the same way. s3 writes the block, its metadata and
-its checkpoint into the FTQ, and writes the micro-BTB when the final shape
-differs from the one s1 used. A block that s3 writes into the FTQ in the cycle
-of a repair request also writes the micro-BTB, even though the repair
-squashes its entry in the next cycle. From that cycle up to the restart the
+its checkpoint into the FTQ, and requests a micro-BTB write by the rules of
+*Micro-BTB*. A block that s3 writes into the FTQ in the cycle of a repair
+request also requests its micro-BTB write, even though the repair squashes
+its entry in the next cycle. From that cycle up to the restart the
 FTQ takes no block. While the FTQ is full, s1 issues no lookup. A
 block that reaches s3 while the FTQ is full is squashed and predicted again
 from its own start PC and checkpoint, because the TAGE result at s3 is valid
@@ -162,17 +163,53 @@ Micro-BTB
 ---------
 
 The micro-BTB holds 64 entries in flops, fully associative, tagged by the full
-start PC, each with a block shape. A block whose final shape differs from the
-one s1 used (a miss counts as differing) is written at s3: a hitting entry is
+start PC. An entry holds a block shape and a walk bit. The walk bit is set when
+the block's first two BTB slots, as s2 found them, start a VPC walk: slot 0 is
+a ``BrInd`` or ``BrICall``, or slot 0 is a ``BrCond`` and slot 1 a ``BrInd``
+or ``BrICall``. It is written from the slots alone, whatever ``CTRL.VPC_EN``
+holds. An s1 lookup returns the shape and the walk bit of the hitting entry.
+
+s3 requests a write for a block when it writes the block into the FTQ and
+one of these holds:
+
+- s1 missed in the micro-BTB, which includes a remainder block built by s2,
+  because it was never looked up,
+- the final shape differs from the one s1 used,
+- the walk bit of the final block differs from the one s1 read.
+
+An overriding VPC walk requests a write in its decision cycle, with the walked
+block's shape, the walk target and a set walk bit (see *VPC indirect unit*).
+A block squashed at s3 because the FTQ is full requests nothing.
+``CTRL.UBTB_EN`` is read in the request cycle, and with the bit clear nothing
+is requested and s1 predicts a sequential block.
+
+A request is held in a write register (valid, start PC, shape and walk bit)
+and applied in the next cycle, the apply cycle. In the apply cycle the
+micro-BTB compares the held start PC with every valid tag: a hitting entry is
 overwritten in place, otherwise the lowest invalid entry is taken, otherwise
-the entry named by a 6-bit round-robin pointer, which then advances. A
-remainder block built by s2 was never looked up in the micro-BTB, so it
-counts as a miss and is always written. The micro-BTB is written in the
-cycle the block is written into the FTQ, and only then, so a block squashed
-at s3 because the FTQ is full writes nothing. A write at s3 is not seen by an
-s1 lookup in the same cycle. A
-context flush clears every valid bit. With ``CTRL.UBTB_EN`` clear, s1
-predicts a sequential block and nothing is written.
+the entry named by a 6-bit round-robin pointer, which then advances. The
+entry holds the new contents from the cycle after the apply cycle. A write
+requested in cycle *w* is therefore seen by an s1 lookup in cycle *w* + 2 or
+later, and lookups in cycles *w* and *w* + 1 see the entry as it was before.
+
+At most one write is requested per cycle, because an overriding walk squashes
+the block in s3 in its decision cycle, so one register is enough. The search
+is made in the apply cycle, after the write of the cycle before has landed,
+so two requests in consecutive cycles for one start PC find the same entry
+and never take two.
+
+A context flush clears every valid bit in its clear cycle and discards a
+write whose apply cycle is the clear cycle. No write is requested in the
+clear cycle, because it squashes s3 and ends every walk. Nothing requested
+before the clear survives it.
+
+A block that overrides in cycle *w* with its own start PC as the target (a
+one-block loop) is looked up again in cycle *w* + 1, before its write lands.
+It gets the entry as it was before the write, or a miss, and s2 or s3 then
+overrides it again by the usual rules. The next pass of the loop, looked up in
+cycle *w* + 2 or later, sees the write. An overriding walk of such a block
+starts a second walk from the stale entry, which overrides again when its
+target differs from the stale one.
 
 Main BTB
 --------
@@ -716,11 +753,14 @@ slot 0's BTB target. Later slots never matter, even if they are read.
 
 A walk starts at s2, with ``CTRL.VPC_EN`` set, for a block whose slot 0 is an
 indirect jump or call, or whose slot 0 is a conditional branch and slot 1 an
-indirect jump or call. The walk is used only when the final exit at s3 is that
-indirect branch. When TAGE makes the conditional slot the exit, the walk is
-dropped in the block's first s3 cycle and the block leaves s3 as usual. The
-target of an indirect exit therefore depends only on the tables and the history, never on the micro-BTB
-or the bimodal direction that s2 used.
+indirect jump or call, when s1 treated the block as one that may walk (see
+*Reads and timing*). Such a block that s1 did not treat so starts no walk and
+is repeated from s1 instead (see *Pipeline*). The walk is used only when the
+final exit at s3 is that indirect branch. When TAGE makes the conditional slot
+the exit, the walk is dropped in the block's first s3 cycle and the block
+leaves s3 as usual. The target of an indirect exit therefore depends only on
+the tables and the history, never on the micro-BTB or the bimodal direction
+that s2 used.
 
 When the micro-BTB gave the block a taken indirect exit at the same offset, s2
 keeps the target that s1 used instead of the BTB target, because the cached
@@ -740,12 +780,10 @@ the reads are:
    * - Cycle
      - Read
    * - 1
-     - Slot 1 on lane 1 beside the block's lookup, when ``CTRL.VPC_EN`` is
-       set and the micro-BTB missed or gave a taken ``BrInd`` or ``BrICall``
-       exit.
+     - Slot 1 on lane 1 beside the block's lookup. Every block that starts a
+       walk has made this read.
    * - 2 (walk start at s2)
-     - Slots *n* and *n* + 1, where *n* is 2 when slot 1 was read in the
-       cycle before the start and 1 otherwise.
+     - Slots 2 and 3.
    * - 3 and later
      - The next two slots, until slot 7 has been read or the walk ends.
 
@@ -761,59 +799,59 @@ registers while a walk is in progress, from the s2 block when a walk starts,
 and from the s1 lookup otherwise. The slot-1 request depends on the
 micro-BTB hit and arrives late in the cycle, so it sets only the valid bit of
 lane 1. The tagged tables and the bimodal table take the fields and the
-usefulness row in every cycle and use them only behind the valid bit.
+usefulness row in every cycle and use them only behind the valid bit. The
+offset of a slot-1 read is the exit offset of the cached shape on a hit and
+zero on a miss. No table uses it, because the compare takes the offset of the
+indirect branch found at s2.
 
 .. list-table::
    :header-rows: 1
 
    * - Virtual slot
-     - Decided in cycle, slot 1 read in cycle 1
-     - Decided in cycle, slot 1 not read in cycle 1
+     - Read in cycle
+     - Decided in cycle
    * - 0
-     - 3
+     - 1 (the lookup)
      - 3
    * - 1
+     - 1
      - 3
-     - 4
    * - 2, 3
+     - 2
      - 4
-     - 4 (slot 2), 5 (slot 3)
    * - 4, 5
+     - 3
      - 5
-     - 5 (slot 4), 6 (slot 5)
    * - 6, 7
+     - 4
      - 6
-     - 6 (slot 6), 7 (slot 7)
 
-Slot *k* is therefore decided in cycle ``ceil((k+1)/2) + 2`` both with a
-micro-BTB entry that holds the indirect exit and with none, when the walk
-starts in cycle 2. The latency bound ceil(k/2)+2 of the requirements is
-counted from the block's lookup as cycle 1, for every walk.
+Slot *k* is therefore decided in cycle ``ceil((k+1)/2) + 2``, which is the
+latency bound ceil(k/2)+2 of the requirements with their slots numbered
+from 1, counted from the block's lookup as cycle 1. Every walk meets it. For
+a block repeated from s1 (see *Pipeline*), cycle 1 is the cycle of the
+repeated lookup.
 
-Two kinds of walk miss that bound. Slot 1 is not read in cycle 1 when the
-micro-BTB gives another exit for the block, so an odd slot is decided one
-cycle late. This includes an indirect slot 1 behind a conditional slot 0
-that the micro-BTB caches as the taken exit, whose virtual slot 1 is decided
-in cycle 4. Such a block can also reach s2 while an older walk is in
-progress, and its walk then starts later (see *Pipeline*), with all its
-reads and decisions moved by the cycles it waited in s2. The known-issues
-list of the README gives the count that ``top_vpc_queue`` measures.
+A block in s1 may walk when ``CTRL.VPC_EN`` is set and one of these holds:
 
-A block in s1 whose micro-BTB lookup missed or gave a taken ``BrInd`` or
-``BrICall`` exit issues no lookup while the block in s2 starts a walk or
-waits to start one, or while a walk is in progress, its decision cycle
-included. Its lookup is therefore issued after the older walk's last read,
-it reads slot 1 beside the lookup, and its own walk starts in cycle 2. Two
-such blocks in a row are looked up with at least the older walk's length
-between them.
+- its micro-BTB lookup missed,
+- the micro-BTB gave a taken ``BrInd`` or ``BrICall`` exit,
+- the micro-BTB hit with the walk bit set, whatever exit the shape gives,
+- the block is a repeat for an unannounced walk (see *Pipeline*).
+
+Such a block issues no lookup while the block in s2 starts a walk, or while
+a walk is in progress, its decision cycle included. Its lookup is therefore
+issued after the older walk's last read, it reads slot 1 beside the lookup,
+and its own walk starts in cycle 2. Two such blocks in a row are looked up
+with at least the older walk's length between them. A block that may walk
+but whose slots start no walk at s2 costs only this hold and the read.
 
 The walk's reads never wait for training. ``vpc_active`` is set in these
 cycles, and training takes no bank in the cycle after one of them:
 
-- s1 holds a valid block with ``CTRL.VPC_EN`` set whose micro-BTB lookup
-  missed or gave a taken ``BrInd`` or ``BrICall`` exit, whether or not its
-  lookup is issued,
-- s2 holds a block that starts a walk or waits to start one,
+- s1 holds a valid block that may walk, whether or not its lookup is
+  issued,
+- s2 holds a block that starts a walk,
 - a walk is in progress and has slots left to read.
 
 A steal that was announced before the block reached s1 can still take bank
@@ -843,9 +881,9 @@ that s2 gave the walk's branch: the micro-BTB's cached target when the
 micro-BTB gave the same indirect exit, and the BTB target otherwise. The
 shape is compared with the s2 shape and overrides by the s3 rule, and the
 block is written into the FTQ with its metadata, hints and checkpoint. It
-writes the micro-BTB by the usual rule. A block whose walk has not decided
-is written as a waiting entry (see *FTQ*), which the fetch port does not
-send. The walk goes on alone, and the blocks behind the walked block move
+requests a micro-BTB write by the usual rule. A block whose walk has not
+decided is written as a waiting entry (see *FTQ*), which the fetch port does
+not send. The walk goes on alone, and the blocks behind the walked block move
 through s2 and s3 into the FTQ behind the waiting entry.
 
 In the decision cycle the walk finalises the waiting entry with its target
@@ -857,10 +895,10 @@ nothing else happens. When it differs, the walk overrides:
 - the history and return stack are restored from the walked block's
   checkpoint with its exit and the walk target applied,
 - s1 restarts at the walk target in the next cycle,
-- the micro-BTB is written with the walked block's shape and the walk
-  target, by the usual rule. That shape always differs from the one s1
-  used, because a cached shape with the same exit would have given the
-  provisional target.
+- a micro-BTB write is requested with the walked block's shape, the walk
+  target and a set walk bit, and lands as every write does (see
+  *Micro-BTB*). That shape always differs from the one s1 used, because a
+  cached shape with the same exit would have given the provisional target.
 
 The override counts as ``s3_override``. The fetch generator keeps the walked
 block's start PC, context, shape and checkpoint from its s3 cycle for it. The
@@ -881,12 +919,13 @@ decided, which is cycle 3 to 7 of the older walk. On the interpreter traces
 the lookup repeats are most of the cost, and the hold in s1 the rest
 (``top_dispatch_bubbles_threaded_interp``,
 ``top_dispatch_bubbles_switch_interp``). A
-block whose conditional slot 0 comes before an indirect slot 1 can wait in s2
-behind the older walk instead, and its own walk is then ended at s3 when the
-conditional exit is taken. The requirement of no bubble on a micro-BTB hit
-is therefore not met for dispatch blocks. An override loses the blocks
-looked up behind the walked block, and s1 restarts in the cycle after the
-decision.
+block whose conditional slot 0 comes before an indirect slot 1 is held in s1
+in the same way when the micro-BTB caches it with the walk bit set, also when
+the cached exit is the conditional slot, and its own walk is then ended at s3
+when the conditional exit is taken. The requirement of no bubble on a
+micro-BTB hit is therefore not met for dispatch blocks. An override loses the
+blocks looked up behind the walked block, and s1 restarts in the cycle after
+the decision.
 
 One walk is in progress at a time, from its start up to and including its
 decision cycle, and at most one entry waits. The other cases are handled as
@@ -897,26 +936,33 @@ follows.
 
    * - Case
      - Outcome
-   * - A second block with an indirect exit reaches s2 while a walk is in
-       progress
-     - The block stays in s2 with its copies, and s1 issues nothing behind
-       it, up to and including the older walk's decision cycle. It starts
-       its own walk in the next cycle, leaves s2 in that cycle and is
-       written at s3 like any walked block. Its slot 1 is read again with
-       its first pair. An override by the older walk squashes it. Only a
-       block whose micro-BTB entry gives another exit can reach s2 during a
-       walk, because s1 holds every block that may walk.
+   * - A block whose slots start a walk reaches s2, and s1 did not treat
+       it as a block that may walk (a walk bit written before the BTB
+       learned the indirect branch, a remainder block, or ``CTRL.VPC_EN``
+       set after the block's s1 cycle)
+     - The block is repeated. It starts no walk and does not move to s3, the
+       block in s1 is squashed, the history and return stack are restored
+       from the block's checkpoint with no exit applied, and s1 takes the
+       block's start PC and context in the next cycle with the repeat flag
+       set. The repeat is an s2 override in next-PC select and counts as
+       ``s2_override``. It also happens while a walk is in progress, and
+       it takes the place of any s2 override or remainder of the block.
 
-       While it waits, the block keeps copies of what has moved on in the
-       RAM outputs. The BTB set and bimodal row of its read are copied in
-       its first s2 cycle, and the TAGE result in the next cycle, when the
-       result arrives. Its s2 override, its remainder read and its walk start
-       are decided from the copies in the cycle in which it leaves s2, and
-       s3 then uses the copied TAGE result. At most one block is in s2,
-       because s1 issues no lookup behind a waiting block.
+       s1 treats a block with the repeat flag as a block that may walk, so
+       it waits behind a walk in progress, reads slot 1 beside its lookup
+       and starts its walk in cycle 2, counted from that lookup. s3 then
+       writes its micro-BTB entry with the walk bit set, because the bit
+       differs from the one s1 read. The flag is cleared when s1 issues the
+       lookup or takes another block, so the repeated block reaches s2 as
+       one that may walk and is never repeated twice in one pass. A repeat
+       costs the block two cycles.
+
+       Every other block whose slots start a walk was held in s1 while a
+       walk was in progress, so no block waits in s2 for an older walk, and
+       every walk starts in the cycle after its block's lookup.
    * - Repair or back-end redirect in any cycle of a walk
      - The walk ends in the repair's squash cycle, one cycle before the
-       restart reaches s1, together with a block held in s2. A decision in
+       restart reaches s1. A decision in
        that cycle sends no finalise write, writes no micro-BTB entry,
        restores nothing and is not counted as ``s3_override``. Its target
        can still reach the s1 PC, and the restart replaces it before any
@@ -1821,22 +1867,30 @@ Deviations from the plan
    * - The entry holding the last retired instruction is kept
      - A back-end redirect right after a block commits must restore that
        block's history and must not commit or train it again.
-   * - VPC reads virtual slot 1 beside a lookup only when the micro-BTB
-       missed or gave a taken indirect exit
+   * - VPC reads virtual slot 1 beside a lookup only for a block that may
+       walk (a micro-BTB miss, a cached indirect exit, a set walk bit or a
+       repeat)
      - Reading it with every lookup takes a second bank of every table in
        every cycle and halves the banks left for training. Without the read,
-       a dispatch block that misses in the micro-BTB finds its indirect exit
-       only at s2 and misses the latency bound by one cycle, and these two
-       cases hold every dispatch block that can still meet the bound.
+       a walk finds its indirect exit only at s2 and misses the latency bound
+       by one cycle.
    * - A VPC walk starts at s2 and also covers an indirect slot 1 behind a
        conditional slot 0
      - Starting at s1 from the micro-BTB shape would make the target of an
        indirect exit depend on the micro-BTB and the bimodal direction at s2.
-       Slot 1 is read in the s1 cycle only when the micro-BTB missed or gave
-       the indirect exit. An indirect slot 1 behind a conditional slot 0 that
-       the micro-BTB holds as the taken exit is walked without that read, so
-       its odd slots are decided one cycle late and miss the latency bound
-       (*Reads and timing*).
+   * - Each micro-BTB entry has a walk bit, and a block whose walk s1 did
+       not expect is repeated from s1
+     - Without the bit, a block whose cached exit is a conditional slot 0
+       before an indirect slot 1 was walked without the slot-1 read, and
+       could reach s2 while an older walk ran and start its own walk late.
+       Both missed the latency bound. A bit can be stale when the BTB learns
+       the indirect branch after the entry was written, and the repeat
+       covers that case at the cost of two cycles for the block.
+   * - The micro-BTB applies a write in the cycle after its request
+     - Searching for a hitting entry in the decision cycle of an overriding
+       walk missed the 2.5 ns clock in synthesis (``make synth-mbp_top``).
+       A one-block loop that overrides is looked up again before its write
+       lands, and overrides once more.
    * - s1 goes on during a VPC prediction walk, and the walk overrides at
        its decision only when its target differs from the one the younger
        blocks followed
