@@ -584,16 +584,17 @@ outcome is fixed as follows.
      - The lookup sees the value before the write.
    * - Micro-BTB write and lookup of the same start PC
      - A write requested in cycle *w* (at s3, or in the decision cycle of an
-       overriding walk) is applied in cycle *w* + 1, search for a hitting
-       entry included. Lookups in cycles *w* and *w* + 1 see the entry before
-       the write, and a lookup in cycle *w* + 2 or later sees it. A block
-       that overrides to its own start PC is therefore looked up once with
-       its old entry (microarchitecture guide, *Micro-BTB*).
+       overriding walk) is not seen by a lookup in cycle *w* and is seen by
+       every lookup from cycle *w* + 1 on. It is applied in cycle *w* + 1,
+       search for a hitting entry included, and a lookup in that cycle sees
+       the micro-BTB as the write leaves it (microarchitecture guide,
+       *Micro-BTB*).
    * - Two micro-BTB writes for one start PC in consecutive cycles
      - The second finds the entry that the first took and overwrites it.
    * - Micro-BTB write and context flush
-     - A write applied in the clear cycle is dropped, and none is requested
-       in the clear cycle.
+     - None is requested in the clear cycle. A write requested in the cycle
+       before it is dropped by the clear, and the round-robin pointer moves
+       as if the write had landed. The clear does not move the pointer.
    * - Usefulness aging pulse and a usefulness write to one tagged-table row
        in one cycle
      - The write lands, and the pulse clears its bit plane in the written
@@ -644,7 +645,9 @@ outcome is fixed as follows.
        squash, and its flush sends no drop.
    * - A block that may walk (micro-BTB miss, cached indirect exit, set
        walk bit or repeat) reaches the first stage during a walk
-     - Its lookup is not issued until the cycle after the walk's decision.
+     - Its lookup is not issued until the cycle after the one in which the
+       walk decides or ends without a decision (microarchitecture guide,
+       *VPC indirect unit*).
    * - A block whose slots start a walk reaches the second stage, and the
        first stage did not treat it as a block that may walk (also during a
        walk)
@@ -1092,8 +1095,9 @@ named for the model.
        (lane 0 even slots in ``bank``, lane 1 odd slots in ``bank ^ 1``).
        ``region``, ``bank``, ``hist``, ``asid`` and ``priv`` are those of the
        block. Every table answers with its state as of this cycle.
-       ``offset`` is the branch offset as known at the read, which is zero
-       for a slot-1 read beside a lookup that missed in the micro-BTB. The
+       ``offset`` is the branch offset as known at the read. For a slot-1
+       read beside a lookup it is the exit offset of the micro-BTB shape
+       when the hit gives a taken exit, and zero otherwise. The
        compare always uses the offset of the indirect branch found at s2.
    * - ``vpc_active``
      - ``logic``

@@ -188,28 +188,28 @@ and applied in the next cycle, the apply cycle. In the apply cycle the
 micro-BTB compares the held start PC with every valid tag: a hitting entry is
 overwritten in place, otherwise the lowest invalid entry is taken, otherwise
 the entry named by a 6-bit round-robin pointer, which then advances. The
-entry holds the new contents from the cycle after the apply cycle. A write
-requested in cycle *w* is therefore seen by an s1 lookup in cycle *w* + 2 or
-later, and lookups in cycles *w* and *w* + 1 see the entry as it was before.
+entry holds the new contents from the cycle after the apply cycle. An s1
+lookup in the apply cycle sees the micro-BTB as the write leaves it: a lookup
+whose start PC equals the held one takes the held shape and walk bit, and a
+lookup of the start PC whose entry the write replaces through the pointer
+misses. A write requested in cycle *w* is therefore seen by every s1 lookup
+from cycle *w* + 1 on, and a lookup in cycle *w* sees the micro-BTB as it
+was before.
 
 At most one write is requested per cycle, because an overriding walk squashes
 the block in s3 in its decision cycle, so one register is enough. The search
 is made in the apply cycle, after the write of the cycle before has landed,
 so two requests in consecutive cycles for one start PC find the same entry
-and never take two.
+and never take two. The table that a search sees holds every request made
+before the request cycle, so entry choice and pointer are those of a search
+made in the request cycle.
 
-A context flush clears every valid bit in its clear cycle and discards a
-write whose apply cycle is the clear cycle. No write is requested in the
-clear cycle, because it squashes s3 and ends every walk. Nothing requested
-before the clear survives it.
-
-A block that overrides in cycle *w* with its own start PC as the target (a
-one-block loop) is looked up again in cycle *w* + 1, before its write lands.
-It gets the entry as it was before the write, or a miss, and s2 or s3 then
-overrides it again by the usual rules. The next pass of the loop, looked up in
-cycle *w* + 2 or later, sees the write. An overriding walk of such a block
-starts a second walk from the stale entry, which overrides again when its
-target differs from the stale one.
+A context flush clears every valid bit in its clear cycle. No write is
+requested in the clear cycle, because it squashes s3 and ends every walk. A
+write whose apply cycle is the clear cycle is dropped, but a pointer advance
+that its search makes is kept. The clear does not move the pointer, so the
+pointer after a flush is the one that applying every request made before the
+clear cycle gives.
 
 Main BTB
 --------
@@ -754,13 +754,13 @@ slot 0's BTB target. Later slots never matter, even if they are read.
 A walk starts at s2, with ``CTRL.VPC_EN`` set, for a block whose slot 0 is an
 indirect jump or call, or whose slot 0 is a conditional branch and slot 1 an
 indirect jump or call, when s1 treated the block as one that may walk (see
-*Reads and timing*). Such a block that s1 did not treat so starts no walk and
-is repeated from s1 instead (see *Pipeline*). The walk is used only when the
-final exit at s3 is that indirect branch. When TAGE makes the conditional slot
-the exit, the walk is dropped in the block's first s3 cycle and the block
-leaves s3 as usual. The target of an indirect exit therefore depends only on
-the tables and the history, never on the micro-BTB or the bimodal direction
-that s2 used.
+*Reads and timing*). Such a block that s1 did not treat so starts no walk, and
+it is repeated from s1 unless s1 took it as a repeat (see *Pipeline*). The
+walk is used only when the final exit at s3 is that indirect branch. When TAGE
+makes the conditional slot the exit, the walk is dropped in the block's first
+s3 cycle and the block leaves s3 as usual. The target of an indirect exit
+therefore depends only on the tables and the history, never on the micro-BTB
+or the bimodal direction that s2 used.
 
 When the micro-BTB gave the block a taken indirect exit at the same offset, s2
 keeps the target that s1 used instead of the BTB target, because the cached
@@ -800,9 +800,9 @@ and from the s1 lookup otherwise. The slot-1 request depends on the
 micro-BTB hit and arrives late in the cycle, so it sets only the valid bit of
 lane 1. The tagged tables and the bimodal table take the fields and the
 usefulness row in every cycle and use them only behind the valid bit. The
-offset of a slot-1 read is the exit offset of the cached shape on a hit and
-zero on a miss. No table uses it, because the compare takes the offset of the
-indirect branch found at s2.
+offset of a slot-1 read is the exit offset of the cached shape when the
+micro-BTB hit gives a taken exit, and zero otherwise. No table uses it,
+because the compare takes the offset of the indirect branch found at s2.
 
 .. list-table::
    :header-rows: 1
@@ -828,9 +828,11 @@ indirect branch found at s2.
 
 Slot *k* is therefore decided in cycle ``ceil((k+1)/2) + 2``, which is the
 latency bound ceil(k/2)+2 of the requirements with their slots numbered
-from 1, counted from the block's lookup as cycle 1. Every walk meets it. For
-a block repeated from s1 (see *Pipeline*), cycle 1 is the cycle of the
-repeated lookup.
+from 1, counted from the block's lookup as cycle 1. Every walk meets it,
+counted from the lookup whose prediction the block uses. For a block repeated
+from s1 (see *Pipeline*) that is the repeated lookup. Counted from its first
+lookup, the walk of a repeated block decides two cycles past the bound, and
+later when the repeated lookup waits in s1 behind a walk or for a steal.
 
 A block in s1 may walk when ``CTRL.VPC_EN`` is set and one of these holds:
 
@@ -840,7 +842,9 @@ A block in s1 may walk when ``CTRL.VPC_EN`` is set and one of these holds:
 - the block is a repeat for an unannounced walk (see *Pipeline*).
 
 Such a block issues no lookup while the block in s2 starts a walk, or while
-a walk is in progress, its decision cycle included. Its lookup is therefore
+a walk is in progress. A walk is in progress from the cycle after its start
+up to and including the cycle in which it decides or ends without a
+decision. Its lookup is therefore
 issued after the older walk's last read, it reads slot 1 beside the lookup,
 and its own walk starts in cycle 2. Two such blocks in a row are looked up
 with at least the older walk's length between them. A block that may walk
@@ -922,22 +926,25 @@ the lookup repeats are most of the cost, and the hold in s1 the rest
 block whose conditional slot 0 comes before an indirect slot 1 is held in s1
 in the same way when the micro-BTB caches it with the walk bit set, also when
 the cached exit is the conditional slot, and its own walk is then ended at s3
-when the conditional exit is taken. The requirement of no bubble on a
-micro-BTB hit is therefore not met for dispatch blocks. An override loses the
+when the conditional exit is taken. Such a block is looked up in the cycle
+after the older walk's last cycle and reaches s3 two cycles later. The
+requirement of no bubble on a micro-BTB hit is therefore not met for any
+block that may walk, dispatch blocks and blocks with a conditional branch
+before an indirect jump or call alike. An override loses the
 blocks looked up behind the walked block, and s1 restarts in the cycle after
 the decision.
 
-One walk is in progress at a time, from its start up to and including its
-decision cycle, and at most one entry waits. The other cases are handled as
-follows.
+One walk is in progress at a time, and at most one entry waits. The other
+cases are handled as follows.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Outcome
-   * - A block whose slots start a walk reaches s2, and s1 did not treat
-       it as a block that may walk (a walk bit written before the BTB
+   * - A block whose slots start a walk reaches s2 with ``CTRL.VPC_EN``
+       set, s1 did not treat it as a block that may walk, and s1 did not
+       take it with the repeat flag (a walk bit written before the BTB
        learned the indirect branch, a remainder block, or ``CTRL.VPC_EN``
        set after the block's s1 cycle)
      - The block is repeated. It starts no walk and does not move to s3, the
@@ -946,16 +953,25 @@ follows.
        block's start PC and context in the next cycle with the repeat flag
        set. The repeat is an s2 override in next-PC select and counts as
        ``s2_override``. It also happens while a walk is in progress, and
-       it takes the place of any s2 override or remainder of the block.
+       it takes the place of the block's s2 override. A block whose slots
+       start a walk never splits, so it has no remainder of its own. A
+       remainder block that is repeated adds ``s2_override`` to the
+       ``remainder`` that its first block counted.
 
        s1 treats a block with the repeat flag as a block that may walk, so
-       it waits behind a walk in progress, reads slot 1 beside its lookup
-       and starts its walk in cycle 2, counted from that lookup. s3 then
-       writes its micro-BTB entry with the walk bit set, because the bit
-       differs from the one s1 read. The flag is cleared when s1 issues the
-       lookup or takes another block, so the repeated block reaches s2 as
-       one that may walk and is never repeated twice in one pass. A repeat
-       costs the block two cycles.
+       with ``CTRL.VPC_EN`` set it waits behind a walk in progress, reads
+       slot 1 beside its lookup and starts its walk in cycle 2, counted from
+       that lookup. s3 then writes its micro-BTB entry with the walk bit
+       set, because the bit differs from the one s1 read. A block that s1
+       took with the flag is never repeated again. If ``CTRL.VPC_EN`` was
+       clear in that s1 cycle, it starts no walk, and its indirect exit
+       keeps the target that s2 gives it. A repeat costs the block two
+       cycles.
+
+       The flag is reset to 0. It is set only by a repeat, and it is cleared
+       at the end of the cycle in which s1 issues its lookup or any other
+       next-PC source loads s1, including a walk override to the block's own
+       start PC.
 
        Every other block whose slots start a walk was held in s1 while a
        walk was in progress, so no block waits in s2 for an older walk, and
@@ -1003,7 +1019,12 @@ follows.
        no entry.
    * - The walk's branch is not the final exit at s3
      - The walk ends in the block's s3 cycle, and the block is written as
-       usual.
+       usual. The walk is in progress through that cycle. Its read of that
+       cycle is issued, takes its pair of banks and is discarded,
+       ``vpc_active`` is set by the usual rule, and a block held in s1
+       behind the walk issues its lookup in the next cycle at the
+       earliest. This is the common end of a walk for a block whose cached
+       exit is the conditional slot 0.
 
 The FTQ entry records the walk in ``meta.vpc``:
 
@@ -1886,11 +1907,12 @@ Deviations from the plan
        Both missed the latency bound. A bit can be stale when the BTB learns
        the indirect branch after the entry was written, and the repeat
        covers that case at the cost of two cycles for the block.
-   * - The micro-BTB applies a write in the cycle after its request
+   * - The micro-BTB applies a write in the cycle after its request, and a
+       lookup in that cycle takes the held write
      - Searching for a hitting entry in the decision cycle of an overriding
        walk missed the 2.5 ns clock in synthesis (``make synth-mbp_top``).
-       A one-block loop that overrides is looked up again before its write
-       lands, and overrides once more.
+       The bypass keeps every lookup as it was with the write in the request
+       cycle.
    * - s1 goes on during a VPC prediction walk, and the walk overrides at
        its decision only when its target differs from the one the younger
        blocks followed
