@@ -108,6 +108,8 @@ module mbp_fetch_gen
 
   logic                       s1_valid_q;
   logic                       s1_valid_d;
+  logic                       s1_repeat_q;  // repeated at s2 for a walk that s1 did not expect
+  logic                       s1_repeat_d;
   pc_t                        s1_pc_q;
   pc_t                        s1_pc_d;
   asid_t                      s1_asid_q;
@@ -127,13 +129,14 @@ module mbp_fetch_gen
   blk_shape_t                 s2_pred_shape_d;
   logic                       s2_pred_hit_q;  // micro-BTB gave that shape for this PC
   logic                       s2_pred_hit_d;
+  logic                       s2_pred_walk_q;  // walk bit that s1 read
+  logic                       s2_pred_walk_d;
+  logic                       s2_may_walk_q;  // s1 read virtual slot 1 for it
+  logic                       s2_may_walk_d;
+  logic                       s2_repeated_q;  // s1 took it as a repeat
+  logic                       s2_repeated_d;
   ckpt_t                      s2_ckpt_q;
   ckpt_t                      s2_ckpt_d;
-  logic                       s2_held_q;  // the s2 block reads its data from the copies
-  logic                       s2_tage_held_q;
-  btb_set_t                   s2_btb_q;
-  bim_row_t                   s2_bim_q;
-  tage_pred_t  [NumSlots-1:0] s2_tage_q;
 
   logic                       s3_valid_q;
   logic                       s3_valid_d;
@@ -142,6 +145,8 @@ module mbp_fetch_gen
   priv_t                      s3_priv_q;
   blk_shape_t                 s3_pred_shape_q;
   logic                       s3_pred_hit_q;
+  logic                       s3_pred_walk_q;
+  logic                       s3_walk_bit_q;
   blk_shape_t                 s3_s2_shape_q;
   ckpt_t                      s3_ckpt_q;
   ftq_rec_t    [NumSlots-1:0] s3_slot_q;
@@ -151,8 +156,6 @@ module mbp_fetch_gen
   logic                       s3_walk_q;
   logic                       s3_walk_slot_q;
   logic                       s3_walk_abort_q;
-  logic                       s3_tage_held_q;
-  tage_pred_t  [NumSlots-1:0] s3_tage_q;
 
   // Block written into the FTQ before its walk decided
   logic                       walk_wait_q;
@@ -169,10 +172,13 @@ module mbp_fetch_gen
 
   logic                       ubtb_hit;
   blk_shape_t                 ubtb_shape;
+  logic                       ubtb_walk;
   logic                       ubtb_wr_valid;
   pc_t                        ubtb_wr_pc;
   blk_shape_t                 ubtb_wr_shape;
+  logic                       ubtb_wr_walk;
   logic                       s1_hit;
+  logic                       s1_walk_bit;
   blk_shape_t                 s1_shape;
   region_t                    s1_region;
   bank_t                      s1_bank;
@@ -181,6 +187,7 @@ module mbp_fetch_gen
   assign s1_region = region_of(s1_pc_q);
   assign s1_bank   = bank_of(s1_region, 1'b0);
   assign s1_hit    = cfg_i.ubtb_en && ubtb_hit;
+  assign s1_walk_bit = s1_hit && ubtb_walk;
 
   // Note a cached indirect exit, which makes virtual slot 1 worth reading with the lookup
   logic s1_indirect;
@@ -232,20 +239,14 @@ module mbp_fetch_gen
   logic        [ BtbWays-1:0] s2_split_sel;
   logic                       s2_walk_found;
   logic                       s2_walk_slot;
-  btb_set_t                   s2_btb;
-  bim_row_t                   s2_bim;
-
-  // Take the copies of a block that has waited in s2, as the RAM outputs have moved on
-  assign s2_btb = s2_held_q ? s2_btb_q : btb_rsp_i;
-  assign s2_bim = s2_held_q ? s2_bim_q : bim_row_i;
 
   // Every exit candidate is formed from the ways in parallel, and the BTB hits only pick one
   mbp_fetch_s2 u_s2 (
       .start_pc_i    (s2_pc_q),
       .asid_i        (s2_asid_q),
       .priv_i        (s2_priv_q),
-      .btb_set_i     (s2_btb),
-      .bim_row_i     (s2_bim),
+      .btb_set_i     (btb_rsp_i),
+      .bim_row_i     (bim_row_i),
       .ras_top_i     (s2_ckpt_q.ras.top),
       .ras_en_i      (cfg_i.ras_en),
       .vpc_en_i      (cfg_i.vpc_en),
@@ -267,22 +268,24 @@ module mbp_fetch_gen
   );
 
   // Tagged tables compare their tags on the s2 data with these offsets. An indirect jump or call
-  // is predicted too, as virtual slot 0 of its walk. A held block has had its compare.
+  // is predicted too, as virtual slot 0 of its walk.
   always_comb begin
     for (int k = 0; k < NumSlots; k++) begin
-      tage_slots_o.valid[k] = s2_valid_q && !s2_held_q && s2_slot[k].valid
+      tage_slots_o.valid[k] = s2_valid_q && s2_slot[k].valid
           && ((s2_slot[k].btype == BrCond)
           || (cfg_i.vpc_en && (s2_slot[k].btype inside {BrInd, BrICall})));
       tage_slots_o.offset[k] = s2_slot[k].offset;
     end
   end
 
-  // Start a walk for an indirect jump or call that can be the exit
+  // Start a walk for an indirect jump or call that can be the exit, when s1 read virtual slot 1
+  // for the block. Repeat it from s1 when s1 did not.
   logic s2_walk;
-  logic s2_walk_blocked;
+  logic s2_repeat_want;
 
-  assign s2_walk = s2_valid_q && cfg_i.vpc_en && s2_walk_found;
-  assign s2_walk_blocked = s2_walk && vpc_busy_i;
+  assign s2_walk = s2_valid_q && cfg_i.vpc_en && s2_walk_found && s2_may_walk_q;
+  assign s2_repeat_want = s2_valid_q && cfg_i.vpc_en && s2_walk_found && !s2_may_walk_q
+      && !s2_repeated_q;
 
   // ---------------------------------------------------------------------------
   // s3: final shape from the tagged-table directions
@@ -310,8 +313,7 @@ module mbp_fetch_gen
   logic                                    s3_walk_exit;
   logic                                    s3_walk_now;
 
-  // The TAGE result lasts one cycle, so a block that waited in s2 uses a copy
-  assign s3_tage = s3_tage_held_q ? s3_tage_q : tage_pred_i;
+  assign s3_tage = tage_pred_i;
 
   // Apply the tagged-table directions
   always_comb begin
@@ -392,9 +394,11 @@ module mbp_fetch_gen
       .lookup_pc_i(s1_pc_q),
       .hit_o      (ubtb_hit),
       .shape_o    (ubtb_shape),
+      .walk_o     (ubtb_walk),
       .wr_valid_i (ubtb_wr_valid),
       .wr_pc_i    (ubtb_wr_pc),
-      .wr_shape_i (ubtb_wr_shape)
+      .wr_shape_i (ubtb_wr_shape),
+      .wr_walk_i  (ubtb_wr_walk)
   );
 
   // ---------------------------------------------------------------------------
@@ -417,8 +421,7 @@ module mbp_fetch_gen
   logic       s3_override;
   logic       s2_act;
   logic       s2_live;
-  logic       s2_stay;
-  logic       s2_hold;
+  logic       s2_repeat;
   logic       s2_remainder;
   logic       s2_remainder_fields;
   logic       s2_override;
@@ -427,6 +430,7 @@ module mbp_fetch_gen
   logic       s1_vpc_want;
   logic       s1_walk_wait;
   logic       s1_advance;
+  logic       s1_load;
   logic       early_restore;
   region_t    s2_region;
   bank_t      s2_bank;
@@ -469,12 +473,10 @@ module mbp_fetch_gen
   assign s3_override = s3_write && s3_differs;
   assign s3_enq_wait = s3_write && s3_walk_exit && !vpc_result_i.valid;
 
-  // Keep the s2 block while its own walk waits for the one in progress
-  assign s2_stay = s2_walk_blocked;
   assign s2_live = s2_valid_q && !restart && !flush_i && !walk_override && !s3_replay
       && !s3_override;
-  assign s2_act = s2_live && !s2_stay;
-  assign s2_hold = s2_live && s2_stay;
+  assign s2_act = s2_live;
+  assign s2_repeat = s2_live && s2_repeat_want;
 
   // s2 overrides, or builds the remainder next cycle from a repeat of its own read
   assign s2_region = region_of(s2_pc_q);
@@ -484,19 +486,19 @@ module mbp_fetch_gen
   );
   assign s2_remainder = s2_act && s2_differs && s2_split && !hold_i && !repeat_stolen
       && (s2_pred_shape_q.exit_kind != ExitTaken);
-  assign s2_override = s2_act && s2_differs && !s2_remainder;
+  assign s2_override = s2_act && s2_differs && !s2_remainder && !s2_repeat;
 
   // Pick the lookup fields without the redirects of s3 and the walk. Each of them also stops the
   // s1 lookup, so the fields are read only where this choice equals s2_remainder.
-  assign s2_remainder_fields = s2_valid_q && !s2_stay && s2_differs && s2_split && !hold_i
+  assign s2_remainder_fields = s2_valid_q && s2_differs && s2_split && !hold_i
       && !repeat_stolen && (s2_pred_shape_q.exit_kind != ExitTaken);
 
-  // s1 issues its lookup unless held, squashed, queued behind a held s2 block or its bank is
-  // taken. A block that would read virtual slot 1 also waits for a steal of that bank.
+  // s1 issues its lookup unless held, squashed or its bank is taken. A block that would read
+  // virtual slot 1 also waits for a steal of that bank.
   assign s1_act = s1_valid_q && !init_busy_i && !hold_i && !flush_i && ftq_enq_ready_i
       && !restart && !walk_override && !s3_replay && !s3_override && !s2_override
-      && !s2_remainder && !s2_hold && !s1_walk_wait;
-  assign s1_vpc_want = cfg_i.vpc_en && (!s1_hit || s1_indirect);
+      && !s2_remainder && !s2_repeat && !s1_walk_wait;
+  assign s1_vpc_want = cfg_i.vpc_en && (!s1_hit || s1_indirect || s1_walk_bit || s1_repeat_q);
 
   // Keep a block that may walk out of s1 until an older walk has decided. Its lookup then
   // comes after the older walk's reads, so its own walk starts in the next cycle.
@@ -584,10 +586,19 @@ module mbp_fetch_gen
       s1_pc_d   = s2_shape.target;
       s1_asid_d = s2_asid_q;
       s1_priv_d = s2_priv_q;
+    end else if (s2_repeat) begin
+      s1_pc_d   = s2_pc_q;
+      s1_asid_d = s2_asid_q;
+      s1_priv_d = s2_priv_q;
     end else if (s1_advance) begin
       s1_pc_d = s1_shape.target;
     end
   end
+
+  // Flag a repeated block until its lookup issues or another next PC replaces it
+  assign s1_load = init_busy_i || restart || !s1_valid_q || flush_replay || walk_override
+      || s3_replay || s3_override || s2_override || s1_advance;
+  assign s1_repeat_d = s2_repeat || (s1_repeat_q && !s1_load);
 
   // ---------------------------------------------------------------------------
   // History and return stack
@@ -608,12 +619,12 @@ module mbp_fetch_gen
   assign early_restore = restart || flush_replay || walk_redirect || s3_replay || s3_override;
 
   always_comb begin
-    hist_restore_o.valid = early_restore || s2_override;
+    hist_restore_o.valid = early_restore || s2_override || s2_repeat;
     hist_restore_o.ckpt  = s2_ckpt_q.hist;
-    hist_restore_o.exit  = s2_hist_exit;
-    ras_restore_o.valid  = early_restore || s2_override;
+    hist_restore_o.exit  = s2_repeat_want ? '0 : s2_hist_exit;
+    ras_restore_o.valid  = early_restore || s2_override || s2_repeat;
     ras_restore_o.ckpt   = s2_ckpt_q.ras;
-    ras_restore_o.act    = s2_ras_act;
+    ras_restore_o.act    = s2_repeat_want ? '0 : s2_ras_act;
     if (restart) begin
       hist_restore_o.ckpt = restart_i.hist;
       hist_restore_o.exit = restart_i.hist_exit;
@@ -677,15 +688,19 @@ module mbp_fetch_gen
     s2_priv_d       = s2_priv_q;
     s2_pred_shape_d = s2_pred_shape_q;
     s2_pred_hit_d   = s2_pred_hit_q;
+    s2_pred_walk_d  = s2_pred_walk_q;
+    s2_may_walk_d   = s2_may_walk_q;
+    s2_repeated_d   = s2_repeated_q;
     s2_ckpt_d       = s2_ckpt_q;
     if (s2_remainder) begin
       // The remainder keeps the checkpoint because its not-taken slots leave history unchanged.
       // It was never looked up in the micro-BTB, so s3 always writes its shape.
-      s2_valid_d    = 1'b1;
-      s2_pc_d       = {s2_region, s2_third_offset};
-      s2_pred_hit_d = 1'b0;
-    end else if (s2_hold) begin
-      s2_valid_d = 1'b1;
+      s2_valid_d     = 1'b1;
+      s2_pc_d        = {s2_region, s2_third_offset};
+      s2_pred_hit_d  = 1'b0;
+      s2_pred_walk_d = 1'b0;
+      s2_may_walk_d  = 1'b0;
+      s2_repeated_d  = 1'b0;
     end else if (s1_advance) begin
       s2_valid_d      = 1'b1;
       s2_pc_d         = s1_pc_q;
@@ -693,28 +708,27 @@ module mbp_fetch_gen
       s2_priv_d       = s1_priv_q;
       s2_pred_shape_d = s1_shape;
       s2_pred_hit_d   = s1_hit;
+      s2_pred_walk_d  = s1_walk_bit;
+      s2_may_walk_d   = s1_vpc_want;
+      s2_repeated_d   = s1_repeat_q;
       s2_ckpt_d.hist  = hist_ckpt_i;
       s2_ckpt_d.ras   = ras_ckpt_i;
     end
   end
 
-  assign s3_valid_d = s2_act;
+  assign s3_valid_d = s2_act && !s2_repeat;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q     <= 1'b0;
-      s2_valid_q     <= 1'b0;
-      s2_held_q      <= 1'b0;
-      s2_tage_held_q <= 1'b0;
-      s3_valid_q     <= 1'b0;
-      s3_tage_held_q <= 1'b0;
+      s1_valid_q  <= 1'b0;
+      s1_repeat_q <= 1'b0;
+      s2_valid_q  <= 1'b0;
+      s3_valid_q  <= 1'b0;
     end else begin
-      s1_valid_q     <= s1_valid_d;
-      s2_valid_q     <= s2_valid_d;
-      s2_held_q      <= s2_hold;
-      s2_tage_held_q <= s2_hold && s2_held_q;
-      s3_valid_q     <= s3_valid_d;
-      s3_tage_held_q <= s2_act && s2_held_q;
+      s1_valid_q  <= s1_valid_d;
+      s1_repeat_q <= s1_repeat_d;
+      s2_valid_q  <= s2_valid_d;
+      s3_valid_q  <= s3_valid_d;
     end
   end
 
@@ -752,6 +766,9 @@ module mbp_fetch_gen
     s2_priv_q       <= s2_priv_d;
     s2_pred_shape_q <= s2_pred_shape_d;
     s2_pred_hit_q   <= s2_pred_hit_d;
+    s2_pred_walk_q  <= s2_pred_walk_d;
+    s2_may_walk_q   <= s2_may_walk_d;
+    s2_repeated_q   <= s2_repeated_d;
     s2_ckpt_q       <= s2_ckpt_d;
     if (s2_act) begin
       s3_pc_q           <= s2_pc_q;
@@ -759,6 +776,8 @@ module mbp_fetch_gen
       s3_priv_q         <= s2_priv_q;
       s3_pred_shape_q   <= s2_pred_shape_q;
       s3_pred_hit_q     <= s2_pred_hit_q;
+      s3_pred_walk_q    <= s2_pred_walk_q;
+      s3_walk_bit_q     <= s2_walk_found;
       s3_s2_shape_q     <= s2_shape;
       s3_ckpt_q         <= s2_ckpt_q;
       s3_slot_q         <= s2_slot;
@@ -769,14 +788,6 @@ module mbp_fetch_gen
       s3_walk_slot_q    <= s2_walk_slot;
       s3_walk_abort_q   <= s2_walk && hold_i;
     end
-    if (s2_act && s2_held_q) s3_tage_q <= s2_tage_held_q ? s2_tage_q : tage_pred_i;
-
-    // Copy the s2 read in the first held cycle and its TAGE result in the next
-    if (s2_hold && !s2_held_q) begin
-      s2_btb_q <= btb_rsp_i;
-      s2_bim_q <= bim_row_i;
-    end
-    if (s2_hold && s2_held_q && !s2_tage_held_q) s2_tage_q <= tage_pred_i;
   end
 
   assign s3_tage_o = s3_tage;
@@ -789,7 +800,8 @@ module mbp_fetch_gen
   // walk leaves the lanes free
   assign vpc_s1_want_o = s1_valid_q && s1_vpc_want;
   assign vpc_s1_read_o = s1_advance && s1_vpc_want && !(|vpc_walk_read_i);
-  assign vpc_s1_offset_o = s1_hit ? ubtb_shape.exit_offset : '0;
+  assign vpc_s1_offset_o = (s1_hit && (ubtb_shape.exit_kind == ExitTaken)) ?
+      ubtb_shape.exit_offset : '0;
 
   always_comb begin
     vpc_start_o            = '0;
@@ -801,7 +813,7 @@ module mbp_fetch_gen
     vpc_start_o.asid       = s2_asid_q;
     vpc_start_o.priv       = s2_priv_q;
     vpc_start_o.slot       = s2_walk_slot;
-    vpc_start_o.btb_target = s2_btb.way[s2_slot[s2_walk_slot].btb_way].target;
+    vpc_start_o.btb_target = btb_rsp_i.way[s2_slot[s2_walk_slot].btb_way].target;
     vpc_start_o.s2_target  = s2_slot_target[s2_walk_slot];
   end
 
@@ -818,10 +830,11 @@ module mbp_fetch_gen
 
   // A miss counts as a different shape. A walk that overrides writes the shape of its own
   // block, which then always differs from the one s1 used.
-  assign ubtb_wr_valid = cfg_i.ubtb_en && (walk_redirect
-      || (s3_write && (!s3_pred_hit_q || (s3_shape != s3_pred_shape_q))));
+  assign ubtb_wr_valid = cfg_i.ubtb_en && (walk_redirect || (s3_write && (!s3_pred_hit_q
+      || (s3_shape != s3_pred_shape_q) || (s3_walk_bit_q != s3_pred_walk_q))));
   assign ubtb_wr_pc = walk_override ? walk_pc_q : s3_pc_q;
   assign ubtb_wr_shape = walk_override ? walk_shape : s3_shape;
+  assign ubtb_wr_walk = walk_override || s3_walk_bit_q;
 
   always_comb begin
     ftq_enq_o                  = '0;
@@ -893,7 +906,7 @@ module mbp_fetch_gen
     events_o               = '0;
     events_o.block_enq     = s3_write;
     events_o.ubtb_hit      = s1_advance && s1_hit;
-    events_o.s2_override   = s2_override;
+    events_o.s2_override   = s2_override || s2_repeat;
     events_o.s3_override   = s3_override || walk_redirect;
     events_o.remainder     = s2_remainder;
     events_o.lookup_replay = s1_act && s1_stolen;
@@ -956,7 +969,7 @@ module mbp_fetch_gen
   `MBP_ASSERT_NEVER(LookupWhileHeld, lookup_o.valid && (hold_i || init_busy_i), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(RestartDuringInit, restart_i.valid && init_busy_i, clk_i, rst_ni)
   `MBP_ASSERT(OneRedirect, $onehot0({flush_replay, walk_override, s3_replay, s3_override,
-                                     s2_override}), clk_i, rst_ni)
+                                     s2_override, s2_repeat}), clk_i, rst_ni)
   `MBP_ASSERT(S2OneCandidate, s2_valid_q |-> $onehot0({s2_exit_sel, s2_split_sel}), clk_i, rst_ni)
   `MBP_ASSERT(S2ExitIsTaken, s2_valid_q && (|s2_exit_sel) |-> s2_shape.exit_kind == ExitTaken,
               clk_i, rst_ni)
@@ -972,8 +985,9 @@ module mbp_fetch_gen
               clk_i, rst_ni)
   `MBP_ASSERT(S3OnePick, s3_valid_q |-> $onehot(s3_pick), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(LookupInWalkBank, lookup_o.valid && lookup_walk_bank, clk_i, rst_ni)
-  `MBP_ASSERT_NEVER(LookupBehindHeldS2, lookup_o.valid && s2_hold, clk_i, rst_ni)
-  `MBP_ASSERT(HoldNeedsWalk, s2_hold |-> vpc_busy_i, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(WalkStartWhileBusy, s2_walk && vpc_busy_i, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(RepeatAndSplit, s2_repeat && s2_remainder, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(RepeatTwice, s2_repeat && s2_repeated_q, clk_i, rst_ni)
   `MBP_ASSERT(OverrideOnShape, s3_write |-> s3_override == (s3_shape != s3_s2_shape_q), clk_i,
               rst_ni)
   `MBP_ASSERT(WalkMetaOnWalkExit, ftq_enq_o.valid && ftq_enq_o.meta.vpc.valid |-> s3_walk_now,
@@ -993,7 +1007,7 @@ module mbp_fetch_gen
                                   hist_restore_o.valid, ras_upd_o.valid, ras_restore_o.valid},
                     clk_i, rst_ni)
 `ifndef SYNTHESIS
-  `MBP_ASSERT(S2DataFromRead, s2_valid_q && !s2_held_q |-> lookup_issued_q, clk_i, rst_ni)
+  `MBP_ASSERT(S2DataFromRead, s2_valid_q |-> lookup_issued_q, clk_i, rst_ni)
 `endif
 
 endmodule

@@ -86,7 +86,7 @@ module mbp_vpc
   assign start_read  = start_i.valid && !active_q;
   assign more_read   = active_q && (next_q < SlotEnd);
   assign read_bank   = active_q ? bank_q : start_i.bank;
-  assign read_from   = active_q ? next_q : (s1_read_q ? count_t'(2) : count_t'(1));
+  assign read_from   = active_q ? next_q : count_t'(2);
 
   // A bank that training takes this cycle delays the whole pair. The two banks of a pair differ
   // in bit 0 only.
@@ -177,8 +177,7 @@ module mbp_vpc
     end
   end
 
-  // Drop the reads of a walk that ends, because a walk held behind it at s2 can start in the
-  // next cycle and would take their data for its own.
+  // Drop the reads of a walk that ends, so that a later walk never takes their data for its own
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_q <= '0;
@@ -372,6 +371,7 @@ module mbp_vpc
   `MBP_ASSERT(S1ReadNeedsWant, s1_read_i |-> s1_want_i, clk_i, rst_ni)
   `MBP_ASSERT(S1ReadWithoutWalk, s1_read_i |-> !active_q && !start_i.valid, clk_i, rst_ni)
   `MBP_ASSERT(StartActNeedsStart, start_act_i |-> start_i.valid, clk_i, rst_ni)
+  `MBP_ASSERT(StartAfterS1Read, start_i.valid && !active_q |-> s1_read_q, clk_i, rst_ni)
   `MBP_ASSERT(OneWinner, $onehot0(lane_pick), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(
       LaneInStolenBank,
