@@ -644,27 +644,36 @@ module tb_fetch_gen;
   // ---------------------------------------------------------------------------
 
   int unsigned since_write;
-  int unsigned write_cycle      [$];
+  int unsigned write_cycle      [       $];
   int unsigned s2_overrides;
   int unsigned s3_overrides;
   int unsigned remainders;
   int unsigned ubtb_hits;
   int unsigned replays;
   int unsigned walk_waits;
-  int unsigned queued_cycles;
-  int unsigned queued_splits;
+  int unsigned repeats;
+  int unsigned walk_lookup_of   [region_t];
+  logic        walk_open;
+  logic        walk_stolen;
+  region_t     walk_region;
+  bank_t       walk_bank;
+  int unsigned walk_lookup_at;
+  int unsigned walks_timed;
+  int unsigned walks_late;
+  logic        repeat_check;
+  pc_t         repeat_pc;
   int unsigned walks;
   int unsigned walk_wins;
   int unsigned walk_blocks;
   int unsigned walk_moved;
   pc_t         watch_pc;
-  int unsigned watch_lookup     [$];
-  int unsigned watch_latency    [$];
+  int unsigned watch_lookup     [       $];
+  int unsigned watch_latency    [       $];
   int unsigned watch_restores;
   ckpt_t       watch_ckpt;
   logic        restart_pending;
   pc_t         restart_pc;
-  ftq_enq_t    pending          [$];
+  ftq_enq_t    pending          [       $];
   int unsigned pending_lookup;
   int unsigned walk_finals;
   int unsigned walk_drops;
@@ -790,15 +799,48 @@ module tb_fetch_gen;
       if (events.lookup_replay) replays++;
       if (dut.s1_valid_q && dut.s1_walk_wait && !restart.valid) walk_waits++;
 
-      // Watch a walk block that waits in s2 behind an older walk, and the split it may leave as
-      if (dut.s2_hold && dut.s2_walk_blocked) begin
-        queued_cycles++;
-        if (lookup.valid) fail("lookup issued while a walk block waits in s2");
+      // Count the blocks repeated from s1 for a walk that s1 did not expect, and check that
+      // the repeat comes back as the next lookup's block
+      if (dut.s2_repeat) begin
+        repeats++;
+        if (lookup.valid) fail("lookup issued in the cycle of a repeat");
+        repeat_check = 1'b1;
+        repeat_pc = dut.s2_pc_q;
+      end else if (repeat_check) begin
+        repeat_check = 1'b0;
+        if (dut.s1_pc_q != repeat_pc && !restart.valid && !flush) begin
+          fail("repeated block not in s1 after its repeat");
+        end
       end
-      if (dut.s2_remainder && dut.s2_held_q) begin
-        queued_splits++;
-        if (!lookup.valid || lookup.region != dut.s2_region) fail("held split without its repeat");
+      if (dut.s2_walk && !u_vpc.s1_read_q) fail("walk started without its slot-1 read");
+
+      // Time every walk with a winner from its block's latest lookup. This testbench steals banks
+      // whatever vpc_active says, so a walk whose pair was stolen is not timed.
+      if (walk_open && steal.valid && (steal.bank[1] == walk_bank[1])) walk_stolen = 1'b1;
+      if (vpc_result.valid && walk_open) begin
+        walk_open = 1'b0;
+        if (vpc_result.meta.win && !walk_stolen) begin
+          walks_timed++;
+          if (cycle - walk_lookup_at + 1 > walk_bound(vpc_result.meta.win_slot)) begin
+            walks_late++;
+            fail($sformatf(
+                 "walk at region %h decided slot %0d in cycle %0d from its lookup",
+                 walk_region,
+                 vpc_result.meta.win_slot,
+                 cycle - walk_lookup_at + 1
+                 ));
+          end
+        end
       end
+      if (vpc_abort) walk_open = 1'b0;
+      if (vpc_start_act && walk_lookup_of.exists(vpc_start.region)) begin
+        walk_open = 1'b1;
+        walk_region = vpc_start.region;
+        walk_bank = vpc_start.bank;
+        walk_stolen = steal.valid && (steal.bank[1] == vpc_start.bank[1]);
+        walk_lookup_at = walk_lookup_of[vpc_start.region];
+      end
+      if (lookup.valid) walk_lookup_of[lookup.region] = cycle;
       // No block predicted after a flush reaches s3 within three cycles, so no hit is possible
       if (events.ubtb_hit) begin
         ubtb_hits++;
@@ -1546,13 +1588,15 @@ module tb_fetch_gen;
     cfg.ubtb_en = 1'b1;
   endtask
 
-  // The walked block jumps to a block whose micro-BTB entry takes a conditional at slot 0 ahead
-  // of an indirect jump at slot 1. That block is looked up during the walk and starts its own
-  // walk at s2, so it waits there until the older walk has decided.
-  task automatic queued_walks();
+  // The walked block jumps to a block with a conditional at slot 0 ahead of an indirect jump at
+  // slot 1, which TAGE takes on about half the visits. Its micro-BTB entry has the walk bit set,
+  // so it waits in s1 behind the older walk and reads virtual slot 1 beside its lookup.
+  task automatic held_walks();
     int unsigned waits;
     int unsigned written;
-    phase = "walk-queued";
+    int unsigned timed;
+    int unsigned repeated;
+    phase = "walk-held";
     freeze();
     clear_tables();
     void'(add_branch(
@@ -1564,20 +1608,82 @@ module tb_fetch_gen;
     void'(add_branch(
         WinRegion, make_entry(WinRegion, 4'd6, BrInd, 1'b1, {ReturnRegion, 4'd0}, MainAsid)
     ));
+    void'(add_branch(
+        ReturnRegion, make_entry(ReturnRegion, 4'd3, BrJump, 1'b1, {WalkRegion, 4'd0}, MainAsid)
+    ));
+    for (int k = 1; k < VpcSlots; k++) begin
+      void'(add_virtual(WinRegion, k, 4'd6, {ReturnRegion, 4'(k)}, MainAsid));
+    end
     bim[bank_of(WinRegion, 1'b0)][bim_row_of(WinRegion)] = '1;
     forced_dir[WalkRegion][WalkOffset] = 1'b1;
-    forced_dir[WinRegion][4'd2] = 1'b1;
-    forced_dir[WinRegion][4'd6] = 1'b1;
+    forced_dir[ReturnRegion][4'd3] = 1'b1;
+    tage_flip_mod = 2;
     cfg.ubtb_en = 1'b1;
     context_flush();
-    waits   = queued_cycles;
-    written = write_cycle.size();
     restart_at({WalkRegion, 4'd0});
-    wait_cycles(80);
-    $display("[%0d] %s: %0d blocks written, %0d cycles with a walk block waiting in s2", cycle,
-             phase, write_cycle.size() - written, queued_cycles - waits);
-    if (queued_cycles - waits < 8) fail("too few cycles with a walk block waiting in s2");
-    if (write_cycle.size() - written < 20) fail("too few blocks written behind queued walks");
+    wait_cycles(100);
+    waits    = walk_waits;
+    written  = write_cycle.size();
+    timed    = walks_timed;
+    repeated = repeats;
+    wait_cycles(300);
+    $display(
+        "[%0d] %s: %0d blocks written, %0d s1 walk waits, %0d walks timed, %0d repeats after warm-up",
+        cycle, phase, write_cycle.size() - written, walk_waits - waits, walks_timed - timed,
+        repeats - repeated);
+    if (walk_waits - waits < 8) fail("too few cycles with a walk block held in s1");
+    if (walks_timed - timed < 8) fail("too few walks with a winner behind a conditional slot 0");
+    if (repeats != repeated) fail("blocks with a set walk bit were repeated");
+    if (write_cycle.size() - written < 40) fail("too few blocks written behind held walks");
+    tage_flip_mod = 8;
+  endtask
+
+  // The BTB learns an indirect jump at slot 1 after the micro-BTB has cached its block with the
+  // walk bit clear. The block is repeated from s1 until its entry has the bit, and not after.
+  task automatic stale_walk_bit();
+    int unsigned repeated;
+    int unsigned entry;
+    logic        found;
+    phase = "walk-stale-bit";
+    freeze();
+    clear_tables();
+    void'(add_branch(
+        WalkRegion, make_entry(WalkRegion, 4'd4, BrJump, 1'b1, {WinRegion, 4'd0}, MainAsid)
+    ));
+    void'(add_branch(
+        WinRegion, make_entry(WinRegion, 4'd2, BrCond, 1'b1, {WalkRegion, 4'd0}, MainAsid)
+    ));
+    forced_dir[WalkRegion][4'd4] = 1'b1;
+    forced_dir[WinRegion][4'd2] = 1'b1;
+    cfg.ubtb_en = 1'b1;
+    context_flush();
+    restart_at({WalkRegion, 4'd0});
+    wait_cycles(40);
+    repeated = repeats;
+    if (!add_branch(
+            WinRegion, make_entry(WinRegion, 4'd6, BrInd, 1'b1, {ReturnRegion, 4'd0}, MainAsid)
+        )) begin
+      fail("no free way for the learned indirect jump");
+    end
+    wait_cycles(40);
+    $display("[%0d] %s: %0d repeats after the BTB learned the indirect jump", cycle, phase,
+             repeats - repeated);
+    if (repeats == repeated) fail("a stale walk bit caused no repeat");
+    if (repeats - repeated > 3) fail("a stale walk bit kept repeating its block");
+    repeated = repeats;
+    wait_cycles(40);
+    if (repeats != repeated) fail("repeats went on after the walk bit was written");
+    found = 1'b0;
+    entry = 0;
+    for (int i = 0; i < UbtbEntries; i++) begin
+      if (dut.u_ubtb.valid_q[i] && dut.u_ubtb.tag_q[i] == {WinRegion, 4'd0}) begin
+        found = 1'b1;
+        entry = i;
+      end
+    end
+    if (!found) fail("repeated block has no micro-BTB entry");
+    else if (!dut.u_ubtb.walk_q[entry])
+      fail("micro-BTB entry of the repeated block has no walk bit");
   endtask
 
   task automatic directed_walks();
@@ -1588,7 +1694,8 @@ module tb_fetch_gen;
       measure_walk(win, 1'b0);
     end
     moved_exit_walks();
-    queued_walks();
+    held_walks();
+    stale_walk_bit();
     abort_walks();
     flush_waiting_walks();
     cfg.ubtb_en = 1'b1;
@@ -1696,8 +1803,10 @@ module tb_fetch_gen;
     $display("tb_fetch_gen: %0d micro-BTB hits, %0d lookup replays", ubtb_hits, replays);
     $display("tb_fetch_gen: %0d walk exits moved to another branch with the same target",
              walk_moved);
-    $display("tb_fetch_gen: %0d cycles with a walk block waiting in s2, %0d held blocks split",
-             queued_cycles, queued_splits);
+    $display("tb_fetch_gen: %0d blocks repeated from s1 for a walk that s1 did not expect",
+             repeats);
+    $display("tb_fetch_gen: %0d walks with a winner timed from their lookup, %0d past the bound",
+             walks_timed, walks_late);
     $display("tb_fetch_gen: %0d walks, %0d walk blocks written, %0d won by a virtual slot", walks,
              walk_blocks, walk_wins);
     if (walk_wins < 100) fail("random traffic gave too few walk winners");
