@@ -64,7 +64,10 @@ module mbp_model_check
     // Early FTQ write of a walked block. Without these nets the model expects every walk to
     // have decided by its block's FTQ write, and reports a block that it expects to wait.
     input logic     ftq_enq_wait = 'x,
-    input ftq_fin_t ftq_fin = 'x
+    input ftq_fin_t ftq_fin = 'x,
+
+    // Walk reads and holds in progress
+    input logic vpc_active = 'x
 );
 
   mbp_model     model;
@@ -109,6 +112,7 @@ module mbp_model_check
       model.cycle++;
       vpc_model.vpc_en_last = model.cfg.vpc_en;
       model.set_cfg(cfg);
+      model.ubtb_apply();
       snap = null;
 
       if (init_busy) begin
@@ -141,6 +145,7 @@ module mbp_model_check
         if (lookup.valid && !(steal.valid && steal.bank == lookup.bank))
           snap = model.on_lookup(lookup, hist_upd, ras_upd, hist_restore.valid || restart.valid);
         if (vpc_lookup.valid != '0) model.on_vpc_lookup(vpc_lookup);
+        vpc_model.check_slot1(snap, lookup.valid && snap == null, vpc_active);
         vpc_model.on_steal(steal);
         if (ftq_enq.valid && ftq_enq_ready) begin
           model.mpp.record_enq($isunknown(ftq_enq_idx) ? ftq_idx_t'(model.enq_ptr) : ftq_enq_idx,

@@ -376,14 +376,26 @@ package mbp_model_pkg;
     lookup_req_t                        req;
     btb_set_t                           btb;
     bim_row_t                           bim;
-    tage_row_t                          tag_row   [NumTagged];
-    tage_useful_row_t                   useful_row[NumTagged];
+    tage_row_t                          tag_row     [NumTagged];
+    tage_useful_row_t                   useful_row  [NumTagged];
     logic             [UseAltWidth-1:0] use_alt;
     logic                               ubtb_hit;
+    logic                               ubtb_walk;
     blk_shape_t                         s1_shape;
     ras_ckpt_t                          ras;
     bit                                 repeated;
+    bit                                 may_walk;
+    bit                                 walk_repeat;
+    bit                                 slot1_read;
   endclass
+
+  // Micro-BTB write held in the write register
+  typedef struct {
+    longint unsigned cycle;
+    pc_t             pc;
+    blk_shape_t      shape;
+    logic            walk;
+  } ubtb_request_t;
 
   typedef struct packed {
     ftq_block_t                block;
@@ -556,7 +568,15 @@ package mbp_model_pkg;
     logic ubtb_valid[UbtbEntries];
     pc_t ubtb_pc[UbtbEntries];
     blk_shape_t ubtb_shape[UbtbEntries];
+    logic ubtb_walk[UbtbEntries];
     logic [UbtbIdxWidth-1:0] ubtb_rr;
+    ubtb_request_t ubtb_requests[$];
+    ubtb_request_t ubtb_applied;
+    int unsigned stat_ubtb_requests;
+    int unsigned stat_ubtb_walk_only;
+    int unsigned stat_ubtb_discarded;
+    int unsigned stat_ubtb_pending_hits[2];
+    int unsigned stat_unannounced_writes;
     logic [JrsCtrWidth-1:0] jrs[JrsEntries];
     logic [BltAvgWidth-1:0] blt[BltEntries];
 
@@ -792,8 +812,17 @@ package mbp_model_pkg;
         ubtb_valid[i] = 1'b0;
         ubtb_pc[i]    = '0;
         ubtb_shape[i] = '0;
+        ubtb_walk[i]  = 1'b0;
       end
       ubtb_rr = '0;
+      ubtb_requests.delete();
+      ubtb_applied.cycle      = 0;
+      ubtb_applied.pc         = '1;
+      stat_ubtb_requests      = 0;
+      stat_ubtb_walk_only     = 0;
+      stat_ubtb_discarded     = 0;
+      stat_ubtb_pending_hits  = '{0, 0};
+      stat_unannounced_writes = 0;
       foreach (jrs[i]) jrs[i] = '0;
       foreach (blt[i]) blt[i] = '0;
       spec_hist.clear();
@@ -855,6 +884,17 @@ package mbp_model_pkg;
         btb[b][s].valid = '0;
       end
       flush_clearing = 1'b0;
+
+      // Drop the held write and any write requested in the clear cycle
+      foreach (ubtb_requests[i]) begin
+        stat_ubtb_discarded++;
+        if (ubtb_requests[i].cycle == cycle)
+          report(ChkUbtb, $sformatf(
+                 "micro-BTB write for %h requested in the clear cycle of a context flush",
+                 ubtb_requests[i].pc
+                 ));
+      end
+      ubtb_requests.delete();
       foreach (ubtb_valid[i]) ubtb_valid[i] = 1'b0;
       quiet_since.delete();
       spec_ras.clear();
@@ -882,17 +922,29 @@ package mbp_model_pkg;
         snap.tag_row[t]    = tag[t][bank][set];
         snap.useful_row[t] = useful[t][bank][set];
       end
-      snap.use_alt  = use_alt;
-      snap.ubtb_hit = 1'b0;
-      snap.s1_shape = sequential_shape(req.region);
+      snap.use_alt   = use_alt;
+      snap.ubtb_hit  = 1'b0;
+      snap.ubtb_walk = 1'b0;
+      snap.s1_shape  = sequential_shape(req.region);
       if (cfg.ubtb_en) begin
         for (int unsigned i = 0; i < UbtbEntries; i++) begin
           if (ubtb_valid[i] && ubtb_pc[i] == make_pc(req.region, req.start_offset)) begin
-            snap.ubtb_hit = 1'b1;
-            snap.s1_shape = ubtb_shape[i];
+            snap.ubtb_hit  = 1'b1;
+            snap.ubtb_walk = ubtb_walk[i];
+            snap.s1_shape  = ubtb_shape[i];
           end
         end
       end
+
+      // Count lookups that meet a write still on its way for the same start PC
+      foreach (ubtb_requests[i]) begin
+        if (ubtb_requests[i].pc == make_pc(req.region, req.start_offset))
+          stat_ubtb_pending_hits[0]++;
+      end
+      if (ubtb_applied.pc == make_pc(
+              req.region, req.start_offset
+          ) && ubtb_applied.cycle + 2 == cycle)
+        stat_ubtb_pending_hits[1]++;
       return snap;
     endfunction
 
@@ -1087,35 +1139,115 @@ package mbp_model_pkg;
       return ex;
     endfunction
 
-    // Update the micro-BTB copy when the final shape differs from s1's
-    function void ubtb_write(model_snap snap, blk_shape_t final_shape, pc_t start_pc,
-                             bit remainder);
-      int slot;
+    // Request a micro-BTB write when s1 missed, the final shape differs from s1's or the walk
+    // bit does. An overriding walk always requests one.
+    function void ubtb_write(model_snap snap, blk_shape_t final_shape, pc_t start_pc, bit remainder,
+                             logic walk, bit force_write = 1'b0);
+      ubtb_request_t request;
       if (!cfg.ubtb_en) return;
-      if (!remainder && snap.ubtb_hit && s1_used(snap) == final_shape) return;
-      slot = -1;
-      for (int i = 0; i < UbtbEntries; i++) begin
-        if (ubtb_valid[i] && ubtb_pc[i] == start_pc) slot = i;
+      if (!force_write && !remainder && snap.ubtb_hit && s1_used(
+              snap
+          ) == final_shape && snap.ubtb_walk == walk)
+        return;
+      if (!force_write && !remainder && snap.ubtb_hit && s1_used(snap) == final_shape)
+        stat_ubtb_walk_only++;
+      foreach (ubtb_requests[i]) begin
+        if (ubtb_requests[i].cycle == cycle)
+          report(
+              ChkUbtb, $sformatf(
+              "second micro-BTB write in one cycle, for %h after %h", start_pc, ubtb_requests[i].pc
+              ));
       end
-      if (slot < 0) begin
-        for (int i = UbtbEntries - 1; i >= 0; i--) if (!ubtb_valid[i]) slot = i;
+      request.cycle = cycle;
+      request.pc    = start_pc;
+      request.shape = final_shape;
+      request.walk  = walk;
+      ubtb_requests.push_back(request);
+      stat_ubtb_requests++;
+    endfunction
+
+    // Apply every write requested two or more cycles ago, which the unit applied in the
+    // cycle after its request, before this cycle's lookup
+    function void ubtb_apply();
+      while (ubtb_requests.size() != 0 && ubtb_requests[0].cycle + 2 <= cycle) begin
+        ubtb_request_t request;
+        int            slot;
+        request = ubtb_requests.pop_front();
+        ubtb_applied = request;
+        slot    = -1;
+        for (int i = 0; i < UbtbEntries; i++) begin
+          if (ubtb_valid[i] && ubtb_pc[i] == request.pc) slot = i;
+        end
+        if (slot < 0) begin
+          for (int i = UbtbEntries - 1; i >= 0; i--) if (!ubtb_valid[i]) slot = i;
+        end
+        if (slot < 0) begin
+          slot    = ubtb_rr;
+          ubtb_rr = ubtb_rr + 1'b1;
+        end
+        ubtb_valid[slot] = 1'b1;
+        ubtb_pc[slot]    = request.pc;
+        ubtb_shape[slot] = request.shape;
+        ubtb_walk[slot]  = request.walk;
+        if (verbose)
+          note($sformatf(
+               "micro-BTB entry %0d: %h exit %s at %0d to %h, walk bit %0b (requested in cycle %0d)",
+               slot,
+               request.pc,
+               request.shape.exit_kind.name(),
+               request.shape.exit_offset,
+               request.shape.target,
+               request.walk,
+               request.cycle
+               ));
       end
-      if (slot < 0) begin
-        slot    = ubtb_rr;
-        ubtb_rr = ubtb_rr + 1'b1;
-      end
-      ubtb_valid[slot] = 1'b1;
-      ubtb_pc[slot]    = start_pc;
-      ubtb_shape[slot] = final_shape;
-      if (verbose)
-        note($sformatf(
-             "micro-BTB entry %0d: %h exit %s at %0d to %h",
-             slot,
+    endfunction
+
+    // A block whose slots start a walk that s1 did not announce is repeated at s2, so it
+    // never reaches the FTQ from that lookup
+    function void check_announced(model_snap snap, offset_t start, bit from_remainder,
+                                  pc_t start_pc);
+      if (!enabled[ChkVpc] || !cfg_at(snap.cycle + 1).vpc_en) return;
+      if (!slots_start_walk(snap, start)) return;
+      if (snap.may_walk && !from_remainder && !snap.repeated) return;
+      stat_unannounced_writes++;
+      report(ChkVpc, $sformatf(
+             "block %0d at %h: its slots start a walk that s1 did not announce (lookup in cycle %0d, micro-BTB %s, walk bit %0b%s), and it was written without a repeat",
+             enq_ptr,
              start_pc,
-             final_shape.exit_kind.name(),
-             final_shape.exit_offset,
-             final_shape.target
+             snap.cycle,
+             snap.ubtb_hit ? "hit" : "miss",
+             snap.ubtb_walk,
+             (from_remainder || snap.repeated) ? ", remainder" : ""
              ));
+    endfunction
+
+    // The first two BTB slots from the start offset start a walk
+    function logic slots_start_walk(model_snap snap, offset_t start);
+      br_type_e                   types    [$];
+      offset_t                    offsets  [$];
+      logic     [BtbTagWidth-1:0] want_tag;
+      want_tag = model_btb_tag(snap.req.region);
+      for (int unsigned w = 0; w < BtbWays; w++) begin
+        btb_entry_t  e;
+        int unsigned pos;
+        e = snap.btb.way[w];
+        if (!(snap.btb.valid[w] && e.tag == want_tag && e.asid == snap.req.asid &&
+              e.priv == snap.req.priv && e.btype != BrVirt && e.offset >= start))
+          continue;
+        pos = offsets.size();
+        for (int unsigned i = 0; i < offsets.size(); i++) begin
+          if (offsets[i] > e.offset) begin
+            pos = i;
+            break;
+          end
+        end
+        offsets.insert(pos, e.offset);
+        types.insert(pos, e.btype);
+      end
+      if (types.size() == 0) return 1'b0;
+      if (types[0] inside {BrInd, BrICall}) return 1'b1;
+      return types.size() > 1 && types[0] == BrCond && types[1] inside {BrInd, BrICall};
     endfunction
 
     // s1 prediction check against the history and return-stack updates
@@ -1192,7 +1324,8 @@ package mbp_model_pkg;
              ));
       snap.ras      = spec_ras.front_ckpt();
       snap.repeated = repeats_lookup(snap);
-      last_lookup   = snap;
+      mark_may_walk(snap);
+      last_lookup = snap;
       if (snap.repeated) begin
         if (verbose) note("repeated lookup for a remainder");
         if (hist_upd.valid || ras_upd.valid)
@@ -1211,6 +1344,32 @@ package mbp_model_pkg;
         spec_ras.front_apply(s1_action(snap));
       end
       return snap;
+    endfunction
+
+    // A block may walk on a micro-BTB miss, a cached indirect exit, a set walk bit, or as the
+    // repeat of a block whose walk s1 did not announce two cycles before
+    function void mark_may_walk(model_snap snap);
+      blk_shape_t shape;
+      shape            = snap.s1_shape;
+      snap.walk_repeat = 1'b0;
+      snap.may_walk    = 1'b0;
+      if (!cfg.vpc_en || snap.repeated) return;
+      foreach (lookups[i]) begin
+        model_snap s;
+        s = lookups[i];
+        if (s.cycle + 2 == snap.cycle && !s.may_walk && s.req.region == snap.req.region &&
+            s.req.start_offset == snap.req.start_offset && s.req.hist == snap.req.hist &&
+            s.req.asid == snap.req.asid && s.req.priv == snap.req.priv &&
+            cfg_at(
+                s.cycle + 1
+            ).vpc_en && slots_start_walk(
+                s, s.req.start_offset
+            ))
+          snap.walk_repeat = 1'b1;
+      end
+      snap.may_walk = !snap.ubtb_hit || snap.ubtb_walk || snap.walk_repeat ||
+          (shape.exit_kind == ExitTaken && shape.exit_branch &&
+           shape.exit_type inside {BrInd, BrICall});
     endfunction
 
     // s2 repeats the lookup of the block before when it splits off a remainder
@@ -1310,7 +1469,8 @@ package mbp_model_pkg;
         snap = find_lookup(enq.block.start_pc, enq.ckpt.hist, enq.block.asid, enq.block.priv);
         if (snap != null) begin
           pred = form_staged(snap, pc_offset(enq.block.start_pc), enq.ckpt.ras.top, enq, chosen);
-          ubtb_write(snap, pred.shape, enq.block.start_pc, snap.repeated);
+          ubtb_write(snap, pred.shape, enq.block.start_pc, snap.repeated, slots_start_walk(
+                     snap, pc_offset(enq.block.start_pc)));
           vpc_squashed_enq(snap, pred, enq.block.start_pc);
         end else if (squashed_remainder_cycle == cycle && squashed_remainder_snap != null &&
                      enq.block.start_pc == make_pc(
@@ -1318,7 +1478,8 @@ package mbp_model_pkg;
             )) begin
           pred =
               form_block(squashed_remainder_snap, squashed_remainder_start, enq.ckpt.ras.top, 1'b1);
-          ubtb_write(squashed_remainder_snap, pred.shape, enq.block.start_pc, 1'b1);
+          ubtb_write(squashed_remainder_snap, pred.shape, enq.block.start_pc, 1'b1,
+                     slots_start_walk(squashed_remainder_snap, squashed_remainder_start));
         end
         return;
       end
@@ -1388,7 +1549,9 @@ package mbp_model_pkg;
         if (!from_remainder) drop_lookups_upto(snap);
         start = pc_offset(enq.block.start_pc);
         pred  = form_staged(snap, start, want_ras.top, enq, chosen);
-        ubtb_write(snap, pred.shape, enq.block.start_pc, from_remainder || snap.repeated);
+        ubtb_write(snap, pred.shape, enq.block.start_pc, from_remainder || snap.repeated,
+                   slots_start_walk(snap, start));
+        check_announced(snap, start, from_remainder, enq.block.start_pc);
         mismatches = errors[ChkEnq];
         compare_block(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, enq.block, 1'b1);
         compare_tage(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, pred.tage, enq.meta.tage);
@@ -3103,6 +3266,10 @@ package mbp_model_pkg;
         foreach (pending[id]) open_ops += pending[id].ops.size();
         $display("model: %0d training operations still pending", open_ops);
         $display("model: %0d tagged-table allocations into a way that held the tag", stat_tag_held);
+        $display(
+            "model: %0d micro-BTB writes requested (%0d for the walk bit alone), %0d discarded by a context flush, %0d lookups of the start PC in the cycle after the request and %0d two cycles after it",
+            stat_ubtb_requests, stat_ubtb_walk_only, stat_ubtb_discarded,
+            stat_ubtb_pending_hits[0], stat_ubtb_pending_hits[1]);
         $display("model: %0d BTB operations left their row as it was", stat_btb_unchanged);
         $display(
             "model: %0d queue refusals removed %0d operations, %0d cycles with the train_drop bit",

@@ -62,6 +62,11 @@ package mbp_model_vpc_pkg;
     longint unsigned                over_older_read             [VpcSlots] [2];
     longint unsigned                stat_queued;
     longint unsigned                stat_late_decisions;
+    longint unsigned                stat_may_walk_lookups;
+    longint unsigned                stat_walk_bit_lookups;
+    longint unsigned                stat_repeat_lookups;
+    longint unsigned                bit_walks                   [VpcSlots];
+    longint unsigned                bit_worst                   [VpcSlots];
     longint unsigned                steal_cycles                [       $];
     bank_t                          steal_banks                 [       $];
 
@@ -99,6 +104,13 @@ package mbp_model_vpc_pkg;
         over_queued[k][u]      = 0;
         over_older_read[k][u]  = 0;
       end
+      foreach (bit_walks[k]) begin
+        bit_walks[k] = 0;
+        bit_worst[k] = 0;
+      end
+      stat_may_walk_lookups       = 0;
+      stat_walk_bit_lookups       = 0;
+      stat_repeat_lookups         = 0;
       stat_walk_blocks            = 0;
       stat_overrides              = 0;
       stat_fallbacks              = 0;
@@ -167,6 +179,61 @@ package mbp_model_vpc_pkg;
         reads.push_back(r);
       end
       while (reads.size() > ReadsKept) void'(reads.pop_front());
+    endfunction
+
+    // A block that may walk reads slot 1 on lane 1 beside its lookup with vpc_active set, and
+    // no other lookup does. A lookup refused by a steal is not checked.
+    function void check_slot1(model_snap snap, bit refused, logic active);
+      bit beside;
+      bit other;
+      if (!enabled[ChkVpc]) return;
+      beside = 1'b0;
+      other  = 1'b0;
+      foreach (reads[i]) begin
+        if (reads[i].cycle != cycle || reads[i].slot != 1) continue;
+        if (snap != null && reads[i].region == snap.req.region && reads[i].hist == snap.req.hist &&
+            reads[i].asid == snap.req.asid && reads[i].priv == snap.req.priv)
+          beside = 1'b1;
+        else other = 1'b1;
+      end
+      if (snap != null) snap.slot1_read = beside;
+      if (refused) return;
+      if (snap != null && snap.may_walk) begin
+        stat_may_walk_lookups++;
+        if (snap.ubtb_hit && snap.ubtb_walk && !(snap.s1_shape.exit_kind == ExitTaken &&
+                                                 snap.s1_shape.exit_branch &&
+                                                 snap.s1_shape.exit_type inside {BrInd, BrICall}))
+          stat_walk_bit_lookups++;
+        if (snap.walk_repeat) stat_repeat_lookups++;
+        if (!beside)
+          report(ChkVpc, $sformatf(
+                 "lookup of %h may walk (micro-BTB %s, walk bit %0b%s) but slot 1 was not read beside it",
+                 make_pc(
+                     snap.req.region, snap.req.start_offset
+                 ),
+                 snap.ubtb_hit ? "hit" : "miss",
+                 snap.ubtb_walk,
+                 snap.walk_repeat ? ", repeat" : ""
+                 ));
+        if (active !== 1'b1)
+          report(ChkVpc, $sformatf(
+                 "lookup of %h may walk, and vpc_active is %b",
+                 make_pc(
+                     snap.req.region, snap.req.start_offset
+                 ),
+                 active
+                 ));
+      end else if (beside) begin
+        report(ChkVpc, $sformatf(
+               "slot 1 read beside the lookup of %h, which may not walk (micro-BTB %s, walk bit %0b)",
+               make_pc(
+                   snap.req.region, snap.req.start_offset
+               ),
+               snap.ubtb_hit ? "hit" : "miss",
+               snap.ubtb_walk
+               ));
+      end
+      if (other) report(ChkVpc, "slot 1 read without a lookup of its block in the same cycle");
     endfunction
 
     // Keep the banks that training takes from the lookup
@@ -565,10 +632,9 @@ package mbp_model_vpc_pkg;
       return want;
     endfunction
 
-    // Decision cycle of a walk that won, in this cycle. The bound counts the lookup cycle as 1
-    // when slot 1 was read beside the lookup, and the walk's start otherwise.
+    // Decision cycle of a walk that won, in this cycle, counted from its block's lookup as 1.
+    // Every walk reads slot 1 beside its lookup and starts in the next cycle.
     function void time_walk(model_snap snap, vpc_meta_t want, longint unsigned ptr, pc_t start_pc);
-      longint unsigned taken_cycles;
       longint unsigned from_lookup;
       int unsigned     warm;
       int unsigned     bound;
@@ -577,43 +643,45 @@ package mbp_model_vpc_pkg;
       longint          expected;
       bit              beside;
       bit              queued;
+      bit              bit_hit;
       from_lookup = cycle - snap.cycle + 1;
       warm        = snap.ubtb_hit;
       bound       = (want.win_slot + 2) / 2 + 2;
-
-      // The walk starts with its first pair after the lookup cycle, one cycle after the
-      // lookup unless it waited for an older walk. Slot k is then decided ceil((k+1)/2)
-      // cycles after the start when slot 1 was read beside the lookup in the cycle before,
-      // and 1 + ceil(k/2) cycles after it otherwise, in particular when the walk read
-      // slot 1 again with its first pair.
       beside      = slot_read_cycle(snap, 1) == longint'(snap.cycle);
-      start       = beside ? slot_read_cycle(snap, 2) : slot_read_cycle(snap, 1);
+      start       = slot_read_cycle(snap, 2);
       queued      = start > longint'(snap.cycle) + 1;
       if (queued) stat_queued++;
-      taken_cycles = (beside || start < 0) ? from_lookup : cycle - longint'(start) + 1;
       slot_walks[want.win_slot][warm]++;
-      if (taken_cycles > worst_cycles[want.win_slot][warm])
-        worst_cycles[want.win_slot][warm] = taken_cycles;
-      if (start >= 0) begin
-        expected = beside ? start + (want.win_slot + 2) / 2 : start + 1 + (want.win_slot + 1) / 2;
-        if (longint'(cycle) > expected) begin
-          stat_late_decisions++;
-          report(ChkVpc, $sformatf(
-                 "block %0d at %h: slot %0d decided in cycle %0d, the walk started in cycle %0d%s, so the guide gives cycle %0d",
-                 ptr,
-                 start_pc,
-                 want.win_slot + 1,
-                 cycle,
-                 start,
-                 beside ? " after slot 1 was read beside the lookup" : "",
-                 expected
-                 ));
-        end
+      if (from_lookup > worst_cycles[want.win_slot][warm])
+        worst_cycles[want.win_slot][warm] = from_lookup;
+
+      // Walks whose micro-BTB entry gives another exit and has the walk bit set
+      bit_hit = snap.ubtb_hit && snap.ubtb_walk &&
+          !(snap.s1_shape.exit_kind == ExitTaken && snap.s1_shape.exit_branch &&
+            snap.s1_shape.exit_type inside {BrInd, BrICall});
+      if (bit_hit) begin
+        bit_walks[want.win_slot]++;
+        if (from_lookup > bit_worst[want.win_slot]) bit_worst[want.win_slot] = from_lookup;
       end
 
-      // Name the cause of a decision past the bound counted from the lookup. The guide lets
-      // a wait for an older walk, an older walk's read in the lookup cycle, or a micro-BTB
-      // entry with another exit, delay the walk.
+      expected = longint'(snap.cycle) + (want.win_slot + 2) / 2 + 1;
+      if (!beside || longint'(cycle) > expected ||
+          (want.win_slot >= 2 && start != longint'(snap.cycle) + 1)) begin
+        stat_late_decisions++;
+        report(ChkVpc, $sformatf(
+               "block %0d at %h: slot %0d decided in cycle %0d, looked up in %0d, slot 1 %s beside the lookup, slot 2 read in %0d, so the guide gives cycle %0d",
+               ptr,
+               start_pc,
+               want.win_slot + 1,
+               cycle,
+               snap.cycle,
+               beside ? "read" : "not read",
+               start,
+               expected
+               ));
+      end
+
+      // Name the cause of a decision past the bound counted from the lookup
       if (from_lookup > bound) begin
         bit other_exit;
         stolen = pair_steals(snap, cycle);
@@ -724,7 +792,7 @@ package mbp_model_vpc_pkg;
         orphan_valid = 1'b0;
         shape        = orphan_shape;
         shape.target = fin.target;
-        ubtb_write(orphan_snap, shape, orphan_pc, orphan_snap.repeated);
+        ubtb_write(orphan_snap, shape, orphan_pc, orphan_snap.repeated, 1'b1, 1'b1);
         stat_squashed_overrides++;
         return;
       end
@@ -734,7 +802,8 @@ package mbp_model_vpc_pkg;
       entry.waiting = 1'b0;
       shape         = wait_shape;
       shape.target  = fin.target;
-      ubtb_write(wait_snap, shape, entry.block.start_pc, wait_remainder || wait_snap.repeated);
+      ubtb_write(wait_snap, shape, entry.block.start_pc, wait_remainder || wait_snap.repeated, 1'b1,
+                 1'b1);
       stat_squashed_overrides++;
     endfunction
 
@@ -820,7 +889,8 @@ package mbp_model_vpc_pkg;
       remove_after(entry, 1'b1);
       shape        = wait_shape;
       shape.target = fin.target;
-      ubtb_write(wait_snap, shape, entry.block.start_pc, wait_remainder || wait_snap.repeated);
+      ubtb_write(wait_snap, shape, entry.block.start_pc, wait_remainder || wait_snap.repeated, 1'b1,
+                 1'b1);
       if (verbose) note($sformatf("walk of block %0d overrides to %h", entry.ptr, fin.target));
     endfunction
 
@@ -1229,6 +1299,10 @@ package mbp_model_vpc_pkg;
       $display(
           "model: vpc: %0d new targets of training walks ended by a reset before their decision",
           stat_reset_targets);
+      $display(
+          "model: vpc: %0d lookups that may walk, %0d of them on a set walk bit with another exit, %0d repeats of an unannounced walk, %0d blocks written without the repeat",
+          stat_may_walk_lookups, stat_walk_bit_lookups, stat_repeat_lookups,
+          stat_unannounced_writes);
       $display("model: vpc: %0d writes in the cycle a walk read the same row", stat_same_cycle);
       $display("model: vpc: %0d slot reads seen on vpc_lookup, %0d later than the guide's schedule",
                stat_observed_reads, stat_late_reads);
