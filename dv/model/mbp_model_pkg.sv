@@ -577,6 +577,7 @@ package mbp_model_pkg;
     int unsigned stat_ubtb_discarded;
     int unsigned stat_ubtb_pending_hits[2];
     int unsigned stat_unannounced_writes;
+    int unsigned stat_ubtb_self_lookups;
     logic [JrsCtrWidth-1:0] jrs[JrsEntries];
     logic [BltAvgWidth-1:0] blt[BltEntries];
 
@@ -823,6 +824,7 @@ package mbp_model_pkg;
       stat_ubtb_discarded     = 0;
       stat_ubtb_pending_hits  = '{0, 0};
       stat_unannounced_writes = 0;
+      stat_ubtb_self_lookups  = 0;
       foreach (jrs[i]) jrs[i] = '0;
       foreach (blt[i]) blt[i] = '0;
       spec_hist.clear();
@@ -938,8 +940,12 @@ package mbp_model_pkg;
 
       // Count lookups that meet a write still on its way for the same start PC
       foreach (ubtb_requests[i]) begin
-        if (ubtb_requests[i].pc == make_pc(req.region, req.start_offset))
+        if (ubtb_requests[i].pc == make_pc(req.region, req.start_offset)) begin
           stat_ubtb_pending_hits[0]++;
+          if (ubtb_requests[i].shape.exit_kind == ExitTaken &&
+              ubtb_requests[i].shape.target == ubtb_requests[i].pc)
+            stat_ubtb_self_lookups++;
+        end
       end
       if (ubtb_applied.pc == make_pc(
               req.region, req.start_offset
@@ -3267,9 +3273,9 @@ package mbp_model_pkg;
         $display("model: %0d training operations still pending", open_ops);
         $display("model: %0d tagged-table allocations into a way that held the tag", stat_tag_held);
         $display(
-            "model: %0d micro-BTB writes requested (%0d for the walk bit alone), %0d discarded by a context flush, %0d lookups of the start PC in the cycle after the request and %0d two cycles after it",
+            "model: %0d micro-BTB writes requested (%0d for the walk bit alone), %0d discarded by a context flush, %0d lookups of the start PC in the cycle after the request (%0d of a block that loops to itself) and %0d two cycles after it",
             stat_ubtb_requests, stat_ubtb_walk_only, stat_ubtb_discarded,
-            stat_ubtb_pending_hits[0], stat_ubtb_pending_hits[1]);
+            stat_ubtb_pending_hits[0], stat_ubtb_self_lookups, stat_ubtb_pending_hits[1]);
         $display("model: %0d BTB operations left their row as it was", stat_btb_unchanged);
         $display(
             "model: %0d queue refusals removed %0d operations, %0d cycles with the train_drop bit",

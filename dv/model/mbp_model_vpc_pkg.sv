@@ -65,6 +65,8 @@ package mbp_model_vpc_pkg;
     longint unsigned                stat_may_walk_lookups;
     longint unsigned                stat_walk_bit_lookups;
     longint unsigned                stat_repeat_lookups;
+    longint unsigned                stat_repeat_walks;
+    longint unsigned                stat_repeat_late;
     longint unsigned                bit_walks                   [VpcSlots];
     longint unsigned                bit_worst                   [VpcSlots];
     longint unsigned                steal_cycles                [       $];
@@ -111,6 +113,8 @@ package mbp_model_vpc_pkg;
       stat_may_walk_lookups       = 0;
       stat_walk_bit_lookups       = 0;
       stat_repeat_lookups         = 0;
+      stat_repeat_walks           = 0;
+      stat_repeat_late            = 0;
       stat_walk_blocks            = 0;
       stat_overrides              = 0;
       stat_fallbacks              = 0;
@@ -662,6 +666,10 @@ package mbp_model_vpc_pkg;
       if (bit_hit) begin
         bit_walks[want.win_slot]++;
         if (from_lookup > bit_worst[want.win_slot]) bit_worst[want.win_slot] = from_lookup;
+      end
+      if (snap.walk_repeat) begin
+        stat_repeat_walks++;
+        if (from_lookup > bound) stat_repeat_late++;
       end
 
       expected = longint'(snap.cycle) + (want.win_slot + 2) / 2 + 1;
@@ -1300,9 +1308,9 @@ package mbp_model_vpc_pkg;
           "model: vpc: %0d new targets of training walks ended by a reset before their decision",
           stat_reset_targets);
       $display(
-          "model: vpc: %0d lookups that may walk, %0d of them on a set walk bit with another exit, %0d repeats of an unannounced walk, %0d blocks written without the repeat",
-          stat_may_walk_lookups, stat_walk_bit_lookups, stat_repeat_lookups,
-          stat_unannounced_writes);
+          "model: vpc: %0d lookups that may walk, %0d of them on a set walk bit with another exit, %0d repeats of an unannounced walk (%0d walks decided from them, %0d past the bound), %0d blocks written without the repeat",
+          stat_may_walk_lookups, stat_walk_bit_lookups, stat_repeat_lookups, stat_repeat_walks,
+          stat_repeat_late, stat_unannounced_writes);
       $display("model: vpc: %0d writes in the cycle a walk read the same row", stat_same_cycle);
       $display("model: vpc: %0d slot reads seen on vpc_lookup, %0d later than the guide's schedule",
                stat_observed_reads, stat_late_reads);
