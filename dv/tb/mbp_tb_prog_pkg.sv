@@ -675,9 +675,9 @@ package mbp_tb_prog_pkg;
   // Queued walks: the dispatch branch always jumps to one handler block, a conditional and an
   // indirect jump to one of several targets in a fixed cycle, each of which jumps back. The
   // conditional goes its two ways in turn. After a taken visit the micro-BTB gives the block
-  // the conditional's exit, so the next visit is looked up during the dispatch walk and its
-  // own walk waits in s2. The handler lies in the other bank pair, so its lookup never meets
-  // the dispatch walk's reads.
+  // the conditional's exit with the walk bit set, so the next visit is held in s1 behind the
+  // dispatch walk. The handler lies in the other bank pair, so its lookup never meets the
+  // dispatch walk's reads.
   function automatic void build_queued_walks(input int targets, input int count);
     addr_t dispatch;
     addr_t jump;
@@ -715,6 +715,114 @@ package mbp_tb_prog_pkg;
       indirect_order[jump].push_back(t);
       put32(enc_jal(0, cursor, region(0)));
     end
+    program_walk(ProgramBase, count);
+  endfunction
+
+  // An indirect jump behind a conditional in one block that a direct jump leads to, so no
+  // older walk holds it. The conditional goes its two ways in turn, so the micro-BTB holds
+  // the conditional as the exit before every visit that takes the indirect jump. The jump's
+  // targets come in a fixed cycle. With branches set, each target begins with a conditional
+  // that skips one instruction in a tenth of its visits, which adds training.
+  function automatic void build_cond_exit(input int targets, input logic branches, input int count);
+    addr_t block;
+    addr_t jump;
+    program_begin(ProgramBase, 64 * 1024);
+    cursor = region(0);
+    put_addi(6);
+    block = region(4);
+    put32(enc_jal(0, cursor, block));
+
+    cursor = block;
+    label["dispatch"] = block;
+    cond_pattern[cursor] = "TN";
+    put32(enc_branch(0, 9, 0, cursor, region(6)));
+    jump = cursor;
+    label["jump"] = jump;
+    put32(enc_jalr(0, 7));
+
+    cursor = region(6);
+    put32(enc_jal(0, cursor, region(0)));
+    for (int t = 0; t < targets; t++) begin
+      cursor = region(8 + 3 * t) + 2 * addr_t'(t % 8);
+      indirect_targets[jump].push_back(cursor);
+      indirect_order[jump].push_back(t);
+      if (branches) begin
+        put32(enc_branch(0, 9, 0, cursor, cursor + 8));
+        put_addi(9);
+      end
+      put32(enc_jal(0, cursor, region(0)));
+    end
+    if (branches) cond_taken_percent = 10;
+    program_walk(ProgramBase, count);
+  endfunction
+
+  // A one-block loop closed by a conditional back to its own start, left after a fixed
+  // number of passes, and an interpreter loop of eight handlers in a fixed cycle whose
+  // first handler runs the one-block loop. The loop's exit changes at its first and last
+  // pass, so the block overrides itself, and the dispatch walks override often.
+  function automatic void build_self_loop(input int passes, input int count);
+    addr_t dispatch;
+    addr_t loop;
+    program_begin(ProgramBase, 64 * 1024);
+    cursor = region(0);
+    put_addi(6);
+    put_addi(7);
+    dispatch = cursor;
+    label["dispatch"] = dispatch;
+    put32(enc_jalr(0, 6));
+
+    // One-block loop: an addition and the branch back to the block's start
+    loop = region(40);
+    label["loop"] = loop;
+    cursor = loop;
+    put_addi(10);
+    cond_pattern[cursor] = {repeat_text("T", passes - 1), "N"};
+    put32(enc_branch(0, 10, 0, cursor, loop));
+    put32(enc_jal(0, cursor, region(0)));
+
+    for (int h = 0; h < 8; h++) begin
+      cursor = region(4 + 3 * h) + 2 * addr_t'(h % 8);
+      indirect_targets[dispatch].push_back(cursor);
+      indirect_order[dispatch].push_back(h);
+      for (int i = 0; i <= h % 3; i++) put_addi(8);
+      put32(enc_jal(0, cursor, (h == 0) ? loop : region(0)));
+    end
+    program_walk(ProgramBase, count);
+  endfunction
+
+  // A block of a conditional and an indirect jump behind it. A selector in the loop head
+  // sends one pass in forty straight to the indirect jump, which teaches the BTB the jump
+  // after the micro-BTB cached the block with the conditional as its exit, and the next
+  // visit of the block falls through the conditional to the jump. A context flush clears
+  // both tables, so every flush can make the walk bit stale once.
+  function automatic void build_stale_walk_bit(input int count);
+    addr_t block;
+    addr_t jump;
+    program_begin(ProgramBase, 64 * 1024);
+    block  = region(4);
+    jump   = block + 4;
+    cursor = region(0);
+    put_addi(6);
+    label["select"] = cursor;
+    cond_pattern[cursor] = {repeat_text("N", 20), "T", repeat_text("N", 19)};
+    put32(enc_branch(0, 11, 0, cursor, region(2)));
+    put32(enc_jal(0, cursor, block));
+
+    cursor = region(2);
+    put32(enc_jal(0, cursor, jump));
+
+    cursor = block;
+    label["dispatch"] = block;
+    cond_pattern[cursor] = {repeat_text("T", 20), "N", repeat_text("T", 18)};
+    put32(enc_branch(0, 9, 0, cursor, region(6)));
+    label["jump"] = jump;
+    put32(enc_jalr(0, 7));
+
+    cursor = region(6);
+    put32(enc_jal(0, cursor, region(0)));
+    cursor = region(8);
+    indirect_targets[jump].push_back(cursor);
+    put32(enc_jal(0, cursor, region(0)));
     program_walk(ProgramBase, count);
   endfunction
 

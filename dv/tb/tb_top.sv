@@ -135,12 +135,12 @@ module tb_top;
   } walk_t;
 
   walk_t walks_open[$];
-  longint queued_walks = 0;
-  longint queued_checked = 0;
-  longint queued_late = 0;
-  longint queued_over_bound = 0;
+  longint queue_starts = 0;
+  longint queue_late_starts = 0;
+  longint queue_busy_lookups = 0;
+  longint queue_held = 0;
+  longint queue_decided_at = -1;
   longint full_decisions = 0;
-  longint lookups_behind = 0;
   longint walks_dropped = 0;
   longint walks_full = 0;
 
@@ -205,6 +205,7 @@ module tb_top;
 
   `include "mbp_tb_walk_cases.svh"
   `include "mbp_tb_meet_cases.svh"
+  `include "mbp_tb_ubtb_cases.svh"
 
   // ---------------------------------------------------------------------------
   // One cycle of the models
@@ -515,19 +516,21 @@ module tb_top;
     open_walk_bubbles(next_lookup);
   endfunction
 
-  // A block with an indirect exit that reaches s2 during a walk waits there and starts its
-  // own walk in the cycle after the older walk decides, reading slots 1 and 2 first. Its
-  // decisions move with its start, so slot k is decided 1 + ceil(k/2) cycles after it, within
-  // ceil(k/2)+2 counted from its start. No lookup is issued behind it before the older walk
-  // decides.
+  // Every walk starts in the cycle after its block's lookup and reads slots 2 and 3 first.
+  // A handler block, whose micro-BTB entry has the walk bit set, is held in s1 while a walk
+  // is in progress, so after warm-up none is looked up then, and it is looked up in the
+  // cycle after the older walk's decision.
   function automatic void follow_walk_queue(input longint now);
-    int bound;
-    int k;
+    region_t handler_region;
+    logic    busy;
+    logic    decided_last;
+    handler_region = region_t'(label["handler"] >> 5);
 
     // A restart ends every walk
     if (be_redirect.valid || (|{backend_resolve[0].valid && backend_resolve[0].mispredict,
                                 backend_resolve[1].valid && backend_resolve[1].mispredict}) || predecode.valid) begin
       walks_open.delete();
+      queue_decided_at = -1;
       return;
     end
 
@@ -538,69 +541,37 @@ module tb_top;
             walks_open[i].lookup_at == now)
           continue;
         walks_open[i].start_at = now;
-        if (walks_open[i].queued) lookups_behind += walks_open[i].behind;
-        if (walks_open[i].queued && !(dut.vpc_lookup.valid == 2'b11 &&
-                                      dut.vpc_lookup.slot[1] == 1 && dut.vpc_lookup.slot[0] == 2))
+        queue_starts++;
+        if (now != walks_open[i].lookup_at + 1 || !(dut.vpc_lookup.valid == 2'b11 &&
+                                                     dut.vpc_lookup.slot[0] == 2 &&
+                                                     dut.vpc_lookup.slot[1] == 3)) begin
+          queue_late_starts++;
           tb_error($sformatf(
-                   "vpc_queue: queued walk at %h read slots %0d/%0d (lanes %b) first, not 1 and 2",
+                   "vpc_queue: walk at %h looked up in %0d started in %0d reading slots %0d/%0d (lanes %b), not in the next cycle with slots 2 and 3",
                    byte_address(
                        {walks_open[i].region, 4'd0}
                    ),
-                   dut.vpc_lookup.slot[1],
+                   walks_open[i].lookup_at,
+                   now,
                    dut.vpc_lookup.slot[0],
+                   dut.vpc_lookup.slot[1],
                    dut.vpc_lookup.valid
                    ));
+        end
         break;
       end
     end
 
     // A decision closes the oldest started walk
+    decided_last = queue_decided_at == now - 1;
     if (dut.vpc_result.valid) begin
       int w;
       w = -1;
       foreach (walks_open[i]) if (w < 0 && walks_open[i].start_at >= 0) w = i;
       if (w >= 0) begin
-        walks_open[w].decision_at = now;
-        k = dut.vpc_result.meta.win ? int'(dut.vpc_result.meta.win_slot) : VpcSlots - 1;
         if (!dut.ftq_enq_ready) full_decisions++;
-        if (walks_open[w].queued) begin
-          queued_checked++;
-          bound = (k + 2) / 2 + 2;
-          if (walks_open[w].start_at != walks_open[w].older_decision + 1 ||
-              now != walks_open[w].start_at + 1 + (k + 1) / 2) begin
-            queued_late++;
-            tb_error($sformatf(
-                     "vpc_queue: queued walk at %h looked up in %0d, older walk decided in %0d, started in %0d, slot %0d decided in %0d (expected start %0d, decision %0d)",
-                     byte_address(
-                         {walks_open[w].region, 4'd0}
-                     ),
-                     walks_open[w].lookup_at,
-                     walks_open[w].older_decision,
-                     walks_open[w].start_at,
-                     k,
-                     now,
-                     walks_open[w].older_decision + 1,
-                     walks_open[w].start_at + 1 + (k + 1) / 2
-                     ));
-          end
-          if (now - walks_open[w].start_at + 1 > bound) begin
-            queued_over_bound++;
-            tb_error($sformatf(
-                     "vpc_queue: queued walk at %h started in %0d and decided slot %0d in %0d, past ceil(k/2)+2 = %0d counted from its start",
-                     byte_address(
-                         {walks_open[w].region, 4'd0}
-                     ),
-                     walks_open[w].start_at,
-                     k + 1,
-                     now,
-                     bound
-                     ));
-          end
-        end
-        foreach (walks_open[i])
-        if (i > w && walks_open[i].queued && walks_open[i].older_decision < 0)
-          walks_open[i].older_decision = now;
         walks_open.delete(w);
+        queue_decided_at = now;
       end
     end
 
@@ -620,15 +591,19 @@ module tb_top;
       break;
     end
 
-    // A lookup during a walk, after the walked block's own lookup cycle
+    // A handler lookup during a walk, or held behind one
     if (dut.lookup.valid) begin
       walk_t x;
-      logic  busy;
       busy = 1'b0;
       foreach (walks_open[i]) if (walks_open[i].start_at >= 0) busy = 1'b1;
-      foreach (walks_open[i])
-      if (walks_open[i].queued && walks_open[i].older_decision < 0 && walks_open[i].lookup_at < now)
-        walks_open[i].behind++;
+      if (dut.lookup.region == handler_region) begin
+        if (busy && u_backend.retire_next > 2000) begin
+          queue_busy_lookups++;
+          tb_error($sformatf(
+                   "vpc_queue: handler looked up in cycle %0d while a walk is in progress", now));
+        end
+        if (decided_last) queue_held++;
+      end
       x.region = dut.lookup.region;
       x.lookup_at = now;
       x.start_at = -1;
@@ -636,7 +611,6 @@ module tb_top;
       x.older_decision = -1;
       x.behind = 0;
       x.queued = busy;
-      if (x.queued) queued_walks++;
       walks_open.push_back(x);
     end
 
@@ -2078,8 +2052,9 @@ module tb_top;
           tb_error($sformatf("vpc_walk_flush: no %s in walk cycle %0d", WalkEventNames[kind], at));
   endtask
 
-  // A handler whose conditional alternates before its indirect jump, so that every other visit
-  // reaches s2 during the dispatch walk, and the FTQ is full at some walked blocks
+  // A handler whose conditional alternates before its indirect jump, so that on every other
+  // visit the micro-BTB gives the conditional exit with the walk bit set while the dispatch
+  // walk runs, and the FTQ is full at some walked blocks
   task automatic test_vpc_queue();
     fast_models();
     lookup_latency = 1'b1;
@@ -2102,20 +2077,16 @@ module tb_top;
     drain();
     vpc_figures();
     $display(
-        "vpc_queue: %0d walks queued behind an older walk, %0d checked, %0d started or decided off the rule, %0d lookups issued behind a waiting block",
-        queued_walks, queued_checked, queued_late, lookups_behind);
-    $display("vpc_queue: %0d queued walks decided past ceil(k/2)+2 counted from their start",
-             queued_over_bound);
+        "vpc_queue: %0d walks started, %0d not in the cycle after their lookup, %0d handler lookups held to the cycle after an older decision, %0d issued during a walk",
+        queue_starts, queue_late_starts, queue_held, queue_busy_lookups);
     $display(
         "vpc_queue: %0d walks ended at s3 by another exit, %0d by a full FTQ, %0d decisions with the FTQ full",
         walks_dropped, walks_full, full_decisions);
     $display("vpc_queue: %0d dispatch blocks refused by a full FTQ at s3 and looked up again",
              walk_event_hits[4].sum());
-    if (queued_checked < 100)
-      tb_error($sformatf("vpc_queue: only %0d queued walks", queued_checked));
-    if (lookups_behind != 0)
+    if (queue_held < 100)
       tb_error($sformatf(
-               "vpc_queue: %0d lookups issued behind a block waiting in s2", lookups_behind));
+               "vpc_queue: only %0d handler lookups held behind the dispatch walk", queue_held));
     if (walk_event_hits[4].sum() == 0)
       tb_error("vpc_queue: no dispatch block met a full FTQ at s3");
     report_lookup_latency();
@@ -2376,6 +2347,9 @@ module tb_top;
       "vpc_walk_flush": test_vpc_walk_flush();
       "vpc_queue": test_vpc_queue();
       "vpc_wait": test_vpc_wait();
+      "vpc_cond_exit": test_vpc_cond_exit();
+      "vpc_ubtb_write": test_vpc_ubtb_write();
+      "vpc_stale_bit": test_vpc_stale_bit();
       "vpc_repair_wait": test_vpc_repair_wait();
       "vpc_flush_wait": test_vpc_flush_wait();
       "vpc_off_wait": test_vpc_off_wait();

@@ -222,6 +222,33 @@ top_vpc_wait_FILES := dv/tb/tb.f
 top_vpc_wait_SEED := 1
 top_vpc_wait_ARGS := +test=vpc_wait
 
+# Micro-BTB walk bit and write register: an indirect slot 1 behind a cached
+# conditional exit, a one-block loop and flushes against held writes, and a
+# stale walk bit
+TESTS += top_vpc_cond_exit
+top_vpc_cond_exit_TOP := tb_top
+top_vpc_cond_exit_FILES := dv/tb/tb.f
+top_vpc_cond_exit_SEED := 1
+top_vpc_cond_exit_ARGS := +test=vpc_cond_exit
+
+TESTS += top_vpc_cond_exit_heavy
+top_vpc_cond_exit_heavy_TOP := tb_top
+top_vpc_cond_exit_heavy_FILES := dv/tb/tb.f
+top_vpc_cond_exit_heavy_SEED := 1
+top_vpc_cond_exit_heavy_ARGS := +test=vpc_cond_exit +heavy_training
+
+TESTS += top_vpc_ubtb_write
+top_vpc_ubtb_write_TOP := tb_top
+top_vpc_ubtb_write_FILES := dv/tb/tb.f
+top_vpc_ubtb_write_SEED := 1
+top_vpc_ubtb_write_ARGS := +test=vpc_ubtb_write
+
+TESTS += top_vpc_stale_bit
+top_vpc_stale_bit_TOP := tb_top
+top_vpc_stale_bit_FILES := dv/tb/tb.f
+top_vpc_stale_bit_SEED := 1
+top_vpc_stale_bit_ARGS := +test=vpc_stale_bit
+
 # Repairs, context flushes and VPC_EN clears while an entry waits for its walk
 TESTS += top_vpc_repair_wait_slot2
 top_vpc_repair_wait_slot2_TOP := tb_top
