@@ -249,6 +249,54 @@ top_vpc_stale_bit_FILES := dv/tb/tb.f
 top_vpc_stale_bit_SEED := 1
 top_vpc_stale_bit_ARGS := +test=vpc_stale_bit
 
+TESTS += top_vpc_cond_exit_seed2
+top_vpc_cond_exit_seed2_TOP := tb_top
+top_vpc_cond_exit_seed2_FILES := dv/tb/tb.f
+top_vpc_cond_exit_seed2_SEED := 2
+top_vpc_cond_exit_seed2_ARGS := +test=vpc_cond_exit
+
+TESTS += top_vpc_cond_exit_seed3
+top_vpc_cond_exit_seed3_TOP := tb_top
+top_vpc_cond_exit_seed3_FILES := dv/tb/tb.f
+top_vpc_cond_exit_seed3_SEED := 3
+top_vpc_cond_exit_seed3_ARGS := +test=vpc_cond_exit
+
+TESTS += top_vpc_cond_exit_heavy_seed2
+top_vpc_cond_exit_heavy_seed2_TOP := tb_top
+top_vpc_cond_exit_heavy_seed2_FILES := dv/tb/tb.f
+top_vpc_cond_exit_heavy_seed2_SEED := 2
+top_vpc_cond_exit_heavy_seed2_ARGS := +test=vpc_cond_exit +heavy_training
+
+TESTS += top_vpc_cond_exit_heavy_seed3
+top_vpc_cond_exit_heavy_seed3_TOP := tb_top
+top_vpc_cond_exit_heavy_seed3_FILES := dv/tb/tb.f
+top_vpc_cond_exit_heavy_seed3_SEED := 3
+top_vpc_cond_exit_heavy_seed3_ARGS := +test=vpc_cond_exit +heavy_training
+
+TESTS += top_vpc_ubtb_write_seed2
+top_vpc_ubtb_write_seed2_TOP := tb_top
+top_vpc_ubtb_write_seed2_FILES := dv/tb/tb.f
+top_vpc_ubtb_write_seed2_SEED := 2
+top_vpc_ubtb_write_seed2_ARGS := +test=vpc_ubtb_write
+
+TESTS += top_vpc_ubtb_write_seed3
+top_vpc_ubtb_write_seed3_TOP := tb_top
+top_vpc_ubtb_write_seed3_FILES := dv/tb/tb.f
+top_vpc_ubtb_write_seed3_SEED := 3
+top_vpc_ubtb_write_seed3_ARGS := +test=vpc_ubtb_write
+
+TESTS += top_vpc_stale_bit_seed2
+top_vpc_stale_bit_seed2_TOP := tb_top
+top_vpc_stale_bit_seed2_FILES := dv/tb/tb.f
+top_vpc_stale_bit_seed2_SEED := 2
+top_vpc_stale_bit_seed2_ARGS := +test=vpc_stale_bit
+
+TESTS += top_vpc_stale_bit_seed3
+top_vpc_stale_bit_seed3_TOP := tb_top
+top_vpc_stale_bit_seed3_FILES := dv/tb/tb.f
+top_vpc_stale_bit_seed3_SEED := 3
+top_vpc_stale_bit_seed3_ARGS := +test=vpc_stale_bit
+
 # Repairs, context flushes and VPC_EN clears while an entry waits for its walk
 TESTS += top_vpc_repair_wait_slot2
 top_vpc_repair_wait_slot2_TOP := tb_top
