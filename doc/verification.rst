@@ -42,17 +42,32 @@ at least two cycles old, and compares it with the written block.
 
 The enable bits are read where the interface guide (*Requests that meet*)
 places them, so the model logs the configuration of every cycle. The micro-BTB
-hit takes ``CTRL.UBTB_EN`` of the lookup cycle and each micro-BTB write that of
-its FTQ write. The TAGE metadata of a slot takes ``CTRL.TAGE_EN`` as it stood
+hit takes ``CTRL.UBTB_EN`` of the lookup cycle and each micro-BTB write request
+that of its request cycle, which is the cycle of the FTQ write or of an
+overriding walk's decision. The TAGE metadata of a slot takes ``CTRL.TAGE_EN`` as it stood
 in s2, the direction of a conditional slot takes it as it stands in s3 (the
 cycle of the FTQ write), and the target of a return found in the BTB takes
 ``CTRL.RAS_EN`` as it stood in s2. A finalise write uses the values of its
 entry's FTQ write. Each virtual slot of a walk takes ``CTRL.TAGE_EN`` as it
 stands in the cycle after the slot's read, and slot 0 as its block's s2 took
-it. The micro-BTB is written when the final shape differs from the shape that
-s1 used, target included. A cached return in that shape takes the
-return-stack top while ``CTRL.RAS_EN`` is set in the lookup cycle, and its
-cached target otherwise.
+it.
+
+The model's micro-BTB entry holds a shape and a walk bit. The bit is set when
+the first two BTB slots of the snapshot from the block's start offset start a
+walk, whatever ``CTRL.VPC_EN`` holds. A write is requested when s1 missed,
+when the final shape differs from the shape that s1 used, target included, or
+when the walk bit differs from the one s1 read. A cached return in that shape
+takes the return-stack top while ``CTRL.RAS_EN`` is set in the lookup cycle,
+and its cached target otherwise. An overriding walk requests a write of the
+walked block's shape with the walk target and a set walk bit. The model holds
+each request and applies it, search for a hitting entry included, before the
+lookup two cycles after the request, so lookups in the request cycle and the
+next one see the entry as it was. A context flush drops a held request. A
+request in the clear cycle, and a second request in one cycle, are ``ubtb``
+mismatches. The summary counts the requests, those for the walk bit alone,
+those dropped by a flush, and the lookups of the same start PC one cycle
+after a request (of which those of a block that loops to itself) and two
+cycles after it.
 
 No net shows the cycle in which a block was in s2. The model therefore first
 forms the block with the values of the cycle after its lookup. When a bit
@@ -74,9 +89,9 @@ micro-BTB. Without a repeated lookup, a remainder is formed from the snapshot
 of the block before it.
 
 Snapshots are kept across repairs, because a block that reaches the FTQ in
-the cycle of a repair request is still written and still writes the
-micro-BTB. The model writes its micro-BTB only with an FTQ write, so a block
-squashed at s3 by a full FTQ writes nothing. A remainder block is always
+the cycle of a repair request is still written and still requests its
+micro-BTB write. The model requests micro-BTB writes only with an FTQ write or
+an overriding walk, so a block squashed at s3 by a full FTQ writes nothing. A remainder block is always
 written.
 
 The return stack has one entry array and two pointers. The front pointer
@@ -590,25 +605,48 @@ cycle, which the walk sees only from the next read on.
 
 The latency and same-cycle figures of the VPC tests come from this model.
 The decision cycle of a walk is the cycle of its FTQ write, or of its
-finalise write for an entry that waited, counted as the requirements'
-bound counts it: from the lookup cycle as 1 when slot 1 was read beside the
-lookup, and from the walk's start as 1 otherwise (a micro-BTB entry with
-another exit, or a wait behind an older walk). It is kept per winning slot
-and for a micro-BTB hit and miss.
-The summary also counts the slot reads that came later than the guide's
-schedule (slots 0 and 1 with the lookup, slot *k* *k*/2 cycles later).
+finalise write for an entry that waited, counted from its block's lookup
+as cycle 1, as the requirements' bound counts it. For a repeated block this
+is the repeated lookup. It is kept per winning slot and for a micro-BTB hit
+and miss, and apart for walks whose micro-BTB entry gave another exit with
+the walk bit set. The summary also counts the slot reads that came later
+than the guide's schedule (slots 0 and 1 with the lookup, slot *k* *k*/2
+cycles later).
 
 Prediction goes on behind a walk, and the model takes each FTQ write from
-the lookup that matches its own next PC and history. The model checks the decision
-cycle of every walk that wins against the guide's schedule from the walk's
-own start, which is the cycle of its first pair read after the lookup
-cycle. Slot *k* must be decided ceil((*k*\ +1)/2) cycles after the start
-when slot 1 was read beside the lookup in the cycle before it, and
-1 + ceil(*k*/2) cycles after it otherwise, which includes a walk that waited
-for an older walk and read slot 1 again. A later decision is a ``vpc``
-mismatch. Walks past ceil(*k*/2)+2 from their lookup are counted by cause: a
-wait for an older walk, an older walk's read in the lookup cycle, a training
-steal on the pair, a micro-BTB entry with another exit, or none of these.
+the lookup that matches its own next PC and history. Every walk that wins
+must have read slot 1 beside its lookup and, from slot 2 on, read slot 2 in
+the next cycle, and slot *k* must be decided by cycle ceil((*k*\ +1)/2)+2
+from the lookup. Anything else is a ``vpc`` mismatch. Walks past
+ceil(*k*/2)+2 from their lookup are still counted by cause (a start later
+than the cycle after the lookup, an older walk's read in the lookup cycle, a
+training steal on the pair, a micro-BTB entry with another exit, or none of
+these), so that a failing run names its cause.
+
+Walk bit and repeat
+~~~~~~~~~~~~~~~~~~~
+
+A lookup may walk when ``CTRL.VPC_EN`` is set in its cycle and the model's
+micro-BTB missed, gave a taken ``BrInd`` or ``BrICall`` exit, or hit with the
+walk bit set. A lookup also may walk as the repeat of an unannounced walk: it
+comes two cycles after a lookup with the same start PC, history and context
+that could not walk, and whose slots start a walk with ``CTRL.VPC_EN`` set in
+the cycle after it. No net shows the repeat flag, so the model infers it this
+way. The repeated remainder read of a block never may walk.
+
+A lookup that may walk must show slot 1 on lane 1 of ``vpc_lookup`` in its
+own cycle with its region, history and context, and ``vpc_active`` must be
+set in that cycle. A slot-1 read beside a lookup that may not walk, or
+without a lookup of its block, is a ``vpc`` mismatch. A lookup that a bank
+steal keeps from issuing is not checked. ``vpc_active`` is checked only in
+these lookup cycles, not in the cycles in which s1 holds such a block.
+
+A block whose slots start a walk must have been looked up as a block that
+may walk. When its lookup could not walk, or the block is a remainder, the
+unit repeats it from s1, so an FTQ write of it from that lookup is a ``vpc``
+mismatch. The summary counts the lookups that may walk, those on a set walk
+bit with another exit, the repeats, the walks decided from a repeat and
+those past the bound, and the blocks written without a repeat.
 
 Early FTQ write
 ~~~~~~~~~~~~~~~
@@ -891,16 +929,49 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
      - The dispatch branch jumps to one handler block, a conditional and an
        indirect jump to eight targets in a fixed cycle. The conditional goes
        its two ways in turn, so on every other visit the micro-BTB gives the
-       block the conditional's exit and the block reaches s2 during the
-       dispatch walk. A queued walk must start in the cycle after the older
-       walk decides, read slots 1 and 2 first, decide slot *k*
-       1 + ceil(*k*/2) cycles after its start and within ceil(*k*/2)+2
-       counted from its start, and no lookup may be issued behind it before
-       the older walk decides. The test needs 100 queued walks. Retirement
-       then pauses now and then, and a dispatch block must meet a full FTQ
-       at s3 and be looked up again before it is written.
-       The latency from the lookup is printed and checked as in
-       ``top_vpc_latency``.
+       block the conditional's exit with the walk bit set while the dispatch
+       walk runs. Every walk must start in the cycle after its block's
+       lookup and read slots 2 and 3 first. After the first 2,000
+       retirements no handler lookup may be issued while a walk is in
+       progress, and the test needs 100 handler lookups in the cycle after
+       an older walk's decision. Retirement then pauses now and then, and a
+       dispatch block must meet a full FTQ at s3 and be looked up again
+       before it is written. The latency from the lookup is printed and
+       checked as in ``top_vpc_latency``.
+   * - ``top_vpc_cond_exit``, ``top_vpc_cond_exit_heavy``
+     - A direct jump leads to a block of a conditional and an indirect jump
+       to eight targets in a fixed cycle, so no older walk holds it. The
+       conditional goes its two ways in turn, so the micro-BTB holds the
+       conditional as the exit, with the walk bit set, before every visit
+       that takes the indirect jump. The test prints, per winning slot, the
+       walks that started from such an entry and their worst decision cycle
+       from the lookup, and fails when a slot has none or one is past
+       ceil(*k*/2)+2. The latency of every walk is checked as in
+       ``top_vpc_latency``. The ``_heavy`` run adds a conditional that goes
+       its rare way at random in every target and sets ``TRAIN.STARVE`` to
+       1.
+   * - ``top_vpc_ubtb_write``
+     - A one-block loop of six passes, closed by a conditional back to its
+       own start, runs behind the first of eight handlers of a dispatch
+       branch. Its exit changes at its first and last pass, so the block
+       overrides to itself and is looked up before its write lands. The test
+       needs 20 lookups of a start PC in the cycle after its write request,
+       20 of them of a block that loops to itself, and 20 two cycles after
+       the request. It then sweeps ``CTRL.FLUSH`` with training idle over
+       the dispatch walks, as ``top_vpc_walk_flush`` does, until three clears
+       have met a held write (at most twelve sweeps), and fails when none
+       did. The model compares every s1 prediction and FTQ write on the way.
+   * - ``top_vpc_stale_bit``
+     - A block of a conditional and an indirect jump behind it. A selector
+       sends one pass in forty straight to the indirect jump, which teaches
+       the BTB the jump after the micro-BTB cached the block without it, and
+       the next visit falls through the conditional to the jump. Sixteen
+       rounds of 700 retirements each end in a ``CTRL.FLUSH``, which clears
+       both tables, so the bit can go stale again. The model checks each
+       repeat (no FTQ write from the first lookup, slot 1 read beside the
+       repeated lookup). The test needs four repeats and two walks decided
+       from a repeated lookup, fails on one past ceil(*k*/2)+2 from it, and
+       checks the latency of every walk as in ``top_vpc_latency``.
    * - ``top_vpc_wait``
      - The dispatch branch of ``top_vpc_walk_flush`` with each of its two
        targets twice in a row, so walks decide late and half of them
