@@ -571,7 +571,7 @@ package mbp_model_pkg;
     logic ubtb_walk[UbtbEntries];
     logic [UbtbIdxWidth-1:0] ubtb_rr;
     ubtb_request_t ubtb_requests[$];
-    ubtb_request_t ubtb_applied;
+    ubtb_request_t ubtb_applied[$];
     int unsigned stat_ubtb_requests;
     int unsigned stat_ubtb_walk_only;
     int unsigned stat_ubtb_discarded;
@@ -817,8 +817,7 @@ package mbp_model_pkg;
       end
       ubtb_rr = '0;
       ubtb_requests.delete();
-      ubtb_applied.cycle      = 0;
-      ubtb_applied.pc         = '1;
+      ubtb_applied.delete();
       stat_ubtb_requests      = 0;
       stat_ubtb_walk_only     = 0;
       stat_ubtb_discarded     = 0;
@@ -887,15 +886,14 @@ package mbp_model_pkg;
       end
       flush_clearing = 1'b0;
 
-      // Drop the held write and any write requested in the clear cycle
-      foreach (ubtb_requests[i]) begin
-        stat_ubtb_discarded++;
-        if (ubtb_requests[i].cycle == cycle)
-          report(ChkUbtb, $sformatf(
-                 "micro-BTB write for %h requested in the clear cycle of a context flush",
-                 ubtb_requests[i].pc
-                 ));
-      end
+      // Count the write whose apply cycle is the clear cycle, which the clear drops after its
+      // pointer advance. No write may be requested in the clear cycle.
+      foreach (ubtb_applied[i]) if (ubtb_applied[i].cycle + 1 == cycle) stat_ubtb_discarded++;
+      foreach (ubtb_requests[i])
+      report(ChkUbtb, $sformatf(
+             "micro-BTB write for %h requested in the clear cycle of a context flush",
+             ubtb_requests[i].pc
+             ));
       ubtb_requests.delete();
       foreach (ubtb_valid[i]) ubtb_valid[i] = 1'b0;
       quiet_since.delete();
@@ -938,19 +936,17 @@ package mbp_model_pkg;
         end
       end
 
-      // Count lookups that meet a write still on its way for the same start PC
-      foreach (ubtb_requests[i]) begin
-        if (ubtb_requests[i].pc == make_pc(req.region, req.start_offset)) begin
+      // Count lookups of a start PC one and two cycles after its write request
+      foreach (ubtb_applied[i]) begin
+        if (ubtb_applied[i].pc != make_pc(req.region, req.start_offset)) continue;
+        if (ubtb_applied[i].cycle + 1 == cycle) begin
           stat_ubtb_pending_hits[0]++;
-          if (ubtb_requests[i].shape.exit_kind == ExitTaken &&
-              ubtb_requests[i].shape.target == ubtb_requests[i].pc)
+          if (ubtb_applied[i].shape.exit_kind == ExitTaken &&
+              ubtb_applied[i].shape.target == ubtb_applied[i].pc)
             stat_ubtb_self_lookups++;
         end
+        if (ubtb_applied[i].cycle + 2 == cycle) stat_ubtb_pending_hits[1]++;
       end
-      if (ubtb_applied.pc == make_pc(
-              req.region, req.start_offset
-          ) && ubtb_applied.cycle + 2 == cycle)
-        stat_ubtb_pending_hits[1]++;
       return snap;
     endfunction
 
@@ -1172,15 +1168,16 @@ package mbp_model_pkg;
       stat_ubtb_requests++;
     endfunction
 
-    // Apply every write requested two or more cycles ago, which the unit applied in the
-    // cycle after its request, before this cycle's lookup
+    // Apply every write requested in an earlier cycle before this cycle's lookup. The unit
+    // applies it in the cycle after its request and bypasses it to the lookup of that cycle.
     function void ubtb_apply();
-      while (ubtb_requests.size() != 0 && ubtb_requests[0].cycle + 2 <= cycle) begin
+      while (ubtb_requests.size() != 0 && ubtb_requests[0].cycle < cycle) begin
         ubtb_request_t request;
         int            slot;
         request = ubtb_requests.pop_front();
-        ubtb_applied = request;
-        slot    = -1;
+        ubtb_applied.push_back(request);
+        if (ubtb_applied.size() > 2) void'(ubtb_applied.pop_front());
+        slot = -1;
         for (int i = 0; i < UbtbEntries; i++) begin
           if (ubtb_valid[i] && ubtb_pc[i] == request.pc) slot = i;
         end
@@ -1215,7 +1212,7 @@ package mbp_model_pkg;
                                   pc_t start_pc);
       if (!enabled[ChkVpc] || !cfg_at(snap.cycle + 1).vpc_en) return;
       if (!slots_start_walk(snap, start)) return;
-      if (snap.may_walk && !from_remainder && !snap.repeated) return;
+      if ((snap.may_walk || snap.walk_repeat) && !from_remainder && !snap.repeated) return;
       stat_unannounced_writes++;
       report(ChkVpc, $sformatf(
              "block %0d at %h: its slots start a walk that s1 did not announce (lookup in cycle %0d, micro-BTB %s, walk bit %0b%s), and it was written without a repeat",
@@ -1353,17 +1350,19 @@ package mbp_model_pkg;
     endfunction
 
     // A block may walk on a micro-BTB miss, a cached indirect exit, a set walk bit, or as the
-    // repeat of a block whose walk s1 did not announce two cycles before
+    // repeat of a block whose walk s1 did not announce two cycles before. A repeat is never
+    // repeated again, also when VPC_EN was clear at its s1.
     function void mark_may_walk(model_snap snap);
       blk_shape_t shape;
       shape            = snap.s1_shape;
       snap.walk_repeat = 1'b0;
       snap.may_walk    = 1'b0;
-      if (!cfg.vpc_en || snap.repeated) return;
+      if (snap.repeated) return;
       foreach (lookups[i]) begin
         model_snap s;
         s = lookups[i];
-        if (s.cycle + 2 == snap.cycle && !s.may_walk && s.req.region == snap.req.region &&
+        if (s.cycle + 2 == snap.cycle && !s.may_walk && !s.walk_repeat &&
+            s.req.region == snap.req.region &&
             s.req.start_offset == snap.req.start_offset && s.req.hist == snap.req.hist &&
             s.req.asid == snap.req.asid && s.req.priv == snap.req.priv &&
             cfg_at(
@@ -1373,6 +1372,7 @@ package mbp_model_pkg;
             ))
           snap.walk_repeat = 1'b1;
       end
+      if (!cfg.vpc_en) return;
       snap.may_walk = !snap.ubtb_hit || snap.ubtb_walk || snap.walk_repeat ||
           (shape.exit_kind == ExitTaken && shape.exit_branch &&
            shape.exit_type inside {BrInd, BrICall});

@@ -15,6 +15,7 @@ package mbp_model_vpc_pkg;
   typedef struct {
     longint unsigned cycle;
     region_t         region;
+    offset_t         offset;
     hist_ckpt_t      hist;
     asid_t           asid;
     priv_t           priv;
@@ -67,6 +68,7 @@ package mbp_model_vpc_pkg;
     longint unsigned                stat_repeat_lookups;
     longint unsigned                stat_repeat_walks;
     longint unsigned                stat_repeat_late;
+    longint unsigned                stat_repeat_late_first;
     longint unsigned                bit_walks                   [VpcSlots];
     longint unsigned                bit_worst                   [VpcSlots];
     longint unsigned                steal_cycles                [       $];
@@ -115,6 +117,7 @@ package mbp_model_vpc_pkg;
       stat_repeat_lookups         = 0;
       stat_repeat_walks           = 0;
       stat_repeat_late            = 0;
+      stat_repeat_late_first      = 0;
       stat_walk_blocks            = 0;
       stat_overrides              = 0;
       stat_fallbacks              = 0;
@@ -176,6 +179,7 @@ package mbp_model_vpc_pkg;
         end
         r.cycle  = cycle;
         r.region = read.region;
+        r.offset = read.offset;
         r.hist   = read.hist;
         r.asid   = read.asid;
         r.priv   = read.priv;
@@ -188,17 +192,20 @@ package mbp_model_vpc_pkg;
     // A block that may walk reads slot 1 on lane 1 beside its lookup with vpc_active set, and
     // no other lookup does. A lookup refused by a steal is not checked.
     function void check_slot1(model_snap snap, bit refused, logic active);
-      bit beside;
-      bit other;
+      bit      beside;
+      bit      other;
+      offset_t offset;
+      offset_t want;
       if (!enabled[ChkVpc]) return;
       beside = 1'b0;
       other  = 1'b0;
       foreach (reads[i]) begin
         if (reads[i].cycle != cycle || reads[i].slot != 1) continue;
         if (snap != null && reads[i].region == snap.req.region && reads[i].hist == snap.req.hist &&
-            reads[i].asid == snap.req.asid && reads[i].priv == snap.req.priv)
+            reads[i].asid == snap.req.asid && reads[i].priv == snap.req.priv) begin
           beside = 1'b1;
-        else other = 1'b1;
+          offset = reads[i].offset;
+        end else other = 1'b1;
       end
       if (snap != null) snap.slot1_read = beside;
       if (refused) return;
@@ -218,6 +225,17 @@ package mbp_model_vpc_pkg;
                  snap.ubtb_hit ? "hit" : "miss",
                  snap.ubtb_walk,
                  snap.walk_repeat ? ", repeat" : ""
+                 ));
+        want = (snap.ubtb_hit && snap.s1_shape.exit_kind == ExitTaken) ?
+            snap.s1_shape.exit_offset : '0;
+        if (beside && offset != want)
+          report(ChkVpc, $sformatf(
+                 "slot-1 read beside the lookup of %h has offset %0d, expected %0d",
+                 make_pc(
+                     snap.req.region, snap.req.start_offset
+                 ),
+                 offset,
+                 want
                  ));
         if (active !== 1'b1)
           report(ChkVpc, $sformatf(
@@ -453,6 +471,12 @@ package mbp_model_vpc_pkg;
       longint unsigned observed;
       longint unsigned late;
       if (!vpc_on_at_start()) return;
+
+      // A repeat taken with VPC_EN clear at s1 starts no walk and keeps the target of s2
+      if (!finalising && snap.walk_repeat && !snap.may_walk) begin
+        r.block.target = provisional_target(snap, e, r.block.start_pc);
+        return;
+      end
       meta           = '0;
       meta.valid     = 1'b1;
       missing_reads  = "";
@@ -670,6 +694,7 @@ package mbp_model_vpc_pkg;
       if (snap.walk_repeat) begin
         stat_repeat_walks++;
         if (from_lookup > bound) stat_repeat_late++;
+        if (from_lookup + 2 > bound) stat_repeat_late_first++;
       end
 
       expected = longint'(snap.cycle) + (want.win_slot + 2) / 2 + 1;
@@ -1308,9 +1333,9 @@ package mbp_model_vpc_pkg;
           "model: vpc: %0d new targets of training walks ended by a reset before their decision",
           stat_reset_targets);
       $display(
-          "model: vpc: %0d lookups that may walk, %0d of them on a set walk bit with another exit, %0d repeats of an unannounced walk (%0d walks decided from them, %0d past the bound), %0d blocks written without the repeat",
+          "model: vpc: %0d lookups that may walk, %0d of them on a set walk bit with another exit, %0d repeats of an unannounced walk (%0d walks decided from them, %0d past the bound from the repeated lookup and %0d from the first one), %0d blocks written without the repeat",
           stat_may_walk_lookups, stat_walk_bit_lookups, stat_repeat_lookups, stat_repeat_walks,
-          stat_repeat_late, stat_unannounced_writes);
+          stat_repeat_late, stat_repeat_late_first, stat_unannounced_writes);
       $display("model: vpc: %0d writes in the cycle a walk read the same row", stat_same_cycle);
       $display("model: vpc: %0d slot reads seen on vpc_lookup, %0d later than the guide's schedule",
                stat_observed_reads, stat_late_reads);
