@@ -45,9 +45,9 @@ task automatic test_vpc_cond_exit();
   vpc_figures();
 endtask
 
-// A one-block loop that overrides itself and is looked up again before its write lands,
-// lookups of a start PC one and two cycles after its write request, and context flushes
-// whose clear cycle is the apply cycle of a held write
+// A one-block loop that overrides itself and is looked up again in the apply cycle of its
+// write, lookups of a start PC one and two cycles after its write request, and context
+// flushes whose clear cycle is the apply cycle of a held write
 task automatic test_vpc_ubtb_write();
   mbp_model_vpc_pkg::mbp_model_vpc m;
   int least;
@@ -87,7 +87,7 @@ task automatic test_vpc_ubtb_write();
              ));
   if (m.stat_ubtb_self_lookups < least)
     tb_error($sformatf(
-             "ubtb_write: only %0d lookups of a block that loops to itself before its write landed",
+             "ubtb_write: only %0d lookups of a block that loops to itself in the apply cycle of its write",
              m.stat_ubtb_self_lookups
              ));
   if (m.stat_ubtb_discarded == 0)
@@ -124,8 +124,9 @@ task automatic test_vpc_stale_bit();
 
   // Require repeats and walks that decided from them
   $display(
-      "vpc_stale_bit: %0d repeats of an unannounced walk, %0d walks decided from them, %0d past the bound, %0d blocks written without the repeat",
-      m.stat_repeat_lookups, m.stat_repeat_walks, m.stat_repeat_late, m.stat_unannounced_writes);
+      "vpc_stale_bit: %0d repeats of an unannounced walk, %0d walks decided from them, %0d past the bound from the repeated lookup and %0d from the first lookup, %0d blocks written without the repeat",
+      m.stat_repeat_lookups, m.stat_repeat_walks, m.stat_repeat_late, m.stat_repeat_late_first,
+      m.stat_unannounced_writes);
   if (m.stat_repeat_lookups < rounds / 4)
     tb_error($sformatf(
              "vpc_stale_bit: only %0d repeats in %0d rounds", m.stat_repeat_lookups, rounds));

@@ -518,8 +518,9 @@ module tb_top;
 
   // Every walk starts in the cycle after its block's lookup and reads slots 2 and 3 first.
   // A handler block, whose micro-BTB entry has the walk bit set, is held in s1 while a walk
-  // is in progress, so after warm-up none is looked up then, and it is looked up in the
-  // cycle after the older walk's decision.
+  // is in progress, which includes the cycle in which it decides or ends at s3. After
+  // warm-up none is looked up then, and it is looked up in the cycle after the older walk's
+  // last cycle.
   function automatic void follow_walk_queue(input longint now);
     region_t handler_region;
     logic    busy;
@@ -562,6 +563,10 @@ module tb_top;
       end
     end
 
+    // Note a walk in progress before this cycle's decision or end
+    busy = 1'b0;
+    foreach (walks_open[i]) if (walks_open[i].start_at >= 0) busy = 1'b1;
+
     // A decision closes the oldest started walk
     decided_last = queue_decided_at == now - 1;
     if (dut.vpc_result.valid) begin
@@ -582,11 +587,13 @@ module tb_top;
       if (!dut.ftq_enq_ready) begin
         walks_full++;
         walks_open.delete(i);
+        queue_decided_at = now;
       end else if (dut.ftq_enq.valid &&
                    walks_open[i].region == region_t'(dut.ftq_enq.block.start_pc >> OffsetWidth) &&
                    !dut.ftq_enq.meta.vpc.valid && dut.u_model_check.ftq_enq_wait !== 1'b1) begin
         walks_dropped++;
         walks_open.delete(i);
+        queue_decided_at = now;
       end
       break;
     end
@@ -594,8 +601,6 @@ module tb_top;
     // A handler lookup during a walk, or held behind one
     if (dut.lookup.valid) begin
       walk_t x;
-      busy = 1'b0;
-      foreach (walks_open[i]) if (walks_open[i].start_at >= 0) busy = 1'b1;
       if (dut.lookup.region == handler_region) begin
         if (busy && u_backend.retire_next > 2000) begin
           queue_busy_lookups++;
