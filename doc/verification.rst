@@ -59,15 +59,17 @@ when the final shape differs from the shape that s1 used, target included, or
 when the walk bit differs from the one s1 read. A cached return in that shape
 takes the return-stack top while ``CTRL.RAS_EN`` is set in the lookup cycle,
 and its cached target otherwise. An overriding walk requests a write of the
-walked block's shape with the walk target and a set walk bit. The model holds
-each request and applies it, search for a hitting entry included, before the
-lookup two cycles after the request, so lookups in the request cycle and the
-next one see the entry as it was. A context flush drops a held request. A
+walked block's shape with the walk target and a set walk bit. The unit holds
+each request for one cycle and bypasses it to the lookup of that cycle, so
+the model applies it, search for a hitting entry and pointer advance
+included, before the first lookup after the request cycle. A lookup in the
+request cycle sees the entry as it was. The clear of a context flush then
+drops a write requested in the cycle before it, after its pointer advance. A
 request in the clear cycle, and a second request in one cycle, are ``ubtb``
 mismatches. The summary counts the requests, those for the walk bit alone,
-those dropped by a flush, and the lookups of the same start PC one cycle
-after a request (of which those of a block that loops to itself) and two
-cycles after it.
+the writes that a clear dropped, and the lookups of the same start PC one
+cycle after a request (of which those of a block that loops to itself) and
+two cycles after it.
 
 No net shows the cycle in which a block was in s2. The model therefore first
 forms the block with the values of the cycle after its lookup. When a bit
@@ -636,7 +638,8 @@ way. The repeated remainder read of a block never may walk.
 
 A lookup that may walk must show slot 1 on lane 1 of ``vpc_lookup`` in its
 own cycle with its region, history and context, and ``vpc_active`` must be
-set in that cycle. A slot-1 read beside a lookup that may not walk, or
+set in that cycle. The read's offset must be the exit offset of the
+micro-BTB shape when the hit gives a taken exit, and zero otherwise. A slot-1 read beside a lookup that may not walk, or
 without a lookup of its block, is a ``vpc`` mismatch. A lookup that a bank
 steal keeps from issuing is not checked. ``vpc_active`` is checked only in
 these lookup cycles, not in the cycles in which s1 holds such a block.
@@ -933,8 +936,9 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
        walk runs. Every walk must start in the cycle after its block's
        lookup and read slots 2 and 3 first. After the first 2,000
        retirements no handler lookup may be issued while a walk is in
-       progress, and the test needs 100 handler lookups in the cycle after
-       an older walk's decision. Retirement then pauses now and then, and a
+       progress, which includes the cycle in which it decides or ends at s3,
+       and the test needs 100 handler lookups in the cycle after an older
+       walk's last cycle. Retirement then pauses now and then, and a
        dispatch block must meet a full FTQ at s3 and be looked up again
        before it is written. The latency from the lookup is printed and
        checked as in ``top_vpc_latency``.
@@ -954,13 +958,17 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
      - A one-block loop of six passes, closed by a conditional back to its
        own start, runs behind the first of eight handlers of a dispatch
        branch. Its exit changes at its first and last pass, so the block
-       overrides to itself and is looked up before its write lands. The test
-       needs 20 lookups of a start PC in the cycle after its write request,
-       20 of them of a block that loops to itself, and 20 two cycles after
-       the request. It then sweeps ``CTRL.FLUSH`` with training idle over
-       the dispatch walks, as ``top_vpc_walk_flush`` does, until three clears
-       have met a held write (at most twelve sweeps), and fails when none
-       did. The model compares every s1 prediction and FTQ write on the way.
+       overrides to itself and is looked up in the apply cycle of its write,
+       which the bypass must give it. The test needs 20 lookups of a start
+       PC in the cycle after its write request, 20 of them of a block that
+       loops to itself, and 20 two cycles after the request. It then sweeps
+       ``CTRL.FLUSH`` with training idle over the dispatch walks, as
+       ``top_vpc_walk_flush`` does, until three clears have fallen in the
+       apply cycle of a write (at most twelve sweeps), and fails when none
+       did. The model compares every s1 prediction and FTQ write on the way,
+       so a write that survives the clear shows as a mismatch when its start
+       PC is looked up. The program uses fewer than 64 entries, so the
+       pointer advance of a dropped write is not exercised.
    * - ``top_vpc_stale_bit``
      - A block of a conditional and an indirect jump behind it. A selector
        sends one pass in forty straight to the indirect jump, which teaches
