@@ -578,6 +578,7 @@ package mbp_model_pkg;
     int unsigned stat_ubtb_pending_hits[2];
     int unsigned stat_unannounced_writes;
     int unsigned stat_ubtb_self_lookups;
+    longint unsigned restart_seen;
     logic [JrsCtrWidth-1:0] jrs[JrsEntries];
     logic [BltAvgWidth-1:0] blt[BltEntries];
 
@@ -824,6 +825,7 @@ package mbp_model_pkg;
       stat_ubtb_pending_hits  = '{0, 0};
       stat_unannounced_writes = 0;
       stat_ubtb_self_lookups  = 0;
+      restart_seen            = 0;
       foreach (jrs[i]) jrs[i] = '0;
       foreach (blt[i]) blt[i] = '0;
       spec_hist.clear();
@@ -1350,19 +1352,24 @@ package mbp_model_pkg;
     endfunction
 
     // A block may walk on a micro-BTB miss, a cached indirect exit, a set walk bit, or as the
-    // repeat of a block whose walk s1 did not announce two cycles before. A repeat is never
-    // repeated again, also when VPC_EN was clear at its s1.
+    // repeat of a block whose walk s1 did not announce. The repeat is the next lookup after
+    // that block's own and the one behind it, two or more cycles later because s1 holds it
+    // behind a walk, with no restart between. A repeat is never repeated again, also when
+    // VPC_EN was clear at its s1.
     function void mark_may_walk(model_snap snap);
       blk_shape_t shape;
+      int         last;
       shape            = snap.s1_shape;
       snap.walk_repeat = 1'b0;
       snap.may_walk    = 1'b0;
       if (snap.repeated) return;
-      foreach (lookups[i]) begin
+      last = lookups.size() - 1;
+      for (int i = last; i >= 0 && i >= last - 1; i--) begin
         model_snap s;
         s = lookups[i];
-        if (s.cycle + 2 == snap.cycle && !s.may_walk && !s.walk_repeat &&
-            s.req.region == snap.req.region &&
+        if (i != last && lookups[last].cycle != s.cycle + 1) break;
+        if (s.cycle + 2 <= snap.cycle && restart_seen <= s.cycle && !s.may_walk &&
+            !s.walk_repeat && s.req.region == snap.req.region &&
             s.req.start_offset == snap.req.start_offset && s.req.hist == snap.req.hist &&
             s.req.asid == snap.req.asid && s.req.priv == snap.req.priv &&
             cfg_at(
@@ -2119,6 +2126,7 @@ package mbp_model_pkg;
 
     function void on_restart(restart_t seen);
       model_restart want;
+      restart_seen = cycle;
       if (restarts.size() == 0) begin
         // The walk's end may restart at the held redirect or the reset vector
         if ((held_valid && seen.pc == held.pc) || (enq_ptr == 0 && seen.pc == next_pc)) begin
