@@ -586,9 +586,10 @@ outcome is fixed as follows.
      - A write requested in cycle *w* (at s3, or in the decision cycle of an
        overriding walk) is not seen by a lookup in cycle *w* and is seen by
        every lookup from cycle *w* + 1 on. It is applied in cycle *w* + 1,
-       search for a hitting entry included, and a lookup in that cycle sees
-       the micro-BTB as the write leaves it (microarchitecture guide,
-       *Micro-BTB*).
+       search for a hitting entry included. A lookup of another start PC in
+       that cycle sees the table before the write, so an entry that the
+       write replaces through the round-robin pointer still hits in cycle
+       *w* + 1 (microarchitecture guide, *Micro-BTB*).
    * - Two micro-BTB writes for one start PC in consecutive cycles
      - The second finds the entry that the first took and overwrites it.
    * - Micro-BTB write and context flush

@@ -189,12 +189,13 @@ micro-BTB compares the held start PC with every valid tag: a hitting entry is
 overwritten in place, otherwise the lowest invalid entry is taken, otherwise
 the entry named by a 6-bit round-robin pointer, which then advances. The
 entry holds the new contents from the cycle after the apply cycle. An s1
-lookup in the apply cycle sees the micro-BTB as the write leaves it: a lookup
-whose start PC equals the held one takes the held shape and walk bit, and a
-lookup of the start PC whose entry the write replaces through the pointer
-misses. A write requested in cycle *w* is therefore seen by every s1 lookup
-from cycle *w* + 1 on, and a lookup in cycle *w* sees the micro-BTB as it
-was before.
+lookup in the apply cycle whose start PC equals the held one takes the held
+shape and walk bit. Every other lookup in the apply cycle sees the table
+before the write, so a lookup of the start PC whose entry the write replaces
+through the pointer still hits that entry in the apply cycle, and misses from
+the next cycle on. A write requested in cycle *w* is therefore seen by every
+s1 lookup of its start PC from cycle *w* + 1 on, and a lookup in cycle *w*
+sees the micro-BTB as it was before.
 
 At most one write is requested per cycle, because an overriding walk squashes
 the block in s3 in its decision cycle, so one register is enough. The search
@@ -1911,8 +1912,10 @@ Deviations from the plan
        lookup in that cycle takes the held write
      - Searching for a hitting entry in the decision cycle of an overriding
        walk missed the 2.5 ns clock in synthesis (``make synth-mbp_top``).
-       The bypass keeps every lookup as it was with the write in the request
-       cycle.
+       The bypass gives every lookup of the written start PC what a write in
+       the request cycle gave. An entry that the write replaces through the
+       pointer hits for one cycle longer, because killing that hit would put
+       the search back on the lookup path.
    * - s1 goes on during a VPC prediction walk, and the walk overrides at
        its decision only when its target differs from the one the younger
        blocks followed

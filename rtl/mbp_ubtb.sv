@@ -46,7 +46,6 @@ module mbp_ubtb
   logic                          table_walk;
   blk_shape_t                    table_shape;
   logic                          pend_hit;
-  logic                          victim_hit;
 
   // Match the start PC
   always_comb begin
@@ -92,14 +91,14 @@ module mbp_ubtb
     if (!pend_valid_q || flush_i) write_sel = '0;
   end
 
-  // Show the lookup the table as the pending write leaves it
-  assign table_hit  = |lookup_match;
-  assign pend_hit   = pend_valid_q && (pend_pc_q == lookup_pc_i);
-  assign victim_hit = use_victim && lookup_match[victim_q];
+  // Bypass the pending write to a lookup of its start PC. An entry that the write replaces through
+  // the pointer still hits in the apply cycle, which keeps the search off the lookup path.
+  assign table_hit = |lookup_match;
+  assign pend_hit  = pend_valid_q && (pend_pc_q == lookup_pc_i);
 
-  assign hit_o      = pend_hit || (table_hit && !victim_hit);
-  assign shape_o    = pend_hit ? pend_shape_q : table_shape;
-  assign walk_o     = pend_hit ? pend_walk_q : table_walk;
+  assign hit_o     = pend_hit || table_hit;
+  assign shape_o   = pend_hit ? pend_shape_q : table_shape;
+  assign walk_o    = pend_hit ? pend_walk_q : table_walk;
 
   // Update valid bits and the victim pointer
   always_comb begin
