@@ -888,14 +888,19 @@ package mbp_model_pkg;
       end
       flush_clearing = 1'b0;
 
-      // Count the write whose apply cycle is the clear cycle, which the clear drops after its
-      // pointer advance. No write may be requested in the clear cycle.
-      foreach (ubtb_applied[i]) if (ubtb_applied[i].cycle + 1 == cycle) stat_ubtb_discarded++;
-      foreach (ubtb_requests[i])
-      report(ChkUbtb, $sformatf(
-             "micro-BTB write for %h requested in the clear cycle of a context flush",
-             ubtb_requests[i].pc
-             ));
+      // Drop the write whose apply cycle is the clear cycle, keeping the pointer advance of
+      // its search. No write may be requested in the clear cycle.
+      foreach (ubtb_requests[i]) begin
+        if (ubtb_requests[i].cycle == cycle) begin
+          report(ChkUbtb, $sformatf(
+                 "micro-BTB write for %h requested in the clear cycle of a context flush",
+                 ubtb_requests[i].pc
+                 ));
+          continue;
+        end
+        stat_ubtb_discarded++;
+        if (ubtb_pointer_search(ubtb_requests[i].pc)) ubtb_rr = ubtb_rr + 1'b1;
+      end
       ubtb_requests.delete();
       foreach (ubtb_valid[i]) ubtb_valid[i] = 1'b0;
       quiet_since.delete();
@@ -936,18 +941,29 @@ package mbp_model_pkg;
             snap.s1_shape  = ubtb_shape[i];
           end
         end
-      end
 
-      // Count lookups of a start PC one and two cycles after its write request
-      foreach (ubtb_applied[i]) begin
-        if (ubtb_applied[i].pc != make_pc(req.region, req.start_offset)) continue;
-        if (ubtb_applied[i].cycle + 1 == cycle) begin
+        // Take the held write of the same start PC in its apply cycle
+        foreach (ubtb_requests[i]) begin
+          if (ubtb_requests[i].cycle + 1 != cycle || ubtb_requests[i].pc != make_pc(
+                  req.region, req.start_offset
+              ))
+            continue;
+          snap.ubtb_hit  = 1'b1;
+          snap.ubtb_walk = ubtb_requests[i].walk;
+          snap.s1_shape  = ubtb_requests[i].shape;
           stat_ubtb_pending_hits[0]++;
-          if (ubtb_applied[i].shape.exit_kind == ExitTaken &&
-              ubtb_applied[i].shape.target == ubtb_applied[i].pc)
+          if (ubtb_requests[i].shape.exit_kind == ExitTaken &&
+              ubtb_requests[i].shape.target == ubtb_requests[i].pc)
             stat_ubtb_self_lookups++;
         end
-        if (ubtb_applied[i].cycle + 2 == cycle) stat_ubtb_pending_hits[1]++;
+      end
+
+      // Count lookups of a start PC two cycles after its write request
+      foreach (ubtb_applied[i]) begin
+        if (ubtb_applied[i].pc == make_pc(
+                req.region, req.start_offset
+            ) && ubtb_applied[i].cycle + 2 == cycle)
+          stat_ubtb_pending_hits[1]++;
       end
       return snap;
     endfunction
@@ -1170,10 +1186,11 @@ package mbp_model_pkg;
       stat_ubtb_requests++;
     endfunction
 
-    // Apply every write requested in an earlier cycle before this cycle's lookup. The unit
-    // applies it in the cycle after its request and bypasses it to the lookup of that cycle.
+    // Apply every write requested two or more cycles ago before this cycle's lookup. The unit
+    // applies a write in the cycle after its request, and the table holds it from the cycle
+    // after that. The lookup of the apply cycle takes the held write only for its own start PC.
     function void ubtb_apply();
-      while (ubtb_requests.size() != 0 && ubtb_requests[0].cycle < cycle) begin
+      while (ubtb_requests.size() != 0 && ubtb_requests[0].cycle + 2 <= cycle) begin
         ubtb_request_t request;
         int            slot;
         request = ubtb_requests.pop_front();
@@ -1225,6 +1242,12 @@ package mbp_model_pkg;
              snap.ubtb_walk,
              (from_remainder || snap.repeated) ? ", remainder" : ""
              ));
+    endfunction
+
+    // A write of this start PC would take the entry named by the round-robin pointer
+    function bit ubtb_pointer_search(pc_t pc);
+      foreach (ubtb_valid[i]) if (!ubtb_valid[i] || ubtb_pc[i] == pc) return 1'b0;
+      return 1'b1;
     endfunction
 
     // The first two BTB slots from the start offset start a walk
