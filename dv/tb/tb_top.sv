@@ -535,8 +535,10 @@ module tb_top;
       return;
     end
 
-    // The first pair read after the lookup cycle starts the walk
-    if (dut.vpc_lookup.valid != '0) begin
+    // The first pair read after the lookup cycle starts the walk. A slot-1 read alone belongs
+    // to a lookup of the same cycle, such as the repeat of a block.
+    if (dut.vpc_lookup.valid != '0 && !(dut.vpc_lookup.valid == 2'b10 &&
+                                        dut.vpc_lookup.slot[1] == 1)) begin
       foreach (walks_open[i]) begin
         if (walks_open[i].region != dut.vpc_lookup.region || walks_open[i].start_at >= 0 ||
             walks_open[i].lookup_at == now)
@@ -609,6 +611,11 @@ module tb_top;
         end
         if (decided_last) queue_held++;
       end
+
+      // A later lookup of the same block, such as its repeat, replaces one that never walked
+      for (int i = walks_open.size() - 1; i >= 0; i--)
+      if (walks_open[i].region == dut.lookup.region && walks_open[i].start_at < 0)
+        walks_open.delete(i);
       x.region = dut.lookup.region;
       x.lookup_at = now;
       x.start_at = -1;
