@@ -59,14 +59,17 @@ when the final shape differs from the shape that s1 used, target included, or
 when the walk bit differs from the one s1 read. A cached return in that shape
 takes the return-stack top while ``CTRL.RAS_EN`` is set in the lookup cycle,
 and its cached target otherwise. An overriding walk requests a write of the
-walked block's shape with the walk target and a set walk bit. The unit holds
-each request for one cycle and bypasses it to the lookup of that cycle, so
-the model applies it, search for a hitting entry and pointer advance
-included, before the first lookup after the request cycle. A lookup in the
-request cycle sees the entry as it was. The clear of a context flush then
-drops a write requested in the cycle before it, after its pointer advance. A
-request in the clear cycle, and a second request in one cycle, are ``ubtb``
-mismatches. The summary counts the requests, those for the walk bit alone,
+walked block's shape with the walk target and a set walk bit. The model holds
+each request for one cycle, as the unit does, and applies it, search for a
+hitting entry and pointer advance included, before the lookup two cycles
+after the request. A lookup in the cycle after the request takes the held
+shape and walk bit when its start PC is the held one, and sees the table as
+it was otherwise, so an entry that the write replaces through the pointer
+still hits then. A lookup in the request cycle sees the table as it was. A
+context flush drops a write requested in the cycle before its clear cycle,
+and the pointer advances when that write's search, made on the table before
+the clear, would have taken the pointer's entry. A request in the clear
+cycle, and a second request in one cycle, are ``ubtb`` mismatches. The summary counts the requests, those for the walk bit alone,
 the writes that a clear dropped, and the lookups of the same start PC one
 cycle after a request (of which those of a block that loops to itself) and
 two cycles after it.
