@@ -633,11 +633,15 @@ Walk bit and repeat
 
 A lookup may walk when ``CTRL.VPC_EN`` is set in its cycle and the model's
 micro-BTB missed, gave a taken ``BrInd`` or ``BrICall`` exit, or hit with the
-walk bit set. A lookup also may walk as the repeat of an unannounced walk: it
-comes two cycles after a lookup with the same start PC, history and context
-that could not walk, and whose slots start a walk with ``CTRL.VPC_EN`` set in
-the cycle after it. No net shows the repeat flag, so the model infers it this
-way. The repeated remainder read of a block never may walk.
+walk bit set. A lookup also may walk as the repeat of an unannounced walk.
+The repeat has the start PC, history and context of a lookup that could not
+walk and whose slots start a walk with ``CTRL.VPC_EN`` set in the cycle after
+it. It is the next lookup after that one and the one behind it, two or more
+cycles later, because s1 holds the repeat behind a walk in progress, and no
+restart comes between. No net shows the repeat flag, so the model infers it
+this way. A repeat is never repeated again, and one that s1 took with
+``CTRL.VPC_EN`` clear starts no walk and keeps the target of s2. The repeated
+remainder read of a block never may walk.
 
 A lookup that may walk must show slot 1 on lane 1 of ``vpc_lookup`` in its
 own cycle with its region, history and context, and ``vpc_active`` must be
