@@ -982,7 +982,9 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
        the BTB the jump after the micro-BTB cached the block without it, and
        the next visit falls through the conditional to the jump. Sixteen
        rounds of 700 retirements each end in a ``CTRL.FLUSH``, which clears
-       both tables, so the bit can go stale again. The model checks each
+       both tables, so the bit can go stale again. Retirement stops until
+       training is idle and a redirect restarts prediction before each
+       flush, so the flush clears at once and meets no restart. The model checks each
        repeat (no FTQ write from the first lookup, slot 1 read beside the
        repeated lookup). The test needs four repeats and two walks decided
        from a repeated lookup, fails on one past ceil(*k*/2)+2 from it, and

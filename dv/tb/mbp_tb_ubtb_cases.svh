@@ -113,8 +113,14 @@ task automatic test_vpc_stale_bit();
            rounds);
   for (int round = 0; round < rounds; round++) begin
     run_until(u_backend.retire_next + 700, 100000);
+
+    // Flush with training idle and after the redirect's restart, so no restart meets the hold
+    wait_training_idle();
+    repeat (10) @(posedge clk_i);
     apb_write(RegCtrl, 32'h0000_011f);
     repeat (20) @(posedge clk_i);
+    u_backend.retire_enable = 1'b1;
+    u_backend.last_retire_cycle = cycle;
     $display("vpc_stale_bit: round %0d done in cycle %0d, %0d repeats, %0d walks from them", round,
              cycle, m.stat_repeat_lookups, m.stat_repeat_walks);
   end
