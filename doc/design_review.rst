@@ -720,3 +720,108 @@ and two are faults left as known issues.
      - low
      - The guide limits the rule to tags that training writes.
      - ``train_unit`` (tag uniqueness)
+
+Sixth review
+------------
+
+The sixth review read the requirements and the two guides with the
+registered micro-BTB write, the micro-BTB walk bit and the repeat of a block
+whose walk s1 did not expect, and worked cases through them before the RTL
+was written. Each finding was settled in the guides first. One rule changed
+after synthesis, and the last row gives it. Every test named in the last
+column passed on the RTL of this change, except the two known failures of
+R6-7.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 6 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R6-1
+     - A one-block loop that overrides to itself was looked up again before
+       its write landed, so every loop instance cost one more s3 override.
+     - high
+     - The held write is bypassed to a lookup of its start PC in the apply
+       cycle, so every lookup from the cycle after the request sees it.
+     - ``top_vpc_ubtb_write`` (a one-block loop looked up in the apply
+       cycle)
+   * - R6-2
+     - A ``CTRL.VPC_EN`` change between a repeat and the repeated lookup
+       could repeat a block twice or start a walk without the slot-1 read.
+     - medium
+     - A block that s1 took with the repeat flag is never repeated again. If
+       ``CTRL.VPC_EN`` was clear at that lookup, it starts no walk.
+     - Assertions ``RepeatTwice`` and ``StartAfterS1Read`` in every test,
+       ``fetch_gen_unit_random`` (``CTRL.VPC_EN`` changes with restarts).
+       The exact sequence of the case has no directed test.
+   * - R6-3
+     - The repeat flag had no reset value and no exact clear rule.
+     - low
+     - The flag resets to 0, is set only by a repeat and is cleared at the
+       end of the cycle in which s1 issues its lookup or another next-PC
+       source loads s1.
+     - ``fetch_gen_unit_random`` (random start state)
+   * - R6-4
+     - The round-robin pointer was not defined for a write dropped in the
+       clear cycle of a context flush.
+     - low
+     - The pointer advance of the dropped write is kept and the clear does
+       not move the pointer, as if the write had landed before the clear.
+     - ``top_vpc_ubtb_write`` (flushes whose clear cycle is the apply cycle
+       of a held write)
+   * - R6-5
+     - The end of a walk that s3 ends without a decision was not defined
+       for the hold of a younger block in s1.
+     - medium
+     - None in the RTL. The guides state that such a walk is in progress
+       through its s3 cycle, issues and discards that cycle's read, and
+       releases the held block in the next cycle.
+     - ``top_vpc_cond_exit``
+   * - R6-6
+     - The latency bound holds for a repeated block only from its repeated
+       lookup.
+     - medium
+     - None. The guide says from which lookup the bound is counted, and the
+       known-issues list keeps the walks of repeated blocks, which are late
+       counted from their first lookup.
+     - ``top_vpc_stale_bit`` (walks of repeated blocks against both
+       lookups)
+   * - R6-7
+     - A block with a set walk bit and a cached conditional exit is held in
+       s1 behind an older walk, which costs bubbles outside dispatch blocks.
+     - low
+     - None in the RTL. The guide names these blocks in its bubble
+       statement.
+     - ``top_vpc_cond_exit``, ``top_dispatch_bubbles_*`` (bubble figures,
+       known failures against the target of no bubble)
+   * - R6-8
+     - The events of a repeated remainder block were not stated.
+     - low
+     - The first block counts ``remainder`` and the repeat adds
+       ``s2_override``.
+     - No directed test, a change of text
+   * - R6-9
+     - The offset of a slot-1 read beside a lookup was not defined when the
+       cached shape has no taken exit.
+     - low
+     - It is the cached exit offset when the hit gives a taken exit and zero
+       otherwise, in the guide and the RTL.
+     - Top-level tests that compare ``vpc_lookup`` with the model
+   * - R6-10
+     - s3 compared with the stale shape of a one-block loop, so the entry
+       could keep a target that the last walk had replaced.
+     - low
+     - Removed by the bypass of R6-1.
+     - ``top_vpc_ubtb_write``
+   * - R6-11
+     - Killing the hit of an entry that the write replaces through the
+       pointer in the apply cycle put the write search on the lookup path
+       (``make synth-mbp_fetch_gen``).
+     - low
+     - Such an entry still hits in the apply cycle and misses from the next
+       cycle on. The guides say so.
+     - ``top_random_1`` (a full micro-BTB)
