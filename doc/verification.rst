@@ -42,15 +42,15 @@ at least two cycles old, and compares it with the written block.
 
 The enable bits are read where the interface guide (*Requests that meet*)
 places them, so the model logs the configuration of every cycle. The micro-BTB
-hit takes ``CTRL.UBTB_EN`` of the lookup cycle and each micro-BTB write request
-that of its request cycle, which is the cycle of the FTQ write or of an
-overriding walk's decision. The TAGE metadata of a slot takes ``CTRL.TAGE_EN`` as it stood
-in s2, the direction of a conditional slot takes it as it stands in s3 (the
-cycle of the FTQ write), and the target of a return found in the BTB takes
-``CTRL.RAS_EN`` as it stood in s2. A finalise write uses the values of its
-entry's FTQ write. Each virtual slot of a walk takes ``CTRL.TAGE_EN`` as it
-stands in the cycle after the slot's read, and slot 0 as its block's s2 took
-it.
+hit takes ``CTRL.UBTB_EN`` of the lookup cycle and each micro-BTB write
+request that of its request cycle, which is the cycle of the FTQ write or of
+an overriding walk's decision. The TAGE metadata of a slot takes
+``CTRL.TAGE_EN`` as it stood in s2, the direction of a conditional slot takes
+it as it stands in s3 (the cycle of the FTQ write), and the target of a return
+found in the BTB takes ``CTRL.RAS_EN`` as it stood in s2. A finalise write
+uses the values of its entry's FTQ write. Each virtual slot of a walk takes
+``CTRL.TAGE_EN`` as it stands in the cycle after the slot's read, and slot 0
+as its block's s2 took it.
 
 The model's micro-BTB entry holds a shape and a walk bit. The bit is set when
 the first two BTB slots of the snapshot from the block's start offset start a
@@ -61,18 +61,18 @@ takes the return-stack top while ``CTRL.RAS_EN`` is set in the lookup cycle,
 and its cached target otherwise. An overriding walk requests a write of the
 walked block's shape with the walk target and a set walk bit. The model holds
 each request for one cycle, as the unit does, and applies it, search for a
-hitting entry and pointer advance included, before the lookup two cycles
-after the request. A lookup in the cycle after the request takes the held
-shape and walk bit when its start PC is the held one, and sees the table as
-it was otherwise, so an entry that the write replaces through the pointer
-still hits then. A lookup in the request cycle sees the table as it was. A
-context flush drops a write requested in the cycle before its clear cycle,
-and the pointer advances when that write's search, made on the table before
-the clear, would have taken the pointer's entry. A request in the clear
-cycle, and a second request in one cycle, are ``ubtb`` mismatches. The summary counts the requests, those for the walk bit alone,
-the writes that a clear dropped, and the lookups of the same start PC one
-cycle after a request (of which those of a block that loops to itself) and
-two cycles after it.
+hitting entry and pointer advance included, before the lookup two cycles after
+the request. A lookup in the cycle after the request takes the held shape and
+walk bit when its start PC is the held one, and sees the table as it was
+otherwise, so an entry that the write replaces through the pointer still hits
+then. A lookup in the request cycle sees the table as it was. A context flush
+drops a write requested in the cycle before its clear cycle, and the pointer
+advances when that write's search, made on the table before the clear, would
+have taken the pointer's entry. A request in the clear cycle, and a second
+request in one cycle, are ``ubtb`` mismatches. The summary counts the
+requests, those for the walk bit alone, the writes that a clear dropped, and
+the lookups of the same start PC one cycle after a request (of which those of
+a block that loops to itself) and two cycles after it.
 
 No net shows the cycle in which a block was in s2. The model therefore first
 forms the block with the values of the cycle after its lookup. When a bit
@@ -93,11 +93,11 @@ the remainder is formed from its snapshot, and it always writes the
 micro-BTB. Without a repeated lookup, a remainder is formed from the snapshot
 of the block before it.
 
-Snapshots are kept across repairs, because a block that reaches the FTQ in
-the cycle of a repair request is still written and still requests its
-micro-BTB write. The model requests micro-BTB writes only with an FTQ write or
-an overriding walk, so a block squashed at s3 by a full FTQ writes nothing. A remainder block is always
-written.
+Snapshots are kept across repairs, because a block that reaches the FTQ in the
+cycle of a repair request is still written and still requests its micro-BTB
+write. The model requests micro-BTB writes only with an FTQ write or an
+overriding walk, so a block squashed at s3 by a full FTQ writes nothing. A
+remainder block is always written.
 
 The return stack has one entry array and two pointers. The front pointer
 follows the first stage: every issued lookup applies the action of the
@@ -643,13 +643,14 @@ this way. A repeat is never repeated again, and one that s1 took with
 ``CTRL.VPC_EN`` clear starts no walk and keeps the target of s2. The repeated
 remainder read of a block never may walk.
 
-A lookup that may walk must show slot 1 on lane 1 of ``vpc_lookup`` in its
-own cycle with its region, history and context, and ``vpc_active`` must be
-set in that cycle. The read's offset must be the exit offset of the
-micro-BTB shape when the hit gives a taken exit, and zero otherwise. A slot-1 read beside a lookup that may not walk, or
-without a lookup of its block, is a ``vpc`` mismatch. A lookup that a bank
-steal keeps from issuing is not checked. ``vpc_active`` is checked only in
-these lookup cycles, not in the cycles in which s1 holds such a block.
+A lookup that may walk must show slot 1 on lane 1 of ``vpc_lookup`` in its own
+cycle with its region, history and context, and ``vpc_active`` must be set in
+that cycle. The read's offset must be the exit offset of the micro-BTB shape
+when the hit gives a taken exit, and zero otherwise. A slot-1 read beside a
+lookup that may not walk, or without a lookup of its block, is a ``vpc``
+mismatch. A lookup that a bank steal keeps from issuing is not checked.
+``vpc_active`` is checked only in these lookup cycles, not in the cycles in
+which s1 holds such a block.
 
 A block whose slots start a walk must have been looked up as a block that
 may walk. When its lookup could not walk, or the block is a remainder, the
@@ -983,8 +984,8 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
        the next visit falls through the conditional to the jump. Sixteen
        rounds of 700 retirements each end in a ``CTRL.FLUSH``, which clears
        both tables, so the bit can go stale again. Retirement stops until
-       training is idle and a redirect restarts prediction before each
-       flush, so the flush clears at once and meets no restart. The model checks each
+       training is idle and a redirect restarts prediction before each flush,
+       so the flush clears at once and meets no restart. The model checks each
        repeat (no FTQ write from the first lookup, slot 1 read beside the
        repeated lookup). The test needs four repeats and two walks decided
        from a repeated lookup, fails on one past ceil(*k*/2)+2 from it, and
