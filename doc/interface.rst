@@ -1001,10 +1001,8 @@ Event 0 is the most significant bit of ``events_t``.
        in the next cycle.
    * - 23
      - ``ftq_refuse_train``
-     - An ``ftq_refuse`` cycle in which the FTQ is full and at least one of
-       its entries holds a committed block that training has not accepted.
-       A cycle in which only a repair or the initialization walk holds the
-       enqueue back is not counted, even when committed blocks wait.
+     - An ``ftq_refuse`` cycle in which at least one committed block waits
+       for the commit reader.
 
 Reference model synchronization
 -------------------------------

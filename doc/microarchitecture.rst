@@ -464,16 +464,6 @@ cycle, and hands the committed block to training. The entry is freed when the
 training arbiter accepts it, except that the entry holding the last retired
 instruction is kept until a younger instruction retires.
 
-The FTQ refuses a block from s3 for three reasons: the queue is full, a
-repair is open (after its request cycle up to and including its restart
-cycle), or the initialization walk runs. ``ftq_refuse`` counts every refused
-cycle. ``ftq_refuse_train`` counts only the cycles in which the queue is full
-while an entry still holds a committed block that training has not accepted,
-because those are the refusals that faster training would have avoided. A
-refusal during a repair with free entries is not counted, because the blocks
-that s3 offers then are younger than the repaired branch and are removed by
-its restart.
-
 Repair in detail
 ~~~~~~~~~~~~~~~~
 
