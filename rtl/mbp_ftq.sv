@@ -51,7 +51,8 @@ module mbp_ftq
     output logic    flush_req_o,
     output events_t events_o,
     output logic    evt_ftq_refuse_o,
-    output logic    evt_ftq_refuse_train_o
+    output logic    evt_ftq_refuse_train_o,
+    output logic    evt_ftq_full_train_o
 );
 
   localparam int unsigned RetireCountWidth = $clog2(RetireWidth + 1);
@@ -635,22 +636,27 @@ module mbp_ftq
 
   assign events_o = events_q;
 
-  // Count the cycles in which s3 offers a block that cannot be written
+  // Count the cycles in which s3 offers a block that cannot be written. The full-queue event leaves
+  // out refusals of a repair with free entries, because its restart removes the refused block.
   logic refuse_q;
   logic refuse_train_q;
+  logic full_train_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       refuse_q       <= 1'b0;
       refuse_train_q <= 1'b0;
+      full_train_q   <= 1'b0;
     end else begin
       refuse_q       <= enq_offer_i && !enq_ready_o;
       refuse_train_q <= enq_offer_i && !enq_ready_o && commit_pending_o;
+      full_train_q   <= enq_offer_i && !enq_ready_o && full && commit_pending_o;
     end
   end
 
   assign evt_ftq_refuse_o       = refuse_q;
   assign evt_ftq_refuse_train_o = refuse_train_q;
+  assign evt_ftq_full_train_o   = full_train_q;
 
   // Checks
   ptr_t commit_span;

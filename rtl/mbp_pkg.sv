@@ -292,6 +292,7 @@ package mbp_pkg;
     logic mp_conf_down;
     logic ftq_refuse;         // s3 block ready and the FTQ not ready
     logic ftq_refuse_train;   // the same with a committed block waiting for the commit reader
+    logic ftq_full_train;     // the same with the queue full
   } events_t;
 
   localparam int unsigned NumEvents = $bits(events_t);

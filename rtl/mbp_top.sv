@@ -47,6 +47,7 @@ module mbp_top
   event_counts_t                           mpt_event_counts;
   logic                                    ftq_refuse;
   logic                                    ftq_refuse_train;
+  logic                                    ftq_full_train;
 
   // Prediction pipeline
   lookup_req_t                             lookup;
@@ -286,7 +287,8 @@ module mbp_top
       .flush_req_o           (flush_req),
       .events_o              (unit_events[1]),
       .evt_ftq_refuse_o      (ftq_refuse),
-      .evt_ftq_refuse_train_o(ftq_refuse_train)
+      .evt_ftq_refuse_train_o(ftq_refuse_train),
+      .evt_ftq_full_train_o  (ftq_full_train)
   );
 
   mbp_train u_train (
@@ -365,6 +367,7 @@ module mbp_top
     unit_events[4]                  = '0;
     unit_events[4].ftq_refuse       = ftq_refuse;
     unit_events[4].ftq_refuse_train = ftq_refuse_train;
+    unit_events[4].ftq_full_train   = ftq_full_train;
   end
 
   mbp_wpb u_wpb (

@@ -39,6 +39,7 @@ module tb_ftq;
   ftq_squash_t squash;
   logic evt_refuse;
   logic evt_refuse_train;
+  logic evt_full_train;
   logic enq_wait;
   ftq_fin_t fin;
 
@@ -70,7 +71,8 @@ module tb_ftq;
       .flush_req_o           (flush_req),
       .events_o              (events),
       .evt_ftq_refuse_o      (evt_refuse),
-      .evt_ftq_refuse_train_o(evt_refuse_train)
+      .evt_ftq_refuse_train_o(evt_refuse_train),
+      .evt_ftq_full_train_o  (evt_full_train)
   );
 
   initial begin
@@ -149,6 +151,7 @@ module tb_ftq;
   int unsigned     n_full;
   int unsigned     n_refuse;
   int unsigned     n_refuse_train;
+  int unsigned     n_full_train;
   int unsigned     n_double_repair;
   int unsigned     n_hint_sent;
   int unsigned     n_hint_dropped;
@@ -944,6 +947,7 @@ module tb_ftq;
   logic prev_commit_fire;
   logic prev_refuse;
   logic prev_refuse_train;
+  logic prev_full_train;
   logic prev_refuse_train_known;
   logic prev_restart[3];
 
@@ -1006,6 +1010,7 @@ module tb_ftq;
     prev_commit_fire = 1'b0;
     prev_refuse = 1'b0;
     prev_refuse_train = 1'b0;
+    prev_full_train = 1'b0;
     prev_refuse_train_known = 1'b1;
     prev_restart = '{default: 1'b0};
     n_reset++;
@@ -1023,6 +1028,7 @@ module tb_ftq;
     logic next_busy;
     logic apply_held;
     logic blocked;
+    logic full_now;
     logic pending_known;
     logic requested;
     int unsigned reset_gap;
@@ -1047,6 +1053,7 @@ module tb_ftq;
     prev_commit_fire = 1'b0;
     prev_refuse = 1'b0;
     prev_refuse_train = 1'b0;
+    prev_full_train = 1'b0;
     prev_refuse_train_known = 1'b1;
     prev_restart = '{default: 1'b0};
     stall_commit_until = 0;
@@ -1188,6 +1195,10 @@ module tb_ftq;
       be_redirect = redirect_next;
       #1;
 
+      // Take the occupancy from before the squash, because the model applies a repair when it
+      // is requested and the queue moves its pointers at the end of the squash cycle
+      full_now = squash_due ? squash_last - tail_count() >= FtqDepth : model_full();
+
       // Check what the queue shows in this cycle
       if (events.fetch_sent !== prev_fetch_fire) fail("fetch_sent event mismatch");
       if (events.hint_sent !== prev_hint_sent) fail("hint_sent event mismatch");
@@ -1205,6 +1216,9 @@ module tb_ftq;
       if (evt_refuse !== prev_refuse) fail("ftq_refuse event mismatch");
       if (prev_refuse_train_known && evt_refuse_train !== prev_refuse_train) begin
         fail("ftq_refuse_train event mismatch");
+      end
+      if (prev_refuse_train_known && evt_full_train !== prev_full_train) begin
+        fail("ftq_full_train event mismatch");
       end
       if (events.mispredict !== prev_restart[0] || events.correction !== prev_restart[1]
           || events.be_redirect !== prev_restart[2]) begin
@@ -1242,9 +1256,11 @@ module tb_ftq;
       enq_fire = enq.valid && enq_ready === 1'b1;
       prev_refuse = enq.valid && (blocked || model_full());
       prev_refuse_train = prev_refuse && train_count != commit_count;
+      prev_full_train = prev_refuse_train && full_now;
       prev_refuse_train_known = pending_known;
       if (prev_refuse) n_refuse++;
       if (prev_refuse_train) n_refuse_train++;
+      if (prev_full_train) n_full_train++;
       fetch_fire  = fetch_valid === 1'b1 && fetch_ready;
       commit_fire = commit_valid === 1'b1 && commit_ready;
       if (restarts.size() > 0 && commit_valid === 1'b1 && !commit_ready) n_stalled_repair++;
@@ -1346,8 +1362,9 @@ module tb_ftq;
     $display("tb_ftq: hints %0d sent, %0d dropped with their record, %0d held back while disabled",
              n_hint_sent, n_hint_dropped, n_hint_disabled);
     $display("tb_ftq: %0d squashes with an empty range", n_squash_empty);
-    $display("tb_ftq: %0d refused offers, %0d of them with commits waiting", n_refuse,
-             n_refuse_train);
+    $display(
+        "tb_ftq: %0d refused offers, %0d of them with commits waiting, %0d of those with the queue full",
+        n_refuse, n_refuse_train, n_full_train);
     $display(
         "tb_ftq: %0d waiting entries, finalised %0d kept %0d redirected %0d dropped, %0d ignored, %0d fetch cycles held",
         n_wait, n_fin_keep, n_fin_redirect, n_fin_drop, n_fin_ignored, n_fetch_waiting);
@@ -1369,7 +1386,9 @@ module tb_ftq;
       if (n_hint_sent == 0 || n_hint_dropped == 0 || n_hint_disabled == 0)
         fail("a hint case did not occur");
       if (n_squash_empty == 0) fail("no squash with an empty range");
-      if (n_refuse == 0 || n_refuse_train == 0) fail("a refusal case did not occur");
+      if (n_refuse == 0 || n_refuse_train == 0 || n_full_train == 0
+          || n_full_train == n_refuse_train)
+        fail("a refusal case did not occur");
       if (n_fin_keep == 0 || n_fin_redirect == 0 || n_fin_drop == 0 || n_fin_ignored == 0
           || n_fetch_waiting == 0)
         fail("a waiting-entry case did not occur");
