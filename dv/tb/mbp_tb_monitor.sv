@@ -557,6 +557,7 @@ module mbp_tb_monitor
     if (ev.episode_abandoned) count_event("episode_abandoned");
     if (ev.ftq_refuse) count_event("ftq_refuse");
     if (ev.ftq_refuse_train) count_event("ftq_refuse_train");
+    if (ev.ftq_full_train) count_event("ftq_full_train");
 
     // Counted events: the counters add the counts, and the output shows the cycles with any
     if (ev.train_drop !== (last_counts.train_drop != '0)

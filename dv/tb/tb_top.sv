@@ -69,6 +69,7 @@ module tb_top;
   // Pulses of the FTQ refusal events, where the design has them
   longint refuse_pulses = 0;
   longint refuse_train_pulses = 0;
+  longint full_train_pulses = 0;
 
   // Run state
   string  test_name;
@@ -287,6 +288,9 @@ module tb_top;
       if (NumEvents >= 24) begin
         if (events[NumEvents-1-22]) refuse_pulses++;
         if (events[NumEvents-1-23]) refuse_train_pulses++;
+      end
+      if (NumEvents >= 25) begin
+        if (events[NumEvents-1-24]) full_train_pulses++;
       end
       walk_cases_step();
       meet_cases_step();
@@ -762,7 +766,7 @@ module tb_top;
         "vpc_walk",
         "vpc_new_target"
     };
-    string mp_names[8] = '{
+    string mp_names[9] = '{
         "hint_sent",
         "merge_found",
         "episode_abandoned",
@@ -770,7 +774,8 @@ module tb_top;
         "mp_conf_up",
         "mp_conf_down",
         "ftq_refuse",
-        "ftq_refuse_train"
+        "ftq_refuse_train",
+        "ftq_full_train"
     };
     logic [31:0] value;
     string counts;
@@ -823,7 +828,7 @@ module tb_top;
                  dut.u_model_check.model.mpp.counted[mbp_model_pkg::EvDrop+i-3]
                  ));
     end
-    $display("counters: EVENT[0..23] read back, %0d blocks enqueued, %0d commits",
+    $display("counters: EVENT[0..24] read back, %0d blocks enqueued, %0d commits",
              u_monitor.events_of("block_enq"), u_monitor.events_of("block_commit"));
     $display("counters:%s", counts);
   endtask
@@ -1458,6 +1463,7 @@ module tb_top;
   task automatic refusal_events();
     logic [31:0] refuse;
     logic [31:0] refuse_train;
+    logic [31:0] full_train;
     if (NumEvents < 24) begin
       $display(
           "trace: %s: ftq_refuse and ftq_refuse_train are not events of this design (%0d events), not reported",
@@ -1467,6 +1473,19 @@ module tb_top;
     apb_read(RegEvent + 12'(4 * 22), refuse);
     apb_read(RegEvent + 12'(4 * 23), refuse_train);
     $display("trace: %s: ftq_refuse %0d, ftq_refuse_train %0d", program_name, refuse, refuse_train);
+
+    // Event 24 counts the refusals with the queue full and a committed block untrained
+    if (NumEvents >= 25) begin
+      apb_read(RegEvent + 12'(4 * 24), full_train);
+      $display("trace: %s: ftq_full_train %0d", program_name, full_train);
+      if (full_train != 32'(full_train_pulses))
+        tb_error($sformatf(
+                 "trace: ftq_full_train reads %0d, %0d pulses seen", full_train, full_train_pulses
+                 ));
+      if (full_train > refuse_train)
+        tb_error($sformatf(
+                 "trace: ftq_full_train %0d above ftq_refuse_train %0d", full_train, refuse_train));
+    end
     if (refuse != 32'(refuse_pulses) || refuse_train != 32'(refuse_train_pulses))
       tb_error($sformatf(
                "trace: ftq_refuse and ftq_refuse_train read %0d and %0d, %0d and %0d pulses seen",
