@@ -871,7 +871,7 @@ while the initialization walk runs). ``sw/mbp_regs.h`` gives the same map for so
    * - 0x100 + 4 *i*
      - ``EVENT[i]``
      - RO
-     - 32-bit count of event *i* (0 to 23), wrapping. Reset 0.
+     - 32-bit count of event *i* (0 to 24), wrapping. Reset 0.
 
 The merge-point fields act at these points. ``LATENCY.THRESHOLD``,
 ``HINT.CONF`` and ``CTRL.MPP_EN`` are read by the decision in the cycle a
@@ -1003,6 +1003,12 @@ Event 0 is the most significant bit of ``events_t``.
      - ``ftq_refuse_train``
      - An ``ftq_refuse`` cycle in which at least one committed block waits
        for the commit reader.
+   * - 24
+     - ``ftq_full_train``
+     - An ``ftq_refuse_train`` cycle in which the FTQ is full, counted from
+       the oldest entry that training has not accepted. A refusal that only
+       an open repair causes is not counted, because the block refused then
+       is on the wrong path.
 
 Reference model synchronization
 -------------------------------

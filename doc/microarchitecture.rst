@@ -464,6 +464,20 @@ cycle, and hands the committed block to training. The entry is freed when the
 training arbiter accepts it, except that the entry holding the last retired
 instruction is kept until a younger instruction retires.
 
+The FTQ refuses a block from s3 while it is full, while a repair is open
+(after the request cycle up to and including the restart cycle) and during
+the initialization walk. Three events count the refused cycles:
+``ftq_refuse`` counts all of them, ``ftq_refuse_train`` those in which a
+committed block has not yet been accepted by training, and ``ftq_full_train``
+those of the second kind in which the queue is also full. Only the last
+measures how often training holds prediction back. A block refused during a
+repair is younger than the repaired branch and is removed by its restart, so
+a faster commit path would not have saved it. Under ``make test`` the switch
+interpreter counts 1,062 ``ftq_refuse_train`` and 344 ``ftq_full_train``
+cycles of 56,316 (``top_trace_switch_interp``), and the threaded-code
+interpreter 120 and 0 of 26,396 (``top_trace_threaded_interp``). With VPC
+off, neither trace has an ``ftq_full_train`` cycle (``top_vpc_trace_*_off``).
+
 Repair in detail
 ~~~~~~~~~~~~~~~~
 

@@ -306,7 +306,10 @@ clear in cycle *c* - 2, and an ``ftq_refuse_train`` bit requires an
 ``ftq_refuse`` bit in the same cycle. ``EVENT[22]`` and ``EVENT[23]`` are
 compared with the pulses that the monitor counts, and the model prints the
 pulses beside the cycles in which the ``ftq_enq`` net offers a block that
-the FTQ does not take.
+the FTQ does not take. The testbench holds ``EVENT[24]`` (``ftq_full_train``)
+to its pulses and to at most ``EVENT[23]``. The model does not check its bit
+yet, and ``ftq_unit`` checks it cycle by cycle against its own count of the
+entries.
 
 The invariant that merge-point state is tagged by one live misprediction is
 checked twice. The model reports a start beat that names an FTQ entry that is
@@ -982,8 +985,9 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
      - The switch-dispatch and threaded-code interpreters with the ``vpc``
        group on, with VPC on and off (``_off``), printing fetch blocks and
        instructions per cycle, indirect mispredicts per thousand
-       instructions and, where the design has them, the ``ftq_refuse`` and
-       ``ftq_refuse_train`` counts, which are held to the pulses seen. The
+       instructions and, where the design has them, the ``ftq_refuse``,
+       ``ftq_refuse_train`` and ``ftq_full_train`` counts, which are held to
+       the pulses seen. The
        model keeps no FTQ event counts. The threaded-code run with VPC on
        also needs training drops below 1%.
    * - ``top_trace_*``
