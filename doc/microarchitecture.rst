@@ -499,12 +499,7 @@ after the repair's write, so a later resolve of the same branch replaces the
 latency and keeps the mispredict flag that the repair set. Fetch and the
 commit reader are held in the checkpoint read cycle by the restart, and the
 commit reader takes a lane's resolve information from the bypass as well.
-None of this changes the restart latency. The region of the entry that each
-request names is read in the request's arrival cycle, beside the screen
-against the entry's liveness and end offset, so that the link address is
-added from a register. Only an enqueue writes the start PC, and an entry
-enqueued at the end of the arrival cycle is not live in the next one, so a
-request never wins with a region read before such a write. The new shape is:
+None of this changes the restart latency. The new shape is:
 
 .. list-table::
    :header-rows: 1

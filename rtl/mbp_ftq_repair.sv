@@ -168,8 +168,6 @@ module mbp_ftq_repair
   ftq_block_t        [    NumCands-1:0]                 cand_block;
   ftq_block_t                                           held_block;
   logic                                                 unused_held;
-  region_t           [    NumCands-1:0]                 cand_region_d;
-  region_t           [    NumCands-1:0]                 cand_region_q;
   pc_t               [    NumCands-1:0]                 cand_link_pc;
   pc_t               [    NumCands-1:0]                 cand_link_target;
   logic                                                 unused_cand;
@@ -282,11 +280,6 @@ module mbp_ftq_repair
     end
     assign age = idx - commit_ptr_i[IdxWidth-1:0];
     assign open_d[c] = valid && (ptr_t'(age) < live_span) && (offset <= end_offset);
-
-    // Read the region of the entry now, which takes the entry read off the path of the link
-    // address adder. Only an enqueue writes the start PC, and an entry enqueued at the end of
-    // this cycle is not live in the next, so a request that saw the old region never wins.
-    assign cand_region_d[c] = region_of(blocks_i[idx].start_pc);
   end
 
   // Register the requests
@@ -304,10 +297,6 @@ module mbp_ftq_repair
       redirect_q <= redirect_d;
       open_q <= open_d;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    cand_region_q <= cand_region_d;
   end
 
   // Map requests to candidates
@@ -394,7 +383,7 @@ module mbp_ftq_repair
     assign cand_ok[c] = cand_valid[c] && open_q[c] && cand_live[c] && cand_inside[c] && kind_ok;
 
     // Form the fall-through of each candidate before the winner is known
-    assign cand_link_pc[c] = {cand_region_q[c], cand_offset[c]};
+    assign cand_link_pc[c] = {region_of(cand_block[c].start_pc), cand_offset[c]};
     assign cand_link_target[c] = link_addr(cand_link_pc[c], cand_rvc[c]);
 
     // Find the end of a false-hit block from the restart PC
@@ -541,8 +530,7 @@ module mbp_ftq_repair
   );
   assign unused_held = ^{held_block.end_offset, held_block.straddle, held_block.asid,
                          held_block.priv};
-  assign unused_cand = ^{cand_block[0].target, cand_block[1].target, cand_block[2].target,
-                         cand_block[0].start_pc, cand_block[1].start_pc, cand_block[2].start_pc};
+  assign unused_cand = ^{cand_block[0].target, cand_block[1].target, cand_block[2].target};
   // Forward the return target that the previous repair writes in this cycle
   assign repair_target = (late_we_o && late_idx_o == held_idx) ? late_target_o : held_block.target;
   assign repair_asid = win_asid;
@@ -568,10 +556,16 @@ module mbp_ftq_repair
   assign held_taken = last_valid_i && last_done_i && repair_exit_kind == ExitTaken
                       && repair_exit_rec != RecNone;
 
-  // Form the branch PC and its fall-through in the held entry. A repair takes them from the
-  // winner instead, so that the held entry's read and adder stay off its restart.
-  assign link_pc = {region_of(held_block.start_pc), held_offset};
-  assign link_target = link_addr(link_pc, held_rvc);
+  // Form the branch PC and its fall-through
+  always_comb begin
+    if (redirect_go) begin
+      link_pc = {region_of(held_block.start_pc), held_offset};
+      link_target = link_addr(link_pc, held_rvc);
+    end else begin
+      link_pc = win_link_pc;
+      link_target = win_link_target;
+    end
+  end
 
   // Update the repaired or cut entry
   always_comb begin
@@ -582,7 +576,7 @@ module mbp_ftq_repair
     upd_shape.exit_kind = win_kind;
     upd_shape.exit_rec = win_exit_rec;
     upd_shape.target_we = !win_missed_ret;
-    upd_shape.target = (win_taken || win_false_hit) ? win_target : win_link_target;
+    upd_shape.target = (win_taken || win_false_hit) ? win_target : link_target;
     upd_shape.rec = win_rec;
     upd_info_we = win_info_we;
     upd_info = win_info;
@@ -683,11 +677,11 @@ module mbp_ftq_repair
         restart_act_d  = '0;
       end
     end else begin
-      restart_pc_d   = (win_taken || win_false_hit) ? win_target : win_link_target;
+      restart_pc_d   = (win_taken || win_false_hit) ? win_target : link_target;
       restart_asid_d = repair_asid;
       restart_priv_d = repair_priv;
-      restart_exit_d = '{taken: win_taken, br_pc: win_link_pc, target: win_target};
-      restart_act_d  = '{op: win_taken ? ras_op_of(win_type) : RasNone, push_addr: win_link_target};
+      restart_exit_d = '{taken: win_taken, br_pc: link_pc, target: win_target};
+      restart_act_d  = '{op: win_taken ? ras_op_of(win_type) : RasNone, push_addr: link_target};
     end
   end
 
@@ -756,9 +750,5 @@ module mbp_ftq_repair
       clk_i, rst_ni)
   `MBP_ASSERT_NEVER(HeldEntryLive_A, cut && commit_ptr_i == fetch_ptr_i, clk_i, rst_ni)
   `MBP_ASSERT(WinnerWasOpen_A, any_win |-> busy_o, clk_i, rst_ni)
-  for (genvar c = 0; c < NumCands; c++) begin : g_region_check
-    `MBP_ASSERT_NEVER(RegionCurrent_A, cand_ok[c] && cand_region_q[c] != region_of(
-                      cand_block[c].start_pc), clk_i, rst_ni)
-  end
 
 endmodule
