@@ -474,8 +474,8 @@ measures how often training holds prediction back. A block refused during a
 repair is younger than the repaired branch and is removed by its restart, so
 a faster commit path would not have saved it. Under ``make test`` the switch
 interpreter counts 1,062 ``ftq_refuse_train`` and 344 ``ftq_full_train``
-cycles of 56,316 (``top_trace_switch_interp``), and the threaded-code
-interpreter 120 and 0 of 26,396 (``top_trace_threaded_interp``). With VPC
+cycles of 57,205 (``top_trace_switch_interp``), and the threaded-code
+interpreter 120 and 0 of 27,285 (``top_trace_threaded_interp``). With VPC
 off, neither trace has an ``ftq_full_train`` cycle (``top_vpc_trace_*_off``).
 
 Repair in detail
