@@ -322,14 +322,14 @@ requires that such a debt would have lost occurrences of all three.
 ``ftq_refuse`` depends on whether s3 holds a block that is ready to be
 written, which no net shows, so the model checks only what the nets allow.
 An ``ftq_refuse`` bit in cycle *c* requires ``ftq_enq_ready`` to have been
-clear in cycle *c* - 2, and an ``ftq_refuse_train`` bit requires an
-``ftq_refuse`` bit in the same cycle. ``EVENT[22]`` and ``EVENT[23]`` are
-compared with the pulses that the monitor counts, and the model prints the
-pulses beside the cycles in which the ``ftq_enq`` net offers a block that
-the FTQ does not take. The testbench holds ``EVENT[24]`` (``ftq_full_train``)
-to its pulses and to at most ``EVENT[23]``. The model does not check its bit
-yet, and ``ftq_unit`` checks it cycle by cycle against its own count of the
-entries.
+clear in cycle *c* - 2, an ``ftq_refuse_train`` bit requires an
+``ftq_refuse`` bit in the same cycle, and an ``ftq_full_train`` bit requires
+an ``ftq_refuse_train`` bit. ``EVENT[22]`` to ``EVENT[24]`` are compared with
+the pulses that the monitor counts, and the model prints the pulses beside
+the cycles in which the ``ftq_enq`` net offers a block that the FTQ does not
+take. The model does not check that the FTQ was full in an
+``ftq_full_train`` cycle, and ``ftq_unit`` checks that cycle by cycle against
+its own count of the entries.
 
 The invariant that merge-point state is tagged by one live misprediction is
 checked twice. The model reports a start beat that names an FTQ entry that is

@@ -669,6 +669,7 @@ package mbp_model_pkg;
     longint unsigned stat_offers_refused;
     longint unsigned stat_refuse_pulses;
     longint unsigned stat_refuse_train_pulses;
+    longint unsigned stat_full_train_pulses;
 
     function new();
       foreach (enabled[i]) enabled[i] = 1'b1;
@@ -3164,12 +3165,16 @@ package mbp_model_pkg;
       if (offered && !ready) stat_offers_refused++;
       if (ev.ftq_refuse) stat_refuse_pulses++;
       if (ev.ftq_refuse_train) stat_refuse_train_pulses++;
+      if (ev.ftq_full_train) stat_full_train_pulses++;
       if (ev.ftq_refuse && ready_seen.size() == 3 && ready_seen[0])
         report(ChkEnq, $sformatf(
                "ftq_refuse bit in cycle %0d, but the FTQ was ready in cycle %0d", cycle, cycle - 2
                ));
       if (ev.ftq_refuse_train && !ev.ftq_refuse)
         report(ChkEnq, $sformatf("ftq_refuse_train bit without ftq_refuse in cycle %0d", cycle));
+      if (ev.ftq_full_train && !ev.ftq_refuse_train)
+        report(ChkEnq, $sformatf("ftq_full_train bit without ftq_refuse_train in cycle %0d", cycle
+               ));
     endfunction
 
     function void on_btb_write(btb_wr_t w);
@@ -3312,8 +3317,9 @@ package mbp_model_pkg;
             "model: %0d queue refusals removed %0d operations, %0d cycles with the train_drop bit",
             stat_refusals, stat_refused_ops, stat_drop_pulses);
         $display(
-            "model: %0d ftq_refuse pulses (%0d with ftq_refuse_train), %0d cycles with a block offered and the FTQ not ready",
-            stat_refuse_pulses, stat_refuse_train_pulses, stat_offers_refused);
+            "model: %0d ftq_refuse pulses (%0d with ftq_refuse_train, %0d with ftq_full_train), %0d cycles with a block offered and the FTQ not ready",
+            stat_refuse_pulses, stat_refuse_train_pulses, stat_full_train_pulses,
+            stat_offers_refused);
       end
       vpc_summary();
       mpp.summary();
