@@ -138,33 +138,48 @@ module mbp_mpt
   // Lookup
   // -------------------------------------------------------------------------
 
+  // Compare the tag with every way of every set and AND in a decoded set, so the payload is
+  // picked by one-hot selects instead of waiting for the set's tags and then the hitting way.
+  // A tag sits in at most one way of a set, so the selects OR without a priority.
   for (genvar p = 0; p < NumSlots; p++) begin : g_lookup
-    mpt_set_t               set;
-    mpt_tag_t               tag;
-    logic     [MptWays-1:0] hit;
-    mpt_way_t               way;
+    mpt_tag_t                            tag;
+    logic     [MptSets-1:0]              set_select;
+    logic     [MptSets-1:0][MptWays-1:0] match;
+    logic     [MptSets-1:0][MptWays-1:0] select;
+    logic     [MptSets-1:0]              set_hit;
+    logic     [MptWays-1:0]              hit;
 
     always_comb begin
-      set = mpt_set_of(lookup_pc_i[p]);
       tag = mpt_tag_of(lookup_pc_i[p]);
-      way = '0;
-      for (int unsigned w = 0; w < MptWays; w++) begin
-        hit[w] = lookup_valid_i[p] && valid_q[set][w] && tag_q[set][w] == tag;
-        if (hit[w]) way = mpt_way_t'(w);
+      hit = '0;
+      for (int unsigned s = 0; s < MptSets; s++) begin
+        set_select[s] = lookup_valid_i[p] && mpt_set_of(lookup_pc_i[p]) == mpt_set_t'(s);
+        for (int unsigned w = 0; w < MptWays; w++) begin
+          match[s][w]  = valid_q[s][w] && tag_q[s][w] == tag;
+          select[s][w] = set_select[s] && match[s][w];
+        end
+        set_hit[s] = set_select[s] && match[s] != '0;
+        hit = hit | select[s];
       end
     end
 
     always_comb begin
+      mp_lookup_t entry;
       lookup_o[p] = '0;
-      if (hit != '0) begin
-        lookup_o[p].hit      = 1'b1;
-        lookup_o[p].way      = way;
-        lookup_o[p].merge_pc = merge_pc_q[set][way];
-        lookup_o[p].distance = distance_q[set][way];
-        lookup_o[p].reg_vec  = reg_vec_q[set][way];
-        lookup_o[p].conf     = conf_q[set][way];
-        lookup_o[p].gen      = gen_q[set][way];
+      for (int unsigned s = 0; s < MptSets; s++) begin
+        for (int unsigned w = 0; w < MptWays; w++) begin
+          entry          = '0;
+          entry.hit      = 1'b1;
+          entry.way      = mpt_way_t'(w);
+          entry.merge_pc = merge_pc_q[s][w];
+          entry.distance = distance_q[s][w];
+          entry.reg_vec  = reg_vec_q[s][w];
+          entry.conf     = conf_q[s][w];
+          entry.gen      = gen_q[s][w];
+          lookup_o[p]    = lookup_o[p] | (select[s][w] ? entry : '0);
+        end
       end
+      lookup_o[p].hit = set_hit != '0;
     end
 
     `MBP_ASSERT(OneWayHits, $onehot0(hit), clk_i, rst_ni)
