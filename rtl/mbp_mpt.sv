@@ -36,6 +36,16 @@ module mbp_mpt
   typedef logic [MptLaneWidth-1:0] lane_idx_t;
   typedef logic [MptLaneWidth:0] lane_count_t;
   typedef logic [OutcomeCountWidth-1:0] outcome_count_t;
+  typedef logic [MptSets-1:0][MptWays-1:0] way_bits_t;
+  typedef mpt_gen_t [MptSets-1:0][MptWays-1:0] way_gens_t;
+
+  // Way is valid and holds the recorded generation. The used bit of the record is not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic way_holds(input way_bits_t valid, input way_gens_t gen,
+                                     input mp_meta_t meta);
+    return valid[meta.set][meta.way] && gen[meta.set][meta.way] == meta.gen;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Table
   logic         [          MptSets-1:0][ MptWays-1:0] valid_q;
@@ -169,7 +179,6 @@ module mbp_mpt
       for (int unsigned s = 0; s < MptSets; s++) begin
         for (int unsigned w = 0; w < MptWays; w++) begin
           entry          = '0;
-          entry.hit      = 1'b1;
           entry.way      = mpt_way_t'(w);
           entry.merge_pc = merge_pc_q[s][w];
           entry.distance = distance_q[s][w];
@@ -384,8 +393,7 @@ module mbp_mpt
 
   always_comb begin
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      enqueued_live[s] = valid_q[enqueued_mp_q[s].set][enqueued_mp_q[s].way]
-          && gen_q[enqueued_mp_q[s].set][enqueued_mp_q[s].way] == enqueued_mp_q[s].gen;
+      enqueued_live[s] = way_holds(valid_q, gen_q, enqueued_mp_q[s]);
     end
   end
 
@@ -520,8 +528,7 @@ module mbp_mpt
   // outcome then needs only the insert made in the counting cycle.
   always_comb begin
     for (int unsigned e = 0; e < UpdateListEntries; e++) begin
-      target_live[e] = valid_q[list_target[e].set][list_target[e].way]
-          && gen_q[list_target[e].set][list_target[e].way] == list_target[e].gen;
+      target_live[e] = way_holds(valid_q, gen_q, list_target[e]);
       removed[e] = list_target[e].used && !target_live[e];
     end
   end
@@ -807,8 +814,7 @@ module mbp_mpt
 
     // Compare the split check with a direct read of the table in the retire cycle
     always_comb begin
-      table_match = valid_q[cand_d[l].set][cand_d[l].way]
-          && gen_q[cand_d[l].set][cand_d[l].way] == cand_d[l].gen;
+      table_match = way_holds(valid_q, gen_q, cand_d[l]);
       if (inserted_q && inserted_set_q == cand_d[l].set && inserted_way_q == cand_d[l].way) begin
         split_match = inserted_entry_q.gen == cand_d[l].gen;
       end else begin
