@@ -225,7 +225,15 @@ module mbp_conf
         blt_bank_new[b][r] =
             blt_step(blt_q[{BltBankWidth'(b), blt_row[r]}], train_sample_q[r], cfg_i.lat_weight);
       end
-      blt_new[r] = blt_bank_new[blt_bank[r]][r];
+    end
+  end
+
+  // Step the average once more from the whole table for the update port. The bank copies drive
+  // 64 registers each, and taking the port from them put that load and a bank mux on the path
+  // from LATENCY.WEIGHT.
+  always_comb begin
+    for (int r = 0; r < NumRecords; r++) begin
+      blt_new[r] = blt_step(blt_q[train_blt_idx_q[r]], train_sample_q[r], cfg_i.lat_weight);
     end
   end
 
