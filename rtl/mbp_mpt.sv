@@ -148,9 +148,9 @@ module mbp_mpt
   // Lookup
   // -------------------------------------------------------------------------
 
-  // Compare the tag with every way of every set and AND in a decoded set, so the payload is
-  // picked by one-hot selects instead of waiting for the set's tags and then the hitting way.
-  // A tag sits in at most one way of a set, so the selects OR without a priority.
+  // Compare the tag with every way and AND in the decoded set, so each entry has a one-hot
+  // select and the payload does not wait for a set mux, a compare and a way mux in turn. A tag
+  // sits in at most one valid way of a set, so the selects are ORed without a priority.
   for (genvar p = 0; p < NumSlots; p++) begin : g_lookup
     mpt_tag_t                            tag;
     logic     [MptSets-1:0]              set_select;
@@ -168,6 +168,7 @@ module mbp_mpt
           match[s][w]  = valid_q[s][w] && tag_q[s][w] == tag;
           select[s][w] = set_select[s] && match[s][w];
         end
+        // Take the hit from an OR per set, away from the selects that drive every payload bit
         set_hit[s] = set_select[s] && match[s] != '0;
         hit = hit | select[s];
       end
