@@ -36,6 +36,16 @@ module mbp_mpt
   typedef logic [MptLaneWidth-1:0] lane_idx_t;
   typedef logic [MptLaneWidth:0] lane_count_t;
   typedef logic [OutcomeCountWidth-1:0] outcome_count_t;
+  typedef logic [MptSets-1:0][MptWays-1:0] way_bits_t;
+  typedef mpt_gen_t [MptSets-1:0][MptWays-1:0] way_gens_t;
+
+  // Way is valid and holds the recorded generation. The used bit of the record is not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic way_holds(input way_bits_t valid, input way_gens_t gen,
+                                     input mp_meta_t meta);
+    return valid[meta.set][meta.way] && gen[meta.set][meta.way] == meta.gen;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Table
   logic         [          MptSets-1:0][ MptWays-1:0] valid_q;
@@ -138,33 +148,48 @@ module mbp_mpt
   // Lookup
   // -------------------------------------------------------------------------
 
+  // Compare the tag with every way and AND in the decoded set, so each entry has a one-hot
+  // select and the payload does not wait for a set mux, a compare and a way mux in turn. A tag
+  // sits in at most one valid way of a set, so the selects are ORed without a priority.
   for (genvar p = 0; p < NumSlots; p++) begin : g_lookup
-    mpt_set_t               set;
-    mpt_tag_t               tag;
-    logic     [MptWays-1:0] hit;
-    mpt_way_t               way;
+    mpt_tag_t                            tag;
+    logic     [MptSets-1:0]              set_select;
+    logic     [MptSets-1:0][MptWays-1:0] match;
+    logic     [MptSets-1:0][MptWays-1:0] select;
+    logic     [MptSets-1:0]              set_hit;
+    logic     [MptWays-1:0]              hit;
 
     always_comb begin
-      set = mpt_set_of(lookup_pc_i[p]);
       tag = mpt_tag_of(lookup_pc_i[p]);
-      way = '0;
-      for (int unsigned w = 0; w < MptWays; w++) begin
-        hit[w] = lookup_valid_i[p] && valid_q[set][w] && tag_q[set][w] == tag;
-        if (hit[w]) way = mpt_way_t'(w);
+      hit = '0;
+      for (int unsigned s = 0; s < MptSets; s++) begin
+        set_select[s] = lookup_valid_i[p] && mpt_set_of(lookup_pc_i[p]) == mpt_set_t'(s);
+        for (int unsigned w = 0; w < MptWays; w++) begin
+          match[s][w]  = valid_q[s][w] && tag_q[s][w] == tag;
+          select[s][w] = set_select[s] && match[s][w];
+        end
+        // Take the hit from an OR per set, away from the selects that drive every payload bit
+        set_hit[s] = set_select[s] && match[s] != '0;
+        hit = hit | select[s];
       end
     end
 
     always_comb begin
+      mp_lookup_t entry;
       lookup_o[p] = '0;
-      if (hit != '0) begin
-        lookup_o[p].hit      = 1'b1;
-        lookup_o[p].way      = way;
-        lookup_o[p].merge_pc = merge_pc_q[set][way];
-        lookup_o[p].distance = distance_q[set][way];
-        lookup_o[p].reg_vec  = reg_vec_q[set][way];
-        lookup_o[p].conf     = conf_q[set][way];
-        lookup_o[p].gen      = gen_q[set][way];
+      for (int unsigned s = 0; s < MptSets; s++) begin
+        for (int unsigned w = 0; w < MptWays; w++) begin
+          entry          = '0;
+          entry.way      = mpt_way_t'(w);
+          entry.merge_pc = merge_pc_q[s][w];
+          entry.distance = distance_q[s][w];
+          entry.reg_vec  = reg_vec_q[s][w];
+          entry.conf     = conf_q[s][w];
+          entry.gen      = gen_q[s][w];
+          lookup_o[p]    = lookup_o[p] | (select[s][w] ? entry : '0);
+        end
       end
+      lookup_o[p].hit = set_hit != '0;
     end
 
     `MBP_ASSERT(OneWayHits, $onehot0(hit), clk_i, rst_ni)
@@ -369,8 +394,7 @@ module mbp_mpt
 
   always_comb begin
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      enqueued_live[s] = valid_q[enqueued_mp_q[s].set][enqueued_mp_q[s].way]
-          && gen_q[enqueued_mp_q[s].set][enqueued_mp_q[s].way] == enqueued_mp_q[s].gen;
+      enqueued_live[s] = way_holds(valid_q, gen_q, enqueued_mp_q[s]);
     end
   end
 
@@ -505,8 +529,7 @@ module mbp_mpt
   // outcome then needs only the insert made in the counting cycle.
   always_comb begin
     for (int unsigned e = 0; e < UpdateListEntries; e++) begin
-      target_live[e] = valid_q[list_target[e].set][list_target[e].way]
-          && gen_q[list_target[e].set][list_target[e].way] == list_target[e].gen;
+      target_live[e] = way_holds(valid_q, gen_q, list_target[e]);
       removed[e] = list_target[e].used && !target_live[e];
     end
   end
@@ -792,8 +815,7 @@ module mbp_mpt
 
     // Compare the split check with a direct read of the table in the retire cycle
     always_comb begin
-      table_match = valid_q[cand_d[l].set][cand_d[l].way]
-          && gen_q[cand_d[l].set][cand_d[l].way] == cand_d[l].gen;
+      table_match = way_holds(valid_q, gen_q, cand_d[l]);
       if (inserted_q && inserted_set_q == cand_d[l].set && inserted_way_q == cand_d[l].way) begin
         split_match = inserted_entry_q.gen == cand_d[l].gen;
       end else begin
