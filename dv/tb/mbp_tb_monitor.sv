@@ -45,6 +45,7 @@ module mbp_tb_monitor
   longint        full_waits = 0;
   longint        full_wait_worst = 0;
   longint        second_clears = 0;
+  longint        held_restarts = 0;
   longint        done_blocks = 0;
   longint        committed_blocks = 0;
   longint        trained_records = 0;
@@ -317,6 +318,13 @@ module mbp_tb_monitor
     return -1;
   endfunction
 
+  // First flush request after cycle from and before cycle to, -1 if none
+  function automatic longint flush_between(input longint from, input longint to);
+    foreach (flush_requests[i])
+    if (flush_requests[i] > from && flush_requests[i] < to) return flush_requests[i];
+    return -1;
+  endfunction
+
   function automatic longint clear_after(input longint at);
     foreach (flush_clears[i]) if (flush_clears[i] > at) return flush_clears[i];
     return -1;
@@ -349,6 +357,7 @@ module mbp_tb_monitor
     longint deadline;
     longint waited;
     longint second;
+    longint later;
     hist_ckpt_t expected;
     logic seen;
     logic match;
@@ -406,6 +415,26 @@ module mbp_tb_monitor
         seen = scan_window(r, last, expected, first, match);
         if (cycle - 1 <= last + 4) return 1'b0;
         if (seen) second_clears++;
+      end
+    end
+
+    // A flush requested after the repair but before its restart was due holds s1 from the
+    // cycle after that request, so the restart comes in the cycle after the flush's clear
+    if (!seen && r.timed && held_until < 0) begin
+      later = flush_between(r.request, last);
+      if (later >= 0) begin
+        second = clear_after(later);
+        if (second < 0) begin
+          if (cycle - 1 <= r.request + UntimedLimit) return 1'b0;
+        end else begin
+          held_until = second;
+          last = restart_deadline(second, second + 1, second + 1 + UntimedLimit, waited);
+          deadline = last;
+          if (superseded >= 0 && superseded < last) last = superseded;
+          seen = scan_window(r, last, expected, first, match);
+          if (cycle - 1 <= last + 4) return 1'b0;
+          if (seen) held_restarts++;
+        end
       end
     end
 
