@@ -205,6 +205,7 @@ module tb_top;
 
   `include "mbp_tb_walk_cases.svh"
   `include "mbp_tb_meet_cases.svh"
+  `include "mbp_tb_storm.svh"
 
   // ---------------------------------------------------------------------------
   // One cycle of the models
@@ -290,6 +291,7 @@ module tb_top;
       end
       walk_cases_step();
       meet_cases_step();
+      storm_step();
       meet_own_transfer_draw <= meet_own_transfer_percent != 0 && $urandom_range(
           99
       ) < meet_own_transfer_percent;
@@ -2387,6 +2389,7 @@ module tb_top;
       "meet_flush_clear": test_meet_flush_clear();
       "meet_flush_episode": test_meet_flush_episode();
       "meet_vpc_write": test_meet_vpc_write();
+      "storm": test_storm();
       "mp_dr09": test_mp_dr09();
       "mp_dr10": test_mp_dr10();
       "mp_older": test_mp_older();

@@ -729,3 +729,23 @@ top_meet_vpc_write_TOP := tb_top
 top_meet_vpc_write_FILES := dv/tb/tb.f
 top_meet_vpc_write_SEED := 1
 top_meet_vpc_write_ARGS := +test=meet_vpc_write
+
+# Features that meet under load
+
+TESTS += top_storm_1
+top_storm_1_TOP := tb_top
+top_storm_1_FILES := dv/tb/tb.f
+top_storm_1_SEED := 1
+top_storm_1_ARGS := +test=storm
+
+TESTS += top_storm_2
+top_storm_2_TOP := tb_top
+top_storm_2_FILES := dv/tb/tb.f
+top_storm_2_SEED := 2
+top_storm_2_ARGS := +test=storm
+
+TESTS += top_storm_3
+top_storm_3_TOP := tb_top
+top_storm_3_FILES := dv/tb/tb.f
+top_storm_3_SEED := 3
+top_storm_3_ARGS := +test=storm
