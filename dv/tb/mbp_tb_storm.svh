@@ -26,7 +26,7 @@ localparam string StormFillEventNames[StormFillEvents] = '{
     "walk decision",
     "finalise write"
 };
-localparam int StormPairs = 14;
+localparam int StormPairs = 16;
 localparam string StormPairNames[StormPairs] = '{
     "redirect and mispredicting resolve",
     "redirect and correction",
@@ -41,7 +41,9 @@ localparam string StormPairNames[StormPairs] = '{
     "enable change with training busy",
     "flush clear with an episode live",
     "finalise override and a repair request",
-    "redirect while an entry waits"
+    "redirect while an entry waits",
+    "start beat in a flush clear cycle",
+    "usefulness write in an aging cycle"
 };
 localparam int StormResetKinds = 5;
 localparam string StormResetNames[StormResetKinds] = '{
@@ -68,7 +70,7 @@ logic storm_flush_pending = 1'b0;
 longint storm_occupancy_worst = 0;
 longint storm_ready_most = 0;
 longint storm_full_least = FtqDepth;
-longint storm_top_cycles[2][2] = '{default: 0};
+longint storm_top_cycles[3][2] = '{default: 0};
 longint storm_fins = 0;
 longint storm_fin_overrides = 0;
 longint storm_clears = 0;
@@ -82,20 +84,22 @@ longint storm_walk_hits[StormWalkEvents][StormWalkCycles+1] = '{default: 0};
 longint storm_fill_hits[StormFillEvents][StormFill] = '{default: 0};
 longint storm_pair_hits[StormPairs] = '{default: 0};
 longint storm_reset_hits[StormResetKinds] = '{default: 0};
+logic storm_racing = 1'b0;
+longint storm_raced_writes = 0;
 
 // Blocks between the model's FTQ write pointer and the block training takes next
 function automatic longint storm_occupancy();
   return longint'(dut.u_model_check.model.enq_ptr - dut.u_model_check.model.train_ptr);
 endfunction
 
-// In the cycles in which the FTQ refuses blocks for want of an entry, the model counts 127
-// blocks from its write pointer to training, never 128, so 127 with ftq_enq_ready clear is
-// taken as full. ftq_enq_ready alone is also clear from a repair request to its restart.
+// The model's count of blocks from its write pointer to training can differ from the FTQ's
+// own by one around the hand-over to training, so a full FTQ shows 127 or 128 blocks.
+// ftq_enq_ready alone is also clear from a repair request to its restart.
 function automatic int storm_fill();
   longint occupancy;
   occupancy = storm_occupancy();
   if (occupancy >= FtqDepth - 1 && !dut.ftq_enq_ready) return 2;
-  if (occupancy == FtqDepth - 2 && dut.ftq_enq_ready) return 1;
+  if (occupancy >= FtqDepth - 2 && dut.ftq_enq_ready) return 1;
   if (occupancy == 0) return 0;
   return -1;
 endfunction
@@ -126,6 +130,22 @@ function automatic void storm_step();
     u_backend.verbose = u_monitor.verbose;
   end
 
+  if (u_monitor.verbose && storm_cfg_known && dut.cfg != storm_cfg_last)
+    $display(
+        "storm: cycle %0d: CTRL enables %05b, was %05b",
+        cycle - 1,
+        {
+          dut.cfg.mpp_en, dut.cfg.ras_en, dut.cfg.vpc_en, dut.cfg.tage_en, dut.cfg.ubtb_en
+        },
+        {
+          storm_cfg_last.mpp_en,
+          storm_cfg_last.ras_en,
+          storm_cfg_last.vpc_en,
+          storm_cfg_last.tage_en,
+          storm_cfg_last.ubtb_en
+        }
+    );
+
   foreach (mispredict[l]) mispredict[l] = resolve[l].valid && resolve[l].mispredict;
   any_mispredict = mispredict[0] || mispredict[1];
   redirect = be_redirect.valid;
@@ -140,7 +160,7 @@ function automatic void storm_step();
     storm_ready_most = storm_occupancy();
   if (!dut.ftq_enq_ready && storm_occupancy() < storm_full_least)
     storm_full_least = storm_occupancy();
-  if (storm_occupancy() >= FtqDepth - 2)
+  if (storm_occupancy() >= FtqDepth - 2 && storm_occupancy() <= FtqDepth)
     storm_top_cycles[storm_occupancy()-(FtqDepth-2)][dut.ftq_enq_ready]++;
   if (dut.ftq_fin.valid === 1'b1) storm_fins++;
   if (dut.ftq_fin.valid === 1'b1 && dut.ftq_fin.redirect === 1'b1) storm_fin_overrides++;
@@ -199,6 +219,10 @@ function automatic void storm_step();
   if (episode && dut.context_flush) storm_pair_hits[11]++;
   if (dut.ftq_fin.valid === 1'b1 && dut.ftq_fin.redirect === 1'b1 && repair) storm_pair_hits[12]++;
   if (redirect && dut.u_model_check.ftq_enq_wait === 1'b1) storm_pair_hits[13]++;
+  if (mp_stream.valid && mp_stream.start && dut.context_flush) storm_pair_hits[14]++;
+  if (dut.tage_age) begin
+    for (int t = 0; t < NumTagged; t++) if (dut.tag_useful_wr[t].valid) storm_pair_hits[15]++;
+  end
 
   // Flush requests that have not cleared yet
   if (flush_redirect) storm_flush_pending = 1'b1;
@@ -362,7 +386,11 @@ task automatic storm_reset(input int round);
   $display("storm: reset %0d in cycle %0d aimed at %s, met it: %0d", round, cycle,
            StormResetNames[kind], met);
 
+  // Race a HINT write with the reset on every other round, its setup phase one to three
+  // cycles before reset asserts, so its access phase waits in reset
+  if (round % 2 == 1) race_reset_write();
   apply_reset($urandom_range(4, 1), round % 2 == 0, next_record_pc(), next_record_pc());
+  if (round % 2 == 1) check_raced_write();
   u_backend.retire_enable = 1'b1;
   u_backend.last_retire_cycle = cycle;
   u_backend.redirect_wanted = 1'b0;
@@ -371,11 +399,78 @@ task automatic storm_reset(input int round);
   storm_active_last = 1'b0;
   storm_cfg_known = 1'b0;
   meet_pending_at = -1;
+
+  // Forget the walk and waiting-entry state of the dispatch program
+  case_dead = '{default: 1'b0};
+  case_wait_live = 1'b0;
+  case_pending = -1;
+  case_repair_at = -1;
+  case_idle = 0;
+  case_enq_next = '0;
+  walk_open = 1'b0;
+  walk_aborted = 1'b0;
+  walk_waiting = 1'b0;
+  walk_lookup_at = -1;
+  wait_live = 1'b0;
+endtask
+
+logic [31:0] storm_raced_value;
+
+task automatic race_reset_write();
+  int values[7] = '{0, 1, 2, 3, 5, 6, 7};
+  storm_raced_value = 32'(values[$urandom_range(6)]);
+  storm_racing = 1'b1;
+  fork
+    begin
+      apb_write(RegHint, storm_raced_value);
+      storm_racing = 1'b0;
+    end
+  join_none
+  repeat ($urandom_range(2)) @(posedge clk_i);
+endtask
+
+// The write completes once pready rises after reset and then holds, so HINT reads its value
+task automatic check_raced_write();
+  logic [31:0] value;
+  int waited;
+  waited = 0;
+  while (storm_racing && waited < 100) begin
+    @(posedge clk_i);
+    waited++;
+  end
+  if (storm_racing) begin
+    tb_error("storm: register write set up before reset never completed");
+    return;
+  end
+  apb_read(RegHint, value);
+  storm_raced_writes++;
+  $display("storm: HINT written with %0d across reset, reads %0d", storm_raced_value, value);
+  if (value != storm_raced_value)
+    tb_error($sformatf(
+             "storm: HINT written with %0d in an access phase that waited in reset reads %0d",
+             storm_raced_value,
+             value
+             ));
 endtask
 
 // ---------------------------------------------------------------------------
 // Report
 // ---------------------------------------------------------------------------
+
+// An override in a repair's request cycle needs many waiting entries, which only the
+// dispatch program gives. A start beat lands in a clear cycle once or twice a run, and no run
+// has sent a usefulness write with an aging pulse, so those two are printed only.
+function automatic logic storm_pair_required(input int pair);
+  if (pair == 12) return label.exists("dispatch");
+  return pair < 14;
+endfunction
+
+function automatic string storm_pad(input string text, input int width);
+  string padded;
+  padded = text;
+  while (padded.len() < width) padded = {padded, " "};
+  return padded;
+endfunction
 
 task automatic storm_require(input string what, input longint value);
   if (value == 0) tb_error($sformatf("storm: no %s", what));
@@ -390,31 +485,41 @@ task automatic storm_report();
   $display(
       "storm: blocks between the FTQ write and training: at most %0d, at most %0d with ftq_enq_ready set, at least %0d with it clear",
       storm_occupancy_worst, storm_ready_most, storm_full_least);
-  $display(
-      "storm: cycles with %0d blocks: %0d with ftq_enq_ready set, %0d clear; with %0d: %0d and %0d",
-      FtqDepth - 2, storm_top_cycles[0][1], storm_top_cycles[0][0], FtqDepth - 1,
-      storm_top_cycles[1][1], storm_top_cycles[1][0]);
+  for (int level = 0; level < 3; level++)
+    $display(
+        "storm: cycles with %0d blocks: %0d with ftq_enq_ready set, %0d with it clear",
+        FtqDepth - 2 + level,
+        storm_top_cycles[level][1],
+        storm_top_cycles[level][0]
+    );
   $display("storm: %0d restarts held by a flush requested after their repair",
            u_monitor.held_restarts);
   $display("storm: %0d finalise writes, %0d of them overrides, %0d context flush clears",
            storm_fins, storm_fin_overrides, storm_clears);
   $display("storm: event during a walk        walk cycle 1 to %0d (the last counts %0d and later)",
            StormWalkCycles, StormWalkCycles);
+  // A clear comes two cycles after its request at the earliest and holds s1 from the cycle
+  // after it, so only a walk that waited in s2 can start in a clear cycle. Clears are few, so
+  // one clear in walk cycles 1 to 3 is required, not one in each.
+  if (storm_walk_hits[2][1] + storm_walk_hits[2][2] + storm_walk_hits[2][3] == 0) begin
+    missing++;
+    storm_require("flush clear in walk cycles 1 to 3", 0);
+  end
   foreach (storm_walk_hits[e]) begin
     line = "";
     for (int at = 1; at <= StormWalkCycles; at++) begin
       line = {line, $sformatf(" %6d", storm_walk_hits[e][at])};
-      if (at <= 3 && storm_walk_hits[e][at] == 0) begin
+      if (at <= 3 && e != 2 && storm_walk_hits[e][at] == 0) begin
         missing++;
         storm_require($sformatf("%s in walk cycle %0d", StormWalkEventNames[e], at), 0);
       end
     end
-    $display("storm: %-24s%s", StormWalkEventNames[e], line);
+    $display("storm: %s%s", storm_pad(StormWalkEventNames[e], 24), line);
   end
   $display("storm: FTQ               empty  one from full  full");
   foreach (storm_fill_hits[e]) begin
-    $display("storm: %-16s %7d %14d %5d", StormFillEventNames[e], storm_fill_hits[e][0],
-             storm_fill_hits[e][1], storm_fill_hits[e][2]);
+    $display("storm: %s %7d %14d %5d", storm_pad(StormFillEventNames[e], 16),
+             storm_fill_hits[e][0], storm_fill_hits[e][1], storm_fill_hits[e][2]);
     for (int f = 0; f < StormFill; f++)
     if (storm_fill_hits[e][f] == 0 && (e < 2 || f != 0)) begin
       missing++;
@@ -422,8 +527,9 @@ task automatic storm_report();
     end
   end
   foreach (storm_pair_hits[p]) begin
-    $display("storm: %s: %0d", StormPairNames[p], storm_pair_hits[p]);
-    if (storm_pair_hits[p] == 0) begin
+    $display("storm: %s: %0d%s", StormPairNames[p], storm_pair_hits[p], storm_pair_required(p
+             ) ? "" : " (not required)");
+    if (storm_pair_hits[p] == 0 && storm_pair_required(p)) begin
       missing++;
       storm_require(StormPairNames[p], 0);
     end
@@ -435,6 +541,11 @@ task automatic storm_report();
       storm_require($sformatf("reset with %s", StormResetNames[k]), 0);
     end
   end
+  $display("storm: %0d register writes raced with a reset", storm_raced_writes);
+  if (storm_raced_writes == 0) begin
+    missing++;
+    storm_require("register write raced with a reset", 0);
+  end
   $display("storm: %0d combinations not reached", missing);
 endtask
 
@@ -442,8 +553,10 @@ endtask
 // Test
 // ---------------------------------------------------------------------------
 
-// Random code with many indirect jumps, every back-end request kind at high rates, register
-// writes and redirects placed in walks, retirement pauses and resets aimed at live state
+// Random code with many indirect jumps, or with the dispatch plusarg a dispatch branch to
+// eight handlers at random with the waiting-entry checks on. Every back-end request kind comes
+// at a high rate, with register writes and redirects placed in walks, retirement pauses and
+// resets aimed at live state.
 task automatic test_storm();
   int records;
   int resets;
@@ -453,9 +566,15 @@ task automatic test_storm();
   storm_writer_on = !$test$plusargs("no_writer");
   storm_redirector_on = !$test$plusargs("no_redirector");
   storm_pauser_on = !$test$plusargs("no_pauser");
-  void'($value$plusargs("verbose_from=%d", storm_verbose_from));
-  void'($value$plusargs("verbose_to=%d", storm_verbose_to));
-  build_random(48, records + 10000);
+  void'($value$plusargs("print_from=%d", storm_verbose_from));
+  void'($value$plusargs("print_to=%d", storm_verbose_to));
+  if ($test$plusargs("dispatch")) begin
+    build_dispatch(8, 1'b1);
+    program_walk(ProgramBase, records + 10000);
+    case_checks = 1'b1;
+  end else begin
+    build_random(48, records + 10000);
+  end
   u_icache.stall_percent = StormStall;
   u_icache.latency = 1 + $urandom_range(2);
   u_backend.resolve_min = 1;

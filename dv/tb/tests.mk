@@ -749,3 +749,23 @@ top_storm_3_TOP := tb_top
 top_storm_3_FILES := dv/tb/tb.f
 top_storm_3_SEED := 3
 top_storm_3_ARGS := +test=storm
+
+# The storm on a dispatch branch to eight handlers, with the waiting-entry checks on
+
+TESTS += top_storm_dispatch_1
+top_storm_dispatch_1_TOP := tb_top
+top_storm_dispatch_1_FILES := dv/tb/tb.f
+top_storm_dispatch_1_SEED := 1
+top_storm_dispatch_1_ARGS := +test=storm +dispatch
+
+TESTS += top_storm_dispatch_2
+top_storm_dispatch_2_TOP := tb_top
+top_storm_dispatch_2_FILES := dv/tb/tb.f
+top_storm_dispatch_2_SEED := 2
+top_storm_dispatch_2_ARGS := +test=storm +dispatch
+
+TESTS += top_storm_dispatch_3
+top_storm_dispatch_3_TOP := tb_top
+top_storm_dispatch_3_FILES := dv/tb/tb.f
+top_storm_dispatch_3_SEED := 3
+top_storm_dispatch_3_ARGS := +test=storm +dispatch
