@@ -722,6 +722,9 @@ clear in progress or wait for a clear of its own, because the guides give no
 latency from a request to its clear. If the restart has not come after the
 first clear, the monitor gives it the window of the next clear, provided
 that clear comes after the request and no other request arrived before it.
+A flush requested after a repair but before the cycle in which its restart is
+due holds s1 from the cycle after the flush request, so a restart that has
+not come by its due cycle then gets the window after that flush's clear.
 The monitor takes the cycle of a clear from the ``context_flush`` pulse and the cycle of a displaced lookup
 from the ``lookup_replay`` pulse. Both outputs are registered, so each event
 is dated one cycle before its pulse. The test summary prints how many
@@ -742,7 +745,9 @@ has its three seeds in ``top_random_1`` to ``top_random_3``. Every
 ``top_vpc_*`` test, the seven merge-point tests below, the two interpreter
 traces and ``top_dr03_random_start`` are registered again with the suffixes
 ``_seed2`` and ``_seed3``, except ``top_vpc_wait``, whose further seeds are
-``_seed2`` to ``_seed5``. The ``top_meet_*`` tests run on seed 1 only.
+``_seed2`` to ``_seed5``. The ``top_meet_*`` tests run on seed 1 only, and
+the two storm tests run on seeds 1 to 3 (``top_storm_1`` to
+``top_storm_3`` and ``top_storm_dispatch_1`` to ``top_storm_dispatch_3``).
 
 .. list-table::
    :header-rows: 1
@@ -853,6 +858,43 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
        after the dispatch walk's lookup, on the program of ``top_vpc_wait``
        with the waiting-entry checks on. It needs a write of each register
        in walk cycles 1 to 5.
+   * - ``top_storm_1`` to ``top_storm_3``,
+       ``top_storm_dispatch_1`` to ``top_storm_dispatch_3``
+     - Features that meet under load, on the random code of
+       ``top_vpc_random`` (40,000 instructions, a quarter of them indirect
+       jumps) or, with the ``dispatch`` plusarg, on a dispatch branch that
+       jumps to eight handlers at random, each with a conditional that goes
+       its rare way in a tenth of its visits. The dispatch runs also have the
+       waiting-entry checks of ``top_vpc_repair_wait_slot2``. The back end sends every kind of request at once: traps with
+       flushes and context changes, stale resolves under redirects, late
+       resolves of squashed branches, head branches resolved in their
+       retirement cycle (10%), streams that break the second port rule
+       (10%), traps during streams, stale corrections and resolves in their
+       own block's transfer cycle (3%). Three threads add to it. ``CTRL``,
+       ``LATENCY``, ``HINT`` and ``TRAIN`` are written every 2 to 40 cycles,
+       half of the writes 0 to 5 cycles after a walk starts, with each enable
+       set in 85% of the ``CTRL`` writes and ``FLUSH`` in 1%. One walk in
+       eight meets a back-end redirect 0 to 6 cycles after it starts, one
+       redirect in 40 with a flush kind. Every 200 to 1,500 cycles
+       retirement stops, resolves are held to the oldest branch and the
+       I-cache model takes nothing, so the FTQ fills, and then one
+       instruction retires per cycle for 50 to 300 cycles, so the FTQ stays
+       near full. Ten resets come during the run, each once the state it
+       aims at holds (a walk, a live episode, a pending flush, a full FTQ or
+       busy training). On every other reset a ``HINT`` write starts so that
+       reset asserts before its setup phase, between its setup and access
+       phases or during its access phase. The write must complete after
+       reset, and ``HINT`` must then read its value. The test prints the
+       combinations of *Storm combinations* and fails when one was not
+       reached.
+       Walks past ceil(*k*/2)+2 are printed and not checked, because a
+       ``CTRL`` write can set ``VPC_EN`` between a block's lookup and its s2
+       cycle, so that the walk reads slot 1 with its first pair. The model
+       names none of its causes for such a walk.
+       The ``records``, ``resets`` and ``indirect_percent`` plusargs change
+       the run, ``no_writer``, ``no_redirector`` and ``no_pauser`` stop a
+       thread, and ``print_from`` and ``print_to`` print the models'
+       traffic in a window of cycles.
    * - ``top_trace_*``
      - The five RISC-V programs, with the training drop rate (below 1% needed
        on the threaded-code interpreter, DR-13)
@@ -1099,9 +1141,10 @@ transfers a younger block (``top_meet_repair_transfer``), enable writes with blo
 repair of one block in one cycle, and ``top_meet_repair_transfer`` also sends
 resolves that name the block of their own transfer cycle.
 ``top_mp_context`` requires three context flushes with a live episode and
-three with live update-list entries, in random traffic. No test is known to
-send an aging pulse with a usefulness write to the same row, or a start beat
-in the clear cycle of a context flush.
+three with live update-list entries, in random traffic. ``top_storm_*``
+can send a start beat in the clear cycle of a context flush and prints how
+many it sent. No test is known to send an aging pulse with a usefulness write
+to the same row.
 
 Each merge-point test requires a least count of its case, taken from the
 model or the back end, and prints it. The counts are coverage floors, not
@@ -1158,6 +1201,54 @@ branches instead, and the ``spacing``, ``taken_percent``, ``period``,
 ``rob_limit``, ``resolve_window``, ``reach``, ``filler`` and
 ``branch_latency`` plusargs change the program and the back end of the
 sustained phase.
+
+Storm combinations
+~~~~~~~~~~~~~~~~~~
+
+``top_storm_*`` counts the following combinations, and needs at least one of
+each. A walk cycle is counted from the first cycle in which ``vpc_active`` is
+set, as 1, up to the cycle of the walk's decision. The FTQ level comes from
+the model's count of blocks from its write pointer to training, which can
+differ from the FTQ's own by one around the hand-over to training. The FTQ is
+taken as full at 127 or more blocks with ``ftq_enq_ready`` clear, as one from
+full at 126 or more with ``ftq_enq_ready`` set, and as empty at none.
+``ftq_enq_ready`` alone is no measure, because it is also clear from a
+repair request to its restart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Combinations
+   * - Events in walk cycles 1 to 3
+     - A redirect, a redirect with a flush kind, a mispredicting resolve, a
+       correction, ``hold``, an enable bit that changes and an FTQ refusal,
+       each in every one of the three cycles, and a flush clear in one of
+       them. Clears are few, and only a walk that waited in s2 can start in
+       a clear cycle.
+   * - FTQ empty, one from full and full
+     - A walk cycle and a repair request at each level, and a walk decision
+       and a finalise write with the FTQ one from full and full.
+   * - Requests in one cycle
+     - A redirect with a mispredicting resolve, a redirect with a
+       correction, two mispredicting resolves, a mispredicting resolve with
+       a correction, a mispredict with the commit of its own block and with
+       the retirement of an older block, a resolve in its own block's
+       transfer cycle and a redirect while an entry waits for its walk. The
+       dispatch runs also need a finalise write that overrides in the cycle
+       of a repair request, which the random code gives too rarely. A start
+       beat in the clear cycle of a context flush and a usefulness write in
+       the cycle of an aging pulse are printed but not required. The first
+       comes once or twice in some runs, and no run has reached the second.
+   * - Merge-point episodes
+     - A live episode during a walk, an enable change and a ``CTRL.MPP_EN``
+       clear during an episode, and a flush clear with an episode live.
+   * - Training
+     - An enable change while training is busy.
+   * - Reset
+     - A reset while a walk runs, an episode is live, a flush is pending,
+       the FTQ is full and training is busy, and a register write whose
+       access phase waits in reset.
 
 Counted events above one per cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
