@@ -864,13 +864,14 @@ the two storm tests run on seeds 1 to 3 (``top_storm_1`` to
        ``top_vpc_random`` (40,000 instructions, a quarter of them indirect
        jumps) or, with the ``dispatch`` plusarg, on a dispatch branch that
        jumps to eight handlers at random, each with a conditional that goes
-       its rare way in a tenth of its visits. The dispatch runs also have the
-       waiting-entry checks of ``top_vpc_repair_wait_slot2``. The back end sends every kind of request at once: traps with
-       flushes and context changes, stale resolves under redirects, late
-       resolves of squashed branches, head branches resolved in their
-       retirement cycle (10%), streams that break the second port rule
-       (10%), traps during streams, stale corrections and resolves in their
-       own block's transfer cycle (3%). Three threads add to it. ``CTRL``,
+       its rare way in a tenth of its visits. The dispatch runs also have
+       the waiting-entry checks of ``top_vpc_repair_wait_slot2``. The back
+       end sends every kind of request at once: traps with flushes and
+       context changes, stale resolves under redirects, late resolves of
+       squashed branches, head branches resolved in their retirement cycle
+       (10%), streams that break the second port rule (10%), traps during
+       streams, stale corrections and resolves in their own block's transfer
+       cycle (3%). Three threads add to it. ``CTRL``,
        ``LATENCY``, ``HINT`` and ``TRAIN`` are written every 2 to 40 cycles,
        half of the writes 0 to 5 cycles after a walk starts, with each enable
        set in 85% of the ``CTRL`` writes and ``FLUSH`` in 1%. One walk in
@@ -1208,8 +1209,9 @@ Storm combinations
 ``top_storm_*`` counts the following combinations, and needs at least one of
 each. A walk cycle is counted from the first cycle in which ``vpc_active`` is
 set, as 1, up to the cycle of the walk's decision. The FTQ level comes from
-the model's count of blocks from its write pointer to training, which can
-differ from the FTQ's own by one around the hand-over to training. The FTQ is
+the model's count of blocks from its write pointer to training. In the
+cycles in which the FTQ refuses blocks for want of an entry, that count is
+127 or 128, so it can differ from the FTQ's own by one. The FTQ is
 taken as full at 127 or more blocks with ``ftq_enq_ready`` clear, as one from
 full at 126 or more with ``ftq_enq_ready`` set, and as empty at none.
 ``ftq_enq_ready`` alone is no measure, because it is also clear from a
