@@ -92,9 +92,9 @@ function automatic longint storm_occupancy();
   return longint'(dut.u_model_check.model.enq_ptr - dut.u_model_check.model.train_ptr);
 endfunction
 
-// The model's count of blocks from its write pointer to training can differ from the FTQ's
-// own by one around the hand-over to training, so a full FTQ shows 127 or 128 blocks.
-// ftq_enq_ready alone is also clear from a repair request to its restart.
+// While the FTQ refuses blocks for want of an entry, the model counts 127 or 128 blocks from
+// its write pointer to training. ftq_enq_ready alone is also clear from a repair request to
+// its restart.
 function automatic int storm_fill();
   longint occupancy;
   occupancy = storm_occupancy();
