@@ -375,7 +375,9 @@ task automatic storm_reset(input int round);
       default: met = !dut.train_idle;
     endcase
   end while (!met && waited < 5000);
-  repeat ($urandom_range(2)) @(posedge clk_i);
+
+  // A flush with training idle clears two cycles after its request, so reset at once
+  if (kind != 2) repeat ($urandom_range(2)) @(posedge clk_i);
 
   // Count what the reset meets in its cycle
   if (dut.vpc_active) storm_reset_hits[0]++;
