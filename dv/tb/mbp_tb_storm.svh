@@ -392,7 +392,12 @@ task automatic storm_reset(input int round);
   // cycles before reset asserts, so its access phase waits in reset
   if (round % 2 == 1) race_reset_write();
   apply_reset($urandom_range(4, 1), round % 2 == 0, next_record_pc(), next_record_pc());
+  storm_forget_state();
   if (round % 2 == 1) check_raced_write();
+endtask
+
+// Forget what the reset removed, before the checks of the next cycle run
+task automatic storm_forget_state();
   u_backend.retire_enable = 1'b1;
   u_backend.last_retire_cycle = cycle;
   u_backend.redirect_wanted = 1'b0;
