@@ -535,9 +535,13 @@ and the training walk trains it. Training follows each committed block whose
 exit is a taken indirect jump or call with ``meta.vpc.valid`` set. The model
 decides the training walk when the block is handed to training, from its
 rows with every operation of older blocks applied, which gives the effect of
-one walk in flight that later walks wait behind. The decision is written as
-ordinary operations on the virtual rows, so the table-write groups compare
-every BTB, usefulness, bimodal and tagged write bit for bit.
+one walk in flight that later walks wait behind. The usefulness changes of
+older blocks that are still listed count in the victim of a new target too,
+because the unit reads the set after they are written. The way whose
+usefulness the walk sets is therefore the way that the unit places the
+target in. The decision is written as ordinary operations on the virtual
+rows, so the table-write groups compare every BTB, usefulness, bimodal and
+tagged write bit for bit.
 
 .. list-table::
    :header-rows: 1

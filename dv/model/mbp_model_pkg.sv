@@ -2763,14 +2763,17 @@ package mbp_model_pkg;
     endfunction
 
     // BTB set read-modify-write; allocation records its way in op.way
+    // Outside a write match the victim is chosen from the usefulness with the listed changes of
+    // older blocks applied, because the set read of the unit comes after all of them.
     function row_bits_t apply_btb(train_op op, row_bits_t value);
       btb_entry_t [BtbWays-1:0]                     ways;
       logic       [BtbWays-1:0]                     valid;
       logic       [BtbWays-1:0][BtbUsefulWidth-1:0] use_count;
+      row_bits_t                                    counts;
       int                                           match;
       {ways, valid} = value[BtbWays*($bits(btb_entry_t)+1)-1:0];
-      use_count     = victim_fixed ? victim_useful[BtbWays*BtbUsefulWidth-1:0] :
-                                     btb[op.key>>8][op.key&255].useful;
+      counts = victim_fixed ? victim_useful : useful_before(RamBtbUseful, op.key, op.block_ptr);
+      use_count = counts[BtbWays*BtbUsefulWidth-1:0];
       match = -1;
       for (int w = 0; w < BtbWays; w++) begin
         if (match < 0 && valid[w] && ways[w].tag == op.entry.tag && ways[w].asid == op.entry.asid &&
