@@ -41,6 +41,7 @@ package mbp_model_vpc_pkg;
     longint unsigned                stat_found;
     longint unsigned                stat_new_targets;
     longint unsigned                stat_all_useful;
+    longint unsigned                stat_moved_victims;
     longint unsigned                stat_same_cycle;
     longint unsigned                walk_pulses;
     longint unsigned                new_target_pulses;
@@ -126,6 +127,7 @@ package mbp_model_vpc_pkg;
       stat_found                  = 0;
       stat_new_targets            = 0;
       stat_all_useful             = 0;
+      stat_moved_victims          = 0;
       stat_same_cycle             = 0;
       walk_pulses                 = 0;
       new_target_pulses           = 0;
@@ -1115,8 +1117,12 @@ package mbp_model_vpc_pkg;
       btb_entry_t [BtbWays-1:0]                     ways;
       logic       [BtbWays-1:0]                     valid;
       int                                           way;
+      row_bits_t                                    prior_row;
+      logic       [BtbWays-1:0][BtbUsefulWidth-1:0] flops;
+      int                                           flop_way;
       vpc_slot(region, k, vr, bank);
       op              = new_op(OpBtbEntry, RamBtb, btb_key(bank, vr), entry.ptr);
+      prior_row       = projected(RamBtb, op.key);
       op.virt         = k != 0;
       op.keep_useful  = 1'b1;
       op.entry        = '0;
@@ -1143,6 +1149,17 @@ package mbp_model_vpc_pkg;
         for (int w = 1; w < BtbWays; w++) if (counts[w] < counts[way]) way = w;
       end
       useful_op(entry, region, k, way, OpBtbUsefulZero);
+
+      // Count a victim that a listed usefulness change of an older block moved
+      {ways, valid} = prior_row[BtbWays*($bits(btb_entry_t)+1)-1:0];
+      if (&valid && virtual_way(
+              prior_row, k, vr, rec.offset, entry.block.asid, entry.block.priv
+          ) < 0) begin
+        flops    = btb[op.key>>8][op.key&255].useful;
+        flop_way = 0;
+        for (int w = 1; w < BtbWays; w++) if (flops[w] < flops[flop_way]) flop_way = w;
+        if (flop_way != way) stat_moved_victims++;
+      end
     endfunction
 
     function void add_walk_op(train_op op, int unsigned k);
@@ -1326,9 +1343,9 @@ package mbp_model_vpc_pkg;
           "model: vpc: %0d walks reached the FTQ, %0d overrides, %0d without a winner, %0d vpc_walk pulses",
           stat_walk_blocks, stat_overrides, stat_fallbacks, walk_pulses);
       $display(
-          "model: vpc: %0d correct slots trained, %0d training walks, %0d found the target, %0d new targets (%0d with all eight useful), %0d pulses",
+          "model: vpc: %0d correct slots trained, %0d training walks, %0d found the target, %0d new targets (%0d with all eight useful, %0d placed away from the least useful way of the flops by a listed change of an older block), %0d pulses",
           stat_correct, stat_train_walks, stat_found, stat_new_targets, stat_all_useful,
-          new_target_pulses);
+          stat_moved_victims, new_target_pulses);
       $display(
           "model: vpc: %0d new targets of training walks ended by a reset before their decision",
           stat_reset_targets);
