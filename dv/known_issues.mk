@@ -22,14 +22,6 @@ KNOWN_FAIL += top_mp_overload
 # (0.262, 0.000 and 1.153). The requirement is missed.
 KNOWN_FAIL += top_dispatch_bubbles_threaded_interp top_dispatch_bubbles_switch_interp
 
-# With the micro-BTB walk bit and write register, top_vpc_random (seed 4) ends
-# with one model mismatch: from cycle 49438 no BTB usefulness write reaches
-# bank 3, set 0xf9, while its entry writes go on, and the context flush that
-# clears in cycle 57217 finds 11 usefulness operations of that row untrained.
-# The training unit did not change. Whether the unit or the model is wrong is
-# not yet placed. Seeds 5 and 6 (the _seed2 and _seed3 runs) pass.
-KNOWN_FAIL += top_vpc_random
-
 # Tests that pass under the simulator but fail in the Verilator coverage build,
 # whose random stream gives them other stimulus on the same seed
 VERILATOR_KNOWN_FAIL :=
