@@ -539,7 +539,8 @@ one walk in flight that later walks wait behind. The usefulness changes of
 older blocks that are still listed count in the victim of a new target too,
 because the unit reads the set after they are written. The way whose
 usefulness the walk sets is therefore the way that the unit places the
-target in. The decision is written as ordinary operations on the virtual
+target in, and the summary line counts the new targets whose victim such a
+change moved. The decision is written as ordinary operations on the virtual
 rows, so the table-write groups compare every BTB, usefulness, bimodal and
 tagged write bit for bit.
 
