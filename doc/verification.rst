@@ -150,8 +150,10 @@ change with the allocation into one write and chooses the victim after that
 change, as commit order requires.
 When one write covers several operations, an entry that an earlier operation
 placed counts with usefulness 0 in the victim choice of a later one, so the
-later allocation can evict it. This follows from the placement rule of the
-microarchitecture guide (*Training*) applied in commit order.
+later allocation can evict it. An entry that a training walk placed or
+rewrote for a new target counts with usefulness 1. This follows from the
+placement rules of the microarchitecture guide (*Training*, *VPC training*)
+applied in commit order.
 
 The way of a tagged-table allocation follows the sample of the training
 guide, which holds every usefulness change of older blocks and of the

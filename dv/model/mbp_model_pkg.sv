@@ -2762,7 +2762,8 @@ package mbp_model_pkg;
       endcase
     endfunction
 
-    // BTB set read-modify-write; allocation records its way in op.way
+    // BTB set read-modify-write; allocation, and a training walk's rewrite in place, records its
+    // way in op.way
     // Outside a write match the victim is chosen from the usefulness with the listed changes of
     // older blocks applied, because the set read of the unit comes after all of them.
     function row_bits_t apply_btb(train_op op, row_bits_t value);
@@ -2789,6 +2790,7 @@ package mbp_model_pkg;
         e = op.entry;
         if (op.keep_target) e.target = ways[match].target;
         ways[match] = e;
+        if (op.keep_useful) op.way = match;
       end else begin
         int victim;
         victim = -1;
@@ -2980,13 +2982,14 @@ package mbp_model_pkg;
       end
     endfunction
 
-    // A placed entry starts with usefulness 0, and a later operation merged into the same write
-    // chooses its victim with that value
+    // A placed entry starts with usefulness 0, or 1 for a new target of a training walk, which
+    // also sets 1 on an entry that it rewrites in place. A later operation merged into the same
+    // write chooses its victim with that value.
     function void zero_placed(train_op op);
       logic [BtbWays-1:0][BtbUsefulWidth-1:0] counts;
-      if (!victim_fixed || op.kind != OpBtbEntry || op.way >= BtbWays || op.keep_useful) return;
+      if (!victim_fixed || op.kind != OpBtbEntry || op.way >= BtbWays) return;
       counts         = victim_useful[BtbWays*BtbUsefulWidth-1:0];
-      counts[op.way] = '0;
+      counts[op.way] = op.keep_useful ? BtbUsefulWidth'(1) : '0;
       victim_useful  = row_bits_t'(counts);
     endfunction
 
