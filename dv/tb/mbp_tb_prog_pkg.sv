@@ -826,6 +826,30 @@ package mbp_tb_prog_pkg;
     program_walk(ProgramBase, count);
   endfunction
 
+  // Dispatch sites 1,024 regions apart, so that slot k of every site's walk lies in one BTB
+  // set. Each site jumps at random to one of its handlers, which go on to the next site.
+  function automatic void build_shared_sets(input int sites, input int targets, input int count);
+    addr_t dispatch[$];
+    program_begin(ProgramBase, sites * 32 * 1024);
+    for (int s = 0; s < sites; s++) begin
+      cursor = region(1024 * s);
+      dispatch.push_back(cursor);
+      label[$sformatf("dispatch%0d", s)] = cursor;
+      put32(enc_jalr(0, 6));
+    end
+
+    // Place the handlers beside their site
+    for (int s = 0; s < sites; s++) begin
+      for (int t = 0; t < targets; t++) begin
+        cursor = region(1024 * s + 4 + 3 * t);
+        indirect_targets[dispatch[s]].push_back(cursor);
+        put_addi(8);
+        put32(enc_jal(0, cursor, dispatch[(s+1)%sites]));
+      end
+    end
+    program_walk(ProgramBase, count);
+  endfunction
+
   // Handlers 0 to prefix-1 in a cycle repeated some times, then handlers first to last in a
   // cycle for good
   function automatic void dispatch_cycle(input int prefix, input int repeats, input int first,

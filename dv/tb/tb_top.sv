@@ -2313,6 +2313,23 @@ module tb_top;
       tb_error("vpc_same_cycle: no write met a walk's read of its set");
   endtask
 
+  // New virtual targets in full sets, some of whose usefulness an older walk has raised but not
+  // yet written when the new target is handed to training
+  task automatic test_vpc_shared_set();
+    int records;
+    if (!$value$plusargs("records=%d", records)) records = 3000;
+    build_shared_sets(5, 12, records + 10000);
+    start_program(1'b0);
+    void'(vpc_checked());
+    run_until(records, 300000);
+    drain();
+    vpc_figures();
+    $display("vpc_shared_set: %0d new targets placed away from the least useful way of the flops",
+             dut.u_model_check.vpc_model.stat_moved_victims);
+    if (dut.u_model_check.vpc_model.stat_moved_victims == 0)
+      tb_error("vpc_shared_set: no listed usefulness change moved the victim of a new target");
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -2356,6 +2373,7 @@ module tb_top;
       "vpc_all_useful": test_vpc_all_useful();
       "vpc_context": test_vpc_context();
       "vpc_same_cycle": test_vpc_same_cycle();
+      "vpc_shared_set": test_vpc_shared_set();
       "vpc_walk_flush": test_vpc_walk_flush();
       "vpc_queue": test_vpc_queue();
       "vpc_wait": test_vpc_wait();

@@ -204,6 +204,12 @@ top_vpc_same_cycle_FILES := dv/tb/tb.f
 top_vpc_same_cycle_SEED := 1
 top_vpc_same_cycle_ARGS := +test=vpc_same_cycle
 
+TESTS += top_vpc_shared_set
+top_vpc_shared_set_TOP := tb_top
+top_vpc_shared_set_FILES := dv/tb/tb.f
+top_vpc_shared_set_SEED := 2
+top_vpc_shared_set_ARGS := +test=vpc_shared_set
+
 TESTS += top_vpc_walk_flush
 top_vpc_walk_flush_TOP := tb_top
 top_vpc_walk_flush_FILES := dv/tb/tb.f
