@@ -1070,6 +1070,11 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
      - Eight handlers in random order. It needs a usefulness write to a set
        in the cycle a walk reads that set, and the model reports any RAM
        write in a bank that a walk reads.
+   * - ``top_vpc_shared_set``
+     - Five dispatch sites of twelve handlers each, 1,024 regions apart, so
+       that slot *k* of every site's walk lies in one BTB set and new
+       targets meet full sets. It needs a new target whose victim a listed
+       usefulness change of an older walk moved.
    * - ``top_vpc_random``
      - Random programs with a quarter of the instructions indirect jumps and
        calls of three to eight targets, backpressure, redirects, flushes,
