@@ -150,8 +150,10 @@ change with the allocation into one write and chooses the victim after that
 change, as commit order requires.
 When one write covers several operations, an entry that an earlier operation
 placed counts with usefulness 0 in the victim choice of a later one, so the
-later allocation can evict it. This follows from the placement rule of the
-microarchitecture guide (*Training*) applied in commit order.
+later allocation can evict it. An entry that a training walk placed or
+rewrote for a new target counts with usefulness 1. This follows from the
+placement rules of the microarchitecture guide (*Training*, *VPC training*)
+applied in commit order.
 
 The way of a tagged-table allocation follows the sample of the training
 guide, which holds every usefulness change of older blocks and of the
@@ -538,9 +540,14 @@ and the training walk trains it. Training follows each committed block whose
 exit is a taken indirect jump or call with ``meta.vpc.valid`` set. The model
 decides the training walk when the block is handed to training, from its
 rows with every operation of older blocks applied, which gives the effect of
-one walk in flight that later walks wait behind. The decision is written as
-ordinary operations on the virtual rows, so the table-write groups compare
-every BTB, usefulness, bimodal and tagged write bit for bit.
+one walk in flight that later walks wait behind. The usefulness changes of
+older blocks that are still listed count in the victim of a new target too,
+because the unit reads the set after they are written. The way whose
+usefulness the walk sets is therefore the way that the unit places the
+target in, and the summary line counts the new targets whose victim such a
+change moved. The decision is written as ordinary operations on the virtual
+rows, so the table-write groups compare every BTB, usefulness, bimodal and
+tagged write bit for bit.
 
 .. list-table::
    :header-rows: 1
@@ -1109,6 +1116,11 @@ the two storm tests run on seeds 1 to 3 (``top_storm_1`` to
      - Eight handlers in random order. It needs a usefulness write to a set
        in the cycle a walk reads that set, and the model reports any RAM
        write in a bank that a walk reads.
+   * - ``top_vpc_shared_set``
+     - Five dispatch sites of twelve handlers each, 1,024 regions apart, so
+       that slot *k* of every site's walk lies in one BTB set and new
+       targets meet full sets. It needs a new target whose victim a listed
+       usefulness change of an older walk moved.
    * - ``top_vpc_random``
      - Random programs with a quarter of the instructions indirect jumps and
        calls of three to eight targets, backpressure, redirects, flushes,
