@@ -129,15 +129,27 @@ module mbp_btb
         .rdata_o(bank_rdata[bank])
     );
 
-    // Select the sample address by bank alone. A walk read never meets the lookup or a write in
-    // its bank, so the late valid bits only enable the sample.
     assign sample = lookup_hit || (|vpc_hit);
 
+    // Select the sample address by bank, so the late slot-1 request only enables the sample. A
+    // lane takes its bank unless a lookup shares that bank while the walk lanes are idle. Outside
+    // a walk lane 0 carries the lookup's own set and lane 1 the other bank of the pair, and walk
+    // lanes read in pairs, so lane 0 tells whether lane 1 reads.
+    logic walk_lanes;
+    logic lookup_in_bank;
+
+    assign walk_lanes = vpc_lookup_i.valid[0];
+    assign lookup_in_bank = lookup_i.bank == bank_t'(bank);
+
     always_comb begin
-      if (vpc_bank[0] == bank_t'(bank) && vpc_lookup_i.valid[0]) sample_addr = vpc_set[0];
-      else if (vpc_bank[1] == bank_t'(bank) && vpc_lookup_i.valid[1]) sample_addr = vpc_set[1];
-      else sample_addr = lookup_set;
+      sample_addr = lookup_set;
+      if ((vpc_bank[0] == bank_t'(bank)) && (walk_lanes || !lookup_in_bank))
+        sample_addr = vpc_set[0];
+      if ((vpc_bank[1] == bank_t'(bank)) && (walk_lanes || !lookup_in_bank))
+        sample_addr = vpc_set[1];
     end
+
+    `MBP_ASSERT(SampleAtReadAddr, sample && !write_hit |-> sample_addr == addr, clk_i, rst_ni)
 
     // Sample valid and usefulness with the flush or write that the flops take in this cycle
     always_comb begin
@@ -322,6 +334,9 @@ module mbp_btb
   end
 
   `MBP_ASSERT_NEVER(VpcLookupSameBank, |vpc_meets_lookup, clk_i, rst_ni)
+  `MBP_ASSERT(VpcLanesPairedBesideLookup,
+              (lookup_i.bank == vpc_bank[1]) |-> (vpc_lookup_i.valid[0] == vpc_lookup_i.valid[1]),
+              clk_i, rst_ni)
   `MBP_ASSERT_NEVER(VpcTrainSameBank, |vpc_meets_train, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(VpcValidKnown, vpc_lookup_i.valid, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(LookupValidKnown, lookup_i.valid, clk_i, rst_ni)
