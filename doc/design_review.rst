@@ -469,9 +469,10 @@ Changes after the plan
 The design also changed the plan in ways that no failing case above asked
 for, mostly to meet the clock. Each such change of a pipeline stage, an
 ordering or a table rule is listed below with the review that read it, if
-any, and the tests that cover it. The fifth review worked cases through all
-nineteen changes and found no fault in eight of them. Every test named here
-was run with ``make test`` after the change and passed.
+any, and the tests that cover it. The fifth review worked cases through the
+first nineteen changes and found no fault in eight of them, and the sixth
+review read AC-20 and AC-21 before their RTL was written. Every test named
+here was run with ``make test`` after the change and passed.
 
 .. list-table::
    :header-rows: 1
@@ -595,6 +596,20 @@ was run with ``make test`` after the change and passed.
      - Control registers reset to working values instead of zero.
      - Fifth review (R5-5, with AC-4)
      - ``ctrl_unit``
+   * - AC-20
+     - The micro-BTB applies a write in the cycle after its request, with a
+       bypass to a lookup of the same start PC, and an entry that the write
+       replaces through the pointer still hits in the apply cycle.
+     - Sixth review (R6-1, R6-4, R6-10), the replaced-entry hit after it
+       (R6-11, not reviewed)
+     - ``top_vpc_ubtb_write``, ``top_random_1``
+   * - AC-21
+     - Each micro-BTB entry has a walk bit, s1 treats a hit with the bit set
+       as a block that may walk, and a block whose walk s1 did not expect is
+       repeated from s1 instead of waiting in s2.
+     - Sixth review (R6-2, R6-3, R6-5 to R6-9)
+     - ``top_vpc_queue``, ``top_vpc_cond_exit``, ``top_vpc_stale_bit``,
+       ``fetch_gen_unit_random``
 
 Fifth review
 ------------
