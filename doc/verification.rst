@@ -2334,6 +2334,16 @@ Survivors get a new test, or are proved equal to the original with
 ``python3 dv/mutants/mutate.py equiv ID`` and listed in
 ``dv/mutants/equivalent.tsv``.
 
+The rows ``m066`` to ``m070`` are deliberate test bugs in logic that the
+micro-BTB walk bit, the BTB sample address, the one-hot merge-point lookup
+and ``ftq_full_train`` added: the repeat flag dropped while its block waits
+in s1 (killed by ``top_vpc_queue``), the micro-BTB write bypass removed
+(``top_vpc_ubtb_write``), the BTB sample address chosen by bank alone
+(``top_vpc_random_seed2``, through the assertion ``SampleAtReadAddr``), the
+merge-point hit taken without the set (``mpt_unit``) and ``ftq_full_train``
+counted without a full FTQ (``ftq_unit``). Each was run alone with ``mutate.py
+run`` before it joined the table, and each was killed.
+
 Planted faults in the waiting-entry logic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
