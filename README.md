@@ -169,23 +169,23 @@ for event 24 (see *Known issues*). Slack in synthesis moves by up to about
 The whole design is past 40,000 cells, so it is laid out unit by unit with
 `make pnr-<unit>` from one config (`syn/config.mk`) and the same SDC, under the
 current budget table. Every unit routed every net with no router DRC
-violation. Eight units pass at both corners, and four fail setup on paths that
-start at an input port. Only `mbp_mpt` and `mbp_conf` were laid out again on
-this release's RTL. The rows of `mbp_fetch_gen`, `mbp_ftq`, `mbp_btb`,
-`mbp_vpc` and `mbp_ctrl` come from the last release, before this release's
-micro-BTB, event and BTB sample changes, and `mbp_btb` also before the wider
-macro halo. Slack is in ps.
+violation. Nine units pass at both corners, and three fail setup on paths
+that start at an input port. `mbp_fetch_gen`, `mbp_vpc`, `mbp_ctrl`,
+`mbp_mpt` and `mbp_conf` were laid out again on this release's RTL. The rows
+of `mbp_ftq` and `mbp_btb` come from the last release, before this release's
+event and BTB sample changes, and `mbp_btb` also before the wider macro halo.
+Slack is in ps.
 
 | Unit | Cells | Macros | Area um2 | WC setup | WC hold | BC setup | BC hold | Hold buffers | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| `mbp_ctrl` | 4,084 | 0 | 646 | +77.3 | +21.9 | +160.9 | +28.6 | 100 | passed |
+| `mbp_ctrl` | 4,236 | 0 | 676 | +107.5 | +14.4 | +159.5 | +27.7 | 88 | passed |
 | `mbp_ras` | 7,329 | 0 | 1,098 | +117.5 | +26.6 | +230.5 | +34.6 | 68 | passed |
 | `mbp_hist` | 9,348 | 0 | 1,233 | +134.0 | +32.6 | +192.4 | +28.0 | 103 | passed |
 | `mbp_wpb` | 133,132 | 0 | 17,362 | +101.3 | +48.9 | +166.0 | +16.7 | 5,001 | passed |
 | `mbp_train` | 67,360 | 0 | 8,455 | +11.1 | +46.2 | +204.2 | +21.7 | 1,705 | passed |
-| `mbp_vpc` | 7,102 | 0 | 847 | +54.9 | +12.5 | +126.1 | +26.6 | 776 | passed |
+| `mbp_vpc` | 6,948 | 0 | 835 | +61.3 | +11.2 | +128.0 | +26.2 | 620 | passed |
 | `mbp_conf` | 69,177 | 0 | 9,261 | +25.8 | +37.1 | +108.7 | +28.5 | 817 | passed |
-| `mbp_fetch_gen` | 54,956 | 0 | 7,000 | -4.4 | +15.0 | +108.1 | +21.5 | 1,858 | failed (setup, `btb_rsp_i` to `vpc_start_o`) |
+| `mbp_fetch_gen` | 52,866 | 0 | 6,756 | +21.5 | +26.6 | +133.5 | +19.8 | 1,175 | passed |
 | `mbp_ftq` | 217,674 | 12 | 30,877 | -85.2 | +22.4 | +11.7 | +18.2 | 17,458 | failed (setup, `enq_i` to the hint bypass) |
 | `mbp_mpt` | 239,994 | 0 | 30,159 | +5.8 | +52.5 | +95.4 | +16.7 | 4,573 | passed |
 | `mbp_tage` | 153,038 | 36 | 33,246 | -122.6 | +58.2 | -101.5 | +1.7 | 5,457 | failed (setup, `vpc_lookup_i` to the walk's tag base) |
@@ -207,7 +207,7 @@ Each line is a missed target, a failing test or a known weakness.
 | Issue | Reason |
 |---|---|
 | The whole design misses 2.5 ns in synthesis by 179.5 ps and meets it by 53 ps by the layout estimate, `make synth-mbp_top` (the last release: -116 and +26 ps, best earlier -99 ps) | The worst path runs between registers from the FTQ's repair correction (`u_ftq.u_repair.corr_q`) to its hint bypass (`u_ftq.hint_bypass_q`), a path that no change of this release touched and that measured -117.3 ps in the run before the last RTL change. Registering the micro-BTB write removed the last release's worst path (the walk's decision into the micro-BTB tags), and choosing the BTB sample address by bank removed the BTB sample paths (-223.7 ps before it) from the ten worst. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL. |
-| `mbp_btb` (-134.0 ps), `mbp_tage` (-122.6 ps slow, -101.5 ps fast corner), `mbp_ftq` (-85.2 ps) and `mbp_fetch_gen` (-4.4 ps) fail setup in layout, `make pnr-<unit>`, on the last release's RTL | Every failing path starts at an input port: `vpc_lookup_i` into the BTB usefulness sample and TAGE's walk registers, `enq_i` into the FTQ hint bypass, and `btb_rsp_i` to `vpc_start_o` in the fetch generator. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor, so `make budgets` shares them below the logic's own delay: the BTB response through the fetch generator, VPC (twice) and training into TAGE's usefulness registers (seven segments, 1,918 ps of logic, scale 0.652), and the s3 lookup through the confidence unit, the merge-point table and back to the FTQ write (six segments, scale 0.777 before this release shortened the merge-point lookup from about 1,289 to about 1,003 ps; not derived again). A register on each chain is an RTL change that has not been planned. `mbp_fetch_gen`, `mbp_ftq`, `mbp_btb`, `mbp_vpc` and `mbp_ctrl` changed in this release and were not laid out again. The clock-tree rows of `mbp_tage` (397/238 ps) and `mbp_ftq` (355/213 ps) in `syn/clock_trees.tsv` are above the middles their layouts measured (282/174 and 336/198) and were not updated. |
+| `mbp_btb` (-134.0 ps), `mbp_tage` (-122.6 ps slow, -101.5 ps fast corner) and `mbp_ftq` (-85.2 ps) fail setup in layout, `make pnr-<unit>`, `mbp_btb` and `mbp_ftq` on the last release's RTL | Every failing path starts at an input port: `vpc_lookup_i` into the BTB usefulness sample and TAGE's walk registers, and `enq_i` into the FTQ hint bypass. `mbp_fetch_gen` (-4.4 ps on the last release) and `mbp_mpt` (-105.9 ps) now pass. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor, so `make budgets` shares them below the logic's own delay: the BTB response through the fetch generator, VPC (twice) and training into TAGE's usefulness registers (seven segments, 1,918 ps of logic, scale 0.652), and the s3 lookup through the confidence unit, the merge-point table and back to the FTQ write (six segments, scale 0.777 before this release shortened the merge-point lookup from about 1,289 to about 1,003 ps; not derived again). A register on each chain is an RTL change that has not been planned. `mbp_ftq` and `mbp_btb` changed in this release and were not laid out again. The clock-tree rows of `mbp_tage` (397/238 ps) and `mbp_ftq` (355/213 ps) in `syn/clock_trees.tsv` are above the middles their layouts measured (282/174 and 336/198) and were not updated. |
 | Units miss their budgets in synthesis: `mbp_tage` -194.8 ps, `mbp_train` -108.4, `mbp_btb` -92.0, `mbp_fetch_gen` -38.2 and `mbp_wpb` -22.1 (between registers), `make synth-<unit>` | The port paths lie on the chains above. The register path of `mbp_wpb` meets the layout estimate (+12 ps). `mbp_mpt`, `mbp_conf` and `mbp_ftq` now meet their budgets in synthesis. |
 | The budget table does not settle between derivations | A second derivation from units synthesized under the new table made the sum of negative layout estimates worse (-401 against -310 ps) and was not kept. |
 | The budget table was derived before this release's changes, and its event rows were moved up one bit by hand for event 24, the new bits copying the rows of `ftq_refuse_train` | `make budgets` needs a synthesis of every unit in one run, which was not repeated for this release. The header of `syn/budgets.tsv` says which rows were edited. |
