@@ -13,6 +13,14 @@ KNOWN_FAIL += top_dispatch_bubbles_threaded_interp top_dispatch_bubbles_switch_i
 # whose random stream gives them other stimulus on the same seed
 VERILATOR_KNOWN_FAIL :=
 
+# In the Verilator coverage build, seed 2 of the overload test holds mp_conf_down
+# at 1.30 per cycle in its ring for wrong merges, and a debt of 255 pulses
+# reaches 212 and loses none, so the floor for that event is missed on that
+# stimulus. update_drop and mp_conf_up lose 147 and 195. The counters match the
+# model. Under the simulator the same seed loses 121, 200 and 182, and seed 1
+# passes in both builds.
+VERILATOR_KNOWN_FAIL += top_mp_overload_seed2
+
 # The last run of this seed stopped on a waiting entry written three cycles before
 # a reset and bounded across it, because the storm test cleared its waiting-entry
 # state only after the raced register write had been checked. The state is now

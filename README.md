@@ -240,6 +240,7 @@ Each line is a missed target, a failing test or a known weakness.
 | The merge-point lookup ORs the payloads of every hitting way of the set | It relies on a tag sitting in at most one valid way of a set, which the assertions `TagInTwoWays` and `OneWayHits` check and the tag-first insert keeps. If that rule broke, the lookup would return a mix of two entries instead of the higher way's. |
 | The reference model checks `vpc_active` only in cycles in which a block that may walk is looked up, infers the repeat flag from the lookups, and checks only that an `ftq_full_train` bit comes with an `ftq_refuse_train` bit | No net shows the repeat flag, the held s1 block or the FTQ's fullness in the refusal cycle. `ftq_unit` checks `ftq_full_train` cycle by cycle. |
 | The reference model does not count the usefulness 0 of an older ordinary BTB placement that is still queued when it works out a training walk's placement on the same set | Found by reasoning and never seen. A probe saw 14 such placements in a 12,000-record run of `top_vpc_shared_set` with no mismatch. The model's earlier fault of this kind (a pending usefulness increment of an older block left out of the victim choice) was found by `top_vpc_random` and fixed, and `top_vpc_shared_set` reproduces it. |
+| `top_mp_overload_seed2` misses its floor for `mp_conf_down` in the Verilator coverage build (listed in `VERILATOR_KNOWN_FAIL`) | On that build's random stream the ring for wrong merges holds `mp_conf_down` at 1.30 per cycle, and a debt of 255 pulses reaches 212 and loses none. The other two events lose 147 and 195, and every counter matches the model. Under the simulator the seed loses 121, 200 and 182, and seed 1 passes in both builds. |
 | The round-robin rules of the micro-BTB write register (a replaced entry still hits in the apply cycle, a dropped write keeps its pointer step) have no directed test | `top_vpc_ubtb_write` uses fewer than 64 entries. `top_random_1` reaches the first rule and passes. |
 | A `CTRL.VPC_EN` change between a repeat and the repeated lookup, and the events of a repeated remainder, have no directed test | The assertions `RepeatTwice` and `StartAfterS1Read` run in every test, and `fetch_gen_unit_random` changes `CTRL.VPC_EN` with restarts. |
 | The storm tests reach no usefulness write in an aging cycle, and a start beat in a clear cycle only 0 to 2 times per run, and check no walk latency | Both counts are printed, not required. `top_storm_*` take up to 460 s under the simulator on a loaded machine. |
