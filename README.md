@@ -171,10 +171,10 @@ The whole design is past 40,000 cells, so it is laid out unit by unit with
 current budget table. Every unit routed every net with no router DRC
 violation. Nine units pass at both corners, and three fail setup on paths
 that start at an input port. `mbp_fetch_gen`, `mbp_vpc`, `mbp_ctrl`,
-`mbp_btb`, `mbp_mpt` and `mbp_conf` were laid out again on this release's
-RTL. The row of `mbp_ftq` comes from the last release, before event 24, and
-those of `mbp_ras`, `mbp_hist`, `mbp_wpb`, `mbp_train` and `mbp_tage` from
-units that this release did not change. Slack is in ps.
+`mbp_btb`, `mbp_ftq`, `mbp_mpt` and `mbp_conf` were laid out again on this
+release's RTL. The rows of `mbp_ras`, `mbp_hist`, `mbp_wpb`,
+`mbp_train` and `mbp_tage` come from the last release, whose RTL of these
+units this release did not change. Slack is in ps.
 
 | Unit | Cells | Macros | Area um2 | WC setup | WC hold | BC setup | BC hold | Hold buffers | Result |
 |---|---|---|---|---|---|---|---|---|---|
@@ -186,7 +186,7 @@ units that this release did not change. Slack is in ps.
 | `mbp_vpc` | 6,948 | 0 | 835 | +61.3 | +11.2 | +128.0 | +26.2 | 620 | passed |
 | `mbp_conf` | 69,177 | 0 | 9,261 | +25.8 | +37.1 | +108.7 | +28.5 | 817 | passed |
 | `mbp_fetch_gen` | 52,866 | 0 | 6,756 | +21.5 | +26.6 | +133.5 | +19.8 | 1,175 | passed |
-| `mbp_ftq` | 217,674 | 12 | 30,877 | -85.2 | +22.4 | +11.7 | +18.2 | 17,458 | failed (setup, `enq_i` to the hint bypass) |
+| `mbp_ftq` | 207,277 | 12 | 30,074 | -12.9 | +30.1 | +14.4 | +13.5 | 6,683 | failed (setup, `enq_offer_i` to the refusal event flop) |
 | `mbp_mpt` | 239,994 | 0 | 30,159 | +5.8 | +52.5 | +95.4 | +16.7 | 4,573 | passed |
 | `mbp_tage` | 153,038 | 36 | 33,246 | -122.6 | +58.2 | -101.5 | +1.7 | 5,457 | failed (setup, `vpc_lookup_i` to the walk's tag base) |
 | `mbp_btb` | 89,513 | 8 | 34,392 | -117.4 | +43.8 | +14.0 | +27.0 | 2,482 | failed (setup, `vpc_lookup_i` to the usefulness sample) |
@@ -207,11 +207,11 @@ Each line is a missed target, a failing test or a known weakness.
 | Issue | Reason |
 |---|---|
 | The whole design misses 2.5 ns in synthesis by 179.5 ps and meets it by 53 ps by the layout estimate, `make synth-mbp_top` (the last release: -116 and +26 ps, best earlier -99 ps) | The worst path runs between registers from the FTQ's repair correction (`u_ftq.u_repair.corr_q`) to its hint bypass (`u_ftq.hint_bypass_q`), a path that no change of this release touched and that measured -117.3 ps in the run before the last RTL change. Registering the micro-BTB write removed the last release's worst path (the walk's decision into the micro-BTB tags), and choosing the BTB sample address by bank removed the BTB sample paths (-223.7 ps before it) from the ten worst. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL. |
-| `mbp_btb` (-117.4 ps, -134.0 on the last release), `mbp_tage` (-122.6 ps slow, -101.5 ps fast corner) and `mbp_ftq` (-85.2 ps, last release's RTL) fail setup in layout, `make pnr-<unit>` | Every failing path starts at an input port: `vpc_lookup_i` into the BTB usefulness sample and TAGE's walk registers, and `enq_i` into the FTQ hint bypass. `mbp_fetch_gen` (-4.4 ps on the last release) and `mbp_mpt` (-105.9 ps) now pass. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor, so `make budgets` shares them below the logic's own delay: the BTB response through the fetch generator, VPC (twice) and training into TAGE's usefulness registers (seven segments, 1,918 ps of logic, scale 0.652), and the s3 lookup through the confidence unit, the merge-point table and back to the FTQ write (six segments, scale 0.777 before this release shortened the merge-point lookup from about 1,289 to about 1,003 ps; not derived again). A register on each chain is an RTL change that has not been planned. `mbp_ftq` changed in this release (event 24) and was not laid out again. The clock-tree rows of `mbp_tage` (397/238 ps) and `mbp_ftq` (355/213 ps) in `syn/clock_trees.tsv` are above the middles their layouts measured (282/174 and 336/198) and were not updated. |
+| `mbp_btb` (-117.4 ps, -134.0 on the last release), `mbp_tage` (-122.6 ps slow, -101.5 ps fast corner) and `mbp_ftq` (-12.9 ps, -85.2 on the last release) fail setup in layout, `make pnr-<unit>` | Every failing path starts at an input port: `vpc_lookup_i` into the BTB usefulness sample and TAGE's walk registers, and `enq_offer_i` into the FTQ's refusal event flop. `mbp_fetch_gen` (-4.4 ps on the last release) and `mbp_mpt` (-105.9 ps) now pass. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor, so `make budgets` shares them below the logic's own delay: the BTB response through the fetch generator, VPC (twice) and training into TAGE's usefulness registers (seven segments, 1,918 ps of logic, scale 0.652), and the s3 lookup through the confidence unit, the merge-point table and back to the FTQ write (six segments, scale 0.777 before this release shortened the merge-point lookup from about 1,289 to about 1,003 ps; not derived again). A register on each chain is an RTL change that has not been planned. The clock-tree rows of `mbp_tage` (397/238 ps) and `mbp_ftq` (355/213 ps) in `syn/clock_trees.tsv` are above the middles their layouts measured (282/174 and 336/198) and were not updated. |
 | Units miss their budgets in synthesis: `mbp_tage` -194.8 ps, `mbp_train` -108.4, `mbp_btb` -92.0, `mbp_fetch_gen` -38.2 and `mbp_wpb` -22.1 (between registers), `make synth-<unit>` | The port paths lie on the chains above. The register path of `mbp_wpb` meets the layout estimate (+12 ps). `mbp_mpt`, `mbp_conf` and `mbp_ftq` now meet their budgets in synthesis. |
 | The budget table does not settle between derivations | A second derivation from units synthesized under the new table made the sum of negative layout estimates worse (-401 against -310 ps) and was not kept. |
 | The budget table was derived before this release's changes, and its event rows were moved up one bit by hand for event 24, the new bits copying the rows of `ftq_refuse_train` | `make budgets` needs a synthesis of every unit in one run, which was not repeated for this release. The header of `syn/budgets.tsv` says which rows were edited. |
-| `mbp_ftq` needs 17,458 hold buffers in layout | Its clock skew is 256 ps at the slow corner, with twelve register-file macros. |
+| `mbp_ftq` needs 6,683 hold buffers in layout (17,458 on the last release) | It has twelve register-file macros and a wide clock skew at the slow corner. |
 | The walk of a block repeated from s1 meets ceil(k/2)+2 only counted from its repeated lookup | A block is repeated when its micro-BTB walk bit is stale (the BTB learned the indirect branch after the entry was written), when it is a remainder whose slots start a walk, or when `CTRL.VPC_EN` was set between its s1 and s2 cycles. Counted from the first lookup, each such walk decides two or more cycles late: `top_vpc_stale_bit` gives 37 repeats and 28 walks decided from them, none late from the repeated lookup and all 28 late from the first (`make test`, simulator). |
 | A block whose conditional slot 0 comes before an indirect slot 1 and whose micro-BTB entry has the walk bit set is held in s1 behind an older walk, also when its cached exit is the conditional slot | This costs bubbles on a micro-BTB hit outside dispatch code too. No test measures that cost alone. |
 | A dispatch branch that hits in the micro-BTB and walks still costs bubbles: 1.112 bubbles per dispatch on the threaded interpreter and 1.819 on the switch interpreter (`top_dispatch_bubbles_*`), against 0 | Most of it is lookups repeated because the walk reads their bank pair, and the rest is the next dispatch block held in s1 while the walk runs. A walk that confirms the micro-BTB target costs nothing beyond those repeats (`top_bubbles_walked`). |
