@@ -1,6 +1,6 @@
 # Maracay-BPU
 
-Release 1.0.
+Release 1.1.
 
 Maracay-BPU is a decoupled branch prediction unit for an eight-wide RV64GC
 server core. It predicts one 32-byte fetch block per cycle into a 128-entry
@@ -102,9 +102,10 @@ reference-model check on) of this release, which ran from a fresh clone, except
 where a row names another run. `make test SELECT=...` runs the same tests
 under the simulator, whose random stream differs, so its figures differ
 slightly. Tests that fail for a known reason are listed in
-`dv/known_issues.mk` and below. The figures marked "before" come from the
-coverage run of the design before the early FTQ write of walked blocks and the
-paired VPC training.
+`dv/known_issues.mk` and below. Figures marked "the last release" come from
+the coverage run of Release 1.0, and those marked "before the early FTQ
+write" from the coverage run of the design before the early FTQ write of
+walked blocks and the paired VPC training.
 
 | Figure | Target | Result | Test |
 |---|---|---|---|
@@ -113,16 +114,16 @@ paired VPC training.
 | Fetch blocks per cycle, regions with two and three branches | at least 0.95 | 0.990 | `top_dr11_branchy` |
 | Bubbles per taken branch, micro-BTB hit and main-BTB hit | 0 and 1 | 0.000 and 1.000 | `top_bubbles` |
 | Bubbles per walked indirect exit whose target the walk confirms, micro-BTB hit | 0 beyond lookup repeats | 0 beyond lookup repeats for every winning virtual slot (2, 0, 0, 0, 3, 0, 3 and 0 bubbles for slots 0 to 7, equal to the repeats) | `top_bubbles_walked` |
-| Bubbles per dispatch branch that hits in the micro-BTB and walks, interpreter traces | 0 | threaded 1.112 (0.078 next block held in s1, 1.033 lookup repeats), switch 1.819 (0.259 held in s1, 1.560 lookup repeats) (missed) | `top_dispatch_bubbles_threaded_interp`, `top_dispatch_bubbles_switch_interp` |
+| Bubbles per dispatch branch that hits in the micro-BTB and walks, interpreter traces | 0 | threaded 1.115 (0.081 next block held in s1, 0.004 waiting in s2, 1.031 lookup repeats), switch 1.819 (0.259 held in s1, 1.560 lookup repeats) (missed) | `top_dispatch_bubbles_threaded_interp`, `top_dispatch_bubbles_switch_interp` |
 | Indirect target in virtual slot *k*, heavy training, counted from the block's lookup | within ceil(k/2)+2 cycles | 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8, with and without a micro-BTB entry, no walk past the bound on seeds 1 to 4 | `top_vpc_latency` and its `_seed2` to `_seed4` runs |
-| The same, for dispatch blocks behind an older walk, and for an indirect slot 1 behind a conditional exit that the micro-BTB caches | within ceil(k/2)+2 cycles | no walk late: 22,538 walks with worst 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8 (5,599 late before the walk bit); about 700 walks per slot behind a cached conditional exit with the same worst cycles, also under heavy training; from `make test` under the simulator | `top_vpc_queue` and its seeds, `top_vpc_cond_exit`, `top_vpc_cond_exit_heavy` |
+| The same, for dispatch blocks behind an older walk, and for an indirect slot 1 behind a conditional exit that the micro-BTB caches | within ceil(k/2)+2 cycles | no walk late: 16,942 walks with worst 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8 (5,599 late before the walk bit); about 700 walks per slot behind a cached conditional exit with the same worst cycles, and the same under heavy training (`make test`, simulator) | `top_vpc_queue` and its seeds, `top_vpc_cond_exit`, `top_vpc_cond_exit_heavy` |
 | Training updates dropped, full lookup load, unit testbench | below 1% | 0.095%, and 0.081% with a quarter of the blocks trained through VPC (a walked block holds the commit reader 22 cycles on average), from `make test SELECT=train_unit` under the simulator | `train_unit` |
-| Training updates dropped, interpreter traces, VPC on | below 1% | switch 0.008%, threaded 0.133% | `top_trace_switch_interp`, `top_trace_threaded_interp` |
+| Training updates dropped, interpreter traces, VPC on | below 1% | switch 0.008%, threaded 0.017% | `top_trace_switch_interp`, `top_trace_threaded_interp` |
 | Training updates dropped, sort, hash probe, binary search | below 1% | 0.425%, 0.063%, 0.657% | `top_trace_sort`, `top_trace_hash_probe`, `top_trace_binary_search` |
-| Fetch blocks and instructions per cycle, interpreter traces | none (figures) | switch 0.488 and 1.649, threaded 0.421 and 2.081 (before the early FTQ write and paired training: switch 0.478 and 1.600, threaded 0.421 and 2.036) | `top_trace_switch_interp`, `top_trace_threaded_interp` |
-| Indirect mispredicts per thousand instructions, VPC on | none (figures) | switch 11.65, threaded 1.36 (before: 12.44 and 1.94) | the same two |
-| Cycles in which the FTQ refuses a block (`ftq_refuse`), and those with a committed block waiting for training (`ftq_refuse_train`) | none (figures) | switch 1,018 and 908 of 55,899 cycles (1.62%), threaded 260 and 139 of 27,451 (0.51%) (before: switch 1,144 and 1,044 of 56,716, 1.84%, threaded 235 and 116 of 27,151). Most of these cycles are refusals during an open repair with free entries (718 of 1,062 on the switch trace under the simulator, and every one with VPC off) | the same two |
-| Cycles in which training holds back prediction (`ftq_full_train`: the FTQ refuses a block while it is full and a committed block has not been accepted by training) | below 1% | switch 230 of 55,916 (0.41%), threaded 0 of 27,468, and 0 on both with VPC off, from `make test-verilator` of the four tests | `top_trace_switch_interp`, `top_trace_threaded_interp`, `top_vpc_trace_*_off` |
+| Fetch blocks and instructions per cycle, interpreter traces | none (figures) | switch 0.488 and 1.649, threaded 0.423 and 2.076 (the last release: 0.488 and 1.649, 0.421 and 2.081; before the early FTQ write and paired training: 0.478 and 1.600, 0.421 and 2.036) | `top_trace_switch_interp`, `top_trace_threaded_interp` |
+| Indirect mispredicts per thousand instructions, VPC on | none (figures) | switch 11.65, threaded 1.23 (the last release: 11.65 and 1.36; before the early FTQ write: 12.44 and 1.94) | the same two |
+| Cycles in which the FTQ refuses a block (`ftq_refuse`), and those with a committed block waiting for training (`ftq_refuse_train`) | none (figures) | switch 1,018 and 908 of 55,917 cycles (1.62%), threaded 244 and 118 of 27,533 (0.43%); with VPC off 3,577 and 1,328 of 85,018, and 1,162 and 479 of 33,960 (before the early FTQ write: switch 1,144 and 1,044 of 56,716, threaded 235 and 116 of 27,151). Most of these cycles are refusals during an open repair with free entries (718 of 1,062 on the switch trace under the simulator, and every one with VPC off) | the same two |
+| Cycles in which training holds back prediction (`ftq_full_train`: the FTQ refuses a block while it is full and a committed block has not been accepted by training) | below 1% | switch 230 of 55,917 (0.41%), threaded 0 of 27,533, and 0 on both with VPC off | `top_trace_switch_interp`, `top_trace_threaded_interp`, `top_vpc_trace_*_off` |
 | Retirements per cycle through the wrong-path buffer, unit alone | eight, no backpressure | 8.00 over 260 probing cycles, every probe checked | `wpb_unit` |
 | Retirements per cycle through the update list, unit alone | eight, no backpressure | 8.00 with short and with long hammocks, over 10,000 cycles each | `mpt_unit` |
 | Eight retirements per cycle with an episode probing and the update list full, top level | 5,000 such cycles and a run of 1,000 eight-wide cycles | 7,968 and 7,966 such cycles, longest eight-wide runs 1,316 and 1,316, 7.93 retirements per cycle (seeds 1 and 2, TAGE off); with TAGE on 7,828, 1,236 and 7.79 | `top_mp_throughput`, `top_mp_throughput_seed2`, `top_mp_throughput_loaded` |
@@ -216,9 +217,9 @@ Each line is a missed target, a failing test or a known weakness.
 | `mbp_ftq` needs 6,683 hold buffers in layout (17,458 on the last release) | It has twelve register-file macros and a wide clock skew at the slow corner. |
 | The walk of a block repeated from s1 meets ceil(k/2)+2 only counted from its repeated lookup | A block is repeated when its micro-BTB walk bit is stale (the BTB learned the indirect branch after the entry was written), when it is a remainder whose slots start a walk, or when `CTRL.VPC_EN` was set between its s1 and s2 cycles. Counted from the first lookup, each such walk decides two or more cycles late: `top_vpc_stale_bit` gives 37 repeats and 28 walks decided from them, none late from the repeated lookup and all 28 late from the first (`make test`, simulator). |
 | A block whose conditional slot 0 comes before an indirect slot 1 and whose micro-BTB entry has the walk bit set is held in s1 behind an older walk, also when its cached exit is the conditional slot | This costs bubbles on a micro-BTB hit outside dispatch code too. No test measures that cost alone. |
-| A dispatch branch that hits in the micro-BTB and walks still costs bubbles: 1.112 bubbles per dispatch on the threaded interpreter and 1.819 on the switch interpreter (`top_dispatch_bubbles_*`), against 0 | Most of it is lookups repeated because the walk reads their bank pair, and the rest is the next dispatch block held in s1 while the walk runs. A walk that confirms the micro-BTB target costs nothing beyond those repeats (`top_bubbles_walked`). |
-| `ftq_refuse_train` stays above 1% of cycles on the switch interpreter (908 of 55,899, 1.62%) | Two thirds of those cycles are refusals during an open repair with free entries, whose blocks the restart removes anyway, and with VPC off every such cycle is one. Training holds prediction back in 230 cycles (0.41%, `ftq_full_train`), mostly while a VPC training walk holds the next walked block, because one training walk is in flight at a time. |
-| Other micro-BTB hits on the threaded interpreter cost 0.515 bubbles each (`top_dispatch_bubbles_threaded_interp`) | Lookups repeated behind the walks' reads of their bank pair and the hold of blocks that may walk. `top_bubbles`, without walks, measures 0.000. |
+| A dispatch branch that hits in the micro-BTB and walks still costs bubbles: 1.115 bubbles per dispatch on the threaded interpreter and 1.819 on the switch interpreter (`top_dispatch_bubbles_*`), against 0 | Most of it is lookups repeated because the walk reads their bank pair, and the rest is the next dispatch block held in s1 while the walk runs. A walk that confirms the micro-BTB target costs nothing beyond those repeats (`top_bubbles_walked`). |
+| `ftq_refuse_train` stays above 1% of cycles on the switch interpreter (908 of 55,917, 1.62%) | Two thirds of those cycles are refusals during an open repair with free entries, whose blocks the restart removes anyway, and with VPC off every such cycle is one. Training holds prediction back in 230 cycles (0.41%, `ftq_full_train`), mostly while a VPC training walk holds the next walked block, because one training walk is in flight at a time. |
+| Other micro-BTB hits on the threaded interpreter cost 0.505 bubbles each (`top_dispatch_bubbles_threaded_interp`) | Lookups repeated behind the walks' reads of their bank pair and the hold of blocks that may walk. `top_bubbles`, without walks, measures 0.000. |
 | The commit reader holds an offered block in 22.8% of the cycles of the training unit's full-load run, and 86.2% with a quarter of the blocks walked, `train_unit` | Every cycle offers a block, and allocation waits and walks of about 22 cycles hold the operation generator. Drops stay at 0.095% and 0.081%. |
 | A correct VPC prediction no longer strengthens slots that were rightly predicted not taken | The skip saves training operations and lowers the threaded interpreter's indirect mispredicts from 4.23 to 1.37 per thousand instructions. On the switch interpreter it raises them (7.98 to 10.61 before the paired training, 9.22 to 8.89 after it), mostly through earlier slots that drift toward taken and win with their own target. Mispredicts still train every slot up to the winner. |
 | An operation at the starvation limit whose bank a walk holds waits for the walk to leave the bank | No bank is announced during a walk. The other operations of its queue go ahead meanwhile. |
