@@ -21,8 +21,3 @@ VERILATOR_KNOWN_FAIL :=
 # passes in both builds.
 VERILATOR_KNOWN_FAIL += top_mp_overload_seed2
 
-# The last run of this seed stopped on a waiting entry written three cycles before
-# a reset and bounded across it, because the storm test cleared its waiting-entry
-# state only after the raced register write had been checked. The state is now
-# cleared at once after reset, and the test has not been run again since.
-KNOWN_FAIL += top_storm_dispatch_1
