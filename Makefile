@@ -122,6 +122,9 @@ $(TEST_OUT)/%/status: KIND := sim
 $(VERILATOR_TEST_OUT)/%/status: KIND := verilator
 $(COVERAGE_OUT)/test/%/status: KIND := coverage
 $(COVERAGE_OUT)/test/%/status: TEST_TIMEOUT := $(COVERAGE_TEST_TIMEOUT)
+# The storm tests run 40,000 instructions with ten resets and every check on
+$(TEST_OUT)/top_storm_%/status: TEST_TIMEOUT := 1200
+$(COVERAGE_OUT)/test/top_storm_%/status: TEST_TIMEOUT := 3600
 
 define run_test
 	@rm -rf $(@D)

@@ -1,5 +1,46 @@
 # Top-level tests
 
+# Features that meet under load. These long tests come first, so that a parallel run starts
+# them early.
+
+TESTS += top_storm_1
+top_storm_1_TOP := tb_top
+top_storm_1_FILES := dv/tb/tb.f
+top_storm_1_SEED := 1
+top_storm_1_ARGS := +test=storm
+
+TESTS += top_storm_2
+top_storm_2_TOP := tb_top
+top_storm_2_FILES := dv/tb/tb.f
+top_storm_2_SEED := 2
+top_storm_2_ARGS := +test=storm
+
+TESTS += top_storm_3
+top_storm_3_TOP := tb_top
+top_storm_3_FILES := dv/tb/tb.f
+top_storm_3_SEED := 3
+top_storm_3_ARGS := +test=storm
+
+# The storm on a dispatch branch to eight handlers, with the waiting-entry checks on
+
+TESTS += top_storm_dispatch_1
+top_storm_dispatch_1_TOP := tb_top
+top_storm_dispatch_1_FILES := dv/tb/tb.f
+top_storm_dispatch_1_SEED := 1
+top_storm_dispatch_1_ARGS := +test=storm +dispatch
+
+TESTS += top_storm_dispatch_2
+top_storm_dispatch_2_TOP := tb_top
+top_storm_dispatch_2_FILES := dv/tb/tb.f
+top_storm_dispatch_2_SEED := 2
+top_storm_dispatch_2_ARGS := +test=storm +dispatch
+
+TESTS += top_storm_dispatch_3
+top_storm_dispatch_3_TOP := tb_top
+top_storm_dispatch_3_FILES := dv/tb/tb.f
+top_storm_dispatch_3_SEED := 3
+top_storm_dispatch_3_ARGS := +test=storm +dispatch
+
 TESTS += top_straight
 top_straight_TOP := tb_top
 top_straight_FILES := dv/tb/tb.f
@@ -817,42 +858,3 @@ top_meet_vpc_write_FILES := dv/tb/tb.f
 top_meet_vpc_write_SEED := 1
 top_meet_vpc_write_ARGS := +test=meet_vpc_write
 
-# Features that meet under load
-
-TESTS += top_storm_1
-top_storm_1_TOP := tb_top
-top_storm_1_FILES := dv/tb/tb.f
-top_storm_1_SEED := 1
-top_storm_1_ARGS := +test=storm
-
-TESTS += top_storm_2
-top_storm_2_TOP := tb_top
-top_storm_2_FILES := dv/tb/tb.f
-top_storm_2_SEED := 2
-top_storm_2_ARGS := +test=storm
-
-TESTS += top_storm_3
-top_storm_3_TOP := tb_top
-top_storm_3_FILES := dv/tb/tb.f
-top_storm_3_SEED := 3
-top_storm_3_ARGS := +test=storm
-
-# The storm on a dispatch branch to eight handlers, with the waiting-entry checks on
-
-TESTS += top_storm_dispatch_1
-top_storm_dispatch_1_TOP := tb_top
-top_storm_dispatch_1_FILES := dv/tb/tb.f
-top_storm_dispatch_1_SEED := 1
-top_storm_dispatch_1_ARGS := +test=storm +dispatch
-
-TESTS += top_storm_dispatch_2
-top_storm_dispatch_2_TOP := tb_top
-top_storm_dispatch_2_FILES := dv/tb/tb.f
-top_storm_dispatch_2_SEED := 2
-top_storm_dispatch_2_ARGS := +test=storm +dispatch
-
-TESTS += top_storm_dispatch_3
-top_storm_dispatch_3_TOP := tb_top
-top_storm_dispatch_3_FILES := dv/tb/tb.f
-top_storm_dispatch_3_SEED := 3
-top_storm_dispatch_3_ARGS := +test=storm +dispatch
