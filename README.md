@@ -130,7 +130,7 @@ walked blocks and the paired VPC training.
 | Merges found, hints sent, hinted merge points right (sort, hash probe, binary search) | none (figures) | 1,033, 774, 3,127 merges; 4,659, 2,071, 2,952 hints; 78.2%, 85.8%, 98.4% right | the three traces |
 | Update-list drops, sort and binary search | none (figures) | 387 and 989 for 2,914 and 2,652 allocations, none for a full list | `top_trace_sort`, `top_trace_binary_search` |
 | Counted update-list events above one per cycle, top level | a debt of 255 pulses per event, paid one per cycle, would lose occurrences of each of the three; every counter equals the model | `update_drop` 1.58, `mp_conf_up` 1.68 and `mp_conf_down` 1.65 per cycle over about 640 cycles each, losses of 146, 206 and 192 occurrences (seed 1), every counter equal to the model, under the simulator | `top_mp_overload`, `top_mp_overload_seed2` |
-| Line and branch coverage of the RTL | 90% | 99.7% of lines (2,104 of 2,111) and 99.4% of branches (903 of 908), every cover point reached, 138 tests passed and the 6 known failures ran to their end | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.7% of lines (2,138 of 2,145) and 99.4% of branches (897 of 902), every cover point reached, 160 tests passed, `top_mp_overload_seed2` failed as listed for the Verilator build, and the two dispatch-bubble tests are known failures | `make coverage` |
 | Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset` (128 fetch targets, 25 register reads); `gate_trace_sort` (28,000 records, 288 mispredicts, 4,116 trained records) and `gate_trace_threaded_interp` (3,000 records, 352 VPC walks), every counter and model line equal to the RTL run, on the last release's RTL (not run on this release's) | `make gate` |
 | Clock at the slow corner, whole design | 2.5 ns | -179.5 ps in synthesis (missed), +53 ps by the layout estimate (the last release: -116 and +26 ps) | `make synth-mbp_top` |
 
