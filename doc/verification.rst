@@ -1999,11 +1999,14 @@ Results
 ~~~~~~~
 
 The last ``make coverage`` on the whole suite ran on this release from a
-fresh clone. Every one of its 138 tests passed and the six known failures of
-``dv/known_issues.mk`` ran to their end, so every test left data. It reached
-99.7% of lines (2,104 of 2,111) and 99.4% of branches (903 of 908), and every
-cover point. The twelve points it missed are listed, with the waived ones and
-their reasons, in ``build/coverage/report.txt`` of that run.
+fresh clone. 160 of its tests passed, and data came from 161 tests. The two
+dispatch-bubble tests (known failures) and ``top_mp_overload_seed2``, which
+missed its floor for ``mp_conf_down`` in the Verilator build and is now
+listed in ``VERILATOR_KNOWN_FAIL``, left no data. It reached 99.7% of lines
+(2,138 of 2,145) and 99.4% of branches (897 of 902), and every cover point.
+The twelve points it missed are listed, with the waived ones and their
+reasons, in ``build/coverage/report.txt`` of that run. The report of the
+same data passes with the known-failure list of this release.
 
 An earlier ``make -j8 coverage``, before the first stage ran during a VPC
 walk, gave these totals, with every test except the nine below leaving
