@@ -198,9 +198,9 @@ equivalence-<unit>` proved the routed netlists of `mbp_ctrl`, `mbp_ras`,
 `mbp_conf` equal to their RTL. The checks of `mbp_ftq`, `mbp_mpt` and
 `mbp_wpb` gave no answer (see *Known issues*). On this release's RTL, `make
 equivalence-<unit>` proved the routed `mbp_fetch_gen` (with `mbp_ubtb`),
-`mbp_vpc` and `mbp_ctrl` equal to their RTL. The other units that this
-release changed (`mbp_btb`, `mbp_ftq`, `mbp_conf`, `mbp_mpt`) were not
-checked again. `make equivalence` and `make gate` are described in
+`mbp_vpc`, `mbp_ctrl` and `mbp_btb` equal to their RTL. The other units that
+this release changed (`mbp_ftq`, `mbp_conf`, `mbp_mpt`) were not checked
+again. `make equivalence` and `make gate` are described in
 `tools/README.rst`.
 
 ## Known issues
@@ -235,7 +235,7 @@ Each line is a missed target, a failing test or a known weakness.
 | No test sets up a register read while `rst_ni` is low | The control unit returns reset values for it (fifth review, R5-5), and `ctrl_unit` starts its first transfer after reset. |
 | `mp_throughput` keeps tuning plusargs and an overlapping-branch mode (`rotation=0`) that no registered test sets | Not removed, because the long tests that use it could not be rerun in time. |
 | `make traces-deps` needs Python 3.8 to 3.12 | Spike comes from the PyPI package `spike` 0.0.5.dev20, which has wheels for those versions only. |
-| Equivalence is not proved for `mbp_ftq`, `mbp_mpt` and the routed `mbp_wpb`, `make equivalence-<unit>`, and `mbp_btb` and `mbp_conf` were not checked again on this release's RTL | With a 10 GB memory and 3,000 s budget the checker reached 8,167 MB on the synthesized FTQ and stopped at its time budget with 7,457 points undecided; earlier runs were killed when the shared machine ran out of memory. The synthesized `mbp_mpt` was stopped at 3,961 s without an answer, and its routed netlist was not checked. The routed `mbp_wpb` check dropped its synthesis stages at about 3,200 s and was stopped at 4,270 s. Every other routed netlist (`mbp_ctrl`, `mbp_ras`, `mbp_hist`, `mbp_train`, `mbp_btb`, `mbp_vpc`, `mbp_fetch_gen`, `mbp_tage`, `mbp_conf`) was proved equal to its RTL, including those that failed layout sign-off on setup. |
+| Equivalence is not proved for `mbp_ftq`, `mbp_mpt` and the routed `mbp_wpb`, `make equivalence-<unit>`, and `mbp_conf` was not checked again on this release's RTL | With a 10 GB memory and 3,000 s budget the checker reached 8,167 MB on the synthesized FTQ and stopped at its time budget with 7,457 points undecided; earlier runs were killed when the shared machine ran out of memory. The synthesized `mbp_mpt` was stopped at 3,961 s without an answer, and its routed netlist was not checked. The routed `mbp_wpb` check dropped its synthesis stages at about 3,200 s and was stopped at 4,270 s. Every other routed netlist (`mbp_ctrl`, `mbp_ras`, `mbp_hist`, `mbp_train`, `mbp_btb`, `mbp_vpc`, `mbp_fetch_gen`, `mbp_tage`, `mbp_conf`) was proved equal to its RTL, including those that failed layout sign-off on setup. |
 | `gate_trace_sort` starts no VPC walk | The sort program has no indirect jump. `gate_trace_threaded_interp` runs 352 walks in its 3,000 records. |
 | The mutant table has 55 rows instead of 30 | Each unit drew its own share when its tests first passed, and the rows are kept. Five rows came from planted faults in the waiting-entry logic, and five (m066 to m070) were written for the logic that this release added. Seven rows left when their lines were rewritten. Every row is killed or proved equivalent. |
 | The FTQ is proved at 8 entries, with its metadata, checkpoint and hint RAMs cut | The full depth is too large for the proof tools. A simulation checker covers 128 entries. |
