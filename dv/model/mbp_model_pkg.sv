@@ -868,6 +868,7 @@ package mbp_model_pkg;
     // cancel out.
     function void context_flush();
       longint unsigned open;
+      bit              by_pointer;
       open = 0;
       foreach (pending[key]) begin
         if (!((key >> 32) inside {RamBtb, RamBtbUseful}) || pending[key].ops.size() == 0) continue;
@@ -900,7 +901,8 @@ package mbp_model_pkg;
           continue;
         end
         stat_ubtb_discarded++;
-        if (ubtb_pointer_search(ubtb_requests[i].pc)) ubtb_rr = ubtb_rr + 1'b1;
+        void'(ubtb_slot_for(ubtb_requests[i].pc, by_pointer));
+        if (by_pointer) ubtb_rr = ubtb_rr + 1'b1;
       end
       ubtb_requests.delete();
       foreach (ubtb_valid[i]) ubtb_valid[i] = 1'b0;
@@ -1194,20 +1196,12 @@ package mbp_model_pkg;
       while (ubtb_requests.size() != 0 && ubtb_requests[0].cycle + 2 <= cycle) begin
         ubtb_request_t request;
         int            slot;
+        bit            by_pointer;
         request = ubtb_requests.pop_front();
         ubtb_applied.push_back(request);
         if (ubtb_applied.size() > 2) void'(ubtb_applied.pop_front());
-        slot = -1;
-        for (int i = 0; i < UbtbEntries; i++) begin
-          if (ubtb_valid[i] && ubtb_pc[i] == request.pc) slot = i;
-        end
-        if (slot < 0) begin
-          for (int i = UbtbEntries - 1; i >= 0; i--) if (!ubtb_valid[i]) slot = i;
-        end
-        if (slot < 0) begin
-          slot    = ubtb_rr;
-          ubtb_rr = ubtb_rr + 1'b1;
-        end
+        slot = ubtb_slot_for(request.pc, by_pointer);
+        if (by_pointer) ubtb_rr = ubtb_rr + 1'b1;
         ubtb_valid[slot] = 1'b1;
         ubtb_pc[slot]    = request.pc;
         ubtb_shape[slot] = request.shape;
@@ -1245,10 +1239,14 @@ package mbp_model_pkg;
              ));
     endfunction
 
-    // A write of this start PC would take the entry named by the round-robin pointer
-    function bit ubtb_pointer_search(pc_t pc);
-      foreach (ubtb_valid[i]) if (!ubtb_valid[i] || ubtb_pc[i] == pc) return 1'b0;
-      return 1'b1;
+    // Entry that a write of this start PC takes: its own, else the lowest invalid one, else the
+    // one the round-robin pointer names
+    function int ubtb_slot_for(pc_t pc, output bit by_pointer);
+      by_pointer = 1'b0;
+      for (int i = 0; i < UbtbEntries; i++) if (ubtb_valid[i] && ubtb_pc[i] == pc) return i;
+      for (int i = 0; i < UbtbEntries; i++) if (!ubtb_valid[i]) return i;
+      by_pointer = 1'b1;
+      return int'(ubtb_rr);
     endfunction
 
     // The first two BTB slots from the start offset start a walk
