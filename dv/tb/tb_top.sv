@@ -2476,8 +2476,9 @@ module tb_top;
         u_backend.redirects, u_backend.streams, u_monitor.history_checks,
         u_monitor.history_superseded, u_monitor.committed_blocks, u_monitor.trained_records);
     $display(
-        "summary: %0d restarts waited in s1 for a free FTQ entry, up to %0d cycles, %0d for a second flush clear",
-        u_monitor.full_waits, u_monitor.full_wait_worst, u_monitor.second_clears);
+        "summary: %0d restarts waited in s1 for a free FTQ entry, up to %0d cycles, %0d for a second flush clear, %0d for a flush requested after the repair",
+        u_monitor.full_waits, u_monitor.full_wait_worst, u_monitor.second_clears,
+        u_monitor.held_restarts);
     if (u_backend.retired_total == 0) tb_error("nothing retired");
     if (error_count == 0) begin
       $display("PASS: %s", test_name);
