@@ -118,8 +118,8 @@ Clock and reset
      - Static reset vector. Prediction starts here after the initialization
        walk.
 
-While ``rst_ni`` is low no port accepts a transfer and ``fetch_valid_o`` is
-low. Reset clears every control register to its reset value and every valid
+While ``rst_ni`` is low no port accepts a transfer, and ``fetch_valid_o``
+and ``pf_valid_o`` are low. Reset clears every control register to its reset value and every valid
 bit, usefulness counter, confidence counter, latency average and return-stack
 entry. The initialization walk then writes zero to every row of the bimodal
 and tagged-table RAMs, which takes 128 cycles with all banks in parallel.
@@ -161,6 +161,10 @@ Ports
      - out
      - ``mp_hint_t [2]``
      - valid only, in the cycle of the block's fetch-target transfer
+   * - ``pf_valid_o``, ``pf_ready_i``, ``pf_o``
+     - out, in, out
+     - ``prefetch_t``
+     - valid/ready, withdrawn as given under *Instruction prefetch*
    * - ``predecode_i``
      - in
      - ``predecode_t``
@@ -294,6 +298,72 @@ must not feed it back into ``fetch_ready_i``.
      - 64
      - Registers that may be written before the merge point (bit *r* is
        register index *r*).
+
+Instruction prefetch
+~~~~~~~~~~~~~~~~~~~~
+
+The prefetch port names the 64-byte lines that the blocks waiting in the FTQ
+will need, so that the I-cache can fetch them before their fetch targets
+arrive. The unit scans the FTQ from the fetch pointer towards the enqueue
+pointer, one entry per cycle and at most ``PF.DIST`` entries ahead of the
+fetch pointer, and offers at most one line per cycle. A block needs the line
+of its start PC. A block with ``straddle`` set whose region is the upper half
+of its line also needs the next line, which is offered after the first.
+
+A request is transferred when ``pf_valid_o`` and ``pf_ready_i`` are both high.
+``pf_valid_o`` is driven from a register and never depends on ``pf_ready_i``
+in the same cycle. While ``pf_valid_o`` stays high, ``pf_o`` holds. The
+I-cache may refuse any request for as long as it likes, and nothing else in
+the unit waits for it. A request for a line that the I-cache already holds or
+is already fetching should be taken and ignored.
+
+A request that has not been taken is withdrawn: ``pf_valid_o`` falls without
+``pf_ready_i``. This happens only for the following reasons, each in the cycle
+given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause in cycle *c*
+     - ``pf_valid_o`` low from
+   * - The fetch-target port transfers the request's block
+     - *c* + 1
+   * - A repair or back-end redirect squashes the request's entry
+     - *c* + 1
+   * - A VPC walk's decision removes the request's entry (an overriding walk
+       removes the entries behind its waiting entry, and a dropped walk also
+       removes the waiting entry)
+     - *c* + 2
+   * - The clear cycle of a context flush
+     - *c* + 1
+   * - ``CTRL.PF_EN`` reads 0 (the cycle after the access phase that clears it)
+     - *c* + 1
+
+A withdrawn request is not offered again. An entry that is removed and then
+written again by a younger block is scanned as a new entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``line``
+     - 42
+     - Line address, bits 47:6 of the virtual address.
+   * - ``asid``, ``priv``
+     - 16, 2
+     - Translation context of the block that needs the line.
+   * - ``ftq_idx``
+     - 7
+     - FTQ entry of that block. For the second line of a straddling block it
+       names the same entry.
+
+The unit keeps the last eight lines that the I-cache took, with their ASID
+and privilege, and drops a line equal to one of them or to the request
+waiting on the port. A line dropped this way counts ``pf_filtered``. The
+filter is emptied by the clear cycle of a context flush and while
+``CTRL.PF_EN`` reads 0.
 
 Predecode correction
 ~~~~~~~~~~~~~~~~~~~~
@@ -811,6 +881,56 @@ outcome is fixed as follows.
        in that cycle.
    * - Register write and a counter increment in one cycle
      - Counters are read-only. A write to them is refused with ``pslverr``.
+   * - The fetch-target port transfers a block in the cycle its prefetch
+       request is taken
+     - Both transfers take place and ``pf_taken`` counts.
+   * - The fetch-target port transfers a block whose prefetch request waits
+       without ``pf_ready_i``
+     - The request is withdrawn from the next cycle and ``pf_withdrawn``
+       counts. A straddling block's second line, not yet offered, is not
+       offered.
+   * - A repair or back-end redirect while the prefetch scan reads, holds or
+       offers a squashed entry
+     - A read made for the entry in the squash cycle or before it is dropped
+       without a request, and a waiting request is withdrawn from the next
+       cycle. The scan restarts at the squash point, so the next request
+       names a block written into the FTQ after the repair.
+   * - A VPC walk's decision removes entries that the prefetch scan has read
+       or offered
+     - The FTQ's enqueue pointer moves back in the next cycle, and the
+       prefetch unit sees the removal then. A read for a removed entry is
+       dropped and a waiting request is withdrawn from the second cycle after
+       the decision. The scan pointer moves back to the enqueue pointer.
+   * - The clear cycle of a context flush while a prefetch request waits
+     - The request is withdrawn from the next cycle, a read in flight is
+       dropped and the filter is emptied. The scan pointer stays, so entries
+       that the scan has passed are not offered again.
+   * - A write that clears ``CTRL.PF_EN`` while a prefetch request waits
+     - The request is withdrawn from the second cycle after the access phase,
+       a read in flight is dropped and the filter is emptied. While the bit
+       is clear the scan pointer follows the fetch pointer, so a scan that the
+       bit restarts begins at the fetch pointer.
+   * - A write that lowers ``PF.DIST`` while a prefetch request waits
+     - Nothing is withdrawn. The scan reads no entry at or beyond the new
+       distance.
+   * - The FTQ is empty or full
+     - An empty FTQ gives the scan nothing to read. A block's copy reaches
+       the prefetch unit in the cycle after the block is written into the
+       FTQ, and its line is offered two cycles later at the earliest. With
+       the FTQ empty and ``fetch_ready_i`` high, the block leaves by the
+       fetch-target port first and no request is made for it. A full FTQ is
+       scanned up to ``PF.DIST`` entries ahead of the fetch pointer.
+   * - The scan passes FTQ entry 127
+     - Pointers carry a wrap bit, and the scan goes on at entry 0.
+   * - A straddling block whose region is the upper half of its line
+     - Two requests with the same ``ftq_idx``, the block's line first and the
+       next line in a later cycle. Each is filtered and withdrawn on its own.
+   * - An ASID or privilege change in mid-stream
+     - Each request carries the ASID and privilege of its own block. A filter
+       entry matches only a line with the same ASID and privilege, so the
+       same line is offered again under the new context.
+   * - A prefetch request taken in the cycle of the filter's clear
+     - ``pf_taken`` counts and the filter is empty in the next cycle.
 
 Context flush
 -------------
@@ -865,7 +985,7 @@ while the initialization walk runs). ``sw/mbp_regs.h`` gives the same map for so
      - RW
      - [0] ``UBTB_EN`` (1), [1] ``TAGE_EN`` (1), [2] ``VPC_EN`` (1),
        [3] ``RAS_EN`` (1), [4] ``MPP_EN`` (1), [5] ``UPDATE_MAX`` (0),
-       [8] ``FLUSH`` (write 1 to request a context flush, reads 0)
+       [6] ``PF_EN`` (1), [8] ``FLUSH`` (write 1 to request a context flush, reads 0)
    * - 0x004
      - ``LATENCY``
      - RW
@@ -887,10 +1007,17 @@ while the initialization walk runs). ``sw/mbp_regs.h`` gives the same map for so
      - RO
      - [0] ``INIT`` (1) initialization walk in progress, [1] ``FLUSH`` (0)
        context flush in progress
+   * - 0x014
+     - ``PF``
+     - RW
+     - [6:0] ``DIST`` (32), how far ahead of the fetch pointer the prefetch
+       scan may read. An entry is scanned only while it is fewer than
+       ``DIST`` entries from the fetch pointer, the entry at the fetch pointer
+       being at distance 0. A value of 0 acts as 1.
    * - 0x100 + 4 *i*
      - ``EVENT[i]``
      - RO
-     - 32-bit count of event *i* (0 to 24), wrapping. Reset 0.
+     - 32-bit count of event *i* (0 to 28), wrapping. Reset 0.
 
 The merge-point fields act at these points. ``LATENCY.THRESHOLD``,
 ``HINT.CONF`` and ``CTRL.MPP_EN`` are read by the decision in the cycle a
@@ -901,6 +1028,12 @@ latency average is written, one cycle after the commit handshake of the block
 that trains it. ``CTRL.UPDATE_MAX`` is read in the cycle after an insert
 appears on the ``mp_insert`` net, when the table compares the insert with the
 entry it hits. A write takes effect in the cycle after its access phase.
+
+``CTRL.PF_EN`` and ``PF.DIST`` are read by the prefetch unit in every
+cycle, so a write acts on the scan and on a waiting request from the cycle
+after its access phase. Lowering ``PF.DIST`` stops the scan at the new
+distance but withdraws nothing, and a request or a read already made for an
+entry beyond it goes on as usual.
 
 Unlisted bits read 0 and ignore writes. A disabled feature falls back as
 follows: without the micro-BTB, the first stage predicts sequential blocks;
@@ -915,7 +1048,9 @@ Events
 The control unit registers every event in the cycle after it arrives from
 its unit. In that cycle the bit of ``events_o`` is set and ``EVENT[i]``
 counts the event. Every event except 12 and 19 to 21 occurs at most once per
-cycle and sets its bit once per occurrence.
+cycle and sets its bit once per occurrence. The prefetch unit registers
+events 25 to 28 in the cycle after they occur, and they reach the control
+unit then.
 
 Events 12 and 19 to 21 can occur several times in one cycle, and they reach
 the control unit only as counts. Training passes the number of operations
@@ -1028,6 +1163,19 @@ Event 0 is the most significant bit of ``events_t``.
        the oldest entry that training has not accepted. A refusal that only
        an open repair causes is not counted, because the block refused then
        is on the wrong path.
+   * - 25
+     - ``pf_taken``
+     - A prefetch request is transferred.
+   * - 26
+     - ``pf_filtered``
+     - The prefetch filter drops a line.
+   * - 27
+     - ``pf_withdrawn``
+     - A prefetch request is withdrawn: ``pf_valid_o`` was high without
+       ``pf_ready_i`` and falls in the next cycle.
+   * - 28
+     - ``pf_waiting``
+     - ``pf_valid_o`` is high and ``pf_ready_i`` low.
 
 Reference model synchronization
 -------------------------------

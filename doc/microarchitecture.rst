@@ -52,6 +52,9 @@ Units
    * - Control and events
      - ``mbp_ctrl``
      - Registers, context flush, counters
+   * - Instruction prefetch
+     - ``mbp_pf``
+     - Copy of the FTQ's lines, scan ahead of fetch, line filter
 
 ``mbp_top`` instantiates the units and holds no logic.
 
@@ -1676,6 +1679,106 @@ of the counter. The unit sends the number of occurrences of each of the three
 events in cycle *c* to the event counters in cycle *c* + 1, and the counters
 add the whole number, so none is lost at any rate.
 
+Instruction prefetch
+--------------------
+
+``mbp_pf`` keeps a copy of each FTQ entry's line, context and straddle flag,
+scans the entries ahead of the fetch pointer and offers their lines on the
+prefetch port. Every register named below is in ``mbp_pf`` unless stated,
+and every pointer is an FTQ pointer with its wrap bit, so arithmetic on
+pointers is modulo 256.
+
+Copy
+~~~~
+
+In the cycle after the FTQ accepts a block, it presents the block's pointer,
+start PC, ``straddle``, ASID and privilege on the ``ftq_pf_enq`` net from a
+register. The FTQ sends nothing for a block accepted in a cycle whose walk
+decision or repair removes it. The prefetch unit writes the entry of its copy
+(``fakeregfile_128x64`` behind ``mbp_ram_1r1w``) in that cycle with:
+
+- ``line``: start PC bits 47:6.
+- ``second``: ``straddle`` and start PC bit 5 both set, so the block's last
+  instruction ends in the next line.
+- ``asid`` and ``priv``.
+
+A block's start PC and straddle flag never change while it is ahead of the
+fetch pointer, because a repair only names live entries and a walk decision
+changes only the target, so the copy needs no later write.
+
+Window
+~~~~~~
+
+In every cycle the unit forms two pointers from its inputs:
+
+- *F*, the fetch pointer of the next cycle: the first squashed pointer when
+  the FTQ squashes in this cycle, or else the FTQ's fetch pointer, plus one
+  when the fetch-target port transfers a block in this cycle.
+- *E*, the enqueue bound: the first squashed pointer when the FTQ squashes
+  in this cycle, or else the FTQ's enqueue pointer.
+
+An entry *x* is live when ``CTRL.PF_EN`` is set, the cycle is not the clear
+cycle of a context flush, and (*x* - *F*) is less than (*E* - *F*). A walk
+decision moves the FTQ's enqueue pointer back in the next cycle, so its
+removal reaches *E* one cycle later than a squash. The enqueue bound must
+fall to or below a removed entry for at least one cycle before that entry can
+be written again, which makes the range check enough to find a removed and
+rewritten entry.
+
+Scan
+~~~~
+
+The scan pointer *P* names the next entry to read. In a cycle, the entry at
+*P* is read from the copy when all of these hold:
+
+- *P* is live,
+- the copy of *P* is not being written in this cycle (``ftq_pf_enq`` names
+  *P*),
+- (*P* - *F*) is less than ``PF.DIST``, or less than 1 when the field is 0,
+- the load stage is empty in the next cycle (it is empty now, or it becomes
+  empty in this cycle as given below).
+
+*P* then advances by one when an entry is read. If the result lies behind
+*F* (it is *F* minus 1), *P* becomes *F*, and if it lies beyond *E*, *P*
+becomes *E*. While ``CTRL.PF_EN`` is clear, *P* becomes *F* in every cycle.
+
+Load
+~~~~
+
+The load stage holds the entry read in the cycle before, with a flag that
+says whether its first or its second line is next. In each cycle with the
+stage full:
+
+- If its entry is not live, the stage empties.
+- Otherwise, if the output register is free in the next cycle (it is empty,
+  its request is taken in this cycle, or its request is withdrawn in this
+  cycle), the stage offers its line: the entry's line, or that line plus one
+  for the second line. The line is dropped and counts ``pf_filtered`` when a
+  valid filter entry or a valid output register holds the same line, ASID
+  and privilege. Otherwise it is loaded into the output register with the
+  entry's pointer as ``ftq_idx``. The stage then empties, unless the entry's
+  ``second`` flag is set and the line just offered was the first, in which
+  case it keeps the entry with the flag set for the second line.
+- Otherwise the stage holds.
+
+Output register and filter
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The output register drives the port. Its request stays valid in the next
+cycle when it is not taken and its entry is live, and is replaced when the
+load stage loads a line. A request that is neither taken nor live is
+withdrawn and counts ``pf_withdrawn``. A taken request counts ``pf_taken``
+and is written into the oldest of the eight filter entries, which are
+replaced in order. The filter's valid bits and its replacement pointer are
+cleared in the clear cycle of a context flush and in every cycle in which
+``CTRL.PF_EN`` is clear, and a clear wins over a write in the same cycle.
+``pf_waiting`` counts every cycle with the request valid and
+``pf_ready_i`` low.
+
+The unit therefore offers each line of a scanned entry at most once, and a
+line leaves the port only while its entry lies between the fetch and enqueue
+pointers of the FTQ.
+
 Context flush and reset
 -----------------------
 
@@ -1722,6 +1825,9 @@ RAMs
    * - FTQ metadata, checkpoints and finalised walk metadata
      - 128 entries
      - 1R1W register-file macros (``fakeregfile_128x64``)
+   * - Prefetch copy of line, second-line flag, ASID and privilege
+     - 128 x 61 bits
+     - 1R1W register-file macro (``fakeregfile_128x64``)
    * - BTB valid bits and usefulness, tagged-table usefulness, micro-BTB, JRS,
        latency table, return stack, merge-point structures
      - various
@@ -1964,6 +2070,18 @@ Deviations from the plan
      - The slot PCs come from the BTB read late in s2, so a table read there
        would lengthen the slowest path of the pipeline. At s3 every index
        comes from registers, and only the TAGE provider counter arrives late.
+   * - The prefetch unit learns of a VPC walk's removal from the FTQ's
+       enqueue pointer, one cycle after the decision, so such a request is
+       withdrawn in the second cycle after it
+     - The walk decision is formed late in its cycle from the walk's
+       responses and reaches the FTQ through the fetch generator. Taking it
+       into the prefetch unit in the same cycle would make a path cross three
+       units. A squash comes from the FTQ's own registers and is seen in its
+       cycle.
+   * - The prefetch copy is written in the cycle after the block's FTQ write,
+       from a register in the FTQ
+     - The FTQ's accept decision depends on the block that the third stage
+       offers, so the copy's write port would otherwise cross two units.
    * - Control registers reset to working defaults instead of zero
      - A zero starvation limit, weight or threshold would make the unit
        misbehave before software programs it.

@@ -92,6 +92,11 @@ package mbp_pkg;
   localparam int unsigned UpdateListEntries = 8;
   localparam int unsigned UpdateListAllocs = 4;
 
+  // Instruction prefetch
+  localparam int unsigned LineWidth = 42;  // line address bits 47:6
+  localparam int unsigned PfFilterEntries = 8;
+  localparam int unsigned PfDistWidth = 7;
+
   // Register bus
   localparam int unsigned ApbAddrWidth = 12;
   localparam int unsigned ApbDataWidth = 32;
@@ -111,6 +116,7 @@ package mbp_pkg;
   typedef logic [BankWidth-1:0] bank_t;
   typedef logic [LatencyWidth-1:0] latency_t;
   typedef logic [DistWidth-1:0] dist_t;
+  typedef logic [LineWidth-1:0] line_t;
 
   // ---------------------------------------------------------------------------
   // Enumerations
@@ -186,6 +192,14 @@ package mbp_pkg;
     asid_t      asid;
     priv_t      priv;
   } fetch_target_t;
+
+  // Instruction prefetch request
+  typedef struct packed {
+    line_t    line;
+    asid_t    asid;
+    priv_t    priv;
+    ftq_idx_t ftq_idx;
+  } prefetch_t;
 
   typedef struct packed {
     logic     valid;
@@ -293,12 +307,16 @@ package mbp_pkg;
     logic ftq_refuse;         // s3 block ready and the FTQ not ready
     logic ftq_refuse_train;   // the same with a committed block waiting for the commit reader
     logic ftq_full_train;     // the same with the queue full
+    logic pf_taken;           // prefetch request taken by the I-cache
+    logic pf_filtered;        // prefetch line dropped by the filter
+    logic pf_withdrawn;       // prefetch request withdrawn without ready
+    logic pf_waiting;         // prefetch request offered and not taken
   } events_t;
 
   localparam int unsigned NumEvents = $bits(events_t);
 
   // Units that send events to the control unit
-  localparam int unsigned UnitEventSources = 5;
+  localparam int unsigned UnitEventSources = 6;
 
   // ---------------------------------------------------------------------------
   // Configuration from the control unit
@@ -315,6 +333,8 @@ package mbp_pkg;
     logic [3:0]              lat_weight;
     logic [MptConfWidth-1:0] hint_conf;
     logic [7:0]              starve_limit;
+    logic                    pf_en;
+    logic [PfDistWidth-1:0]  pf_dist;
   } cfg_t;
 
   // ---------------------------------------------------------------------------
@@ -591,6 +611,16 @@ package mbp_pkg;
     ftq_ptr_t first;
     ftq_ptr_t last;
   } ftq_squash_t;
+
+  // Block accepted by the FTQ in the cycle before, for the prefetch unit's copy
+  typedef struct packed {
+    logic     valid;
+    ftq_ptr_t ptr;
+    pc_t      start_pc;
+    logic     straddle;
+    asid_t    asid;
+    priv_t    priv;
+  } ftq_pf_enq_t;
 
   typedef struct packed {
     ftq_idx_t                           idx;
