@@ -1350,3 +1350,17 @@ them. It drives nothing and serves the reference model.
        cycle. Full drops are passing candidates with no free entry or after
        the fourth. Insert drops are outcomes on the way of an insert in the
        applying cycle. The three add up to ``drops``.
+
+The prefetch unit has no table that a lookup reads, and a model follows it
+from its own copy of the FTQ. These nets of ``mbp_top`` give the FTQ's side:
+``ftq_enq`` with ``ftq_enq_ready`` (a block is accepted when both are set,
+at the pointer that ``ftq_enq_idx`` names, and ``ftq_enq_wait`` marks it as
+the entry that waits for its walk), ``ftq_fin`` (a walk decision with
+``redirect`` removes the entries behind the waiting entry, and ``drop``
+removes the waiting entry too, when no squash comes in the same cycle),
+``ftq_squash`` (the first squashed pointer) and ``context_flush`` (the clear
+cycle). With the fetch-target transfers, ``pf_ready_i`` and the registers,
+they fix the FTQ's fetch and enqueue pointers and every entry's start PC,
+``straddle`` flag, ASID and privilege in every cycle, and the rules of the
+microarchitecture guide (*Instruction prefetch*) then give the prefetch port
+cycle by cycle.
