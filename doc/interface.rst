@@ -328,19 +328,31 @@ given.
      - ``pf_valid_o`` low from
    * - The fetch-target port transfers the request's block
      - *c* + 1
-   * - A repair or back-end redirect squashes the request's entry
+   * - A repair or back-end redirect squashes the request's entry. The
+       squash takes place in the cycle after the request on the resolve,
+       predecode or redirect port, the cycle in which the ``ftq_squash`` net
+       of ``mbp_top`` shows it.
      - *c* + 1
-   * - A VPC walk's decision removes the request's entry (an overriding walk
-       removes the entries behind its waiting entry, and a dropped walk also
-       removes the waiting entry)
+   * - An overriding VPC walk decision removes the request's entry, which
+       lies behind the waiting entry
      - *c* + 2
    * - The clear cycle of a context flush
      - *c* + 1
    * - ``CTRL.PF_EN`` reads 0 (the cycle after the access phase that clears it)
      - *c* + 1
 
-A withdrawn request is not offered again. An entry that is removed and then
-written again by a younger block is scanned as a new entry.
+A withdrawn request is not offered again, and ``pf_valid_o`` is low for at
+least one cycle after a withdrawal. An entry that is removed and then written
+again by a younger block is scanned as a new entry. A walk that a context
+flush drops removes its entry in the clear cycle, so the clear withdraws the
+request.
+
+The I-cache should treat a request as a hint. A request is made only for a
+block that waits in the FTQ, and it reaches the port in the fourth cycle
+after the block's FTQ write at the earliest, so a block that the fetch-target
+port takes within three cycles of its write gets none. The second line of a
+block in the last line of the address space wraps to line 0, and the I-cache
+drops a request that fails translation.
 
 .. list-table::
    :header-rows: 1
@@ -361,7 +373,9 @@ written again by a younger block is scanned as a new entry.
 
 The unit keeps the last eight lines that the I-cache took, with their ASID
 and privilege, and drops a line equal to one of them or to the request
-waiting on the port. A line dropped this way counts ``pf_filtered``. The
+waiting on the port. The comparison uses the filter as it stands at the
+start of the cycle, so a line taken in the same cycle is compared through
+the request that holds it. A line dropped this way counts ``pf_filtered``. The
 filter is emptied by the clear cycle of a context flush and while
 ``CTRL.PF_EN`` reads 0.
 
@@ -916,7 +930,8 @@ outcome is fixed as follows.
    * - The FTQ is empty or full
      - An empty FTQ gives the scan nothing to read. A block's copy reaches
        the prefetch unit in the cycle after the block is written into the
-       FTQ, and its line is offered two cycles later at the earliest. With
+       FTQ, and ``pf_valid_o`` rises for its line three cycles after that at
+       the earliest. With
        the FTQ empty and ``fetch_ready_i`` high, the block leaves by the
        fetch-target port first and no request is made for it. A full FTQ is
        scanned up to ``PF.DIST`` entries ahead of the fetch pointer.

@@ -1693,8 +1693,9 @@ Copy
 
 In the cycle after the FTQ accepts a block, it presents the block's pointer,
 start PC, ``straddle``, ASID and privilege on the ``ftq_pf_enq`` net from a
-register. The FTQ sends nothing for a block accepted in a cycle whose walk
-decision or repair removes it. The prefetch unit writes the entry of its copy
+register. The copy is written even when a walk decision in the accept cycle
+removes the block, because the entry is then outside the window until a
+younger block writes it again. The prefetch unit writes the entry of its copy
 (``fakeregfile_128x64`` behind ``mbp_ram_1r1w``) in that cycle with:
 
 - ``line``: start PC bits 47:6.
@@ -1738,9 +1739,14 @@ The scan pointer *P* names the next entry to read. In a cycle, the entry at
 - the load stage is empty in the next cycle (it is empty now, or it becomes
   empty in this cycle as given below).
 
-*P* then advances by one when an entry is read. If the result lies behind
-*F* (it is *F* minus 1), *P* becomes *F*, and if it lies beyond *E*, *P*
-becomes *E*. While ``CTRL.PF_EN`` is clear, *P* becomes *F* in every cycle.
+In every cycle, the clear cycle of a context flush included, the next
+scan pointer is found in three steps. *P'* is *P*, plus one when an entry
+is read. If (*P'* - *F*) is greater than 128, *P'* lies behind the fetch
+pointer and the next *P* is *F*. Otherwise, if (*P'* - *F*) is greater than
+(*E* - *F*), *P'* lies beyond the enqueue bound and the next *P* is *E*.
+Otherwise the next *P* is *P'*. While ``CTRL.PF_EN`` is clear, the next *P*
+is *F*. Because the pointer is corrected in every cycle and *F* advances by
+at most one, *P* is never more than one entry behind the fetch pointer.
 
 Load
 ~~~~
@@ -1751,11 +1757,11 @@ stage full:
 
 - If its entry is not live, the stage empties.
 - Otherwise, if the output register is free in the next cycle (it is empty,
-  its request is taken in this cycle, or its request is withdrawn in this
-  cycle), the stage offers its line: the entry's line, or that line plus one
+  or its request is taken in this cycle), the stage offers its line: the entry's line, or that line plus one
   for the second line. The line is dropped and counts ``pf_filtered`` when a
   valid filter entry or a valid output register holds the same line, ASID
-  and privilege. Otherwise it is loaded into the output register with the
+  and privilege. The filter is compared as it stands at the start of the
+  cycle. The line plus one wraps modulo 2\ :sup:`42`. Otherwise it is loaded into the output register with the
   entry's pointer as ``ftq_idx``. The stage then empties, unless the entry's
   ``second`` flag is set and the line just offered was the first, in which
   case it keeps the entry with the flag set for the second line.
@@ -1765,9 +1771,10 @@ Output register and filter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The output register drives the port. Its request stays valid in the next
-cycle when it is not taken and its entry is live, and is replaced when the
-load stage loads a line. A request that is neither taken nor live is
-withdrawn and counts ``pf_withdrawn``. A taken request counts ``pf_taken``
+cycle when it is not taken and its entry is live, and is replaced only when
+it is empty or taken. A request that is neither taken nor live is
+withdrawn and counts ``pf_withdrawn``, and the register is empty in the next
+cycle, so the port shows no new request in the cycle after a withdrawal. A taken request counts ``pf_taken``
 and is written into the oldest of the eight filter entries, which are
 replaced in order. The filter's valid bits and its replacement pointer are
 cleared in the clear cycle of a context flush and in every cycle in which
@@ -2078,6 +2085,11 @@ Deviations from the plan
        into the prefetch unit in the same cycle would make a path cross three
        units. A squash comes from the FTQ's own registers and is seen in its
        cycle.
+   * - A context flush withdraws the prefetch request in its clear cycle, not
+       when it is requested
+     - A back-end redirect that requests a flush already squashes every
+       entry, and a software flush leaves the FTQ's blocks valid, so the
+       clear cycle is the one point at which every flush reaches the filter.
    * - The prefetch copy is written in the cycle after the block's FTQ write,
        from a register in the FTQ
      - The FTQ's accept decision depends on the block that the third stage
