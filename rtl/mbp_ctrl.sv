@@ -40,6 +40,7 @@ module mbp_ctrl
   localparam apb_addr_t AddrHint = 12'h008;
   localparam apb_addr_t AddrTrain = 12'h00C;
   localparam apb_addr_t AddrStatus = 12'h010;
+  localparam apb_addr_t AddrPf = 12'h014;
   localparam apb_addr_t AddrCounterBase = 12'h100;
 
   localparam int unsigned CounterWidth = 32;
@@ -72,6 +73,7 @@ module mbp_ctrl
   localparam int unsigned CtrlRasEn = 3;
   localparam int unsigned CtrlMppEn = 4;
   localparam int unsigned CtrlUpdateMax = 5;
+  localparam int unsigned CtrlPfEn = 6;
   localparam int unsigned CtrlSwFlush = 8;
 
   // LATENCY fields
@@ -89,7 +91,9 @@ module mbp_ctrl
       lat_threshold: 12'h280,
       lat_weight: 4'd3,
       hint_conf: 3'd4,
-      starve_limit: 8'd16
+      starve_limit: 8'd16,
+      pf_en: 1'b1,
+      pf_dist: 7'd32
   };
 
   typedef enum logic [1:0] {
@@ -120,6 +124,7 @@ module mbp_ctrl
   apb_data_t                          hint_image;
   apb_data_t                          train_image;
   apb_data_t                          status_image;
+  apb_data_t                          pf_image;
   logic                               sw_flush;
   logic                               flush_request;
   events_t                            events;
@@ -136,7 +141,7 @@ module mbp_ctrl
 
   always_comb begin
     case (apb_i.paddr)
-      AddrCtrl, AddrLatency, AddrHint, AddrTrain: begin
+      AddrCtrl, AddrLatency, AddrHint, AddrTrain, AddrPf: begin
         mapped    = 1'b1;
         read_only = 1'b0;
       end
@@ -174,6 +179,7 @@ module mbp_ctrl
     ctrl_image[CtrlRasEn] = cfg_q.ras_en;
     ctrl_image[CtrlMppEn] = cfg_q.mpp_en;
     ctrl_image[CtrlUpdateMax] = cfg_q.update_max;
+    ctrl_image[CtrlPfEn] = cfg_q.pf_en;
     latency_image = '0;
     latency_image[LatencyThresholdLsb+:BltAvgWidth] = cfg_q.lat_threshold;
     latency_image[LatencyWeightLsb+:4] = cfg_q.lat_weight;
@@ -182,6 +188,7 @@ module mbp_ctrl
   assign hint_image   = apb_data_t'(cfg_q.hint_conf);
   assign train_image  = apb_data_t'(cfg_q.starve_limit);
   assign status_image = apb_data_t'({flush_state_q != FlushIdle, init_busy_i});
+  assign pf_image     = apb_data_t'(cfg_q.pf_dist);
 
   // Apply register writes
   always_comb begin
@@ -199,6 +206,7 @@ module mbp_ctrl
           cfg_d.ras_en = image[CtrlRasEn];
           cfg_d.mpp_en = image[CtrlMppEn];
           cfg_d.update_max = image[CtrlUpdateMax];
+          cfg_d.pf_en = image[CtrlPfEn];
           sw_flush = apb_i.pstrb[CtrlSwFlush/8] && apb_i.pwdata[CtrlSwFlush];
         end
         AddrLatency: begin
@@ -213,6 +221,10 @@ module mbp_ctrl
         AddrTrain: begin
           image = merge(train_image, apb_i.pwdata, write_mask);
           cfg_d.starve_limit = image[7:0];
+        end
+        AddrPf: begin
+          image = merge(pf_image, apb_i.pwdata, write_mask);
+          cfg_d.pf_dist = image[PfDistWidth-1:0];
         end
         default: ;
       endcase
@@ -238,6 +250,7 @@ module mbp_ctrl
       AddrHint: read_data = hint_image;
       AddrTrain: read_data = train_image;
       AddrStatus: read_data = status_image;
+      AddrPf: read_data = pf_image;
       default: begin
         for (int unsigned i = 0; i < NumEvents; i++) begin
           if (counter_hit && counter_index == CounterIdxWidth'(i)) read_data = counter_q[i];

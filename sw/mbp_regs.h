@@ -9,6 +9,7 @@
 #define MBP_HINT_OFFSET 0x008u
 #define MBP_TRAIN_OFFSET 0x00Cu
 #define MBP_STATUS_OFFSET 0x010u
+#define MBP_PF_OFFSET 0x014u
 #define MBP_EVENT_BASE_OFFSET 0x100u
 #define MBP_EVENT_OFFSET(index) (MBP_EVENT_BASE_OFFSET + 4u * (unsigned)(index))
 
@@ -25,10 +26,12 @@
 #define MBP_CTRL_MPP_EN_MASK 0x00000010u
 #define MBP_CTRL_UPDATE_MAX_SHIFT 5u
 #define MBP_CTRL_UPDATE_MAX_MASK 0x00000020u
+#define MBP_CTRL_PF_EN_SHIFT 6u
+#define MBP_CTRL_PF_EN_MASK 0x00000040u
 /* Writing 1 requests a context flush. The bit always reads as 0. */
 #define MBP_CTRL_FLUSH_SHIFT 8u
 #define MBP_CTRL_FLUSH_MASK 0x00000100u
-#define MBP_CTRL_RESET 0x0000001Fu
+#define MBP_CTRL_RESET 0x0000005Fu
 
 /* LATENCY, threshold in cycles as 8.4 fixed point */
 #define MBP_LATENCY_THRESHOLD_SHIFT 0u
@@ -52,6 +55,11 @@
 #define MBP_STATUS_INIT_MASK 0x00000001u
 #define MBP_STATUS_FLUSH_SHIFT 1u
 #define MBP_STATUS_FLUSH_MASK 0x00000002u
+
+/* PF, prefetch distance in FTQ entries ahead of the fetch pointer. 0 acts as 1. */
+#define MBP_PF_DIST_SHIFT 0u
+#define MBP_PF_DIST_MASK 0x0000007Fu
+#define MBP_PF_RESET 0x00000020u
 
 /* Event counters EVENT[i], read-only, 32 bits, wrapping, reset to 0 */
 #define MBP_EVENT_BLOCK_ENQ 0u
@@ -79,6 +87,10 @@
 #define MBP_EVENT_FTQ_REFUSE 22u
 #define MBP_EVENT_FTQ_REFUSE_TRAIN 23u
 #define MBP_EVENT_FTQ_FULL_TRAIN 24u
-#define MBP_NUM_EVENTS 25u
+#define MBP_EVENT_PF_TAKEN 25u
+#define MBP_EVENT_PF_FILTERED 26u
+#define MBP_EVENT_PF_WITHDRAWN 27u
+#define MBP_EVENT_PF_WAITING 28u
+#define MBP_NUM_EVENTS 29u
 
 #endif /* MBP_REGS_H */
