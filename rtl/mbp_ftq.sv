@@ -48,6 +48,11 @@ module mbp_ftq
     // Entries removed by a repair or redirect
     output ftq_squash_t squash_o,
 
+    // Accepted blocks and queue pointers for the prefetch unit
+    output ftq_pf_enq_t pf_enq_o,
+    output ftq_ptr_t    enq_ptr_o,
+    output ftq_ptr_t    fetch_ptr_o,
+
     output logic    flush_req_o,
     output events_t events_o,
     output logic    evt_ftq_refuse_o,
@@ -189,6 +194,10 @@ module mbp_ftq
 
   events_t                                              events_d;
   events_t                                              events_q;
+
+  // Prefetch copy
+  ftq_pf_enq_t                                          pf_enq_d;
+  ftq_pf_enq_t                                          pf_enq_q;
 
   // Only the merge-point enable is read here, and retire payloads other than
   // the PC offset and block end belong to other units.
@@ -618,6 +627,28 @@ module mbp_ftq
     squash_o.last  = ftq_ptr_t'(enq_ptr_q);
   end
 
+  // Present each accepted block to the prefetch unit one cycle later. A block that its own
+  // accept cycle removes is not sent. The payload is loaded in every cycle to keep the late
+  // enqueue fields free of an enable.
+  always_comb begin
+    pf_enq_d          = '0;
+    pf_enq_d.valid    = enq_fire && !squash && !fin_remove;
+    pf_enq_d.ptr      = ftq_ptr_t'(enq_ptr_q);
+    pf_enq_d.start_pc = enq_i.block.start_pc;
+    pf_enq_d.straddle = enq_i.block.straddle;
+    pf_enq_d.asid     = enq_i.block.asid;
+    pf_enq_d.priv     = enq_i.block.priv;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) pf_enq_q <= '0;
+    else pf_enq_q <= pf_enq_d;
+  end
+
+  assign pf_enq_o    = pf_enq_q;
+  assign enq_ptr_o   = ftq_ptr_t'(enq_ptr_q);
+  assign fetch_ptr_o = ftq_ptr_t'(fetch_ptr_q);
+
   // Register the events
   always_comb begin
     events_d = '0;
@@ -699,6 +730,38 @@ module mbp_ftq
   `MBP_ASSERT_KNOWN(FetchValidKnown_A, fetch_valid_o, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(FetchKnown_A, fetch_valid_o ? fetch_o : '0, clk_i, rst_ni)
   `MBP_ASSERT_KNOWN(CommitPendingKnown_A, commit_pending_o, clk_i, rst_ni)
+
+  // Prefetch outputs
+  ptr_t pf_ptr;
+  ptr_t enq_ptr_out;
+  ptr_t fetch_ptr_out;
+  idx_t pf_idx;
+  logic pf_enq_matches;
+  assign pf_ptr = ptr_t'(pf_enq_o.ptr);
+  assign enq_ptr_out = ptr_t'(enq_ptr_o);
+  assign fetch_ptr_out = ptr_t'(fetch_ptr_o);
+  assign pf_idx = pf_ptr[IdxWidth-1:0];
+  assign pf_enq_matches = pf_enq_o.start_pc == block_q[pf_idx].start_pc
+      && pf_enq_o.straddle == block_q[pf_idx].straddle && pf_enq_o.asid == block_q[pf_idx].asid
+      && pf_enq_o.priv == block_q[pf_idx].priv;
+
+  `MBP_ASSERT(PfEnqIsYoungest_A, pf_enq_o.valid |-> enq_ptr_out == pf_ptr + ptr_t'(1), clk_i,
+              rst_ni)
+  `MBP_ASSERT(PfEnqMatchesEntry_A, pf_enq_o.valid |-> pf_enq_matches, clk_i, rst_ni)
+  `MBP_ASSERT(PfEnqUnsent_A,
+              pf_enq_o.valid |-> pf_ptr - fetch_ptr_out < enq_ptr_out - fetch_ptr_out, clk_i,
+              rst_ni)
+  `MBP_ASSERT_KNOWN(PfEnqValidKnown_A, pf_enq_o.valid, clk_i, rst_ni)
+  `MBP_ASSERT(PfEnqKnown_A, pf_enq_o.valid |-> !$isunknown(pf_enq_o), clk_i, rst_ni)
+  `MBP_ASSERT(FetchNotPastEnqueue_A, enq_ptr_out - fetch_ptr_out <= ptr_t'(Depth), clk_i, rst_ni)
+
+  // The prefetch unit sees a squash in its cycle and a walk removal as the enqueue pointer moving
+  // back in the next cycle. A squash removes every unsent entry, and a walk removes no sent one.
+  `MBP_ASSERT(SquashFromSent_A, squash |-> squash_ptr - commit_ptr_q <= fetch_ptr_q - commit_ptr_q,
+              clk_i, rst_ni)
+  `MBP_ASSERT(WalkRemovalUnsent_A, fin_remove |-> fin_ptr - fetch_ptr_q <= enq_ptr_q - fetch_ptr_q,
+              clk_i, rst_ni)
+  `MBP_ASSERT(WalkRemovalMovesBack_A, fin_remove |=> enq_ptr_out == $past(fin_ptr), clk_i, rst_ni)
 
   // Every retire lane names a fetched, uncommitted entry, in queue order
   for (genvar lane = 0; lane < RetireWidth; lane++) begin : g_retire_check
