@@ -66,6 +66,9 @@ module mbp_top
   logic                                    ftq_offer;
   ftq_idx_t                                ftq_enq_idx;
   ftq_squash_t                             ftq_squash;
+  ftq_pf_enq_t                             ftq_pf_enq;
+  ftq_ptr_t                                ftq_enq_ptr;
+  ftq_ptr_t                                ftq_fetch_ptr;
   restart_t                                restart;
 
   // VPC walk
@@ -284,6 +287,9 @@ module mbp_top
       .commit_ready_i        (commit_ready),
       .commit_pending_o      (commit_pending),
       .squash_o              (ftq_squash),
+      .pf_enq_o              (ftq_pf_enq),
+      .enq_ptr_o             (ftq_enq_ptr),
+      .fetch_ptr_o           (ftq_fetch_ptr),
       .flush_req_o           (flush_req),
       .events_o              (unit_events[1]),
       .evt_ftq_refuse_o      (ftq_refuse),
@@ -369,6 +375,9 @@ module mbp_top
     unit_events[4].ftq_refuse_train = ftq_refuse_train;
     unit_events[4].ftq_full_train   = ftq_full_train;
   end
+
+  // Tie off the prefetch event source until the prefetch unit is instantiated
+  assign unit_events[5] = '0;
 
   mbp_wpb u_wpb (
       .clk_i   (clk_i),

@@ -69,7 +69,8 @@ module mbp_train
   logic unused_cfg;
 
   assign unused_cfg = ^{cfg_i.ubtb_en, cfg_i.tage_en, cfg_i.ras_en, cfg_i.mpp_en, cfg_i.update_max,
-                        cfg_i.lat_threshold, cfg_i.lat_weight, cfg_i.hint_conf};
+                        cfg_i.lat_threshold, cfg_i.lat_weight, cfg_i.hint_conf, cfg_i.pf_en,
+                        cfg_i.pf_dist};
 
   // Banks a VPC prediction walk reads, closed to training reads and writes
   logic [NumBanks-1:0] walk_banks;
