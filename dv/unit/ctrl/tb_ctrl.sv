@@ -3,7 +3,9 @@
 module tb_ctrl;
   import mbp_pkg::*;
 
-  localparam int unsigned NumSources = 3;
+  localparam int unsigned NumSources = UnitEventSources;
+  localparam int unsigned PfSource = 5;
+  localparam int unsigned PfCycles = 400;
   localparam int unsigned WatchdogCycles = 20000;
   localparam int unsigned EventCycles = 3000;
   localparam int unsigned OverloadCycles = 4000;
@@ -14,16 +16,24 @@ module tb_ctrl;
   localparam logic [11:0] AddrHint = 12'h008;
   localparam logic [11:0] AddrTrain = 12'h00C;
   localparam logic [11:0] AddrStatus = 12'h010;
+  localparam logic [11:0] AddrPf = 12'h014;
+  localparam logic [11:0] AddrUnmapped = 12'h018;
   localparam logic [11:0] AddrCounter0 = 12'h100;
-  localparam logic [31:0] ResetCtrl = 32'h0000_001F;
+  localparam logic [31:0] ResetCtrl = 32'h0000_005F;
   localparam logic [31:0] ResetLatency = 32'h0003_0280;
   localparam logic [31:0] ResetHint = 32'h0000_0004;
   localparam logic [31:0] ResetTrain = 32'h0000_0010;
+  localparam logic [31:0] ResetPf = 32'h0000_0020;
   localparam int unsigned ContextFlushCounter = 10;
   localparam int unsigned TrainDropCounter = 12;
   localparam int unsigned UpdateDropCounter = 19;
   localparam int unsigned ConfUpCounter = 20;
   localparam int unsigned ConfDownCounter = 21;
+  localparam int unsigned FullTrainCounter = 24;
+  localparam int unsigned PfTakenCounter = 25;
+  localparam int unsigned PfFilteredCounter = 26;
+  localparam int unsigned PfWithdrawnCounter = 27;
+  localparam int unsigned PfWaitingCounter = 28;
 
   logic                             clk;
   logic                             rst_n;
@@ -44,9 +54,7 @@ module tb_ctrl;
   int unsigned                      checks;
   longint unsigned                  expected_count [NumEvents];
 
-  mbp_ctrl #(
-      .NumEventSources(NumSources)
-  ) dut (
+  mbp_ctrl dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
       .apb_i           (apb_req),
@@ -121,13 +129,16 @@ module tb_ctrl;
   endtask
 
   task automatic expect_cfg(input string what, input logic [31:0] ctrl, input logic [31:0] latency,
-                            input logic [31:0] hint, input logic [31:0] train);
+                            input logic [31:0] hint, input logic [31:0] train,
+                            input logic [31:0] pf);
     check({what, " ubtb_en"}, 32'(cfg.ubtb_en), 32'(ctrl[0]));
     check({what, " tage_en"}, 32'(cfg.tage_en), 32'(ctrl[1]));
     check({what, " vpc_en"}, 32'(cfg.vpc_en), 32'(ctrl[2]));
     check({what, " ras_en"}, 32'(cfg.ras_en), 32'(ctrl[3]));
     check({what, " mpp_en"}, 32'(cfg.mpp_en), 32'(ctrl[4]));
     check({what, " update_max"}, 32'(cfg.update_max), 32'(ctrl[5]));
+    check({what, " pf_en"}, 32'(cfg.pf_en), 32'(ctrl[6]));
+    check({what, " pf_dist"}, 32'(cfg.pf_dist), 32'(pf[6:0]));
     check({what, " lat_threshold"}, 32'(cfg.lat_threshold), 32'(latency[11:0]));
     check({what, " lat_weight"}, 32'(cfg.lat_weight), 32'(latency[19:16]));
     check({what, " hint_conf"}, 32'(cfg.hint_conf), 32'(hint[2:0]));
@@ -139,7 +150,8 @@ module tb_ctrl;
     expect_reg(AddrLatency, ResetLatency);
     expect_reg(AddrHint, ResetHint);
     expect_reg(AddrTrain, ResetTrain);
-    expect_cfg(what, ResetCtrl, ResetLatency, ResetHint, ResetTrain);
+    expect_reg(AddrPf, ResetPf);
+    expect_cfg(what, ResetCtrl, ResetLatency, ResetHint, ResetTrain, ResetPf);
     for (int unsigned i = 0; i < NumEvents; i++) begin
       expect_reg(AddrCounter0 + 12'(4 * i), '0);
     end
@@ -266,8 +278,11 @@ module tb_ctrl;
   endtask
 
   initial begin
-    logic    [31:0] rdata;
-    events_t        previous;
+    logic            [31:0] rdata;
+    events_t                previous;
+    events_t                pf_bits;
+    longint unsigned        pf_before[4];
+    int unsigned            pf_added [4];
 
     cycle = 0;
     checks = 0;
@@ -323,11 +338,13 @@ module tb_ctrl;
     write_reg(AddrLatency, 32'hfffa_f123, 4'hf, 1'b0);
     write_reg(AddrHint, 32'hffff_fffa, 4'hf, 1'b0);
     write_reg(AddrTrain, 32'hffff_ff5a, 4'hf, 1'b0);
-    expect_reg(AddrCtrl, 32'h0000_002a);
+    write_reg(AddrPf, 32'hffff_ff85, 4'hf, 1'b0);
+    expect_reg(AddrCtrl, 32'h0000_006a);
     expect_reg(AddrLatency, 32'h000a_0123);
     expect_reg(AddrHint, 32'h0000_0002);
     expect_reg(AddrTrain, 32'h0000_005a);
-    expect_cfg("write", 32'h2a, 32'h000a_0123, 32'h2, 32'h5a);
+    expect_reg(AddrPf, 32'h0000_0005);
+    expect_cfg("write", 32'h6a, 32'h000a_0123, 32'h2, 32'h5a, 32'h05);
 
     // Byte strobes
     write_reg(AddrLatency, 32'h0005_0456, 4'b0100, 1'b0);
@@ -337,17 +354,39 @@ module tb_ctrl;
     write_reg(AddrLatency, 32'h0000_0c00, 4'b0010, 1'b0);
     expect_reg(AddrLatency, 32'h0005_0c77);
     write_reg(AddrCtrl, 32'h0000_0015, 4'b0000, 1'b0);
-    expect_reg(AddrCtrl, 32'h0000_002a);
+    expect_reg(AddrCtrl, 32'h0000_006a);
     write_reg(AddrCtrl, 32'h0000_0115, 4'b0001, 1'b0);
     expect_reg(AddrCtrl, 32'h0000_0015);
     check("sw flush needs its byte strobe", 32'(pred_hold), 0);
     write_reg(AddrTrain, 32'h0000_0033, 4'b1110, 1'b0);
     expect_reg(AddrTrain, 32'h0000_005a);
-    expect_cfg("strobes", 32'h15, 32'h0005_0c77, 32'h2, 32'h5a);
+    write_reg(AddrPf, 32'h0000_0033, 4'b1110, 1'b0);
+    expect_reg(AddrPf, 32'h0000_0005);
+    write_reg(AddrPf, 32'h0000_1b3c, 4'b0001, 1'b0);
+    expect_reg(AddrPf, 32'h0000_003c);
+    expect_cfg("strobes", 32'h15, 32'h0005_0c77, 32'h2, 32'h5a, 32'h3c);
     $display("tb_ctrl: read, write and byte strobes");
 
+    // PF_EN alone, and the ends of PF.DIST, which is stored as written
+    write_reg(AddrCtrl, 32'h0000_0040, 4'b0001, 1'b0);
+    expect_reg(AddrCtrl, 32'h0000_0040);
+    check("pf_en set alone", 32'(cfg.pf_en), 1);
+    check("other enables clear", 32'(cfg.ubtb_en | cfg.tage_en | cfg.vpc_en | cfg.mpp_en), 0);
+    write_reg(AddrCtrl, 32'h0000_0015, 4'b0001, 1'b0);
+    check("pf_en cleared", 32'(cfg.pf_en), 0);
+    write_reg(AddrPf, 32'h0000_0000, 4'hf, 1'b0);
+    expect_reg(AddrPf, 32'h0000_0000);
+    check("pf_dist zero", 32'(cfg.pf_dist), 0);
+    write_reg(AddrPf, 32'h0000_00ff, 4'hf, 1'b0);
+    expect_reg(AddrPf, 32'h0000_007f);
+    check("pf_dist largest", 32'(cfg.pf_dist), 32'h7f);
+    write_reg(AddrPf, 32'h0000_003c, 4'hf, 1'b0);
+    expect_cfg("prefetch fields", 32'h15, 32'h0005_0c77, 32'h2, 32'h5a, 32'h3c);
+    $display("tb_ctrl: prefetch enable and distance");
+
     // Errors change nothing
-    write_reg(12'h014, '1, 4'hf, 1'b1);
+    write_reg(AddrUnmapped, '1, 4'hf, 1'b1);
+    write_reg(12'h015, '1, 4'hf, 1'b1);
     write_reg(12'h0fc, '1, 4'hf, 1'b1);
     write_reg(AddrCounter0 + 12'(4 * NumEvents), '1, 4'hf, 1'b1);
     write_reg(12'h200, '1, 4'hf, 1'b1);
@@ -357,7 +396,8 @@ module tb_ctrl;
     write_reg(AddrStatus, '1, 4'hf, 1'b1);
     write_reg(AddrCounter0, '1, 4'hf, 1'b1);
     write_reg(AddrCounter0 + 12'(4 * (NumEvents - 1)), '1, 4'hf, 1'b1);
-    read_reg(12'h014, rdata, 1'b1);
+    read_reg(AddrUnmapped, rdata, 1'b1);
+    read_reg(12'h174, rdata, 1'b1);
     read_reg(AddrCounter0 + 12'(4 * NumEvents), rdata, 1'b1);
     read_reg(12'h803, rdata, 1'b1);
     read_reg(AddrCounter0 + 12'(4 * (NumEvents - 1)), rdata, 1'b0);
@@ -365,6 +405,7 @@ module tb_ctrl;
     expect_reg(AddrLatency, 32'h0005_0c77);
     expect_reg(AddrHint, 32'h0000_0002);
     expect_reg(AddrTrain, 32'h0000_005a);
+    expect_reg(AddrPf, 32'h0000_003c);
     check("no flush from errors", 32'(pred_hold), 0);
     expect_counters();
     $display("tb_ctrl: pslverr on unmapped addresses and read-only writes");
@@ -377,7 +418,9 @@ module tb_ctrl;
     counts = '0;
     unit_events[2].block_enq = 1'b1;
     unit_events[1].ftq_full_train = 1'b1;
+    unit_events[PfSource].pf_waiting = 1'b1;
     expected_count[0]++;
+    expected_count[FullTrainCounter]++;
     expected_count[NumEvents-1]++;
     @(negedge clk);
     unit_events = '0;
@@ -385,6 +428,43 @@ module tb_ctrl;
     @(negedge clk);
     expect_counters();
     $display("tb_ctrl: %0d cycles of events counted", EventCycles);
+
+    // Drive the prefetch events from their own source and read them at their fixed addresses
+    previous = '0;
+    for (int unsigned k = 0; k < 4; k++) begin
+      pf_before[k] = expected_count[PfTakenCounter+k];
+      pf_added[k]  = 0;
+    end
+    for (int unsigned n = 0; n < PfCycles; n++) begin
+      pf_bits = '0;
+      pf_bits.pf_taken = $urandom_range(1);
+      pf_bits.pf_filtered = $urandom_range(2) == 0;
+      pf_bits.pf_withdrawn = $urandom_range(3) == 0;
+      pf_bits.pf_waiting = $urandom_range(1);
+      unit_events = '0;
+      unit_events[PfSource] = pf_bits;
+      #1;
+      check("prefetch events of the previous cycle", 32'(events), 32'(previous));
+      previous = pf_bits;
+      pf_added[0] += pf_bits.pf_taken;
+      pf_added[1] += pf_bits.pf_filtered;
+      pf_added[2] += pf_bits.pf_withdrawn;
+      pf_added[3] += pf_bits.pf_waiting;
+      @(negedge clk);
+    end
+    unit_events = '0;
+    #1;
+    check("last prefetch events", 32'(events), 32'(previous));
+    @(negedge clk);
+    expect_reg(12'h164, 32'(pf_before[0] + pf_added[0]));
+    expect_reg(12'h168, 32'(pf_before[1] + pf_added[1]));
+    expect_reg(12'h16C, 32'(pf_before[2] + pf_added[2]));
+    expect_reg(12'h170, 32'(pf_before[3] + pf_added[3]));
+    for (int unsigned k = 0; k < 4; k++) expected_count[PfTakenCounter+k] += pf_added[k];
+    expect_counters();
+    if (pf_added[2] == 0 || pf_added[2] == PfCycles) fail("the prefetch events were not mixed");
+    $display("tb_ctrl: prefetch events %0d taken, %0d filtered, %0d withdrawn, %0d waiting",
+             pf_added[0], pf_added[1], pf_added[2], pf_added[3]);
 
     // Hold the counted events far above one per cycle, where pulses owed one per cycle would
     // have fallen behind without bound, and check every counter

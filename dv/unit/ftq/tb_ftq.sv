@@ -42,6 +42,9 @@ module tb_ftq;
   logic evt_full_train;
   logic enq_wait;
   ftq_fin_t fin;
+  ftq_pf_enq_t pf_enq;
+  ftq_ptr_t enq_ptr;
+  ftq_ptr_t fetch_ptr;
 
   mbp_ftq dut (
       .clk_i                 (clk),
@@ -68,6 +71,9 @@ module tb_ftq;
       .commit_ready_i        (commit_ready),
       .commit_pending_o      (commit_pending),
       .squash_o              (squash),
+      .pf_enq_o              (pf_enq),
+      .enq_ptr_o             (enq_ptr),
+      .fetch_ptr_o           (fetch_ptr),
       .flush_req_o           (flush_req),
       .events_o              (events),
       .evt_ftq_refuse_o      (evt_refuse),
@@ -163,6 +169,10 @@ module tb_ftq;
   int unsigned     n_fin_drop;
   int unsigned     n_fin_ignored;
   int unsigned     n_fetch_waiting;
+  int unsigned     n_pf_copy;
+  int unsigned     n_pf_straddle;
+  int unsigned     n_pf_in_squash;
+  int unsigned     n_enq_ptr_back;
 
   // Entry that waits for its walk
   logic            wait_valid;
@@ -173,6 +183,10 @@ module tb_ftq;
   logic            squash_due;
   longint          squash_first;
   longint          squash_last;
+  longint          squash_fetch;
+
+  // Prefetch copy expected in the next cycle
+  ftq_pf_enq_t     pf_expect;
 
   function automatic void fail(input string reason);
     errors++;
@@ -325,6 +339,7 @@ module tb_ftq;
     prev_hint_sent = 1'b0;
     squash_due = 1'b0;
     wait_valid = 1'b0;
+    pf_expect = '0;
   endfunction
 
   // Finalise the waiting entry, or ignore a write while none waits or a repair squashes
@@ -1033,6 +1048,8 @@ module tb_ftq;
     logic requested;
     int unsigned reset_gap;
     int unsigned restarts_before;
+    logic fin_removes;
+    longint enq_before;
 
     if (!$value$plusargs("cycles=%d", num_cycles)) num_cycles = 20000;
     if ($value$plusargs("seed=%d", seed)) begin
@@ -1089,6 +1106,10 @@ module tb_ftq;
         if (enq_ready !== 1'b0 || fetch_valid !== 1'b0 || commit_valid !== 1'b0
             || restart.valid !== 1'b0) begin
           fail("a port is active during reset");
+        end
+        if (pf_enq !== '0 || enq_ptr !== '0 || fetch_ptr !== '0) begin
+          fail($sformatf(
+               "prefetch outputs %p, %0d, %0d not cleared in reset", pf_enq, enq_ptr, fetch_ptr));
         end
         reset_left--;
         if (reset_left > 0) continue;
@@ -1213,6 +1234,29 @@ module tb_ftq;
         fail($sformatf("squash %p without a repair", squash));
       end
       if (events.block_commit !== prev_commit_fire) fail("block_commit event mismatch");
+
+      // The pointers move at the end of a squash cycle, after the model has applied the repair
+      if (enq_ptr !== ftq_ptr_t'(squash_due ? squash_last : enq_count)) begin
+        fail(
+            $sformatf(
+            "enq_ptr_o %0d, expected %0d", enq_ptr, ftq_ptr_t'(squash_due ? squash_last : enq_count)
+            ));
+      end
+      if (fetch_ptr !== ftq_ptr_t'(squash_due ? squash_fetch : fetch_count)) begin
+        fail($sformatf(
+             "fetch_ptr_o %0d, expected %0d",
+             fetch_ptr,
+             ftq_ptr_t'(squash_due ? squash_fetch : fetch_count)
+             ));
+      end
+
+      // Check the copy of the block accepted in the cycle before
+      if (pf_enq.valid !== pf_expect.valid) begin
+        fail($sformatf("pf_enq_o valid %b, expected %b", pf_enq.valid, pf_expect.valid));
+      end else if (pf_expect.valid && pf_enq !== pf_expect) begin
+        fail($sformatf("pf_enq_o mismatch\n  seen %p\n  want %p", pf_enq, pf_expect));
+      end
+      if (pf_expect.valid && squash_due) n_pf_in_squash++;
       if (evt_refuse !== prev_refuse) fail("ftq_refuse event mismatch");
       if (prev_refuse_train_known && evt_refuse_train !== prev_refuse_train) begin
         fail("ftq_refuse_train event mismatch");
@@ -1271,7 +1315,23 @@ module tb_ftq;
         fail($sformatf("enqueue index %0d, expected %0d", enq_idx, idx_of(enq_count)));
       if (fetch_fire) model_fetch(fetch);
       if (commit_fire) model_commit_out(commit);
+      fin_removes = (fin.drop || (fin.valid && fin.redirect)) && wait_valid && !squash_due;
+      enq_before  = enq_count;
       model_finalise(fin, squash_due);
+      if (enq_count < enq_before) n_enq_ptr_back++;
+
+      // A block accepted in a cycle that removes it is not copied
+      pf_expect = '0;
+      if (enq_fire && !squash_due && !fin_removes) begin
+        pf_expect.valid = 1'b1;
+        pf_expect.ptr = ftq_ptr_t'(enq_count);
+        pf_expect.start_pc = enq.block.start_pc;
+        pf_expect.straddle = enq.block.straddle;
+        pf_expect.asid = enq.block.asid;
+        pf_expect.priv = enq.block.priv;
+        n_pf_copy++;
+        if (enq.block.straddle) n_pf_straddle++;
+      end
       if (enq_fire && enq_wait) begin
         wait_valid = 1'b1;
         wait_pos   = enq_count;
@@ -1315,6 +1375,7 @@ module tb_ftq;
 
       // A repair or redirect applied here squashes in the next cycle
       squash_last = enq_count;
+      squash_fetch = fetch_count;
       restarts_before = restarts.size();
       if (apply_held) begin
         if (restarts.size() > 0 && restarts[$].due == cycle + 1) n_double_repair++;
@@ -1366,6 +1427,9 @@ module tb_ftq;
         "tb_ftq: %0d refused offers, %0d of them with commits waiting, %0d of those with the queue full",
         n_refuse, n_refuse_train, n_full_train);
     $display(
+        "tb_ftq: %0d prefetch copies, %0d straddling, %0d in a squash cycle, %0d enqueue pointer moves back",
+        n_pf_copy, n_pf_straddle, n_pf_in_squash, n_enq_ptr_back);
+    $display(
         "tb_ftq: %0d waiting entries, finalised %0d kept %0d redirected %0d dropped, %0d ignored, %0d fetch cycles held",
         n_wait, n_fin_keep, n_fin_redirect, n_fin_drop, n_fin_ignored, n_fetch_waiting);
 
@@ -1392,6 +1456,8 @@ module tb_ftq;
       if (n_fin_keep == 0 || n_fin_redirect == 0 || n_fin_drop == 0 || n_fin_ignored == 0
           || n_fetch_waiting == 0)
         fail("a waiting-entry case did not occur");
+      if (n_pf_copy == 0 || n_pf_straddle == 0 || n_pf_in_squash == 0 || n_enq_ptr_back == 0)
+        fail("a prefetch copy case did not occur");
     end
 
     if (errors == 0) $display("PASS");
