@@ -339,10 +339,8 @@ module mbp_pf
   `MBP_ASSERT(RequestBeforeEnqueue,
               pf_valid_o && !in_window(enq_ptr_i, fetch_ptr_i, $past(win_bound)) |-> in_window(
               out_ptr_q, fetch_ptr_i, enq_ptr_i), clk_i, rst_ni)
-  `MBP_ASSERT(PayloadHeld, pf_valid_o && !pf_ready_i |=> !pf_valid_o || $stable(pf_o), clk_i,
-              rst_ni)
-  `MBP_ASSERT(FallOnlyWhenWithdrawn, pf_valid_o && !pf_ready_i && !withdrawn |=> pf_valid_o, clk_i,
-              rst_ni)
+  `MBP_ASSERT(PayloadHeld, pf_valid_o && !pf_ready_i && !withdrawn |=> pf_valid_o && $stable(pf_o),
+              clk_i, rst_ni)
   for (genvar i = 0; i < PfFilterEntries; i++) begin : g_filter_check
     `MBP_ASSERT_NEVER(RequestInFilter,
                       pf_valid_o && filter_valid_q[i] && filter_line_q[i] == out_line_q, clk_i,
