@@ -85,6 +85,19 @@ wpb_unit_random_SEED := 7
 wpb_unit_random_ARGS := +cycles=40000
 wpb_unit_random_RANDOM_START := mbp_wpb
 
+TESTS += pf_unit
+pf_unit_TOP := tb_pf
+pf_unit_FILES := dv/unit/pf/tb.f
+pf_unit_SEED := 1
+pf_unit_ARGS := +cycles=20000
+
+TESTS += pf_unit_random
+pf_unit_random_TOP := tb_pf
+pf_unit_random_FILES := dv/unit/pf/tb.f
+pf_unit_random_SEED := 2
+pf_unit_random_ARGS := +cycles=20000
+pf_unit_random_RANDOM_START := mbp_pf
+
 # Reference model self-test through mbp_top
 TESTS += model_selftest
 model_selftest_TOP   := tb_model
