@@ -20,10 +20,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mbp_ram_1r*.sv" -match "*'rdata_pad'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mbp_top.sv" -match "*'train_drop'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mbp_top.sv" -match "*'conf_upd'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mbp_top.sv" -match "*'mpt_change'*"
-
-// The FTQ's prefetch nets, the prefetch event source and the filter depth
-// belong to the prefetch unit, which the top level does not instantiate yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mbp_top.sv" -match "*'ftq_pf_enq'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mbp_top.sv" -match "*'ftq_enq_ptr'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mbp_top.sv" -match "*'ftq_fetch_ptr'*"
-lint_off -rule UNUSEDPARAM -file "*rtl/mbp_pkg.sv" -match "*'PfFilterEntries'*"

@@ -172,7 +172,7 @@ module mbp_pf
   assign out_live  = out_valid_q && enabled && in_window(out_ptr_q, win_first, win_bound);
   assign taken     = out_valid_q && pf_ready_i;
   assign withdrawn = out_valid_q && !pf_ready_i && !out_live;
-  assign out_free  = !out_valid_q || pf_ready_i || !out_live;
+  assign out_free  = !out_valid_q || pf_ready_i;
 
   // Offer the load stage's line when the output register frees up
   assign load_live = load_valid_q && enabled && in_window(load_ptr_q, win_first, win_bound);
@@ -215,7 +215,7 @@ module mbp_pf
   always_comb begin
     if (!cfg_i.pf_en) begin
       scan_d = win_first;
-    end else if (step_ahead == '1) begin
+    end else if (step_ahead > ftq_ptr_t'(FtqDepth)) begin
       scan_d = win_first;
     end else if (step_ahead > win_span) begin
       scan_d = win_bound;
@@ -339,8 +339,11 @@ module mbp_pf
   `MBP_ASSERT(RequestBeforeEnqueue,
               pf_valid_o && !in_window(enq_ptr_i, fetch_ptr_i, $past(win_bound)) |-> in_window(
               out_ptr_q, fetch_ptr_i, enq_ptr_i), clk_i, rst_ni)
-  `MBP_ASSERT(PayloadHeld, pf_valid_o && !pf_ready_i && !withdrawn |=> pf_valid_o && $stable(pf_o),
-              clk_i, rst_ni)
+  `MBP_ASSERT(PayloadHeld, pf_valid_o && !pf_ready_i |=> !pf_valid_o || $stable(pf_o), clk_i,
+              rst_ni)
+  `MBP_ASSERT(FallOnlyWhenWithdrawn, pf_valid_o && !pf_ready_i && !withdrawn |=> pf_valid_o, clk_i,
+              rst_ni)
+  `MBP_ASSERT(IdleAfterWithdrawal, withdrawn |=> !pf_valid_o, clk_i, rst_ni)
   for (genvar i = 0; i < PfFilterEntries; i++) begin : g_filter_check
     `MBP_ASSERT_NEVER(RequestInFilter,
                       pf_valid_o && filter_valid_q[i] && filter_line_q[i] == out_line_q, clk_i,

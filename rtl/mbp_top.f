@@ -22,6 +22,7 @@ rtl/mbp_mpt_ulist.sv
 rtl/mbp_mpt.sv
 rtl/mbp_wpb_tags.sv
 rtl/mbp_wpb.sv
+rtl/mbp_pf.sv
 rtl/mbp_train_pkg.sv
 rtl/mbp_train_queue.sv
 rtl/mbp_train_btb_apply.sv

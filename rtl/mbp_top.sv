@@ -17,6 +17,11 @@ module mbp_top
     // Merge-point hint to rename
     output mp_hint_t [NumSlots-1:0] hint_o,
 
+    // Instruction prefetch to the I-cache
+    output logic      pf_valid_o,
+    input  logic      pf_ready_i,
+    output prefetch_t pf_o,
+
     // Predecode correction from the decoder
     input predecode_t predecode_i,
 
@@ -376,8 +381,22 @@ module mbp_top
     unit_events[4].ftq_full_train   = ftq_full_train;
   end
 
-  // Tie off the prefetch event source until the prefetch unit is instantiated
-  assign unit_events[5] = '0;
+  mbp_pf u_pf (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg),
+      .flush_i      (context_flush),
+      .enq_i        (ftq_pf_enq),
+      .enq_ptr_i    (ftq_enq_ptr),
+      .fetch_ptr_i  (ftq_fetch_ptr),
+      .fetch_valid_i(fetch_valid_o),
+      .fetch_ready_i(fetch_ready_i),
+      .squash_i     (ftq_squash),
+      .pf_valid_o   (pf_valid_o),
+      .pf_ready_i   (pf_ready_i),
+      .pf_o         (pf_o),
+      .events_o     (unit_events[5])
+  );
 
   mbp_wpb u_wpb (
       .clk_i   (clk_i),

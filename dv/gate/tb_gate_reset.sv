@@ -29,6 +29,8 @@ module tb_gate_reset;
     if ($isunknown(
             fetch_valid
         ) || $isunknown(
+            pf_valid
+        ) || $isunknown(
             hint_valid
         ) || $isunknown(
             apb_rsp.pready
@@ -40,10 +42,11 @@ module tb_gate_reset;
       errors++;
       if (errors <= 10)
         $display(
-            "gate_reset: %s: unknown control output at %0t: fetch_valid %b hint valid %b pready %b pslverr %b events %b",
+            "gate_reset: %s: unknown control output at %0t: fetch_valid %b pf_valid %b hint valid %b pready %b pslverr %b events %b",
             phase,
             $time,
             fetch_valid,
+            pf_valid,
             hint_valid,
             apb_rsp.pready,
             apb_rsp.pslverr,
@@ -53,6 +56,10 @@ module tb_gate_reset;
     if (fetch_valid === 1'b1 && $isunknown(fetch)) begin
       errors++;
       if (errors <= 10) $display("gate_reset: %s: unknown fetch target at %0t", phase, $time);
+    end
+    if (pf_valid === 1'b1 && $isunknown(pf)) begin
+      errors++;
+      if (errors <= 10) $display("gate_reset: %s: unknown prefetch request at %0t", phase, $time);
     end
     if (apb_rsp.pready === 1'b1 && $isunknown(apb_rsp.prdata)) begin
       errors++;
@@ -64,6 +71,7 @@ module tb_gate_reset;
     clk_i       = 1'b0;
     rst_ni      = 1'b0;
     fetch_ready = 1'b1;
+    pf_ready    = 1'b1;
     predecode   = '0;
     resolve     = '0;
     retire      = '0;

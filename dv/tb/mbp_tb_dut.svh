@@ -6,6 +6,9 @@ logic                             fetch_valid;
 logic                             fetch_ready;
 fetch_target_t                    fetch;
 mp_hint_t      [    NumSlots-1:0] hint;
+logic                             pf_valid;
+logic                             pf_ready;
+prefetch_t                        pf;
 predecode_t                       predecode;
 resolve_t      [ResolveWidth-1:0] resolve;
 retire_t       [ RetireWidth-1:0] retire;
@@ -23,6 +26,9 @@ mbp_top dut (
     .fetch_ready_i(fetch_ready),
     .fetch_o      (fetch),
     .hint_o       (hint),
+    .pf_valid_o   (pf_valid),
+    .pf_ready_i   (pf_ready),
+    .pf_o         (pf),
     .predecode_i  (predecode),
     .resolve_i    (resolve),
     .retire_i     (retire),

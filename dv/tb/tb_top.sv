@@ -39,6 +39,9 @@ module tb_top;
       .fetch_ready_o(fetch_ready)
   );
 
+  // Take every prefetch, because this I-cache model holds every line
+  assign pf_ready = 1'b1;
+
   mbp_tb_decoder u_decoder (.predecode_o(predecode));
 
   mbp_tb_backend u_backend (

@@ -313,7 +313,7 @@ module tb_pf;
     taken = m_out_valid && pf_ready;
     out_live = m_out_valid && enabled && ahead(m_out_ptr, first) < ahead(bound, first);
     withdrawn = m_out_valid && !pf_ready && !out_live;
-    out_free = !m_out_valid || taken || withdrawn;
+    out_free = !m_out_valid || taken;
     next_out_valid = out_live && !pf_ready;
     next_out_line = m_out_line;
     next_out_ptr = m_out_ptr;
@@ -377,7 +377,7 @@ module tb_pf;
     end
     step = wrap(int'(m_scan) + int'(read));
     if (!cfg.pf_en) m_scan = first;
-    else if (ahead(step, first) == PtrRing - 1) m_scan = first;
+    else if (ahead(step, first) > FtqDepth) m_scan = first;
     else if (ahead(step, first) > ahead(bound, first)) m_scan = bound;
     else m_scan = step;
 
