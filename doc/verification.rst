@@ -1202,7 +1202,16 @@ the two storm tests run on seeds 1 to 3 (``top_storm_1`` to
      - Besides the registers and flush sequences: 4,000 cycles in which the
        update-list counts stay above one per cycle on every one of the three
        counted events, after which every counter must read the total that the
-       testbench added up
+       testbench added up. ``CTRL.PF_EN`` and ``PF.DIST`` are written with
+       byte strobes and at both ends of the field, and the four prefetch
+       events are driven from the sixth event source alone and read at
+       0x164 to 0x170
+   * - ``ftq_unit``, ``ftq_unit_random``
+     - Besides the queue model: ``pf_enq_o``, ``enq_ptr_o`` and
+       ``fetch_ptr_o`` are compared in every cycle with the testbench's own
+       pointers and the block accepted in the cycle before, in reset too, and
+       the run must show straddling copies, copies shown in a squash cycle
+       and walk removals that move the enqueue pointer back
    * - ``ram_unit``
      - Both RAM wrappers in macros and in flops, against a reference array:
        read data in the next cycle and held through writes and idle cycles,
@@ -1551,12 +1560,12 @@ same shared machine.
      - ``mbp_ftq``, 8 entries, RAMs cut
      - k-induction, depth 10
      - proved
-     - 25 s
+     - 60 s
    * - ``ftq_progress``
      - ``mbp_ftq``, 8 entries, RAMs cut
      - k-induction, depth 10
      - proved
-     - 6 s
+     - 9 s
 
 Return stack
 ~~~~~~~~~~~~
@@ -1765,13 +1774,22 @@ ignored, and ``checks_ftq_unit`` runs the properties there in simulation.
    * - ``FullMatch_A``, ``LastMatch_A``, ``CommitMatch_A``
      - The full flag, the state of the last retirement and the commit output
        agree with the followed state.
+   * - ``PfPointersMatch_A``, ``PfCopyMatch_A``, ``PfCopyUnsent_A``
+     - The enqueue and fetch pointers on the prefetch outputs equal the
+       followed ones. ``pf_enq_o`` is valid exactly in the cycle after a
+       block is accepted in a cycle that removes nothing, with that block's
+       pointer, start PC, straddle flag, ASID and privilege, and it names an
+       unsent entry.
 
 Together these say that every accepted block is fetched at most once, then
 committed at most once, by its last retirement or by a cut, and trained at
 most once, each in queue order, and that it leaves the queue only after its
 training or in a squash, which never reaches a committed block. Repairs,
 corrections and redirects change the queue only through the squash and the
-cut, so nothing is lost or duplicated across them. The harness also asserts
+cut, so nothing is lost or duplicated across them. The prefetch outputs
+follow the same pointers, so the prefetch unit sees every removal, either as
+a squash in its cycle or as the enqueue pointer moving back in the next
+cycle. The harness also asserts
 three rules of its own that the induction needs: a registered mispredict or
 correction on a fetched block has every younger fetched block marked as
 wrong-path (``RequestDooms_A``), a waiting redirect has every fetched block
@@ -1786,8 +1804,8 @@ committed block is handed to training within four cycles
 (``TrainInBound_A``). When blocks retire is up to the back end, so the proof
 says nothing about commit progress.
 
-Each proof was also run by hand against one deliberate test bug, applied to
-a copy of ``rtl/``, to see that it can fail:
+Each proof was also run by hand against a deliberate test bug, applied to a
+copy of ``rtl/``, to see that it can fail (two bugs for ``ftq_safety``):
 
 .. list-table::
    :header-rows: 1
@@ -1811,6 +1829,9 @@ a copy of ``rtl/``, to see that it can fail:
      - A redirect that cuts a block squashes from the commit pointer before
        the cut
      - counterexample at step 6 (``SquashRange_A``)
+   * - ``ftq_safety``
+     - The copy on ``pf_enq_o`` takes the enqueue pointer of the next cycle
+     - counterexample at step 4 (``PfCopyMatch_A``, ``PfCopyUnsent_A``)
    * - ``ftq_progress``
      - The fetch-target port is never valid for the youngest block
      - counterexample at step 8 (``FetchInBound_A``)
@@ -1848,6 +1869,12 @@ depth instead. The FTQ proofs leave out the metadata, checkpoint and hint
 RAMs, which are cut, and they do not check the new shape of a repaired entry,
 the restart or the hints, which the reference model compares in every
 top-level test.
+
+No cycle both accepts a block and removes entries, because the FTQ refuses
+blocks while a repair is open and the harness assumes that the fetch
+generator never writes in the cycle of a walk removal. The rule that keeps
+``pf_enq_o`` low for a block removed in its own accept cycle is therefore
+never exercised, by the proofs or by the tests.
 
 Coverage
 --------

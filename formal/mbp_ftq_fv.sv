@@ -55,6 +55,9 @@ module mbp_ftq_fv
   ftq_commit_t                  commit;
   logic                         commit_pending;
   ftq_squash_t                  squash;
+  ftq_pf_enq_t                  pf_enq;
+  ftq_ptr_t                     enq_ptr;
+  ftq_ptr_t                     fetch_ptr;
   logic                         flush_req;
   events_t                      events;
 
@@ -84,6 +87,9 @@ module mbp_ftq_fv
       .commit_ready_i  (commit_ready_i),
       .commit_pending_o(commit_pending),
       .squash_o        (squash),
+      .pf_enq_o        (pf_enq),
+      .enq_ptr_o       (enq_ptr),
+      .fetch_ptr_o     (fetch_ptr),
       .flush_req_o     (flush_req),
       .events_o        (events)
   );
@@ -246,6 +252,25 @@ module mbp_ftq_fv
     end
   end
 
+  // Follow the copy for the prefetch unit: the block accepted in the cycle before, unless that
+  // cycle removed it
+  logic  pf_valid_q;
+  ptr_t  pf_ptr_q;
+  pc_t   pf_pc_q;
+  logic  pf_straddle_q;
+  asid_t pf_asid_q;
+  priv_t pf_priv_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) pf_valid_q <= 1'b0;
+    else pf_valid_q <= enq_fire && !squash.valid && !removal;
+    pf_ptr_q      <= enq_q;
+    pf_pc_q       <= enq_i.block.start_pc;
+    pf_straddle_q <= enq_i.block.straddle;
+    pf_asid_q     <= enq_i.block.asid;
+    pf_priv_q     <= enq_i.block.priv;
+  end
+
   // Retire fetched blocks in order, never one on the wrong path
   for (genvar lane = 0; lane < RetireWidth; lane++) begin : g_retire
     ptr_t position;
@@ -357,6 +382,22 @@ module mbp_ftq_fv
   RedirectDooms_A :
   assert property (@(posedge clk_i) !rst_ni || !u_ftq.u_repair.redirect_q.valid ||
       (doomed_q | ~fetched) == '1);
+
+  // Show the prefetch unit the followed pointers, and each accepted block one cycle later
+  PfPointersMatch_A :
+  assert property (@(posedge clk_i) !rst_ni ||
+      (ptr_t'(enq_ptr) == enq_q && ptr_t'(fetch_ptr) == fetch_q));
+
+  PfCopyMatch_A :
+  assert property (@(posedge clk_i) !rst_ni ||
+      (pf_enq.valid == pf_valid_q && (!pf_valid_q ||
+       (ptr_t'(pf_enq.ptr) == pf_ptr_q && pf_enq.start_pc == pf_pc_q &&
+        pf_enq.straddle == pf_straddle_q && pf_enq.asid == pf_asid_q &&
+        pf_enq.priv == pf_priv_q))));
+
+  PfCopyUnsent_A :
+  assert property (@(posedge clk_i) !rst_ni || !pf_enq.valid ||
+      ptr_t'(pf_enq.ptr) - fetch_q < enq_q - fetch_q);
 
   // Serve every block with a quiet back end and bound the waits
   if (Fair) begin : g_fair

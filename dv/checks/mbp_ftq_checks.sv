@@ -11,6 +11,7 @@ module mbp_ftq_checks
     input logic rst_ni,
 
     input logic                            enq_fire,
+    input ftq_enq_t                        enq_i,
     input ftq_idx_t                        enq_idx_o,
     input logic                            fetch_valid_o,
     input logic                            fetch_fire,
@@ -21,6 +22,9 @@ module mbp_ftq_checks
     input logic                            commit_ready_i,
     input ftq_commit_t                     commit_o,
     input ftq_squash_t                     squash_o,
+    input ftq_pf_enq_t                     pf_enq_o,
+    input ftq_ptr_t                        enq_ptr_o,
+    input ftq_ptr_t                        fetch_ptr_o,
     input logic                            fin_remove,
     input logic          [   PtrWidth-1:0] fin_ptr,
     input logic                            wait_valid_q,
@@ -185,6 +189,38 @@ module mbp_ftq_checks
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       last_valid_q == seen_valid_q && last_done_q == seen_done_q)
   else $error("assertion LastMatch_A failed");
+
+  // Show the prefetch unit the followed pointers, and each accepted block one cycle later
+  PfPointersMatch_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ptr_t'(enq_ptr_o) == enq_q && ptr_t'(fetch_ptr_o) == fetch_q)
+  else $error("assertion PfPointersMatch_A failed");
+
+  PfCopyMatch_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      enq_fire && !squash_o.valid && !fin_remove |=> pf_enq_o.valid &&
+      ptr_t'(pf_enq_o.ptr) == $past(
+      enq_q
+  ) && pf_enq_o.start_pc == $past(
+      enq_i.block.start_pc
+  ) && pf_enq_o.straddle == $past(
+      enq_i.block.straddle
+  ) && pf_enq_o.asid == $past(
+      enq_i.block.asid
+  ) && pf_enq_o.priv == $past(
+      enq_i.block.priv
+  ))
+  else $error("assertion PfCopyMatch_A failed");
+
+  PfCopyOnlyAccepted_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(enq_fire && !squash_o.valid && !fin_remove) |=> !pf_enq_o.valid)
+  else $error("assertion PfCopyOnlyAccepted_A failed");
+
+  PfCopyUnsent_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pf_enq_o.valid |-> ptr_t'(pf_enq_o.ptr) - fetch_q < enq_q - fetch_q)
+  else $error("assertion PfCopyUnsent_A failed");
 
   CommitMatch_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
