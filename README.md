@@ -52,7 +52,7 @@ issues* with its best figure.
 | Confidence and cost: 1,024-entry JRS table, 256-entry latency table, six-bucket decision | `mbp_conf` |
 | Wrong-path buffer: eight captures and eight retire probes per cycle, one episode | `mbp_wpb` |
 | Merge-point table (128 entries, 4-way) and update list (8 entries, four allocations per cycle), UPDATE_MAX mode | `mbp_mpt` |
-| APB4 control registers, context flush on SFENCE.VMA and FENCE.I, 25 exact event counters | `mbp_ctrl` |
+| APB4 control registers, context flush on SFENCE.VMA and FENCE.I, 29 exact event counters | `mbp_ctrl` |
 
 ## Documents
 
@@ -143,33 +143,38 @@ or a wide register array) plus its logic delay scaled so that the worst path
 through the bit fits the period. The rule is in `syn/mbp_top.sdc` and in the
 microarchitecture guide (*Timing budgets*). The synthesis slack times the
 netlist before any repair, and the layout estimate adds a clock tree, placed
-wires and buffers. The rows were measured by `make synth-<unit>` and `make
-synth-mbp_top` on this design under the current table, except `mbp_tage`,
-`mbp_hist` and `mbp_ras`, whose RTL and budget rows this release did not
-change and which were measured on the last release. The budget table was
-derived before this release's changes, and its event rows were moved by hand
-for event 24 (see *Known issues*). Slack in synthesis moves by up to about
+wires and buffers. The rows were measured by `make synth-<unit>` on this
+design under the current table, except `mbp_hist` and `mbp_ras`, whose RTL
+and budget rows this release did not change and which were measured on the
+last release, and `mbp_top`, which `make synth-mbp_top` measured before the
+FTQ's prefetch outputs, the `PF` register and the table's move for them. The
+budget table was derived before this release's changes. Its event rows were
+moved by hand for event 24 and again for events 25 to 28, its configuration
+rows for `PF_EN` and `PF.DIST`, and the FTQ's prefetch outputs have rows
+written by hand (see *Known issues*). Slack in synthesis moves by up to about
 100 ps between runs of nearly the same RTL.
 
 | Build | Cells | Slack in synthesis | Layout estimate | Worst path in synthesis |
 |---|---|---|---|---|
 | `mbp_top` | 831,994 | -179.5 ps | +53 ps | `u_ftq.u_repair.corr_q` to the FTQ's hint bypass (`u_ftq.hint_bypass_q`), between registers; the same path was -117.3 ps in the run before the BTB sample change, which touched no FTQ logic |
-| `mbp_fetch_gen` | 42,493 | -38.2 ps | -29 ps | `s1_pc_q` to `vpc_s1_want_o` (the micro-BTB hit and walk bit to the slot-1 request); worst between registers +434.9 ps. An earlier run of the same RTL gave +8.5 ps |
-| `mbp_ftq` | 162,604 | +35.1 ps | +10 ps | `commit_ptr_q` to `squash_o`; worst between registers +194.4 ps (`u_repair.corr_q` to `restart_pc_q`) |
+| `mbp_fetch_gen` | 42,537 | -35.5 ps | -29 ps | `btb_rsp_i` to `lookup_o`; worst between registers +233.1 ps. Earlier runs of nearly the same RTL gave -38.2 and +8.5 ps |
+| `mbp_ftq` | 163,370 | -31.3 ps | +20 ps | `enq_ptr_q` to `enq_ptr_o`, through the unrepaired inverter that also drives the write decode of every entry; worst between registers +159.5 ps (`u_repair.corr_q` to `restart_pc_q`). Before the prefetch outputs: +35.1 ps and +10 ps, `commit_ptr_q` to `squash_o` |
 | `mbp_btb` | 67,013 | -92.0 ps | -131 ps | `read_bank_q` to `train_rd_data_o` |
-| `mbp_tage` | 120,564 | -194.8 ps | -50 ps | `useful_wr_i` to the usefulness flops; worst between registers +874 ps |
+| `mbp_tage` | 120,993 | -216.8 ps | -71 ps | `lookup_bank_q` to `bim_row_o`; worst between registers +927.2 ps. The last release gave -194.8 ps, `useful_wr_i` to the usefulness flops |
 | `mbp_vpc` | 3,884 | +70.9 ps | +25 ps | `start_i` to `walk_read_o` |
-| `mbp_train` | 57,478 | -108.4 ps | -26 ps | `vpc_lookup_i` to the BTB queue's read choice |
-| `mbp_conf` | 57,689 | +12.8 ps | +4 ps | `mpt_lookup_i` to `s3_o`; worst between registers +74.6 ps |
-| `mbp_mpt` | 194,083 | +6.6 ps | +4 ps | `lookup_pc_i` to `lookup_o`; worst between registers +140.6 ps, and `retire_i` to the candidates +86.2 ps |
+| `mbp_train` | 57,598 | -66.5 ps | -9 ps | `vpc_lookup_i` to a tagged-table queue's starvation flag; worst between registers -0.4 ps. The run before gave -108.4 ps, `vpc_lookup_i` to the BTB queue's read choice |
+| `mbp_conf` | 57,834 | +5.2 ps | +5 ps | `mpt_lookup_i` to `s3_o`; worst between registers +106.5 ps |
+| `mbp_mpt` | 193,741 | -6.2 ps | +1 ps | `lookup_pc_i` to `lookup_o`; worst between registers +189.6 ps. The run before gave +6.6 ps on the same path |
 | `mbp_hist` | 7,614 | +58.4 ps | +2 ps | `restore_i` to the folded history |
 | `mbp_ras` | 5,950 | +58.4 ps | +9 ps | `upd_i` to the stack entries |
-| `mbp_ctrl` | 3,308 | +123.4 ps | +80 ps | `flush_state_q` to `flush_o` |
-| `mbp_wpb` | 107,364 | -22.1 ps | +12 ps | `stream_q` to the wrong-path tags (between registers) |
+| `mbp_ctrl` | 3,792 | +125.2 ps | +80 ps | `flush_state_q` to `flush_o`. Before the `PF` register and four counters: 3,308 cells, +123.4 ps |
+| `mbp_wpb` | 107,329 | -6.1 ps | +4 ps | `br_pc_q` to the merge register (between registers). The run before gave -22.1 ps, `stream_q` to the wrong-path tags |
 
 The whole design is past 40,000 cells, so it is laid out unit by unit with
 `make pnr-<unit>` from one config (`syn/config.mk`) and the same SDC, under the
-current budget table. Every unit routed every net with no router DRC
+budget table before its move for the prefetch events and fields. No unit was
+laid out again after the FTQ's prefetch outputs and the `PF` register were
+added. Every unit routed every net with no router DRC
 violation. Nine units pass at both corners, and three fail setup on paths
 that start at an input port. `mbp_fetch_gen`, `mbp_vpc`, `mbp_ctrl`,
 `mbp_btb`, `mbp_ftq`, `mbp_mpt` and `mbp_conf` were laid out again on this
@@ -211,9 +216,9 @@ Each line is a missed target, a failing test or a known weakness.
 |---|---|
 | The whole design misses 2.5 ns in synthesis by 179.5 ps and meets it by 53 ps by the layout estimate, `make synth-mbp_top` (the last release: -116 and +26 ps, best earlier -99 ps) | The worst path runs between registers from the FTQ's repair correction (`u_ftq.u_repair.corr_q`) to its hint bypass (`u_ftq.hint_bypass_q`), a path that no change of this release touched and that measured -117.3 ps in the run before the last RTL change. Registering the micro-BTB write removed the last release's worst path (the walk's decision into the micro-BTB tags), and choosing the BTB sample address by bank removed the BTB sample paths (-223.7 ps before it) from the ten worst. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL. |
 | `mbp_btb` (-117.4 ps, -134.0 on the last release), `mbp_tage` (-122.6 ps slow, -101.5 ps fast corner) and `mbp_ftq` (-12.9 ps, -85.2 on the last release) fail setup in layout, `make pnr-<unit>` | Every failing path starts at an input port: `vpc_lookup_i` into the BTB usefulness sample and TAGE's walk registers, and `enq_offer_i` into the FTQ's refusal event flop. `mbp_fetch_gen` (-4.4 ps on the last release) and `mbp_mpt` (-105.9 ps) now pass. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor, so `make budgets` shares them below the logic's own delay: the BTB response through the fetch generator, VPC (twice) and training into TAGE's usefulness registers (seven segments, 1,918 ps of logic, scale 0.652), and the s3 lookup through the confidence unit, the merge-point table and back to the FTQ write (six segments, scale 0.777 before this release shortened the merge-point lookup from about 1,289 to about 1,003 ps; not derived again). A register on each chain is an RTL change that has not been planned. The clock-tree rows of `mbp_tage` (397/238 ps) and `mbp_ftq` (355/213 ps) in `syn/clock_trees.tsv` are above the middles their layouts measured (282/174 and 336/198) and were not updated. |
-| Units miss their budgets in synthesis: `mbp_tage` -194.8 ps, `mbp_train` -108.4, `mbp_btb` -92.0, `mbp_fetch_gen` -38.2 and `mbp_wpb` -22.1 (between registers), `make synth-<unit>` | The port paths lie on the chains above. The register path of `mbp_wpb` meets the layout estimate (+12 ps). `mbp_mpt`, `mbp_conf` and `mbp_ftq` now meet their budgets in synthesis. |
+| Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_btb` -92.0, `mbp_train` -66.5, `mbp_fetch_gen` -35.5, `mbp_ftq` -31.3, `mbp_mpt` -6.2 and `mbp_wpb` -6.1 (between registers), `make synth-<unit>` | The port paths of `mbp_tage`, `mbp_btb`, `mbp_train` and `mbp_fetch_gen` lie on the chains above. `mbp_ftq` misses on `enq_ptr_o`, whose budget is written by hand (800 ps): the pointer register's inverter also drives the write decode of every entry, synthesis leaves it at the smallest size, and the layout estimate, which buffers it, meets the clock (+20 ps). At a budget of 300 ps the same port missed by 63 ps and at 450 ps by 356 ps, so the miss follows the sizing of that net more than the budget. `mbp_mpt` misses on the same path on which it met by 6.6 ps in the run before. `mbp_wpb` and `mbp_mpt` meet the layout estimate (+4 and +1 ps). `mbp_conf` meets its budgets in synthesis. |
 | The budget table does not settle between derivations | A second derivation from units synthesized under the new table made the sum of negative layout estimates worse (-401 against -310 ps) and was not kept. |
-| The budget table was derived before this release's changes, and its event rows were moved up one bit by hand for event 24, the new bits copying the rows of `ftq_refuse_train` | `make budgets` needs a synthesis of every unit in one run, which was not repeated for this release. The header of `syn/budgets.tsv` says which rows were edited. |
+| The budget table was derived before this release's changes. Its event rows were moved up one bit by hand for event 24, the new bits copying the rows of `ftq_refuse_train`, and up four bits for events 25 to 28, its configuration rows up eight bits for `PF_EN` and `PF.DIST` (copying the rows of `TRAIN.STARVE`), and the rows of the FTQ's prefetch outputs and of the sixth event source's prefetch events are written by hand | `make budgets` needs a synthesis of every unit in one run, which was not repeated for this release, and the prefetch unit that receives the FTQ's new outputs is not yet in the top. The header of `syn/budgets.tsv` says which rows were edited and why. |
 | `mbp_ftq` needs 6,683 hold buffers in layout (17,458 on the last release) | It has twelve register-file macros and a wide clock skew at the slow corner. |
 | The walk of a block repeated from s1 meets ceil(k/2)+2 only counted from its repeated lookup | A block is repeated when its micro-BTB walk bit is stale (the BTB learned the indirect branch after the entry was written), when it is a remainder whose slots start a walk, or when `CTRL.VPC_EN` was set between its s1 and s2 cycles. Counted from the first lookup, each such walk decides two or more cycles late: `top_vpc_stale_bit` gives 37 repeats and 28 walks decided from them, none late from the repeated lookup and all 28 late from the first (`make test`, simulator). |
 | A block whose conditional slot 0 comes before an indirect slot 1 and whose micro-BTB entry has the walk bit set is held in s1 behind an older walk, also when its cached exit is the conditional slot | This costs bubbles on a micro-BTB hit outside dispatch code too. No test measures that cost alone. |
