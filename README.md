@@ -218,7 +218,7 @@ Each line is a missed target, a failing test or a known weakness.
 | `mbp_btb` (-117.4 ps, -134.0 on the last release), `mbp_tage` (-122.6 ps slow, -101.5 ps fast corner) and `mbp_ftq` (-12.9 ps, -85.2 on the last release) fail setup in layout, `make pnr-<unit>` | Every failing path starts at an input port: `vpc_lookup_i` into the BTB usefulness sample and TAGE's walk registers, and `enq_offer_i` into the FTQ's refusal event flop. `mbp_fetch_gen` (-4.4 ps on the last release) and `mbp_mpt` (-105.9 ps) now pass. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor, so `make budgets` shares them below the logic's own delay: the BTB response through the fetch generator, VPC (twice) and training into TAGE's usefulness registers (seven segments, 1,918 ps of logic, scale 0.652), and the s3 lookup through the confidence unit, the merge-point table and back to the FTQ write (six segments, scale 0.777 before this release shortened the merge-point lookup from about 1,289 to about 1,003 ps; not derived again). A register on each chain is an RTL change that has not been planned. The clock-tree rows of `mbp_tage` (397/238 ps) and `mbp_ftq` (355/213 ps) in `syn/clock_trees.tsv` are above the middles their layouts measured (282/174 and 336/198) and were not updated. |
 | Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_btb` -92.0, `mbp_train` -66.5, `mbp_fetch_gen` -35.5, `mbp_ftq` -31.3, `mbp_mpt` -6.2 and `mbp_wpb` -6.1 (between registers), `make synth-<unit>` | The port paths of `mbp_tage`, `mbp_btb`, `mbp_train` and `mbp_fetch_gen` lie on the chains above. `mbp_ftq` misses on `enq_ptr_o`, whose budget is written by hand (800 ps): the pointer register's inverter also drives the write decode of every entry, synthesis leaves it at the smallest size, and the layout estimate, which buffers it, meets the clock (+20 ps). At a budget of 300 ps the same port missed by 63 ps and at 450 ps by 356 ps, so the miss follows the sizing of that net more than the budget. `mbp_mpt` misses on the same path on which it met by 6.6 ps in the run before. `mbp_wpb` and `mbp_mpt` meet the layout estimate (+4 and +1 ps). `mbp_conf` meets its budgets in synthesis. |
 | The budget table does not settle between derivations | A second derivation from units synthesized under the new table made the sum of negative layout estimates worse (-401 against -310 ps) and was not kept. |
-| The budget table was derived before this release's changes. Its event rows were moved up one bit by hand for event 24, the new bits copying the rows of `ftq_refuse_train`, and up four bits for events 25 to 28, its configuration rows up eight bits for `PF_EN` and `PF.DIST` (copying the rows of `TRAIN.STARVE`), and the rows of the FTQ's prefetch outputs and of the sixth event source's prefetch events are written by hand | `make budgets` needs a synthesis of every unit in one run, which was not repeated for this release, and the prefetch unit that receives the FTQ's new outputs is not yet in the top. The header of `syn/budgets.tsv` says which rows were edited and why. |
+| The budget table was derived before this release's changes. Its event rows were moved up one bit by hand for event 24, the new bits copying the rows of `ftq_refuse_train`, and up four bits for events 25 to 28, its configuration rows up eight bits for `PF_EN` and `PF.DIST` (copying the rows of `TRAIN.STARVE`), and the rows of the FTQ's prefetch outputs and of the sixth event source's prefetch events are written by hand | `make budgets` needs a synthesis of every unit in one run, which was not repeated for this release, so no row on a net to or from the prefetch unit is measured. The header of `syn/budgets.tsv` says which rows were edited and why. |
 | `mbp_ftq` needs 6,683 hold buffers in layout (17,458 on the last release) | It has twelve register-file macros and a wide clock skew at the slow corner. |
 | The walk of a block repeated from s1 meets ceil(k/2)+2 only counted from its repeated lookup | A block is repeated when its micro-BTB walk bit is stale (the BTB learned the indirect branch after the entry was written), when it is a remainder whose slots start a walk, or when `CTRL.VPC_EN` was set between its s1 and s2 cycles. Counted from the first lookup, each such walk decides two or more cycles late: `top_vpc_stale_bit` gives 37 repeats and 28 walks decided from them, none late from the repeated lookup and all 28 late from the first (`make test`, simulator). |
 | A block whose conditional slot 0 comes before an indirect slot 1 and whose micro-BTB entry has the walk bit set is held in s1 behind an older walk, also when its cached exit is the conditional slot | This costs bubbles on a micro-BTB hit outside dispatch code too. No test measures that cost alone. |
