@@ -198,6 +198,8 @@ module mbp_ftq
   // Prefetch copy
   ftq_pf_enq_t                                          pf_enq_d;
   ftq_pf_enq_t                                          pf_enq_q;
+  ptr_t                                                 pf_enq_ptr_q;
+  ptr_t                                                 pf_fetch_ptr_q;
 
   // Only the merge-point enable is read here, and retire payloads other than
   // the PC offset and block end belong to other units.
@@ -627,12 +629,11 @@ module mbp_ftq
     squash_o.last  = ftq_ptr_t'(enq_ptr_q);
   end
 
-  // Present each accepted block to the prefetch unit one cycle later. A block that its own
-  // accept cycle removes is not sent. The payload is loaded in every cycle to keep the late
-  // enqueue fields free of an enable.
+  // Present each accepted block to the prefetch unit one cycle later. The payload is loaded in
+  // every cycle to keep the late enqueue fields free of an enable.
   always_comb begin
     pf_enq_d          = '0;
-    pf_enq_d.valid    = enq_fire && !squash && !fin_remove;
+    pf_enq_d.valid    = enq_fire;
     pf_enq_d.ptr      = ftq_ptr_t'(enq_ptr_q);
     pf_enq_d.start_pc = enq_i.block.start_pc;
     pf_enq_d.straddle = enq_i.block.straddle;
@@ -645,9 +646,21 @@ module mbp_ftq
     else pf_enq_q <= pf_enq_d;
   end
 
+  // Copy the pointers for the prefetch unit. The enqueue pointer's own register drives the write
+  // decode of every entry, and a port taken from it missed its budget in synthesis.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_enq_ptr_q   <= '0;
+      pf_fetch_ptr_q <= '0;
+    end else begin
+      pf_enq_ptr_q   <= enq_ptr_d;
+      pf_fetch_ptr_q <= fetch_ptr_d;
+    end
+  end
+
   assign pf_enq_o    = pf_enq_q;
-  assign enq_ptr_o   = ftq_ptr_t'(enq_ptr_q);
-  assign fetch_ptr_o = ftq_ptr_t'(fetch_ptr_q);
+  assign enq_ptr_o   = ftq_ptr_t'(pf_enq_ptr_q);
+  assign fetch_ptr_o = ftq_ptr_t'(pf_fetch_ptr_q);
 
   // Register the events
   always_comb begin
