@@ -44,6 +44,10 @@ PROOFS += ftq_progress
 ftq_progress_FILE := formal/mbp_ftq.sby
 ftq_progress_TASK := progress
 
+PROOFS += pf
+pf_FILE := formal/mbp_pf.sby
+pf_TASK :=
+
 # Proofs that fail or stay undecided for a known reason. Each runs, is
 # reported, and does not fail the formal target.
 FORMAL_KNOWN_FAIL :=
