@@ -71,9 +71,11 @@ module mbp_pf
   endfunction
 
   // Window
-  ftq_ptr_t                           win_first;
-  ftq_ptr_t                           win_bound;
+  logic                               fetch_fire;
+  ftq_ptr_t                           fetch_next;
+  ftq_ptr_t                           win_end;
   logic                               enabled;
+  logic                               live_any;
 
   // Copy
   logic                               copy_write;
@@ -83,10 +85,8 @@ module mbp_pf
   // Scan
   ftq_ptr_t                           scan_q;
   ftq_ptr_t                           scan_d;
-  ftq_ptr_t                           scan_step;
   ftq_ptr_t                           scan_ahead;
-  ftq_ptr_t                           step_ahead;
-  ftq_ptr_t                           win_span;
+  ftq_ptr_t                           scan_limit;
   logic                               scan_live;
   logic                               scan_written;
   logic                               scan_near;
@@ -99,6 +99,7 @@ module mbp_pf
   ftq_ptr_t                           load_ptr_d;
   logic                               load_upper_q;
   logic                               load_upper_d;
+  line_t                              load_next_line_q;
   logic                               load_live;
   logic                               load_keep;
   logic                               load_free;
@@ -130,18 +131,17 @@ module mbp_pf
   events_t                            events_d;
   events_t                            events_q;
 
-  // Bound the live entries by the pointers of the next cycle
-  always_comb begin
-    if (squash_i.valid) begin
-      win_first = squash_i.first;
-      win_bound = squash_i.first;
-    end else begin
-      win_first = fetch_ptr_i + ftq_ptr_t'(fetch_valid_i && fetch_ready_i);
-      win_bound = enq_ptr_i;
-    end
-  end
+  // Bound the live entries by the pointers of the next cycle. A squash sets both
+  // bounds to its first pointer and so empties the window, and a fetch transfer
+  // only takes the entry at the fetch pointer out of it. The compares therefore
+  // take the FTQ's pointer registers, and the late squash and handshake gate
+  // their results.
+  assign fetch_fire = fetch_valid_i && fetch_ready_i;
+  assign fetch_next = fetch_ptr_i + ftq_ptr_t'(1);
+  assign win_end = squash_i.valid ? squash_i.first : enq_ptr_i;
 
   assign enabled = cfg_i.pf_en && !flush_i;
+  assign live_any = enabled && !squash_i.valid;
 
   // Write the copy from the FTQ's registered enqueue
   assign copy_write = enq_i.valid;
@@ -169,17 +169,21 @@ module mbp_pf
   );
 
   // Output register state
-  assign out_live  = out_valid_q && enabled && in_window(out_ptr_q, win_first, win_bound);
-  assign taken     = out_valid_q && pf_ready_i;
+  assign out_live = out_valid_q && live_any && in_window(
+      out_ptr_q, fetch_ptr_i, enq_ptr_i
+  ) && !(fetch_fire && out_ptr_q == fetch_ptr_i);
+  assign taken = out_valid_q && pf_ready_i;
   assign withdrawn = out_valid_q && !pf_ready_i && !out_live;
-  assign out_free  = !out_valid_q || pf_ready_i || !out_live;
+  assign out_free = !out_valid_q || pf_ready_i || !out_live;
 
   // Offer the load stage's line when the output register frees up
-  assign load_live = load_valid_q && enabled && in_window(load_ptr_q, win_first, win_bound);
-  assign offer     = load_live && out_free;
+  assign load_live = load_valid_q && live_any && in_window(
+      load_ptr_q, fetch_ptr_i, enq_ptr_i
+  ) && !(fetch_fire && load_ptr_q == fetch_ptr_i);
+  assign offer = load_live && out_free;
 
   always_comb begin
-    offer_line.line = copy_rdata.line + line_t'(load_upper_q);
+    offer_line.line = load_upper_q ? load_next_line_q : copy_rdata.line;
     offer_line.asid = copy_rdata.asid;
     offer_line.priv = copy_rdata.priv;
   end
@@ -198,29 +202,33 @@ module mbp_pf
   assign load_keep = offer && copy_rdata.second && !load_upper_q;
   assign load_free = !load_live || (out_free && !load_keep);
 
-  // Read the entry at the scan pointer
-  assign scan_ahead = scan_q - win_first;
-  assign scan_live = enabled && in_window(scan_q, win_first, win_bound);
+  // Read the entry at the scan pointer. The distance counts from the fetch
+  // pointer of the next cycle, one less than from the register after a transfer.
+  assign scan_ahead = scan_q - fetch_ptr_i;
+  assign scan_limit = (cfg_i.pf_dist == '0) ? ftq_ptr_t'(1) : ftq_ptr_t'(cfg_i.pf_dist);
+  assign scan_live = live_any && in_window(
+      scan_q, fetch_ptr_i, enq_ptr_i
+  ) && !(fetch_fire && scan_q == fetch_ptr_i);
   assign scan_written = enq_i.valid && enq_i.ptr[FtqIdxWidth-1:0] == scan_q[FtqIdxWidth-1:0];
-  assign scan_near = (cfg_i.pf_dist == '0) ? scan_ahead == '0
-      : scan_ahead < ftq_ptr_t'(cfg_i.pf_dist);
+  assign scan_near = fetch_fire ? scan_ahead <= scan_limit : scan_ahead < scan_limit;
   assign scan_read = scan_live && !scan_written && scan_near && load_free;
 
-  // Step the scan pointer, then pull it back inside the window
-  assign scan_step = scan_q + ftq_ptr_t'(scan_read);
-
-  assign step_ahead = scan_step - win_first;
-  assign win_span = win_bound - win_first;
-
+  // Step the scan pointer and keep it inside the window. A read leaves it
+  // inside. Otherwise it falls behind only when a fetch transfer passes it, and
+  // it lies beyond the window only when the enqueue pointer moved back.
   always_comb begin
-    if (!cfg_i.pf_en) begin
-      scan_d = win_first;
-    end else if (step_ahead == '1) begin
-      scan_d = win_first;
-    end else if (step_ahead > win_span) begin
-      scan_d = win_bound;
+    if (squash_i.valid) begin
+      scan_d = squash_i.first;
+    end else if (!cfg_i.pf_en) begin
+      scan_d = fetch_fire ? fetch_next : fetch_ptr_i;
+    end else if (scan_read) begin
+      scan_d = scan_q + ftq_ptr_t'(1);
+    end else if (fetch_fire && scan_q == fetch_ptr_i) begin
+      scan_d = fetch_next;
+    end else if (!up_to(scan_q, fetch_ptr_i, enq_ptr_i)) begin
+      scan_d = enq_ptr_i;
     end else begin
-      scan_d = scan_step;
+      scan_d = scan_q;
     end
   end
 
@@ -238,6 +246,13 @@ module mbp_pf
     end else if (load_free) begin
       load_valid_d = 1'b0;
     end
+  end
+
+  // Form the second line while the first is offered. The increment runs from
+  // the read data into a register, because a 42-bit carry in front of the filter
+  // compares would not fit the cycle.
+  always_ff @(posedge clk_i) begin
+    if (load_keep) load_next_line_q <= copy_rdata.line + line_t'(1);
   end
 
   // Load, hold or drop the request
@@ -334,11 +349,11 @@ module mbp_pf
 
   // The window of a cycle becomes the FTQ's pointers in the next, except that a
   // walk removal moves the enqueue pointer back one cycle later.
-  `MBP_ASSERT(RequestInWindow, pf_valid_o |-> in_window(out_ptr_q, fetch_ptr_i, $past(win_bound)),
+  `MBP_ASSERT(RequestInWindow, pf_valid_o |-> in_window(out_ptr_q, fetch_ptr_i, $past(win_end)),
               clk_i, rst_ni)
-  `MBP_ASSERT(RequestBeforeEnqueue,
-              pf_valid_o && !in_window(enq_ptr_i, fetch_ptr_i, $past(win_bound)) |-> in_window(
-              out_ptr_q, fetch_ptr_i, enq_ptr_i), clk_i, rst_ni)
+  `MBP_ASSERT(RequestBeforeEnqueue, pf_valid_o && !in_window(enq_ptr_i, fetch_ptr_i, $past(win_end)
+                                    ) |-> in_window(out_ptr_q, fetch_ptr_i, enq_ptr_i), clk_i,
+              rst_ni)
   `MBP_ASSERT(PayloadHeld, pf_valid_o && !pf_ready_i && !withdrawn |=> pf_valid_o && $stable(pf_o),
               clk_i, rst_ni)
   for (genvar i = 0; i < PfFilterEntries; i++) begin : g_filter_check
@@ -346,17 +361,16 @@ module mbp_pf
                       pf_valid_o && filter_valid_q[i] && filter_line_q[i] == out_line_q, clk_i,
                       rst_ni)
   end
-  `MBP_ASSERT(ScanInWindow, up_to(scan_q, fetch_ptr_i, $past(win_bound)), clk_i, rst_ni)
+  `MBP_ASSERT(ScanInWindow, up_to(scan_q, fetch_ptr_i, $past(win_end)), clk_i, rst_ni)
   `MBP_ASSERT(OneLinePerCycle, $onehot0({load_out, filtered}), clk_i, rst_ni)
 
   // Withdrawal causes
-  `MBP_COVER(
-      WithdrawnByFetch,
-      withdrawn && enabled && !squash_i.valid && fetch_valid_i && fetch_ready_i && out_ptr_q == fetch_ptr_i,
-      clk_i, rst_ni)
+  `MBP_COVER(WithdrawnByFetch,
+             withdrawn && live_any && fetch_valid_i && fetch_ready_i && out_ptr_q == fetch_ptr_i,
+             clk_i, rst_ni)
   `MBP_COVER(WithdrawnBySquash, withdrawn && enabled && squash_i.valid, clk_i, rst_ni)
-  `MBP_COVER(WithdrawnByWalk, withdrawn && enabled && !squash_i.valid && !in_window(
-             out_ptr_q, fetch_ptr_i, enq_ptr_i), clk_i, rst_ni)
+  `MBP_COVER(WithdrawnByWalk, withdrawn && live_any && !in_window(out_ptr_q, fetch_ptr_i, enq_ptr_i
+             ), clk_i, rst_ni)
   `MBP_COVER(WithdrawnByFlush, withdrawn && flush_i, clk_i, rst_ni)
   `MBP_COVER(WithdrawnByDisable, withdrawn && !cfg_i.pf_en, clk_i, rst_ni)
 
