@@ -1219,6 +1219,19 @@ the two storm tests run on seeds 1 to 3 (``top_storm_1`` to
        while the buffer fills, duplicate PCs, full sets, a flush cancelling
        an insert, and random traffic with resets and eight retirements per
        cycle (two seeds)
+   * - ``pf_unit``, ``pf_unit_random``
+     - The prefetch unit against a cycle model of its guide section, with
+       the FTQ side driven as the FTQ drives it. Directed cases check the
+       request three cycles after the copy write, both lines of a
+       straddling block, the filter against a new context, each of the five
+       withdrawals, a block fetched at once, ``PF.DIST`` of 0 and a full
+       queue. Then 20,000 random cycles follow with a reset halfway. Every
+       request must name its entry's line, and a line of a block may be
+       offered again only after ``CTRL.PF_EN`` was cleared. The test fails
+       when the run misses any withdrawal reason, either kind of filter hit,
+       a second line, a scan stopped by ``PF.DIST``, a read of entry 127 or a
+       full or empty queue. The second seed starts the unit from random
+       register values.
 
 The corner cases of the requirements map to tests as follows. An older
 branch mispredicting while a younger repair is under way is reached by
@@ -1478,7 +1491,7 @@ the losses are 154 and 120, 197 and 208, and 185 and 179.
 Formal proofs
 -------------
 
-``make formal`` proves properties of five units with SymbiYosys. Each proof
+``make formal`` proves properties of six units with SymbiYosys. Each proof
 file in ``formal/`` reads the unchanged RTL of one unit with a harness that
 instantiates it, holds reset in the first cycle only and leaves every input
 free except for the assumptions listed below. The harness asserts each
@@ -1497,7 +1510,8 @@ of cycles after reset, and says nothing about later cycles. The times come
 from one ``make -j3 formal`` run of 54 s on an eight-core machine that other
 jobs shared, so they vary from run to run. The two FTQ proofs were timed
 in one ``make formal FORMAL_SELECT="ftq_safety ftq_progress"`` run on the
-same shared machine.
+same shared machine, and the ``pf`` proof alone in one
+``make formal FORMAL_SELECT=pf`` run.
 
 .. list-table::
    :header-rows: 1
@@ -1557,6 +1571,11 @@ same shared machine.
      - k-induction, depth 10
      - proved
      - 6 s
+   * - ``pf``
+     - ``mbp_pf``, full size (128 entries), macro cut
+     - k-induction, depth 2, Bitwuzla
+     - proved
+     - 29 s
 
 Return stack
 ~~~~~~~~~~~~
@@ -1786,6 +1805,59 @@ committed block is handed to training within four cycles
 (``TrainInBound_A``). When blocks retire is up to the back end, so the proof
 says nothing about commit progress.
 
+Instruction prefetch
+~~~~~~~~~~~~~~~~~~~~
+
+The proof reads ``mbp_pf`` at full size with the real ``mbp_ram_1r1w``
+wrapper, and ``formal/fakeregfile_128x64_cut.sv`` gives the macro an empty
+body, which the proof script turns into a cut point. The macro's read data is
+then one free value in every cycle, and the wrapper still holds the last word
+read, so the copy's contents are not part of the proof. The cut of the other
+proofs does not serve here, because the frontend turns its undriven read data
+into a separate free value at every place that reads it, and the filter
+compares and the loaded line would then see different lines. The proof runs
+with Bitwuzla, because Yices had not finished the induction step after eight
+minutes. Depth 1 leaves the induction undecided.
+
+The harness keeps the FTQ's enqueue and fetch pointers and the copy write
+itself, and leaves the rest free within the FTQ's rules. A fetch transfer
+sends only a written entry. A squash restarts at or behind the fetch pointer
+and at most 128 entries behind the enqueue pointer. A walk removal moves the
+enqueue pointer back to an entry at or after the fetch pointer, never past
+the entry that a transfer of the same cycle sends, and never in two cycles in
+a row. A block is accepted only in a cycle without a squash or a walk removal
+and while fewer than 128 entries lie between the two pointers, and its copy
+write follows one cycle later with its pointer. The harness follows the
+entry of every read to the port through the unit's read and load strobes. It
+marks the entry removed when a squash covers it, or one cycle after a walk
+removal covers it, which is when the unit sees that removal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``RequestLive_A``
+     - A valid request names the followed entry, which no squash or walk
+       removal has removed since its read, and which lies at or after the
+       fetch pointer and before the enqueue pointer. In the cycle after a
+       walk removal the enqueue pointer from before the removal bounds it.
+   * - ``FilteredLineNotOffered_A``
+     - A taken line, chosen by a free input, is not on the port while the
+       filter holds it, that is until a flush, a cleared ``CTRL.PF_EN`` or
+       the eighth transfer after it.
+   * - ``ScanInWindow_A``
+     - The scan pointer lies between the fetch and enqueue pointers, both
+       included, with the same bound after a walk removal.
+
+The harness also asserts rules of its own that the induction needs: the
+followed load stage and output register match the unit's pointers
+(``LoadFollowed_A``, ``OutFollowed_A``), a full load stage holds a live,
+unremoved entry (``LoadLive_A``), no valid filter entry equals the request
+on the port (``OutNotInFilter_A``), the followed line sits in its filter
+entry (``WatchInFilter_A``), and the pointers and the copy write keep the
+FTQ's order (``Occupancy_A``, ``CopyBeforeEnqueue_A``, ``WalkBound_A``).
+
 Each proof was also run by hand against one deliberate test bug, applied to
 a copy of ``rtl/``, to see that it can fail:
 
@@ -1814,6 +1886,10 @@ a copy of ``rtl/``, to see that it can fail:
    * - ``ftq_progress``
      - The fetch-target port is never valid for the youngest block
      - counterexample at step 8 (``FetchInBound_A``)
+   * - ``pf``
+     - The load stage ignores the window, so its entry stays live while
+       ``CTRL.PF_EN`` is set and no flush or squash arrives
+     - undecided (``LoadLive_A``), which fails the target
 
 Simulation counterparts
 ~~~~~~~~~~~~~~~~~~~~~~~
