@@ -81,6 +81,16 @@ package mbp_tb_pkg;
     offset_t offset;
   } tb_squash_t;
 
+  // I-cache counts
+  typedef struct packed {
+    longint demand_misses;
+    longint stall_cycles;
+    longint pf_taken;
+    longint pf_fills;
+    longint pf_used;
+    longint pf_unused;
+  } tb_icache_stats_t;
+
   // ---------------------------------------------------------------------------
   // Run state shared by the models
   // ---------------------------------------------------------------------------

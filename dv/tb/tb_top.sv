@@ -34,9 +34,14 @@ module tb_top;
   initial apb_req = '0;
 
   mbp_tb_icache u_icache (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
       .fetch_valid_i(fetch_valid),
       .fetch_i      (fetch),
-      .fetch_ready_o(fetch_ready)
+      .fetch_ready_o(fetch_ready),
+      .pf_valid_i   (1'b0),
+      .pf_i         ('0),
+      .pf_ready_o   ()
   );
 
   mbp_tb_decoder u_decoder (.predecode_o(predecode));
@@ -208,6 +213,7 @@ module tb_top;
   `include "mbp_tb_meet_cases.svh"
   `include "mbp_tb_ubtb_cases.svh"
   `include "mbp_tb_storm.svh"
+  `include "mbp_tb_pf_cases.svh"
 
   // ---------------------------------------------------------------------------
   // One cycle of the models
@@ -309,6 +315,10 @@ module tb_top;
         for (int s = 0; s < NumSlots; s++) hint_open[fetch.ftq_idx][s] = hint[s];
       end
       u_icache.sample(took, block);
+      u_icache.tick();
+      u_icache.follow_port(dut.ftq_enq.valid && dut.ftq_enq_ready, dut.ftq_enq_idx,
+                           dut.ftq_enq_wait, dut.ftq_fin, dut.ftq_squash, dut.context_flush,
+                           apb_req, apb_rsp);
       if (took) begin
         u_monitor.note_block(block);
         fetch_hooks(block);
@@ -898,6 +908,7 @@ module tb_top;
       if (!status[0]) tb_error("STATUS.INIT is clear during the initialization walk");
     end
     $display("reset: released in cycle %0d, restart at record %0d", cycle, record);
+    pf_settings();
   endtask
 
   function automatic addr_t next_record_pc();
@@ -1083,7 +1094,7 @@ module tb_top;
     if (bubbles > 0.05) tb_error($sformatf("%.3f bubbles per taken micro-BTB hit", bubbles));
 
     $display("bubbles: micro-BTB disabled");
-    apb_write(RegCtrl, 32'h0000_001e);
+    apb_write(RegCtrl, ctrl_with_pf(32'h0000_001e));
     run_until(u_backend.retire_next + 2000, 50000);
     measure_rate(2000, rate);
     bubbles = 1.0 / rate - 1.0;
@@ -1397,6 +1408,7 @@ module tb_top;
     longint start_cycle;
     longint start_blocks;
     longint cycles;
+    tb_icache_stats_t start_stats;
     if (!$value$plusargs("trace=%s", trace_file) || !$value$plusargs("image=%s", image_file)) begin
       tb_error("trace test needs +trace= and +image=");
       return;
@@ -1413,15 +1425,18 @@ module tb_top;
     dispatch_bubbles = $test$plusargs("dispatch_bubbles");
     if ($test$plusargs("vpc_off")) begin
       $display("trace: VPC off");
-      apb_write(RegCtrl, CtrlNoVpc);
+      apb_write(RegCtrl, ctrl_with_pf(CtrlNoVpc));
     end
     start_cycle  = cycle;
     start_blocks = u_icache.accepted;
+    start_stats  = u_icache.stats;
     run_until(records, 40 * records);
     cycles = cycle - start_cycle;
     $display("trace: %s: %.3f fetch blocks per cycle, %.3f instructions per cycle over %0d cycles",
              program_name, real'(u_icache.accepted - start_blocks) / real'(cycles),
              real'(u_backend.retired_total) / real'(cycles), cycles);
+    icache_figures(program_name, start_stats, cycles, u_icache.accepted - start_blocks,
+                   u_backend.retired_total);
     dispatch_bubbles = 1'b0;
     drain();
     refusal_events();
@@ -2479,6 +2494,9 @@ module tb_top;
         "summary: %0d restarts waited in s1 for a free FTQ entry, up to %0d cycles, %0d for a second flush clear, %0d for a flush requested after the repair",
         u_monitor.full_waits, u_monitor.full_wait_worst, u_monitor.second_clears,
         u_monitor.held_restarts);
+    if (!icache_reported)
+      icache_figures(test_name, '0, cycle, u_icache.accepted, u_backend.retired_total);
+    pf_withdrawals();
     if (u_backend.retired_total == 0) tb_error("nothing retired");
     if (error_count == 0) begin
       $display("PASS: %s", test_name);

@@ -858,3 +858,28 @@ top_meet_vpc_write_FILES := dv/tb/tb.f
 top_meet_vpc_write_SEED := 1
 top_meet_vpc_write_ARGS := +test=meet_vpc_write
 
+# The interpreters with the I-cache tag model, prefetch off and on
+
+TESTS += top_trace_switch_interp_pf_off
+top_trace_switch_interp_pf_off_TOP := tb_top
+top_trace_switch_interp_pf_off_FILES := dv/tb/tb.f
+top_trace_switch_interp_pf_off_SEED := 1
+top_trace_switch_interp_pf_off_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +ic_tags +pf_off
+
+TESTS += top_trace_switch_interp_pf_on
+top_trace_switch_interp_pf_on_TOP := tb_top
+top_trace_switch_interp_pf_on_FILES := dv/tb/tb.f
+top_trace_switch_interp_pf_on_SEED := 1
+top_trace_switch_interp_pf_on_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +ic_tags
+
+TESTS += top_trace_threaded_interp_pf_off
+top_trace_threaded_interp_pf_off_TOP := tb_top
+top_trace_threaded_interp_pf_off_FILES := dv/tb/tb.f
+top_trace_threaded_interp_pf_off_SEED := 1
+top_trace_threaded_interp_pf_off_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +ic_tags +pf_off
+
+TESTS += top_trace_threaded_interp_pf_on
+top_trace_threaded_interp_pf_on_TOP := tb_top
+top_trace_threaded_interp_pf_on_FILES := dv/tb/tb.f
+top_trace_threaded_interp_pf_on_SEED := 1
+top_trace_threaded_interp_pf_on_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +ic_tags
