@@ -11,6 +11,9 @@ module mbp_tb_cover
     input logic                             fetch_valid_i,
     input logic                             fetch_ready_i,
     input fetch_target_t                    fetch_i,
+    input logic                             pf_valid_i,
+    input logic                             pf_ready_i,
+    input prefetch_t                        pf_i,
     input predecode_t                       predecode_i,
     input resolve_t      [ResolveWidth-1:0] resolve_i,
     input retire_t       [ RetireWidth-1:0] retire_i,
@@ -24,21 +27,47 @@ module mbp_tb_cover
     input logic        context_flush_i,
     input logic        vpc_active_i,
     input mp_insert_t  mp_insert_i,
-    input train_drop_t train_drop_i
+    input train_drop_t train_drop_i,
+    input cfg_t        cfg_i,
+    input ftq_squash_t ftq_squash_i,
+    input ftq_fin_t    ftq_fin_i,
+
+    // Prefetch fills and uses in the testbench's I-cache model
+    input logic pf_fill_i,
+    input logic pf_used_i
 );
 
-  logic                        out_of_reset_q;
-  logic                        stream_open_q;
-  asid_t                       asid_q;
-  logic                        mispredict_q;
-  ftq_idx_t                    mispredict_idx_q;
+  logic                         out_of_reset_q;
+  logic                         stream_open_q;
+  asid_t                        asid_q;
+  logic                         mispredict_q;
+  ftq_idx_t                     mispredict_idx_q;
 
-  logic                        first_cycle;
-  logic     [ResolveWidth-1:0] mispredict;
-  logic                        requests_after_reset;
-  logic                        other_entry_mispredict;
-  logic                        all_retired;
-  logic                        fence;
+  logic                         first_cycle;
+  logic      [ResolveWidth-1:0] mispredict;
+  logic                         requests_after_reset;
+  logic                         other_entry_mispredict;
+  logic                         all_retired;
+  logic                         fence;
+
+  // Prefetch request of the cycle before, and what could withdraw it
+  logic                         pf_wait_q;
+  logic                         pf_seen_q;
+  prefetch_t                    pf_q;
+  logic                         pf_by_fetch_q;
+  logic                         pf_by_squash_q;
+  logic                         pf_by_flush_q;
+  logic                         pf_by_pf_en_q;
+  logic                         walk_override_q;
+  logic                         walk_override_qq;
+
+  logic                         pf_withdrawn;
+  logic                         pf_other_cause;
+  logic                         pf_new;
+  ftq_idx_t                     pf_squash_offset;
+  ftq_ptr_t                     pf_squash_span;
+  logic                         pf_squashed;
+  logic      [ PfDistWidth-1:0] pf_farthest;
 
   // Follow reset, the open stream, the context and the last mispredict
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -63,6 +92,43 @@ module mbp_tb_cover
         mispredict_idx_q <= resolve_i[1].ftq_idx;
       end
     end
+  end
+
+  // Follow the prefetch port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pf_wait_q        <= 1'b0;
+      pf_seen_q        <= 1'b0;
+      pf_q             <= '0;
+      pf_by_fetch_q    <= 1'b0;
+      pf_by_squash_q   <= 1'b0;
+      pf_by_flush_q    <= 1'b0;
+      pf_by_pf_en_q    <= 1'b0;
+      walk_override_q  <= 1'b0;
+      walk_override_qq <= 1'b0;
+    end else begin
+      pf_wait_q        <= pf_valid_i && !pf_ready_i;
+      pf_by_fetch_q    <= fetch_valid_i && fetch_ready_i && fetch_i.ftq_idx == pf_i.ftq_idx;
+      pf_by_squash_q   <= pf_squashed;
+      pf_by_flush_q    <= context_flush_i;
+      pf_by_pf_en_q    <= !cfg_i.pf_en;
+      walk_override_q  <= ftq_fin_i.valid && ftq_fin_i.redirect && !ftq_squash_i.valid;
+      walk_override_qq <= walk_override_q;
+      if (pf_valid_i) begin
+        pf_seen_q <= 1'b1;
+        pf_q      <= pf_i;
+      end
+    end
+  end
+
+  always_comb begin
+    pf_squash_span = ftq_squash_i.last - ftq_squash_i.first;
+    pf_squash_offset = pf_i.ftq_idx - ftq_squash_i.first[FtqIdxWidth-1:0];
+    pf_squashed = ftq_squash_i.valid && FtqPtrWidth'(pf_squash_offset) < pf_squash_span;
+    pf_withdrawn = pf_wait_q && !pf_valid_i;
+    pf_other_cause = pf_by_fetch_q || pf_by_squash_q || pf_by_flush_q || pf_by_pf_en_q;
+    pf_new = pf_valid_i && !(pf_wait_q && pf_i == pf_q);
+    pf_farthest = (cfg_i.pf_dist == '0) ? '0 : cfg_i.pf_dist - 1'b1;
   end
 
   // Decode the port requests
@@ -108,6 +174,26 @@ module mbp_tb_cover
   `MBP_COVER(TrainingDrop, |train_drop_i.valid, clk_i, rst_ni)
   `MBP_COVER(VpcNewTarget, events_i.vpc_new_target, clk_i, rst_ni)
 
+  // Instruction prefetch
+  `MBP_COVER(PfWithdrawnByFetch, pf_withdrawn && pf_by_fetch_q, clk_i, rst_ni)
+  `MBP_COVER(PfWithdrawnBySquash, pf_withdrawn && pf_by_squash_q, clk_i, rst_ni)
+  `MBP_COVER(PfWithdrawnByWalk, pf_withdrawn && walk_override_qq && !pf_other_cause, clk_i, rst_ni)
+  `MBP_COVER(PfWithdrawnByFlush, pf_withdrawn && pf_by_flush_q, clk_i, rst_ni)
+  `MBP_COVER(PfWithdrawnByPfEn, pf_withdrawn && pf_by_pf_en_q, clk_i, rst_ni)
+  `MBP_COVER(PfFiltered, events_i.pf_filtered, clk_i, rst_ni)
+  `MBP_COVER(PfSecondLine,
+             pf_new && pf_seen_q && pf_i.ftq_idx == pf_q.ftq_idx && pf_i.line == pf_q.line + 1'b1,
+             clk_i, rst_ni)
+  `MBP_COVER(
+      PfDistanceLimit,
+      pf_new && fetch_valid_i && cfg_i.pf_dist > 7'd1 && ftq_idx_t'(pf_i.ftq_idx - fetch_i.ftq_idx) == ftq_idx_t'(pf_farthest),
+      clk_i, rst_ni)
+  `MBP_COVER(PfPointerWrap,
+             pf_new && pf_seen_q && pf_i.ftq_idx == '0 && pf_q.ftq_idx == ftq_idx_t'(FtqDepth - 1),
+             clk_i, rst_ni)
+  `MBP_COVER(PfFillStarted, pf_fill_i, clk_i, rst_ni)
+  `MBP_COVER(PfLineUsed, pf_used_i, clk_i, rst_ni)
+
   // Merge points
   `MBP_COVER(EightRetired, all_retired, clk_i, rst_ni)
   `MBP_COVER(MispredictDuringStream, |mispredict && stream_open_q, clk_i, rst_ni)
@@ -124,6 +210,9 @@ bind mbp_top mbp_tb_cover u_tb_cover (
     .fetch_valid_i  (fetch_valid_o),
     .fetch_ready_i  (fetch_ready_i),
     .fetch_i        (fetch_o),
+    .pf_valid_i     (pf_valid_o),
+    .pf_ready_i     (pf_ready_i),
+    .pf_i           (pf_o),
     .predecode_i    (predecode_i),
     .resolve_i      (resolve_i),
     .retire_i       (retire_i),
@@ -136,5 +225,10 @@ bind mbp_top mbp_tb_cover u_tb_cover (
     .context_flush_i(context_flush),
     .vpc_active_i   (vpc_active),
     .mp_insert_i    (mp_insert),
-    .train_drop_i   (train_drop)
+    .train_drop_i   (train_drop),
+    .cfg_i          (cfg),
+    .ftq_squash_i   (ftq_squash),
+    .ftq_fin_i      (ftq_fin),
+    .pf_fill_i      (tb_top.u_icache.pf_fill_pulse),
+    .pf_used_i      (tb_top.u_icache.pf_used_pulse)
 );

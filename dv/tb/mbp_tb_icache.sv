@@ -212,25 +212,27 @@ module mbp_tb_icache
       "PF_EN clear"
   };
 
-  // Request that waited in the cycle before, and the cause that must withdraw it now
-  logic      pf_wait_q = 1'b0;
-  prefetch_t pf_q;
-  int        pf_cause_q = -1;
+  // Request that waited in the cycle before, and the causes that must withdraw it now
+  logic                          pf_wait_q = 1'b0;
+  prefetch_t                     pf_q;
+  logic      [WithdrawKinds-1:0] pf_causes_q = '0;
 
   // CTRL.PF_EN as the register bus wrote it
-  logic      pf_en_q = 1'b1;
+  logic                          pf_en_q = 1'b1;
 
   // Order and cycle of the FTQ writes, the entry waiting for its walk, and an overriding
   // walk decision of the cycle before
-  longint    entry_seq            [     FtqDepth];
-  longint    entry_written_at     [     FtqDepth];
-  longint    enq_count = 0;
-  ftq_idx_t  wait_idx = '0;
-  logic      wait_open = 1'b0;
-  logic      walk_remove_q = 1'b0;
-  longint    walk_seq_q = 0;
+  longint                        entry_seq            [     FtqDepth];
+  longint                        entry_written_at     [     FtqDepth];
+  longint                        enq_count = 0;
+  ftq_idx_t                      wait_idx = '0;
+  logic                          wait_open = 1'b0;
+  logic                          walk_remove_q = 1'b0;
+  longint                        walk_seq_q = 0;
 
-  longint    withdrawn            [WithdrawKinds] = '{default: 0};
+  // Withdrawals, and how many of them each cause met
+  longint                        withdrawals = 0;
+  longint                        withdrawn            [WithdrawKinds] = '{default: 0};
 
   a_pf_idle_in_reset :
   assert property (@(posedge clk_i) !rst_ni |-> !pf_valid_i)
@@ -238,7 +240,7 @@ module mbp_tb_icache
 
   function automatic void reset_port();
     pf_wait_q = 1'b0;
-    pf_cause_q = -1;
+    pf_causes_q = '0;
     pf_en_q = 1'b1;
     walk_remove_q = 1'b0;
     wait_open = 1'b0;
@@ -252,23 +254,30 @@ module mbp_tb_icache
     return sq.valid && FtqPtrWidth'(offset) < span;
   endfunction
 
+  function automatic string cause_name(input logic [WithdrawKinds-1:0] causes);
+    for (int k = 0; k < WithdrawKinds; k++) if (causes[k]) return WithdrawNames[k];
+    return "none";
+  endfunction
+
   // Follow the FTQ and the register bus in the cycle before this edge, and hold the request
   // that waited in the cycle before to the withdrawal rules
   task automatic follow_port(input logic enq_fire, input ftq_idx_t enq_idx, input logic enq_wait,
                              input ftq_fin_t fin, input ftq_squash_t sq, input logic flush,
                              input apb_req_t apb, input apb_rsp_t rsp);
-    logic same;
-    int   cause;
+    logic                     same;
+    logic [WithdrawKinds-1:0] causes;
 
     // The request of the cycle before stays, or falls for a cause seen in its cycle
     if (pf_wait_q) begin
       same = pf_valid_i && pf_i == pf_q;
-      if (same && pf_cause_q >= 0)
+      if (same && pf_causes_q != '0)
         tb_error($sformatf(
                  "prefetch of line %h for entry %0d still offered after a %s in cycle %0d",
                  pf_q.line,
                  pf_q.ftq_idx,
-                 WithdrawNames[pf_cause_q],
+                 cause_name(
+                     pf_causes_q
+                 ),
                  cycle - 2
                  ));
       else if (!same && pf_valid_i)
@@ -279,14 +288,17 @@ module mbp_tb_icache
                  pf_i.line,
                  pf_i.ftq_idx
                  ));
-      else if (!same && pf_cause_q < 0)
+      else if (!same && pf_causes_q == '0)
         tb_error($sformatf(
                  "prefetch of line %h for entry %0d withdrawn in cycle %0d without a cause",
                  pf_q.line,
                  pf_q.ftq_idx,
                  cycle - 1
                  ));
-      else if (!same) withdrawn[pf_cause_q]++;
+      else if (!same) begin
+        withdrawals++;
+        for (int k = 0; k < WithdrawKinds; k++) if (pf_causes_q[k]) withdrawn[k]++;
+      end
     end
 
     // A new request names a block written at least four cycles before
@@ -299,18 +311,18 @@ module mbp_tb_icache
                cycle - 1 - entry_written_at[pf_i.ftq_idx]
                ));
 
-    // Find the cause, if any, that withdraws a waiting request from the next cycle
-    cause = -1;
+    // Find the causes that withdraw a waiting request from the next cycle
+    causes = '0;
     if (pf_valid_i && !pf_ready_o) begin
-      if (fetch_valid_i && fetch_ready_o && fetch_i.ftq_idx == pf_i.ftq_idx) cause = 0;
-      else if (squashed(sq, pf_i.ftq_idx)) cause = 1;
-      else if (walk_remove_q && entry_seq[pf_i.ftq_idx] > walk_seq_q) cause = 2;
-      else if (flush) cause = 3;
-      else if (!pf_en_q) cause = 4;
+      causes[0] = fetch_valid_i && fetch_ready_o && fetch_i.ftq_idx == pf_i.ftq_idx;
+      causes[1] = squashed(sq, pf_i.ftq_idx);
+      causes[2] = walk_remove_q && entry_seq[pf_i.ftq_idx] > walk_seq_q;
+      causes[3] = flush;
+      causes[4] = !pf_en_q;
     end
     pf_wait_q     = pf_valid_i && !pf_ready_o;
     pf_q          = pf_i;
-    pf_cause_q    = cause;
+    pf_causes_q   = causes;
 
     // An overriding walk decision reaches the prefetch unit one cycle late. The FTQ ignores
     // a decision while no entry waits and in the cycle of a squash.

@@ -39,13 +39,10 @@ module tb_top;
       .fetch_valid_i(fetch_valid),
       .fetch_i      (fetch),
       .fetch_ready_o(fetch_ready),
-      .pf_valid_i   (1'b0),
-      .pf_i         ('0),
-      .pf_ready_o   ()
+      .pf_valid_i   (pf_valid),
+      .pf_i         (pf),
+      .pf_ready_o   (pf_ready)
   );
-
-  // Take every prefetch, because this I-cache model holds every line
-  assign pf_ready = 1'b1;
 
   mbp_tb_decoder u_decoder (.predecode_o(predecode));
 
@@ -314,6 +311,7 @@ module tb_top;
         track_walk();
         follow_wait();
       end
+      pf_cases_step();
       if (fetch_valid && fetch_ready) begin
         for (int s = 0; s < NumSlots; s++) hint_open[fetch.ftq_idx][s] = hint[s];
       end
@@ -2477,6 +2475,10 @@ module tb_top;
       "mp_buckets": test_mp_buckets();
       "mp_throughput": test_mp_throughput();
       "mp_overload": test_mp_overload();
+      "pf_walk": test_pf_walk();
+      "pf_repair": test_pf_repair();
+      "pf_refusal": test_pf_refusal();
+      "pf_registers": test_pf_registers();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -858,7 +858,38 @@ top_meet_vpc_write_FILES := dv/tb/tb.f
 top_meet_vpc_write_SEED := 1
 top_meet_vpc_write_ARGS := +test=meet_vpc_write
 
-# The interpreters with the I-cache tag model, prefetch off and on
+# Instruction prefetch. The traces run with the I-cache tag model, prefetch off and on, and
+# print the I-cache figures.
+
+TESTS += top_pf_walk
+top_pf_walk_TOP := tb_top
+top_pf_walk_FILES := dv/tb/tb.f
+top_pf_walk_SEED := 1
+top_pf_walk_ARGS := +test=pf_walk
+
+TESTS += top_pf_walk_ready
+top_pf_walk_ready_TOP := tb_top
+top_pf_walk_ready_FILES := dv/tb/tb.f
+top_pf_walk_ready_SEED := 1
+top_pf_walk_ready_ARGS := +test=pf_walk +pf_ready_percent=50
+
+TESTS += top_pf_repair
+top_pf_repair_TOP := tb_top
+top_pf_repair_FILES := dv/tb/tb.f
+top_pf_repair_SEED := 1
+top_pf_repair_ARGS := +test=pf_repair +pf_ready_percent=75
+
+TESTS += top_pf_refusal
+top_pf_refusal_TOP := tb_top
+top_pf_refusal_FILES := dv/tb/tb.f
+top_pf_refusal_SEED := 1
+top_pf_refusal_ARGS := +test=pf_refusal +ic_tags +ic_mshrs=2 +pf_dist=127
+
+TESTS += top_pf_registers
+top_pf_registers_TOP := tb_top
+top_pf_registers_FILES := dv/tb/tb.f
+top_pf_registers_SEED := 1
+top_pf_registers_ARGS := +test=pf_registers +pf_ready_percent=50
 
 TESTS += top_trace_switch_interp_pf_off
 top_trace_switch_interp_pf_off_TOP := tb_top
@@ -883,3 +914,10 @@ top_trace_threaded_interp_pf_on_TOP := tb_top
 top_trace_threaded_interp_pf_on_FILES := dv/tb/tb.f
 top_trace_threaded_interp_pf_on_SEED := 1
 top_trace_threaded_interp_pf_on_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +ic_tags
+
+# Prefetch ready refused in half the cycles
+TESTS += top_trace_switch_interp_pf_ready
+top_trace_switch_interp_pf_ready_TOP := tb_top
+top_trace_switch_interp_pf_ready_FILES := dv/tb/tb.f
+top_trace_switch_interp_pf_ready_SEED := 1
+top_trace_switch_interp_pf_ready_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +ic_tags +pf_ready_percent=50
