@@ -368,16 +368,14 @@ module mbp_tb_icache
 
     if (fetch_valid_i && !lines_ready) stats.stall_cycles++;
     if (fetch_valid_i) begin
-      if (!known(first_line(fetch_i)) && misses.size() < miss_registers) begin
-        start_miss(first_line(fetch_i), 1'b0);
+      line_t head;
+      head = first_line(fetch_i);
+      if (!known(head) && misses.size() < miss_registers) begin
+        start_miss(head, 1'b0);
         stats.demand_misses++;
       end
-      if (needs_second(
-              fetch_i
-          ) && !known(
-              first_line(fetch_i) + 1'b1
-          ) && misses.size() < miss_registers) begin
-        start_miss(first_line(fetch_i) + 1'b1, 1'b0);
+      if (needs_second(fetch_i) && !known(head + 1'b1) && misses.size() < miss_registers) begin
+        start_miss(head + 1'b1, 1'b0);
         stats.demand_misses++;
       end
     end

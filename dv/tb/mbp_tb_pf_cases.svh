@@ -4,13 +4,10 @@ localparam logic [ApbAddrWidth-1:0] RegPf = 12'h014;
 localparam logic [31:0] CtrlPfEn = 32'h0000_0040;
 localparam int SquashAges = 4;
 
-logic pf_checks = 1'b0;
 logic icache_reported = 1'b0;
 
-// FTQ write cycle of every entry, and order of the writes
+// FTQ write cycle of every entry
 longint pf_written_at[FtqDepth] = '{default: -1};
-longint pf_written_seq[FtqDepth] = '{default: 0};
-longint pf_write_count = 0;
 
 // Squashes that remove an entry 1, 2, 3, and 4 or more cycles after its FTQ write: the copy
 // write, the scan read, the load stage and the output register of a block that met an empty
@@ -59,7 +56,7 @@ task automatic pf_settings();
   end
 endtask
 
-// CTRL value with every enable set, PF_EN as the test keeps it
+// Keep PF_EN in a CTRL value as +pf_off asks
 function automatic logic [31:0] ctrl_with_pf(input logic [31:0] value);
   return $test$plusargs("pf_off") ? value & ~CtrlPfEn : value | CtrlPfEn;
 endfunction
@@ -115,6 +112,7 @@ function automatic void pf_cases_step();
     if (distance > pf_far_worst) pf_far_worst = distance;
   end
 
+  // Note the lookups of the block before the dispatch block
   if (dut.lookup.valid && dut.lookup.region == pf_before_region) pf_before_at = now;
 
   // Overrides by the age of the oldest entry they remove, and requests made behind a waiting
@@ -134,7 +132,7 @@ function automatic void pf_cases_step();
       u_icache.entry_seq[pf.ftq_idx] > u_icache.entry_seq[u_icache.wait_idx])
     pf_behind_wait++;
 
-  // Register writes, and whether a request waited when they took effect
+  // Count register writes, and whether a request waited in their access phase
   if (apb_req.psel && apb_req.penable && apb_rsp.pready && apb_req.pwrite && !apb_rsp.pslverr) begin
     if (apb_req.paddr == RegCtrl) begin
       if (!apb_req.pwdata[6] && u_icache.pf_en_q) begin
@@ -153,10 +151,7 @@ function automatic void pf_cases_step();
     end
   end
 
-  if (accepted) begin
-    pf_written_at[dut.ftq_enq_idx]  = now;
-    pf_written_seq[dut.ftq_enq_idx] = ++pf_write_count;
-  end
+  if (accepted) pf_written_at[dut.ftq_enq_idx] = now;
 endfunction
 
 function automatic void pf_withdrawals();
