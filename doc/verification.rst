@@ -740,7 +740,8 @@ three bus-functional models:
    * - I-cache (``mbp_tb_icache``)
      - Takes fetch targets with random backpressure and latency and reads the
        block's halfwords from the program image, plus the next region's first
-       halfword when ``straddle`` is set.
+       halfword when ``straddle`` is set. It takes prefetch requests, and
+       with its tags on it also misses (see *I-cache tags and prefetch*).
    * - Decoder (``mbp_tb_decoder``)
      - Predecodes RV64GC, compressed instructions and region-crossing 32-bit
        instructions, classifies branches by the link-register hints and sends
@@ -794,6 +795,112 @@ The unit testbenches in ``dv/unit`` were written by the designers of their
 units from the same specification. They are not independent of the RTL, and
 the top-level tests and the reference model are the sign-off checks.
 
+I-cache tags and prefetch
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+By default the I-cache model holds every line. Fetch then waits only for the
+model's random backpressure and latency, and every prefetch request is taken
+and ignored. With ``+ic_tags`` the model keeps the tags of a 32 KiB, 8-way
+cache of 64-byte lines with LRU replacement, and miss registers that fetch
+and prefetch share. A tag holds the line address alone, because every context
+runs from the same program image.
+
+A fetch target needs the line of its start PC, and a block with ``straddle``
+set in the upper half of its line also needs the next line. While the head
+block's lines are missing or in flight, ``fetch_ready_i`` is low. The model
+starts a fill for each missing line of the head block as soon as a miss
+register is free, and the fill places the line over the least recently used
+way of its set after the miss latency. The head block has first claim on the
+free miss registers. A prefetch of a line that is present or in flight is
+taken and does nothing. A prefetch of a missing line is taken and starts a
+fill when a miss register is free, and is refused while none is. The model
+decides both ready inputs in the middle of the cycle from that cycle's
+payload, so ``fetch_ready_i`` depends on ``fetch_o`` and ``pf_ready_i`` on
+``pf_o``, but neither depends on a hint.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Default
+     - Effect
+   * - ``ic_tags``
+     - off
+     - Turns the tags and miss registers on.
+   * - ``ic_miss_latency=N``
+     - 20
+     - Cycles from the start of a fill to the placing of its line.
+   * - ``ic_mshrs=N``
+     - 4
+     - Miss registers.
+   * - ``pf_ready_percent=N``
+     - 100
+     - ``pf_ready_i`` is high in at most *N* percent of the cycles, drawn at
+       random.
+   * - ``pf_off``
+     -
+     - Writes ``CTRL.PF_EN`` = 0 after every reset, before the first fetch.
+   * - ``pf_dist=N``
+     -
+     - Writes ``PF.DIST`` = *N* after every reset, before the first fetch.
+
+Every top-level test prints one line that starts with ``icache:``. A trace
+test gives the figures of the window over which it measures fetch blocks per
+cycle, from the start of the program to its last record, and every other test
+those of its whole run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - What is counted
+   * - Demand misses
+     - Fills started for a line of the block on the fetch port
+   * - Stall cycles
+     - Cycles with ``fetch_valid_o`` high and a line of the head block
+       missing or in flight
+   * - Fetch blocks and instructions per cycle
+     - Fetch-target transfers and retired instructions per cycle
+   * - Prefetches taken
+     - Prefetch transfers
+   * - Started a fill
+     - Prefetches taken for a line that was neither present nor in flight
+   * - Prefetched lines used
+     - Lines placed by a prefetch fill that a fetch target then took, once
+       per fill
+   * - Evicted unused
+     - Lines placed by a prefetch fill and replaced before a fetch target
+       took them
+
+Prefetch port checks
+~~~~~~~~~~~~~~~~~~~~
+
+The I-cache model holds the prefetch port to the interface guide in every
+top-level test:
+
+- ``pf_valid_o`` is low while ``rst_ni`` is low.
+- A request that waits without ``pf_ready_i`` is offered again with the same
+  payload in the next cycle, or withdrawn. A withdrawn request is not
+  replaced in the next cycle, so ``pf_valid_o`` falls.
+- A request is withdrawn only when a cause of the guide's table met it in its
+  last cycle, and every such cause withdraws it. The causes are a
+  fetch-target transfer of its entry, a squash on ``ftq_squash`` that covers
+  its entry, an overriding decision on ``ftq_fin`` in the cycle before that
+  removes its entry, the clear cycle of a context flush, and ``CTRL.PF_EN``
+  reading 0.
+- A new request names an entry written into the FTQ at least four cycles
+  before.
+
+The model follows the FTQ through the ``ftq_enq``, ``ftq_enq_ready``,
+``ftq_enq_idx``, ``ftq_enq_wait``, ``ftq_fin``, ``ftq_squash`` and
+``context_flush`` nets of ``mbp_top``, read hierarchically. An overriding
+decision removes the entries written after the waiting entry and counts
+only while an entry waits and no squash comes in its cycle.
+``CTRL.PF_EN`` is followed from the writes on the register bus. These
+checks do not predict which line is offered or when, which the reference
+model does. Each test's summary prints the requests taken and the
+withdrawals by cause.
+
 Test plan
 ---------
 
@@ -804,9 +911,11 @@ has its three seeds in ``top_random_1`` to ``top_random_3``. Every
 ``top_vpc_*`` test, the seven merge-point tests below, the two interpreter
 traces and ``top_dr03_random_start`` are registered again with the suffixes
 ``_seed2`` and ``_seed3``, except ``top_vpc_wait``, whose further seeds are
-``_seed2`` to ``_seed5``. The ``top_meet_*`` tests run on seed 1 only, and
-the two storm tests run on seeds 1 to 3 (``top_storm_1`` to
+``_seed2`` to ``_seed5``. The ``top_meet_*`` and ``top_pf_*`` tests run on
+seed 1 only, and the two storm tests run on seeds 1 to 3 (``top_storm_1`` to
 ``top_storm_3`` and ``top_storm_dispatch_1`` to ``top_storm_dispatch_3``).
+The run times given for the prefetch tests are those of ``make test`` with
+two tests running at a time.
 
 .. list-table::
    :header-rows: 1
@@ -1181,6 +1290,57 @@ the two storm tests run on seeds 1 to 3 (``top_storm_1`` to
        ``top_trace_switch_interp`` and ``top_trace_threaded_interp`` (VPC on)
        they give indirect mispredicts per thousand instructions, which every
        trace run prints.
+   * - ``top_pf_walk``, ``top_pf_walk_ready``
+     - The dispatch program of ``top_vpc_wait``, with the handlers returning
+       through a chain of 16 jumps so that a pass touches more lines than
+       the prefetch filter holds, and fetch refused in 30% of the cycles.
+       After warm-up, table clears with training idle are swept over the
+       walk until one drops a waiting entry (``CTRL.PF_EN`` stays set).
+       Retirement then pauses eight times for 500 cycles so that the FTQ
+       fills behind waiting entries, and 20,000 more instructions retire.
+       Overrides are counted by the age of the oldest entry they remove. The
+       test needs an override, a drop, and 10 overrides that remove an entry
+       written two or more cycles before the decision, which the scan can
+       read in the decision cycle (DR-15). It also prints the requests taken
+       for entries behind a waiting entry and the withdrawals by a walk
+       removal. The ``_ready`` run refuses half the prefetches. Each run
+       takes about 75 s.
+   * - ``top_pf_repair``
+     - Random code of 96 regions with an I-cache latency of one cycle,
+       resolves after 1 to 8 cycles and stale corrections, so that the FTQ
+       is mostly empty and repairs follow the FTQ writes closely. A quarter of
+       the prefetches are refused. Squashes are counted by the age of the
+       entries they remove, 1, 2, 3, and 4 or more cycles after the FTQ write
+       (the copy write, the scan read, the load stage and the output register
+       of a block that met an idle scan). The test needs 20 of each, 1,000
+       blocks sent in the cycle after their FTQ write and 5 requests
+       withdrawn by a squash (DR-17). It takes about 75 s.
+   * - ``top_pf_refusal``
+     - Random code of 512 regions (16 KiB) with the I-cache tags on, two miss
+       registers and ``PF.DIST`` at 127. The I-cache refuses fetch for 200 to
+       500 cycles at a time and takes it for 50 to 300 in between. The test
+       needs 100 requests taken 16 or more entries ahead of a refused fetch
+       port, one taken ``PF.DIST`` minus one entries ahead, a prefetch that
+       started a fill and a prefetched line that a fetch target used
+       (DR-19). It takes about 105 s.
+   * - ``top_pf_registers``
+     - Random code of 256 regions with 20% fetch backpressure and half the
+       prefetches refused. Every 2 to 40 cycles a thread writes
+       ``CTRL`` with every other enable set and ``PF_EN`` set in 60% of the
+       writes, or ``PF.DIST`` with 0, 1, 127 or a random value. The test needs
+       50 clears of ``PF_EN``, 5 of them with a request waiting, 3 requests
+       withdrawn by a clear, and 50 ``PF.DIST`` writes that include 0 and 1,
+       5 of which lower it with a request waiting. It takes about 85 s.
+   * - ``top_trace_switch_interp_pf_off``, ``_pf_on``,
+       ``top_trace_threaded_interp_pf_off``, ``_pf_on``
+     - The interpreter traces with the I-cache tags on, prefetch off and on,
+       printing the ``icache:`` line. Both programs hold less than 4 KiB of
+       code, so every line hits once it has been fetched. The
+       switch-dispatch runs take about 115 s and the threaded-code runs
+       about 80 s.
+   * - ``top_trace_switch_interp_pf_ready``
+     - The switch-dispatch interpreter with the tags on and half the
+       prefetches refused. It takes about 95 s.
    * - ``model_selftest``
      - The reference model through a short directed sequence
    * - ``*_unit``
@@ -1987,6 +2147,41 @@ into ``mbp_top`` and reads its ports and nets. The RTL adds its own with
    * - ``HintSent``, ``EpisodeAbandoned``
      - A hint sent, an episode abandoned
      - The merge-point tests, ``top_mp_dr10_port_rule``
+   * - ``PfWithdrawnByFetch``
+     - A waiting prefetch request withdrawn after a fetch-target transfer of
+       its entry
+     - ``top_pf_refusal``, ``top_pf_registers``
+   * - ``PfWithdrawnBySquash``
+     - A waiting request withdrawn after a squash that covers its entry
+     - ``top_pf_repair``
+   * - ``PfWithdrawnByWalk``
+     - A waiting request withdrawn two cycles after an overriding walk
+       decision, with no other cause
+     - ``top_pf_walk_refused``
+   * - ``PfWithdrawnByFlush``
+     - A waiting request withdrawn after the clear cycle of a context flush
+     - ``top_pf_walk_ready``
+   * - ``PfWithdrawnByPfEn``
+     - A waiting request withdrawn while ``CTRL.PF_EN`` reads 0
+     - ``top_pf_registers``
+   * - ``PfFiltered``
+     - A line dropped by the prefetch filter (``pf_filtered``)
+     - Every test with prefetch on
+   * - ``PfSecondLine``
+     - A new request for the same entry as the one before, for the next
+       line
+     - ``top_pf_refusal``, ``top_straddle``
+   * - ``PfDistanceLimit``
+     - A new request for the entry ``PF.DIST`` minus one entries ahead of the
+       block on the fetch port, with ``PF.DIST`` above 1
+     - ``top_pf_refusal``
+   * - ``PfPointerWrap``
+     - A new request for entry 0 after one for entry 127
+     - ``top_pf_refusal``
+   * - ``PfFillStarted``, ``PfLineUsed``
+     - A prefetch that started a fill, a prefetched line that a fetch target
+       then took, both in the I-cache model
+     - ``top_pf_refusal``
 
 Three cases of the test plan have no top-level cover point, because the
 ports and nets of ``mbp_top`` do not show the set that a lookup or a walk
@@ -1994,6 +2189,16 @@ reads: a training write to the set that the lookup reads in the same cycle,
 a usefulness write to a set that a walk reads, and a new target that finds
 all eight virtual slots useful. ``MispredictDuringStream`` does not tell an
 older mispredict from a younger one.
+
+No test reaches ``PfWithdrawnByWalk``. A request reaches the port in the
+fourth cycle after its entry's FTQ write at the earliest, and a walk that
+decides within ceil(*k*/2)+2 cycles of its lookup removes entries at most two
+cycles old, so no request is made for an entry that an override removes. A
+walk that decides later, behind an older walk, could reach it. The port
+checks and the reference model hold every withdrawal to its cycle when it
+happens. ``PfWithdrawnByWalk`` counts a withdrawal two cycles after an
+overriding decision with no other cause, and does not check that the
+decision removed the request's entry.
 
 Results
 ~~~~~~~
