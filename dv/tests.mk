@@ -91,6 +91,12 @@ model_selftest_TOP   := tb_model
 model_selftest_FILES := dv/model/tb_model.f
 model_selftest_SEED  := 1
 
+# Prefetch part of the reference model, without the RTL
+TESTS += model_pf_selftest
+model_pf_selftest_TOP   := tb_model_pf
+model_pf_selftest_FILES := dv/model/tb_model_pf.f
+model_pf_selftest_SEED  := 1
+
 TESTS += train_unit
 train_unit_TOP := tb_train
 train_unit_FILES := dv/unit/train/tb.f

@@ -67,7 +67,16 @@ module mbp_model_check
     input ftq_fin_t ftq_fin = 'x,
 
     // Walk reads and holds in progress
-    input logic vpc_active = 'x
+    input logic vpc_active = 'x,
+
+    // Prefetch port, register bus and the FTQ's squash. Without the prefetch nets the pf
+    // group reports that it cannot run.
+    input logic        pf_valid_o = 'x,
+    input logic        pf_ready_i = 'x,
+    input prefetch_t   pf_o = 'x,
+    input apb_req_t    apb_i,
+    input apb_rsp_t    apb_o,
+    input ftq_squash_t ftq_squash = 'x
 );
 
   mbp_model     model;
@@ -90,7 +99,10 @@ module mbp_model_check
     for (int i = 0; i < NumChecks; i++) begin
       string name;
       name = check_name(check_e'(i));
-      if ($test$plusargs({"model_off_", name})) model.enabled[i] = 1'b0;
+      if ($test$plusargs({"model_off_", name})) begin
+        if (check_e'(i) == ChkPf) $display("model: the pf group stays on, +model_off_pf ignored");
+        else model.enabled[i] = 1'b0;
+      end
       if ($test$plusargs({"model_on_", name})) model.enabled[i] = 1'b1;
       if (model.enabled[i]) on_list = {on_list, " ", name};
       else off_list = {off_list, " ", name};
@@ -107,6 +119,8 @@ module mbp_model_check
       walking <= 1'b1;
     end else begin
       model_snap snap;
+      ftq_block_t pf_block;
+      pf_cycle_t pf_in;
       logic [NumTagged-1:0] tag_valid;
       logic [NumTagged-1:0] useful_valid;
       model.cycle++;
@@ -114,6 +128,7 @@ module mbp_model_check
       model.set_cfg(cfg);
       model.ubtb_apply();
       snap = null;
+      pf_block = ftq_enq.block;
 
       if (init_busy) begin
         model.on_requests(resolve_i, predecode_i, be_redirect_i, 1'b1);
@@ -148,10 +163,16 @@ module mbp_model_check
         vpc_model.check_slot1(snap, lookup.valid && snap == null, vpc_active);
         vpc_model.on_steal(steal);
         if (ftq_enq.valid && ftq_enq_ready) begin
+          longint unsigned enq_before;
+          enq_before = model.enq_ptr;
           model.mpp.record_enq($isunknown(ftq_enq_idx) ? ftq_idx_t'(model.enq_ptr) : ftq_enq_idx,
                                ftq_enq);
           model.enq_wait = ftq_enq_wait;
           model.on_enq(ftq_enq);
+
+          // The prefetch copy takes the block as the model predicted it. A block that the
+          // model drops under a repair is removed again before the scan can read it.
+          if (model.enq_ptr != enq_before) pf_block = model.ftq[enq_before%FtqDepth].block;
         end
         if (ftq_fin.valid === 1'b1 || ftq_fin.drop === 1'b1)
           vpc_model.on_fin(ftq_fin, context_flush);
@@ -226,6 +247,29 @@ module mbp_model_check
         model.mpp.on_events(events_o);
         model.on_ftq_refuse(events_o, ftq_enq.valid, ftq_enq_ready);
       end
+
+      // Prefetch unit, from the FTQ side of this cycle
+      if ($isunknown(ftq_squash.valid)) model.pf.unknown_once(3, "ftq_squash");
+      pf_in               = '0;
+      pf_in.flush         = context_flush === 1'b1;
+      pf_in.squash        = ftq_squash;
+      pf_in.squash.valid  = ftq_squash.valid === 1'b1;
+      pf_in.fetch_fire    = fetch_valid_o === 1'b1 && fetch_ready_i === 1'b1;
+      pf_in.fetch_idx     = fetch_o.ftq_idx;
+      pf_in.enq_fire      = ftq_enq.valid === 1'b1 && ftq_enq_ready === 1'b1;
+      pf_in.enq_idx_known = !$isunknown(ftq_enq_idx);
+      pf_in.enq_idx       = ftq_enq_idx;
+      pf_in.enq_wait      = ftq_enq_wait === 1'b1;
+      pf_in.enq_pc        = pf_block.start_pc;
+      pf_in.enq_straddle  = pf_block.straddle;
+      pf_in.enq_asid      = pf_block.asid;
+      pf_in.enq_priv      = pf_block.priv;
+      pf_in.fin_redirect  = ftq_fin.valid === 1'b1 && ftq_fin.redirect === 1'b1;
+      pf_in.fin_drop      = ftq_fin.drop === 1'b1;
+      pf_in.apb           = apb_i;
+      pf_in.pready        = apb_o.pready === 1'b1;
+      pf_in.ready         = pf_ready_i;
+      model.pf.step(pf_in, pf_valid_o, pf_o, events_o);
 
     end
   end

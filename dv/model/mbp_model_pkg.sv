@@ -26,10 +26,11 @@ package mbp_model_pkg;
     ChkWpb,
     ChkUlist,
     ChkMpEvents,
-    ChkMpTag
+    ChkMpTag,
+    ChkPf
   } check_e;
 
-  localparam int unsigned NumChecks = 21;
+  localparam int unsigned NumChecks = 22;
 
   function automatic string check_name(check_e group);
     case (group)
@@ -53,6 +54,7 @@ package mbp_model_pkg;
       ChkUlist:     return "ulist";
       ChkMpEvents:  return "mp_events";
       ChkMpTag:     return "mp_tag";
+      ChkPf:        return "pf";
       default:      return "merge";
     endcase
   endfunction
@@ -542,6 +544,7 @@ package mbp_model_pkg;
   } useful_log_t;
 
   `include "mbp_model_mpp.svh"
+  `include "mbp_model_pf.svh"
 
   // ---------------------------------------------------------------------------
   // The model
@@ -650,6 +653,7 @@ package mbp_model_pkg;
 
     cfg_t cfg;
     model_mpp mpp;
+    model_pf pf;
 
     // Configuration changes, newest last, and the enables a block is formed with
     longint unsigned cfg_cycles[$];
@@ -686,6 +690,7 @@ package mbp_model_pkg;
       commit_hist   = new();
       foreach (ftq[i]) ftq[i] = null;
       mpp = new(this);
+      pf  = new(this);
       reset();
     endfunction
 
@@ -860,6 +865,7 @@ package mbp_model_pkg;
       victim_fixed = 1'b0;
       ready_seen.delete();
       if (mpp != null) mpp.reset();
+      if (pf != null) pf.reset();
     endfunction
 
     // Clear BTB and micro-BTB valid bits and the return stack
@@ -3327,6 +3333,7 @@ package mbp_model_pkg;
       end
       vpc_summary();
       mpp.summary();
+      pf.summary();
     endfunction
 
     // -------------------------------------------------------------------------
