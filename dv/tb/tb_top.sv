@@ -14,6 +14,7 @@ module tb_top;
   localparam logic [ApbAddrWidth-1:0] RegTrain = 12'h00c;
   localparam logic [ApbAddrWidth-1:0] RegStatus = 12'h010;
   localparam logic [ApbAddrWidth-1:0] RegEvent = 12'h100;
+  localparam logic [31:0] PfEnable = 32'h0000_0040;
   localparam logic [31:0] CtrlNoVpc = 32'h0000_001b;
   localparam logic [31:0] CtrlNoUbtb = 32'h0000_001e;
 
@@ -936,6 +937,7 @@ module tb_top;
   // block has committed, within a limit.
   task automatic drain();
     int extra;
+    logic [31:0] ctrl;
     u_backend.retire_enable = 1'b0;
     frozen = 1'b1;
     repeat (DrainCycles) @(posedge clk_i);
@@ -948,7 +950,36 @@ module tb_top;
       $display("drain: %0d cycles past %0d until every block committed", extra, DrainCycles);
     repeat (DrainCycles) @(posedge clk_i);
     u_monitor.final_checks();
+
+    // Clear PF_EN while the counters are read, because a request that waits counts pf_waiting
+    // in every cycle
+    apb_read(RegCtrl, ctrl);
+    apb_write(RegCtrl, ctrl & ~PfEnable);
+    repeat (8) @(posedge clk_i);
     check_counters();
+    check_pf_counters();
+    apb_write(RegCtrl, ctrl);
+  endtask
+
+  // Compare the prefetch counters with the model's occurrences since reset
+  task automatic check_pf_counters();
+    string names[4] = '{"pf_taken", "pf_filtered", "pf_withdrawn", "pf_waiting"};
+    logic [31:0] value;
+    string counts;
+    counts = "";
+    foreach (names[i]) begin
+      apb_read(RegEvent + 12'(4 * (25 + i)), value);
+      counts = {counts, $sformatf(" %s %0d", names[i], value)};
+      if (value != 32'(dut.u_model_check.model.pf.counted[i]))
+        tb_error($sformatf(
+                 "EVENT[%0d] (%s) reads %0d, the model counted %0d",
+                 25 + i,
+                 names[i],
+                 value,
+                 dut.u_model_check.model.pf.counted[i]
+                 ));
+    end
+    $display("counters: EVENT[25..28] read back with PF_EN clear:%s", counts);
   endtask
 
   // Close the reference model, which compares every prediction and table write
