@@ -414,11 +414,71 @@ The model does not redo that choice, so a refusal followed by an allocation
 on the same set can be reported as an allocation mismatch that is not a
 fault of the unit.
 
+Instruction prefetch
+~~~~~~~~~~~~~~~~~~~~
+
+The prefetch unit has no table that a lookup reads, so the model follows it
+from its own copy of the FTQ, built from the nets that the interface guide
+names for this (*Reference model synchronization*):
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Taken from
+   * - Fetch pointer
+     - Every fetch-target transfer, and the first squashed pointer of
+       ``ftq_squash``
+   * - Enqueue pointer
+     - Every block accepted on ``ftq_enq`` with ``ftq_enq_ready``, the first
+       squashed pointer of ``ftq_squash``, and a ``ftq_fin`` decision with
+       ``redirect`` (back to the entry after the waiting one) or ``drop``
+       (back to the waiting entry) in a cycle without a squash
+   * - Waiting entry
+     - The block accepted with ``ftq_enq_wait`` set, until a squash or a
+       finalise write
+   * - Line, ``second`` flag, ASID and privilege of each entry
+     - The block as the model predicted it and the FTQ accepted it, written
+       in the next cycle unless that block's accept cycle also removed it
+   * - ``CTRL.PF_EN`` and ``PF.DIST``
+     - Writes on the register bus (``apb_i`` in its access phase with
+       ``pready``), in effect from the next cycle
+   * - Clear cycle
+     - ``context_flush``
+
+From this copy the model plays the window, scan, load stage, output register
+and filter of the microarchitecture guide (*Instruction prefetch*) cycle by
+cycle, with the prefetch ready input of the port. In every cycle it compares
+``pf_valid_o``, and ``pf_o`` bit for bit while it is high. A mismatch prints
+the expected and the seen request, and the model then takes the unit's
+output register, so one fault is reported once. The model does not read the
+pointers that the FTQ passes to the prefetch unit, and it reports a fetch
+transfer or an accepted block whose FTQ index differs from its own pointer.
+
+The model counts ``pf_taken``, ``pf_filtered``, ``pf_withdrawn`` and
+``pf_waiting``, and requires each bit of ``events_o`` in cycle *c* + 2 to
+equal the occurrence in cycle *c*. At the end of a test the drain clears
+``CTRL.PF_EN``, waits eight cycles so that no request waits, reads
+``EVENT[25]`` to ``EVENT[28]`` and requires each to equal the model's count
+since the last reset, and then writes ``CTRL`` back. The summary line gives
+the counts, the copy reads, the second lines offered, the reads that
+``PF.DIST`` or a copy write held back, the scan wraps, and the withdrawals by
+cause.
+
+Where the guides differ, the model follows the microarchitecture guide. A
+request that is withdrawn in the cycle in which the load stage loads a line
+leaves ``pf_valid_o`` high with a new ``pf_o`` in the next cycle, and it still
+counts ``pf_withdrawn``. The interface guide describes a withdrawal as
+``pf_valid_o`` falling. The first request for a block written into an empty
+FTQ in cycle *c* is on the port in cycle *c* + 4, after the copy write, the
+read and the load stage.
+
 Checks
 ~~~~~~
 
-Each group can be switched off with ``+model_off_<name>`` and on with
-``+model_on_<name>``. The checker prints the enabled and disabled groups at
+Each group except ``pf`` can be switched off with ``+model_off_<name>``, and
+every group can be switched on with ``+model_on_<name>``. The checker ignores
+``+model_off_pf`` and says so. It prints the enabled and disabled groups at
 the start of every run. It counts every mismatch and prints the first 50
 with ``$display``, and it never stops the simulation, so the run always
 reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
@@ -492,6 +552,10 @@ reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
    * - ``mp_tag``
      - Start beats that name no live mispredicted branch, and the
        ``a_insert_one_episode`` assertion.
+   * - ``pf``
+     - ``pf_valid_o`` in every cycle and ``pf_o`` while it is high, the
+       prefetch bits of ``events_o``, and the FTQ index of every fetch
+       transfer and accepted block against the model's own pointers.
 
 The model does not compare the predicted-direction bit of a record after a
 repair, the resolve latency or the resolved flag, because the specification
@@ -724,6 +788,20 @@ mispredicts on the last trip, and a back-end redirect in mid-block. It ends
 with ``PASS`` when the model reports no error and the last trips of the loop
 needed no repair other than the exit. Run it with ``make test
 SELECT=model_selftest``.
+
+``tb_model_pf`` drives the prefetch part of the model alone, without the
+RTL, and gives it in every cycle the port and the event bits that the guides
+lead to. Its sequences are an empty FTQ, one line, a straddling block in each
+half of its line, a filter hit against the filter and against a waiting
+request, the same line under another ASID, withdrawal by a fetch transfer,
+by a squash, by a walk removal two cycles after the decision, by clearing
+``CTRL.PF_EN`` and by a context flush, the scan passing entry 127 and the
+pointer wrap, and ``PF.DIST`` of 2. It requires no model error, the event
+totals of the sequences, and one error each for a wrong event bit and an
+unexpected request. The expected values and the model were written from the
+same reading of the guides, so the test shows that the model does what that
+reading says, not that the reading is right. Run it with ``make test
+SELECT=model_pf_selftest``.
 
 Testbench
 ---------
@@ -1183,6 +1261,9 @@ the two storm tests run on seeds 1 to 3 (``top_storm_1`` to
        trace run prints.
    * - ``model_selftest``
      - The reference model through a short directed sequence
+   * - ``model_pf_selftest``
+     - The prefetch part of the reference model alone, through directed
+       sequences
    * - ``*_unit``
      - Unit testbenches of the FTQ, fetch generator, history, return stack,
        TAGE, training arbiter, control unit and merge-point table
