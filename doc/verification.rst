@@ -439,7 +439,7 @@ names for this (*Reference model synchronization*):
        finalise write
    * - Line, ``second`` flag, ASID and privilege of each entry
      - The block as the model predicted it and the FTQ accepted it, written
-       in the next cycle unless that block's accept cycle also removed it
+       in the next cycle
    * - ``CTRL.PF_EN`` and ``PF.DIST``
      - Writes on the register bus (``apb_i`` in its access phase with
        ``pready``), in effect from the next cycle
@@ -464,14 +464,6 @@ since the last reset, and then writes ``CTRL`` back. The summary line gives
 the counts, the copy reads, the second lines offered, the reads that
 ``PF.DIST`` or a copy write held back, the scan wraps, and the withdrawals by
 cause.
-
-Where the guides differ, the model follows the microarchitecture guide. A
-request that is withdrawn in the cycle in which the load stage loads a line
-leaves ``pf_valid_o`` high with a new ``pf_o`` in the next cycle, and it still
-counts ``pf_withdrawn``. The interface guide describes a withdrawal as
-``pf_valid_o`` falling. The first request for a block written into an empty
-FTQ in cycle *c* is on the port in cycle *c* + 4, after the copy write, the
-read and the load stage.
 
 Checks
 ~~~~~~
@@ -796,7 +788,9 @@ half of its line, a filter hit against the filter and against a waiting
 request, the same line under another ASID, withdrawal by a fetch transfer,
 by a squash, by a walk removal two cycles after the decision, by clearing
 ``CTRL.PF_EN`` and by a context flush, the scan passing entry 127 and the
-pointer wrap, and ``PF.DIST`` of 2. It requires no model error, the event
+pointer wrap, ``PF.DIST`` of 2, and a line that waits in the load stage
+while the request ahead of it is withdrawn, which must not reach the port in
+the next cycle. It requires no model error, the event
 totals of the sequences, and one error each for a wrong event bit and an
 unexpected request. The expected values and the model were written from the
 same reading of the guides, so the test shows that the model does what that

@@ -249,7 +249,7 @@ class model_pf;
     taken     = out_valid && ready;
     withdrawn = out_valid && !ready && !(active && window(out_ptr, f, e));
     waiting   = out_valid && !ready;
-    out_free  = !out_valid || taken || withdrawn;
+    out_free  = !out_valid || taken;
     if (withdrawn) begin
       if (!enable) stat_causes[WdDisable]++;
       else if (in.flush) stat_causes[WdFlush]++;
@@ -301,7 +301,7 @@ class model_pf;
     next_scan = scan_ptr + ftq_ptr_t'(read);
     if (read && ftq_idx_t'(scan_ptr) == ftq_idx_t'(FtqDepth - 1)) stat_scan_wraps++;
     if (!enable) next_scan = f;
-    else if (ftq_ptr_t'(next_scan - f) == '1) next_scan = f;
+    else if (ftq_ptr_t'(next_scan - f) > ftq_ptr_t'(FtqDepth)) next_scan = f;
     else if (ftq_ptr_t'(next_scan - f) > ftq_ptr_t'(e - f)) next_scan = e;
 
     // Filter, written with the request that leaves
@@ -363,7 +363,7 @@ class model_pf;
                     ));
       enq_ptr = {enq_ptr[FtqPtrWidth-1], in.enq_idx};
     end
-    write_valid       = in.enq_fire && !in.squash.valid && !removal;
+    write_valid       = in.enq_fire;
     write_ptr         = enq_ptr;
     write_data.line   = pc_line(in.enq_pc);
     write_data.second = in.enq_straddle && in.enq_pc[4];

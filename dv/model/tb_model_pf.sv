@@ -341,6 +341,30 @@ module tb_model_pf;
     tick(1'b0);
     expect_errors("PF.DIST", 0);
 
+    // The port stays low for a cycle after a withdrawal, with the next line waiting behind it
+    bus_setup(PfRegDist, 32'd32);
+    tick(1'b0);
+    bus_access(PfRegDist, 32'd32);
+    tick(1'b0);
+    stim.ready = 1'b0;
+    enqueue(48'h40_0000);
+    tick(1'b0);
+    enqueue(48'h40_0040);
+    tick(1'b0);
+    idle(2);
+    tick(1'b1, 48'h40_0000, 4);
+    fetch();
+    tick(1'b1, 48'h40_0000, 4);
+    fetch();
+    tick(1'b1, 48'h40_0000, 4);
+    fetch();
+    tick(1'b1, 48'h40_0000, 4, "w");
+    tick(1'b0);
+    stim.ready = 1'b1;
+    tick(1'b1, 48'h40_0040, 5);
+    tick(1'b0);
+    expect_errors("no request in the cycle after a withdrawal", 0);
+
     // Event totals
     for (int e = 0; e < PfEvents; e++) begin
       $display("tb: %s %0d, the model counted %0d", pf_event_name(e), expected_counts[e],
