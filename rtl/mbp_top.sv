@@ -17,6 +17,11 @@ module mbp_top
     // Merge-point hint to rename
     output mp_hint_t [NumSlots-1:0] hint_o,
 
+    // Instruction prefetch to the I-cache
+    output logic      pf_valid_o,
+    input  logic      pf_ready_i,
+    output prefetch_t pf_o,
+
     // Predecode correction from the decoder
     input predecode_t predecode_i,
 
@@ -66,6 +71,9 @@ module mbp_top
   logic                                    ftq_offer;
   ftq_idx_t                                ftq_enq_idx;
   ftq_squash_t                             ftq_squash;
+  ftq_pf_enq_t                             ftq_pf_enq;
+  ftq_ptr_t                                ftq_enq_ptr;
+  ftq_ptr_t                                ftq_fetch_ptr;
   restart_t                                restart;
 
   // VPC walk
@@ -284,6 +292,9 @@ module mbp_top
       .commit_ready_i        (commit_ready),
       .commit_pending_o      (commit_pending),
       .squash_o              (ftq_squash),
+      .pf_enq_o              (ftq_pf_enq),
+      .enq_ptr_o             (ftq_enq_ptr),
+      .fetch_ptr_o           (ftq_fetch_ptr),
       .flush_req_o           (flush_req),
       .events_o              (unit_events[1]),
       .evt_ftq_refuse_o      (ftq_refuse),
@@ -369,6 +380,23 @@ module mbp_top
     unit_events[4].ftq_refuse_train = ftq_refuse_train;
     unit_events[4].ftq_full_train   = ftq_full_train;
   end
+
+  mbp_pf u_pf (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg),
+      .flush_i      (context_flush),
+      .enq_i        (ftq_pf_enq),
+      .enq_ptr_i    (ftq_enq_ptr),
+      .fetch_ptr_i  (ftq_fetch_ptr),
+      .fetch_valid_i(fetch_valid_o),
+      .fetch_ready_i(fetch_ready_i),
+      .squash_i     (ftq_squash),
+      .pf_valid_o   (pf_valid_o),
+      .pf_ready_i   (pf_ready_i),
+      .pf_o         (pf_o),
+      .events_o     (unit_events[5])
+  );
 
   mbp_wpb u_wpb (
       .clk_i   (clk_i),
