@@ -58,6 +58,9 @@ module tb_model;
     if (taken) target = branches[pc].target;
   endfunction
 
+  // Refuse prefetches in three cycles of every seven, so that requests wait and are withdrawn
+  always @(posedge clk_i) pf_ready <= (cycle % 7) >= 3;
+
   // Fetch capture
   fetch_target_t blocks[$];
   int unsigned drop_until;
@@ -238,6 +241,12 @@ module tb_model;
     repeat (4) @(posedge clk_i) #1;
     rst_ni  = 1'b1;
     true_pc = pc_of(ResetAddr);
+
+    // Hold fetch after the initialization walk, so the FTQ fills and the prefetch unit scans it
+    $display("tb: fetch held while the FTQ fills");
+    fetch_ready = 1'b0;
+    repeat (300) @(posedge clk_i) #1;
+    fetch_ready = 1'b1;
 
     // Sequential blocks up to the loop
     $display("tb: sequential blocks");
