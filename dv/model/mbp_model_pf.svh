@@ -422,12 +422,12 @@ class model_pf;
 
   function void summary();
     $display(
-        "model: prefetch %0d taken, %0d filtered (%0d against the output register), %0d withdrawn, %0d waiting cycles",
-        counted[PfTaken], counted[PfFiltered], stat_out_hits, counted[PfWithdrawn],
-        counted[PfWaiting]);
+        "model: prefetch since the last reset: %0d taken, %0d filtered, %0d withdrawn, %0d waiting cycles",
+        counted[PfTaken], counted[PfFiltered], counted[PfWithdrawn], counted[PfWaiting]);
     $display(
-        "model: prefetch %0d copy reads, %0d second lines offered, %0d reads held by PF.DIST, %0d by the copy write, %0d scan wraps",
-        stat_reads, stat_second_lines, stat_held_by_dist, stat_write_blocked, stat_scan_wraps);
+        "model: prefetch over the run: %0d copy reads, %0d second lines offered, %0d lines filtered against the output register, %0d reads held by PF.DIST, %0d by the copy write, %0d scan wraps",
+        stat_reads, stat_second_lines, stat_out_hits, stat_held_by_dist, stat_write_blocked,
+        stat_scan_wraps);
     $display(
         "model: prefetch withdrawals by fetch %0d, squash %0d, walk removal %0d, context flush %0d, PF_EN %0d, %0d resyncs after a mismatch",
         stat_causes[WdFetch], stat_causes[WdSquash], stat_causes[WdRemoval], stat_causes[WdFlush],
