@@ -40,8 +40,13 @@ module tb_top;
       .fetch_ready_o(fetch_ready)
   );
 
-  // Take every prefetch, because this I-cache model holds every line
-  assign pf_ready = 1'b1;
+  // Take every prefetch, because this I-cache model holds every line, unless +pf_refuse asks
+  // for refusals
+  int unsigned pf_refuse_left;
+  int unsigned pf_refuse_percent;
+  int unsigned pf_refuse_run;
+  logic [31:0] pf_refuse_state;
+  assign pf_ready = pf_refuse_left == 0;
 
   mbp_tb_decoder u_decoder (.predecode_o(predecode));
 
@@ -983,6 +988,9 @@ module tb_top;
                  ));
     end
     $display("counters: EVENT[25..28] read back with PF_EN clear:%s", counts);
+    if (pf_refuse_percent != 0 && (dut.u_model_check.model.pf.counted[2] == 0 ||
+                                   dut.u_model_check.model.pf.counted[3] == 0))
+      tb_error("prefetch refusals left no request waiting or none withdrawn");
   endtask
 
   // Close the reference model, which compares every prediction and table write
@@ -1392,12 +1400,16 @@ module tb_top;
   task automatic test_random();
     int records;
     int resets;
+    int latency;
     if (!$value$plusargs("records=%d", records)) records = 15000;
     if (!$value$plusargs("resets=%d", resets)) resets = 2;
     if (!$value$plusargs("indirect_percent=%d", indirect_percent)) indirect_percent = 4;
     build_random(48, records + 10000);
     u_icache.stall_percent = 30;
     u_icache.latency = 1 + $urandom_range(2);
+
+    // A long I-cache latency fills the FTQ behind the fetch-target port
+    if ($value$plusargs("icache_latency=%d", latency)) u_icache.latency = latency;
     u_backend.resolve_min = 1;
     u_backend.resolve_max = 24;
     u_backend.trap_per_mille = 4;
@@ -2521,6 +2533,34 @@ module tb_top;
       $display("FAIL: %s: %s (%0d errors)", test_name, first_error, error_count);
       $fatal(1, "test failed");
     end
+  end
+
+  // Refuse prefetches in runs of 1 to +pf_refuse_run cycles, starting in +pf_refuse percent of
+  // the cycles. The draws come from a generator of their own, so that the other models see the
+  // same random sequence with and without refusals.
+  initial begin
+    if (!$value$plusargs("pf_refuse=%d", pf_refuse_percent)) pf_refuse_percent = 0;
+    if (!$value$plusargs("pf_refuse_run=%d", pf_refuse_run) || pf_refuse_run == 0)
+      pf_refuse_run = 1;
+    pf_refuse_state = 32'h2545_f491;
+    pf_refuse_left  = 0;
+    if (pf_refuse_percent != 0)
+      $display(
+          "tb: prefetches refused from %0d%% of the cycles, in runs of up to %0d",
+          pf_refuse_percent,
+          pf_refuse_run
+      );
+  end
+
+  always @(posedge clk_i) begin
+    logic [31:0] next;
+    next = pf_refuse_state;
+    next ^= next << 13;
+    next ^= next >> 17;
+    next ^= next << 5;
+    pf_refuse_state <= next;
+    if (pf_refuse_left != 0) pf_refuse_left <= pf_refuse_left - 1;
+    else if (next % 100 < pf_refuse_percent) pf_refuse_left <= 1 + (next >> 8) % pf_refuse_run;
   end
 
 endmodule

@@ -858,3 +858,30 @@ top_meet_vpc_write_FILES := dv/tb/tb.f
 top_meet_vpc_write_SEED := 1
 top_meet_vpc_write_ARGS := +test=meet_vpc_write
 
+
+# The prefetch port refused by the I-cache, in short runs and in long ones, and a long I-cache
+# latency that fills the FTQ behind the fetch-target port, with the model following every request
+
+TESTS += top_pf_refuse_threaded_interp
+top_pf_refuse_threaded_interp_TOP := tb_top
+top_pf_refuse_threaded_interp_FILES := dv/tb/tb.f
+top_pf_refuse_threaded_interp_SEED := 1
+top_pf_refuse_threaded_interp_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +drop_target +pf_refuse=20 +pf_refuse_run=8
+
+TESTS += top_pf_refuse_random
+top_pf_refuse_random_TOP := tb_top
+top_pf_refuse_random_FILES := dv/tb/tb.f
+top_pf_refuse_random_SEED := 1
+top_pf_refuse_random_ARGS := +test=random +pf_refuse=20 +pf_refuse_run=16
+
+TESTS += top_pf_fetch_stall
+top_pf_fetch_stall_TOP := tb_top
+top_pf_fetch_stall_FILES := dv/tb/tb.f
+top_pf_fetch_stall_SEED := 2
+top_pf_fetch_stall_ARGS := +test=random +icache_latency=40 +pf_refuse=2 +pf_refuse_run=300
+
+TESTS += top_pf_fetch_stall_vpc
+top_pf_fetch_stall_vpc_TOP := tb_top
+top_pf_fetch_stall_vpc_FILES := dv/tb/tb.f
+top_pf_fetch_stall_vpc_SEED := 3
+top_pf_fetch_stall_vpc_ARGS := +test=random +indirect_percent=25 +icache_latency=40 +pf_refuse=2 +pf_refuse_run=300
