@@ -465,6 +465,12 @@ the counts, the copy reads, the second lines offered, the reads that
 ``PF.DIST`` or a copy write held back, the scan wraps, and the withdrawals by
 cause.
 
+None of the top-level tests withdraws a request by a walk removal or by a
+context flush (the summary lines of ``top_pf_fetch_stall_vpc`` and
+``top_pf_refuse_random`` show none). The model follows those two cases at the
+top level only where they happen to occur, and ``model_pf_selftest`` covers
+them directly.
+
 Checks
 ~~~~~~
 
@@ -781,6 +787,10 @@ with ``PASS`` when the model reports no error and the last trips of the loop
 needed no repair other than the exit. Run it with ``make test
 SELECT=model_selftest``.
 
+The self-test drives ``pf_ready_i`` low in three cycles of every seven and
+holds fetch for 300 cycles after reset, so that the FTQ fills and the prefetch
+unit offers, filters and withdraws requests.
+
 ``tb_model_pf`` drives the prefetch part of the model alone, without the
 RTL, and gives it in every cycle the port and the event bits that the guides
 lead to. Its sequences are an empty FTQ, one line, a straddling block in each
@@ -827,6 +837,13 @@ three bus-functional models:
        share of streams that break the second port rule (their beats spread
        out, younger instructions retiring before the last one), and traps
        that may come while a stream is still being sent.
+
+The I-cache model takes every prefetch request, because it holds every line.
+With ``+pf_refuse=N`` the testbench refuses the prefetch port in runs of 1 to
+``+pf_refuse_run`` cycles that start in *N* percent of the cycles, drawn from
+a generator of its own so that the rest of the test is unchanged. Such a test
+fails when no request waited or none was withdrawn since the last reset.
+``+icache_latency`` sets the I-cache latency of the random program.
 
 A monitor checks the history after every repair and redirect against the
 footprints of the committed path, the restart latency, the
@@ -931,6 +948,14 @@ the two storm tests run on seeds 1 to 3 (``top_storm_1`` to
    * - ``top_random_1`` to ``top_random_3``
      - Random programs with backpressure, redirects, flushes, context changes
        and resets under traffic
+   * - ``top_pf_refuse_threaded_interp``, ``top_pf_refuse_random``
+     - The threaded-code trace and the random program with the prefetch port
+       refused from 20% of the cycles, in runs of up to 8 and 16 cycles
+   * - ``top_pf_fetch_stall``, ``top_pf_fetch_stall_vpc``
+     - The random program with a 40-cycle I-cache latency, so that the FTQ
+       fills behind the fetch-target port, and the prefetch port refused in
+       rare runs of up to 300 cycles. The second test makes a quarter of the
+       exits indirect.
    * - ``top_meet_commit_repair``
      - A mispredicted branch that ends its block as fetched resolves in the
        cycle it retires, so the resolve meets the commit of its own block.
