@@ -341,8 +341,10 @@ given.
    * - ``CTRL.PF_EN`` reads 0 (the cycle after the access phase that clears it)
      - *c* + 1
 
-A withdrawn request is not offered again, and ``pf_valid_o`` is low for at
-least one cycle after a withdrawal. An entry that is removed and then written
+The scan never returns to an entry it has passed, so a withdrawn request is
+not offered again, except after ``CTRL.PF_EN`` is cleared and set again, which
+restarts the scan at the fetch pointer. ``pf_valid_o`` is low for at least one
+cycle after a withdrawal. An entry that is removed and then written
 again by a younger block is scanned as a new entry. A walk that a context
 flush drops removes its entry in the clear cycle, so the clear withdraws the
 request.
