@@ -14,6 +14,7 @@ module tb_top;
   localparam logic [ApbAddrWidth-1:0] RegTrain = 12'h00c;
   localparam logic [ApbAddrWidth-1:0] RegStatus = 12'h010;
   localparam logic [ApbAddrWidth-1:0] RegEvent = 12'h100;
+  localparam logic [31:0] PfEnable = 32'h0000_0040;
   localparam logic [31:0] CtrlNoVpc = 32'h0000_001b;
   localparam logic [31:0] CtrlNoUbtb = 32'h0000_001e;
 
@@ -33,6 +34,8 @@ module tb_top;
 
   initial apb_req = '0;
 
+  logic pf_hold;
+
   mbp_tb_icache u_icache (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -41,8 +44,16 @@ module tb_top;
       .fetch_ready_o(fetch_ready),
       .pf_valid_i   (pf_valid),
       .pf_i         (pf),
+      .pf_hold_i    (pf_hold),
       .pf_ready_o   (pf_ready)
   );
+
+  // Refuse prefetches in runs as +pf_refuse asks, beside the I-cache model's own refusals
+  int unsigned pf_refuse_left;
+  int unsigned pf_refuse_percent;
+  int unsigned pf_refuse_run;
+  logic [31:0] pf_refuse_state;
+  assign pf_hold = pf_refuse_left != 0;
 
   mbp_tb_decoder u_decoder (.predecode_o(predecode));
 
@@ -948,6 +959,7 @@ module tb_top;
   // block has committed, within a limit.
   task automatic drain();
     int extra;
+    logic [31:0] ctrl;
     u_backend.retire_enable = 1'b0;
     frozen = 1'b1;
     repeat (DrainCycles) @(posedge clk_i);
@@ -960,7 +972,39 @@ module tb_top;
       $display("drain: %0d cycles past %0d until every block committed", extra, DrainCycles);
     repeat (DrainCycles) @(posedge clk_i);
     u_monitor.final_checks();
+
+    // Clear PF_EN while the counters are read, because a request that waits counts pf_waiting
+    // in every cycle
+    apb_read(RegCtrl, ctrl);
+    apb_write(RegCtrl, ctrl & ~PfEnable);
+    repeat (8) @(posedge clk_i);
     check_counters();
+    check_pf_counters();
+    apb_write(RegCtrl, ctrl);
+  endtask
+
+  // Compare the prefetch counters with the model's occurrences since reset
+  task automatic check_pf_counters();
+    string names[4] = '{"pf_taken", "pf_filtered", "pf_withdrawn", "pf_waiting"};
+    logic [31:0] value;
+    string counts;
+    counts = "";
+    foreach (names[i]) begin
+      apb_read(RegEvent + 12'(4 * (25 + i)), value);
+      counts = {counts, $sformatf(" %s %0d", names[i], value)};
+      if (value != 32'(dut.u_model_check.model.pf.counted[i]))
+        tb_error($sformatf(
+                 "EVENT[%0d] (%s) reads %0d, the model counted %0d",
+                 25 + i,
+                 names[i],
+                 value,
+                 dut.u_model_check.model.pf.counted[i]
+                 ));
+    end
+    $display("counters: EVENT[25..28] read back with PF_EN clear:%s", counts);
+    if (pf_refuse_percent != 0 && (dut.u_model_check.model.pf.counted[2] == 0 ||
+                                   dut.u_model_check.model.pf.counted[3] == 0))
+      tb_error("prefetch refusals left no request waiting or none withdrawn");
   endtask
 
   // Close the reference model, which compares every prediction and table write
@@ -1370,12 +1414,16 @@ module tb_top;
   task automatic test_random();
     int records;
     int resets;
+    int latency;
     if (!$value$plusargs("records=%d", records)) records = 15000;
     if (!$value$plusargs("resets=%d", resets)) resets = 2;
     if (!$value$plusargs("indirect_percent=%d", indirect_percent)) indirect_percent = 4;
     build_random(48, records + 10000);
     u_icache.stall_percent = 30;
     u_icache.latency = 1 + $urandom_range(2);
+
+    // A long I-cache latency fills the FTQ behind the fetch-target port
+    if ($value$plusargs("icache_latency=%d", latency)) u_icache.latency = latency;
     u_backend.resolve_min = 1;
     u_backend.resolve_max = 24;
     u_backend.trap_per_mille = 4;
@@ -2510,6 +2558,34 @@ module tb_top;
       $display("FAIL: %s: %s (%0d errors)", test_name, first_error, error_count);
       $fatal(1, "test failed");
     end
+  end
+
+  // Refuse prefetches in runs of 1 to +pf_refuse_run cycles, starting in +pf_refuse percent of
+  // the cycles. The draws come from a generator of their own, so that the other models see the
+  // same random sequence with and without refusals.
+  initial begin
+    if (!$value$plusargs("pf_refuse=%d", pf_refuse_percent)) pf_refuse_percent = 0;
+    if (!$value$plusargs("pf_refuse_run=%d", pf_refuse_run) || pf_refuse_run == 0)
+      pf_refuse_run = 1;
+    pf_refuse_state = 32'h2545_f491;
+    pf_refuse_left  = 0;
+    if (pf_refuse_percent != 0)
+      $display(
+          "tb: prefetches refused from %0d%% of the cycles, in runs of up to %0d",
+          pf_refuse_percent,
+          pf_refuse_run
+      );
+  end
+
+  always @(posedge clk_i) begin
+    logic [31:0] next;
+    next = pf_refuse_state;
+    next ^= next << 13;
+    next ^= next >> 17;
+    next ^= next << 5;
+    pf_refuse_state <= next;
+    if (pf_refuse_left != 0) pf_refuse_left <= pf_refuse_left - 1;
+    else if (next % 100 < pf_refuse_percent) pf_refuse_left <= 1 + (next >> 8) % pf_refuse_run;
   end
 
 endmodule
