@@ -1,8 +1,7 @@
 Program traces
 ==============
 
-The testbench replays the retired path of five small bare-metal RV64GC
-programs. Each program is compiled with the RISC-V cross compiler, run on Spike
+The testbench replays the retired path of six bare-metal RV64GC programs. Each program is compiled with the RISC-V cross compiler, run on Spike
 with commit logging, and converted into a trace of retired instructions and an
 image of its memory. The back-end model follows the trace on the true path, and
 the I-cache model and the wrong-path walker read instructions from the image.
@@ -33,12 +32,27 @@ The sources are in ``dv/tests/cases/programs``.
    * - ``binary_search``
      - Lower-bound search of 600 keys in 1,024 sorted random values, about half
        of which are absent.
+   * - ``large_interp``
+     - Bytecode interpreter with 256 large handlers, whose code is about five
+       times the 32 KiB I-cache. One indirect call dispatches every bytecode.
 
 Both interpreters run one bytecode program, held in ``vm.h``. It counts the
 primes below 100 by trial division in a bytecode subroutine, sums the Collatz
 steps of the starts below 20, and accumulates a floating-point blend of the
 intermediate results in an f register. The remainder bytecode calls a native
 function, which places calls and returns inside the dispatch loop.
+
+The handlers of ``large_interp`` are stamped out by macros in its source.
+Each is a straight-line function of 44 arithmetic steps on two 64-bit values,
+with its own constants, shifts and step order, so the compiler cannot merge
+any two of them. They take 600 to 634 bytes each and 157,296 bytes together,
+and the program has 160,160 bytes of text (``riscv64-unknown-elf-size``). The
+bytecode program holds every handler once, in an order shuffled by the
+fixed-seed generator, and runs twice. Each handler is therefore fetched twice,
+and every line of its code is evicted from a 32 KiB cache before its next
+visit. The program keeps the value before every bytecode and recomputes 16
+bytecodes, picked at random, with a loop that steps the constants and shifts
+of the handler at run time.
 
 The data-dependent if/else hammocks that merge-point prediction targets are the
 compare-and-halve step of ``binary_search``, and the pivot choice and the final
@@ -179,7 +193,9 @@ These counts were measured by ``make traces``. A call is a ``jal`` or ``jalr``
 that writes x1 or x5. A return is a ``jalr`` that reads x1 or x5 and is not a
 call with the same source and destination. An indirect jump is any other
 ``jalr``. The ``jal`` column includes direct calls, and the ``jalr`` column
-includes returns and indirect jumps.
+includes returns and indirect jumps. The dispatch of ``large_interp`` is an
+indirect call, which writes x1 and is counted as a call (512 of its 1,329
+calls).
 
 .. list-table::
    :header-rows: 1
@@ -237,6 +253,15 @@ includes returns and indirect jumps.
      - 2,226
      - 2,226
      - 2,226
+     - 0
+   * - ``large_interp``
+     - 142,767
+     - 4,822
+     - 2,257
+     - 2,132
+     - 1,841
+     - 1,329
+     - 1,329
      - 0
 
 The programs run in machine mode with one address space. The traces contain

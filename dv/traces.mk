@@ -1,6 +1,6 @@
 # Program traces
 
-TRACE_PROGRAMS := switch_interp threaded_interp sort hash_probe binary_search
+TRACE_PROGRAMS := switch_interp threaded_interp sort hash_probe binary_search large_interp
 TRACE_SOURCE := dv/tests/cases/programs
 BUILD ?= build
 TRACE_DIR := $(BUILD)/traces
