@@ -207,6 +207,13 @@ top_trace_binary_search_FILES := dv/tb/tb.f
 top_trace_binary_search_SEED := 1
 top_trace_binary_search_ARGS := +test=trace +trace=$(BUILD)/traces/binary_search.trace +image=$(BUILD)/traces/binary_search.hex
 
+# A code footprint about five times the I-cache
+TESTS += top_trace_large_interp
+top_trace_large_interp_TOP := tb_top
+top_trace_large_interp_FILES := dv/tb/tb.f
+top_trace_large_interp_SEED := 1
+top_trace_large_interp_ARGS := +test=trace +trace=$(BUILD)/traces/large_interp.trace +image=$(BUILD)/traces/large_interp.hex
+
 # VPC indirect unit. The _off runs turn VPC off for the comparison figures.
 
 TESTS += top_vpc_latency
