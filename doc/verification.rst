@@ -956,8 +956,12 @@ the two storm tests run on seeds 1 to 3 (``top_storm_1`` to
        thread, and ``print_from`` and ``print_to`` print the models'
        traffic in a window of cycles.
    * - ``top_trace_*``
-     - The five RISC-V programs, with the training drop rate (below 1% needed
+     - The six RISC-V programs, with the training drop rate (below 1% needed
        on the threaded-code interpreter, DR-13)
+   * - ``top_trace_large_interp``
+     - The interpreter whose 256 handlers take five times the I-cache
+       (142,767 instructions). Every line hits, as in the other trace tests.
+       It takes about 40 s under the simulator, build included.
    * - ``top_vpc_latency``
      - Eight handlers behind one dispatch branch in a fixed cycle, first with
        the micro-BTB on and then off. The test prints the worst decision
