@@ -214,6 +214,7 @@ module tb_top;
   `include "mbp_tb_ubtb_cases.svh"
   `include "mbp_tb_storm.svh"
   `include "mbp_tb_pf_cases.svh"
+  `include "mbp_tb_pf_gain.svh"
 
   // ---------------------------------------------------------------------------
   // One cycle of the models
@@ -2441,6 +2442,7 @@ module tb_top;
       "patch": test_patch();
       "random": test_random();
       "trace": test_trace();
+      "pf_gain": test_pf_gain();
       "vpc_latency": test_vpc_latency();
       "vpc_dr05": test_vpc_dr05();
       "vpc_dr06": test_vpc_dr06();

@@ -214,6 +214,26 @@ top_trace_large_interp_FILES := dv/tb/tb.f
 top_trace_large_interp_SEED := 1
 top_trace_large_interp_ARGS := +test=trace +trace=$(BUILD)/traces/large_interp.trace +image=$(BUILD)/traces/large_interp.hex
 
+# The same with the I-cache tag model, prefetch off and on
+TESTS += top_trace_large_interp_pf_off
+top_trace_large_interp_pf_off_TOP := tb_top
+top_trace_large_interp_pf_off_FILES := dv/tb/tb.f
+top_trace_large_interp_pf_off_SEED := 1
+top_trace_large_interp_pf_off_ARGS := +test=trace +trace=$(BUILD)/traces/large_interp.trace +image=$(BUILD)/traces/large_interp.hex +ic_tags +pf_off
+
+TESTS += top_trace_large_interp_pf_on
+top_trace_large_interp_pf_on_TOP := tb_top
+top_trace_large_interp_pf_on_FILES := dv/tb/tb.f
+top_trace_large_interp_pf_on_SEED := 1
+top_trace_large_interp_pf_on_ARGS := +test=trace +trace=$(BUILD)/traces/large_interp.trace +image=$(BUILD)/traces/large_interp.hex +ic_tags
+
+# Prefetch off, then a reset and prefetch on, over the same records in one run
+TESTS += top_pf_gain_large_interp
+top_pf_gain_large_interp_TOP := tb_top
+top_pf_gain_large_interp_FILES := dv/tb/tb.f
+top_pf_gain_large_interp_SEED := 1
+top_pf_gain_large_interp_ARGS := +test=pf_gain +trace=$(BUILD)/traces/large_interp.trace +image=$(BUILD)/traces/large_interp.hex +ic_tags +records=60000
+
 # VPC indirect unit. The _off runs turn VPC off for the comparison figures.
 
 TESTS += top_vpc_latency
