@@ -10,12 +10,10 @@ typedef struct {
 // Empty the I-cache model, whose tags and fills outlive a reset of the unit. Both runs must
 // start with a cold cache, or the second one would find the lines that the first left behind.
 function automatic void pf_gain_empty_icache();
-  for (int s = 0; s < u_icache.Sets; s++) begin
-    for (int w = 0; w < u_icache.Ways; w++) begin
-      u_icache.tag_valid[s][w] = 1'b0;
-      u_icache.tag_prefetched[s][w] = 1'b0;
-      u_icache.tag_used[s][w] = 0;
-    end
+  foreach (u_icache.tag_valid[s, w]) begin
+    u_icache.tag_valid[s][w] = 1'b0;
+    u_icache.tag_prefetched[s][w] = 1'b0;
+    u_icache.tag_used[s][w] = 0;
   end
   u_icache.misses.delete();
 endfunction
