@@ -961,7 +961,28 @@ the two storm tests run on seeds 1 to 3 (``top_storm_1`` to
    * - ``top_trace_large_interp``
      - The interpreter whose 256 handlers take five times the I-cache
        (142,767 instructions). Every line hits, as in the other trace tests.
-       It takes about 40 s under the simulator, build included.
+       It takes about 100 s under the simulator, build included, with a
+       second test running beside it.
+   * - ``top_trace_large_interp_pf_off``, ``top_trace_large_interp_pf_on``
+     - The same trace with the I-cache tag model (``+ic_tags``), with
+       ``CTRL.PF_EN`` cleared before traffic and with prefetch on. Both print
+       the ``icache:`` figures and fail only on a testbench error, a port
+       rule or a model mismatch. Each takes about 140 s under the simulator
+       with a second test beside it.
+   * - ``top_pf_gain_large_interp``
+     - The first 60,000 records of the large interpreter with the tag model,
+       run twice in one simulation. The first run has ``CTRL.PF_EN`` clear.
+       The testbench then empties the I-cache model, whose tags outlive a
+       reset, resets the unit and every model, rewinds the back end to the
+       first record and runs the same records with prefetch on. The test
+       prints the ``icache:`` figures of each run and the demand-miss stall
+       cycles of both with the saving in percent. It fails unless prefetch
+       started at least one fill in the second run and its stall cycles are
+       below those of the first. Note that no margin is required. With
+       ``+pf_ready_percent=0`` added, so that the model refuses every
+       prefetch, the test fails on the fill check, and its two runs differ
+       by 17 of 40,573 stall cycles. A gain of that size is noise. It takes
+       about 125 s under the simulator with a second test beside it.
    * - ``top_vpc_latency``
      - Eight handlers behind one dispatch branch in a fixed cycle, first with
        the micro-BTB on and then off. The test prints the worst decision
