@@ -1076,8 +1076,7 @@ two tests running at a time.
      - The same trace with the I-cache tag model (``+ic_tags``), with
        ``CTRL.PF_EN`` cleared before traffic and with prefetch on. Both print
        the ``icache:`` figures and fail only on a testbench error, a port
-       rule or a model mismatch. Each takes about 140 s under the simulator
-       with a second test beside it.
+       rule or a model mismatch. Each takes about 140 s.
    * - ``top_pf_gain_large_interp``
      - The first 60,000 records of the large interpreter with the tag model,
        run twice in one simulation. The first run has ``CTRL.PF_EN`` clear.
@@ -1090,8 +1089,8 @@ two tests running at a time.
        below those of the first. Note that no margin is required. With
        ``+pf_ready_percent=0`` added, so that the model refuses every
        prefetch, the test fails on the fill check, and its two runs differ
-       by 17 of 40,573 stall cycles. A gain of that size is noise. It takes
-       about 125 s under the simulator with a second test beside it.
+       by 17 of 40,573 stall cycles. A gain of that size is noise. The test
+       takes about 125 s.
    * - ``top_vpc_latency``
      - Eight handlers behind one dispatch branch in a fixed cycle, first with
        the micro-BTB on and then off. The test prints the worst decision
@@ -1269,7 +1268,7 @@ two tests running at a time.
        model keeps no FTQ event counts. The threaded-code run with VPC on
        also needs training drops below 1%.
    * - ``top_trace_*``
-     - The five RISC-V programs, with the training drop rate, merges found,
+     - The six RISC-V programs, with the training drop rate, merges found,
        hints sent, the share of hinted merge points that were right and the
        update-list drops
    * - ``top_mp_dr09_insert_race``
