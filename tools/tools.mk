@@ -27,8 +27,11 @@ elab_chip = gatesyn lint --top $(2) --rules chip --no-latches \
 # $(call test_build_sim,DIR,FILE_LIST,TOP,RANDOM_START_MODULE)
 test_build_sim = poppy sim --lint-only -f $(2) --top $(3)
 
+# A run keeps Poppy to one build thread. Its default background build threads
+# took about half again the CPU time of a test and shortened no run on a
+# loaded machine, where every core already runs a test.
 # $(call test_run_sim,DIR,FILE_LIST,TOP,SEED,PLUSARGS,RANDOM_START_MODULE)
-test_run_sim = poppy sim -f $(2) --top $(3) --seed $(4) \
+test_run_sim = poppy sim --build-threads 1 -f $(2) --top $(3) --seed $(4) \
   $(if $(6),--two-state=random:$(4) --two-state-module $(6)) $(5)
 
 # Gate-level tests under the simulator, with the cells' timing checks and
@@ -56,11 +59,14 @@ test_run_verilator = $(1)/obj/$(3) +verilator+seed+$(4) \
 test_tidy_verilator = find $(1)/obj -type f ! -name '$(2)' -delete
 
 # Line, branch and cover-point coverage under Verilator
-# The C++ is compiled without optimization, because the instrumented top level
-# compiles several times faster that way and its tests are short.
+# The per-cycle C++ is compiled with -O1 and the code that runs once with -O0.
+# verilator_large.mk compiles the one huge generated file of the top-level
+# testbench with -O0 too, and needs each generated file compiled on its own
+# (--output-groups 0) to tell it apart.
 # $(call test_build_coverage,DIR,FILE_LIST,TOP,RANDOM_START_MODULE)
 test_build_coverage = $(call test_build_verilator,$(1),$(2),$(3),$(4)) \
-  --coverage-line --coverage-user -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0'
+  --coverage-line --coverage-user --output-groups 0 \
+  -MAKEFLAGS '-f $(ROOT)/tools/verilator_large.mk OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1'
 
 # $(call test_tidy_coverage,DIR,TOP)
 test_tidy_coverage = $(call test_tidy_verilator,$(1),$(2))
