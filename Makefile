@@ -45,6 +45,10 @@ TEST_NEEDS_TRACES ?= 0
 TEST_PREREQUISITES := $(if $(filter 1,$(TEST_NEEDS_TRACES)),traces)
 SELECT ?= $(TESTS)
 RUN_TESTS := $(SELECT)
+# Start the long tests first, longest first, so that none of them is left to run alone
+unique = $(if $(1),$(firstword $(1)) $(call unique,$(filter-out $(firstword $(1)),$(1))))
+RUN_ORDER := $(call unique,$(foreach pattern,$(LONG_TESTS),$(filter $(pattern),$(RUN_TESTS))) \
+  $(filter-out $(LONG_TESTS),$(RUN_TESTS)))
 KNOWN_FAIL_SELECTED := $(filter $(KNOWN_FAIL),$(RUN_TESTS))
 
 .PHONY: all versions lint elab test test-verilator coverage coverage-report mutants formal clean FORCE
@@ -216,7 +220,7 @@ $(COVERAGE_OUT)/test/%/status: FORCE | $(TEST_PREREQUISITES)
 # one testbench share one build, named after its file list and top module and
 # kept apart when the tests start from random register values.
 shared_build_name = $(subst /,-,$(basename $($(1)_FILES)))-$($(1)_TOP)$(if $($(1)_RANDOM_START),-random)
-BUILT_TESTS := $(foreach test,$(RUN_TESTS),$(if $(and $($(test)_TOP),$($(test)_FILES)),$(test)))
+BUILT_TESTS := $(foreach test,$(RUN_ORDER),$(if $(and $($(test)_TOP),$($(test)_FILES)),$(test)))
 $(foreach test,$(BUILT_TESTS),$(eval BUILD_EXAMPLE.$(call shared_build_name,$(test)) ?= $(test)))
 
 $(VERILATOR_BUILD_OUT)/%/code: KIND := verilator
@@ -251,13 +255,13 @@ $(foreach test,$(BUILT_TESTS), \
   $(eval $(COVERAGE_OUT)/test/$(test)/status: SHARED_BUILD := $(COVERAGE_OUT)/build/$(call shared_build_name,$(test))) \
   $(eval $(COVERAGE_OUT)/test/$(test)/status: $(COVERAGE_OUT)/build/$(call shared_build_name,$(test))/code))
 
-# Start the builds first, which in name order puts the top level first
-SHARED_BUILDS := $(sort $(foreach test,$(BUILT_TESTS),$(call shared_build_name,$(test))))
+# Start the builds first, in the order of their first tests
+SHARED_BUILDS := $(call unique,$(foreach test,$(BUILT_TESTS),$(call shared_build_name,$(test))))
 
-test: $(RUN_TESTS:%=$(TEST_OUT)/%/status)
+test: $(RUN_ORDER:%=$(TEST_OUT)/%/status)
 	$(call summarize_tests,$(TEST_OUT))
 
-test-verilator: $(SHARED_BUILDS:%=$(VERILATOR_BUILD_OUT)/%/code) $(RUN_TESTS:%=$(VERILATOR_TEST_OUT)/%/status)
+test-verilator: $(SHARED_BUILDS:%=$(VERILATOR_BUILD_OUT)/%/code) $(RUN_ORDER:%=$(VERILATOR_TEST_OUT)/%/status)
 	$(call summarize_tests,$(VERILATOR_TEST_OUT))
 
 # Coverage
@@ -274,7 +278,7 @@ COVERAGE_POINTS := rtl/*.sv dv/tb/mbp_tb_cover.sv
 
 # The Verilator build's own known failures count as known failures in its run
 coverage coverage-report: KNOWN_FAIL += $(VERILATOR_KNOWN_FAIL)
-coverage: $(SHARED_BUILDS:%=$(COVERAGE_OUT)/build/%/code) $(RUN_TESTS:%=$(COVERAGE_OUT)/test/%/status)
+coverage: $(SHARED_BUILDS:%=$(COVERAGE_OUT)/build/%/code) $(RUN_ORDER:%=$(COVERAGE_OUT)/test/%/status)
 	$(call summarize_tests,$(COVERAGE_OUT)/test) || true
 	@$(MAKE) --no-print-directory coverage-report
 
