@@ -324,8 +324,12 @@ coverage-report: FORCE
 	echo "coverage: PASS, annotated sources in $(COVERAGE_OUT)/annotated"
 
 # Mutation testing
+# Run a subset with make mutants MUTANT_SELECT="m001 m002". The script takes its
+# test slots from make's job server, so it is marked recursive.
+MUTANT_SELECT ?=
 mutants:
-	@python3 $(ROOT)/dv/mutants/mutate.py --table dv/mutants/mutants.tsv run --build $(BUILD)/mutants
+	+@python3 $(ROOT)/dv/mutants/mutate.py --table dv/mutants/mutants.tsv run --build $(BUILD)/mutants \
+	  $(MUTANT_SELECT)
 
 # Formal proofs
 # Each proof writes its result (proved, failed, undecided, timeout, error)

@@ -10,6 +10,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import threading
 from pathlib import Path
 
 HEADER = [
@@ -265,12 +266,50 @@ def make_copy(root, work, row):
     return "applied"
 
 
+class JobSlots:
+    """Job slots of the make that called this script, when it runs a job server."""
+
+    OWN = object()
+
+    def __init__(self):
+        self.own = threading.Lock()
+        self.server = None
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if match:
+            try:
+                self.server = os.open(match.group(1), os.O_RDWR)
+            except OSError:
+                print(f"run: job server {match.group(1)} not opened, running --jobs tests at once",
+                      flush=True)
+
+    def acquire(self):
+        if self.server is None:
+            return None
+        # The calling make already counts this script as one job
+        if self.own.acquire(blocking=False):
+            return self.OWN
+        return os.read(self.server, 1)
+
+    def release(self, token):
+        if token is self.OWN:
+            self.own.release()
+        elif token is not None:
+            os.write(self.server, token)
+
+
+SLOTS = None
+
+
 def run_test(work, test, timeout):
     command = ["make", "--no-print-directory", "-f", str(MAKEFILE), "-C", str(work),
-               "test", f"SELECT={test}", "KNOWN_FAIL=", f"TEST_TIMEOUT={timeout}",
+               "test", "BUILD=build", f"SELECT={test}", "KNOWN_FAIL=", f"TEST_TIMEOUT={timeout}",
                "TEST_NEEDS_TRACES=0"]
-    with (work / "make.log").open("w") as log:
-        subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
+    token = SLOTS.acquire()
+    try:
+        with (work / "make.log").open("w") as log:
+            subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
+    finally:
+        SLOTS.release(token)
     status = work / "build" / "test" / test / "status"
     return status.read_text().strip() if status.exists() else "no-status"
 
@@ -287,13 +326,16 @@ def run(args):
         print("run: the mutant table has no rows to run", file=sys.stderr)
         return 1
 
+    global SLOTS
+    SLOTS = JobSlots()
+
     # Check that each named test passes without a mutant
-    baseline = {}
-    for test in sorted({row["test"] for row in rows}):
+    def check(test):
         print(f"run: baseline {test}", flush=True)
         make_copy(root, build / "baseline" / test, None)
-        baseline[test] = run_test(build / "baseline" / test, test, args.timeout)
-        print(f"run: baseline {test} {baseline[test]}", flush=True)
+        result = run_test(build / "baseline" / test, test, args.timeout)
+        print(f"run: baseline {test} {result}", flush=True)
+        return result
 
     # Survivors proved equal to the original by make mutants-equiv
     proved_equal = set()
@@ -301,10 +343,10 @@ def run(args):
         proved_equal = {line.split("\t")[0] for line in EQUIVALENT.read_text().splitlines()
                         if line and not line.startswith(("#", "id\t"))}
 
-    # Apply each row to its own copy and run its test
+    # Apply each row to its own copy and run its test once its baseline passed
     def judge(row):
         work = build / row["id"]
-        if baseline[row["test"]] != "pass":
+        if baseline[row["test"]].result() != "pass":
             verdict = "baseline-fail"
         elif make_copy(root, work, row) != "applied":
             verdict = "line-gone"
@@ -317,8 +359,16 @@ def run(args):
         print(f"run: {row['id']} {row['file']}:{row['line']} {row['test']} {verdict}", flush=True)
         return verdict
 
+    # Start the top-level tests first, because they run longest. The baselines are
+    # queued ahead of every row, so a row that waits for its baseline never blocks it.
+    def order(test):
+        return (not test.startswith("top_"), test)
+
+    tests = sorted({row["test"] for row in rows}, key=order)
+    scheduled = sorted(rows, key=lambda row: order(row["test"]))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = dict(zip([row["id"] for row in rows], pool.map(judge, rows)))
+        baseline = {test: pool.submit(check, test) for test in tests}
+        verdicts = dict(zip([row["id"] for row in scheduled], pool.map(judge, scheduled)))
 
     report = build / "report.tsv"
     report.write_text("id\tfile\tline\ttest\tkind\tverdict\n" + "".join(
