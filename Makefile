@@ -37,7 +37,7 @@ VERILATOR_TEST_OUT := $(BUILD)/test-verilator
 VERILATOR_BUILD_OUT := $(BUILD)/verilator-build
 COVERAGE_OUT := $(BUILD)/coverage
 TEST_TIMEOUT ?= 600
-# The coverage build runs C++ compiled without optimization, several times slower
+# The coverage build's tests keep the limits they had when its C++ was not optimized
 COVERAGE_TEST_TIMEOUT ?= 1800
 BUILD_TIMEOUT ?= 3600
 BUILD_JOBS ?= 3
@@ -163,11 +163,13 @@ define run_test
 	  fi; \
 	fi; \
 	echo $$result > $@; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo $$seconds > $(@D)/seconds; \
 	label=$$result; \
 	if [ -n "$(filter $*,$(KNOWN_FAIL))" ]; then \
 	  if [ $$result = pass ]; then label=unexpected-pass; else label="known-fail ($$result)"; fi; \
 	fi; \
-	echo "test: $* $$label after $$(( $$(date +%s) - start )) s"; \
+	echo "test: $* $$label after $$seconds s"; \
 	if [ $$result != pass ] && [ -z "$(filter $*,$(KNOWN_FAIL))" ]; then \
 	  log=$(@D)/sim.log; [ -s $$log ] || log=$(@D)/build.log; \
 	  [ -s $$log ] && tail -n 20 $$log | sed 's/^/  $*: /' || true; \
@@ -585,6 +587,47 @@ pnr-%: synth-%
 
 # Equivalence of the routed netlists with the RTL
 include $(ROOT)/tools/equivalence.mk
+
+# Continuous integration
+# Every step runs beside the others as a make of its own under this make's job
+# server, so the steps share its job slots. Each line a step prints starts with
+# the step's name. A failed step does not stop the others.
+CI_OUT := $(BUILD)/ci
+CI_STEPS := coverage test mutants formal lint elab
+
+.PHONY: ci test-times
+
+$(CI_OUT)/%.result: FORCE
+	@mkdir -p $(CI_OUT)
+	@echo "ci: $* started"
+	+@start=$$(date +%s); code=0; \
+	$(MAKE) -k --no-print-directory $* 2>&1 | sed -u 's/^/[$*] /' || code=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$code -eq 0 ]; then result=passed; else result=FAILED; fi; \
+	echo "$$result $$seconds" > $@; \
+	echo "ci: $* $$result after $$seconds s"
+
+ci: $(CI_STEPS:%=$(CI_OUT)/%.result)
+	@echo "ci: wall time of each step, all started together"
+	@failed=""; \
+	for step in $(CI_STEPS); do \
+	  read -r result seconds < $(CI_OUT)/$$step.result; \
+	  printf 'ci: %-9s %-7s %6s s\n' $$step $$result $$seconds; \
+	  [ $$result = passed ] || failed="$$failed $$step"; \
+	done; \
+	$(MAKE) --no-print-directory test-times; \
+	if [ -n "$$failed" ]; then echo "ci: failed:$$failed"; exit 1; fi
+
+# Ten longest tests of each simulator, from the wall time that each test wrote
+test-times:
+	@for dir in $(TEST_OUT) $(COVERAGE_OUT)/test $(VERILATOR_TEST_OUT); do \
+	  [ -n "$$(ls $$dir/*/seconds 2>/dev/null)" ] || continue; \
+	  echo "times: ten longest tests in $$dir"; \
+	  for file in $$dir/*/seconds; do \
+	    name=$${file%/seconds}; \
+	    printf '%6s s  %s\n' "$$(cat $$file)" "$${name##*/}"; \
+	  done | sort -n -r | sed -n '1,10p' | sed 's/^/times: /'; \
+	done
 
 # Show a variable, as in make print-TEST_NEEDS_TRACES
 print-%: FORCE
