@@ -947,6 +947,15 @@ the two storm tests run on seeds 1 to 3 (``top_storm_1`` to
        reset, and ``HINT`` must then read its value. The test prints the
        combinations of *Storm combinations* and fails when one was not
        reached.
+       Each run keeps its 40,000 instructions, because the rarest
+       combinations need them. A redirect with a flush kind in walk cycle 3
+       came only once in ``top_storm_1`` under the simulator, and
+       ``top_storm_1`` with 10,000 instructions in the coverage build missed
+       it and a walk decision and a finalise write with the FTQ one from
+       full. On a machine loaded to about 30 runnable processes
+       ``top_storm_1`` took 91 s (176 s CPU) under the simulator and 294 s
+       (187 s CPU) in the coverage build, and ``top_storm_3`` took 133 s
+       under the simulator.
        Walks past ceil(*k*/2)+2 are printed and not checked, because a
        ``CTRL`` write can set ``VPC_EN`` between a block's lookup and its s2
        cycle, so that the walk reads slot 1 with its first pair. The model
@@ -1864,18 +1873,22 @@ sources with the count of every point.
 
 .. code-block:: sh
 
-   make -j8 coverage                  # the whole suite, as CI runs it
+   make -j8 coverage                  # the whole suite
    make -j3 BUILD_JOBS=1 coverage     # on a machine shared with other work
    make coverage-report               # the report again from the last data
 
 The tests of one testbench share one Verilator build, and ``BUILD_JOBS``
-sets the compile jobs of each build (3 by default). The coverage build is
-compiled without C++ optimization, because the instrumented top level then
-compiles several times faster. Its tests run slower for it, so each has
+sets the compile jobs of each build (3 by default). The coverage build
+compiles the C++ that runs every cycle with ``-O1`` and the code that runs
+once with ``-O0``. The one generated file of the top-level testbench that
+holds its initial block (26 MB) is compiled with ``-O0`` too, because an
+optimized build of it did not finish in 25 minutes. This build of
+``tb_top`` takes about half again the CPU time of an unoptimized one. The two
+tests that were compared ran five and seven times faster in it and printed
+the same logs (``tools/README.rst`` gives the figures). Each test has
 ``COVERAGE_TEST_TIMEOUT`` seconds (1,800 by default) instead of the 600 of
-``TEST_TIMEOUT``. With ``SELECT`` the
-figures cover only the selected tests, so quote figures from a run of the
-whole suite.
+``TEST_TIMEOUT``. With ``SELECT`` the figures cover only the selected tests,
+so quote figures from a run of the whole suite.
 
 What is counted
 ~~~~~~~~~~~~~~~
@@ -2411,3 +2424,125 @@ mutant table with the fastest of those tests.
        the same assertion fired, and the other three runs were stopped
        before a verdict.
      - ``m064``
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the system packages and the trace tools, builds the
+traces, prints the tool versions and then runs ``make -j N ci``, with N the
+machine's core count. The ``ci`` target starts six steps at once. Each step
+is a make of its own under the job server of the ``ci`` make, so all of them
+share its N job slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Target
+     - Job slots it takes
+   * - lint
+     - ``make lint``
+     - One for each Verilator or slang run
+   * - elab
+     - ``make elab``
+     - One
+   * - mutants
+     - ``make mutants``
+     - One for each mutant or baseline test that runs
+   * - formal
+     - ``make formal``
+     - One for each proof
+   * - coverage
+     - ``make coverage``
+     - One for each Verilator build or test
+   * - test
+     - ``make test``
+     - One for each test
+
+Every line that a step prints starts with the step's name in brackets, as in
+``[coverage] test: top_storm_1 pass after N s``. A failed step does not
+stop the others. When a step ends, ``ci`` prints its result and wall time
+(``ci: coverage passed after N s``). When all have ended, it prints the
+time of every step and the ten longest tests of each simulator (``make
+test-times``, from the ``seconds`` file that each test writes beside its
+status), and fails if any step failed. ``.ci/run`` then closes the log with
+the summary line of ``make test`` and exits with the result of ``ci``.
+
+Order of the work
+~~~~~~~~~~~~~~~~~
+
+Both test runs start the tests that ``LONG_TESTS`` in ``dv/tests.mk`` names,
+longest first, and then the others in the order of registration. The
+coverage run starts its Verilator builds in the order of their first tests,
+so the top-level testbench is built first. The mutant script takes a job
+slot from the same job server for each test beyond its own, and runs the
+baseline of each named test ahead of the rows, with the rows of top-level
+tests first. It needs the named-pipe job server of GNU make 4.4 or later,
+and under an older make it runs as many tests at once as the machine has
+cores. The order of ``LONG_TESTS`` follows the wall times of a ``make -j8
+test`` run on a loaded machine. Update it from the ten longest tests that CI
+prints.
+
+Note that the job slots count processes, not cores. A Verilator build takes
+one slot but compiles with ``BUILD_JOBS`` jobs, and a simulator run keeps
+about two cores busy, so the load can exceed N while builds run. Each of the
+24 coverage builds keeps only its binary once it is built (18 MB for the
+top-level testbench), so the object files of a build never stay on the disk.
+
+Every check that CI ran before the steps ran side by side is still run,
+and no test was shortened. The storm tests keep their length for the reason
+given in their row of the test plan.
+
+Times
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Machine
+     - Wall time
+   * - ``.ci/run`` from a fresh clone of Release 1.1, steps one after
+       another
+     - Eight otherwise idle cores
+     - 121 minutes: about 20 for the set-up, the mutants and the formal
+       proofs, 65 for ``make coverage`` (whose last minutes ran one test on
+       one core) and 35 for ``make test``
+   * - ``.ci/run`` rehearsal of Release 1.1, steps one after another
+     - Six cores
+     - 2 hours 15 minutes
+
+The side-by-side run has not yet been timed as a whole. Its parts were
+measured one at a time on a machine that other jobs loaded to between 9 and
+55 runnable processes, which raises the CPU time of every run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Result
+   * - ``make test`` on every tenth test of the run order (17 tests, one at a
+       time)
+     - 556 s, 793 s CPU, 47 s CPU a test
+   * - Build of a unit testbench (``tb_conf``) for coverage, one compile job
+     - 95 s, 74 s CPU
+   * - ``make formal``, from *Formal proofs*
+     - 264 s CPU in all, 48 s for the longest proof
+
+The build of ``tb_top`` for coverage took 532 s of CPU with one compile job
+(``tools/README.rst``). From these, ``make test`` needs about 130 CPU
+minutes (47 s for each of 164 tests). The coverage tests need about as much,
+because ``top_storm_1``, the one test timed in both, took about the same CPU
+time in each. The 24 coverage builds need about 50 (three of ``tb_top`` and
+21 smaller ones), and the mutants about 20, because 13 of their 70 runs are
+top-level tests. With the proofs and lint, the run needs about 340 CPU
+minutes, or 43 minutes on eight cores with every core busy, plus about 3
+minutes of set-up. The loaded figures run high. Scaled by five to seven for the
+unoptimized build, they predict 80 to 110 minutes for the coverage run of
+the fresh-clone run of Release 1.1, which took 65, so expect 35 to 45
+minutes on eight idle cores. The longest single chain is the build of
+``tb_top`` followed by a storm test in the coverage build. The build's
+largest file alone took 114 s of the one-job build, which gives about 4
+minutes with three compile jobs, and a storm test takes about 5 minutes in
+that build under load (see the test plan), so the run does not wait on one
+test at its end.

@@ -72,7 +72,8 @@ issues* with its best figure.
 
 `make lint elab test` is the test command. `.ci/run` installs what it needs,
 builds the traces, and runs lint, elaboration, the mutants, the formal proofs,
-coverage and the tests.
+coverage and the tests side by side with `make ci` (see *Continuous
+integration* in the verification guide).
 
 | Target | What it does |
 |---|---|
@@ -82,7 +83,8 @@ coverage and the tests.
 | `make test-verilator` | The same tests under Verilator |
 | `make coverage` | Every test under Verilator with line and branch coverage, and the report of the RTL's figures and cover points against the 90% target |
 | `make traces` | Builds the RISC-V programs and their Spike traces into `build/traces` |
-| `make mutants` | Runs the mutant table `dv/mutants/mutants.tsv` against its tests |
+| `make mutants` | Runs the mutant table `dv/mutants/mutants.tsv` against its tests. Run a subset with `make mutants MUTANT_SELECT="m001 m002"` |
+| `make ci` | Lint, elaboration, the mutants, the formal proofs, coverage and the tests side by side under one `make -j`, then the wall time of each and the ten longest tests of each simulator (`make test-times`) |
 | `make formal` | Every registered proof of `formal/proofs.mk`, ending with `formal: N proved, N failed`. Run a subset with `make formal FORMAL_SELECT="ras wpb"` |
 | `make synth`, `make synth-<unit>` | Synthesis at the slow corner, with slack, area and worst paths |
 | `make budgets` | Times every net between units in a synthesis of the top with the units kept in place and writes the port budgets `syn/budgets.tsv` |
