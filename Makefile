@@ -608,7 +608,7 @@ $(CI_OUT)/%.result: FORCE
 	echo "ci: $* $$result after $$seconds s"
 
 ci: $(CI_STEPS:%=$(CI_OUT)/%.result)
-	@echo "ci: wall time of each step, all started together"
+	@echo "ci: result and wall time of each step"
 	@failed=""; \
 	for step in $(CI_STEPS); do \
 	  read -r result seconds < $(CI_OUT)/$$step.result; \
