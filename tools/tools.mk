@@ -54,7 +54,7 @@ test_run_verilator = $(1)/obj/$(3) +verilator+seed+$(4) \
 
 # A finished Verilator build keeps only its binary: the object files and the
 # two precompiled headers of one testbench take up to 400 MB, and a full
-# coverage run holds nineteen builds.
+# coverage run holds 24 builds.
 # $(call test_tidy_verilator,DIR,TOP)
 test_tidy_verilator = find $(1)/obj -type f ! -name '$(2)' -delete
 
