@@ -2526,6 +2526,8 @@ measured one at a time on a machine that other jobs loaded to between 9 and
      - 556 s, 793 s CPU, 47 s CPU a test
    * - Build of a unit testbench (``tb_conf``) for coverage, one compile job
      - 95 s, 74 s CPU
+   * - ``make -j2 mutants``, every row of the table
+     - 476 s, 1,383 s CPU, 53 killed and 2 equivalent
    * - ``make formal``, from *Formal proofs*
      - 264 s CPU in all, 48 s for the longest proof
 
@@ -2534,13 +2536,12 @@ The build of ``tb_top`` for coverage took 532 s of CPU with one compile job
 minutes (47 s for each of 164 tests). The coverage tests need about as much,
 because ``top_storm_1``, the one test timed in both, took about the same CPU
 time in each. The 24 coverage builds need about 50 (three of ``tb_top`` and
-21 smaller ones), and the mutants about 20, because 13 of their 70 runs are
-top-level tests. With the proofs and lint, the run needs about 340 CPU
-minutes, or 43 minutes on eight cores with every core busy, plus about 3
-minutes of set-up. The loaded figures run high. Scaled by five to seven for the
-unoptimized build, they predict 80 to 110 minutes for the coverage run of
-the fresh-clone run of Release 1.1, which took 65, so expect 35 to 45
-minutes on eight idle cores. The longest single chain is the build of
+21 smaller ones), and the mutants about 23. With the proofs and lint, the
+run needs about 340 CPU minutes, or 43 minutes on eight cores with every
+core busy, plus about 3 minutes of set-up. The loaded figures run high.
+Scaled by five to seven for the unoptimized build, they predict 80 to 115
+minutes for the coverage step of the fresh-clone run of Release 1.1, which
+took 65 with an idle tail, so expect 30 to 45 minutes on eight idle cores. The longest single chain is the build of
 ``tb_top`` followed by a storm test in the coverage build. The build's
 largest file alone took 114 s of the one-job build, which gives about 4
 minutes with three compile jobs, and a storm test takes about 5 minutes in
