@@ -949,10 +949,13 @@ the two storm tests run on seeds 1 to 3 (``top_storm_1`` to
        reached.
        Each run keeps its 40,000 instructions, because the rarest
        combinations need them. A redirect with a flush kind in walk cycle 3
-       came only once in ``top_storm_1`` under the simulator, and
+       came only once in ``top_storm_1`` under the simulator.
        ``top_storm_1`` with 10,000 instructions in the coverage build missed
        it and a walk decision and a finalise write with the FTQ one from
-       full. On a machine loaded to about 30 runnable processes
+       full. With 30,000 instructions ``top_storm_1`` and ``top_storm_3``
+       passed under the simulator, but a walk decision with the FTQ full
+       came only once in ``top_storm_3``. On a machine loaded to about 30
+       runnable processes
        ``top_storm_1`` took 91 s (176 s CPU) under the simulator and 294 s
        (187 s CPU) in the coverage build, and ``top_storm_3`` took 133 s
        under the simulator.
