@@ -954,11 +954,13 @@ the two storm tests run on seeds 1 to 3 (``top_storm_1`` to
        it and a walk decision and a finalise write with the FTQ one from
        full. With 30,000 instructions ``top_storm_1`` and ``top_storm_3``
        passed under the simulator, but a walk decision with the FTQ full
-       came only once in ``top_storm_3``. On a machine loaded to about 30
-       runnable processes
-       ``top_storm_1`` took 91 s (176 s CPU) under the simulator and 294 s
-       (187 s CPU) in the coverage build, and ``top_storm_3`` took 133 s
-       under the simulator.
+       came only once in ``top_storm_3``. Under the simulator
+       ``top_storm_1`` took 91 s (176 s CPU) and ``top_storm_3`` 133 s. In
+       the coverage build every storm test passed, ``top_storm_1`` in 294 s
+       (187 s CPU), the other two in 152 s and 153 s and the dispatch runs in
+       69 s to 84 s, where they took up to 1,228 s in the coverage run of
+       Release 1.1. These runs were single, on a machine loaded to between
+       10 and 35 runnable processes.
        Walks past ceil(*k*/2)+2 are printed and not checked, because a
        ``CTRL`` write can set ``VPC_EN`` between a block's lookup and its s2
        cycle, so that the walk reads slot 1 with its first pair. The model
