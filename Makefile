@@ -37,7 +37,7 @@ VERILATOR_TEST_OUT := $(BUILD)/test-verilator
 VERILATOR_BUILD_OUT := $(BUILD)/verilator-build
 COVERAGE_OUT := $(BUILD)/coverage
 TEST_TIMEOUT ?= 600
-# The coverage build runs C++ compiled without optimization, several times slower
+# The coverage build's tests keep the limits they had when its C++ was not optimized
 COVERAGE_TEST_TIMEOUT ?= 1800
 BUILD_TIMEOUT ?= 3600
 BUILD_JOBS ?= 3
@@ -45,6 +45,10 @@ TEST_NEEDS_TRACES ?= 0
 TEST_PREREQUISITES := $(if $(filter 1,$(TEST_NEEDS_TRACES)),traces)
 SELECT ?= $(TESTS)
 RUN_TESTS := $(SELECT)
+# Start the long tests first, longest first, so that none of them is left to run alone
+unique = $(if $(1),$(firstword $(1)) $(call unique,$(filter-out $(firstword $(1)),$(1))))
+RUN_ORDER := $(call unique,$(foreach pattern,$(LONG_TESTS),$(filter $(pattern),$(RUN_TESTS))) \
+  $(filter-out $(LONG_TESTS),$(RUN_TESTS)))
 KNOWN_FAIL_SELECTED := $(filter $(KNOWN_FAIL),$(RUN_TESTS))
 
 .PHONY: all versions lint elab test test-verilator coverage coverage-report mutants formal clean FORCE
@@ -159,11 +163,13 @@ define run_test
 	  fi; \
 	fi; \
 	echo $$result > $@; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo $$seconds > $(@D)/seconds; \
 	label=$$result; \
 	if [ -n "$(filter $*,$(KNOWN_FAIL))" ]; then \
 	  if [ $$result = pass ]; then label=unexpected-pass; else label="known-fail ($$result)"; fi; \
 	fi; \
-	echo "test: $* $$label after $$(( $$(date +%s) - start )) s"; \
+	echo "test: $* $$label after $$seconds s"; \
 	if [ $$result != pass ] && [ -z "$(filter $*,$(KNOWN_FAIL))" ]; then \
 	  log=$(@D)/sim.log; [ -s $$log ] || log=$(@D)/build.log; \
 	  [ -s $$log ] && tail -n 20 $$log | sed 's/^/  $*: /' || true; \
@@ -216,7 +222,7 @@ $(COVERAGE_OUT)/test/%/status: FORCE | $(TEST_PREREQUISITES)
 # one testbench share one build, named after its file list and top module and
 # kept apart when the tests start from random register values.
 shared_build_name = $(subst /,-,$(basename $($(1)_FILES)))-$($(1)_TOP)$(if $($(1)_RANDOM_START),-random)
-BUILT_TESTS := $(foreach test,$(RUN_TESTS),$(if $(and $($(test)_TOP),$($(test)_FILES)),$(test)))
+BUILT_TESTS := $(foreach test,$(RUN_ORDER),$(if $(and $($(test)_TOP),$($(test)_FILES)),$(test)))
 $(foreach test,$(BUILT_TESTS),$(eval BUILD_EXAMPLE.$(call shared_build_name,$(test)) ?= $(test)))
 
 $(VERILATOR_BUILD_OUT)/%/code: KIND := verilator
@@ -251,13 +257,13 @@ $(foreach test,$(BUILT_TESTS), \
   $(eval $(COVERAGE_OUT)/test/$(test)/status: SHARED_BUILD := $(COVERAGE_OUT)/build/$(call shared_build_name,$(test))) \
   $(eval $(COVERAGE_OUT)/test/$(test)/status: $(COVERAGE_OUT)/build/$(call shared_build_name,$(test))/code))
 
-# Start the builds first, which in name order puts the top level first
-SHARED_BUILDS := $(sort $(foreach test,$(BUILT_TESTS),$(call shared_build_name,$(test))))
+# Start the builds first, in the order of their first tests
+SHARED_BUILDS := $(call unique,$(foreach test,$(BUILT_TESTS),$(call shared_build_name,$(test))))
 
-test: $(RUN_TESTS:%=$(TEST_OUT)/%/status)
+test: $(RUN_ORDER:%=$(TEST_OUT)/%/status)
 	$(call summarize_tests,$(TEST_OUT))
 
-test-verilator: $(SHARED_BUILDS:%=$(VERILATOR_BUILD_OUT)/%/code) $(RUN_TESTS:%=$(VERILATOR_TEST_OUT)/%/status)
+test-verilator: $(SHARED_BUILDS:%=$(VERILATOR_BUILD_OUT)/%/code) $(RUN_ORDER:%=$(VERILATOR_TEST_OUT)/%/status)
 	$(call summarize_tests,$(VERILATOR_TEST_OUT))
 
 # Coverage
@@ -274,7 +280,7 @@ COVERAGE_POINTS := rtl/*.sv dv/tb/mbp_tb_cover.sv
 
 # The Verilator build's own known failures count as known failures in its run
 coverage coverage-report: KNOWN_FAIL += $(VERILATOR_KNOWN_FAIL)
-coverage: $(SHARED_BUILDS:%=$(COVERAGE_OUT)/build/%/code) $(RUN_TESTS:%=$(COVERAGE_OUT)/test/%/status)
+coverage: $(SHARED_BUILDS:%=$(COVERAGE_OUT)/build/%/code) $(RUN_ORDER:%=$(COVERAGE_OUT)/test/%/status)
 	$(call summarize_tests,$(COVERAGE_OUT)/test) || true
 	@$(MAKE) --no-print-directory coverage-report
 
@@ -320,8 +326,12 @@ coverage-report: FORCE
 	echo "coverage: PASS, annotated sources in $(COVERAGE_OUT)/annotated"
 
 # Mutation testing
+# Run a subset with make mutants MUTANT_SELECT="m001 m002". The script takes its
+# test slots from make's job server, so it is marked recursive.
+MUTANT_SELECT ?=
 mutants:
-	@python3 $(ROOT)/dv/mutants/mutate.py --table dv/mutants/mutants.tsv run --build $(BUILD)/mutants
+	+@python3 $(ROOT)/dv/mutants/mutate.py --table dv/mutants/mutants.tsv run --build $(BUILD)/mutants \
+	  $(MUTANT_SELECT)
 
 # Formal proofs
 # Each proof writes its result (proved, failed, undecided, timeout, error)
@@ -577,6 +587,47 @@ pnr-%: synth-%
 
 # Equivalence of the routed netlists with the RTL
 include $(ROOT)/tools/equivalence.mk
+
+# Continuous integration
+# Every step runs beside the others as a make of its own under this make's job
+# server, so the steps share its job slots. Each line a step prints starts with
+# the step's name. A failed step does not stop the others.
+CI_OUT := $(BUILD)/ci
+CI_STEPS := coverage test mutants formal lint elab
+
+.PHONY: ci test-times
+
+$(CI_OUT)/%.result: FORCE
+	@mkdir -p $(CI_OUT)
+	@echo "ci: $* started"
+	+@start=$$(date +%s); code=0; \
+	$(MAKE) -k --no-print-directory $* 2>&1 | sed -u 's/^/[$*] /' || code=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$code -eq 0 ]; then result=passed; else result=FAILED; fi; \
+	echo "$$result $$seconds" > $@; \
+	echo "ci: $* $$result after $$seconds s"
+
+ci: $(CI_STEPS:%=$(CI_OUT)/%.result)
+	@echo "ci: result and wall time of each step"
+	@failed=""; \
+	for step in $(CI_STEPS); do \
+	  read -r result seconds < $(CI_OUT)/$$step.result; \
+	  printf 'ci: %-9s %-7s %6s s\n' $$step $$result $$seconds; \
+	  [ $$result = passed ] || failed="$$failed $$step"; \
+	done; \
+	$(MAKE) --no-print-directory test-times; \
+	if [ -n "$$failed" ]; then echo "ci: failed:$$failed"; exit 1; fi
+
+# Ten longest tests of each simulator, from the wall time that each test wrote
+test-times:
+	@for dir in $(TEST_OUT) $(COVERAGE_OUT)/test $(VERILATOR_TEST_OUT); do \
+	  [ -n "$$(ls $$dir/*/seconds 2>/dev/null)" ] || continue; \
+	  echo "times: ten longest tests in $$dir"; \
+	  for file in $$dir/*/seconds; do \
+	    name=$${file%/seconds}; \
+	    printf '%6s s  %s\n' "$$(cat $$file)" "$${name##*/}"; \
+	  done | sort -n -r | sed -n '1,10p' | sed 's/^/times: /'; \
+	done
 
 # Show a variable, as in make print-TEST_NEEDS_TRACES
 print-%: FORCE
