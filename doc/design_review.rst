@@ -12,7 +12,8 @@ cycle, and added seven cases (R4), none of them in the paired training.
 Five more cases (IF-1 to IF-5) were found when the interface guide was read
 against the RTL or by new tests. A fifth review read the
 changes made after the plan and added eleven cases (R5), listed after those
-changes below. Each row gives
+changes below. A seventh review read the prefetch plan and its
+specification and added ten cases (R7), listed at the end. Each row gives
 the failing case, its severity, the fix, and the test or run that covers it.
 Tests are run by ``make test`` unless the row says otherwise. Every test
 named in the last column passed in the last full run, except those that
@@ -204,6 +205,63 @@ the row calls a known failure.
        for a full list and meet their floors. ``mpt_unit`` at unit level:
        four allocations per cycle and entries freed at their outcome with
        eight retirements in every cycle.
+   * - DR-15
+     - A dispatch block waits in the FTQ for its walk while blocks of the
+       provisional target enter behind it and the prefetch scan offers their
+       lines. The walk overrides and removes them, which is neither a squash
+       nor a flush, so the request stays and the scan pointer stays past the
+       new enqueue pointer.
+     - high
+     - The prefetch unit bounds its window by the FTQ's enqueue pointer,
+       which every removal moves back, and checks the window in every cycle
+       a read, the load stage or a request waits. The scan pointer moves back
+       to the enqueue pointer.
+     - ``top_pf_walk`` and ``top_pf_walk_ready`` (overrides that remove
+       entries the scan has read, and a flush that drops a waiting entry,
+       with the model checking every request and withdrawal), ``pf_unit``
+       (enqueue pointer moved back in every scan stage), ``make formal``
+       proof ``pf``
+   * - DR-16
+     - The JRS, latency and merge-point reads moved to s2 would need slot
+       offsets that s2 finds late, so the path crosses two boundaries.
+     - high
+     - Planned: the reads stay at s3 and the decision and hint are written
+       into the FTQ one cycle after their block. Not built in this release.
+     - None yet. The change belongs to the registered unit boundaries, which
+       this release does not contain.
+   * - DR-17
+     - With the FTQ nearly empty, fetch takes a block in the cycle the scan
+       reads its line, and the request appears after a one-shot withdrawal
+       would have fired. After a repair the scan can read a squashed entry
+       in the squash cycle.
+     - high
+     - Withdrawal is a level condition, checked at the load and in every
+       cycle a request waits, against the fetch and enqueue pointers of the
+       next cycle.
+     - ``top_pf_repair`` (squashes 1, 2, 3 and 4 or more cycles after the
+       FTQ write, blocks sent in the cycle after their write), ``pf_unit``
+       and ``pf_unit_random`` (empty FTQ, repairs in every stage), the
+       assertion ``RequestInWindow`` in every test, ``make formal`` proof
+       ``pf``
+   * - DR-18
+     - The hint's valid is qualified by the fetch-target ready in the same
+       cycle, and a late hint payload reaches the hint port through the
+       FTQ's bypass, both from an input to an output of one unit.
+     - medium
+     - Planned as listed exceptions with their budgets. Not built in this
+       release.
+     - None yet, as for DR-16.
+   * - DR-19
+     - The model was to follow the FTQ as the fetch-target port shows it,
+       but requests name entries behind the head that the port has never
+       shown.
+     - medium
+     - The model follows its own FTQ copy (accepted blocks, walk decisions,
+       squashes, the fetch pointer) and the prefetch ready input.
+     - ``top_pf_refusal`` (fetch refused for 200 to 500 cycles at a time,
+       requests 16 and more entries ahead), ``top_pf_fetch_stall`` and
+       ``top_pf_fetch_stall_vpc`` (40-cycle I-cache latency, prefetch
+       refused in runs of up to 300 cycles)
    * - R2-1
      - A block commits and is freed, then the next instruction faults, so a
        redirect finds the freed, possibly reused entry. It trains the block
@@ -840,3 +898,100 @@ R6-7.
      - Such an entry still hits in the apply cycle and misses from the next
        cycle on. The guides say so.
      - ``top_random_1`` (a full micro-BTB)
+
+Seventh review
+--------------
+
+The seventh review read the requirements, the plan's section on
+FTQ-directed instruction prefetch and the specification's new text for it,
+before the prefetch unit was written. Each finding was settled in the guides
+first. Every test named in the last column passed on the RTL of this change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 6 30 24
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test
+   * - R7-1
+     - The output register was free in the cycle its request was withdrawn,
+       so a new line could replace it while ``pf_valid_o`` stayed high. The
+       payload then changed without a handshake.
+     - high
+     - The register is free only when it is empty or its request is taken.
+       A withdrawal leaves at least one idle cycle.
+     - Assertions ``PayloadHeld``, ``FallOnlyWhenWithdrawn`` and
+       ``IdleAfterWithdrawal`` in every test, the I-cache model's port
+       checks, ``pf_unit``, ``top_pf_refusal``
+   * - R7-2
+     - The scan pointer was corrected only after a read, and "behind the
+       fetch pointer" could be read two ways, so a pointer left behind in a
+       clear cycle could jump to the enqueue bound and skip the window.
+     - medium
+     - One update in every cycle, the clear cycle included: behind the fetch
+       pointer when the distance exceeds 128, beyond the bound when it
+       exceeds the window.
+     - ``pf_unit`` and ``pf_unit_random``, assertion ``ScanInWindow``,
+       ``make formal`` proof ``pf``, the model's compare in every top-level
+       test
+   * - R7-3
+     - A context flush withdraws at its clear cycle, not at its request as
+       the plan said, and this was not listed as a deviation.
+     - low
+     - Listed among the deviations from the plan, with its reason.
+     - ``top_pf_walk_ready`` (cover point ``PfWithdrawnByFlush``)
+   * - R7-4
+     - Holding back the copy of a block that the walk decision of its accept
+       cycle removes would put the walk decision at the FTQ's copy register.
+     - low
+     - The copy is always written. The removed entry is outside the window
+       until a younger block writes it again. No accept cycle removes its
+       block.
+     - ``ftq_unit``, ``checks_ftq_unit``, ``make formal`` proof
+       ``ftq_safety``
+   * - R7-5
+     - The cycle of a squash was not tied to the cycle of the request on the
+       resolve, predecode or redirect port.
+     - medium
+     - The squash takes place in the cycle after the request, the cycle the
+       ``ftq_squash`` net shows it.
+     - ``top_pf_repair``
+   * - R7-6
+     - A line offered in the cycle a request is taken could be compared with
+       the filter before or after the taken line's write.
+     - low
+     - The filter is compared as it stands at the start of the cycle, and
+       the taken line is matched through the request that holds it.
+     - ``pf_unit`` (cover point ``FilterHitRequest``)
+   * - R7-7
+     - The earliest request was stated as two cycles after the copy, where
+       the rules give three.
+     - low
+     - The interface guide gives the fourth cycle after the block's FTQ
+       write and says that a block taken by the fetch port within three
+       cycles of its write gets no request.
+     - ``top_pf_repair`` (blocks sent in the cycle after their write)
+   * - R7-8
+     - The withdrawal table listed a dropped walk beside overriding walks,
+       but a walk is dropped only in a flush's clear cycle.
+     - low
+     - The table lists overriding walks, and the text says the clear
+       withdraws the request of a dropped walk.
+     - ``top_pf_walk`` (a flush that drops a waiting entry)
+   * - R7-9
+     - The second line of a block in the last line of the address space and
+       a request that fails translation were not defined.
+     - low
+     - The line wraps to 0, and the I-cache drops a request that fails
+       translation.
+     - No test reaches the last line, a change of text
+   * - R7-10
+     - Clearing and setting ``CTRL.PF_EN`` restarts the scan at the fetch
+       pointer, which offers lines again, against the rule that a withdrawn
+       request is not offered again.
+     - low
+     - The interface guide states the exception.
+     - ``top_pf_registers``, ``pf_unit``
