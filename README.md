@@ -1,13 +1,15 @@
 # Maracay-BPU
 
-Release 1.1.
+Release 1.2.
 
 Maracay-BPU is a decoupled branch prediction unit for an eight-wide RV64GC
 server core. It predicts one 32-byte fetch block per cycle into a 128-entry
 fetch target queue (FTQ), is built for one clock at 400 MHz on ASAP7, and
 trains its tables only from retired blocks. Indirect branches are predicted through
 eight virtual slots (VPC), and hard-to-predict conditional branches get a
-merge-point hint for rename.
+merge-point hint for rename. A prefetch unit walks the FTQ ahead of the
+fetch-target port and sends the I-cache the lines that the waiting blocks
+will need.
 
 ```
         reset_pc_i              APB4 (apb_i/apb_o)          events_o
@@ -26,6 +28,7 @@ merge-point hint for rename.
   |                      (queues, VPC          \                            |
   |                       training walk)        mbp_wpb <-------------------+--- mp_stream_i
   |                                                                         |
+  |   mbp_pf: copy of the FTQ's lines, scan ahead of fetch, line filter ----+--> pf_o (I-cache)
   |   mbp_ctrl: registers, context flush, event counters                    |
   +-------------------------------------------------------------------------+
 ```
@@ -52,6 +55,7 @@ issues* with its best figure.
 | Confidence and cost: 1,024-entry JRS table, 256-entry latency table, six-bucket decision | `mbp_conf` |
 | Wrong-path buffer: eight captures and eight retire probes per cycle, one episode | `mbp_wpb` |
 | Merge-point table (128 entries, 4-way) and update list (8 entries, four allocations per cycle), UPDATE_MAX mode | `mbp_mpt` |
+| FTQ-directed instruction prefetch: a copy of each entry's line and context, a scan up to `PF.DIST` entries ahead of the fetch pointer, one line a cycle with the second line of a straddling block, an eight-line filter, withdrawal of stale requests | `mbp_pf`, `mbp_ftq` |
 | APB4 control registers, context flush on SFENCE.VMA and FENCE.I, 29 exact event counters | `mbp_ctrl` |
 
 ## Documents
@@ -98,7 +102,9 @@ from Debian's `device-tree-compiler`. The cross compiler is Debian's
 
 ## Measured results
 
-Figures from tests were read from the logs of the named tests in the
+Every test runs with prefetch on unless its row says otherwise, because
+`CTRL.PF_EN` resets to 1, so the warm-table figures below hold with prefetch
+on. Figures from tests were read from the logs of the named tests in the
 coverage run (`make coverage`, every test under Verilator with every
 reference-model check on) of this release, which ran from a fresh clone, except
 where a row names another run. `make test SELECT=...` runs the same tests
@@ -132,6 +138,9 @@ walked blocks and the paired VPC training.
 | Merges found, hints sent, hinted merge points right (sort, hash probe, binary search) | none (figures) | 1,033, 774, 3,127 merges; 4,659, 2,071, 2,952 hints; 78.2%, 85.8%, 98.4% right | the three traces |
 | Update-list drops, sort and binary search | none (figures) | 387 and 989 for 2,914 and 2,652 allocations, none for a full list | `top_trace_sort`, `top_trace_binary_search` |
 | Counted update-list events above one per cycle, top level | a debt of 255 pulses per event, paid one per cycle, would lose occurrences of each of the three; every counter equals the model | `update_drop` 1.58, `mp_conf_up` 1.68 and `mp_conf_down` 1.65 per cycle over about 640 cycles each, losses of 146, 206 and 192 occurrences (seed 1), every counter equal to the model, under the simulator | `top_mp_overload`, `top_mp_overload_seed2` |
+| Demand-miss stall cycles, fetch blocks and instructions per cycle on the large-code interpreter (code five times the I-cache; I-cache model with 32 KiB, 8 ways, 20-cycle misses and 4 miss registers), prefetch off and on | none (figures) | off: 110,630 stall cycles, 0.176 blocks and 0.983 instructions per cycle over 145,266 cycles; on: 25,020 stall cycles, 0.431 and 2.371 over 60,222 cycles, with 12,172 requests taken, 5,802 fills started by prefetch, 5,020 prefetched lines used before eviction and 776 evicted unused (`make test`, simulator) | `top_trace_large_interp_pf_off`, `top_trace_large_interp_pf_on` |
+| Prefetch lowers the demand-miss stall cycles of the large-code interpreter | the test fails otherwise | 40,573 with prefetch off and 9,065 with it on over the first 60,000 records, 77.7% fewer (`make test`, simulator) | `top_pf_gain_large_interp` |
+| The same figures on the interpreter traces, prefetch off and on | none (figures) | switch: 222 and 100 stall cycles, 0.481 and 0.482 blocks, 1.616 and 1.619 instructions per cycle, 11 prefetched lines used; threaded: 245 and 70, 0.419 and 0.420, 2.067 and 2.074, 14 used. Their code fits the I-cache, so only the first misses remain (`make test`, simulator) | `top_trace_switch_interp_pf_off`, `_pf_on`, `top_trace_threaded_interp_pf_off`, `_pf_on` |
 | Line and branch coverage of the RTL | 90% | 99.7% of lines (2,138 of 2,145) and 99.4% of branches (897 of 902), every cover point reached, 160 tests passed, `top_mp_overload_seed2` failed as listed for the Verilator build, and the two dispatch-bubble tests are known failures | `make coverage` |
 | Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset` (128 fetch targets, 25 register reads); `gate_trace_sort` (28,000 records, 288 mispredicts, 4,116 trained records) and `gate_trace_threaded_interp` (3,000 records, 352 VPC walks), every counter and model line equal to the RTL run, on the last release's RTL (not run on this release's) | `make gate` |
 | Clock at the slow corner, whole design | 2.5 ns | -179.5 ps in synthesis (missed), +53 ps by the layout estimate (the last release: -116 and +26 ps) | `make synth-mbp_top` |
@@ -160,7 +169,7 @@ written by hand (see *Known issues*). Slack in synthesis moves by up to about
 |---|---|---|---|---|
 | `mbp_top` | 831,994 | -179.5 ps | +53 ps | `u_ftq.u_repair.corr_q` to the FTQ's hint bypass (`u_ftq.hint_bypass_q`), between registers; the same path was -117.3 ps in the run before the BTB sample change, which touched no FTQ logic |
 | `mbp_fetch_gen` | 42,537 | -35.5 ps | -29 ps | `btb_rsp_i` to `lookup_o`; worst between registers +233.1 ps. Earlier runs of nearly the same RTL gave -38.2 and +8.5 ps |
-| `mbp_ftq` | 163,370 | -31.3 ps | +20 ps | `enq_ptr_q` to `enq_ptr_o`, through the unrepaired inverter that also drives the write decode of every entry; worst between registers +159.5 ps (`u_repair.corr_q` to `restart_pc_q`). Before the prefetch outputs: +35.1 ps and +10 ps, `commit_ptr_q` to `squash_o` |
+| `mbp_ftq` | 163,278 | -146.1 ps | +7 ps | `u_repair.corr_q` to `u_repair.restart_pc_q`, between registers, a repair path that the prefetch outputs do not touch. With the pointer ports taken from the pointer registers themselves the worst path was `enq_ptr_q` to `enq_ptr_o` at -31.3 ps (+20 ps estimate), because the pointer's inverter also drives the write decode of every entry, and the ports now leave register copies of their own. Before the prefetch outputs: +35.1 ps and +10 ps, `commit_ptr_q` to `squash_o` |
 | `mbp_btb` | 67,013 | -92.0 ps | -131 ps | `read_bank_q` to `train_rd_data_o` |
 | `mbp_tage` | 120,993 | -216.8 ps | -71 ps | `lookup_bank_q` to `bim_row_o`; worst between registers +927.2 ps. The last release gave -194.8 ps, `useful_wr_i` to the usefulness flops |
 | `mbp_vpc` | 3,884 | +70.9 ps | +25 ps | `start_i` to `walk_read_o` |
@@ -171,18 +180,19 @@ written by hand (see *Known issues*). Slack in synthesis moves by up to about
 | `mbp_ras` | 5,950 | +58.4 ps | +9 ps | `upd_i` to the stack entries |
 | `mbp_ctrl` | 3,792 | +125.2 ps | +80 ps | `flush_state_q` to `flush_o`. Before the `PF` register and four counters: 3,308 cells, +123.4 ps |
 | `mbp_wpb` | 107,329 | -6.1 ps | +4 ps | `br_pc_q` to the merge register (between registers). The run before gave -22.1 ps, `stream_q` to the wrong-path tags |
+| `mbp_pf` | 3,208 | +192.3 ps | +143 ps | `events_q` to `events_o`; the unit's port rows are written by hand (see *Known issues*) |
 
 The whole design is past 40,000 cells, so it is laid out unit by unit with
-`make pnr-<unit>` from one config (`syn/config.mk`) and the same SDC, under the
-budget table before its move for the prefetch events and fields. No unit was
+`make pnr-<unit>` from one config (`syn/config.mk`) and the same SDC. Every
+unit routed every net with no router DRC violation. Ten units pass at both
+corners, and three fail setup on paths that start at an input port. Only
+`mbp_pf` was laid out on this release's RTL, under the budget table with its
+rows for the prefetch unit. The other rows were measured under the table
+before its move for the prefetch events and fields, and no other unit was
 laid out again after the FTQ's prefetch outputs and the `PF` register were
-added. Every unit routed every net with no router DRC
-violation. Nine units pass at both corners, and three fail setup on paths
-that start at an input port. `mbp_fetch_gen`, `mbp_vpc`, `mbp_ctrl`,
-`mbp_btb`, `mbp_ftq`, `mbp_mpt` and `mbp_conf` were laid out again on this
-release's RTL. The rows of `mbp_ras`, `mbp_hist`, `mbp_wpb`,
-`mbp_train` and `mbp_tage` come from the last release, whose RTL of these
-units this release did not change. Slack is in ps.
+added. `mbp_fetch_gen`, `mbp_vpc`, `mbp_ctrl`, `mbp_btb`, `mbp_ftq`,
+`mbp_mpt` and `mbp_conf` come from Release 1.1, and `mbp_ras`, `mbp_hist`,
+`mbp_wpb`, `mbp_train` and `mbp_tage` from Release 1.0. Slack is in ps.
 
 | Unit | Cells | Macros | Area um2 | WC setup | WC hold | BC setup | BC hold | Hold buffers | Result |
 |---|---|---|---|---|---|---|---|---|---|
@@ -198,16 +208,17 @@ units this release did not change. Slack is in ps.
 | `mbp_mpt` | 239,994 | 0 | 30,159 | +5.8 | +52.5 | +95.4 | +16.7 | 4,573 | passed |
 | `mbp_tage` | 153,038 | 36 | 33,246 | -122.6 | +58.2 | -101.5 | +1.7 | 5,457 | failed (setup, `vpc_lookup_i` to the walk's tag base) |
 | `mbp_btb` | 89,513 | 8 | 34,392 | -117.4 | +43.8 | +14.0 | +27.0 | 2,482 | failed (setup, `vpc_lookup_i` to the usefulness sample) |
+| `mbp_pf` | 4,091 | 1 | 781 | +119.3 | +36.6 | +263.8 | +24.9 | 131 | passed |
 
-Each row was measured by `make pnr-<unit>`. On the last release, `make
+Each row was measured by `make pnr-<unit>`. On Release 1.0, `make
 equivalence-<unit>` proved the routed netlists of `mbp_ctrl`, `mbp_ras`,
 `mbp_hist`, `mbp_train`, `mbp_btb`, `mbp_vpc`, `mbp_fetch_gen`, `mbp_tage` and
 `mbp_conf` equal to their RTL. The checks of `mbp_ftq`, `mbp_mpt` and
-`mbp_wpb` gave no answer (see *Known issues*). On this release's RTL, `make
-equivalence-<unit>` proved the routed `mbp_fetch_gen` (with `mbp_ubtb`),
-`mbp_vpc`, `mbp_ctrl` and `mbp_btb` equal to their RTL. The other units that
-this release changed (`mbp_ftq`, `mbp_conf`, `mbp_mpt`) were not checked
-again. `make equivalence` and `make gate` are described in
+`mbp_wpb` gave no answer (see *Known issues*). On the RTL of Release 1.1,
+`make equivalence-<unit>` proved the routed `mbp_fetch_gen` (with
+`mbp_ubtb`), `mbp_vpc`, `mbp_ctrl` and `mbp_btb` equal to their RTL. On this
+release's RTL it proved the routed `mbp_pf` (3 s). `mbp_ftq` and `mbp_ctrl`,
+which this release changed, were not laid out or checked again. `make equivalence` and `make gate` are described in
 `tools/README.rst`.
 
 ## Known issues
