@@ -315,10 +315,16 @@ task automatic test_pf_refusal();
   end
 endtask
 
-// CTRL.PF_EN and PF.DIST written at random in mid-stream
+// CTRL.PF_EN and PF.DIST written at random in mid-stream. Half the writes start once a request
+// waits on the port, so that many of them meet one in their access phase.
 task automatic pf_writer(input int records);
   while (u_backend.retire_next < records && u_backend.retire_next < path_pc.size() - 1) begin
     repeat ($urandom_range(40, 2)) @(posedge clk_i);
+    if ($urandom_range(1) == 0) begin
+      longint start;
+      start = cycle;
+      while (!(pf_valid && !pf_ready) && cycle - start < 200) @(posedge clk_i);
+    end
     if ($urandom_range(1) == 0) begin
       apb_write(RegCtrl, ($urandom_range(99) < 60) ? 32'h0000_005f : 32'h0000_001f);
     end else begin
@@ -339,7 +345,7 @@ endtask
 task automatic test_pf_registers();
   int records;
   if (!$value$plusargs("records=%d", records)) records = 20000;
-  build_random(256, records + 10000);
+  build_random(2048, records + 10000);
   fast_models();
   u_icache.stall_percent = 20;
   start_program(1'b0);

@@ -889,7 +889,7 @@ TESTS += top_pf_registers
 top_pf_registers_TOP := tb_top
 top_pf_registers_FILES := dv/tb/tb.f
 top_pf_registers_SEED := 1
-top_pf_registers_ARGS := +test=pf_registers +pf_ready_percent=50
+top_pf_registers_ARGS := +test=pf_registers +pf_ready_percent=50 +ic_tags +ic_mshrs=1
 
 TESTS += top_trace_switch_interp_pf_off
 top_trace_switch_interp_pf_off_TOP := tb_top
