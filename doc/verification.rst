@@ -891,14 +891,14 @@ top-level test:
 - A new request names an entry written into the FTQ at least four cycles
   before.
 
-The model follows the FTQ through the ``ftq_enq``, ``ftq_enq_ready``,
+The I-cache model follows the FTQ through the ``ftq_enq``, ``ftq_enq_ready``,
 ``ftq_enq_idx``, ``ftq_enq_wait``, ``ftq_fin``, ``ftq_squash`` and
 ``context_flush`` nets of ``mbp_top``, read hierarchically. An overriding
 decision removes the entries written after the waiting entry and counts
 only while an entry waits and no squash comes in its cycle.
 ``CTRL.PF_EN`` is followed from the writes on the register bus. These
-checks do not predict which line is offered or when, which the reference
-model does. Each test's summary prints the requests taken and the
+checks do not predict which line is offered or when. The reference model
+does that. Each test's summary prints the requests taken and the
 withdrawals by cause.
 
 Test plan
@@ -1324,13 +1324,15 @@ two tests running at a time.
        started a fill and a prefetched line that a fetch target used
        (DR-19). It takes about 105 s.
    * - ``top_pf_registers``
-     - Random code of 256 regions with 20% fetch backpressure and half the
-       prefetches refused. Every 2 to 40 cycles a thread writes
-       ``CTRL`` with every other enable set and ``PF_EN`` set in 60% of the
-       writes, or ``PF.DIST`` with 0, 1, 127 or a random value. The test needs
-       50 clears of ``PF_EN``, 5 of them with a request waiting, 3 requests
+     - Random code of 2,048 regions (64 KiB) with the I-cache tags on, one
+       miss register, 20% fetch backpressure and half the prefetches
+       refused, so that requests often wait. Every 2 to 40 cycles a thread
+       writes ``CTRL`` with every other enable set and ``PF_EN`` set in 60%
+       of the writes, or ``PF.DIST`` with 0, 1, 127 or a random value. Half
+       the writes start once a request waits on the port. The test needs 50
+       clears of ``PF_EN``, 5 of them with a request waiting, 3 requests
        withdrawn by a clear, and 50 ``PF.DIST`` writes that include 0 and 1,
-       5 of which lower it with a request waiting. It takes about 85 s.
+       5 of which lower it with a request waiting. It takes about 30 s.
    * - ``top_trace_switch_interp_pf_off``, ``_pf_on``,
        ``top_trace_threaded_interp_pf_off``, ``_pf_on``
      - The interpreter traces with the I-cache tags on, prefetch off and on,
@@ -2150,17 +2152,17 @@ into ``mbp_top`` and reads its ports and nets. The RTL adds its own with
    * - ``PfWithdrawnByFetch``
      - A waiting prefetch request withdrawn after a fetch-target transfer of
        its entry
-     - ``top_pf_refusal``, ``top_pf_registers``
+     - ``top_pf_walk_ready``, ``top_pf_registers``
    * - ``PfWithdrawnBySquash``
      - A waiting request withdrawn after a squash that covers its entry
-     - ``top_pf_repair``
+     - ``top_pf_repair``, ``top_pf_walk_ready``
    * - ``PfWithdrawnByWalk``
      - A waiting request withdrawn two cycles after an overriding walk
        decision, with no other cause
-     - ``top_pf_walk_refused``
+     - None (see below)
    * - ``PfWithdrawnByFlush``
      - A waiting request withdrawn after the clear cycle of a context flush
-     - ``top_pf_walk_ready``
+     - ``top_pf_walk_ready``, once in its run under the simulator
    * - ``PfWithdrawnByPfEn``
      - A waiting request withdrawn while ``CTRL.PF_EN`` reads 0
      - ``top_pf_registers``
@@ -2170,11 +2172,11 @@ into ``mbp_top`` and reads its ports and nets. The RTL adds its own with
    * - ``PfSecondLine``
      - A new request for the same entry as the one before, for the next
        line
-     - ``top_pf_refusal``, ``top_straddle``
+     - ``top_pf_refusal``
    * - ``PfDistanceLimit``
      - A new request for the entry ``PF.DIST`` minus one entries ahead of the
        block on the fetch port, with ``PF.DIST`` above 1
-     - ``top_pf_refusal``
+     - ``top_pf_refusal``, ``top_pf_walk_ready``
    * - ``PfPointerWrap``
      - A new request for entry 0 after one for entry 127
      - ``top_pf_refusal``
