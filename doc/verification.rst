@@ -1332,7 +1332,7 @@ two tests running at a time.
        the writes start once a request waits on the port. The test needs 50
        clears of ``PF_EN``, 5 of them with a request waiting, 3 requests
        withdrawn by a clear, and 50 ``PF.DIST`` writes that include 0 and 1,
-       5 of which lower it with a request waiting. It takes about 30 s.
+       5 of which lower it with a request waiting. It takes 30 to 65 s.
    * - ``top_trace_switch_interp_pf_off``, ``_pf_on``,
        ``top_trace_threaded_interp_pf_off``, ``_pf_on``
      - The interpreter traces with the I-cache tags on, prefetch off and on,
