@@ -914,8 +914,9 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
 ``_seed2`` to ``_seed5``. The ``top_meet_*`` and ``top_pf_*`` tests run on
 seed 1 only, and the two storm tests run on seeds 1 to 3 (``top_storm_1`` to
 ``top_storm_3`` and ``top_storm_dispatch_1`` to ``top_storm_dispatch_3``).
-The run times given for the prefetch tests are those of ``make test`` with
-two tests running at a time.
+The run times given for the prefetch tests are the range over the runs of
+``make test`` made with two tests at a time, which varies with the load of
+the machine.
 
 .. list-table::
    :header-rows: 1
@@ -1304,7 +1305,7 @@ two tests running at a time.
        read in the decision cycle (DR-15). It also prints the requests taken
        for entries behind a waiting entry and the withdrawals by a walk
        removal. The ``_ready`` run refuses half the prefetches. Each run
-       takes about 75 s.
+       takes 55 to 77 s.
    * - ``top_pf_repair``
      - Random code of 96 regions with an I-cache latency of one cycle,
        resolves after 1 to 8 cycles and stale corrections, so that the FTQ
@@ -1314,7 +1315,7 @@ two tests running at a time.
        (the copy write, the scan read, the load stage and the output register
        of a block that met an idle scan). The test needs 20 of each, 1,000
        blocks sent in the cycle after their FTQ write and 5 requests
-       withdrawn by a squash (DR-17). It takes about 75 s.
+       withdrawn by a squash (DR-17). It takes 70 to 75 s.
    * - ``top_pf_refusal``
      - Random code of 512 regions (16 KiB) with the I-cache tags on, two miss
        registers and ``PF.DIST`` at 127. The I-cache refuses fetch for 200 to
@@ -1322,7 +1323,7 @@ two tests running at a time.
        needs 100 requests taken 16 or more entries ahead of a refused fetch
        port, one taken ``PF.DIST`` minus one entries ahead, a prefetch that
        started a fill and a prefetched line that a fetch target used
-       (DR-19). It takes about 105 s.
+       (DR-19). It takes 52 to 105 s.
    * - ``top_pf_registers``
      - Random code of 2,048 regions (64 KiB) with the I-cache tags on, one
        miss register, 20% fetch backpressure and half the prefetches
@@ -1332,17 +1333,17 @@ two tests running at a time.
        the writes start once a request waits on the port. The test needs 50
        clears of ``PF_EN``, 5 of them with a request waiting, 3 requests
        withdrawn by a clear, and 50 ``PF.DIST`` writes that include 0 and 1,
-       5 of which lower it with a request waiting. It takes 30 to 65 s.
+       5 of which lower it with a request waiting. It takes 30 to 80 s.
    * - ``top_trace_switch_interp_pf_off``, ``_pf_on``,
        ``top_trace_threaded_interp_pf_off``, ``_pf_on``
      - The interpreter traces with the I-cache tags on, prefetch off and on,
        printing the ``icache:`` line. Both programs hold less than 4 KiB of
        code, so every line hits once it has been fetched. The
-       switch-dispatch runs take about 115 s and the threaded-code runs
-       about 80 s.
+       switch-dispatch runs take 60 to 115 s and the threaded-code runs
+       42 to 80 s.
    * - ``top_trace_switch_interp_pf_ready``
      - The switch-dispatch interpreter with the tags on and half the
-       prefetches refused. It takes about 95 s.
+       prefetches refused. It takes 39 to 95 s.
    * - ``model_selftest``
      - The reference model through a short directed sequence
    * - ``*_unit``
