@@ -980,14 +980,14 @@ top-level test:
 - A new request names an entry written into the FTQ at least four cycles
   before.
 
-The model follows the FTQ through the ``ftq_enq``, ``ftq_enq_ready``,
+The I-cache model follows the FTQ through the ``ftq_enq``, ``ftq_enq_ready``,
 ``ftq_enq_idx``, ``ftq_enq_wait``, ``ftq_fin``, ``ftq_squash`` and
 ``context_flush`` nets of ``mbp_top``, read hierarchically. An overriding
 decision removes the entries written after the waiting entry and counts
 only while an entry waits and no squash comes in its cycle.
 ``CTRL.PF_EN`` is followed from the writes on the register bus. These
-checks do not predict which line is offered or when, which the reference
-model does. Each test's summary prints the requests taken and the
+checks do not predict which line is offered or when. The reference model
+does that. Each test's summary prints the requests taken and the
 withdrawals by cause.
 
 Test plan
@@ -1003,8 +1003,9 @@ traces and ``top_dr03_random_start`` are registered again with the suffixes
 ``_seed2`` to ``_seed5``. The ``top_meet_*`` and ``top_pf_*`` tests run on
 seed 1 only, and the two storm tests run on seeds 1 to 3 (``top_storm_1`` to
 ``top_storm_3`` and ``top_storm_dispatch_1`` to ``top_storm_dispatch_3``).
-The run times given for the prefetch tests are those of ``make test`` with
-two tests running at a time.
+The run times given for the prefetch tests are the range over the runs of
+``make test`` made with two tests at a time, which varies with the load of
+the machine.
 
 .. list-table::
    :header-rows: 1
@@ -1439,7 +1440,7 @@ two tests running at a time.
        read in the decision cycle (DR-15). It also prints the requests taken
        for entries behind a waiting entry and the withdrawals by a walk
        removal. The ``_ready`` run refuses half the prefetches. Each run
-       takes about 75 s.
+       takes 55 to 77 s.
    * - ``top_pf_repair``
      - Random code of 96 regions with an I-cache latency of one cycle,
        resolves after 1 to 8 cycles and stale corrections, so that the FTQ
@@ -1449,7 +1450,7 @@ two tests running at a time.
        (the copy write, the scan read, the load stage and the output register
        of a block that met an idle scan). The test needs 20 of each, 1,000
        blocks sent in the cycle after their FTQ write and 5 requests
-       withdrawn by a squash (DR-17). It takes about 75 s.
+       withdrawn by a squash (DR-17). It takes 70 to 75 s.
    * - ``top_pf_refusal``
      - Random code of 512 regions (16 KiB) with the I-cache tags on, two miss
        registers and ``PF.DIST`` at 127. The I-cache refuses fetch for 200 to
@@ -1457,25 +1458,27 @@ two tests running at a time.
        needs 100 requests taken 16 or more entries ahead of a refused fetch
        port, one taken ``PF.DIST`` minus one entries ahead, a prefetch that
        started a fill and a prefetched line that a fetch target used
-       (DR-19). It takes about 105 s.
+       (DR-19). It takes 52 to 105 s.
    * - ``top_pf_registers``
-     - Random code of 256 regions with 20% fetch backpressure and half the
-       prefetches refused. Every 2 to 40 cycles a thread writes
-       ``CTRL`` with every other enable set and ``PF_EN`` set in 60% of the
-       writes, or ``PF.DIST`` with 0, 1, 127 or a random value. The test needs
-       50 clears of ``PF_EN``, 5 of them with a request waiting, 3 requests
+     - Random code of 2,048 regions (64 KiB) with the I-cache tags on, one
+       miss register, 20% fetch backpressure and half the prefetches
+       refused, so that requests often wait. Every 2 to 40 cycles a thread
+       writes ``CTRL`` with every other enable set and ``PF_EN`` set in 60%
+       of the writes, or ``PF.DIST`` with 0, 1, 127 or a random value. Half
+       the writes start once a request waits on the port. The test needs 50
+       clears of ``PF_EN``, 5 of them with a request waiting, 3 requests
        withdrawn by a clear, and 50 ``PF.DIST`` writes that include 0 and 1,
-       5 of which lower it with a request waiting. It takes about 85 s.
+       5 of which lower it with a request waiting. It takes 30 to 80 s.
    * - ``top_trace_switch_interp_pf_off``, ``_pf_on``,
        ``top_trace_threaded_interp_pf_off``, ``_pf_on``
      - The interpreter traces with the I-cache tags on, prefetch off and on,
        printing the ``icache:`` line. Both programs hold less than 4 KiB of
        code, so every line hits once it has been fetched. The
-       switch-dispatch runs take about 115 s and the threaded-code runs
-       about 80 s.
+       switch-dispatch runs take 60 to 115 s and the threaded-code runs
+       42 to 80 s.
    * - ``top_trace_switch_interp_pf_ready``
      - The switch-dispatch interpreter with the tags on and half the
-       prefetches refused. It takes about 95 s.
+       prefetches refused. It takes 39 to 95 s.
    * - ``model_selftest``
      - The reference model through a short directed sequence
    * - ``model_pf_selftest``
@@ -2395,17 +2398,17 @@ into ``mbp_top`` and reads its ports and nets. The RTL adds its own with
    * - ``PfWithdrawnByFetch``
      - A waiting prefetch request withdrawn after a fetch-target transfer of
        its entry
-     - ``top_pf_refusal``, ``top_pf_registers``
+     - ``top_pf_walk_ready``, ``top_pf_registers``
    * - ``PfWithdrawnBySquash``
      - A waiting request withdrawn after a squash that covers its entry
-     - ``top_pf_repair``
+     - ``top_pf_repair``, ``top_pf_walk_ready``
    * - ``PfWithdrawnByWalk``
      - A waiting request withdrawn two cycles after an overriding walk
        decision, with no other cause
-     - ``top_pf_walk_refused``
+     - None (see below)
    * - ``PfWithdrawnByFlush``
      - A waiting request withdrawn after the clear cycle of a context flush
-     - ``top_pf_walk_ready``
+     - ``top_pf_walk_ready``, once in its run under the simulator
    * - ``PfWithdrawnByPfEn``
      - A waiting request withdrawn while ``CTRL.PF_EN`` reads 0
      - ``top_pf_registers``
@@ -2415,11 +2418,11 @@ into ``mbp_top`` and reads its ports and nets. The RTL adds its own with
    * - ``PfSecondLine``
      - A new request for the same entry as the one before, for the next
        line
-     - ``top_pf_refusal``, ``top_straddle``
+     - ``top_pf_refusal``
    * - ``PfDistanceLimit``
      - A new request for the entry ``PF.DIST`` minus one entries ahead of the
        block on the fetch port, with ``PF.DIST`` above 1
-     - ``top_pf_refusal``
+     - ``top_pf_refusal``, ``top_pf_walk_ready``
    * - ``PfPointerWrap``
      - A new request for entry 0 after one for entry 127
      - ``top_pf_refusal``
