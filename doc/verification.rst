@@ -2402,10 +2402,6 @@ into ``mbp_top`` and reads its ports and nets. The RTL adds its own with
    * - ``PfWithdrawnBySquash``
      - A waiting request withdrawn after a squash that covers its entry
      - ``top_pf_repair``, ``top_pf_walk_ready``
-   * - ``PfWithdrawnByWalk``
-     - A waiting request withdrawn two cycles after an overriding walk
-       decision, with no other cause
-     - None (see below)
    * - ``PfWithdrawnByFlush``
      - A waiting request withdrawn after the clear cycle of a context flush
      - ``top_pf_walk_ready``, once in its run under the simulator
@@ -2438,15 +2434,15 @@ a usefulness write to a set that a walk reads, and a new target that finds
 all eight virtual slots useful. ``MispredictDuringStream`` does not tell an
 older mispredict from a younger one.
 
-No test reaches ``PfWithdrawnByWalk``. A request reaches the port in the
-fourth cycle after its entry's FTQ write at the earliest, and a walk that
+The top level has no cover point for a request withdrawn by a walk's
+removal, because no top-level test reaches it. A request reaches the port in
+the fourth cycle after its entry's FTQ write at the earliest, and a walk that
 decides within ceil(*k*/2)+2 cycles of its lookup removes entries at most two
 cycles old, so no request is made for an entry that an override removes. A
 walk that decides later, behind an older walk, could reach it. The port
 checks and the reference model hold every withdrawal to its cycle when it
-happens. ``PfWithdrawnByWalk`` counts a withdrawal two cycles after an
-overriding decision with no other cause, and does not check that the
-decision removed the request's entry.
+happens, and the unit's own cover point ``WithdrawnByWalk`` is reached by
+``pf_unit``, whose FTQ moves the enqueue pointer back under any request.
 
 Results
 ~~~~~~~

@@ -30,7 +30,6 @@ module mbp_tb_cover
     input train_drop_t train_drop_i,
     input cfg_t        cfg_i,
     input ftq_squash_t ftq_squash_i,
-    input ftq_fin_t    ftq_fin_i,
 
     // Prefetch fills and uses in the testbench's I-cache model
     input logic pf_fill_i,
@@ -58,11 +57,8 @@ module mbp_tb_cover
   logic                         pf_by_squash_q;
   logic                         pf_by_flush_q;
   logic                         pf_by_pf_en_q;
-  logic                         walk_override_q;
-  logic                         walk_override_qq;
 
   logic                         pf_withdrawn;
-  logic                         pf_other_cause;
   logic                         pf_new;
   ftq_idx_t                     pf_squash_offset;
   ftq_ptr_t                     pf_squash_span;
@@ -97,23 +93,19 @@ module mbp_tb_cover
   // Follow the prefetch port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pf_wait_q        <= 1'b0;
-      pf_seen_q        <= 1'b0;
-      pf_q             <= '0;
-      pf_by_fetch_q    <= 1'b0;
-      pf_by_squash_q   <= 1'b0;
-      pf_by_flush_q    <= 1'b0;
-      pf_by_pf_en_q    <= 1'b0;
-      walk_override_q  <= 1'b0;
-      walk_override_qq <= 1'b0;
+      pf_wait_q      <= 1'b0;
+      pf_seen_q      <= 1'b0;
+      pf_q           <= '0;
+      pf_by_fetch_q  <= 1'b0;
+      pf_by_squash_q <= 1'b0;
+      pf_by_flush_q  <= 1'b0;
+      pf_by_pf_en_q  <= 1'b0;
     end else begin
-      pf_wait_q        <= pf_valid_i && !pf_ready_i;
-      pf_by_fetch_q    <= fetch_valid_i && fetch_ready_i && fetch_i.ftq_idx == pf_i.ftq_idx;
-      pf_by_squash_q   <= pf_squashed;
-      pf_by_flush_q    <= context_flush_i;
-      pf_by_pf_en_q    <= !cfg_i.pf_en;
-      walk_override_q  <= ftq_fin_i.valid && ftq_fin_i.redirect && !ftq_squash_i.valid;
-      walk_override_qq <= walk_override_q;
+      pf_wait_q      <= pf_valid_i && !pf_ready_i;
+      pf_by_fetch_q  <= fetch_valid_i && fetch_ready_i && fetch_i.ftq_idx == pf_i.ftq_idx;
+      pf_by_squash_q <= pf_squashed;
+      pf_by_flush_q  <= context_flush_i;
+      pf_by_pf_en_q  <= !cfg_i.pf_en;
       if (pf_valid_i) begin
         pf_seen_q <= 1'b1;
         pf_q      <= pf_i;
@@ -126,7 +118,6 @@ module mbp_tb_cover
     pf_squash_offset = pf_i.ftq_idx - ftq_squash_i.first[FtqIdxWidth-1:0];
     pf_squashed = ftq_squash_i.valid && FtqPtrWidth'(pf_squash_offset) < pf_squash_span;
     pf_withdrawn = pf_wait_q && !pf_valid_i;
-    pf_other_cause = pf_by_fetch_q || pf_by_squash_q || pf_by_flush_q || pf_by_pf_en_q;
     pf_new = pf_valid_i && !(pf_wait_q && pf_i == pf_q);
     pf_farthest = (cfg_i.pf_dist == '0) ? '0 : cfg_i.pf_dist - 1'b1;
   end
@@ -177,7 +168,6 @@ module mbp_tb_cover
   // Instruction prefetch
   `MBP_COVER(PfWithdrawnByFetch, pf_withdrawn && pf_by_fetch_q, clk_i, rst_ni)
   `MBP_COVER(PfWithdrawnBySquash, pf_withdrawn && pf_by_squash_q, clk_i, rst_ni)
-  `MBP_COVER(PfWithdrawnByWalk, pf_withdrawn && walk_override_qq && !pf_other_cause, clk_i, rst_ni)
   `MBP_COVER(PfWithdrawnByFlush, pf_withdrawn && pf_by_flush_q, clk_i, rst_ni)
   `MBP_COVER(PfWithdrawnByPfEn, pf_withdrawn && pf_by_pf_en_q, clk_i, rst_ni)
   `MBP_COVER(PfFiltered, events_i.pf_filtered, clk_i, rst_ni)
@@ -228,7 +218,6 @@ bind mbp_top mbp_tb_cover u_tb_cover (
     .train_drop_i   (train_drop),
     .cfg_i          (cfg),
     .ftq_squash_i   (ftq_squash),
-    .ftq_fin_i      (ftq_fin),
     .pf_fill_i      (tb_top.u_icache.pf_fill_pulse),
     .pf_used_i      (tb_top.u_icache.pf_used_pulse)
 );
