@@ -333,9 +333,9 @@ task automatic test_meet_enables();
     $display("%s: %s phase from cycle %0d", test_name, EnableNames[b], cycle);
     for (int round = 0; round < 50; round++) begin
       repeat ($urandom_range(30)) @(posedge clk_i);
-      apb_write(RegCtrl, 32'h0000_001f & ~(32'd1 << bits[b]));
+      apb_write(RegCtrl, ctrl_with_pf(32'h0000_001f & ~(32'd1 << bits[b])));
       repeat ($urandom_range(200, 10)) @(posedge clk_i);
-      apb_write(RegCtrl, 32'h0000_001f);
+      apb_write(RegCtrl, ctrl_with_pf(32'h0000_001f));
     end
     run_until(u_backend.retire_next + 500, 100000);
     $display(
@@ -408,11 +408,11 @@ task automatic test_meet_mpp_clear();
   for (int round = 0; round < 60; round++) begin
     longint merges_before;
     wait_episode(4000);
-    apb_write(RegCtrl, 32'h0000_000f);
+    apb_write(RegCtrl, ctrl_with_pf(32'h0000_000f));
     merges_before = u_monitor.events_of("merge_found");
     repeat ($urandom_range(150, 20)) @(posedge clk_i);
     merges += u_monitor.events_of("merge_found") - merges_before;
-    apb_write(RegCtrl, 32'h0000_001f);
+    apb_write(RegCtrl, ctrl_with_pf(32'h0000_001f));
     repeat ($urandom_range(300, 50)) @(posedge clk_i);
   end
   run_until(u_backend.retire_next + 1000, 100000);
@@ -441,7 +441,7 @@ task automatic test_meet_flush_clear();
       wait_training_idle();
       repeat (10) @(posedge clk_i);
       fork
-        apb_write(RegCtrl, 32'h0000_011f);
+        apb_write(RegCtrl, ctrl_with_pf(32'h0000_011f));
         begin
           repeat (delay) @(posedge clk_i);
           u_backend.redirect_wanted = 1'b1;
@@ -459,7 +459,7 @@ task automatic test_meet_flush_clear();
       u_backend.redirect_wanted = 1'b1;
       u_backend.redirect_wanted_flush = FlushFencei;
       repeat (delay) @(posedge clk_i);
-      apb_write(RegCtrl, 32'h0000_011f);
+      apb_write(RegCtrl, ctrl_with_pf(32'h0000_011f));
       repeat (60) @(posedge clk_i);
       u_backend.retire_enable = 1'b1;
       u_backend.last_retire_cycle = cycle;
@@ -492,7 +492,7 @@ task automatic test_meet_flush_episode();
   live = dut.u_model_check.model.mpp.stat_flush_live;
   for (int round = 0; round < 40; round++) begin
     wait_episode(4000);
-    apb_write(RegCtrl, 32'h0000_011f);
+    apb_write(RegCtrl, ctrl_with_pf(32'h0000_011f));
     repeat ($urandom_range(400, 100)) @(posedge clk_i);
   end
   run_until(u_backend.retire_next + 1000, 100000);
@@ -521,7 +521,7 @@ task automatic test_meet_vpc_write();
   for (int pass = 0; pass < 3; pass++) begin
     for (int delay = 0; delay < 8; delay++) begin
       wait_walk(delay);
-      apb_write(RegCtrl, controls[(pass*8+delay)%6]);
+      apb_write(RegCtrl, ctrl_with_pf(controls[(pass*8+delay)%6]));
       wait_walk(delay);
       apb_write(RegLatency, latencies[delay%2]);
       wait_walk(delay);
@@ -532,7 +532,7 @@ task automatic test_meet_vpc_write();
     end
     $display("%s: pass %0d done in cycle %0d", test_name, pass, cycle);
   end
-  apb_write(RegCtrl, 32'h0000_001f);
+  apb_write(RegCtrl, ctrl_with_pf(32'h0000_001f));
   run_until(u_backend.retire_next + 1000, 100000);
   drain();
   vpc_figures();

@@ -275,7 +275,7 @@ task automatic storm_writer();
     if (!storm_on) break;
     storm_writing = 1'b1;
     pick = $urandom_range(9);
-    if (pick < 6) apb_write(RegCtrl, storm_ctrl_value());
+    if (pick < 6) apb_write(RegCtrl, ctrl_with_pf(storm_ctrl_value()));
     else if (pick == 6) apb_write(RegLatency, {12'd0, 4'($urandom), 4'd0, 12'($urandom)});
     else if (pick == 7) apb_write(RegHint, 32'($urandom_range(7)));
     else apb_write(RegTrain, starve[$urandom_range(5)]);
@@ -359,7 +359,7 @@ task automatic storm_reset(input int round);
   logic met;
   kind = round % StormResetKinds;
   case (kind)
-    2: apb_write(RegCtrl, 32'h0000_011f);
+    2: apb_write(RegCtrl, ctrl_with_pf(32'h0000_011f));
     3: u_backend.retire_enable = 1'b0;
     default: ;
   endcase

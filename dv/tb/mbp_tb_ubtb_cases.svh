@@ -117,7 +117,7 @@ task automatic test_vpc_stale_bit();
     // Flush with training idle and after the redirect's restart, so no restart meets the hold
     wait_training_idle();
     repeat (10) @(posedge clk_i);
-    apb_write(RegCtrl, 32'h0000_011f);
+    apb_write(RegCtrl, ctrl_with_pf(32'h0000_011f));
     repeat (20) @(posedge clk_i);
     u_backend.retire_enable = 1'b1;
     u_backend.last_retire_cycle = cycle;

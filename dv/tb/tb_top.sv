@@ -1289,7 +1289,7 @@ module tb_top;
     build_dr08(20000);
     u_monitor.watch_pc = label["branch"];
     start_program(1'b0);
-    apb_write(RegCtrl, 32'h0000_001d);
+    apb_write(RegCtrl, ctrl_with_pf(32'h0000_001d));
     run_until(15000, 200000);
     drain();
     $display("dr08: branch trained %0d times, counter model %0d, last write %0d (%0d writes)",
@@ -1705,7 +1705,7 @@ module tb_top;
       int unsigned start_counts[3][2];
       int unsigned missing;
       apb_write(RegLatency, settings[p]);
-      apb_write(RegCtrl, controls[p]);
+      apb_write(RegCtrl, ctrl_with_pf(controls[p]));
       start_counts = dut.u_model_check.model.mpp.buckets;
       run_until((p + 1) * 20000, 400000);
       missing = 0;
@@ -1811,7 +1811,7 @@ module tb_top;
     start_program(1'b0);
     m = dut.u_model_check.model.mpp;
     mp_favour_merge();
-    if (!tage_on) apb_write(RegCtrl, 32'h0000_001d);
+    if (!tage_on) apb_write(RegCtrl, ctrl_with_pf(32'h0000_001d));
     run_until(60000, 400000);
     $display("%s: table filled after %0d cycles, %0d merges found", test_name, cycle,
              u_monitor.events_of("merge_found"));
@@ -1919,7 +1919,7 @@ module tb_top;
     start_program(1'b0);
     m = dut.u_model_check.model.mpp;
     mp_favour_merge();
-    apb_write(RegCtrl, 32'h0000_001d);
+    apb_write(RegCtrl, ctrl_with_pf(32'h0000_001d));
     foreach (kinds[r]) begin
       longint start_cycle;
       longint start_count[3];
@@ -2045,7 +2045,7 @@ module tb_top;
     $display("vpc_latency: eight handlers in a fixed cycle, micro-BTB on");
     run_until(25000, 200000);
     $display("vpc_latency: micro-BTB off");
-    apb_write(RegCtrl, CtrlNoUbtb);
+    apb_write(RegCtrl, ctrl_with_pf(CtrlNoUbtb));
     run_until(50000, 200000);
     drain();
     $display("vpc_latency: %0d lookup repeats, %0d training steals", u_monitor.events_of(
@@ -2111,7 +2111,7 @@ module tb_top;
     walk_event_kind = kind;
     wait_walk(delay);
     case (kind)
-      0, 3: apb_write(RegCtrl, 32'h0000_011f);
+      0, 3: apb_write(RegCtrl, ctrl_with_pf(32'h0000_011f));
       default: begin
         u_backend.redirect_wanted = 1'b1;
         u_backend.redirect_wanted_flush = (kind == 2) ? FlushSfence : FlushNone;
@@ -2267,7 +2267,7 @@ module tb_top;
     for (int pass = 0; pass < 4 && wait_hold_fins == 0; pass++) begin
       for (int delay = 0; delay < 6; delay++) begin
         wait_walk(delay);
-        apb_write(RegCtrl, 32'h0000_011f);
+        apb_write(RegCtrl, ctrl_with_pf(32'h0000_011f));
         repeat (40) @(posedge clk_i);
         run_until(u_backend.retire_next + 600, 100000);
       end
@@ -2280,7 +2280,7 @@ module tb_top;
       for (int delay = 0; delay < 6; delay++) begin
         wait_training_idle();
         wait_walk(delay);
-        apb_write(RegCtrl, 32'h0000_011f);
+        apb_write(RegCtrl, ctrl_with_pf(32'h0000_011f));
         repeat (40) @(posedge clk_i);
         u_backend.retire_enable = 1'b1;
         u_backend.last_retire_cycle = cycle;
