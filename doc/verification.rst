@@ -1070,13 +1070,14 @@ two tests running at a time.
    * - ``top_trace_large_interp``
      - The interpreter whose 256 handlers take five times the I-cache
        (142,767 instructions). Every line hits, as in the other trace tests.
-       It takes about 100 s under the simulator, build included, with a
-       second test running beside it.
+       It takes about 30 s under the simulator, build included, and about
+       100 s with a second test running beside it.
    * - ``top_trace_large_interp_pf_off``, ``top_trace_large_interp_pf_on``
      - The same trace with the I-cache tag model (``+ic_tags``), with
        ``CTRL.PF_EN`` cleared before traffic and with prefetch on. Both print
        the ``icache:`` figures and fail only on a testbench error, a port
-       rule or a model mismatch. Each takes about 140 s.
+       rule or a model mismatch. Each takes about 140 s, and 30 to 40 s when
+       it runs alone.
    * - ``top_pf_gain_large_interp``
      - The first 60,000 records of the large interpreter with the tag model,
        run twice in one simulation. The first run has ``CTRL.PF_EN`` clear.
@@ -1090,7 +1091,7 @@ two tests running at a time.
        ``+pf_ready_percent=0`` added, so that the model refuses every
        prefetch, the test fails on the fill check, and its two runs differ
        by 17 of 40,573 stall cycles. A gain of that size is noise. The test
-       takes about 125 s.
+       takes about 125 s, and 30 s when it runs alone.
    * - ``top_vpc_latency``
      - Eight handlers behind one dispatch branch in a fixed cycle, first with
        the micro-BTB on and then off. The test prints the worst decision
