@@ -414,11 +414,69 @@ The model does not redo that choice, so a refusal followed by an allocation
 on the same set can be reported as an allocation mismatch that is not a
 fault of the unit.
 
+Instruction prefetch
+~~~~~~~~~~~~~~~~~~~~
+
+The prefetch unit has no table that a lookup reads, so the model follows it
+from its own copy of the FTQ, built from the nets that the interface guide
+names for this (*Reference model synchronization*):
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Taken from
+   * - Fetch pointer
+     - Every fetch-target transfer, and the first squashed pointer of
+       ``ftq_squash``
+   * - Enqueue pointer
+     - Every block accepted on ``ftq_enq`` with ``ftq_enq_ready``, the first
+       squashed pointer of ``ftq_squash``, and a ``ftq_fin`` decision with
+       ``redirect`` (back to the entry after the waiting one) or ``drop``
+       (back to the waiting entry) in a cycle without a squash
+   * - Waiting entry
+     - The block accepted with ``ftq_enq_wait`` set, until a squash or a
+       finalise write
+   * - Line, ``second`` flag, ASID and privilege of each entry
+     - The block as the model predicted it and the FTQ accepted it, written
+       in the next cycle
+   * - ``CTRL.PF_EN`` and ``PF.DIST``
+     - Writes on the register bus (``apb_i`` in its access phase with
+       ``pready``), in effect from the next cycle
+   * - Clear cycle
+     - ``context_flush``
+
+From this copy the model plays the window, scan, load stage, output register
+and filter of the microarchitecture guide (*Instruction prefetch*) cycle by
+cycle, with the prefetch ready input of the port. In every cycle it compares
+``pf_valid_o``, and ``pf_o`` bit for bit while it is high. A mismatch prints
+the expected and the seen request, and the model then takes the unit's
+output register, so one fault is reported once. The model does not read the
+pointers that the FTQ passes to the prefetch unit, and it reports a fetch
+transfer or an accepted block whose FTQ index differs from its own pointer.
+
+The model counts ``pf_taken``, ``pf_filtered``, ``pf_withdrawn`` and
+``pf_waiting``, and requires each bit of ``events_o`` in cycle *c* + 2 to
+equal the occurrence in cycle *c*. At the end of a test the drain clears
+``CTRL.PF_EN``, waits eight cycles so that no request waits, reads
+``EVENT[25]`` to ``EVENT[28]`` and requires each to equal the model's count
+since the last reset, and then writes ``CTRL`` back. The summary line gives
+the counts, the copy reads, the second lines offered, the reads that
+``PF.DIST`` or a copy write held back, the scan wraps, and the withdrawals by
+cause.
+
+None of the top-level tests withdraws a request by a walk removal or by a
+context flush (the summary lines of ``top_pf_fetch_stall_vpc`` and
+``top_pf_refuse_random`` show none). The model follows those two cases at the
+top level only where they happen to occur, and ``model_pf_selftest`` covers
+them directly.
+
 Checks
 ~~~~~~
 
-Each group can be switched off with ``+model_off_<name>`` and on with
-``+model_on_<name>``. The checker prints the enabled and disabled groups at
+Each group except ``pf`` can be switched off with ``+model_off_<name>``, and
+every group can be switched on with ``+model_on_<name>``. The checker ignores
+``+model_off_pf`` and says so. It prints the enabled and disabled groups at
 the start of every run. It counts every mismatch and prints the first 50
 with ``$display``, and it never stops the simulation, so the run always
 reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
@@ -492,6 +550,10 @@ reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
    * - ``mp_tag``
      - Start beats that name no live mispredicted branch, and the
        ``a_insert_one_episode`` assertion.
+   * - ``pf``
+     - ``pf_valid_o`` in every cycle and ``pf_o`` while it is high, the
+       prefetch bits of ``events_o``, and the FTQ index of every fetch
+       transfer and accepted block against the model's own pointers.
 
 The model does not compare the predicted-direction bit of a record after a
 repair, the resolve latency or the resolved flag, because the specification
@@ -725,6 +787,26 @@ with ``PASS`` when the model reports no error and the last trips of the loop
 needed no repair other than the exit. Run it with ``make test
 SELECT=model_selftest``.
 
+The self-test drives ``pf_ready_i`` low in three cycles of every seven and
+holds fetch for 300 cycles after reset, so that the FTQ fills and the prefetch
+unit offers, filters and withdraws requests.
+
+``tb_model_pf`` drives the prefetch part of the model alone, without the
+RTL, and gives it in every cycle the port and the event bits that the guides
+lead to. Its sequences are an empty FTQ, one line, a straddling block in each
+half of its line, a filter hit against the filter and against a waiting
+request, the same line under another ASID, withdrawal by a fetch transfer,
+by a squash, by a walk removal two cycles after the decision, by clearing
+``CTRL.PF_EN`` and by a context flush, the scan passing entry 127 and the
+pointer wrap, ``PF.DIST`` of 2, and a line that waits in the load stage
+while the request ahead of it is withdrawn, which must not reach the port in
+the next cycle. It requires no model error, the event
+totals of the sequences, and one error each for a wrong event bit and an
+unexpected request. The expected values and the model were written from the
+same reading of the guides, so the test shows that the model does what that
+reading says, not that the reading is right. Run it with ``make test
+SELECT=model_pf_selftest``.
+
 Testbench
 ---------
 
@@ -756,6 +838,13 @@ three bus-functional models:
        share of streams that break the second port rule (their beats spread
        out, younger instructions retiring before the last one), and traps
        that may come while a stream is still being sent.
+
+The I-cache model takes every prefetch request, because it holds every line.
+With ``+pf_refuse=N`` the testbench refuses the prefetch port in runs of 1 to
+``+pf_refuse_run`` cycles that start in *N* percent of the cycles, drawn from
+a generator of its own so that the rest of the test is unchanged. Such a test
+fails when no request waited or none was withdrawn since the last reset.
+``+icache_latency`` sets the I-cache latency of the random program.
 
 A monitor checks the history after every repair and redirect against the
 footprints of the committed path, the restart latency, the
@@ -968,6 +1057,14 @@ two tests running at a time.
    * - ``top_random_1`` to ``top_random_3``
      - Random programs with backpressure, redirects, flushes, context changes
        and resets under traffic
+   * - ``top_pf_refuse_threaded_interp``, ``top_pf_refuse_random``
+     - The threaded-code trace and the random program with the prefetch port
+       refused from 20% of the cycles, in runs of up to 8 and 16 cycles
+   * - ``top_pf_fetch_stall``, ``top_pf_fetch_stall_vpc``
+     - The random program with a 40-cycle I-cache latency, so that the FTQ
+       fills behind the fetch-target port, and the prefetch port refused in
+       rare runs of up to 300 cycles. The second test makes a quarter of the
+       exits indirect.
    * - ``top_meet_commit_repair``
      - A mispredicted branch that ends its block as fetched resolves in the
        cycle it retires, so the resolve meets the commit of its own block.
@@ -1056,6 +1153,20 @@ two tests running at a time.
        reset, and ``HINT`` must then read its value. The test prints the
        combinations of *Storm combinations* and fails when one was not
        reached.
+       Each run keeps its 40,000 instructions, because the rarest
+       combinations need them. A redirect with a flush kind in walk cycle 3
+       came only once in ``top_storm_1`` under the simulator.
+       ``top_storm_1`` with 10,000 instructions in the coverage build missed
+       it and a walk decision and a finalise write with the FTQ one from
+       full. With 30,000 instructions ``top_storm_1`` and ``top_storm_3``
+       passed under the simulator, but a walk decision with the FTQ full
+       came only once in ``top_storm_3``. Under the simulator
+       ``top_storm_1`` took 91 s (176 s CPU) and ``top_storm_3`` 133 s. In
+       the coverage build every storm test passed, ``top_storm_1`` in 294 s
+       (187 s CPU), the other two in 152 s and 153 s and the dispatch runs in
+       69 s to 84 s, where they took up to 1,228 s in the coverage run of
+       Release 1.1. These runs were single, on a machine loaded to between
+       10 and 35 runnable processes.
        Walks past ceil(*k*/2)+2 are printed and not checked, because a
        ``CTRL`` write can set ``VPC_EN`` between a block's lookup and its s2
        cycle, so that the walk reads slot 1 with its first pair. The model
@@ -1368,6 +1479,9 @@ two tests running at a time.
        prefetches refused. It takes about 95 s.
    * - ``model_selftest``
      - The reference model through a short directed sequence
+   * - ``model_pf_selftest``
+     - The prefetch part of the reference model alone, through directed
+       sequences
    * - ``*_unit``
      - Unit testbenches of the FTQ, fetch generator, history, return stack,
        TAGE, training arbiter, control unit and merge-point table
@@ -2152,18 +2266,22 @@ sources with the count of every point.
 
 .. code-block:: sh
 
-   make -j8 coverage                  # the whole suite, as CI runs it
+   make -j8 coverage                  # the whole suite
    make -j3 BUILD_JOBS=1 coverage     # on a machine shared with other work
    make coverage-report               # the report again from the last data
 
 The tests of one testbench share one Verilator build, and ``BUILD_JOBS``
-sets the compile jobs of each build (3 by default). The coverage build is
-compiled without C++ optimization, because the instrumented top level then
-compiles several times faster. Its tests run slower for it, so each has
+sets the compile jobs of each build (3 by default). The coverage build
+compiles the C++ that runs every cycle with ``-O1`` and the code that runs
+once with ``-O0``. The one generated file of the top-level testbench that
+holds its initial block (26 MB) is compiled with ``-O0`` too, because an
+optimized build of it did not finish in 25 minutes. This build of
+``tb_top`` takes about half again the CPU time of an unoptimized one. The two
+tests that were compared ran five and seven times faster in it and printed
+the same logs (``tools/README.rst`` gives the figures). Each test has
 ``COVERAGE_TEST_TIMEOUT`` seconds (1,800 by default) instead of the 600 of
-``TEST_TIMEOUT``. With ``SELECT`` the
-figures cover only the selected tests, so quote figures from a run of the
-whole suite.
+``TEST_TIMEOUT``. With ``SELECT`` the figures cover only the selected tests,
+so quote figures from a run of the whole suite.
 
 What is counted
 ~~~~~~~~~~~~~~~
@@ -2744,3 +2862,126 @@ mutant table with the fastest of those tests.
        the same assertion fired, and the other three runs were stopped
        before a verdict.
      - ``m064``
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the system packages and the trace tools, builds the
+traces, prints the tool versions and then runs ``make -j N ci``, with N the
+machine's core count. The ``ci`` target starts six steps at once. Each step
+is a make of its own under the job server of the ``ci`` make, so all of them
+share its N job slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Target
+     - Job slots it takes
+   * - lint
+     - ``make lint``
+     - One for each Verilator or slang run
+   * - elab
+     - ``make elab``
+     - One
+   * - mutants
+     - ``make mutants``
+     - One for each mutant or baseline test that runs
+   * - formal
+     - ``make formal``
+     - One for each proof
+   * - coverage
+     - ``make coverage``
+     - One for each Verilator build or test
+   * - test
+     - ``make test``
+     - One for each test
+
+Every line that a step prints starts with the step's name in brackets, as in
+``[coverage] test: top_storm_1 pass after N s``. A failed step does not
+stop the others. When a step ends, ``ci`` prints its result and wall time
+(``ci: coverage passed after N s``). When all have ended, it prints the
+time of every step and the ten longest tests of each simulator (``make
+test-times``, from the ``seconds`` file that each test writes beside its
+status), and fails if any step failed. ``.ci/run`` then closes the log with
+the summary line of ``make test`` and exits with the result of ``ci``.
+
+Order of the work
+~~~~~~~~~~~~~~~~~
+
+Both test runs start the tests that ``LONG_TESTS`` in ``dv/tests.mk`` names,
+longest first, and then the others in the order of registration. The
+coverage run starts its Verilator builds in the order of their first tests,
+so the top-level testbench is built first. The mutant script takes a job
+slot from the same job server for each test beyond its own, and runs the
+baseline of each named test ahead of the rows, with the rows of top-level
+tests first. It needs the named-pipe job server of GNU make 4.4 or later,
+and under an older make it runs as many tests at once as the machine has
+cores. The order of ``LONG_TESTS`` follows the wall times of a ``make -j8
+test`` run on a loaded machine. Update it from the ten longest tests that CI
+prints.
+
+Note that the job slots count processes, not cores. A Verilator build takes
+one slot but compiles with ``BUILD_JOBS`` jobs, and a simulator run keeps
+about two cores busy, so the load can exceed N while builds run. Each of the
+24 coverage builds keeps only its binary once it is built (18 MB for the
+top-level testbench), so the object files of a build never stay on the disk.
+
+Every check that CI ran before the steps ran side by side is still run,
+and no test was shortened. The storm tests keep their length for the reason
+given in their row of the test plan.
+
+Times
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Machine
+     - Wall time
+   * - ``.ci/run`` from a fresh clone of Release 1.1, steps one after
+       another
+     - Eight otherwise idle cores
+     - 121 minutes: about 20 for the set-up, the mutants and the formal
+       proofs, 65 for ``make coverage`` (whose last minutes ran one test on
+       one core) and 35 for ``make test``
+   * - ``.ci/run`` rehearsal of Release 1.1, steps one after another
+     - Six cores
+     - 2 hours 15 minutes
+
+The side-by-side run has not yet been timed as a whole. Its parts were
+measured one at a time on a machine that other jobs loaded to between 9 and
+55 runnable processes, which raises the CPU time of every run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Result
+   * - ``make test`` on every tenth test of the run order (17 tests, one at a
+       time)
+     - 556 s, 793 s CPU, 47 s CPU a test
+   * - Build of a unit testbench (``tb_conf``) for coverage, one compile job
+     - 95 s, 74 s CPU
+   * - ``make -j2 mutants``, every row of the table
+     - 476 s, 1,383 s CPU, 53 killed and 2 equivalent
+   * - ``make formal``, from *Formal proofs*
+     - 264 s CPU in all, 48 s for the longest proof
+
+The build of ``tb_top`` for coverage took 532 s of CPU with one compile job
+(``tools/README.rst``). From these, ``make test`` needs about 130 CPU
+minutes (47 s for each of 164 tests). The coverage tests need about as much,
+because ``top_storm_1``, the one test timed in both, took about the same CPU
+time in each. The 24 coverage builds need about 50 (three of ``tb_top`` and
+21 smaller ones), and the mutants about 23. With the proofs and lint, the
+run needs about 340 CPU minutes, or 43 minutes on eight cores with every
+core busy, plus about 3 minutes of set-up. The loaded figures run high.
+Scaled by five to seven for the unoptimized build, they predict 80 to 115
+minutes for the coverage step of the fresh-clone run of Release 1.1, which
+took 65 with an idle tail, so expect 30 to 45 minutes on eight idle cores. The longest single chain is the build of
+``tb_top`` followed by a storm test in the coverage build. The build's
+largest file alone took 114 s of the one-job build, which gives about 4
+minutes with three compile jobs, and a storm test takes about 5 minutes in
+that build under load (see the test plan), so the run does not wait on one
+test at its end.

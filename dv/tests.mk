@@ -104,6 +104,12 @@ model_selftest_TOP   := tb_model
 model_selftest_FILES := dv/model/tb_model.f
 model_selftest_SEED  := 1
 
+# Prefetch part of the reference model, without the RTL
+TESTS += model_pf_selftest
+model_pf_selftest_TOP   := tb_model_pf
+model_pf_selftest_FILES := dv/model/tb_model_pf.f
+model_pf_selftest_SEED  := 1
+
 TESTS += train_unit
 train_unit_TOP := tb_train
 train_unit_FILES := dv/unit/train/tb.f
@@ -192,3 +198,12 @@ checks_top_after_commit_TOP := tb_top
 checks_top_after_commit_FILES := dv/checks/top.f
 checks_top_after_commit_SEED := 1
 checks_top_after_commit_ARGS := +test=after_commit
+
+# Long tests, started first in this order, longest first. A pattern takes every
+# seed of a test. The order follows the wall times of a make test run.
+LONG_TESTS := top_storm_% top_pf_gain_% top_trace_large_% top_vpc_random% top_vpc_context% \
+  top_vpc_trace_% top_vpc_flush_wait% top_trace_% top_pf_walk% top_pf_refusal% \
+  top_pf_refuse_% top_pf_fetch_stall% checks_top_% top_vpc_cond_exit% top_vpc_ubtb_write% top_vpc_dr06% \
+  top_vpc_same_cycle% top_vpc_latency% top_vpc_wait% top_vpc_repair_wait% top_vpc_queue% \
+  top_dispatch_bubbles_% top_mp_throughput% top_vpc_off_wait% top_vpc_walk_flush% \
+  top_vpc_all_useful% top_random_% top_dr03_random_start%

@@ -13,6 +13,7 @@ module mbp_tb_icache
 
     input  logic      pf_valid_i,
     input  prefetch_t pf_i,
+    input  logic      pf_hold_i,
     output logic      pf_ready_o
 );
 
@@ -354,6 +355,7 @@ module mbp_tb_icache
     if (tags_on && fetch_valid_i) free -= lines_to_fetch(fetch_i);
     pf_ready_q = rst_ni && (!tags_on || !pf_valid_i || known(pf_i.line) || free > 0);
     if (pf_ready_percent < 100 && $urandom_range(99) >= pf_ready_percent) pf_ready_q = 1'b0;
+    if (pf_hold_i) pf_ready_q = 1'b0;
   end
 
   // Fill the lines whose latency has passed, count the stall, start the head block's misses
