@@ -252,6 +252,11 @@ Each line is a missed target, a failing test or a known weakness.
 | `merge_found` counts inserts that a context flush keeps out of the merge-point table (those on `mp_insert` in the cycle before the clear cycle or in it) | The buffer counts an insert when it sends it, as the interface guide defines the event. |
 | No test sets up a register read while `rst_ni` is low | The control unit returns reset values for it (fifth review, R5-5), and `ctrl_unit` starts its first transfer after reset. |
 | `mp_throughput` keeps tuning plusargs and an overlapping-branch mode (`rotation=0`) that no registered test sets | Not removed, because the long tests that use it could not be rerun in time. |
+| No top-level test withdraws a prefetch request because a VPC walk's override removed its entry | A request reaches the port in the fourth cycle after its entry's FTQ write at the earliest, and a walk that meets its latency bound removes entries at most two cycles old. Only a walk held behind an older walk could reach the case. The unit's own cover point `WithdrawnByWalk` is reached by `pf_unit`, the port checks and the reference model hold every withdrawal to its cycle, and the proof `pf` covers removals of any age. |
+| The budget rows of the prefetch unit's ports, and of the FTQ and control-unit ports that face it, are written by hand | `make budgets` was not run with the prefetch unit in the top. `make synth-mbp_pf` and `make pnr-mbp_pf` meet them with margin. |
+| `mbp_ftq` misses 2.5 ns in synthesis by 146.1 ps (+7 ps by the layout estimate), `make synth-mbp_ftq`, on the repair path from `u_repair.corr_q` to `u_repair.restart_pc_q` | The path is the repair correction that the unit-boundary work must register. Its slack moved from +159.5 ps to -146.1 ps between runs whose only change was two pointer registers for the prefetch ports, so it follows the synthesis of that path more than the change. `mbp_ftq` and `mbp_ctrl` were not laid out or checked for equivalence again after the prefetch changes. |
+| The prefetch tests run on one seed each, and the I-cache model's tags ignore the ASID | The tag model serves one program image, so a line is the same in every context. |
+| The prefetch figures come from `make test` under the simulator, not from the coverage run | They were read from the simulator runs of the integrated design. |
 | `make traces-deps` needs Python 3.8 to 3.12 | Spike comes from the PyPI package `spike` 0.0.5.dev20, which has wheels for those versions only. |
 | Equivalence is not proved for `mbp_ftq`, `mbp_mpt` and the routed `mbp_wpb`, `make equivalence-<unit>`, and `mbp_conf` was not checked again on this release's RTL | With a 10 GB memory and 3,000 s budget the checker reached 8,167 MB on the synthesized FTQ and stopped at its time budget with 7,457 points undecided; earlier runs were killed when the shared machine ran out of memory. The synthesized `mbp_mpt` was stopped at 3,961 s without an answer, and its routed netlist was not checked. The routed `mbp_wpb` check dropped its synthesis stages at about 3,200 s and was stopped at 4,270 s. Every other routed netlist (`mbp_ctrl`, `mbp_ras`, `mbp_hist`, `mbp_train`, `mbp_btb`, `mbp_vpc`, `mbp_fetch_gen`, `mbp_tage`, `mbp_conf`) was proved equal to its RTL, including those that failed layout sign-off on setup. |
 | `gate_trace_sort` starts no VPC walk | The sort program has no indirect jump. `gate_trace_threaded_interp` runs 352 walks in its 3,000 records. |
