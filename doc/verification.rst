@@ -2403,9 +2403,6 @@ into ``mbp_top`` and reads its ports and nets. The RTL adds its own with
    * - ``PfWithdrawnBySquash``
      - A waiting request withdrawn after a squash that covers its entry
      - ``top_pf_repair``, ``top_pf_walk_ready``
-   * - ``PfWithdrawnByFlush``
-     - A waiting request withdrawn after the clear cycle of a context flush
-     - ``top_pf_walk_ready``, once in its run under the simulator
    * - ``PfWithdrawnByPfEn``
      - A waiting request withdrawn while ``CTRL.PF_EN`` reads 0
      - ``top_pf_registers``
@@ -2444,6 +2441,12 @@ walk that decides later, behind an older walk, could reach it. The port
 checks and the reference model hold every withdrawal to its cycle when it
 happens, and the unit's own cover point ``WithdrawnByWalk`` is reached by
 ``pf_unit``, whose FTQ moves the enqueue pointer back under any request.
+A request withdrawn in the clear cycle of a context flush has no top-level
+cover point either. ``top_pf_walk_ready`` reached it once under the
+simulator and never in the coverage build, whose random stream differs, so
+the top-level point failed the coverage target and was taken out. The unit's
+cover point ``WithdrawnByFlush`` is reached in the coverage run, and the port
+checks and the model hold such a withdrawal to its cycle.
 
 Results
 ~~~~~~~

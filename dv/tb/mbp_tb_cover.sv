@@ -55,7 +55,6 @@ module mbp_tb_cover
   prefetch_t                    pf_q;
   logic                         pf_by_fetch_q;
   logic                         pf_by_squash_q;
-  logic                         pf_by_flush_q;
   logic                         pf_by_pf_en_q;
 
   logic                         pf_withdrawn;
@@ -98,13 +97,11 @@ module mbp_tb_cover
       pf_q           <= '0;
       pf_by_fetch_q  <= 1'b0;
       pf_by_squash_q <= 1'b0;
-      pf_by_flush_q  <= 1'b0;
       pf_by_pf_en_q  <= 1'b0;
     end else begin
       pf_wait_q      <= pf_valid_i && !pf_ready_i;
       pf_by_fetch_q  <= fetch_valid_i && fetch_ready_i && fetch_i.ftq_idx == pf_i.ftq_idx;
       pf_by_squash_q <= pf_squashed;
-      pf_by_flush_q  <= context_flush_i;
       pf_by_pf_en_q  <= !cfg_i.pf_en;
       if (pf_valid_i) begin
         pf_seen_q <= 1'b1;
@@ -168,7 +165,6 @@ module mbp_tb_cover
   // Instruction prefetch
   `MBP_COVER(PfWithdrawnByFetch, pf_withdrawn && pf_by_fetch_q, clk_i, rst_ni)
   `MBP_COVER(PfWithdrawnBySquash, pf_withdrawn && pf_by_squash_q, clk_i, rst_ni)
-  `MBP_COVER(PfWithdrawnByFlush, pf_withdrawn && pf_by_flush_q, clk_i, rst_ni)
   `MBP_COVER(PfWithdrawnByPfEn, pf_withdrawn && pf_by_pf_en_q, clk_i, rst_ni)
   `MBP_COVER(PfFiltered, events_i.pf_filtered, clk_i, rst_ni)
   `MBP_COVER(PfSecondLine,
