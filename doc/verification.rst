@@ -2952,38 +2952,36 @@ Times
      - Six cores
      - 2 hours 15 minutes
 
-The side-by-side run has not yet been timed as a whole. Its parts were
-measured one at a time on a machine that other jobs loaded to between 9 and
-55 runnable processes, which raises the CPU time of every run:
+The side-by-side run was timed from a fresh clone with an empty ``HOME``, on
+the eight cores of the developer machine while a few other jobs ran (load
+about 10). It took 52 minutes 17 seconds of wall time and 369 minutes of CPU.
+The steps overlap, so their times add up to more than the run.
 
 .. list-table::
    :header-rows: 1
 
-   * - Measurement
-     - Result
-   * - ``make test`` on every tenth test of the run order (17 tests, one at a
-       time)
-     - 556 s, 793 s CPU, 47 s CPU a test
-   * - Build of a unit testbench (``tb_conf``) for coverage, one compile job
-     - 95 s, 74 s CPU
-   * - ``make -j2 mutants``, every row of the table
-     - 476 s, 1,383 s CPU, 53 killed and 2 equivalent
-   * - ``make formal``, from *Formal proofs*
-     - 264 s CPU in all, 48 s for the longest proof
+   * - Step
+     - Wall time
+   * - set-up (packages, ``build/venv``, traces)
+     - about 2 minutes
+   * - ``coverage``
+     - 3,088 s (the ``tb_top`` builds took 776 to 816 s, three side by side)
+   * - ``test``
+     - 2,923 s
+   * - ``mutants``
+     - 668 s, 57 killed and 2 proved equivalent
+   * - ``formal``
+     - 400 s, 11 proved
+   * - ``lint``
+     - 63 s
+   * - ``elab``
+     - 2 s
 
-The build of ``tb_top`` for coverage took 532 s of CPU with one compile job
-(``tools/README.rst``). From these, ``make test`` needs about 130 CPU
-minutes (47 s for each of 164 tests). The coverage tests need about as much,
-because ``top_storm_1``, the one test timed in both, took about the same CPU
-time in each. The 24 coverage builds need about 50 (three of ``tb_top`` and
-21 smaller ones), and the mutants about 23. With the proofs and lint, the
-run needs about 340 CPU minutes, or 43 minutes on eight cores with every
-core busy, plus about 3 minutes of set-up. The loaded figures run high.
-Scaled by five to seven for the unoptimized build, they predict 80 to 115
-minutes for the coverage step of the fresh-clone run of Release 1.1, which
-took 65 with an idle tail, so expect 30 to 45 minutes on eight idle cores. The longest single chain is the build of
-``tb_top`` followed by a storm test in the coverage build. The build's
-largest file alone took 114 s of the one-job build, which gives about 4
-minutes with three compile jobs, and a storm test takes about 5 minutes in
-that build under load (see the test plan), so the run does not wait on one
-test at its end.
+The ten longest tests were the storm tests (131 to 160 s under the
+simulator, 84 to 161 s in the coverage build), ``top_mp_buckets`` and its
+seeds (81 to 99 s), and ``top_pf_fetch_stall_vpc`` (74 s under the simulator,
+195 s in the coverage build) with ``top_pf_fetch_stall`` (127 s in the
+coverage build). Coverage failed in that run on one top-level cover point
+that its build never reached (``PfWithdrawnByFlush``, see *Cover points*),
+and every test passed.
+
