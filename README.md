@@ -159,9 +159,10 @@ microarchitecture guide (*Timing budgets*). The synthesis slack times the
 netlist before any repair, and the layout estimate adds a clock tree, placed
 wires and buffers. The rows were measured by `make synth-<unit>` on this
 design under the current table, except `mbp_hist` and `mbp_ras`, whose RTL
-and budget rows this release did not change and which were measured on the
-last release, and `mbp_top`, which `make synth-mbp_top` measured before the
-FTQ's prefetch outputs, the `PF` register and the table's move for them. The
+and budget rows were not changed and which were measured on Release 1.0,
+and `mbp_top`, which `make synth-mbp_top` measured on Release 1.1, before the
+prefetch unit, the FTQ's prefetch outputs, the `PF` register and the table's
+move for them. The top was not synthesized again with the prefetch unit. The
 budget table was derived before this release's changes. Its event rows were
 moved by hand for event 24 and again for events 25 to 28, its configuration
 rows for `PF_EN` and `PF.DIST`, and the FTQ's prefetch outputs have rows
