@@ -2800,6 +2800,14 @@ merge-point hit taken without the set (``mpt_unit``) and ``ftq_full_train``
 counted without a full FTQ (``ftq_unit``). Each was run alone with ``mutate.py
 run`` before it joined the table, and each was killed.
 
+The rows ``m072`` to ``m075`` were drawn by the script on ``mbp_pf`` when its
+tests first passed: a filter entry written while the filter is cleared, the
+second line kept for every offered line, a loaded request dropped, and the
+load stage emptied in every cycle. Each was run alone before it joined the
+table and killed by ``pf_unit``. The first row drawn for the unit (``m071``)
+did not build, because the condition operator matched too much of a line
+that ends in a cast, and it left the table as the table's rule allows.
+
 Planted faults in the waiting-entry logic
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
