@@ -2801,9 +2801,9 @@ counted without a full FTQ (``ftq_unit``). Each was run alone with ``mutate.py
 run`` before it joined the table, and each was killed.
 
 The rows ``m072`` to ``m075`` were drawn by the script on ``mbp_pf`` when its
-tests first passed: a filter entry written while the filter is cleared, the
-second line kept for every offered line, a loaded request dropped, and the
-load stage emptied in every cycle. Each was run alone before it joined the
+tests first passed: a filter entry written in every cycle without a clear,
+the load stage kept for a second line after every offer, a loaded request
+dropped, and the load stage emptied in every cycle. Each was run alone before it joined the
 table and killed by ``pf_unit``. The first row drawn for the unit (``m071``)
 did not build, because the condition operator matched too much of a line
 that ends in a cast, and it left the table as the table's rule allows.
