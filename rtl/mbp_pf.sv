@@ -61,6 +61,12 @@ module mbp_pf
     return offset < span;
   endfunction
 
+  // Entry x lies in [first, bound) and does not leave by a fetch transfer at first
+  function automatic logic in_next_window(input ftq_ptr_t x, input ftq_ptr_t first,
+                                          input ftq_ptr_t bound, input logic leaving);
+    return in_window(x, first, bound) && !(leaving && x == first);
+  endfunction
+
   // Entry x lies in [first, bound]
   function automatic logic up_to(input ftq_ptr_t x, input ftq_ptr_t first, input ftq_ptr_t bound);
     ftq_ptr_t offset;
@@ -169,17 +175,17 @@ module mbp_pf
   );
 
   // Output register state
-  assign out_live = out_valid_q && live_any && in_window(
-      out_ptr_q, fetch_ptr_i, enq_ptr_i
-  ) && !(fetch_fire && out_ptr_q == fetch_ptr_i);
+  assign out_live = out_valid_q && live_any && in_next_window(
+      out_ptr_q, fetch_ptr_i, enq_ptr_i, fetch_fire
+  );
   assign taken = out_valid_q && pf_ready_i;
   assign withdrawn = out_valid_q && !pf_ready_i && !out_live;
   assign out_free = !out_valid_q || pf_ready_i;
 
   // Offer the load stage's line when the output register frees up
-  assign load_live = load_valid_q && live_any && in_window(
-      load_ptr_q, fetch_ptr_i, enq_ptr_i
-  ) && !(fetch_fire && load_ptr_q == fetch_ptr_i);
+  assign load_live = load_valid_q && live_any && in_next_window(
+      load_ptr_q, fetch_ptr_i, enq_ptr_i, fetch_fire
+  );
   assign offer = load_live && out_free;
 
   always_comb begin
@@ -206,9 +212,7 @@ module mbp_pf
   // pointer of the next cycle, one less than from the register after a transfer.
   assign scan_ahead = scan_q - fetch_ptr_i;
   assign scan_limit = (cfg_i.pf_dist == '0) ? ftq_ptr_t'(1) : ftq_ptr_t'(cfg_i.pf_dist);
-  assign scan_live = live_any && in_window(
-      scan_q, fetch_ptr_i, enq_ptr_i
-  ) && !(fetch_fire && scan_q == fetch_ptr_i);
+  assign scan_live = live_any && in_next_window(scan_q, fetch_ptr_i, enq_ptr_i, fetch_fire);
   assign scan_written = enq_i.valid && enq_i.ptr[FtqIdxWidth-1:0] == scan_q[FtqIdxWidth-1:0];
   assign scan_near = fetch_fire ? scan_ahead <= scan_limit : scan_ahead < scan_limit;
   assign scan_read = scan_live && !scan_written && scan_near && load_free;
