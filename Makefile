@@ -61,7 +61,7 @@ versions:
 	@$(formal_versions)
 
 # Lint
-lint: $(addprefix lint-verilator.,$(LINT_BUILDS)) $(addprefix lint-slang.,$(LINT_BUILDS)) lint-mutants lint-format
+lint: $(addprefix lint-verilator.,$(LINT_BUILDS)) $(addprefix lint-slang.,$(LINT_BUILDS)) lint-mutants lint-format lint-budgets
 	@echo "lint: $(words $(LINT_BUILDS)) builds clean"
 
 # Every SystemVerilog file keeps the formatter's layout
@@ -74,6 +74,10 @@ lint-format: FORCE
 	done; \
 	if [ $$bad -ne 0 ]; then echo "lint: format FAILED (verible-verilog-format --inplace fixes it)"; exit 1; fi; \
 	echo "lint: format clean"
+
+# Every port has a budget row and both ends of a crossing agree
+lint-budgets: FORCE
+	@python3 $(ROOT)/syn/budgets.py check rtl/$(TOP).sv syn/budgets.tsv
 
 # Every mutant row must name its line's current number (mutate.py place fixes them)
 lint-mutants: FORCE

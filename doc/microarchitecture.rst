@@ -1974,7 +1974,17 @@ synthesized only, with an ideal latency of 100 ps at the slow corner and
 
 ``syn/budgets.tsv`` holds *b* for every bit of every unit port, in runs of
 bits that share it, and for every port of the top. The constraints refuse a
-port bit that has no row. ``make budgets`` synthesizes the wiring of the
+port bit that has no row. ``make lint`` also checks the table against the
+port connections of ``mbp_top`` (``syn/budgets.py check``). Every top port
+and every connected unit port must have a row, and on every net between
+units each receiver bit must repeat the maximum and minimum times of its
+driver, so that the two budgets add up to the period less the setup
+uncertainty. A bit on no path passes with the receiver at 0 ps and the
+driver at 2,300 ps. The check reads the connections from the RTL, so it
+maps whole nets and elements of a packed array (``unit_events[5]``) but
+not a member select (``ftq_squash.valid`` at ``mbp_fetch_gen``), which it
+lists as not checked. The event bits that the top assembles itself are not
+compared either. ``make budgets`` synthesizes the wiring of the
 top, times the segments of every unit from the netlist that ``make
 synth-<unit>`` left for it and writes the table again (``syn/budgets.py``).
 The unit netlists are synthesized against the table that they then help to

@@ -431,6 +431,100 @@ def write_table(args):
             print(f"budgets:   {owner}: {source} to {target}, logic {delay:.0f} ps, budget {budget:.0f} ps")
 
 
+def read_budgets(path):
+    """Boundary times of every port bit in the table, with the source of the row"""
+    budgets = {}
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split("\t")
+        try:
+            unit, port, span, maximum, minimum, source = fields
+            low, high = (0, 0) if span == "-" else (int(span.split(":")[1]), int(span.split(":")[0]))
+            bits = budgets.setdefault((unit, port), {})
+            for index in range(low, high + 1):
+                bits[index] = (int(maximum), int(minimum), source)
+        except ValueError:
+            raise BudgetError(f"{path}:{number}: cannot read {line!r}") from None
+    return budgets
+
+
+def check_table(args):
+    ports, connections = read_top(args.top)
+    budgets = read_budgets(args.table)
+    whole = args.period - args.setup_uncertainty
+    errors = []
+    unchecked = []
+
+    # Check the rows of the top's own ports
+    for port in sorted(ports):
+        if port != CLOCK_PORT and ("mbp_top", port) not in budgets:
+            errors.append(f"mbp_top.{port} has no row")
+
+    # Collect the pins of every net between units. A packed-array element
+    # (unit_events[5]) is taken as one slice of the receiver's port, and a
+    # member select is not checked because its bits need the elaboration.
+    text = Path(args.top).read_text()
+    expressions = {}
+    for match in INSTANCE.finditer(text):
+        for port, expression in CONNECTION.findall(match.group(3)):
+            expressions[(match.group(1), port)] = expression.strip()
+    nets = {}
+    for unit, instance, port, net in connections:
+        if port == CLOCK_PORT:
+            continue
+        if (unit, port) not in budgets:
+            errors.append(f"{unit}.{port} has no row")
+            continue
+        expression = expressions[(unit, port)]
+        element = re.fullmatch(r"(\w+)\[(\d+)\]", expression)
+        if expression == net:
+            nets.setdefault(net, []).append((unit, port, 0))
+        elif element:
+            width = len(budgets[(unit, port)])
+            nets.setdefault(net, []).append((unit, port, int(element.group(2)) * width))
+        else:
+            unchecked.append(f"{unit}.{port} ({expression})")
+
+    # Check that the driver and every receiver of a bit share its time
+    pairs = 0
+    for net, pins in sorted(nets.items()):
+        drivers = [pin for pin in pins if pin[1].endswith("_o")]
+        receivers = [pin for pin in pins if not pin[1].endswith("_o")]
+        if net in ports:
+            continue
+        for unit, port, offset in drivers:
+            for index, (maximum, minimum, source) in budgets[(unit, port)].items():
+                for other, other_port, other_offset in receivers:
+                    bits = budgets[(other, other_port)]
+                    key = index + offset - other_offset
+                    if len(bits) == 1 and len(budgets[(unit, port)]) == 1:
+                        key = 0
+                    if key not in bits:
+                        errors.append(f"{other}.{other_port}[{key}] on {net} has no row")
+                        continue
+                    pairs += 1
+                    received = bits[key]
+
+                    # Accept a bit on no path, which the receiver has at the
+                    # clock edge while the driver keeps all but the floor
+                    if received[2] == "untimed" and received[0] == 0 and maximum == whole - args.floor:
+                        continue
+                    if received[:2] != (maximum, minimum):
+                        errors.append(
+                            f"{net}: {unit}.{port}[{index}] leaves at {maximum}/{minimum} ps, "
+                            f"{other}.{other_port}[{key}] takes it at {received[0]}/{received[1]} ps"
+                        )
+
+    for line in unchecked:
+        print(f"budgets: not checked, a member select: {line}")
+    for line in errors:
+        print(f"budgets: {line}")
+    print(f"budgets: {pairs} driver and receiver bits compared, {len(errors)} errors, {len(unchecked)} ports not checked")
+    if errors:
+        raise BudgetError("the table FAILED its check")
+
+
 def span_low(span):
     return -1 if span == "-" else int(span.split(":")[1])
 
@@ -466,6 +560,13 @@ def main():
     table.add_argument("--wide-floor", type=float, default=300)
     table.add_argument("--wide-registers", type=int, default=64)
     table.set_defaults(run=write_table)
+    check = commands.add_parser("check", help="check that every port has a row and every crossing agrees")
+    check.add_argument("top")
+    check.add_argument("table")
+    check.add_argument("--period", type=float, default=2500)
+    check.add_argument("--setup-uncertainty", type=float, default=50)
+    check.add_argument("--floor", type=float, default=150)
+    check.set_defaults(run=check_table)
     args = parser.parse_args()
     try:
         args.run(args)
