@@ -181,7 +181,7 @@ TESTS += top_trace_switch_interp
 top_trace_switch_interp_TOP := tb_top
 top_trace_switch_interp_FILES := dv/tb/tb.f
 top_trace_switch_interp_SEED := 1
-top_trace_switch_interp_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex
+top_trace_switch_interp_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +drop_target
 
 TESTS += top_trace_threaded_interp
 top_trace_threaded_interp_TOP := tb_top
@@ -193,39 +193,39 @@ TESTS += top_trace_sort
 top_trace_sort_TOP := tb_top
 top_trace_sort_FILES := dv/tb/tb.f
 top_trace_sort_SEED := 1
-top_trace_sort_ARGS := +test=trace +trace=$(BUILD)/traces/sort.trace +image=$(BUILD)/traces/sort.hex
+top_trace_sort_ARGS := +test=trace +trace=$(BUILD)/traces/sort.trace +image=$(BUILD)/traces/sort.hex +drop_target
 
 TESTS += top_trace_hash_probe
 top_trace_hash_probe_TOP := tb_top
 top_trace_hash_probe_FILES := dv/tb/tb.f
 top_trace_hash_probe_SEED := 1
-top_trace_hash_probe_ARGS := +test=trace +trace=$(BUILD)/traces/hash_probe.trace +image=$(BUILD)/traces/hash_probe.hex
+top_trace_hash_probe_ARGS := +test=trace +trace=$(BUILD)/traces/hash_probe.trace +image=$(BUILD)/traces/hash_probe.hex +drop_target
 
 TESTS += top_trace_binary_search
 top_trace_binary_search_TOP := tb_top
 top_trace_binary_search_FILES := dv/tb/tb.f
 top_trace_binary_search_SEED := 1
-top_trace_binary_search_ARGS := +test=trace +trace=$(BUILD)/traces/binary_search.trace +image=$(BUILD)/traces/binary_search.hex
+top_trace_binary_search_ARGS := +test=trace +trace=$(BUILD)/traces/binary_search.trace +image=$(BUILD)/traces/binary_search.hex +drop_target
 
 # A code footprint about five times the I-cache
 TESTS += top_trace_large_interp
 top_trace_large_interp_TOP := tb_top
 top_trace_large_interp_FILES := dv/tb/tb.f
 top_trace_large_interp_SEED := 1
-top_trace_large_interp_ARGS := +test=trace +trace=$(BUILD)/traces/large_interp.trace +image=$(BUILD)/traces/large_interp.hex
+top_trace_large_interp_ARGS := +test=trace +trace=$(BUILD)/traces/large_interp.trace +image=$(BUILD)/traces/large_interp.hex +drop_target
 
 # The same with the I-cache tag model, prefetch off and on
 TESTS += top_trace_large_interp_pf_off
 top_trace_large_interp_pf_off_TOP := tb_top
 top_trace_large_interp_pf_off_FILES := dv/tb/tb.f
 top_trace_large_interp_pf_off_SEED := 1
-top_trace_large_interp_pf_off_ARGS := +test=trace +trace=$(BUILD)/traces/large_interp.trace +image=$(BUILD)/traces/large_interp.hex +ic_tags +pf_off
+top_trace_large_interp_pf_off_ARGS := +test=trace +trace=$(BUILD)/traces/large_interp.trace +image=$(BUILD)/traces/large_interp.hex +ic_tags +pf_off +drop_target
 
 TESTS += top_trace_large_interp_pf_on
 top_trace_large_interp_pf_on_TOP := tb_top
 top_trace_large_interp_pf_on_FILES := dv/tb/tb.f
 top_trace_large_interp_pf_on_SEED := 1
-top_trace_large_interp_pf_on_ARGS := +test=trace +trace=$(BUILD)/traces/large_interp.trace +image=$(BUILD)/traces/large_interp.hex +ic_tags
+top_trace_large_interp_pf_on_ARGS := +test=trace +trace=$(BUILD)/traces/large_interp.trace +image=$(BUILD)/traces/large_interp.hex +ic_tags +drop_target
 
 # Prefetch off, then a reset and prefetch on, over the same records in one run
 TESTS += top_pf_gain_large_interp
@@ -419,13 +419,13 @@ TESTS += top_vpc_trace_switch_interp_off
 top_vpc_trace_switch_interp_off_TOP := tb_top
 top_vpc_trace_switch_interp_off_FILES := dv/tb/tb.f
 top_vpc_trace_switch_interp_off_SEED := 1
-top_vpc_trace_switch_interp_off_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +vpc_off
+top_vpc_trace_switch_interp_off_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +vpc_off +drop_target
 
 TESTS += top_vpc_trace_threaded_interp_off
 top_vpc_trace_threaded_interp_off_TOP := tb_top
 top_vpc_trace_threaded_interp_off_FILES := dv/tb/tb.f
 top_vpc_trace_threaded_interp_off_SEED := 1
-top_vpc_trace_threaded_interp_off_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +vpc_off
+top_vpc_trace_threaded_interp_off_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +vpc_off +drop_target
 
 # VPC tests on a second seed
 
@@ -499,7 +499,7 @@ TESTS += top_trace_switch_interp_seed2
 top_trace_switch_interp_seed2_TOP := tb_top
 top_trace_switch_interp_seed2_FILES := dv/tb/tb.f
 top_trace_switch_interp_seed2_SEED := 2
-top_trace_switch_interp_seed2_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex
+top_trace_switch_interp_seed2_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +drop_target
 
 TESTS += top_trace_threaded_interp_seed2
 top_trace_threaded_interp_seed2_TOP := tb_top
@@ -511,13 +511,13 @@ TESTS += top_vpc_trace_switch_interp_off_seed2
 top_vpc_trace_switch_interp_off_seed2_TOP := tb_top
 top_vpc_trace_switch_interp_off_seed2_FILES := dv/tb/tb.f
 top_vpc_trace_switch_interp_off_seed2_SEED := 2
-top_vpc_trace_switch_interp_off_seed2_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +vpc_off
+top_vpc_trace_switch_interp_off_seed2_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +vpc_off +drop_target
 
 TESTS += top_vpc_trace_threaded_interp_off_seed2
 top_vpc_trace_threaded_interp_off_seed2_TOP := tb_top
 top_vpc_trace_threaded_interp_off_seed2_FILES := dv/tb/tb.f
 top_vpc_trace_threaded_interp_off_seed2_SEED := 2
-top_vpc_trace_threaded_interp_off_seed2_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +vpc_off
+top_vpc_trace_threaded_interp_off_seed2_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +vpc_off +drop_target
 
 # Merge-point tests
 
@@ -687,7 +687,7 @@ TESTS += top_trace_switch_interp_seed3
 top_trace_switch_interp_seed3_TOP := tb_top
 top_trace_switch_interp_seed3_FILES := dv/tb/tb.f
 top_trace_switch_interp_seed3_SEED := 3
-top_trace_switch_interp_seed3_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex
+top_trace_switch_interp_seed3_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +drop_target
 
 TESTS += top_trace_threaded_interp_seed3
 top_trace_threaded_interp_seed3_TOP := tb_top
@@ -699,13 +699,13 @@ TESTS += top_vpc_trace_switch_interp_off_seed3
 top_vpc_trace_switch_interp_off_seed3_TOP := tb_top
 top_vpc_trace_switch_interp_off_seed3_FILES := dv/tb/tb.f
 top_vpc_trace_switch_interp_off_seed3_SEED := 3
-top_vpc_trace_switch_interp_off_seed3_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +vpc_off
+top_vpc_trace_switch_interp_off_seed3_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +vpc_off +drop_target
 
 TESTS += top_vpc_trace_threaded_interp_off_seed3
 top_vpc_trace_threaded_interp_off_seed3_TOP := tb_top
 top_vpc_trace_threaded_interp_off_seed3_FILES := dv/tb/tb.f
 top_vpc_trace_threaded_interp_off_seed3_SEED := 3
-top_vpc_trace_threaded_interp_off_seed3_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +vpc_off
+top_vpc_trace_threaded_interp_off_seed3_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +vpc_off +drop_target
 
 TESTS += top_mp_dr09_insert_race_seed3
 top_mp_dr09_insert_race_seed3_TOP := tb_top
@@ -922,32 +922,32 @@ TESTS += top_trace_switch_interp_pf_off
 top_trace_switch_interp_pf_off_TOP := tb_top
 top_trace_switch_interp_pf_off_FILES := dv/tb/tb.f
 top_trace_switch_interp_pf_off_SEED := 1
-top_trace_switch_interp_pf_off_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +ic_tags +pf_off
+top_trace_switch_interp_pf_off_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +ic_tags +pf_off +drop_target
 
 TESTS += top_trace_switch_interp_pf_on
 top_trace_switch_interp_pf_on_TOP := tb_top
 top_trace_switch_interp_pf_on_FILES := dv/tb/tb.f
 top_trace_switch_interp_pf_on_SEED := 1
-top_trace_switch_interp_pf_on_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +ic_tags
+top_trace_switch_interp_pf_on_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +ic_tags +drop_target
 
 TESTS += top_trace_threaded_interp_pf_off
 top_trace_threaded_interp_pf_off_TOP := tb_top
 top_trace_threaded_interp_pf_off_FILES := dv/tb/tb.f
 top_trace_threaded_interp_pf_off_SEED := 1
-top_trace_threaded_interp_pf_off_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +ic_tags +pf_off
+top_trace_threaded_interp_pf_off_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +ic_tags +pf_off +drop_target
 
 TESTS += top_trace_threaded_interp_pf_on
 top_trace_threaded_interp_pf_on_TOP := tb_top
 top_trace_threaded_interp_pf_on_FILES := dv/tb/tb.f
 top_trace_threaded_interp_pf_on_SEED := 1
-top_trace_threaded_interp_pf_on_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +ic_tags
+top_trace_threaded_interp_pf_on_ARGS := +test=trace +trace=$(BUILD)/traces/threaded_interp.trace +image=$(BUILD)/traces/threaded_interp.hex +ic_tags +drop_target
 
 # Prefetch ready refused in half the cycles
 TESTS += top_trace_switch_interp_pf_ready
 top_trace_switch_interp_pf_ready_TOP := tb_top
 top_trace_switch_interp_pf_ready_FILES := dv/tb/tb.f
 top_trace_switch_interp_pf_ready_SEED := 1
-top_trace_switch_interp_pf_ready_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +ic_tags +pf_ready_percent=50
+top_trace_switch_interp_pf_ready_ARGS := +test=trace +trace=$(BUILD)/traces/switch_interp.trace +image=$(BUILD)/traces/switch_interp.hex +ic_tags +pf_ready_percent=50 +drop_target
 
 # The prefetch port refused by the I-cache, in short runs and in long ones, and a long I-cache
 # latency that fills the FTQ behind the fetch-target port, with the model following every request
