@@ -9,6 +9,18 @@ KNOWN_FAIL :=
 # (0.262, 0.000 and 1.153). The requirement is missed.
 KNOWN_FAIL += top_dispatch_bubbles_threaded_interp top_dispatch_bubbles_switch_interp
 
+# Bubbles per taken conditional on a main-BTB hit, target 1: 1.789 with the micro-BTB
+# disabled (24 regions) and 1.903 in a ring of 70 regions with every enable set, because s3
+# overrides the s2 prediction of a branch that a tagged table provides. The requirement is
+# missed.
+KNOWN_FAIL += top_bubbles_cond top_bubbles_cond_ubtb
+
+# Training refusals under full prediction load, target below 1%: 15.000% on the ring of
+# taken conditionals and 13.722% on the regions of three not-taken conditionals, at one
+# committed block per cycle. Every refusal is in the bimodal or the first tagged queue. The
+# requirement is missed.
+KNOWN_FAIL += top_full_load top_full_load_not_taken
+
 # Tests that pass under the simulator but fail in the Verilator coverage build,
 # whose random stream gives them other stimulus on the same seed
 VERILATOR_KNOWN_FAIL :=

@@ -28,6 +28,11 @@ module mbp_tb_backend
   logic                            sparse_lanes = 1'b0;
   int unsigned                     rob_limit = RobDepth;
 
+  // Share of the rightly predicted true-path branches that are resolved. The others retire
+  // without a resolve, which the ports allow.
+  int unsigned                     right_resolve_percent = 100;
+  longint                          right_unresolved = 0;
+
   // Cycles that retired fewer than eight, by what stopped them: empty, not executed,
   // unresolved branch, open stream, other
   longint                          short_retire                      [     5] = '{default: 0};
@@ -235,6 +240,11 @@ module mbp_tb_backend
       path_next++;
       if (x.dec.branch) begin
         x.mispredict = shape_wrong(x);
+        if (!x.mispredict && right_resolve_percent < 100 &&
+            $urandom_range(99) >= right_resolve_percent) begin
+          x.resolved = 1'b1;
+          right_unresolved++;
+        end
       end else if (x.pred_next != x.next) begin
         x.mispredict = 1'b1;
         tb_error($sformatf(

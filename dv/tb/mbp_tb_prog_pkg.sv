@@ -269,6 +269,38 @@ package mbp_tb_prog_pkg;
     program_walk(ProgramBase, count);
   endfunction
 
+  // A ring of regions that each end in an always-taken conditional at halfword 11
+  function automatic void build_cond_ring(input int regions, input int count);
+    program_begin(ProgramBase, 64 * 1024);
+    for (int k = 0; k < regions; k++) begin
+      cursor = region(k);
+      fill_addi_to(region(k) + 22, 15);
+      cond_pattern[cursor] = "T";
+      put32(enc_branch(0, 15, 0, cursor, region((k + 1) % regions)));
+    end
+    program_walk(ProgramBase, count);
+  endfunction
+
+  // Regions with three known not-taken conditionals at halfwords 2, 5 and 8, closed by a jump
+  function automatic void build_not_taken_three(input int regions, input int count);
+    addr_t branch;
+    program_begin(ProgramBase, 64 * 1024);
+    for (int k = 0; k < regions; k++) begin
+      cursor = region(k);
+      put_addi(16);
+      for (int b = 0; b < 3; b++) begin
+        branch = cursor;
+        cond_prefix[branch] = "TT";
+        cond_pattern[branch] = "N";
+        put32(enc_branch(1, 16, 0, branch, branch + ((b == 2) ? 8 : 6)));
+        if (b != 2) put16(enc_c_addi(16, 1));
+      end
+      fill_addi_to(region(k + 1) - ((k == regions - 1) ? 4 : 0), 16);
+    end
+    put32(enc_jal(0, cursor, ProgramBase));
+    program_walk(ProgramBase, count);
+  endfunction
+
   // Slot 0 not taken, instructions after it, a jump at the region end
   function automatic void build_dr01(input int count);
     program_begin(ProgramBase, 64 * 1024);

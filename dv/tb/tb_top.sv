@@ -1150,6 +1150,109 @@ module tb_top;
     if ($test$plusargs("walked")) walked_bubbles();
   endtask
 
+  // Count the repairs of any kind started so far
+  function automatic longint repairs_total();
+    return u_backend.path_mispredicts + u_backend.wrong_mispredicts + u_backend.redirects +
+        corrections_total();
+  endfunction
+
+  // Taken conditionals on main-BTB hits, in a ring of +regions regions
+  task automatic test_bubbles_cond();
+    int regions;
+    real rate;
+    real bubbles;
+    longint repairs;
+    longint s2_overrides;
+    longint s3_overrides;
+    longint hits;
+    if (!$value$plusargs("regions=%d", regions)) regions = 24;
+    fast_models();
+    build_cond_ring(regions, 60000);
+    start_program(1'b0);
+    if ($test$plusargs("ubtb_off")) apb_write(RegCtrl, ctrl_with_pf(32'h0000_001e));
+    $display("bubbles: %0d regions with a taken conditional at halfword 11, micro-BTB %s",
+             regions, $test$plusargs("ubtb_off") ? "disabled" : "enabled");
+
+    // Warm the tables, then keep 400 cycles free of repairs ahead of the window
+    run_until(6000, 60000);
+    repairs = repairs_total();
+    repeat (400) @(posedge clk_i);
+    s2_overrides = u_monitor.events_of("s2_override");
+    s3_overrides = u_monitor.events_of("s3_override");
+    hits = u_monitor.events_of("ubtb_hit");
+    measure_rate(2000, rate);
+    bubbles = 1.0 / rate - 1.0;
+    $display("bubbles: %.3f blocks per cycle, %.3f bubbles per taken conditional (target 1)", rate,
+             bubbles);
+    $display("bubbles: window has %0d s2 overrides, %0d s3 overrides, %0d micro-BTB hits",
+             u_monitor.events_of("s2_override") - s2_overrides,
+             u_monitor.events_of("s3_override") - s3_overrides,
+             u_monitor.events_of("ubtb_hit") - hits);
+    if (repairs_total() != repairs)
+      tb_error($sformatf("%0d repairs in the measured window", repairs_total() - repairs));
+    if (bubbles > 1.05) tb_error($sformatf("%.3f bubbles per taken conditional", bubbles));
+    drain();
+  endtask
+
+  // Training refusals under full prediction load: one block predicted, committed and trained
+  // in every cycle, eight retirements per cycle and 30% of the rightly predicted branches
+  // resolved. The figure is refusals on the train_drop net over the records trained in the
+  // window.
+  task automatic test_full_load();
+    string load_program;
+    int cycles;
+    longint blocks;
+    longint committed;
+    longint trained;
+    longint events;
+    longint refused;
+    real committed_rate;
+    real fetched_rate;
+    real drop;
+    if (!$value$plusargs("program=%s", load_program)) load_program = "cond_ring";
+    if (!$value$plusargs("cycles=%d", cycles) || cycles < 3000) cycles = 3000;
+    fast_models();
+    u_backend.right_resolve_percent = 30;
+    if (load_program == "not_taken_three") build_not_taken_three(24, 120000);
+    else build_cond_ring(40, 120000);
+    start_program(1'b0);
+    $display("full_load: %s, warming up", load_program);
+    run_until(20000, 100000);
+
+    // Count every refusal on the net over the window
+    blocks = u_icache.accepted;
+    committed = u_monitor.committed_blocks;
+    trained = u_monitor.trained_records;
+    events = u_monitor.events_of("train_drop");
+    refused = 0;
+    repeat (cycles) begin
+      @(posedge clk_i);
+      refused += $countones(dut.train_drop.valid);
+    end
+    blocks = u_icache.accepted - blocks;
+    committed = u_monitor.committed_blocks - committed;
+    trained = u_monitor.trained_records - trained;
+    events = u_monitor.events_of("train_drop") - events;
+    committed_rate = real'(committed) / real'(cycles);
+    fetched_rate = real'(blocks) / real'(cycles);
+    drop = (trained == 0) ? 100.0 : 100.0 * real'(refused) / real'(trained);
+    $display("full_load: %0d cycles, %0d blocks fetched (%.3f per cycle), %0d committed (%.3f per cycle)",
+             cycles, blocks, fetched_rate, committed, committed_rate);
+    $display("full_load: %0d refusals for %0d trained records (%.3f%%, target below 1%%), %0d counted by train_drop",
+             refused, trained, drop, events);
+    $display("full_load: %0d rightly predicted branches retired without a resolve",
+             u_backend.right_unresolved);
+    if (committed_rate < 0.99 || fetched_rate < 0.99)
+      tb_error($sformatf(
+               "load below one block per cycle: %.3f fetched, %.3f committed",
+               fetched_rate,
+               committed_rate
+               ));
+    if (trained == 0) tb_error("no record trained in the window");
+    if (drop >= 1.0) tb_error($sformatf("%.3f%% of training updates dropped, target below 1%%", drop));
+    drain();
+  endtask
+
   // Walked indirect exits: eight handlers behind one dispatch branch, each twice in a row, so
   // that the first visit overrides the micro-BTB's cached target and the second confirms it.
   // The handlers return through a shared chain of 12 jumps, which keeps training ahead of
@@ -2476,6 +2579,8 @@ module tb_top;
       "loops": test_throughput("loops");
       "dr11_branchy": test_throughput("branchy");
       "bubbles": test_bubbles();
+      "bubbles_cond": test_bubbles_cond();
+      "full_load": test_full_load();
       "dr01_mid_redirect": test_dr01();
       "dr02_same_cycle": test_dr02();
       "dr03_reset": test_dr03();

@@ -72,6 +72,32 @@ top_bubbles_walked_FILES := dv/tb/tb.f
 top_bubbles_walked_SEED := 1
 top_bubbles_walked_ARGS := +test=bubbles +walked
 
+# Taken conditionals on main-BTB hits, with the micro-BTB disabled and in a ring larger than it
+TESTS += top_bubbles_cond
+top_bubbles_cond_TOP := tb_top
+top_bubbles_cond_FILES := dv/tb/tb.f
+top_bubbles_cond_SEED := 1
+top_bubbles_cond_ARGS := +test=bubbles_cond +regions=24 +ubtb_off
+
+TESTS += top_bubbles_cond_ubtb
+top_bubbles_cond_ubtb_TOP := tb_top
+top_bubbles_cond_ubtb_FILES := dv/tb/tb.f
+top_bubbles_cond_ubtb_SEED := 1
+top_bubbles_cond_ubtb_ARGS := +test=bubbles_cond +regions=70
+
+# Training refusals with one block predicted, committed and trained per cycle
+TESTS += top_full_load
+top_full_load_TOP := tb_top
+top_full_load_FILES := dv/tb/tb.f
+top_full_load_SEED := 1
+top_full_load_ARGS := +test=full_load +program=cond_ring
+
+TESTS += top_full_load_not_taken
+top_full_load_not_taken_TOP := tb_top
+top_full_load_not_taken_FILES := dv/tb/tb.f
+top_full_load_not_taken_SEED := 1
+top_full_load_not_taken_ARGS := +test=full_load +program=not_taken_three
+
 TESTS += top_dr01_mid_redirect
 top_dr01_mid_redirect_TOP := tb_top
 top_dr01_mid_redirect_FILES := dv/tb/tb.f
