@@ -1028,6 +1028,27 @@ the machine.
        that the walk forces, whatever its decision cycle, or an override
        more than its decision cycle minus one plus repeats. A walked block
        that meets a full FTQ at s3 is left out.
+   * - ``top_bubbles_cond``, ``top_bubbles_cond_ubtb``
+     - Bubbles per taken conditional on main-BTB hits. Each region ends in an
+       always-taken conditional at halfword 11 to the next region. The first
+       runs 24 regions with ``CTRL.UBTB_EN`` clear, and the second 70 regions
+       (more than the micro-BTB holds) with every enable set. After warm-up,
+       400 cycles and the 2,000-cycle window must be free of repairs, and the
+       test fails above 1.05 bubbles. Both fail on this release (1.789 and
+       1.903 under the simulator) and are known failures.
+   * - ``top_full_load``, ``top_full_load_not_taken``
+     - Training refusals under full prediction load. The first runs a ring of
+       40 regions with one always-taken conditional at halfword 11, and the
+       second 24 regions with three known not-taken conditionals at
+       halfwords 2, 5 and 8. Every enable is set, fetch is always ready,
+       eight instructions can retire per cycle and 30% of the rightly
+       predicted branches are resolved. Over 3,000 cycles after warm-up the
+       test requires at least 0.99 fetched and committed blocks per cycle.
+       It counts every valid bit of the ``train_drop`` net (one refused
+       operation each) and divides by the records trained in the window, and
+       it fails at 1% or more. Both fail on this release (15.000% and
+       13.722% under the simulator, at 1.000 block per cycle) and are known
+       failures.
    * - ``top_dr01_mid_redirect``
      - Redirect in mid-block after a retired not-taken slot 0
    * - ``top_dr02_same_cycle``
@@ -1177,8 +1198,11 @@ the machine.
        thread, and ``print_from`` and ``print_to`` print the models'
        traffic in a window of cycles.
    * - ``top_trace_*``
-     - The six RISC-V programs, with the training drop rate (below 1% needed
-       on the threaded-code interpreter, DR-13)
+     - The six RISC-V programs, with the training drop rate. Every program
+       trace run (VPC off and prefetch off and on included, the two
+       dispatch-bubble runs excepted) fails at 1% or more. The figure is the
+       ``train_drop`` event count over the trained records, so a refused
+       operation that held several records of its block counts once.
    * - ``top_trace_large_interp``
      - The interpreter whose 256 handlers take five times the I-cache
        (142,767 instructions). Every line hits, as in the other trace tests.
