@@ -342,8 +342,13 @@ Every conditional branch of a committed block trains once, with the outcome
 metadata:
 
 1. A tagged provider's counter moves one step toward *T* (saturating at 0 and
-   7). A bimodal provider's counter moves one step toward *T* (saturating at 0
-   and 3).
+   7). The branch's bimodal counter also moves one step toward *T*
+   (saturating at 0 and 3), whichever component provided the prediction.
+   s2 predicts from the bimodal counter, so a branch that a tagged table
+   predicts the same way every time must also leave its bimodal counter on
+   that side to avoid an s3 override on every main-BTB hit. A virtual slot
+   of VPC training is not a retired branch and steps only its provider's
+   counter.
 2. If the provider was ``weak_new`` and the provider and alternate
    predictions differ, the use-alternate counter moves one step toward the
    alternate being right (+1 when the alternate prediction equals *T*, -1
@@ -602,8 +607,8 @@ exit kind is ``ExitTaken``, and not taken otherwise.
    * - RAM
      - Operations per committed block
    * - Bimodal
-     - One read-modify-write of the block's row when a conditional record has
-       the bimodal table as provider.
+     - One read-modify-write of the block's row when the block has a
+       conditional record.
    * - Tagged table *t*
      - One read-modify-write of the block's set per record whose provider is
        *t* or which allocates in *t*. Two records on one set merge.
