@@ -110,6 +110,7 @@ module mbp_train
   logic                                                gen_valid;
   ftq_commit_t                                         gen_commit;
   logic                                                gen_vparity;
+  logic                                                gen_vslot;
   logic            [ NumRecords-1:0]                   gen_btb_skip;
   logic                                                gen_ready;
   logic                                                walk_busy;
@@ -164,6 +165,7 @@ module mbp_train
       .gen_valid_o    (gen_valid),
       .gen_commit_o   (gen_commit),
       .gen_vparity_o  (gen_vparity),
+      .gen_vslot_o    (gen_vslot),
       .gen_btb_skip_o (gen_btb_skip),
       .gen_ready_i    (gen_ready),
       .queue_room_i   (queue_room),
@@ -196,6 +198,7 @@ module mbp_train
       .commit_valid_i   (gen_valid),
       .commit_i         (gen_commit),
       .vparity_i        (gen_vparity),
+      .vslot_i          (gen_vslot),
       .btb_skip_i       (gen_btb_skip),
       .vpair_queues_i   (gen_pair_queues),
       .commit_ready_o   (gen_ready),

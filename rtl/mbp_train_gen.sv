@@ -17,6 +17,7 @@ module mbp_train_gen
     input  logic                         commit_valid_i,
     input  ftq_commit_t                  commit_i,
     input  logic                         vparity_i,
+    input  logic                         vslot_i,
     input  logic        [NumRecords-1:0] btb_skip_i,
     input  logic        [   NumTagged:0] vpair_queues_i,
     output logic                         commit_ready_o,
@@ -100,13 +101,14 @@ module mbp_train_gen
     end
   end
 
-  // Step bimodal counters the bimodal table provided
+  // Step the bimodal counter of every conditional record
+  // A VPC virtual slot is no retired branch, so it steps the bimodal counter only as provider.
   bim_op_t bim_op;
 
   always_comb begin
     bim_op = '0;
     for (int unsigned r = 0; r < NumRecords; r++) begin
-      if (cond[r] && provider[r] == '0) begin
+      if (cond[r] && (!vslot_i || provider[r] == '0)) begin
         bim_op.mask[block.rec[r].offset]  = 1'b1;
         bim_op.taken[block.rec[r].offset] = outcome[r];
       end

@@ -19,6 +19,7 @@ module mbp_train_vpc
     output logic                         gen_valid_o,
     output ftq_commit_t                  gen_commit_o,
     output logic                         gen_vparity_o,
+    output logic                         gen_vslot_o,
     output logic        [NumRecords-1:0] gen_btb_skip_o,
     input  logic                         gen_ready_i,
     input  logic        [ NumQueues-1:0] queue_room_i,
@@ -697,6 +698,7 @@ module mbp_train_vpc
   logic slot_phase;
 
   assign slot_phase = state_q == WalkTrain && !tage_done_q;
+  assign gen_vslot_o = slot_phase;
 
   always_comb begin
     gen_valid_o    = commit_valid_i;

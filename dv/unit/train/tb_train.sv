@@ -444,11 +444,11 @@ module tb_train;
     // Bimodal
     brow = m_bim[bank][bim_row_of(region)];
     for (int r = 0; r < NumRecords; r++) begin
-      if (cond[r] && prov[r] == 0) begin
+      if (cond[r]) begin
         brow[blk.rec[r].offset] = sat_step(brow[blk.rec[r].offset], outcome[r], 3);
       end
     end
-    if ((cond[0] && prov[0] == 0) || (cond[1] && prov[1] == 0) || cond[2]) begin
+    if (cond[0] || cond[1] || cond[2]) begin
       ops_total++;
       ops[1] = 1'b1;
       if (!drop[1] && brow != m_bim[bank][bim_row_of(region)]) begin
