@@ -5,7 +5,7 @@ package mbp_train_pkg;
   import mbp_pkg::*;
 
   // Update queues
-  localparam int unsigned TrainQueueDepth = 4;
+  localparam int unsigned TrainQueueDepth = 8;
   localparam int unsigned BtbQueueDepth = VpcSlots;  // holds every probe of one walk
   localparam int unsigned WaitWidth = 8;
   localparam int unsigned NumQueues = NumTagged + 2;
