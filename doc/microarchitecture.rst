@@ -647,7 +647,7 @@ the lookup's access shares only the RAM row. The valid bits and usefulness of
 each come from its own sample, so in cycle *d* + 1 the training read has the
 write and the lookup has not.
 
-The BTB has an eight-entry queue and every other RAM an eight-entry queue.
+Every RAM has an eight-entry training queue.
 Operations on the same row merge into one read-modify-write. An operation that has read its row and waits to write
 forwards its data to later operations on that row. A training read of the row
 that the lookup reads in the same cycle shares the lookup's access. Otherwise

@@ -9,6 +9,13 @@ KNOWN_FAIL :=
 # (0.262, 0.000 and 1.153). The requirement is missed.
 KNOWN_FAIL += top_dispatch_bubbles_threaded_interp top_dispatch_bubbles_switch_interp
 
+# Training drops under full load on the loop program of one always-taken
+# conditional at offset 11 in 40 regions: 6.117% of the bimodal and tagged
+# operations at eight queue entries and 1.667% at sixteen, so the queues serve
+# fewer than one operation per cycle there and depth alone does not reach the
+# 1% limit. The requirement is missed.
+KNOWN_FAIL += train_unit_loops
+
 # Tests that pass under the simulator but fail in the Verilator coverage build,
 # whose random stream gives them other stimulus on the same seed
 VERILATOR_KNOWN_FAIL :=

@@ -116,6 +116,13 @@ train_unit_FILES := dv/unit/train/tb.f
 train_unit_SEED := 1
 train_unit_RANDOM_START := mbp_train
 
+TESTS += train_unit_loops
+train_unit_loops_TOP := tb_train
+train_unit_loops_FILES := dv/unit/train/tb.f
+train_unit_loops_SEED := 1
+train_unit_loops_RANDOM_START := mbp_train
+train_unit_loops_ARGS := +loops
+
 TESTS += mpt_unit
 mpt_unit_TOP := tb_mpt
 mpt_unit_FILES := dv/unit/mpt/tb.f

@@ -1095,6 +1095,55 @@ module tb_train;
     return c;
   endfunction
 
+  // Build a block of a loop program from conditionals at the given offsets, in order
+  function automatic ftq_commit_t make_loop_block(input region_t region, input offset_t start,
+                                                  input offset_t offsets[$], input bit taken[$]);
+    ftq_commit_t c = '0;
+    int slot = 0;
+    c.idx = next_block_idx;
+    next_block_idx++;
+    c.block.start_pc = region_base(region) + pc_t'(start);
+    c.block.asid = block_asid;
+    c.block.priv = 2'd3;
+    c.block.exit_rec = RecNone;
+    c.block.exit_kind = ExitFall;
+    c.block.end_offset = 4'd15;
+    c.block.target = region_base(region + region_t'(1));
+    c.ckpt.hist = hists[0];
+    foreach (offsets[j]) begin
+      automatic int way = btb_way_of(region, offsets[j]);
+      automatic ftq_rec_t rec = '0;
+      rec.valid = 1'b1;
+      rec.offset = offsets[j];
+      rec.btype = BrCond;
+      if (way >= 0 && slot < NumSlots) begin
+        rec.btb_hit = 1'b1;
+        rec.btb_way = BtbWayWidth'(way);
+        c.meta.tage[slot] = predict(region, hists[0], offsets[j]);
+        rec.pred_taken = c.meta.tage[slot].taken;
+        c.block.rec[slot] = rec;
+        if (rec.pred_taken != taken[j] || taken[j]) begin
+          c.block.exit_rec = exit_rec_e'(slot);
+          c.block.exit_kind = taken[j] ? ExitTaken : ExitFall;
+          c.block.end_offset = offsets[j];
+          if (!taken[j]) c.block.target = region_base(region) + pc_t'(offsets[j]) + pc_t'(1);
+          c.resolve[slot].mispredict = rec.pred_taken != taken[j];
+          c.resolve[slot].resolved = 1'b1;
+          break;
+        end
+        slot++;
+      end else if (taken[j]) begin
+        c.block.rec[RecCorr] = rec;
+        c.block.exit_rec = RecCorr;
+        c.block.exit_kind = ExitTaken;
+        c.block.end_offset = offsets[j];
+        c.resolve[RecCorr].mispredict = 1'b1;
+        break;
+      end
+    end
+    return c;
+  endfunction
+
   // Build a committed block whose indirect exit a prediction walk predicted from the model tables
   function automatic ftq_commit_t make_vpc_block(input region_t region, input offset_t offset,
                                                  input pc_t target, input int hi, input bit walk,
@@ -1224,6 +1273,12 @@ module tb_train;
   int          hammer_region;
   bit          gen_random;
   int          random_left;
+  int          loop_program;  // 0 none, 1 one taken at 11, 2 three not taken at 2, 5 and 8
+  int          loop_regions;
+  int          loop_warm;  // warm-up passes left, taking the conditionals one at a time
+  int          loop_block;
+  int          loop_lookup;
+  localparam region_t LoopBase = region_t'(24'h5a5a00);
   int          vpc_lookup_mode;  // 0 none, 1 slot 1 with every lookup, 2 held banks
   bank_t       vpc_hold_bank;
   int          vpc_percent;  // share of random blocks that end in a walked indirect exit
@@ -1242,6 +1297,18 @@ module tb_train;
       l.hist   = hists[$urandom_range(0, NumHists-1)];
       l.asid   = block_asid;
       l.priv   = 2'd3;
+    end
+
+    // Look up the loop's regions in order, so the banks alternate as sequential blocks do
+    if (rst_n && !init_busy && lookup_mode == 3) begin
+      l.valid  = 1'b1;
+      l.region = LoopBase + region_t'((loop_lookup / (loop_program == 2 && loop_warm == 0 ? 2 : 1)) %
+                                      loop_regions);
+      l.bank   = bank_of(l.region, 1'b0);
+      l.hist   = hists[0];
+      l.asid   = block_asid;
+      l.priv   = 2'd3;
+      loop_lookup++;
     end
     if (l.valid && steal.valid && steal.bank == l.bank) l.valid = 1'b0;
     lookup <= l;
@@ -1279,6 +1346,36 @@ module tb_train;
                                $urandom_range(
                                    0, 3) == 0
                                ));
+      random_left--;
+    end else if (rst_n && !init_busy && gen_random && random_left > 0 && loop_program != 0 &&
+                 pending_blocks.size() < 2) begin
+      automatic region_t region = LoopBase + region_t'(loop_block % loop_regions);
+      automatic offset_t offsets[$];
+      automatic bit taken[$];
+      if (loop_program == 1) begin
+        offsets = '{4'd11};
+        taken = '{1'b1};
+        pending_blocks.push_back(make_loop_block(region, 4'd0, offsets, taken));
+        loop_block++;
+      end else if (loop_warm > 0) begin
+        offsets = '{offset_t'(2 + 3 * (loop_warm % 3))};
+        taken = '{1'b1};
+        pending_blocks.push_back(make_loop_block(region, 4'd0, offsets, taken));
+        loop_block++;
+        if (loop_block % loop_regions == 0) loop_warm--;
+      end else if (loop_block % 2 == 0) begin
+        region = LoopBase + region_t'((loop_block / 2) % loop_regions);
+        offsets = '{4'd2, 4'd5};
+        taken = '{1'b0, 1'b0};
+        pending_blocks.push_back(make_loop_block(region, 4'd0, offsets, taken));
+        loop_block++;
+      end else begin
+        region = LoopBase + region_t'((loop_block / 2) % loop_regions);
+        offsets = '{4'd8};
+        taken = '{1'b0};
+        pending_blocks.push_back(make_loop_block(region, 4'd6, offsets, taken));
+        loop_block++;
+      end
       random_left--;
     end else if (rst_n && !init_busy && gen_random && random_left > 0 &&
                  pending_blocks.size() < 2) begin
@@ -1521,6 +1618,11 @@ module tb_train;
     lookup_mode = 0;
     lookup_percent = 0;
     gen_random = 1'b0;
+    loop_program = 0;
+    loop_regions = 1;
+    loop_warm = 0;
+    loop_block = 0;
+    loop_lookup = 0;
     block_asid = 16'h0012;
     allow_odd_shapes = 1'b1;
     make_regions();
@@ -1726,6 +1828,31 @@ module tb_train;
           cycle, held_cycles - held_start, cycle - start_cycle,
           100.0 * real'(held_cycles - held_start) / real'(cycle - start_cycle));
       if (rate >= 1.0) fail($sformatf("drop rate %0.3f%% is not under 1%%", rate));
+    end
+
+    // Loop programs at full load, one committed block per cycle
+    for (int prog = 1; prog <= 2 && $test$plusargs("loops"); prog++) begin
+      automatic real rate;
+      wait_idle("loop program set-up");
+      loop_program = prog;
+      loop_regions = prog == 1 ? 40 : 24;
+      loop_warm = prog == 1 ? 0 : 6;
+      loop_block = 0;
+      loop_lookup = 0;
+      lookup_mode = 3;
+      run_random(prog == 1 ? 400 : 6 * 24 + 400, $sformatf("loop program %0d warm-up", prog));
+      ops_start = ops_total;
+      drops_start = drops_seen;
+      blocks_start = blocks_accepted;
+      start_cycle = cycle;
+      run_random(3000, $sformatf("loop program %0d", prog));
+      rate = 100.0 * real'(drops_seen - drops_start) / real'(ops_total - ops_start);
+      $display("[%0d] loop program %0d: %0d blocks in %0d cycles, %0d operations, %0d dropped (%0.3f%%)",
+               cycle, prog, blocks_accepted - blocks_start, cycle - start_cycle,
+               ops_total - ops_start, drops_seen - drops_start, rate);
+      if (rate >= 1.0) fail($sformatf("loop program %0d drop rate %0.3f%% is not under 1%%", prog, rate));
+      loop_program = 0;
+      lookup_mode = 0;
     end
 
     // Starvation bound: a BTB operation on another row of the lookup's bank
