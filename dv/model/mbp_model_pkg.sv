@@ -2446,14 +2446,17 @@ package mbp_model_pkg;
           p       = '0;
           p.taken = entry.block_sent.rec[i].pred_taken;
         end
-        if (p.provider == 0) begin
-          if (bim_op == null) begin
-            bim_op = new_op(OpBim, RamBim, (int'(bank) << 8) | model_bim_row(region), entry.ptr);
-            add_op(bim_op);
-          end
-          bim_op.offsets.push_back(rec.offset);
-          bim_op.takens.push_back(outcome);
-        end else begin
+
+        // Step the bimodal counter whatever the provider
+        if (bim_op == null) begin
+          bim_op = new_op(OpBim, RamBim, (int'(bank) << 8) | model_bim_row(region), entry.ptr);
+          add_op(bim_op);
+        end
+        bim_op.offsets.push_back(rec.offset);
+        bim_op.takens.push_back(outcome);
+
+        // Step the tagged provider
+        if (p.provider != 0) begin
           train_op op;
           int unsigned t;
           t        = p.provider - 1;
