@@ -21,3 +21,9 @@ VERILATOR_KNOWN_FAIL :=
 # passes in both builds.
 VERILATOR_KNOWN_FAIL += top_mp_overload_seed2
 
+
+# The model steps the bimodal counter of every retired conditional branch, and
+# the RTL steps it only when the bimodal table provided, so the model reports a
+# bimodal write that never came (one in the self-test's second loop, seven in
+# top_loops). These fail until the training generator follows the rule.
+KNOWN_FAIL += model_selftest_bimodal top_loops

@@ -642,6 +642,7 @@ package mbp_model_pkg;
     int unsigned stat_blocks;
     int unsigned stat_commits;
     int unsigned stat_trained;
+    int unsigned stat_bim_under_tagged;
     int unsigned stat_writes;
     int unsigned stat_restarts;
     int unsigned stat_restore_after_clear;
@@ -2454,6 +2455,7 @@ package mbp_model_pkg;
         end
         bim_op.offsets.push_back(rec.offset);
         bim_op.takens.push_back(outcome);
+        if (p.provider != 0) stat_bim_under_tagged++;
 
         // Step the tagged provider
         if (p.provider != 0) begin

@@ -109,6 +109,8 @@ module tb_model;
   int unsigned repairs;
   int unsigned loop_repairs;
   bit          redirect_pending;
+  pc_t         redirect_at;
+  pc_t         redirect_to;
 
   task automatic execute(fetch_target_t blk, inout pc_t true_pc);
     pc_t region_base;
@@ -128,10 +130,10 @@ module tb_model;
       actual(pc, taken, target);
 
       // Back-end redirect in mid-block after the loop
-      if (redirect_pending && pc == pc_of(AfterLoop) + 2) begin
-        $display("tb: redirect to %h after retiring %h", TrapAddr, (pc - 2) << 1);
+      if (redirect_pending && pc == redirect_at) begin
+        $display("tb: redirect to %h after retiring %h", redirect_to << 1, (pc - 2) << 1);
         be_redirect.valid = 1'b1;
-        be_redirect.pc    = pc_of(TrapAddr);
+        be_redirect.pc    = redirect_to;
         be_redirect.asid  = '0;
         be_redirect.priv  = 2'd3;
         be_redirect.flush = FlushNone;
@@ -139,7 +141,7 @@ module tb_model;
         be_redirect = '0;
         squash();
         redirect_pending = 1'b0;
-        true_pc = pc_of(TrapAddr);
+        true_pc = redirect_to;
         return;
       end
 
@@ -222,12 +224,20 @@ module tb_model;
     fetch_target_t blk;
     pc_t           true_pc;
     int unsigned   late_repairs;
+    bit            bimodal_step;
+    int unsigned   bim_under_tagged;
+    bit            step_failed;
     cycle                     = 0;
     drop_until                = 0;
     repairs                   = 0;
     loop_repairs              = 0;
     trips                     = 0;
     redirect_pending          = 1'b0;
+    redirect_at               = pc_of(AfterLoop) + 2;
+    redirect_to               = pc_of(TrapAddr);
+    bimodal_step              = $test$plusargs("bimodal_step");
+    bim_under_tagged          = 0;
+    step_failed               = 1'b0;
     branches[pc_of(ExitCond)] = '{btype: BrCond, target: pc_of(AfterLoop)};
     branches[pc_of(JumpOut)]  = '{btype: BrJump, target: pc_of(JumpMid)};
     branches[pc_of(JumpBack)] = '{btype: BrJump, target: pc_of(LoopHead)};
@@ -285,15 +295,44 @@ module tb_model;
       execute(blk, true_pc);
     end
 
+    // Run the loop again, so the exit allocated at the first exit provides from a tagged table
+    if (bimodal_step) begin
+      $display("tb: second loop, bimodal steps under a tagged provider");
+      redirect_at      = pc_of(TrapAddr + 48'h80) + 2;
+      redirect_to      = pc_of(LoopHead);
+      redirect_pending = 1'b1;
+      while (redirect_pending) begin
+        next_block(blk);
+        execute(blk, true_pc);
+      end
+      trips = 0;
+      while (true_pc != pc_of(
+          AfterLoop
+      )) begin
+        if (true_pc == pc_of(LoopHead)) trips++;
+        next_block(blk);
+        execute(blk, true_pc);
+      end
+      for (int i = 0; i < 4; i++) begin
+        next_block(blk);
+        execute(blk, true_pc);
+      end
+    end
+
     // Let training drain, then close the model
     repeat (200) @(posedge clk_i);
     errors = dut.u_model_check.finish();
-    $display("tb: %0d repairs, %0d model errors", repairs, errors);
+    bim_under_tagged = dut.u_model_check.model.stat_bim_under_tagged;
+    $display("tb: %0d repairs, %0d model errors, %0d bimodal steps under a tagged provider",
+             repairs, errors, bim_under_tagged);
+    if (bimodal_step && bim_under_tagged == 0) step_failed = 1'b1;
     if (errors != 0) $display("FAIL: %0d model mismatches", errors);
     else if (late_repairs != 1)
       $display("FAIL: %0d repairs in the last trips, expected only the loop exit", late_repairs);
+    else if (step_failed)
+      $display("FAIL: no conditional trained its bimodal counter under a tagged provider");
     else $display("PASS");
-    if (errors != 0 || late_repairs != 1) $fatal(1, "tb_model failed");
+    if (errors != 0 || late_repairs != 1 || step_failed) $fatal(1, "tb_model failed");
     $finish;
   end
 

@@ -975,3 +975,10 @@ top_pf_fetch_stall_vpc_TOP := tb_top
 top_pf_fetch_stall_vpc_FILES := dv/tb/tb.f
 top_pf_fetch_stall_vpc_SEED := 3
 top_pf_fetch_stall_vpc_ARGS := +test=random +indirect_percent=25 +icache_latency=40 +pf_refuse=2 +pf_refuse_run=300
+
+# Model self-test, then a second loop whose exit a tagged table provides
+TESTS += model_selftest_bimodal
+model_selftest_bimodal_TOP := tb_model
+model_selftest_bimodal_FILES := dv/model/tb_model.f
+model_selftest_bimodal_SEED := 1
+model_selftest_bimodal_ARGS := +bimodal_step
