@@ -2012,7 +2012,7 @@ Training queue
 ~~~~~~~~~~~~~~
 
 The proof uses one queue of the depth of the bimodal and tagged-table queues
-(four entries) with two row address bits. The row is one marker bit per
+(eight entries) with two row address bits. The row is one marker bit per
 part. Exactly one operation, chosen by a free input, sets the marker of one
 part, and the harness reports every part whose bits it changed as changed
 (any other part may be reported too). The RAM returns rows without the marker, so
