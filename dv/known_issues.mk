@@ -9,23 +9,17 @@ KNOWN_FAIL :=
 # (0.262, 0.000 and 1.153). The requirement is missed.
 KNOWN_FAIL += top_dispatch_bubbles_threaded_interp top_dispatch_bubbles_switch_interp
 
-# Bubbles per taken conditional on a main-BTB hit, target 1: 1.789 with the micro-BTB
-# disabled (24 regions) and 1.903 in a ring of 70 regions with every enable set, because s3
-# overrides the s2 prediction of a branch that a tagged table provides. The requirement is
-# missed.
-KNOWN_FAIL += top_bubbles_cond top_bubbles_cond_ubtb
+# Training refusals under full prediction load, target below 1%: 25.000% of the
+# trained records on the ring of 40 regions with one always-taken conditional each,
+# at one committed block per cycle, with eight-entry queues. Every conditional
+# record now steps its bimodal counter, so the bimodal queue gets an operation per
+# block, and the queue serves fewer than one operation per cycle when the lookups
+# alternate banks. The requirement is missed.
+KNOWN_FAIL += top_full_load
 
-# Training refusals under full prediction load, target below 1%: 15.000% on the ring of
-# taken conditionals and 13.722% on the regions of three not-taken conditionals, at one
-# committed block per cycle. Every refusal is in the bimodal or the first tagged queue. The
-# requirement is missed.
-KNOWN_FAIL += top_full_load top_full_load_not_taken
-
-# Training drops under full load on the loop program of one always-taken
-# conditional at offset 11 in 40 regions: 6.117% of the bimodal and tagged
-# operations at eight queue entries and 1.667% at sixteen, so the queues serve
-# fewer than one operation per cycle there and depth alone does not reach the
-# 1% limit. The requirement is missed.
+# The unit testbench's run of the same ring drops 6.117% of the bimodal and tagged
+# operations at eight queue entries (1.667% at sixteen), so depth alone does not
+# reach the 1% limit. The requirement is missed.
 KNOWN_FAIL += train_unit_loops
 
 # Tests that pass under the simulator but fail in the Verilator coverage build,
@@ -40,9 +34,3 @@ VERILATOR_KNOWN_FAIL :=
 # passes in both builds.
 VERILATOR_KNOWN_FAIL += top_mp_overload_seed2
 
-
-# The model steps the bimodal counter of every retired conditional branch, and
-# the RTL steps it only when the bimodal table provided, so the model reports a
-# bimodal write that never came (one in the self-test's second loop, seven in
-# top_loops). These fail until the training generator follows the rule.
-KNOWN_FAIL += model_selftest_bimodal top_loops
