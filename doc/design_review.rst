@@ -13,7 +13,9 @@ Five more cases (IF-1 to IF-5) were found when the interface guide was read
 against the RTL or by new tests. A fifth review read the
 changes made after the plan and added eleven cases (R5), listed after those
 changes below. A seventh review read the prefetch plan and its
-specification and added ten cases (R7), listed at the end. Each row gives
+specification and added ten cases (R7). An eighth review read the rule that
+steps the bimodal counter of every conditional branch and the eight-entry
+training queues, and added four cases (R8), listed at the end. Each row gives
 the failing case, its severity, the fix, and the test or run that covers it.
 Tests are run by ``make test`` unless the row says otherwise. Every test
 named in the last column passed in the last full run, except those that
@@ -995,3 +997,35 @@ first. Every test named in the last column passed on the RTL of this change.
      - low
      - The interface guide states the exception.
      - ``top_pf_registers``, ``pf_unit``
+   * - R8-1
+     - With one committed block per cycle and a conditional record in almost
+       every block, the bimodal queue gets an operation per cycle, while a
+       read chosen one cycle ahead is cancelled whenever the next lookup takes
+       its bank. The queue fills and refuses about a quarter of its
+       operations, whatever its depth.
+     - high
+     - None in this release. The miss is a known issue with its figure.
+     - ``top_full_load`` and ``train_unit_loops`` (known failures, 25.000%
+       and 6.117%)
+   * - R8-2
+     - A loop inside one region whose inner branch alternates keeps a pending
+       bimodal write on the row that every lookup reads. The write waits for
+       the starvation limit and takes the bank, so the loop pays one lookup
+       repeat every ``TRAIN.STARVE`` + 2 cycles or so.
+     - medium
+     - None in this release. The guide gives no floor for ``TRAIN.STARVE``.
+     - No test. A one-region loop with a period-2 inner branch under the
+       fetch-rate test was not written.
+   * - R8-3
+     - The rule that a virtual slot steps only its provider's counter could
+       be read as leaving out the branch's own first slot.
+     - low
+     - The guide names every virtual slot that VPC training trains, the
+       first among them.
+     - ``top_vpc_random``, whose model checks compare every bimodal write
+   * - R8-4
+     - The bimodal row of the operations table spoke of a conditional record,
+       which includes a false hit that never trains.
+     - low
+     - The row speaks of a record that trains as a conditional branch.
+     - No directed test of a false hit with the bimodal queue full.

@@ -346,9 +346,10 @@ metadata:
    (saturating at 0 and 3), whichever component provided the prediction.
    s2 predicts from the bimodal counter, so a branch that a tagged table
    predicts the same way every time must also leave its bimodal counter on
-   that side to avoid an s3 override on every main-BTB hit. A virtual slot
-   of VPC training is not a retired branch and steps only its provider's
-   counter.
+   that side to avoid an s3 override on every main-BTB hit. Every virtual
+   slot that VPC training trains, the branch's own first slot among them,
+   steps only its provider's counter, because no conditional branch retired
+   for it.
 2. If the provider was ``weak_new`` and the provider and alternate
    predictions differ, the use-alternate counter moves one step toward the
    alternate being right (+1 when the alternate prediction equals *T*, -1
@@ -607,8 +608,8 @@ exit kind is ``ExitTaken``, and not taken otherwise.
    * - RAM
      - Operations per committed block
    * - Bimodal
-     - One read-modify-write of the block's row when the block has a
-       conditional record.
+     - One read-modify-write of the block's row when a record of the block
+       trains as a conditional branch.
    * - Tagged table *t*
      - One read-modify-write of the block's set per record whose provider is
        *t* or which allocates in *t*. Two records on one set merge.
