@@ -146,7 +146,7 @@ walked blocks and the paired VPC training.
 | The same figures on the interpreter traces, prefetch off and on | none (figures) | switch: 222 and 100 stall cycles, 0.481 and 0.482 blocks, 1.616 and 1.619 instructions per cycle, 11 prefetched lines used; threaded: 245 and 70, 0.419 and 0.420, 2.067 and 2.074, 14 used. Their code fits the I-cache, so only the first misses remain (`make test`, simulator) | `top_trace_switch_interp_pf_off`, `_pf_on`, `top_trace_threaded_interp_pf_off`, `_pf_on` |
 | Line and branch coverage of the RTL | 90% | 99.7% of lines (2,224 of 2,231) and 99.5% of branches (925 of 930), `mbp_pf` 100% of both; 182 tests passed, `top_mp_overload_seed2` failed as listed for the Verilator build, and the two dispatch-bubble tests are known failures. Every cover point was reached except the top-level point for a prefetch withdrawal by a context flush, which was then taken out (see *Known issues*) | `make coverage` |
 | Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset` (128 fetch targets, 25 register reads); `gate_trace_sort` (28,000 records, 288 mispredicts, 4,116 trained records) and `gate_trace_threaded_interp` (3,000 records, 352 VPC walks), every counter and model line equal to the RTL run, on the last release's RTL (not run on this release's) | `make gate` |
-| Clock at the slow corner, whole design | 2.5 ns | -179.5 ps in synthesis (missed), +53 ps by the layout estimate (the last release: -116 and +26 ps) | `make synth-mbp_top` |
+| Clock at the slow corner, whole design | 2.5 ns | -84.3 ps in synthesis (missed), +27 ps by the layout estimate, on the design before this release's training change (Release 1.1: -179.5 and +53 ps) | `make synth-mbp_top` |
 
 Unit timing at 2.5 ns at the slow corner. Each bit of a unit port has its own
 input or output delay from the budget table `syn/budgets.tsv`, which `make
@@ -160,41 +160,44 @@ netlist before any repair, and the layout estimate adds a clock tree, placed
 wires and buffers. The rows were measured by `make synth-<unit>` on this
 design under the current table, except `mbp_hist` and `mbp_ras`, whose RTL
 and budget rows were not changed and which were measured on Release 1.0,
-and `mbp_top`, which `make synth-mbp_top` measured on Release 1.1, before the
-prefetch unit, the FTQ's prefetch outputs, the `PF` register and the table's
-move for them. The top was not synthesized again with the prefetch unit. The
-budget table was derived before this release's changes. Its event rows were
-moved by hand for event 24 and again for events 25 to 28, its configuration
-rows for `PF_EN` and `PF.DIST`, and the FTQ's prefetch outputs have rows
-written by hand (see *Known issues*). Slack in synthesis moves by up to about
+and `mbp_top`, which `make synth-mbp_top` measured with the prefetch unit
+but before this release's training change. The budget table was derived
+before the prefetch unit. Its event rows were moved by hand for event 24 and
+again for events 25 to 28, its configuration rows for `PF_EN` and `PF.DIST`,
+and the rows of the prefetch unit's ports and of the FTQ's prefetch outputs
+are written by hand (see *Known issues*). `make lint` checks that every port
+has a row and that the receiver of every crossing repeats its driver's
+times. Slack in synthesis moves by up to about
 100 ps between runs of nearly the same RTL.
 
 | Build | Cells | Slack in synthesis | Layout estimate | Worst path in synthesis |
 |---|---|---|---|---|
-| `mbp_top` | 831,994 | -179.5 ps | +53 ps | `u_ftq.u_repair.corr_q` to the FTQ's hint bypass (`u_ftq.hint_bypass_q`), between registers; the same path was -117.3 ps in the run before the BTB sample change, which touched no FTQ logic |
+| `mbp_top` | 842,014 | -84.3 ps | +27 ps | `u_btb.lookup_bank_q` to `u_btb.sample_valid_q`, between registers; measured before this release's training change |
 | `mbp_fetch_gen` | 42,537 | -35.5 ps | -29 ps | `btb_rsp_i` to `lookup_o`; worst between registers +233.1 ps. Earlier runs of nearly the same RTL gave -38.2 and +8.5 ps |
 | `mbp_ftq` | 163,278 | -146.1 ps | +7 ps | `u_repair.corr_q` to `u_repair.restart_pc_q`, between registers, a repair path that the prefetch outputs do not touch. With the pointer ports taken from the pointer registers themselves the worst path was `enq_ptr_q` to `enq_ptr_o` at -31.3 ps (+20 ps estimate), because the pointer's inverter also drives the write decode of every entry, and the ports now leave register copies of their own. Before the prefetch outputs: +35.1 ps and +10 ps, `commit_ptr_q` to `squash_o` |
 | `mbp_btb` | 67,013 | -92.0 ps | -131 ps | `read_bank_q` to `train_rd_data_o` |
 | `mbp_tage` | 120,993 | -216.8 ps | -71 ps | `lookup_bank_q` to `bim_row_o`; worst between registers +927.2 ps. The last release gave -194.8 ps, `useful_wr_i` to the usefulness flops |
 | `mbp_vpc` | 3,884 | +70.9 ps | +25 ps | `start_i` to `walk_read_o` |
-| `mbp_train` | 57,598 | -66.5 ps | -9 ps | `vpc_lookup_i` to a tagged-table queue's starvation flag; worst between registers -0.4 ps. The run before gave -108.4 ps, `vpc_lookup_i` to the BTB queue's read choice |
+| `mbp_train` | 84,990 | -82.5 ps | -6 ps | `lookup_i` to a tagged-table queue's starvation flag; worst between registers -79.1 ps, `u_vpc.pair_tables_q` to the same flag. Before the eight-entry queues: 57,598 cells and -66.5 ps |
 | `mbp_conf` | 57,834 | +5.2 ps | +5 ps | `mpt_lookup_i` to `s3_o`; worst between registers +106.5 ps |
 | `mbp_mpt` | 193,741 | -6.2 ps | +1 ps | `lookup_pc_i` to `lookup_o`; worst between registers +189.6 ps. The run before gave +6.6 ps on the same path |
 | `mbp_hist` | 7,614 | +58.4 ps | +2 ps | `restore_i` to the folded history |
 | `mbp_ras` | 5,950 | +58.4 ps | +9 ps | `upd_i` to the stack entries |
 | `mbp_ctrl` | 3,792 | +125.2 ps | +80 ps | `flush_state_q` to `flush_o`. Before the `PF` register and four counters: 3,308 cells, +123.4 ps |
 | `mbp_wpb` | 107,329 | -6.1 ps | +4 ps | `br_pc_q` to the merge register (between registers). The run before gave -22.1 ps, `stream_q` to the wrong-path tags |
-| `mbp_pf` | 3,208 | +192.3 ps | +143 ps | `events_q` to `events_o`; the unit's port rows are written by hand (see *Known issues*) |
+| `mbp_pf` | 3,220 | +163.0 ps | +94 ps | `fetch_ptr_i` to the scan pointer; the unit's input rows repeat their drivers' times, which are written by hand (see *Known issues*) |
 
 The whole design is past 40,000 cells, so it is laid out unit by unit with
 `make pnr-<unit>` from one config (`syn/config.mk`) and the same SDC. Every
 unit routed every net with no router DRC violation. Ten units pass at both
 corners, and three fail setup on paths that start at an input port. Only
-`mbp_pf` was laid out on this release's RTL, under the budget table with its
-rows for the prefetch unit. The other rows were measured under the table
-before its move for the prefetch events and fields, and no other unit was
-laid out again after the FTQ's prefetch outputs and the `PF` register were
-added. `mbp_fetch_gen`, `mbp_vpc`, `mbp_ctrl`, `mbp_btb`, `mbp_ftq`,
+`mbp_pf` was laid out under the current budget table, whose rows for the
+prefetch unit's inputs now repeat their drivers' times. The other rows were
+measured under the table before its move for the prefetch events and fields,
+and no other unit was laid out again after the FTQ's prefetch outputs and the
+`PF` register were added. `mbp_train`, whose training rule and queue depth
+changed in this release, was not laid out again, so its row is that of the
+design before the change. `mbp_fetch_gen`, `mbp_vpc`, `mbp_ctrl`, `mbp_btb`, `mbp_ftq`,
 `mbp_mpt` and `mbp_conf` come from Release 1.1, and `mbp_ras`, `mbp_hist`,
 `mbp_wpb`, `mbp_train` and `mbp_tage` from Release 1.0. Slack is in ps.
 
@@ -212,7 +215,7 @@ added. `mbp_fetch_gen`, `mbp_vpc`, `mbp_ctrl`, `mbp_btb`, `mbp_ftq`,
 | `mbp_mpt` | 239,994 | 0 | 30,159 | +5.8 | +52.5 | +95.4 | +16.7 | 4,573 | passed |
 | `mbp_tage` | 153,038 | 36 | 33,246 | -122.6 | +58.2 | -101.5 | +1.7 | 5,457 | failed (setup, `vpc_lookup_i` to the walk's tag base) |
 | `mbp_btb` | 89,513 | 8 | 34,392 | -117.4 | +43.8 | +14.0 | +27.0 | 2,482 | failed (setup, `vpc_lookup_i` to the usefulness sample) |
-| `mbp_pf` | 4,091 | 1 | 781 | +119.3 | +36.6 | +263.8 | +24.9 | 131 | passed |
+| `mbp_pf` | 4,100 | 1 | 779 | +279.7 | +30.8 | +294.5 | +23.1 | 130 | passed |
 
 Each row was measured by `make pnr-<unit>`. On Release 1.0, `make
 equivalence-<unit>` proved the routed netlists of `mbp_ctrl`, `mbp_ras`,
