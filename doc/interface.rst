@@ -122,10 +122,31 @@ While ``rst_ni`` is low no port accepts a transfer, and ``fetch_valid_o``
 and ``pf_valid_o`` are low. Reset clears every control register to its reset value and every valid
 bit, usefulness counter, confidence counter, latency average and return-stack
 entry. The initialization walk then writes zero to every row of the bimodal
-and tagged-table RAMs, which takes 128 cycles with all banks in parallel.
+and tagged-table RAMs, one row per cycle in every bank at once.
 ``STATUS.INIT`` reads 1 and ``fetch_valid_o`` stays low until the walk ends.
 The first block starts at ``reset_pc_i`` with ASID 0 in machine mode
 (privilege 3).
+
+The table below counts cycles from the first rising edge of ``clk_i`` at
+which ``rst_ni`` is high, which starts cycle 1. The walk writes its 128 rows
+from the release of ``rst_ni`` to the end of cycle 127. The later cycles hold
+when no redirect is held and no context flush is requested during the walk.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - At the ports
+   * - 127
+     - Last cycle in which a read can be set up that returns ``STATUS.INIT``
+       1. Its data are on ``prdata`` in cycle 128. A read set up in cycle 128
+       or later returns 0.
+   * - 129
+     - The first block is looked up.
+   * - 131
+     - The first block is written into the FTQ.
+   * - 132
+     - First cycle in which ``fetch_valid_o`` can be high.
 
 Inputs that arrive during the walk are handled as follows.
 
@@ -501,6 +522,16 @@ Eight lanes in program order, lane 0 oldest. Lanes need not be contiguous.
      - Destination register written, if any.
 
 Up to eight blocks commit per cycle. Retirement is never back-pressured.
+
+Retirements name blocks in FTQ order. The first valid lane names the oldest
+uncommitted block, and each later lane names the block after the one of the
+lane before it when that lane has ``last`` set, or the same block
+otherwise. Only a lane with ``last`` set moves the FTQ on to its next block.
+
+A block can hold no instruction start (a prediction into the second halfword
+of a 32-bit instruction), so no retirement can name it. The back end
+redirects to the next instruction once that block is the oldest uncommitted
+block, which removes it with every younger block (see *Repair*).
 
 Mispredict stream
 ~~~~~~~~~~~~~~~~~
@@ -1062,22 +1093,19 @@ starts.
 Events
 ------
 
-The control unit registers every event in the cycle after it arrives from
-its unit. In that cycle the bit of ``events_o`` is set and ``EVENT[i]``
-counts the event. Every event except 12 and 19 to 21 occurs at most once per
-cycle and sets its bit once per occurrence. The prefetch unit registers
-events 25 to 28 in the cycle after they occur, and they reach the control
-unit then.
+Every event reaches the control unit from its unit and is registered there.
+In the cycle after it arrives, the bit of ``events_o`` is set and
+``EVENT[i]`` adds the event at the end of the cycle. A read set up in the
+cycle in which ``events_o`` shows an event returns the count without it. The
+*Delay* column of the table gives the cycle in which the bit is set, counted
+from the cause of the event (1 is the cycle after the cause). Units that
+register an event before they pass it on give it a longer delay.
 
-Events 12 and 19 to 21 can occur several times in one cycle, and they reach
-the control unit only as counts. Training passes the number of operations
-refused in cycle *c* (``train_drop``) in that cycle, the cycle in which the
-``train_drop`` net names them, so ``EVENT[12]`` adds it and the bit of
-``events_o`` is set in cycle *c* + 1. The merge-point table
-passes the number of occurrences of cycle *c* to the control unit in cycle
-*c* + 1, the cycle in which the ``mpt_change`` net shows them. In cycle
-*c* + 2 ``EVENT[i]`` adds the whole number, and the bit of ``events_o`` is
-set when the number is not zero, as one pulse for the cycle. The counters are
+Every event except 12 and 19 to 21 occurs at most once per cycle and sets its
+bit once per occurrence. Events 12 and 19 to 21 can occur several times in
+one cycle, and they reach the control unit only as counts. ``EVENT[i]`` adds
+the whole count in the cycle in which the bit is set, and the bit is set when
+the count is not zero, as one pulse for the cycle. The counters are
 therefore exact at any rate, and ``events_o`` shows the cycles with
 occurrences, not their number.
 
@@ -1089,110 +1117,144 @@ Event 0 is the most significant bit of ``events_t``.
    * - *i*
      - Field
      - Counted when
+     - Delay
    * - 0
      - ``block_enq``
      - A block is written into the FTQ. A finalise write is not counted.
+     - 1 after the FTQ write
    * - 1
      - ``fetch_sent``
      - A fetch-target transfer takes place.
+     - 2 after the transfer
    * - 2
      - ``ubtb_hit``
      - The micro-BTB hits in the first stage.
+     - 1 after the lookup
    * - 3
      - ``s2_override``
      - The second stage overrides the first.
+     - 1 after the second-stage cycle
    * - 4
      - ``s3_override``
      - The third stage overrides an earlier stage, or a VPC walk overrides
        after its block has been written.
+     - 1 after the FTQ write of the third stage, or after the walk's
+       decision
    * - 5
      - ``remainder``
      - The second stage builds a remainder block.
+     - 1 after the second-stage cycle
    * - 6
      - ``lookup_replay``
      - A lookup repeats because training took its bank, a VPC walk read it,
        or training took the bank of its virtual slot 1.
+     - 1 after the refused lookup
    * - 7
      - ``mispredict``
      - A resolve repairs a block.
+     - 4 after the resolve
    * - 8
      - ``correction``
      - A predecode correction repairs a block.
+     - 4 after the correction
    * - 9
      - ``be_redirect``
      - A back-end redirect is applied.
+     - 4 after the redirect. A redirect held through the initialization
+       walk counts from cycle 127 of *Clock and reset*.
    * - 10
      - ``context_flush``
      - A context flush clears the tables.
+     - 1 after the clear cycle
    * - 11
      - ``block_commit``
      - The commit reader takes a committed block for training, which happens
        at most once per cycle.
+     - 2 after the commit reader takes the block
    * - 12
      - ``train_drop``
      - A training queue refuses an operation. Up to ten operations, one per
        queue, can be refused in one cycle, and the counter adds them all.
+     - 1 after the refusal, which the ``train_drop`` net names in its own
+       cycle
    * - 13
      - ``train_starve``
-     - Training takes a bank from the lookup.
+     - Training takes a bank for an operation at the starvation limit,
+       whether or not the lookup of that cycle reads the bank.
+     - 1 after the cycle in which training holds the bank
    * - 14
      - ``vpc_walk``
      - A block starts a VPC walk at the second stage and moves on to the
        third.
+     - 1 after the second-stage cycle
    * - 15
      - ``vpc_new_target``
      - A VPC training walk finds a target in none of the eight slots.
+     - 2 after the training walk's decision
    * - 16
      - ``hint_sent``
      - A fetch-target transfer carries a hint. A transfer with hints on both
        slots counts once.
+     - 2 after the transfer
    * - 17
      - ``merge_found``
      - A merge point is found and its insert appears on ``mp_insert``. An
        insert that a context flush then keeps out of the table still
        counts.
+     - 1 after the insert appears on ``mp_insert``, which is 4 after the
+       retirement that found the merge
    * - 18
      - ``episode_abandoned``
      - An episode ends because the port rule was broken.
+     - 3 after the retirement or start beat that breaks the rule
    * - 19
      - ``update_drop``
      - An update-list candidate, list entry or confidence update is
        dropped. Work that a context flush discards is not counted.
+     - 2 after the occurrence, 1 after ``mpt_change`` shows it
    * - 20
      - ``mp_conf_up``
      - A right update-list outcome is applied to the merge-point table.
+     - 2 after the occurrence, 1 after ``mpt_change`` shows it
    * - 21
      - ``mp_conf_down``
      - A wrong update-list outcome is applied to the merge-point table.
+     - 2 after the occurrence, 1 after ``mpt_change`` shows it
    * - 22
      - ``ftq_refuse``
      - The third stage holds a block that is ready to be written (not
        aborted, not cancelled by a restart, flush or walk override) and the
-       FTQ is not ready for it. The FTQ passes the event on
-       in the next cycle.
+       FTQ is not ready for it.
+     - 2 after the refusal
    * - 23
      - ``ftq_refuse_train``
      - An ``ftq_refuse`` cycle in which at least one committed block waits
        for the commit reader.
+     - 2 after the refusal
    * - 24
      - ``ftq_full_train``
      - An ``ftq_refuse_train`` cycle in which the FTQ is full, counted from
        the oldest entry that training has not accepted. A refusal that only
        an open repair causes is not counted, because the block refused then
        is on the wrong path.
+     - 2 after the refusal
    * - 25
      - ``pf_taken``
      - A prefetch request is transferred.
+     - 2 after the transfer
    * - 26
      - ``pf_filtered``
      - The prefetch filter drops a line.
+     - 2 after the drop
    * - 27
      - ``pf_withdrawn``
      - A prefetch request is withdrawn: ``pf_valid_o`` was high without
        ``pf_ready_i`` and falls in the next cycle.
+     - 2 after the last cycle in which ``pf_valid_o`` is high
    * - 28
      - ``pf_waiting``
      - ``pf_valid_o`` is high and ``pf_ready_i`` low.
+     - 2 after that cycle
 
 Reference model synchronization
 -------------------------------
