@@ -654,7 +654,7 @@ that the lookup reads in the same cycle shares the lookup's access. Otherwise
 training reads and writes only in banks the lookup does not use, one read and
 one write per table per cycle in different banks. An operation that has
 waited ``TRAIN.STARVE`` cycles takes its bank for one cycle, announced one
-cycle ahead, and the lookup repeats. Each operation's place against the limit
+cycle ahead, and a lookup of that bank in that cycle repeats. Each operation's place against the limit
 is decided one cycle ahead, so a new ``TRAIN.STARVE`` value applies from the
 second cycle after its access phase, to the counts that the waiting
 operations already have.
