@@ -3,10 +3,12 @@
 
 KNOWN_FAIL :=
 
-# Bubbles per walked micro-BTB hit, target 0: 1.116 on the threaded-code
-# interpreter (0.080 with the next block held in s1 behind the walk, 0.000
-# waiting in s2, 1.036 lookup repeats) and 1.414 on the switch interpreter
-# (0.262, 0.000 and 1.153). The requirement is missed.
+# Bubbles per walked micro-BTB hit, target 0: 1.521 on the switch interpreter
+# (0.248 with the next block held in s1 behind the walk, 0.000 waiting in s2,
+# 1.272 lookup repeats) and 1.108 on the threaded-code interpreter (0.080,
+# 0.004 and 1.024), both under the simulator. The lookups that repeat are those
+# in the walk's bank pair, so the figure follows where the handlers sit. The
+# requirement is missed.
 KNOWN_FAIL += top_dispatch_bubbles_threaded_interp top_dispatch_bubbles_switch_interp
 
 # Bubbles per taken conditional on a main-BTB hit, target 1: 1.789 with the micro-BTB

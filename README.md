@@ -121,11 +121,11 @@ walked blocks and the paired VPC training.
 | Figure | Target | Result | Test |
 |---|---|---|---|
 | Fetch blocks per cycle, warm straight-line code | at least 0.95 | 0.996 | `top_straight` |
-| Fetch blocks per cycle, warm loops | at least 0.95 | 0.952 | `top_loops` |
+| Fetch blocks per cycle, warm loops | at least 0.95 | 0.952 on eight loops of 1, 2, 3, 4, 1, 2, 3 and 4 regions, run 32 trips each (31 taken, then the exit), which is 640 blocks and eight exits a round. This works out to about four bubbles per loop exit. At that cost a loop of two regions and 12 trips would run 24 blocks in 28 cycles (0.857), so short loops fall below 0.95. No test measures short loops | `top_loops` |
 | Fetch blocks per cycle, regions with two and three branches | at least 0.95 | 0.990 | `top_dr11_branchy` |
 | Bubbles per taken branch, micro-BTB hit and main-BTB hit | 0 and 1 | 0.000 and 1.000 | `top_bubbles` |
 | Bubbles per walked indirect exit whose target the walk confirms, micro-BTB hit | 0 beyond lookup repeats | 0 beyond lookup repeats for every winning virtual slot (2, 0, 0, 0, 3, 0, 3 and 0 bubbles for slots 0 to 7, equal to the repeats) | `top_bubbles_walked` |
-| Bubbles per dispatch branch that hits in the micro-BTB and walks, interpreter traces | 0 | threaded 1.115 (0.081 next block held in s1, 0.004 waiting in s2, 1.031 lookup repeats), switch 1.819 (0.259 held in s1, 1.560 lookup repeats) (missed) | `top_dispatch_bubbles_threaded_interp`, `top_dispatch_bubbles_switch_interp` |
+| Bubbles per dispatch branch that hits in the micro-BTB and walks, interpreter traces | 0 | switch 1.521 over 2,827 dispatches (0.248 next block held in s1, 1.272 lookup repeats), from `make test SELECT=top_dispatch_bubbles_switch_interp` under the simulator; threaded 1.108 over 4,090 dispatches (0.080 held in s1, 0.004 waiting in s2, 1.024 lookup repeats), from `make test` under the simulator on the RTL before the training queues grew to eight entries, not run again (missed) | `top_dispatch_bubbles_switch_interp`, `top_dispatch_bubbles_threaded_interp` |
 | Indirect target in virtual slot *k*, heavy training, counted from the block's lookup | within ceil(k/2)+2 cycles | 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8, with and without a micro-BTB entry, no walk past the bound on seeds 1 to 4 | `top_vpc_latency` and its `_seed2` to `_seed4` runs |
 | The same, for dispatch blocks behind an older walk, and for an indirect slot 1 behind a conditional exit that the micro-BTB caches | within ceil(k/2)+2 cycles | no walk late: 16,942 walks with worst 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8 (5,599 late before the walk bit); about 700 walks per slot behind a cached conditional exit with the same worst cycles, and the same under heavy training (`make test`, simulator) | `top_vpc_queue` and its seeds, `top_vpc_cond_exit`, `top_vpc_cond_exit_heavy` |
 | Training updates dropped, full lookup load, unit testbench | below 1% | 0.095%, and 0.081% with a quarter of the blocks trained through VPC (a walked block holds the commit reader 22 cycles on average), from `make test SELECT=train_unit` under the simulator | `train_unit` |
@@ -239,9 +239,9 @@ Each line is a missed target, a failing test or a known weakness.
 | `mbp_ftq` needs 6,683 hold buffers in layout (17,458 on the last release) | It has twelve register-file macros and a wide clock skew at the slow corner. |
 | The walk of a block repeated from s1 meets ceil(k/2)+2 only counted from its repeated lookup | A block is repeated when its micro-BTB walk bit is stale (the BTB learned the indirect branch after the entry was written), when it is a remainder whose slots start a walk, or when `CTRL.VPC_EN` was set between its s1 and s2 cycles. Counted from the first lookup, each such walk decides two or more cycles late: `top_vpc_stale_bit` gives 37 repeats and 28 walks decided from them, none late from the repeated lookup and all 28 late from the first (`make test`, simulator). |
 | A block whose conditional slot 0 comes before an indirect slot 1 and whose micro-BTB entry has the walk bit set is held in s1 behind an older walk, also when its cached exit is the conditional slot | This costs bubbles on a micro-BTB hit outside dispatch code too. No test measures that cost alone. |
-| A dispatch branch that hits in the micro-BTB and walks still costs bubbles: 1.115 bubbles per dispatch on the threaded interpreter and 1.819 on the switch interpreter (`top_dispatch_bubbles_*`), against 0 | Most of it is lookups repeated because the walk reads their bank pair, and the rest is the next dispatch block held in s1 while the walk runs. A walk that confirms the micro-BTB target costs nothing beyond those repeats (`top_bubbles_walked`). |
+| A dispatch branch that hits in the micro-BTB and walks still costs bubbles, against 0: 1.521 per dispatch on the switch interpreter and 1.108 on the threaded interpreter (`top_dispatch_bubbles_*`, runs given under *Measured results*) | Most of it is lookups repeated because the walk reads their bank pair, and the rest is the next dispatch block held in s1 while the walk runs. A walk that confirms the micro-BTB target costs nothing beyond those repeats (`top_bubbles_walked`). A lookup repeats only when its bank pair is the one that the walk reads, so the cost depends on where the handlers sit. These figures hold for the two traces and bound no other program, and no run has measured a bound. |
 | `ftq_refuse_train` stays above 1% of cycles on the switch interpreter (908 of 55,917, 1.62%) | Two thirds of those cycles are refusals during an open repair with free entries, whose blocks the restart removes anyway, and with VPC off every such cycle is one. Training holds prediction back in 230 cycles (0.41%, `ftq_full_train`), mostly while a VPC training walk holds the next walked block, because one training walk is in flight at a time. |
-| Other micro-BTB hits on the threaded interpreter cost 0.505 bubbles each (`top_dispatch_bubbles_threaded_interp`) | Lookups repeated behind the walks' reads of their bank pair and the hold of blocks that may walk. `top_bubbles`, without walks, measures 0.000. |
+| Other micro-BTB hits cost 0.502 bubbles each on the threaded interpreter and 0.080 on the switch interpreter, in the runs of the row above | Lookups repeated behind the walks' reads of their bank pair and the hold of blocks that may walk, so this cost also depends on where the handlers sit. `top_bubbles`, without walks, measures 0.000. |
 | The commit reader holds an offered block in 22.8% of the cycles of the training unit's full-load run, and 86.2% with a quarter of the blocks walked, `train_unit` | Every cycle offers a block, and allocation waits and walks of about 22 cycles hold the operation generator. Drops stay at 0.095% and 0.081%. |
 | A correct VPC prediction no longer strengthens slots that were rightly predicted not taken | The skip saves training operations and lowers the threaded interpreter's indirect mispredicts from 4.23 to 1.37 per thousand instructions. On the switch interpreter it raises them (7.98 to 10.61 before the paired training, 9.22 to 8.89 after it), mostly through earlier slots that drift toward taken and win with their own target. Mispredicts still train every slot up to the winner. |
 | An operation at the starvation limit whose bank a walk holds waits for the walk to leave the bank | No bank is announced during a walk. The other operations of its queue go ahead meanwhile. |
