@@ -173,7 +173,7 @@ written by hand (see *Known issues*). Slack in synthesis moves by up to about
 |---|---|---|---|---|
 | `mbp_top` | 831,994 | -179.5 ps | +53 ps | `u_ftq.u_repair.corr_q` to the FTQ's hint bypass (`u_ftq.hint_bypass_q`), between registers; the same path was -117.3 ps in the run before the BTB sample change, which touched no FTQ logic |
 | `mbp_fetch_gen` | 42,537 | -35.5 ps | -29 ps | `btb_rsp_i` to `lookup_o`; worst between registers +233.1 ps. Earlier runs of nearly the same RTL gave -38.2 and +8.5 ps |
-| `mbp_ftq` | 163,278 | -146.1 ps | +7 ps | `u_repair.corr_q` to `u_repair.restart_pc_q`, between registers, a repair path that the prefetch outputs do not touch. With the pointer ports taken from the pointer registers themselves the worst path was `enq_ptr_q` to `enq_ptr_o` at -31.3 ps (+20 ps estimate), because the pointer's inverter also drives the write decode of every entry, and the ports now leave register copies of their own. Before the prefetch outputs: +35.1 ps and +10 ps, `commit_ptr_q` to `squash_o` |
+| `mbp_ftq` | 163,278 | -146.1 ps | +7 ps | `u_repair.corr_q` to `u_repair.restart_pc_q`, between registers, a repair path that the prefetch outputs do not touch. The pointer ports leave register copies of their own, because the pointer's inverter also drives the write decode of every entry. Before the prefetch outputs: +35.1 ps and +10 ps, `commit_ptr_q` to `squash_o` |
 | `mbp_btb` | 67,013 | -92.0 ps | -131 ps | `read_bank_q` to `train_rd_data_o` |
 | `mbp_tage` | 120,993 | -216.8 ps | -71 ps | `lookup_bank_q` to `bim_row_o`; worst between registers +927.2 ps. The last release gave -194.8 ps, `useful_wr_i` to the usefulness flops |
 | `mbp_vpc` | 3,884 | +70.9 ps | +25 ps | `start_i` to `walk_read_o` |
@@ -233,7 +233,7 @@ Each line is a missed target, a failing test or a known weakness.
 |---|---|
 | The whole design misses 2.5 ns in synthesis by 179.5 ps and meets it by 53 ps by the layout estimate, `make synth-mbp_top` (the last release: -116 and +26 ps, best earlier -99 ps) | The worst path runs between registers from the FTQ's repair correction (`u_ftq.u_repair.corr_q`) to its hint bypass (`u_ftq.hint_bypass_q`), a path that no change of this release touched and that measured -117.3 ps in the run before the last RTL change. Registering the micro-BTB write removed the last release's worst path (the walk's decision into the micro-BTB tags), and choosing the BTB sample address by bank removed the BTB sample paths (-223.7 ps before it) from the ten worst. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL. |
 | `mbp_btb` (-117.4 ps, -134.0 on the last release), `mbp_tage` (-122.6 ps slow, -101.5 ps fast corner) and `mbp_ftq` (-12.9 ps, -85.2 on the last release) fail setup in layout, `make pnr-<unit>` | Every failing path starts at an input port: `vpc_lookup_i` into the BTB usefulness sample and TAGE's walk registers, and `enq_offer_i` into the FTQ's refusal event flop. `mbp_fetch_gen` (-4.4 ps on the last release) and `mbp_mpt` (-105.9 ps) now pass. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor, so `make budgets` shares them below the logic's own delay: the BTB response through the fetch generator, VPC (twice) and training into TAGE's usefulness registers (seven segments, 1,918 ps of logic, scale 0.652), and the s3 lookup through the confidence unit, the merge-point table and back to the FTQ write (six segments, scale 0.777 before this release shortened the merge-point lookup from about 1,289 to about 1,003 ps; not derived again). A register on each chain is an RTL change that has not been planned. The clock-tree rows of `mbp_tage` (397/238 ps) and `mbp_ftq` (355/213 ps) in `syn/clock_trees.tsv` are above the middles their layouts measured (282/174 and 336/198) and were not updated. |
-| Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_btb` -92.0, `mbp_train` -66.5, `mbp_fetch_gen` -35.5, `mbp_ftq` -31.3, `mbp_mpt` -6.2 and `mbp_wpb` -6.1 (between registers), `make synth-<unit>` | The port paths of `mbp_tage`, `mbp_btb`, `mbp_train` and `mbp_fetch_gen` lie on the chains above. `mbp_ftq` misses on `enq_ptr_o`, whose budget is written by hand (800 ps): the pointer register's inverter also drives the write decode of every entry, synthesis leaves it at the smallest size, and the layout estimate, which buffers it, meets the clock (+20 ps). At a budget of 300 ps the same port missed by 63 ps and at 450 ps by 356 ps, so the miss follows the sizing of that net more than the budget. `mbp_mpt` misses on the same path on which it met by 6.6 ps in the run before. `mbp_wpb` and `mbp_mpt` meet the layout estimate (+4 and +1 ps). `mbp_conf` meets its budgets in synthesis. |
+| Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_btb` -92.0, `mbp_train` -66.5, `mbp_fetch_gen` -35.5 and `mbp_mpt` -6.2 on port paths, and `mbp_ftq` -146.1 and `mbp_wpb` -6.1 between registers, `make synth-<unit>` | The port paths of `mbp_tage`, `mbp_btb`, `mbp_train` and `mbp_fetch_gen` lie on the chains above. `mbp_ftq` misses on its repair path from `u_repair.corr_q` to `u_repair.restart_pc_q`, which has a row of its own below. `mbp_mpt` misses on the same path on which it met by 6.6 ps in the run before. `mbp_wpb` and `mbp_mpt` meet the layout estimate (+4 and +1 ps). `mbp_conf` meets its budgets in synthesis. |
 | The budget table does not settle between derivations | A second derivation from units synthesized under the new table made the sum of negative layout estimates worse (-401 against -310 ps) and was not kept. |
 | The budget table was derived before this release's changes. Its event rows were moved up one bit by hand for event 24, the new bits copying the rows of `ftq_refuse_train`, and up four bits for events 25 to 28, its configuration rows up eight bits for `PF_EN` and `PF.DIST` (copying the rows of `TRAIN.STARVE`), and the rows of the FTQ's prefetch outputs and of the sixth event source's prefetch events are written by hand | `make budgets` needs a synthesis of every unit in one run, which was not repeated for this release, so no row on a net to or from the prefetch unit is measured. The header of `syn/budgets.tsv` says which rows were edited and why. |
 | `mbp_ftq` needs 6,683 hold buffers in layout (17,458 on the last release) | It has twelve register-file macros and a wide clock skew at the slow corner. |
