@@ -524,13 +524,13 @@ Eight lanes in program order, lane 0 oldest. Lanes need not be contiguous.
 Up to eight blocks commit per cycle. Retirement is never back-pressured.
 
 Retirements name blocks in FTQ order. The first valid lane names the oldest
-uncommitted block, and each later lane names the block after the one of the
-lane before it when that lane has ``last`` set, or the same block
-otherwise. Only a lane with ``last`` set moves the FTQ on to its next block.
+uncommitted block. Each later valid lane names the same block as the valid
+lane before it, or the next block when that lane has ``last`` set. Only a
+lane with ``last`` set moves the FTQ on to its next block.
 
 A block can hold no instruction start (a prediction into the second halfword
-of a 32-bit instruction), so no retirement can name it. The back end
-redirects to the next instruction once that block is the oldest uncommitted
+of a 32-bit instruction), so no retirement can name it. The back end must
+redirect to the next instruction once that block is the oldest uncommitted
 block, which removes it with every younger block (see *Repair*).
 
 Mispredict stream
