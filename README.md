@@ -121,11 +121,11 @@ walked blocks and the paired VPC training.
 | Figure | Target | Result | Test |
 |---|---|---|---|
 | Fetch blocks per cycle, warm straight-line code | at least 0.95 | 0.996 | `top_straight` |
-| Fetch blocks per cycle, warm loops | at least 0.95 | 0.952 | `top_loops` |
+| Fetch blocks per cycle, warm loops | at least 0.95 | 0.952 on eight loops of 1, 2, 3, 4, 1, 2, 3 and 4 regions, run 32 trips each (31 taken, then the exit), which is 640 blocks and eight exits a round. This works out to about four bubbles per loop exit. At that cost a loop of two regions and 12 trips would run 24 blocks in 28 cycles (0.857), so short loops fall below 0.95. No test measures short loops | `top_loops` |
 | Fetch blocks per cycle, regions with two and three branches | at least 0.95 | 0.990 | `top_dr11_branchy` |
 | Bubbles per taken branch, micro-BTB hit and main-BTB hit | 0 and 1 | 0.000 and 1.000 | `top_bubbles` |
 | Bubbles per walked indirect exit whose target the walk confirms, micro-BTB hit | 0 beyond lookup repeats | 0 beyond lookup repeats for every winning virtual slot (2, 0, 0, 0, 3, 0, 3 and 0 bubbles for slots 0 to 7, equal to the repeats) | `top_bubbles_walked` |
-| Bubbles per dispatch branch that hits in the micro-BTB and walks, interpreter traces | 0 | threaded 1.115 (0.081 next block held in s1, 0.004 waiting in s2, 1.031 lookup repeats), switch 1.819 (0.259 held in s1, 1.560 lookup repeats) (missed) | `top_dispatch_bubbles_threaded_interp`, `top_dispatch_bubbles_switch_interp` |
+| Bubbles per dispatch branch that hits in the micro-BTB and walks, interpreter traces | 0 | switch 1.521 over 2,827 dispatches (0.248 next block held in s1, 1.272 lookup repeats), from `make test SELECT=top_dispatch_bubbles_switch_interp` under the simulator; threaded 1.108 over 4,090 dispatches (0.080 held in s1, 0.004 waiting in s2, 1.024 lookup repeats), from `make test` under the simulator on the RTL before the training queues grew to eight entries, not run again (missed) | `top_dispatch_bubbles_switch_interp`, `top_dispatch_bubbles_threaded_interp` |
 | Indirect target in virtual slot *k*, heavy training, counted from the block's lookup | within ceil(k/2)+2 cycles | 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8, with and without a micro-BTB entry, no walk past the bound on seeds 1 to 4 | `top_vpc_latency` and its `_seed2` to `_seed4` runs |
 | The same, for dispatch blocks behind an older walk, and for an indirect slot 1 behind a conditional exit that the micro-BTB caches | within ceil(k/2)+2 cycles | no walk late: 16,942 walks with worst 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8 (5,599 late before the walk bit); about 700 walks per slot behind a cached conditional exit with the same worst cycles, and the same under heavy training (`make test`, simulator) | `top_vpc_queue` and its seeds, `top_vpc_cond_exit`, `top_vpc_cond_exit_heavy` |
 | Training updates dropped, full lookup load, unit testbench | below 1% | 0.095%, and 0.081% with a quarter of the blocks trained through VPC (a walked block holds the commit reader 22 cycles on average), from `make test SELECT=train_unit` under the simulator | `train_unit` |
@@ -174,7 +174,7 @@ times. Slack in synthesis moves by up to about
 |---|---|---|---|---|
 | `mbp_top` | 842,014 | -84.3 ps | +27 ps | `u_btb.lookup_bank_q` to `u_btb.sample_valid_q`, between registers; measured before this release's training change |
 | `mbp_fetch_gen` | 42,537 | -35.5 ps | -29 ps | `btb_rsp_i` to `lookup_o`; worst between registers +233.1 ps. Earlier runs of nearly the same RTL gave -38.2 and +8.5 ps |
-| `mbp_ftq` | 163,278 | -146.1 ps | +7 ps | `u_repair.corr_q` to `u_repair.restart_pc_q`, between registers, a repair path that the prefetch outputs do not touch. With the pointer ports taken from the pointer registers themselves the worst path was `enq_ptr_q` to `enq_ptr_o` at -31.3 ps (+20 ps estimate), because the pointer's inverter also drives the write decode of every entry, and the ports now leave register copies of their own. Before the prefetch outputs: +35.1 ps and +10 ps, `commit_ptr_q` to `squash_o` |
+| `mbp_ftq` | 163,278 | -146.1 ps | +7 ps | `u_repair.corr_q` to `u_repair.restart_pc_q`, between registers, a repair path that the prefetch outputs do not touch. The pointer ports leave register copies of their own, because the pointer's inverter also drives the write decode of every entry. Before the prefetch outputs: +35.1 ps and +10 ps, `commit_ptr_q` to `squash_o` |
 | `mbp_btb` | 67,013 | -92.0 ps | -131 ps | `read_bank_q` to `train_rd_data_o` |
 | `mbp_tage` | 120,993 | -216.8 ps | -71 ps | `lookup_bank_q` to `bim_row_o`; worst between registers +927.2 ps. The last release gave -194.8 ps, `useful_wr_i` to the usefulness flops |
 | `mbp_vpc` | 3,884 | +70.9 ps | +25 ps | `start_i` to `walk_read_o` |
@@ -239,15 +239,15 @@ Each line is a missed target, a failing test or a known weakness.
 | Under full prediction load, 25.000% of the trained records of a ring of taken conditionals have an operation refused, against a target below 1% (`top_full_load`, known failure), and the training unit's own run of that ring drops 6.117% of its operations (`train_unit_loops`, known failure) | The bimodal and first tagged-table queues serve fewer than one operation per cycle when lookups alternate banks, because a read chosen one cycle ahead is cancelled when the next lookup takes its bank. The queues hold eight entries, which is enough for the ring of not-taken conditionals (no refusal in 4,562 records, `top_full_load_not_taken`) but not for this one. A unit run at sixteen entries still dropped 1.667%. |
 | The whole design misses 2.5 ns in synthesis by 84.3 ps and meets it by 27 ps by the layout estimate, `make synth-mbp_top`, measured with the prefetch unit but before this release's training change (Release 1.1: -179.5 and +53 ps) | The worst path runs between registers in the BTB, from its lookup bank register (`u_btb.lookup_bank_q`) to its usefulness sample (`u_btb.sample_valid_q`). The ten worst paths include paths in `mbp_wpb` and `mbp_train`. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, so the change from the last figure is not all due to the RTL. The top was not synthesized again after the training unit's eight-entry queues, which take `mbp_train` alone from -0.4 ps to -79.1 ps between registers (`make synth-mbp_train`). |
 | `mbp_btb` (-117.4 ps, -134.0 on the last release), `mbp_tage` (-122.6 ps slow, -101.5 ps fast corner) and `mbp_ftq` (-12.9 ps, -85.2 on the last release) fail setup in layout, `make pnr-<unit>` | Every failing path starts at an input port: `vpc_lookup_i` into the BTB usefulness sample and TAGE's walk registers, and `enq_offer_i` into the FTQ's refusal event flop. `mbp_fetch_gen` (-4.4 ps on the last release) and `mbp_mpt` (-105.9 ps) now pass. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor, so `make budgets` shares them below the logic's own delay: the BTB response through the fetch generator, VPC (twice) and training into TAGE's usefulness registers (seven segments, 1,918 ps of logic, scale 0.652), and the s3 lookup through the confidence unit, the merge-point table and back to the FTQ write (six segments, scale 0.777 before this release shortened the merge-point lookup from about 1,289 to about 1,003 ps; not derived again). A register on each chain is an RTL change that has not been planned. The clock-tree rows of `mbp_tage` (397/238 ps) and `mbp_ftq` (355/213 ps) in `syn/clock_trees.tsv` are above the middles their layouts measured (282/174 and 336/198) and were not updated. |
-| Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_btb` -92.0, `mbp_train` -66.5, `mbp_fetch_gen` -35.5, `mbp_ftq` -31.3, `mbp_mpt` -6.2 and `mbp_wpb` -6.1 (between registers), `make synth-<unit>` | The port paths of `mbp_tage`, `mbp_btb`, `mbp_train` and `mbp_fetch_gen` lie on the chains above. `mbp_ftq` misses on `enq_ptr_o`, whose budget is written by hand (800 ps): the pointer register's inverter also drives the write decode of every entry, synthesis leaves it at the smallest size, and the layout estimate, which buffers it, meets the clock (+20 ps). At a budget of 300 ps the same port missed by 63 ps and at 450 ps by 356 ps, so the miss follows the sizing of that net more than the budget. `mbp_mpt` misses on the same path on which it met by 6.6 ps in the run before. `mbp_wpb` and `mbp_mpt` meet the layout estimate (+4 and +1 ps). `mbp_conf` meets its budgets in synthesis. |
+| Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_btb` -92.0, `mbp_train` -66.5, `mbp_fetch_gen` -35.5 and `mbp_mpt` -6.2 on port paths, and `mbp_ftq` -146.1 and `mbp_wpb` -6.1 between registers, `make synth-<unit>` | The port paths of `mbp_tage`, `mbp_btb`, `mbp_train` and `mbp_fetch_gen` lie on the chains above. `mbp_ftq` misses on its repair path from `u_repair.corr_q` to `u_repair.restart_pc_q`, which has a row of its own below. `mbp_mpt` misses on the same path on which it met by 6.6 ps in the run before. `mbp_wpb` and `mbp_mpt` meet the layout estimate (+4 and +1 ps). `mbp_conf` meets its budgets in synthesis. |
 | The budget table does not settle between derivations | A second derivation from units synthesized under the new table made the sum of negative layout estimates worse (-401 against -310 ps) and was not kept. |
 | The budget table was derived before this release's changes. Its event rows were moved up one bit by hand for event 24, the new bits copying the rows of `ftq_refuse_train`, and up four bits for events 25 to 28, its configuration rows up eight bits for `PF_EN` and `PF.DIST` (copying the rows of `TRAIN.STARVE`), and the rows of the FTQ's prefetch outputs and of the sixth event source's prefetch events are written by hand | `make budgets` needs a synthesis of every unit in one run, which was not repeated for this release, so no row on a net to or from the prefetch unit is measured. The header of `syn/budgets.tsv` says which rows were edited and why. |
 | `mbp_ftq` needs 6,683 hold buffers in layout (17,458 on the last release) | It has twelve register-file macros and a wide clock skew at the slow corner. |
 | The walk of a block repeated from s1 meets ceil(k/2)+2 only counted from its repeated lookup | A block is repeated when its micro-BTB walk bit is stale (the BTB learned the indirect branch after the entry was written), when it is a remainder whose slots start a walk, or when `CTRL.VPC_EN` was set between its s1 and s2 cycles. Counted from the first lookup, each such walk decides two or more cycles late: `top_vpc_stale_bit` gives 37 repeats and 28 walks decided from them, none late from the repeated lookup and all 28 late from the first (`make test`, simulator). |
 | A block whose conditional slot 0 comes before an indirect slot 1 and whose micro-BTB entry has the walk bit set is held in s1 behind an older walk, also when its cached exit is the conditional slot | This costs bubbles on a micro-BTB hit outside dispatch code too. No test measures that cost alone. |
-| A dispatch branch that hits in the micro-BTB and walks still costs bubbles: 1.115 bubbles per dispatch on the threaded interpreter and 1.819 on the switch interpreter (`top_dispatch_bubbles_*`), against 0 | Most of it is lookups repeated because the walk reads their bank pair, and the rest is the next dispatch block held in s1 while the walk runs. A walk that confirms the micro-BTB target costs nothing beyond those repeats (`top_bubbles_walked`). |
+| A dispatch branch that hits in the micro-BTB and walks still costs bubbles, against 0: 1.521 per dispatch on the switch interpreter and 1.108 on the threaded interpreter (`top_dispatch_bubbles_*`, runs given under *Measured results*) | Most of it is lookups repeated because the walk reads their bank pair, and the rest is the next dispatch block held in s1 while the walk runs. A walk that confirms the micro-BTB target costs nothing beyond those repeats (`top_bubbles_walked`). A lookup repeats only when its bank pair is the one that the walk reads, so the cost depends on where the handlers sit. These figures hold for the two traces and bound no other program, and no run has measured a bound. |
 | `ftq_refuse_train` stays above 1% of cycles on the switch interpreter (908 of 55,917, 1.62%) | Two thirds of those cycles are refusals during an open repair with free entries, whose blocks the restart removes anyway, and with VPC off every such cycle is one. Training holds prediction back in 230 cycles (0.41%, `ftq_full_train`), mostly while a VPC training walk holds the next walked block, because one training walk is in flight at a time. |
-| Other micro-BTB hits on the threaded interpreter cost 0.505 bubbles each (`top_dispatch_bubbles_threaded_interp`) | Lookups repeated behind the walks' reads of their bank pair and the hold of blocks that may walk. `top_bubbles`, without walks, measures 0.000. |
+| Other micro-BTB hits cost 0.502 bubbles each on the threaded interpreter and 0.080 on the switch interpreter, in the runs of the row above | Lookups repeated behind the walks' reads of their bank pair and the hold of blocks that may walk, so this cost also depends on where the handlers sit. `top_bubbles`, without walks, measures 0.000. |
 | The commit reader holds an offered block in 22.8% of the cycles of the training unit's full-load run, and 86.2% with a quarter of the blocks walked, `train_unit` | Every cycle offers a block, and allocation waits and walks of about 22 cycles hold the operation generator. Drops stay at 0.095% and 0.081%. |
 | A correct VPC prediction no longer strengthens slots that were rightly predicted not taken | The skip saves training operations and lowers the threaded interpreter's indirect mispredicts from 4.23 to 1.37 per thousand instructions. On the switch interpreter it raises them (7.98 to 10.61 before the paired training, 9.22 to 8.89 after it), mostly through earlier slots that drift toward taken and win with their own target. Mispredicts still train every slot up to the winner. |
 | An operation at the starvation limit whose bank a walk holds waits for the walk to leave the bank | No bank is announced during a walk. The other operations of its queue go ahead meanwhile. |
