@@ -697,7 +697,7 @@ module mbp_train_vpc
 
   logic slot_phase;
 
-  assign slot_phase = state_q == WalkTrain && !tage_done_q;
+  assign slot_phase  = state_q == WalkTrain && !tage_done_q;
   assign gen_vslot_o = slot_phase;
 
   always_comb begin

@@ -240,8 +240,9 @@ module mbp_tb_backend
       path_next++;
       if (x.dec.branch) begin
         x.mispredict = shape_wrong(x);
-        if (!x.mispredict && right_resolve_percent < 100 &&
-            $urandom_range(99) >= right_resolve_percent) begin
+        if (!x.mispredict && right_resolve_percent < 100 && $urandom_range(
+                99
+            ) >= right_resolve_percent) begin
           x.resolved = 1'b1;
           right_unresolved++;
         end

@@ -1170,8 +1170,8 @@ module tb_top;
     build_cond_ring(regions, 60000);
     start_program(1'b0);
     if ($test$plusargs("ubtb_off")) apb_write(RegCtrl, ctrl_with_pf(32'h0000_001e));
-    $display("bubbles: %0d regions with a taken conditional at halfword 11, micro-BTB %s",
-             regions, $test$plusargs("ubtb_off") ? "disabled" : "enabled");
+    $display("bubbles: %0d regions with a taken conditional at halfword 11, micro-BTB %s", regions,
+             $test$plusargs("ubtb_off") ? "disabled" : "enabled");
 
     // Warm the tables, then keep 400 cycles free of repairs ahead of the window
     run_until(6000, 60000);
@@ -1185,9 +1185,8 @@ module tb_top;
     $display("bubbles: %.3f blocks per cycle, %.3f bubbles per taken conditional (target 1)", rate,
              bubbles);
     $display("bubbles: window has %0d s2 overrides, %0d s3 overrides, %0d micro-BTB hits",
-             u_monitor.events_of("s2_override") - s2_overrides,
-             u_monitor.events_of("s3_override") - s3_overrides,
-             u_monitor.events_of("ubtb_hit") - hits);
+             u_monitor.events_of("s2_override") - s2_overrides, u_monitor.events_of("s3_override"
+             ) - s3_overrides, u_monitor.events_of("ubtb_hit") - hits);
     if (repairs_total() != repairs)
       tb_error($sformatf("%0d repairs in the measured window", repairs_total() - repairs));
     if (bubbles > 1.05) tb_error($sformatf("%.3f bubbles per taken conditional", bubbles));
@@ -1236,10 +1235,12 @@ module tb_top;
     committed_rate = real'(committed) / real'(cycles);
     fetched_rate = real'(blocks) / real'(cycles);
     drop = (trained == 0) ? 100.0 : 100.0 * real'(refused) / real'(trained);
-    $display("full_load: %0d cycles, %0d blocks fetched (%.3f per cycle), %0d committed (%.3f per cycle)",
-             cycles, blocks, fetched_rate, committed, committed_rate);
-    $display("full_load: %0d refusals for %0d trained records (%.3f%%, target below 1%%), %0d counted by train_drop",
-             refused, trained, drop, events);
+    $display(
+        "full_load: %0d cycles, %0d blocks fetched (%.3f per cycle), %0d committed (%.3f per cycle)",
+        cycles, blocks, fetched_rate, committed, committed_rate);
+    $display(
+        "full_load: %0d refusals for %0d trained records (%.3f%%, target below 1%%), %0d counted by train_drop",
+        refused, trained, drop, events);
     $display("full_load: %0d rightly predicted branches retired without a resolve",
              u_backend.right_unresolved);
     if (committed_rate < 0.99 || fetched_rate < 0.99)
@@ -1249,7 +1250,8 @@ module tb_top;
                committed_rate
                ));
     if (trained == 0) tb_error("no record trained in the window");
-    if (drop >= 1.0) tb_error($sformatf("%.3f%% of training updates dropped, target below 1%%", drop));
+    if (drop >= 1.0)
+      tb_error($sformatf("%.3f%% of training updates dropped, target below 1%%", drop));
     drain();
   endtask
 

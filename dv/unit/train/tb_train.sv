@@ -1113,9 +1113,9 @@ module tb_train;
     foreach (offsets[j]) begin
       automatic int way = btb_way_of(region, offsets[j]);
       automatic ftq_rec_t rec = '0;
-      rec.valid = 1'b1;
+      rec.valid  = 1'b1;
       rec.offset = offsets[j];
-      rec.btype = BrCond;
+      rec.btype  = BrCond;
       if (way >= 0 && slot < NumSlots) begin
         rec.btb_hit = 1'b1;
         rec.btb_way = BtbWayWidth'(way);
@@ -1123,12 +1123,12 @@ module tb_train;
         rec.pred_taken = c.meta.tage[slot].taken;
         c.block.rec[slot] = rec;
         if (rec.pred_taken != taken[j] || taken[j]) begin
-          c.block.exit_rec = exit_rec_e'(slot);
-          c.block.exit_kind = taken[j] ? ExitTaken : ExitFall;
+          c.block.exit_rec   = exit_rec_e'(slot);
+          c.block.exit_kind  = taken[j] ? ExitTaken : ExitFall;
           c.block.end_offset = offsets[j];
           if (!taken[j]) c.block.target = region_base(region) + pc_t'(offsets[j]) + pc_t'(1);
           c.resolve[slot].mispredict = rec.pred_taken != taken[j];
-          c.resolve[slot].resolved = 1'b1;
+          c.resolve[slot].resolved   = 1'b1;
           break;
         end
         slot++;
@@ -1264,7 +1264,7 @@ module tb_train;
   // Drivers
   // -------------------------------------------------------------------------
 
-  ftq_commit_t pending_blocks                                                            [ $];
+  ftq_commit_t pending_blocks                                                              [$];
   ftq_commit_t issued_block;
   bit          issue_next;
   int unsigned accepted_now;
@@ -1279,11 +1279,11 @@ module tb_train;
   int          loop_block;
   int          loop_lookup;
   localparam region_t LoopBase = region_t'(24'h5a5a00);
-  int          vpc_lookup_mode;  // 0 none, 1 slot 1 with every lookup, 2 held banks
-  bank_t       vpc_hold_bank;
-  int          vpc_percent;  // share of random blocks that end in a walked indirect exit
-  region_t     vpc_regions                                                               [ 4];
-  pc_t         vpc_targets                                                               [12];
+  int      vpc_lookup_mode;  // 0 none, 1 slot 1 with every lookup, 2 held banks
+  bank_t   vpc_hold_bank;
+  int      vpc_percent;  // share of random blocks that end in a walked indirect exit
+  region_t vpc_regions                                                               [ 4];
+  pc_t     vpc_targets                                                               [12];
 
   // Pick the next lookup, repeating one whose bank training took
 
@@ -1301,13 +1301,13 @@ module tb_train;
 
     // Look up the loop's regions in order, so the banks alternate as sequential blocks do
     if (rst_n && !init_busy && lookup_mode == 3) begin
-      l.valid  = 1'b1;
+      l.valid = 1'b1;
       l.region = LoopBase + region_t'((loop_lookup / (loop_program == 2 && loop_warm == 0 ? 2 : 1)) %
                                       loop_regions);
-      l.bank   = bank_of(l.region, 1'b0);
-      l.hist   = hists[0];
-      l.asid   = block_asid;
-      l.priv   = 2'd3;
+      l.bank = bank_of(l.region, 1'b0);
+      l.hist = hists[0];
+      l.asid = block_asid;
+      l.priv = 2'd3;
       loop_lookup++;
     end
     if (l.valid && steal.valid && steal.bank == l.bank) l.valid = 1'b0;
@@ -1354,25 +1354,25 @@ module tb_train;
       automatic bit taken[$];
       if (loop_program == 1) begin
         offsets = '{4'd11};
-        taken = '{1'b1};
+        taken   = '{1'b1};
         pending_blocks.push_back(make_loop_block(region, 4'd0, offsets, taken));
         loop_block++;
       end else if (loop_warm > 0) begin
         offsets = '{offset_t'(2 + 3 * (loop_warm % 3))};
-        taken = '{1'b1};
+        taken   = '{1'b1};
         pending_blocks.push_back(make_loop_block(region, 4'd0, offsets, taken));
         loop_block++;
         if (loop_block % loop_regions == 0) loop_warm--;
       end else if (loop_block % 2 == 0) begin
-        region = LoopBase + region_t'((loop_block / 2) % loop_regions);
+        region  = LoopBase + region_t'((loop_block / 2) % loop_regions);
         offsets = '{4'd2, 4'd5};
-        taken = '{1'b0, 1'b0};
+        taken   = '{1'b0, 1'b0};
         pending_blocks.push_back(make_loop_block(region, 4'd0, offsets, taken));
         loop_block++;
       end else begin
-        region = LoopBase + region_t'((loop_block / 2) % loop_regions);
+        region  = LoopBase + region_t'((loop_block / 2) % loop_regions);
         offsets = '{4'd8};
-        taken = '{1'b0};
+        taken   = '{1'b0};
         pending_blocks.push_back(make_loop_block(region, 4'd6, offsets, taken));
         loop_block++;
       end
@@ -1847,12 +1847,14 @@ module tb_train;
       start_cycle = cycle;
       run_random(3000, $sformatf("loop program %0d", prog));
       rate = 100.0 * real'(drops_seen - drops_start) / real'(ops_total - ops_start);
-      $display("[%0d] loop program %0d: %0d blocks in %0d cycles, %0d operations, %0d dropped (%0.3f%%)",
-               cycle, prog, blocks_accepted - blocks_start, cycle - start_cycle,
-               ops_total - ops_start, drops_seen - drops_start, rate);
-      if (rate >= 1.0) fail($sformatf("loop program %0d drop rate %0.3f%% is not under 1%%", prog, rate));
+      $display(
+          "[%0d] loop program %0d: %0d blocks in %0d cycles, %0d operations, %0d dropped (%0.3f%%)",
+          cycle, prog, blocks_accepted - blocks_start, cycle - start_cycle, ops_total - ops_start,
+          drops_seen - drops_start, rate);
+      if (rate >= 1.0)
+        fail($sformatf("loop program %0d drop rate %0.3f%% is not under 1%%", prog, rate));
       loop_program = 0;
-      lookup_mode = 0;
+      lookup_mode  = 0;
     end
 
     // Starvation bound: a BTB operation on another row of the lookup's bank
