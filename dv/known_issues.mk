@@ -12,7 +12,8 @@ KNOWN_FAIL :=
 KNOWN_FAIL += top_dispatch_bubbles_threaded_interp top_dispatch_bubbles_switch_interp
 
 # Training refusals under full prediction load, target below 1%: 25.000% of the
-# trained records on the ring of 40 regions with one always-taken conditional each,
+# trained records (32.500% in the Verilator coverage build) on the ring of 40
+# regions with one always-taken conditional each,
 # at one committed block per cycle, with eight-entry queues. Every conditional
 # record now steps its bimodal counter, so the bimodal queue gets an operation per
 # block, and the queue serves fewer than one operation per cycle when the lookups

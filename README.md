@@ -107,10 +107,13 @@ Every test runs with prefetch on unless its row says otherwise, because
 on. Figures from tests were read from the logs of the named tests in the
 coverage run (`make coverage`, every test under Verilator with every
 reference-model check on) of Release 1.1, which ran from a fresh clone, except
-where a row names another run. The prefetch unit changes no prediction, and
-in this release's coverage run (part of a fresh-clone `.ci/run`) the rows
-checked again gave the same figures: `top_straight`, `top_loops`,
-`top_dr11_branchy`, `top_bubbles` and the five program traces. `make test SELECT=...` runs the same tests
+where a row names another run. This release changes the bimodal training
+rule, which changes predictions. In its coverage run (part of a fresh-clone
+`.ci/run`) these rows were read again: `top_straight`, `top_loops`,
+`top_dr11_branchy` and `top_bubbles` gave the same figures, and the
+conditional bubble rows, the training-drop rows, the full-load row and the
+coverage row come from that run. The other rows of program traces (blocks and
+instructions per cycle, mispredicts, merge-point figures) were not read again. `make test SELECT=...` runs the same tests
 under the simulator, whose random stream differs, so its figures differ
 slightly. Tests that fail for a known reason are listed in
 `dv/known_issues.mk` and below. Figures marked "the last release" come from
@@ -124,13 +127,15 @@ walked blocks and the paired VPC training.
 | Fetch blocks per cycle, warm loops | at least 0.95 | 0.952 on eight loops of 1, 2, 3, 4, 1, 2, 3 and 4 regions, run 32 trips each (31 taken, then the exit), which is 640 blocks and eight exits a round. This works out to about four bubbles per loop exit. At that cost a loop of two regions and 12 trips would run 24 blocks in 28 cycles (0.857), so short loops fall below 0.95. No test measures short loops | `top_loops` |
 | Fetch blocks per cycle, regions with two and three branches | at least 0.95 | 0.990 | `top_dr11_branchy` |
 | Bubbles per taken branch, micro-BTB hit and main-BTB hit | 0 and 1 | 0.000 and 1.000 | `top_bubbles` |
+| Bubbles per taken conditional branch on a main-BTB hit, tagged tables warm: 24 regions with the micro-BTB disabled, and a ring of 70 regions (more than the micro-BTB holds) with every enable set | 1 | 1.000 and 1.000 | `top_bubbles_cond`, `top_bubbles_cond_ubtb` |
 | Bubbles per walked indirect exit whose target the walk confirms, micro-BTB hit | 0 beyond lookup repeats | 0 beyond lookup repeats for every winning virtual slot (2, 0, 0, 0, 3, 0, 3 and 0 bubbles for slots 0 to 7, equal to the repeats) | `top_bubbles_walked` |
 | Bubbles per dispatch branch that hits in the micro-BTB and walks, interpreter traces | 0 | switch 1.521 over 2,827 dispatches (0.248 next block held in s1, 1.272 lookup repeats), from `make test SELECT=top_dispatch_bubbles_switch_interp` under the simulator; threaded 1.108 over 4,090 dispatches (0.080 held in s1, 0.004 waiting in s2, 1.024 lookup repeats), from `make test` under the simulator on the RTL before the training queues grew to eight entries, not run again (missed) | `top_dispatch_bubbles_switch_interp`, `top_dispatch_bubbles_threaded_interp` |
 | Indirect target in virtual slot *k*, heavy training, counted from the block's lookup | within ceil(k/2)+2 cycles | 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8, with and without a micro-BTB entry, no walk past the bound on seeds 1 to 4 | `top_vpc_latency` and its `_seed2` to `_seed4` runs |
 | The same, for dispatch blocks behind an older walk, and for an indirect slot 1 behind a conditional exit that the micro-BTB caches | within ceil(k/2)+2 cycles | no walk late: 16,942 walks with worst 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8 (5,599 late before the walk bit); about 700 walks per slot behind a cached conditional exit with the same worst cycles, and the same under heavy training (`make test`, simulator) | `top_vpc_queue` and its seeds, `top_vpc_cond_exit`, `top_vpc_cond_exit_heavy` |
 | Training updates dropped, full lookup load, unit testbench | below 1% | 0.095%, and 0.081% with a quarter of the blocks trained through VPC (a walked block holds the commit reader 22 cycles on average), from `make test SELECT=train_unit` under the simulator | `train_unit` |
-| Training updates dropped, interpreter traces, VPC on | below 1% | switch 0.008%, threaded 0.017% | `top_trace_switch_interp`, `top_trace_threaded_interp` |
-| Training updates dropped, sort, hash probe, binary search | below 1% | 0.425%, 0.063%, 0.657% | `top_trace_sort`, `top_trace_hash_probe`, `top_trace_binary_search` |
+| Training updates dropped, interpreter traces, VPC on | below 1% | switch 0.000%, threaded 0.000% (refusals per trained record) | `top_trace_switch_interp`, `top_trace_threaded_interp` |
+| Training updates dropped, sort, hash probe, binary search, large-code interpreter | below 1% | 0.028%, 0.000%, 0.000%, 0.000%. Every program trace test fails at 1% | `top_trace_sort`, `top_trace_hash_probe`, `top_trace_binary_search`, `top_trace_large_interp_pf_on` |
+| Training updates dropped, full prediction load at the top level (one block predicted, fetched, committed and trained per cycle, eight retirements per cycle) | below 1% | ring of 40 regions with one taken conditional each: 32.500% (25.000% under the simulator, `make test`) (missed); 24 regions with three not-taken conditionals: 0.000% | `top_full_load` (known failure), `top_full_load_not_taken` |
 | Fetch blocks and instructions per cycle, interpreter traces | none (figures) | switch 0.488 and 1.649, threaded 0.423 and 2.076 (the last release: 0.488 and 1.649, 0.421 and 2.081; before the early FTQ write and paired training: 0.478 and 1.600, 0.421 and 2.036) | `top_trace_switch_interp`, `top_trace_threaded_interp` |
 | Indirect mispredicts per thousand instructions, VPC on | none (figures) | switch 11.65, threaded 1.23 (the last release: 11.65 and 1.36; before the early FTQ write: 12.44 and 1.94) | the same two |
 | Cycles in which the FTQ refuses a block (`ftq_refuse`), and those with a committed block waiting for training (`ftq_refuse_train`) | none (figures) | switch 1,018 and 908 of 55,917 cycles (1.62%), threaded 244 and 118 of 27,533 (0.43%); with VPC off 3,577 and 1,328 of 85,018, and 1,162 and 479 of 33,960 (before the early FTQ write: switch 1,144 and 1,044 of 56,716, threaded 235 and 116 of 27,151). Most of these cycles are refusals during an open repair with free entries (718 of 1,062 on the switch trace under the simulator, and every one with VPC off) | the same two |
@@ -144,7 +149,7 @@ walked blocks and the paired VPC training.
 | Demand-miss stall cycles, fetch blocks and instructions per cycle on the large-code interpreter (code five times the I-cache; I-cache model with 32 KiB, 8 ways, 20-cycle misses and 4 miss registers), prefetch off and on | none (figures) | off: 110,630 stall cycles, 0.176 blocks and 0.983 instructions per cycle over 145,266 cycles; on: 25,020 stall cycles, 0.431 and 2.371 over 60,222 cycles, with 12,172 requests taken, 5,802 fills started by prefetch, 5,020 prefetched lines used before eviction and 776 evicted unused (`make test`, simulator) | `top_trace_large_interp_pf_off`, `top_trace_large_interp_pf_on` |
 | Prefetch lowers the demand-miss stall cycles of the large-code interpreter | the test fails otherwise | 40,573 with prefetch off and 9,065 with it on over the first 60,000 records, 77.7% fewer (`make test`, simulator) | `top_pf_gain_large_interp` |
 | The same figures on the interpreter traces, prefetch off and on | none (figures) | switch: 222 and 100 stall cycles, 0.481 and 0.482 blocks, 1.616 and 1.619 instructions per cycle, 11 prefetched lines used; threaded: 245 and 70, 0.419 and 0.420, 2.067 and 2.074, 14 used. Their code fits the I-cache, so only the first misses remain (`make test`, simulator) | `top_trace_switch_interp_pf_off`, `_pf_on`, `top_trace_threaded_interp_pf_off`, `_pf_on` |
-| Line and branch coverage of the RTL | 90% | 99.7% of lines (2,224 of 2,231) and 99.5% of branches (925 of 930), `mbp_pf` 100% of both; 182 tests passed, `top_mp_overload_seed2` failed as listed for the Verilator build, and the two dispatch-bubble tests are known failures. Every cover point was reached except the top-level point for a prefetch withdrawal by a context flush, which was then taken out (see *Known issues*) | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.7% of lines (2,226 of 2,233) and 99.5% of branches (925 of 930), `mbp_pf` 100% of both; every test passed except the known failures (`top_dispatch_bubbles_*`, `top_full_load`, `train_unit_loops`, and `top_mp_overload_seed2` in this build), and every cover point was reached | `make coverage` |
 | Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset` (128 fetch targets, 25 register reads); `gate_trace_sort` (28,000 records, 288 mispredicts, 4,116 trained records) and `gate_trace_threaded_interp` (3,000 records, 352 VPC walks), every counter and model line equal to the RTL run, on the last release's RTL (not run on this release's) | `make gate` |
 | Clock at the slow corner, whole design | 2.5 ns | -84.3 ps in synthesis (missed), +27 ps by the layout estimate, on the design before this release's training change (Release 1.1: -179.5 and +53 ps) | `make synth-mbp_top` |
 
