@@ -241,7 +241,7 @@ Each line is a missed target, a failing test or a known weakness.
 |---|---|
 | A start beat that arrives after its branch retired finds no merge. The episode waits for a retirement that has already happened, and a later instance of the branch in the same FTQ entry starts probing and can insert a wrong merge point (distance 1, empty register vector) | The wrong-path buffer starts probing only at a retirement of its branch that it sees after the start beat. The interface allows the start beat after the branch's retirement, as long as its last beat comes before any younger retirement. No test of this case is in the suite. |
 | A call chain 32 deep mispredicts the return to its outermost caller once per round when the unit overrides its own push | A push at s1 writes the entry above the pointer, which with 32 live entries holds the oldest address, and an s2, s3 or walk override restores only the pointer and the top entry. No test of this case is in the suite. |
-| Under full prediction load, 25.000% of the trained records of a ring of taken conditionals have an operation refused, against a target below 1% (`top_full_load`, known failure), and the training unit's own run of that ring drops 6.117% of its operations (`train_unit_loops`, known failure) | The bimodal and first tagged-table queues serve fewer than one operation per cycle when lookups alternate banks, because a read chosen one cycle ahead is cancelled when the next lookup takes its bank. The queues hold eight entries, which is enough for the ring of not-taken conditionals (no refusal in 4,562 records, `top_full_load_not_taken`) but not for this one. A unit run at sixteen entries still dropped 1.667%. |
+| Under full prediction load, 25.000% of the trained records of a ring of taken conditionals have an operation refused (32.500% in the coverage build), against a target below 1% (`top_full_load`, known failure), and the training unit's own run of that ring drops 6.117% of its operations (`train_unit_loops`, known failure) | The bimodal and first tagged-table queues serve fewer than one operation per cycle when lookups alternate banks, because a read chosen one cycle ahead is cancelled when the next lookup takes its bank. The queues hold eight entries, which is enough for the ring of not-taken conditionals (no refusal in 4,562 records, `top_full_load_not_taken`) but not for this one. A unit run at sixteen entries still dropped 1.667%. |
 | The whole design misses 2.5 ns in synthesis by 84.3 ps and meets it by 27 ps by the layout estimate, `make synth-mbp_top`, measured with the prefetch unit but before this release's training change (Release 1.1: -179.5 and +53 ps) | The worst path runs between registers in the BTB, from its lookup bank register (`u_btb.lookup_bank_q`) to its usefulness sample (`u_btb.sample_valid_q`). The ten worst paths include paths in `mbp_wpb` and `mbp_train`. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, so the change from the last figure is not all due to the RTL. The top was not synthesized again after the training unit's eight-entry queues, which take `mbp_train` alone from -0.4 ps to -79.1 ps between registers (`make synth-mbp_train`). |
 | `mbp_btb` (-117.4 ps, -134.0 on the last release), `mbp_tage` (-122.6 ps slow, -101.5 ps fast corner) and `mbp_ftq` (-12.9 ps, -85.2 on the last release) fail setup in layout, `make pnr-<unit>` | Every failing path starts at an input port: `vpc_lookup_i` into the BTB usefulness sample and TAGE's walk registers, and `enq_offer_i` into the FTQ's refusal event flop. `mbp_fetch_gen` (-4.4 ps on the last release) and `mbp_mpt` (-105.9 ps) now pass. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor, so `make budgets` shares them below the logic's own delay: the BTB response through the fetch generator, VPC (twice) and training into TAGE's usefulness registers (seven segments, 1,918 ps of logic, scale 0.652), and the s3 lookup through the confidence unit, the merge-point table and back to the FTQ write (six segments, scale 0.777 before this release shortened the merge-point lookup from about 1,289 to about 1,003 ps; not derived again). A register on each chain is an RTL change that has not been planned. The clock-tree rows of `mbp_tage` (397/238 ps) and `mbp_ftq` (355/213 ps) in `syn/clock_trees.tsv` are above the middles their layouts measured (282/174 and 336/198) and were not updated. |
 | Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_btb` -92.0, `mbp_train` -82.5, `mbp_fetch_gen` -35.5 and `mbp_mpt` -6.2 on port paths, and `mbp_ftq` -146.1, `mbp_train` -79.1 and `mbp_wpb` -6.1 between registers, `make synth-<unit>` | The port paths of `mbp_tage`, `mbp_btb`, `mbp_train` and `mbp_fetch_gen` lie on the chains above. `mbp_ftq` misses on its repair path from `u_repair.corr_q` to `u_repair.restart_pc_q`, which has a row of its own below. `mbp_mpt` misses on the same path on which it met by 6.6 ps in the run before. `mbp_wpb` and `mbp_mpt` meet the layout estimate (+4 and +1 ps). `mbp_conf` meets its budgets in synthesis. |
