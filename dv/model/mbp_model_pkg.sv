@@ -2455,12 +2455,12 @@ package mbp_model_pkg;
         end
         bim_op.offsets.push_back(rec.offset);
         bim_op.takens.push_back(outcome);
-        if (p.provider != 0) stat_bim_under_tagged++;
 
         // Step the tagged provider
         if (p.provider != 0) begin
           train_op op;
           int unsigned t;
+          stat_bim_under_tagged++;
           t        = p.provider - 1;
           op       = new_op(OpTagCtr, RamTag + t, tag_key(region, entry.hist, t), entry.ptr);
           op.tag   = model_tage_tag(region, entry.hist, rec.offset, t);
