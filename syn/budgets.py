@@ -7,8 +7,6 @@ import re
 import sys
 from pathlib import Path
 
-import numpy as np
-
 CLOCK_PORT = "clk_i"
 
 PORT = re.compile(r"^\s*(input|output)\b[^;]*?\b(\w+)\s*(?:\[[^\]]*\]\s*)*,?\s*(?://.*)?$")
@@ -200,6 +198,8 @@ class Graph:
 
 def scales():
     """Scales at which the graph is timed, finest around the clock"""
+    import numpy as np
+
     values = [-2.0 + 0.05 * index for index in range(50)]
     values += [0.5 + 0.002 * index for index in range(1000)]
     values += [2.5 * 1.05**index for index in range(1, 120)]
@@ -216,6 +216,9 @@ def solve(graph, latest):
     scale of the node's worst path, and every edge then keeps its floor plus
     its delay times the scale of the worse of its two nodes.
     """
+    # Only the table derivation needs NumPy, so the check runs without it
+    import numpy as np
+
     grid = scales()
     order = graph.order()
     before = {node: [] for node in order}
