@@ -165,6 +165,8 @@ module mbp_fetch_gen
   blk_shape_t                 walk_shape_q;
   ckpt_t                      walk_ckpt_q;
   ras_action_t                walk_ras_act_q;
+  ras_age_t                   walk_age_q;  // cycles since its s1 cycle
+  logic                       walk_late;
 
   // ---------------------------------------------------------------------------
   // s1: micro-BTB prediction
@@ -623,11 +625,13 @@ module mbp_fetch_gen
     hist_restore_o.ckpt  = s2_ckpt_q.hist;
     hist_restore_o.exit  = s2_repeat_want ? '0 : s2_hist_exit;
     ras_restore_o.valid  = early_restore || s2_override || s2_repeat;
+    ras_restore_o.age    = ras_age_t'(1);
     ras_restore_o.ckpt   = s2_ckpt_q.ras;
     ras_restore_o.act    = s2_repeat_want ? '0 : s2_ras_act;
     if (restart) begin
       hist_restore_o.ckpt = restart_i.hist;
       hist_restore_o.exit = restart_i.hist_exit;
+      ras_restore_o.age   = '0;
       ras_restore_o.ckpt  = restart_i.ras;
       ras_restore_o.act   = restart_i.ras_act;
     end else if (flush_replay) begin
@@ -638,17 +642,20 @@ module mbp_fetch_gen
       hist_restore_o.ckpt = walk_ckpt_q.hist;
       hist_restore_o.exit = hist_exit_of(walk_pc_q, walk_shape_q.exit_kind,
                                          walk_shape_q.exit_offset, vpc_result_i.target);
+      ras_restore_o.age = walk_late ? '0 : walk_age_q;
       ras_restore_o.ckpt = walk_ckpt_q.ras;
       ras_restore_o.act = walk_ras_act_q;
     end else if (s3_replay) begin
       hist_restore_o.ckpt = s3_ckpt_q.hist;
       hist_restore_o.exit = '0;
+      ras_restore_o.age   = ras_age_t'(2);
       ras_restore_o.ckpt  = s3_ckpt_q.ras;
       ras_restore_o.act   = '0;
     end else if (s3_override) begin
       hist_restore_o.ckpt = s3_ckpt_q.hist;
       hist_restore_o.exit =
           hist_exit_of(s3_pc_q, s3_shape.exit_kind, s3_shape.exit_offset, s3_shape.target);
+      ras_restore_o.age = ras_age_t'(2);
       ras_restore_o.ckpt = s3_ckpt_q.ras;
       ras_restore_o.act = ras_action_of(s3_pc_q, s3_shape.exit_kind, s3_shape.exit_offset,
                                         s3_shape.exit_type, s3_shape.exit_rvc);
@@ -740,6 +747,20 @@ module mbp_fetch_gen
       walk_wait_q <= 1'b1;
     end else if (restart || flush_i || ftq_squash_i || vpc_result_i.valid) begin
       walk_wait_q <= 1'b0;
+    end
+  end
+
+  // Count the waiting block's cycles since its checkpoint, which its return-stack restore names.
+  // A walk decides within RasHoldCycles unless training steals its banks, which the training unit
+  // never does during an announced walk. A later walk restores by the FTQ restart's rule (age 0),
+  // which needs no held write.
+  assign walk_late = walk_age_q > ras_age_t'(RasHoldCycles);
+
+  always_ff @(posedge clk_i) begin
+    if (s3_enq_wait) begin
+      walk_age_q <= ras_age_t'(3);
+    end else if (walk_wait_q && (walk_age_q != '1)) begin
+      walk_age_q <= walk_age_q + 1'b1;
     end
   end
 
@@ -963,6 +984,10 @@ module mbp_fetch_gen
   `MBP_ASSERT_NEVER(HistUpdateAndRestore, hist_upd_o.valid && hist_restore_o.valid, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(RasUpdateAndRestore, ras_upd_o.valid && ras_restore_o.valid, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(RasRestoreInFlush, ras_restore_o.valid && flush_i, clk_i, rst_ni)
+  `MBP_ASSERT(RasAgeWithinHold,
+              ras_restore_o.valid |-> ras_restore_o.age <= ras_age_t'(RasHoldCycles), clk_i, rst_ni)
+  `MBP_COVER(WalkRestoreLate, walk_redirect && walk_late, clk_i, rst_ni)
+  `MBP_ASSERT(WalkAgeKnown, walk_wait_q |-> !$isunknown(walk_age_q), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(LookupInStolenBank,
                     lookup_o.valid && steal_i.valid && (steal_i.bank == lookup_o.bank), clk_i,
                     rst_ni)
@@ -1008,6 +1033,31 @@ module mbp_fetch_gen
                     clk_i, rst_ni)
 `ifndef SYNTHESIS
   `MBP_ASSERT(S2DataFromRead, s2_valid_q |-> lookup_issued_q, clk_i, rst_ni)
+
+  // Note a steal of the bank pair of a block that walks, from its s2 cycle to its decision
+  logic s3_pair_stolen_q;
+  logic walk_pair_stolen_q;
+  logic s2_pair_stolen;
+  logic s3_pair_stolen;
+
+  assign s2_pair_stolen = steal_i.valid && (steal_i.bank[1] == s2_bank[1]);
+  assign s3_pair_stolen = s3_pair_stolen_q || (steal_i.valid && (steal_i.bank[1] == bank_of(
+      region_of(s3_pc_q), 1'b0
+  ) [1]));
+
+  always_ff @(posedge clk_i) begin
+    if (s2_act) s3_pair_stolen_q <= s2_pair_stolen;
+    if (s3_enq_wait) begin
+      walk_pair_stolen_q <= s3_pair_stolen;
+    end else if (walk_wait_q && steal_i.valid && (steal_i.bank[1] == bank_of(
+            region_of(walk_pc_q), 1'b0
+        ) [1])) begin
+      walk_pair_stolen_q <= 1'b1;
+    end
+  end
+
+  // Only a steal of its banks makes a walk decide past the return stack's hold
+  `MBP_ASSERT(WalkLateOnlyStolen, walk_redirect && walk_late |-> walk_pair_stolen_q, clk_i, rst_ni)
 `endif
 
 endmodule

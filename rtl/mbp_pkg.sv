@@ -64,6 +64,10 @@ package mbp_pkg;
   // Return stack
   localparam int unsigned RasDepth = 32;
   localparam int unsigned RasPtrWidth = 5;
+  // A walk override restores five cycles after its block's s1 cycle, the latest that the fetch
+  // generator restores.
+  localparam int unsigned RasHoldCycles = 5;
+  localparam int unsigned RasAgeWidth = 3;
 
   // VPC
   localparam int unsigned VpcSlots = 8;
@@ -381,8 +385,11 @@ package mbp_pkg;
     ras_action_t act;
   } ras_upd_t;
 
+  typedef logic [RasAgeWidth-1:0] ras_age_t;
+
   typedef struct packed {
     logic        valid;
+    ras_age_t    age;    // cycles since the checkpoint, 0 for an FTQ restart
     ras_ckpt_t   ckpt;
     ras_action_t act;
   } ras_restore_t;
