@@ -3,7 +3,9 @@
 module tb_ras;
   import mbp_pkg::*;
 
-  localparam int unsigned WatchdogCycles = 2000;
+  localparam int unsigned WatchdogCycles = 20000;
+  localparam int unsigned Hold = RasHoldCycles;
+  localparam int unsigned RandomCycles = 12000;
 
   logic         clk;
   logic         rst_n;
@@ -72,6 +74,16 @@ module tb_ras;
     step();
   endtask
 
+  task automatic rewind_to(input ras_ckpt_t c, input int unsigned age, input ras_op_e op,
+                           input pc_t a);
+    restore.valid = 1'b1;
+    restore.age = RasAgeWidth'(age);
+    restore.ckpt = c;
+    restore.act.op = op;
+    restore.act.push_addr = a;
+    step();
+  endtask
+
   task automatic expect_top(input string what, input int unsigned tos, input pc_t top);
     checks++;
     if (ckpt.tos !== RasPtrWidth'(tos) || ckpt.top !== top) begin
@@ -82,6 +94,138 @@ module tb_ras;
   endtask
 
   ras_ckpt_t saved;
+
+  // Fill every entry after a flush, pointer back at 0 with 232 on top
+  task automatic full_stack();
+    flush = 1'b1;
+    step();
+    for (int unsigned n = 1; n <= RasDepth; n++) push(addr(200 + n));
+    expect_top("full stack", 0, addr(200 + RasDepth));
+  endtask
+
+  // Small model of the stack with its state at the start of the last Hold cycles
+  typedef struct {
+    pc_t         entry[RasDepth];
+    int unsigned tos;
+    pc_t         top;
+  } stack_t;
+
+  function automatic void apply(ref stack_t m, input ras_op_e op, input pc_t a);
+    case (op)
+      RasPush: begin
+        m.tos = (m.tos + 1) % RasDepth;
+        m.entry[m.tos] = a;
+        m.top = a;
+      end
+      RasPop: begin
+        m.tos = (m.tos + RasDepth - 1) % RasDepth;
+        m.top = m.entry[m.tos];
+      end
+      RasPopPush: begin
+        m.entry[m.tos] = a;
+        m.top = a;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Earlier rewinds, newest first, by cycle and checkpoint cycle
+  int restore_cycle[$];
+  int restore_ckpt [$];
+
+  // Pick a reach that leaves every earlier rewind either wholly before the checkpoint or
+  // inside the window, as the pipeline does: a restore squashes every younger block.
+  function automatic logic rewind_fits(input int now_cycle, input int unsigned since,
+                                       output int unsigned age);
+    int unsigned limit;
+    limit = (since - 1 < Hold) ? since - 1 : Hold;
+    age   = $urandom_range(limit, 1);
+    for (int i = 0; i < restore_cycle.size(); i++) begin
+      if ((now_cycle - int'(age) <= restore_cycle[i])
+          && (now_cycle - int'(age) > restore_ckpt[i])) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Drive random updates, rewinds, restarts and flushes and compare every checkpoint
+  task automatic random_mix();
+    stack_t model;
+    stack_t past[Hold];
+    stack_t now;
+    int unsigned since;  // cycles since the last restart or flush, which no rewind reaches past
+    int unsigned pick;
+    int unsigned age;
+    int unsigned counts[4];
+    ras_op_e op;
+    pc_t a;
+
+    flush = 1'b1;
+    step();
+    for (int i = 0; i < RasDepth; i++) model.entry[i] = '0;
+    model.tos = 0;
+    model.top = '0;
+    since = 0;
+    counts = '{default: 0};
+    for (int unsigned n = 0; n < RandomCycles; n++) begin
+      now  = model;
+      pick = $urandom_range(99);
+      op   = ras_op_e'($urandom_range(3));
+      a    = addr(1000 + n);
+      if (pick < 1) begin
+        flush = 1'b1;
+        for (int i = 0; i < RasDepth; i++) model.entry[i] = '0;
+        model.tos = 0;
+        model.top = '0;
+        since = 0;
+        restore_cycle.delete();
+        restore_ckpt.delete();
+        counts[3]++;
+      end else if (pick < 4) begin
+        restore.valid = 1'b1;
+        restore.age = '0;
+        restore.ckpt.tos = RasPtrWidth'($urandom_range(RasDepth - 1));
+        restore.ckpt.top = addr(5000 + n);
+        restore.act.op = op;
+        restore.act.push_addr = a;
+        model.tos = restore.ckpt.tos;
+        model.top = restore.ckpt.top;
+        model.entry[model.tos] = model.top;
+        apply(model, op, a);
+        since = 0;
+        restore_cycle.delete();
+        restore_ckpt.delete();
+        counts[2]++;
+      end else if (pick < 24 && since > 1 && rewind_fits(n, since, age)) begin
+        model = past[age-1];
+        restore.valid = 1'b1;
+        restore.age = RasAgeWidth'(age);
+        restore.ckpt.tos = RasPtrWidth'(model.tos);
+        restore.ckpt.top = model.top;
+        restore.act.op = op;
+        restore.act.push_addr = a;
+        apply(model, op, a);
+        restore_cycle.push_front(n);
+        restore_ckpt.push_front(n - age);
+        counts[1]++;
+      end else begin
+        upd.valid = pick < 90;
+        upd.act.op = op;
+        upd.act.push_addr = a;
+        if (upd.valid) apply(model, op, a);
+        counts[0]++;
+      end
+      since++;
+      for (int j = Hold - 1; j > 0; j--) past[j] = past[j-1];
+      past[0] = now;
+      step();
+      expect_top($sformatf("random cycle %0d", n), model.tos, model.top);
+    end
+    $display(
+        "tb_ras: random mix of %0d cycles: %0d updates, %0d rewinds, %0d restarts, %0d flushes",
+        RandomCycles, counts[0], counts[1], counts[2], counts[3]);
+  endtask
 
   initial begin
     cycle  = 0;
@@ -221,6 +365,51 @@ module tb_ras;
     pop();
     expect_top("reset cleared the entries", 31, '0);
     $display("tb_ras: reset in mid-traffic");
+
+    // A push into the oldest of 32 live entries, taken back after 1, 2 and Hold cycles
+    for (int unsigned reach = 1; reach <= Hold; reach++) begin
+      if (reach > 2 && reach < Hold) continue;
+      full_stack();
+      saved = ckpt;
+      push(addr(300 + reach));
+      for (int unsigned n = 1; n < reach; n++) begin
+        case (n % 3)
+          1: push(addr(310 + n));
+          2: pop();
+          default: coroutine(addr(320 + n));
+        endcase
+      end
+      rewind_to(saved, reach, RasNone, '0);
+      expect_top("rewound top", 0, addr(200 + RasDepth));
+      for (int unsigned n = 1; n <= RasDepth; n++) begin
+        pop();
+        expect_top($sformatf("pop %0d after a rewind of %0d cycles", n, reach), RasDepth - n, addr(
+                   200 + ((RasDepth - n + RasDepth - 1) % RasDepth) + 1));
+      end
+      $display("tb_ras: 32 live entries survive a rewind of %0d cycles", reach);
+    end
+
+    // The rewind applies the block's own action after the checkpoint
+    full_stack();
+    saved = ckpt;
+    push(addr(400));
+    pop();
+    rewind_to(saved, 2, RasPop, '0);
+    expect_top("rewind and pop", RasDepth - 1, addr(200 + RasDepth - 1));
+    full_stack();
+    saved = ckpt;
+    pop();
+    pop();
+    push(addr(401));
+    rewind_to(saved, 3, RasNone, '0);
+    expect_top("entry below the top repaired", 0, addr(200 + RasDepth));
+    pop();
+    expect_top("below the top after a rewind", RasDepth - 1, addr(200 + RasDepth - 1));
+    pop();
+    expect_top("two below the top after a rewind", RasDepth - 2, addr(200 + RasDepth - 2));
+    $display("tb_ras: rewinds repair the entries below the top");
+
+    random_mix();
 
     $display("tb_ras: %0d checks", checks);
     $display("PASS");
