@@ -414,20 +414,94 @@ checkpoint leaves the unit from flops and not through a read of the stack.
        with the link address. The pointer is unchanged.
 
 A block has at most one return-stack action, its taken exit. A checkpoint is
-the top pointer and the top entry before the block. A repair restores both,
-writing the top entry into the register and into the stack entry at the
-restored pointer, and then applies the corrected exit's action. A call and a
-return on the repaired path therefore predict the restored top again, also
-after a context flush has cleared the stack or a wrong path has overwritten
-that entry. Overflow wraps and overwrites
-the oldest entry.
+the top pointer and the top entry before the block, taken in the block's s1
+cycle. Overflow wraps and overwrites the oldest entry.
 
-The checkpoint does not restore an entry below the top that a wrong path
+Held writes
+~~~~~~~~~~~
+
+Entry writes (a push, and the overwrite of the top by a pop then push) are
+held for ``RasHoldCycles`` (5) cycles before they reach the 32 entries. The
+held writes sit in a shift register of five slots, newest first, and the
+oldest slot is written into the stack as it leaves. A read of an entry sees
+the newest held write of that entry, else the entry. The only read is the
+entry below the top, which a pop makes the new top, and the top register
+always equals the entry at the pointer as seen through the held writes
+(assertion ``TopMatchesStack``).
+
+The unit also keeps, for each of the last five cycles, the entry below the
+top as it was seen at the start of that cycle. A restore that pops takes the
+new top from there instead of reading the stack through the held writes, so
+the late restore only picks one of five registers. An FTQ restart that pops
+still reads the stack through the held writes.
+
+Repair
+~~~~~~
+
+Every restore carries its checkpoint, the restoring block's action and an
+age field (``ras_restore_t.age``). A restore that the fetch generator makes
+itself is a rewind. Its age *k* counts the cycles from the block's s1 cycle
+to the restore cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Age
+   * - s2 override, s2 repeat
+     - 1
+   * - s3 override, s3 replay
+     - 2
+   * - Walk override
+     - 3 to 5, counted by the fetch generator while the block waits
+   * - FTQ restart (``restart_i``, a back-end or FTQ repair)
+     - 0
+
+A rewind drops every held write made in its last *k* cycles and then applies
+the block's action from its checkpoint. Because those writes never reached
+the stack, all 32 entries, the pointer and the top return to their values at
+the start of the block's s1 cycle. A push that the unit overrides therefore
+costs no live entry, also when it wrote the slot of the oldest of 32 live
+entries. A remainder block keeps the checkpoint of its first block, and its
+age is counted from the remainder's own lookup, which is correct because
+the first block's not-taken shape changed nothing (assertion
+``RemainderSameCheckpoint``).
+
+The hold covers the latest rewind. A walk reads its last pair of virtual
+slots in the fourth cycle of its block (the s1 cycle is the first) and
+decides two cycles later, five cycles after the s1 cycle. Training steals no
+bank while a walk is announced, so nothing delays these reads. Should a steal
+reach the walk's bank pair anyway, the walk decides later, and the fetch
+generator then sends age 0, so the restore falls back to the FTQ restart's
+rule below (cover point ``WalkRestoreLate``, assertion
+``WalkLateOnlyStolen``). The fetch generator asserts that no restore is older
+than ``RasHoldCycles`` (``RasAgeWithinHold``), and the return stack asserts
+that every rewind names the checkpoint of its age
+(``RewindNamesCheckpoint``). If you add a restore source to the fetch
+generator, give it the age of its checkpoint, or 0 when that age can exceed
+``RasHoldCycles``.
+
+A restore squashes every block younger than the restoring block, so two
+rewinds are either disjoint, or the later one comes from an older block and
+its window holds the whole window of the earlier one. The held writes rely on
+this. A rewind whose window only partly covers an earlier rewind would find
+writes already dropped.
+
+An FTQ restart drops nothing. It restores the pointer and the top, writes the
+top entry straight into the stack entry at the restored pointer and cancels
+every held write of that entry, and then applies the block's action. A call
+and a return on the restarted path therefore predict the restored top again,
+also after a context flush has cleared the stack. A context flush clears the
+entries, the pointer, the top, the held writes and the history of the entry
+below the top.
+
+An FTQ restart does not restore an entry below the top that a wrong path
 overwrote after popping down to it. For example, with entries A, B, C
 (C on top), a wrong path that returns twice and then calls overwrites B.
-After the repair the top is C again, but the next return after C predicts the
-wrong-path link address instead of B. This limit is deliberate, and the
-reference model has it too.
+After the restart the top is C again, but the next return after C predicts
+the wrong-path link address instead of B. This limit is deliberate and holds
+for FTQ restarts only, because the back end resolves a branch long after the
+wrong path's writes have reached the stack. A rewind repairs B.
 
 FTQ
 ---
