@@ -95,7 +95,7 @@ module tb_ras;
 
   ras_ckpt_t saved;
 
-  // Fill every entry after a flush, pointer back at 0 with 232 on top
+  // Fill every entry after a flush, which leaves the pointer at 0 and the 32nd push on top
   task automatic full_stack();
     flush = 1'b1;
     step();
