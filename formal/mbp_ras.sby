@@ -2,7 +2,7 @@
 
 [options]
 mode prove
-depth 4
+depth 8
 
 [engines]
 smtbmc yices
