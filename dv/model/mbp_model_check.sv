@@ -156,7 +156,7 @@ module mbp_model_check
         model.on_requests(resolve_i, predecode_i, be_redirect_i, 1'b0);
 
         // Lookup issue, FTQ write and restart
-        if (ras_restore.valid) model.on_ras_restore(ras_restore);
+        if (ras_restore.valid) model.on_ras_restore(ras_restore, hist_restore.ckpt, restart.valid);
         if (lookup.valid && !(steal.valid && steal.bank == lookup.bank))
           snap = model.on_lookup(lookup, hist_upd, ras_upd, hist_restore.valid || restart.valid);
         if (vpc_lookup.valid != '0) model.on_vpc_lookup(vpc_lookup);

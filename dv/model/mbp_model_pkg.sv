@@ -311,11 +311,23 @@ package mbp_model_pkg;
 
   // One entry array with two pointers. The front pointer follows the first
   // stage, which writes the entries, and the tail pointer follows the FTQ.
-  // Blocks squashed in the pipeline still write entries, as the unit does.
+  // Blocks squashed in the pipeline still write entries until a restore of the
+  // fetch generator takes them back.
+  localparam int unsigned RasKeptLookups = 32;
+
+  // Stack as a lookup saw it, before its own action
+  class model_ras_seen;
+    longint unsigned                   cycle;
+    hist_ckpt_t                        hist;
+    logic            [RasPtrWidth-1:0] front;
+    pc_t                               entry [RasDepth];
+  endclass
+
   class model_ras;
-    pc_t                    entry [RasDepth];
-    logic [RasPtrWidth-1:0] tos;
-    logic [RasPtrWidth-1:0] front;
+    pc_t                             entry [RasDepth];
+    logic          [RasPtrWidth-1:0] tos;
+    logic          [RasPtrWidth-1:0] front;
+    model_ras_seen                   seen  [       $];
 
     function new();
       clear();
@@ -325,6 +337,7 @@ package mbp_model_pkg;
       foreach (entry[i]) entry[i] = '0;
       tos   = '0;
       front = '0;
+      seen.delete();
     endfunction
 
     function ras_ckpt_t ckpt();
@@ -362,9 +375,38 @@ package mbp_model_pkg;
       endcase
     endfunction
 
+    // Restart from the FTQ: pointer and top only
     function void front_restore(ras_ckpt_t c, ras_action_t act);
       front        = c.tos;
       entry[front] = c.top;
+      front_apply(act);
+    endfunction
+
+    // Keep the stack of each lookup for a later restore to its block
+    function void keep(longint unsigned cycle, hist_ckpt_t hist);
+      model_ras_seen s;
+      s       = new();
+      s.cycle = cycle;
+      s.hist  = hist;
+      s.front = front;
+      s.entry = entry;
+      seen.push_back(s);
+      if (seen.size() > RasKeptLookups) void'(seen.pop_front());
+    endfunction
+
+    // Restore of the fetch generator: all entries as the block's lookup saw them.
+    // The history checkpoint tells apart two lookups at one pointer and top, such
+    // as those before and after a call to a function that returns at once.
+    function model_ras_seen find(hist_ckpt_t hist, ras_ckpt_t c);
+      for (int i = seen.size() - 1; i >= 0; i--)
+      if (seen[i].hist == hist && seen[i].front == c.tos && seen[i].entry[c.tos] == c.top)
+        return seen[i];
+      return null;
+    endfunction
+
+    function void front_restore_all(model_ras_seen s, ras_action_t act);
+      front = s.front;
+      entry = s.entry;
       front_apply(act);
     endfunction
   endclass
@@ -647,6 +689,10 @@ package mbp_model_pkg;
     int unsigned stat_restarts;
     int unsigned stat_restore_after_clear;
     int unsigned stat_clear_after_restore;
+    int unsigned stat_ras_ftq_restores;
+    int unsigned stat_ras_full_restores;
+    int unsigned stat_ras_taken_back;
+    longint unsigned stat_ras_reach;
     int unsigned stat_squashed_enq;
     int unsigned stat_btb_replaced;
     int unsigned stat_btb_unchanged;
@@ -1375,6 +1421,7 @@ package mbp_model_pkg;
       end
       if (!restoring) begin
         check_s1(snap, hist_upd, ras_upd);
+        spec_ras.keep(cycle, req.hist);
         spec_ras.front_apply(s1_action(snap));
       end
       return snap;
@@ -1444,9 +1491,49 @@ package mbp_model_pkg;
       return act;
     endfunction
 
-    // Overrides and restarts reload the return stack from a checkpoint
-    function void on_ras_restore(ras_restore_t restore);
-      spec_ras.front_restore(restore.ckpt, restore.act);
+    // A restart from the FTQ, and the squash cycle before it, reload the pointer and top
+    // entry. Every other restore comes from the fetch generator and reloads the whole
+    // stack as its block's lookup saw it.
+    function void on_ras_restore(ras_restore_t restore, hist_ckpt_t hist, bit restarting);
+      model_ras_seen seen;
+      if (restarting || ftq_restart_open()) begin
+        stat_ras_ftq_restores++;
+        spec_ras.front_restore(restore.ckpt, restore.act);
+        return;
+      end
+
+      // Find the restoring block's lookup
+      seen = spec_ras.find(hist, restore.ckpt);
+      if (seen == null) begin
+        report(ChkEnq, $sformatf(
+               "return-stack restore to pointer %0d top %h matches none of the last %0d lookups",
+               restore.ckpt.tos,
+               restore.ckpt.top,
+               RasKeptLookups
+               ));
+        spec_ras.front_restore(restore.ckpt, restore.act);
+        return;
+      end
+
+      // Count restores that give back an entry the pointer-and-top rule would lose
+      stat_ras_full_restores++;
+      if (cycle - seen.cycle > stat_ras_reach) stat_ras_reach = cycle - seen.cycle;
+      foreach (seen.entry[i]) begin
+        if (i != restore.ckpt.tos && seen.entry[i] != spec_ras.entry[i]) begin
+          stat_ras_taken_back++;
+          break;
+        end
+      end
+      if (verbose)
+        note($sformatf(
+             "return-stack restore to the lookup of cycle %0d, pointer %0d", seen.cycle, seen.front
+             ));
+      spec_ras.front_restore_all(seen, restore.act);
+    endfunction
+
+    function bit ftq_restart_open();
+      foreach (restarts[i]) if (restarts[i].req_cycle < cycle) return 1'b1;
+      return 1'b0;
     endfunction
 
     function void keep_lookup(model_snap snap);
@@ -3306,6 +3393,9 @@ package mbp_model_pkg;
       $display(
           "model: %0d restarts after a context flush clear restored their block's return stack, %0d clears came after a restart with no FTQ write between",
           stat_restore_after_clear, stat_clear_after_restore);
+      $display(
+          "model: return-stack restores: %0d from the FTQ (pointer and top), %0d from the fetch generator (every entry), %0d of which gave back an entry below or above the top, reaching back up to %0d cycles",
+          stat_ras_ftq_restores, stat_ras_full_restores, stat_ras_taken_back, stat_ras_reach);
       $display(
           "model: %0d requests in their block's transfer cycle (%0d mispredict flags recorded), %0d requests naming an unsent entry, %0d blocks matched only with enables other than those of the cycle after their lookup, %0d blocks with a conditional slot saw TAGE_EN change between s2 and s3",
           stat_transfer_requests, stat_transfer_flags, stat_unsent_requests, stat_stage_mixed,
