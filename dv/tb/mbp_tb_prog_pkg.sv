@@ -494,6 +494,54 @@ package mbp_tb_prog_pkg;
     program_walk(ProgramBase, count);
   endfunction
 
+  // A chain of calls through three functions in rotation, depth calls deep. Each function
+  // tests the depth, calls the next one while the depth is below the limit, and returns
+  // through a jump and a return. At the limit it returns at once.
+  function automatic void build_call_chain(input int depth, input int count);
+    addr_t entry[3];
+    addr_t call_block[3];
+    addr_t ret_block[3];
+    program_begin(ProgramBase, 64 * 1024);
+    for (int k = 0; k < 3; k++) begin
+      entry[k]      = region(4 + 8 * k);
+      call_block[k] = region(6 + 8 * k);
+      ret_block[k]  = region(8 + 8 * k);
+    end
+
+    // Write main, which calls f0 and loops
+    cursor = region(0);
+    label["main"] = cursor;
+    put_addi(19);
+    put32(enc_jal(1, cursor, entry[0]));
+    label["main_link"] = cursor;
+    put32(enc_jal(0, cursor, region(0)));
+
+    // Write the three functions
+    for (int k = 0; k < 3; k++) begin
+      string pattern;
+      cursor = entry[k];
+      label[$sformatf("f%0d", k)] = cursor;
+      put32(enc_branch(0, 20, 0, cursor, call_block[k]));
+      label[$sformatf("ret_deep_%0d", k)] = cursor;
+      put32(enc_jalr(0, 1));
+
+      cursor = call_block[k];
+      put32(enc_jal(1, cursor, entry[(k+1)%3]));
+      put32(enc_jal(0, cursor, ret_block[k]));
+
+      cursor = ret_block[k];
+      put_addi(21);
+      label[$sformatf("ret_%0d", k)] = cursor;
+      put32(enc_jalr(0, 1));
+
+      // Take the branch at every depth of this function but the last
+      pattern = "";
+      for (int d = k + 1; d <= depth; d += 3) pattern = {pattern, (d < depth) ? "T" : "N"};
+      cond_pattern[entry[k]] = pattern;
+    end
+    program_walk(ProgramBase, count);
+  endfunction
+
   // Repeat a direction pattern
   function automatic string repeat_text(input string text, input int times);
     string result;

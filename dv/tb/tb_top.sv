@@ -226,6 +226,7 @@ module tb_top;
   `include "mbp_tb_storm.svh"
   `include "mbp_tb_pf_cases.svh"
   `include "mbp_tb_pf_gain.svh"
+  `include "mbp_tb_ras_cases.svh"
 
   // ---------------------------------------------------------------------------
   // One cycle of the models
@@ -2595,6 +2596,7 @@ module tb_top;
       "straddle": test_straddle();
       "three_branches": test_three();
       "coroutine": test_coroutine();
+      "ras_chain": test_ras_chain();
       "patch": test_patch();
       "random": test_random();
       "trace": test_trace();

@@ -177,6 +177,20 @@ top_coroutine_FILES := dv/tb/tb.f
 top_coroutine_SEED := 1
 top_coroutine_ARGS := +test=coroutine
 
+# Return stack with 32 and 31 live return addresses in a chain of calls
+
+TESTS += top_ras_chain_32
+top_ras_chain_32_TOP := tb_top
+top_ras_chain_32_FILES := dv/tb/tb.f
+top_ras_chain_32_SEED := 1
+top_ras_chain_32_ARGS := +test=ras_chain +depth=32
+
+TESTS += top_ras_chain_31
+top_ras_chain_31_TOP := tb_top
+top_ras_chain_31_FILES := dv/tb/tb.f
+top_ras_chain_31_SEED := 1
+top_ras_chain_31_ARGS := +test=ras_chain +depth=31
+
 TESTS += top_patch
 top_patch_TOP := tb_top
 top_patch_FILES := dv/tb/tb.f
