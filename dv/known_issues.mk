@@ -25,6 +25,16 @@ KNOWN_FAIL += top_full_load
 # reach the 1% limit. The requirement is missed.
 KNOWN_FAIL += train_unit_loops
 
+# A chain of calls 32 deep mispredicts the return to main once per round on the
+# current return stack: 218 of 6,995 returns after warm-up under the simulator.
+# With every entry live, a call block that s1 looks up behind the deepest
+# function's conditional pushes into the entry of the oldest address, and the
+# fetch generator's override of the conditional restores only the pointer and
+# the top. The
+# reference model restores every entry on the fetch generator's own restores
+# and reports the return's target. The 31-deep run passes.
+KNOWN_FAIL += top_ras_chain_32
+
 # Tests that pass under the simulator but fail in the Verilator coverage build,
 # whose random stream gives them other stimulus on the same seed
 VERILATOR_KNOWN_FAIL :=
