@@ -1491,12 +1491,13 @@ package mbp_model_pkg;
       return act;
     endfunction
 
-    // A restart from the FTQ, and the squash cycle before it, reload the pointer and top
-    // entry. Every other restore comes from the fetch generator and reloads the whole
-    // stack as its block's lookup saw it.
+    // A restart from the FTQ reloads the pointer and top entry. Every other restore comes
+    // from the fetch generator and reloads the whole stack as its block's lookup saw it.
+    // That includes the replay of the block that meets the FTQ's refusal in a repair's
+    // squash cycle, one cycle before the restart.
     function void on_ras_restore(ras_restore_t restore, hist_ckpt_t hist, bit restarting);
       model_ras_seen seen;
-      if (restarting || ftq_restart_open()) begin
+      if (restarting) begin
         stat_ras_ftq_restores++;
         spec_ras.front_restore(restore.ckpt, restore.act);
         return;
@@ -1529,11 +1530,6 @@ package mbp_model_pkg;
              "return-stack restore to the lookup of cycle %0d, pointer %0d", seen.cycle, seen.front
              ));
       spec_ras.front_restore_all(seen, restore.act);
-    endfunction
-
-    function bit ftq_restart_open();
-      foreach (restarts[i]) if (restarts[i].req_cycle < cycle) return 1'b1;
-      return 1'b0;
     endfunction
 
     function void keep_lookup(model_snap snap);
