@@ -25,25 +25,6 @@ KNOWN_FAIL += top_full_load
 # reach the 1% limit. The requirement is missed.
 KNOWN_FAIL += train_unit_loops
 
-# A chain of calls 32 deep mispredicts the return to main once per round on the
-# current return stack: 218 of 6,995 returns after warm-up under the simulator.
-# With every entry live, a call block that s1 looks up behind the deepest
-# function's conditional pushes into the entry of the oldest address, and the
-# fetch generator's override of the conditional restores only the pointer and
-# the top. The
-# reference model restores every entry on the fetch generator's own restores
-# and reports the return's target. The 31-deep run passes.
-KNOWN_FAIL += top_ras_chain_32
-
-# The reference model rewinds every return-stack entry when the fetch generator
-# replays the block that the FTQ refuses in a repair's squash cycle, because the
-# replay is one of the fetch generator's own restores. The current return stack
-# restores only the pointer and the top there, so the model reports the target
-# of a later return (53, 3 and 4 mismatches under the simulator). All three
-# tests passed with no mismatch on a return stack that holds its writes for five
-# cycles and rewinds on that replay.
-KNOWN_FAIL += top_ras_chain_31 top_dr07_ras_limit top_redirect_first
-
 # Tests that pass under the simulator but fail in the Verilator coverage build,
 # whose random stream gives them other stimulus on the same seed
 VERILATOR_KNOWN_FAIL :=
