@@ -101,6 +101,34 @@ module mbp_train_gen
     end
   end
 
+  // Leave out steps that the prediction-time counters show to change nothing
+  // Only a slot that was conditional at prediction carries real metadata. Record 2, a slot that
+  // a correction made conditional and a VPC virtual slot train every step.
+  logic [NumRecords-1:0] recorded;
+  logic [NumRecords-1:0] bim_needed;
+  logic [NumRecords-1:0] tag_needed;
+
+  always_comb begin
+    recorded   = '0;
+    bim_needed = '1;
+    tag_needed = '1;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      tage_pred_t pred;
+      logic       bim_saturated;
+      logic       bim_agrees;
+      logic       tag_saturated;
+      pred = commit_i.meta.tage[s];
+      recorded[s] = !vslot_i && commit_i.meta.conf[s] != ConfNone;
+      bim_saturated = pred.provider_ctr == TageCtrWidth'({2{outcome[s]}});
+      bim_agrees = pred.alt == '0 && pred.alt_taken == outcome[s];
+      tag_saturated = pred.provider_ctr == {TageCtrWidth{outcome[s]}};
+      if (recorded[s]) begin
+        bim_needed[s] = provider[s] == '0 ? !bim_saturated : !bim_agrees;
+        tag_needed[s] = !tag_saturated || disagree[s] || mispredict[s];
+      end
+    end
+  end
+
   // Step the bimodal counter of every conditional record
   // A VPC virtual slot is no retired branch, so it steps the bimodal counter only as provider.
   bim_op_t bim_op;
@@ -108,7 +136,7 @@ module mbp_train_gen
   always_comb begin
     bim_op = '0;
     for (int unsigned r = 0; r < NumRecords; r++) begin
-      if (cond[r] && (!vslot_i || provider[r] == '0)) begin
+      if (cond[r] && bim_needed[r] && (!vslot_i || provider[r] == '0)) begin
         bim_op.mask[block.rec[r].offset]  = 1'b1;
         bim_op.taken[block.rec[r].offset] = outcome[r];
       end
@@ -123,7 +151,7 @@ module mbp_train_gen
     tag_op = '0;
     for (int unsigned t = 0; t < NumTagged; t++) begin
       for (int unsigned s = 0; s < NumSlots; s++) begin
-        if (cond[s] && provider[s] == ProviderWidth'(t + 1)) begin
+        if (cond[s] && tag_needed[s] && provider[s] == ProviderWidth'(t + 1)) begin
           tag_op[t].prov[s].valid = 1'b1;
           tag_op[t].prov[s].tag = tage_tag_of(region, commit_i.ckpt.hist, block.rec[s].offset, t);
           tag_op[t].prov[s].taken = outcome[s];
@@ -214,7 +242,7 @@ module mbp_train_gen
   // Latencies and prediction-only metadata train nothing here
   logic unused_commit;
 
-  assign unused_commit = ^{commit_i.resolve, commit_i.meta.conf, commit_i.meta.mp,
+  assign unused_commit = ^{commit_i.resolve, commit_i.meta.mp,
                            commit_i.meta.vpc, commit_i.ckpt.ras, block.straddle, block.rec};
 
   // -------------------------------------------------------------------------

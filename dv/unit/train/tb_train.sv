@@ -201,6 +201,9 @@ module tb_train;
   int unsigned      aging_blocks_accepted;
   bit               accepted_aging;
   int unsigned      ops_total;
+  int unsigned      ops_skipped;
+  int unsigned      bim_inserts;
+  int unsigned      tag_inserts;
   int unsigned      alloc_held;
   int unsigned      drops_seen;
   int unsigned      drop_events;
@@ -365,6 +368,9 @@ module tb_train;
     bit outcome[NumRecords];
     bit cond[NumRecords];
     int prov[NumRecords];
+    bit bim_needed[NumRecords];
+    bit tag_needed[NumRecords];
+    bit any_bim;
     bim_row_t brow;
     int alloc_rec;
     int nconds;
@@ -384,6 +390,20 @@ module tb_train;
       prov[r] = (r < NumSlots) ? int'(c.meta.tage[r].provider) : 0;
       if (cond[r]) nconds++;
       if (cond[r] && blk.rec[r].pred_taken != outcome[r] && prov[r] < NumTagged) alloc_rec = r;
+    end
+
+    // Leave out the steps that the recorded counters show to change nothing
+    for (int r = 0; r < NumRecords; r++) begin
+      bim_needed[r] = 1'b1;
+      tag_needed[r] = 1'b1;
+      if (r < NumSlots && c.meta.conf[r] != ConfNone) begin
+        tage_pred_t p = c.meta.tage[r];
+        bit right = blk.rec[r].pred_taken == outcome[r];
+        if (prov[r] == 0) bim_needed[r] = p.provider_ctr != (outcome[r] ? 3 : 0);
+        else bim_needed[r] = !(p.alt == 0 && p.alt_taken == outcome[r]);
+        tag_needed[r] = p.provider_ctr != (outcome[r] ? 7 : 0) ||
+            p.provider_taken != p.alt_taken || !right;
+      end
     end
 
     // Main BTB, without the exit that a VPC walk trains
@@ -443,12 +463,15 @@ module tb_train;
 
     // Bimodal
     brow = m_bim[bank][bim_row_of(region)];
+    any_bim = 1'b0;
     for (int r = 0; r < NumRecords; r++) begin
-      if (cond[r]) begin
+      if (cond[r] && bim_needed[r]) begin
         brow[blk.rec[r].offset] = sat_step(brow[blk.rec[r].offset], outcome[r], 3);
+        any_bim = 1'b1;
       end
     end
-    if (cond[0] || cond[1] || cond[2]) begin
+    if ((cond[0] || cond[1] || cond[2]) && !any_bim) ops_skipped++;
+    if (any_bim) begin
       ops_total++;
       ops[1] = 1'b1;
       if (!drop[1] && brow != m_bim[bank][bim_row_of(region)]) begin
@@ -462,8 +485,10 @@ module tb_train;
       tage_row_t row = m_tag[t][bank][set];
       tage_useful_row_t uvec = m_tuse[t][bank][set];
       bit any = 1'b0;
+      bit skipped = 1'b0;
       for (int s = 0; s < NumSlots; s++) begin
-        if (cond[s] && prov[s] == t + 1) begin
+        if (cond[s] && prov[s] == t + 1 && !tag_needed[s]) skipped = 1'b1;
+        if (cond[s] && prov[s] == t + 1 && tag_needed[s]) begin
           logic [TageTagMaxWidth-1:0] tag = tage_tag_of(region, c.ckpt.hist, blk.rec[s].offset, t);
           bit disagree = c.meta.tage[s].provider_taken != c.meta.tage[s].alt_taken;
           any = 1'b1;
@@ -477,6 +502,7 @@ module tb_train;
           end
         end
       end
+      if (skipped && !any) ops_skipped++;
       if (any) ops_total++;
       if (any) ops[t+2] = 1'b1;
       if (any && !drop[t+2]) begin
@@ -912,6 +938,7 @@ module tb_train;
     end
     if (hit_t.size() == 0) begin
       p.provider = '0;
+      p.provider_ctr = {1'b0, m_bim[bank][bim_row_of(region)][offset]};
       p.provider_taken = bim_taken;
       p.alt_taken = bim_taken;
       p.taken = bim_taken;
@@ -953,6 +980,23 @@ module tb_train;
 
   // Number blocks as the FTQ would, wrapping at its depth
   ftq_idx_t next_block_idx = '0;
+
+  // Mark the slots that were conditional when the block was predicted
+  function automatic ftq_commit_t with_conf(input ftq_commit_t c);
+    for (int s = 0; s < NumSlots; s++) begin
+      c.meta.conf[s] = c.block.rec[s].valid && c.block.rec[s].btype == BrCond ? ConfMed : ConfNone;
+    end
+    return c;
+  endfunction
+
+  // Record the bimodal table as slot 0's provider, with the counter it holds now
+  function automatic ftq_commit_t bimodal_provider(input ftq_commit_t c);
+    region_t region = region_of(c.block.start_pc);
+    int bank = int'(bank_of(region, 1'b0));
+    c.meta.tage[0].provider = '0;
+    c.meta.tage[0].provider_ctr = {1'b0, m_bim[bank][bim_row_of(region)][c.block.rec[0].offset]};
+    return c;
+  endfunction
 
   // Build the committed block of one pass through a region
   function automatic ftq_commit_t make_block(input int ri, input int hi, input int force_taken);
@@ -1049,7 +1093,7 @@ module tb_train;
       c.block.exit_rec   = RecNone;
       c.block.end_offset = cut;
     end
-    return c;
+    return with_conf(c);
   endfunction
 
   // Build a block that ends in a direct jump the BTB does not know, so it trains only the BTB
@@ -1070,7 +1114,7 @@ module tb_train;
     c.block.rec[RecCorr].btype = BrJump;
     c.resolve[RecCorr].mispredict = 1'b1;
     c.ckpt.hist = hists[0];
-    return c;
+    return with_conf(c);
   endfunction
 
   // Build a block whose only record is a conditional the BTB does not know, taken at its offset
@@ -1092,7 +1136,7 @@ module tb_train;
     c.block.rec[0].pred_taken = c.meta.tage[0].taken;
     c.resolve[0].mispredict = !c.meta.tage[0].taken;
     c.ckpt.hist = hists[0];
-    return c;
+    return with_conf(c);
   endfunction
 
   // Build a block of a loop program from conditionals at the given offsets, in order
@@ -1141,7 +1185,7 @@ module tb_train;
         break;
       end
     end
-    return c;
+    return with_conf(c);
   endfunction
 
   // Build a committed block whose indirect exit a prediction walk predicted from the model tables
@@ -1213,7 +1257,7 @@ module tb_train;
       c.resolve[1] = c.resolve[0];
       c.resolve[0] = '0;
     end
-    return c;
+    return with_conf(c);
   endfunction
 
   // Usefulness and target of one slot in the model
@@ -1592,11 +1636,61 @@ module tb_train;
 
   int unsigned bim_before;
 
+  // Count the operations that the generator creates for the bimodal and tagged queues
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bim_inserts += int'(dut.bim_ins_valid);
+      tag_inserts += $countones(dut.tag_ins_valid);
+    end
+  end
+
+  // Build a conditional in slot 0 with the given outcome, metadata and confidence
+  function automatic ftq_commit_t make_recorded_block(input region_t region, input offset_t offset,
+                                                      input bit taken, input tage_pred_t pred,
+                                                      input conf_e conf);
+    ftq_commit_t c = make_cond_block(region, offset);
+    c.meta.tage[0] = pred;
+    c.meta.conf[0] = conf;
+    c.block.rec[0].pred_taken = pred.taken;
+    c.resolve[0].mispredict = pred.taken != taken;
+    if (!taken) begin
+      c.block.exit_rec   = RecNone;
+      c.block.exit_kind  = ExitFall;
+      c.block.end_offset = 4'd15;
+      c.block.target     = region_base(region + region_t'(1));
+    end
+    return c;
+  endfunction
+
+  // Send one recorded block and check the bimodal and tagged operations it creates
+  task automatic check_created(input string name, input region_t region, input bit taken,
+                               input tage_pred_t pred, input conf_e conf, input int bim_expected,
+                               input int tag_expected);
+    int unsigned bim_start = bim_inserts;
+    int unsigned tag_start = tag_inserts;
+    pending_blocks.push_back(make_recorded_block(region, 4'd5, taken, pred, conf));
+    wait_idle(name);
+    $display("[%0d] recorded %s: %0d bimodal and %0d tagged operations (expected %0d and %0d)",
+             cycle, name, bim_inserts - bim_start, tag_inserts - tag_start, bim_expected,
+             tag_expected);
+    if (bim_inserts - bim_start != bim_expected || tag_inserts - tag_start != tag_expected) begin
+      fail($sformatf(
+           "recorded %s created %0d bimodal and %0d tagged operations, not %0d and %0d",
+           name,
+           bim_inserts - bim_start,
+           tag_inserts - tag_start,
+           bim_expected,
+           tag_expected
+           ));
+    end
+  endtask
+
   initial begin
     int seed;
     int unsigned start_cycle;
     int unsigned ops_start;
     int unsigned drops_start;
+    int unsigned skipped_start;
     int unsigned blocks_start;
     int unsigned held_start;
 
@@ -1633,6 +1727,45 @@ module tb_train;
     while (init_busy !== 1'b0) @(posedge clk);
     $display("[%0d] init walk done", cycle);
 
+    // Saturated, rightly predicted records create no operation, and weak ones create theirs
+    begin
+      automatic region_t region = region_t'(24'h3c3c11);
+      tage_pred_t p;
+
+      // Bimodal provider
+      p = '0;
+      p.provider_ctr = 3'd3;
+      p.provider_taken = 1'b1;
+      p.alt_taken = 1'b1;
+      p.taken = 1'b1;
+      check_created("bimodal 3, taken", region, 1'b1, p, ConfHigh, 0, 0);
+      p.provider_ctr = 3'd2;
+      check_created("bimodal 2, taken", region, 1'b1, p, ConfMed, 1, 0);
+      p = '0;
+      check_created("bimodal 0, not taken", region, 1'b0, p, ConfHigh, 0, 0);
+      check_created("not conditional at prediction", region, 1'b0, p, ConfNone, 1, 0);
+
+      // Tagged provider in table 3 with the bimodal table as alternate
+      p = '0;
+      p.provider = ProviderWidth'(3);
+      p.provider_ctr = 3'd7;
+      p.provider_taken = 1'b1;
+      p.alt_taken = 1'b1;
+      p.taken = 1'b1;
+      check_created("table 3 at 7, bimodal agrees", region, 1'b1, p, ConfHigh, 0, 0);
+      p.provider_ctr = 3'd6;
+      check_created("table 3 at 6, bimodal agrees", region, 1'b1, p, ConfMed, 0, 1);
+      p.provider_ctr = 3'd7;
+      p.alt_taken = 1'b0;
+      check_created("table 3 at 7, bimodal disagrees", region, 1'b1, p, ConfHigh, 1, 1);
+
+      // A tagged alternate records no bimodal direction
+      p.alt = ProviderWidth'(1);
+      p.alt_taken = 1'b1;
+      check_created("table 3 at 7, table 1 agrees", region, 1'b1, p, ConfHigh, 1, 0);
+      compare_all("recorded counters");
+    end
+
     // Random traffic with half the cycles looking up
     lookup_mode = 1;
     lookup_percent = 50;
@@ -1654,7 +1787,7 @@ module tb_train;
           int tries = 0; tries < 20 && m_bim[bank][row][regions[ri].offset[0]] != 2'd2; tries++
       ) begin
         c = make_block(ri, 0, m_bim[bank][row][regions[ri].offset[0]] < 2);
-        c.meta.tage[0].provider = '0;
+        c = bimodal_provider(c);
         c.meta.tage[1] = '0;
         pending_blocks.push_back(c);
         wait_idle("counter set-up");
@@ -1662,8 +1795,8 @@ module tb_train;
       for (int pair = 0; pair < 2; pair++) begin
         automatic ftq_commit_t first = make_block(ri, 0, 1);
         automatic ftq_commit_t second = make_block(ri, 0, pair == 0);
-        first.meta.tage[0].provider  = '0;
-        second.meta.tage[0].provider = '0;
+        first  = bimodal_provider(first);
+        second = bimodal_provider(second);
         pending_blocks.push_back(first);
         pending_blocks.push_back(second);
         wait_idle("in-flight pair");
@@ -1676,7 +1809,7 @@ module tb_train;
         if (pair == 0) begin
           // Bring it back to 2 for the second pair
           c = make_block(ri, 0, 0);
-          c.meta.tage[0].provider = '0;
+          c = bimodal_provider(c);
           pending_blocks.push_back(c);
           wait_idle("counter set-up");
         end
@@ -1772,7 +1905,7 @@ module tb_train;
       regions[ri].count = 1;
       for (int i = 0; i < 40; i++) begin
         automatic ftq_commit_t c = make_block(ri, 0, i % 2);
-        c.meta.tage[0].provider = '0;
+        c = bimodal_provider(c);
         pending_blocks.push_back(c);
         sent++;
       end
@@ -1813,6 +1946,7 @@ module tb_train;
     lookup_mode = 1;
     lookup_percent = 100;
     ops_start = ops_total;
+    skipped_start = ops_skipped;
     drops_start = drops_seen;
     blocks_start = blocks_accepted;
     start_cycle = cycle;
@@ -1823,6 +1957,8 @@ module tb_train;
       $display("[%0d] full load: %0d blocks in %0d cycles, %0d operations, %0d dropped (%0.3f%%)",
                cycle, blocks_accepted - blocks_start, cycle - start_cycle, ops_total - ops_start,
                drops_seen - drops_start, rate);
+      $display("[%0d] full load: %0d bimodal and tagged operations left out by their metadata",
+               cycle, ops_skipped - skipped_start);
       $display(
           "[%0d] full load: the commit reader held an offered block in %0d of %0d cycles (%0.3f%%)",
           cycle, held_cycles - held_start, cycle - start_cycle,
@@ -1842,15 +1978,20 @@ module tb_train;
       lookup_mode = 3;
       run_random(prog == 1 ? 400 : 6 * 24 + 400, $sformatf("loop program %0d warm-up", prog));
       ops_start = ops_total;
+      skipped_start = ops_skipped;
       drops_start = drops_seen;
       blocks_start = blocks_accepted;
       start_cycle = cycle;
       run_random(3000, $sformatf("loop program %0d", prog));
-      rate = 100.0 * real'(drops_seen - drops_start) / real'(ops_total - ops_start);
+      // Count a run that creates no operation as 0%, because nothing was there to drop
+      rate = ops_total == ops_start ? 0.0 :
+          100.0 * real'(drops_seen - drops_start) / real'(ops_total - ops_start);
       $display(
           "[%0d] loop program %0d: %0d blocks in %0d cycles, %0d operations, %0d dropped (%0.3f%%)",
           cycle, prog, blocks_accepted - blocks_start, cycle - start_cycle, ops_total - ops_start,
           drops_seen - drops_start, rate);
+      $display("[%0d] loop program %0d: %0d bimodal and tagged operations left out", cycle, prog,
+               ops_skipped - skipped_start);
       if (rate >= 1.0)
         fail($sformatf("loop program %0d drop rate %0.3f%% is not under 1%%", prog, rate));
       loop_program = 0;
