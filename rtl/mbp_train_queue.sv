@@ -206,8 +206,17 @@ module mbp_train_queue
     end
   end
 
+  // Hurry a read at the limit that the lookup or a walk cancels now as well. It no longer counts as
+  // unplanned, and a waiting forward would otherwise keep it from being chosen for the cycle that
+  // its steal takes, so the read and the steal would miss each other in every second cycle.
+  logic [Depth-1:0] read_planned;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) read_planned[i] = plan_valid_q && plan_sel_q[i];
+  end
+
   assign oldest = pick_oldest(unplanned, older_q);
-  assign hurry_read = enable_i ? oldest & waiting & at_limit_q & hurry_bank : '0;
+  assign hurry_read = enable_i ? (oldest | read_planned) & waiting & at_limit_q & hurry_bank : '0;
   assign hurry_write = enable_i ? oldest & wr_held & at_limit_q & hurry_bank : '0;
 
   // Mark the operations in the bank of the hurried write. The bank compares come from the
@@ -468,11 +477,15 @@ module mbp_train_queue
       !(lookup_valid_i && lookup_bank_i == ins_bank_i && lookup_row_i != ins_row_i);
 
   // Choose the hurried read even while a forward waits, which then goes a cycle later
+  logic [Depth-1:0] hurry_grant;
+
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
-      hurry_plan[i] = hurry_read[i] && !(plan_valid_q && plan_sel_q[i] && !rd_kill);
+      hurry_plan[i] = hurry_read[i] && !(read_planned[i] && !rd_kill);
     end
   end
+
+  assign hurry_grant = pick_oldest(hurry_plan, older_q);
 
   assign plan_grant_stolen = pick_oldest(plan_cand & plan_next_stolen, older_q);
   assign plan_grant_free = pick_oldest(plan_cand & plan_free, older_q);
@@ -483,7 +496,7 @@ module mbp_train_queue
     plan_new     = 1'b0;
     plan_sel_d   = '0;
     if (|hurry_plan) begin
-      plan_sel_d = hurry_read;
+      plan_sel_d = hurry_grant;
     end else if (|plan_grant_stolen) begin
       plan_sel_d = plan_grant_stolen;
     end else if (new_cand && new_next_stolen) begin
