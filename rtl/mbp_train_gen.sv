@@ -101,44 +101,19 @@ module mbp_train_gen
     end
   end
 
-  // Leave out steps that the prediction-time counters show to change nothing
-  // Only a slot that was conditional at prediction carries real metadata. Record 2, a slot that
-  // a correction made conditional and a VPC virtual slot train every step.
-  logic [NumRecords-1:0] recorded;
-  logic [NumRecords-1:0] bim_needed;
-  logic [NumRecords-1:0] tag_needed;
-
-  always_comb begin
-    recorded   = '0;
-    bim_needed = '1;
-    tag_needed = '1;
-    for (int unsigned s = 0; s < NumSlots; s++) begin
-      tage_pred_t pred;
-      logic       bim_saturated;
-      logic       bim_agrees;
-      logic       tag_saturated;
-      pred = commit_i.meta.tage[s];
-      recorded[s] = !vslot_i && commit_i.meta.conf[s] != ConfNone;
-      bim_saturated = pred.provider_ctr == TageCtrWidth'({2{outcome[s]}});
-      bim_agrees = pred.alt == '0 && pred.alt_taken == outcome[s];
-      tag_saturated = pred.provider_ctr == {TageCtrWidth{outcome[s]}};
-      if (recorded[s]) begin
-        bim_needed[s] = provider[s] == '0 ? !bim_saturated : !bim_agrees;
-        tag_needed[s] = !tag_saturated || disagree[s] || mispredict[s];
-      end
-    end
-  end
-
   // Step the bimodal counter of every conditional record
   // A VPC virtual slot is no retired branch, so it steps the bimodal counter only as provider.
-  bim_op_t bim_op;
+  bim_op_t                                       bim_op;
+  logic    [NumRecords-1:0][RegionHalfwords-1:0] bim_rec_mask;
 
   always_comb begin
     bim_op = '0;
     for (int unsigned r = 0; r < NumRecords; r++) begin
-      if (cond[r] && bim_needed[r] && (!vslot_i || provider[r] == '0)) begin
-        bim_op.mask[block.rec[r].offset]  = 1'b1;
-        bim_op.taken[block.rec[r].offset] = outcome[r];
+      bim_rec_mask[r] = '0;
+      if (cond[r] && (!vslot_i || provider[r] == '0)) begin
+        bim_rec_mask[r][block.rec[r].offset] = 1'b1;
+        bim_op.mask[block.rec[r].offset]     = 1'b1;
+        bim_op.taken[block.rec[r].offset]    = outcome[r];
       end
     end
   end
@@ -151,7 +126,7 @@ module mbp_train_gen
     tag_op = '0;
     for (int unsigned t = 0; t < NumTagged; t++) begin
       for (int unsigned s = 0; s < NumSlots; s++) begin
-        if (cond[s] && tag_needed[s] && provider[s] == ProviderWidth'(t + 1)) begin
+        if (cond[s] && provider[s] == ProviderWidth'(t + 1)) begin
           tag_op[t].prov[s].valid = 1'b1;
           tag_op[t].prov[s].tag = tage_tag_of(region, commit_i.ckpt.hist, block.rec[s].offset, t);
           tag_op[t].prov[s].taken = outcome[s];
@@ -249,37 +224,43 @@ module mbp_train_gen
   // Block stage
   // -------------------------------------------------------------------------
 
-  logic                                              blk_valid_q;
-  logic                                              issue_q;
-  ftq_idx_t                                          block_idx_q;
-  bank_t                                             bank_q;
-  logic                                              btb_valid_q;
-  logic     [  BtbSetWidth-1:0]                      btb_set_q;
-  btb_op_t                                           btb_op_q;
-  logic                                              btb_inc_q;
-  logic     [  BtbWayWidth-1:0]                      btb_inc_way_q;
-  logic                                              bim_valid_q;
-  logic     [  BimRowWidth-1:0]                      bim_row_q;
-  bim_op_t                                           bim_op_q;
-  logic     [    NumTagged-1:0]                      tag_valid_q;
-  logic     [    NumTagged-1:0]                      tag_refused_q;
-  logic     [    NumTagged-1:0][   TageSetWidth-1:0] tag_sets_q;
-  tag_op_t  [    NumTagged-1:0]                      tag_op_q;
-  logic     [     NumSlots-1:0]                      alt_valid_q;
-  logic     [     NumSlots-1:0]                      alt_inc_q;
-  logic                                              alloc_req_q;
-  logic                                              alloc_wait_q;
-  logic     [ProviderWidth-1:0]                      alloc_provider_q;
-  logic                                              alloc_taken_q;
-  logic     [    NumTagged-1:0][TageTagMaxWidth-1:0] alloc_tags_q;
-  logic     [   NumRecords-1:0]                      cond_q;
-  logic                                              vpair_q;
-  logic                                              age_pending_q;
-  logic     [     AgeWidth-1:0]                      age_count_q;
+  logic                                                blk_valid_q;
+  logic                                                issue_q;
+  ftq_idx_t                                            block_idx_q;
+  bank_t                                               bank_q;
+  logic                                                btb_valid_q;
+  logic       [  BtbSetWidth-1:0]                      btb_set_q;
+  btb_op_t                                             btb_op_q;
+  logic                                                btb_inc_q;
+  logic       [  BtbWayWidth-1:0]                      btb_inc_way_q;
+  logic                                                bim_pair_q;
+  logic       [   NumRecords-1:0][RegionHalfwords-1:0] bim_rec_mask_q;
+  logic       [    NumTagged-1:0]                      tag_pair_q;
+  tage_pred_t [     NumSlots-1:0]                      pred_q;
+  conf_e      [     NumSlots-1:0]                      conf_q;
+  logic                                                vslot_q;
+  logic       [     NumSlots-1:0]                      outcome_q;
+  logic       [     NumSlots-1:0]                      mispredict_q;
+  logic       [  BimRowWidth-1:0]                      bim_row_q;
+  bim_op_t                                             bim_op_q;
+  logic       [    NumTagged-1:0]                      tag_refused_q;
+  logic       [    NumTagged-1:0][   TageSetWidth-1:0] tag_sets_q;
+  tag_op_t    [    NumTagged-1:0]                      tag_op_q;
+  logic       [     NumSlots-1:0]                      alt_valid_q;
+  logic       [     NumSlots-1:0]                      alt_inc_q;
+  logic                                                alloc_req_q;
+  logic                                                alloc_wait_q;
+  logic       [ProviderWidth-1:0]                      alloc_provider_q;
+  logic                                                alloc_taken_q;
+  logic       [    NumTagged-1:0][TageTagMaxWidth-1:0] alloc_tags_q;
+  logic       [   NumRecords-1:0]                      cond_q;
+  logic                                                vpair_q;
+  logic                                                age_pending_q;
+  logic       [     AgeWidth-1:0]                      age_count_q;
 
-  logic                                              issue;
-  logic                                              accept;
-  logic                                              done;
+  logic                                                issue;
+  logic                                                accept;
+  logic                                                done;
 
   assign issue = blk_valid_q && issue_q;
 
@@ -396,8 +377,8 @@ module mbp_train_gen
       alloc_wait_q  <= 1'b0;
       btb_valid_q   <= 1'b0;
       btb_inc_q     <= 1'b0;
-      bim_valid_q   <= 1'b0;
-      tag_valid_q   <= '0;
+      bim_pair_q    <= 1'b0;
+      tag_pair_q    <= '0;
       tag_refused_q <= '0;
       cond_q        <= '0;
       vpair_q       <= 1'b0;
@@ -421,8 +402,8 @@ module mbp_train_gen
         alloc_req_q <= alloc_req;
         btb_valid_q <= |btb_cand;
         btb_inc_q   <= |btb_right;
-        bim_valid_q <= (|bim_op.mask) || vpair_queues_i[0];
-        tag_valid_q <= tag_op_valid | vpair_queues_i[NumTagged:1];
+        bim_pair_q  <= vpair_queues_i[0];
+        tag_pair_q  <= vpair_queues_i[NumTagged:1];
         cond_q      <= cond;
         vpair_q     <= |vpair_queues_i;
       end
@@ -438,12 +419,62 @@ module mbp_train_gen
       btb_inc_way_q    <= btb_inc_way;
       bim_row_q        <= bim_row_of(region);
       bim_op_q         <= bim_op;
+      bim_rec_mask_q   <= bim_rec_mask;
+      pred_q           <= commit_i.meta.tage;
+      conf_q           <= commit_i.meta.conf;
+      vslot_q          <= vslot_i;
+      outcome_q        <= outcome[NumSlots-1:0];
+      mispredict_q     <= mispredict[NumSlots-1:0];
       tag_sets_q       <= tag_sets;
       tag_op_q         <= tag_op;
       alt_inc_q        <= alt_right;
       alloc_provider_q <= alloc_provider;
       alloc_taken_q    <= alloc_taken;
       alloc_tags_q     <= alloc_tags;
+    end
+  end
+
+  // Leave out steps that the prediction-time counters show to change nothing
+  // The counters, alternates and confidence are registered first, because the FTQ's metadata
+  // arrives too late to decide at the commit port. Only a slot that was conditional at
+  // prediction carries real metadata, so record 2, a slot that a correction made conditional
+  // and a VPC virtual slot train every step.
+  logic    [NumRecords-1:0] bim_needed;
+  logic    [  NumSlots-1:0] tag_needed;
+  bim_op_t                  bim_kept;
+  tag_op_t [ NumTagged-1:0] tag_kept;
+
+  always_comb begin
+    bim_needed = '1;
+    tag_needed = '1;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      logic recorded;
+      logic bim_saturated;
+      logic bim_agrees;
+      logic tag_saturated;
+      recorded = !vslot_q && conf_q[s] != ConfNone;
+      bim_saturated = pred_q[s].provider_ctr == TageCtrWidth'({2{outcome_q[s]}});
+      bim_agrees = pred_q[s].alt == '0 && pred_q[s].alt_taken == outcome_q[s];
+      tag_saturated = pred_q[s].provider_ctr == {TageCtrWidth{outcome_q[s]}};
+      if (recorded) begin
+        bim_needed[s] = pred_q[s].provider == '0 ? !bim_saturated : !bim_agrees;
+        tag_needed[s] = !tag_saturated || pred_q[s].provider_taken != pred_q[s].alt_taken ||
+            mispredict_q[s];
+      end
+    end
+  end
+
+  always_comb begin
+    bim_kept      = bim_op_q;
+    bim_kept.mask = '0;
+    for (int unsigned r = 0; r < NumRecords; r++) begin
+      if (bim_needed[r]) bim_kept.mask |= bim_rec_mask_q[r];
+    end
+    for (int unsigned t = 0; t < NumTagged; t++) begin
+      tag_kept[t] = tag_op_q[t];
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        tag_kept[t].prov[s].valid = tag_op_q[t].prov[s].valid && tag_needed[s];
+      end
     end
   end
 
@@ -456,17 +487,18 @@ module mbp_train_gen
   assign btb_ins_valid_o = issue && btb_valid_q;
   assign btb_ins_row_o   = btb_set_q;
   assign btb_ins_op_o    = btb_op_q;
-  assign bim_ins_valid_o = issue && bim_valid_q;
+  assign bim_ins_valid_o = issue && ((|bim_kept.mask) || bim_pair_q);
   assign bim_ins_row_o   = bim_row_q;
-  assign bim_ins_op_o    = bim_op_q;
+  assign bim_ins_op_o    = bim_kept;
   assign tag_ins_row_o   = tag_sets_q;
 
   // Insert provider updates first, the allocation once it is decided
   always_comb begin
     for (int unsigned t = 0; t < NumTagged; t++) begin
-      tag_ins_valid_o[t] = (issue && tag_valid_q[t]) ||
+      tag_ins_valid_o[t] = (issue && (tag_kept[t].prov[0].valid || tag_kept[t].prov[1].valid ||
+          tag_pair_q[t])) ||
           (decide && alloc_table[t] && !tag_refused_q[t]);
-      tag_ins_op_o[t] = tag_op_q[t];
+      tag_ins_op_o[t] = tag_kept[t];
       if (decide) begin
         tag_ins_op_o[t]             = '0;
         tag_ins_op_o[t].alloc       = 1'b1;
