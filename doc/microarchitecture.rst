@@ -392,6 +392,32 @@ checkpoint stored with the block, so training never reads the live history.
 A counter update looks for the entry by tag in the row as read at training
 time. If the entry was replaced since the prediction, the update is skipped.
 
+Steps that the prediction already shows to change nothing are left out. This
+applies only to a slot that was conditional when it was predicted, because
+only such a slot carries real metadata (its confidence is not ``ConfNone``).
+Record 2, a slot that a correction made conditional and every virtual slot
+of VPC training take every step as described above. With *T* the outcome:
+
+- With the bimodal table as provider, the bimodal step is taken only when the
+  recorded ``provider_ctr`` is not saturated toward *T* (not 3 when *T* is
+  taken, not 0 when it is not).
+- With a tagged provider and the bimodal table as alternate, the bimodal step
+  is taken only when the recorded ``alt_taken`` differs from *T*. When the
+  alternate is a tagged table, the bimodal direction is not recorded, and the
+  bimodal step is always taken.
+- The provider's step in tagged table *t* is left out when ``provider_ctr`` is
+  saturated toward *T* (7 taken, 0 not taken), ``provider_taken`` equals
+  ``alt_taken`` (no usefulness change) and the final direction was right (no
+  allocation).
+
+Allocations, the use-alternate counter and the aging count of step 5 are not
+affected, and step 5 still counts every trained conditional branch. This has
+a cost. An instance whose prediction saw a saturated counter does not train,
+even when another instance has changed the counter since. A created step
+still decides its write from the row as read. A branch whose provider and
+alternate are both tagged tables steps its bimodal counter on every
+execution, so its bimodal operations are never left out.
+
 Return stack
 ------------
 
@@ -609,10 +635,12 @@ exit kind is ``ExitTaken``, and not taken otherwise.
      - Operations per committed block
    * - Bimodal
      - One read-modify-write of the block's row when a record of the block
-       trains as a conditional branch.
+       trains as a conditional branch and its bimodal step is not left out
+       (*TAGE*, *Update*).
    * - Tagged table *t*
      - One read-modify-write of the block's set per record whose provider is
-       *t* or which allocates in *t*. Two records on one set merge.
+       *t* and whose provider step is not left out, or which allocates in *t*.
+       Two records on one set merge.
    * - BTB
      - One read-modify-write of the block's set per record that is a false
        hit (invalidate), that did not hit the BTB (allocate), or that is a
@@ -676,7 +704,9 @@ While a walk holds its bank, the queue chooses as if no operation were at the
 limit, so operations in other banks are not held up by it. No bank is
 announced during a walk, so an operation held by a walk waits for the walk
 to leave its bank. The lookup does not take the priority away, because a
-steal frees a bank that the lookup holds. A read clears the count, and
+steal frees a bank that the lookup holds. A read at the limit that the lookup
+or a walk cancels is chosen again for the next cycle with the same priority,
+so it meets the steal that it announced in the cancelled cycle. A read clears the count, and
 a forward hands it to the operation that takes the row over.
 
 Each queue chooses the read and the write of a cycle in the cycle before, so
@@ -723,9 +753,13 @@ table, 2 + *t* tagged table *t*) and the FTQ index of the block whose
 operation was refused. A block's own records give at most one operation per
 queue that can be refused (an allocation goes into an empty queue), and the
 operations of a VPC training walk are never refused, so each refusal names
-exactly one operation. The net drives nothing and serves the reference model. Whether a write is needed is decided from the row as
-read, never from the prediction-time metadata, so two instances of one
-branch in flight both train.
+exactly one operation. The net drives nothing and serves the reference model. The prediction-time
+metadata decides only whether an operation is created (*TAGE*, *Update*).
+Whether a created operation writes is decided from the row as read, so two
+instances of one branch in flight that both create an operation both train.
+The generator registers the metadata with the block and leaves the steps out
+when it inserts the block's operations, one cycle after it accepts the
+block.
 
 Tagged-table usefulness is read through a registered address. The value
 arrives in the cycle after the read, beside the RAM row, and includes every
