@@ -11,19 +11,12 @@ KNOWN_FAIL :=
 # requirement is missed.
 KNOWN_FAIL += top_dispatch_bubbles_threaded_interp top_dispatch_bubbles_switch_interp
 
-# Training refusals under full prediction load, target below 1%: 25.000% of the
-# trained records (32.500% in the Verilator coverage build) on the ring of 40
-# regions with one always-taken conditional each,
-# at one committed block per cycle, with eight-entry queues. Every conditional
-# record now steps its bimodal counter, so the bimodal queue gets an operation per
-# block, and the queue serves fewer than one operation per cycle when the lookups
-# alternate banks. The requirement is missed.
+# The full-load ring now has no refused operation under the simulator (0 of
+# 3,000 trained records), but the reference model still steps every bimodal
+# and tagged counter, so it reports the operations that the generator leaves
+# out by their prediction-time metadata as never written (38 mismatches). The
+# test passes its own figure and fails until the model follows the same rule.
 KNOWN_FAIL += top_full_load
-
-# The unit testbench's run of the same ring drops 6.117% of the bimodal and tagged
-# operations at eight queue entries (1.667% at sixteen), so depth alone does not
-# reach the 1% limit. The requirement is missed.
-KNOWN_FAIL += train_unit_loops
 
 # Tests that pass under the simulator but fail in the Verilator coverage build,
 # whose random stream gives them other stimulus on the same seed
