@@ -643,6 +643,11 @@ package mbp_model_pkg;
     int unsigned stat_commits;
     int unsigned stat_trained;
     int unsigned stat_bim_under_tagged;
+    int unsigned stat_bim_filtered;
+    int unsigned stat_tag_filtered;
+    int unsigned stat_bim_filtered_live;
+    int unsigned stat_tag_filtered_live;
+    int unsigned stat_tagged_alt;
     int unsigned stat_writes;
     int unsigned stat_restarts;
     int unsigned stat_restore_after_clear;
@@ -2407,6 +2412,9 @@ package mbp_model_pkg;
         logic       is_exit;
         logic       outcome;
         tage_pred_t p;
+        bit         recorded;
+        bit         bim_step_due;
+        bit         tag_update_due;
         i       = order[n];
         rec     = blk.rec[i];
         is_exit = blk.exit_rec == exit_rec_e'(i);
@@ -2439,28 +2447,50 @@ package mbp_model_pkg;
 
         // Direction
         if (rec.btype != BrCond) continue;
-        outcome = is_exit && blk.exit_kind == ExitTaken;
-        p       = (i < NumSlots) ? entry.tage[i] : '0;
+        outcome  = is_exit && blk.exit_kind == ExitTaken;
+        p        = (i < NumSlots) ? entry.tage[i] : '0;
+        recorded = i < NumSlots;
 
         // Train a slot that a correction made conditional with the direction the block used
         if (i < NumSlots && entry.block_sent.rec[i].btype != BrCond) begin
-          p       = '0;
-          p.taken = entry.block_sent.rec[i].pred_taken;
+          p        = '0;
+          p.taken  = entry.block_sent.rec[i].pred_taken;
+          recorded = 1'b0;
+        end
+        if (recorded && p.provider != 0 && p.alt != 0) stat_tagged_alt++;
+
+        // Leave out a bimodal step that the recorded counter or direction shows to be void
+        bim_step_due = 1'b1;
+        if (recorded && p.provider == 0) bim_step_due = p.provider_ctr != (outcome ? 3'd3 : 3'd0);
+        else if (recorded && p.alt == 0) bim_step_due = p.alt_taken != outcome;
+
+        // Step the bimodal counter
+        if (bim_step_due) begin
+          if (bim_op == null) begin
+            bim_op = new_op(OpBim, RamBim, (int'(bank) << 8) | model_bim_row(region), entry.ptr);
+            add_op(bim_op);
+          end
+          bim_op.offsets.push_back(rec.offset);
+          bim_op.takens.push_back(outcome);
+          if (p.provider != 0) stat_bim_under_tagged++;
+        end else begin
+          stat_bim_filtered++;
+          if (filtered_bim_live(region, rec.offset, outcome)) stat_bim_filtered_live++;
         end
 
-        // Step the bimodal counter whatever the provider
-        if (bim_op == null) begin
-          bim_op = new_op(OpBim, RamBim, (int'(bank) << 8) | model_bim_row(region), entry.ptr);
-          add_op(bim_op);
+        // Leave out a tagged update that is saturated, agreed and right
+        tag_update_due = !(recorded && p.provider_ctr == (outcome ? 3'd7 : 3'd0) &&
+                           p.provider_taken == p.alt_taken && p.taken == outcome);
+        if (p.provider != 0 && !tag_update_due) begin
+          stat_tag_filtered++;
+          if (filtered_tag_live(region, entry.hist, rec.offset, p.provider - 1, outcome))
+            stat_tag_filtered_live++;
         end
-        bim_op.offsets.push_back(rec.offset);
-        bim_op.takens.push_back(outcome);
 
         // Step the tagged provider
-        if (p.provider != 0) begin
+        if (p.provider != 0 && tag_update_due) begin
           train_op op;
           int unsigned t;
-          stat_bim_under_tagged++;
           t        = p.provider - 1;
           op       = new_op(OpTagCtr, RamTag + t, tag_key(region, entry.hist, t), entry.ptr);
           op.tag   = model_tage_tag(region, entry.hist, rec.offset, t);
@@ -2486,6 +2516,31 @@ package mbp_model_pkg;
       end
       vpc_train(entry);
       handing = null;
+    endfunction
+
+    // A filtered step that the row, as training will read it, would still have changed
+    function bit filtered_bim_live(region_t region, offset_t o, logic outcome);
+      int unsigned key;
+      row_bits_t   value;
+      bim_row_t    row;
+      key   = (int'(model_bank(region, 1'b0)) << 8) | model_bim_row(region);
+      value = projected(RamBim, key);
+      row   = value[$bits(bim_row_t)-1:0];
+      return row[o] != (outcome ? 2'd3 : 2'd0);
+    endfunction
+
+    function bit filtered_tag_live(region_t region, hist_ckpt_t h, offset_t o, int unsigned t,
+                                   logic outcome);
+      row_bits_t                       value;
+      tage_row_t                       row;
+      logic      [TageTagMaxWidth-1:0] want;
+      value = projected(RamTag + t, tag_key(region, h, t));
+      row   = value[$bits(tage_row_t)-1:0];
+      want  = model_tage_tag(region, h, o, t);
+      for (int w = 0; w < TageWays; w++) begin
+        if (row[w].tag == want) return row[w].ctr != (outcome ? 3'd7 : 3'd0);
+      end
+      return 1'b0;
     endfunction
 
     function int unsigned tag_key(region_t region, hist_ckpt_t h, int unsigned t);
@@ -3323,6 +3378,10 @@ package mbp_model_pkg;
         foreach (pending[id]) open_ops += pending[id].ops.size();
         $display("model: %0d training operations still pending", open_ops);
         $display("model: %0d tagged-table allocations into a way that held the tag", stat_tag_held);
+        $display(
+            "model: %0d bimodal steps and %0d tagged updates left out by their metadata, of which %0d and %0d would have changed the row as read, %0d records with a tagged provider and a tagged alternate",
+            stat_bim_filtered, stat_tag_filtered, stat_bim_filtered_live, stat_tag_filtered_live,
+            stat_tagged_alt);
         $display(
             "model: %0d micro-BTB writes requested (%0d for the walk bit alone), %0d discarded by a context flush, %0d lookups of the start PC in the cycle after the request (%0d of a block that loops to itself) and %0d two cycles after it",
             stat_ubtb_requests, stat_ubtb_walk_only, stat_ubtb_discarded,
