@@ -3177,6 +3177,21 @@ package mbp_model_pkg;
                    ));
             continue;
           end
+
+          // Check that no allocation is refused alone, because it waits for empty queues
+          begin
+            bit counter_found;
+            counter_found = 1'b0;
+            foreach (refused[i]) if (refused[i].kind != OpTagAlloc) counter_found = 1'b1;
+            if (!counter_found)
+              report(ChkDrop, $sformatf(
+                     "%s queue refuses block %0d, whose only operation there is an allocation",
+                     queue_name(
+                         q
+                     ),
+                     blk.ptr
+                     ));
+          end
           foreach (refused[i]) begin
             train_op op;
             op = refused[i];
