@@ -61,6 +61,7 @@ module mbp_tb_monitor
   int            watch_trained = 0;
   int            watch_written = -1;
   int            watch_writes = 0;
+  int            watch_skipped = 0;
 
   function automatic void reset_state();
     lookups.delete();
@@ -205,7 +206,15 @@ module mbp_tb_monitor
       if (b.rec[r].valid && watch_pc != '1 &&
           block_start[idx] - (block_start[idx] & 31) + 2 * addr_t'(b.rec[r].offset) == watch_pc) begin
         watch_trained++;
-        if (b.exit_kind == ExitTaken && r == int'(b.exit_rec)) begin
+
+        // Skip a step whose recorded bimodal counter is already saturated toward the outcome.
+        // This assumes that the watched branch was conditional when its slot was predicted,
+        // because zero metadata looks like a bimodal counter at 0.
+        if (r < NumSlots && c.meta.tage[r].provider == 0 &&
+            c.meta.tage[r].provider_ctr == ((b.exit_kind == ExitTaken && r == int'(b.exit_rec)) ?
+                                                3'd3 : 3'd0))
+          watch_skipped++;
+        else if (b.exit_kind == ExitTaken && r == int'(b.exit_rec)) begin
           if (watch_model < 3) watch_model++;
         end else if (watch_model > 0) watch_model--;
       end

@@ -1397,9 +1397,10 @@ module tb_top;
     apb_write(RegCtrl, ctrl_with_pf(32'h0000_001d));
     run_until(15000, 200000);
     drain();
-    $display("dr08: branch trained %0d times, counter model %0d, last write %0d (%0d writes)",
-             u_monitor.watch_trained, u_monitor.watch_model, u_monitor.watch_written,
-             u_monitor.watch_writes);
+    $display(
+        "dr08: branch trained %0d times (%0d steps left out by their metadata), counter model %0d, last write %0d (%0d writes)",
+        u_monitor.watch_trained, u_monitor.watch_skipped, u_monitor.watch_model,
+        u_monitor.watch_written, u_monitor.watch_writes);
     if (u_monitor.watch_trained < 100) tb_error("dr08: too few trainings of the branch");
     if (u_monitor.watch_written != u_monitor.watch_model)
       tb_error($sformatf(
