@@ -281,6 +281,71 @@ package mbp_tb_prog_pkg;
     program_walk(ProgramBase, count);
   endfunction
 
+  // The ring of build_cond_ring with a filled fall-through, where branch k is not taken once, on
+  // visit 4 + k % 16. Branches that skip in one pass lie 16 regions apart, so the skip and the
+  // visit after it mispredict from the history that the ring keeps afterwards. Each misprediction
+  // allocates above the entry that provided, which leaves most branches with a tagged provider
+  // and a tagged alternate.
+  function automatic void build_cond_ring_skip(input int regions, input int count);
+    program_begin(ProgramBase, 64 * 1024);
+    for (int k = 0; k < regions; k++) begin
+      string prefix;
+      cursor = region(k);
+      fill_addi_to(region(k) + 22, 15);
+      prefix = "";
+      repeat (4 + k % 16) prefix = {prefix, "T"};
+      cond_prefix[cursor]  = {prefix, "N"};
+      cond_pattern[cursor] = "T";
+      put32(enc_branch(0, 15, 0, cursor, region((k + 1) % regions)));
+      fill_addi_to(region(k + 1), 15);
+    end
+    cursor = region(regions);
+    put32(enc_jal(0, cursor, ProgramBase));
+    program_walk(ProgramBase, count);
+  endfunction
+
+  // Footprint of a taken exit as the global history appends it, with the path history bit
+  function automatic logic [2:0] exit_footprint(input addr_t branch, input addr_t target);
+    pc_t b;
+    pc_t t;
+    b = pc_of(branch);
+    t = pc_of(target);
+    return {b[1], b[1:0] ^ b[3:2] ^ b[5:4] ^ t[2:1] ^ t[4:3]};
+  endfunction
+
+  // A loop of one region: a held conditional at halfword 0 that is never taken, and the loop
+  // branch at halfword 2, taken in taken_percent of its visits. The not-taken path jumps back
+  // from the next region at a halfword whose footprint and path bit equal the loop branch's, so
+  // the history is the same on both paths and every instance of the loop branch reads the same
+  // tagged entries.
+  function automatic void build_saturating_loop(input int taken_percent, input int count);
+    addr_t jump;
+    program_begin(ProgramBase, 64 * 1024);
+    cond_taken_percent = taken_percent;
+    cursor = region(0);
+    label["hold"] = cursor;
+    cond_pattern[cursor] = "N";
+    put32(enc_branch(0, 17, 0, cursor, region(0) + 12));
+    label["loop"] = cursor;
+    put32(enc_branch(1, 17, 0, cursor, region(0)));
+
+    // Find the halfword of the jump back
+    jump = '1;
+    for (int h = 14; h >= 0; h--) begin
+      if (exit_footprint(
+              region(1) + addr_t'(2 * h), region(0)
+          ) == exit_footprint(
+              label["loop"], region(0)
+          ))
+        jump = region(1) + addr_t'(2 * h);
+    end
+    if (jump == '1) $fatal(1, "saturating loop: no halfword of region 1 matches the footprint");
+
+    fill_addi_to(jump, 17);
+    put32(enc_jal(0, cursor, region(0)));
+    program_walk(ProgramBase, count);
+  endfunction
+
   // Regions with three known not-taken conditionals at halfwords 2, 5 and 8, closed by a jump
   function automatic void build_not_taken_three(input int regions, input int count);
     addr_t branch;

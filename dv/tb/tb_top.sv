@@ -1208,11 +1208,14 @@ module tb_top;
     real committed_rate;
     real fetched_rate;
     real drop;
+    longint tagged_alt;
+    real tagged_alt_share;
     if (!$value$plusargs("program=%s", load_program)) load_program = "cond_ring";
     if (!$value$plusargs("cycles=%d", cycles) || cycles < 3000) cycles = 3000;
     fast_models();
     u_backend.right_resolve_percent = 30;
     if (load_program == "not_taken_three") build_not_taken_three(24, 120000);
+    else if (load_program == "cond_ring_skip") build_cond_ring_skip(48, 120000);
     else build_cond_ring(40, 120000);
     start_program(1'b0);
     $display("full_load: %s, warming up", load_program);
@@ -1223,6 +1226,7 @@ module tb_top;
     committed = u_monitor.committed_blocks;
     trained = u_monitor.trained_records;
     events = u_monitor.events_of("train_drop");
+    tagged_alt = dut.u_model_check.model.stat_tagged_alt;
     refused = 0;
     repeat (cycles) begin
       @(posedge clk_i);
@@ -1232,6 +1236,8 @@ module tb_top;
     committed = u_monitor.committed_blocks - committed;
     trained = u_monitor.trained_records - trained;
     events = u_monitor.events_of("train_drop") - events;
+    tagged_alt = dut.u_model_check.model.stat_tagged_alt - tagged_alt;
+    tagged_alt_share = (trained == 0) ? 0.0 : 100.0 * real'(tagged_alt) / real'(trained);
     committed_rate = real'(committed) / real'(cycles);
     fetched_rate = real'(blocks) / real'(cycles);
     drop = (trained == 0) ? 100.0 : 100.0 * real'(refused) / real'(trained);
@@ -1243,6 +1249,15 @@ module tb_top;
         refused, trained, drop, events);
     $display("full_load: %0d rightly predicted branches retired without a resolve",
              u_backend.right_unresolved);
+    $display("full_load: %0d trained records (%.1f%%) had a tagged provider and a tagged alternate",
+             tagged_alt, tagged_alt_share);
+
+    // Require the pattern to reach the case that it was built for
+    if (load_program == "cond_ring_skip" && tagged_alt_share < 50.0)
+      tb_error($sformatf(
+               "only %.1f%% of the trained records had a tagged alternate, at least 50%% needed",
+               tagged_alt_share
+               ));
     if (committed_rate < 0.99 || fetched_rate < 0.99)
       tb_error($sformatf(
                "load below one block per cycle: %.3f fetched, %.3f committed",
@@ -1253,6 +1268,45 @@ module tb_top;
     if (drop >= 1.0)
       tb_error($sformatf("%.3f%% of training updates dropped, target below 1%%", drop));
     drain();
+  endtask
+
+  // A loop branch that is taken at random from one history, so that its provider entry sits at
+  // a saturated counter while an older instance that mispredicted still waits to train. The
+  // held branch at the head of each block keeps the block from committing for 24 cycles, and the
+  // younger instances predicted in that time read the counter from before the older one trained.
+  // A second phase clears CTRL.TAGE_EN to reach the same case on the bimodal counter.
+  task automatic test_filter_in_flight();
+    int records;
+    int unsigned tag_live;
+    int unsigned bim_live;
+    if (!$value$plusargs("records=%d", records)) records = 12000;
+    fast_models();
+    build_saturating_loop(90, 2 * records + 4000);
+    u_backend.resolve_latency_at[label["hold"]] = 24;
+    start_program(1'b0);
+
+    // Run with every table
+    $display("filter_in_flight: %0d instructions with the tagged tables", records);
+    run_until(records, 400000);
+    tag_live = dut.u_model_check.model.stat_tag_filtered_live;
+    bim_live = dut.u_model_check.model.stat_bim_filtered_live;
+    $display(
+        "filter_in_flight: %0d tagged updates and %0d bimodal steps left out that the row as read would still change, %0d mispredicts",
+        tag_live, bim_live, u_backend.path_mispredicts);
+    if (tag_live == 0)
+      tb_error("filter_in_flight: no left-out tagged update met a counter that had moved");
+
+    // Run on the bimodal table alone
+    $display("filter_in_flight: %0d more instructions with CTRL.TAGE_EN clear", records);
+    apb_write(RegCtrl, ctrl_with_pf(32'h0000_001d));
+    run_until(2 * records, 400000);
+    drain();
+    bim_live = dut.u_model_check.model.stat_bim_filtered_live - bim_live;
+    $display(
+        "filter_in_flight: %0d bimodal steps left out that the row as read would still change, %0d mispredicts in all",
+        bim_live, u_backend.path_mispredicts);
+    if (bim_live == 0)
+      tb_error("filter_in_flight: no left-out bimodal step met a counter that had moved");
   endtask
 
   // Walked indirect exits: eight handlers behind one dispatch branch, each twice in a row, so
@@ -2584,6 +2638,7 @@ module tb_top;
       "bubbles": test_bubbles();
       "bubbles_cond": test_bubbles_cond();
       "full_load": test_full_load();
+      "filter_in_flight": test_filter_in_flight();
       "dr01_mid_redirect": test_dr01();
       "dr02_same_cycle": test_dr02();
       "dr03_reset": test_dr03();

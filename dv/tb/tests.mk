@@ -98,6 +98,19 @@ top_full_load_not_taken_FILES := dv/tb/tb.f
 top_full_load_not_taken_SEED := 1
 top_full_load_not_taken_ARGS := +test=full_load +program=not_taken_three
 
+TESTS += top_full_load_tagged_alt
+top_full_load_tagged_alt_TOP := tb_top
+top_full_load_tagged_alt_FILES := dv/tb/tb.f
+top_full_load_tagged_alt_SEED := 1
+top_full_load_tagged_alt_ARGS := +test=full_load +program=cond_ring_skip
+
+# Training operations that the recorded metadata leaves out while an older instance trains
+TESTS += top_filter_in_flight
+top_filter_in_flight_TOP := tb_top
+top_filter_in_flight_FILES := dv/tb/tb.f
+top_filter_in_flight_SEED := 1
+top_filter_in_flight_ARGS := +test=filter_in_flight
+
 TESTS += top_dr01_mid_redirect
 top_dr01_mid_redirect_TOP := tb_top
 top_dr01_mid_redirect_FILES := dv/tb/tb.f
