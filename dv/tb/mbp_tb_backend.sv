@@ -135,6 +135,7 @@ module mbp_tb_backend
   longint                          retired_total = 0;
   longint                          path_mispredicts = 0;
   longint                          path_indirect_mispredicts = 0;
+  longint                          path_cond_mispredicts = 0;
   longint                          wrong_mispredicts = 0;
   longint                          redirects = 0;
   longint                          same_cycle_pairs = 0;
@@ -510,6 +511,7 @@ module mbp_tb_backend
       else path_repairs_at[x.pc] = 1;
       path_repair_records[x.pc].push_back(x.tidx);
       if (x.dec.btype inside {BrInd, BrICall}) path_indirect_mispredicts++;
+      if (x.dec.btype == BrCond) path_cond_mispredicts++;
     end else begin
       wrong_mispredicts++;
     end

@@ -1660,6 +1660,10 @@ module tb_top;
         100.0 * real'(u_monitor.events_of("train_drop")) / real'(u_monitor.trained_records);
     $display("trace: %s: %0d instructions in %0d cycles, %0d mispredicts on the true path",
              program_name, u_backend.retired_total, cycle, u_backend.path_mispredicts);
+    $display(
+        "trace: %s: %0d conditional mispredicts on the true path, %.3f per thousand instructions",
+        program_name, u_backend.path_cond_mispredicts,
+        1000.0 * real'(u_backend.path_cond_mispredicts) / real'(u_backend.retired_total));
     $display("trace: %s: %0d training drops for %0d trained records (%.3f%%, target below 1%%)",
              program_name, u_monitor.events_of("train_drop"), u_monitor.trained_records, drop);
     if ($test$plusargs("drop_target") && drop >= 1.0)
