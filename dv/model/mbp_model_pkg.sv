@@ -647,6 +647,8 @@ package mbp_model_pkg;
     int unsigned stat_tag_filtered;
     int unsigned stat_bim_filtered_live;
     int unsigned stat_tag_filtered_live;
+    int unsigned stat_tag_filtered_table[NumTagged];
+    int unsigned stat_tag_filtered_live_table[NumTagged];
     int unsigned stat_tagged_alt;
     int unsigned stat_writes;
     int unsigned stat_restarts;
@@ -2483,8 +2485,11 @@ package mbp_model_pkg;
                            p.provider_taken == p.alt_taken && p.taken == outcome);
         if (p.provider != 0 && !tag_update_due) begin
           stat_tag_filtered++;
-          if (filtered_tag_live(region, entry.hist, rec.offset, p.provider - 1, outcome))
+          stat_tag_filtered_table[p.provider-1]++;
+          if (filtered_tag_live(region, entry.hist, rec.offset, p.provider - 1, outcome)) begin
             stat_tag_filtered_live++;
+            stat_tag_filtered_live_table[p.provider-1]++;
+          end
         end
 
         // Step the tagged provider
@@ -3397,6 +3402,23 @@ package mbp_model_pkg;
             "model: %0d bimodal steps and %0d tagged updates left out by their metadata, of which %0d and %0d would have changed the row as read, %0d records with a tagged provider and a tagged alternate",
             stat_bim_filtered, stat_tag_filtered, stat_bim_filtered_live, stat_tag_filtered_live,
             stat_tagged_alt);
+        begin
+          string tables;
+          tables = "";
+          for (int t = 0; t < NumTagged; t++) begin
+            tables = {
+              tables,
+              $sformatf(
+                  " T%0d %0d of %0d",
+                  t + 1,
+                  stat_tag_filtered_live_table[t],
+                  stat_tag_filtered_table[t]
+              )
+            };
+          end
+          $display("model: tagged updates left out that would have changed the row, per table:%s",
+                   tables);
+        end
         $display(
             "model: %0d micro-BTB writes requested (%0d for the walk bit alone), %0d discarded by a context flush, %0d lookups of the start PC in the cycle after the request (%0d of a block that loops to itself) and %0d two cycles after it",
             stat_ubtb_requests, stat_ubtb_walk_only, stat_ubtb_discarded,
