@@ -647,6 +647,8 @@ package mbp_model_pkg;
     int unsigned stat_tag_filtered;
     int unsigned stat_bim_filtered_live;
     int unsigned stat_tag_filtered_live;
+    int unsigned stat_bim_filtered_tagged;
+    int unsigned stat_bim_filtered_tagged_live;
     int unsigned stat_tag_filtered_table[NumTagged];
     int unsigned stat_tag_filtered_live_table[NumTagged];
     int unsigned stat_tagged_alt;
@@ -2477,7 +2479,11 @@ package mbp_model_pkg;
           if (p.provider != 0) stat_bim_under_tagged++;
         end else begin
           stat_bim_filtered++;
-          if (filtered_bim_live(region, rec.offset, outcome)) stat_bim_filtered_live++;
+          if (p.provider != 0) stat_bim_filtered_tagged++;
+          if (filtered_bim_live(region, rec.offset, outcome)) begin
+            stat_bim_filtered_live++;
+            if (p.provider != 0) stat_bim_filtered_tagged_live++;
+          end
         end
 
         // Leave out a tagged update that is saturated, agreed and right
@@ -3416,6 +3422,11 @@ package mbp_model_pkg;
               )
             };
           end
+          $display(
+              "model: bimodal steps left out that would have changed the row, %0d of %0d under a bimodal provider and %0d of %0d under a tagged provider",
+              stat_bim_filtered_live - stat_bim_filtered_tagged_live,
+              stat_bim_filtered - stat_bim_filtered_tagged, stat_bim_filtered_tagged_live,
+              stat_bim_filtered_tagged);
           $display("model: tagged updates left out that would have changed the row, per table:%s",
                    tables);
         end
