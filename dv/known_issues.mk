@@ -27,11 +27,10 @@ KNOWN_FAIL += train_unit_loops
 
 # Training refusals under full load on a ring of 48 regions whose conditionals
 # are predicted by a tagged provider with a tagged alternate (every trained
-# record of the window), target below 1%: 34.367% under the simulator, on a
-# training unit that still queues every update whatever the prediction-time
-# metadata shows. Such a record keeps its bimodal step under the metadata rule,
-# because its bimodal direction is not recorded, so the bimodal queue still gets
-# an operation per block. The requirement is missed.
+# record of the window), target below 1%: 34.367% under the simulator, with and
+# without the metadata rule in the training unit. Such a record keeps its
+# bimodal step under the rule, because its bimodal direction is not recorded, so
+# the bimodal queue still gets an operation per block. The requirement is missed.
 KNOWN_FAIL += top_full_load_tagged_alt
 
 # Tests that pass under the simulator but fail in the Verilator coverage build,
