@@ -15,7 +15,10 @@ changes made after the plan and added eleven cases (R5), listed after those
 changes below. A seventh review read the prefetch plan and its
 specification and added ten cases (R7). An eighth review read the rule that
 steps the bimodal counter of every conditional branch and the eight-entry
-training queues, and added four cases (R8), listed at the end. Each row gives
+training queues, and added four cases (R8). A ninth review read three rules
+of this release: the wrong-path buffer's start after its branch retired, the
+return stack's held entry writes, and the training steps left out by
+prediction-time metadata. It added ten cases (R9), listed at the end. Each row gives
 the failing case, its severity, the fix, and the test or run that covers it.
 Tests are run by ``make test`` unless the row says otherwise. Every test
 named in the last column passed in the last full run, except those that
@@ -1029,3 +1032,94 @@ first. Every test named in the last column passed on the RTL of this change.
      - low
      - The row speaks of a record that trains as a conditional branch.
      - No directed test of a false hit with the bimodal queue full.
+   * - R9-1
+     - The last-retirement record of the wrong-path buffer can name an older
+       use of the same FTQ entry after a single reuse. The entry commits with
+       the branch as its last instruction, nothing retires for a long time,
+       the FTQ puts a new block with the same PCs into the entry, and that
+       block's branch mispredicts. Its start beat matches the record, so the
+       buffer probes retirements that are older than the branch.
+     - high
+     - The record has a valid bit, which the FTQ's registered enqueue report
+       clears when it names the record's entry. A start beat more than 127
+       allocations late falls to the waiting case, as the guide states.
+     - ``wpb_unit`` (enqueue report drops the last retirement)
+   * - R9-2
+     - Read literally, the waiting rule abandons an episode at its own branch
+       lane when that lane carries ``last``, which is the common case of a
+       taken branch.
+     - medium
+     - A lane that carries the branch is the branch lane. Only a ``last`` lane
+       with no branch lane at or before it ends a waiting episode.
+     - ``wpb_unit``, ``top_mp_late_exit``
+   * - R9-3
+     - The rule did not say whether the waiting rule covers the lanes of the
+       start beat's own cycle, so a block that commits in that cycle left the
+       episode waiting for a later instance of the branch.
+     - low
+     - The waiting rule applies to the start beat's lanes too.
+     - ``wpb_unit`` (start in the cycle the block commits)
+   * - R9-4
+     - A set and a clear of one commit bit in one cycle, and the reset values
+       of the records, were not defined.
+     - low
+     - They cannot meet, because an entry is reused only after its old block
+       commits and a new block cannot retire in the cycle after its FTQ
+       write. The retirement wins if they did, and the assertions
+       ``CommitMeetsEnqueue`` and ``RetireMeetsEnqueue`` check that they never
+       meet. Reset clears both records.
+     - Every test that runs ``mbp_wpb`` (``wpb_unit``, ``top_mp_*``)
+   * - R9-5
+     - A restore's own top write that goes straight into the stack loses to an
+       older wrong-path write of the same entry that is still held, so an FTQ
+       restart would restore less than before.
+     - high
+     - The restart's top write cancels every older held write of its entry.
+     - ``ras_unit`` (random restarts against the unit test's own stack model),
+       ``top_dr07_ras_limit``, ``top_redirect_first``
+   * - R9-6
+     - Held writes age by the clock, so a restore that reaches further back
+       than the hold (a stalled s3, a late walk) would find its block's
+       writes already in the stack.
+     - medium
+     - s2 and s3 never stall. A refused FTQ write replays from the block's own
+       checkpoint, so s2 and s3 restores reach back one and two cycles. A walk
+       decides at most five cycles after its block's s1 cycle unless training
+       takes its banks, which it never does during an announced walk. Such a
+       late walk restores with the FTQ restart's rule. The assertions
+       ``RasAgeWithinHold`` and ``WalkLateOnlyStolen`` check the bound.
+     - ``fetch_gen_unit_random`` (steals a walk's banks), ``top_vpc_latency``,
+       ``top_vpc_queue``
+   * - R9-7
+     - The rule did not state its cost in flops and in the pop's read path.
+     - low
+     - A pop takes its new top from five registers that track the entry below
+       the pointer, so the restore path picks one of five registers and reads
+       no entry. ``make synth-mbp_ras`` gives the cost.
+     - ``make synth-mbp_ras``, ``make pnr-mbp_ras``
+   * - R9-8
+     - Every instance in flight records the same saturated counter, so its
+       strengthening steps are left out while weakening steps apply, and the
+       counter drifts. A loop branch with outcomes T, T, T, N and 40 instances
+       in flight walks a bimodal counter from 3 to 0.
+     - high
+     - None. The rule stays, because it is what brings the refusals under
+       full load below the target. The guide states the drift, and the trace
+       tests print the true-path conditional mispredicts so that its cost is
+       measured.
+     - ``top_trace_*`` (figures in the README)
+   * - R9-9
+     - Under a tagged provider the bimodal step is left out when the recorded
+       bimodal direction agrees, so a weak bimodal counter that points the
+       right way is never strengthened.
+     - medium
+     - None. The guide states it as a cost.
+     - ``top_filter_in_flight`` (the reference model follows the rule)
+   * - R9-10
+     - The rule did not say how a record whose operations are all left out
+       counts for the aging counter and for the drop figure.
+     - low
+     - It is still a trained conditional branch. A step left out is not a
+       training update that can be dropped, and the drop figures keep the
+       trained records as their base.
+     - ``train_unit``, ``top_full_load``
