@@ -649,12 +649,22 @@ module mbp_train
     if (!enable || vpc_active_i) steal_d.valid = 1'b0;
   end
 
+  // Drive the port from a copy of the steal register that nothing else reads. steal_q reaches
+  // every queue entry, and its buffer tree made the port miss its budget, so the copy is marked
+  // to keep synthesis from joining the two.
+  (* keep *) bank_steal_t steal_out_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) steal_q <= '0;
-    else steal_q <= steal_d;
+    if (!rst_ni) begin
+      steal_q     <= '0;
+      steal_out_q <= '0;
+    end else begin
+      steal_q     <= steal_d;
+      steal_out_q <= steal_d;
+    end
   end
 
-  assign steal_o = steal_q;
+  assign steal_o = steal_out_q;
 
   // -------------------------------------------------------------------------
   // Drop accounting
