@@ -277,6 +277,9 @@ module mbp_train
       .ins_bank_i     (btb_queue_ins_bank),
       .ins_row_i      (btb_queue_ins_row),
       .ins_op_i       (btb_queue_ins_op),
+      .ins_pair_i     (1'b0),
+      .ins_pair_bank_i('0),
+      .ins_pair_row_i ('0),
       .ins_drop_o     (queue_drop[0]),
       .full_o         (unused_btb_full),
       .room_o         (queue_room[0]),
@@ -386,14 +389,10 @@ module mbp_train
   end
 
   // Bimodal table, with the row and operation of the second slot of a VPC pair, which the
-  // generator inserts
-  bank_t                     bim_queue_ins_bank;
-  logic    [BimRowWidth-1:0] bim_queue_ins_row;
-  bim_op_t                   bim_queue_ins_op;
+  // generator inserts. The queue chooses the row after its entry compares.
+  bim_op_t bim_queue_ins_op;
 
-  assign bim_queue_ins_bank = pair_bim.valid ? pair_bim.bank : ins_bank;
-  assign bim_queue_ins_row  = pair_bim.valid ? pair_bim.row : bim_ins_row;
-  assign bim_queue_ins_op   = pair_bim.valid ? pair_bim_op : bim_ins_op;
+  assign bim_queue_ins_op = pair_bim.valid ? pair_bim_op : bim_ins_op;
 
   logic                    bim_wr_valid;
   logic                    unused_bim_apply;
@@ -416,9 +415,12 @@ module mbp_train
       .rst_ni         (rst_ni),
       .enable_i       (enable),
       .ins_valid_i    (bim_ins_valid),
-      .ins_bank_i     (bim_queue_ins_bank),
-      .ins_row_i      (bim_queue_ins_row),
+      .ins_bank_i     (ins_bank),
+      .ins_row_i      (bim_ins_row),
       .ins_op_i       (bim_queue_ins_op),
+      .ins_pair_i     (pair_bim.valid),
+      .ins_pair_bank_i(pair_bim.bank),
+      .ins_pair_row_i (pair_bim.row),
       .ins_drop_o     (queue_drop[1]),
       .full_o         (unused_bim_full),
       .room_o         (queue_room[1]),
@@ -483,13 +485,10 @@ module mbp_train
     logic                        wr_granted;
     logic                        rd_try;
     logic                        useful_gen_q;
-    bank_t                       queue_bank;
-    logic     [TageSetWidth-1:0] ins_row;
     tag_op_t                     ins_op;
 
-    // Take the row and operation of the second slot of a VPC pair, which the generator inserts
-    assign queue_bank     = pair_tables[t] ? pair_tag.bank : ins_bank;
-    assign ins_row        = pair_tables[t] ? pair_tag.set : tag_ins_row[t];
+    // Take the operation of the second slot of a VPC pair, which the generator inserts. The
+    // queue chooses between the two rows itself, after its entry compares.
     assign ins_op         = pair_tables[t] ? pair_tag_op : tag_ins_op[t];
 
     // Usefulness arrives with the row, both a cycle after the read
@@ -506,9 +505,12 @@ module mbp_train
         .rst_ni         (rst_ni),
         .enable_i       (enable),
         .ins_valid_i    (tag_ins_valid[t]),
-        .ins_bank_i     (queue_bank),
-        .ins_row_i      (ins_row),
+        .ins_bank_i     (ins_bank),
+        .ins_row_i      (tag_ins_row[t]),
         .ins_op_i       (ins_op),
+        .ins_pair_i     (pair_tables[t]),
+        .ins_pair_bank_i(pair_tag.bank),
+        .ins_pair_row_i (pair_tag.set),
         .ins_drop_o     (queue_drop[t+2]),
         .full_o         (unused_full),
         .room_o         (queue_room[t+2]),

@@ -22,9 +22,12 @@ module mbp_train_queue
     input  bank_t                    ins_bank_i,
     input  logic  [RowAddrWidth-1:0] ins_row_i,
     input  op_t                      ins_op_i,
+    input  logic                     ins_pair_i = 1'b0,     // take the pair's bank and row instead
+    input  bank_t                    ins_pair_bank_i = '0,
+    input  logic  [RowAddrWidth-1:0] ins_pair_row_i = '0,
     output logic                     ins_drop_o,
     output logic                     full_o,
-    output logic                     room_o,       // two or more entries free
+    output logic                     room_o,                // two or more entries free
     output logic                     empty_o,
 
     // Whether any operation holds a row
@@ -136,13 +139,35 @@ module mbp_train_queue
   assign apply_row_o = ain_ram_q ? rd_data_i : ain_data_q;
   assign result_dirty = ain_dirty_q | apply_changed_i;
 
+  // Compare every entry with both bank and row sources and choose the result after the
+  // compare. The pair select reaches every entry, so choosing the address first put its fan-out
+  // ahead of the compares.
+  bank_t                    ins_bank;
+  logic  [RowAddrWidth-1:0] ins_row;
+  logic  [       Depth-1:0] ins_same_bank;
+  logic  [       Depth-1:0] ins_same_row;
+
+  assign ins_bank = ins_pair_i ? ins_pair_bank_i : ins_bank_i;
+  assign ins_row  = ins_pair_i ? ins_pair_row_i : ins_row_i;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      logic main_bank;
+      logic pair_bank;
+      main_bank = bank_q[i] == ins_bank_i;
+      pair_bank = bank_q[i] == ins_pair_bank_i;
+      ins_same_bank[i] = ins_pair_i ? pair_bank : main_bank;
+      ins_same_row[i] = ins_pair_i ? pair_bank && addr_q[i] == ins_pair_row_i :
+          main_bank && addr_q[i] == ins_row_i;
+    end
+  end
+
   // The new operation links behind the tail of its row, which then skips its write
   logic [Depth-1:0] ins_link;
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
-      ins_link[i] = ins_valid_i && !(&valid_q) && valid_q[i] && !succ_q[i] &&
-          bank_q[i] == ins_bank_i && addr_q[i] == ins_row_i;
+      ins_link[i] = ins_valid_i && !(&valid_q) && valid_q[i] && !succ_q[i] && ins_same_row[i];
     end
   end
 
@@ -229,7 +254,7 @@ module mbp_train_queue
       for (int unsigned j = 0; j < Depth; j++) begin
         if (hurry_write[j] && bank_q[j] == bank_q[i]) hurry_write_near[i] = 1'b1;
       end
-      if (hurry_write[i] && bank_q[i] == ins_bank_i) hurry_write_new = 1'b1;
+      if (hurry_write[i] && ins_same_bank[i]) hurry_write_new = 1'b1;
     end
   end
 
@@ -274,13 +299,25 @@ module mbp_train_queue
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
-      ins_tail[i] = valid_q[i] && !succ_q[i] && bank_q[i] == ins_bank_i && addr_q[i] == ins_row_i;
+      ins_tail[i] = valid_q[i] && !succ_q[i] && ins_same_row[i];
+    end
+  end
+
+  // Read the tail's state through the one-hot tail vector, to keep an encoder and a multiplexer
+  // behind the row compare. A row has at most one tail.
+  logic [Depth-1:0] ain_at;
+  logic [Depth-1:0] pred_held;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      ain_at[i]    = ain_idx_q == IdxWidth'(i);
+      pred_held[i] = state_q[i] == EntryHeld || (ain_valid_q && ain_at[i]);
     end
   end
 
   assign ins_chained = |ins_tail;
   assign ins_pred = encode(ins_tail);
-  assign ins_pred_ready = state_q[ins_pred] == EntryHeld || (ain_valid_q && ain_idx_q == ins_pred);
+  assign ins_pred_ready = |(ins_tail & pred_held);
 
   // Send the read chosen in the cycle before. It is cancelled when the lookup reads another row
   // of its bank or a walk reads the bank, and the operation waits to be chosen again. The lookup
@@ -303,11 +340,13 @@ module mbp_train_queue
   logic                 sel_new;
   logic [ IdxWidth-1:0] sel_idx;
   logic                 sel_fw;
+  logic [ IdxWidth-1:0] entry_pred;
   logic [ IdxWidth-1:0] sel_pred;
   logic                 fw_from_apply;
   row_t                 fw_data;
   logic [ NumParts-1:0] fw_dirty;
-  logic [WaitWidth-1:0] fw_wait;
+  logic [WaitWidth-1:0] entry_wait;
+  logic [WaitWidth-1:0] new_wait;
   logic [    Depth-1:0] superseded;
 
   always_comb begin
@@ -325,17 +364,22 @@ module mbp_train_queue
   assign sel_new = !plan_valid_q && !(|fw_cand) && fw_new;
   assign sel_fw = sel_entry || sel_new;
   assign sel_idx = sel_entry ? encode(fw_grant) : ins_idx;
-  assign sel_pred = sel_entry ? pred_q[encode(fw_grant)] : ins_pred;
+  assign entry_pred = pred_q[encode(fw_grant)];
+  assign sel_pred = sel_entry ? entry_pred : ins_pred;
 
   // Forward the predecessor's row, straight from the apply stage when it is applied now
   assign fw_from_apply = ain_valid_q && ain_idx_q == sel_pred;
   assign fw_data = fw_from_apply ? apply_row_i : data_q[sel_pred];
   assign fw_dirty = fw_from_apply ? result_dirty : dirty_q[sel_pred];
-  assign fw_wait = wait_q[sel_pred];
+
+  // Take the wait of a forward's predecessor, for the new operation from the one-hot tail
+  assign entry_wait = wait_q[entry_pred];
 
   always_comb begin
+    new_wait = '0;
     for (int unsigned i = 0; i < Depth; i++) begin
-      superseded[i] = sel_fw && sel_pred == IdxWidth'(i);
+      new_wait |= ins_tail[i] ? wait_q[i] : '0;
+      superseded[i] = sel_entry ? entry_pred == IdxWidth'(i) : sel_new && ins_tail[i];
     end
   end
 
@@ -343,7 +387,7 @@ module mbp_train_queue
   logic apply_free;
   logic apply_gets_succ;
 
-  assign apply_gets_succ = ins_fire && ins_chained && ins_pred == ain_idx_q;
+  assign apply_gets_succ = ins_fire && (|(ins_tail & ain_at));
   assign apply_free = ain_valid_q && result_dirty == '0 && !succ_q[ain_idx_q] && !apply_gets_succ;
 
   // Count cycles an entry loses its bank to the lookup. The waits are compared with the limit a
@@ -371,12 +415,13 @@ module mbp_train_queue
   end
 
   // Count cycles the oldest operation is passed over inside the queue: the apply stage goes to
-  // another read or a forward, or the write slot or its bank goes to another operation
+  // another read or a forward, or the write slot or its bank goes to another operation. The
+  // oldest operation holds an entry, so a forward of the new operation never goes to it.
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
       logic other_apply;
       logic other_write;
-      other_apply = ain_valid_d && ain_idx_d != IdxWidth'(i);
+      other_apply = ain_valid_d && !(sel_entry && fw_grant[i]) && !(rd_valid_o && plan_sel_q[i]);
       other_write = (wr_valid_o && wplan_idx_q != IdxWidth'(i)) ||
           (rd_valid_o && rd_bank_o == bank_q[i]);
       passed[i] = enable_i && oldest[i] && (waiting[i] ? other_apply : other_write);
@@ -471,10 +516,23 @@ module mbp_train_queue
   end
 
   assign new_cand = ins_fire && enable_i && !fw_held && !ins_chained && !hurry_write_new;
-  assign new_next_stolen = steal_next_i.valid && steal_next_i.bank == ins_bank_i &&
+
+  // Rate the bank of each row source and choose after, as for the entry compares
+  logic main_next_stolen;
+  logic main_free;
+  logic pair_next_stolen;
+  logic pair_free;
+
+  assign main_next_stolen = steal_next_i.valid && steal_next_i.bank == ins_bank_i &&
       !write_banks[ins_bank_i];
-  assign new_free = !walk_banks_i[ins_bank_i] && !write_banks[ins_bank_i] &&
+  assign main_free = !walk_banks_i[ins_bank_i] && !write_banks[ins_bank_i] &&
       !(lookup_valid_i && lookup_bank_i == ins_bank_i && lookup_row_i != ins_row_i);
+  assign pair_next_stolen = steal_next_i.valid && steal_next_i.bank == ins_pair_bank_i &&
+      !write_banks[ins_pair_bank_i];
+  assign pair_free = !walk_banks_i[ins_pair_bank_i] && !write_banks[ins_pair_bank_i] &&
+      !(lookup_valid_i && lookup_bank_i == ins_pair_bank_i && lookup_row_i != ins_pair_row_i);
+  assign new_next_stolen = ins_pair_i ? pair_next_stolen : main_next_stolen;
+  assign new_free = ins_pair_i ? pair_free : main_free;
 
   // Choose the hurried read even while a forward waits, which then goes a cycle later
   logic [Depth-1:0] hurry_grant;
@@ -519,7 +577,8 @@ module mbp_train_queue
   logic [Depth-1:0] limit_now;
   logic [Depth-1:0] limit_count;
   logic             limit_zero;
-  logic             limit_fw;
+  logic             entry_limit;
+  logic             new_limit;
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
@@ -528,8 +587,9 @@ module mbp_train_queue
     end
   end
 
-  assign limit_zero = starve_limit_i == '0;
-  assign limit_fw   = limit_now[sel_pred];
+  assign limit_zero  = starve_limit_i == '0;
+  assign entry_limit = limit_now[entry_pred];
+  assign new_limit   = |(ins_tail & limit_now);
 
   // Next state of every entry
   always_comb begin
@@ -562,11 +622,11 @@ module mbp_train_queue
       end
 
       // Start the forward, or the read chosen in the cycle before
-      if (sel_entry && sel_idx == IdxWidth'(i)) begin
+      if (sel_entry && fw_grant[i]) begin
         state_d[i]    = EntryInput;
         chained_d[i]  = 1'b0;
-        wait_d[i]     = fw_wait;
-        at_limit_d[i] = limit_fw;
+        wait_d[i]     = entry_wait;
+        at_limit_d[i] = entry_limit;
       end
       if (rd_valid_o && plan_sel_q[i]) begin
         state_d[i]    = EntryInput;
@@ -582,22 +642,22 @@ module mbp_train_queue
       end
 
       // Link the new operation behind its row's tail
-      if (ins_fire && ins_chained && ins_pred == IdxWidth'(i)) succ_d[i] = 1'b1;
+      if (ins_fire && ins_tail[i]) succ_d[i] = 1'b1;
     end
 
     // Insert the new operation
     if (ins_fire) begin
       valid_d[ins_idx]    = 1'b1;
       state_d[ins_idx]    = sel_new ? EntryInput : EntryWait;
-      bank_d[ins_idx]     = ins_bank_i;
-      addr_d[ins_idx]     = ins_row_i;
+      bank_d[ins_idx]     = ins_bank;
+      addr_d[ins_idx]     = ins_row;
       op_d[ins_idx]       = ins_op_i;
       dirty_d[ins_idx]    = '0;
       chained_d[ins_idx]  = ins_chained && !sel_new;
       pred_d[ins_idx]     = ins_pred;
       succ_d[ins_idx]     = 1'b0;
-      wait_d[ins_idx]     = sel_new ? fw_wait : '0;
-      at_limit_d[ins_idx] = sel_new ? limit_fw : limit_zero;
+      wait_d[ins_idx]     = sel_new ? new_wait : '0;
+      at_limit_d[ins_idx] = sel_new ? new_limit : limit_zero;
       for (int unsigned j = 0; j < Depth; j++) begin
         older_d[j][ins_idx] = IdxWidth'(j) != ins_idx;
         older_d[ins_idx][j] = 1'b0;
