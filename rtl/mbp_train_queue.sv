@@ -463,14 +463,17 @@ module mbp_train_queue
   assign wplan_grant_free = pick_oldest(wplan_cand & wplan_free, older_q);
   assign wplan_grant_any = pick_oldest(wplan_cand, older_q);
 
+  // Choose the preference from the candidate sets, so the oldest-first searches run beside the
+  // choice. The age order over the entries is total, so the search finds an operation in every
+  // set that holds one.
   always_comb begin
     wplan_valid_d = 1'b1;
     if (|(wplan_cand & hurry_write)) wplan_idx_d = encode(hurry_write);
-    else if (|wplan_grant_stolen) wplan_idx_d = encode(wplan_grant_stolen);
-    else if (|wplan_grant_free) wplan_idx_d = encode(wplan_grant_free);
+    else if (|(wplan_cand & wplan_next_stolen)) wplan_idx_d = encode(wplan_grant_stolen);
+    else if (|(wplan_cand & wplan_free)) wplan_idx_d = encode(wplan_grant_free);
     else begin
       wplan_idx_d   = encode(wplan_grant_any);
-      wplan_valid_d = |wplan_grant_any;
+      wplan_valid_d = |wplan_cand;
     end
   end
 
@@ -549,21 +552,22 @@ module mbp_train_queue
   assign plan_grant_free = pick_oldest(plan_cand & plan_free, older_q);
   assign plan_grant_any = pick_oldest(plan_cand, older_q);
 
+  // Choose the preference from the candidate sets, as for the write
   always_comb begin
     plan_valid_d = 1'b1;
     plan_new     = 1'b0;
     plan_sel_d   = '0;
     if (|hurry_plan) begin
       plan_sel_d = hurry_grant;
-    end else if (|plan_grant_stolen) begin
+    end else if (|(plan_cand & plan_next_stolen)) begin
       plan_sel_d = plan_grant_stolen;
     end else if (new_cand && new_next_stolen) begin
       plan_new = 1'b1;
-    end else if (|plan_grant_free) begin
+    end else if (|(plan_cand & plan_free)) begin
       plan_sel_d = plan_grant_free;
     end else if (new_cand && new_free) begin
       plan_new = 1'b1;
-    end else if (|plan_grant_any) begin
+    end else if (|plan_cand) begin
       plan_sel_d = plan_grant_any;
     end else begin
       plan_new     = new_cand;
