@@ -101,15 +101,46 @@ remainder block is always written.
 
 The return stack has one entry array and two pointers. The front pointer
 follows the first stage: every issued lookup applies the action of the
-model's own micro-BTB shape, and every ``ras_restore`` of the unit (override,
-restart) reloads the pointer and top entry it carries. Blocks that are later
-squashed in the pipeline therefore overwrite entries as they do in the unit,
-which is the checkpoint limit of the microarchitecture guide. The tail
-pointer follows the FTQ writes and the model's own repairs. The checkpoint of
-each FTQ write is the tail pointer with the top entry as the block's lookup
-saw it, and the model reports a lookup whose front pointer differs from the
-tail pointer. The restore values are taken from the unit, and they are
-checked later through the checkpoints of the blocks that follow.
+model's own micro-BTB shape. Before it does, the model keeps the whole stack
+as the lookup saw it (32 entries and the pointer) with the lookup's history
+checkpoint, for the last 32 lookups. Blocks that are later squashed in the
+pipeline write entries as they do in the unit, until a restore takes them
+back. Each ``ras_restore`` of the unit is applied by its source:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Restore
+     - Model
+   * - FTQ restart (a ``restart`` in the same cycle)
+     - Reloads the pointer and the top entry that the restore carries and
+       applies the block's action. Entries below the top stay as the
+       squashed blocks left them, which is the limit of the
+       microarchitecture guide (*Return stack*, *Repair*).
+   * - Any other restore (override, repeat, replay, walk override)
+     - Takes the newest kept lookup with the restore's history checkpoint,
+       pointer and top entry, reloads every entry and the pointer from it,
+       and applies the block's action.
+
+The history checkpoint tells apart two lookups at one pointer and top, such
+as those before and after a call to a function that returns at once. The
+replay of a block that meets the FTQ's refusal in a repair's squash cycle,
+one cycle before the restart, is a restore of the second kind. A restore of
+the second kind that matches none of the kept lookups is an ``enq``
+mismatch, and the model then applies it as a restart. The model does not
+read the restore's age field. The age is checked by the unit's assertion
+``RewindNamesCheckpoint`` and by the return-stack checker (see *Simulation
+counterparts*).
+
+The tail pointer follows the FTQ writes and the model's own repairs. The
+checkpoint of each FTQ write is the tail pointer with the top entry as the
+block's lookup saw it, and the model reports a lookup whose front pointer
+differs from the tail pointer. The restore values are taken from the unit,
+and they are checked later through the checkpoints of the blocks that
+follow. The summary line counts the restores of each kind, the restores of
+the second kind that gave back an entry other than the one at the restored
+pointer, and the most cycles between such a restore and the lookup it
+returned to.
 
 A context flush resets both pointers in its clear cycle. The model sets the
 tail pointer again from the block's checkpoint and final exit when the
@@ -178,6 +209,21 @@ a way that still holds the zero tag of the initialization walk holds tag 0.
 The same rule applies to the allocations of a VPC training walk. The summary
 line gives the number of allocations that found their tag.
 
+The model creates a block's operations by the metadata rule of the
+microarchitecture guide (*TAGE*, *Update*). For a slot that was conditional
+when it was predicted, it leaves out the bimodal step when the recorded
+bimodal provider counter is saturated toward the outcome, or when the
+provider is tagged, the alternate is the bimodal table and the recorded
+alternate direction equals the outcome. It leaves out a tagged provider's
+update when the recorded counter is saturated toward the outcome, the
+provider and alternate directions agreed and the final direction was right.
+Record 2 and a slot that a correction made conditional take every step.
+The summary lines give the bimodal steps and tagged updates left out, and
+how many of them would still have changed the row as training will read it
+(the model's row with the listed operations applied), by provider kind for
+the bimodal steps and by table for the tagged updates. They also count the
+trained records whose provider and alternate were both tagged tables.
+
 An FTQ entry is live from the cycle after its transfer up to the cycle before
 the one in which its last instruction retires, as the interface guide defines
 it. The model applies the retirements of a cycle before its requests, so a
@@ -234,6 +280,42 @@ branch. A merge found by the retire group of cycle *t* must appear on the
 ``mp_insert`` net in cycle *t* + 3, bit for bit, and no other insert may
 appear. The squash that ends an episode is the model's own repair of the
 branch's entry, taken in the cycle of the request.
+
+The model keeps the buffer's two retirement records in every cycle: the
+last retirement (PC and FTQ index of the youngest valid lane of the latest
+cycle that retired anything) and a commit bit per FTQ entry, set by a lane
+with ``last``. It takes the FTQ's enqueue report from each FTQ write it
+records and applies it in the next cycle, before that cycle's retire lanes,
+so a retirement of the same entry wins. A start beat is classified by the
+records as they stood at the start of its cycle, in the order of the
+microarchitecture guide (*Wrong-path buffer*, *Start*):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Model
+   * - The last retirement is the beat's branch PC and FTQ index
+     - Every valid lane of the cycle is a correct-path step
+   * - The commit bit of the beat's entry is set
+     - The episode is abandoned at once
+   * - A lane of the cycle carries the branch
+     - The lanes after it are correct-path steps
+   * - None of these
+     - The episode waits, and the lanes of the cycle are checked with the
+       waiting rule
+
+A waiting episode starts probing at the lane that carries its branch. A lane
+with ``last`` set that names the episode's entry before that ends the
+episode. The model counts ``episode_abandoned`` for it only when the lane's
+PC is above the branch PC. A lane below the branch PC means that a back-end
+redirect cut the block before the branch, and the episode ends without a
+count. The guide counts ``episode_abandoned`` in both cases, so a buffer
+built to the guide fails the random-program tests on pulses that the model
+does not owe, and those tests are listed as known failures of that buffer
+in ``dv/known_issues.mk``. The summary line counts the start beats of each
+case, the merges of episodes whose branch retired before or in the cycle
+of their start beat, and the waiting episodes that were abandoned or ended without a count.
 
 The update list is modelled in its four steps: candidates from the slot
 records of the retiring lanes, the check and allocation one cycle later,
@@ -335,7 +417,8 @@ its own count of the entries.
 
 The invariant that merge-point state is tagged by one live misprediction is
 checked twice. The model reports a start beat that names an FTQ entry that is
-not live or holds no mispredicted branch at the beat's offset. The bound
+neither live nor the newest block of its index to commit, or that holds no
+mispredicted branch at the beat's offset. The bound
 checker holds the assertion ``a_insert_one_episode``: every insert names the
 branch of the episode that was live in the cycle of its merge, three cycles
 earlier, and one episode inserts at most once. The merge-point table checker
@@ -404,8 +487,10 @@ cycle, and the ``train_drop`` bit of ``events_o`` must be set in cycle
 testbench reads ``EVENT[12]`` over the register bus and requires it to equal
 the model's number of refusals since the last reset. The ``drop`` group
 reports a refusal that names no recent block or a queue in which the block
-has no listed operation, a count that differs from the refusals on the net
-and an event bit that does not follow the refusals of the cycle before.
+has no listed operation, a refusal whose only operation of the block in
+that queue is an allocation (an allocation waits for an empty queue), a
+count that differs from the refusals on the net and an event bit that does
+not follow the refusals of the cycle before.
 
 A refusal can be shown in a cycle after the hand-over of its block, and the
 model chooses an allocation table at hand-over. A block handed over between
@@ -548,8 +633,8 @@ reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
      - The pulses of ``hint_sent``, ``merge_found`` and
        ``episode_abandoned``.
    * - ``mp_tag``
-     - Start beats that name no live mispredicted branch, and the
-       ``a_insert_one_episode`` assertion.
+     - Start beats that name no mispredicted branch of a live or just
+       committed block, and the ``a_insert_one_episode`` assertion.
    * - ``pf``
      - ``pf_valid_o`` in every cycle and ``pf_o`` while it is high, the
        prefetch bits of ``events_o``, and the FTQ index of every fetch
@@ -1046,9 +1131,29 @@ the machine.
        test requires at least 0.99 fetched and committed blocks per cycle.
        It counts every valid bit of the ``train_drop`` net (one refused
        operation each) and divides by the records trained in the window, and
-       it fails at 1% or more. Both fail on this release (15.000% and
-       13.722% under the simulator, at 1.000 block per cycle) and are known
-       failures.
+       it fails at 1% or more. Neither is listed as a known failure.
+   * - ``top_full_load_tagged_alt``
+     - The same rules on a ring of 48 regions with one conditional at
+       halfword 11, which branch *k* takes on every visit except visit
+       4 + (*k* mod 16). Each of these mispredicts allocates above the
+       provider, so most records are predicted by a tagged provider with a
+       tagged alternate, whose bimodal step the metadata rule keeps. The
+       test also fails when fewer than 50% of the records trained in the
+       window had both a tagged provider and a tagged alternate. It is a
+       known failure.
+   * - ``top_filter_in_flight``
+     - A loop of one region: a conditional at halfword 0 that is never
+       taken and resolves 24 cycles after dispatch, which holds each block
+       back from commit, and the loop branch at halfword 2, taken at random
+       in 90% of its visits. The not-taken path jumps back from a halfword
+       whose footprint and path bit equal the loop branch's, so every
+       instance reads the same tagged entries. Younger instances are
+       predicted from a saturated counter while an older one that
+       mispredicted still waits to train. After 12,000 instructions with
+       every table the test fails when the model counts no left-out tagged
+       update that would have changed the row as read. It then clears
+       ``CTRL.TAGE_EN`` for 12,000 more and fails when the model counts no
+       such bimodal step. The model checks every table write throughout.
    * - ``top_dr01_mid_redirect``
      - Redirect in mid-block after a retired not-taken slot 0
    * - ``top_dr02_same_cycle``
@@ -1060,9 +1165,23 @@ the machine.
    * - ``top_dr04_fence``
      - FENCE.I with training in flight, no hit for any block of the old code
    * - ``top_dr07_ras_limit``, ``top_coroutine``
-     - The pointer-and-top limit of the return stack, coroutine returns
+     - The pointer-and-top limit of the return stack after a back-end
+       repair, coroutine returns
+   * - ``top_ras_chain_32``, ``top_ras_chain_31``
+     - A main loop calls the first of three functions that call each other
+       in rotation down to 32 (31) live return addresses. Each function
+       tests the depth with a conditional and returns at once at the limit.
+       The true path must reach exactly that depth. After 20,000 warm-up
+       instructions the test runs to 55,000 and fails when it measured
+       fewer than 100 returns per level, when any return mispredicts or is
+       corrected by predecode as a missed return, or when any other branch
+       mispredicts or is corrected.
    * - ``top_dr08_two_instances``
-     - Two in-flight instances of one branch one step from saturation
+     - Two in-flight instances of one branch one step from saturation. The
+       testbench's counter of the watched branch leaves out the steps whose
+       recorded bimodal counter is saturated toward the outcome, and the
+       figure line counts them. It assumes that the branch was conditional
+       when it was predicted.
    * - ``top_after_commit``
      - Redirect right after a block committed
    * - ``top_redirect_first``
@@ -1405,7 +1524,8 @@ the machine.
        model keeps no FTQ event counts. The threaded-code run with VPC on
        also needs training drops below 1%.
    * - ``top_trace_*``
-     - The six RISC-V programs, with the training drop rate, merges found,
+     - The six RISC-V programs, with conditional mispredicts on the true
+       path per thousand instructions, the training drop rate, merges found,
        hints sent, the share of hinted merge points that were right and the
        update-list drops
    * - ``top_mp_dr09_insert_race``
@@ -1444,6 +1564,33 @@ the machine.
        ``events`` plusarg (all three unless it is given). The ``blocks``,
        ``tail``, ``sustained``, ``a_latency``, ``b_latency`` and ``rings``
        plusargs change the program and the back end.
+   * - ``top_mp_late_exit``
+     - A loop of 32 instructions, the first of which writes x31, closed by
+       a conditional branch back to the second and a jump to the head. The
+       branch falls through once in 200 visits and resolves two cycles
+       after dispatch. The back end's ``start_after_retire`` setting retires
+       the branch alone, once the three instructions behind it could retire,
+       and sends the start beat in the next cycle. For every exit the test
+       requires that order, one data beat with ``last`` set in the cycle
+       after the start beat, the jump, the loop head and the merge PC (the
+       second instruction) as the first three correct-path steps from the
+       cycle after that, and three cycles later the insert of that merge at
+       distance 3 with only bit 31 set in the vector. An insert at distance
+       1 with an empty vector, as a later instance of the branch would give,
+       is an error. It needs 5 exits and no ``episode_abandoned`` pulse.
+   * - ``top_mp_late_start``, ``top_mp_late_start_broken``
+     - Hammocks with resolves after 6 to 16 cycles and every start beat held
+       up to 12 cycles after its resolve (the back end's
+       ``start_delay_max``). The testbench sorts the start beats by when they
+       came (before the branch retired, in its retire cycle, after it, after
+       a younger retirement), gives each insert, and each abandon pulse two
+       or three cycles after a start, to that start, and requires one merge after a start that followed the
+       branch's retirement and one start in the branch's retire cycle, and
+       ``merge_found`` pulses equal to the inserts. The ``_broken`` run
+       (``+break_rule``) breaks the port rule in 30% of the streams and
+       holds their start beats longer, and requires a start after a younger
+       retirement and an abandon at such a start. Without it, no start may
+       follow a younger retirement.
    * - ``top_mp_*_seed2``, ``top_mp_*_seed3``
      - The seven merge-point tests above on seeds 2 and 3
    * - ``top_vpc_trace_*_off``
@@ -1553,7 +1700,37 @@ the machine.
        and at wrong-path number 100, none at step 101, an older mispredict
        while the buffer fills, duplicate PCs, full sets, a flush cancelling
        an insert, and random traffic with resets and eight retirements per
-       cycle (two seeds)
+       cycle (two seeds). Start beats after the branch retired are sent in
+       every start case: the loop of the guide with the start beat 0, 1 and
+       2 to 6 cycles after the branch, a block that committed in or after
+       the branch's cycle, an enqueue report that drops the last retirement
+       or clears a commit bit, younger lanes in the start cycle with the
+       stream open or closed, and a block that commits while its episode
+       waits. The random traffic adds enqueue reports and retires the next
+       branch up to four cycles before its start beat.
+   * - ``ras_unit``
+     - Besides the directed pushes, pops, restarts and flushes: a push into
+       the oldest of 32 live entries taken back by a rewind after 1, 2 and
+       5 cycles, after which 32 pops must return every entry, a rewind that
+       applies a pop, and a rewind that repairs an entry below the top that
+       a wrong path overwrote. Then 12,000 random cycles of updates,
+       rewinds, restarts and flushes are compared with a small model of the
+       whole stack. A rewind there reaches at most 5 cycles back and no
+       further than the last restart or flush, and its window either stays
+       after an earlier rewind or holds that rewind's whole window, as the
+       pipeline guarantees.
+   * - ``train_unit``, ``train_unit_loops``
+     - Besides the generator and queue model: one conditional in slot 0 is
+       sent with recorded metadata, and the operations created are counted.
+       A bimodal provider at 3 (taken) or 0 (not taken) creates none, and
+       at 2 the bimodal step. A slot that was not conditional at prediction
+       creates its step. A provider in table 3 at 7 with a bimodal
+       alternate that agrees creates none, at 6 only the tagged update, and
+       with a bimodal alternate that disagrees both. With a tagged
+       alternate that agrees it creates only the bimodal step. The full-load
+       and loop runs print the operations left out. A loop program whose
+       run creates no operation counts as 0% refused, so the drop check of
+       that run cannot fail.
    * - ``pf_unit``, ``pf_unit_random``
      - The prefetch unit against a cycle model of its guide section, with
        the FTQ side driven as the FTQ drives it. Directed cases check the
