@@ -2035,9 +2035,9 @@ same shared machine, and the ``pf`` proof alone in one
      - Time
    * - ``ras``
      - ``mbp_ras``, full size (32 entries)
-     - k-induction, depth 4
-     - proved
-     - 43 s
+     - k-induction, depth 8
+     - not given
+     - not given
    * - ``wpb``
      - ``mbp_wpb``, full size, tag array cut
      - k-induction, depth 4
@@ -2093,8 +2093,27 @@ Return stack
 ~~~~~~~~~~~~
 
 The harness works out each cycle's action from the ports, restore first,
-and follows one pushed address, chosen by a free input, until its entry is
-written again.
+and follows one entry, chosen by a free input that stays fixed for the run.
+It keeps the expected pointer and value of that entry, and their values at
+the start of each of the last five cycles. It reads the unit's entry array,
+held writes and kept entries below the top by hierarchical reference. The
+row of this proof in the table above gives no result, because the rewritten
+harness was not part of the timed run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Statement
+   * - ``WatchStable_M``
+     - The followed entry does not change after reset.
+   * - ``RewindReach_M``
+     - A rewind reaches at most five cycles back, no restart or flush lies
+       in its window, and every earlier rewind in its window has its own
+       window inside it.
+   * - ``RewindCheckpoint_M``
+     - A rewind of age *k* carries the pointer and top of the start of the
+       cycle *k* cycles back.
 
 .. list-table::
    :header-rows: 1
@@ -2102,17 +2121,28 @@ written again.
    * - Property
      - Statement
    * - ``PointerStep_A``
-     - The top pointer moves by the action from the restored or current
-       pointer, modulo 32: up one on a push, down one on a pop.
+     - The top pointer moves by the action, modulo 32, from the current
+       pointer, the pointer of a restart, or for a rewind the pointer at the
+       start of the cycle it reaches.
    * - ``TopEntry_A``
-     - After a push or a pop-then-push the top entry is the pushed address,
-       after a restore without an action it is the restored top, and with no
-       action it is unchanged.
+     - Whenever the pointer is at the followed entry, the top equals that
+       entry's expected value.
+   * - ``SeenEntry_A``
+     - The followed entry, read through the held writes, equals its
+       expected value.
+   * - ``ReachEntry_A``
+     - For each age *k* from 1 to 5 that a rewind could take now, the
+       followed entry read through the held writes older than *k* cycles
+       equals its value at the start of the cycle *k* cycles back.
+   * - ``BelowEntry_A``
+     - For each *k* from 1 to 5, the kept entry below the top of the cycle
+       *k* cycles back equals the followed entry's value then, when the
+       followed entry was the one directly below the top.
+   * - ``PastTop_A``
+     - For each *k* from 1 to 5, the top of the cycle *k* cycles back
+       equals the followed entry's value then, when the pointer was at it.
    * - ``FlushClears_A``
-     - A context flush clears the pointer and the top entry.
-   * - ``LastInFirstOut_A``
-     - Whenever the pointer is back at the entry of the followed push, the
-       top entry is the pushed address, unless the entry was written since.
+     - In the cycle after a context flush the pointer and the top are zero.
 
 Wrong-path buffer
 ~~~~~~~~~~~~~~~~~
@@ -2390,7 +2420,7 @@ copy of ``rtl/``, to see that it can fail (two bugs for ``ftq_safety``):
      - Outcome
    * - ``ras``
      - A pop leaves the pointer where it was
-     - counterexample in 3 cycles (``PointerStep_A``)
+     - not run against the rewritten harness
    * - ``wpb``
      - The capture limit compares with ``<=`` instead of ``<``
      - undecided (``CountInWindow_A``), which fails the target
@@ -2423,8 +2453,14 @@ The same properties are written as concurrent assertions with ``|=>`` and
 units. The FTQ checker follows the pointers from the transfers as the harness
 does, and binds at any depth. The harness rules on the back end and its three
 induction rules are not repeated, because the testbenches check the back-end
-rules themselves. The return stack checker keeps a copy of all 32 entries instead of
-following one push, and the training queue checker compares the number of
+rules themselves. The return stack checker keeps a copy of the whole stack
+and of its state at the start of each of the last five cycles instead of
+following one entry. It adds ``RewindNests_A``, which requires a rewind's
+window to stay after the last restore or, when that restore was a rewind,
+to hold its whole window, and ``RewindCheckpoint_A``, which requires a
+rewind to reach at most five cycles back and to carry the pointer and top
+of the cycle it reaches.
+The training queue checker compares the number of
 accepted operations less the number applied with the entries waiting for
 their apply, because the marker rows exist only in the proof. It also checks
 the step that gives the progress bound: an operation at the starvation limit
