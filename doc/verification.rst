@@ -1119,8 +1119,7 @@ the machine.
        runs 24 regions with ``CTRL.UBTB_EN`` clear, and the second 70 regions
        (more than the micro-BTB holds) with every enable set. After warm-up,
        400 cycles and the 2,000-cycle window must be free of repairs, and the
-       test fails above 1.05 bubbles. Both fail on this release (1.789 and
-       1.903 under the simulator) and are known failures.
+       test fails above 1.05 bubbles.
    * - ``top_full_load``, ``top_full_load_not_taken``
      - Training refusals under full prediction load. The first runs a ring of
        40 regions with one always-taken conditional at halfword 11, and the
