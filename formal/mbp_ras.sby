@@ -2,10 +2,10 @@
 
 [options]
 mode prove
-depth 8
+depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS -I rtl rtl/mbp_pkg.sv rtl/mbp_ras.sv formal/mbp_ras_fv.sv --top mbp_ras_fv
