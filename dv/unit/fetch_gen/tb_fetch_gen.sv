@@ -356,16 +356,53 @@ module tb_fetch_gen;
   end
   assign hist_ckpt = hist_q;
 
-  // Update through a copy so that the design samples the state before this edge
+  // States of the stand-in at the start of the last RasHoldCycles cycles, newest first
+  ras_model_t ras_past[RasHoldCycles];
+  int unsigned ras_rewinds[RasHoldCycles+1];
+  int unsigned ras_restarts;
+
+  // Update through a copy so that the design samples the state before this edge. A rewind
+  // (nonzero age) takes the whole stack back to the start of its checkpoint's cycle, and an FTQ
+  // restart (age 0) restores only the pointer and the top entry.
   always @(posedge clk or negedge rst_n) begin
     ras_model_t next;
+    ras_ckpt_t  named;
     next = ras_unit;
     if (!rst_n || flush) begin
       ras_reset(next);
+    end else if (ras_restore.valid && ras_restore.age != '0) begin
+      if (ras_restore.age > ras_age_t'(RasHoldCycles)) begin
+        fail($sformatf("return-stack rewind of age %0d beyond the hold", ras_restore.age));
+      end else begin
+        next = ras_past[ras_restore.age-1];
+        named.tos = next.tos;
+        named.top = next.entry[next.tos];
+        if (ras_restore.ckpt !== named) begin
+          fail($sformatf(
+               "return-stack rewind of age %0d names %0d/%h, the stack had %0d/%h",
+               ras_restore.age,
+               ras_restore.ckpt.tos,
+               ras_restore.ckpt.top,
+               named.tos,
+               named.top
+               ));
+        end
+        ras_apply(next, ras_restore.act);
+        ras_rewinds[ras_restore.age]++;
+      end
     end else if (ras_restore.valid) begin
       ras_restore_model(next, ras_restore.ckpt, ras_restore.act);
+      ras_restarts++;
     end else if (ras_upd.valid) begin
       ras_apply(next, ras_upd.act);
+    end
+
+    // Shift the history, which restarts at every reset and flush
+    if (!rst_n || flush) begin
+      for (int j = 0; j < RasHoldCycles; j++) ras_past[j] <= next;
+    end else begin
+      for (int j = RasHoldCycles - 1; j > 0; j--) ras_past[j] <= ras_past[j-1];
+      ras_past[0] <= ras_unit;
     end
     ras_unit <= next;
   end
@@ -861,8 +898,9 @@ module tb_fetch_gen;
         end
       end
 
-      // Apply flush and restart to the model
-      if (ras_restore.valid) begin
+      // Apply flush and restart to the model. Only an FTQ restart leaves wrong-path writes below
+      // the top, because a rewind takes back every entry.
+      if (ras_restore.valid && ras_restore.age == '0) begin
         for (int i = 0; i < RasDepth; i++) model_ras.known[i] = 1'b0;
       end
       if (flush) begin
@@ -1809,7 +1847,12 @@ module tb_fetch_gen;
              walks_timed, walks_late);
     $display("tb_fetch_gen: %0d walks, %0d walk blocks written, %0d won by a virtual slot", walks,
              walk_blocks, walk_wins);
+    $display(
+        "tb_fetch_gen: return-stack rewinds of age 1 to %0d: %0d %0d %0d %0d %0d, %0d restarts",
+        RasHoldCycles, ras_rewinds[1], ras_rewinds[2], ras_rewinds[3], ras_rewinds[4],
+        ras_rewinds[5], ras_restarts);
     if (walk_wins < 100) fail("random traffic gave too few walk winners");
+    if (ras_rewinds[1] == 0 || ras_rewinds[2] == 0) fail("no return-stack rewind of age 1 or 2");
     if (errors == 0) $display("PASS");
     else begin
       $display("FAIL: %0d errors", errors);
