@@ -2033,10 +2033,10 @@ same shared machine, and the ``pf`` proof alone in one
      - Result
      - Time
    * - ``ras``
-     - ``mbp_ras``, full size (32 entries)
-     - k-induction, depth 8
-     - not given
-     - not given
+     - ``mbp_ras``, full size (32 entries), one followed data bit
+     - k-induction with Bitwuzla, depth 2
+     - proved
+     - 11 s (``make formal FORMAL_SELECT=ras``, alone)
    * - ``wpb``
      - ``mbp_wpb``, full size, tag array cut
      - k-induction, depth 4
@@ -2092,12 +2092,14 @@ Return stack
 ~~~~~~~~~~~~
 
 The harness works out each cycle's action from the ports, restore first,
-and follows one entry, chosen by a free input that stays fixed for the run.
-It keeps the expected pointer and value of that entry, and their values at
-the start of each of the last five cycles. It reads the unit's entry array,
-held writes and kept entries below the top by hierarchical reference. The
-row of this proof in the table above gives no result, because the rewritten
-harness was not part of the timed run.
+and follows one entry and one data bit, each chosen by a free input that
+stays fixed for the run. Every data bit of the stack moves on its own, so a
+free bit stands for all of them. The harness keeps the expected pointer and
+the followed bit of that entry, and their values at the start of each of the
+last five cycles. It reads the unit's entry array, held writes and kept
+entries below the top by hierarchical reference. Induction at depth 1 fails,
+so depth 2 is the least that closes. With Yices the induction step did not
+finish in 600 s, and ``abc pdr`` did not finish in 300 s.
 
 .. list-table::
    :header-rows: 1
@@ -2140,6 +2142,10 @@ harness was not part of the timed run.
    * - ``PastTop_A``
      - For each *k* from 1 to 5, the top of the cycle *k* cycles back
        equals the followed entry's value then, when the pointer was at it.
+   * - ``PopRead_A``, ``RestartPopRead_A``
+     - The entry that a pop makes the new top, in an update or a rewind and
+       in an FTQ restart, equals the followed entry's expected value when
+       the followed entry is the one read.
    * - ``FlushClears_A``
      - In the cycle after a context flush the pointer and the top are zero.
 
@@ -2418,8 +2424,12 @@ copy of ``rtl/``, to see that it can fail (two bugs for ``ftq_safety``):
      - Deliberate bug
      - Outcome
    * - ``ras``
-     - A pop leaves the pointer where it was
-     - not run against the rewritten harness
+     - A rewind drops one held write too few, and an FTQ restart keeps the
+       older held writes of its top entry (``formal/mbp_ras_bugs.tsv``, run
+       by ``python3 formal/mbp_ras_bugs.py``)
+     - undecided at depth 2 for both, which fails the target, and a
+       depth-8 bounded search finds each (``SeenEntry_A``, and ``PopRead_A``
+       with ``SeenEntry_A``)
    * - ``wpb``
      - The capture limit compares with ``<=`` instead of ``<``
      - undecided (``CountInWindow_A``), which fails the target
