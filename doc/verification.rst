@@ -2143,8 +2143,9 @@ finish in 600 s, and ``abc pdr`` did not finish in 300 s.
      - For each *k* from 1 to 5, the top of the cycle *k* cycles back
        equals the followed entry's value then, when the pointer was at it.
    * - ``PopRead_A``, ``RestartPopRead_A``
-     - The entry that a pop makes the new top, in an update or a rewind and
-       in an FTQ restart, equals the followed entry's expected value when
+     - The entry below the pointer that a pop would make the new top, read
+       for an update and, in a cycle with an FTQ restart, below the
+       restart's pointer, equals the followed entry's expected value when
        the followed entry is the one read.
    * - ``FlushClears_A``
      - In the cycle after a context flush the pointer and the top are zero.
