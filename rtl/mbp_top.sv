@@ -406,6 +406,7 @@ module mbp_top
       .stream_i(mp_stream_i),
       .retire_i(retire_i),
       .squash_i(ftq_squash),
+      .enq_i   (ftq_pf_enq),
       .insert_o(mp_insert),
       .events_o(unit_events[3])
   );

@@ -17,6 +17,10 @@ module mbp_wpb
     input mp_stream_t                    stream_i,
     input retire_t     [RetireWidth-1:0] retire_i,
     input ftq_squash_t                   squash_i,
+    // Only valid and the pointer's index bits are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ftq_pf_enq_t                   enq_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output mp_insert_t insert_o,
     output events_t    events_o
@@ -29,80 +33,101 @@ module mbp_wpb
   typedef logic [$clog2(Lanes+1)-1:0] count_t;
 
   // Inputs, registered
-  mp_stream_t             stream_q;
-  retire_t    [Lanes-1:0] retire_q;
-  logic                   squash_hit_q;
-  logic                   flush_q;
-  logic                   mpp_en_q;
+  mp_stream_t                stream_q;
+  retire_t    [   Lanes-1:0] retire_q;
+  logic                      squash_hit_q;
+  logic                      flush_q;
+  logic                      mpp_en_q;
+  logic                      enq_valid_q;
+  ftq_idx_t                  enq_idx_q;
+
+  // Retirement records
+  logic                      last_valid_q;
+  pc_t                       last_pc_q;
+  ftq_idx_t                  last_idx_q;
+  logic       [FtqDepth-1:0] committed_q;
+  logic       [FtqDepth-1:0] committed_set;
+  logic       [FtqDepth-1:0] committed_clear;
 
   // Episode
-  logic                   live_q;
-  logic                   live_d;
-  logic                   open_q;
-  logic                   open_d;
-  logic                   probing_q;
-  logic                   probing_d;
-  pc_t                    br_pc_q;
-  ftq_idx_t               ftq_idx_q;
-  dist_t                  wrong_count_q;
-  dist_t                  wrong_count_d;
-  dist_t                  step_count_q;
-  dist_t                  step_count_d;
-  reg_vec_t               wrong_regs_q;
-  reg_vec_t               wrong_regs_d;
-  reg_vec_t               correct_regs_q;
-  reg_vec_t               correct_regs_d;
+  logic                      live_q;
+  logic                      live_d;
+  logic                      open_q;
+  logic                      open_d;
+  logic                      probing_q;
+  logic                      probing_d;
+  pc_t                       br_pc_q;
+  ftq_idx_t                  ftq_idx_q;
+  dist_t                     wrong_count_q;
+  dist_t                     wrong_count_d;
+  dist_t                     step_count_q;
+  dist_t                     step_count_d;
+  reg_vec_t                  wrong_regs_q;
+  reg_vec_t                  wrong_regs_d;
+  reg_vec_t                  correct_regs_q;
+  reg_vec_t                  correct_regs_d;
 
   // Running union of wrong-path destinations by number, entry n for 1 to n
-  reg_vec_t               union_q          [1:MergeWindow-1];
+  reg_vec_t                  union_q           [1:MergeWindow-1];
 
   // Tag array ports
-  logic                   port_capture;
-  logic                   port_capture_q;
-  pc_t        [Lanes-1:0] port_pc_q;
-  wpb_set_t   [Lanes-1:0] port_set_q;
-  wpb_sel_t   [Lanes-1:0] port_sel_q;
-  logic       [Lanes-1:0] port_hit;
-  dist_t      [Lanes-1:0] port_num;
-  logic       [Lanes-1:0] capture;
-  dist_t      [Lanes-1:0] capture_num;
-  logic                   tags_clear;
+  logic                      port_capture;
+  logic                      port_capture_q;
+  pc_t        [   Lanes-1:0] port_pc_q;
+  wpb_set_t   [   Lanes-1:0] port_set_q;
+  wpb_sel_t   [   Lanes-1:0] port_sel_q;
+  logic       [   Lanes-1:0] port_hit;
+  dist_t      [   Lanes-1:0] port_num;
+  logic       [   Lanes-1:0] capture;
+  dist_t      [   Lanes-1:0] capture_num;
+  logic                      tags_clear;
 
   // Cycle decisions
-  logic                   squash_hit;
-  logic                   squashed;
-  logic                   alive;
-  logic       [Lanes-1:0] pc_match;
-  logic       [Lanes-1:0] branch_lane;
-  logic       [Lanes-1:0] younger;
-  dist_t                  step_room;
-  logic       [Lanes-1:0] over;
-  step_t      [Lanes-1:0] step;
-  logic       [Lanes-1:0] stop;
-  logic       [Lanes-1:0] first_stop;
-  reg_vec_t   [Lanes-1:0] correct_before;
-  logic                   stopped;
-  logic                   abandon;
-  logic                   merge;
-  logic                   start_beat;
-  logic                   start_new;
-  logic                   start_late;
-  logic                   data_beat;
-  logic                   capturing;
-  dist_t                  room;
-  count_t                 capture_count;
-  count_t                 beat_count;
-  reg_vec_t   [Lanes-1:0] wrong_upto;
-  reg_vec_t   [Lanes-1:0] union_bank;
+  logic                      squash_hit;
+  logic                      squashed;
+  logic                      alive;
+  logic       [   Lanes-1:0] pc_match;
+  logic       [   Lanes-1:0] branch_lane;
+  logic       [   Lanes-1:0] wait_end;
+  logic                      waited_out;
+  logic       [   Lanes-1:0] younger;
+  dist_t                     step_room;
+  logic       [   Lanes-1:0] over;
+  step_t      [   Lanes-1:0] step;
+  logic       [   Lanes-1:0] stop;
+  logic       [   Lanes-1:0] first_stop;
+  reg_vec_t   [   Lanes-1:0] correct_before;
+  logic                      stopped;
+  logic                      abandon;
+  logic                      merge;
+  logic                      start_beat;
+  logic                      start_new;
+  logic                      start_retired;
+  logic                      start_committed;
+  logic       [   Lanes-1:0] start_branch_lane;
+  logic       [   Lanes-1:0] start_younger;
+  logic                      start_probing;
+  logic                      start_waited_out;
+  logic                      start_abandon;
+  logic                      start_end;
+  count_t                    start_steps;
+  reg_vec_t                  start_regs;
+  logic                      data_beat;
+  logic                      capturing;
+  dist_t                     room;
+  count_t                    capture_count;
+  count_t                    beat_count;
+  reg_vec_t   [   Lanes-1:0] wrong_upto;
+  reg_vec_t   [   Lanes-1:0] union_bank;
 
   // Merge on its way to the insert
-  wpb_merge_t             merge_d;
-  wpb_merge_t             merge_q;
-  reg_vec_t               merge_wrong_regs;
-  mp_insert_t             insert_d;
-  mp_insert_t             insert_q;
-  events_t                events_d;
-  events_t                events_q;
+  wpb_merge_t                merge_d;
+  wpb_merge_t                merge_q;
+  reg_vec_t                  merge_wrong_regs;
+  mp_insert_t                insert_d;
+  mp_insert_t                insert_q;
+  events_t                   events_d;
+  events_t                   events_q;
 
   function automatic logic squash_covers(input ftq_squash_t squash, input ftq_idx_t idx);
     ftq_idx_t offset;
@@ -117,8 +142,12 @@ module mbp_wpb
   // ---------------------------------------------------------------------------
 
   // Compare the squash range with the tag that the next cycle's episode has,
-  // one cycle ahead of the episode rules
-  assign squash_hit = squash_covers(squash_i, start_new ? stream_q.ftq_idx : ftq_idx_q);
+  // one cycle ahead of the episode rules. Any start beat selects its own index,
+  // because one that starts no episode leaves nothing to compare, and this keeps
+  // the start rules off the squash input's path.
+  assign squash_hit = squash_covers(
+      squash_i, (stream_q.valid && stream_q.start) ? stream_q.ftq_idx : ftq_idx_q
+  );
 
   // Register the ports
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -128,12 +157,57 @@ module mbp_wpb
       squash_hit_q <= 1'b0;
       flush_q <= 1'b0;
       mpp_en_q <= 1'b0;
+      enq_valid_q <= 1'b0;
+      enq_idx_q <= '0;
     end else begin
       stream_q <= stream_i;
       retire_q <= retire_i;
       squash_hit_q <= squash_hit;
       flush_q <= flush_i;
       mpp_en_q <= cfg_i.mpp_en;
+      enq_valid_q <= enq_i.valid;
+      enq_idx_q <= enq_i.ptr[FtqIdxWidth-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Retirement records
+  // ---------------------------------------------------------------------------
+
+  // Keep the youngest valid lane of the last cycle that retired anything
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+      last_pc_q    <= '0;
+      last_idx_q   <= '0;
+    end else begin
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        if (retire_q[l].valid) begin
+          last_valid_q <= 1'b1;
+          last_pc_q    <= retire_q[l].pc;
+          last_idx_q   <= retire_q[l].ftq_idx;
+        end
+      end
+    end
+  end
+
+  // Mark each entry whose block has committed until the FTQ reports it enqueued
+  // again. A commit and an enqueue report of one entry in one cycle cannot both
+  // be real, and the commit wins.
+  always_comb begin
+    committed_set   = '0;
+    committed_clear = '0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (retire_q[l].valid && retire_q[l].last) committed_set[retire_q[l].ftq_idx] = 1'b1;
+    end
+    if (enq_valid_q) committed_clear[enq_idx_q] = 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_q <= '0;
+    end else begin
+      committed_q <= (committed_q & ~committed_clear) | committed_set;
     end
   end
 
@@ -202,12 +276,20 @@ module mbp_wpb
       branch_lane[l] = alive && !seen && retire_q[l].valid && pc_match[l]
           && retire_q[l].ftq_idx == ftq_idx_q;
       younger[l] = alive && seen && retire_q[l].valid;
+      wait_end[l] = alive && !seen && retire_q[l].valid && retire_q[l].last
+          && retire_q[l].ftq_idx == ftq_idx_q && !pc_match[l];
       if (younger[l]) taken = taken + count_t'(1);
       over[l] = dist_t'(taken) > step_room;
       step[l] = step_t'(step_count_q) + step_t'(taken);
       seen    = seen || branch_lane[l];
     end
   end
+
+  // End a waiting episode when its block commits ahead of the branch lane,
+  // because the branch then retired before the start beat. A branch lane
+  // behind such a lane still starts the younger lanes, and the merge is
+  // masked at the end instead, to keep the end test off the probe chain.
+  assign waited_out = |wait_end;
 
   // Stop at the first younger lane that abandons, ends or merges
   always_comb begin
@@ -233,7 +315,7 @@ module mbp_wpb
     merge   = 1'b0;
     merge_d = '0;
     for (int unsigned l = 0; l < Lanes; l++) begin
-      if (first_stop[l] && !open_q && !pc_match[l] && !over[l]) merge = 1'b1;
+      if (first_stop[l] && !open_q && !pc_match[l] && !over[l] && !waited_out) merge = 1'b1;
       if (first_stop[l]) begin
         merge_d.merge_pc     = merge_d.merge_pc | retire_q[l].pc;
         merge_d.wrong_num    = merge_d.wrong_num | port_num[l];
@@ -246,21 +328,51 @@ module mbp_wpb
     merge_d.valid        = merge && !flush_i;
   end
 
-  // Abandon a new episode at once when its branch retires in the cycle of its
-  // start beat, because the stream then began too late for the port rule.
+  // Classify a start beat by the records as they stood before its cycle
   assign start_beat = stream_q.valid && stream_q.start && !flush_q;
+  assign start_new = start_beat && stream_q.cond && mpp_en_q;
+  assign start_retired = last_valid_q && last_pc_q == stream_q.br_pc
+      && last_idx_q == stream_q.ftq_idx;
+  assign start_committed = !start_retired && committed_q[stream_q.ftq_idx];
 
+  // Find the branch and its younger lanes among this cycle's retirements
   always_comb begin
-    start_late = 1'b0;
+    logic seen;
+    logic waited;
+    seen        = start_retired;
+    waited      = 1'b0;
+    start_steps = '0;
+    start_regs  = '0;
     for (int unsigned l = 0; l < Lanes; l++) begin
-      if (retire_q[l].valid && retire_q[l].pc == stream_q.br_pc
-          && retire_q[l].ftq_idx == stream_q.ftq_idx) begin
-        start_late = 1'b1;
+      start_branch_lane[l] = !seen && retire_q[l].valid && retire_q[l].pc == stream_q.br_pc
+          && retire_q[l].ftq_idx == stream_q.ftq_idx;
+      start_younger[l] = seen && retire_q[l].valid;
+      if (!seen && retire_q[l].valid && retire_q[l].last
+          && retire_q[l].ftq_idx == stream_q.ftq_idx && !start_branch_lane[l]) begin
+        waited = 1'b1;
       end
+      if (start_younger[l]) begin
+        start_steps = start_steps + count_t'(1);
+        start_regs  = start_regs | dest_vec_of(retire_q[l].rd_valid, retire_q[l].rd);
+      end
+      seen = seen || start_branch_lane[l];
     end
+    start_probing    = start_retired || (|start_branch_lane);
+    start_waited_out = !start_probing && waited;
   end
 
-  assign start_new = start_beat && stream_q.cond && mpp_en_q && !start_late;
+  // Younger lanes of the start cycle abandon while the stream is open. With
+  // the stream closed they are probed against an empty tag array, so only
+  // the branch PC again can end the episode.
+  always_comb begin
+    logic again;
+    again = 1'b0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (start_younger[l] && retire_q[l].pc == stream_q.br_pc) again = 1'b1;
+    end
+    start_abandon = start_committed || start_waited_out || (!stream_q.last && (|start_younger));
+    start_end = start_abandon || again;
+  end
 
   // Number the data beat on from the captured count. The beat is written
   // without waiting for this cycle's end rules. An episode that ends here
@@ -319,7 +431,7 @@ module mbp_wpb
   // after an episode ends, like the tag array, and nothing reads them in
   // between.
   always_comb begin
-    live_d         = alive && !stopped && !start_beat;
+    live_d         = alive && !stopped && !waited_out && !start_beat;
     open_d         = open_q && !(data_beat && stream_q.last);
     probing_d      = probing_q || (|branch_lane);
     wrong_count_d  = wrong_count_q + dist_t'(capture_count);
@@ -337,9 +449,11 @@ module mbp_wpb
       correct_regs_d = '0;
     end
     if (start_new) begin
-      live_d    = 1'b1;
-      open_d    = !stream_q.last;
-      probing_d = 1'b0;
+      live_d         = !start_end;
+      open_d         = !start_end && !stream_q.last;
+      probing_d      = !start_end && start_probing;
+      step_count_d   = dist_t'(start_steps);
+      correct_regs_d = start_regs;
     end else if (!live_d) begin
       open_d    = 1'b0;
       probing_d = 1'b0;
@@ -413,7 +527,7 @@ module mbp_wpb
   always_comb begin
     events_d = '0;
     events_d.merge_found = insert_d.valid;
-    events_d.episode_abandoned = abandon || (start_beat && stream_q.cond && mpp_en_q && start_late);
+    events_d.episode_abandoned = abandon || waited_out || (start_new && start_abandon);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -448,7 +562,7 @@ module mbp_wpb
   `MBP_ASSERT_NEVER(StreamWithoutEpisode, !live_q && (open_q || probing_q), clk_i, rst_ni)
   `MBP_ASSERT(
       StateWithoutEpisode,
-      !live_q |=> wrong_count_q == '0 && step_count_q == '0 && wrong_regs_q == '0 && correct_regs_q == '0,
+      !live_q && !start_new |=> wrong_count_q == '0 && step_count_q == '0 && wrong_regs_q == '0 && correct_regs_q == '0,
       clk_i, rst_ni)
   `MBP_ASSERT(TagHeldByEpisode, live_q && !start_new |=> !live_q || $stable({br_pc_q, ftq_idx_q}),
               clk_i, rst_ni)
@@ -495,6 +609,33 @@ module mbp_wpb
   end
   `MBP_ASSERT(OneMergePerEpisode, merge |-> !merged_q, clk_i, rst_ni)
 `endif
+
+  // Start cases and the waiting end. A waiting episode never waits for a
+  // retirement that the records already hold.
+  `MBP_ASSERT(CommittedStartEnds,
+              start_new && start_committed |=> !live_q && events_q.episode_abandoned, clk_i, rst_ni)
+  `MBP_ASSERT(RetiredStartProbes, start_new && start_retired && !start_end |=> live_q && probing_q,
+              clk_i, rst_ni)
+  `MBP_ASSERT(WaitingStartWaits,
+              start_new && !start_probing && !start_end |=> live_q && !probing_q, clk_i, rst_ni)
+  `MBP_ASSERT(WaitedOutEnds, waited_out |=> events_q.episode_abandoned && (!live_q || $past
+                             (start_new)), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(
+      WaitingOnLastRetirement,
+      live_q && !probing_q && last_valid_q && last_pc_q == br_pc_q && last_idx_q == ftq_idx_q,
+      clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(WaitingOnCommittedBlock, live_q && !probing_q && committed_q[ftq_idx_q], clk_i,
+                    rst_ni)
+  `MBP_COVER(StartRetired, start_new && start_retired && !start_end, clk_i, rst_ni)
+  `MBP_COVER(StartRetiredClosed, start_new && start_retired && stream_q.last && (|start_younger),
+             clk_i, rst_ni)
+  `MBP_COVER(StartCommitted, start_new && start_committed, clk_i, rst_ni)
+  `MBP_COVER(StartWithBranch,
+             start_new && !start_retired && !start_committed && (|start_branch_lane), clk_i, rst_ni)
+  `MBP_COVER(StartWaiting, start_new && !start_probing && !start_committed && !start_end, clk_i,
+             rst_ni)
+  `MBP_COVER(StartWaitedOut, start_new && start_waited_out, clk_i, rst_ni)
+  `MBP_COVER(WaitedOut, waited_out, clk_i, rst_ni)
 
   `MBP_COVER(MergeAtWindow, merge && merge_d.step == dist_t'(MergeWindow), clk_i, rst_ni)
   `MBP_COVER(WrongAtWindow, merge && merge_d.wrong_num == dist_t'(MergeWindow), clk_i, rst_ni)
