@@ -13,6 +13,7 @@ module tb_wpb;
   mp_stream_t                    stream;
   retire_t     [RetireWidth-1:0] retire;
   ftq_squash_t                   squash;
+  ftq_pf_enq_t                   enq;
   mp_insert_t                    insert;
   events_t                       events;
 
@@ -29,6 +30,7 @@ module tb_wpb;
       .stream_i(stream),
       .retire_i(retire),
       .squash_i(squash),
+      .enq_i   (enq),
       .insert_o(insert),
       .events_o(events)
   );
@@ -71,13 +73,21 @@ module tb_wpb;
   reg_vec_t    m_union            [MergeWindow+1];
   tag_t        m_set              [      WpbSets] [$];
   pending_t    m_pending          [            $];
+  bit          m_last_valid;
+  pc_t         m_last_pc;
+  ftq_idx_t    m_last_idx;
+  bit          m_committed        [     FtqDepth];
   int unsigned m_abandon_due      [            $];
 
   // Statistics
   int unsigned n_starts;
   int unsigned n_merges;
   int unsigned n_abandons;
-  int unsigned n_late_starts;
+  int unsigned n_start_retired;
+  int unsigned n_start_committed;
+  int unsigned n_start_branch;
+  int unsigned n_start_waiting;
+  int unsigned n_wait_ends;
   int unsigned n_squash_ends;
   int unsigned n_flush_ends;
   int unsigned n_again_ends;
@@ -130,12 +140,33 @@ module tb_wpb;
 
   task automatic model_reset();
     model_end();
+    m_last_valid = 0;
+    m_last_pc    = '0;
+    m_last_idx   = '0;
+    foreach (m_committed[e]) m_committed[e] = 0;
     m_pending.delete();
     m_abandon_due.delete();
   endtask
 
+  // Keep the last retirement and the commit bits, whatever the episode does
+  task automatic model_records();
+    if (enq.valid) m_committed[enq.ptr[FtqIdxWidth-1:0]] = 0;
+    for (int l = 0; l < RetireWidth; l++) begin
+      if (!retire[l].valid) continue;
+      m_last_valid = 1;
+      m_last_pc    = retire[l].pc;
+      m_last_idx   = retire[l].ftq_idx;
+      if (retire[l].last) m_committed[retire[l].ftq_idx] = 1;
+    end
+  endtask
+
   // Apply the inputs of cycle t in the order the guide gives
   task automatic model_cycle(input int unsigned t);
+    model_rules(t);
+    model_records();
+  endtask
+
+  task automatic model_rules(input int unsigned t);
     bit abandon;
     int unsigned stepped;
     abandon = 0;
@@ -164,7 +195,14 @@ module tb_wpb;
       int unsigned c;
       if (!retire[l].valid) continue;
       if (!m_probing) begin
-        if (retire[l].pc == m_br_pc && retire[l].ftq_idx == m_idx) m_probing = 1;
+        if (retire[l].pc == m_br_pc && retire[l].ftq_idx == m_idx) begin
+          m_probing = 1;
+        end else if (retire[l].last && retire[l].ftq_idx == m_idx) begin
+          abandon = 1;
+          n_wait_ends++;
+          model_end();
+          break;
+        end
         continue;
       end
       c = m_steps + 1;
@@ -210,25 +248,64 @@ module tb_wpb;
       if (stepped == RetireWidth) n_full_step_cycles++;
     end
 
-    // Start beat
+    // Start beat, classified by the records before this cycle
     if (stream.valid && stream.start) begin
-      bit late;
-      late = 0;
-      for (int l = 0; l < RetireWidth; l++) begin
+      int branch_lane;
+      bit block_last;
+      branch_lane = -1;
+      block_last  = 0;
+      for (int l = RetireWidth - 1; l >= 0; l--) begin
         if (retire[l].valid && retire[l].pc == stream.br_pc && retire[l].ftq_idx == stream.ftq_idx)
-          late = 1;
+          branch_lane = l;
+        if (retire[l].valid && retire[l].last && retire[l].ftq_idx == stream.ftq_idx)
+          block_last = 1;
       end
       model_end();
       if (stream.cond && cfg.mpp_en) begin
-        if (late) begin
+        int first_younger;
+        first_younger = -1;
+        m_live = 1;
+        m_open = !stream.last;
+        m_br_pc = stream.br_pc;
+        m_idx = stream.ftq_idx;
+        n_starts++;
+        if (m_last_valid && m_last_pc == stream.br_pc && m_last_idx == stream.ftq_idx) begin
+          n_start_retired++;
+          first_younger = 0;
+        end else if (m_committed[stream.ftq_idx]) begin
+          n_start_committed++;
           abandon = 1;
-          n_late_starts++;
+          model_end();
+        end else if (branch_lane >= 0) begin
+          n_start_branch++;
+          first_younger = branch_lane + 1;
         end else begin
-          m_live  = 1;
-          m_open  = !stream.last;
-          m_br_pc = stream.br_pc;
-          m_idx   = stream.ftq_idx;
-          n_starts++;
+          n_start_waiting++;
+          if (block_last) begin
+            n_wait_ends++;
+            abandon = 1;
+            model_end();
+          end
+        end
+
+        // Younger lanes of the start cycle, against an empty tag array
+        if (first_younger >= 0) begin
+          m_probing = 1;
+          for (int l = first_younger; l < RetireWidth; l++) begin
+            if (!retire[l].valid) continue;
+            if (m_open) begin
+              abandon = 1;
+              model_end();
+              break;
+            end
+            if (retire[l].pc == m_br_pc) begin
+              n_again_ends++;
+              model_end();
+              break;
+            end
+            m_steps++;
+            m_correct_regs |= dest(retire[l].rd_valid, retire[l].rd);
+          end
         end
       end
     end else if (stream.valid && m_live && m_open) begin
@@ -306,6 +383,7 @@ module tb_wpb;
     stream = '0;
     retire = '0;
     squash = '0;
+    enq    = '0;
   endtask
 
   // End the cycle: the unit samples, the model follows, outputs are checked
@@ -342,8 +420,9 @@ module tb_wpb;
   endtask
 
   task automatic retire_lane(input int unsigned l, input pc_t pc, input ftq_idx_t idx = '0,
-                             input int rd = -1);
+                             input int rd = -1, input logic last = 1'b0);
     retire[l].valid = 1'b1;
+    retire[l].last = last;
     retire[l].pc = pc;
     retire[l].ftq_idx = idx;
     retire[l].rd_valid = rd >= 0;
@@ -359,6 +438,11 @@ module tb_wpb;
       stream.last = close && (i + WrongPathWidth >= n);
       step();
     end
+  endtask
+
+  task automatic enq_report(input ftq_idx_t idx);
+    enq.valid = 1'b1;
+    enq.ptr   = {1'b0, idx};
   endtask
 
   task automatic reset_unit();

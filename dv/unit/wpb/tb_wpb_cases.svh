@@ -178,7 +178,7 @@ task automatic case_port_rule();
   expect_merge("branch retires before the last beat", BranchPc, MergePc + 2, 2, dest(1, 1));
   expect_abandons("branch retires before the last beat", 0);
 
-  // A start beat in the cycle its own branch retires
+  // A start beat in the cycle its own branch retires as the youngest lane
   begin_case();
   start_beat(BranchPc, 7'd3);
   retire_lane(2, BranchPc, 7'd3);
@@ -189,8 +189,8 @@ task automatic case_port_rule();
   retire_lane(0, MergePc);
   step();
   end_case("start beat in the branch's retire cycle");
-  expect_inserts("start beat in the branch's retire cycle", 0);
-  expect_abandons("start beat in the branch's retire cycle", 1);
+  expect_merge("start beat in the branch's retire cycle", BranchPc, MergePc, 1, '0);
+  expect_abandons("start beat in the branch's retire cycle", 0);
 endtask
 
 task automatic case_squash();
@@ -466,6 +466,239 @@ task automatic case_sustained(input int unsigned episodes);
            real'(retired) / real'(cycles));
 endtask
 
+// Loop of 0x300000 (writes x31), 0x300002 to 0x30003e, the conditional
+// branch 0x300040 taken back to 0x300002 and the jump 0x300042 to 0x300000.
+// The branch mispredicts not taken and retires with nothing younger before
+// the start beat, which comes delay cycles later.
+localparam pc_t LoopPc = 47'h30_0000;
+localparam pc_t LoopBranchPc = 47'h30_0040;
+
+task automatic loop_after_retire(input int unsigned delay);
+  string name;
+  ftq_idx_t idx;
+  name = $sformatf("loop branch retired %0d cycles before its start beat", delay);
+  idx  = 7'd40;
+  begin_case();
+  enq_report(idx);
+  step();
+  retire_lane(0, LoopBranchPc - 4, idx);
+  retire_lane(1, LoopBranchPc - 2, idx);
+  retire_lane(2, LoopBranchPc, idx);
+  if (delay > 0) begin
+    step();
+    steps(delay - 1);
+  end
+  start_beat(LoopBranchPc, idx);
+  step();
+  for (int unsigned l = 0; l < WrongPathWidth; l++) data_lane(l, LoopPc + pc_t'(2 * (l + 1)));
+  stream.last = 1'b1;
+  step();
+  retire_lane(0, LoopBranchPc + 2, idx, -1, 1'b1);
+  retire_lane(1, LoopPc, idx + 1'b1, 31);
+  retire_lane(2, LoopPc + 2, idx + 1'b1);
+  step();
+  end_case(name);
+  expect_merge(name, LoopBranchPc, LoopPc + 2, 3, dest(1, 31));
+  expect_abandons(name, 0);
+endtask
+
+// Start beats after the branch retired, one per start case
+task automatic case_late_start();
+  string    name;
+  ftq_idx_t idx;
+  int unsigned delay;
+  idx = 7'd50;
+
+  // The brief's loop, with the start beat in the retire cycle, one cycle
+  // later, and a random later cycle
+  loop_after_retire(0);
+  loop_after_retire(1);
+  loop_after_retire($urandom_range(2, 6));
+
+  // Something younger retired and the block committed before the start beat
+  for (int unsigned same = 0; same < 2; same++) begin
+    name  = same ? "block committed in the branch's cycle" : "block committed after the branch";
+    delay = $urandom_range(1, 4);
+    begin_case();
+    enq_report(idx);
+    step();
+    retire_lane(0, BranchPc, idx);
+    if (!same) step();
+    retire_lane(1, CorrectBase, idx, 5, 1'b1);
+    step();
+    steps(delay - 1);
+    start_beat(BranchPc, idx);
+    step();
+    data_lane(0, MergePc, 1);
+    stream.last = 1'b1;
+    step();
+    retire_lane(0, MergePc, idx + 1'b1);
+    step();
+    end_case(name);
+    expect_inserts(name, 0);
+    expect_abandons(name, 1);
+  end
+
+  // A commit and an enqueue report of one entry in one cycle leave the bit set
+  name = "commit and enqueue report in one cycle";
+  begin_case();
+  retire_lane(0, OlderPc, idx, -1, 1'b1);
+  enq_report(idx);
+  step();
+  steps($urandom_range(0, 3));
+  start_beat(BranchPc, idx);
+  step();
+  data_lane(0, MergePc, 1);
+  stream.last = 1'b1;
+  step();
+  retire_lane(0, BranchPc, idx);
+  retire_lane(1, MergePc, idx);
+  step();
+  end_case(name);
+  expect_inserts(name, 0);
+  expect_abandons(name, 1);
+
+  // An enqueue report clears the bit, so the next episode waits as usual
+  name = "enqueue report clears the commit bit";
+  begin_case();
+  retire_lane(0, OlderPc, idx, -1, 1'b1);
+  step();
+  enq_report(idx);
+  step();
+  steps($urandom_range(0, 3));
+  start_beat(BranchPc, idx);
+  step();
+  data_lane(0, MergePc, 1);
+  stream.last = 1'b1;
+  step();
+  retire_lane(0, BranchPc, idx);
+  retire_lane(1, MergePc, idx);
+  step();
+  end_case(name);
+  expect_merge(name, BranchPc, MergePc, 1, '0);
+  expect_abandons(name, 0);
+
+  // Retired branch and a younger lane in the start cycle of an open stream
+  name = "younger lane in the start cycle after the branch retired";
+  begin_case();
+  enq_report(idx);
+  step();
+  retire_lane(3, BranchPc, idx);
+  step();
+  steps($urandom_range(0, 3));
+  start_beat(BranchPc, idx);
+  retire_lane(5, CorrectBase, idx, 3);
+  step();
+  data_lane(0, CorrectBase, 1);
+  stream.last = 1'b1;
+  step();
+  retire_lane(0, CorrectBase, idx);
+  step();
+  end_case(name);
+  expect_inserts(name, 0);
+  expect_abandons(name, 1);
+
+  // Retired branch, closed stream: the start cycle's lanes are steps 1 and 2
+  name = "closed stream probes the start cycle's lanes";
+  begin_case();
+  enq_report(idx);
+  step();
+  retire_lane(0, BranchPc, idx);
+  step();
+  steps($urandom_range(0, 3));
+  start_beat(BranchPc, idx, 1'b1, 1'b1);
+  retire_lane(1, CorrectBase, idx, 3);
+  retire_lane(4, CorrectBase + 2, idx, 4);
+  step();
+  retire_lane(0, BranchPc, idx);
+  step();
+  end_case(name);
+  expect_inserts(name, 0);
+  expect_abandons(name, 0);
+
+  // Branch in the start cycle with a younger lane behind it, stream open
+  name = "younger lane behind the branch in the start cycle";
+  begin_case();
+  enq_report(idx);
+  step();
+  start_beat(BranchPc, idx);
+  retire_lane(0, OlderPc, idx - 1'b1, 2, 1'b1);
+  retire_lane(1, BranchPc, idx);
+  retire_lane(2, CorrectBase, idx, 3);
+  step();
+  data_lane(0, CorrectBase, 1);
+  stream.last = 1'b1;
+  step();
+  retire_lane(0, CorrectBase, idx);
+  step();
+  end_case(name);
+  expect_inserts(name, 0);
+  expect_abandons(name, 1);
+
+  // The branch and a younger lane retired, and the block's last lane retires
+  // while the episode waits, in a later cycle or in the start cycle
+  for (int unsigned at_start = 0; at_start < 2; at_start++) begin
+    name = at_start ? "block commits in the start cycle of a waiting episode"
+        : "block commits while the episode waits";
+    delay = $urandom_range(1, 4);
+    begin_case();
+    enq_report(idx);
+    step();
+    retire_lane(0, BranchPc, idx);
+    retire_lane(1, CorrectBase, idx, 3);
+    step();
+    steps(delay - 1);
+    start_beat(BranchPc, idx);
+    if (at_start) retire_lane(0, CorrectBase + 2, idx, 4, 1'b1);
+    step();
+    data_lane(0, MergePc, 1);
+    stream.last = 1'b1;
+    step();
+    if (!at_start) retire_lane(0, CorrectBase + 2, idx, 4, 1'b1);
+    retire_lane(1, MergePc, idx + 1'b1);
+    step();
+    end_case(name);
+    expect_inserts(name, 0);
+    expect_abandons(name, 1);
+  end
+
+  // A waiting episode whose branch is its block's last instruction probes
+  name = "branch as the last lane of its block";
+  begin_case();
+  enq_report(idx);
+  step();
+  start_beat(BranchPc, idx);
+  step();
+  data_lane(0, MergePc, 1);
+  stream.last = 1'b1;
+  step();
+  retire_lane(0, CorrectBase, idx, 3);
+  retire_lane(1, BranchPc, idx, -1, 1'b1);
+  retire_lane(2, MergePc, idx + 1'b1);
+  step();
+  end_case(name);
+  expect_merge(name, BranchPc, MergePc, 1, '0);
+  expect_abandons(name, 0);
+
+  // The block's last lane ahead of the branch lane ends a waiting episode
+  name = "block's last lane ahead of the branch lane";
+  begin_case();
+  enq_report(idx);
+  step();
+  start_beat(BranchPc, idx);
+  step();
+  data_lane(0, MergePc, 1);
+  stream.last = 1'b1;
+  step();
+  retire_lane(0, CorrectBase, idx, 3, 1'b1);
+  retire_lane(1, BranchPc, idx);
+  retire_lane(2, MergePc, idx);
+  step();
+  end_case(name);
+  expect_inserts(name, 0);
+  expect_abandons(name, 1);
+endtask
+
 // Random traffic with legal and rule-breaking streams
 task automatic random_run(input int unsigned n);
   typedef enum int {
@@ -480,8 +713,16 @@ task automatic random_run(input int unsigned n);
   int unsigned pool;
   int unsigned hit_pct;
   pc_t         wrong_base;
+  pc_t         next_br_pc;
+  ftq_idx_t    next_idx;
+  int          early;
+  bit          quiet;
   phase = Idle;
   br_retired = 0;
+  next_br_pc = BranchPc;
+  next_idx = '0;
+  early = -1;
+  quiet = 0;
   pool = 16;
   hit_pct = 5;
   wrong_base = WrongBase;
@@ -499,7 +740,11 @@ task automatic random_run(input int unsigned n);
       reset_unit();
       phase = Idle;
       force_start = 1;
+      early = -1;
     end
+
+    // Enqueue reports, mostly for the block of the next episode's branch
+    if ($urandom_range(0, 99) < 2) enq_report(ftq_idx_t'($urandom_range(0, FtqDepth - 1)));
 
     // Squash, flush and MPP_EN
     if ($urandom_range(0, 99) < 3) begin
@@ -516,17 +761,51 @@ task automatic random_run(input int unsigned n);
     retire_phase = phase;
     if (phase == Idle || !m_live) new_start = $urandom_range(0, 3) == 0;
     else new_start = $urandom_range(0, 99) < 2;
-    if (force_start || new_start) begin
-      br_pc = BranchPc + pc_t'(2 * $urandom_range(0, 15));
-      idx = ftq_idx_t'($urandom_range(0, FtqDepth - 1));
+
+    // Retire the next branch up to four cycles before its start beat, mostly
+    // with nothing younger behind it
+    if (early < 0 && !force_start && new_start && $urandom_range(0, 99) < 25) begin
+      early = $urandom_range(1, 4);
+      new_start = 0;
+      retire_lane($urandom_range(0, 7), next_br_pc, next_idx);
+    end else if (early > 0) begin
+      early--;
+      new_start = early == 0;
+      if ($urandom_range(0, 99) < 10) begin
+        for (int l = RetireWidth - 1; l >= 0; l--) begin
+          if (retire[l].valid) break;
+          if ($urandom_range(0, 1))
+            retire_lane(l, CorrectBase + pc_t'(2 * $urandom_range(0, 4095)), next_idx, 7,
+                        $urandom_range(0, 1));
+        end
+      end
+    end
+
+    if (early <= 0 && (force_start || new_start)) begin
+      bit retired_early;
+      retired_early = early == 0;
+      early = -1;
+      br_pc = next_br_pc;
+      idx = next_idx;
+      next_br_pc = BranchPc + pc_t'(2 * $urandom_range(0, 15));
+      next_idx = ftq_idx_t'($urandom_range(0, FtqDepth - 1));
+      if ($urandom_range(0, 99) < 90) enq_report(next_idx);
       pool = 8 << $urandom_range(0, 6);
       hit_pct = $urandom_range(0, 25);
       wrong_base = WrongBase + pc_t'(2 * $urandom_range(0, 1023));
       start_beat(br_pc, idx, $urandom_range(0, 99) < 85, $urandom_range(0, 99) < 5);
       phase = stream.last ? Retiring : Streaming;
-      br_retired = 0;
+      br_retired = retired_early;
+      quiet = retired_early && $urandom_range(0, 99) < 80;
       retire_phase = Idle;
-      if ($urandom_range(0, 99) < 2) retire_lane($urandom_range(0, 7), br_pc, idx);
+      if (retired_early) begin
+        if ($urandom_range(0, 99) < (stream.last ? 40 : 5)) begin
+          retire_lane($urandom_range(0, 7), CorrectBase + pc_t'(2 * $urandom_range(0, 4095)), idx,
+                      9);
+        end
+      end else if ($urandom_range(0, 99) < 2) begin
+        retire_lane($urandom_range(0, 7), br_pc, idx, -1, $urandom_range(0, 1));
+      end
     end else if (phase == Streaming && $urandom_range(0, 99) < 75) begin
       for (int l = 0; l < WrongPathWidth; l++) begin
         if ($urandom_range(0, 9) < 7) begin
@@ -540,27 +819,32 @@ task automatic random_run(input int unsigned n);
       end
     end
 
-    // Retirements
+    // Retirements. A quiet episode retires nothing while its stream is open,
+    // and no lane retires while the next branch waits for its start beat.
     for (int l = 0; l < RetireWidth; l++) begin
-      int rd;
-      rd = $urandom_range(0, 4) == 0 ? -1 : int'($urandom_range(0, 63));
-      if (retire[l].valid) continue;
+      int   rd;
+      logic last;
+      rd   = $urandom_range(0, 4) == 0 ? -1 : int'($urandom_range(0, 63));
+      last = $urandom_range(0, 99) < 5;
+      if (retire[l].valid || early >= 0 || (quiet && phase == Streaming)) continue;
       if (!br_retired && retire_phase != Idle) begin
         if ((retire_phase == Retiring && $urandom_range(
                 0, 99
             ) < 30) || $urandom_range(
                 0, 999
             ) < 2) begin
-          retire_lane(l, br_pc, idx);
+          retire_lane(l, br_pc, idx, -1, last);
           br_retired = 1;
+        end else if ($urandom_range(0, 999) < 3) begin
+          retire_lane(l, CorrectBase + pc_t'(2 * $urandom_range(0, 4095)), idx, rd, 1'b1);
         end else if ($urandom_range(0, 1)) begin
-          retire_lane(l, OlderPc + pc_t'(2 * $urandom_range(0, 63)), idx - 1'b1, rd);
+          retire_lane(l, OlderPc + pc_t'(2 * $urandom_range(0, 63)), idx - 1'b1, rd, last);
         end
       end else if ($urandom_range(0, 99) < 85) begin
         if ($urandom_range(0, 999) < 3) retire_lane(l, br_pc, idx + 1'b1, rd);
         else if ($urandom_range(0, 99) < hit_pct)
-          retire_lane(l, wrong_base + pc_t'(2 * $urandom_range(0, pool - 1)), idx, rd);
-        else retire_lane(l, CorrectBase + pc_t'(2 * $urandom_range(0, 4095)), idx, rd);
+          retire_lane(l, wrong_base + pc_t'(2 * $urandom_range(0, pool - 1)), idx, rd, last);
+        else retire_lane(l, CorrectBase + pc_t'(2 * $urandom_range(0, 4095)), idx, rd, last);
       end
     end
     step();
@@ -606,11 +890,15 @@ initial begin
   case_duplicates();
   case_full_set();
   case_start_and_probe();
+  case_late_start();
   case_sustained(20);
   random_run(random_cycles);
 
-  $display("tb_wpb: %0d starts, %0d merges, %0d abandoned, %0d late starts", n_starts, n_merges,
-           n_abandons, n_late_starts);
+  $display("tb_wpb: %0d starts, %0d merges, %0d abandoned", n_starts, n_merges, n_abandons);
+  $display(
+      "tb_wpb: starts after the branch retired %0d, after its block committed %0d, in its retire cycle %0d, waiting %0d",
+      n_start_retired, n_start_committed, n_start_branch, n_start_waiting);
+  $display("tb_wpb: %0d waiting episodes ended by their block's commit", n_wait_ends);
   $display("tb_wpb: ends by squash %0d, flush %0d, branch PC again %0d, window %0d", n_squash_ends,
            n_flush_ends, n_again_ends, n_window_ends);
   $display("tb_wpb: %0d evictions, %0d cancelled inserts, largest distance %0d", n_evictions,
@@ -619,7 +907,8 @@ initial begin
            n_wrong_at_window);
   $display("tb_wpb: %0d probe steps in %0d cycles, %0d cycles with eight", n_steps, n_step_cycles,
            n_full_step_cycles);
-  if (n_merges < 100 || n_abandons < 10 || n_late_starts == 0 || n_squash_ends == 0
+  if (n_merges < 100 || n_abandons < 10 || n_start_retired < 10 || n_start_committed < 10
+      || n_start_branch < 10 || n_start_waiting < 10 || n_wait_ends < 10 || n_squash_ends == 0
       || n_flush_ends == 0 || n_again_ends == 0 || n_window_ends == 0 || n_evictions == 0
       || n_cancelled == 0 || n_merge_at_window == 0 || n_wrong_at_window == 0) begin
     $display("FAIL: a rule was not exercised");
