@@ -9,7 +9,8 @@ module mbp_wpb_fv
     input logic                          flush_i,
     input mp_stream_t                    stream_i,
     input retire_t     [RetireWidth-1:0] retire_i,
-    input ftq_squash_t                   squash_i
+    input ftq_squash_t                   squash_i,
+    input ftq_pf_enq_t                   enq_i
 );
 
   // Reset in the first cycle only
@@ -31,6 +32,7 @@ module mbp_wpb_fv
       .stream_i(stream_i),
       .retire_i(retire_i),
       .squash_i(squash_i),
+      .enq_i   (enq_i),
       .insert_o(insert),
       .events_o(events)
   );
@@ -88,6 +90,14 @@ module mbp_wpb_fv
   // End the episode with its merge, which carries the proof above by induction
   MergeEndsEpisode_A :
   assert property (@(posedge clk_i) !rst_ni || !merged_q || !live);
+
+  // Never wait for a branch that the retirement records show as retired
+  WaitingNotRetired_A :
+  assert property (@(posedge clk_i) !rst_ni || !live || probing || !(u_wpb.last_valid_q
+      && u_wpb.last_pc_q == u_wpb.br_pc_q && u_wpb.last_idx_q == u_wpb.ftq_idx_q));
+  WaitingNotCommitted_A :
+  assert property (@(posedge clk_i) !rst_ni || !live || probing
+      || !u_wpb.committed_q[u_wpb.ftq_idx_q]);
 
   // Send exactly one insert for each merge that no flush drops
   InsertPerMerge_A :
