@@ -1286,7 +1286,7 @@ block.
 The wrong-path buffer has no table that a lookup reads. A model follows it
 from the ports alone, applying the rules of the microarchitecture guide
 (*Wrong-path buffer*) to the mispredict stream, the retire lanes, the FTQ
-squash range and the context flush of each cycle.
+squash range, the FTQ's enqueue report and the context flush of each cycle.
 
 Prediction goes on while a VPC walk reads. The blocks looked up after a
 walked block and before its decision are predicted from the history and
@@ -1371,6 +1371,14 @@ named for the model.
        entries behind the waiting one are removed. ``drop`` removes the
        waiting entry and those behind it. The FTQ ignores the net while no
        entry waits and in the cycle of a repair squash.
+   * - ``ftq_pf_enq``
+     - ``ftq_pf_enq_t``
+     - The cycle after the FTQ accepts a block, which is the cycle the
+       buffer clears the entry's commit bit
+     - The FTQ's enqueue report, from a register. ``valid`` and ``ptr`` name
+       the entry that took the block. The prefetch unit also reads
+       ``start_pc``, ``straddle``, ``asid`` and ``priv``, and the wrong-path
+       buffer reads only ``valid`` and the index bits of ``ptr``.
    * - ``ftq_squash``
      - ``ftq_squash_t``
      - The cycle the FTQ squashes the entries, which is the cycle the buffer

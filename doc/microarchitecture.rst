@@ -1354,18 +1354,62 @@ merge-point table.
    * - Union by number
      - 99 x 64 bits, flops
      - Entry *k* holds the destinations of wrong-path instructions 1 to *k*
+   * - Last retirement
+     - 1 + 47 + 7 bits
+     - Valid bit, PC and FTQ index of the youngest valid retire lane of the
+       most recent cycle that retired anything
+   * - Commit bits
+     - 128 bits
+     - One per FTQ entry, set while the entry's block has committed and the
+       FTQ has not reported it enqueued again
 
 A register set is a 64-bit vector in which destination ``rd`` sets bit
 ``rd``, so x1 to x31 are bits 1 to 31 and f0 to f31 are bits 32 to 63. An
 instruction with ``rd_valid`` clear, or with x0 as its destination, sets no
 bit.
 
+**Retirement records.** The buffer keeps two records of retirement in every
+cycle, whatever the episode state and including the cycle of a context flush.
+Reset clears both.
+
+- The last retirement is the PC and FTQ index of the youngest valid retire
+  lane of the most recent cycle in which any lane was valid.
+- The commit bit of an entry is set by a valid retire lane with ``last`` set
+  that names the entry. It is cleared by the FTQ's enqueue report
+  (``ftq_pf_enq``, ``valid`` and the index bits of ``ptr``), which names the
+  entry that took a block in the cycle before. When a set and a clear of one
+  entry fall in one cycle, the set wins. The two cannot both be real, because
+  a block cannot retire in the cycle after the FTQ accepts it.
+
 **Start.** Every start beat ends the live episode. A start beat with
 ``cond`` set starts a new episode when ``CTRL.MPP_EN`` is set in its cycle.
-The new episode takes the beat's ``br_pc`` and ``ftq_idx`` as its tag and
-begins with an empty tag array, zero counts and an empty correct-path set.
-Its stream is open unless the start beat has ``last`` set. Clearing
+The new episode takes the beat's ``br_pc`` (*b*) and ``ftq_idx`` (*i*) as its
+tag and begins with an empty tag array, zero counts and an empty correct-path
+set. Its stream is open unless the start beat has ``last`` set. Clearing
 ``CTRL.MPP_EN`` stops new episodes but does not end a live one.
+
+The start beat can arrive after its branch has retired, so the new episode
+is classified by the retirement records as they stood before the start
+beat's cycle. The first case that applies is taken:
+
+1. The last retirement is (*b*, *i*), so the branch has retired and nothing
+   younger has. Every valid retire lane of the start beat's cycle is a
+   correct-path step, numbered from 1.
+2. The commit bit of *i* is set. The branch's block has committed and a
+   younger instruction has retired. The episode is abandoned at once and
+   ``episode_abandoned`` is counted.
+3. A valid retire lane of the start beat's cycle carries (*b*, *i*). That
+   lane is the branch, lanes before it have no effect, and every valid lane
+   after it is a correct-path step, numbered from 1.
+4. Otherwise the episode waits for its branch (see *Probing*). The retire
+   lanes of the start beat's cycle are already checked with the waiting
+   rule, so a lane with ``last`` set that names *i* abandons the episode.
+
+In cases 1 and 3 the steps of the start beat's cycle follow the probing
+rules below. While the stream is open the first of them abandons the episode.
+With ``last`` set on the start beat the tag array is empty, so a step can
+only end the episode by carrying the branch PC, or else joins the
+correct-path set.
 
 **Capture.** A data beat is read only while the stream is open. Its valid
 instructions are numbered in lane order from *n* + 1 on, and instructions
@@ -1385,11 +1429,16 @@ them fall into one set, the last four remain, and a PC that was in the array
 at the start of the cycle is not inserted again even when an earlier lane of
 the same beat has replaced it.
 
-**Probing.** The branch retires when a valid retire lane carries the
-episode's branch PC and FTQ index before the branch has retired. Lanes before
-it are older and have no effect. Every valid lane after it, in lane order and
-then in the following cycles, is correct-path step *c* = 1, 2, and so on. For
-each step the first rule that applies is taken:
+**Probing.** While the episode waits, the branch retires when a valid
+retire lane carries (*b*, *i*). Lanes before it are older and have no effect.
+A valid lane with ``last`` set that names *i* and comes before any lane
+carrying (*b*, *i*) in lane order abandons the episode and counts
+``episode_abandoned``. Such a lane means that the branch retired before the
+start beat and younger instructions of its block have followed. A lane that
+carries (*b*, *i*) with ``last`` set is the branch itself and does not
+abandon. Every valid lane after the branch, in lane order and then in the
+following cycles, is correct-path step *c* = 1, 2, and so on. For each step
+the first rule that applies is taken:
 
 1. The stream is open. The episode is abandoned and ``episode_abandoned`` is
    counted.
@@ -1418,8 +1467,8 @@ these fields:
        steps 1 to *c* - 1
 
 **End.** An episode ends at a start beat, at a context flush, at a squash
-that covers its FTQ index before the branch has retired, and at probing rules
-1 to 4. A squash with 8-bit pointers ``first`` and ``last`` covers index *i*
+that covers its FTQ index before the branch has retired, when it is abandoned
+at its start or while it waits, and at probing rules 1 to 4. A squash with 8-bit pointers ``first`` and ``last`` covers index *i*
 when ``(i - first) mod 128`` is less than ``(last - first) mod 256``. Once
 the branch has retired its entry commits and the index can be reused, so
 squashes are ignored from the cycle after the branch retires.
@@ -1453,10 +1502,9 @@ The order settles the cases where two of these meet in one cycle.
        earlier cycle.
    * - Start beat and the retirement of its own branch (a lane with the
        beat's ``br_pc`` and ``ftq_idx``)
-     - The stream started after the squash, against port rule 2. The old
-       episode ends, no episode starts, and ``episode_abandoned`` is counted
-       when the beat would have started one.
-   * - An abandoned episode and a late start beat
+     - Start case 3. The old episode probes the lanes first, then the new
+       episode starts with its branch retired in that lane.
+   * - An abandoned episode and a new episode abandoned at its start
      - One ``episode_abandoned`` pulse.
    * - Context flush and a start beat
      - The start beat is ignored.
@@ -1472,11 +1520,10 @@ The table writes an insert in the cycle after it appears and drops the ones
 that appear in cycle *f* - 1 or *f* (*Update list*). Those two still count
 ``merge_found``, because the buffer counts an insert when it sends it.
 
-The buffer cannot see a start beat that arrives after its branch has retired.
-Such an episode waits for a retirement that has already happened and ends at
-the next start beat, squash or flush, unless a later instance of the same
-branch PC is enqueued into the same FTQ index and retires, which then starts
-probing.
+The last retirement can name an earlier instance of the branch at the same
+FTQ index only when all 128 FTQ entries have been allocated since that
+instance retired, with nothing retiring in between. A start beat that then
+arrives is taken as start case 1.
 
 Merge-point table
 ~~~~~~~~~~~~~~~~~
