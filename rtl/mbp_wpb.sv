@@ -48,6 +48,7 @@ module mbp_wpb
   logic       [FtqDepth-1:0] committed_q;
   logic       [FtqDepth-1:0] committed_set;
   logic       [FtqDepth-1:0] committed_clear;
+  logic                      last_clear;
 
   // Episode
   logic                      live_q;
@@ -174,13 +175,19 @@ module mbp_wpb
   // Retirement records
   // ---------------------------------------------------------------------------
 
-  // Keep the youngest valid lane of the last cycle that retired anything
+  // Find the record's entry in the enqueue report
+  assign last_clear = enq_valid_q && last_idx_q == enq_idx_q;
+
+  // Keep the youngest valid lane of the last cycle that retired anything.
+  // An enqueue report of the record's entry drops the record, because the
+  // entry then holds a new block, and a retirement in the same cycle wins.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_valid_q <= 1'b0;
       last_pc_q    <= '0;
       last_idx_q   <= '0;
     end else begin
+      if (last_clear) last_valid_q <= 1'b0;
       for (int unsigned l = 0; l < Lanes; l++) begin
         if (retire_q[l].valid) begin
           last_valid_q <= 1'b1;
@@ -192,8 +199,8 @@ module mbp_wpb
   end
 
   // Mark each entry whose block has committed until the FTQ reports it enqueued
-  // again. A commit and an enqueue report of one entry in one cycle cannot both
-  // be real, and the commit wins.
+  // again. A commit and an enqueue report of one entry never meet, and the
+  // commit wins if they do, as the retirement does for the last retirement.
   always_comb begin
     committed_set   = '0;
     committed_clear = '0;
@@ -626,6 +633,28 @@ module mbp_wpb
       clk_i, rst_ni)
   `MBP_ASSERT_NEVER(WaitingOnCommittedBlock, live_q && !probing_q && committed_q[ftq_idx_q], clk_i,
                     rst_ni)
+`ifndef SYNTHESIS
+  // Find retirements that meet the enqueue report
+  logic retire_any;
+  logic retire_enqueued;
+  always_comb begin
+    retire_any      = 1'b0;
+    retire_enqueued = 1'b0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      retire_any = retire_any || retire_q[l].valid;
+      if (retire_q[l].valid && enq_valid_q && retire_q[l].ftq_idx == enq_idx_q)
+        retire_enqueued = 1'b1;
+    end
+  end
+
+  // A retirement never names the entry that the enqueue report of its cycle
+  // names, so neither record sees a set and a clear of one entry together
+  `MBP_ASSERT_NEVER(CommitMeetsEnqueue, |(committed_set & committed_clear), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(RetireMeetsEnqueue, retire_enqueued, clk_i, rst_ni)
+  `MBP_ASSERT(EnqueueDropsRecord, last_clear && !retire_any |=> !last_valid_q, clk_i, rst_ni)
+  `MBP_COVER(RecordDropped, last_valid_q && last_clear && !retire_any, clk_i, rst_ni)
+`endif
+
   `MBP_COVER(StartRetired, start_new && start_retired && !start_end, clk_i, rst_ni)
   `MBP_COVER(StartRetiredClosed, start_new && start_retired && stream_q.last && (|start_younger),
              clk_i, rst_ni)
