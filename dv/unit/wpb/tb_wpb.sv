@@ -88,6 +88,7 @@ module tb_wpb;
   int unsigned n_start_branch;
   int unsigned n_start_waiting;
   int unsigned n_wait_ends;
+  int unsigned n_record_drops;
   int unsigned n_squash_ends;
   int unsigned n_flush_ends;
   int unsigned n_again_ends;
@@ -150,7 +151,13 @@ module tb_wpb;
 
   // Keep the last retirement and the commit bits, whatever the episode does
   task automatic model_records();
-    if (enq.valid) m_committed[enq.ptr[FtqIdxWidth-1:0]] = 0;
+    if (enq.valid) begin
+      m_committed[enq.ptr[FtqIdxWidth-1:0]] = 0;
+      if (m_last_valid && m_last_idx == enq.ptr[FtqIdxWidth-1:0]) begin
+        m_last_valid = 0;
+        n_record_drops++;
+      end
+    end
     for (int l = 0; l < RetireWidth; l++) begin
       if (!retire[l].valid) continue;
       m_last_valid = 1;

@@ -539,24 +539,38 @@ task automatic case_late_start();
     expect_abandons(name, 1);
   end
 
-  // A commit and an enqueue report of one entry in one cycle leave the bit set
-  name = "commit and enqueue report in one cycle";
+  // The last retirement names the entry's earlier block, which committed with
+  // the branch as its last lane. The FTQ then gives the entry a new block with
+  // the same PCs, so the new branch's start beat waits, and the lanes of the
+  // older entry behind it are not steps.
+  name  = "enqueue report drops the last retirement";
+  delay = $urandom_range(1, 30);
   begin_case();
-  retire_lane(0, OlderPc, idx, -1, 1'b1);
   enq_report(idx);
   step();
+  retire_lane(0, OlderPc, idx, 2);
+  retire_lane(1, BranchPc, idx, -1, 1'b1);
+  step();
   steps($urandom_range(0, 3));
+  enq_report(idx);
+  step();
+  steps(delay - 1);
   start_beat(BranchPc, idx);
   step();
-  data_lane(0, MergePc, 1);
+  data_lane(0, CorrectBase, 1);
+  data_lane(1, MergePc, 2);
   stream.last = 1'b1;
   step();
-  retire_lane(0, BranchPc, idx);
-  retire_lane(1, MergePc, idx);
+  retire_lane(0, CorrectBase, idx + 1'b1, 3);
+  retire_lane(1, CorrectBase + 2, idx + 1'b1, 4, 1'b1);
+  step();
+  retire_lane(0, OlderPc, idx, 2);
+  retire_lane(1, BranchPc, idx);
+  retire_lane(2, MergePc, idx);
   step();
   end_case(name);
-  expect_inserts(name, 0);
-  expect_abandons(name, 1);
+  expect_merge(name, BranchPc, MergePc, 2, dest(1, 1));
+  expect_abandons(name, 0);
 
   // An enqueue report clears the bit, so the next episode waits as usual
   name = "enqueue report clears the commit bit";
@@ -746,6 +760,9 @@ task automatic random_run(input int unsigned n);
     // Enqueue reports, mostly for the block of the next episode's branch
     if ($urandom_range(0, 99) < 2) enq_report(ftq_idx_t'($urandom_range(0, FtqDepth - 1)));
 
+    // Enqueue reports for the entry of the last retirement
+    if (m_last_valid && $urandom_range(0, 99) < 1) enq_report(m_last_idx);
+
     // Squash, flush and MPP_EN
     if ($urandom_range(0, 99) < 3) begin
       squash.valid = 1'b1;
@@ -847,6 +864,12 @@ task automatic random_run(input int unsigned n);
         else retire_lane(l, CorrectBase + pc_t'(2 * $urandom_range(0, 4095)), idx, rd, last);
       end
     end
+
+    // Drop an enqueue report for an entry that retires in the same cycle,
+    // which the FTQ cannot produce
+    for (int l = 0; l < RetireWidth; l++) begin
+      if (retire[l].valid && retire[l].ftq_idx == enq.ptr[FtqIdxWidth-1:0]) enq.valid = 1'b0;
+    end
     step();
   end
   end_case("random traffic");
@@ -899,6 +922,7 @@ initial begin
       "tb_wpb: starts after the branch retired %0d, after its block committed %0d, in its retire cycle %0d, waiting %0d",
       n_start_retired, n_start_committed, n_start_branch, n_start_waiting);
   $display("tb_wpb: %0d waiting episodes ended by their block's commit", n_wait_ends);
+  $display("tb_wpb: %0d last retirements dropped by an enqueue report", n_record_drops);
   $display("tb_wpb: ends by squash %0d, flush %0d, branch PC again %0d, window %0d", n_squash_ends,
            n_flush_ends, n_again_ends, n_window_ends);
   $display("tb_wpb: %0d evictions, %0d cancelled inserts, largest distance %0d", n_evictions,
@@ -908,7 +932,7 @@ initial begin
   $display("tb_wpb: %0d probe steps in %0d cycles, %0d cycles with eight", n_steps, n_step_cycles,
            n_full_step_cycles);
   if (n_merges < 100 || n_abandons < 10 || n_start_retired < 10 || n_start_committed < 10
-      || n_start_branch < 10 || n_start_waiting < 10 || n_wait_ends < 10 || n_squash_ends == 0
+      || n_start_branch < 10 || n_start_waiting < 10 || n_wait_ends < 10 || n_record_drops < 10 || n_squash_ends == 0
       || n_flush_ends == 0 || n_again_ends == 0 || n_window_ends == 0 || n_evictions == 0
       || n_cancelled == 0 || n_merge_at_window == 0 || n_wrong_at_window == 0) begin
     $display("FAIL: a rule was not exercised");
