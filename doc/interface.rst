@@ -1374,7 +1374,8 @@ named for the model.
    * - ``ftq_pf_enq``
      - ``ftq_pf_enq_t``
      - The cycle after the FTQ accepts a block, which is the cycle the
-       buffer clears the entry's commit bit
+       buffer clears the entry's commit bit and drops a last retirement
+       that names the entry
      - The FTQ's enqueue report, from a register. ``valid`` and ``ptr`` name
        the entry that took the block. The prefetch unit also reads
        ``start_pc``, ``straddle``, ``asid`` and ``priv``, and the wrong-path

@@ -1357,7 +1357,8 @@ merge-point table.
    * - Last retirement
      - 1 + 47 + 7 bits
      - Valid bit, PC and FTQ index of the youngest valid retire lane of the
-       most recent cycle that retired anything
+       most recent cycle that retired anything, until the FTQ reports the
+       entry enqueued again
    * - Commit bits
      - 128 bits
      - One per FTQ entry, set while the entry's block has committed and the
@@ -1370,16 +1371,23 @@ bit.
 
 **Retirement records.** The buffer keeps two records of retirement in every
 cycle, whatever the episode state and including the cycle of a context flush.
-Reset clears both.
+Reset clears both. The FTQ's enqueue report (``ftq_pf_enq``, ``valid`` and the
+index bits of ``ptr``) names the entry that took a new block in the cycle
+before, and it clears what the records hold for that entry.
 
-- The last retirement is the PC and FTQ index of the youngest valid retire
-  lane of the most recent cycle in which any lane was valid.
+- The last retirement is updated in every cycle with a valid retire lane, to
+  the PC and FTQ index of the youngest valid lane. In a cycle with no valid
+  lane it is dropped when the enqueue report names its FTQ index.
 - The commit bit of an entry is set by a valid retire lane with ``last`` set
-  that names the entry. It is cleared by the FTQ's enqueue report
-  (``ftq_pf_enq``, ``valid`` and the index bits of ``ptr``), which names the
-  entry that took a block in the cycle before. When a set and a clear of one
-  entry fall in one cycle, the set wins. The two cannot both be real, because
-  a block cannot retire in the cycle after the FTQ accepts it.
+  that names the entry, and cleared when the enqueue report names the entry.
+
+A retire lane and an enqueue report never name the same entry in one cycle.
+The FTQ gives an entry a new block only after the old block has committed,
+and the new block cannot retire in the cycle after it was accepted. The
+buffer asserts that the two never meet. If they did, the retirement would win
+in both records: the commit bit stays set, and the last retirement takes the
+lane. This order treats the retirement as the later event, which it would
+be, because the report describes an acceptance one cycle earlier.
 
 **Start.** Every start beat ends the live episode. A start beat with
 ``cond`` set starts a new episode when ``CTRL.MPP_EN`` is set in its cycle.
@@ -1520,10 +1528,12 @@ The table writes an insert in the cycle after it appears and drops the ones
 that appear in cycle *f* - 1 or *f* (*Update list*). Those two still count
 ``merge_found``, because the buffer counts an insert when it sends it.
 
-The last retirement can name an earlier instance of the branch at the same
-FTQ index only when all 128 FTQ entries have been allocated since that
-instance retired, with nothing retiring in between. A start beat that then
-arrives is taken as start case 1.
+The start cases have one limit. A start beat that arrives more than 127
+allocations after its branch's block was allocated finds entry *i* holding a
+later block, and the enqueue report of that block has cleared both records of
+the entry. The beat then falls to start case 4 (or case 3, if the later
+block's instance of the branch retires in the start beat's cycle), and the
+episode can take a later instance of the branch as its own.
 
 Merge-point table
 ~~~~~~~~~~~~~~~~~
