@@ -69,7 +69,7 @@ module mbp_wpb
   reg_vec_t                  correct_regs_d;
 
   // Running union of wrong-path destinations by number, entry n for 1 to n
-  reg_vec_t                  union_q           [1:MergeWindow-1];
+  reg_vec_t                  union_q             [1:MergeWindow-1];
 
   // Tag array ports
   logic                      port_capture;
@@ -90,7 +90,10 @@ module mbp_wpb
   logic       [   Lanes-1:0] pc_match;
   logic       [   Lanes-1:0] branch_lane;
   logic       [   Lanes-1:0] wait_end;
+  logic       [   Lanes-1:0] above_q;
+  logic       [   Lanes-1:0] start_above_q;
   logic                      waited_out;
+  logic                      waited_broken;
   logic       [   Lanes-1:0] younger;
   dist_t                     step_room;
   logic       [   Lanes-1:0] over;
@@ -109,13 +112,15 @@ module mbp_wpb
   logic       [   Lanes-1:0] start_younger;
   logic                      start_probing;
   logic                      start_waited_out;
+  logic                      start_waited_broken;
   logic                      start_abandon;
   logic                      start_end;
   count_t                    start_steps;
   reg_vec_t                  start_regs;
   logic                      data_beat;
   logic                      capturing;
-  dist_t                     room;
+  dist_t                     room_q;
+  dist_t                     room_d;
   count_t                    capture_count;
   count_t                    beat_count;
   reg_vec_t   [   Lanes-1:0] wrong_upto;
@@ -149,6 +154,21 @@ module mbp_wpb
   assign squash_hit = squash_covers(
       squash_i, (stream_q.valid && stream_q.start) ? stream_q.ftq_idx : ftq_idx_q
   );
+
+  // Compare the retire lanes with the branch PC of next cycle's episode, and
+  // with the branch PC of next cycle's start beat, one cycle ahead of the end
+  // rules that read them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      above_q       <= '0;
+      start_above_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < Lanes; l++) begin
+        above_q[l] <= retire_i[l].pc > ((stream_q.valid && stream_q.start) ? stream_q.br_pc : br_pc_q);
+        start_above_q[l] <= retire_i[l].pc > stream_i.br_pc;
+      end
+    end
+  end
 
   // Register the ports
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -292,11 +312,24 @@ module mbp_wpb
     end
   end
 
-  // End a waiting episode when its block commits ahead of the branch lane,
-  // because the branch then retired before the start beat. A branch lane
-  // behind such a lane still starts the younger lanes, and the merge is
-  // masked at the end instead, to keep the end test off the probe chain.
+  // End a waiting episode when its block commits ahead of the branch lane. A
+  // branch lane behind such a lane still starts the younger lanes, and their
+  // merge and abandon are masked at the end instead, to keep the end test off
+  // the probe chain.
   assign waited_out = |wait_end;
+
+  // Count the end only when the first such lane lies above the branch, so it
+  // is a younger instruction of the block. A lane below the branch comes from
+  // a block cut before it by a redirect, and ends the episode silently.
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    waited_broken = 1'b0;
+    for (int unsigned l = 0; l < Lanes; l++) begin
+      if (wait_end[l] && !found) waited_broken = above_q[l];
+      found = found || wait_end[l];
+    end
+  end
 
   // Stop at the first younger lane that abandons, ends or merges
   always_comb begin
@@ -346,17 +379,20 @@ module mbp_wpb
   always_comb begin
     logic seen;
     logic waited;
+    logic broken;
     seen        = start_retired;
     waited      = 1'b0;
+    broken      = 1'b0;
     start_steps = '0;
     start_regs  = '0;
     for (int unsigned l = 0; l < Lanes; l++) begin
       start_branch_lane[l] = !seen && retire_q[l].valid && retire_q[l].pc == stream_q.br_pc
           && retire_q[l].ftq_idx == stream_q.ftq_idx;
       start_younger[l] = seen && retire_q[l].valid;
-      if (!seen && retire_q[l].valid && retire_q[l].last
+      if (!seen && !waited && retire_q[l].valid && retire_q[l].last
           && retire_q[l].ftq_idx == stream_q.ftq_idx && !start_branch_lane[l]) begin
         waited = 1'b1;
+        broken = start_above_q[l];
       end
       if (start_younger[l]) begin
         start_steps = start_steps + count_t'(1);
@@ -366,6 +402,7 @@ module mbp_wpb
     end
     start_probing    = start_retired || (|start_branch_lane);
     start_waited_out = !start_probing && waited;
+    start_waited_broken = start_waited_out && broken;
   end
 
   // Younger lanes of the start cycle abandon while the stream is open. With
@@ -377,8 +414,8 @@ module mbp_wpb
     for (int unsigned l = 0; l < Lanes; l++) begin
       if (start_younger[l] && retire_q[l].pc == stream_q.br_pc) again = 1'b1;
     end
-    start_abandon = start_committed || start_waited_out || (!stream_q.last && (|start_younger));
-    start_end = start_abandon || again;
+    start_abandon = start_committed || start_waited_broken || (!stream_q.last && (|start_younger));
+    start_end = start_abandon || start_waited_out || again;
   end
 
   // Number the data beat on from the captured count. The beat is written
@@ -389,9 +426,9 @@ module mbp_wpb
   assign capturing = live_q && open_q && data_beat;
 
   // Compare each lane's position in the beat with the room left in the
-  // window, so no lane waits for the numbering of the lanes before it
-  assign room = dist_t'(MergeWindow) - wrong_count_q;
-
+  // window, so no lane waits for the numbering of the lanes before it. The
+  // room is kept in its own register beside the count to keep the
+  // subtraction off the capture path.
   always_comb begin
     count_t   ahead;
     reg_vec_t regs;
@@ -399,7 +436,7 @@ module mbp_wpb
     regs          = wrong_regs_q;
     capture_count = '0;
     for (int unsigned l = 0; l < Lanes; l++) begin
-      capture[l]     = capturing && stream_q.insn[l].valid && dist_t'(ahead) < room;
+      capture[l]     = capturing && stream_q.insn[l].valid && dist_t'(ahead) < room_q;
       capture_num[l] = wrong_count_q + dist_t'(ahead) + dist_t'(1);
       if (stream_q.insn[l].valid) ahead = ahead + count_t'(1);
       if (capture[l]) begin
@@ -442,6 +479,7 @@ module mbp_wpb
     open_d         = open_q && !(data_beat && stream_q.last);
     probing_d      = probing_q || (|branch_lane);
     wrong_count_d  = wrong_count_q + dist_t'(capture_count);
+    room_d         = room_q - dist_t'(capture_count);
     wrong_regs_d   = wrong_upto[Lanes-1];
     step_count_d   = dist_t'(step[Lanes-1]);
     correct_regs_d = correct_regs_q;
@@ -451,6 +489,7 @@ module mbp_wpb
     end
     if (start_new || !live_q) begin
       wrong_count_d  = '0;
+      room_d         = dist_t'(MergeWindow);
       wrong_regs_d   = '0;
       step_count_d   = '0;
       correct_regs_d = '0;
@@ -478,6 +517,7 @@ module mbp_wpb
       open_q         <= 1'b0;
       probing_q      <= 1'b0;
       wrong_count_q  <= '0;
+      room_q         <= dist_t'(MergeWindow);
       wrong_regs_q   <= '0;
       step_count_q   <= '0;
       correct_regs_q <= '0;
@@ -486,6 +526,7 @@ module mbp_wpb
       open_q         <= open_d;
       probing_q      <= probing_d;
       wrong_count_q  <= wrong_count_d;
+      room_q         <= room_d;
       wrong_regs_q   <= wrong_regs_d;
       step_count_q   <= step_count_d;
       correct_regs_q <= correct_regs_d;
@@ -534,7 +575,8 @@ module mbp_wpb
   always_comb begin
     events_d = '0;
     events_d.merge_found = insert_d.valid;
-    events_d.episode_abandoned = abandon || waited_out || (start_new && start_abandon);
+    events_d.episode_abandoned = (waited_out ? waited_broken : abandon)
+        || (start_new && start_abandon);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -625,8 +667,15 @@ module mbp_wpb
               clk_i, rst_ni)
   `MBP_ASSERT(WaitingStartWaits,
               start_new && !start_probing && !start_end |=> live_q && !probing_q, clk_i, rst_ni)
-  `MBP_ASSERT(WaitedOutEnds, waited_out |=> events_q.episode_abandoned && (!live_q || $past
-                             (start_new)), clk_i, rst_ni)
+  `MBP_ASSERT(WaitedOutEnds, waited_out |=> !live_q || $past(start_new), clk_i, rst_ni)
+  `MBP_ASSERT(WaitedOutBrokenCounts, waited_broken |=> events_q.episode_abandoned, clk_i, rst_ni)
+  `MBP_ASSERT(StartWaitedOutBrokenCounts,
+              start_new && start_waited_broken |=> !live_q && events_q.episode_abandoned, clk_i,
+              rst_ni)
+  `MBP_ASSERT(StartCutBlockEnds, start_new && start_waited_out && !start_waited_broken |=> !live_q,
+              clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(BrokenWithoutWait, waited_broken && !waited_out, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(RoomMissesCount, room_q != dist_t'(MergeWindow) - wrong_count_q, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(
       WaitingOnLastRetirement,
       live_q && !probing_q && last_valid_q && last_pc_q == br_pc_q && last_idx_q == ftq_idx_q,
@@ -665,6 +714,11 @@ module mbp_wpb
              rst_ni)
   `MBP_COVER(StartWaitedOut, start_new && start_waited_out, clk_i, rst_ni)
   `MBP_COVER(WaitedOut, waited_out, clk_i, rst_ni)
+  `MBP_COVER(WaitedOutBroken, waited_broken, clk_i, rst_ni)
+  `MBP_COVER(WaitedOutCut, waited_out && !waited_broken, clk_i, rst_ni)
+  `MBP_COVER(StartWaitedOutBroken, start_new && start_waited_broken, clk_i, rst_ni)
+  `MBP_COVER(StartWaitedOutCut, start_new && start_waited_out && !start_waited_broken, clk_i,
+             rst_ni)
 
   `MBP_COVER(MergeAtWindow, merge && merge_d.step == dist_t'(MergeWindow), clk_i, rst_ni)
   `MBP_COVER(WrongAtWindow, merge && merge_d.wrong_num == dist_t'(MergeWindow), clk_i, rst_ni)
