@@ -88,6 +88,7 @@ module tb_wpb;
   int unsigned n_start_branch;
   int unsigned n_start_waiting;
   int unsigned n_wait_ends;
+  int unsigned n_cut_ends;
   int unsigned n_record_drops;
   int unsigned n_squash_ends;
   int unsigned n_flush_ends;
@@ -205,8 +206,12 @@ module tb_wpb;
         if (retire[l].pc == m_br_pc && retire[l].ftq_idx == m_idx) begin
           m_probing = 1;
         end else if (retire[l].last && retire[l].ftq_idx == m_idx) begin
-          abandon = 1;
-          n_wait_ends++;
+          if (retire[l].pc > m_br_pc) begin
+            abandon = 1;
+            n_wait_ends++;
+          end else begin
+            n_cut_ends++;
+          end
           model_end();
           break;
         end
@@ -259,13 +264,17 @@ module tb_wpb;
     if (stream.valid && stream.start) begin
       int branch_lane;
       bit block_last;
+      bit block_above;
       branch_lane = -1;
       block_last  = 0;
+      block_above = 0;
       for (int l = RetireWidth - 1; l >= 0; l--) begin
         if (retire[l].valid && retire[l].pc == stream.br_pc && retire[l].ftq_idx == stream.ftq_idx)
           branch_lane = l;
-        if (retire[l].valid && retire[l].last && retire[l].ftq_idx == stream.ftq_idx)
-          block_last = 1;
+        if (retire[l].valid && retire[l].last && retire[l].ftq_idx == stream.ftq_idx) begin
+          block_last  = 1;
+          block_above = retire[l].pc > stream.br_pc;
+        end
       end
       model_end();
       if (stream.cond && cfg.mpp_en) begin
@@ -288,9 +297,12 @@ module tb_wpb;
           first_younger = branch_lane + 1;
         end else begin
           n_start_waiting++;
-          if (block_last) begin
+          if (block_last && block_above) begin
             n_wait_ends++;
             abandon = 1;
+            model_end();
+          end else if (block_last) begin
+            n_cut_ends++;
             model_end();
           end
         end

@@ -711,6 +711,43 @@ task automatic case_late_start();
   end_case(name);
   expect_inserts(name, 0);
   expect_abandons(name, 1);
+
+  // A last lane of the entry just below or just above the branch ends a
+  // waiting episode, in a later cycle or in the start cycle. Below, a redirect
+  // cut the block before the branch and nothing is counted. Above, the branch
+  // retired before the start beat and the end is counted.
+  for (int unsigned at_start = 0; at_start < 2; at_start++) begin
+    for (int unsigned above = 0; above < 2; above++) begin
+      pc_t last_pc;
+      last_pc = above ? BranchPc + 2 : BranchPc - 2;
+      name = $sformatf(
+          "last lane %s the branch %s",
+          above ? "above" : "below",
+          at_start ? "in the start cycle" : "while the episode waits"
+      );
+      begin_case();
+      enq_report(idx);
+      step();
+      retire_lane(0, BranchPc - 4, idx, 2);
+      step();
+      steps($urandom_range(0, 3));
+      start_beat(BranchPc, idx);
+      if (at_start) retire_lane(0, last_pc, idx, 4, 1'b1);
+      step();
+      data_lane(0, MergePc, 1);
+      stream.last = 1'b1;
+      step();
+      if (!at_start) retire_lane(0, last_pc, idx, 4, 1'b1);
+      retire_lane(1, MergePc, idx + 1'b1);
+      step();
+      retire_lane(0, BranchPc, idx);
+      retire_lane(1, MergePc, idx + 1'b1);
+      step();
+      end_case(name);
+      expect_inserts(name, 0);
+      expect_abandons(name, above);
+    end
+  end
 endtask
 
 // Random traffic with legal and rule-breaking streams
@@ -854,6 +891,8 @@ task automatic random_run(input int unsigned n);
           br_retired = 1;
         end else if ($urandom_range(0, 999) < 3) begin
           retire_lane(l, CorrectBase + pc_t'(2 * $urandom_range(0, 4095)), idx, rd, 1'b1);
+        end else if ($urandom_range(0, 999) < 3) begin
+          retire_lane(l, br_pc - pc_t'(2 * $urandom_range(1, 15)), idx, rd, 1'b1);
         end else if ($urandom_range(0, 1)) begin
           retire_lane(l, OlderPc + pc_t'(2 * $urandom_range(0, 63)), idx - 1'b1, rd, last);
         end
@@ -921,7 +960,8 @@ initial begin
   $display(
       "tb_wpb: starts after the branch retired %0d, after its block committed %0d, in its retire cycle %0d, waiting %0d",
       n_start_retired, n_start_committed, n_start_branch, n_start_waiting);
-  $display("tb_wpb: %0d waiting episodes ended by their block's commit", n_wait_ends);
+  $display("tb_wpb: %0d waiting episodes ended by their block's commit, %0d by a cut block",
+           n_wait_ends, n_cut_ends);
   $display("tb_wpb: %0d last retirements dropped by an enqueue report", n_record_drops);
   $display("tb_wpb: ends by squash %0d, flush %0d, branch PC again %0d, window %0d", n_squash_ends,
            n_flush_ends, n_again_ends, n_window_ends);
@@ -932,7 +972,7 @@ initial begin
   $display("tb_wpb: %0d probe steps in %0d cycles, %0d cycles with eight", n_steps, n_step_cycles,
            n_full_step_cycles);
   if (n_merges < 100 || n_abandons < 10 || n_start_retired < 10 || n_start_committed < 10
-      || n_start_branch < 10 || n_start_waiting < 10 || n_wait_ends < 10 || n_record_drops < 10 || n_squash_ends == 0
+      || n_start_branch < 10 || n_start_waiting < 10 || n_wait_ends < 10 || n_cut_ends < 10 || n_record_drops < 10 || n_squash_ends == 0
       || n_flush_ends == 0 || n_again_ends == 0 || n_window_ends == 0 || n_evictions == 0
       || n_cancelled == 0 || n_merge_at_window == 0 || n_wrong_at_window == 0) begin
     $display("FAIL: a rule was not exercised");
