@@ -852,11 +852,19 @@ outcome is fixed as follows.
    * - Two update-list outcomes on one merge-point entry in one cycle
      - Both apply as one write of their sum.
    * - A start beat while an episode is live
-     - The old episode ends. The new branch starts a new one only if
-       ``cond`` and ``CTRL.MPP_EN`` are set and the branch does not retire
-       in the cycle of the start beat.
-   * - A start beat in the cycle its own branch retires
-     - No episode starts and ``episode_abandoned`` is counted.
+     - The old episode ends. The new branch starts a new one if ``cond`` and
+       ``CTRL.MPP_EN`` are set.
+   * - A start beat in the cycle its own branch retires, or after it
+     - The episode starts with the branch retired, and later retirements
+       are its correct-path steps. If a younger instruction of the branch's
+       block retired before the start beat's cycle, the episode is abandoned
+       at once and ``episode_abandoned`` is counted (microarchitecture
+       guide, *Wrong-path buffer*).
+   * - A back-end redirect that removes a mispredicted branch whose episode
+       still waits for it
+     - The episode ends in the cycle the cut block commits (its last
+       retirement, with ``last`` set, lies below the branch PC), and
+       ``episode_abandoned`` is not counted.
    * - ``CTRL.MPP_EN`` cleared while an episode is live
      - The episode goes on and can insert its merge. From the cycle after
        the access phase a start beat starts no episode, although it still

@@ -1411,7 +1411,7 @@ beat's cycle. The first case that applies is taken:
    after it is a correct-path step, numbered from 1.
 4. Otherwise the episode waits for its branch (see *Probing*). The retire
    lanes of the start beat's cycle are already checked with the waiting
-   rule, so a lane with ``last`` set that names *i* abandons the episode.
+   rule, so a lane with ``last`` set that names *i* ends the episode there.
 
 In cases 1 and 3 the steps of the start beat's cycle follow the probing
 rules below. While the stream is open the first of them abandons the episode.
@@ -1438,15 +1438,21 @@ at the start of the cycle is not inserted again even when an earlier lane of
 the same beat has replaced it.
 
 **Probing.** While the episode waits, the branch retires when a valid
-retire lane carries (*b*, *i*). Lanes before it are older and have no effect.
-A valid lane with ``last`` set that names *i* and comes before any lane
-carrying (*b*, *i*) in lane order abandons the episode and counts
-``episode_abandoned``. Such a lane means that the branch retired before the
-start beat and younger instructions of its block have followed. A lane that
-carries (*b*, *i*) with ``last`` set is the branch itself and does not
-abandon. Every valid lane after the branch, in lane order and then in the
-following cycles, is correct-path step *c* = 1, 2, and so on. For each step
-the first rule that applies is taken:
+retire lane carries (*b*, *i*). Lanes before it are older and have no effect,
+except a valid lane with ``last`` set that names *i*. Such a lane, coming
+before any lane carrying (*b*, *i*) in lane order, commits the block of *i*
+without the branch and ends the episode. Its PC tells why:
+
+- Above *b*, the lane is a younger instruction of the branch's block. The
+  branch retired before the start beat, which breaks port rule 2 (interface
+  guide, *Port rules*), and ``episode_abandoned`` is counted.
+- Below *b*, a back-end redirect cut the block before the branch, which then
+  never retires. The episode ends without a count, as at a squash.
+
+A lane that carries (*b*, *i*) with ``last`` set is the branch itself and
+does not end the wait. Every valid lane after the branch, in lane order and
+then in the following cycles, is correct-path step *c* = 1, 2, and so on. For
+each step the first rule that applies is taken:
 
 1. The stream is open. The episode is abandoned and ``episode_abandoned`` is
    counted.
@@ -1476,7 +1482,8 @@ these fields:
 
 **End.** An episode ends at a start beat, at a context flush, at a squash
 that covers its FTQ index before the branch has retired, when it is abandoned
-at its start or while it waits, and at probing rules 1 to 4. A squash with 8-bit pointers ``first`` and ``last`` covers index *i*
+at its start, when its block commits while it waits, and at probing rules 1
+to 4. A squash with 8-bit pointers ``first`` and ``last`` covers index *i*
 when ``(i - first) mod 128`` is less than ``(last - first) mod 256``. Once
 the branch has retired its entry commits and the index can be reused, so
 squashes are ignored from the cycle after the branch retires.
