@@ -99,6 +99,43 @@ module mbp_wpb_fv
   assert property (@(posedge clk_i) !rst_ni || !live || probing
       || !u_wpb.committed_q[u_wpb.ftq_idx_q]);
 
+  // Keep the room register equal to the window less the count
+  RoomTracksCount_A :
+  assert property (@(posedge clk_i) !rst_ni
+      || u_wpb.room_q == dist_t'(MergeWindow) - u_wpb.wrong_count_q);
+
+  // Find the first lane that ends a waiting episode, and the start cycle's
+  // first committing lane, each compared with its branch PC here
+  logic wait_above;
+  logic start_wait_above;
+
+  always_comb begin
+    logic found;
+    logic start_found;
+    found            = 1'b0;
+    start_found      = 1'b0;
+    wait_above       = 1'b0;
+    start_wait_above = 1'b0;
+    for (int unsigned l = 0; l < RetireWidth; l++) begin
+      if (u_wpb.wait_end[l] && !found) wait_above = u_wpb.retire_q[l].pc > u_wpb.br_pc_q;
+      found = found || u_wpb.wait_end[l];
+      if (!start_found && u_wpb.retire_q[l].valid && u_wpb.retire_q[l].last
+          && u_wpb.retire_q[l].ftq_idx == u_wpb.stream_q.ftq_idx) begin
+        start_wait_above = u_wpb.retire_q[l].pc > u_wpb.stream_q.br_pc;
+        start_found = 1'b1;
+      end
+    end
+  end
+
+  // Count a waiting end only above the branch PC, in a later cycle and in the
+  // start cycle, so the registered compares match the lanes they stand for
+  WaitEndCountsAbove_A :
+  assert property (@(posedge clk_i) !rst_ni || !u_wpb.waited_out
+      || u_wpb.waited_broken == wait_above);
+  StartWaitEndCountsAbove_A :
+  assert property (@(posedge clk_i) !rst_ni || !(start_new && u_wpb.start_waited_out)
+      || u_wpb.start_waited_broken == start_wait_above);
+
   // Send exactly one insert for each merge that no flush drops
   InsertPerMerge_A :
   assert property (@(posedge clk_i) !rst_ni || insert.valid == merge_qq);
