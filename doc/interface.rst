@@ -856,10 +856,11 @@ outcome is fixed as follows.
        ``CTRL.MPP_EN`` are set.
    * - A start beat in the cycle its own branch retires, or after it
      - The episode starts with the branch retired, and later retirements
-       are its correct-path steps. If a younger instruction of the branch's
-       block retired before the start beat's cycle, the episode is abandoned
-       at once and ``episode_abandoned`` is counted (microarchitecture
-       guide, *Wrong-path buffer*).
+       are its correct-path steps. If an instruction younger than the branch
+       retired before the start beat's cycle, the episode is abandoned and
+       ``episode_abandoned`` is counted, at the start beat or when the
+       branch's block commits (microarchitecture guide, *Wrong-path
+       buffer*).
    * - A back-end redirect that removes a mispredicted branch whose episode
        still waits for it
      - The episode ends in the cycle the cut block commits (its last
