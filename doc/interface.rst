@@ -852,11 +852,20 @@ outcome is fixed as follows.
    * - Two update-list outcomes on one merge-point entry in one cycle
      - Both apply as one write of their sum.
    * - A start beat while an episode is live
-     - The old episode ends. The new branch starts a new one only if
-       ``cond`` and ``CTRL.MPP_EN`` are set and the branch does not retire
-       in the cycle of the start beat.
-   * - A start beat in the cycle its own branch retires
-     - No episode starts and ``episode_abandoned`` is counted.
+     - The old episode ends. The new branch starts a new one if ``cond`` and
+       ``CTRL.MPP_EN`` are set.
+   * - A start beat in the cycle its own branch retires, or after it
+     - The episode starts with the branch retired, and later retirements
+       are its correct-path steps. If an instruction younger than the branch
+       retired before the start beat's cycle, the episode is abandoned and
+       ``episode_abandoned`` is counted, at the start beat or when the
+       branch's block commits (microarchitecture guide, *Wrong-path
+       buffer*).
+   * - A back-end redirect that removes a mispredicted branch whose episode
+       still waits for it
+     - The episode ends in the cycle the cut block commits (its last
+       retirement, with ``last`` set, lies below the branch PC), and
+       ``episode_abandoned`` is not counted.
    * - ``CTRL.MPP_EN`` cleared while an episode is live
      - The episode goes on and can insert its merge. From the cycle after
        the access phase a start beat starts no episode, although it still
@@ -1286,7 +1295,7 @@ block.
 The wrong-path buffer has no table that a lookup reads. A model follows it
 from the ports alone, applying the rules of the microarchitecture guide
 (*Wrong-path buffer*) to the mispredict stream, the retire lanes, the FTQ
-squash range and the context flush of each cycle.
+squash range, the FTQ's enqueue report and the context flush of each cycle.
 
 Prediction goes on while a VPC walk reads. The blocks looked up after a
 walked block and before its decision are predicted from the history and
@@ -1371,6 +1380,15 @@ named for the model.
        entries behind the waiting one are removed. ``drop`` removes the
        waiting entry and those behind it. The FTQ ignores the net while no
        entry waits and in the cycle of a repair squash.
+   * - ``ftq_pf_enq``
+     - ``ftq_pf_enq_t``
+     - The cycle after the FTQ accepts a block, which is the cycle the
+       buffer clears the entry's commit bit and drops a last retirement
+       that names the entry
+     - The FTQ's enqueue report, from a register. ``valid`` and ``ptr`` name
+       the entry that took the block. The prefetch unit also reads
+       ``start_pc``, ``straddle``, ``asid`` and ``priv``, and the wrong-path
+       buffer reads only ``valid`` and the index bits of ``ptr``.
    * - ``ftq_squash``
      - ``ftq_squash_t``
      - The cycle the FTQ squashes the entries, which is the cycle the buffer
