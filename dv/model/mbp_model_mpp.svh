@@ -176,10 +176,21 @@ class model_mpp;
   pc_t ep_tag_pc[WpbSets][$];
   int unsigned ep_tag_num[WpbSets][$];
   reg_vec_t ep_union[MergeWindow+1];
+  bit ep_late;
   bit stream_open;
   longint unsigned stream_ptr;
   bit abandoned_now;
   mpp_due_t inserts_due[$];
+
+  // Retirement records, kept whatever the episode state, and their values as the cycle began
+  bit last_ret_valid;
+  pc_t last_ret_pc;
+  ftq_idx_t last_ret_idx;
+  bit entry_committed[FtqDepth];
+  bit before_ret_valid;
+  pc_t before_ret_pc;
+  ftq_idx_t before_ret_idx;
+  bit before_committed[FtqDepth];
 
   // Update list
   mpp_list_t list[$];
@@ -222,6 +233,9 @@ class model_mpp;
   int unsigned stat_slots_used;
   int unsigned stat_hints_enq;
   int unsigned stat_episodes;
+  int unsigned stat_start_kind[4];  // waiting, branch retired, committed, branch in this cycle
+  int unsigned stat_late_merges;
+  int unsigned stat_wait_abandons;
   int unsigned stat_probes;
   int unsigned stat_merges;
   int unsigned stat_allocs;
@@ -259,8 +273,14 @@ class model_mpp;
       rec_written[i][s] = 1'b0;
     end
     trains.delete();
-    ep_live     = 1'b0;
-    stream_open = 1'b0;
+    ep_live          = 1'b0;
+    stream_open      = 1'b0;
+    last_ret_valid   = 1'b0;
+    before_ret_valid = 1'b0;
+    foreach (entry_committed[i]) begin
+      entry_committed[i]  = 1'b0;
+      before_committed[i] = 1'b0;
+    end
     inserts_due.delete();
     list.delete();
     groups.delete();
@@ -366,6 +386,7 @@ class model_mpp;
 
   // Slot records of every FTQ write, kept by index until the next write there
   function void record_enq(ftq_idx_t idx, ftq_enq_t enq);
+    entry_committed[idx] = 1'b0;
     for (int s = 0; s < NumSlots; s++) begin
       rec_offset[idx][s]  = enq.block.rec[s].offset;
       rec_mp[idx][s]      = enq.meta.mp[s];
@@ -506,7 +527,13 @@ class model_mpp;
     int unsigned w;
     if (!ep_live) return;
     if (!ep_probing) begin
-      if (r.pc == ep_br_pc && r.ftq_idx == ep_ftq_idx) ep_probing = 1'b1;
+      if (r.pc == ep_br_pc && r.ftq_idx == ep_ftq_idx) begin
+        ep_probing = 1'b1;
+      end else if (r.last && r.ftq_idx == ep_ftq_idx) begin
+        stat_wait_abandons++;
+        abandon();
+        end_episode("the branch's entry committed without the branch");
+      end
       return;
     end
     ep_steps++;
@@ -538,10 +565,37 @@ class model_mpp;
       if (due.insert.distance == MergeWindow) stat_window[0]++;
       inserts_due.push_back(due);
       stat_merges++;
+      if (ep_late) stat_late_merges++;
       end_episode($sformatf("merge at %h, w %0d c %0d", r.pc, w, ep_steps));
       return;
     end
     ep_correct |= mpp_dest(r.rd_valid, r.rd);
+  endfunction
+
+  // One mispredicted conditional tags the buffer. Its entry is live, or is the newest entry of
+  // its index to commit when the start beat comes after the branch retired.
+  function void check_start(mp_stream_t beat, bit live, longint unsigned ptr);
+    model_entry entry;
+    int rec;
+    if (!live) begin
+      ptr   = parent.commit_ptr - 1 - ((parent.commit_ptr - 1 - beat.ftq_idx) & (FtqDepth - 1));
+      entry = (parent.commit_ptr == 0) ? null : parent.ftq[ptr%FtqDepth];
+      if (entry == null || entry.ptr != ptr || !entry.committed) begin
+        parent.report(ChkMpTag, $sformatf(
+                      "start beat of %h names block %0d, which is neither live nor just committed",
+                      beat.br_pc,
+                      beat.ftq_idx
+                      ));
+        return;
+      end
+    end
+    rec = parent.find_record(parent.ftq[ptr%FtqDepth].block, pc_offset(beat.br_pc));
+    if (rec < 0 || !parent.ftq[ptr%FtqDepth].resolve[rec].mispredict)
+      parent.report(ChkMpTag, $sformatf(
+                    "start beat of %h in block %0d, which has no mispredicted branch there",
+                    beat.br_pc,
+                    beat.ftq_idx
+                    ));
   endfunction
 
   function void on_stream(mp_stream_t beat, retire_t [RetireWidth-1:0] retire);
@@ -551,7 +605,7 @@ class model_mpp;
       longint unsigned ptr;
       bit live;
       bit older;
-      bit own_retired;
+      int branch_lane;
       live = parent.live_ptr(beat.ftq_idx, ptr);
       older = live && stream_open && ptr < stream_ptr;
       stream_open = !beat.last;
@@ -559,22 +613,13 @@ class model_mpp;
       end_episode("new start beat");
       if (!beat.cond || !parent.cfg.mpp_en) return;
 
-      // A start beat after its own branch retired breaks the port rule
-      own_retired = 0;
-      foreach (retire[l])
-      if (retire[l].valid && retire[l].pc == beat.br_pc && retire[l].ftq_idx == beat.ftq_idx)
-        own_retired = 1;
-      if (own_retired) begin
-        abandon();
-        return;
-      end
-
       ep_live     = 1'b1;
       ep_br_pc    = beat.br_pc;
       ep_ftq_idx  = beat.ftq_idx;
       ep_ptr      = live ? ptr : '1;
       ep_open     = !beat.last;
       ep_probing  = 1'b0;
+      ep_late     = 1'b0;
       ep_captured = 0;
       ep_steps    = 0;
       ep_correct  = '0;
@@ -585,22 +630,36 @@ class model_mpp;
       end
       stat_episodes++;
       if (older) stat_fill_older++;
+      check_start(beat, live, ptr);
 
-      // One live misprediction tags the buffer: the named entry is live and mispredicted there
-      if (!live) begin
-        parent.report(
-            ChkMpTag, $sformatf(
-            "start beat of %h names block %0d, which is not live", beat.br_pc, beat.ftq_idx));
+      // Find the branch in the retirement records as they stood before this cycle, then in
+      // this cycle's lanes, which the buffer applied before the start beat
+      branch_lane = RetireWidth;
+      if (before_ret_valid && before_ret_pc == beat.br_pc && before_ret_idx == beat.ftq_idx) begin
+        branch_lane = -1;
+        stat_start_kind[1]++;
+      end else if (before_committed[beat.ftq_idx]) begin
+        stat_start_kind[2]++;
+        abandon();
+        end_episode("the branch's entry committed and younger instructions retired");
+        return;
       end else begin
-        int rec;
-        rec = parent.find_record(parent.ftq[ptr%FtqDepth].block, pc_offset(beat.br_pc));
-        if (rec < 0 || !parent.ftq[ptr%FtqDepth].resolve[rec].mispredict)
-          parent.report(ChkMpTag, $sformatf(
-                        "start beat of %h in block %0d, which has no mispredicted branch there",
-                        beat.br_pc,
-                        beat.ftq_idx
-                        ));
+        for (int lane = 0; lane < RetireWidth; lane++) begin
+          if (retire[lane].valid && retire[lane].pc == beat.br_pc &&
+              retire[lane].ftq_idx == beat.ftq_idx) begin
+            branch_lane = lane;
+            break;
+          end
+        end
+        stat_start_kind[(branch_lane==RetireWidth)?0 : 3]++;
       end
+      if (branch_lane == RetireWidth) return;
+
+      // The branch has retired, so the lanes after it are correct-path steps
+      ep_probing = 1'b1;
+      ep_late    = 1'b1;
+      for (int lane = branch_lane + 1; lane < RetireWidth; lane++)
+      if (retire[lane].valid) wpb_retire(retire[lane]);
       return;
     end
     if (beat.last) stream_open = 1'b0;
@@ -1068,6 +1127,20 @@ class model_mpp;
     bit          full;
     lanes = 0;
     abandoned_now = 1'b0;
+
+    // Keep the records as the cycle began for a start beat later in the cycle
+    before_ret_valid = last_ret_valid;
+    before_ret_pc    = last_ret_pc;
+    before_ret_idx   = last_ret_idx;
+    before_committed = entry_committed;
+    for (int lane = 0; lane < RetireWidth; lane++) begin
+      if (!retire[lane].valid) continue;
+      last_ret_valid = 1'b1;
+      last_ret_pc    = retire[lane].pc;
+      last_ret_idx   = retire[lane].ftq_idx;
+      if (retire[lane].last) entry_committed[retire[lane].ftq_idx] = 1'b1;
+    end
+
     if (flush_now) begin
       stat_eight_run = 0;
       return;
@@ -1216,6 +1289,10 @@ class model_mpp;
   function void summary();
     $display("model: merge point: %0d episodes, %0d probes, %0d merges, %0d inserts, %0d abandoned",
              stat_episodes, stat_probes, stat_merges, stat_inserts_seen, expected[EvAbandon]);
+    $display(
+        "model: merge point: starts before the branch retired %0d, after it %0d, in its cycle %0d, after its entry committed %0d; %0d merges after a late start, %0d abandoned at a commit while waiting",
+        stat_start_kind[0], stat_start_kind[1], stat_start_kind[3], stat_start_kind[2],
+        stat_late_merges, stat_wait_abandons);
     $display(
         "model: merge point: %0d slots used the table, %0d hints at the FTQ write, %0d transfers with hints",
         stat_slots_used, stat_hints_enq, expected[EvHint]);
