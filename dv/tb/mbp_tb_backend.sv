@@ -54,6 +54,22 @@ module mbp_tb_backend
   longint                          next_beat_cycle = 0;
   longint                          broken_streams = 0;
 
+  // Start beats held back from the resolve, by a random delay of up to start_delay_max cycles
+  // or until the cycle after the branch retired. Under start_after_retire the branch retires
+  // alone, and only once the three instructions behind it could retire.
+  int unsigned                     start_delay_max = 0;
+  logic                            start_after_retire = 1'b0;
+  logic                            start_waits = 1'b0;
+  longint                          start_at = 0;
+  longint                          branch_retired_at = -1;
+  longint                          younger_retired_at = -1;
+  mp_stream_t                      start_now = '0;
+
+  // Start beats as sent, by when they came: before the branch retired, in its cycle, after
+  // it, after a younger retirement. The testbench takes the kinds in order from start_log.
+  longint                          start_counts                      [     4] = '{default: 0};
+  int                              start_log                         [     $];
+
   // Traps and redirects may also come while a stream is still being sent
   logic                            trap_in_stream = 1'b0;
   longint                          stream_traps = 0;
@@ -159,6 +175,9 @@ module mbp_tb_backend
     in_q.delete();
     rob.delete();
     beats.delete();
+    start_now   = '0;
+    start_waits = 1'b0;
+    start_log.delete();
     stream_done = -1;
     stale.delete();
     on_path = 1'b1;
@@ -333,6 +352,10 @@ module mbp_tb_backend
           (in_q[i].block_seq == x.block_seq && in_q[i].offset > x.offset))
         in_q.delete(i);
     end
+
+    // A start beat that still waits names a branch squashed now, which no port may carry later
+    if (beats.size() != 0 && beats[0].start)
+      foreach (killed[k]) if (killed[k].id == stream_id) beats.delete();
     squash_now = '{valid: 1'b1, all: 1'b0, block_seq: x.block_seq, offset: x.offset};
     note_kill(1'b0, x.block_seq, x.offset);
     repair_cycle = cycle;
@@ -342,6 +365,13 @@ module mbp_tb_backend
   function automatic void start_stream(input tb_insn_t x, ref tb_insn_t killed[$]);
     mp_stream_t beat;
     int count;
+
+    // Close a start beat that still waits, so that nothing younger retires into its stream
+    if (beats.size() != 0 && beats[0].start) begin
+      start_now = beats[0];
+      start_now.last = 1'b1;
+      note_start();
+    end
     beats.delete();
     count = (killed.size() > StreamLimit) ? StreamLimit : killed.size();
     beat = '0;
@@ -367,10 +397,32 @@ module mbp_tb_backend
     end
     stream_id = x.id;
     streams++;
+    branch_retired_at = -1;
+    younger_retired_at = -1;
+    start_at = cycle;
+    if (start_delay_max != 0) start_at += $urandom_range(start_delay_max);
+    start_waits = start_after_retire && x.on_path;
     stream_breaks = count != 0 && break_rule_percent != 0 &&
         $urandom_range(99) < break_rule_percent;
     if (stream_breaks) broken_streams++;
     next_beat_cycle = cycle;
+  endfunction
+
+  function automatic void note_start();
+    int kind;
+    kind = (branch_retired_at < 0) ? 0 : (younger_retired_at >= 0) ? 3 :
+        (branch_retired_at == cycle) ? 1 : 2;
+    start_counts[kind]++;
+    start_log.push_back(kind);
+    if (start_log.size() > 1024) void'(start_log.pop_front());
+  endfunction
+
+  // The first count instructions behind the head could retire now
+  function automatic logic behind_ready(input int count);
+    if (rob.size() <= count) return 1'b0;
+    for (int i = 1; i <= count; i++)
+    if (rob[i].ready_cycle > cycle || (rob[i].dec.branch && !rob[i].resolved)) return 1'b0;
+    return 1'b1;
   endfunction
 
   function automatic logic eligible(input int i);
@@ -441,6 +493,14 @@ module mbp_tb_backend
     end
     rob.delete();
     in_q.delete();
+
+    // The redirect squashes nothing that retired, so a start beat that waits for its retired
+    // branch still goes out, closing its stream
+    if (beats.size() != 0 && beats[0].start && branch_retired_at >= 0) begin
+      start_now = beats[0];
+      start_now.last = 1'b1;
+      note_start();
+    end
     beats.delete();
     on_path = 1'b1;
     path_next = retire_next;
@@ -642,6 +702,7 @@ module mbp_tb_backend
         why_short = 3;
         break;
       end
+      if (start_waits && x.id == stream_id && (count != 0 || !behind_ready(3))) break;
       if (!x.on_path) begin
         tb_error($sformatf("wrong-path instruction %h reached retirement", x.pc));
         break;
@@ -671,6 +732,8 @@ module mbp_tb_backend
       last_idx = x.ftq_idx;
       last_offset = x.offset;
       last_last = x.last;
+      if (x.id == stream_id) branch_retired_at = cycle;
+      else if (x.id > stream_id && younger_retired_at < 0) younger_retired_at = cycle;
 
       // Redirects that follow a retirement
       if (x.dec.flush != FlushNone) begin
@@ -744,8 +807,14 @@ module mbp_tb_backend
     end
 
     // Stream beats
-    if (beats.size() != 0 && (beats[0].start || cycle >= next_beat_cycle)) begin
+    if (start_now.valid) begin
+      beat = start_now;
+      start_now = '0;
+    end else if (beats.size() != 0 && (beats[0].start ? cycle >= start_at &&
+               !(start_waits && (branch_retired_at < 0 || branch_retired_at == cycle)) :
+               cycle >= next_beat_cycle)) begin
       beat = beats.pop_front();
+      if (beat.start) note_start();
       if (beat.last) stream_done = cycle;
       next_beat_cycle = cycle + (stream_breaks ? break_beat_gap : stream_beat_gap);
     end
