@@ -66,7 +66,8 @@ module mbp_tb_backend
   mp_stream_t                      start_now = '0;
 
   // Start beats as sent, by when they came: before the branch retired, in its cycle, after
-  // it, after a younger retirement. The testbench takes the kinds in order from start_log.
+  // it, after a younger retirement in an earlier cycle. The testbench takes the kinds in
+  // order from start_log.
   longint                          start_counts                      [     4] = '{default: 0};
   int                              start_log                         [     $];
 
@@ -405,12 +406,17 @@ module mbp_tb_backend
     stream_breaks = count != 0 && break_rule_percent != 0 &&
         $urandom_range(99) < break_rule_percent;
     if (stream_breaks) broken_streams++;
+
+    // Hold a broken stream's start beat past the refetch, so that younger instructions can
+    // retire before it
+    if (stream_breaks && start_delay_max != 0) start_at += $urandom_range(2 * start_delay_max);
     next_beat_cycle = cycle;
   endfunction
 
   function automatic void note_start();
     int kind;
-    kind = (branch_retired_at < 0) ? 0 : (younger_retired_at >= 0) ? 3 :
+    kind = (branch_retired_at < 0) ? 0 :
+        (younger_retired_at >= 0 && younger_retired_at < cycle) ? 3 :
         (branch_retired_at == cycle) ? 1 : 2;
     start_counts[kind]++;
     start_log.push_back(kind);
