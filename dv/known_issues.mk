@@ -25,6 +25,21 @@ KNOWN_FAIL += top_full_load
 # reach the 1% limit. The requirement is missed.
 KNOWN_FAIL += train_unit_loops
 
+# The wrong-path buffer does not yet follow the rule for a start beat that comes
+# after its branch retired. It waits for a retirement that has already happened,
+# so such an episode finds no merge, or is probed later by another instance of
+# the branch in the same FTQ index. It also still abandons a start beat that meets
+# its branch's retirement, and does not abandon one that follows a younger
+# retirement. In make test under the simulator, top_mp_late_exit sees no insert
+# for any of its 9 loop exits, where merge 0x300002 at distance 3 with vector
+# bit 31 is expected, and 5 inserts at distance 1 with an empty vector instead.
+# top_mp_late_start sees 0 merges for 2,579 starts after the branch retired and
+# 287 abandons of starts in the branch's retire cycle, where the reference model
+# finds 2,804 merges for those two kinds of start and no abandon.
+# top_mp_late_start_broken sees 0 abandons for 672 starts after a younger
+# retirement. The three tests leave this list when the buffer follows the rule.
+KNOWN_FAIL += top_mp_late_exit top_mp_late_start top_mp_late_start_broken
+
 # Tests that pass under the simulator but fail in the Verilator coverage build,
 # whose random stream gives them other stimulus on the same seed
 VERILATOR_KNOWN_FAIL :=

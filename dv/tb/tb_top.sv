@@ -226,6 +226,7 @@ module tb_top;
   `include "mbp_tb_storm.svh"
   `include "mbp_tb_pf_cases.svh"
   `include "mbp_tb_pf_gain.svh"
+  `include "mbp_tb_wpb_cases.svh"
 
   // ---------------------------------------------------------------------------
   // One cycle of the models
@@ -315,6 +316,7 @@ module tb_top;
       walk_cases_step();
       meet_cases_step();
       storm_step();
+      late_cases_step();
       meet_own_transfer_draw <= meet_own_transfer_percent != 0 && $urandom_range(
           99
       ) < meet_own_transfer_percent;
@@ -2632,6 +2634,8 @@ module tb_top;
       "mp_buckets": test_mp_buckets();
       "mp_throughput": test_mp_throughput();
       "mp_overload": test_mp_overload();
+      "mp_late_exit": test_mp_late_exit();
+      "mp_late_start": test_mp_late_start();
       "pf_walk": test_pf_walk();
       "pf_repair": test_pf_repair();
       "pf_refusal": test_pf_refusal();

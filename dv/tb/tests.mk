@@ -605,6 +605,27 @@ top_mp_overload_FILES := dv/tb/tb.f
 top_mp_overload_SEED := 1
 top_mp_overload_ARGS := +test=mp_overload
 
+# Start beats after the branch retired: a loop exit whose start beat follows the
+# branch's retirement, start beats held a random time after their resolve, and the
+# same with streams that break the port rule
+TESTS += top_mp_late_exit
+top_mp_late_exit_TOP := tb_top
+top_mp_late_exit_FILES := dv/tb/tb.f
+top_mp_late_exit_SEED := 1
+top_mp_late_exit_ARGS := +test=mp_late_exit
+
+TESTS += top_mp_late_start
+top_mp_late_start_TOP := tb_top
+top_mp_late_start_FILES := dv/tb/tb.f
+top_mp_late_start_SEED := 1
+top_mp_late_start_ARGS := +test=mp_late_start
+
+TESTS += top_mp_late_start_broken
+top_mp_late_start_broken_TOP := tb_top
+top_mp_late_start_broken_FILES := dv/tb/tb.f
+top_mp_late_start_broken_SEED := 1
+top_mp_late_start_broken_ARGS := +test=mp_late_start +break_rule
+
 # Merge-point tests on a second seed
 
 TESTS += top_mp_dr09_insert_race_seed2
