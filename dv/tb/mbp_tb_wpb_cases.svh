@@ -204,7 +204,7 @@ function automatic void late_cases_step();
 
   // Give an abandon pulse two or three cycles after a start beat to that start
   if (events.episode_abandoned && late_starts.size() != 0 &&
-      late_starts[$].at inside {cycle - 2, cycle - 3} && late_starts[$].cond)
+      (late_starts[$].at == cycle - 2 || late_starts[$].at == cycle - 3) && late_starts[$].cond)
     late_abandon_count[late_starts[$].kind]++;
 endfunction
 
