@@ -247,7 +247,7 @@ task automatic test_mp_late_exit();
   $display("%s: loop head %h, branch %h, exit jump %h (halfword addresses)", test_name, pc_of(
            LateLoopBase), late_branch_pc, late_after_pc[0]);
 
-  // Resolve the branch at once so that the exit's wrong path fits one data beat
+  // Resolve the branch two cycles after dispatch, so that the exit's wrong path fits one beat
   fast_models();
   u_backend.resolve_latency_at[branch] = 2;
   u_backend.wrong_flip_percent = 0;
