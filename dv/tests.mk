@@ -212,5 +212,5 @@ LONG_TESTS := top_storm_% top_pf_gain_% top_trace_large_% top_vpc_random% top_vp
   top_vpc_trace_% top_vpc_flush_wait% top_trace_% top_pf_walk% top_pf_refusal% \
   top_pf_refuse_% top_pf_fetch_stall% checks_top_% top_vpc_cond_exit% top_vpc_ubtb_write% top_vpc_dr06% \
   top_vpc_same_cycle% top_vpc_latency% top_vpc_wait% top_vpc_repair_wait% top_vpc_queue% \
-  top_dispatch_bubbles_% top_mp_throughput% top_vpc_off_wait% top_vpc_walk_flush% \
+  top_dispatch_bubbles_% top_mp_throughput% top_mp_late_start% top_vpc_off_wait% top_vpc_walk_flush% \
   top_vpc_all_useful% top_random_% top_dr03_random_start%
