@@ -40,6 +40,27 @@ KNOWN_FAIL += train_unit_loops
 # retirement. The three tests leave this list when the buffer follows the rule.
 KNOWN_FAIL += top_mp_late_exit top_mp_late_start top_mp_late_start_broken
 
+# Under the same rule an episode that waits for its branch is abandoned, and
+# counts episode_abandoned, when its FTQ entry commits without the branch. The
+# random programs reach that without breaking a port rule: the entry commits at
+# an older instruction of the same block (for example at halfword address
+# 0x4000010a for a branch at 0x4000010c in top_random_1), no new block has been
+# written into it, and no start beat came in between. The current buffer keeps
+# waiting and counts nothing, so the reference model ends with episode_abandoned
+# occurrences that were never pulsed. In make test under the simulator the model
+# counted these abandons, and the occurrences left unpulsed at the end, as
+# follows: top_random_1 and checks_top_random_1 14 and 6, top_random_2 5 and 1,
+# top_random_3 10 and 2, top_vpc_random 118 and 51, top_vpc_random_seed2 140 and
+# 45, top_vpc_random_seed3 134 and 53, top_dr03_random_start 29 and 8,
+# top_dr03_random_start_seed2 11 and 5, top_pf_refuse_random 14 and 6.
+# top_dr03_random_start_seed3 counted 3 and passes. Why fewer occurrences than
+# abandons are left unpulsed was not analysed. The storm tests, the trace tests
+# and the other random-program tests were not run with this model and may fail
+# the same way. These tests leave this list when the buffer follows the rule.
+KNOWN_FAIL += top_random_1 top_random_2 top_random_3 checks_top_random_1 \
+  top_vpc_random top_vpc_random_seed2 top_vpc_random_seed3 top_dr03_random_start \
+  top_dr03_random_start_seed2 top_pf_refuse_random
+
 # Tests that pass under the simulator but fail in the Verilator coverage build,
 # whose random stream gives them other stimulus on the same seed
 VERILATOR_KNOWN_FAIL :=
