@@ -54,9 +54,11 @@ KNOWN_FAIL += top_mp_late_exit top_mp_late_start top_mp_late_start_broken
 # 45, top_vpc_random_seed3 134 and 53, top_dr03_random_start 29 and 8,
 # top_dr03_random_start_seed2 11 and 5, top_pf_refuse_random 14 and 6.
 # top_dr03_random_start_seed3 counted 3 and passes. Why fewer occurrences than
-# abandons are left unpulsed was not analysed. The storm tests, the trace tests
-# and the other random-program tests were not run with this model and may fail
-# the same way. These tests leave this list when the buffer follows the rule.
+# abandons are left unpulsed was not analysed. Mutant m068 is judged by
+# top_vpc_random_seed2, so its baseline fails as well. The storm tests, the
+# trace tests and the other random-program tests were not run with this model
+# and may fail the same way. These tests leave this list when the buffer follows
+# the rule.
 KNOWN_FAIL += top_random_1 top_random_2 top_random_3 checks_top_random_1 \
   top_vpc_random top_vpc_random_seed2 top_vpc_random_seed3 top_dr03_random_start \
   top_dr03_random_start_seed2 top_pf_refuse_random
