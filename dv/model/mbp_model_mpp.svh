@@ -191,6 +191,8 @@ class model_mpp;
   pc_t before_ret_pc;
   ftq_idx_t before_ret_idx;
   bit before_committed[FtqDepth];
+  bit enq_report_valid;
+  ftq_idx_t enq_report_idx;
 
   // Update list
   mpp_list_t list[$];
@@ -236,6 +238,7 @@ class model_mpp;
   int unsigned stat_start_kind[4];  // waiting, branch retired, committed, branch in this cycle
   int unsigned stat_late_merges;
   int unsigned stat_wait_abandons;
+  int unsigned stat_wait_cuts;
   int unsigned stat_probes;
   int unsigned stat_merges;
   int unsigned stat_allocs;
@@ -277,6 +280,7 @@ class model_mpp;
     stream_open      = 1'b0;
     last_ret_valid   = 1'b0;
     before_ret_valid = 1'b0;
+    enq_report_valid = 1'b0;
     foreach (entry_committed[i]) begin
       entry_committed[i]  = 1'b0;
       before_committed[i] = 1'b0;
@@ -386,7 +390,8 @@ class model_mpp;
 
   // Slot records of every FTQ write, kept by index until the next write there
   function void record_enq(ftq_idx_t idx, ftq_enq_t enq);
-    entry_committed[idx] = 1'b0;
+    enq_report_valid = 1'b1;
+    enq_report_idx   = idx;
     for (int s = 0; s < NumSlots; s++) begin
       rec_offset[idx][s]  = enq.block.rec[s].offset;
       rec_mp[idx][s]      = enq.meta.mp[s];
@@ -529,10 +534,13 @@ class model_mpp;
     if (!ep_probing) begin
       if (r.pc == ep_br_pc && r.ftq_idx == ep_ftq_idx) begin
         ep_probing = 1'b1;
-      end else if (r.last && r.ftq_idx == ep_ftq_idx) begin
+      end else if (r.last && r.ftq_idx == ep_ftq_idx && r.pc > ep_br_pc) begin
         stat_wait_abandons++;
         abandon();
-        end_episode("the branch's entry committed without the branch");
+        end_episode("the branch's entry committed after the branch");
+      end else if (r.last && r.ftq_idx == ep_ftq_idx) begin
+        stat_wait_cuts++;
+        end_episode("the branch's entry committed before the branch");
       end
       return;
     end
@@ -653,7 +661,13 @@ class model_mpp;
         end
         stat_start_kind[(branch_lane==RetireWidth)?0 : 3]++;
       end
-      if (branch_lane == RetireWidth) return;
+
+      // Check the lanes of this cycle with the waiting rule when none of them is the branch
+      if (branch_lane == RetireWidth) begin
+        for (int lane = 0; lane < RetireWidth; lane++)
+        if (retire[lane].valid) wpb_retire(retire[lane]);
+        return;
+      end
 
       // The branch has retired, so the lanes after it are correct-path steps
       ep_probing = 1'b1;
@@ -1133,6 +1147,13 @@ class model_mpp;
     before_ret_pc    = last_ret_pc;
     before_ret_idx   = last_ret_idx;
     before_committed = entry_committed;
+
+    // Apply last cycle's enqueue report before the retire lanes, because a set wins over a clear
+    if (enq_report_valid) begin
+      entry_committed[enq_report_idx] = 1'b0;
+      if (last_ret_idx == enq_report_idx) last_ret_valid = 1'b0;
+      enq_report_valid = 1'b0;
+    end
     for (int lane = 0; lane < RetireWidth; lane++) begin
       if (!retire[lane].valid) continue;
       last_ret_valid = 1'b1;
@@ -1290,9 +1311,9 @@ class model_mpp;
     $display("model: merge point: %0d episodes, %0d probes, %0d merges, %0d inserts, %0d abandoned",
              stat_episodes, stat_probes, stat_merges, stat_inserts_seen, expected[EvAbandon]);
     $display(
-        "model: merge point: starts before the branch retired %0d, after it %0d, in its cycle %0d, after its entry committed %0d; %0d merges after a late start, %0d abandoned at a commit while waiting",
+        "model: merge point: starts before the branch retired %0d, after it %0d, in its cycle %0d, after its entry committed %0d; %0d merges after a late start, %0d abandoned and %0d ended at a commit while waiting",
         stat_start_kind[0], stat_start_kind[1], stat_start_kind[3], stat_start_kind[2],
-        stat_late_merges, stat_wait_abandons);
+        stat_late_merges, stat_wait_abandons, stat_wait_cuts);
     $display(
         "model: merge point: %0d slots used the table, %0d hints at the FTQ write, %0d transfers with hints",
         stat_slots_used, stat_hints_enq, expected[EvHint]);
