@@ -25,43 +25,46 @@ KNOWN_FAIL += top_full_load
 # reach the 1% limit. The requirement is missed.
 KNOWN_FAIL += train_unit_loops
 
-# The wrong-path buffer does not yet follow the rule for a start beat that comes
-# after its branch retired. It waits for a retirement that has already happened,
-# so such an episode finds no merge, or is probed later by another instance of
-# the branch in the same FTQ index. It also still abandons a start beat that meets
-# its branch's retirement, and does not abandon one that follows a younger
-# retirement. In make test under the simulator, top_mp_late_exit sees no insert
-# for any of its 9 loop exits, where merge 0x300002 at distance 3 with vector
-# bit 31 is expected, and 5 inserts at distance 1 with an empty vector instead.
-# top_mp_late_start sees 0 merges for 2,579 starts after the branch retired and
-# 287 abandons of starts in the branch's retire cycle, where the reference model
-# finds 2,804 merges for those two kinds of start and no abandon.
+# The wrong-path buffer on the main line does not yet follow the rule for a start
+# beat that comes after its branch retired. It waits for a retirement that has
+# already happened, so such an episode finds no merge, or is probed later by
+# another instance of the branch in the same FTQ index. It also still abandons a
+# start beat that meets its branch's retirement, and does not abandon one that
+# follows a younger retirement. In make test under the simulator, top_mp_late_exit
+# sees no insert for any of its 9 loop exits, where merge 0x300002 at distance 3
+# with vector bit 31 is expected, and 5 inserts at distance 1 with an empty vector
+# instead. top_mp_late_start sees 0 merges for 2,579 starts after the branch
+# retired and 287 abandons of starts in the branch's retire cycle, where the
+# reference model finds 2,804 merges for those two kinds of start and no abandon.
 # top_mp_late_start_broken sees 0 abandons for 672 starts after a younger
-# retirement. The three tests leave this list when the buffer follows the rule.
+# retirement. With the buffer that keeps the retirement records merged in,
+# top_mp_late_exit passes, and the other two fail only as described below. The
+# three tests leave this list when that buffer is on the main line and follows
+# the rule below.
 KNOWN_FAIL += top_mp_late_exit top_mp_late_start top_mp_late_start_broken
 
-# Under the same rule an episode that waits for its branch is abandoned, and
-# counts episode_abandoned, when its FTQ entry commits without the branch. The
-# random programs reach that without breaking a port rule: the entry commits at
-# an older instruction of the same block (for example at halfword address
-# 0x4000010a for a branch at 0x4000010c in top_random_1), no new block has been
-# written into it, and no start beat came in between. The current buffer keeps
-# waiting and counts nothing, so the reference model ends with episode_abandoned
-# occurrences that were never pulsed. In make test under the simulator the model
-# counted these abandons, and the occurrences left unpulsed at the end, as
-# follows: top_random_1 and checks_top_random_1 14 and 6, top_random_2 5 and 1,
-# top_random_3 10 and 2, top_vpc_random 118 and 51, top_vpc_random_seed2 140 and
-# 45, top_vpc_random_seed3 134 and 53, top_dr03_random_start 29 and 8,
-# top_dr03_random_start_seed2 11 and 5, top_pf_refuse_random 14 and 6.
-# top_dr03_random_start_seed3 counted 3 and passes. Why fewer occurrences than
-# abandons are left unpulsed was not analysed. Mutant m068 is judged by
-# top_vpc_random_seed2, so its baseline fails as well. The storm tests, the
-# trace tests and the other random-program tests were not run with this model
-# and may fail the same way. These tests leave this list when the buffer follows
-# the rule.
+# An episode that waits for its branch ends when a retire lane with last set
+# names its FTQ entry before any lane that carries the branch. The episode counts
+# episode_abandoned only when that lane's PC is above the branch PC. A lane below
+# it means that a back-end redirect cut the block before the branch, so the
+# episode ends without a count. The buffer that keeps the retirement records
+# counts episode_abandoned in both cases. In make test under the simulator with
+# that buffer merged in, each test below fails on episode_abandoned pulses that
+# the model does not owe. The model ended this many episodes below the branch
+# PC: top_random_1 and checks_top_random_1 14, top_random_2 5, top_random_3 10,
+# top_vpc_random 118, top_vpc_random_seed2 140, top_vpc_random_seed3 134,
+# top_dr03_random_start 29, top_dr03_random_start_seed2 11,
+# top_dr03_random_start_seed3 3, top_pf_refuse_random 14, top_mp_late_start 3
+# and top_mp_late_start_broken 3. The three vpc tests stop at 50 reported
+# errors. A copy of the model that counts both cases passes every one of these
+# tests on the same merge, and none of them ends an episode at a lane above the
+# branch PC. Mutant m068 is judged by top_vpc_random_seed2, so its baseline fails
+# on that merge as well. With the main line's buffer, which keeps waiting and
+# counts nothing, the eleven random-program tests pass. They leave this list when
+# the buffer ends such an episode without a count.
 KNOWN_FAIL += top_random_1 top_random_2 top_random_3 checks_top_random_1 \
   top_vpc_random top_vpc_random_seed2 top_vpc_random_seed3 top_dr03_random_start \
-  top_dr03_random_start_seed2 top_pf_refuse_random
+  top_dr03_random_start_seed2 top_dr03_random_start_seed3 top_pf_refuse_random
 
 # Tests that pass under the simulator but fail in the Verilator coverage build,
 # whose random stream gives them other stimulus on the same seed
