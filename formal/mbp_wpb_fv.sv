@@ -127,6 +127,17 @@ module mbp_wpb_fv
     end
   end
 
+  // Keep every lane's registered compare equal to the compare it stands for,
+  // which lets induction close on the two properties below
+  for (genvar l = 0; l < RetireWidth; l++) begin : g_above
+    AboveTracksBranch_A :
+    assert property (@(posedge clk_i) !rst_ni || !live
+        || u_wpb.above_q[l] == (u_wpb.retire_q[l].pc > u_wpb.br_pc_q));
+    StartAboveTracksBeat_A :
+    assert property (@(posedge clk_i) !rst_ni
+        || u_wpb.start_above_q[l] == (u_wpb.retire_q[l].pc > u_wpb.stream_q.br_pc));
+  end
+
   // Count a waiting end only above the branch PC, in a later cycle and in the
   // start cycle, so the registered compares match the lanes they stand for
   WaitEndCountsAbove_A :
