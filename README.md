@@ -48,12 +48,12 @@ issues* with its best figure.
 | 4,096-entry main BTB in four banks of ASAP7 SRAM macros, tagged with ASID and privilege | `mbp_btb` |
 | 8K-counter bimodal table and eight tagged TAGE tables (histories 5 to 640) in banks of single-port ASAP7 SRAM macros, with usefulness aging | `mbp_tage` |
 | Taken-branch global history (1,024-bit ring), path history, folded registers, exact repair | `mbp_hist` |
-| 32-entry return stack with pointer-and-top repair | `mbp_ras` |
+| 32-entry return stack whose entry writes wait five cycles, so that the unit's own overrides rewind every entry, with pointer-and-top repair on FTQ restarts | `mbp_ras` |
 | VPC prediction walk: eight virtual slots, two per cycle through the BTB and TAGE, running behind the first stage; the walked block is written into the FTQ at once and finalised at the walk's decision, which overrides only when the target changes | `mbp_vpc`, `mbp_fetch_gen`, `mbp_ftq` |
 | VPC training walk: least-useful replacement, one walk in flight, blocks that share no row pass it, rightly predicted not-taken slots skipped, two slots of the bank pair handed over in one cycle | `mbp_train` |
-| Training arbiter: per-RAM queues, merging, forwarding, lookup sharing, starvation limit, counted drops | `mbp_train` |
+| Training arbiter: per-RAM queues, merging, forwarding, lookup sharing, starvation limit, counted drops; counter steps that the prediction-time metadata shows to change nothing are left out | `mbp_train` |
 | Confidence and cost: 1,024-entry JRS table, 256-entry latency table, six-bucket decision | `mbp_conf` |
-| Wrong-path buffer: eight captures and eight retire probes per cycle, one episode | `mbp_wpb` |
+| Wrong-path buffer: eight captures and eight retire probes per cycle, one episode, which can start after its branch retired | `mbp_wpb` |
 | Merge-point table (128 entries, 4-way) and update list (8 entries, four allocations per cycle), UPDATE_MAX mode | `mbp_mpt` |
 | FTQ-directed instruction prefetch: a copy of each entry's line and context, a scan up to `PF.DIST` entries ahead of the fetch pointer, one line a cycle with the second line of a straddling block, an eight-line filter, withdrawal of stale requests | `mbp_pf`, `mbp_ftq` |
 | APB4 control registers, context flush on SFENCE.VMA and FENCE.I, 29 exact event counters | `mbp_ctrl` |
@@ -239,9 +239,11 @@ Each line is a missed target, a failing test or a known weakness.
 
 | Issue | Reason |
 |---|---|
-| A start beat that arrives after its branch retired finds no merge. The episode waits for a retirement that has already happened, and a later instance of the branch in the same FTQ entry starts probing and can insert a wrong merge point (distance 1, empty register vector) | The wrong-path buffer starts probing only at a retirement of its branch that it sees after the start beat. The interface allows the start beat after the branch's retirement, as long as its last beat comes before any younger retirement. No test of this case is in the suite. |
-| A call chain 32 deep mispredicts the return to its outermost caller once per round when the unit overrides its own push | A push at s1 writes the entry above the pointer, which with 32 live entries holds the oldest address, and an s2, s3 or walk override restores only the pointer and the top entry. No test of this case is in the suite. |
-| Under full prediction load, 25.000% of the trained records of a ring of taken conditionals have an operation refused (32.500% in the coverage build), against a target below 1% (`top_full_load`, known failure), and the training unit's own run of that ring drops 6.117% of its operations (`train_unit_loops`, known failure) | The bimodal and first tagged-table queues serve fewer than one operation per cycle when lookups alternate banks, because a read chosen one cycle ahead is cancelled when the next lookup takes its bank. The queues hold eight entries, which is enough for the ring of not-taken conditionals (no refusal in 4,562 records, `top_full_load_not_taken`) but not for this one. A unit run at sixteen entries still dropped 1.667%. |
+| Under full prediction load, 34.367% of the trained records of a ring whose conditionals have a tagged provider and a tagged alternate have an operation refused, against a target below 1% (`top_full_load_tagged_alt`, known failure, `make test` under the simulator) | Training leaves out the bimodal step of a record with a tagged provider only when the recorded bimodal direction agrees with the outcome, and the metadata records that direction only when the alternate is the bimodal table. With a tagged alternate every such record still makes a bimodal operation, one per block, which the bimodal queue cannot serve while lookups take its banks. Recording the bimodal counter in the metadata would widen the FTQ's metadata RAM and the ports of six units, and was not done. The two rings of the full-load tests and the training unit's loop runs refuse nothing (`top_full_load`, `top_full_load_not_taken`, `train_unit_loops`). |
+| Leaving out training steps by prediction-time metadata lets counters drift. Instances in flight that recorded a saturated counter skip their strengthening steps while weakening steps apply, and a weak bimodal counter under a tagged provider that points the right way is never strengthened (ninth review, R9-8 and R9-9) | Measured with `make test` under the simulator on seed 1, against the same design without the rule, the true-path conditional mispredicts per thousand instructions moved from 34.082 to 34.163 (sort), 14.250 to 14.160 (hash probe), 34.942 to 35.263 (binary search), 3.361 to 3.372 (switch interpreter) and 5.553 to 5.462 (threaded interpreter). Indirect mispredicts rose from 9.87 to 11.33 per thousand instructions on the switch interpreter and from 1.03 to 1.10 on the threaded one, for a cause that was not found, since the rule does not touch virtual slots. The reference model counts the left-out steps that would have changed their row as it holds it (1,263 of 7,162 on sort, 1,114 of them bimodal steps under a tagged provider). |
+| The wrong-path buffer takes a start beat for the branch's own retirement by its last-retirement record, which can name an earlier instance at the same FTQ index only when the start beat comes more than 127 allocations late. It counts a waiting episode's end as a broken port rule only when the committing lane's PC is above the branch PC | A block's younger instructions have higher PCs than its branch, and a lane below the branch means that a back-end redirect cut the block before it. Only `wpb_unit` ends a waiting episode at a lane above the branch PC, and only `wpb_unit` reaches a record that the FTQ's enqueue report drops, because inside `mbp_top` the FTQ keeps the entry of the last retired instruction. |
+| The return stack rewinds at most five cycles. A walk that decides later restores with the FTQ restart's pointer-and-top rule, and that needs training to take the walk's banks, which it never does while a walk is announced | The bound rests on the walk timing and is checked by the assertions `RasAgeWithinHold` and `WalkLateOnlyStolen` in simulation, not by a proof. The proof `ras` assumes that rewind windows nest (`RewindReach_M`). The fetch generator's unit test never makes a wrong path return and then call below the top before a rewind, so the entries below the top are checked by `ras_unit` and the top-level reference model only. |
+| `train_unit_loops` creates no operation in its second loop, so that loop's refusal figure of 0.000% checks nothing | Every step of that loop is left out by the metadata rule. The first loop makes 600 operations and refuses none. |
 | The whole design misses 2.5 ns in synthesis by 84.3 ps and meets it by 27 ps by the layout estimate, `make synth-mbp_top`, measured with the prefetch unit but before this release's training change (Release 1.1: -179.5 and +53 ps) | The worst path runs between registers in the BTB, from its lookup bank register (`u_btb.lookup_bank_q`) to its usefulness sample (`u_btb.sample_valid_q`). The ten worst paths include paths in `mbp_wpb` and `mbp_train`. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, so the change from the last figure is not all due to the RTL. The top was not synthesized again after the training unit's eight-entry queues, which take `mbp_train` alone from -0.4 ps to -79.1 ps between registers (`make synth-mbp_train`). |
 | `mbp_btb` (-117.4 ps, -134.0 on the last release), `mbp_tage` (-122.6 ps slow, -101.5 ps fast corner) and `mbp_ftq` (-12.9 ps, -85.2 on the last release) fail setup in layout, `make pnr-<unit>` | Every failing path starts at an input port: `vpc_lookup_i` into the BTB usefulness sample and TAGE's walk registers, and `enq_offer_i` into the FTQ's refusal event flop. `mbp_fetch_gen` (-4.4 ps on the last release) and `mbp_mpt` (-105.9 ps) now pass. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor, so `make budgets` shares them below the logic's own delay: the BTB response through the fetch generator, VPC (twice) and training into TAGE's usefulness registers (seven segments, 1,918 ps of logic, scale 0.652), and the s3 lookup through the confidence unit, the merge-point table and back to the FTQ write (six segments, scale 0.777 before this release shortened the merge-point lookup from about 1,289 to about 1,003 ps; not derived again). A register on each chain is an RTL change that has not been planned. The clock-tree rows of `mbp_tage` (397/238 ps) and `mbp_ftq` (355/213 ps) in `syn/clock_trees.tsv` are above the middles their layouts measured (282/174 and 336/198) and were not updated. |
 | Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_btb` -92.0, `mbp_train` -82.5, `mbp_fetch_gen` -35.5 and `mbp_mpt` -6.2 on port paths, and `mbp_ftq` -146.1, `mbp_train` -79.1 and `mbp_wpb` -6.1 between registers, `make synth-<unit>` | The port paths of `mbp_tage`, `mbp_btb`, `mbp_train` and `mbp_fetch_gen` lie on the chains above. `mbp_ftq` misses on its repair path from `u_repair.corr_q` to `u_repair.restart_pc_q`, which has a row of its own below. `mbp_mpt` misses on the same path on which it met by 6.6 ps in the run before. `mbp_wpb` and `mbp_mpt` meet the layout estimate (+4 and +1 ps). `mbp_conf` meets its budgets in synthesis. |
