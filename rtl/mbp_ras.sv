@@ -118,6 +118,17 @@ module mbp_ras
     end
   end
 
+  // Pick the kept entry of the rewind's age. An age past the hold never comes (assertion
+  // RewindWithinHold) and takes the oldest entry, so the read never leaves the array.
+  pc_t below_rewind;
+
+  always_comb begin
+    below_rewind = below_q[Hold-1];
+    for (int j = 0; j < Hold - 1; j++) begin
+      if (age == ras_age_t'(j + 1)) below_rewind = below_q[j];
+    end
+  end
+
   // Pointer and top entry of the next cycle. A rewind takes the entry below its checkpoint's top
   // from the history, because its held writes are gone by then.
   always_comb begin
@@ -132,7 +143,7 @@ module mbp_ras
         end
         RasPop: begin
           tos_d = base - ras_ptr_t'(1);
-          if (rewind) top_d = below_q[age-ras_age_t'(1)];
+          if (rewind) top_d = below_rewind;
           else if (restart) top_d = below_restart;
           else top_d = below_tos;
         end
