@@ -21,6 +21,13 @@ EQUIVALENCE_OF ?= routed
 # proved without it.
 EQUIVALENCE_RESET_UNITS ?= mbp_ras
 
+# Units whose reference may take any value where the RTL gives x. The return
+# stack's rewind reads below_q[age-1], past its fifth entry for an age of 6 or
+# 7, where simulation gives x and synthesis picks a value, and the proof from
+# reset still stopped with no answer on the top register's next value. The
+# unit's assertion RewindWithinHold refuses those ages.
+EQUIVALENCE_X_DONT_CARE_UNITS ?= mbp_ras
+
 # $(call equivalence_netlist,UNIT)
 equivalence_netlist = $(if $(filter synthesized,$(EQUIVALENCE_OF)),$(SYNTH_OUT)/$(1)/$(1).v, \
   $(PNR_OUT)/$(1)/results/asap7/$(1)/base/6_final.v)
@@ -41,7 +48,7 @@ verilog_design1_top: '$(1)'
 verilog_design2_top: '$(1)'
 liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(CELL_LIBERTY),'$(lib)'))]
 mode: replace
-golden_x: free
+golden_x: $(if $(filter $(1),$(EQUIVALENCE_X_DONT_CARE_UNITS)),dont_care,free)
 coarse_cells: true
 clock: ['$(EQUIVALENCE_CLOCK)']
 hints: ['in/stages']
