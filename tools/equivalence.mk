@@ -13,21 +13,6 @@ EQUIVALENCE_RSS_GB ?= 6
 EQUIVALENCE_CLOCK := clk_i
 EQUIVALENCE_OF ?= routed
 
-# Units whose check starts from reset. eqcheck found no relation between the
-# registers of the return stack with its five held writes when both designs
-# start from any state, and asked for the reset. With rst_ni held low for one
-# tick, which sets every register on both sides, the proof covers every input
-# sequence after a reset instead of every power-up state. The other units were
-# proved without it.
-EQUIVALENCE_RESET_UNITS ?= mbp_ras
-
-# Units whose reference may take any value where the RTL gives x. The return
-# stack's rewind reads below_q[age-1], past its fifth entry for an age of 6 or
-# 7, where simulation gives x and synthesis picks a value, and the proof from
-# reset still stopped with no answer on the top register's next value. The
-# unit's assertion RewindWithinHold refuses those ages.
-EQUIVALENCE_X_DONT_CARE_UNITS ?= mbp_ras
-
 # $(call equivalence_netlist,UNIT)
 equivalence_netlist = $(if $(filter synthesized,$(EQUIVALENCE_OF)),$(SYNTH_OUT)/$(1)/$(1).v, \
   $(PNR_OUT)/$(1)/results/asap7/$(1)/base/6_final.v)
@@ -48,7 +33,7 @@ verilog_design1_top: '$(1)'
 verilog_design2_top: '$(1)'
 liberty_files: [$(subst $(space),$(comma) ,$(foreach lib,$(CELL_LIBERTY),'$(lib)'))]
 mode: replace
-golden_x: $(if $(filter $(1),$(EQUIVALENCE_X_DONT_CARE_UNITS)),dont_care,free)
+golden_x: free
 coarse_cells: true
 clock: ['$(EQUIVALENCE_CLOCK)']
 hints: ['in/stages']
@@ -56,12 +41,6 @@ report_json: 'report.json'
 log_file: 'eqcheck.log'
 budget_wall_s: $(EQUIVALENCE_WALL_S)
 budget_rss_gb: $(EQUIVALENCE_RSS_GB)
-$(if $(filter $(1),$(EQUIVALENCE_RESET_UNITS)),$(equivalence_reset))
-endef
-
-define equivalence_reset
-reset: {rst_ni: 0}
-reset_cycles: 1
 endef
 
 empty :=
@@ -91,7 +70,7 @@ equivalence-%: export JOB = $(call equivalence_job,$*)
 equivalence-%: FORCE
 	@rm -rf $(call equivalence_dir,$*)
 	@mkdir -p $(call equivalence_dir,$*)/in
-	@echo "equivalence: $* started on the $(EQUIVALENCE_OF) netlist$(if $(filter $*,$(EQUIVALENCE_RESET_UNITS)), from reset)"
+	@echo "equivalence: $* started on the $(EQUIVALENCE_OF) netlist"
 	@start=$$(date +%s); dir=$(call equivalence_dir,$*); \
 	netlist=$(strip $(call equivalence_netlist,$*)); stages=$(SYNTH_OUT)/$*/stages; \
 	if [ ! -s $$netlist ] || [ ! -d $$stages ]; then \
