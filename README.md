@@ -151,7 +151,7 @@ walked blocks and the paired VPC training.
 | The same figures on the interpreter traces, prefetch off and on | none (figures) | switch: 222 and 100 stall cycles, 0.481 and 0.482 blocks, 1.616 and 1.619 instructions per cycle, 11 prefetched lines used; threaded: 245 and 70, 0.419 and 0.420, 2.067 and 2.074, 14 used. Their code fits the I-cache, so only the first misses remain (`make test`, simulator) | `top_trace_switch_interp_pf_off`, `_pf_on`, `top_trace_threaded_interp_pf_off`, `_pf_on` |
 | Line and branch coverage of the RTL | 90% | 99.7% of lines (2,226 of 2,233) and 99.5% of branches (925 of 930), `mbp_pf` 100% of both; every test passed except the known failures (`top_dispatch_bubbles_*`, `top_full_load`, `train_unit_loops`, and `top_mp_overload_seed2` in this build), and every cover point was reached | `make coverage` |
 | Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset` (128 fetch targets, 25 register reads); `gate_trace_sort` (28,000 records, 288 mispredicts, 4,116 trained records) and `gate_trace_threaded_interp` (3,000 records, 352 VPC walks), every counter and model line equal to the RTL run, on the last release's RTL (not run on this release's) | `make gate` |
-| Clock at the slow corner, whole design | 2.5 ns | -84.3 ps in synthesis (missed), +27 ps by the layout estimate, on the design before this release's training change (Release 1.1: -179.5 and +53 ps) | `make synth-mbp_top` |
+| Clock at the slow corner, whole design | 2.5 ns | -142.8 ps in synthesis (missed), +43 ps by the layout estimate (Release 1.1: -179.5 and +53 ps) | `make synth-mbp_top` |
 
 Unit timing at 2.5 ns at the slow corner. Each bit of a unit port has its own
 input or output delay from the budget table `syn/budgets.tsv`, which `make
@@ -162,34 +162,33 @@ or a wide register array) plus its logic delay scaled so that the worst path
 through the bit fits the period. The rule is in `syn/mbp_top.sdc` and in the
 microarchitecture guide (*Timing budgets*). The synthesis slack times the
 netlist before any repair, and the layout estimate adds a clock tree, placed
-wires and buffers. The rows were measured by `make synth-<unit>` on this
-design under the current table, except `mbp_hist` and `mbp_ras`, whose RTL
-and budget rows were not changed and which were measured on Release 1.0,
-and `mbp_top`, which `make synth-mbp_top` measured with the prefetch unit
-but before this release's training change. The budget table was derived
-before the prefetch unit. Its event rows were moved by hand for event 24 and
-again for events 25 to 28, its configuration rows for `PF_EN` and `PF.DIST`,
-and the rows of the prefetch unit's ports and of the FTQ's prefetch outputs
-are written by hand (see *Known issues*). `make lint` checks that every port
+wires and buffers. Every row was measured by `make synth-<unit>` on this release's RTL under
+the current table. The budget table was derived before the prefetch unit.
+Its event rows were moved by hand for event 24 and again for events 25 to
+28, its configuration rows for `PF_EN` and `PF.DIST`, the rows of the
+return-stack restore for its age field, and the rows of the prefetch unit's
+ports, of the FTQ's prefetch outputs, of the wrong-path buffer's enqueue
+report and of the commit-port metadata that training now reads are written
+by hand (see *Known issues*). `make lint` checks that every port
 has a row and that the receiver of every crossing repeats its driver's
 times. Slack in synthesis moves by up to about
 100 ps between runs of nearly the same RTL.
 
 | Build | Cells | Slack in synthesis | Layout estimate | Worst path in synthesis |
 |---|---|---|---|---|
-| `mbp_top` | 842,014 | -84.3 ps | +27 ps | `u_btb.lookup_bank_q` to `u_btb.sample_valid_q`, between registers; measured before this release's training change |
-| `mbp_fetch_gen` | 42,537 | -35.5 ps | -29 ps | `btb_rsp_i` to `lookup_o`; worst between registers +233.1 ps. Earlier runs of nearly the same RTL gave -38.2 and +8.5 ps |
+| `mbp_top` | 878,727 | -142.8 ps | +43 ps | `u_wpb.stream_q` to `u_wpb.u_tags.entry_q`, between registers, the capture path of the wrong-path buffer, which meets in the unit's own synthesis. Before this release's defect work: 842,014 cells, -84.3 and +27 ps |
+| `mbp_fetch_gen` | 42,323 | -89.1 ps | -29 ps | `s3_slot_q` to `conf_s3_o`, a port path that the return-stack change does not touch; worst between registers +331.5 ps. Earlier runs of nearly the same RTL gave -35.5, -38.2 and +8.5 ps |
 | `mbp_ftq` | 163,278 | -146.1 ps | +7 ps | `u_repair.corr_q` to `u_repair.restart_pc_q`, between registers, a repair path that the prefetch outputs do not touch. The pointer ports leave register copies of their own, because the pointer's inverter also drives the write decode of every entry. Before the prefetch outputs: +35.1 ps and +10 ps, `commit_ptr_q` to `squash_o` |
 | `mbp_btb` | 67,013 | -92.0 ps | -131 ps | `read_bank_q` to `train_rd_data_o` |
 | `mbp_tage` | 120,993 | -216.8 ps | -71 ps | `lookup_bank_q` to `bim_row_o`; worst between registers +927.2 ps. The last release gave -194.8 ps, `useful_wr_i` to the usefulness flops |
 | `mbp_vpc` | 3,884 | +70.9 ps | +25 ps | `start_i` to `walk_read_o` |
-| `mbp_train` | 84,990 | -82.5 ps | -6 ps | `lookup_i` to a tagged-table queue's starvation flag; worst between registers -79.1 ps, `u_vpc.pair_tables_q` to the same flag. Before the eight-entry queues: 57,598 cells and -66.5 ps |
+| `mbp_train` | 86,456 | -30.2 ps | 0 ps | `vpc_lookup_i` to a tagged-table queue's write plan; worst between registers +74.5 ps. Before this release's defect work: 84,990 cells, -82.5 ps, and -79.1 ps between registers |
 | `mbp_conf` | 57,834 | +5.2 ps | +5 ps | `mpt_lookup_i` to `s3_o`; worst between registers +106.5 ps |
 | `mbp_mpt` | 193,741 | -6.2 ps | +1 ps | `lookup_pc_i` to `lookup_o`; worst between registers +189.6 ps. The run before gave +6.6 ps on the same path |
 | `mbp_hist` | 7,614 | +58.4 ps | +2 ps | `restore_i` to the folded history |
-| `mbp_ras` | 5,950 | +58.4 ps | +9 ps | `upd_i` to the stack entries |
+| `mbp_ras` | 8,338 | +23.0 ps | +2 ps | `restore_i` to the stack entries; worst between registers +507.0 ps. Before the held writes: 5,950 cells, +58.4 ps |
 | `mbp_ctrl` | 3,792 | +125.2 ps | +80 ps | `flush_state_q` to `flush_o`. Before the `PF` register and four counters: 3,308 cells, +123.4 ps |
-| `mbp_wpb` | 107,329 | -6.1 ps | +4 ps | `br_pc_q` to the merge register (between registers). The run before gave -22.1 ps, `stream_q` to the wrong-path tags |
+| `mbp_wpb` | 108,192 | +69.6 ps | +26 ps | `br_pc_q` to the merge register (between registers). Before the retirement records: 107,329 cells, -6.1 ps |
 | `mbp_pf` | 3,220 | +163.0 ps | +94 ps | `fetch_ptr_i` to the scan pointer; the unit's input rows repeat their drivers' times, which are written by hand (see *Known issues*) |
 
 The whole design is past 40,000 cells, so it is laid out unit by unit with
@@ -244,7 +243,7 @@ Each line is a missed target, a failing test or a known weakness.
 | The wrong-path buffer takes a start beat for the branch's own retirement by its last-retirement record, which can name an earlier instance at the same FTQ index only when the start beat comes more than 127 allocations late. It counts a waiting episode's end as a broken port rule only when the committing lane's PC is above the branch PC | A block's younger instructions have higher PCs than its branch, and a lane below the branch means that a back-end redirect cut the block before it. Only `wpb_unit` ends a waiting episode at a lane above the branch PC, and only `wpb_unit` reaches a record that the FTQ's enqueue report drops, because inside `mbp_top` the FTQ keeps the entry of the last retired instruction. |
 | The return stack rewinds at most five cycles. A walk that decides later restores with the FTQ restart's pointer-and-top rule, and that needs training to take the walk's banks, which it never does while a walk is announced | The bound rests on the walk timing and is checked by the assertions `RasAgeWithinHold` and `WalkLateOnlyStolen` in simulation, not by a proof. The proof `ras` assumes that rewind windows nest (`RewindReach_M`). The fetch generator's unit test never makes a wrong path return and then call below the top before a rewind, so the entries below the top are checked by `ras_unit` and the top-level reference model only. |
 | `train_unit_loops` creates no operation in its second loop, so that loop's refusal figure of 0.000% checks nothing | Every step of that loop is left out by the metadata rule. The first loop makes 600 operations and refuses none. |
-| The whole design misses 2.5 ns in synthesis by 84.3 ps and meets it by 27 ps by the layout estimate, `make synth-mbp_top`, measured with the prefetch unit but before this release's training change (Release 1.1: -179.5 and +53 ps) | The worst path runs between registers in the BTB, from its lookup bank register (`u_btb.lookup_bank_q`) to its usefulness sample (`u_btb.sample_valid_q`). The ten worst paths include paths in `mbp_wpb` and `mbp_train`. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, so the change from the last figure is not all due to the RTL. The top was not synthesized again after the training unit's eight-entry queues, which take `mbp_train` alone from -0.4 ps to -79.1 ps between registers (`make synth-mbp_train`). |
+| The whole design misses 2.5 ns in synthesis by 142.8 ps and meets it by 43 ps by the layout estimate, `make synth-mbp_top` (Release 1.1: -179.5 and +53 ps) | The worst path runs between registers inside the wrong-path buffer, from its registered stream (`u_wpb.stream_q`) through the capture decision to the wrong-path tags (`u_wpb.u_tags.entry_q`). The same unit synthesized alone meets 2.5 ns by 69.6 ps with that path off its worst list (`make synth-mbp_wpb`), and laid out alone it meets by 73.0 ps at the slow corner (`make pnr-mbp_wpb`). Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, and by more across the whole design. The capture path was not pipelined further. |
 | `mbp_btb` (-117.4 ps, -134.0 on the last release), `mbp_tage` (-122.6 ps slow, -101.5 ps fast corner) and `mbp_ftq` (-12.9 ps, -85.2 on the last release) fail setup in layout, `make pnr-<unit>` | Every failing path starts at an input port: `vpc_lookup_i` into the BTB usefulness sample and TAGE's walk registers, and `enq_offer_i` into the FTQ's refusal event flop. `mbp_fetch_gen` (-4.4 ps on the last release) and `mbp_mpt` (-105.9 ps) now pass. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor, so `make budgets` shares them below the logic's own delay: the BTB response through the fetch generator, VPC (twice) and training into TAGE's usefulness registers (seven segments, 1,918 ps of logic, scale 0.652), and the s3 lookup through the confidence unit, the merge-point table and back to the FTQ write (six segments, scale 0.777 before this release shortened the merge-point lookup from about 1,289 to about 1,003 ps; not derived again). A register on each chain is an RTL change that has not been planned. The clock-tree rows of `mbp_tage` (397/238 ps) and `mbp_ftq` (355/213 ps) in `syn/clock_trees.tsv` are above the middles their layouts measured (282/174 and 336/198) and were not updated. |
 | Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_btb` -92.0, `mbp_train` -82.5, `mbp_fetch_gen` -35.5 and `mbp_mpt` -6.2 on port paths, and `mbp_ftq` -146.1, `mbp_train` -79.1 and `mbp_wpb` -6.1 between registers, `make synth-<unit>` | The port paths of `mbp_tage`, `mbp_btb`, `mbp_train` and `mbp_fetch_gen` lie on the chains above. `mbp_ftq` misses on its repair path from `u_repair.corr_q` to `u_repair.restart_pc_q`, which has a row of its own below. `mbp_mpt` misses on the same path on which it met by 6.6 ps in the run before. `mbp_wpb` and `mbp_mpt` meet the layout estimate (+4 and +1 ps). `mbp_conf` meets its budgets in synthesis. |
 | The budget table does not settle between derivations | A second derivation from units synthesized under the new table made the sum of negative layout estimates worse (-401 against -310 ps) and was not kept. |
