@@ -150,7 +150,7 @@ walked blocks and the paired VPC training.
 | Prefetch lowers the demand-miss stall cycles of the large-code interpreter | the test fails otherwise | 40,573 with prefetch off and 9,065 with it on over the first 60,000 records, 77.7% fewer (`make test`, simulator) | `top_pf_gain_large_interp` |
 | The same figures on the interpreter traces, prefetch off and on | none (figures) | switch: 222 and 100 stall cycles, 0.481 and 0.482 blocks, 1.616 and 1.619 instructions per cycle, 11 prefetched lines used; threaded: 245 and 70, 0.419 and 0.420, 2.067 and 2.074, 14 used. Their code fits the I-cache, so only the first misses remain (`make test`, simulator) | `top_trace_switch_interp_pf_off`, `_pf_on`, `top_trace_threaded_interp_pf_off`, `_pf_on` |
 | Line and branch coverage of the RTL | 90% | 99.7% of lines (2,226 of 2,233) and 99.5% of branches (925 of 930), `mbp_pf` 100% of both; every test passed except the known failures (`top_dispatch_bubbles_*`, `top_full_load`, `train_unit_loops`, and `top_mp_overload_seed2` in this build), and every cover point was reached | `make coverage` |
-| Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset` (128 fetch targets, 25 register reads); `gate_trace_sort` (28,000 records, 288 mispredicts, 4,116 trained records) and `gate_trace_threaded_interp` (3,000 records, 352 VPC walks), every counter and model line equal to the RTL run, on the last release's RTL (not run on this release's) | `make gate` |
+| Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset` (128 fetch targets, 25 register reads); `gate_trace_sort` (28,007 retired records, 233 true-path mispredicts, 4,118 trained records) and `gate_trace_threaded_interp` (3,001 records, 358 VPC walks), with no reference-model mismatch, on this release's RTL | `make gate` |
 | Clock at the slow corner, whole design | 2.5 ns | -142.8 ps in synthesis (missed), +43 ps by the layout estimate (Release 1.1: -179.5 and +53 ps) | `make synth-mbp_top` |
 
 Unit timing at 2.5 ns at the slow corner. Each bit of a unit port has its own
@@ -275,7 +275,7 @@ Each line is a missed target, a failing test or a known weakness.
 | The prefetch tests run on one seed each, and the I-cache model's tags ignore the ASID | The tag model serves one program image, so a line is the same in every context. |
 | The prefetch figures come from `make test` under the simulator, not from the coverage run | They were read from the simulator runs of the integrated design. |
 | `make traces-deps` needs Python 3.8 to 3.12 | Spike comes from the PyPI package `spike` 0.0.5.dev20, which has wheels for those versions only. |
-| Equivalence is not proved for `mbp_ftq`, `mbp_mpt` and the routed `mbp_wpb`, `make equivalence-<unit>`, and `mbp_conf` was not checked again on this release's RTL | With a 10 GB memory and 3,000 s budget the checker reached 8,167 MB on the synthesized FTQ and stopped at its time budget with 7,457 points undecided; earlier runs were killed when the shared machine ran out of memory. The synthesized `mbp_mpt` was stopped at 3,961 s without an answer, and its routed netlist was not checked. The routed `mbp_wpb` check dropped its synthesis stages at about 3,200 s and was stopped at 4,270 s. Every other routed netlist (`mbp_ctrl`, `mbp_ras`, `mbp_hist`, `mbp_train`, `mbp_btb`, `mbp_vpc`, `mbp_fetch_gen`, `mbp_tage`, `mbp_conf`) was proved equal to its RTL, including those that failed layout sign-off on setup. |
+| Equivalence is not proved for `mbp_ftq` and `mbp_mpt`, `make equivalence-<unit>` | With a 10 GB memory and 3,000 s budget the checker reached 8,167 MB on the synthesized FTQ and stopped at its time budget with 7,457 points undecided, and earlier runs were killed when the shared machine ran out of memory. The synthesized `mbp_mpt` was stopped at 3,961 s without an answer, and its routed netlist was not checked. On this release's RTL the routed `mbp_wpb` (629 s), `mbp_train` (26 s), `mbp_ras` (10 s), `mbp_fetch_gen` (39 s) and `mbp_pf` were proved equal to their RTL. `mbp_ctrl`, `mbp_hist`, `mbp_btb`, `mbp_vpc`, `mbp_tage` and `mbp_conf`, whose RTL this release's defect work did not change, were proved on earlier releases and not checked again after this release's layouts. |
 | `gate_trace_sort` starts no VPC walk | The sort program has no indirect jump. `gate_trace_threaded_interp` runs 352 walks in its 3,000 records. |
 | The mutant table has 59 rows instead of 30 | Each unit drew its own share when its tests first passed, and the rows are kept. Five rows came from planted faults in the waiting-entry logic, five (m066 to m070) were written for the logic that Release 1.1 added, and four (m072 to m075) were drawn on the prefetch unit. Seven rows left when their lines were rewritten. Every row is killed or proved equivalent. |
 | The FTQ is proved at 8 entries, with its metadata, checkpoint and hint RAMs cut | The full depth is too large for the proof tools. A simulation checker covers 128 entries. |
