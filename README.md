@@ -193,44 +193,37 @@ times. Slack in synthesis moves by up to about
 
 The whole design is past 40,000 cells, so it is laid out unit by unit with
 `make pnr-<unit>` from one config (`syn/config.mk`) and the same SDC. Every
-unit routed every net with no router DRC violation. Ten units pass at both
-corners, and three fail setup on paths that start at an input port. Only
-`mbp_pf` was laid out under the current budget table, whose rows for the
-prefetch unit's inputs now repeat their drivers' times. The other rows were
-measured under the table before its move for the prefetch events and fields,
-and no other unit was laid out again after the FTQ's prefetch outputs and the
-`PF` register were added. `mbp_train`, whose training rule and queue depth
-changed in this release, was not laid out again, so its row is that of the
-design before the change. `mbp_fetch_gen`, `mbp_vpc`, `mbp_ctrl`, `mbp_btb`, `mbp_ftq`,
-`mbp_mpt` and `mbp_conf` come from Release 1.1, and `mbp_ras`, `mbp_hist`,
-`mbp_wpb`, `mbp_train` and `mbp_tage` from Release 1.0. Slack is in ps.
+row was measured on this release's RTL under the current budget table and
+layout settings. Every unit routed every net with no router DRC violation.
+Nine units pass at both corners, and four fail setup on paths that start or
+end at a port. Slack is in ps.
 
 | Unit | Cells | Macros | Area um2 | WC setup | WC hold | BC setup | BC hold | Hold buffers | Result |
 |---|---|---|---|---|---|---|---|---|---|
-| `mbp_ctrl` | 4,236 | 0 | 676 | +107.5 | +14.4 | +159.5 | +27.7 | 88 | passed |
-| `mbp_ras` | 7,329 | 0 | 1,098 | +117.5 | +26.6 | +230.5 | +34.6 | 68 | passed |
+| `mbp_ctrl` | 4,844 | 0 | 778 | +106.8 | +16.4 | +162.4 | +28.1 | 98 | passed |
+| `mbp_ras` | 10,362 | 0 | 1,615 | +128.2 | +42.3 | +253.2 | +21.3 | 127 | passed |
 | `mbp_hist` | 9,348 | 0 | 1,233 | +134.0 | +32.6 | +192.4 | +28.0 | 103 | passed |
-| `mbp_wpb` | 133,132 | 0 | 17,362 | +101.3 | +48.9 | +166.0 | +16.7 | 5,001 | passed |
-| `mbp_train` | 67,360 | 0 | 8,455 | +11.1 | +46.2 | +204.2 | +21.7 | 1,705 | passed |
+| `mbp_wpb` | 136,691 | 0 | 17,906 | +73.0 | +48.6 | +177.7 | +16.1 | 6,016 | passed |
+| `mbp_train` | 100,176 | 0 | 12,599 | +44.9 | +44.4 | +199.2 | +16.7 | 2,405 | passed |
 | `mbp_vpc` | 6,948 | 0 | 835 | +61.3 | +11.2 | +128.0 | +26.2 | 620 | passed |
-| `mbp_conf` | 69,177 | 0 | 9,261 | +25.8 | +37.1 | +108.7 | +28.5 | 817 | passed |
-| `mbp_fetch_gen` | 52,866 | 0 | 6,756 | +21.5 | +26.6 | +133.5 | +19.8 | 1,175 | passed |
-| `mbp_ftq` | 207,277 | 12 | 30,074 | -12.9 | +30.1 | +14.4 | +13.5 | 6,683 | failed (setup, `enq_offer_i` to the refusal event flop) |
-| `mbp_mpt` | 239,994 | 0 | 30,159 | +5.8 | +52.5 | +95.4 | +16.7 | 4,573 | passed |
-| `mbp_tage` | 153,038 | 36 | 33,246 | -122.6 | +58.2 | -101.5 | +1.7 | 5,457 | failed (setup, `vpc_lookup_i` to the walk's tag base) |
-| `mbp_btb` | 89,513 | 8 | 34,392 | -117.4 | +43.8 | +14.0 | +27.0 | 2,482 | failed (setup, `vpc_lookup_i` to the usefulness sample) |
-| `mbp_pf` | 4,100 | 1 | 779 | +279.7 | +30.8 | +294.5 | +23.1 | 130 | passed |
+| `mbp_conf` | 69,212 | 0 | 9,215 | +68.2 | +74.9 | +129.7 | +35.6 | 777 | passed |
+| `mbp_fetch_gen` | 52,860 | 0 | 6,717 | +6.8 | +25.1 | +131.8 | +20.3 | 1,169 | passed |
+| `mbp_pf` | 4,094 | 1 | 778 | +276.8 | +31.3 | +293.8 | +23.0 | 131 | passed |
+| `mbp_ftq` | 214,592 | 12 | 30,659 | -46.7 | +19.6 | +3.1 | +21.4 | 11,482 | failed (setup, `enq_offer_i` to the `ftq_full_train` event flop) |
+| `mbp_mpt` | 239,639 | 0 | 30,235 | -8.7 | +61.1 | +75.8 | +22.9 | 4,948 | failed (setup, `enq_i` to the per-entry slot records `rec_q`) |
+| `mbp_tage` | 149,955 | 36 | 32,784 | -177.3 | +38.3 | -85.4 | +6.0 | 2,638 | failed (setup, `vpc_lookup_i` to the walk's usefulness row) |
+| `mbp_btb` | 89,811 | 8 | 34,408 | -109.2 | +48.3 | +15.7 | +27.9 | 2,462 | failed (setup, a macro's read register to `lookup_rsp_o`) |
 
-Each row was measured by `make pnr-<unit>`. On Release 1.0, `make
-equivalence-<unit>` proved the routed netlists of `mbp_ctrl`, `mbp_ras`,
-`mbp_hist`, `mbp_train`, `mbp_btb`, `mbp_vpc`, `mbp_fetch_gen`, `mbp_tage` and
-`mbp_conf` equal to their RTL. The checks of `mbp_ftq`, `mbp_mpt` and
-`mbp_wpb` gave no answer (see *Known issues*). On the RTL of Release 1.1,
-`make equivalence-<unit>` proved the routed `mbp_fetch_gen` (with
-`mbp_ubtb`), `mbp_vpc`, `mbp_ctrl` and `mbp_btb` equal to their RTL. On this
-release's RTL it proved the routed `mbp_pf` (3 s). `mbp_ftq` and `mbp_ctrl`,
-which this release changed, were not laid out or checked again. `make equivalence` and `make gate` are described in
-`tools/README.rst`.
+Each row was measured by `make pnr-<unit>`. `make equivalence-<unit>` proved
+the routed netlists of this release's `mbp_wpb` (629 s), `mbp_train`,
+`mbp_ras`, `mbp_fetch_gen`, `mbp_ctrl`, `mbp_hist` and `mbp_vpc` equal to
+their RTL, and the other results are under *Known issues*. `make
+equivalence` and `make gate` are described in `tools/README.rst`. The
+layout of `mbp_ftq` had stopped at extraction on a short between a macro's
+output pin and its supply rail, where the router dropped a via from an M5
+track just inside the macro's pin edge. `syn/macro_tracks.tcl` now blocks
+M5 over a strip inside every macro's pin edge, so every unit with macros
+was laid out again with it.
 
 ## Known issues
 
@@ -244,11 +237,11 @@ Each line is a missed target, a failing test or a known weakness.
 | The return stack rewinds at most five cycles. A walk that decides later restores with the FTQ restart's pointer-and-top rule, and that needs training to take the walk's banks, which it never does while a walk is announced | The bound rests on the walk timing and is checked by the assertions `RasAgeWithinHold` and `WalkLateOnlyStolen` in simulation, not by a proof. The proof `ras` assumes that rewind windows nest (`RewindReach_M`). The fetch generator's unit test never makes a wrong path return and then call below the top before a rewind, so the entries below the top are checked by `ras_unit` and the top-level reference model only. |
 | `train_unit_loops` creates no operation in its second loop, so that loop's refusal figure of 0.000% checks nothing | Every step of that loop is left out by the metadata rule. The first loop makes 600 operations and refuses none. |
 | The whole design misses 2.5 ns in synthesis by 142.8 ps and meets it by 43 ps by the layout estimate, `make synth-mbp_top` (Release 1.1: -179.5 and +53 ps) | The worst path runs between registers inside the wrong-path buffer, from its registered stream (`u_wpb.stream_q`) through the capture decision to the wrong-path tags (`u_wpb.u_tags.entry_q`). The same unit synthesized alone meets 2.5 ns by 69.6 ps with that path off its worst list (`make synth-mbp_wpb`), and laid out alone it meets by 73.0 ps at the slow corner (`make pnr-mbp_wpb`). Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, and by more across the whole design. The capture path was not pipelined further. |
-| `mbp_btb` (-117.4 ps, -134.0 on the last release), `mbp_tage` (-122.6 ps slow, -101.5 ps fast corner) and `mbp_ftq` (-12.9 ps, -85.2 on the last release) fail setup in layout, `make pnr-<unit>` | Every failing path starts at an input port: `vpc_lookup_i` into the BTB usefulness sample and TAGE's walk registers, and `enq_offer_i` into the FTQ's refusal event flop. `mbp_fetch_gen` (-4.4 ps on the last release) and `mbp_mpt` (-105.9 ps) now pass. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor, so `make budgets` shares them below the logic's own delay: the BTB response through the fetch generator, VPC (twice) and training into TAGE's usefulness registers (seven segments, 1,918 ps of logic, scale 0.652), and the s3 lookup through the confidence unit, the merge-point table and back to the FTQ write (six segments, scale 0.777 before this release shortened the merge-point lookup from about 1,289 to about 1,003 ps; not derived again). A register on each chain is an RTL change that has not been planned. The clock-tree rows of `mbp_tage` (397/238 ps) and `mbp_ftq` (355/213 ps) in `syn/clock_trees.tsv` are above the middles their layouts measured (282/174 and 336/198) and were not updated. |
+| `mbp_btb` (-109.2 ps), `mbp_tage` (-177.3 ps slow, -85.4 ps fast corner), `mbp_ftq` (-46.7 ps) and `mbp_mpt` (-8.7 ps) fail setup in layout, `make pnr-<unit>` | Every failing path starts or ends at a port: `vpc_lookup_i` into TAGE's walk usefulness row, the BTB's macro read register to `lookup_rsp_o`, `enq_offer_i` into the FTQ's `ftq_full_train` event flop, and `enq_i` into the merge-point table's per-entry slot records. `mbp_mpt` passed by 5.8 ps in the run before, and `mbp_ftq` carries 11,482 hold buffers on such paths. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor, so `make budgets` shares them below the logic's own delay: the BTB response through the fetch generator, VPC (twice) and training into TAGE's usefulness registers (seven segments, 1,918 ps of logic, scale 0.652), and the s3 lookup through the confidence unit, the merge-point table and back to the FTQ write (six segments, scale 0.777 before this release shortened the merge-point lookup from about 1,289 to about 1,003 ps; not derived again). A register on each chain is an RTL change that has not been planned. The clock-tree rows of `mbp_tage` (397/238 ps) and `mbp_ftq` (355/213 ps) in `syn/clock_trees.tsv` are above the middles their layouts measured (282/174 and 336/198) and were not updated. |
 | Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_btb` -92.0, `mbp_train` -82.5, `mbp_fetch_gen` -35.5 and `mbp_mpt` -6.2 on port paths, and `mbp_ftq` -146.1, `mbp_train` -79.1 and `mbp_wpb` -6.1 between registers, `make synth-<unit>` | The port paths of `mbp_tage`, `mbp_btb`, `mbp_train` and `mbp_fetch_gen` lie on the chains above. `mbp_ftq` misses on its repair path from `u_repair.corr_q` to `u_repair.restart_pc_q`, which has a row of its own below. `mbp_mpt` misses on the same path on which it met by 6.6 ps in the run before. `mbp_wpb` and `mbp_mpt` meet the layout estimate (+4 and +1 ps). `mbp_conf` meets its budgets in synthesis. |
 | The budget table does not settle between derivations | A second derivation from units synthesized under the new table made the sum of negative layout estimates worse (-401 against -310 ps) and was not kept. |
 | The budget table was derived before this release's changes. Its event rows were moved up one bit by hand for event 24, the new bits copying the rows of `ftq_refuse_train`, and up four bits for events 25 to 28, its configuration rows up eight bits for `PF_EN` and `PF.DIST` (copying the rows of `TRAIN.STARVE`), and the rows of the FTQ's prefetch outputs and of the sixth event source's prefetch events are written by hand | `make budgets` needs a synthesis of every unit in one run, which was not repeated for this release, so no row on a net to or from the prefetch unit is measured. The header of `syn/budgets.tsv` says which rows were edited and why. |
-| `mbp_ftq` needs 6,683 hold buffers in layout (17,458 on the last release) | It has twelve register-file macros and a wide clock skew at the slow corner. |
+| `mbp_ftq` needs 11,482 hold buffers in layout (6,683 in the run before, 17,458 on Release 1.0) | It has twelve register-file macros and a wide clock skew at the slow corner. |
 | The walk of a block repeated from s1 meets ceil(k/2)+2 only counted from its repeated lookup | A block is repeated when its micro-BTB walk bit is stale (the BTB learned the indirect branch after the entry was written), when it is a remainder whose slots start a walk, or when `CTRL.VPC_EN` was set between its s1 and s2 cycles. Counted from the first lookup, each such walk decides two or more cycles late: `top_vpc_stale_bit` gives 37 repeats and 28 walks decided from them, none late from the repeated lookup and all 28 late from the first (`make test`, simulator). |
 | A block whose conditional slot 0 comes before an indirect slot 1 and whose micro-BTB entry has the walk bit set is held in s1 behind an older walk, also when its cached exit is the conditional slot | This costs bubbles on a micro-BTB hit outside dispatch code too. No test measures that cost alone. |
 | A dispatch branch that hits in the micro-BTB and walks still costs bubbles, against 0: 1.521 per dispatch on the switch interpreter and 1.108 on the threaded interpreter (`top_dispatch_bubbles_*`, runs given under *Measured results*) | Most of it is lookups repeated because the walk reads their bank pair, and the rest is the next dispatch block held in s1 while the walk runs. A walk that confirms the micro-BTB target costs nothing beyond those repeats (`top_bubbles_walked`). A lookup repeats only when its bank pair is the one that the walk reads, so the cost depends on where the handlers sit. These figures hold for the two traces and bound no other program, and no run has measured a bound. |
