@@ -238,9 +238,9 @@ Each line is a missed target, a failing test or a known weakness.
 | `train_unit_loops` creates no operation in its second loop, so that loop's refusal figure of 0.000% checks nothing | Every step of that loop is left out by the metadata rule. The first loop makes 600 operations and refuses none. |
 | The whole design misses 2.5 ns in synthesis by 142.8 ps and meets it by 43 ps by the layout estimate, `make synth-mbp_top` (Release 1.1: -179.5 and +53 ps) | The worst path runs between registers inside the wrong-path buffer, from its registered stream (`u_wpb.stream_q`) through the capture decision to the wrong-path tags (`u_wpb.u_tags.entry_q`). The same unit synthesized alone meets 2.5 ns by 69.6 ps with that path off its worst list (`make synth-mbp_wpb`), and laid out alone it meets by 73.0 ps at the slow corner (`make pnr-mbp_wpb`). Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, and by more across the whole design. The capture path was not pipelined further. |
 | `mbp_btb` (-109.2 ps), `mbp_tage` (-177.3 ps slow, -85.4 ps fast corner), `mbp_ftq` (-46.7 ps) and `mbp_mpt` (-8.7 ps) fail setup in layout, `make pnr-<unit>` | Every failing path starts or ends at a port: `vpc_lookup_i` into TAGE's walk usefulness row, the BTB's macro read register to `lookup_rsp_o`, `enq_offer_i` into the FTQ's `ftq_full_train` event flop, and `enq_i` into the merge-point table's per-entry slot records. `mbp_mpt` passed by 5.8 ps in the run before, and `mbp_ftq` carries 11,482 hold buffers on such paths. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor, so `make budgets` shares them below the logic's own delay: the BTB response through the fetch generator, VPC (twice) and training into TAGE's usefulness registers (seven segments, 1,918 ps of logic, scale 0.652), and the s3 lookup through the confidence unit, the merge-point table and back to the FTQ write (six segments, scale 0.777 before this release shortened the merge-point lookup from about 1,289 to about 1,003 ps; not derived again). A register on each chain is an RTL change that has not been planned. The clock-tree rows of `mbp_tage` (397/238 ps) and `mbp_ftq` (355/213 ps) in `syn/clock_trees.tsv` are above the middles their layouts measured (282/174 and 336/198) and were not updated. |
-| Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_btb` -92.0, `mbp_train` -82.5, `mbp_fetch_gen` -35.5 and `mbp_mpt` -6.2 on port paths, and `mbp_ftq` -146.1, `mbp_train` -79.1 and `mbp_wpb` -6.1 between registers, `make synth-<unit>` | The port paths of `mbp_tage`, `mbp_btb`, `mbp_train` and `mbp_fetch_gen` lie on the chains above. `mbp_ftq` misses on its repair path from `u_repair.corr_q` to `u_repair.restart_pc_q`, which has a row of its own below. `mbp_mpt` misses on the same path on which it met by 6.6 ps in the run before. `mbp_wpb` and `mbp_mpt` meet the layout estimate (+4 and +1 ps). `mbp_conf` meets its budgets in synthesis. |
+| Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_btb` -92.0, `mbp_fetch_gen` -89.1, `mbp_train` -30.2 and `mbp_mpt` -6.2 on port paths, and `mbp_ftq` -146.1 between registers, `make synth-<unit>` | The port paths of `mbp_tage`, `mbp_btb` and `mbp_train` lie on the chains above. `mbp_fetch_gen` misses on its confidence output `conf_s3_o`, which this release's change does not touch, and earlier runs of nearly the same RTL gave -35.5, -38.2 and +8.5 ps. `mbp_ftq` misses on its repair path from `u_repair.corr_q` to `u_repair.restart_pc_q`, which has a row of its own below. `mbp_mpt` misses on the same path on which it met by 6.6 ps in the run before. `mbp_train` and `mbp_mpt` meet the layout estimate (0 and +1 ps), and `mbp_fetch_gen` and `mbp_train` pass in layout. `mbp_conf` meets its budgets in synthesis. |
 | The budget table does not settle between derivations | A second derivation from units synthesized under the new table made the sum of negative layout estimates worse (-401 against -310 ps) and was not kept. |
-| The budget table was derived before this release's changes. Its event rows were moved up one bit by hand for event 24, the new bits copying the rows of `ftq_refuse_train`, and up four bits for events 25 to 28, its configuration rows up eight bits for `PF_EN` and `PF.DIST` (copying the rows of `TRAIN.STARVE`), and the rows of the FTQ's prefetch outputs and of the sixth event source's prefetch events are written by hand | `make budgets` needs a synthesis of every unit in one run, which was not repeated for this release, so no row on a net to or from the prefetch unit is measured. The header of `syn/budgets.tsv` says which rows were edited and why. |
+| The budget table was derived before this release's changes. Its event rows were moved up one bit by hand for event 24, the new bits copying the rows of `ftq_refuse_train`, and up four bits for events 25 to 28, its configuration rows up eight bits for `PF_EN` and `PF.DIST` (copying the rows of `TRAIN.STARVE`), the return-stack restore rows up three bits for the age field, and the rows of the FTQ's prefetch outputs, of the sixth event source's prefetch events, of the wrong-path buffer's enqueue report and of the commit-port metadata bits that training now reads are written by hand | `make budgets` needs a synthesis of every unit in one run, which was not repeated for this release, so no row on a net to or from the prefetch unit, and no row of those new reads, is measured. The header of `syn/budgets.tsv` says which rows were edited and why. |
 | `mbp_ftq` needs 11,482 hold buffers in layout (6,683 in the run before, 17,458 on Release 1.0) | It has twelve register-file macros and a wide clock skew at the slow corner. |
 | The walk of a block repeated from s1 meets ceil(k/2)+2 only counted from its repeated lookup | A block is repeated when its micro-BTB walk bit is stale (the BTB learned the indirect branch after the entry was written), when it is a remainder whose slots start a walk, or when `CTRL.VPC_EN` was set between its s1 and s2 cycles. Counted from the first lookup, each such walk decides two or more cycles late: `top_vpc_stale_bit` gives 37 repeats and 28 walks decided from them, none late from the repeated lookup and all 28 late from the first (`make test`, simulator). |
 | A block whose conditional slot 0 comes before an indirect slot 1 and whose micro-BTB entry has the walk bit set is held in s1 behind an older walk, also when its cached exit is the conditional slot | This costs bubbles on a micro-BTB hit outside dispatch code too. No test measures that cost alone. |
@@ -264,7 +264,7 @@ Each line is a missed target, a failing test or a known weakness.
 | No top-level test withdraws a prefetch request because a VPC walk's override removed its entry | A request reaches the port in the fourth cycle after its entry's FTQ write at the earliest, and a walk that meets its latency bound removes entries at most two cycles old. Only a walk held behind an older walk could reach the case. The unit's own cover point `WithdrawnByWalk` is reached by `pf_unit`, the port checks and the reference model hold every withdrawal to its cycle, and the proof `pf` covers removals of any age. |
 | No top-level test reliably withdraws a prefetch request in the clear cycle of a context flush | `top_pf_walk_ready` reached it once under the simulator and never in the coverage build, so its top-level cover point failed the coverage target and was taken out. The unit's cover point `WithdrawnByFlush` is reached in the coverage run, and the port checks and the model hold such a withdrawal to its cycle. A directed sequence (a software flush while fetch and prefetch are both refused) was not written. |
 | The budget rows of the prefetch unit's ports, and of the FTQ and control-unit ports that face it, are written by hand | `make budgets` was not run with the prefetch unit in the top. The prefetch unit's inputs repeat their drivers' times (the FTQ pointers leave at 800 ps, the configuration bits at 425 to 499 ps), which `make lint` checks. `make synth-mbp_pf` (+163.0 ps) and `make pnr-mbp_pf` meet them. |
-| `mbp_ftq` misses 2.5 ns in synthesis by 146.1 ps (+7 ps by the layout estimate), `make synth-mbp_ftq`, on the repair path from `u_repair.corr_q` to `u_repair.restart_pc_q` | The path is the repair correction that the unit-boundary work must register. Its slack moved from +159.5 ps to -146.1 ps between runs whose only change was two pointer registers for the prefetch ports, so it follows the synthesis of that path more than the change. `mbp_ftq` and `mbp_ctrl` were not laid out or checked for equivalence again after the prefetch changes. |
+| `mbp_ftq` misses 2.5 ns in synthesis by 146.1 ps (+7 ps by the layout estimate), `make synth-mbp_ftq`, on the repair path from `u_repair.corr_q` to `u_repair.restart_pc_q` | The path is the repair correction that the unit-boundary work must register. Its slack moved from +159.5 ps to -146.1 ps between runs whose only change was two pointer registers for the prefetch ports, so it follows the synthesis of that path more than the change. In layout the unit misses on a port path instead (`make pnr-mbp_ftq`, -46.7 ps). |
 | The prefetch tests run on one seed each, and the I-cache model's tags ignore the ASID | The tag model serves one program image, so a line is the same in every context. |
 | The prefetch figures come from `make test` under the simulator, not from the coverage run | They were read from the simulator runs of the integrated design. |
 | `make traces-deps` needs Python 3.8 to 3.12 | Spike comes from the PyPI package `spike` 0.0.5.dev20, which has wheels for those versions only. |
