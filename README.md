@@ -128,14 +128,17 @@ walked blocks and the paired VPC training.
 | Fetch blocks per cycle, regions with two and three branches | at least 0.95 | 0.990 | `top_dr11_branchy` |
 | Bubbles per taken branch, micro-BTB hit and main-BTB hit | 0 and 1 | 0.000 and 1.000 | `top_bubbles` |
 | Bubbles per taken conditional branch on a main-BTB hit, tagged tables warm: 24 regions with the micro-BTB disabled, and a ring of 70 regions (more than the micro-BTB holds) with every enable set | 1 | 1.000 and 1.000 | `top_bubbles_cond`, `top_bubbles_cond_ubtb` |
+| Returns predicted once warm in a call chain 32 deep (32 live return addresses) and 31 deep, the deepest function's conditional predicted taken by the micro-BTB | every return | 0 of 6,995 returns mispredicted (218 of them to `main`) and 0 of 6,998, `make test` under the simulator | `top_ras_chain_32`, `top_ras_chain_31` |
+| Merges found for loop exits whose start beat comes the cycle after the branch retired (loop 0x300000 to 0x300042) | every exit, merge 0x300002 at distance 3 with register vector bit 31 | 9 of 9 exits, none at distance 1, `make test` under the simulator | `top_mp_late_exit` |
+| Merges with start beats at random times in the allowed window | none (figures) | 2,565 episodes whose start beat came after the branch retired found a merge, and 246 started in the branch's retire cycle, `make test` under the simulator | `top_mp_late_start` |
 | Bubbles per walked indirect exit whose target the walk confirms, micro-BTB hit | 0 beyond lookup repeats | 0 beyond lookup repeats for every winning virtual slot (2, 0, 0, 0, 3, 0, 3 and 0 bubbles for slots 0 to 7, equal to the repeats) | `top_bubbles_walked` |
 | Bubbles per dispatch branch that hits in the micro-BTB and walks, interpreter traces | 0 | switch 1.521 over 2,827 dispatches (0.248 next block held in s1, 1.272 lookup repeats), from `make test SELECT=top_dispatch_bubbles_switch_interp` under the simulator; threaded 1.108 over 4,090 dispatches (0.080 held in s1, 0.004 waiting in s2, 1.024 lookup repeats), from `make test` under the simulator on the RTL before the training queues grew to eight entries, not run again (missed) | `top_dispatch_bubbles_switch_interp`, `top_dispatch_bubbles_threaded_interp` |
 | Indirect target in virtual slot *k*, heavy training, counted from the block's lookup | within ceil(k/2)+2 cycles | 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8, with and without a micro-BTB entry, no walk past the bound on seeds 1 to 4 | `top_vpc_latency` and its `_seed2` to `_seed4` runs |
 | The same, for dispatch blocks behind an older walk, and for an indirect slot 1 behind a conditional exit that the micro-BTB caches | within ceil(k/2)+2 cycles | no walk late: 16,942 walks with worst 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8 (5,599 late before the walk bit); about 700 walks per slot behind a cached conditional exit with the same worst cycles, and the same under heavy training (`make test`, simulator) | `top_vpc_queue` and its seeds, `top_vpc_cond_exit`, `top_vpc_cond_exit_heavy` |
-| Training updates dropped, full lookup load, unit testbench | below 1% | 0.095%, and 0.081% with a quarter of the blocks trained through VPC (a walked block holds the commit reader 22 cycles on average), from `make test SELECT=train_unit` under the simulator | `train_unit` |
+| Training updates dropped, full lookup load, unit testbench | below 1% | 0.000% of 6,835 operations (2,498 steps left out by the metadata rule), and 0.000% of 14,186 with a quarter of the blocks trained through VPC, from `make test SELECT=train_unit` under the simulator | `train_unit` |
 | Training updates dropped, interpreter traces, VPC on | below 1% | switch 0.000%, threaded 0.000% (refusals per trained record) | `top_trace_switch_interp`, `top_trace_threaded_interp` |
 | Training updates dropped, sort, hash probe, binary search, large-code interpreter | below 1% | 0.028%, 0.000%, 0.000%, 0.000%. Every program trace test fails at 1% | `top_trace_sort`, `top_trace_hash_probe`, `top_trace_binary_search`, `top_trace_large_interp_pf_on` |
-| Training updates dropped, full prediction load at the top level (one block predicted, fetched, committed and trained per cycle, eight retirements per cycle) | below 1% | ring of 40 regions with one taken conditional each: 32.500% (25.000% under the simulator, `make test`) (missed); 24 regions with three not-taken conditionals: 0.000% | `top_full_load` (known failure), `top_full_load_not_taken` |
+| Training updates dropped, full prediction load at the top level (one block predicted, fetched, committed and trained per cycle, eight retirements per cycle) | below 1% | ring of 40 regions with one taken conditional each: 0.000%; 24 regions with three not-taken conditionals: 0.000%; ring of 48 regions whose conditionals have a tagged provider and a tagged alternate: 34.367% (missed); `make test` under the simulator | `top_full_load`, `top_full_load_not_taken`, `top_full_load_tagged_alt` (known failure) |
 | Fetch blocks and instructions per cycle, interpreter traces | none (figures) | switch 0.488 and 1.649, threaded 0.423 and 2.076 (the last release: 0.488 and 1.649, 0.421 and 2.081; before the early FTQ write and paired training: 0.478 and 1.600, 0.421 and 2.036) | `top_trace_switch_interp`, `top_trace_threaded_interp` |
 | Indirect mispredicts per thousand instructions, VPC on | none (figures) | switch 11.65, threaded 1.23 (the last release: 11.65 and 1.36; before the early FTQ write: 12.44 and 1.94) | the same two |
 | Cycles in which the FTQ refuses a block (`ftq_refuse`), and those with a committed block waiting for training (`ftq_refuse_train`) | none (figures) | switch 1,018 and 908 of 55,917 cycles (1.62%), threaded 244 and 118 of 27,533 (0.43%); with VPC off 3,577 and 1,328 of 85,018, and 1,162 and 479 of 33,960 (before the early FTQ write: switch 1,144 and 1,044 of 56,716, threaded 235 and 116 of 27,151). Most of these cycles are refusals during an open repair with free entries (718 of 1,062 on the switch trace under the simulator, and every one with VPC off) | the same two |
