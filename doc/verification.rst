@@ -310,10 +310,7 @@ with ``last`` set that names the episode's entry before that ends the
 episode. The model counts ``episode_abandoned`` for it only when the lane's
 PC is above the branch PC. A lane below the branch PC means that a back-end
 redirect cut the block before the branch, and the episode ends without a
-count. The guide counts ``episode_abandoned`` in both cases, so a buffer
-built to the guide fails the random-program tests on pulses that the model
-does not owe, and those tests are listed as known failures of that buffer
-in ``dv/known_issues.mk``. The summary line counts the start beats of each
+count, as the guide states. The summary line counts the start beats of each
 case, the merges of episodes whose branch retired before or in the cycle
 of their start beat, and the waiting episodes that were abandoned or ended without a count.
 
@@ -2041,7 +2038,7 @@ same shared machine, and the ``pf`` proof alone in one
      - ``mbp_wpb``, full size, tag array cut
      - k-induction, depth 4
      - proved
-     - 2 s
+     - 8 s (``make formal FORMAL_SELECT=wpb``, alone)
    * - ``ulist_safety``
      - ``mbp_mpt_ulist``, full size (8 entries, 4 ports)
      - k-induction, depth 4
@@ -2175,6 +2172,21 @@ about the tag array itself.
    * - ``MergeEndsEpisode_A``
      - No episode is live after its merge until a new one starts. The
        induction needs it.
+   * - ``WaitingNotRetired_A``, ``WaitingNotCommitted_A``
+     - An episode that waits for its branch never has that branch as the
+       last retirement, and its block's commit bit is clear.
+   * - ``RoomTracksCount_A``
+     - The register of the room left in the window equals 100 less the
+       captured count.
+   * - ``AboveTracksBranch_A``, ``StartAboveTracksBeat_A``
+     - For every lane, the registered compare of the lane's PC with the
+       branch PC equals the compare of the registered lane with the live
+       episode's branch PC, and with the start beat's branch PC. The
+       induction closes on them.
+   * - ``WaitEndCountsAbove_A``, ``StartWaitEndCountsAbove_A``
+     - A waiting episode that ends at a committing lane, in a later cycle
+       or in its start cycle, is counted as broken exactly when that lane's
+       PC is above the branch PC.
    * - ``InsertPerMerge_A``
      - The insert is valid exactly two cycles after a merge that no flush
        dropped in either cycle, so no merge is lost or sent twice.
