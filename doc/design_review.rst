@@ -106,17 +106,22 @@ the row calls a known failure.
        return-stack entry below the top, which a pointer-and-top checkpoint
        cannot restore.
      - medium
-     - The claim of exact repair is withdrawn. The limit is specified and
-       the reference model has it too.
-     - ``top_dr07_ras_limit``, ``ras_unit`` (the limit shown and expected)
+     - The claim of exact repair is withdrawn for FTQ restarts, whose limit
+       is specified and modelled. The fetch generator's own restores rewind
+       every entry, because entry writes are held for five cycles.
+     - ``top_dr07_ras_limit``, ``ras_unit`` (the limit shown and expected
+       for restarts, every entry checked after a rewind)
    * - DR-08
      - The no-change filter used prediction-time metadata, so a second
        instance of a branch fetched before the first trained never trains.
        A write-pending operation could be overwritten by a later one on the
        same row.
      - medium
-     - The no-change decision uses the row as read. Write-pending
-       operations forward to later operations on the same row.
+     - The no-change decision of every operation that is created uses the
+       row as read. Write-pending operations forward to later operations on
+       the same row. A later rule leaves out steps that the prediction-time
+       metadata shows to change nothing, which brings back part of this case
+       at a measured cost (R9-8).
      - ``top_dr08_two_instances``, ``train_unit`` (two instances one step
        from saturation, same-row merging), ``model_selftest`` (every table
        write compared with the model)

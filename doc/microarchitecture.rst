@@ -33,7 +33,7 @@ Units
      - Global history ring, path history, folded registers
    * - Return stack
      - ``mbp_ras``
-     - 32 entries with pointer-and-top checkpoints
+     - 32 entries, held writes, rewind and pointer-and-top repair
    * - VPC indirect unit
      - ``mbp_vpc``
      - Virtual-branch walk and training walk
