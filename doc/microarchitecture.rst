@@ -780,7 +780,9 @@ announced during a walk, so an operation held by a walk waits for the walk
 to leave its bank. The lookup does not take the priority away, because a
 steal frees a bank that the lookup holds. A read at the limit that the lookup
 or a walk cancels is chosen again for the next cycle with the same priority,
-so it meets the steal that it announced in the cancelled cycle. A read clears the count, and
+so it meets the steal that it announced in the cancelled cycle, unless an
+older write at the limit waits in its bank, which then goes first. A read
+clears the count, and
 a forward hands it to the operation that takes the row over.
 
 Each queue chooses the read and the write of a cycle in the cycle before, so

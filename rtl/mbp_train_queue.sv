@@ -241,7 +241,6 @@ module mbp_train_queue
   end
 
   assign oldest = pick_oldest(unplanned, older_q);
-  assign hurry_read = enable_i ? (oldest | read_planned) & waiting & at_limit_q & hurry_bank : '0;
   assign hurry_write = enable_i ? oldest & wr_held & at_limit_q & hurry_bank : '0;
 
   // Mark the operations in the bank of the hurried write. The bank compares come from the
@@ -257,6 +256,11 @@ module mbp_train_queue
       if (hurry_write[i] && ins_same_bank[i]) hurry_write_new = 1'b1;
     end
   end
+
+  // A read hurried again after a cancel gives way to a hurried write in its bank, because the
+  // write is the oldest and a read in its bank would cancel it.
+  assign hurry_read = enable_i ?
+      (oldest | (read_planned & ~hurry_write_near)) & waiting & at_limit_q & hurry_bank : '0;
 
   // Send the write chosen in the cycle before. It is cancelled when the read chosen for this
   // cycle uses its bank, when the lookup or a walk takes its bank for a RAM part, or when the
