@@ -185,7 +185,7 @@ times. Slack in synthesis moves by up to about
 | `mbp_btb` | 67,013 | -92.0 ps | -131 ps | `read_bank_q` to `train_rd_data_o` |
 | `mbp_tage` | 120,993 | -216.8 ps | -71 ps | `lookup_bank_q` to `bim_row_o`; worst between registers +927.2 ps. The last release gave -194.8 ps, `useful_wr_i` to the usefulness flops |
 | `mbp_vpc` | 3,884 | +70.9 ps | +25 ps | `start_i` to `walk_read_o` |
-| `mbp_train` | 86,456 | -30.2 ps | 0 ps | `vpc_lookup_i` to a tagged-table queue's write plan; worst between registers +74.5 ps. Before this release's defect work: 84,990 cells, -82.5 ps, and -79.1 ps between registers |
+| `mbp_train` | 86,605 | -5.2 ps | -5 ps | `vpc_lookup_i` to the BTB queue's write plan; worst between registers +153.2 ps. Before this release's defect work: 84,990 cells, -82.5 ps, and -79.1 ps between registers |
 | `mbp_conf` | 57,834 | +5.2 ps | +5 ps | `mpt_lookup_i` to `s3_o`; worst between registers +106.5 ps |
 | `mbp_mpt` | 193,741 | -6.2 ps | +1 ps | `lookup_pc_i` to `lookup_o`; worst between registers +189.6 ps. The run before gave +6.6 ps on the same path |
 | `mbp_hist` | 7,614 | +58.4 ps | +2 ps | `restore_i` to the folded history |
@@ -207,7 +207,7 @@ end at a port. Slack is in ps.
 | `mbp_ras` | 10,362 | 0 | 1,615 | +128.2 | +42.3 | +253.2 | +21.3 | 127 | passed |
 | `mbp_hist` | 9,348 | 0 | 1,233 | +134.0 | +32.6 | +192.4 | +28.0 | 103 | passed |
 | `mbp_wpb` | 136,691 | 0 | 17,906 | +73.0 | +48.6 | +177.7 | +16.1 | 6,016 | passed |
-| `mbp_train` | 100,176 | 0 | 12,599 | +44.9 | +44.4 | +199.2 | +16.7 | 2,405 | passed |
+| `mbp_train` | 100,672 | 0 | 12,645 | +11.9 | +41.8 | +203.6 | +20.5 | 2,649 | passed |
 | `mbp_vpc` | 6,948 | 0 | 835 | +61.3 | +11.2 | +128.0 | +26.2 | 620 | passed |
 | `mbp_conf` | 69,212 | 0 | 9,215 | +68.2 | +74.9 | +129.7 | +35.6 | 777 | passed |
 | `mbp_fetch_gen` | 52,860 | 0 | 6,717 | +6.8 | +25.1 | +131.8 | +20.3 | 1,169 | passed |
@@ -241,7 +241,7 @@ Each line is a missed target, a failing test or a known weakness.
 | `train_unit_loops` creates no operation in its second loop, so that loop's refusal figure of 0.000% checks nothing | Every step of that loop is left out by the metadata rule. The first loop makes 600 operations and refuses none. |
 | The whole design misses 2.5 ns in synthesis by 142.8 ps and meets it by 43 ps by the layout estimate, `make synth-mbp_top` (Release 1.1: -179.5 and +53 ps) | The worst path runs between registers inside the wrong-path buffer, from its registered stream (`u_wpb.stream_q`) through the capture decision to the wrong-path tags (`u_wpb.u_tags.entry_q`). The same unit synthesized alone meets 2.5 ns by 69.6 ps with that path off its worst list (`make synth-mbp_wpb`), and laid out alone it meets by 73.0 ps at the slow corner (`make pnr-mbp_wpb`). Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, and by more across the whole design. The capture path was not pipelined further. |
 | `mbp_btb` (-109.2 ps), `mbp_tage` (-177.3 ps slow, -85.4 ps fast corner), `mbp_ftq` (-46.7 ps) and `mbp_mpt` (-8.7 ps) fail setup in layout, `make pnr-<unit>` | Every failing path starts or ends at a port: `vpc_lookup_i` into TAGE's walk usefulness row, the BTB's macro read register to `lookup_rsp_o`, `enq_offer_i` into the FTQ's `ftq_full_train` event flop, and `enq_i` into the merge-point table's per-entry slot records. `mbp_mpt` passed by 5.8 ps in the run before, and `mbp_ftq` carries 11,482 hold buffers on such paths. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor, so `make budgets` shares them below the logic's own delay: the BTB response through the fetch generator, VPC (twice) and training into TAGE's usefulness registers (seven segments, 1,918 ps of logic, scale 0.652), and the s3 lookup through the confidence unit, the merge-point table and back to the FTQ write (six segments, scale 0.777 before this release shortened the merge-point lookup from about 1,289 to about 1,003 ps; not derived again). A register on each chain is an RTL change that has not been planned. The clock-tree rows of `mbp_tage` (397/238 ps) and `mbp_ftq` (355/213 ps) in `syn/clock_trees.tsv` are above the middles their layouts measured (282/174 and 336/198) and were not updated. |
-| Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_btb` -92.0, `mbp_fetch_gen` -89.1, `mbp_train` -30.2 and `mbp_mpt` -6.2 on port paths, and `mbp_ftq` -146.1 between registers, `make synth-<unit>` | The port paths of `mbp_tage`, `mbp_btb` and `mbp_train` lie on the chains above. `mbp_fetch_gen` misses on its confidence output `conf_s3_o`, which this release's change does not touch, and earlier runs of nearly the same RTL gave -35.5, -38.2 and +8.5 ps. `mbp_ftq` misses on its repair path from `u_repair.corr_q` to `u_repair.restart_pc_q`, which has a row of its own below. `mbp_mpt` misses on the same path on which it met by 6.6 ps in the run before. `mbp_train` and `mbp_mpt` meet the layout estimate (0 and +1 ps), and `mbp_fetch_gen` and `mbp_train` pass in layout. `mbp_conf` meets its budgets in synthesis. |
+| Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_btb` -92.0, `mbp_fetch_gen` -89.1, `mbp_mpt` -6.2 and `mbp_train` -5.2 on port paths, and `mbp_ftq` -146.1 between registers, `make synth-<unit>` | The port paths of `mbp_tage`, `mbp_btb` and `mbp_train` lie on the chains above. `mbp_fetch_gen` misses on its confidence output `conf_s3_o`, which this release's change does not touch, and earlier runs of nearly the same RTL gave -35.5, -38.2 and +8.5 ps. `mbp_ftq` misses on its repair path from `u_repair.corr_q` to `u_repair.restart_pc_q`, which has a row of its own below. `mbp_mpt` misses on the same path on which it met by 6.6 ps in the run before. `mbp_mpt` meets the layout estimate (+1 ps), and `mbp_fetch_gen` and `mbp_train` pass in layout. `mbp_conf` meets its budgets in synthesis. |
 | The budget table does not settle between derivations | A second derivation from units synthesized under the new table made the sum of negative layout estimates worse (-401 against -310 ps) and was not kept. |
 | The budget table was derived before this release's changes. Its event rows were moved up one bit by hand for event 24, the new bits copying the rows of `ftq_refuse_train`, and up four bits for events 25 to 28, its configuration rows up eight bits for `PF_EN` and `PF.DIST` (copying the rows of `TRAIN.STARVE`), the return-stack restore rows up three bits for the age field, and the rows of the FTQ's prefetch outputs, of the sixth event source's prefetch events, of the wrong-path buffer's enqueue report and of the commit-port metadata bits that training now reads are written by hand | `make budgets` needs a synthesis of every unit in one run, which was not repeated for this release, so no row on a net to or from the prefetch unit, and no row of those new reads, is measured. The header of `syn/budgets.tsv` says which rows were edited and why. |
 | `mbp_ftq` needs 11,482 hold buffers in layout (6,683 in the run before, 17,458 on Release 1.0) | It has twelve register-file macros and a wide clock skew at the slow corner. |
