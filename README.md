@@ -154,7 +154,7 @@ walked blocks and the paired VPC training.
 | The same figures on the interpreter traces, prefetch off and on | none (figures) | switch: 222 and 100 stall cycles, 0.481 and 0.482 blocks, 1.616 and 1.619 instructions per cycle, 11 prefetched lines used; threaded: 245 and 70, 0.419 and 0.420, 2.067 and 2.074, 14 used. Their code fits the I-cache, so only the first misses remain (`make test`, simulator) | `top_trace_switch_interp_pf_off`, `_pf_on`, `top_trace_threaded_interp_pf_off`, `_pf_on` |
 | Line and branch coverage of the RTL | 90% | 99.7% of lines (2,226 of 2,233) and 99.5% of branches (925 of 930), `mbp_pf` 100% of both; every test passed except the known failures (`top_dispatch_bubbles_*`, `top_full_load`, `train_unit_loops`, and `top_mp_overload_seed2` in this build), and every cover point was reached | `make coverage` |
 | Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset` (128 fetch targets, 25 register reads); `gate_trace_sort` (28,007 retired records, 233 true-path mispredicts, 4,118 trained records) and `gate_trace_threaded_interp` (3,001 records, 358 VPC walks), with no reference-model mismatch, on this release's RTL | `make gate` |
-| Clock at the slow corner, whole design | 2.5 ns | -142.8 ps in synthesis (missed), +43 ps by the layout estimate (Release 1.1: -179.5 and +53 ps) | `make synth-mbp_top` |
+| Clock at the slow corner, whole design | 2.5 ns | -129.4 ps in synthesis (missed), +59 ps by the layout estimate (Release 1.1: -179.5 and +53 ps) | `make synth-mbp_top` |
 
 Unit timing at 2.5 ns at the slow corner. Each bit of a unit port has its own
 input or output delay from the budget table `syn/budgets.tsv`, which `make
@@ -179,7 +179,7 @@ times. Slack in synthesis moves by up to about
 
 | Build | Cells | Slack in synthesis | Layout estimate | Worst path in synthesis |
 |---|---|---|---|---|
-| `mbp_top` | 878,727 | -142.8 ps | +43 ps | `u_wpb.stream_q` to `u_wpb.u_tags.entry_q`, between registers, the capture path of the wrong-path buffer, which meets in the unit's own synthesis. Before this release's defect work: 842,014 cells, -84.3 and +27 ps |
+| `mbp_top` | 874,971 | -129.4 ps | +59 ps | `u_fetch_gen.s1_pc_q` to `u_train.g_tag[4].u_queue.plan_sel_q`, between registers, the lookup that a tagged-table queue's read choice compares with. A run with the RTL one training-queue change earlier gave -142.8 ps inside `mbp_wpb` (`u_wpb.stream_q` to its tags), which meets in the unit's own synthesis. Before this release's defect work: 842,014 cells, -84.3 and +27 ps |
 | `mbp_fetch_gen` | 42,323 | -89.1 ps | -29 ps | `s3_slot_q` to `conf_s3_o`, a port path that the return-stack change does not touch; worst between registers +331.5 ps. Earlier runs of nearly the same RTL gave -35.5, -38.2 and +8.5 ps |
 | `mbp_ftq` | 163,278 | -146.1 ps | +7 ps | `u_repair.corr_q` to `u_repair.restart_pc_q`, between registers, a repair path that the prefetch outputs do not touch. The pointer ports leave register copies of their own, because the pointer's inverter also drives the write decode of every entry. Before the prefetch outputs: +35.1 ps and +10 ps, `commit_ptr_q` to `squash_o` |
 | `mbp_btb` | 67,013 | -92.0 ps | -131 ps | `read_bank_q` to `train_rd_data_o` |
@@ -239,7 +239,7 @@ Each line is a missed target, a failing test or a known weakness.
 | The wrong-path buffer takes a start beat for the branch's own retirement by its last-retirement record, which can name an earlier instance at the same FTQ index only when the start beat comes more than 127 allocations late. It counts a waiting episode's end as a broken port rule only when the committing lane's PC is above the branch PC | A block's younger instructions have higher PCs than its branch, and a lane below the branch means that a back-end redirect cut the block before it. Only `wpb_unit` ends a waiting episode at a lane above the branch PC, and only `wpb_unit` reaches a record that the FTQ's enqueue report drops, because inside `mbp_top` the FTQ keeps the entry of the last retired instruction. |
 | The return stack rewinds at most five cycles. A walk that decides later restores with the FTQ restart's pointer-and-top rule, and that needs training to take the walk's banks, which it never does while a walk is announced | The bound rests on the walk timing and is checked by the assertions `RasAgeWithinHold` and `WalkLateOnlyStolen` in simulation, not by a proof. The proof `ras` assumes that rewind windows nest (`RewindReach_M`). The fetch generator's unit test never makes a wrong path return and then call below the top before a rewind, so the entries below the top are checked by `ras_unit` and the top-level reference model only. |
 | `train_unit_loops` creates no operation in its second loop, so that loop's refusal figure of 0.000% checks nothing | Every step of that loop is left out by the metadata rule. The first loop makes 600 operations and refuses none. |
-| The whole design misses 2.5 ns in synthesis by 142.8 ps and meets it by 43 ps by the layout estimate, `make synth-mbp_top` (Release 1.1: -179.5 and +53 ps) | The worst path runs between registers inside the wrong-path buffer, from its registered stream (`u_wpb.stream_q`) through the capture decision to the wrong-path tags (`u_wpb.u_tags.entry_q`). The same unit synthesized alone meets 2.5 ns by 69.6 ps with that path off its worst list (`make synth-mbp_wpb`), and laid out alone it meets by 73.0 ps at the slow corner (`make pnr-mbp_wpb`). Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, and by more across the whole design. The capture path was not pipelined further. |
+| The whole design misses 2.5 ns in synthesis by 129.4 ps and meets it by 59 ps by the layout estimate, `make synth-mbp_top` (Release 1.1: -179.5 and +53 ps) | The worst path runs from the fetch generator's s1 PC register (`u_fetch_gen.s1_pc_q`) through the lookup port of the training unit to a tagged-table queue's read choice (`u_train.g_tag[4].u_queue.plan_sel_q`), which compares every waiting operation with the lookup's bank and row. `make synth-mbp_train` times that port at -5.2 ps against its budget. A run on the RTL one training-queue change earlier gave -142.8 ps on a path inside `mbp_wpb` instead (`u_wpb.stream_q` to its tags), which meets by 69.6 ps in the unit's own synthesis (`make synth-mbp_wpb`) and by 73.0 ps in its layout. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, and by more across the whole design. Neither path was pipelined further. |
 | `mbp_btb` (-109.2 ps), `mbp_tage` (-177.3 ps slow, -85.4 ps fast corner), `mbp_ftq` (-46.7 ps) and `mbp_mpt` (-8.7 ps) fail setup in layout, `make pnr-<unit>` | Every failing path starts or ends at a port: `vpc_lookup_i` into TAGE's walk usefulness row, the BTB's macro read register to `lookup_rsp_o`, `enq_offer_i` into the FTQ's `ftq_full_train` event flop, and `enq_i` into the merge-point table's per-entry slot records. `mbp_mpt` passed by 5.8 ps in the run before, and `mbp_ftq` carries 11,482 hold buffers on such paths. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor, so `make budgets` shares them below the logic's own delay: the BTB response through the fetch generator, VPC (twice) and training into TAGE's usefulness registers (seven segments, 1,918 ps of logic, scale 0.652), and the s3 lookup through the confidence unit, the merge-point table and back to the FTQ write (six segments, scale 0.777 before this release shortened the merge-point lookup from about 1,289 to about 1,003 ps; not derived again). A register on each chain is an RTL change that has not been planned. The clock-tree rows of `mbp_tage` (397/238 ps) and `mbp_ftq` (355/213 ps) in `syn/clock_trees.tsv` are above the middles their layouts measured (282/174 and 336/198) and were not updated. |
 | Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_btb` -92.0, `mbp_fetch_gen` -89.1, `mbp_mpt` -6.2 and `mbp_train` -5.2 on port paths, and `mbp_ftq` -146.1 between registers, `make synth-<unit>` | The port paths of `mbp_tage`, `mbp_btb` and `mbp_train` lie on the chains above. `mbp_fetch_gen` misses on its confidence output `conf_s3_o`, which this release's change does not touch, and earlier runs of nearly the same RTL gave -35.5, -38.2 and +8.5 ps. `mbp_ftq` misses on its repair path from `u_repair.corr_q` to `u_repair.restart_pc_q`, which has a row of its own below. `mbp_mpt` misses on the same path on which it met by 6.6 ps in the run before. `mbp_mpt` meets the layout estimate (+1 ps), and `mbp_fetch_gen` and `mbp_train` pass in layout. `mbp_conf` meets its budgets in synthesis. |
 | The budget table does not settle between derivations | A second derivation from units synthesized under the new table made the sum of negative layout estimates worse (-401 against -310 ps) and was not kept. |
