@@ -107,13 +107,15 @@ Every test runs with prefetch on unless its row says otherwise, because
 on. Figures from tests were read from the logs of the named tests in the
 coverage run (`make coverage`, every test under Verilator with every
 reference-model check on) of Release 1.1, which ran from a fresh clone, except
-where a row names another run. This release changes the bimodal training
-rule, which changes predictions. In its coverage run (part of a fresh-clone
-`.ci/run`) these rows were read again: `top_straight`, `top_loops`,
-`top_dr11_branchy` and `top_bubbles` gave the same figures, and the
-conditional bubble rows, the training-drop rows, the full-load row and the
-coverage row come from that run. The other rows of program traces (blocks and
-instructions per cycle, mispredicts, merge-point figures) were not read again. `make test SELECT=...` runs the same tests
+where a row names another run. This release changes the training rules, the
+return stack and the wrong-path buffer, which change predictions. In its
+coverage run (part of a fresh-clone `.ci/run` on the released RTL) these rows
+were read again: `top_straight`, `top_loops`, `top_dr11_branchy`,
+`top_bubbles` and the conditional bubble rows gave the same figures, and the
+trace training-drop rows and the coverage row come from that run. Rows that
+name `make test` come from the simulator. The other rows of program traces
+(blocks and instructions per cycle, mispredicts, merge-point figures) were not
+read again. `make test SELECT=...` runs the same tests
 under the simulator, whose random stream differs, so its figures differ
 slightly. Tests that fail for a known reason are listed in
 `dv/known_issues.mk` and below. Figures marked "the last release" come from
@@ -136,9 +138,9 @@ walked blocks and the paired VPC training.
 | Indirect target in virtual slot *k*, heavy training, counted from the block's lookup | within ceil(k/2)+2 cycles | 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8, with and without a micro-BTB entry, no walk past the bound on seeds 1 to 4 | `top_vpc_latency` and its `_seed2` to `_seed4` runs |
 | The same, for dispatch blocks behind an older walk, and for an indirect slot 1 behind a conditional exit that the micro-BTB caches | within ceil(k/2)+2 cycles | no walk late: 16,942 walks with worst 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8 (5,599 late before the walk bit); about 700 walks per slot behind a cached conditional exit with the same worst cycles, and the same under heavy training (`make test`, simulator) | `top_vpc_queue` and its seeds, `top_vpc_cond_exit`, `top_vpc_cond_exit_heavy` |
 | Training updates dropped, full lookup load, unit testbench | below 1% | 0.000% of 6,835 operations (2,498 steps left out by the metadata rule), and 0.000% of 14,186 with a quarter of the blocks trained through VPC, from `make test SELECT=train_unit` under the simulator | `train_unit` |
-| Training updates dropped, interpreter traces, VPC on | below 1% | switch 0.000%, threaded 0.000% (refusals per trained record) | `top_trace_switch_interp`, `top_trace_threaded_interp` |
-| Training updates dropped, sort, hash probe, binary search, large-code interpreter | below 1% | 0.028%, 0.000%, 0.000%, 0.000%. Every program trace test fails at 1% | `top_trace_sort`, `top_trace_hash_probe`, `top_trace_binary_search`, `top_trace_large_interp_pf_on` |
-| Training updates dropped, full prediction load at the top level (one block predicted, fetched, committed and trained per cycle, eight retirements per cycle) | below 1% | ring of 40 regions with one taken conditional each: 0.000%; 24 regions with three not-taken conditionals: 0.000%; ring of 48 regions whose conditionals have a tagged provider and a tagged alternate: 34.367% (missed); `make test` under the simulator | `top_full_load`, `top_full_load_not_taken`, `top_full_load_tagged_alt` (known failure) |
+| Training updates dropped, interpreter traces, VPC on | below 1% | switch 0.000% of 12,227 trained records, threaded 0.000% of 5,996 | `top_trace_switch_interp`, `top_trace_threaded_interp` |
+| Training updates dropped, sort, hash probe, binary search, large-code interpreter | below 1% | 0.000%, 0.000%, 0.004% (1 of 25,123 trained records), 0.000%. Every program trace test fails at 1% | `top_trace_sort`, `top_trace_hash_probe`, `top_trace_binary_search`, `top_trace_large_interp_pf_on` |
+| Training updates dropped, full prediction load at the top level (one block predicted, fetched, committed and trained per cycle, eight retirements per cycle) | below 1% | ring of 40 regions with one taken conditional each: 0.000%; 24 regions with three not-taken conditionals: 0.000%; ring of 48 regions whose conditionals have a tagged provider and a tagged alternate: 34.367% (missed); `make test` under the simulator (23.308% in the coverage build) | `top_full_load`, `top_full_load_not_taken`, `top_full_load_tagged_alt` (known failure) |
 | Fetch blocks and instructions per cycle, interpreter traces | none (figures) | switch 0.488 and 1.649, threaded 0.423 and 2.076 (the last release: 0.488 and 1.649, 0.421 and 2.081; before the early FTQ write and paired training: 0.478 and 1.600, 0.421 and 2.036) | `top_trace_switch_interp`, `top_trace_threaded_interp` |
 | Indirect mispredicts per thousand instructions, VPC on | none (figures) | switch 11.65, threaded 1.23 (the last release: 11.65 and 1.36; before the early FTQ write: 12.44 and 1.94) | the same two |
 | Cycles in which the FTQ refuses a block (`ftq_refuse`), and those with a committed block waiting for training (`ftq_refuse_train`) | none (figures) | switch 1,018 and 908 of 55,917 cycles (1.62%), threaded 244 and 118 of 27,533 (0.43%); with VPC off 3,577 and 1,328 of 85,018, and 1,162 and 479 of 33,960 (before the early FTQ write: switch 1,144 and 1,044 of 56,716, threaded 235 and 116 of 27,151). Most of these cycles are refusals during an open repair with free entries (718 of 1,062 on the switch trace under the simulator, and every one with VPC off) | the same two |
@@ -152,7 +154,7 @@ walked blocks and the paired VPC training.
 | Demand-miss stall cycles, fetch blocks and instructions per cycle on the large-code interpreter (code five times the I-cache; I-cache model with 32 KiB, 8 ways, 20-cycle misses and 4 miss registers), prefetch off and on | none (figures) | off: 110,630 stall cycles, 0.176 blocks and 0.983 instructions per cycle over 145,266 cycles; on: 25,020 stall cycles, 0.431 and 2.371 over 60,222 cycles, with 12,172 requests taken, 5,802 fills started by prefetch, 5,020 prefetched lines used before eviction and 776 evicted unused (`make test`, simulator) | `top_trace_large_interp_pf_off`, `top_trace_large_interp_pf_on` |
 | Prefetch lowers the demand-miss stall cycles of the large-code interpreter | the test fails otherwise | 40,573 with prefetch off and 9,065 with it on over the first 60,000 records, 77.7% fewer (`make test`, simulator) | `top_pf_gain_large_interp` |
 | The same figures on the interpreter traces, prefetch off and on | none (figures) | switch: 222 and 100 stall cycles, 0.481 and 0.482 blocks, 1.616 and 1.619 instructions per cycle, 11 prefetched lines used; threaded: 245 and 70, 0.419 and 0.420, 2.067 and 2.074, 14 used. Their code fits the I-cache, so only the first misses remain (`make test`, simulator) | `top_trace_switch_interp_pf_off`, `_pf_on`, `top_trace_threaded_interp_pf_off`, `_pf_on` |
-| Line and branch coverage of the RTL | 90% | 99.7% of lines (2,226 of 2,233) and 99.5% of branches (925 of 930), `mbp_pf` 100% of both; every test passed except the known failures (`top_dispatch_bubbles_*`, `top_full_load`, `train_unit_loops`, and `top_mp_overload_seed2` in this build), and every cover point was reached | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.7% of lines (2,339 of 2,346) and 99.5% of branches (965 of 970), `mbp_pf` 100% of both; every test passed except the known failures (`top_dispatch_bubbles_*`, `top_full_load_tagged_alt` at 23.308% in this build, and in this build `top_mp_overload_seed2`, `train_unit_loops`, `top_storm_dispatch_2` and `top_mp_throughput_loaded`), and every cover point was reached | `make coverage` |
 | Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset` (128 fetch targets, 25 register reads); `gate_trace_sort` (28,007 retired records, 233 true-path mispredicts, 4,118 trained records) and `gate_trace_threaded_interp` (3,001 records, 358 VPC walks), with no reference-model mismatch, on this release's RTL | `make gate` |
 | Clock at the slow corner, whole design | 2.5 ns | -129.4 ps in synthesis (missed), +59 ps by the layout estimate (Release 1.1: -179.5 and +53 ps) | `make synth-mbp_top` |
 
