@@ -147,7 +147,7 @@ walked blocks and the paired VPC training.
 | Cycles in which training holds back prediction (`ftq_full_train`: the FTQ refuses a block while it is full and a committed block has not been accepted by training) | below 1% | switch 230 of 55,917 (0.41%), threaded 0 of 27,533, and 0 on both with VPC off | `top_trace_switch_interp`, `top_trace_threaded_interp`, `top_vpc_trace_*_off` |
 | Retirements per cycle through the wrong-path buffer, unit alone | eight, no backpressure | 8.00 over 260 probing cycles, every probe checked | `wpb_unit` |
 | Retirements per cycle through the update list, unit alone | eight, no backpressure | 8.00 with short and with long hammocks, over 10,000 cycles each | `mpt_unit` |
-| Eight retirements per cycle with an episode probing and the update list full, top level | 5,000 such cycles and a run of 1,000 eight-wide cycles | 7,968 and 7,966 such cycles, longest eight-wide runs 1,316 and 1,316, 7.93 retirements per cycle (seeds 1 and 2, TAGE off); with TAGE on 7,828, 1,236 and 7.79 | `top_mp_throughput`, `top_mp_throughput_seed2`, `top_mp_throughput_loaded` |
+| Eight retirements per cycle with an episode probing and the update list full, top level | 5,000 such cycles and a run of 1,000 eight-wide cycles | 7,968 and 7,966 such cycles, longest eight-wide runs 1,316 and 1,316, 7.93 retirements per cycle (seeds 1 and 2, TAGE off); with TAGE on 7,828, 1,236 and 7.79; on this release's RTL the TAGE-on run's longest run is 878 in the coverage build (missed) and 1,078 under the simulator | `top_mp_throughput`, `top_mp_throughput_seed2`, `top_mp_throughput_loaded` |
 | Merges found, hints sent, hinted merge points right (sort, hash probe, binary search) | none (figures) | 1,033, 774, 3,127 merges; 4,659, 2,071, 2,952 hints; 78.2%, 85.8%, 98.4% right | the three traces |
 | Update-list drops, sort and binary search | none (figures) | 387 and 989 for 2,914 and 2,652 allocations, none for a full list | `top_trace_sort`, `top_trace_binary_search` |
 | Counted update-list events above one per cycle, top level | a debt of 255 pulses per event, paid one per cycle, would lose occurrences of each of the three; every counter equals the model | `update_drop` 1.58, `mp_conf_up` 1.68 and `mp_conf_down` 1.65 per cycle over about 640 cycles each, losses of 146, 206 and 192 occurrences (seed 1), every counter equal to the model, under the simulator | `top_mp_overload`, `top_mp_overload_seed2` |
@@ -241,6 +241,7 @@ Each line is a missed target, a failing test or a known weakness.
 | The wrong-path buffer takes a start beat for the branch's own retirement by its last-retirement record, which can name an earlier instance at the same FTQ index only when the start beat comes more than 127 allocations late. It counts a waiting episode's end as a broken port rule only when the committing lane's PC is above the branch PC | A block's younger instructions have higher PCs than its branch, and a lane below the branch means that a back-end redirect cut the block before it. Only `wpb_unit` ends a waiting episode at a lane above the branch PC, and only `wpb_unit` reaches a record that the FTQ's enqueue report drops, because inside `mbp_top` the FTQ keeps the entry of the last retired instruction. |
 | The return stack rewinds at most five cycles. A walk that decides later restores with the FTQ restart's pointer-and-top rule, and that needs training to take the walk's banks, which it never does while a walk is announced | The bound rests on the walk timing and is checked by the assertions `RasAgeWithinHold` and `WalkLateOnlyStolen` in simulation, not by a proof. The proof `ras` assumes that rewind windows nest (`RewindReach_M`). The fetch generator's unit test never makes a wrong path return and then call below the top before a rewind, so the entries below the top are checked by `ras_unit` and the top-level reference model only. |
 | `train_unit_loops` creates no operation in its second loop, so that loop's refusal figure of 0.000% checks nothing | Every step of that loop is left out by the metadata rule. The first loop makes 600 operations and refuses none. |
+| The coverage build misses three stimulus requirements on its own random stream: the loaded throughput run's longest eight-wide stretch (878 cycles against 1,000), the dispatch storm's reset during a live episode (seed 2), and the room in the aging count that the training unit's VPC passes wait for (listed in `VERILATOR_KNOWN_FAIL`) | Each passes under the simulator. The reasons, as far as they were worked out, are in `dv/known_issues.mk`. The throughput miss follows this release's changed predictions, the storm's cause was not checked, and the training testbench does not drive the aging count past its wrap before those passes. |
 | The whole design misses 2.5 ns in synthesis by 129.4 ps and meets it by 59 ps by the layout estimate, `make synth-mbp_top` (Release 1.1: -179.5 and +53 ps) | The worst path runs from the fetch generator's s1 PC register (`u_fetch_gen.s1_pc_q`) through the lookup port of the training unit to a tagged-table queue's read choice (`u_train.g_tag[4].u_queue.plan_sel_q`), which compares every waiting operation with the lookup's bank and row. `make synth-mbp_train` times that port at -5.2 ps against its budget. A run on the RTL one training-queue change earlier gave -142.8 ps on a path inside `mbp_wpb` instead (`u_wpb.stream_q` to its tags), which meets by 69.6 ps in the unit's own synthesis (`make synth-mbp_wpb`) and by 73.0 ps in its layout. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, and by more across the whole design. Neither path was pipelined further. |
 | `mbp_btb` (-109.2 ps), `mbp_tage` (-177.3 ps slow, -85.4 ps fast corner), `mbp_ftq` (-46.7 ps) and `mbp_mpt` (-8.7 ps) fail setup in layout, `make pnr-<unit>` | Every failing path starts or ends at a port: `vpc_lookup_i` into TAGE's walk usefulness row, the BTB's macro read register to `lookup_rsp_o`, `enq_offer_i` into the FTQ's `ftq_full_train` event flop, and `enq_i` into the merge-point table's per-entry slot records. `mbp_mpt` passed by 5.8 ps in the run before, and `mbp_ftq` carries 11,482 hold buffers on such paths. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor, so `make budgets` shares them below the logic's own delay: the BTB response through the fetch generator, VPC (twice) and training into TAGE's usefulness registers (seven segments, 1,918 ps of logic, scale 0.652), and the s3 lookup through the confidence unit, the merge-point table and back to the FTQ write (six segments, scale 0.777 before this release shortened the merge-point lookup from about 1,289 to about 1,003 ps; not derived again). A register on each chain is an RTL change that has not been planned. The clock-tree rows of `mbp_tage` (397/238 ps) and `mbp_ftq` (355/213 ps) in `syn/clock_trees.tsv` are above the middles their layouts measured (282/174 and 336/198) and were not updated. |
 | Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_btb` -92.0, `mbp_fetch_gen` -89.1, `mbp_mpt` -6.2 and `mbp_train` -5.2 on port paths, and `mbp_ftq` -146.1 between registers, `make synth-<unit>` | The port paths of `mbp_tage`, `mbp_btb` and `mbp_train` lie on the chains above. `mbp_fetch_gen` misses on its confidence output `conf_s3_o`, which this release's change does not touch, and earlier runs of nearly the same RTL gave -35.5, -38.2 and +8.5 ps. `mbp_ftq` misses on its repair path from `u_repair.corr_q` to `u_repair.restart_pc_q`, which has a row of its own below. `mbp_mpt` misses on the same path on which it met by 6.6 ps in the run before. `mbp_mpt` meets the layout estimate (+1 ps), and `mbp_fetch_gen` and `mbp_train` pass in layout. `mbp_conf` meets its budgets in synthesis. |
