@@ -401,10 +401,12 @@ of VPC training take every step as described above. With *T* the outcome:
 - With the bimodal table as provider, the bimodal step is taken only when the
   recorded ``provider_ctr`` is not saturated toward *T* (not 3 when *T* is
   taken, not 0 when it is not).
-- With a tagged provider and the bimodal table as alternate, the bimodal step
-  is taken only when the recorded ``alt_taken`` differs from *T*. When the
-  alternate is a tagged table, the bimodal direction is not recorded, and the
-  bimodal step is always taken.
+- With a tagged provider, the bimodal step is taken only when the recorded
+  bimodal direction ``bim_taken`` differs from *T*. s3 records ``bim_taken``
+  for every slot in ``meta.bim_taken``: bit 1 of the slot's bimodal counter
+  in the row that the block's lookup read, whichever component provided and
+  whether or not s2 followed that counter. With the bimodal table as
+  alternate it equals ``alt_taken``.
 - The provider's step in tagged table *t* is left out when ``provider_ctr`` is
   saturated toward *T* (7 taken, 0 not taken), ``provider_taken`` equals
   ``alt_taken`` (no usefulness change) and the final direction was right (no
@@ -414,9 +416,10 @@ Allocations, the use-alternate counter and the aging count of step 5 are not
 affected, and step 5 still counts every trained conditional branch. This has
 a cost. An instance whose prediction saw a saturated counter does not train,
 even when another instance has changed the counter since. A created step
-still decides its write from the row as read. A branch whose provider and
-alternate are both tagged tables steps its bimodal counter on every
-execution, so its bimodal operations are never left out.
+still decides its write from the row as read. While a tagged table provides,
+a weak bimodal counter on the side of the outcome is not strengthened, so a
+branch that has just moved its bimodal counter across can move it back with
+a single opposite outcome.
 
 Return stack
 ------------
