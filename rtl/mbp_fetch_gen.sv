@@ -878,10 +878,12 @@ module mbp_fetch_gen
       end
     end
 
-    // Keep predictions and decisions of conditional slots up to the exit
+    // Keep predictions and decisions of conditional slots up to the exit. The bimodal direction
+    // comes from the slot register, where s2 leaves it even when it follows a cached shape.
     for (int k = 0; k < NumSlots; k++) begin
       ftq_enq_o.meta.conf[k] = ConfNone;
       if (ftq_enq_o.block.rec[k].valid && (s3_slot[k].btype == BrCond)) begin
+        ftq_enq_o.meta.bim_taken[k]  = s3_slot_q[k].pred_taken;
         ftq_enq_o.meta.tage[k]       = s3_tage[k];
         ftq_enq_o.meta.tage[k].taken = s3_slot[k].pred_taken;
         ftq_enq_o.meta.conf[k]       = conf_s3_i[k].conf;

@@ -509,6 +509,7 @@ module tb_fetch_gen;
         enq.block.rec[k].btb_way = BtbWayWidth'(order[k]);
         if (e.btype == BrCond) begin
           conf_slot_t d;
+          enq.meta.bim_taken[k] = bim_taken(region, e.offset);
           enq.meta.tage[k] = tage_model(region, model_hist, e.offset);
           enq.meta.tage[k].taken = dir[k];
           d = conf_stub(model_pc, model_hist, e.offset, enq.meta.tage[k]);
@@ -642,7 +643,8 @@ module tb_fetch_gen;
                want.block.straddle);
       if (got.block.rec !== want.block.rec) $display("      records differ");
       if (got.meta !== want.meta) begin
-        $display("      metadata differs:%s%s%s%s",
+        $display("      metadata differs:%s%s%s%s%s",
+                 (got.meta.bim_taken !== want.meta.bim_taken) ? " bim_taken" : "",
                  (got.meta.tage !== want.meta.tage) ? " tage" : "",
                  (got.meta.vpc !== want.meta.vpc) ? " vpc" : "",
                  (got.meta.conf !== want.meta.conf) ? " conf" : "",
