@@ -406,7 +406,8 @@ of VPC training take every step as described above. With *T* the outcome:
   for every slot in ``meta.bim_taken``: bit 1 of the slot's bimodal counter
   in the row that the block's lookup read, whichever component provided and
   whether or not s2 followed that counter. With the bimodal table as
-  alternate it equals ``alt_taken``.
+  alternate it equals ``alt_taken``. A slot with zero TAGE metadata has
+  ``bim_taken`` clear.
 - The provider's step in tagged table *t* is left out when ``provider_ctr`` is
   saturated toward *T* (7 taken, 0 not taken), ``provider_taken`` equals
   ``alt_taken`` (no usefulness change) and the final direction was right (no
@@ -539,7 +540,9 @@ The FTQ has 128 entries and four pointers: enqueue (s3 writes), fetch (the
 fetch-target port reads), commit (retirement) and train (the commit reader).
 Each pointer carries a wrap bit. The block fields (``ftq_block_t``) and the
 per-record resolve information are flops. The metadata (``ftq_meta_t``) and
-checkpoints (``ckpt_t``) are in 1R1W RAMs.
+checkpoints (``ckpt_t``) are in 1R1W RAMs. The metadata holds each slot's
+bimodal direction, TAGE prediction, confidence and merge-point decision, and
+the block's walk metadata (``meta.vpc``).
 
 The depth is the parameter ``Depth`` of ``mbp_ftq``, which defaults to
 ``FtqDepth``, and every pointer and index width follows from it. At a smaller
