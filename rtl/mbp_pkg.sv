@@ -592,6 +592,7 @@ package mbp_pkg;
   } ftq_block_t;
 
   typedef struct packed {
+    logic [NumSlots-1:0]       bim_taken;
     tage_pred_t [NumSlots-1:0] tage;
     conf_e [NumSlots-1:0]      conf;
     mp_meta_t [NumSlots-1:0]   mp;
