@@ -444,6 +444,7 @@ package mbp_model_pkg;
   typedef struct packed {
     ftq_block_t                block;
     tage_pred_t [NumSlots-1:0] tage;
+    logic [NumSlots-1:0]       bim_taken;
     blk_shape_t                shape;
     logic                      remainder;
     offset_t                   remainder_start;
@@ -465,6 +466,7 @@ package mbp_model_pkg;
     ftq_block_t                        block;
     ftq_block_t                        block_sent;
     tage_pred_t        [ NumSlots-1:0] tage;
+    logic              [ NumSlots-1:0] bim_taken;
     vpc_meta_t                         vpc;
     hist_ckpt_t                        hist;
     longint unsigned                   hist_count;
@@ -694,6 +696,7 @@ package mbp_model_pkg;
     int unsigned stat_tag_filtered_table[NumTagged];
     int unsigned stat_tag_filtered_live_table[NumTagged];
     int unsigned stat_tagged_alt;
+    int unsigned stat_bim_filtered_tagged_alt;
     int unsigned stat_writes;
     int unsigned stat_restarts;
     int unsigned stat_restore_after_clear;
@@ -831,7 +834,7 @@ package mbp_model_pkg;
           if (block_diff(
                   pred.block, enq.block, 1'b1
               ) == "" && tage_diff(
-                  pred.block, pred.tage, enq.meta.tage
+                  pred.block, pred.tage, pred.bim_taken, enq.meta.tage, enq.meta.bim_taken
               ) == "") begin
             chosen = choices[i];
             break;
@@ -1130,7 +1133,10 @@ package mbp_model_pkg;
         btb_entry_t e;
         logic       taken;
         e = snap.btb.way[hit_way[s]];
-        if (e.btype == BrCond) r.tage[s] = tage_predict(snap, e.offset);
+        if (e.btype == BrCond) begin
+          r.tage[s]      = tage_predict(snap, e.offset);
+          r.bim_taken[s] = snap.bim[e.offset][1];
+        end
         if (e.btype != BrCond) taken = 1'b1;
         else if (use_tage) taken = tage_dir_on() ? r.tage[s].taken : snap.bim[e.offset][1];
         else if (snap.ubtb_hit)
@@ -1677,6 +1683,7 @@ package mbp_model_pkg;
                "block %0d at %h: no lookup was issued for it", enq_ptr, enq.block.start_pc));
         pred.block = enq.block;
         pred.tage = enq.meta.tage;
+        pred.bim_taken = enq.meta.bim_taken;
         pred.vpc = enq.meta.vpc;
         pred.remainder = 1'b0;
       end else begin
@@ -1688,13 +1695,15 @@ package mbp_model_pkg;
         check_announced(snap, start, from_remainder, enq.block.start_pc);
         mismatches = errors[ChkEnq];
         compare_block(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, enq.block, 1'b1);
-        compare_tage(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, pred.tage, enq.meta.tage);
+        compare_tage(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, pred.block, pred.tage,
+                     pred.bim_taken, enq.meta.tage, enq.meta.bim_taken);
         vpc_enq(snap, from_remainder, pred, enq);
 
         // Follow the unit's block after a mismatch so one fault is reported once
         if (errors[ChkEnq] != mismatches) begin
           pred.block     = enq.block;
           pred.tage      = enq.meta.tage;
+          pred.bim_taken = enq.meta.bim_taken;
           pred.remainder = 1'b0;
         end
       end
@@ -1706,6 +1715,7 @@ package mbp_model_pkg;
       entry.block      = pred.block;
       entry.block_sent = pred.block;
       entry.tage       = pred.tage;
+      entry.bim_taken  = pred.bim_taken;
       entry.vpc        = pred.vpc;
       entry.stage      = chosen;
       entry.waiting    = $isunknown(enq_wait) ? pred.waiting : enq_wait;
@@ -1783,22 +1793,34 @@ package mbp_model_pkg;
       return diff;
     endfunction
 
-    function void compare_tage(check_e group, string name, ftq_block_t blk,
-                               tage_pred_t [NumSlots-1:0] want, tage_pred_t [NumSlots-1:0] seen);
+    // Compare the TAGE metadata of each conditional slot, and the bimodal direction of each slot
+    // of the block as predicted, which is clear for a slot of another type. A repair can change
+    // a slot's type after its bit was recorded.
+    function void compare_tage(check_e group, string name, ftq_block_t blk, ftq_block_t predicted,
+                               tage_pred_t [NumSlots-1:0] want, logic [NumSlots-1:0] want_bim,
+                               tage_pred_t [NumSlots-1:0] seen, logic [NumSlots-1:0] seen_bim);
       for (int unsigned s = 0; s < NumSlots; s++) begin
         if (blk.rec[s].valid && blk.rec[s].btype == BrCond && want[s] != seen[s])
           report(group, $sformatf(
                  "%s slot %0d: expected TAGE %h, seen %h", name, s, want[s], seen[s]));
+        if (predicted.rec[s].valid && want_bim[s] != seen_bim[s])
+          report(group, $sformatf(
+                 "%s slot %0d: expected bim_taken %0b, seen %0b", name, s, want_bim[s], seen_bim[s]
+                 ));
       end
     endfunction
 
     function string tage_diff(ftq_block_t blk, tage_pred_t [NumSlots-1:0] want,
-                              tage_pred_t [NumSlots-1:0] seen);
+                              logic [NumSlots-1:0] want_bim, tage_pred_t [NumSlots-1:0] seen,
+                              logic [NumSlots-1:0] seen_bim);
       string diff;
       diff = "";
       for (int unsigned s = 0; s < NumSlots; s++) begin
-        if (blk.rec[s].valid && blk.rec[s].btype == BrCond && want[s] != seen[s])
+        if (!blk.rec[s].valid) continue;
+        if (blk.rec[s].btype == BrCond && want[s] != seen[s])
           diff = {diff, $sformatf(" slot %0d %h/%h", s, want[s], seen[s])};
+        if (want_bim[s] != seen_bim[s])
+          diff = {diff, $sformatf(" slot %0d bim_taken %0b/%0b", s, want_bim[s], seen_bim[s])};
       end
       return diff;
     endfunction
@@ -2345,8 +2367,9 @@ package mbp_model_pkg;
                "commit reader: expected block %0d, seen %0d", ftq_idx_t'(entry.ptr), seen.idx));
       compare_block(ChkCommit, $sformatf("committed block %0d", entry.ptr), entry.block, seen.block,
                     1'b0);
-      compare_tage(ChkCommit, $sformatf("committed block %0d", entry.ptr), entry.block, entry.tage,
-                   seen.meta.tage);
+      compare_tage(ChkCommit, $sformatf("committed block %0d", entry.ptr), entry.block,
+                   entry.block_sent, entry.tage, entry.bim_taken, seen.meta.tage,
+                   seen.meta.bim_taken);
       vpc_commit(entry, seen);
       if (seen.ckpt.hist != entry.hist || seen.ckpt.ras != entry.ras)
         report(ChkCommit, $sformatf(
@@ -2499,6 +2522,7 @@ package mbp_model_pkg;
         logic       is_exit;
         logic       outcome;
         tage_pred_t p;
+        logic       bim_taken;
         bit         recorded;
         bit         bim_step_due;
         bit         tag_update_due;
@@ -2534,9 +2558,10 @@ package mbp_model_pkg;
 
         // Direction
         if (rec.btype != BrCond) continue;
-        outcome  = is_exit && blk.exit_kind == ExitTaken;
-        p        = (i < NumSlots) ? entry.tage[i] : '0;
-        recorded = i < NumSlots;
+        outcome   = is_exit && blk.exit_kind == ExitTaken;
+        p         = (i < NumSlots) ? entry.tage[i] : '0;
+        bim_taken = (i < NumSlots) ? entry.bim_taken[i] : 1'b0;
+        recorded  = i < NumSlots;
 
         // Train a slot that a correction made conditional with the direction the block used
         if (i < NumSlots && entry.block_sent.rec[i].btype != BrCond) begin
@@ -2549,7 +2574,7 @@ package mbp_model_pkg;
         // Leave out a bimodal step that the recorded counter or direction shows to be void
         bim_step_due = 1'b1;
         if (recorded && p.provider == 0) bim_step_due = p.provider_ctr != (outcome ? 3'd3 : 3'd0);
-        else if (recorded && p.alt == 0) bim_step_due = p.alt_taken != outcome;
+        else if (recorded) bim_step_due = bim_taken != outcome;
 
         // Step the bimodal counter
         if (bim_step_due) begin
@@ -2563,6 +2588,7 @@ package mbp_model_pkg;
         end else begin
           stat_bim_filtered++;
           if (p.provider != 0) stat_bim_filtered_tagged++;
+          if (p.provider != 0 && p.alt != 0) stat_bim_filtered_tagged_alt++;
           if (filtered_bim_live(region, rec.offset, outcome)) begin
             stat_bim_filtered_live++;
             if (p.provider != 0) stat_bim_filtered_tagged_live++;
@@ -3491,9 +3517,9 @@ package mbp_model_pkg;
         $display("model: %0d training operations still pending", open_ops);
         $display("model: %0d tagged-table allocations into a way that held the tag", stat_tag_held);
         $display(
-            "model: %0d bimodal steps and %0d tagged updates left out by their metadata, of which %0d and %0d would have changed the row as read, %0d records with a tagged provider and a tagged alternate",
+            "model: %0d bimodal steps and %0d tagged updates left out by their metadata, of which %0d and %0d would have changed the row as read, %0d records with a tagged provider and a tagged alternate (%0d bimodal steps of them left out)",
             stat_bim_filtered, stat_tag_filtered, stat_bim_filtered_live, stat_tag_filtered_live,
-            stat_tagged_alt);
+            stat_tagged_alt, stat_bim_filtered_tagged_alt);
         begin
           string tables;
           tables = "";
