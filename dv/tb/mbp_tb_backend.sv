@@ -16,6 +16,7 @@ module mbp_tb_backend
   int unsigned                     retire_width = RetireWidth;
   int unsigned                     resolve_min = 2;
   int unsigned                     resolve_max = 12;
+  int unsigned                     execute_min = 1;
   int unsigned                     execute_max = 3;
   int unsigned                     wrong_flip_percent = 20;
   int unsigned                     trap_per_mille = 0;
@@ -150,6 +151,7 @@ module mbp_tb_backend
 
   // Counters
   longint                          retired_total = 0;
+  longint                          retired_branches = 0;
   longint                          path_mispredicts = 0;
   longint                          path_indirect_mispredicts = 0;
   longint                          path_cond_mispredicts = 0;
@@ -324,7 +326,7 @@ module mbp_tb_backend
       ) ? resolve_latency_at[x.pc] : $urandom_range(
           resolve_max, resolve_min
       ));
-    else x.ready_cycle = cycle + $urandom_range(execute_max, 1);
+    else x.ready_cycle = cycle + $urandom_range(execute_max, execute_min);
     rob.push_back(x);
   endfunction
 
@@ -735,6 +737,7 @@ module mbp_tb_backend
       count++;
       retire_next++;
       retired_total++;
+      if (x.dec.branch) retired_branches++;
       last_retire_cycle = cycle;
       last_valid = 1'b1;
       last_idx = x.ftq_idx;

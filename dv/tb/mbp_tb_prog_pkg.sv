@@ -304,6 +304,30 @@ package mbp_tb_prog_pkg;
     program_walk(ProgramBase, count);
   endfunction
 
+  // A ring of regions from 0x400000 with a 16-bit conditional at halfword 11 to the next region,
+  // closed by a region of a 16-bit plain instruction and a 16-bit jump back. Branch k is not taken
+  // on its visit 4 + k % 16, counted from 0, and taken on every other visit.
+  function automatic void build_rvc_ring_skip(input int regions, input int count);
+    addr_t base;
+    base = 64'h40_0000;
+    program_begin(base, 64 * 1024);
+    for (int k = 0; k < regions; k++) begin
+      string prefix;
+      cursor = base + addr_t'(32 * k);
+      fill_addi_to(cursor + 22, 15);
+      prefix = "";
+      repeat (4 + k % 16) prefix = {prefix, "T"};
+      cond_prefix[cursor]  = {prefix, "N"};
+      cond_pattern[cursor] = "T";
+      put16(enc_c_beqz(15, cursor, base + addr_t'(32 * (k + 1))));
+      fill_addi_to(base + addr_t'(32 * (k + 1)), 15);
+    end
+    cursor = base + addr_t'(32 * regions);
+    put16(enc_c_addi(15, 1));
+    put16(enc_c_j(cursor, base));
+    program_walk(base, count);
+  endfunction
+
   // Footprint of a taken exit as the global history appends it, with the path history bit
   function automatic logic [2:0] exit_footprint(input addr_t branch, input addr_t target);
     pc_t b;

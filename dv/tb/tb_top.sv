@@ -1273,6 +1273,176 @@ module tb_top;
     drain();
   endtask
 
+  // Input of the skip ring's full-load tests, held to its terms in every cycle after reset:
+  // fetch ready, and every block taken by the decoder in the cycle after its transfer
+  logic   load_watch = 1'b0;
+  longint load_ready_low = 0;
+  longint load_late_decodes = 0;
+  longint load_accepted_seen = 0;
+
+  // Check at the falling edge, after the models' step. Without I-cache latency, the one block
+  // that may still wait for the decoder is the one taken at the last rising edge.
+  always @(negedge clk_i) begin
+    if (load_watch && rst_ni && running && cycle > reset_release) begin
+      if (!u_icache.ready_q) load_ready_low++;
+      if (u_icache.pending.size() != 0 || u_icache.ready.size() > 1 ||
+          (u_icache.ready.size() == 1 && (u_icache.accepted == load_accepted_seen ||
+                                          u_icache.ready[0].seq != u_icache.next_seq - 1)))
+        load_late_decodes++;
+    end
+    load_accepted_seen = u_icache.accepted;
+  end
+
+  // Read EVENT[12] and EVENT[11], and the cycle after each read
+  task automatic read_load_counters(output logic [31:0] drops, output logic [31:0] commits,
+                                    output longint drops_at, output longint commits_at);
+    apb_read(RegEvent + 12'(4 * 12), drops);
+    drops_at = cycle;
+    apb_read(RegEvent + 12'(4 * 11), commits);
+    commits_at = cycle;
+  endtask
+
+  // Training refusals under full load on the ring of build_rvc_ring_skip, with every instruction
+  // executing in +execute cycles. The warm-up ends after 400 cycles without a repair, and the
+  // 3,000-cycle window is measured with EVENT[12], EVENT[11] and the retired branches.
+  task automatic test_full_load_skip();
+    localparam int Window = 3000;
+    localparam int Quiet = 400;
+    localparam longint WarmLimit = 200000;
+    int execute;
+    longint warm_start;
+    longint quiet_from;
+    longint repairs;
+    longint window_start;
+    logic [31:0] ctrl;
+    logic [31:0] drops_before;
+    logic [31:0] drops_after;
+    logic [31:0] commits_before;
+    logic [31:0] commits_after;
+    longint drops_read;
+    longint commits_read;
+    longint drops_span;
+    longint commits_span;
+    longint fetched;
+    longint branches;
+    longint records;
+    longint net_refusals;
+    longint window_repairs;
+    longint unit_repairs;
+    longint tagged_alt;
+    longint drops;
+    longint commits;
+    real fetched_rate;
+    real committed_rate;
+    real drop;
+    if (!$value$plusargs("execute=%d", execute) || execute < 1) execute = 1;
+
+    // Fetch always ready, decode in the cycle after the transfer, fixed execution time
+    u_icache.stall_percent = 0;
+    u_icache.latency = 0;
+    u_backend.execute_min = execute;
+    u_backend.execute_max = execute;
+    u_backend.resolve_min = execute;
+    u_backend.resolve_max = execute;
+    u_backend.right_resolve_percent = 30;
+    build_rvc_ring_skip(48, 400000);
+    load_watch = 1'b1;
+    start_program(1'b0);
+    $display("full_load_skip: ring of 48 regions from 400000, %0d-cycle execution, warming up",
+             execute);
+
+    // Warm up until no repair has come for 400 cycles
+    warm_start = cycle;
+    quiet_from = cycle;
+    repairs = repairs_total();
+    while (cycle - quiet_from < Quiet && cycle - warm_start < WarmLimit) begin
+      @(posedge clk_i);
+      if (repairs_total() != repairs) begin
+        repairs = repairs_total();
+        quiet_from = cycle;
+      end
+    end
+    if (cycle - quiet_from < Quiet)
+      tb_error($sformatf("warm-up: a repair in every 400 cycles for %0d cycles", WarmLimit));
+    $display("full_load_skip: warm-up ends in cycle %0d, %0d repairs, %0d instructions retired",
+             cycle, repairs, u_backend.retire_next);
+
+    // CTRL must still hold its reset value
+    apb_read(RegCtrl, ctrl);
+    $display("full_load_skip: CTRL %08h", ctrl);
+    if (ctrl != 32'h0000_005f) tb_error($sformatf("CTRL reads %08h, reset value 0000005f", ctrl));
+
+    // Open the window: counters first, then the testbench's own counts
+    window_start = cycle;
+    fetched = u_icache.accepted;
+    branches = u_backend.retired_branches;
+    records = u_monitor.trained_records;
+    repairs = repairs_total();
+    unit_repairs = u_monitor.events_of("mispredict") + u_monitor.events_of("correction") +
+        u_monitor.events_of("be_redirect");
+    tagged_alt = dut.u_model_check.model.stat_tagged_alt;
+    net_refusals = 0;
+    fork
+      read_load_counters(drops_before, commits_before, drops_read, commits_read);
+      repeat (Window) begin
+        @(posedge clk_i);
+        net_refusals += $countones(dut.train_drop.valid);
+      end
+    join
+
+    // Close it the same way, so each counter spans the same number of cycles
+    fetched = u_icache.accepted - fetched;
+    branches = u_backend.retired_branches - branches;
+    records = u_monitor.trained_records - records;
+    window_repairs = repairs_total() - repairs;
+    unit_repairs = u_monitor.events_of("mispredict") + u_monitor.events_of("correction") +
+        u_monitor.events_of("be_redirect") - unit_repairs;
+    tagged_alt = dut.u_model_check.model.stat_tagged_alt - tagged_alt;
+    drops_span = drops_read;
+    commits_span = commits_read;
+    read_load_counters(drops_after, commits_after, drops_read, commits_read);
+    drops_span   = drops_read - drops_span;
+    commits_span = commits_read - commits_span;
+    load_watch   = 1'b0;
+    if (drops_span != Window || commits_span != Window)
+      tb_error($sformatf(
+               "counter reads span %0d and %0d cycles, not %0d", drops_span, commits_span, Window));
+
+    drops = longint'(drops_after - drops_before);
+    commits = longint'(commits_after - commits_before);
+    fetched_rate = real'(fetched) / real'(Window);
+    committed_rate = real'(commits) / real'(Window);
+    drop = (branches == 0) ? 100.0 : 100.0 * real'(drops) / real'(branches);
+    $display(
+        "full_load_skip: %0d cycles from cycle %0d, %0d blocks fetched (%.3f per cycle), EVENT[11] %0d committed (%.3f per cycle)",
+        Window, window_start, fetched, fetched_rate, commits, committed_rate);
+    $display(
+        "full_load_skip: %0d branches retired and trained (%0d records handed to training), EVENT[12] %0d refusals, %.3f%% per trained branch (target below 1%%), %0d on the train_drop net",
+        branches, records, drops, drop, net_refusals);
+    $display(
+        "full_load_skip: %0d repairs in the window (%0d mispredict, correction and redirect events), %0d with a tagged provider and a tagged alternate",
+        window_repairs, unit_repairs, tagged_alt);
+    $display(
+        "full_load_skip: since reset, %0d cycles with fetch ready low, %0d blocks not decoded in the cycle after their transfer",
+        load_ready_low, load_late_decodes);
+
+    if (load_ready_low != 0 || load_late_decodes != 0)
+      tb_error("the input left its terms: fetch not ready or a block decoded late");
+    if (window_repairs != 0 || unit_repairs != 0)
+      tb_error($sformatf("%0d repairs in the measured window", window_repairs + unit_repairs));
+    if (committed_rate < 0.99 || fetched_rate < 0.99)
+      tb_error($sformatf(
+               "load below one block per cycle: %.3f fetched, %.3f committed",
+               fetched_rate,
+               committed_rate
+               ));
+    if (branches == 0) tb_error("no branch trained in the window");
+    if (drop >= 1.0)
+      tb_error($sformatf(
+               "%.3f%% of the trained branches had an operation refused, target below 1%%", drop));
+    drain();
+  endtask
+
   // A loop branch that is taken at random from one history, so that its provider entry sits at
   // a saturated counter while an older instance that mispredicted still waits to train. The
   // held branch at the head of each block keeps the block from committing for 24 cycles, and the
@@ -2645,6 +2815,7 @@ module tb_top;
       "bubbles": test_bubbles();
       "bubbles_cond": test_bubbles_cond();
       "full_load": test_full_load();
+      "full_load_skip": test_full_load_skip();
       "filter_in_flight": test_filter_in_flight();
       "dr01_mid_redirect": test_dr01();
       "dr02_same_cycle": test_dr02();

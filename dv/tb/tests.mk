@@ -104,6 +104,19 @@ top_full_load_tagged_alt_FILES := dv/tb/tb.f
 top_full_load_tagged_alt_SEED := 1
 top_full_load_tagged_alt_ARGS := +test=full_load +program=cond_ring_skip
 
+# The same skips on 16-bit conditionals from 0x400000, with one-cycle and four-cycle execution
+TESTS += top_full_load_skip_exec1
+top_full_load_skip_exec1_TOP := tb_top
+top_full_load_skip_exec1_FILES := dv/tb/tb.f
+top_full_load_skip_exec1_SEED := 1
+top_full_load_skip_exec1_ARGS := +test=full_load_skip +execute=1
+
+TESTS += top_full_load_skip_exec4
+top_full_load_skip_exec4_TOP := tb_top
+top_full_load_skip_exec4_FILES := dv/tb/tb.f
+top_full_load_skip_exec4_SEED := 1
+top_full_load_skip_exec4_ARGS := +test=full_load_skip +execute=4
+
 # Training operations that the recorded metadata leaves out while an older instance trains
 TESTS += top_filter_in_flight
 top_filter_in_flight_TOP := tb_top
