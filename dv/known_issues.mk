@@ -11,14 +11,6 @@ KNOWN_FAIL :=
 # requirement is missed.
 KNOWN_FAIL += top_dispatch_bubbles_threaded_interp top_dispatch_bubbles_switch_interp
 
-# Training refusals under full load on a ring of 48 regions whose conditionals
-# are predicted by a tagged provider with a tagged alternate (every trained
-# record of the window), target below 1%: 34.367% under the simulator, with and
-# without the metadata rule in the training unit. Such a record keeps its
-# bimodal step under the rule, because its bimodal direction is not recorded, so
-# the bimodal queue still gets an operation per block. The requirement is missed.
-KNOWN_FAIL += top_full_load_tagged_alt
-
 # Tests that pass under the simulator but fail in the Verilator coverage build,
 # whose random stream gives them other stimulus on the same seed
 VERILATOR_KNOWN_FAIL :=
