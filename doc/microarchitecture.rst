@@ -398,16 +398,13 @@ only such a slot carries real metadata (its confidence is not ``ConfNone``).
 Record 2, a slot that a correction made conditional and every virtual slot
 of VPC training take every step as described above. With *T* the outcome:
 
-- With the bimodal table as provider, the bimodal step is taken only when the
-  recorded ``provider_ctr`` is not saturated toward *T* (not 3 when *T* is
-  taken, not 0 when it is not).
-- With a tagged provider, the bimodal step is taken only when the recorded
-  bimodal direction ``bim_taken`` differs from *T*. s3 records ``bim_taken``
-  for every slot in ``meta.bim_taken``: bit 1 of the slot's bimodal counter
-  in the row that the block's lookup read, whichever component provided and
-  whether or not s2 followed that counter. With the bimodal table as
-  alternate it equals ``alt_taken``. A slot with zero TAGE metadata has
-  ``bim_taken`` clear.
+- The bimodal step is taken only when the recorded bimodal counter
+  ``bim_ctr`` is not saturated toward *T* (not 3 when *T* is taken, not 0
+  when it is not), whichever component provided. s3 records it for every
+  slot in ``meta.bim_ctr``: the slot's 2-bit counter in the bimodal row that
+  the block's lookup read in its read cycle, whether or not s2 followed that
+  counter. With the bimodal table as provider it equals ``provider_ctr``. A
+  slot with zero TAGE metadata has ``bim_ctr`` zero.
 - The provider's step in tagged table *t* is left out when ``provider_ctr`` is
   saturated toward *T* (7 taken, 0 not taken), ``provider_taken`` equals
   ``alt_taken`` (no usefulness change) and the final direction was right (no
@@ -417,10 +414,7 @@ Allocations, the use-alternate counter and the aging count of step 5 are not
 affected, and step 5 still counts every trained conditional branch. This has
 a cost. An instance whose prediction saw a saturated counter does not train,
 even when another instance has changed the counter since. A created step
-still decides its write from the row as read. While a tagged table provides,
-a weak bimodal counter on the side of the outcome is not strengthened, so a
-branch that has just moved its bimodal counter across can move it back with
-a single opposite outcome.
+still decides its write from the row as read.
 
 Return stack
 ------------
@@ -541,7 +535,7 @@ fetch-target port reads), commit (retirement) and train (the commit reader).
 Each pointer carries a wrap bit. The block fields (``ftq_block_t``) and the
 per-record resolve information are flops. The metadata (``ftq_meta_t``) and
 checkpoints (``ckpt_t``) are in 1R1W RAMs. The metadata holds each slot's
-bimodal direction, TAGE prediction, confidence and merge-point decision, and
+bimodal counter, TAGE prediction, confidence and merge-point decision, and
 the block's walk metadata (``meta.vpc``).
 
 The depth is the parameter ``Depth`` of ``mbp_ftq``, which defaults to
