@@ -237,7 +237,7 @@ module mbp_train_gen
   logic       [   NumRecords-1:0][RegionHalfwords-1:0] bim_rec_mask_q;
   logic       [    NumTagged-1:0]                      tag_pair_q;
   tage_pred_t [     NumSlots-1:0]                      pred_q;
-  logic       [     NumSlots-1:0]                      bim_taken_q;
+  logic       [     NumSlots-1:0][    BimCtrWidth-1:0] bim_ctr_q;
   conf_e      [     NumSlots-1:0]                      conf_q;
   logic                                                vslot_q;
   logic       [     NumSlots-1:0]                      outcome_q;
@@ -422,7 +422,7 @@ module mbp_train_gen
       bim_op_q         <= bim_op;
       bim_rec_mask_q   <= bim_rec_mask;
       pred_q           <= commit_i.meta.tage;
-      bim_taken_q      <= commit_i.meta.bim_taken;
+      bim_ctr_q        <= commit_i.meta.bim_ctr;
       conf_q           <= commit_i.meta.conf;
       vslot_q          <= vslot_i;
       outcome_q        <= outcome[NumSlots-1:0];
@@ -437,7 +437,7 @@ module mbp_train_gen
   end
 
   // Leave out steps that the prediction-time counters show to change nothing
-  // The counters, directions and confidence are registered first, because the FTQ's metadata
+  // The counters and confidence are registered first, because the FTQ's metadata
   // arrives too late to decide at the commit port. Only a slot that was conditional at
   // prediction carries real metadata, so record 2, a slot that a correction made conditional
   // and a VPC virtual slot train every step.
@@ -452,14 +452,12 @@ module mbp_train_gen
     for (int unsigned s = 0; s < NumSlots; s++) begin
       logic recorded;
       logic bim_saturated;
-      logic bim_agrees;
       logic tag_saturated;
       recorded = !vslot_q && conf_q[s] != ConfNone;
-      bim_saturated = pred_q[s].provider_ctr == TageCtrWidth'({2{outcome_q[s]}});
-      bim_agrees = bim_taken_q[s] == outcome_q[s];
+      bim_saturated = bim_ctr_q[s] == {BimCtrWidth{outcome_q[s]}};
       tag_saturated = pred_q[s].provider_ctr == {TageCtrWidth{outcome_q[s]}};
       if (recorded) begin
-        bim_needed[s] = pred_q[s].provider == '0 ? !bim_saturated : !bim_agrees;
+        bim_needed[s] = !bim_saturated;
         tag_needed[s] = !tag_saturated || pred_q[s].provider_taken != pred_q[s].alt_taken ||
             mispredict_q[s];
       end

@@ -179,10 +179,17 @@ module tb_fetch_gen;
   logic        forced_dir        [region_t][      offset_t];
   int unsigned tage_flip_mod = 8;
 
-  function automatic logic bim_taken(input region_t region, input offset_t offset);
+  function automatic logic [BimCtrWidth-1:0] bim_counter(input region_t region,
+                                                         input offset_t offset);
     bim_row_t row;
     row = bim[bank_of(region, 1'b0)][bim_row_of(region)];
-    return row[offset][1];
+    return row[offset];
+  endfunction
+
+  function automatic logic bim_taken(input region_t region, input offset_t offset);
+    logic [BimCtrWidth-1:0] counter;
+    counter = bim_counter(region, offset);
+    return counter[1];
   endfunction
 
   // Direction and provider fields of the tagged-table model
@@ -509,7 +516,7 @@ module tb_fetch_gen;
         enq.block.rec[k].btb_way = BtbWayWidth'(order[k]);
         if (e.btype == BrCond) begin
           conf_slot_t d;
-          enq.meta.bim_taken[k] = bim_taken(region, e.offset);
+          enq.meta.bim_ctr[k] = bim_counter(region, e.offset);
           enq.meta.tage[k] = tage_model(region, model_hist, e.offset);
           enq.meta.tage[k].taken = dir[k];
           d = conf_stub(model_pc, model_hist, e.offset, enq.meta.tage[k]);
@@ -644,7 +651,7 @@ module tb_fetch_gen;
       if (got.block.rec !== want.block.rec) $display("      records differ");
       if (got.meta !== want.meta) begin
         $display("      metadata differs:%s%s%s%s%s",
-                 (got.meta.bim_taken !== want.meta.bim_taken) ? " bim_taken" : "",
+                 (got.meta.bim_ctr !== want.meta.bim_ctr) ? " bim_ctr" : "",
                  (got.meta.tage !== want.meta.tage) ? " tage" : "",
                  (got.meta.vpc !== want.meta.vpc) ? " vpc" : "",
                  (got.meta.conf !== want.meta.conf) ? " conf" : "",

@@ -399,8 +399,7 @@ module tb_train;
       if (r < NumSlots && c.meta.conf[r] != ConfNone) begin
         tage_pred_t p = c.meta.tage[r];
         bit right = blk.rec[r].pred_taken == outcome[r];
-        if (prov[r] == 0) bim_needed[r] = p.provider_ctr != (outcome[r] ? 3 : 0);
-        else bim_needed[r] = c.meta.bim_taken[r] != outcome[r];
+        bim_needed[r] = c.meta.bim_ctr[r] != (outcome[r] ? 2'd3 : 2'd0);
         tag_needed[r] = p.provider_ctr != (outcome[r] ? 7 : 0) ||
             p.provider_taken != p.alt_taken || !right;
       end
@@ -920,8 +919,9 @@ module tb_train;
   endfunction
 
   // Read the bimodal direction that s3 records beside the prediction
-  function automatic logic bim_dir(input region_t region, input offset_t offset);
-    return m_bim[bank_of(region, 1'b0)][bim_row_of(region)][offset][1];
+  function automatic logic [BimCtrWidth-1:0] bim_counter(input region_t region,
+                                                         input offset_t offset);
+    return m_bim[bank_of(region, 1'b0)][bim_row_of(region)][offset];
   endfunction
 
   function automatic tage_pred_t predict_at(input region_t region, input int bank,
@@ -1039,7 +1039,7 @@ module tb_train;
         rec.btb_way = BtbWayWidth'(way);
         if (g.btype[j] == BrCond) begin
           c.meta.tage[slot] = predict(g.region, hists[hi], g.offset[j]);
-          c.meta.bim_taken[slot] = bim_dir(g.region, g.offset[j]);
+          c.meta.bim_ctr[slot] = bim_counter(g.region, g.offset[j]);
           pred = c.meta.tage[slot].taken;
         end else begin
           pred = 1'b1;
@@ -1052,7 +1052,7 @@ module tb_train;
           rec.pred_taken = 1'b0;
           c.block.rec[slot] = rec;
           c.meta.tage[slot] = '0;
-          c.meta.bim_taken[slot] = 1'b0;
+          c.meta.bim_ctr[slot] = '0;
           c.block.end_offset = g.offset[j];
           c.block.target = region_base(g.region) + pc_t'(g.offset[j]) + pc_t'(1);
           ended = 1'b1;
@@ -1095,7 +1095,7 @@ module tb_train;
           c.resolve[r]   = '0;
           if (r < NumSlots) begin
             c.meta.tage[r] = '0;
-            c.meta.bim_taken[r] = 1'b0;
+            c.meta.bim_ctr[r] = '0;
           end
         end
       end
@@ -1143,7 +1143,7 @@ module tb_train;
     c.block.rec[0].offset = offset;
     c.block.rec[0].btype = BrCond;
     c.meta.tage[0] = predict(region, hists[0], offset);
-    c.meta.bim_taken[0] = bim_dir(region, offset);
+    c.meta.bim_ctr[0] = bim_counter(region, offset);
     c.block.rec[0].pred_taken = c.meta.tage[0].taken;
     c.resolve[0].mispredict = !c.meta.tage[0].taken;
     c.ckpt.hist = hists[0];
@@ -1175,7 +1175,7 @@ module tb_train;
         rec.btb_hit = 1'b1;
         rec.btb_way = BtbWayWidth'(way);
         c.meta.tage[slot] = predict(region, hists[0], offsets[j]);
-        c.meta.bim_taken[slot] = bim_dir(region, offsets[j]);
+        c.meta.bim_ctr[slot] = bim_counter(region, offsets[j]);
         rec.pred_taken = c.meta.tage[slot].taken;
         c.block.rec[slot] = rec;
         if (rec.pred_taken != taken[j] || taken[j]) begin
@@ -1252,7 +1252,7 @@ module tb_train;
       c.block.rec[0].btb_way = cond_way < 0 ? '0 : BtbWayWidth'(cond_way);
       c.meta.tage[0] = predict(region, hists[hi], cond_offset);
       c.meta.tage[0].taken = 1'b0;
-      c.meta.bim_taken[0] = bim_dir(region, cond_offset);
+      c.meta.bim_ctr[0] = bim_counter(region, cond_offset);
     end
     // The predicted target is the winner's, or slot 0's when no slot won
     begin
@@ -1658,12 +1658,12 @@ module tb_train;
   end
 
   // Build a conditional in slot 0 with the given outcome, metadata and confidence
-  function automatic ftq_commit_t make_recorded_block(input region_t region, input offset_t offset,
-                                                      input bit taken, input tage_pred_t pred,
-                                                      input bit bim_taken, input conf_e conf);
+  function automatic ftq_commit_t make_recorded_block(
+      input region_t region, input offset_t offset, input bit taken, input tage_pred_t pred,
+      input logic [BimCtrWidth-1:0] bim_ctr, input conf_e conf);
     ftq_commit_t c = make_cond_block(region, offset);
     c.meta.tage[0] = pred;
-    c.meta.bim_taken[0] = bim_taken;
+    c.meta.bim_ctr[0] = bim_ctr;
     c.meta.conf[0] = conf;
     c.block.rec[0].pred_taken = pred.taken;
     c.resolve[0].mispredict = pred.taken != taken;
@@ -1678,11 +1678,11 @@ module tb_train;
 
   // Send one recorded block and check the bimodal and tagged operations it creates
   task automatic check_created(input string name, input region_t region, input bit taken,
-                               input tage_pred_t pred, input bit bim_taken, input conf_e conf,
-                               input int bim_expected, input int tag_expected);
+                               input tage_pred_t pred, input logic [BimCtrWidth-1:0] bim_ctr,
+                               input conf_e conf, input int bim_expected, input int tag_expected);
     int unsigned bim_start = bim_inserts;
     int unsigned tag_start = tag_inserts;
-    pending_blocks.push_back(make_recorded_block(region, 4'd5, taken, pred, bim_taken, conf));
+    pending_blocks.push_back(make_recorded_block(region, 4'd5, taken, pred, bim_ctr, conf));
     wait_idle(name);
     $display("[%0d] recorded %s: %0d bimodal and %0d tagged operations (expected %0d and %0d)",
              cycle, name, bim_inserts - bim_start, tag_inserts - tag_start, bim_expected,
@@ -1752,12 +1752,12 @@ module tb_train;
       p.provider_taken = 1'b1;
       p.alt_taken = 1'b1;
       p.taken = 1'b1;
-      check_created("bimodal 3, taken", region, 1'b1, p, 1'b1, ConfHigh, 0, 0);
+      check_created("bimodal 3, taken", region, 1'b1, p, 2'd3, ConfHigh, 0, 0);
       p.provider_ctr = 3'd2;
-      check_created("bimodal 2, taken", region, 1'b1, p, 1'b1, ConfMed, 1, 0);
+      check_created("bimodal 2, taken", region, 1'b1, p, 2'd2, ConfMed, 1, 0);
       p = '0;
-      check_created("bimodal 0, not taken", region, 1'b0, p, 1'b0, ConfHigh, 0, 0);
-      check_created("not conditional at prediction", region, 1'b0, p, 1'b0, ConfNone, 1, 0);
+      check_created("bimodal 0, not taken", region, 1'b0, p, 2'd0, ConfHigh, 0, 0);
+      check_created("not conditional at prediction", region, 1'b0, p, 2'd0, ConfNone, 1, 0);
 
       // Tagged provider in table 3 with the bimodal table as alternate
       p = '0;
@@ -1766,27 +1766,31 @@ module tb_train;
       p.provider_taken = 1'b1;
       p.alt_taken = 1'b1;
       p.taken = 1'b1;
-      check_created("table 3 at 7, bimodal agrees", region, 1'b1, p, 1'b1, ConfHigh, 0, 0);
+      check_created("table 3 at 7, bimodal at 3", region, 1'b1, p, 2'd3, ConfHigh, 0, 0);
       p.provider_ctr = 3'd6;
-      check_created("table 3 at 6, bimodal agrees", region, 1'b1, p, 1'b1, ConfMed, 0, 1);
+      check_created("table 3 at 6, bimodal at 3", region, 1'b1, p, 2'd3, ConfMed, 0, 1);
       p.provider_ctr = 3'd7;
+      check_created("table 3 at 7, bimodal weak on the outcome's side", region, 1'b1, p, 2'd2,
+                    ConfHigh, 1, 0);
       p.alt_taken = 1'b0;
-      check_created("table 3 at 7, bimodal disagrees", region, 1'b1, p, 1'b0, ConfHigh, 1, 1);
+      check_created("table 3 at 7, bimodal disagrees", region, 1'b1, p, 2'd0, ConfHigh, 1, 1);
 
-      // Check that a tagged alternate leaves the decision to the recorded bimodal direction
+      // Check that a tagged alternate leaves the decision to the recorded bimodal counter
       p.alt = ProviderWidth'(1);
       p.alt_taken = 1'b1;
-      check_created("table 3 at 7, table 1 and bimodal agree", region, 1'b1, p, 1'b1, ConfHigh, 0,
-                    0);
-      check_created("table 3 at 7, table 1 agrees, bimodal disagrees", region, 1'b1, p, 1'b0,
+      check_created("table 3 at 7, table 1 agrees, bimodal at 3", region, 1'b1, p, 2'd3, ConfHigh,
+                    0, 0);
+      check_created("table 3 at 7, table 1 agrees, bimodal at 2", region, 1'b1, p, 2'd2, ConfHigh,
+                    1, 0);
+      check_created("table 3 at 7, table 1 agrees, bimodal disagrees", region, 1'b1, p, 2'd1,
                     ConfHigh, 1, 0);
       p.provider_ctr = 3'd0;
       p.provider_taken = 1'b0;
       p.alt_taken = 1'b0;
       p.taken = 1'b0;
-      check_created("table 3 at 0, table 1 and bimodal agree, not taken", region, 1'b0, p, 1'b0,
+      check_created("table 3 at 0, table 1 agrees, bimodal at 0, not taken", region, 1'b0, p, 2'd0,
                     ConfHigh, 0, 0);
-      check_created("table 3 at 0, bimodal disagrees, not taken", region, 1'b0, p, 1'b1, ConfHigh,
+      check_created("table 3 at 0, bimodal disagrees, not taken", region, 1'b0, p, 2'd2, ConfHigh,
                     1, 0);
       compare_all("recorded counters");
     end
