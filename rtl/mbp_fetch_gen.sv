@@ -150,7 +150,7 @@ module mbp_fetch_gen
   blk_shape_t                 s3_s2_shape_q;
   ckpt_t                      s3_ckpt_q;
   ftq_rec_t    [NumSlots-1:0] s3_slot_q;
-  logic        [NumSlots-1:0] s3_bim_low_q;
+  logic        [ BtbWays-1:0] s3_way_bim_low_q;
   pc_t         [NumSlots-1:0] s3_slot_target_q;
   logic                       s3_third_valid_q;
   offset_t                    s3_third_offset_q;
@@ -230,7 +230,7 @@ module mbp_fetch_gen
   // ---------------------------------------------------------------------------
 
   ftq_rec_t    [NumSlots-1:0] s2_slot;
-  logic        [NumSlots-1:0] s2_bim_low;
+  logic        [ BtbWays-1:0] s2_way_bim_low;
   pc_t         [NumSlots-1:0] s2_slot_target;
   logic                       s2_third_valid;
   offset_t                    s2_third_offset;
@@ -257,7 +257,7 @@ module mbp_fetch_gen
       .pred_hit_i    (s2_pred_hit_q),
       .pred_shape_i  (s2_pred_shape_q),
       .slot_o        (s2_slot),
-      .slot_bim_low_o(s2_bim_low),
+      .way_bim_low_o (s2_way_bim_low),
       .slot_target_o (s2_slot_target),
       .third_valid_o (s2_third_valid),
       .third_offset_o(s2_third_offset),
@@ -805,7 +805,7 @@ module mbp_fetch_gen
       s3_s2_shape_q     <= s2_shape;
       s3_ckpt_q         <= s2_ckpt_q;
       s3_slot_q         <= s2_slot;
-      s3_bim_low_q      <= s2_bim_low;
+      s3_way_bim_low_q  <= s2_way_bim_low;
       s3_slot_target_q  <= s2_slot_target;
       s3_third_valid_q  <= s2_third_valid;
       s3_third_offset_q <= s2_third_offset;
@@ -888,12 +888,14 @@ module mbp_fetch_gen
     for (int k = 0; k < NumSlots; k++) begin
       ftq_enq_o.meta.conf[k] = ConfNone;
       if (ftq_enq_o.block.rec[k].valid && (s3_slot[k].btype == BrCond)) begin
-        ftq_enq_o.meta.bim_ctr[k]    = {s3_slot_q[k].pred_taken, s3_bim_low_q[k]};
-        ftq_enq_o.meta.tage[k]       = s3_tage[k];
+        ftq_enq_o.meta.bim_ctr[k] = {
+          s3_slot_q[k].pred_taken, s3_way_bim_low_q[s3_slot_q[k].btb_way]
+        };
+        ftq_enq_o.meta.tage[k] = s3_tage[k];
         ftq_enq_o.meta.tage[k].taken = s3_slot[k].pred_taken;
-        ftq_enq_o.meta.conf[k]       = conf_s3_i[k].conf;
-        ftq_enq_o.meta.mp[k]         = conf_s3_i[k].mp;
-        ftq_enq_o.hint[k]            = conf_s3_i[k].hint;
+        ftq_enq_o.meta.conf[k] = conf_s3_i[k].conf;
+        ftq_enq_o.meta.mp[k] = conf_s3_i[k].mp;
+        ftq_enq_o.hint[k] = conf_s3_i[k].hint;
       end
     end
     ftq_enq_o.meta.vpc = s3_walk_now ? vpc_result_i.meta : '0;
