@@ -209,20 +209,30 @@ a way that still holds the zero tag of the initialization walk holds tag 0.
 The same rule applies to the allocations of a VPC training walk. The summary
 line gives the number of allocations that found their tag.
 
+For each conditional slot the model records the bimodal direction, bit 1 of
+the slot's counter in the bimodal row of the block's snapshot, whichever
+component provided. A slot of another type records it clear. The ``enq``
+group compares every slot of the written block with ``meta.bim_taken``, and
+the ``commit`` group compares the slots of the block as it was predicted
+again when the block trains, so a repair that changes a slot's type later
+does not change the expected bit. A slot past the block's end is not
+compared, as for the rest of the TAGE metadata.
+
 The model creates a block's operations by the metadata rule of the
 microarchitecture guide (*TAGE*, *Update*). For a slot that was conditional
 when it was predicted, it leaves out the bimodal step when the recorded
 bimodal provider counter is saturated toward the outcome, or when the
-provider is tagged, the alternate is the bimodal table and the recorded
-alternate direction equals the outcome. It leaves out a tagged provider's
-update when the recorded counter is saturated toward the outcome, the
-provider and alternate directions agreed and the final direction was right.
-Record 2 and a slot that a correction made conditional take every step.
-The summary lines give the bimodal steps and tagged updates left out, and
-how many of them would still have changed the row as training will read it
-(the model's row with the listed operations applied), by provider kind for
-the bimodal steps and by table for the tagged updates. They also count the
-trained records whose provider and alternate were both tagged tables.
+provider is tagged and the recorded bimodal direction equals the outcome,
+whatever the alternate. It leaves out a tagged provider's update when the
+recorded counter is saturated toward the outcome, the provider and
+alternate directions agreed and the final direction was right. Record 2 and
+a slot that a correction made conditional take every step. The summary
+lines give the bimodal steps and tagged updates left out, and how many of
+them would still have changed the row as training will read it (the model's
+row with the listed operations applied), by provider kind for the bimodal
+steps and by table for the tagged updates. They also count the trained
+records whose provider and alternate were both tagged tables, and the
+bimodal steps of those records that were left out.
 
 An FTQ entry is live from the cycle after its transfer up to the cycle before
 the one in which its last instruction retires, as the interface guide defines
@@ -570,8 +580,8 @@ reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
      - Compares
    * - ``enq``
      - Every FTQ write: start PC, context, end offset, straddle, exit, target,
-       the three records and the TAGE metadata of each conditional slot,
-       and the return-stack checkpoint.
+       the three records, the TAGE metadata of each conditional slot, the
+       bimodal direction of each slot, and the return-stack checkpoint.
    * - ``hist``
      - The history checkpoint of every FTQ write against the model's queue,
        and the checkpoint of every committed block against the footprints of
@@ -1133,10 +1143,30 @@ the machine.
        halfword 11, which branch *k* takes on every visit except visit
        4 + (*k* mod 16). Each of these mispredicts allocates above the
        provider, so most records are predicted by a tagged provider with a
-       tagged alternate, whose bimodal step the metadata rule keeps. The
-       test also fails when fewer than 50% of the records trained in the
-       window had both a tagged provider and a tagged alternate. It is a
-       known failure.
+       tagged alternate. The test also fails when fewer than 50% of the
+       records trained in the window had both a tagged provider and a tagged
+       alternate. It is a known failure.
+   * - ``top_full_load_skip_exec1``, ``top_full_load_skip_exec4``
+     - Training refusals under full load on a ring of 48 regions from 0x400000.
+       Region *k* holds a 16-bit conditional at halfword 11 whose target is the
+       first instruction of region *k* + 1, and 32-bit plain instructions
+       elsewhere, with a 16-bit one at halfword 10. Region 48 holds a 16-bit
+       plain instruction and a 16-bit jump back to region 0. Branch *k* is not
+       taken on its execution 4 + (*k* mod 16), counted from 0, and taken on
+       every other. ``CTRL`` keeps its reset value, which the test reads back
+       before the window. Fetch is ready in every cycle, the decoder takes each
+       block in the cycle after its transfer, every instruction executes in
+       exactly one cycle (``_exec1``) or four (``_exec4``), and up to eight
+       retire per cycle. The back end resolves 30% of the rightly predicted
+       branches of the true path, every mispredicted one and every branch of a
+       wrong path. It sends no trap or redirect, and a mispredict stream only
+       after a mispredict. The warm-up ends once no repair has come for 400
+       cycles. The test then reads ``EVENT[12]`` and ``EVENT[11]`` at both ends
+       of a 3,000-cycle window and counts the branches retired in it, each of
+       which trains once. It fails when the refusals reach 1% of those
+       branches, when the window has a repair, when fewer than 0.99 blocks per
+       cycle are fetched or committed, or when fetch was not ready or a block
+       was decoded late in any cycle after reset.
    * - ``top_filter_in_flight``
      - A loop of one region: a conditional at halfword 0 that is never
        taken and resolves 24 cycles after dispatch, which holds each block
