@@ -1753,8 +1753,10 @@ the machine.
        creates its step. A provider in table 3 at 7 with a bimodal
        alternate that agrees creates none, at 6 only the tagged update, and
        with a bimodal alternate that disagrees both. With a tagged
-       alternate that agrees it creates only the bimodal step. The full-load
-       and loop runs print the operations left out. A loop program whose
+       alternate that agrees, a provider at 7 (taken) or 0 (not taken)
+       creates none when the recorded bimodal direction agrees too, and only
+       the bimodal step when it disagrees. The full-load and loop runs print
+       the operations left out. A loop program whose
        run creates no operation counts as 0% refused, so the drop check of
        that run cannot fail.
    * - ``pf_unit``, ``pf_unit_random``
