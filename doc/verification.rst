@@ -1145,7 +1145,7 @@ the machine.
        provider, so most records are predicted by a tagged provider with a
        tagged alternate. The test also fails when fewer than 50% of the
        records trained in the window had both a tagged provider and a tagged
-       alternate. It is a known failure.
+       alternate.
    * - ``top_full_load_skip_exec1``, ``top_full_load_skip_exec4``
      - Training refusals under full load on a ring of 48 regions from 0x400000.
        Region *k* holds a 16-bit conditional at halfword 11 whose target is the
