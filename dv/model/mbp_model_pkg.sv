@@ -442,14 +442,14 @@ package mbp_model_pkg;
   } ubtb_request_t;
 
   typedef struct packed {
-    ftq_block_t                block;
-    tage_pred_t [NumSlots-1:0] tage;
-    logic [NumSlots-1:0]       bim_taken;
-    blk_shape_t                shape;
-    logic                      remainder;
-    offset_t                   remainder_start;
-    vpc_meta_t                 vpc;
-    logic                      waiting;
+    ftq_block_t                           block;
+    tage_pred_t [NumSlots-1:0]            tage;
+    logic [NumSlots-1:0][BimCtrWidth-1:0] bim_ctr;
+    blk_shape_t                           shape;
+    logic                                 remainder;
+    offset_t                              remainder_start;
+    vpc_meta_t                            vpc;
+    logic                                 waiting;
   } block_pred_t;
 
   // Enables of one block as the stages that use them read them
@@ -461,28 +461,28 @@ package mbp_model_pkg;
 
   // Model FTQ entry
   class model_entry;
-    longint unsigned                   ptr;
-    longint unsigned                   enq_cycle;
-    ftq_block_t                        block;
-    ftq_block_t                        block_sent;
-    tage_pred_t        [ NumSlots-1:0] tage;
-    logic              [ NumSlots-1:0] bim_taken;
-    vpc_meta_t                         vpc;
-    hist_ckpt_t                        hist;
-    longint unsigned                   hist_count;
-    logic              [PathWidth-1:0] hist_path;
-    ras_ckpt_t                         ras;
-    ftq_resolve_info_t                 resolve      [NumRecords];
-    longint unsigned                   repair_cycle;
-    bit                                repaired;
-    bit                                sent;
-    longint unsigned                   sent_cycle;
-    stage_en_t                         stage;
-    bit                                committed;
-    bit                                waiting;
-    longint unsigned                   fin_cycle;
-    mp_meta_t          [ NumSlots-1:0] mpp_mp;
-    mp_hint_t          [ NumSlots-1:0] mpp_hint;
+    longint unsigned                                    ptr;
+    longint unsigned                                    enq_cycle;
+    ftq_block_t                                         block;
+    ftq_block_t                                         block_sent;
+    tage_pred_t        [ NumSlots-1:0]                  tage;
+    logic              [ NumSlots-1:0][BimCtrWidth-1:0] bim_ctr;
+    vpc_meta_t                                          vpc;
+    hist_ckpt_t                                         hist;
+    longint unsigned                                    hist_count;
+    logic              [PathWidth-1:0]                  hist_path;
+    ras_ckpt_t                                          ras;
+    ftq_resolve_info_t                                  resolve      [NumRecords];
+    longint unsigned                                    repair_cycle;
+    bit                                                 repaired;
+    bit                                                 sent;
+    longint unsigned                                    sent_cycle;
+    stage_en_t                                          stage;
+    bit                                                 committed;
+    bit                                                 waiting;
+    longint unsigned                                    fin_cycle;
+    mp_meta_t          [ NumSlots-1:0]                  mpp_mp;
+    mp_hint_t          [ NumSlots-1:0]                  mpp_hint;
   endclass
 
   // Expected restart
@@ -697,6 +697,7 @@ package mbp_model_pkg;
     int unsigned stat_tag_filtered_live_table[NumTagged];
     int unsigned stat_tagged_alt;
     int unsigned stat_bim_filtered_tagged_alt;
+    int unsigned stat_bim_weak_tagged;
     int unsigned stat_writes;
     int unsigned stat_restarts;
     int unsigned stat_restore_after_clear;
@@ -834,7 +835,7 @@ package mbp_model_pkg;
           if (block_diff(
                   pred.block, enq.block, 1'b1
               ) == "" && tage_diff(
-                  pred.block, pred.tage, pred.bim_taken, enq.meta.tage, enq.meta.bim_taken
+                  pred.block, pred.tage, pred.bim_ctr, enq.meta.tage, enq.meta.bim_ctr
               ) == "") begin
             chosen = choices[i];
             break;
@@ -1134,8 +1135,8 @@ package mbp_model_pkg;
         logic       taken;
         e = snap.btb.way[hit_way[s]];
         if (e.btype == BrCond) begin
-          r.tage[s]      = tage_predict(snap, e.offset);
-          r.bim_taken[s] = snap.bim[e.offset][1];
+          r.tage[s]    = tage_predict(snap, e.offset);
+          r.bim_ctr[s] = snap.bim[e.offset];
         end
         if (e.btype != BrCond) taken = 1'b1;
         else if (use_tage) taken = tage_dir_on() ? r.tage[s].taken : snap.bim[e.offset][1];
@@ -1683,7 +1684,7 @@ package mbp_model_pkg;
                "block %0d at %h: no lookup was issued for it", enq_ptr, enq.block.start_pc));
         pred.block = enq.block;
         pred.tage = enq.meta.tage;
-        pred.bim_taken = enq.meta.bim_taken;
+        pred.bim_ctr = enq.meta.bim_ctr;
         pred.vpc = enq.meta.vpc;
         pred.remainder = 1'b0;
       end else begin
@@ -1696,14 +1697,14 @@ package mbp_model_pkg;
         mismatches = errors[ChkEnq];
         compare_block(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, enq.block, 1'b1);
         compare_tage(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, pred.block, pred.tage,
-                     pred.bim_taken, enq.meta.tage, enq.meta.bim_taken);
+                     pred.bim_ctr, enq.meta.tage, enq.meta.bim_ctr);
         vpc_enq(snap, from_remainder, pred, enq);
 
         // Follow the unit's block after a mismatch so one fault is reported once
         if (errors[ChkEnq] != mismatches) begin
           pred.block     = enq.block;
           pred.tage      = enq.meta.tage;
-          pred.bim_taken = enq.meta.bim_taken;
+          pred.bim_ctr   = enq.meta.bim_ctr;
           pred.remainder = 1'b0;
         end
       end
@@ -1715,7 +1716,7 @@ package mbp_model_pkg;
       entry.block      = pred.block;
       entry.block_sent = pred.block;
       entry.tage       = pred.tage;
-      entry.bim_taken  = pred.bim_taken;
+      entry.bim_ctr    = pred.bim_ctr;
       entry.vpc        = pred.vpc;
       entry.stage      = chosen;
       entry.waiting    = $isunknown(enq_wait) ? pred.waiting : enq_wait;
@@ -1793,26 +1794,27 @@ package mbp_model_pkg;
       return diff;
     endfunction
 
-    // Compare the TAGE metadata of each conditional slot, and the bimodal direction of each slot
-    // of the block as predicted, which is clear for a slot of another type. A repair can change
-    // a slot's type after its bit was recorded.
-    function void compare_tage(check_e group, string name, ftq_block_t blk, ftq_block_t predicted,
-                               tage_pred_t [NumSlots-1:0] want, logic [NumSlots-1:0] want_bim,
-                               tage_pred_t [NumSlots-1:0] seen, logic [NumSlots-1:0] seen_bim);
+    // Compare the TAGE metadata of each conditional slot, and the bimodal counter of each slot
+    // of the block as predicted, which is zero for a slot of another type. A repair can change
+    // a slot's type after its counter was recorded.
+    function void compare_tage(
+        check_e group, string name, ftq_block_t blk, ftq_block_t predicted,
+        tage_pred_t [NumSlots-1:0] want, logic [NumSlots-1:0][BimCtrWidth-1:0] want_bim,
+        tage_pred_t [NumSlots-1:0] seen, logic [NumSlots-1:0][BimCtrWidth-1:0] seen_bim);
       for (int unsigned s = 0; s < NumSlots; s++) begin
         if (blk.rec[s].valid && blk.rec[s].btype == BrCond && want[s] != seen[s])
           report(group, $sformatf(
                  "%s slot %0d: expected TAGE %h, seen %h", name, s, want[s], seen[s]));
         if (predicted.rec[s].valid && want_bim[s] != seen_bim[s])
           report(group, $sformatf(
-                 "%s slot %0d: expected bim_taken %0b, seen %0b", name, s, want_bim[s], seen_bim[s]
-                 ));
+                 "%s slot %0d: expected bim_ctr %0d, seen %0d", name, s, want_bim[s], seen_bim[s]));
       end
     endfunction
 
     function string tage_diff(ftq_block_t blk, tage_pred_t [NumSlots-1:0] want,
-                              logic [NumSlots-1:0] want_bim, tage_pred_t [NumSlots-1:0] seen,
-                              logic [NumSlots-1:0] seen_bim);
+                              logic [NumSlots-1:0][BimCtrWidth-1:0] want_bim,
+                              tage_pred_t [NumSlots-1:0] seen,
+                              logic [NumSlots-1:0][BimCtrWidth-1:0] seen_bim);
       string diff;
       diff = "";
       for (int unsigned s = 0; s < NumSlots; s++) begin
@@ -1820,7 +1822,7 @@ package mbp_model_pkg;
         if (blk.rec[s].btype == BrCond && want[s] != seen[s])
           diff = {diff, $sformatf(" slot %0d %h/%h", s, want[s], seen[s])};
         if (want_bim[s] != seen_bim[s])
-          diff = {diff, $sformatf(" slot %0d bim_taken %0b/%0b", s, want_bim[s], seen_bim[s])};
+          diff = {diff, $sformatf(" slot %0d bim_ctr %0d/%0d", s, want_bim[s], seen_bim[s])};
       end
       return diff;
     endfunction
@@ -2368,8 +2370,7 @@ package mbp_model_pkg;
       compare_block(ChkCommit, $sformatf("committed block %0d", entry.ptr), entry.block, seen.block,
                     1'b0);
       compare_tage(ChkCommit, $sformatf("committed block %0d", entry.ptr), entry.block,
-                   entry.block_sent, entry.tage, entry.bim_taken, seen.meta.tage,
-                   seen.meta.bim_taken);
+                   entry.block_sent, entry.tage, entry.bim_ctr, seen.meta.tage, seen.meta.bim_ctr);
       vpc_commit(entry, seen);
       if (seen.ckpt.hist != entry.hist || seen.ckpt.ras != entry.ras)
         report(ChkCommit, $sformatf(
@@ -2517,15 +2518,15 @@ package mbp_model_pkg;
       end
 
       foreach (order[n]) begin
-        int         i;
-        ftq_rec_t   rec;
-        logic       is_exit;
-        logic       outcome;
-        tage_pred_t p;
-        logic       bim_taken;
-        bit         recorded;
-        bit         bim_step_due;
-        bit         tag_update_due;
+        int                           i;
+        ftq_rec_t                     rec;
+        logic                         is_exit;
+        logic                         outcome;
+        tage_pred_t                   p;
+        logic       [BimCtrWidth-1:0] bim_ctr;
+        bit                           recorded;
+        bit                           bim_step_due;
+        bit                           tag_update_due;
         i       = order[n];
         rec     = blk.rec[i];
         is_exit = blk.exit_rec == exit_rec_e'(i);
@@ -2558,10 +2559,10 @@ package mbp_model_pkg;
 
         // Direction
         if (rec.btype != BrCond) continue;
-        outcome   = is_exit && blk.exit_kind == ExitTaken;
-        p         = (i < NumSlots) ? entry.tage[i] : '0;
-        bim_taken = (i < NumSlots) ? entry.bim_taken[i] : 1'b0;
-        recorded  = i < NumSlots;
+        outcome  = is_exit && blk.exit_kind == ExitTaken;
+        p        = (i < NumSlots) ? entry.tage[i] : '0;
+        bim_ctr  = (i < NumSlots) ? entry.bim_ctr[i] : '0;
+        recorded = i < NumSlots;
 
         // Train a slot that a correction made conditional with the direction the block used
         if (i < NumSlots && entry.block_sent.rec[i].btype != BrCond) begin
@@ -2571,10 +2572,8 @@ package mbp_model_pkg;
         end
         if (recorded && p.provider != 0 && p.alt != 0) stat_tagged_alt++;
 
-        // Leave out a bimodal step that the recorded counter or direction shows to be void
-        bim_step_due = 1'b1;
-        if (recorded && p.provider == 0) bim_step_due = p.provider_ctr != (outcome ? 3'd3 : 3'd0);
-        else if (recorded) bim_step_due = bim_taken != outcome;
+        // Leave out a bimodal step whose recorded counter is saturated toward the outcome
+        bim_step_due = !(recorded && bim_ctr == (outcome ? 2'd3 : 2'd0));
 
         // Step the bimodal counter
         if (bim_step_due) begin
@@ -2585,6 +2584,7 @@ package mbp_model_pkg;
           bim_op.offsets.push_back(rec.offset);
           bim_op.takens.push_back(outcome);
           if (p.provider != 0) stat_bim_under_tagged++;
+          if (recorded && p.provider != 0 && bim_ctr[1] == outcome) stat_bim_weak_tagged++;
         end else begin
           stat_bim_filtered++;
           if (p.provider != 0) stat_bim_filtered_tagged++;
@@ -3541,6 +3541,9 @@ package mbp_model_pkg;
               stat_bim_filtered_tagged);
           $display("model: tagged updates left out that would have changed the row, per table:%s",
                    tables);
+          $display(
+              "model: %0d bimodal steps under a tagged provider, %0d of them on a counter that already pointed toward the outcome",
+              stat_bim_under_tagged, stat_bim_weak_tagged);
         end
         $display(
             "model: %0d micro-BTB writes requested (%0d for the walk bit alone), %0d discarded by a context flush, %0d lookups of the start PC in the cycle after the request (%0d of a block that loops to itself) and %0d two cycles after it",
