@@ -209,30 +209,32 @@ a way that still holds the zero tag of the initialization walk holds tag 0.
 The same rule applies to the allocations of a VPC training walk. The summary
 line gives the number of allocations that found their tag.
 
-For each conditional slot the model records the bimodal direction, bit 1 of
-the slot's counter in the bimodal row of the block's snapshot, whichever
-component provided. A slot of another type records it clear. The ``enq``
-group compares every slot of the written block with ``meta.bim_taken``, and
-the ``commit`` group compares the slots of the block as it was predicted
-again when the block trains, so a repair that changes a slot's type later
-does not change the expected bit. A slot past the block's end is not
-compared, as for the rest of the TAGE metadata.
+For each conditional slot the model records the bimodal counter, the slot's
+2-bit counter in the bimodal row of the block's snapshot, whichever component
+provided. With a bimodal provider it therefore equals ``provider_ctr``. A slot
+of another type records zero. The ``enq`` group compares every slot of the
+written block with ``meta.bim_ctr``, and the ``commit`` group compares the
+slots of the block as it was predicted again when the block trains, so a
+repair that changes a slot's type later does not change the expected
+counter. A slot past the block's end is not compared, as for the rest of the
+TAGE metadata.
 
 The model creates a block's operations by the metadata rule of the
 microarchitecture guide (*TAGE*, *Update*). For a slot that was conditional
 when it was predicted, it leaves out the bimodal step when the recorded
-bimodal provider counter is saturated toward the outcome, or when the
-provider is tagged and the recorded bimodal direction equals the outcome,
-whatever the alternate. It leaves out a tagged provider's update when the
-recorded counter is saturated toward the outcome, the provider and
+bimodal counter is saturated toward the outcome (3 taken, 0 not taken),
+whichever component provided. It leaves out a tagged provider's update when
+the recorded counter is saturated toward the outcome, the provider and
 alternate directions agreed and the final direction was right. Record 2 and
 a slot that a correction made conditional take every step. The summary
 lines give the bimodal steps and tagged updates left out, and how many of
 them would still have changed the row as training will read it (the model's
 row with the listed operations applied), by provider kind for the bimodal
 steps and by table for the tagged updates. They also count the trained
-records whose provider and alternate were both tagged tables, and the
-bimodal steps of those records that were left out.
+records whose provider and alternate were both tagged tables with the
+bimodal steps of those records that were left out, and the bimodal steps
+under a tagged provider with those whose recorded counter already pointed
+toward the outcome.
 
 An FTQ entry is live from the cycle after its transfer up to the cycle before
 the one in which its last instruction retires, as the interface guide defines
@@ -581,7 +583,7 @@ reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
    * - ``enq``
      - Every FTQ write: start PC, context, end offset, straddle, exit, target,
        the three records, the TAGE metadata of each conditional slot, the
-       bimodal direction of each slot, and the return-stack checkpoint.
+       bimodal counter of each slot, and the return-stack checkpoint.
    * - ``hist``
      - The history checkpoint of every FTQ write against the model's queue,
        and the checkpoint of every committed block against the footprints of
@@ -1751,11 +1753,13 @@ the machine.
        A bimodal provider at 3 (taken) or 0 (not taken) creates none, and
        at 2 the bimodal step. A slot that was not conditional at prediction
        creates its step. A provider in table 3 at 7 with a bimodal
-       alternate that agrees creates none, at 6 only the tagged update, and
-       with a bimodal alternate that disagrees both. With a tagged
-       alternate that agrees, a provider at 7 (taken) or 0 (not taken)
-       creates none when the recorded bimodal direction agrees too, and only
-       the bimodal step when it disagrees. The full-load and loop runs print
+       alternate and a recorded bimodal counter of 3 creates none, at 6 only
+       the tagged update, with a counter of 2 only the bimodal step, and
+       with a bimodal alternate that disagrees both. With a tagged alternate
+       that agrees, a provider at 7 (taken) creates none with a counter of 3
+       and only the bimodal step with 2 or 1, and a provider at 0 (not
+       taken) creates none with a counter of 0 and only the bimodal step
+       with 2. The full-load and loop runs print
        the operations left out. A loop program whose
        run creates no operation counts as 0% refused, so the drop check of
        that run cannot fail.
