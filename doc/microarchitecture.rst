@@ -791,10 +791,16 @@ a forward hands it to the operation that takes the row over.
 Each queue chooses the read and the write of a cycle in the cycle before, so
 that the lookup of the cycle itself can only cancel them. Both choices take
 the oldest operation in the bank announced for the next cycle, then the oldest
-in a bank that neither a walk nor the lookup of the choosing cycle uses, then
-the oldest of all. For a read, the lookup leaves a bank free when it reads the
-operation's own row, and a bank with a write waiting counts neither as
-announced nor as free. A read is cancelled when the lookup of its cycle reads
+in a bank that no walk uses in the choosing cycle and that the next lookup is
+not expected to read, then the oldest of all. For a read, a bank with a write
+waiting counts neither as announced nor as free. The next lookup is expected
+in ``next_bank``, which the fetch generator sends from its s1 registers: the
+bank of the region after the block in s1, or the bank of that block itself
+while a remainder lookup holds it. In a choosing cycle without a lookup, the
+block in s1 waits, and its own bank is expected instead. While each block
+follows in the region after the one before, which straight-line code and
+branches to the next region give, no planned access meets the next lookup,
+so a queue can serve an operation in every cycle. A read is cancelled when the lookup of its cycle reads
 another row of the bank or a walk reads the bank. A write is cancelled when
 the lookup or a walk uses its bank and the write has a RAM part, when the read
 chosen for the cycle is in the same bank, or when a new operation on the row
