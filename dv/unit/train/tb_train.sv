@@ -1613,6 +1613,26 @@ module tb_train;
     repeat (2) @(posedge clk);
   endtask
 
+  // Carry the aging count past its wrap with conditionals of a filler region, so that a block
+  // that must not set off an aging step finds room
+  task automatic wait_age_room(input region_t filler, input string phase);
+    int unsigned tries = 0;
+    int unsigned fillers = 0;
+    while ((!dut.u_gen.age_room_o || pending_blocks.size() != 0 || issue_next) && tries < 200) begin
+      if (!dut.u_gen.age_room_o && pending_blocks.size() == 0 && !issue_next) begin
+        pending_blocks.push_back(make_cond_block(filler, offset_t'(tries)));
+        fillers++;
+      end
+      @(posedge clk);
+      tries++;
+    end
+    if (!dut.u_gen.age_room_o) fail($sformatf("%s: no room in the aging count", phase));
+    if (fillers != 0) begin
+      $display("[%0d] %s: %0d filler conditionals carried the aging count past its wrap", cycle,
+               phase, fillers);
+    end
+  endtask
+
   task automatic do_reset(input int cycles);
     rst_n = 1'b0;
     pending_blocks.delete();
@@ -2302,12 +2322,7 @@ module tb_train;
       begin
         automatic region_t far = vr ^ region_t'(2);
         automatic region_t near = vr ^ region_t'(1);
-        automatic int unsigned tries = 0;
-        while (!dut.u_gen.age_room_o && tries < 100) begin
-          @(posedge clk);
-          tries++;
-        end
-        if (!dut.u_gen.age_room_o) fail("VPC conditional pass: no room in the aging count");
+        wait_age_room(far ^ region_t'(1 << 7), "VPC conditional pass");
         pending_blocks.push_back(make_vpc_block(vr, vo, pc_t'({$urandom(), $urandom()}), 2, 1'b1));
         pending_blocks.push_back(make_cond_block(far, 4'd7));
         pending_blocks.push_back(make_cond_block(near, 4'd7));
@@ -2334,7 +2349,6 @@ module tb_train;
         automatic region_t far = vr ^ region_t'(2);
         automatic region_t near = vr ^ region_t'(1);
         automatic int slot = -1;
-        automatic int unsigned tries = 0;
         automatic bit handed = 1'b0;
         automatic ftq_commit_t c;
         for (int i = 0; i < 12 && slot < 0; i++) begin
@@ -2346,11 +2360,7 @@ module tb_train;
         c.meta.vpc.win_slot = VpcSlotWidth'(slot);
         c.meta.vpc.provider_taken = VpcSlots'(1) << slot;
         c.resolve[0].mispredict = 1'b0;
-        while (!dut.u_gen.age_room_o && tries < 100) begin
-          @(posedge clk);
-          tries++;
-        end
-        if (!dut.u_gen.age_room_o) fail("VPC handed-over pass: no room in the aging count");
+        wait_age_room(far ^ region_t'(1 << 7), "VPC handed-over pass");
         for (int k = 1; k < mbp_train_pkg::BtbQueueDepth; k++) begin
           pending_blocks.push_back(make_jump_block(vr ^ (region_t'(k) << 7), offset_t'(k), vt[11]));
         end
