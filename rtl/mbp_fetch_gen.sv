@@ -20,6 +20,7 @@ module mbp_fetch_gen
     // Table lookup
     input  bank_steal_t                steal_i,
     output lookup_req_t                lookup_o,
+    output bank_t                      next_bank_o,
     // The usefulness counters in the response are read by training only.
     /* verilator lint_off UNUSEDSIGNAL */
     input  btb_set_t                   btb_rsp_i,
@@ -683,6 +684,20 @@ module mbp_fetch_gen
       lookup_o.priv         = s2_priv_q;
     end
   end
+
+  // Expect the next lookup in the region after the s1 block, or in the s1 bank while a remainder
+  // holds s1. The bank hash reads only the low region bits, so the increment stops there.
+  localparam int unsigned BankHashBits = 6;
+
+  logic  [BankHashBits-1:0] s1_next_low;
+  bank_t                    s1_next_bank;
+
+  assign s1_next_low = s1_region[BankHashBits-1:0] + 1'b1;
+  assign s1_next_bank = bank_of(region_t'(s1_next_low), 1'b0);
+
+  // Let the late remainder choice only mask a correction of the guess. As a mux select it changed
+  // how synthesis buffered the select that it shares with the lookup fields.
+  assign next_bank_o = s1_next_bank ^ ({BankWidth{s2_remainder_fields}} & (s1_next_bank ^ s1_bank));
 
   // ---------------------------------------------------------------------------
   // Stage registers

@@ -56,6 +56,7 @@ module mbp_top
 
   // Prediction pipeline
   lookup_req_t                             lookup;
+  bank_t                                   next_bank;
   btb_set_t                                btb_lookup_rsp;
   bim_row_t                                bim_lookup_row;
   tage_slots_t                             tage_slots;
@@ -156,6 +157,7 @@ module mbp_top
       .restart_i      (restart),
       .steal_i        (steal),
       .lookup_o       (lookup),
+      .next_bank_o    (next_bank),
       .btb_rsp_i      (btb_lookup_rsp),
       .bim_row_i      (bim_lookup_row),
       .tage_slots_o   (tage_slots),
@@ -311,6 +313,7 @@ module mbp_top
       .commit_i        (commit),
       .commit_ready_o  (commit_ready),
       .lookup_i        (lookup),
+      .next_bank_i     (next_bank),
       .steal_o         (steal),
       .vpc_lookup_i    (vpc_lookup),
       .vpc_active_i    (vpc_active),

@@ -18,8 +18,9 @@ module mbp_train
     input  ftq_commit_t commit_i,
     output logic        commit_ready_o,
 
-    // Lookup of this cycle and the bank taken from it
+    // Lookup of this cycle, the bank expected for the next one, and the bank taken from it
     input  lookup_req_t lookup_i,
+    input  bank_t       next_bank_i,
     output bank_steal_t steal_o,
 
     // VPC prediction walk: banks read this cycle, and whether a walk is in progress
@@ -85,6 +86,17 @@ module mbp_train
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) enable <= 1'b0;
     else enable <= !init_busy_i;
+  end
+
+  // Decode the bank expected for the next lookup: the fetch generator's after a lookup, else the
+  // bank of the lookup that waits. Both are decoded ahead of the late lookup valid, which only
+  // selects.
+  logic [NumBanks-1:0] next_banks;
+
+  always_comb begin
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      next_banks[b] = lookup_i.valid ? next_bank_i == bank_t'(b) : lookup_i.bank == bank_t'(b);
+    end
   end
 
   // Lookup rows of every table
@@ -290,6 +302,7 @@ module mbp_train
       .lookup_valid_i (lookup_i.valid),
       .lookup_bank_i  (lookup_i.bank),
       .lookup_row_i   (lookup_btb_set),
+      .next_banks_i   (next_banks),
       .steal_i        (steal_q),
       .steal_next_i   (steal_d),
       .walk_banks_i   (walk_banks),
@@ -431,6 +444,7 @@ module mbp_train
       .lookup_valid_i (lookup_i.valid),
       .lookup_bank_i  (lookup_i.bank),
       .lookup_row_i   (lookup_bim_row),
+      .next_banks_i   (next_banks),
       .steal_i        (steal_q),
       .steal_next_i   (steal_d),
       .walk_banks_i   (walk_banks),
@@ -521,6 +535,7 @@ module mbp_train
         .lookup_valid_i (lookup_i.valid),
         .lookup_bank_i  (lookup_i.bank),
         .lookup_row_i   (lookup_tag_set[t]),
+        .next_banks_i   (next_banks),
         .steal_i        (steal_q),
         .steal_next_i   (steal_d),
         .walk_banks_i   (walk_banks),

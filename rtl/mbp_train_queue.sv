@@ -39,6 +39,7 @@ module mbp_train_queue
     input  logic                           lookup_valid_i,
     input  bank_t                          lookup_bank_i,
     input  logic        [RowAddrWidth-1:0] lookup_row_i,
+    input  logic        [    NumBanks-1:0] next_banks_i,    // expected for the next lookup
     input  bank_steal_t                    steal_i,
     input  bank_steal_t                    steal_next_i,    // bank taken in the next cycle
     input  logic        [    NumBanks-1:0] walk_banks_i,    // read by a VPC walk, never stolen
@@ -436,10 +437,16 @@ module mbp_train_queue
   assign starve_o.valid = |starving;
   assign starve_o.bank  = bank_q[encode(starve_grant)];
 
+  // Mark the banks free for a write: no walk reads them and the next lookup is not expected there
+  logic [NumBanks-1:0] write_free_banks;
+
+  assign write_free_banks = ~(walk_banks_i | next_banks_i);
+
   // Choose the next cycle's write, oldest first within each preference: the bank taken in the
-  // next cycle, then a bank that neither the lookup nor a walk uses now, then any bank. A write
-  // of the usefulness flops alone needs no bank. The row in the apply stage is chosen before its
-  // result is known, to keep the update function off this path, and a clean result cancels it.
+  // next cycle, then a bank that no walk uses now and the next lookup is not expected in, then
+  // any bank. A write of the usefulness flops alone needs no bank. The row in the apply stage is
+  // chosen before its result is known, to keep the update function off this path, and a clean
+  // result cancels it.
   logic [   Depth-1:0] wplan_cand;
   logic [   Depth-1:0] wplan_next_stolen;
   logic [   Depth-1:0] wplan_free;
@@ -458,8 +465,7 @@ module mbp_train_queue
       wplan_cand[i] = enable_i && (wr_held[i] || applying) && !ins_link[i] &&
           !(wr_granted_o && wplan_idx_q == IdxWidth'(i) && !wr_kill);
       wplan_next_stolen[i] = banked && steal_next_i.valid && steal_next_i.bank == bank_q[i];
-      wplan_free[i] = !banked ||
-          (!walk_banks_i[bank_q[i]] && !(lookup_valid_i && lookup_bank_i == bank_q[i]));
+      wplan_free[i] = !banked || write_free_banks[bank_q[i]];
     end
   end
 
@@ -491,9 +497,13 @@ module mbp_train_queue
     end
   end
 
+  // A read also keeps out of the banks of held writes
+  logic [NumBanks-1:0] read_free_banks;
+
+  assign read_free_banks = write_free_banks & ~write_banks;
+
   // Choose the next cycle's read in the same way, but away from the banks of held writes, which
-  // lose to the read when both are chosen in one bank. A lookup of the operation's own row leaves
-  // the bank free, because the read can share it. No read is chosen while a forward is held
+  // lose to the read when both are chosen in one bank. No read is chosen while a forward is held
   // back, so the forward goes next.
   logic [Depth-1:0] plan_cand;
   logic [Depth-1:0] plan_next_stolen;
@@ -511,14 +521,12 @@ module mbp_train_queue
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
-      logic lookup_other;
-      lookup_other = lookup_valid_i && lookup_bank_i == bank_q[i] && lookup_row_i != addr_q[i];
       plan_cand[i] = enable_i && !fw_held && waiting[i] &&
           !(plan_valid_q && plan_sel_q[i] && !rd_kill) &&
           !hurry_write_near[i];
       plan_next_stolen[i] = steal_next_i.valid && steal_next_i.bank == bank_q[i] &&
           !write_banks[bank_q[i]];
-      plan_free[i] = !walk_banks_i[bank_q[i]] && !write_banks[bank_q[i]] && !lookup_other;
+      plan_free[i] = read_free_banks[bank_q[i]];
     end
   end
 
@@ -532,12 +540,10 @@ module mbp_train_queue
 
   assign main_next_stolen = steal_next_i.valid && steal_next_i.bank == ins_bank_i &&
       !write_banks[ins_bank_i];
-  assign main_free = !walk_banks_i[ins_bank_i] && !write_banks[ins_bank_i] &&
-      !(lookup_valid_i && lookup_bank_i == ins_bank_i && lookup_row_i != ins_row_i);
+  assign main_free = read_free_banks[ins_bank_i];
   assign pair_next_stolen = steal_next_i.valid && steal_next_i.bank == ins_pair_bank_i &&
       !write_banks[ins_pair_bank_i];
-  assign pair_free = !walk_banks_i[ins_pair_bank_i] && !write_banks[ins_pair_bank_i] &&
-      !(lookup_valid_i && lookup_bank_i == ins_pair_bank_i && lookup_row_i != ins_pair_row_i);
+  assign pair_free = read_free_banks[ins_pair_bank_i];
   assign new_next_stolen = ins_pair_i ? pair_next_stolen : main_next_stolen;
   assign new_free = ins_pair_i ? pair_free : main_free;
 

@@ -29,6 +29,7 @@ module tb_fetch_gen;
   restart_t                     restart;
   bank_steal_t                  steal;
   lookup_req_t                  lookup;
+  bank_t                        next_bank;
   btb_set_t                     btb_rsp;
   bim_row_t                     bim_row;
   tage_slots_t                  tage_slots;
@@ -74,6 +75,7 @@ module tb_fetch_gen;
       .restart_i      (restart),
       .steal_i        (steal),
       .lookup_o       (lookup),
+      .next_bank_o    (next_bank),
       .btb_rsp_i      (btb_rsp),
       .bim_row_i      (bim_row),
       .tage_slots_o   (tage_slots),
@@ -685,6 +687,13 @@ module tb_fetch_gen;
   int unsigned s2_overrides;
   int unsigned s3_overrides;
   int unsigned remainders;
+  logic        follow_valid = 1'b0;
+  int unsigned follow_cycle;
+  region_t     follow_region;
+  bank_t       follow_bank;
+  logic        follow_remainder;
+  int unsigned follows;
+  int unsigned remainder_follows;
   int unsigned ubtb_hits;
   int unsigned replays;
   int unsigned walk_waits;
@@ -833,6 +842,27 @@ module tb_fetch_gen;
       if (events.s2_override) s2_overrides++;
       if (events.s3_override) s3_overrides++;
       if (events.remainder) remainders++;
+
+      // Check the bank expected for the next lookup whenever that lookup reads the next region
+      if (follow_valid && follow_cycle + 1 == cycle && lookup.valid &&
+          lookup.region == follow_region + 1'b1) begin
+        follows++;
+        if (follow_remainder) remainder_follows++;
+        if (lookup.bank != follow_bank) begin
+          fail($sformatf(
+               "lookup of region %h in bank %0d, expected bank %0d",
+               lookup.region,
+               lookup.bank,
+               follow_bank
+               ));
+        end
+      end
+      follow_valid     = lookup.valid;
+      follow_cycle     = cycle;
+      follow_region    = lookup.region;
+      follow_bank      = next_bank;
+      follow_remainder = events.remainder;
+
       if (events.lookup_replay) replays++;
       if (dut.s1_valid_q && dut.s1_walk_wait && !restart.valid) walk_waits++;
 
@@ -1851,7 +1881,13 @@ module tb_fetch_gen;
         "tb_fetch_gen: return-stack rewinds of age 1 to %0d: %0d %0d %0d %0d %0d, %0d restarts",
         RasHoldCycles, ras_rewinds[1], ras_rewinds[2], ras_rewinds[3], ras_rewinds[4],
         ras_rewinds[5], ras_restarts);
+    $display(
+        "tb_fetch_gen: %0d lookups of the next region checked against the expected bank, %0d after a remainder",
+        follows, remainder_follows);
     if (walk_wins < 100) fail("random traffic gave too few walk winners");
+    if (follows == 0 || remainder_follows == 0) begin
+      fail("no lookup of the next region followed a lookup, or none followed a remainder");
+    end
     if (ras_rewinds[1] == 0 || ras_rewinds[2] == 0) fail("no return-stack rewind of age 1 or 2");
     if (errors == 0) $display("PASS");
     else begin

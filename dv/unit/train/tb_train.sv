@@ -27,6 +27,7 @@ module tb_train;
   logic                                  commit_ready;
   ftq_commit_t                           commit;
   lookup_req_t                           lookup;
+  bank_t                                 next_bank;
   bank_steal_t                           steal;
   vpc_lookup_t                           vpc_lookup;
   logic                                  vpc_active;
@@ -64,6 +65,7 @@ module tb_train;
       .commit_i        (commit),
       .commit_ready_o  (commit_ready),
       .lookup_i        (lookup),
+      .next_bank_i     (next_bank),
       .steal_o         (steal),
       .vpc_lookup_i    (vpc_lookup),
       .vpc_active_i    (vpc_active),
@@ -1312,7 +1314,7 @@ module tb_train;
   ftq_commit_t issued_block;
   bit          issue_next;
   int unsigned accepted_now;
-  int          lookup_mode;  // 0 none, 1 random, 2 one region
+  int          lookup_mode;  // 0 none, 1 random, 2 one region, 3 loop, 4 in order
   int          lookup_percent;
   int          hammer_region;
   bit          gen_random;
@@ -1322,6 +1324,7 @@ module tb_train;
   int          loop_warm;  // warm-up passes left, taking the conditionals one at a time
   int          loop_block;
   int          loop_lookup;
+  region_t     next_region;
   localparam region_t LoopBase = region_t'(24'h5a5a00);
   int      vpc_lookup_mode;  // 0 none, 1 slot 1 with every lookup, 2 held banks
   bank_t   vpc_hold_bank;
@@ -1354,8 +1357,22 @@ module tb_train;
       l.priv = 2'd3;
       loop_lookup++;
     end
+
+    // Look up one region after the other, as straight-line code does
+    if (rst_n && !init_busy && lookup_mode == 4) begin
+      l.valid  = 1'b1;
+      l.region = next_region;
+      l.bank   = bank_of(l.region, 1'b0);
+      l.hist   = hists[0];
+      l.asid   = block_asid;
+      l.priv   = 2'd3;
+    end
     if (l.valid && steal.valid && steal.bank == l.bank) l.valid = 1'b0;
+    if (l.valid) next_region = l.region + 1'b1;
     lookup <= l;
+
+    // Send the bank of the region after the lookup's, as the fetch generator does from s1
+    next_bank <= bank_of(l.region + 1'b1, 1'b0);
     begin
       automatic vpc_lookup_t v = '0;
       if (vpc_lookup_mode == 1 && l.valid && !(steal.valid && steal.bank == (l.bank ^ 2'b01))) begin
@@ -1722,6 +1739,7 @@ module tb_train;
     rst_n = 1'b0;
     commit_valid = 1'b0;
     lookup = '0;
+    next_bank = '0;
     vpc_lookup = '0;
     vpc_active = 1'b0;
     vpc_lookup_mode = 0;
@@ -2074,9 +2092,11 @@ module tb_train;
     end
 
     // Passed-over read: the lookup holds a BTB read's bank on another set while jumps on one set
-    // of another bank forward to each other and fresh jumps in a third bank read ahead of it
+    // of another bank forward to each other and fresh jumps in a third bank read ahead of it.
+    // The region's low bits 4'b0111 put the region after it in the same bank, so the next lookup
+    // is expected in the held bank too.
     begin
-      automatic region_t wait_region = region_t'({$urandom(), $urandom()});
+      automatic region_t wait_region = region_t'({$urandom(), 28'($urandom()), 4'b0111});
       automatic region_t stream_region = wait_region ^ region_t'(2);
       automatic bank_t bank = bank_of(wait_region, 1'b0);
       automatic bit accepted = 1'b0;
@@ -2128,6 +2148,62 @@ module tb_train;
       lookup_mode = 0;
       wait_idle("passed-over read");
       compare_all("passed-over read");
+    end
+
+    // Expected bank: while the lookup moves on to the next region in every cycle, a BTB read is
+    // chosen away from the bank of the next lookup, so no read is cancelled by the lookup while an
+    // operation waited in another bank without a write held in it
+    begin
+      automatic int unsigned reads = 0;
+      automatic int unsigned met_reads = 0;
+      automatic int unsigned lost_reads = 0;
+      automatic bit free_waited = 1'b0;
+      automatic pc_t target = pc_t'({$urandom(), $urandom()});
+      automatic int unsigned drops_before;
+      wait_idle("expected bank set-up");
+      drops_before = drops_seen;
+      next_region  = region_t'({$urandom(), $urandom()});
+      lookup_mode  = 4;
+      repeat (2) @(posedge clk);
+      for (int i = 0; i < 48; i++) begin
+        pending_blocks.push_back(make_jump_block(
+                                 region_t'({$urandom(), $urandom()}), offset_t'(i % 16), target));
+      end
+      for (int c = 0; c < 200 && (pending_blocks.size() != 0 || !idle); c++) begin
+        automatic bit free_waits = 1'b0;
+        automatic bit met;
+        automatic bank_t expected;
+        @(posedge clk);
+        if (btb_rd.valid) reads++;
+        met = dut.u_btb_queue.rd_try_o && lookup.valid && lookup.bank == btb_rd.bank;
+        if (met && btb_set_of(lookup.region) != btb_rd.set) begin
+          met_reads++;
+          if (free_waited) lost_reads++;
+        end
+
+        // Note an operation that can be chosen for the next cycle outside the expected bank
+        expected = lookup.valid ? next_bank : lookup.bank;
+        for (int i = 0; i < mbp_train_pkg::BtbQueueDepth; i++) begin
+          automatic bank_t b = dut.u_btb_queue.bank_q[i];
+          if (dut.u_btb_queue.waiting[i] && b != expected && !dut.u_btb_queue.write_banks[b] &&
+              !(btb_rd.valid && dut.u_btb_queue.plan_sel_q[i]))
+            free_waits = 1'b1;
+        end
+        if (dut.u_btb_queue.hurry_read != '0 || dut.u_btb_queue.hurry_write != '0)
+          free_waits = 1'b0;
+        free_waited = free_waits;
+      end
+      $display(
+          "[%0d] expected bank: %0d reads, %0d dropped, %0d chosen reads met the lookup, %0d with another bank free",
+          cycle, reads, drops_seen - drops_before, met_reads, lost_reads);
+      if (reads < 24) fail($sformatf("expected bank: %0d reads for 48 operations", reads));
+      if (met_reads == 0) fail("expected bank: no chosen read met the lookup");
+      if (lost_reads != 0)
+        fail($sformatf(
+             "expected bank: %0d reads met the lookup while another bank was free", lost_reads));
+      lookup_mode = 0;
+      wait_idle("expected bank");
+      compare_all("expected bank");
     end
 
     // Same row: the read shares the lookup's access and the clean result writes nothing
