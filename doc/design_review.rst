@@ -1012,9 +1012,11 @@ first. Every test named in the last column passed on the RTL of this change.
        its bank. The queue fills and refuses about a quarter of its
        operations, whatever its depth.
      - high
-     - None in this release. The miss is a known issue with its figure.
-     - ``top_full_load`` and ``train_unit_loops`` (known failures, 25.000%
-       and 6.117%)
+     - Each queue chooses its read and write away from the bank that the
+       next lookup is expected to read, which the fetch generator sends
+       from its s1 registers (microarchitecture guide, *Training*).
+     - ``top_full_load_tagged_alt`` (0.000% under the simulator),
+       ``train_unit`` (expected bank), ``fetch_gen_unit``
    * - R8-2
      - A loop inside one region whose inner branch alternates keeps a pending
        bimodal write on the row that every lookup reads. The write waits for

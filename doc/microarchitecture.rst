@@ -794,23 +794,30 @@ the oldest operation in the bank announced for the next cycle, then the oldest
 in a bank that no walk uses in the choosing cycle and that the next lookup is
 not expected to read, then the oldest of all. For a read, a bank with a write
 waiting counts neither as announced nor as free. The next lookup is expected
-in ``next_bank``, which the fetch generator sends from its s1 registers: the
+in ``next_bank``, which the fetch generator forms from its s1 registers: the
 bank of the region after the block in s1, or the bank of that block itself
 while a remainder lookup holds it. In a choosing cycle without a lookup, the
-block in s1 waits, and its own bank is expected instead. While each block
-follows in the region after the one before, which straight-line code and
-branches to the next region give, no planned access meets the next lookup,
-so a queue can serve an operation in every cycle. A read is cancelled when the lookup of its cycle reads
-another row of the bank or a walk reads the bank. A write is cancelled when
-the lookup or a walk uses its bank and the write has a RAM part, when the read
-chosen for the cycle is in the same bank, or when a new operation on the row
-arrives and takes the write over. A cancelled operation can be chosen again at
-once, for the next cycle. An operation is therefore read at the earliest in
-the cycle after it enters its queue. The row in the apply stage can be chosen
-for the next cycle's write before its result is known, and the write is
-cancelled when the result changes nothing. A forward goes only in a cycle
-without a chosen read, and no read is chosen while a forward waits, so the
-forward goes in the next cycle, unless an operation at the limit takes it.
+block in s1 waits, and the bank on the lookup port, which is that block's own,
+is expected instead. While each block follows in the region after the one
+before, which straight-line code and branches to the next region give, a
+planned access meets the next lookup only when every operation that can be
+chosen waits in that lookup's bank, so a queue with operations in other banks
+can serve one in every cycle. A lookup that repeats one region, as a loop
+inside one region does, is expected in the next region's bank. A read of
+another row in the repeated region's bank, or a write there with a RAM part,
+can then be chosen as the oldest and cancelled in every cycle, which holds
+back the other reads or writes of its queue until ``TRAIN.STARVE`` takes the
+bank. A read is cancelled when the lookup of its cycle reads another row of
+the bank or a walk reads the bank. A write is cancelled when the lookup or a
+walk uses its bank and the write has a RAM part, when the read chosen for the
+cycle is in the same bank, or when a new operation on the row arrives and
+takes the write over. A cancelled operation can be chosen again at once, for
+the next cycle. An operation is therefore read at the earliest in the cycle
+after it enters its queue. The row in the apply stage can be chosen for the
+next cycle's write before its result is known, and the write is cancelled when
+the result changes nothing. A forward goes only in a cycle without a chosen
+read, and no read is chosen while a forward waits, so the forward goes in the
+next cycle, unless an operation at the limit takes it.
 
 The banks that a VPC prediction walk
 reads in a cycle (``vpc_lookup``, lane 0 in its bank and lane 1 in that bank

@@ -1726,7 +1726,23 @@ the machine.
        alternate that agrees it creates only the bimodal step. The full-load
        and loop runs print the operations left out. A loop program whose
        run creates no operation counts as 0% refused, so the drop check of
-       that run cannot fail.
+       that run cannot fail. The testbench sends ``next_bank`` as the bank
+       of the region after each lookup, as the fetch generator does. The
+       expected-bank run looks up one region after the other while 48 jumps
+       train the BTB, and fails when a chosen BTB read meets the lookup on
+       another row while an operation waited in another bank without a held
+       write, when no chosen read meets the lookup at all, or when fewer
+       than 24 reads go. The passed-over read holds a region whose next
+       region hashes to its own bank, so that the held bank is also the one
+       expected. Before the VPC passes that must not set off an aging step,
+       conditionals in the other bank pair carry the aging count past its
+       wrap when it has no room.
+   * - ``fetch_gen_unit``, ``fetch_gen_unit_random``
+     - Besides the checks of every block written: a lookup that reads the
+       region after the lookup of the cycle before must be in the bank that
+       ``next_bank_o`` gave in that cycle, after an s1 lookup and after a
+       remainder lookup alike. The test fails when it checks no such lookup
+       after a remainder.
    * - ``pf_unit``, ``pf_unit_random``
      - The prefetch unit against a cycle model of its guide section, with
        the FTQ side driven as the FTQ drives it. Directed cases check the
@@ -2050,22 +2066,22 @@ same shared machine, and the ``pf`` proof alone in one
      - proved
      - 48 s
    * - ``train_queue_safety``
-     - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
+     - ``mbp_train_queue``, 8 entries, 4 banks of 4 rows
      - bounded, 8 cycles
      - no counterexample
      - 42 s
    * - ``train_queue_progress_quiet``
-     - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
+     - ``mbp_train_queue``, 8 entries, 4 banks of 4 rows
      - bounded, 12 cycles
      - no counterexample
      - 25 s
    * - ``train_queue_progress``
-     - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
+     - ``mbp_train_queue``, 8 entries, 4 banks of 4 rows
      - bounded, 10 cycles
      - no counterexample
      - 48 s
    * - ``train_queue_progress_limit``
-     - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
+     - ``mbp_train_queue``, 8 entries, 4 banks of 4 rows
      - bounded, 10 cycles
      - no counterexample
      - 18 s
@@ -2276,7 +2292,8 @@ the safety proof is bounded at eight cycles.
 
 The harness drives the bank announced for the next cycle and registers it
 as the bank taken in the cycle, as the arbiter does, and the progress tasks
-hold it clear. ``train_queue_progress_quiet`` adds that no operation arrives
+hold it clear. The banks in which the next lookup is expected are a free
+input in every task, so no bound rests on them. ``train_queue_progress_quiet`` adds that no operation arrives
 after the watched one, and holds both bounds at six cycles with any
 ``TRAIN.STARVE``. ``train_queue_progress`` lets operations arrive in every
 cycle and holds both bounds at four cycles with ``TRAIN.STARVE`` at 0, and
