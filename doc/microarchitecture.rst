@@ -787,8 +787,9 @@ to leave its bank. The lookup does not take the priority away, because a
 steal frees a bank that the lookup holds. A read at the limit that the lookup
 or a walk cancels is chosen again for the next cycle with the same priority,
 so it meets the steal that it announced in the cancelled cycle, unless an
-older write at the limit waits in its bank, which then goes first. A read
-clears the count, and
+older write at the limit waits in its bank, which then goes first. When
+such a read and the oldest waiting operation are both at the limit, the older
+of the two reads is chosen and the other waits. A read clears the count, and
 a forward hands it to the operation that takes the row over.
 
 Each queue chooses the read and the write of a cycle in the cycle before, so

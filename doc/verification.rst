@@ -2503,8 +2503,8 @@ The training queue checker compares the number of
 accepted operations less the number applied with the entries waiting for
 their apply, because the marker rows exist only in the proof. It also checks
 the step that gives the progress bound: an operation at the starvation limit
-is chosen for the next cycle, and no read is chosen in the bank of such a
-write. The tests
+is chosen for the next cycle, unless an older read at the limit is chosen
+instead, and no read is chosen in the bank of such a write. The tests
 ``checks_ras_unit``, ``checks_wpb_unit_random``, ``checks_mpt_unit_random``,
 ``checks_train_unit``, ``checks_ftq_unit``, ``checks_ftq_unit_random``,
 ``checks_top_mp_throughput``, ``checks_top_trace_sort``,

@@ -14,6 +14,7 @@ bind mbp_train_queue mbp_train_queue_checks #(
     .succ_q       (succ_q),
     .bank_q       (bank_q),
     .hurry_read   (hurry_read),
+    .older_q      (older_q),
     .hurry_write  (hurry_write),
     .plan_valid_q (plan_valid_q),
     .plan_idx_q   (plan_idx),

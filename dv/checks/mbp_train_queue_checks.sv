@@ -7,23 +7,24 @@ module mbp_train_queue_checks
     parameter int unsigned Depth = TrainQueueDepth,
     localparam int unsigned IdxWidth = $clog2(Depth)
 ) (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        ins_valid_i,
-    input logic                        ins_drop_o,
-    input logic                        apply_valid_o,
-    input logic         [   Depth-1:0] valid_q,
-    input entry_state_e                state_q      [Depth],
-    input logic         [   Depth-1:0] chained_q,
-    input logic         [   Depth-1:0] succ_q,
-    input bank_t                       bank_q       [Depth],
-    input logic         [   Depth-1:0] hurry_read,
-    input logic         [   Depth-1:0] hurry_write,
-    input logic                        plan_valid_q,
-    input logic         [IdxWidth-1:0] plan_idx_q,
-    input bank_t                       plan_bank_q,
-    input logic                        wplan_valid_q,
-    input logic         [IdxWidth-1:0] wplan_idx_q
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input logic                                   ins_valid_i,
+    input logic                                   ins_drop_o,
+    input logic                                   apply_valid_o,
+    input logic         [   Depth-1:0]            valid_q,
+    input entry_state_e                           state_q      [Depth],
+    input logic         [   Depth-1:0]            chained_q,
+    input logic         [   Depth-1:0]            succ_q,
+    input bank_t                                  bank_q       [Depth],
+    input logic         [   Depth-1:0]            hurry_read,
+    input logic         [   Depth-1:0][Depth-1:0] older_q,
+    input logic         [   Depth-1:0]            hurry_write,
+    input logic                                   plan_valid_q,
+    input logic         [IdxWidth-1:0]            plan_idx_q,
+    input bank_t                                  plan_bank_q,
+    input logic                                   wplan_valid_q,
+    input logic         [IdxWidth-1:0]            wplan_idx_q
 );
 
   // Count accepted and applied operations
@@ -53,18 +54,30 @@ module mbp_train_queue_checks
   assert property (@(posedge clk_i) disable iff (!rst_ni) accepted_q - applied_q == unapplied)
   else $error("assertion ApplyOnce_A failed");
 
+  // Note the hurried reads of the cycle before and their ages
+  logic [Depth-1:0]            hurry_read_q;
+  logic [Depth-1:0][Depth-1:0] older_before_q;
+
+  always_ff @(posedge clk_i) begin
+    hurry_read_q   <= hurry_read;
+    older_before_q <= older_q;
+  end
+
   // Choose a hurried operation for the next cycle unless it was served in this one, and keep
-  // reads out of a hurried write's bank
+  // reads out of a hurried write's bank. Of two hurried reads, as a cancelled read at the limit
+  // and the oldest waiting operation can be, the older is chosen.
   for (genvar i = 0; i < Depth; i++) begin : g_entry
     logic waits;
     logic holds_write;
+    logic older_hurried_chosen;
 
     assign waits = valid_q[i] && state_q[i] == EntryWait && !chained_q[i];
     assign holds_write = valid_q[i] && state_q[i] == EntryHeld && !succ_q[i];
+    assign older_hurried_chosen = hurry_read_q[plan_idx_q] && older_before_q[plan_idx_q][i];
 
     HurriedRead_A :
     assert property (@(posedge clk_i) disable iff (!rst_ni) hurry_read[i] |=>
-        !waits || (plan_valid_q && plan_idx_q == IdxWidth'(i)))
+        !waits || (plan_valid_q && (plan_idx_q == IdxWidth'(i) || older_hurried_chosen)))
     else $error("assertion HurriedRead_A failed for entry %0d", i);
 
     HurriedWrite_A :
