@@ -2487,12 +2487,13 @@ module tb_train;
 
       // A BTB operation at the starvation limit in a bank a walk holds leaves the queue's reads
       // to operations in free banks, so no read is cancelled while one of them waits without a
-      // write held in its bank
+      // write held in its bank. The jumps go to the bank of the other pair that the idle lookup
+      // port does not leave expected for the next lookup.
       vpc_lookup_mode = 2;
       repeat (2) @(posedge clk);
       begin
-        automatic region_t far = vr ^ region_t'(2);
         automatic bank_t held = bank_of(vr, 1'b0);
+        automatic region_t far = vr ^ region_t'(((held ^ 2'd2) == lookup.bank) ? 3 : 2);
         automatic int unsigned free_reads = 0;
         automatic int unsigned lost_reads = 0;
         automatic bit free_waited = 1'b0;
@@ -2506,11 +2507,13 @@ module tb_train;
         end
         repeat (40) begin
           automatic bit free_waits = 1'b0;
+          automatic bank_t expected;
           @(posedge clk);
           if (btb_rd.valid && (btb_rd.bank | 2'b01) != (held | 2'b01)) free_reads++;
+          expected = lookup.valid ? next_bank : lookup.bank;
           for (int i = 0; i < mbp_train_pkg::BtbQueueDepth; i++) begin
             automatic bank_t b = dut.u_btb_queue.bank_q[i];
-            if (dut.u_btb_queue.waiting[i] && (b | 2'b01) != (held | 2'b01) &&
+            if (dut.u_btb_queue.waiting[i] && (b | 2'b01) != (held | 2'b01) && b != expected &&
                 !dut.u_btb_queue.write_banks[b])
               free_waits = 1'b1;
           end
