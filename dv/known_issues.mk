@@ -23,15 +23,6 @@ VERILATOR_KNOWN_FAIL :=
 # passes in both builds.
 VERILATOR_KNOWN_FAIL += top_mp_overload_seed2
 
-# In the Verilator coverage build the VPC passes of the training unit's loop
-# run wait up to 100 cycles for room in the 18-bit aging count, because a pass
-# must not set off an aging step. Room comes back only when further trained
-# conditionals carry the count past its wrap, and on that build's random stream
-# the count was within the pass margin when the VPC conditional pass began, so
-# the test stopped on its own precondition (4 errors). The testbench does not
-# drive the count past the wrap first. Under the simulator the test passes.
-VERILATOR_KNOWN_FAIL += train_unit_loops
-
 # In the Verilator coverage build, seed 2 of the dispatch storm aimed six resets
 # at live merge-point episodes and met none, so its required combination "reset
 # with episode" was not reached (the simulator run meets one). Waiting episodes
