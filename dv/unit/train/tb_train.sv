@@ -27,6 +27,7 @@ module tb_train;
   logic                                  commit_ready;
   ftq_commit_t                           commit;
   lookup_req_t                           lookup;
+  bank_t                                 next_bank;
   bank_steal_t                           steal;
   vpc_lookup_t                           vpc_lookup;
   logic                                  vpc_active;
@@ -64,6 +65,7 @@ module tb_train;
       .commit_i        (commit),
       .commit_ready_o  (commit_ready),
       .lookup_i        (lookup),
+      .next_bank_i     (next_bank),
       .steal_o         (steal),
       .vpc_lookup_i    (vpc_lookup),
       .vpc_active_i    (vpc_active),
@@ -1325,7 +1327,7 @@ module tb_train;
   ftq_commit_t issued_block;
   bit          issue_next;
   int unsigned accepted_now;
-  int          lookup_mode;  // 0 none, 1 random, 2 one region
+  int          lookup_mode;  // 0 none, 1 random, 2 one region, 3 loop, 4 in order
   int          lookup_percent;
   int          hammer_region;
   bit          gen_random;
@@ -1335,6 +1337,7 @@ module tb_train;
   int          loop_warm;  // warm-up passes left, taking the conditionals one at a time
   int          loop_block;
   int          loop_lookup;
+  region_t     next_region;
   localparam region_t LoopBase = region_t'(24'h5a5a00);
   int      vpc_lookup_mode;  // 0 none, 1 slot 1 with every lookup, 2 held banks
   bank_t   vpc_hold_bank;
@@ -1367,8 +1370,22 @@ module tb_train;
       l.priv = 2'd3;
       loop_lookup++;
     end
+
+    // Look up one region after the other, as straight-line code does
+    if (rst_n && !init_busy && lookup_mode == 4) begin
+      l.valid  = 1'b1;
+      l.region = next_region;
+      l.bank   = bank_of(l.region, 1'b0);
+      l.hist   = hists[0];
+      l.asid   = block_asid;
+      l.priv   = 2'd3;
+    end
     if (l.valid && steal.valid && steal.bank == l.bank) l.valid = 1'b0;
+    if (l.valid) next_region = l.region + 1'b1;
     lookup <= l;
+
+    // Send the bank of the region after the lookup's, as the fetch generator does from s1
+    next_bank <= bank_of(l.region + 1'b1, 1'b0);
     begin
       automatic vpc_lookup_t v = '0;
       if (vpc_lookup_mode == 1 && l.valid && !(steal.valid && steal.bank == (l.bank ^ 2'b01))) begin
@@ -1626,6 +1643,26 @@ module tb_train;
     repeat (2) @(posedge clk);
   endtask
 
+  // Carry the aging count past its wrap with conditionals of a filler region, so that a block
+  // that must not set off an aging step finds room
+  task automatic wait_age_room(input region_t filler, input string phase);
+    int unsigned tries = 0;
+    int unsigned fillers = 0;
+    while ((!dut.u_gen.age_room_o || pending_blocks.size() != 0 || issue_next) && tries < 200) begin
+      if (!dut.u_gen.age_room_o && pending_blocks.size() == 0 && !issue_next) begin
+        pending_blocks.push_back(make_cond_block(filler, offset_t'(tries)));
+        fillers++;
+      end
+      @(posedge clk);
+      tries++;
+    end
+    if (!dut.u_gen.age_room_o) fail($sformatf("%s: no room in the aging count", phase));
+    if (fillers != 0) begin
+      $display("[%0d] %s: %0d filler conditionals carried the aging count past its wrap", cycle,
+               phase, fillers);
+    end
+  endtask
+
   task automatic do_reset(input int cycles);
     rst_n = 1'b0;
     pending_blocks.delete();
@@ -1716,6 +1753,7 @@ module tb_train;
     rst_n = 1'b0;
     commit_valid = 1'b0;
     lookup = '0;
+    next_bank = '0;
     vpc_lookup = '0;
     vpc_active = 1'b0;
     vpc_lookup_mode = 0;
@@ -2083,9 +2121,11 @@ module tb_train;
     end
 
     // Passed-over read: the lookup holds a BTB read's bank on another set while jumps on one set
-    // of another bank forward to each other and fresh jumps in a third bank read ahead of it
+    // of another bank forward to each other and fresh jumps in a third bank read ahead of it.
+    // The region's low bits 4'b0111 put the region after it in the same bank, so the next lookup
+    // is expected in the held bank too.
     begin
-      automatic region_t wait_region = region_t'({$urandom(), $urandom()});
+      automatic region_t wait_region = region_t'({$urandom(), 28'($urandom()), 4'b0111});
       automatic region_t stream_region = wait_region ^ region_t'(2);
       automatic bank_t bank = bank_of(wait_region, 1'b0);
       automatic bit accepted = 1'b0;
@@ -2137,6 +2177,62 @@ module tb_train;
       lookup_mode = 0;
       wait_idle("passed-over read");
       compare_all("passed-over read");
+    end
+
+    // Expected bank: while the lookup moves on to the next region in every cycle, a BTB read is
+    // chosen away from the bank of the next lookup, so no read is cancelled by the lookup while an
+    // operation waited in another bank without a write held in it
+    begin
+      automatic int unsigned reads = 0;
+      automatic int unsigned met_reads = 0;
+      automatic int unsigned lost_reads = 0;
+      automatic bit free_waited = 1'b0;
+      automatic pc_t target = pc_t'({$urandom(), $urandom()});
+      automatic int unsigned drops_before;
+      wait_idle("expected bank set-up");
+      drops_before = drops_seen;
+      next_region  = region_t'({$urandom(), $urandom()});
+      lookup_mode  = 4;
+      repeat (2) @(posedge clk);
+      for (int i = 0; i < 48; i++) begin
+        pending_blocks.push_back(make_jump_block(
+                                 region_t'({$urandom(), $urandom()}), offset_t'(i % 16), target));
+      end
+      for (int c = 0; c < 200 && (pending_blocks.size() != 0 || !idle); c++) begin
+        automatic bit free_waits = 1'b0;
+        automatic bit met;
+        automatic bank_t expected;
+        @(posedge clk);
+        if (btb_rd.valid) reads++;
+        met = dut.u_btb_queue.rd_try_o && lookup.valid && lookup.bank == btb_rd.bank;
+        if (met && btb_set_of(lookup.region) != btb_rd.set) begin
+          met_reads++;
+          if (free_waited) lost_reads++;
+        end
+
+        // Note an operation that can be chosen for the next cycle outside the expected bank
+        expected = lookup.valid ? next_bank : lookup.bank;
+        for (int i = 0; i < mbp_train_pkg::BtbQueueDepth; i++) begin
+          automatic bank_t b = dut.u_btb_queue.bank_q[i];
+          if (dut.u_btb_queue.waiting[i] && b != expected && !dut.u_btb_queue.write_banks[b] &&
+              !(btb_rd.valid && dut.u_btb_queue.plan_sel_q[i]))
+            free_waits = 1'b1;
+        end
+        if (dut.u_btb_queue.hurry_read != '0 || dut.u_btb_queue.hurry_write != '0)
+          free_waits = 1'b0;
+        free_waited = free_waits;
+      end
+      $display(
+          "[%0d] expected bank: %0d reads, %0d dropped, %0d chosen reads met the lookup, %0d with another bank free",
+          cycle, reads, drops_seen - drops_before, met_reads, lost_reads);
+      if (reads < 24) fail($sformatf("expected bank: %0d reads for 48 operations", reads));
+      if (met_reads == 0) fail("expected bank: no chosen read met the lookup");
+      if (lost_reads != 0)
+        fail($sformatf(
+             "expected bank: %0d reads met the lookup while another bank was free", lost_reads));
+      lookup_mode = 0;
+      wait_idle("expected bank");
+      compare_all("expected bank");
     end
 
     // Same row: the read shares the lookup's access and the clean result writes nothing
@@ -2331,12 +2427,7 @@ module tb_train;
       begin
         automatic region_t far = vr ^ region_t'(2);
         automatic region_t near = vr ^ region_t'(1);
-        automatic int unsigned tries = 0;
-        while (!dut.u_gen.age_room_o && tries < 100) begin
-          @(posedge clk);
-          tries++;
-        end
-        if (!dut.u_gen.age_room_o) fail("VPC conditional pass: no room in the aging count");
+        wait_age_room(far ^ region_t'(1 << 7), "VPC conditional pass");
         pending_blocks.push_back(make_vpc_block(vr, vo, pc_t'({$urandom(), $urandom()}), 2, 1'b1));
         pending_blocks.push_back(make_cond_block(far, 4'd7));
         pending_blocks.push_back(make_cond_block(near, 4'd7));
@@ -2363,7 +2454,6 @@ module tb_train;
         automatic region_t far = vr ^ region_t'(2);
         automatic region_t near = vr ^ region_t'(1);
         automatic int slot = -1;
-        automatic int unsigned tries = 0;
         automatic bit handed = 1'b0;
         automatic ftq_commit_t c;
         for (int i = 0; i < 12 && slot < 0; i++) begin
@@ -2375,11 +2465,7 @@ module tb_train;
         c.meta.vpc.win_slot = VpcSlotWidth'(slot);
         c.meta.vpc.provider_taken = VpcSlots'(1) << slot;
         c.resolve[0].mispredict = 1'b0;
-        while (!dut.u_gen.age_room_o && tries < 100) begin
-          @(posedge clk);
-          tries++;
-        end
-        if (!dut.u_gen.age_room_o) fail("VPC handed-over pass: no room in the aging count");
+        wait_age_room(far ^ region_t'(1 << 7), "VPC handed-over pass");
         for (int k = 1; k < mbp_train_pkg::BtbQueueDepth; k++) begin
           pending_blocks.push_back(make_jump_block(vr ^ (region_t'(k) << 7), offset_t'(k), vt[11]));
         end
@@ -2405,12 +2491,13 @@ module tb_train;
 
       // A BTB operation at the starvation limit in a bank a walk holds leaves the queue's reads
       // to operations in free banks, so no read is cancelled while one of them waits without a
-      // write held in its bank
+      // write held in its bank. The jumps go to the bank of the other pair that the idle lookup
+      // port does not leave expected for the next lookup.
       vpc_lookup_mode = 2;
       repeat (2) @(posedge clk);
       begin
-        automatic region_t far = vr ^ region_t'(2);
         automatic bank_t held = bank_of(vr, 1'b0);
+        automatic region_t far = vr ^ region_t'(((held ^ 2'd2) == lookup.bank) ? 3 : 2);
         automatic int unsigned free_reads = 0;
         automatic int unsigned lost_reads = 0;
         automatic bit free_waited = 1'b0;
@@ -2424,11 +2511,13 @@ module tb_train;
         end
         repeat (40) begin
           automatic bit free_waits = 1'b0;
+          automatic bank_t expected;
           @(posedge clk);
           if (btb_rd.valid && (btb_rd.bank | 2'b01) != (held | 2'b01)) free_reads++;
+          expected = lookup.valid ? next_bank : lookup.bank;
           for (int i = 0; i < mbp_train_pkg::BtbQueueDepth; i++) begin
             automatic bank_t b = dut.u_btb_queue.bank_q[i];
-            if (dut.u_btb_queue.waiting[i] && (b | 2'b01) != (held | 2'b01) &&
+            if (dut.u_btb_queue.waiting[i] && (b | 2'b01) != (held | 2'b01) && b != expected &&
                 !dut.u_btb_queue.write_banks[b])
               free_waits = 1'b1;
           end
