@@ -19,6 +19,30 @@ KNOWN_FAIL += top_dispatch_bubbles_threaded_interp top_dispatch_bubbles_switch_i
 # the bimodal queue still gets an operation per block. The requirement is missed.
 KNOWN_FAIL += top_full_load_tagged_alt
 
+# Training refusals under full load by TAGE provider and alternate class, target below 1%,
+# under the simulator (make test). Tagged provider with a disagreeing tagged alternate, one to
+# three conditionals per region: 51.7%, 23.9% and 5.6% refused, by the bimodal queue and the
+# table 2 queue (one and two) or the bimodal queue alone (three). Tagged provider with a bimodal
+# alternate off the outcome, one conditional per region: 11.7% refused, all by the bimodal
+# queue. Mix of both classes, one and two conditionals per region: 6.3% and 3.3%, all by the
+# bimodal queue. The requirement is missed.
+KNOWN_FAIL += top_load_tagged_alt_1 top_load_tagged_alt_2 top_load_tagged_alt_3
+KNOWN_FAIL += top_load_bimodal_alt_1 top_load_mix_1 top_load_mix_2
+
+# Tagged provider with a bimodal alternate off the outcome, two and three conditionals per
+# region: the class is reached in 48.8% and 47.9% of the trained records, not more than the
+# 50% the tests require. A counter's two branches must lie further apart than a block's 25 or
+# so cycles from lookup to training, and with three and four runs in the 64 blocks that the
+# micro-BTB holds, one partner of each counter lies 20 or 13 blocks away. The stimulus misses
+# its class. Refusals 1.4% and 0.8%.
+KNOWN_FAIL += top_load_bimodal_alt_2 top_load_bimodal_alt_3
+
+# Bimodal provider with a counter that steps: reached in 69% to 75% of the trained records, but
+# the stream cannot run at full load, because such a counter moves off its end only on an
+# outcome that it mispredicts. 0.60 to 0.65 blocks fetched and 0.10 to 0.20 committed per
+# cycle, about 200 repairs in the window, and 11.1%, 3.4% and 2.6% refused (bimodal queue).
+KNOWN_FAIL += top_load_bimodal_1 top_load_bimodal_2 top_load_bimodal_3
+
 # Tests that pass under the simulator but fail in the Verilator coverage build,
 # whose random stream gives them other stimulus on the same seed
 VERILATOR_KNOWN_FAIL :=

@@ -228,6 +228,7 @@ module tb_top;
   `include "mbp_tb_pf_gain.svh"
   `include "mbp_tb_ras_cases.svh"
   `include "mbp_tb_wpb_cases.svh"
+  `include "mbp_tb_load_cases.svh"
 
   // ---------------------------------------------------------------------------
   // One cycle of the models
@@ -2645,6 +2646,7 @@ module tb_top;
       "bubbles": test_bubbles();
       "bubbles_cond": test_bubbles_cond();
       "full_load": test_full_load();
+      "load": test_load();
       "filter_in_flight": test_filter_in_flight();
       "dr01_mid_redirect": test_dr01();
       "dr02_same_cycle": test_dr02();

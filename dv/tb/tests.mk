@@ -111,6 +111,81 @@ top_filter_in_flight_FILES := dv/tb/tb.f
 top_filter_in_flight_SEED := 1
 top_filter_in_flight_ARGS := +test=filter_in_flight
 
+# Training refusals under full load for one TAGE provider and alternate class each, with one,
+# two and three conditionals per region
+
+TESTS += top_load_bimodal_1
+top_load_bimodal_1_TOP := tb_top
+top_load_bimodal_1_FILES := dv/tb/tb.f
+top_load_bimodal_1_SEED := 1
+top_load_bimodal_1_ARGS := +test=load +class=bimodal +conds=1
+
+TESTS += top_load_bimodal_2
+top_load_bimodal_2_TOP := tb_top
+top_load_bimodal_2_FILES := dv/tb/tb.f
+top_load_bimodal_2_SEED := 1
+top_load_bimodal_2_ARGS := +test=load +class=bimodal +conds=2
+
+TESTS += top_load_bimodal_3
+top_load_bimodal_3_TOP := tb_top
+top_load_bimodal_3_FILES := dv/tb/tb.f
+top_load_bimodal_3_SEED := 1
+top_load_bimodal_3_ARGS := +test=load +class=bimodal +conds=3
+
+TESTS += top_load_bimodal_alt_1
+top_load_bimodal_alt_1_TOP := tb_top
+top_load_bimodal_alt_1_FILES := dv/tb/tb.f
+top_load_bimodal_alt_1_SEED := 1
+top_load_bimodal_alt_1_ARGS := +test=load +class=bim_alt +conds=1
+
+TESTS += top_load_bimodal_alt_2
+top_load_bimodal_alt_2_TOP := tb_top
+top_load_bimodal_alt_2_FILES := dv/tb/tb.f
+top_load_bimodal_alt_2_SEED := 1
+top_load_bimodal_alt_2_ARGS := +test=load +class=bim_alt +conds=2
+
+TESTS += top_load_bimodal_alt_3
+top_load_bimodal_alt_3_TOP := tb_top
+top_load_bimodal_alt_3_FILES := dv/tb/tb.f
+top_load_bimodal_alt_3_SEED := 1
+top_load_bimodal_alt_3_ARGS := +test=load +class=bim_alt +conds=3
+
+TESTS += top_load_tagged_alt_1
+top_load_tagged_alt_1_TOP := tb_top
+top_load_tagged_alt_1_FILES := dv/tb/tb.f
+top_load_tagged_alt_1_SEED := 1
+top_load_tagged_alt_1_ARGS := +test=load +class=tag_alt +conds=1
+
+TESTS += top_load_tagged_alt_2
+top_load_tagged_alt_2_TOP := tb_top
+top_load_tagged_alt_2_FILES := dv/tb/tb.f
+top_load_tagged_alt_2_SEED := 1
+top_load_tagged_alt_2_ARGS := +test=load +class=tag_alt +conds=2
+
+TESTS += top_load_tagged_alt_3
+top_load_tagged_alt_3_TOP := tb_top
+top_load_tagged_alt_3_FILES := dv/tb/tb.f
+top_load_tagged_alt_3_SEED := 1
+top_load_tagged_alt_3_ARGS := +test=load +class=tag_alt +conds=3
+
+TESTS += top_load_mix_1
+top_load_mix_1_TOP := tb_top
+top_load_mix_1_FILES := dv/tb/tb.f
+top_load_mix_1_SEED := 1
+top_load_mix_1_ARGS := +test=load +class=mix +conds=1
+
+TESTS += top_load_mix_2
+top_load_mix_2_TOP := tb_top
+top_load_mix_2_FILES := dv/tb/tb.f
+top_load_mix_2_SEED := 1
+top_load_mix_2_ARGS := +test=load +class=mix +conds=2
+
+TESTS += top_load_mix_3
+top_load_mix_3_TOP := tb_top
+top_load_mix_3_FILES := dv/tb/tb.f
+top_load_mix_3_SEED := 1
+top_load_mix_3_ARGS := +test=load +class=mix +conds=3
+
 TESTS += top_dr01_mid_redirect
 top_dr01_mid_redirect_TOP := tb_top
 top_dr01_mid_redirect_FILES := dv/tb/tb.f
