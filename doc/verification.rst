@@ -1137,6 +1137,53 @@ the machine.
        test also fails when fewer than 50% of the records trained in the
        window had both a tagged provider and a tagged alternate. It is a
        known failure.
+   * - ``top_load_tagged_alt_1`` to ``_3``
+     - Training refusals under full load for one TAGE provider and
+       alternate class, with one, two and three conditionals per region.
+       This row gives the method that the four ``top_load_*`` groups share.
+       Every taken exit of these programs appends footprint 0 with path bit
+       1, so the global history stays zero and the path history all ones,
+       and each branch reads the same tagged entries on every visit. The
+       tables are warmed with the I-cache refusing 60% of the cycles, a
+       back-end redirect then empties the FTQ and the ring runs 500 cycles
+       at full load (fetch always ready, eight retirements per cycle, 30% of
+       the rightly predicted branches resolved) before a 3,000-cycle window.
+       Each record trained in the window is classed from the TAGE metadata
+       on the commit port, which the reference model checks. The test fails
+       when the class is not reached, below 0.99 fetched or committed
+       blocks per cycle, when a repair starts in the window, and at 1% or
+       more of the trained records refused. It counts each valid bit of the
+       ``train_drop`` net and prints the refusals by queue. In this group a
+       ring of 40 regions holds conditionals that are taken on their first
+       two visits and never again, so table 2 provides a not-taken
+       prediction and table 1, which is no longer trained, a taken one. The
+       class is a tagged provider with a tagged alternate that disagrees, in
+       more than 50% of the trained records.
+   * - ``top_load_bimodal_alt_1`` to ``_3``
+     - The class is a tagged provider with the bimodal table as alternate
+       whose direction is not the outcome, in more than 50% of the trained
+       records. Each bimodal counter is shared by an always-taken branch and
+       a not-taken one in regions a multiple of 512 apart, each with a
+       table 1 entry, so each finds the counter where the other left it,
+       on the wrong side. With two and three conditionals per region, the
+       partners of the further counters lie in runs of their own, and the
+       64 entries of the micro-BTB keep some partners closer than a block
+       takes from lookup to training.
+   * - ``top_load_bimodal_1`` to ``_3``
+     - The class is the bimodal table as provider with a counter short of
+       the outcome's end, in more than 50% of the trained records. The test
+       clears ``CTRL.TAGE_EN``, and each branch is not taken twice and then
+       taken, so the counter steps on two visits in three. The taken visits
+       mispredict, because a bimodal provider's counter leaves its end of
+       the range only on an outcome that it mispredicts, so these tests
+       cannot reach full load.
+   * - ``top_load_mix_1`` to ``_3``
+     - The branch pairs of ``top_load_bimodal_alt_1`` in alternate regions
+       of two runs and the conditionals of ``top_load_tagged_alt_*`` in the
+       other regions of the first run, one to three per region. The test
+       requires at least 20% of the trained records in each of the two
+       classes. Every ``top_load_*`` test except ``top_load_mix_3`` is a
+       known failure.
    * - ``top_filter_in_flight``
      - A loop of one region: a conditional at halfword 0 that is never
        taken and resolves 24 cycles after dispatch, which holds each block
