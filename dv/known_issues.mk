@@ -31,10 +31,11 @@ KNOWN_FAIL += top_load_bimodal_alt_1 top_load_mix_1 top_load_mix_2
 
 # Tagged provider with a bimodal alternate off the outcome, two and three conditionals per
 # region: the class is reached in 48.8% and 47.9% of the trained records, not more than the
-# 50% the tests require. A counter's two branches must lie further apart than a block's 25 or
-# so cycles from lookup to training, and with three and four runs in the 64 blocks that the
-# micro-BTB holds, one partner of each counter lies 20 or 13 blocks away. The stimulus misses
-# its class. Refusals 1.4% and 0.8%.
+# 50% the tests require. A counter's two branches must lie further apart than a block takes
+# from lookup to training: with one conditional per region, runs of 20, 24, 28 and 30 regions
+# reach the class in 32.5%, 49.9%, 63.7% and 66.7% of the records (make test with +regions).
+# With three and four runs in the 64 blocks that the micro-BTB holds, one partner of each
+# counter lies 20 or 13 blocks away. The stimulus misses its class. Refusals 1.4% and 0.8%.
 KNOWN_FAIL += top_load_bimodal_alt_2 top_load_bimodal_alt_3
 
 # Bimodal provider with a counter that steps: reached in 69% to 75% of the trained records, but
