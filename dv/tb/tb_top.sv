@@ -228,6 +228,7 @@ module tb_top;
   `include "mbp_tb_pf_gain.svh"
   `include "mbp_tb_ras_cases.svh"
   `include "mbp_tb_wpb_cases.svh"
+  `include "mbp_tb_load_cases.svh"
 
   // ---------------------------------------------------------------------------
   // One cycle of the models
@@ -2816,6 +2817,7 @@ module tb_top;
       "bubbles_cond": test_bubbles_cond();
       "full_load": test_full_load();
       "full_load_skip": test_full_load_skip();
+      "load": test_load();
       "filter_in_flight": test_filter_in_flight();
       "dr01_mid_redirect": test_dr01();
       "dr02_same_cycle": test_dr02();
