@@ -45,6 +45,9 @@ longint late_exits = 0;
 longint late_exits_exact = 0;
 longint late_exit_merges = 0;
 longint late_short_inserts = 0;
+longint late_pulse_due = -1;
+longint late_exit_pulses = 0;
+logic late_insert_before = 1'b0;
 
 // Newest start beat before the cycle of a retirement, whose episode that retirement probed
 function automatic int late_owner(input longint cause, output late_start_t owner);
@@ -96,6 +99,7 @@ function automatic void late_exit_retire(input retire_t lane, input int lanes);
         late_first_step
     );
   late_insert_due = cycle + 3;
+  late_pulse_due  = cycle + 4;
   late_exits++;
   if (late_exact) late_exits_exact++;
 endfunction
@@ -202,6 +206,26 @@ function automatic void late_cases_step();
     late_close_exit();
   end
 
+  // Hold every merge_found pulse to the cycle after its insert
+  if (events.merge_found !== late_insert_before)
+    tb_error($sformatf(
+             "merge_found %b in cycle %0d, insert on mp_insert %b in the cycle before",
+             events.merge_found,
+             cycle,
+             late_insert_before
+             ));
+  late_insert_before = dut.mp_insert.valid === 1'b1;
+
+  // Time the loop exit's pulse from the retirement that found the merge
+  if (late_pulse_due >= 0 && cycle == late_pulse_due) begin
+    if (events.merge_found === 1'b1) late_exit_pulses++;
+    else
+      tb_error(
+          $sformatf(
+          "no merge_found pulse in cycle %0d, 4 after the loop exit's retirement", late_pulse_due));
+    late_pulse_due = -1;
+  end
+
   // Give an abandon pulse two or three cycles after a start beat to that start
   if (events.episode_abandoned && late_starts.size() != 0 &&
       (late_starts[$].at == cycle - 2 || late_starts[$].at == cycle - 3) && late_starts[$].cond)
@@ -264,7 +288,15 @@ task automatic test_mp_late_exit();
   $display(
       "%s: %0d loop exits, %0d with the exact beat order, %0d merges found for them, %0d inserts at distance 1 with an empty vector",
       test_name, late_exits, late_exits_exact, late_exit_merges, late_short_inserts);
+  $display("%s: %0d merge_found pulses 4 cycles after the retirement that found the exit's merge",
+           test_name, late_exit_pulses);
   mp_require("loop exits", late_exits, 5);
+  if (late_exit_pulses != late_exits)
+    tb_error($sformatf(
+             "%0d of %0d loop exits pulsed merge_found 4 cycles after the retirement",
+             late_exit_pulses,
+             late_exits
+             ));
   if (late_exits_exact != late_exits)
     tb_error($sformatf(
              "%0d of %0d loop exits lost the beat order of the case",

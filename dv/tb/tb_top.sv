@@ -94,6 +94,23 @@ module tb_top;
   longint reset_release = 0;
   longint first_fetch = -1;
 
+  // Reset timing at the ports, in the cycles of the interface guide's reset table
+  localparam longint LastInitSetup = 127;
+  localparam longint HeldRedirectPulse = 131;
+  localparam longint FirstEnqPulse = 132;
+  localparam longint FirstFetchCycle = 132;
+  longint reset_redirects = 0;
+  longint reset_last_redirect = -1;
+  logic reset_flush = 1'b0;
+  logic reset_ready_high = 1'b1;
+  longint first_enq = -1;
+  longint first_redirect_pulse = -1;
+  longint status_setup = -1;
+  longint status_reads_at_end[2] = '{0, 0};
+  longint quiet_resets = 0;
+  longint quiet_ready_resets = 0;
+  longint held_resets = 0;
+
   // Probe the units' internal state, which a gate-level netlist does not have
 `ifndef MBP_GATE_NETLIST
   mbp_tb_backlog u_backlog (
@@ -296,15 +313,7 @@ module tb_top;
       u_decoder.hold_reset();
       u_backend.hold_reset();
     end else if (running) begin
-      if (fetch_valid && first_fetch < 0) begin
-        first_fetch = cycle - 1;
-        if (first_fetch - reset_release < InitWalkCycles)
-          tb_error($sformatf(
-                   "fetch target %0d cycles after reset, before the walk ends",
-                   first_fetch - reset_release
-                   ));
-      end
-
+      reset_timing_step();
       u_monitor.sample(dut.lookup, dut.ftq_enq_ready, dut.commit_valid, dut.commit_ready,
                        dut.commit, events, dut.event_counts, dut.bim_train_wr);
       if (NumEvents >= 24) begin
@@ -851,6 +860,87 @@ module tb_top;
   // Reset
   // ---------------------------------------------------------------------------
 
+  // Compare the cycles after reset with the interface guide's reset table. Each call sees the
+  // ports of the cycle that just ended, and cycle 1 starts at the first rising edge with rst_ni
+  // high.
+  function automatic void reset_timing_step();
+    longint since;
+    logic   quiet;
+    since = cycle - 1 - reset_release;
+
+    // Note what can move the first block
+    if (first_fetch < 0) begin
+      if (be_redirect.valid) begin
+        reset_redirects++;
+        reset_last_redirect = since;
+        if (be_redirect.flush != FlushNone) reset_flush = 1'b1;
+      end
+      if (apb_req.psel && apb_req.pwrite && apb_req.paddr == RegCtrl && apb_req.pwdata[8])
+        reset_flush = 1'b1;
+      if (events.context_flush) reset_flush = 1'b1;
+      if (since < InitWalkCycles && !fetch_ready) reset_ready_high = 1'b0;
+    end
+
+    // Hold every STATUS read to the last setup cycle that returns INIT 1
+    if (apb_req.psel && !apb_req.penable)
+      status_setup = (!apb_req.pwrite && apb_req.paddr == RegStatus) ? since : -1;
+    if (apb_req.psel && apb_req.penable && apb_rsp.pready && status_setup >= 0) begin
+      if (apb_rsp.prdata[0] !== (status_setup <= LastInitSetup))
+        tb_error($sformatf(
+                 "STATUS read set up in cycle %0d after reset returns INIT %b",
+                 status_setup,
+                 apb_rsp.prdata[0]
+                 ));
+      if (status_setup == LastInitSetup) status_reads_at_end[0]++;
+      if (status_setup == LastInitSetup + 1) status_reads_at_end[1]++;
+      status_setup = -1;
+    end
+
+    // Time the first pulse of a redirect held through the walk
+    if (events.be_redirect && first_redirect_pulse < 0) begin
+      first_redirect_pulse = since;
+      if (reset_redirects != 0 && reset_last_redirect < InitWalkCycles && !reset_flush) begin
+        held_resets++;
+        if (since != HeldRedirectPulse)
+          tb_error($sformatf(
+                   "be_redirect pulse of a redirect held through the walk in cycle %0d, expected %0d",
+                   since,
+                   HeldRedirectPulse
+                   ));
+      end
+    end
+
+    // Time the first block and the first fetch target
+    if (events.block_enq && first_enq < 0) first_enq = since;
+    if (fetch_valid && first_fetch < 0) begin
+      first_fetch = cycle - 1;
+      quiet = reset_redirects == 0 && !reset_flush;
+      $display(
+          "reset: first block_enq pulse in cycle %0d, first fetch target in cycle %0d, %0d redirect cycles, flush %0b, fetch_ready_i high through the walk %0b",
+          first_enq, since, reset_redirects, reset_flush, reset_ready_high);
+      if (since < FirstFetchCycle)
+        tb_error($sformatf(
+                 "fetch target in cycle %0d after reset, before cycle %0d", since, FirstFetchCycle
+                 ));
+      if (quiet) begin
+        quiet_resets++;
+        if (reset_ready_high) quiet_ready_resets++;
+        if (since != FirstFetchCycle)
+          tb_error($sformatf(
+                   "first fetch target in cycle %0d after a quiet reset, expected %0d",
+                   since,
+                   FirstFetchCycle
+                   ));
+        if (first_enq != FirstEnqPulse)
+          tb_error($sformatf(
+                   "first block_enq pulse in cycle %0d after a quiet reset, expected %0d",
+                   first_enq,
+                   FirstEnqPulse
+                   ));
+      end
+    end
+  endfunction
+
   // Hold reset for some cycles, then restart every model at the next unretired instruction
   task automatic apply_reset(input int cycles, input logic first_requests, input addr_t redirect_pc,
                              input addr_t start_pc);
@@ -868,6 +958,13 @@ module tb_top;
     u_decoder.reset_state();
     u_monitor.reset_state();
     first_fetch = -1;
+    first_enq = -1;
+    first_redirect_pulse = -1;
+    reset_redirects = 0;
+    reset_last_redirect = -1;
+    reset_flush = 1'b0;
+    reset_ready_high = 1'b1;
+    status_setup = -1;
     rst_ni = 1'b1;
     reset_release = cycle;
     u_backend.walk_end = cycle + InitWalkCycles + 2;
@@ -1407,6 +1504,16 @@ module tb_top;
     if (u_backend.late_sent < 2) tb_error("dr02: too few late resolves");
   endtask
 
+  // Read STATUS with the setup phase in the given cycle after reset and every third cycle on
+  task automatic read_status_from(input longint first_setup, input int reads);
+    logic [31:0] status;
+    for (int k = 0; k < reads; k++) begin
+      do @(negedge clk_i); while (cycle - reset_release < first_setup + 3 * k - 1);
+      apb_read(RegStatus, status);
+      $display("reset: STATUS %08h from the read set up in cycle %0d", status, first_setup + 3 * k);
+    end
+  endtask
+
   task automatic test_dr03();
     build_loops(40000);
     start_program(1'b1);
@@ -1414,9 +1521,24 @@ module tb_top;
     for (int r = 0; r < 3; r++) begin
       repeat ($urandom_range(300, 20)) @(posedge clk_i);
       apply_reset($urandom_range(5, 1), r != 1, next_record_pc(), next_record_pc());
+
+      // Offer fetch ready from the release on when no redirect is held
+      if (r == 1) u_icache.ready_q = 1'b1;
+
+      // Set up reads in every cycle from 125 to 133 over the three resets
+      read_status_from(125 + r, 3);
       run_until(u_backend.retire_next + 5000, 50000);
     end
     drain();
+    $display(
+        "dr03: %0d and %0d STATUS reads set up in cycles %0d and %0d, %0d quiet resets (%0d with fetch ready through the walk), %0d redirects held through the walk",
+        status_reads_at_end[0], status_reads_at_end[1], LastInitSetup, LastInitSetup + 1,
+        quiet_resets, quiet_ready_resets, held_resets);
+    if (status_reads_at_end[0] == 0 || status_reads_at_end[1] == 0)
+      tb_error("dr03: no STATUS read on one side of the walk's end");
+    if (quiet_ready_resets == 0)
+      tb_error("dr03: no reset without a redirect or flush and with fetch ready through the walk");
+    if (held_resets == 0) tb_error("dr03: no redirect held through the walk");
   endtask
 
   task automatic test_dr04();
