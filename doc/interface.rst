@@ -1210,7 +1210,7 @@ Event 0 is the most significant bit of ``events_t``.
      - A merge point is found and its insert appears on ``mp_insert``. An
        insert that a context flush then keeps out of the table still
        counts.
-     - 1 after the insert appears on ``mp_insert``, which is 4 after the
+     - 1 after the insert appears on ``mp_insert``, which is 3 after the
        retirement that found the merge
    * - 18
      - ``episode_abandoned``

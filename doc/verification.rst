@@ -962,6 +962,17 @@ is dated one cycle before its pulse. The test summary prints how many
 restarts waited for a free FTQ entry, the longest wait, and how many came
 after a second clear.
 
+After every reset the testbench holds the ports to the cycles of the
+interface guide (*Clock and reset* and *Events*), counted from cycle 1 as the
+guide counts them. Every ``STATUS`` read must return ``INIT`` as the reset
+table gives it for the read's setup cycle. ``fetch_valid_o`` must not rise
+before the table's cycle. After a reset with no redirect on the port and no
+context flush requested before the first fetch target, the first
+``block_enq`` pulse and the first cycle of ``fetch_valid_o`` must fall exactly
+in the table's cycles. When every redirect came during the walk, the first
+``be_redirect`` pulse must come in the cycle that *Events* gives for a
+redirect held through the walk. Each reset prints the cycles it measured.
+
 The unit testbenches in ``dv/unit`` were written by the designers of their
 units from the same specification. They are not independent of the RTL, and
 the top-level tests and the reference model are the sign-off checks.
@@ -1157,7 +1168,12 @@ the machine.
        beyond the exit
    * - ``top_dr03_reset``, ``top_dr03_random_start``
      - Reset alone, reset in mid-traffic, a request on every port in the
-       first cycle after reset, random initial state
+       first cycle after reset, random initial state. ``top_dr03_reset`` also
+       sets up ``STATUS`` reads in every cycle from 125 to 133 over its three
+       later resets, and keeps fetch ready through the walk of the one
+       without a redirect. It fails unless reads were set up in the last
+       cycle that returns ``INIT`` 1 and in the cycle after it, and unless
+       one reset had no redirect and one held a redirect through the walk.
    * - ``top_dr04_fence``
      - FENCE.I with training in flight, no hit for any block of the old code
    * - ``top_dr07_ras_limit``, ``top_coroutine``
@@ -1570,8 +1586,9 @@ the machine.
        requires that order, one data beat with ``last`` set in the cycle
        after the start beat, the jump, the loop head and the merge PC (the
        second instruction) as the first three correct-path steps from the
-       cycle after that, and three cycles later the insert of that merge at
-       distance 3 with only bit 31 set in the vector. An insert at distance
+       cycle after that, three cycles later the insert of that merge at
+       distance 3 with only bit 31 set in the vector, and the ``merge_found``
+       pulse on ``events_o`` in the cycle after the insert. An insert at distance
        1 with an empty vector, as a later instance of the branch would give,
        is an error. It needs 5 exits and no ``episode_abandoned`` pulse.
    * - ``top_mp_late_start``, ``top_mp_late_start_broken``
@@ -1582,7 +1599,9 @@ the machine.
        a younger retirement), gives each insert, and each abandon pulse two
        or three cycles after a start, to that start, and requires one merge after a start that followed the
        branch's retirement and one start in the branch's retire cycle, and
-       ``merge_found`` pulses equal to the inserts. The ``_broken`` run
+       ``merge_found`` pulses equal to the inserts. In this test and in
+       ``top_mp_late_exit``, ``merge_found`` must pulse in the cycle after
+       each insert on ``mp_insert`` and in no other cycle. The ``_broken`` run
        (``+break_rule``) breaks the port rule in 30% of the streams and
        holds their start beats longer, and requires a start after a younger
        retirement and an abandon at such a start. Without it, no start may
