@@ -766,9 +766,12 @@ An operation waits in two ways, and both count toward ``TRAIN.STARVE``. Every
 operation counts the cycles in which the lookup or a walk holds its bank. The
 oldest operation of a queue that waits for its read or its write, and has
 none chosen for the cycle, also counts every cycle in which it is passed
-over inside its queue: for a read, when another read or a forward takes the
-apply stage, and for a write, when another operation is written or a read
-uses its bank. A chosen write that the chosen read of the same bank cancels
+over inside its queue: for a read, when another read is chosen for the cycle
+or a forward takes the apply stage, and for a write, when another
+operation's write is chosen for the cycle or a read uses its bank. A choice
+counts even when the lookup or a walk cancels it, because the planned banks
+avoid only the bank that the next lookup is expected in, and in a loop within
+one region the lookup cancels a choice in its own bank in every cycle. A chosen write that the chosen read of the same bank cancels
 counts as none chosen. Once the count reaches the limit, that operation goes
 ahead of every other choice of its queue while its bank is announced for it
 or no walk reads the bank (a write without a RAM part needs no bank). Its
