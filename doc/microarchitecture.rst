@@ -806,9 +806,14 @@ chosen waits in that lookup's bank, so a queue with operations in other banks
 can serve one in every cycle. A lookup that repeats one region, as a loop
 inside one region does, is expected in the next region's bank. A read of
 another row in the repeated region's bank, or a write there with a RAM part,
-can then be chosen as the oldest and cancelled in every cycle, which holds
-back the other reads or writes of its queue until ``TRAIN.STARVE`` takes the
-bank. A read is cancelled when the lookup of its cycle reads another row of
+can then be chosen and cancelled in every cycle. Each such choice passes over
+the oldest operation of its queue when that one waits elsewhere, so it
+reaches ``TRAIN.STARVE`` and goes first. A lookup that repeats after a
+steal was expected in the next region's bank, so a planned access can meet
+it once. A lookup held back from a walk's banks is not issued, and its own
+bank is expected. A cycle whose s1 holds no block (after a
+flush or a redirect) expects the bank that s1's registers give, as in any
+other cycle without a lookup. A read is cancelled when the lookup of its cycle reads another row of
 the bank or a walk reads the bank. A write is cancelled when the lookup or a
 walk uses its bank and the write has a RAM part, when the read chosen for the
 cycle is in the same bank, or when a new operation on the row arrives and
