@@ -209,20 +209,32 @@ a way that still holds the zero tag of the initialization walk holds tag 0.
 The same rule applies to the allocations of a VPC training walk. The summary
 line gives the number of allocations that found their tag.
 
+For each conditional slot the model records the bimodal counter, the slot's
+2-bit counter in the bimodal row of the block's snapshot, whichever component
+provided. With a bimodal provider it therefore equals ``provider_ctr``. A slot
+of another type records zero. The ``enq`` group compares every slot of the
+written block with ``meta.bim_ctr``, and the ``commit`` group compares the
+slots of the block as it was predicted again when the block trains, so a
+repair that changes a slot's type later does not change the expected
+counter. A slot past the block's end is not compared, as for the rest of the
+TAGE metadata.
+
 The model creates a block's operations by the metadata rule of the
 microarchitecture guide (*TAGE*, *Update*). For a slot that was conditional
 when it was predicted, it leaves out the bimodal step when the recorded
-bimodal provider counter is saturated toward the outcome, or when the
-provider is tagged, the alternate is the bimodal table and the recorded
-alternate direction equals the outcome. It leaves out a tagged provider's
-update when the recorded counter is saturated toward the outcome, the
-provider and alternate directions agreed and the final direction was right.
-Record 2 and a slot that a correction made conditional take every step.
-The summary lines give the bimodal steps and tagged updates left out, and
-how many of them would still have changed the row as training will read it
-(the model's row with the listed operations applied), by provider kind for
-the bimodal steps and by table for the tagged updates. They also count the
-trained records whose provider and alternate were both tagged tables.
+bimodal counter is saturated toward the outcome (3 taken, 0 not taken),
+whichever component provided. It leaves out a tagged provider's update when
+the recorded counter is saturated toward the outcome, the provider and
+alternate directions agreed and the final direction was right. Record 2 and
+a slot that a correction made conditional take every step. The summary
+lines give the bimodal steps and tagged updates left out, and how many of
+them would still have changed the row as training will read it (the model's
+row with the listed operations applied), by provider kind for the bimodal
+steps and by table for the tagged updates. They also count the trained
+records whose provider and alternate were both tagged tables with the
+bimodal steps of those records that were left out, and the bimodal steps
+under a tagged provider with those whose recorded counter already pointed
+toward the outcome.
 
 An FTQ entry is live from the cycle after its transfer up to the cycle before
 the one in which its last instruction retires, as the interface guide defines
@@ -570,8 +582,8 @@ reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
      - Compares
    * - ``enq``
      - Every FTQ write: start PC, context, end offset, straddle, exit, target,
-       the three records and the TAGE metadata of each conditional slot,
-       and the return-stack checkpoint.
+       the three records, the TAGE metadata of each conditional slot, the
+       bimodal counter of each slot, and the return-stack checkpoint.
    * - ``hist``
      - The history checkpoint of every FTQ write against the model's queue,
        and the checkpoint of every committed block against the footprints of
@@ -962,6 +974,17 @@ is dated one cycle before its pulse. The test summary prints how many
 restarts waited for a free FTQ entry, the longest wait, and how many came
 after a second clear.
 
+After every reset the testbench holds the ports to the cycles of the
+interface guide (*Clock and reset* and *Events*), counted from cycle 1 as the
+guide counts them. Every ``STATUS`` read must return ``INIT`` as the reset
+table gives it for the read's setup cycle. ``fetch_valid_o`` must not rise
+before the table's cycle. After a reset with no redirect on the port and no
+context flush requested before the first fetch target, the first
+``block_enq`` pulse and the first cycle of ``fetch_valid_o`` must fall exactly
+in the table's cycles. When every redirect came during the walk, the first
+``be_redirect`` pulse must come in the cycle that *Events* gives for a
+redirect held through the walk. Each reset prints the cycles it measured.
+
 The unit testbenches in ``dv/unit`` were written by the designers of their
 units from the same specification. They are not independent of the RTL, and
 the top-level tests and the reference model are the sign-off checks.
@@ -1133,9 +1156,76 @@ the machine.
        halfword 11, which branch *k* takes on every visit except visit
        4 + (*k* mod 16). Each of these mispredicts allocates above the
        provider, so most records are predicted by a tagged provider with a
-       tagged alternate, whose bimodal step the metadata rule keeps. The
-       test also fails when fewer than 50% of the records trained in the
-       window had both a tagged provider and a tagged alternate. It is a
+       tagged alternate. The test also fails when fewer than 50% of the
+       records trained in the window had both a tagged provider and a tagged
+       alternate.
+   * - ``top_full_load_skip_exec1``, ``top_full_load_skip_exec4``
+     - Training refusals under full load on a ring of 48 regions from 0x400000.
+       Region *k* holds a 16-bit conditional at halfword 11 whose target is the
+       first instruction of region *k* + 1, and 32-bit plain instructions
+       elsewhere, with a 16-bit one at halfword 10. Region 48 holds a 16-bit
+       plain instruction and a 16-bit jump back to region 0. Branch *k* is not
+       taken on its execution 4 + (*k* mod 16), counted from 0, and taken on
+       every other. ``CTRL`` keeps its reset value, which the test reads back
+       before the window. Fetch is ready in every cycle, the decoder takes each
+       block in the cycle after its transfer, every instruction executes in
+       exactly one cycle (``_exec1``) or four (``_exec4``), and up to eight
+       retire per cycle. The back end resolves 30% of the rightly predicted
+       branches of the true path, every mispredicted one and every branch of a
+       wrong path. It sends no trap or redirect, and a mispredict stream only
+       after a mispredict. The warm-up ends once no repair has come for 400
+       cycles. The test then reads ``EVENT[12]`` and ``EVENT[11]`` at both ends
+       of a 3,000-cycle window and counts the branches retired in it, each of
+       which trains once. It fails when the refusals reach 1% of those
+       branches, when the window has a repair, when fewer than 0.99 blocks per
+       cycle are fetched or committed, or when fetch was not ready or a block
+       was decoded late in any cycle after reset.
+   * - ``top_load_tagged_alt_1`` to ``_3``
+     - Training refusals under full load for one TAGE provider and
+       alternate class, with one, two and three conditionals per region.
+       This row gives the method that the four ``top_load_*`` groups share.
+       Every taken exit of these programs appends footprint 0 with path bit
+       1, so the global history stays zero and the path history all ones,
+       and each branch reads the same tagged entries on every visit. The
+       tables are warmed with the I-cache refusing 60% of the cycles, a
+       back-end redirect then empties the FTQ and the ring runs 500 cycles
+       at full load (fetch always ready, eight retirements per cycle, 30% of
+       the rightly predicted branches resolved) before a 3,000-cycle window.
+       Each record trained in the window is classed from the TAGE metadata
+       on the commit port, which the reference model checks. The test fails
+       when the class is not reached, below 0.99 fetched or committed
+       blocks per cycle, when a repair starts in the window, and at 1% or
+       more of the trained records refused. It counts each valid bit of the
+       ``train_drop`` net and prints the refusals by queue. In this group a
+       ring of 40 regions holds conditionals that are taken on their first
+       two visits and never again, so table 2 provides a not-taken
+       prediction and table 1, which is no longer trained, a taken one. The
+       class is a tagged provider with a tagged alternate that disagrees, in
+       more than 50% of the trained records.
+   * - ``top_load_bimodal_alt_1`` to ``_3``
+     - The class is a tagged provider with the bimodal table as alternate
+       whose direction is not the outcome, in more than 50% of the trained
+       records. Each bimodal counter is shared by an always-taken branch and
+       a not-taken one in regions a multiple of 512 apart, each with a
+       table 1 entry, so each finds the counter where the other left it,
+       on the wrong side. With two and three conditionals per region, the
+       partners of the further counters lie in runs of their own, and the
+       64 entries of the micro-BTB keep some partners closer than a block
+       takes from lookup to training.
+   * - ``top_load_bimodal_1`` to ``_3``
+     - The class is the bimodal table as provider with a counter short of
+       the outcome's end, in more than 50% of the trained records. The test
+       clears ``CTRL.TAGE_EN``, and each branch is not taken twice and then
+       taken, so the counter steps on two visits in three. The taken visits
+       mispredict, because a bimodal provider's counter leaves its end of
+       the range only on an outcome that it mispredicts, so these tests
+       cannot reach full load.
+   * - ``top_load_mix_1`` to ``_3``
+     - The branch pairs of ``top_load_bimodal_alt_1`` in alternate regions
+       of two runs and the conditionals of ``top_load_tagged_alt_*`` in the
+       other regions of the first run, one to three per region. The test
+       requires at least 20% of the trained records in each of the two
+       classes. Every ``top_load_*`` test except ``top_load_mix_3`` is a
        known failure.
    * - ``top_filter_in_flight``
      - A loop of one region: a conditional at halfword 0 that is never
@@ -1157,7 +1247,12 @@ the machine.
        beyond the exit
    * - ``top_dr03_reset``, ``top_dr03_random_start``
      - Reset alone, reset in mid-traffic, a request on every port in the
-       first cycle after reset, random initial state
+       first cycle after reset, random initial state. ``top_dr03_reset`` also
+       sets up ``STATUS`` reads in every cycle from 125 to 133 over its three
+       later resets, and keeps fetch ready through the walk of the one
+       without a redirect. It fails unless reads were set up in the last
+       cycle that returns ``INIT`` 1 and in the cycle after it, and unless
+       one reset had no redirect and one held a redirect through the walk.
    * - ``top_dr04_fence``
      - FENCE.I with training in flight, no hit for any block of the old code
    * - ``top_dr07_ras_limit``, ``top_coroutine``
@@ -1570,8 +1665,9 @@ the machine.
        requires that order, one data beat with ``last`` set in the cycle
        after the start beat, the jump, the loop head and the merge PC (the
        second instruction) as the first three correct-path steps from the
-       cycle after that, and three cycles later the insert of that merge at
-       distance 3 with only bit 31 set in the vector. An insert at distance
+       cycle after that, three cycles later the insert of that merge at
+       distance 3 with only bit 31 set in the vector, and the ``merge_found``
+       pulse on ``events_o`` in the cycle after the insert. An insert at distance
        1 with an empty vector, as a later instance of the branch would give,
        is an error. It needs 5 exits and no ``episode_abandoned`` pulse.
    * - ``top_mp_late_start``, ``top_mp_late_start_broken``
@@ -1582,7 +1678,9 @@ the machine.
        a younger retirement), gives each insert, and each abandon pulse two
        or three cycles after a start, to that start, and requires one merge after a start that followed the
        branch's retirement and one start in the branch's retire cycle, and
-       ``merge_found`` pulses equal to the inserts. The ``_broken`` run
+       ``merge_found`` pulses equal to the inserts. In this test and in
+       ``top_mp_late_exit``, ``merge_found`` must pulse in the cycle after
+       each insert on ``mp_insert`` and in no other cycle. The ``_broken`` run
        (``+break_rule``) breaks the port rule in 30% of the streams and
        holds their start beats longer, and requires a start after a younger
        retirement and an abandon at such a start. Without it, no start may
@@ -1721,12 +1819,32 @@ the machine.
        A bimodal provider at 3 (taken) or 0 (not taken) creates none, and
        at 2 the bimodal step. A slot that was not conditional at prediction
        creates its step. A provider in table 3 at 7 with a bimodal
-       alternate that agrees creates none, at 6 only the tagged update, and
-       with a bimodal alternate that disagrees both. With a tagged
-       alternate that agrees it creates only the bimodal step. The full-load
-       and loop runs print the operations left out. A loop program whose
+       alternate and a recorded bimodal counter of 3 creates none, at 6 only
+       the tagged update, with a counter of 2 only the bimodal step, and
+       with a bimodal alternate that disagrees both. With a tagged alternate
+       that agrees, a provider at 7 (taken) creates none with a counter of 3
+       and only the bimodal step with 2 or 1, and a provider at 0 (not
+       taken) creates none with a counter of 0 and only the bimodal step
+       with 2. The full-load and loop runs print
+       the operations left out. A loop program whose
        run creates no operation counts as 0% refused, so the drop check of
-       that run cannot fail.
+       that run cannot fail. The testbench sends ``next_bank`` as the bank
+       of the region after each lookup, as the fetch generator does. The
+       expected-bank run looks up one region after the other while 48 jumps
+       train the BTB, and fails when a chosen BTB read meets the lookup on
+       another row while an operation waited in another bank without a held
+       write, when no chosen read meets the lookup at all, or when fewer
+       than 24 reads go. The passed-over read holds a region whose next
+       region hashes to its own bank, so that the held bank is also the one
+       expected. Before the VPC passes that must not set off an aging step,
+       conditionals in the other bank pair carry the aging count past its
+       wrap when it has no room.
+   * - ``fetch_gen_unit``, ``fetch_gen_unit_random``
+     - Besides the checks of every block written: a lookup that reads the
+       region after the lookup of the cycle before must be in the bank that
+       ``next_bank_o`` gave in that cycle, after an s1 lookup and after a
+       remainder lookup alike. The test fails when it checks no such lookup
+       after a remainder.
    * - ``pf_unit``, ``pf_unit_random``
      - The prefetch unit against a cycle model of its guide section, with
        the FTQ side driven as the FTQ drives it. Directed cases check the
@@ -2050,22 +2168,22 @@ same shared machine, and the ``pf`` proof alone in one
      - proved
      - 48 s
    * - ``train_queue_safety``
-     - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
+     - ``mbp_train_queue``, 8 entries, 4 banks of 4 rows
      - bounded, 8 cycles
      - no counterexample
      - 42 s
    * - ``train_queue_progress_quiet``
-     - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
+     - ``mbp_train_queue``, 8 entries, 4 banks of 4 rows
      - bounded, 12 cycles
      - no counterexample
      - 25 s
    * - ``train_queue_progress``
-     - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
+     - ``mbp_train_queue``, 8 entries, 4 banks of 4 rows
      - bounded, 10 cycles
      - no counterexample
      - 48 s
    * - ``train_queue_progress_limit``
-     - ``mbp_train_queue``, 4 entries, 4 banks of 4 rows
+     - ``mbp_train_queue``, 8 entries, 4 banks of 4 rows
      - bounded, 10 cycles
      - no counterexample
      - 18 s
@@ -2276,7 +2394,8 @@ the safety proof is bounded at eight cycles.
 
 The harness drives the bank announced for the next cycle and registers it
 as the bank taken in the cycle, as the arbiter does, and the progress tasks
-hold it clear. ``train_queue_progress_quiet`` adds that no operation arrives
+hold it clear. The banks in which the next lookup is expected are a free
+input in every task, so no bound rests on them. ``train_queue_progress_quiet`` adds that no operation arrives
 after the watched one, and holds both bounds at six cycles with any
 ``TRAIN.STARVE``. ``train_queue_progress`` lets operations arrive in every
 cycle and holds both bounds at four cycles with ``TRAIN.STARVE`` at 0, and
@@ -2486,8 +2605,8 @@ The training queue checker compares the number of
 accepted operations less the number applied with the entries waiting for
 their apply, because the marker rows exist only in the proof. It also checks
 the step that gives the progress bound: an operation at the starvation limit
-is chosen for the next cycle, and no read is chosen in the bank of such a
-write. The tests
+is chosen for the next cycle, unless an older read at the limit is chosen
+instead, and no read is chosen in the bank of such a write. The tests
 ``checks_ras_unit``, ``checks_wpb_unit_random``, ``checks_mpt_unit_random``,
 ``checks_train_unit``, ``checks_ftq_unit``, ``checks_ftq_unit_random``,
 ``checks_top_mp_throughput``, ``checks_top_trace_sort``,

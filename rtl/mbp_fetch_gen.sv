@@ -20,6 +20,7 @@ module mbp_fetch_gen
     // Table lookup
     input  bank_steal_t                steal_i,
     output lookup_req_t                lookup_o,
+    output bank_t                      next_bank_o,
     // The usefulness counters in the response are read by training only.
     /* verilator lint_off UNUSEDSIGNAL */
     input  btb_set_t                   btb_rsp_i,
@@ -150,6 +151,7 @@ module mbp_fetch_gen
   blk_shape_t                 s3_s2_shape_q;
   ckpt_t                      s3_ckpt_q;
   ftq_rec_t    [NumSlots-1:0] s3_slot_q;
+  logic        [ BtbWays-1:0] s3_way_bim_low_q;
   pc_t         [NumSlots-1:0] s3_slot_target_q;
   logic                       s3_third_valid_q;
   offset_t                    s3_third_offset_q;
@@ -229,6 +231,7 @@ module mbp_fetch_gen
   // ---------------------------------------------------------------------------
 
   ftq_rec_t    [NumSlots-1:0] s2_slot;
+  logic        [ BtbWays-1:0] s2_way_bim_low;
   pc_t         [NumSlots-1:0] s2_slot_target;
   logic                       s2_third_valid;
   offset_t                    s2_third_offset;
@@ -255,6 +258,7 @@ module mbp_fetch_gen
       .pred_hit_i    (s2_pred_hit_q),
       .pred_shape_i  (s2_pred_shape_q),
       .slot_o        (s2_slot),
+      .way_bim_low_o (s2_way_bim_low),
       .slot_target_o (s2_slot_target),
       .third_valid_o (s2_third_valid),
       .third_offset_o(s2_third_offset),
@@ -684,6 +688,20 @@ module mbp_fetch_gen
     end
   end
 
+  // Expect the next lookup in the region after the s1 block, or in the s1 bank while a remainder
+  // holds s1. The bank hash reads only the low region bits, so the increment stops there.
+  localparam int unsigned BankHashBits = 6;
+
+  logic  [BankHashBits-1:0] s1_next_low;
+  bank_t                    s1_next_bank;
+
+  assign s1_next_low = s1_region[BankHashBits-1:0] + 1'b1;
+  assign s1_next_bank = bank_of(region_t'(s1_next_low), 1'b0);
+
+  // Let the late remainder choice only mask a correction of the guess. As a mux select it changed
+  // how synthesis buffered the select that it shares with the lookup fields.
+  assign next_bank_o = s1_next_bank ^ ({BankWidth{s2_remainder_fields}} & (s1_next_bank ^ s1_bank));
+
   // ---------------------------------------------------------------------------
   // Stage registers
   // ---------------------------------------------------------------------------
@@ -802,6 +820,7 @@ module mbp_fetch_gen
       s3_s2_shape_q     <= s2_shape;
       s3_ckpt_q         <= s2_ckpt_q;
       s3_slot_q         <= s2_slot;
+      s3_way_bim_low_q  <= s2_way_bim_low;
       s3_slot_target_q  <= s2_slot_target;
       s3_third_valid_q  <= s2_third_valid;
       s3_third_offset_q <= s2_third_offset;
@@ -878,15 +897,20 @@ module mbp_fetch_gen
       end
     end
 
-    // Keep predictions and decisions of conditional slots up to the exit
+    // Keep predictions and decisions of conditional slots up to the exit. The bimodal counter
+    // comes from the slot registers, where s2 leaves its direction even when it follows a cached
+    // shape.
     for (int k = 0; k < NumSlots; k++) begin
       ftq_enq_o.meta.conf[k] = ConfNone;
       if (ftq_enq_o.block.rec[k].valid && (s3_slot[k].btype == BrCond)) begin
-        ftq_enq_o.meta.tage[k]       = s3_tage[k];
+        ftq_enq_o.meta.bim_ctr[k] = {
+          s3_slot_q[k].pred_taken, s3_way_bim_low_q[s3_slot_q[k].btb_way]
+        };
+        ftq_enq_o.meta.tage[k] = s3_tage[k];
         ftq_enq_o.meta.tage[k].taken = s3_slot[k].pred_taken;
-        ftq_enq_o.meta.conf[k]       = conf_s3_i[k].conf;
-        ftq_enq_o.meta.mp[k]         = conf_s3_i[k].mp;
-        ftq_enq_o.hint[k]            = conf_s3_i[k].hint;
+        ftq_enq_o.meta.conf[k] = conf_s3_i[k].conf;
+        ftq_enq_o.meta.mp[k] = conf_s3_i[k].mp;
+        ftq_enq_o.hint[k] = conf_s3_i[k].hint;
       end
     end
     ftq_enq_o.meta.vpc = s3_walk_now ? vpc_result_i.meta : '0;
