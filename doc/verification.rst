@@ -1355,6 +1355,15 @@ the machine.
        after the dispatch walk's lookup, on the program of ``top_vpc_wait``
        with the waiting-entry checks on. It needs a write of each register
        in walk cycles 1 to 5.
+   * - ``top_meet_walk_end``
+     - A reset with a request on every port in the first cycle, then a
+       redirect into another context before anything retires, swept over
+       cycles 126 to 131 after the reset in two passes. A redirect up to
+       cycle 127 is held in place of the first, so one restart must follow,
+       with the later context. From cycle 128 on, the held redirect restarts
+       first with its own context and the later redirect restarts after it.
+       Every restart must carry the reset history and return stack, and the
+       unit must count one ``be_redirect`` pulse per restart.
    * - ``top_storm_1`` to ``top_storm_3``,
        ``top_storm_dispatch_1`` to ``top_storm_dispatch_3``
      - Features that meet under load, on the random code of

@@ -553,3 +553,120 @@ task automatic test_meet_vpc_write();
   end
   $display("%s: %0d register and walk cycle pairs not reached", test_name, missing);
 endtask
+
+// A redirect held through the initialization walk, then a redirect into another context before
+// anything retires, swept over the cycles around the walk's end. A redirect up to cycle 127 is
+// held in place of the first, and one from cycle 128 on restarts after the held one.
+task automatic test_meet_walk_end();
+  localparam longint FirstCycle = 126;
+  localparam longint LastCycle = 131;
+  localparam int Passes = 2;
+  int failed_rounds;
+  failed_rounds = 0;
+  build_loops(40000);
+  start_program(1'b0);
+  meet_checks = 1'b1;
+  run_until(2000, 100000);
+  for (int pass = 0; pass < Passes; pass++) begin
+    for (longint at = FirstCycle; at <= LastCycle; at++) begin
+      addr_t       redirect_pc;
+      asid_t       held_asid;
+      priv_t       held_priv;
+      asid_t       new_asid;
+      priv_t       new_priv;
+      restart_t    seen          [$];
+      longint      seen_at       [$];
+      restart_t    want          [$];
+      string       line;
+      int          errors_before;
+      int unsigned model_before;
+      longint      pulses;
+      longint      want_pulses;
+
+      // Reset with a redirect in the first cycle, away from the reset vector
+      errors_before = error_count;
+      model_before  = dut.u_model_check.model.error_total;
+      redirect_pc   = next_record_pc();
+      apply_reset($urandom_range(4, 1), 1'b1, redirect_pc, region(200));
+      held_asid = u_backend.asid;
+      held_priv = u_backend.priv;
+      new_asid  = held_asid ^ 16'h5a5a ^ asid_t'(at);
+      new_priv  = (held_priv == 2'd3) ? 2'd1 : 2'd3;
+
+      // Redirect in cycle at and record every restart up to the first fetch target
+      while (cycle - reset_release < at + 8) begin
+        @(negedge clk_i);
+        if (cycle - reset_release == at - 1) begin
+          u_backend.asid = new_asid;
+          u_backend.priv = new_priv;
+          u_backend.redirect_new_context = 1'b0;
+          u_backend.redirect_request = 1'b1;
+        end
+        if (dut.restart.valid) begin
+          seen.push_back(dut.restart);
+          seen_at.push_back(cycle - reset_release);
+        end
+      end
+      pulses = u_monitor.events_of("be_redirect");
+      if (reset_redirects != 2 || reset_last_redirect != at)
+        tb_error($sformatf(
+                 "meet_walk_end: %0d redirects after reset, the last in cycle %0d, not 2 and %0d",
+                 reset_redirects,
+                 reset_last_redirect,
+                 at
+                 ));
+
+      // Build the restarts that the guides give, each with the reset history and return stack
+      if (at >= InitWalkCycles) begin
+        want.push_back('{valid: 1'b1, pc: pc_of(redirect_pc), asid: held_asid, priv: held_priv,
+                       default: '0});
+      end
+      want.push_back('{valid: 1'b1, pc: pc_of(redirect_pc), asid: new_asid, priv: new_priv,
+                     default: '0});
+      want_pulses = want.size();
+
+      // Compare them in order
+      line = "";
+      foreach (seen[k])
+      line = {
+        line, $sformatf(" %0d (ASID %h, privilege %0d)", seen_at[k], seen[k].asid, seen[k].priv)
+      };
+      $display("meet_walk_end: pass %0d, redirect in cycle %0d, restarts in cycles%s", pass, at,
+               (line == "") ? " none" : line);
+      if (seen.size() != want.size())
+        tb_error($sformatf(
+                 "meet_walk_end: redirect in cycle %0d: %0d restarts, expected %0d",
+                 at,
+                 seen.size(),
+                 want.size()
+                 ));
+      foreach (seen[k]) begin
+        if (k >= want.size()) break;
+        if (seen[k] != want[k])
+          tb_error($sformatf(
+                   "meet_walk_end: redirect in cycle %0d: restart %0d in cycle %0d is %h, expected %h",
+                   at,
+                   k,
+                   seen_at[k],
+                   seen[k],
+                   want[k]
+                   ));
+      end
+      if (pulses != want_pulses)
+        tb_error($sformatf(
+                 "meet_walk_end: redirect in cycle %0d: %0d be_redirect pulses, expected %0d",
+                 at,
+                 pulses,
+                 want_pulses
+                 ));
+
+      // Run on in the new context, so that every check of the round closes
+      run_until(u_backend.retire_next + 300, 50000);
+      if (error_count != errors_before || dut.u_model_check.model.error_total != model_before)
+        failed_rounds++;
+    end
+  end
+  drain();
+  $display("%s: %0d of %0d rounds with testbench errors or model mismatches", test_name,
+           failed_rounds, Passes * (LastCycle - FirstCycle + 1));
+endtask

@@ -2982,6 +2982,7 @@ module tb_top;
       "meet_flush_clear": test_meet_flush_clear();
       "meet_flush_episode": test_meet_flush_episode();
       "meet_vpc_write": test_meet_vpc_write();
+      "meet_walk_end": test_meet_walk_end();
       "storm": test_storm();
       "mp_dr09": test_mp_dr09();
       "mp_dr10": test_mp_dr10();

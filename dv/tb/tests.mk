@@ -1047,6 +1047,12 @@ top_meet_vpc_write_FILES := dv/tb/tb.f
 top_meet_vpc_write_SEED := 1
 top_meet_vpc_write_ARGS := +test=meet_vpc_write
 
+TESTS += top_meet_walk_end
+top_meet_walk_end_TOP := tb_top
+top_meet_walk_end_FILES := dv/tb/tb.f
+top_meet_walk_end_SEED := 1
+top_meet_walk_end_ARGS := +test=meet_walk_end
+
 # Instruction prefetch. The traces run with the I-cache tag model, prefetch off and on, and
 # print the I-cache figures.
 
