@@ -600,7 +600,9 @@ reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
    * - ``restart``
      - Every restart (PC, context, checkpoint, exit, return-stack action)
        against the model's repair of the winning request, within three
-       cycles of the request.
+       cycles of the request. A redirect held through the initialization
+       walk counts as a request in the first cycle after the walk, ahead of
+       any redirect of that cycle.
    * - ``commit``
      - The block, metadata, checkpoint and mispredict flags handed to
        training, and commit order.

@@ -2262,10 +2262,12 @@ package mbp_model_pkg;
       next_pc   = reset_pc;
       next_asid = '0;
       next_priv = 2'd3;
+
+      // Queue the held redirect's restart as a request of this cycle. A redirect in this cycle or
+      // the next then queues behind it, because the held restart comes first.
       if (held_valid) begin
-        next_pc   = held.pc;
-        next_asid = held.asid;
-        next_priv = held.priv;
+        held_valid = 1'b0;
+        on_redirect(held);
       end
     endfunction
 
@@ -2273,11 +2275,8 @@ package mbp_model_pkg;
       model_restart want;
       restart_seen = cycle;
       if (restarts.size() == 0) begin
-        // The walk's end may restart at the held redirect or the reset vector
-        if ((held_valid && seen.pc == held.pc) || (enq_ptr == 0 && seen.pc == next_pc)) begin
-          held_valid = 1'b0;
-          return;
-        end
+        // The walk's end may restart at the reset vector
+        if (enq_ptr == 0 && seen.pc == next_pc) return;
         if (vpc_restart(seen)) return;
         report(ChkRestart, $sformatf("unexpected restart at %h", seen.pc));
         return;
