@@ -14,6 +14,9 @@ module tb_train;
   localparam int unsigned IdleBound = 3000;
   localparam int unsigned StarveLimit = 16;
   localparam int unsigned StarveSlack = 4;
+  // Cycles from the starvation limit to the access: the place against the limit is decided one
+  // cycle ahead, and the access is chosen in the cycle before it
+  localparam int unsigned HurryCycles = 2;
 
   // -------------------------------------------------------------------------
   // Design under test with the real BTB and TAGE
@@ -1339,6 +1342,9 @@ module tb_train;
   int          loop_lookup;
   region_t     next_region;
   localparam region_t LoopBase = region_t'(24'h5a5a00);
+  localparam int unsigned LoopYounger = mbp_train_pkg::BtbQueueDepth - 1;
+  bit      lookup_detour;
+  region_t detour_region;
   int      vpc_lookup_mode;  // 0 none, 1 slot 1 with every lookup, 2 held banks
   bank_t   vpc_hold_bank;
   int      vpc_percent;  // share of random blocks that end in a walked indirect exit
@@ -1357,6 +1363,13 @@ module tb_train;
       l.hist   = hists[$urandom_range(0, NumHists-1)];
       l.asid   = block_asid;
       l.priv   = 2'd3;
+    end
+
+    // Send one lookup of another region when a case asks for it
+    if (l.valid && lookup_detour) begin
+      l.region = detour_region;
+      l.bank = bank_of(l.region, 1'b0);
+      lookup_detour = 1'b0;
     end
 
     // Look up the loop's regions in order, so the banks alternate as sequential blocks do
@@ -1736,6 +1749,146 @@ module tb_train;
     end
   endtask
 
+  // A loop in one region: the lookup reads one BTB set of bank a in every cycle, and the next
+  // lookup is expected in the next region's bank e. Younger jumps in bank a are chosen ahead of the
+  // oldest jump, which waits in bank e, and the lookup cancels them in every cycle. For the read
+  // case their sets already hold them, so they write nothing, and the oldest waits to read. For
+  // the write case the first of them is on the lookup's own set and reads with the lookup, and
+  // the oldest waits to write.
+  task automatic check_loop_oldest(input string name, input bit reads);
+    region_t loop_region = region_t'({$urandom(), $urandom()});
+    region_t wait_region = region_t'({$urandom(), $urandom()});
+    region_t entry_region = region_t'({$urandom(), $urandom()});
+    region_t younger_region[LoopYounger];
+    offset_t younger_offset[LoopYounger];
+    pc_t younger_target[LoopYounger];
+    bank_t loop_bank;
+    bank_t expected_bank;
+    int wait_set;
+    ftq_commit_t waiter;
+    string served = reads ? "read" : "written";
+    bit accepted = 1'b0;
+    int read_at = -1;
+    int served_at = -1;
+    int earliest = -1;
+    int waited;
+    int unsigned elapsed = 0;
+    int unsigned loop_reads = 0;
+    int unsigned loop_writes = 0;
+    int unsigned steals_before;
+
+    // Clear the low region bits, so that the next region lies in another bank
+    loop_region[1:0] = 2'd0;
+    loop_bank = bank_of(loop_region, 1'b0);
+    expected_bank = bank_of(loop_region + 1'b1, 1'b0);
+    wait_region[1:0] = wait_region[1:0] ^ bank_of(wait_region, 1'b0) ^ expected_bank;
+    wait_set = int'(btb_set_of(wait_region));
+
+    // Enter the loop from another set of bank e whose next region is in bank e too
+    entry_region[3:0] = 4'b0111;
+    entry_region[5:4] = expected_bank ^ 2'd2;
+    if (int'(btb_set_of(entry_region)) == wait_set) entry_region[8] = !entry_region[8];
+    detour_region = entry_region;
+
+    // Put the younger jumps on sets of bank a
+    for (int k = 0; k < LoopYounger; k++) begin
+      younger_region[k] = reads || k != 0 ? loop_region ^ (region_t'(k + 1) << 6) : loop_region;
+      younger_offset[k] = offset_t'($urandom_range(0, 15));
+      younger_target[k] = pc_t'({$urandom(), $urandom()});
+    end
+
+    // Check the banks that the case rests on
+    if (loop_bank == expected_bank || bank_of(
+            wait_region, 1'b0
+        ) != expected_bank || bank_of(
+            entry_region, 1'b0
+        ) != expected_bank || bank_of(
+            entry_region + 1'b1, 1'b0
+        ) != expected_bank)
+      fail($sformatf("%s: the regions are not in the banks the case needs", name));
+    foreach (younger_region[k]) begin
+      if (bank_of(younger_region[k], 1'b0) != loop_bank)
+        fail($sformatf("%s: younger jump %0d is not in the loop's bank", name, k));
+    end
+
+    // Place the younger jumps of the read case beforehand with the lookup idle
+    lookup_mode = 0;
+    wait_idle($sformatf("%s set-up", name));
+    if (reads) begin
+      for (int k = 0; k < LoopYounger; k++) begin
+        pending_blocks.push_back(make_jump_block(
+                                 younger_region[k], younger_offset[k], younger_target[k]));
+      end
+      wait_idle($sformatf("%s set-up", name));
+      compare_all($sformatf("%s set-up", name));
+    end
+
+    // Loop in the region
+    regions[1].region = loop_region;
+    hammer_region = 1;
+    lookup_mode = 2;
+    lookup_percent = 100;
+    repeat (2) @(posedge clk);
+    steals_before = steal_events;
+
+    // Queue the oldest jump, then the younger ones
+    waiter = make_jump_block(wait_region, 4'd5, pc_t'({$urandom(), $urandom()}));
+    pending_blocks.push_back(waiter);
+    for (int k = 0; k < LoopYounger; k++) begin
+      pending_blocks.push_back(make_jump_block(
+                               younger_region[k], younger_offset[k], younger_target[k]));
+    end
+
+    // Follow the oldest jump from its commit. Its operation enters the queue in the next cycle and
+    // can be read in the cycle after that. Its row then reaches the apply stage, from which the
+    // write can go in the following cycle. The entry lookup cancels the first read or write.
+    if (reads) earliest = 2;
+    while (served_at < 0 && elapsed < 8 * StarveLimit) begin
+      @(posedge clk);
+      if (!accepted) accepted = commit_valid && commit_ready && commit.idx == waiter.idx;
+      else elapsed++;
+      if (btb_rd.valid && btb_rd.bank == loop_bank) loop_reads++;
+      if (btb_wr.valid && btb_wr.bank == loop_bank) loop_writes++;
+      if (btb_rd.valid && btb_rd.bank == expected_bank && int'(btb_rd.set) == wait_set) begin
+        read_at = int'(elapsed);
+        if (reads) served_at = read_at;
+        else earliest = read_at + 2;
+      end
+      if (!reads && btb_wr.valid && btb_wr.bank == expected_bank && int'(btb_wr.set) == wait_set)
+        served_at = int'(elapsed);
+      if (accepted && int'(elapsed) == earliest - 1) lookup_detour = 1'b1;
+    end
+
+    // Check the wait against the limit and the bound
+    waited = served_at - earliest;
+    $display(
+        "[%0d] %s: the oldest jump was %s %0d cycles after its earliest cycle, bound %0d (TRAIN.STARVE %0d + %0d)",
+        cycle, name, served, waited, StarveLimit + HurryCycles, StarveLimit, HurryCycles);
+    $display("[%0d] %s: %0d reads, %0d writes and %0d steals in the loop's bank meanwhile", cycle,
+             name, loop_reads, loop_writes, steal_events - steals_before);
+    if (served_at < 0) begin
+      fail($sformatf("%s: the oldest jump was not %s within %0d cycles", name, served, elapsed));
+    end else if (waited > int'(StarveLimit + HurryCycles)) begin
+      fail($sformatf(
+           "%s: the oldest jump was %s %0d cycles after its earliest cycle, bound %0d",
+           name,
+           served,
+           waited,
+           StarveLimit + HurryCycles
+           ));
+    end else if (waited < int'(StarveLimit)) begin
+      fail($sformatf(
+           "%s: the oldest jump was %s after %0d cycles, before its limit, so the younger jumps did not go ahead of it",
+           name,
+           served,
+           waited
+           ));
+    end
+    lookup_mode = 0;
+    wait_idle(name);
+    compare_all(name);
+  endtask
+
   initial begin
     int seed;
     int unsigned start_cycle;
@@ -1763,6 +1916,7 @@ module tb_train;
     for (int i = 0; i < 12; i++) vpc_targets[i] = pc_t'({$urandom(), $urandom()});
     lookup_mode = 0;
     lookup_percent = 0;
+    lookup_detour = 1'b0;
     gen_random = 1'b0;
     loop_program = 0;
     loop_regions = 1;
@@ -2234,6 +2388,10 @@ module tb_train;
       wait_idle("expected bank");
       compare_all("expected bank");
     end
+
+    // Oldest write and oldest read of the BTB queue under a loop in one region
+    check_loop_oldest("loop oldest write", 1'b0);
+    check_loop_oldest("loop oldest read", 1'b1);
 
     // Same row: the read shares the lookup's access and the clean result writes nothing
     begin
