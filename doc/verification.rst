@@ -1836,7 +1836,12 @@ the machine.
        write, when no chosen read meets the lookup at all, or when fewer
        than 24 reads go. The passed-over read holds a region whose next
        region hashes to its own bank, so that the held bank is also the one
-       expected. Before the VPC passes that must not set off an aging step,
+       expected. The two loop cases look up one region in every cycle while
+       younger jumps in its bank go ahead of the oldest jump, which waits to
+       read in one case and to write in the other in the bank expected for
+       the next lookup, and fail unless that jump is served between
+       ``TRAIN.STARVE`` and ``TRAIN.STARVE`` + 2 cycles after its earliest
+       cycle. Before the VPC passes that must not set off an aging step,
        conditionals in the other bank pair carry the aging count past its
        wrap when it has no room.
    * - ``fetch_gen_unit``, ``fetch_gen_unit_random``
