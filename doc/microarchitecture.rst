@@ -766,9 +766,10 @@ An operation waits in two ways, and both count toward ``TRAIN.STARVE``. Every
 operation counts the cycles in which the lookup or a walk holds its bank. The
 oldest operation of a queue that waits for its read or its write, and has
 none chosen for the cycle, also counts every cycle in which it is passed
-over inside its queue: for a read, when another read or a forward takes the
-apply stage, and for a write, when another operation is written or a read
-uses its bank. A chosen write that the chosen read of the same bank cancels
+over inside its queue: for a read, when another read is chosen for the cycle
+or a forward takes the apply stage, and for a write, when another
+operation's write is chosen for the cycle or a read uses its bank. A choice
+counts even when the lookup or a walk cancels it. A chosen write that the chosen read of the same bank cancels
 counts as none chosen. Once the count reaches the limit, that operation goes
 ahead of every other choice of its queue while its bank is announced for it
 or no walk reads the bank (a write without a RAM part needs no bank). Its
@@ -803,11 +804,9 @@ chosen waits in that lookup's bank, so a queue with operations in other banks
 can serve one in every cycle. A lookup that repeats one region, as a loop
 inside one region does, is expected in the next region's bank. A read of
 another row in the repeated region's bank, or a write there with a RAM part,
-can then be chosen and cancelled in every cycle. The oldest operation of its
-queue, when it waits in the expected bank, counts toward ``TRAIN.STARVE``
-only when another access of its kind goes through, which here happens only
-when ``TRAIN.STARVE`` takes the busy bank, so it can wait about the square of
-the limit. A lookup that repeats after a
+can then be chosen and cancelled in every cycle. Each such choice passes over
+the oldest operation of its queue when that one waits elsewhere, so it
+reaches ``TRAIN.STARVE`` and goes first. A lookup that repeats after a
 steal was expected in the next region's bank, so a planned access can meet
 it once. A lookup held back from a walk's banks is not issued, and its own
 bank is expected. A cycle whose s1 holds no block (after a

@@ -419,15 +419,18 @@ module mbp_train_queue
     end
   end
 
-  // Count cycles the oldest operation is passed over inside the queue: the apply stage goes to
-  // another read or a forward, or the write slot or its bank goes to another operation. The
-  // oldest operation holds an entry, so a forward of the new operation never goes to it.
+  // Count cycles the oldest operation is passed over inside the queue: another read is chosen or a
+  // forward takes the apply stage, or another write is chosen or a read takes its bank. A choice
+  // that the lookup cancels counts too, because in a loop within one region the lookup cancels a
+  // younger choice in its own bank in every cycle. The oldest operation holds an entry, so a
+  // forward of the new operation never goes to it.
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
       logic other_apply;
       logic other_write;
-      other_apply = ain_valid_d && !(sel_entry && fw_grant[i]) && !(rd_valid_o && plan_sel_q[i]);
-      other_write = (wr_valid_o && wplan_idx_q != IdxWidth'(i)) ||
+      other_apply = (ain_valid_d && !(sel_entry && fw_grant[i]) && !(rd_valid_o && plan_sel_q[i])) ||
+          (plan_valid_q && !plan_sel_q[i]);
+      other_write = (wr_granted_o && wplan_idx_q != IdxWidth'(i)) ||
           (rd_valid_o && rd_bank_o == bank_q[i]);
       passed[i] = enable_i && oldest[i] && (waiting[i] ? other_apply : other_write);
     end
