@@ -18,7 +18,10 @@ steps the bimodal counter of every conditional branch and the eight-entry
 training queues, and added four cases (R8). A ninth review read three rules
 of this release: the wrong-path buffer's start after its branch retired, the
 return stack's held entry writes, and the training steps left out by
-prediction-time metadata. It added ten cases (R9), listed at the end. Each row gives
+prediction-time metadata. It added ten cases (R9). A tenth review read the
+bimodal step left out by the recorded bimodal counter (R10), and an eleventh
+the training queues' choice away from the bank of the next lookup (R11),
+both listed at the end. Each row gives
 the failing case, its severity, the fix, and the test or run that covers it.
 Tests are run by ``make test`` unless the row says otherwise. Every test
 named in the last column passed in the last full run, except those that
@@ -1120,8 +1123,9 @@ first. Every test named in the last column passed on the RTL of this change.
        bimodal direction agrees, so a weak bimodal counter that points the
        right way is never strengthened.
      - medium
-     - None. The guide states it as a cost.
-     - ``top_filter_in_flight`` (the reference model follows the rule)
+     - The metadata records the whole bimodal counter, and only a step that
+       it shows to change nothing is left out (R10-2).
+     - ``train_unit`` (a weak counter on the outcome's side)
    * - R9-10
      - The rule did not say how a record whose operations are all left out
        counts for the aging counter and for the drop figure.
@@ -1130,3 +1134,102 @@ first. Every test named in the last column passed on the RTL of this change.
        training update that can be dropped, and the drop figures keep the
        trained records as their base.
      - ``train_unit``, ``top_full_load``
+   * - R10-1
+     - A branch that a tagged table predicts rightly but whose outcome
+       changes often keeps its bimodal counter between 1 and 2, so each
+       execution needs a bimodal step. Under full load that is one bimodal
+       operation per block, which a queue that loses a third of its planned
+       reads to the next lookup cannot serve.
+     - high
+     - The training queues plan their accesses away from the bank that the
+       next lookup is expected to read (R11). Streams whose blocks follow
+       through consecutive regions refuse nothing. Streams whose blocks jump
+       between far regions still lose about a quarter of the planned
+       accesses (R11-1).
+     - ``top_load_tagged_alt_1`` to ``_3``, ``top_load_mix_1``,
+       ``top_load_mix_2``; ``top_load_bimodal_alt_1`` (known failure)
+   * - R10-2
+     - Leaving out the bimodal step by the recorded direction alone keeps a
+       weak counter weak. A branch taken 95% of the time moves its counter
+       from 3 to 2 on one not-taken outcome and stays there, so the next
+       not-taken outcome turns s2 the wrong way and every block until the
+       counter recovers pays an s3 override.
+     - medium
+     - The metadata records the slot's whole bimodal counter
+       (``meta.bim_ctr``), and a bimodal step is left out only when that
+       counter is saturated toward the outcome, whichever component
+       provided.
+     - ``train_unit`` (recorded counters, a weak counter on the outcome's
+       side), ``fetch_gen_unit`` (compares ``meta.bim_ctr``),
+       ``top_full_load_skip_exec1``, ``top_full_load_skip_exec4``
+   * - R10-3
+     - The direction rule left out steps that change the counter, against
+       the guide's own statement that only steps that change nothing are
+       left out.
+     - low
+     - With R10-2 the statement holds.
+     - ``top_full_load_tagged_alt`` (the reference model follows the rule)
+   * - R10-4
+     - The rule did not say which state of the bimodal row the recorded
+       counter samples, nor what a lookup that repeats records.
+     - low
+     - The row that the block's lookup read in its read cycle. A write still
+       waiting in a training queue is not seen, and a repeated lookup records
+       what its own read returned.
+     - ``top_dr08_two_instances`` (the model compares ``meta.bim_ctr`` at
+       every FTQ write)
+   * - R10-5
+     - "Whether or not s2 followed that counter" did not say what else s2
+       can follow.
+     - low
+     - s2 follows the direction of a cached micro-BTB shape. The counter is
+       recorded from the bimodal row in that case too.
+     - ``fetch_gen_unit``, ``fetch_gen_unit_random``
+   * - R10-6
+     - A change of ``CTRL.TAGE_EN`` between a block's prediction and its
+       training was not covered by the rule.
+     - low
+     - Training follows the recorded metadata whatever the enables are at
+       training, as the interface guide states for every enable bit.
+     - ``top_storm_1`` (TAGE enable cleared and set with blocks in flight)
+   * - R10-7
+     - The 1% figure did not say whether its base is the operations created
+       or the branches trained.
+     - low
+     - The README gives refusals per trained record, so leaving steps out
+       never improves the figure by shrinking its base.
+     - ``top_full_load``, ``top_full_load_skip_exec1``
+   * - R11-1
+     - The next lookup is expected in the next region's bank, which is wrong
+       at most taken exits to a far region, at a loop's back edge and in a
+       loop of one region. In a stream whose blocks jump between far regions
+       a quarter of the planned accesses still meet the next lookup, as they
+       did before.
+     - high
+     - None in this release. The bank of the real next fetch address is
+       known only late in the cycle, from the micro-BTB, and a second
+       training read per table would change the TAGE and BTB units. The
+       README lists the miss with its figures.
+     - ``top_load_bimodal_alt_1`` (known failure)
+   * - R11-2
+     - In a loop within one region a younger access in the lookup's bank is
+       chosen and cancelled in every cycle. The oldest operation, waiting in
+       the expected bank, counted only accesses that went through, so its
+       wait could pass ``TRAIN.STARVE``.
+     - medium
+     - A choice that the lookup or a walk cancels counts as passing over the
+       oldest operation.
+     - ``train_unit`` (two loop cases in one region, which fail on the old
+       count), ``make formal`` (the four training-queue proofs)
+   * - R11-3
+     - The rule did not say what is expected while s1 holds no block or
+       waits, after a steal, or for a lookup held back from a walk's banks,
+       nor whether a read may still share the lookup's row.
+     - low
+     - The guide states each case. The bank that s1's registers give is
+       expected in every cycle without a lookup, a lookup repeated after a
+       steal is a missed expectation, and a held lookup is not issued. A
+       read that would share the next lookup's row is chosen like any other
+       in that bank.
+     - ``train_unit`` (expected bank), ``top_vpc_queue``,
+       ``top_meet_walk_end``
