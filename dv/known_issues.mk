@@ -11,15 +11,6 @@ KNOWN_FAIL :=
 # requirement is missed.
 KNOWN_FAIL += top_dispatch_bubbles_threaded_interp top_dispatch_bubbles_switch_interp
 
-# Seed 1 of the first storm test meets no redirect with a context flush in walk
-# cycle 3 (8, 6, 0, 6, 3 and 6 in walk cycles 1 to 6 under the simulator), so
-# one of its required combinations is not reached, and the reference model
-# finds no mismatch. The same seed met it twice before the training queues
-# planned their accesses away from the next lookup's bank, and seeds 2 and 3
-# meet it 12 and 8 times. The changed training timing moves where the storm's
-# events fall. No other cause was looked for.
-KNOWN_FAIL += top_storm_1
-
 # Training refusals under full load by TAGE provider and alternate class, target below 1%,
 # under the simulator (make test). Tagged provider with a disagreeing tagged alternate, one to
 # three conditionals per region: 51.7%, 23.9% and 5.6% refused, by the bimodal queue and the
