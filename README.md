@@ -134,10 +134,10 @@ walked blocks and the paired VPC training.
 | Merges found for loop exits whose start beat comes the cycle after the branch retired (loop 0x300000 to 0x300042) | every exit, merge 0x300002 at distance 3 with register vector bit 31 | 9 of 9 exits, none at distance 1, `make test` under the simulator | `top_mp_late_exit` |
 | Merges with start beats at random times in the allowed window | none (figures) | 2,565 episodes whose start beat came after the branch retired found a merge, and 246 started in the branch's retire cycle, `make test` under the simulator | `top_mp_late_start` |
 | Bubbles per walked indirect exit whose target the walk confirms, micro-BTB hit | 0 beyond lookup repeats | 0 beyond lookup repeats for every winning virtual slot (2, 0, 0, 0, 3, 0, 3 and 0 bubbles for slots 0 to 7, equal to the repeats) | `top_bubbles_walked` |
-| Bubbles per dispatch branch that hits in the micro-BTB and walks, interpreter traces | 0 | switch 1.482 over 3,066 dispatches (0.314 next block held in s1, 1.167 lookup repeats), from `make test SELECT=top_dispatch_bubbles_switch_interp` under the simulator; threaded 1.108 over 4,077 dispatches (0.080 held in s1, 0.004 waiting in s2, 1.024 lookup repeats), from `make test` under the simulator (missed) | `top_dispatch_bubbles_switch_interp`, `top_dispatch_bubbles_threaded_interp` |
+| Bubbles per dispatch branch that hits in the micro-BTB and walks, interpreter traces | 0 | switch 1.646 over 2,873 dispatches (0.267 next block held in s1, 1.379 lookup repeats), from `make test SELECT=top_dispatch_bubbles_switch_interp` under the simulator; threaded 1.111 over 4,090 dispatches (0.081 held in s1, 0.004 waiting in s2, 1.026 lookup repeats), from `make test` under the simulator (missed) | `top_dispatch_bubbles_switch_interp`, `top_dispatch_bubbles_threaded_interp` |
 | Indirect target in virtual slot *k*, heavy training, counted from the block's lookup | within ceil(k/2)+2 cycles | 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8, with and without a micro-BTB entry, no walk past the bound on seeds 1 to 4 | `top_vpc_latency` and its `_seed2` to `_seed4` runs |
 | The same, for dispatch blocks behind an older walk, and for an indirect slot 1 behind a conditional exit that the micro-BTB caches | within ceil(k/2)+2 cycles | no walk late: 16,942 walks with worst 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8 (5,599 late before the walk bit); about 700 walks per slot behind a cached conditional exit with the same worst cycles, and the same under heavy training (`make test`, simulator) | `top_vpc_queue` and its seeds, `top_vpc_cond_exit`, `top_vpc_cond_exit_heavy` |
-| Training updates dropped, full lookup load, unit testbench | below 1% | 0.000% of 5,419 operations (3,372 steps left out by the metadata rule), and 0.000% of 13,525 with a quarter of the blocks trained through VPC, from `make test SELECT=train_unit` under the simulator | `train_unit` |
+| Training updates dropped, full lookup load, unit testbench | below 1% | 0.000% of 5,157 operations (3,019 steps left out by the metadata rule), and 0.000% of 12,988 with a quarter of the blocks trained through VPC, from `make test SELECT=train_unit` under the simulator | `train_unit` |
 | Training updates dropped, interpreter traces, VPC on | below 1% | switch 0.000% of 12,227 trained records, threaded 0.000% of 5,996 | `top_trace_switch_interp`, `top_trace_threaded_interp` |
 | Training updates dropped, sort, hash probe, binary search, large-code interpreter | below 1% | 0.000%, 0.000%, 0.004% (1 of 25,123 trained records), 0.000%. Every program trace test fails at 1% | `top_trace_sort`, `top_trace_hash_probe`, `top_trace_binary_search`, `top_trace_large_interp_pf_on` |
 | Training updates dropped, full prediction load at the top level (one block predicted, fetched, committed and trained per cycle, eight retirements per cycle) | below 1% | ring of 40 regions with one taken conditional each: 0.000%; 24 regions with three not-taken conditionals: 0.000%; ring of 48 regions whose conditionals have a tagged provider and a tagged alternate: 0.000%; `make test` under the simulator. The coverage build gave 23.308% on the last ring before the bimodal direction was recorded and the training queues planned away from the next lookup's bank, and was not run again | `top_full_load`, `top_full_load_not_taken`, `top_full_load_tagged_alt` |
@@ -156,7 +156,7 @@ walked blocks and the paired VPC training.
 | The same figures on the interpreter traces, prefetch off and on | none (figures) | switch: 222 and 100 stall cycles, 0.481 and 0.482 blocks, 1.616 and 1.619 instructions per cycle, 11 prefetched lines used; threaded: 245 and 70, 0.419 and 0.420, 2.067 and 2.074, 14 used. Their code fits the I-cache, so only the first misses remain (`make test`, simulator) | `top_trace_switch_interp_pf_off`, `_pf_on`, `top_trace_threaded_interp_pf_off`, `_pf_on` |
 | Line and branch coverage of the RTL | 90% | 99.7% of lines (2,339 of 2,346) and 99.5% of branches (965 of 970), `mbp_pf` 100% of both; every test passed except the known failures (`top_dispatch_bubbles_*`, `top_full_load_tagged_alt` at 23.308% in this build, and in this build `top_mp_overload_seed2`, `train_unit_loops`, `top_storm_dispatch_2` and `top_mp_throughput_loaded`), and every cover point was reached | `make coverage` |
 | Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset` (128 fetch targets, 25 register reads); `gate_trace_sort` (28,007 retired records, 233 true-path mispredicts, 4,118 trained records) and `gate_trace_threaded_interp` (3,001 records, 358 VPC walks), with no reference-model mismatch, on this release's RTL | `make gate` |
-| Clock at the slow corner, whole design | 2.5 ns | -277.6 ps in synthesis (missed), +59 ps by the layout estimate (before the expected bank and the bimodal direction: -129.4 and +59 ps; Release 1.1: -179.5 and +53 ps) | `make synth-mbp_top` |
+| Clock at the slow corner, whole design | 2.5 ns | -142.9 ps in synthesis (missed), -2 ps by the layout estimate (before the expected bank and the bimodal counter: -129.4 and +59 ps; Release 1.1: -179.5 and +53 ps) | `make synth-mbp_top` |
 
 Unit timing at 2.5 ns at the slow corner. Each bit of a unit port has its own
 input or output delay from the budget table `syn/budgets.tsv`, which `make
@@ -181,13 +181,13 @@ crossing repeats its driver's times. Slack in synthesis moves by up to about
 
 | Build | Cells | Slack in synthesis | Layout estimate | Worst path in synthesis |
 |---|---|---|---|---|
-| `mbp_top` | 885,116 | -277.6 ps | +59 ps | `u_tage.g_table[5].u_table.vpc_hit_q` to `u_hist.g_table[2].u_fold_tag0.fold_q`, between registers, a walk's slot hit into the folded history. No path into a training queue's read choice is among the ten worst, which are all below -220 ps, and the slack of those paths was not read. Before the expected bank and the bimodal direction: 874,971 cells, -129.4 and +59 ps, `u_fetch_gen.s1_pc_q` to `u_train.g_tag[4].u_queue.plan_sel_q` through the lookup row compare that the read choice no longer has. Before this release's defect work: 842,014 cells, -84.3 and +27 ps |
-| `mbp_fetch_gen` | 42,614 | -101.6 ps | -19 ps | `s3_slot_q` to `hist_restore_o`, a port path of the s3 restore that the expected-bank output does not touch, and -88.3 ps on `conf_s3_o`; worst between registers +116.8 ps. The expected-bank change alone gave +1.5 ps, and the bimodal-direction change alone -140.8 ps. Before both changes: -89.1 ps, `s3_slot_q` to `conf_s3_o`
+| `mbp_top` | 879,320 | -142.9 ps | -2 ps | `retire_i` to the merge-point table's candidate registers `u_mpt.cand_q`, a port path; worst between registers -113.2 ps, `u_btb.lookup_bank_q` to `u_btb.sample_valid_q`. No path into a training queue's read choice is among the ten worst, which are all below -90 ps, and the slack of those paths was not read. A run one merge earlier gave -277.6 ps, from a walk's slot hit in TAGE into the folded history. Before the expected bank and the bimodal counter: 874,971 cells, -129.4 and +59 ps, `u_fetch_gen.s1_pc_q` to `u_train.g_tag[4].u_queue.plan_sel_q` through the lookup row compare that the read choice no longer has. Before this release's defect work: 842,014 cells, -84.3 and +27 ps |
+| `mbp_fetch_gen` | 42,588 | -118.9 ps | -51 ps | `s3_slot_q` to `conf_s3_o`, a port path that the expected-bank output does not touch, and -80.9 ps on `hist_restore_o`; worst between registers +250.5 ps. The expected-bank change alone gave +1.5 ps, and an earlier step of the bimodal-direction work alone -140.8 ps. Before both changes: -89.1 ps, `s3_slot_q` to `conf_s3_o`
 | `mbp_ftq` | 163,278 | -146.1 ps | +7 ps | `u_repair.corr_q` to `u_repair.restart_pc_q`, between registers, a repair path that the prefetch outputs do not touch. The pointer ports leave register copies of their own, because the pointer's inverter also drives the write decode of every entry. Before the prefetch outputs: +35.1 ps and +10 ps, `commit_ptr_q` to `squash_o` |
 | `mbp_btb` | 67,013 | -92.0 ps | -131 ps | `read_bank_q` to `train_rd_data_o` |
 | `mbp_tage` | 120,993 | -216.8 ps | -71 ps | `lookup_bank_q` to `bim_row_o`; worst between registers +927.2 ps. The last release gave -194.8 ps, `useful_wr_i` to the usefulness flops |
 | `mbp_vpc` | 3,884 | +70.9 ps | +25 ps | `start_i` to `walk_read_o` |
-| `mbp_train` | 86,953 | -82.1 ps | -28 ps | `vpc_lookup_i` to a tagged-table queue's read choice `plan_sel_q`; worst between registers -25.4 ps, `g_tag[4].u_queue.bank_q` to `g_tag[6].u_queue.plan_sel_q`. The expected-bank change alone gave -18.4 and +117.4 ps, and the bimodal-direction change alone -25.0 and +90.4 ps. Before both changes: 86,605 cells, -5.2 ps and +153.2 ps. Before this release's defect work: 84,990 cells, -82.5 ps, and -79.1 ps between registers
+| `mbp_train` | 86,849 | -134.6 ps | +2 ps | `lookup_i` (region bit 3) to a tagged-table queue's `at_limit_q`, through the starvation count, which compares the lookup's row and which this change leaves as it was; worst between registers +54.5 ps, `g_tag[6].u_queue.bank_q` to `g_tag[5].u_queue.plan_sel_q`. The expected-bank change alone gave -18.4 and +117.4 ps, and an earlier step of the bimodal-direction work alone -25.0 and +90.4 ps. Before both changes: 86,605 cells, -5.2 ps and +153.2 ps. Before this release's defect work: 84,990 cells, -82.5 ps, and -79.1 ps between registers
 | `mbp_conf` | 57,834 | +5.2 ps | +5 ps | `mpt_lookup_i` to `s3_o`; worst between registers +106.5 ps |
 | `mbp_mpt` | 193,741 | -6.2 ps | +1 ps | `lookup_pc_i` to `lookup_o`; worst between registers +189.6 ps. The run before gave +6.6 ps on the same path |
 | `mbp_hist` | 7,614 | +58.4 ps | +2 ps | `restore_i` to the folded history |
@@ -241,19 +241,19 @@ Each line is a missed target, a failing test or a known weakness.
 | The return stack rewinds at most five cycles. A walk that decides later restores with the FTQ restart's pointer-and-top rule, and that needs training to take the walk's banks, which it never does while a walk is announced | The bound rests on the walk timing and is checked by the assertions `RasAgeWithinHold` and `WalkLateOnlyStolen` in simulation, not by a proof. The proof `ras` assumes that rewind windows nest (`RewindReach_M`). The fetch generator's unit test never makes a wrong path return and then call below the top before a rewind, so the entries below the top are checked by `ras_unit` and the top-level reference model only. |
 | `train_unit_loops` creates no operation in its second loop, so that loop's refusal figure of 0.000% checks nothing | Every step of that loop is left out by the metadata rule. The first loop makes 600 operations and refuses none. |
 | The coverage build misses two stimulus requirements on its own random stream: the loaded throughput run's longest eight-wide stretch (878 cycles against 1,000) and the dispatch storm's reset during a live episode (seed 2) (listed in `VERILATOR_KNOWN_FAIL`) | Each passes under the simulator. The reasons, as far as they were worked out, are in `dv/known_issues.mk`. The throughput miss follows this release's changed predictions and the storm's cause was not checked. The training unit's loop run, which missed the room in its aging count in that build, now carries the count past its wrap and passes `make test-verilator`, and the coverage build was not run again. |
-| The whole design misses 2.5 ns in synthesis by 277.6 ps and meets it by 59 ps by the layout estimate, `make synth-mbp_top` (before the expected bank and the bimodal direction: -129.4 and +59 ps; Release 1.1: -179.5 and +53 ps) | The worst path runs from a walk's slot hit in TAGE (`u_tage.g_table[5].u_table.vpc_hit_q`) into the folded history (`u_hist.g_table[2].u_fold_tag0.fold_q`), which by its end points passes the walk's decision and the history restore, through two nets that drive 42 and 153 loads before any repair. The expected-bank change does not touch that path, and `make synth-mbp_fetch_gen` puts the unit's own worst paths on the same restore output (`hist_restore_o`, -101.6 ps). The worst path of the run before, through the lookup port's row compare into a tagged-table queue's read choice, is not among the ten worst. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, and by more across the whole design. Neither path was pipelined further. The whole design was not synthesized on the bimodal-direction RTL alone, so the share of each change is not known. |
+| The whole design misses 2.5 ns in synthesis by 142.9 ps and by 2 ps by the layout estimate, `make synth-mbp_top` (before the expected bank and the bimodal counter: -129.4 and +59 ps; Release 1.1: -179.5 and +53 ps) | The worst path runs from the retire port into the merge-point table's candidate registers (`u_mpt.cand_q`), and the worst between registers inside the main BTB (`u_btb.lookup_bank_q` to `u_btb.sample_valid_q`). A run one merge earlier, before the last steps of the bimodal-counter work and the branches merged with it, gave -277.6 ps from a walk's slot hit in TAGE into the folded history. The worst path of the run before the expected bank, through the lookup port's row compare into a tagged-table queue's read choice, is among the ten worst of neither run. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, and by more across the whole design. None of these paths was pipelined further. The whole design was not synthesized with each change alone, so the share of each is not known. |
 | `mbp_btb` (-109.2 ps), `mbp_tage` (-177.3 ps slow, -85.4 ps fast corner), `mbp_ftq` (-46.7 ps) and `mbp_mpt` (-8.7 ps) fail setup in layout, `make pnr-<unit>` | Every failing path starts or ends at a port: `vpc_lookup_i` into TAGE's walk usefulness row, the BTB's macro read register to `lookup_rsp_o`, `enq_offer_i` into the FTQ's `ftq_full_train` event flop, and `enq_i` into the merge-point table's per-entry slot records. `mbp_mpt` passed by 5.8 ps in the run before, and `mbp_ftq` carries 11,482 hold buffers on such paths. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor, so `make budgets` shares them below the logic's own delay: the BTB response through the fetch generator, VPC (twice) and training into TAGE's usefulness registers (seven segments, 1,918 ps of logic, scale 0.652), and the s3 lookup through the confidence unit, the merge-point table and back to the FTQ write (six segments, scale 0.777 before this release shortened the merge-point lookup from about 1,289 to about 1,003 ps; not derived again). A register on each chain is an RTL change that has not been planned. The clock-tree rows of `mbp_tage` (397/238 ps) and `mbp_ftq` (355/213 ps) in `syn/clock_trees.tsv` are above the middles their layouts measured (282/174 and 336/198) and were not updated. |
-| Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_btb` -92.0, `mbp_fetch_gen` -101.6, `mbp_train` -82.1 and `mbp_mpt` -6.2 on port paths, and `mbp_ftq` -146.1 and `mbp_train` -25.4 between registers, `make synth-<unit>` | The port paths of `mbp_tage`, `mbp_btb` and `mbp_train` lie on the chains above. `mbp_fetch_gen` misses on its s3 restore and confidence outputs (`hist_restore_o`, `conf_s3_o`). Both units moved by 60 to 140 ps between runs of RTL that differ only by the expected bank of the next lookup, by the bimodal direction in the metadata or by the form of one expression: the expected-bank output written as a mux gave -192.3 ps on `lookup_o` against +1.5 ps in the form kept, and a bank compare per queue entry gave -40.4 ps on a port and +90.9 ps between registers in `mbp_train` against -18.4 and +117.4 ps for the decoded bank vector kept. `mbp_train`'s path between registers runs from one tagged-table queue's entry bank to another's read choice. The layout estimates are -19 ps (`mbp_fetch_gen`) and -28 ps (`mbp_train`), and neither unit was laid out on this RTL, so their layout rows above are of the RTL before. `mbp_ftq` misses on its repair path from `u_repair.corr_q` to `u_repair.restart_pc_q`, which has a row of its own below. `mbp_mpt` misses on the same path on which it met by 6.6 ps in the run before, and meets the layout estimate (+1 ps). `mbp_conf` meets its budgets in synthesis. |
+| Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_btb` -92.0, `mbp_fetch_gen` -118.9, `mbp_train` -134.6 and `mbp_mpt` -6.2 on port paths, and `mbp_ftq` -146.1 between registers, `make synth-<unit>` | The port paths of `mbp_tage`, `mbp_btb` and `mbp_train` lie on the chains above. `mbp_fetch_gen` misses on its confidence and s3 restore outputs (`conf_s3_o`, `hist_restore_o`), and `mbp_train` on its starvation count, which compares the lookup's row. Both units moved by 60 to 140 ps between runs of RTL that differ only by the expected bank of the next lookup, by the bimodal counter in the metadata or by the form of one expression: the expected-bank output written as a mux gave -192.3 ps on `lookup_o` against +1.5 ps in the form kept, and a bank compare per queue entry gave -40.4 ps on a port and +90.9 ps between registers in `mbp_train` against -18.4 and +117.4 ps for the decoded bank vector kept. The layout estimates are -51 ps (`mbp_fetch_gen`) and +2 ps (`mbp_train`), and neither unit was laid out on this RTL, so their layout rows above are of the RTL before. `mbp_ftq` misses on its repair path from `u_repair.corr_q` to `u_repair.restart_pc_q`, which has a row of its own below. `mbp_mpt` misses on the same path on which it met by 6.6 ps in the run before, and meets the layout estimate (+1 ps). `mbp_conf` meets its budgets in synthesis. |
 | The budget table does not settle between derivations | A second derivation from units synthesized under the new table made the sum of negative layout estimates worse (-401 against -310 ps) and was not kept. |
 | The budget table was derived before this release's changes. Its event rows were moved up one bit by hand for event 24, the new bits copying the rows of `ftq_refuse_train`, and up four bits for events 25 to 28, its configuration rows up eight bits for `PF_EN` and `PF.DIST` (copying the rows of `TRAIN.STARVE`), the return-stack restore rows up three bits for the age field, and the rows of the FTQ's prefetch outputs, of the sixth event source's prefetch events, of the wrong-path buffer's enqueue report, of the commit-port metadata bits that training now reads and of the expected bank of the next lookup (`next_bank_o`, `next_bank_i`, which take the 1,316 ps of the lookup's bank because they share its remainder choice) are written by hand | `make budgets` needs a synthesis of every unit in one run, which was not repeated for this release, so no row on a net to or from the prefetch unit, and no row of those new reads and of the expected bank, is measured. The header of `syn/budgets.tsv` says which rows were edited and why. |
 | `mbp_ftq` needs 11,482 hold buffers in layout (6,683 in the run before, 17,458 on Release 1.0) | It has twelve register-file macros and a wide clock skew at the slow corner. |
 | The walk of a block repeated from s1 meets ceil(k/2)+2 only counted from its repeated lookup | A block is repeated when its micro-BTB walk bit is stale (the BTB learned the indirect branch after the entry was written), when it is a remainder whose slots start a walk, or when `CTRL.VPC_EN` was set between its s1 and s2 cycles. Counted from the first lookup, each such walk decides two or more cycles late: `top_vpc_stale_bit` gives 37 repeats and 28 walks decided from them, none late from the repeated lookup and all 28 late from the first (`make test`, simulator). |
 | A block whose conditional slot 0 comes before an indirect slot 1 and whose micro-BTB entry has the walk bit set is held in s1 behind an older walk, also when its cached exit is the conditional slot | This costs bubbles on a micro-BTB hit outside dispatch code too. No test measures that cost alone. |
-| A dispatch branch that hits in the micro-BTB and walks still costs bubbles, against 0: 1.482 per dispatch on the switch interpreter and 1.108 on the threaded interpreter (`top_dispatch_bubbles_*`, runs given under *Measured results*) | Most of it is lookups repeated because the walk reads their bank pair, and the rest is the next dispatch block held in s1 while the walk runs. A walk that confirms the micro-BTB target costs nothing beyond those repeats (`top_bubbles_walked`). A lookup repeats only when its bank pair is the one that the walk reads, so the cost depends on where the handlers sit. These figures hold for the two traces and bound no other program, and no run has measured a bound. |
+| A dispatch branch that hits in the micro-BTB and walks still costs bubbles, against 0: 1.646 per dispatch on the switch interpreter and 1.111 on the threaded interpreter (`top_dispatch_bubbles_*`, runs given under *Measured results*) | Most of it is lookups repeated because the walk reads their bank pair, and the rest is the next dispatch block held in s1 while the walk runs. A walk that confirms the micro-BTB target costs nothing beyond those repeats (`top_bubbles_walked`). A lookup repeats only when its bank pair is the one that the walk reads, so the cost depends on where the handlers sit. These figures hold for the two traces and bound no other program, and no run has measured a bound. |
 | `top_storm_1` meets no redirect with a context flush in walk cycle 3 and fails on that required combination (known failure, `make test` under the simulator) | The reference model finds no mismatch. Seed 1 met the combination twice before the training queues planned away from the next lookup's bank, and seeds 2 and 3 meet it 12 and 8 times, so the changed training timing moves where the storm's events fall. No other cause was looked for. |
 | `ftq_refuse_train` stays above 1% of cycles on the switch interpreter (908 of 55,917, 1.62%) | Two thirds of those cycles are refusals during an open repair with free entries, whose blocks the restart removes anyway, and with VPC off every such cycle is one. Training holds prediction back in 230 cycles (0.41%, `ftq_full_train`), mostly while a VPC training walk holds the next walked block, because one training walk is in flight at a time. |
-| Other micro-BTB hits cost 0.494 bubbles each on the threaded interpreter and 0.073 on the switch interpreter, in the runs of the row above | Lookups repeated behind the walks' reads of their bank pair and the hold of blocks that may walk, so this cost also depends on where the handlers sit. `top_bubbles`, without walks, measures 0.000. |
-| The commit reader holds an offered block in 28.1% of the cycles of the training unit's full-load run, and 85.5% with a quarter of the blocks walked, `make test SELECT=train_unit` under the simulator | Every cycle offers a block, and allocation waits and walks of about 21 cycles hold the operation generator. Nothing is dropped in either run. |
+| Other micro-BTB hits cost 0.503 bubbles each on the threaded interpreter and 0.072 on the switch interpreter, in the runs of the row above | Lookups repeated behind the walks' reads of their bank pair and the hold of blocks that may walk, so this cost also depends on where the handlers sit. `top_bubbles`, without walks, measures 0.000. |
+| The commit reader holds an offered block in 25.9% of the cycles of the training unit's full-load run, and 85.1% with a quarter of the blocks walked, `make test SELECT=train_unit` under the simulator | Every cycle offers a block, and allocation waits and walks of about 21 cycles hold the operation generator. Nothing is dropped in either run. |
 | A correct VPC prediction no longer strengthens slots that were rightly predicted not taken | The skip saves training operations and lowers the threaded interpreter's indirect mispredicts from 4.23 to 1.37 per thousand instructions. On the switch interpreter it raises them (7.98 to 10.61 before the paired training, 9.22 to 8.89 after it), mostly through earlier slots that drift toward taken and win with their own target. Mispredicts still train every slot up to the winner. |
 | An operation at the starvation limit whose bank a walk holds waits for the walk to leave the bank | No bank is announced during a walk. The other operations of its queue go ahead meanwhile. |
 | A lookup that repeats one region, as a loop inside one region does, is expected in the next region's bank, so a training read of another row of the repeated bank, or a write there, can be chosen as the oldest and cancelled in every cycle until `TRAIN.STARVE` takes the bank, which holds back the other reads or writes of its queue | The guide states it (*Training*). Before its region was changed, the training unit testbench's passed-over read showed it: served after 18 cycles with no read or forward of its queue ahead of it. How often the traces meet it was not measured. |
