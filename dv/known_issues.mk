@@ -3,9 +3,9 @@
 
 KNOWN_FAIL :=
 
-# Bubbles per walked micro-BTB hit, target 0: 1.521 on the switch interpreter
-# (0.248 with the next block held in s1 behind the walk, 0.000 waiting in s2,
-# 1.272 lookup repeats) and 1.108 on the threaded-code interpreter (0.080,
+# Bubbles per walked micro-BTB hit, target 0: 1.482 on the switch interpreter
+# (0.314 with the next block held in s1 behind the walk, 0.000 waiting in s2,
+# 1.167 lookup repeats) and 1.108 on the threaded-code interpreter (0.080,
 # 0.004 and 1.024), both under the simulator. The lookups that repeat are those
 # in the walk's bank pair, so the figure follows where the handlers sit. The
 # requirement is missed.
