@@ -1225,8 +1225,8 @@ the machine.
        of two runs and the conditionals of ``top_load_tagged_alt_*`` in the
        other regions of the first run, one to three per region. The test
        requires at least 20% of the trained records in each of the two
-       classes. Every ``top_load_*`` test except ``top_load_mix_3`` is a
-       known failure.
+       classes. The ``top_load_tagged_alt_*`` tests and ``top_load_mix_1``
+       and ``_2`` pass, and the others are known failures.
    * - ``top_filter_in_flight``
      - A loop of one region: a conditional at halfword 0 that is never
        taken and resolves 24 cycles after dispatch, which holds each block
