@@ -389,6 +389,9 @@ task automatic test_load();
   longint trained;
   longint repairs;
   longint enq_at[FtqDepth];
+  int enq_region[FtqDepth];
+  int refused_regions[int];
+  string regions_seen;
   longint latency_sum;
   longint latency_worst;
   longint latency_count;
@@ -467,7 +470,16 @@ task automatic test_load();
   repeat (cycles) begin
     @(posedge clk_i);
     for (int q = 0; q < LoadQueues; q++) if (dut.train_drop.valid[q]) refused[q]++;
-    if (dut.ftq_enq.valid && dut.ftq_enq_ready) enq_at[dut.ftq_enq_idx] = cycle;
+    if (dut.train_drop.valid != '0 && enq_at[dut.train_drop.ftq_idx] >= 0) begin
+      if (refused_regions.exists(enq_region[dut.train_drop.ftq_idx]))
+        refused_regions[enq_region[dut.train_drop.ftq_idx]]++;
+      else refused_regions[enq_region[dut.train_drop.ftq_idx]] = 1;
+    end
+    if (dut.ftq_enq.valid && dut.ftq_enq_ready) begin
+      enq_at[dut.ftq_enq_idx] = cycle;
+      enq_region[dut.ftq_enq_idx] = int'(dut.ftq_enq.block.start_pc[PcWidth-1:OffsetWidth] -
+                                         pc_of(ProgramBase) / (1 << OffsetWidth));
+    end
     if (dut.commit_valid && dut.commit_ready) begin
       load_classify(dut.commit, classes);
       if (enq_at[dut.commit.idx] >= 0) begin
@@ -521,6 +533,13 @@ task automatic test_load();
            classes.provider[8]);
   $display("load: %0d refusals for %0d trained records (%.3f%%, target below 1%%), by queue:%s",
            refused_total, trained, drop, (queues == "") ? " none" : queues);
+
+  // List the regions of the refused blocks, counted from the program base
+  regions_seen = "";
+  foreach (refused_regions[k])
+    regions_seen = {regions_seen, $sformatf(" %0d:%0d", k, refused_regions[k])};
+  if (regions_seen != "")
+    $display("load: refusals by block region (region:refusals):%s", regions_seen);
 
   // Check the class, the load and the refusals
   case (kind)

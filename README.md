@@ -141,6 +141,7 @@ walked blocks and the paired VPC training.
 | Training updates dropped, interpreter traces, VPC on | below 1% | switch 0.000% of 12,227 trained records, threaded 0.000% of 5,996 | `top_trace_switch_interp`, `top_trace_threaded_interp` |
 | Training updates dropped, sort, hash probe, binary search, large-code interpreter | below 1% | 0.000%, 0.000%, 0.004% (1 of 25,123 trained records), 0.000%. Every program trace test fails at 1% | `top_trace_sort`, `top_trace_hash_probe`, `top_trace_binary_search`, `top_trace_large_interp_pf_on` |
 | Training updates dropped, full prediction load at the top level (one block predicted, fetched, committed and trained per cycle, eight retirements per cycle) | below 1% | ring of 40 regions with one taken conditional each: 0.000%; 24 regions with three not-taken conditionals: 0.000%; ring of 48 regions whose conditionals have a tagged provider and a tagged alternate: 0.000%; `make test` under the simulator. The coverage build gave 23.308% on the last ring before the bimodal direction was recorded and the training queues planned away from the next lookup's bank, and was not run again | `top_full_load`, `top_full_load_not_taken`, `top_full_load_tagged_alt` |
+| Training updates dropped, full load by TAGE provider and alternate class (one, two and three conditionals per region, every exit taken to the next region or a jump) | below 1% | tagged provider with a disagreeing tagged alternate (97.6% to 99.1% of the trained records): 0.000%, 0.000% and 0.000%; tagged provider with a bimodal alternate off the outcome: 12.967% (58.0% of the records in that class, all refused by the bimodal queue, missed), and 3.267% and 4.306% with two and three conditionals, which reach the class in only 47.9% and 46.7% of the records; the two classes mixed: 0.000%, 0.000% and 0.000%; bimodal provider with a stepping counter (`CTRL.TAGE_EN` clear): 6.474%, 0.338% and 4.741% at 0.10 to 0.20 committed blocks per cycle, because that class mispredicts; `make test` under the simulator | `top_load_tagged_alt_*`, `top_load_bimodal_alt_*`, `top_load_mix_*`, `top_load_bimodal_*` |
 | Fetch blocks and instructions per cycle, interpreter traces | none (figures) | switch 0.488 and 1.649, threaded 0.423 and 2.076 (the last release: 0.488 and 1.649, 0.421 and 2.081; before the early FTQ write and paired training: 0.478 and 1.600, 0.421 and 2.036) | `top_trace_switch_interp`, `top_trace_threaded_interp` |
 | Indirect mispredicts per thousand instructions, VPC on | none (figures) | switch 11.65, threaded 1.23 (the last release: 11.65 and 1.36; before the early FTQ write: 12.44 and 1.94) | the same two |
 | Cycles in which the FTQ refuses a block (`ftq_refuse`), and those with a committed block waiting for training (`ftq_refuse_train`) | none (figures) | switch 1,018 and 908 of 55,917 cycles (1.62%), threaded 244 and 118 of 27,533 (0.43%); with VPC off 3,577 and 1,328 of 85,018, and 1,162 and 479 of 33,960 (before the early FTQ write: switch 1,144 and 1,044 of 56,716, threaded 235 and 116 of 27,151). Most of these cycles are refusals during an open repair with free entries (718 of 1,062 on the switch trace under the simulator, and every one with VPC off) | the same two |
@@ -239,6 +240,9 @@ Each line is a missed target, a failing test or a known weakness.
 | Leaving out training steps by prediction-time metadata lets counters drift. Instances in flight that recorded a saturated counter skip their strengthening steps while weakening steps apply, and a weak bimodal counter under a tagged provider that points the right way is never strengthened (ninth review, R9-8 and R9-9) | Measured with `make test` under the simulator on seed 1, against the same design without the rule, the true-path conditional mispredicts per thousand instructions moved from 34.082 to 34.163 (sort), 14.250 to 14.160 (hash probe), 34.942 to 35.263 (binary search), 3.361 to 3.372 (switch interpreter) and 5.553 to 5.462 (threaded interpreter). Indirect mispredicts rose from 9.87 to 11.33 per thousand instructions on the switch interpreter and from 1.03 to 1.10 on the threaded one, for a cause that was not found, since the rule does not touch virtual slots. The reference model counts the left-out steps that would have changed their row as it holds it (1,263 of 7,162 on sort, 1,114 of them bimodal steps under a tagged provider). |
 | The wrong-path buffer takes a start beat for the branch's own retirement by its last-retirement record, which can name an earlier instance at the same FTQ index only when the start beat comes more than 127 allocations late. It counts a waiting episode's end as a broken port rule only when the committing lane's PC is above the branch PC | A block's younger instructions have higher PCs than its branch, and a lane below the branch means that a back-end redirect cut the block before it. Only `wpb_unit` ends a waiting episode at a lane above the branch PC, and only `wpb_unit` reaches a record that the FTQ's enqueue report drops, because inside `mbp_top` the FTQ keeps the entry of the last retired instruction. |
 | The return stack rewinds at most five cycles. A walk that decides later restores with the FTQ restart's pointer-and-top rule, and that needs training to take the walk's banks, which it never does while a walk is announced | The bound rests on the walk timing and is checked by the assertions `RasAgeWithinHold` and `WalkLateOnlyStolen` in simulation, not by a proof. The proof `ras` assumes that rewind windows nest (`RewindReach_M`). The fetch generator's unit test never makes a wrong path return and then call below the top before a rewind, so the entries below the top are checked by `ras_unit` and the top-level reference model only. |
+| A tagged provider whose bimodal alternate is off the outcome still loses training updates under full load: 12.967% of the trained records refused, all by the bimodal queue, on a ring in which every block needs its bimodal step (`top_load_bimodal_alt_1`, `make test` under the simulator) | The refusals fall on the same eight of the ring's 60 conditional regions in every lap, and every block but the two jumps of a lap follows in the region after the one before. The requirement is missed. |
+| The full-load class tests `top_load_bimodal_alt_2`, `_3` and `top_load_mix_3` miss the class that they require (47.9%, 46.7% and 14.9% of the trained records against more than 50%, 50% and at least 20%) | The two branches that share a bimodal counter must lie further apart than a block takes from lookup to training, and with two and three conditionals per region the runs that the micro-BTB's 64 entries hold leave some partners 13 to 21 blocks apart. The mix also loses eight of its ten taken branches of that class to a second tagged entry while they lower the use-alternate counter. |
+| The bimodal-provider class tests (`top_load_bimodal_*`) cannot run at full load | A bimodal provider's counter moves off its end only on an outcome that it mispredicts, so the stream that steps it mispredicts one visit in three (0.10 to 0.20 committed blocks per cycle). The refusals are measured at that load. |
 | `train_unit_loops` creates no operation in its second loop, so that loop's refusal figure of 0.000% checks nothing | Every step of that loop is left out by the metadata rule. The first loop makes 600 operations and refuses none. |
 | The coverage build misses two stimulus requirements on its own random stream: the loaded throughput run's longest eight-wide stretch (878 cycles against 1,000) and the dispatch storm's reset during a live episode (seed 2) (listed in `VERILATOR_KNOWN_FAIL`) | Each passes under the simulator. The reasons, as far as they were worked out, are in `dv/known_issues.mk`. The throughput miss follows this release's changed predictions and the storm's cause was not checked. The training unit's loop run, which missed the room in its aging count in that build, now carries the count past its wrap and passes `make test-verilator`, and the coverage build was not run again. |
 | The whole design misses 2.5 ns in synthesis by 129.4 ps and meets it by 59 ps by the layout estimate, `make synth-mbp_top` (Release 1.1: -179.5 and +53 ps) | The worst path runs from the fetch generator's s1 PC register (`u_fetch_gen.s1_pc_q`) through the lookup port of the training unit to a tagged-table queue's read choice (`u_train.g_tag[4].u_queue.plan_sel_q`), which compares every waiting operation with the lookup's bank and row. `make synth-mbp_train` times that port at -5.2 ps against its budget. A run on the RTL one training-queue change earlier gave -142.8 ps on a path inside `mbp_wpb` instead (`u_wpb.stream_q` to its tags), which meets by 69.6 ps in the unit's own synthesis (`make synth-mbp_wpb`) and by 73.0 ps in its layout. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, and by more across the whole design. Neither path was pipelined further. |
