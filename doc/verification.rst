@@ -1196,12 +1196,13 @@ the machine.
        when the class is not reached, below 0.99 fetched or committed
        blocks per cycle, when a repair starts in the window, and at 1% or
        more of the trained records refused. It counts each valid bit of the
-       ``train_drop`` net and prints the refusals by queue. In this group a
-       ring of 40 regions holds conditionals that are taken on their first
-       two visits and never again, so table 2 provides a not-taken
-       prediction and table 1, which is no longer trained, a taken one. The
-       class is a tagged provider with a tagged alternate that disagrees, in
-       more than 50% of the trained records.
+       ``train_drop`` net and prints the refusals by queue and by the region
+       of the refused block. In this group a ring of 40 regions holds
+       conditionals that are taken on their first two visits and never
+       again, so table 2 provides a not-taken prediction and table 1, which
+       is no longer trained, a taken one. The class is a tagged provider
+       with a tagged alternate that disagrees, in more than 50% of the
+       trained records.
    * - ``top_load_bimodal_alt_1`` to ``_3``
      - The class is a tagged provider with the bimodal table as alternate
        whose direction is not the outcome, in more than 50% of the trained
