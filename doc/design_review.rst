@@ -1142,10 +1142,12 @@ first. Every test named in the last column passed on the RTL of this change.
        reads to the next lookup cannot serve.
      - high
      - The training queues plan their accesses away from the bank that the
-       next lookup is expected to read (R11). Streams whose blocks follow
-       through consecutive regions refuse nothing. Streams whose blocks jump
-       between far regions still lose about a quarter of the planned
-       accesses (R11-1).
+       next lookup is expected to read (R11). A stream whose blocks follow
+       through consecutive regions and whose operations mostly read without
+       writing refuses nothing. Where every operation also writes, as with a
+       bimodal counter shared by two branches of opposite outcome, each
+       cycle needs a read and a write in two banks that neither the lookup
+       nor the other access takes, and the queue still refuses (R11-1).
      - ``top_load_tagged_alt_1`` to ``_3``, ``top_load_mix_1``,
        ``top_load_mix_2``; ``top_load_bimodal_alt_1`` (known failure)
    * - R10-2
@@ -1202,9 +1204,10 @@ first. Every test named in the last column passed on the RTL of this change.
    * - R11-1
      - The next lookup is expected in the next region's bank, which is wrong
        at most taken exits to a far region, at a loop's back edge and in a
-       loop of one region. In a stream whose blocks jump between far regions
-       a quarter of the planned accesses still meet the next lookup, as they
-       did before.
+       loop of one region, where a quarter of the planned accesses still meet
+       the next lookup, as they did before. A queue that must read and write
+       once per cycle has no spare access at all, so each access lost to a
+       lookup or to the other access of the cycle is an operation refused.
      - high
      - None in this release. The bank of the real next fetch address is
        known only late in the cycle, from the micro-BTB, and a second

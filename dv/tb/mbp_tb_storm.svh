@@ -84,6 +84,10 @@ longint storm_walk_hits[StormWalkEvents][StormWalkCycles+1] = '{default: 0};
 longint storm_fill_hits[StormFillEvents][StormFill] = '{default: 0};
 longint storm_pair_hits[StormPairs] = '{default: 0};
 longint storm_reset_hits[StormResetKinds] = '{default: 0};
+longint storm_reset_aimed[StormResetKinds] = '{default: 0};
+longint storm_reset_aimed_met[StormResetKinds] = '{default: 0};
+longint storm_state_cycles[StormResetKinds] = '{default: 0};
+longint storm_cycles = 0;
 logic storm_racing = 1'b0;
 longint storm_raced_writes = 0;
 
@@ -107,6 +111,17 @@ endfunction
 function automatic logic storm_enables_differ(input cfg_t a, input cfg_t b);
   return a.ubtb_en != b.ubtb_en || a.tage_en != b.tage_en || a.vpc_en != b.vpc_en ||
       a.ras_en != b.ras_en || a.mpp_en != b.mpp_en;
+endfunction
+
+// Live state that a reset can be aimed at, by kind
+function automatic logic storm_state(input int kind);
+  case (kind)
+    0: return dut.vpc_active;
+    1: return dut.u_model_check.model.mpp.ep_live;
+    2: return storm_flush_pending;
+    3: return !dut.ftq_enq_ready;
+    default: return !dut.train_idle;
+  endcase
 endfunction
 
 // Called once per cycle with the sampled signals of the cycle before the edge
@@ -165,6 +180,12 @@ function automatic void storm_step();
   if (dut.ftq_fin.valid === 1'b1) storm_fins++;
   if (dut.ftq_fin.valid === 1'b1 && dut.ftq_fin.redirect === 1'b1) storm_fin_overrides++;
   if (dut.context_flush) storm_clears++;
+
+  // Count the cycles of the storm that hold each state a reset is aimed at
+  if (storm_on) begin
+    storm_cycles++;
+    for (int k = 0; k < StormResetKinds; k++) if (storm_state(k)) storm_state_cycles[k]++;
+  end
 
   // Follow the walk, its first cycle counted as 1
   if (!dut.vpc_active) storm_walk_cycle = 0;
@@ -358,7 +379,10 @@ task automatic storm_reset(input int round);
   int   waited;
   logic met;
   kind = round % StormResetKinds;
+
+  // Set what the aimed state needs, which the last register write may have cleared
   case (kind)
+    0, 1: apb_write(RegCtrl, ctrl_with_pf(32'h0000_001f));
     2: apb_write(RegCtrl, ctrl_with_pf(32'h0000_011f));
     3: u_backend.retire_enable = 1'b0;
     default: ;
@@ -367,30 +391,33 @@ task automatic storm_reset(input int round);
   do begin
     @(posedge clk_i);
     waited++;
-    case (kind)
-      0: met = dut.vpc_active;
-      1: met = dut.u_model_check.model.mpp.ep_live;
-      2: met = storm_flush_pending;
-      3: met = !dut.ftq_enq_ready;
-      default: met = !dut.train_idle;
-    endcase
+    met = storm_state(kind);
   end while (!met && waited < 5000);
 
   // A flush with training idle clears two cycles after its request, so reset at once
   if (kind != 2) repeat ($urandom_range(2)) @(posedge clk_i);
 
   // Count what the reset meets in its cycle
-  if (dut.vpc_active) storm_reset_hits[0]++;
-  if (dut.u_model_check.model.mpp.ep_live) storm_reset_hits[1]++;
-  if (storm_flush_pending) storm_reset_hits[2]++;
-  if (!dut.ftq_enq_ready) storm_reset_hits[3]++;
-  if (!dut.train_idle) storm_reset_hits[4]++;
-  $display("storm: reset %0d in cycle %0d aimed at %s, met it: %0d", round, cycle,
-           StormResetNames[kind], met);
+  for (int k = 0; k < StormResetKinds; k++) if (storm_state(k)) storm_reset_hits[k]++;
+  storm_reset_aimed[kind]++;
+  if (storm_state(kind)) storm_reset_aimed_met[kind]++;
+  $display("storm: reset %0d in cycle %0d aimed at %s, met it: %0d, at reset: %0d", round, cycle,
+           StormResetNames[kind], met, storm_state(kind));
 
   // Race a HINT write with the reset on every other round, its setup phase one to three
   // cycles before reset asserts, so its access phase waits in reset
   if (round % 2 == 1) race_reset_write();
+  fork
+    begin
+      logic probe[StormResetKinds];
+      while (rst_ni) begin
+        @(posedge clk_i);
+        #1;
+        if (rst_ni) for (int k = 0; k < StormResetKinds; k++) probe[k] = storm_state(k);
+      end
+      $display("PROBE reset %0d aimed %0d: state as rst_ni falls %p", round, kind, probe);
+    end
+  join_none
   apply_reset($urandom_range(4, 1), round % 2 == 0, next_record_pc(), next_record_pc());
   storm_forget_state();
   if (round % 2 == 1) check_raced_write();
@@ -542,7 +569,10 @@ task automatic storm_report();
     end
   end
   foreach (storm_reset_hits[k]) begin
-    $display("storm: reset with %s: %0d", StormResetNames[k], storm_reset_hits[k]);
+    $display(
+        "storm: reset with %s: %0d, %0d of %0d resets aimed at it met it, held in %.1f%% of the storm's cycles",
+        StormResetNames[k], storm_reset_hits[k], storm_reset_aimed_met[k], storm_reset_aimed[k],
+        100.0 * real'(storm_state_cycles[k]) / real'((storm_cycles == 0) ? 1 : storm_cycles));
     if (storm_reset_hits[k] == 0) begin
       missing++;
       storm_require($sformatf("reset with %s", StormResetNames[k]), 0);

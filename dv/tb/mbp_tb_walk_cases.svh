@@ -45,6 +45,9 @@ longint case_hits[CaseKinds][WalkCycles+1] = '{default: 0};
 longint case_waiting[CaseKinds][WalkCycles+1] = '{default: 0};
 longint case_outcome[CaseKinds][CaseOutcomes] = '{default: 0};
 longint case_wins[VpcSlots+1] = '{default: 0};
+longint case_last_cycle[CaseKinds] = '{default: -1};
+int case_last_at[CaseKinds] = '{default: 0};
+logic case_last_waiting[CaseKinds] = '{default: 1'b0};
 
 // Latency of every decided walk counted from its block's lookup and from its start
 logic lookup_latency = 1'b0;
@@ -97,6 +100,9 @@ function automatic int case_walk_cycle(input longint now);
 endfunction
 
 function automatic void case_note(input int kind, input int at, input logic waiting);
+  case_last_cycle[kind] = cycle - 1;
+  case_last_at[kind] = at;
+  case_last_waiting[kind] = waiting;
   if (at < 1 || at > WalkCycles) return;
   case_hits[kind][at]++;
   if (waiting) begin
@@ -460,10 +466,110 @@ task automatic test_vpc_repair_wait();
         "vpc_repair_wait: only %0d repairs with the walked block in s2", case_hits[CaseRepair][2]));
 endtask
 
+// Starts of a flush event: after a lookup of another block as wait_walk waits, in mid-cycle
+// after a lookup of the dispatch block, or in mid-cycle after a walk that decided in walk
+// cycle 5 or later
+localparam int FlushAfterOther = 0;
+localparam int FlushAfterLookup = 1;
+localparam int FlushAfterDecision = 2;
+localparam int FlushAimBudget = 100000;
+
+// Wait for the start, then some cycles more. The signals are read a step after the falling
+// edge, once the models' falling-edge updates have settled, so that the next rising edge
+// starts a register write's setup phase or the back end's redirect.
+task automatic flush_wait_start(input int start, input int delay);
+  longint from;
+  logic   seen;
+  if (start == FlushAfterOther) begin
+    wait_walk(delay);
+    return;
+  end
+  from = cycle;
+  do begin
+    @(negedge clk_i);
+    #1;
+    if (start == FlushAfterLookup)
+      seen = dut.lookup.valid && dut.lookup.region == region_t'(label["dispatch"] >> 5);
+    else
+      seen = dut.vpc_result.valid && walk_lookup_at >= 0 && cycle - walk_lookup_at + 1 >= 5 &&
+          cycle - walk_lookup_at + 1 <= WalkCycles;
+  end while (!seen && cycle - from < 2000);
+  if (!seen)
+    tb_error($sformatf(
+             "vpc_flush_wait: no %s for 2000 cycles",
+             (start == FlushAfterLookup) ? "dispatch lookup" : "late walk decision"
+             ));
+  repeat (delay) @(negedge clk_i);
+endtask
+
+// Send one flush kind, then let the unit relearn
+task automatic flush_wait_event(input int kind, input int start, input int delay);
+  if (kind == CaseFlushIdle) wait_training_idle();
+  flush_wait_start(start, delay);
+  if (kind == CaseSfence) begin
+    u_backend.redirect_wanted = 1'b1;
+    u_backend.redirect_wanted_flush = FlushSfence;
+  end else begin
+    apb_write(RegCtrl, 32'h0000_011f);
+  end
+  repeat (40) @(posedge clk_i);
+  if (kind == CaseFlushIdle) begin
+    u_backend.retire_enable = 1'b1;
+    u_backend.last_retire_cycle = cycle;
+  end
+  run_until(u_backend.retire_next + 600, 100000);
+endtask
+
+// Repeat one flush kind until it meets walk cycle at, with an entry waiting if asked, within
+// FlushAimBudget cycles. Started in the dispatch block's lookup cycle, a redirect meets walk
+// cycle 2 and a CTRL.FLUSH write walk cycle 4, so later cycles follow from the delay. Walk
+// cycles 2 and 3 of a CTRL.FLUSH write are aimed from the decision of a late walk, because
+// the next dispatch block, held in s1 behind it, is then most often looked up two cycles
+// after the decision. An entry waits only in a walk that decides late, and training is often
+// busy in walk cycles 2 and 3 of such a walk, so a write counted as training idle with an
+// entry waiting in walk cycle 4 takes the most tries.
+task automatic flush_wait_aim(input int kind, input int at, input logic waiting);
+  int     tries;
+  longint from;
+  longint noted_at;
+  logic   met;
+  string  target;
+  target = $sformatf("%s in walk cycle %0d%s", CaseNames[kind], at,
+                     waiting ? " with an entry waiting" : "");
+  tries = 0;
+  from = cycle;
+  met = 1'b0;
+  while (!met && cycle - from < FlushAimBudget) begin
+    noted_at = case_last_cycle[kind];
+    if (kind == CaseSfence) flush_wait_event(kind, FlushAfterLookup, at - 2);
+    else if (at >= 4) flush_wait_event(kind, FlushAfterLookup, at - 4);
+    else flush_wait_event(kind, FlushAfterDecision, at - 2);
+    tries++;
+    met = case_last_cycle[kind] != noted_at && case_last_at[kind] == at &&
+        (case_last_waiting[kind] || !waiting);
+    if (case_last_cycle[kind] == noted_at)
+      $display("vpc_flush_wait: aim at %s: try %0d not counted as this kind", target, tries);
+    else
+      $display(
+          "vpc_flush_wait: aim at %s: try %0d met walk cycle %0d%s",
+          target,
+          tries,
+          case_last_at[kind],
+          case_last_waiting[kind] ? " with an entry waiting" : ""
+      );
+  end
+  $display("vpc_flush_wait: aim at %s: %s after %0d tries in %0d cycles (budget %0d)", target,
+           met ? "met" : "not met", tries, cycle - from, FlushAimBudget);
+  if (!met)
+    tb_error($sformatf("vpc_flush_wait: %s not met within %0d cycles", target, FlushAimBudget));
+endtask
+
 // Context flushes while an entry waits: CTRL.FLUSH with training idle and busy, and a
-// back-end redirect of kind FlushSfence
+// back-end redirect of kind FlushSfence. A sweep spreads them over the walk, then each is
+// aimed at every walk cycle that the test requires.
 task automatic test_vpc_flush_wait();
   int order[$];
+  longint aim_start;
   order = '{1, 1, 2, 2};
   fast_models();
   case_program(1'b0, order);
@@ -474,27 +580,21 @@ task automatic test_vpc_flush_wait();
   $display("vpc_flush_wait: warm after %0d cycles", cycle);
   for (int pass = 0; pass < 6; pass++) begin
     for (int delay = 0; delay < 8; delay++) begin
-      wait_training_idle();
-      wait_walk(delay);
-      apb_write(RegCtrl, 32'h0000_011f);
-      repeat (40) @(posedge clk_i);
-      u_backend.retire_enable = 1'b1;
-      u_backend.last_retire_cycle = cycle;
-      run_until(u_backend.retire_next + 600, 100000);
-
-      wait_walk(delay);
-      apb_write(RegCtrl, 32'h0000_011f);
-      repeat (40) @(posedge clk_i);
-      run_until(u_backend.retire_next + 600, 100000);
-
-      wait_walk(delay);
-      u_backend.redirect_wanted = 1'b1;
-      u_backend.redirect_wanted_flush = FlushSfence;
-      repeat (40) @(posedge clk_i);
-      run_until(u_backend.retire_next + 600, 100000);
+      flush_wait_event(CaseFlushIdle, FlushAfterOther, delay);
+      flush_wait_event(CaseFlushBusy, FlushAfterOther, delay);
+      flush_wait_event(CaseSfence, FlushAfterOther, delay);
     end
     $display("vpc_flush_wait: pass %0d done in cycle %0d", pass, cycle);
   end
+
+  aim_start = cycle;
+  for (int kind = CaseFlushIdle; kind <= CaseSfence; kind++) begin
+    flush_wait_aim(kind, 2, 1'b0);
+    flush_wait_aim(kind, 3, 1'b0);
+    flush_wait_aim(kind, 4, 1'b1);
+    flush_wait_aim(kind, 5, 1'b1);
+  end
+  $display("vpc_flush_wait: aimed events done in %0d cycles", cycle - aim_start);
   drain();
   vpc_figures();
   report_wait_cases(CaseFlushIdle, CaseSfence, 2, 5, 4, 5);
