@@ -801,8 +801,10 @@ is expected instead. While each block follows in the region after the one
 before, which straight-line code and branches to the next region give, a
 planned access meets the next lookup only when every operation that can be
 chosen waits in that lookup's bank, so a queue with operations in other banks
-can serve one in every cycle. A lookup that repeats one region, as a loop
-inside one region does, is expected in the next region's bank. A read of
+can read for one in every cycle. An operation that also writes needs a
+second bank in the same cycle, so a stream in which every operation writes
+is served at less than one per cycle. A lookup that repeats one region, as a
+loop inside one region does, is expected in the next region's bank. A read of
 another row in the repeated region's bank, or a write there with a RAM part,
 can then be chosen and cancelled in every cycle. Each such choice passes over
 the oldest operation of its queue when that one waits elsewhere, so it
