@@ -113,13 +113,13 @@ function automatic logic storm_enables_differ(input cfg_t a, input cfg_t b);
       a.ras_en != b.ras_en || a.mpp_en != b.mpp_en;
 endfunction
 
-// Live state that a reset can be aimed at, by kind
+// State that a reset is aimed at, by kind
 function automatic logic storm_state(input int kind);
   case (kind)
     0: return dut.vpc_active;
     1: return dut.u_model_check.model.mpp.ep_live;
     2: return storm_flush_pending;
-    3: return !dut.ftq_enq_ready;
+    3: return storm_fill() == 2;
     default: return !dut.train_idle;
   endcase
 endfunction
@@ -377,6 +377,8 @@ endtask
 task automatic storm_reset(input int round);
   int   kind;
   int   waited;
+  int   held;
+  int   delay;
   logic met;
   kind = round % StormResetKinds;
 
@@ -387,37 +389,32 @@ task automatic storm_reset(input int round);
     3: u_backend.retire_enable = 1'b0;
     default: ;
   endcase
+
+  // Wait until the state has held for one to three cycles, reading each cycle's state after
+  // its rising edge, so that a reset in the last of them meets it. A flush with training idle
+  // clears two cycles after its request, so reset at once.
+  delay  = (kind == 2) ? 0 : $urandom_range(2);
   waited = 0;
+  held   = 0;
   do begin
     @(posedge clk_i);
+    #1;
     waited++;
-    met = storm_state(kind);
-  end while (!met && waited < 5000);
-
-  // A flush with training idle clears two cycles after its request, so reset at once
-  if (kind != 2) repeat ($urandom_range(2)) @(posedge clk_i);
-
-  // Count what the reset meets in its cycle
-  for (int k = 0; k < StormResetKinds; k++) if (storm_state(k)) storm_reset_hits[k]++;
-  storm_reset_aimed[kind]++;
-  if (storm_state(kind)) storm_reset_aimed_met[kind]++;
-  $display("storm: reset %0d in cycle %0d aimed at %s, met it: %0d, at reset: %0d", round, cycle,
-           StormResetNames[kind], met, storm_state(kind));
+    met  = storm_state(kind);
+    held = met ? held + 1 : 0;
+  end while (held <= delay && waited < 5000);
 
   // Race a HINT write with the reset on every other round, its setup phase one to three
   // cycles before reset asserts, so its access phase waits in reset
   if (round % 2 == 1) race_reset_write();
-  fork
-    begin
-      logic probe[StormResetKinds];
-      while (rst_ni) begin
-        @(posedge clk_i);
-        #1;
-        if (rst_ni) for (int k = 0; k < StormResetKinds; k++) probe[k] = storm_state(k);
-      end
-      $display("PROBE reset %0d aimed %0d: state as rst_ni falls %p", round, kind, probe);
-    end
-  join_none
+
+  // Count what the reset meets in its cycle, read after the rising edge before it
+  #1;
+  for (int k = 0; k < StormResetKinds; k++) if (storm_state(k)) storm_reset_hits[k]++;
+  storm_reset_aimed[kind]++;
+  if (storm_state(kind)) storm_reset_aimed_met[kind]++;
+  $display("storm: reset %0d in cycle %0d aimed at %s after %0d cycles, met it: %0d", round, cycle,
+           StormResetNames[kind], waited, storm_state(kind));
   apply_reset($urandom_range(4, 1), round % 2 == 0, next_record_pc(), next_record_pc());
   storm_forget_state();
   if (round % 2 == 1) check_raced_write();
