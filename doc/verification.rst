@@ -1389,12 +1389,20 @@ the machine.
        retirement stops, resolves are held to the oldest branch and the
        I-cache model takes nothing, so the FTQ fills, and then one
        instruction retires per cycle for 50 to 300 cycles, so the FTQ stays
-       near full. Ten resets come during the run, each once the state it
-       aims at holds (a walk, a live episode, a pending flush, a full FTQ or
-       busy training). On every other reset a ``HINT`` write starts so that
+       near full. Ten resets come during the run, two aimed at each of a
+       walk, a live episode, a pending flush, a full FTQ and busy training.
+       A reset aimed at a walk or an episode first writes ``CTRL`` with
+       every enable set, because a walk needs ``VPC_EN`` and a new episode
+       ``MPP_EN``, and one aimed at a pending flush writes ``FLUSH`` as well.
+       Reset asserts once the state has held for one to three cycles, or at
+       once for a pending flush, which can clear two cycles after its
+       request. On every other reset a ``HINT`` write starts so that
        reset asserts before its setup phase, between its setup and access
        phases or during its access phase. The write must complete after
-       reset, and ``HINT`` must then read its value. The test prints the
+       reset, and ``HINT`` must then read its value. The write's cycles come
+       after the aim, so such a reset can miss its state. For each state the
+       test prints the resets that met it, the aimed resets that met it and
+       the share of the storm's cycles in which it held. It prints the
        combinations of *Storm combinations* and fails when one was not
        reached.
        Each run keeps its 40,000 instructions, because the rarest
@@ -1571,7 +1579,19 @@ the machine.
        ``top_vpc_repair_wait_slot2``, prints how each waiting entry that
        an event met ended (confirmed, overridden, dropped or squashed), and
        needs each event in walk cycles 2 to 5 and with an entry waiting in
-       walk cycles 4 and 5.
+       walk cycles 4 and 5. The sweep times each event from the lookup of
+       another block, which places it in the walk only loosely, so each of
+       these twelve combinations is then aimed at and tried again until it
+       is met, within 100,000 cycles. A ``CTRL.FLUSH`` write started in the
+       dispatch block's lookup cycle takes effect in walk cycle 4, and a
+       redirect in walk cycle 2, so later cycles follow from a delay. Walk
+       cycles 2 and 3 of a ``CTRL.FLUSH`` write are aimed from the decision
+       of a walk that decided in walk cycle 5 or later, because the next
+       dispatch block is then most often looked up two cycles after it.
+       Tries miss when the walk decides early, so that no entry waits, or
+       when training is busy at a write meant for training idle. The test
+       prints every try and the tries and cycles that each combination
+       took, and fails when one is not met within its budget.
    * - ``top_vpc_off_wait``
      - The same program with ``CTRL.VPC_EN`` cleared over the walk and set
        again 40 cycles later, with the same checks. It needs a clear in
@@ -2012,8 +2032,9 @@ repair request to its restart.
      - An enable change while training is busy.
    * - Reset
      - A reset while a walk runs, an episode is live, a flush is pending,
-       the FTQ is full and training is busy, and a register write whose
-       access phase waits in reset.
+       the FTQ is full and training is busy, each read in the cycle in which
+       ``rst_ni`` falls, and a register write whose access phase waits in
+       reset.
 
 Counted events above one per cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
