@@ -1582,7 +1582,7 @@ the machine.
        walk cycles 4 and 5. The sweep times each event from the lookup of
        another block, which places it in the walk only loosely, so each of
        these twelve combinations is then aimed at and tried again until it
-       is met, within 100,000 cycles. A ``CTRL.FLUSH`` write started in the
+       is met, within 200,000 cycles. A ``CTRL.FLUSH`` write started in the
        dispatch block's lookup cycle takes effect in walk cycle 4, and a
        redirect in walk cycle 2, so later cycles follow from a delay. Walk
        cycles 2 and 3 of a ``CTRL.FLUSH`` write are aimed from the decision

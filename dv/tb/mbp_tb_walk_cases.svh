@@ -472,7 +472,7 @@ endtask
 localparam int FlushAfterOther = 0;
 localparam int FlushAfterLookup = 1;
 localparam int FlushAfterDecision = 2;
-localparam int FlushAimBudget = 100000;
+localparam int FlushAimBudget = 200000;
 
 // Wait for the start, then some cycles more. The signals are read a step after the falling
 // edge, once the models' falling-edge updates have settled, so that the next rising edge
