@@ -44,6 +44,13 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # hold paths that global routing had just met.
 export HOLD_SLACK_MARGIN ?= 10
 
+# Repair setup with 60 ps in hand. The global-route estimate puts the clock
+# tree 40 to 65 ps later at the slow corner than extraction does, so a path
+# from an input port, whose launch does not move with the tree, loses about
+# that much after the last repair. Hold buffers on such paths then take the
+# setup slack that the estimate showed.
+export SETUP_SLACK_MARGIN ?= 60
+
 # Time the reset from clock tree synthesis on
 export PRE_CTS_TCL = $(SYN_DIR)/time_reset.tcl
 
