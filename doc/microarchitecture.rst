@@ -398,15 +398,13 @@ only such a slot carries real metadata (its confidence is not ``ConfNone``).
 Record 2, a slot that a correction made conditional and every virtual slot
 of VPC training take every step as described above. With *T* the outcome:
 
-- With the bimodal table as provider, the bimodal step is taken only when the
-  recorded ``provider_ctr`` is not saturated toward *T* (not 3 when *T* is
-  taken, not 0 when it is not).
-- With a tagged provider, the bimodal step is taken only when the recorded
-  bimodal direction ``bim_taken`` differs from *T*. s3 records ``bim_taken``
-  for every slot in ``meta.bim_taken``: bit 1 of the slot's bimodal counter
-  in the row that the block's lookup read, whichever component provided and
-  whether or not s2 followed that counter. With the bimodal table as
-  alternate it equals ``alt_taken``.
+- The bimodal step is taken only when the recorded bimodal counter
+  ``bim_ctr`` is not saturated toward *T* (not 3 when *T* is taken, not 0
+  when it is not), whichever component provided. s3 records it for every
+  slot in ``meta.bim_ctr``: the slot's 2-bit counter in the bimodal row that
+  the block's lookup read in its read cycle, whether or not s2 followed that
+  counter. With the bimodal table as provider it equals ``provider_ctr``. A
+  slot with zero TAGE metadata has ``bim_ctr`` zero.
 - The provider's step in tagged table *t* is left out when ``provider_ctr`` is
   saturated toward *T* (7 taken, 0 not taken), ``provider_taken`` equals
   ``alt_taken`` (no usefulness change) and the final direction was right (no
@@ -416,10 +414,7 @@ Allocations, the use-alternate counter and the aging count of step 5 are not
 affected, and step 5 still counts every trained conditional branch. This has
 a cost. An instance whose prediction saw a saturated counter does not train,
 even when another instance has changed the counter since. A created step
-still decides its write from the row as read. While a tagged table provides,
-a weak bimodal counter on the side of the outcome is not strengthened, so a
-branch that has just moved its bimodal counter across can move it back with
-a single opposite outcome.
+still decides its write from the row as read.
 
 Return stack
 ------------
@@ -539,7 +534,9 @@ The FTQ has 128 entries and four pointers: enqueue (s3 writes), fetch (the
 fetch-target port reads), commit (retirement) and train (the commit reader).
 Each pointer carries a wrap bit. The block fields (``ftq_block_t``) and the
 per-record resolve information are flops. The metadata (``ftq_meta_t``) and
-checkpoints (``ckpt_t``) are in 1R1W RAMs.
+checkpoints (``ckpt_t``) are in 1R1W RAMs. The metadata holds each slot's
+bimodal counter, TAGE prediction, confidence and merge-point decision, and
+the block's walk metadata (``meta.vpc``).
 
 The depth is the parameter ``Depth`` of ``mbp_ftq``, which defaults to
 ``FtqDepth``, and every pointer and index width follows from it. At a smaller
@@ -784,27 +781,48 @@ to leave its bank. The lookup does not take the priority away, because a
 steal frees a bank that the lookup holds. A read at the limit that the lookup
 or a walk cancels is chosen again for the next cycle with the same priority,
 so it meets the steal that it announced in the cancelled cycle, unless an
-older write at the limit waits in its bank, which then goes first. A read
-clears the count, and
+older write at the limit waits in its bank, which then goes first. When
+such a read and the oldest waiting operation are both at the limit, the older
+of the two reads is chosen and the other waits. A read clears the count, and
 a forward hands it to the operation that takes the row over.
 
 Each queue chooses the read and the write of a cycle in the cycle before, so
 that the lookup of the cycle itself can only cancel them. Both choices take
 the oldest operation in the bank announced for the next cycle, then the oldest
-in a bank that neither a walk nor the lookup of the choosing cycle uses, then
-the oldest of all. For a read, the lookup leaves a bank free when it reads the
-operation's own row, and a bank with a write waiting counts neither as
-announced nor as free. A read is cancelled when the lookup of its cycle reads
-another row of the bank or a walk reads the bank. A write is cancelled when
-the lookup or a walk uses its bank and the write has a RAM part, when the read
-chosen for the cycle is in the same bank, or when a new operation on the row
-arrives and takes the write over. A cancelled operation can be chosen again at
-once, for the next cycle. An operation is therefore read at the earliest in
-the cycle after it enters its queue. The row in the apply stage can be chosen
-for the next cycle's write before its result is known, and the write is
-cancelled when the result changes nothing. A forward goes only in a cycle
-without a chosen read, and no read is chosen while a forward waits, so the
-forward goes in the next cycle, unless an operation at the limit takes it.
+in a bank that no walk uses in the choosing cycle and that the next lookup is
+not expected to read, then the oldest of all. For a read, a bank with a write
+waiting counts neither as announced nor as free. The next lookup is expected
+in ``next_bank``, which the fetch generator forms from its s1 registers: the
+bank of the region after the block in s1, or the bank of that block itself
+while a remainder lookup holds it. In a choosing cycle without a lookup, the
+block in s1 waits, and the bank on the lookup port, which is that block's own,
+is expected instead. While each block follows in the region after the one
+before, which straight-line code and branches to the next region give, a
+planned access meets the next lookup only when every operation that can be
+chosen waits in that lookup's bank, so a queue with operations in other banks
+can serve one in every cycle. A lookup that repeats one region, as a loop
+inside one region does, is expected in the next region's bank. A read of
+another row in the repeated region's bank, or a write there with a RAM part,
+can then be chosen and cancelled in every cycle. The oldest operation of its
+queue, when it waits in the expected bank, counts toward ``TRAIN.STARVE``
+only when another access of its kind goes through, which here happens only
+when ``TRAIN.STARVE`` takes the busy bank, so it can wait about the square of
+the limit. A lookup that repeats after a
+steal was expected in the next region's bank, so a planned access can meet
+it once. A lookup held back from a walk's banks is not issued, and its own
+bank is expected. A cycle whose s1 holds no block (after a
+flush or a redirect) expects the bank that s1's registers give, as in any
+other cycle without a lookup. A read is cancelled when the lookup of its cycle reads another row of
+the bank or a walk reads the bank. A write is cancelled when the lookup or a
+walk uses its bank and the write has a RAM part, when the read chosen for the
+cycle is in the same bank, or when a new operation on the row arrives and
+takes the write over. A cancelled operation can be chosen again at once, for
+the next cycle. An operation is therefore read at the earliest in the cycle
+after it enters its queue. The row in the apply stage can be chosen for the
+next cycle's write before its result is known, and the write is cancelled when
+the result changes nothing. A forward goes only in a cycle without a chosen
+read, and no read is chosen while a forward waits, so the forward goes in the
+next cycle, unless an operation at the limit takes it.
 
 The banks that a VPC prediction walk
 reads in a cycle (``vpc_lookup``, lane 0 in its bank and lane 1 in that bank

@@ -94,6 +94,23 @@ module tb_top;
   longint reset_release = 0;
   longint first_fetch = -1;
 
+  // Reset timing at the ports, in the cycles of the interface guide's reset table
+  localparam longint LastInitSetup = 127;
+  localparam longint HeldRedirectPulse = 131;
+  localparam longint FirstEnqPulse = 132;
+  localparam longint FirstFetchCycle = 132;
+  longint reset_redirects = 0;
+  longint reset_last_redirect = -1;
+  logic reset_flush = 1'b0;
+  logic reset_ready_high = 1'b1;
+  longint first_enq = -1;
+  longint first_redirect_pulse = -1;
+  longint status_setup = -1;
+  longint status_reads_at_end[2] = '{0, 0};
+  longint quiet_resets = 0;
+  longint quiet_ready_resets = 0;
+  longint held_resets = 0;
+
   // Probe the units' internal state, which a gate-level netlist does not have
 `ifndef MBP_GATE_NETLIST
   mbp_tb_backlog u_backlog (
@@ -228,6 +245,7 @@ module tb_top;
   `include "mbp_tb_pf_gain.svh"
   `include "mbp_tb_ras_cases.svh"
   `include "mbp_tb_wpb_cases.svh"
+  `include "mbp_tb_load_cases.svh"
 
   // ---------------------------------------------------------------------------
   // One cycle of the models
@@ -296,15 +314,7 @@ module tb_top;
       u_decoder.hold_reset();
       u_backend.hold_reset();
     end else if (running) begin
-      if (fetch_valid && first_fetch < 0) begin
-        first_fetch = cycle - 1;
-        if (first_fetch - reset_release < InitWalkCycles)
-          tb_error($sformatf(
-                   "fetch target %0d cycles after reset, before the walk ends",
-                   first_fetch - reset_release
-                   ));
-      end
-
+      reset_timing_step();
       u_monitor.sample(dut.lookup, dut.ftq_enq_ready, dut.commit_valid, dut.commit_ready,
                        dut.commit, events, dut.event_counts, dut.bim_train_wr);
       if (NumEvents >= 24) begin
@@ -851,6 +861,87 @@ module tb_top;
   // Reset
   // ---------------------------------------------------------------------------
 
+  // Compare the cycles after reset with the interface guide's reset table. Each call sees the
+  // ports of the cycle that just ended, and cycle 1 starts at the first rising edge with rst_ni
+  // high.
+  function automatic void reset_timing_step();
+    longint since;
+    logic   quiet;
+    since = cycle - 1 - reset_release;
+
+    // Note what can move the first block
+    if (first_fetch < 0) begin
+      if (be_redirect.valid) begin
+        reset_redirects++;
+        reset_last_redirect = since;
+        if (be_redirect.flush != FlushNone) reset_flush = 1'b1;
+      end
+      if (apb_req.psel && apb_req.pwrite && apb_req.paddr == RegCtrl && apb_req.pwdata[8])
+        reset_flush = 1'b1;
+      if (events.context_flush) reset_flush = 1'b1;
+      if (since < InitWalkCycles && !fetch_ready) reset_ready_high = 1'b0;
+    end
+
+    // Hold every STATUS read to the last setup cycle that returns INIT 1
+    if (apb_req.psel && !apb_req.penable)
+      status_setup = (!apb_req.pwrite && apb_req.paddr == RegStatus) ? since : -1;
+    if (apb_req.psel && apb_req.penable && apb_rsp.pready && status_setup >= 0) begin
+      if (apb_rsp.prdata[0] !== (status_setup <= LastInitSetup))
+        tb_error($sformatf(
+                 "STATUS read set up in cycle %0d after reset returns INIT %b",
+                 status_setup,
+                 apb_rsp.prdata[0]
+                 ));
+      if (status_setup == LastInitSetup) status_reads_at_end[0]++;
+      if (status_setup == LastInitSetup + 1) status_reads_at_end[1]++;
+      status_setup = -1;
+    end
+
+    // Time the first pulse of a redirect held through the walk
+    if (events.be_redirect && first_redirect_pulse < 0) begin
+      first_redirect_pulse = since;
+      if (reset_redirects != 0 && reset_last_redirect < InitWalkCycles && !reset_flush) begin
+        held_resets++;
+        if (since != HeldRedirectPulse)
+          tb_error($sformatf(
+                   "be_redirect pulse of a redirect held through the walk in cycle %0d, expected %0d",
+                   since,
+                   HeldRedirectPulse
+                   ));
+      end
+    end
+
+    // Time the first block and the first fetch target
+    if (events.block_enq && first_enq < 0) first_enq = since;
+    if (fetch_valid && first_fetch < 0) begin
+      first_fetch = cycle - 1;
+      quiet = reset_redirects == 0 && !reset_flush;
+      $display(
+          "reset: first block_enq pulse in cycle %0d, first fetch target in cycle %0d, %0d redirect cycles, flush %0b, fetch_ready_i high through the walk %0b",
+          first_enq, since, reset_redirects, reset_flush, reset_ready_high);
+      if (since < FirstFetchCycle)
+        tb_error($sformatf(
+                 "fetch target in cycle %0d after reset, before cycle %0d", since, FirstFetchCycle
+                 ));
+      if (quiet) begin
+        quiet_resets++;
+        if (reset_ready_high) quiet_ready_resets++;
+        if (since != FirstFetchCycle)
+          tb_error($sformatf(
+                   "first fetch target in cycle %0d after a quiet reset, expected %0d",
+                   since,
+                   FirstFetchCycle
+                   ));
+        if (first_enq != FirstEnqPulse)
+          tb_error($sformatf(
+                   "first block_enq pulse in cycle %0d after a quiet reset, expected %0d",
+                   first_enq,
+                   FirstEnqPulse
+                   ));
+      end
+    end
+  endfunction
+
   // Hold reset for some cycles, then restart every model at the next unretired instruction
   task automatic apply_reset(input int cycles, input logic first_requests, input addr_t redirect_pc,
                              input addr_t start_pc);
@@ -868,6 +959,13 @@ module tb_top;
     u_decoder.reset_state();
     u_monitor.reset_state();
     first_fetch = -1;
+    first_enq = -1;
+    first_redirect_pulse = -1;
+    reset_redirects = 0;
+    reset_last_redirect = -1;
+    reset_flush = 1'b0;
+    reset_ready_high = 1'b1;
+    status_setup = -1;
     rst_ni = 1'b1;
     reset_release = cycle;
     u_backend.walk_end = cycle + InitWalkCycles + 2;
@@ -1273,6 +1371,176 @@ module tb_top;
     drain();
   endtask
 
+  // Input of the skip ring's full-load tests, held to its terms in every cycle after reset:
+  // fetch ready, and every block taken by the decoder in the cycle after its transfer
+  logic   load_watch = 1'b0;
+  longint load_ready_low = 0;
+  longint load_late_decodes = 0;
+  longint load_accepted_seen = 0;
+
+  // Check at the falling edge, after the models' step. Without I-cache latency, the one block
+  // that may still wait for the decoder is the one taken at the last rising edge.
+  always @(negedge clk_i) begin
+    if (load_watch && rst_ni && running && cycle > reset_release) begin
+      if (!u_icache.ready_q) load_ready_low++;
+      if (u_icache.pending.size() != 0 || u_icache.ready.size() > 1 ||
+          (u_icache.ready.size() == 1 && (u_icache.accepted == load_accepted_seen ||
+                                          u_icache.ready[0].seq != u_icache.next_seq - 1)))
+        load_late_decodes++;
+    end
+    load_accepted_seen = u_icache.accepted;
+  end
+
+  // Read EVENT[12] and EVENT[11], and the cycle after each read
+  task automatic read_load_counters(output logic [31:0] drops, output logic [31:0] commits,
+                                    output longint drops_at, output longint commits_at);
+    apb_read(RegEvent + 12'(4 * 12), drops);
+    drops_at = cycle;
+    apb_read(RegEvent + 12'(4 * 11), commits);
+    commits_at = cycle;
+  endtask
+
+  // Training refusals under full load on the ring of build_rvc_ring_skip, with every instruction
+  // executing in +execute cycles. The warm-up ends after 400 cycles without a repair, and the
+  // 3,000-cycle window is measured with EVENT[12], EVENT[11] and the retired branches.
+  task automatic test_full_load_skip();
+    localparam int Window = 3000;
+    localparam int Quiet = 400;
+    localparam longint WarmLimit = 200000;
+    int execute;
+    longint warm_start;
+    longint quiet_from;
+    longint repairs;
+    longint window_start;
+    logic [31:0] ctrl;
+    logic [31:0] drops_before;
+    logic [31:0] drops_after;
+    logic [31:0] commits_before;
+    logic [31:0] commits_after;
+    longint drops_read;
+    longint commits_read;
+    longint drops_span;
+    longint commits_span;
+    longint fetched;
+    longint branches;
+    longint records;
+    longint net_refusals;
+    longint window_repairs;
+    longint unit_repairs;
+    longint tagged_alt;
+    longint drops;
+    longint commits;
+    real fetched_rate;
+    real committed_rate;
+    real drop;
+    if (!$value$plusargs("execute=%d", execute) || execute < 1) execute = 1;
+
+    // Fetch always ready, decode in the cycle after the transfer, fixed execution time
+    u_icache.stall_percent = 0;
+    u_icache.latency = 0;
+    u_backend.execute_min = execute;
+    u_backend.execute_max = execute;
+    u_backend.resolve_min = execute;
+    u_backend.resolve_max = execute;
+    u_backend.right_resolve_percent = 30;
+    build_rvc_ring_skip(48, 400000);
+    load_watch = 1'b1;
+    start_program(1'b0);
+    $display("full_load_skip: ring of 48 regions from 400000, %0d-cycle execution, warming up",
+             execute);
+
+    // Warm up until no repair has come for 400 cycles
+    warm_start = cycle;
+    quiet_from = cycle;
+    repairs = repairs_total();
+    while (cycle - quiet_from < Quiet && cycle - warm_start < WarmLimit) begin
+      @(posedge clk_i);
+      if (repairs_total() != repairs) begin
+        repairs = repairs_total();
+        quiet_from = cycle;
+      end
+    end
+    if (cycle - quiet_from < Quiet)
+      tb_error($sformatf("warm-up: a repair in every 400 cycles for %0d cycles", WarmLimit));
+    $display("full_load_skip: warm-up ends in cycle %0d, %0d repairs, %0d instructions retired",
+             cycle, repairs, u_backend.retire_next);
+
+    // CTRL must still hold its reset value
+    apb_read(RegCtrl, ctrl);
+    $display("full_load_skip: CTRL %08h", ctrl);
+    if (ctrl != 32'h0000_005f) tb_error($sformatf("CTRL reads %08h, reset value 0000005f", ctrl));
+
+    // Open the window: counters first, then the testbench's own counts
+    window_start = cycle;
+    fetched = u_icache.accepted;
+    branches = u_backend.retired_branches;
+    records = u_monitor.trained_records;
+    repairs = repairs_total();
+    unit_repairs = u_monitor.events_of("mispredict") + u_monitor.events_of("correction") +
+        u_monitor.events_of("be_redirect");
+    tagged_alt = dut.u_model_check.model.stat_tagged_alt;
+    net_refusals = 0;
+    fork
+      read_load_counters(drops_before, commits_before, drops_read, commits_read);
+      repeat (Window) begin
+        @(posedge clk_i);
+        net_refusals += $countones(dut.train_drop.valid);
+      end
+    join
+
+    // Close it the same way, so each counter spans the same number of cycles
+    fetched = u_icache.accepted - fetched;
+    branches = u_backend.retired_branches - branches;
+    records = u_monitor.trained_records - records;
+    window_repairs = repairs_total() - repairs;
+    unit_repairs = u_monitor.events_of("mispredict") + u_monitor.events_of("correction") +
+        u_monitor.events_of("be_redirect") - unit_repairs;
+    tagged_alt = dut.u_model_check.model.stat_tagged_alt - tagged_alt;
+    drops_span = drops_read;
+    commits_span = commits_read;
+    read_load_counters(drops_after, commits_after, drops_read, commits_read);
+    drops_span   = drops_read - drops_span;
+    commits_span = commits_read - commits_span;
+    load_watch   = 1'b0;
+    if (drops_span != Window || commits_span != Window)
+      tb_error($sformatf(
+               "counter reads span %0d and %0d cycles, not %0d", drops_span, commits_span, Window));
+
+    drops = longint'(drops_after - drops_before);
+    commits = longint'(commits_after - commits_before);
+    fetched_rate = real'(fetched) / real'(Window);
+    committed_rate = real'(commits) / real'(Window);
+    drop = (branches == 0) ? 100.0 : 100.0 * real'(drops) / real'(branches);
+    $display(
+        "full_load_skip: %0d cycles from cycle %0d, %0d blocks fetched (%.3f per cycle), EVENT[11] %0d committed (%.3f per cycle)",
+        Window, window_start, fetched, fetched_rate, commits, committed_rate);
+    $display(
+        "full_load_skip: %0d branches retired and trained (%0d records handed to training), EVENT[12] %0d refusals, %.3f%% per trained branch (target below 1%%), %0d on the train_drop net",
+        branches, records, drops, drop, net_refusals);
+    $display(
+        "full_load_skip: %0d repairs in the window (%0d mispredict, correction and redirect events), %0d with a tagged provider and a tagged alternate",
+        window_repairs, unit_repairs, tagged_alt);
+    $display(
+        "full_load_skip: since reset, %0d cycles with fetch ready low, %0d blocks not decoded in the cycle after their transfer",
+        load_ready_low, load_late_decodes);
+
+    if (load_ready_low != 0 || load_late_decodes != 0)
+      tb_error("the input left its terms: fetch not ready or a block decoded late");
+    if (window_repairs != 0 || unit_repairs != 0)
+      tb_error($sformatf("%0d repairs in the measured window", window_repairs + unit_repairs));
+    if (committed_rate < 0.99 || fetched_rate < 0.99)
+      tb_error($sformatf(
+               "load below one block per cycle: %.3f fetched, %.3f committed",
+               fetched_rate,
+               committed_rate
+               ));
+    if (branches == 0) tb_error("no branch trained in the window");
+    if (drop >= 1.0)
+      tb_error($sformatf(
+               "%.3f%% of the trained branches had an operation refused, target below 1%%", drop));
+    drain();
+  endtask
+
   // A loop branch that is taken at random from one history, so that its provider entry sits at
   // a saturated counter while an older instance that mispredicted still waits to train. The
   // held branch at the head of each block keeps the block from committing for 24 cycles, and the
@@ -1407,6 +1675,16 @@ module tb_top;
     if (u_backend.late_sent < 2) tb_error("dr02: too few late resolves");
   endtask
 
+  // Read STATUS with the setup phase in the given cycle after reset and every third cycle on
+  task automatic read_status_from(input longint first_setup, input int reads);
+    logic [31:0] status;
+    for (int k = 0; k < reads; k++) begin
+      do @(negedge clk_i); while (cycle - reset_release < first_setup + 3 * k - 1);
+      apb_read(RegStatus, status);
+      $display("reset: STATUS %08h from the read set up in cycle %0d", status, first_setup + 3 * k);
+    end
+  endtask
+
   task automatic test_dr03();
     build_loops(40000);
     start_program(1'b1);
@@ -1414,9 +1692,24 @@ module tb_top;
     for (int r = 0; r < 3; r++) begin
       repeat ($urandom_range(300, 20)) @(posedge clk_i);
       apply_reset($urandom_range(5, 1), r != 1, next_record_pc(), next_record_pc());
+
+      // Offer fetch ready from the release on when no redirect is held
+      if (r == 1) u_icache.ready_q = 1'b1;
+
+      // Set up reads in every cycle from 125 to 133 over the three resets
+      read_status_from(125 + r, 3);
       run_until(u_backend.retire_next + 5000, 50000);
     end
     drain();
+    $display(
+        "dr03: %0d and %0d STATUS reads set up in cycles %0d and %0d, %0d quiet resets (%0d with fetch ready through the walk), %0d redirects held through the walk",
+        status_reads_at_end[0], status_reads_at_end[1], LastInitSetup, LastInitSetup + 1,
+        quiet_resets, quiet_ready_resets, held_resets);
+    if (status_reads_at_end[0] == 0 || status_reads_at_end[1] == 0)
+      tb_error("dr03: no STATUS read on one side of the walk's end");
+    if (quiet_ready_resets == 0)
+      tb_error("dr03: no reset without a redirect or flush and with fetch ready through the walk");
+    if (held_resets == 0) tb_error("dr03: no redirect held through the walk");
   endtask
 
   task automatic test_dr04();
@@ -2645,6 +2938,8 @@ module tb_top;
       "bubbles": test_bubbles();
       "bubbles_cond": test_bubbles_cond();
       "full_load": test_full_load();
+      "full_load_skip": test_full_load_skip();
+      "load": test_load();
       "filter_in_flight": test_filter_in_flight();
       "dr01_mid_redirect": test_dr01();
       "dr02_same_cycle": test_dr02();
