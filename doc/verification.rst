@@ -600,7 +600,9 @@ reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
    * - ``restart``
      - Every restart (PC, context, checkpoint, exit, return-stack action)
        against the model's repair of the winning request, within three
-       cycles of the request.
+       cycles of the request. A redirect held through the initialization
+       walk counts as a request in the first cycle after the walk, ahead of
+       any redirect of that cycle.
    * - ``commit``
      - The block, metadata, checkpoint and mispredict flags handed to
        training, and commit order.
@@ -1196,12 +1198,13 @@ the machine.
        when the class is not reached, below 0.99 fetched or committed
        blocks per cycle, when a repair starts in the window, and at 1% or
        more of the trained records refused. It counts each valid bit of the
-       ``train_drop`` net and prints the refusals by queue. In this group a
-       ring of 40 regions holds conditionals that are taken on their first
-       two visits and never again, so table 2 provides a not-taken
-       prediction and table 1, which is no longer trained, a taken one. The
-       class is a tagged provider with a tagged alternate that disagrees, in
-       more than 50% of the trained records.
+       ``train_drop`` net and prints the refusals by queue and by the region
+       of the refused block. In this group a ring of 40 regions holds
+       conditionals that are taken on their first two visits and never
+       again, so table 2 provides a not-taken prediction and table 1, which
+       is no longer trained, a taken one. The class is a tagged provider
+       with a tagged alternate that disagrees, in more than 50% of the
+       trained records.
    * - ``top_load_bimodal_alt_1`` to ``_3``
      - The class is a tagged provider with the bimodal table as alternate
        whose direction is not the outcome, in more than 50% of the trained
@@ -1225,8 +1228,8 @@ the machine.
        of two runs and the conditionals of ``top_load_tagged_alt_*`` in the
        other regions of the first run, one to three per region. The test
        requires at least 20% of the trained records in each of the two
-       classes. Every ``top_load_*`` test except ``top_load_mix_3`` is a
-       known failure.
+       classes. The ``top_load_tagged_alt_*`` tests and ``top_load_mix_1``
+       and ``_2`` pass, and the others are known failures.
    * - ``top_filter_in_flight``
      - A loop of one region: a conditional at halfword 0 that is never
        taken and resolves 24 cycles after dispatch, which holds each block
@@ -1355,6 +1358,15 @@ the machine.
        after the dispatch walk's lookup, on the program of ``top_vpc_wait``
        with the waiting-entry checks on. It needs a write of each register
        in walk cycles 1 to 5.
+   * - ``top_meet_walk_end``
+     - A reset with a request on every port in the first cycle, then a
+       redirect into another context before anything retires, swept over
+       cycles 126 to 131 after the reset in two passes. A redirect up to
+       cycle 127 is held in place of the first, so one restart must follow,
+       with the later context. From cycle 128 on, the held redirect restarts
+       first with its own context and the later redirect restarts after it.
+       Every restart must carry the reset history and return stack, and the
+       unit must count one ``be_redirect`` pulse per restart.
    * - ``top_storm_1`` to ``top_storm_3``,
        ``top_storm_dispatch_1`` to ``top_storm_dispatch_3``
      - Features that meet under load, on the random code of
@@ -1377,12 +1389,20 @@ the machine.
        retirement stops, resolves are held to the oldest branch and the
        I-cache model takes nothing, so the FTQ fills, and then one
        instruction retires per cycle for 50 to 300 cycles, so the FTQ stays
-       near full. Ten resets come during the run, each once the state it
-       aims at holds (a walk, a live episode, a pending flush, a full FTQ or
-       busy training). On every other reset a ``HINT`` write starts so that
+       near full. Ten resets come during the run, two aimed at each of a
+       walk, a live episode, a pending flush, a full FTQ and busy training.
+       A reset aimed at a walk or an episode first writes ``CTRL`` with
+       every enable set, because a walk needs ``VPC_EN`` and a new episode
+       ``MPP_EN``, and one aimed at a pending flush writes ``FLUSH`` as well.
+       Reset asserts once the state has held for one to three cycles, or at
+       once for a pending flush, which can clear two cycles after its
+       request. On every other reset a ``HINT`` write starts so that
        reset asserts before its setup phase, between its setup and access
        phases or during its access phase. The write must complete after
-       reset, and ``HINT`` must then read its value. The test prints the
+       reset, and ``HINT`` must then read its value. The write's cycles come
+       after the aim, so such a reset can miss its state. For each state the
+       test prints the resets that met it, the aimed resets that met it and
+       the share of the storm's cycles in which it held. It prints the
        combinations of *Storm combinations* and fails when one was not
        reached.
        Each run keeps its 40,000 instructions, because the rarest
@@ -1559,7 +1579,19 @@ the machine.
        ``top_vpc_repair_wait_slot2``, prints how each waiting entry that
        an event met ended (confirmed, overridden, dropped or squashed), and
        needs each event in walk cycles 2 to 5 and with an entry waiting in
-       walk cycles 4 and 5.
+       walk cycles 4 and 5. The sweep times each event from the lookup of
+       another block, which places it in the walk only loosely, so each of
+       these twelve combinations is then aimed at and tried again until it
+       is met, within 200,000 cycles. A ``CTRL.FLUSH`` write started in the
+       dispatch block's lookup cycle takes effect in walk cycle 4, and a
+       redirect in walk cycle 2, so later cycles follow from a delay. Walk
+       cycles 2 and 3 of a ``CTRL.FLUSH`` write are aimed from the decision
+       of a walk that decided in walk cycle 5 or later, because the next
+       dispatch block is then most often looked up two cycles after it.
+       Tries miss when the walk decides early, so that no entry waits, or
+       when training is busy at a write meant for training idle. The test
+       prints every try and the tries and cycles that each combination
+       took, and fails when one is not met within its budget.
    * - ``top_vpc_off_wait``
      - The same program with ``CTRL.VPC_EN`` cleared over the walk and set
        again 40 cycles later, with the same checks. It needs a clear in
@@ -1836,7 +1868,12 @@ the machine.
        write, when no chosen read meets the lookup at all, or when fewer
        than 24 reads go. The passed-over read holds a region whose next
        region hashes to its own bank, so that the held bank is also the one
-       expected. Before the VPC passes that must not set off an aging step,
+       expected. The two loop cases look up one region in every cycle while
+       younger jumps in its bank go ahead of the oldest jump, which waits to
+       read in one case and to write in the other in the bank expected for
+       the next lookup, and fail unless that jump is served between
+       ``TRAIN.STARVE`` and ``TRAIN.STARVE`` + 2 cycles after its earliest
+       cycle. Before the VPC passes that must not set off an aging step,
        conditionals in the other bank pair carry the aging count past its
        wrap when it has no room.
    * - ``fetch_gen_unit``, ``fetch_gen_unit_random``
@@ -1995,8 +2032,9 @@ repair request to its restart.
      - An enable change while training is busy.
    * - Reset
      - A reset while a walk runs, an episode is live, a flush is pending,
-       the FTQ is full and training is busy, and a register write whose
-       access phase waits in reset.
+       the FTQ is full and training is busy, each read in the cycle in which
+       ``rst_ni`` falls, and a register write whose access phase waits in
+       reset.
 
 Counted events above one per cycle
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
