@@ -1205,7 +1205,10 @@ first. Every test named in the last column passed on the RTL of this change.
      - The next lookup is expected in the next region's bank, which is wrong
        at most taken exits to a far region, at a loop's back edge and in a
        loop of one region, where a quarter of the planned accesses still meet
-       the next lookup, as they did before. A queue that must read and write
+       the next lookup, as they did before. It is also wrong when an s2 or s3
+       correction replaces the block in s1, after a squash removes a
+       remainder, after a micro-BTB split that falls through into the same
+       region and at a remainder that follows a remainder. A queue that must read and write
        once per cycle has no spare access at all, so each access lost to a
        lookup or to the other access of the cycle is an operation refused.
      - high

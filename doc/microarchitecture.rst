@@ -768,9 +768,9 @@ oldest operation of a queue that waits for its read or its write, and has
 none chosen for the cycle, also counts every cycle in which it is passed
 over inside its queue: for a read, when another read is chosen for the cycle
 or a forward takes the apply stage, and for a write, when another
-operation's write is chosen for the cycle or a read uses its bank. A choice
-counts even when the lookup or a walk cancels it. A chosen write that the chosen read of the same bank cancels
-counts as none chosen. Once the count reaches the limit, that operation goes
+operation's write is chosen for the cycle or a read is chosen in its bank. A
+choice counts even when the lookup, a walk or the chosen read of the same bank
+cancels it. Once the count reaches the limit, that operation goes
 ahead of every other choice of its queue while its bank is announced for it
 or no walk reads the bank (a write without a RAM part needs no bank). Its
 read is chosen for the next cycle even while a forward waits, and a write at
@@ -793,11 +793,15 @@ the oldest operation in the bank announced for the next cycle, then the oldest
 in a bank that no walk uses in the choosing cycle and that the next lookup is
 not expected to read, then the oldest of all. For a read, a bank with a write
 waiting counts neither as announced nor as free. The next lookup is expected
-in ``next_bank``, which the fetch generator forms from its s1 registers: the
-bank of the region after the block in s1, or the bank of that block itself
-while a remainder lookup holds it. In a choosing cycle without a lookup, the
-block in s1 waits, and the bank on the lookup port, which is that block's own,
-is expected instead. While each block follows in the region after the one
+in ``next_bank``, which the fetch generator forms from its s1 registers and
+s2's remainder decision: the bank of the region after the block in s1, or the
+bank of that block itself while a remainder lookup holds it. The remainder
+decision reads the main BTB's response, so ``next_bank`` is a late signal. In a
+choosing cycle without a lookup, the bank on the lookup port is expected
+instead. That is the bank of the block in s1 while s1 waits, but after a
+squash it can be the bank of the removed block, so the expectation can miss
+the next lookup. A miss costs an access, never a wrong result, because
+accesses are cancelled by the real lookup. While each block follows in the region after the one
 before, which straight-line code and branches to the next region give, a
 planned access meets the next lookup only when every operation that can be
 chosen waits in that lookup's bank, so a queue with operations in other banks
