@@ -420,10 +420,11 @@ module mbp_train_queue
   end
 
   // Count cycles the oldest operation is passed over inside the queue: another read is chosen or a
-  // forward takes the apply stage, or another write is chosen or a read takes its bank. A choice
-  // that the lookup cancels counts too, because in a loop within one region the lookup cancels a
-  // younger choice in its own bank in every cycle. The oldest operation holds an entry, so a
-  // forward of the new operation never goes to it.
+  // forward takes the apply stage, or another write is chosen or a read is chosen in its bank. A
+  // choice counts even when the lookup or a walk cancels it, because in a loop within one region
+  // the lookup cancels a younger read in its own bank in every cycle, and that read still cancels
+  // the oldest write. The oldest operation holds an entry, so a forward of the new operation
+  // never goes to it.
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
       logic other_apply;
@@ -431,7 +432,7 @@ module mbp_train_queue
       other_apply = (ain_valid_d && !(sel_entry && fw_grant[i]) && !(rd_valid_o && plan_sel_q[i])) ||
           (plan_valid_q && !plan_sel_q[i]);
       other_write = (wr_granted_o && wplan_idx_q != IdxWidth'(i)) ||
-          (rd_valid_o && rd_bank_o == bank_q[i]);
+          (plan_valid_q && plan_bank == bank_q[i]);
       passed[i] = enable_i && oldest[i] && (waiting[i] ? other_apply : other_write);
     end
   end
