@@ -17,6 +17,7 @@ module tb_train;
   // Cycles from the starvation limit to the access: the place against the limit is decided one
   // cycle ahead, and the access is chosen in the cycle before it
   localparam int unsigned HurryCycles = 2;
+  localparam int unsigned FlopLimits[3] = '{8, 16, 32};
 
   // -------------------------------------------------------------------------
   // Design under test with the real BTB and TAGE
@@ -1333,6 +1334,7 @@ module tb_train;
   int          lookup_mode;  // 0 none, 1 random, 2 one region, 3 loop, 4 in order
   int          lookup_percent;
   int          hammer_region;
+  int          hammer_hist;  // history of the one-region lookup, random when negative
   bit          gen_random;
   int          random_left;
   int          loop_program;  // 0 none, 1 one taken at 11, 2 three not taken at 2, 5 and 8
@@ -1363,6 +1365,7 @@ module tb_train;
       l.hist   = hists[$urandom_range(0, NumHists-1)];
       l.asid   = block_asid;
       l.priv   = 2'd3;
+      if (lookup_mode == 2 && hammer_hist >= 0) l.hist = hists[hammer_hist];
     end
 
     // Send one lookup of another region when a case asks for it
@@ -1889,6 +1892,245 @@ module tb_train;
     compare_all(name);
   endtask
 
+  // Table 8, whose usefulness counters sit in flops beside its RAM rows
+  localparam int unsigned FlopTable = NumTagged - 1;
+  localparam offset_t FlopOffset = 4'd5;
+  localparam int unsigned AgeRoomMargin = 16;
+
+  int flop_recent[$];
+
+  // Build a not-taken conditional with the given recorded provider. The bimodal counter is
+  // recorded at 0 and the record hit the BTB, so the block creates neither a bimodal nor a BTB
+  // operation.
+  function automatic ftq_commit_t make_flop_block(input region_t region, input int provider,
+                                                  input int unsigned provider_ctr,
+                                                  input bit provider_taken, input bit alt_taken);
+    tage_pred_t  p = '0;
+    ftq_commit_t c;
+    p.provider = ProviderWidth'(provider);
+    p.provider_ctr = 3'(provider_ctr);
+    p.provider_taken = provider_taken;
+    p.alt_taken = alt_taken;
+    p.taken = provider_taken;
+    c = make_recorded_block(region, FlopOffset, 1'b0, p, 2'd0, ConfMed);
+    c.block.rec[0].btb_hit = 1'b1;
+    c.block.rec[0].btb_way = '0;
+
+    // End a mispredicted fall-through at its branch
+    if (p.taken) begin
+      c.block.exit_rec   = RecSlot0;
+      c.block.exit_kind  = ExitFall;
+      c.block.end_offset = FlopOffset;
+      c.block.target     = region_base(region) + pc_t'(FlopOffset) + pc_t'(1);
+    end
+    return c;
+  endfunction
+
+  // Pick a region in the bank on a table 8 set that no recent operation used and whose row does
+  // not hold the region's tag, so that its operation reads and then writes nothing
+  function automatic region_t flop_younger(input bank_t bank, input int flop_set);
+    for (int tries = 0; tries < 1000; tries++) begin
+      automatic region_t region = region_t'({$urandom(), $urandom()});
+      automatic int set;
+      automatic logic [TageTagMaxWidth-1:0] tag;
+      region[1:0] = region[1:0] ^ bank_of(region, 1'b0) ^ bank;
+      set = int'(tage_set_of(region, hists[0], FlopTable));
+      tag = tage_tag_of(region, hists[0], FlopOffset, FlopTable);
+      if (set == flop_set || tag == '0 || set inside {flop_recent}) continue;
+      if (m_tag[FlopTable][bank][set][0].tag == tag || m_tag[FlopTable][bank][set][1].tag == tag)
+        continue;
+      flop_recent.push_back(set);
+      if (flop_recent.size() > 32) void'(flop_recent.pop_front());
+      return region;
+    end
+    fail("loop flop-only write: no free set for a younger operation");
+    return '0;
+  endfunction
+
+  // A loop in one region of bank a, the next lookup expected in bank a ^ 1. The oldest operation
+  // of table 8's queue shares the lookup's read of its set and holds a write that changes only the
+  // usefulness flops. Younger operations wait to read other sets of bank a, so one of them is
+  // chosen in every cycle, cancelled by the lookup, and cancels the held write with it.
+  task automatic check_loop_flop_write(input string name, input int unsigned limit);
+    region_t loop_region;
+    bank_t loop_bank;
+    int flop_set;
+    int flop_way = -1;
+    logic [TageTagMaxWidth-1:0] flop_tag;
+    ftq_commit_t oldest;
+    bit accepted = 1'b0;
+    int read_at = -1;
+    int served_at = -1;
+    int waited;
+    int unsigned watched = 0;
+    int unsigned watch_limit = 4 * limit + 16;
+    int unsigned cancelled = 0;
+    int unsigned loop_steals = 0;
+    int unsigned off_loop = 0;
+    int unsigned ram_writes = 0;
+    int unsigned younger = 0;
+    int unsigned tries = 0;
+
+    // Set the limit with training idle
+    lookup_mode = 0;
+    wait_idle($sformatf("%s set-up", name));
+    cfg.starve_limit = 8'(limit);
+    flop_recent.delete();
+
+    // Carry the aging count past its wrap when the case might not fit before it
+    if ((1 << AgeWidth) - m_age_count < 2 * limit + AgeRoomMargin) begin
+      automatic int fillers = (1 << AgeWidth) - m_age_count;
+      automatic region_t filler = region_t'({$urandom(), $urandom()});
+      for (int i = 0; i < fillers; i++) begin
+        pending_blocks.push_back(make_flop_block(filler, 0, 0, 0, 0));
+      end
+      wait_idle($sformatf("%s aging fillers", name));
+      $display(
+          "[%0d] %s: %0d conditionals that create no operation carried the aging count past its wrap",
+          cycle, name, fillers);
+    end
+
+    // Find a loop region whose table 8 set has a free way and does not hold the tag
+    do begin
+      loop_region = region_t'({$urandom(), $urandom()});
+      loop_region[1:0] = 2'd0;
+      loop_bank = bank_of(loop_region, 1'b0);
+      flop_set = int'(tage_set_of(loop_region, hists[0], FlopTable));
+      flop_tag = tage_tag_of(loop_region, hists[0], FlopOffset, FlopTable);
+      tries++;
+    end while (tries < 1000 && (flop_tag == '0 || (m_tuse[FlopTable][loop_bank][flop_set][0] != 0 &&
+                                                   m_tuse[FlopTable][loop_bank][flop_set][1] != 0)
+                                || m_tag[FlopTable][loop_bank][flop_set][0].tag == flop_tag ||
+                                m_tag[FlopTable][loop_bank][flop_set][1].tag == flop_tag));
+    flop_recent.push_back(flop_set);
+
+    // Allocate the entry from a wrong table 7 provider, then step its counter down to 0
+    pending_blocks.push_back(make_flop_block(loop_region, FlopTable, 4, 1, 1));
+    wait_idle($sformatf("%s allocation", name));
+    for (int step = 0; step < 4; step++) begin
+      flop_way = -1;
+      for (int w = TageWays - 1; w >= 0; w--) begin
+        if (m_tag[FlopTable][loop_bank][flop_set][w].tag == flop_tag) flop_way = w;
+      end
+      if (flop_way < 0 || m_tag[FlopTable][loop_bank][flop_set][flop_way].ctr == 0) break;
+      pending_blocks.push_back(
+          make_flop_block(
+          loop_region, FlopTable + 1, m_tag[FlopTable][loop_bank][flop_set][flop_way].ctr, 0, 0));
+      wait_idle($sformatf("%s counter step", name));
+    end
+    compare_all($sformatf("%s set-up", name));
+
+    // Check that the oldest operation's write will change only the usefulness flops
+    if (flop_way < 0 || m_tag[FlopTable][loop_bank][flop_set][flop_way].ctr != 0 ||
+        m_tuse[FlopTable][loop_bank][flop_set][flop_way] == 2'd3) begin
+      fail($sformatf("%s: set-up left no entry at counter 0 with room to raise its usefulness", name
+           ));
+      return;
+    end
+
+    // Loop in the region with the blocks' history, so the lookup reads the oldest's set
+    regions[1].region = loop_region;
+    hammer_region = 1;
+    hammer_hist = 0;
+    lookup_mode = 2;
+    lookup_percent = 100;
+    repeat (2) @(posedge clk);
+
+    // Queue the oldest operation and a full queue of younger ones behind it
+    oldest = make_flop_block(loop_region, FlopTable + 1, 0, 0, 1);
+    pending_blocks.push_back(oldest);
+    for (int k = 0; k < mbp_train_pkg::TrainQueueDepth - 1; k++) begin
+      pending_blocks.push_back(make_flop_block(
+                               flop_younger(loop_bank, flop_set), FlopTable + 1, 3, 0, 0));
+      younger++;
+    end
+
+    // Follow the oldest operation from its commit to its usefulness write, and refill the queue
+    // with one younger operation at a time as younger ones leave it
+    while (served_at < 0 && watched < watch_limit) begin
+      @(posedge clk);
+      if (!accepted) accepted = commit_valid && commit_ready && commit.idx == oldest.idx;
+      else watched++;
+      if (accepted && pending_blocks.size() == 0 && !issue_next &&
+          !(&dut.g_tag[FlopTable].u_queue.valid_q)) begin
+        pending_blocks.push_back(make_flop_block(
+                                 flop_younger(loop_bank, flop_set), FlopTable + 1, 3, 0, 0));
+        younger++;
+      end
+      if (accepted && read_at < 0 && tag_rd[FlopTable].valid &&
+          tag_rd[FlopTable].bank == loop_bank && int'(tag_rd[FlopTable].set) == flop_set)
+        read_at = int'(watched);
+      if (read_at >= 0 && int'(watched) > read_at) begin
+        if (!(lookup.valid && lookup.bank == loop_bank) &&
+            !(steal.valid && steal.bank == loop_bank))
+          off_loop++;
+        if (next_bank == loop_bank) off_loop++;
+        if (steal.valid && steal.bank == loop_bank) loop_steals++;
+        if (dut.g_tag[FlopTable].u_queue.plan_valid_q &&
+            dut.g_tag[FlopTable].u_queue.plan_bank == loop_bank && !tag_rd[FlopTable].valid)
+          cancelled++;
+        if (tag_wr[FlopTable].valid && tag_wr[FlopTable].bank == loop_bank &&
+            int'(tag_wr[FlopTable].set) == flop_set)
+          ram_writes++;
+        if (useful_wr[FlopTable].valid && useful_wr[FlopTable].bank == loop_bank &&
+            int'(useful_wr[FlopTable].set) == flop_set && useful_wr[FlopTable].mask[flop_way])
+          served_at = int'(watched);
+      end
+    end
+
+    // Check the wait against the bound. The write can go at the earliest in the cycle after its
+    // apply, which is the cycle after its read. From then a younger read is chosen in its bank in
+    // every cycle, so it counts TRAIN.STARVE cycles, and HurryCycles more pass while its place
+    // against the limit is decided and the write is chosen.
+    waited = served_at - (read_at + 2);
+    if (read_at >= 0 && served_at >= 0) begin
+      $display(
+          "[%0d] %s: the usefulness write went out %0d cycles after its apply, %0d after its earliest cycle, bound %0d (TRAIN.STARVE %0d + %0d)",
+          cycle, name, served_at - (read_at + 1), waited, limit + HurryCycles, limit, HurryCycles);
+    end
+    $display(
+        "[%0d] %s: %0d younger reads in bank %0d chosen and cancelled, %0d steals, %0d younger blocks",
+        cycle, name, cancelled, loop_bank, loop_steals, younger);
+    if (read_at < 0) begin
+      fail($sformatf(
+           "%s: the oldest operation did not read its set within %0d cycles", name, watched));
+    end else if (served_at < 0) begin
+      fail($sformatf(
+           "%s: the usefulness write did not go within %0d cycles of the read",
+           name,
+           int'(watched) - read_at
+           ));
+    end else if (waited > int'(limit + HurryCycles)) begin
+      fail(
+          $sformatf(
+          "%s: the usefulness write waited %0d cycles, bound %0d", name, waited, limit + HurryCycles
+          ));
+    end else if (waited < int'(limit)) begin
+      fail($sformatf(
+           "%s: the usefulness write went after %0d cycles, before its limit, so no younger read held it",
+           name,
+           waited
+           ));
+    end
+    if (ram_writes != 0) fail($sformatf("%s: the oldest operation wrote its RAM row", name));
+    if (cancelled == 0) fail($sformatf("%s: no younger read was chosen and cancelled", name));
+    if (off_loop != 0) begin
+      fail($sformatf(
+           "%s: %0d cycles without the loop in bank %0d or with it expected next",
+           name,
+           off_loop,
+           loop_bank
+           ));
+    end
+
+    // Drain with the lookup idle and restore the limit
+    lookup_mode = 0;
+    hammer_hist = -1;
+    wait_idle(name);
+    compare_all(name);
+    cfg.starve_limit = 8'(StarveLimit);
+  endtask
+
   initial begin
     int seed;
     int unsigned start_cycle;
@@ -1916,6 +2158,7 @@ module tb_train;
     for (int i = 0; i < 12; i++) vpc_targets[i] = pc_t'({$urandom(), $urandom()});
     lookup_mode = 0;
     lookup_percent = 0;
+    hammer_hist = -1;
     lookup_detour = 1'b0;
     gen_random = 1'b0;
     loop_program = 0;
@@ -2392,6 +2635,12 @@ module tb_train;
     // Oldest write and oldest read of the BTB queue under a loop in one region
     check_loop_oldest("loop oldest write", 1'b0);
     check_loop_oldest("loop oldest read", 1'b1);
+
+    // Oldest write of a tagged queue that changes only the usefulness flops, under the same loop
+    foreach (FlopLimits[i]) begin
+      check_loop_flop_write($sformatf("loop flop-only write, TRAIN.STARVE %0d", FlopLimits[i]),
+                            FlopLimits[i]);
+    end
 
     // Same row: the read shares the lookup's access and the clean result writes nothing
     begin
