@@ -1223,7 +1223,8 @@ first. Every test named in the last column passed on the RTL of this change.
      - A choice that the lookup or a walk cancels counts as passing over the
        oldest operation.
      - ``train_unit`` (two loop cases in one region, which fail on the old
-       count), ``make formal`` (the four training-queue proofs)
+       count, and the loop flop-only write), ``make formal`` (the four
+       training-queue proofs)
    * - R11-3
      - The rule did not say what is expected while s1 holds no block or
        waits, after a steal, or for a lookup held back from a walk's banks,

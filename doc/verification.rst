@@ -1873,7 +1873,14 @@ the machine.
        read in one case and to write in the other in the bank expected for
        the next lookup, and fail unless that jump is served between
        ``TRAIN.STARVE`` and ``TRAIN.STARVE`` + 2 cycles after its earliest
-       cycle. Before the VPC passes that must not set off an aging step,
+       cycle. The loop flop-only write case runs the same loop with
+       ``TRAIN.STARVE`` at 8, 16 and 32 while the oldest operation of table
+       8's queue holds a write of its usefulness flops alone and younger
+       reads of other sets in the loop's bank are chosen and cancelled in
+       every cycle, and fails when that write touches the RAM row, when no
+       younger read is cancelled, or when it goes out earlier than
+       ``TRAIN.STARVE`` or later than ``TRAIN.STARVE`` + 2 cycles after its
+       earliest cycle. Before the VPC passes that must not set off an aging step,
        conditionals in the other bank pair carry the aging count past its
        wrap when it has no room.
    * - ``fetch_gen_unit``, ``fetch_gen_unit_random``
