@@ -1221,13 +1221,18 @@ first. Every test named in the last column passed on the RTL of this change.
      - In a loop within one region a younger access in the lookup's bank is
        chosen and cancelled in every cycle. The oldest operation, waiting in
        the expected bank, counted only accesses that went through, so its
-       wait could pass ``TRAIN.STARVE``.
+       wait could pass ``TRAIN.STARVE``. An oldest write of the usefulness
+       flops alone in the lookup's own bank is cancelled in every cycle by
+       the chosen read of that bank, and that read counted only when it went
+       out.
      - medium
      - A choice that the lookup or a walk cancels counts as passing over the
-       oldest operation.
-     - ``train_unit`` (two loop cases in one region, which fail on the old
-       count, and the loop flop-only write), ``make formal`` (the four
-       training-queue proofs)
+       oldest operation, and so does a read chosen in the oldest write's
+       bank.
+     - ``train_unit`` (two loop cases in one region and the loop flop-only
+       write case, each of which fails on the count before its fix). The
+       four training-queue proofs assume no lookup, steal or walk, so they
+       do not reach a cancelled choice.
    * - R11-3
      - The rule did not say what is expected while s1 holds no block or
        waits, after a steal, or for a lookup held back from a walk's banks,
