@@ -155,9 +155,9 @@ walked blocks and the paired VPC training.
 | Demand-miss stall cycles, fetch blocks and instructions per cycle on the large-code interpreter (code five times the I-cache; I-cache model with 32 KiB, 8 ways, 20-cycle misses and 4 miss registers), prefetch off and on | none (figures) | off: 110,630 stall cycles, 0.176 blocks and 0.983 instructions per cycle over 145,266 cycles; on: 25,020 stall cycles, 0.431 and 2.371 over 60,222 cycles, with 12,172 requests taken, 5,802 fills started by prefetch, 5,020 prefetched lines used before eviction and 776 evicted unused (`make test`, simulator) | `top_trace_large_interp_pf_off`, `top_trace_large_interp_pf_on` |
 | Prefetch lowers the demand-miss stall cycles of the large-code interpreter | the test fails otherwise | 40,573 with prefetch off and 9,065 with it on over the first 60,000 records, 77.7% fewer (`make test`, simulator) | `top_pf_gain_large_interp` |
 | The same figures on the interpreter traces, prefetch off and on | none (figures) | switch: 222 and 100 stall cycles, 0.481 and 0.482 blocks, 1.616 and 1.619 instructions per cycle, 11 prefetched lines used; threaded: 245 and 70, 0.419 and 0.420, 2.067 and 2.074, 14 used. Their code fits the I-cache, so only the first misses remain (`make test`, simulator) | `top_trace_switch_interp_pf_off`, `_pf_on`, `top_trace_threaded_interp_pf_off`, `_pf_on` |
-| Line and branch coverage of the RTL | 90% | 99.7% of lines (2,339 of 2,346) and 99.5% of branches (965 of 970), `mbp_pf` 100% of both; every test passed except the known failures (`top_dispatch_bubbles_*`, `top_full_load_tagged_alt` at 23.308% in this build, and in this build `top_mp_overload_seed2`, `train_unit_loops`, `top_storm_dispatch_2` and `top_mp_throughput_loaded`), and every cover point was reached | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.7% of lines and 99.5% of branches, every cover point reached but for 12 listed in the report, in the coverage step of a fresh-clone `.ci/run` on this release's RTL; every test passed except the known failures (`top_dispatch_bubbles_*`, the `top_load_*` class tests listed below, and in this build `top_mp_overload_seed2`, `top_storm_dispatch_2`, `top_mp_throughput_loaded`, `top_vpc_same_cycle` and `top_meet_vpc_write`) | `make coverage` |
 | Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset` (128 fetch targets, 25 register reads); `gate_trace_sort` (28,007 retired records, 233 true-path mispredicts, 4,118 trained records) and `gate_trace_threaded_interp` (3,001 records, 358 VPC walks), with no reference-model mismatch, on this release's RTL | `make gate` |
-| Clock at the slow corner, whole design | 2.5 ns | -142.9 ps in synthesis (missed), -2 ps by the layout estimate (before the expected bank and the bimodal counter: -129.4 and +59 ps; Release 1.1: -179.5 and +53 ps) | `make synth-mbp_top` |
+| Clock at the slow corner, whole design | 2.5 ns | -129.5 ps in synthesis (missed), +72 ps by the layout estimate (before this release's training changes: -129.4 and +59 ps; Release 1.1: -179.5 and +53 ps) | `make synth-mbp_top` |
 
 Unit timing at 2.5 ns at the slow corner. Each bit of a unit port has its own
 input or output delay from the budget table `syn/budgets.tsv`, which `make
@@ -182,15 +182,15 @@ crossing repeats its driver's times. Slack in synthesis moves by up to about
 
 | Build | Cells | Slack in synthesis | Layout estimate | Worst path in synthesis |
 |---|---|---|---|---|
-| `mbp_top` | 879,320 | -142.9 ps | -2 ps | `retire_i` to the merge-point table's candidate registers `u_mpt.cand_q`, a port path; worst between registers -113.2 ps, `u_btb.lookup_bank_q` to `u_btb.sample_valid_q`. No path into a training queue's read choice is among the ten worst, which are all below -90 ps, and the slack of those paths was not read. A run one merge earlier gave -277.6 ps, from a walk's slot hit in TAGE into the folded history. Before the expected bank and the bimodal counter: 874,971 cells, -129.4 and +59 ps, `u_fetch_gen.s1_pc_q` to `u_train.g_tag[4].u_queue.plan_sel_q` through the lookup row compare that the read choice no longer has. Before this release's defect work: 842,014 cells, -84.3 and +27 ps |
-| `mbp_fetch_gen` | 42,588 | -118.9 ps | -51 ps | `s3_slot_q` to `conf_s3_o`, a port path that the expected-bank output does not touch, and -80.9 ps on `hist_restore_o`; worst between registers +250.5 ps. The expected-bank change alone gave +1.5 ps, and an earlier step of the bimodal-direction work alone -140.8 ps. Before both changes: -89.1 ps, `s3_slot_q` to `conf_s3_o`
-| `mbp_ftq` | 163,278 | -146.1 ps | +7 ps | `u_repair.corr_q` to `u_repair.restart_pc_q`, between registers, a repair path that the prefetch outputs do not touch. The pointer ports leave register copies of their own, because the pointer's inverter also drives the write decode of every entry. Before the prefetch outputs: +35.1 ps and +10 ps, `commit_ptr_q` to `squash_o` |
+| `mbp_top` | 871,106 | -129.5 ps | +72 ps | `u_tage.vpc_tage_en_q` to the folded history registers of `u_hist`, between registers. The run one training-queue term earlier gave 874,610 cells, -40.1 and +31 ps, from `u_btb.lookup_bank_q` to a tagged-table queue's read choice. Before this release's training changes: 874,971 cells, -129.4 and +59 ps through the lookup row compare that the read choice no longer has |
+| `mbp_fetch_gen` | 42,567 | -48.4 ps | -22 ps | `btb_rsp_i` to `vpc_start_o`, a port path on the first chain of *Known issues*; worst between registers +212.7 ps. Before the timed rows of the bimodal row's low bits: -118.9 ps, `s3_slot_q` to `conf_s3_o`. Before this release's training changes: -89.1 ps on the same path |
+| `mbp_ftq` | 163,129 | -47.8 ps | +35 ps | `enq_ptr_q` to `enq_ptr_o`, a port path whose register also drives the write decode of every entry; worst between registers +190.8 ps. Before the bimodal counter in the metadata: 163,278 cells, -146.1 ps, `u_repair.corr_q` to `u_repair.restart_pc_q` |
 | `mbp_btb` | 67,013 | -92.0 ps | -131 ps | `read_bank_q` to `train_rd_data_o` |
 | `mbp_tage` | 120,993 | -216.8 ps | -71 ps | `lookup_bank_q` to `bim_row_o`; worst between registers +927.2 ps. The last release gave -194.8 ps, `useful_wr_i` to the usefulness flops |
 | `mbp_vpc` | 3,884 | +70.9 ps | +25 ps | `start_i` to `walk_read_o` |
-| `mbp_train` | 86,849 | -134.6 ps | +2 ps | `lookup_i` (region bit 3) to a tagged-table queue's `at_limit_q`, through the starvation count, which compares the lookup's row and which this change leaves as it was; worst between registers +54.5 ps, `g_tag[6].u_queue.bank_q` to `g_tag[5].u_queue.plan_sel_q`. The expected-bank change alone gave -18.4 and +117.4 ps, and an earlier step of the bimodal-direction work alone -25.0 and +90.4 ps. Before both changes: 86,605 cells, -5.2 ps and +153.2 ps. Before this release's defect work: 84,990 cells, -82.5 ps, and -79.1 ps between registers
-| `mbp_conf` | 57,834 | +5.2 ps | +5 ps | `mpt_lookup_i` to `s3_o`; worst between registers +106.5 ps |
-| `mbp_mpt` | 193,741 | -6.2 ps | +1 ps | `lookup_pc_i` to `lookup_o`; worst between registers +189.6 ps. The run before gave +6.6 ps on the same path |
+| `mbp_train` | 86,973 | -77.8 ps | -24 ps | `lookup_i` to a tagged-table queue's read choice `plan_sel_q`, and -67.7 ps from `vpc_lookup_i`, which lies on the first chain of *Known issues*; worst between registers +18.6 ps. Before this release's training changes: 86,605 cells, -5.2 ps and +153.2 ps |
+| `mbp_conf` | 57,778 | -5.6 ps | +4 ps | `mpt_lookup_i` to `s3_o`, on the second chain of *Known issues*; worst between registers +90.1 ps. The run before the FTQ port rows moved gave +5.2 ps on the same path |
+| `mbp_mpt` | 193,697 | +48.2 ps | +7 ps | `lookup_pc_i` to `lookup_o`; worst between registers +140.9 ps. The run before the FTQ port rows moved gave -6.2 ps on the same path |
 | `mbp_hist` | 7,614 | +58.4 ps | +2 ps | `restore_i` to the folded history |
 | `mbp_ras` | 8,338 | +23.0 ps | +2 ps | `restore_i` to the stack entries; worst between registers +507.0 ps. Before the held writes: 5,950 cells, +58.4 ps |
 | `mbp_ctrl` | 3,792 | +125.2 ps | +80 ps | `flush_state_q` to `flush_o`. Before the `PF` register and four counters: 3,308 cells, +123.4 ps |
@@ -201,8 +201,8 @@ The whole design is past 40,000 cells, so it is laid out unit by unit with
 `make pnr-<unit>` from one config (`syn/config.mk`) and the same SDC. Every
 row was measured on this release's RTL under the current budget table and
 layout settings. Every unit routed every net with no router DRC violation.
-Nine units pass at both corners, and four fail setup on paths that start or
-end at a port. Slack is in ps.
+Eleven units pass at both corners, and two fail setup at the slow corner on paths
+that start or end at a port. Slack is in ps.
 
 | Unit | Cells | Macros | Area um2 | WC setup | WC hold | BC setup | BC hold | Hold buffers | Result |
 |---|---|---|---|---|---|---|---|---|---|
@@ -210,26 +210,32 @@ end at a port. Slack is in ps.
 | `mbp_ras` | 10,362 | 0 | 1,615 | +128.2 | +42.3 | +253.2 | +21.3 | 127 | passed |
 | `mbp_hist` | 9,348 | 0 | 1,233 | +134.0 | +32.6 | +192.4 | +28.0 | 103 | passed |
 | `mbp_wpb` | 136,691 | 0 | 17,906 | +73.0 | +48.6 | +177.7 | +16.1 | 6,016 | passed |
-| `mbp_train` | 100,672 | 0 | 12,645 | +11.9 | +41.8 | +203.6 | +20.5 | 2,649 | passed |
+| `mbp_train` | 100,613 | 0 | 12,673 | +43.5 | +44.6 | +212.6 | +16.8 | 1,807 | passed |
 | `mbp_vpc` | 6,948 | 0 | 835 | +61.3 | +11.2 | +128.0 | +26.2 | 620 | passed |
-| `mbp_conf` | 69,212 | 0 | 9,215 | +68.2 | +74.9 | +129.7 | +35.6 | 777 | passed |
-| `mbp_fetch_gen` | 52,860 | 0 | 6,717 | +6.8 | +25.1 | +131.8 | +20.3 | 1,169 | passed |
+| `mbp_conf` | 68,383 | 0 | 9,177 | +57.9 | +33.4 | +127.5 | +16.3 | 336 | passed |
+| `mbp_fetch_gen` | 53,762 | 0 | 6,835 | +11.1 | +36.1 | +131.3 | +14.3 | 1,143 | passed |
 | `mbp_pf` | 4,094 | 1 | 778 | +276.8 | +31.3 | +293.8 | +23.0 | 131 | passed |
-| `mbp_ftq` | 214,592 | 12 | 30,659 | -46.7 | +19.6 | +3.1 | +21.4 | 11,482 | failed (setup, `enq_offer_i` to the `ftq_full_train` event flop) |
-| `mbp_mpt` | 239,639 | 0 | 30,235 | -8.7 | +61.1 | +75.8 | +22.9 | 4,948 | failed (setup, `enq_i` to the per-entry slot records `rec_q`) |
-| `mbp_tage` | 149,955 | 36 | 32,784 | -177.3 | +38.3 | -85.4 | +6.0 | 2,638 | failed (setup, `vpc_lookup_i` to the walk's usefulness row) |
+| `mbp_ftq` | 211,566 | 12 | 30,226 | +4.3 | +35.9 | +21.7 | +10.0 | 7,719 | passed |
+| `mbp_mpt` | 240,051 | 0 | 30,398 | +17.8 | +49.7 | +95.0 | +11.6 | 4,896 | passed |
+| `mbp_tage` | 153,175 | 36 | 32,911 | -130.5 | +22.6 | +11.9 | +29.4 | 7,190 | failed (setup, `vpc_pred_o`, on the chain of paths below; a second run with the setup margin gave -216.1) |
 | `mbp_btb` | 89,811 | 8 | 34,408 | -109.2 | +48.3 | +15.7 | +27.9 | 2,462 | failed (setup, a macro's read register to `lookup_rsp_o`) |
 
-Each row was measured by `make pnr-<unit>`. `make equivalence-<unit>` proved
-every routed netlist of the table equal to its RTL except those of `mbp_ftq`
-and `mbp_mpt`, which were not checked (see *Known issues*). `mbp_wpb` took
-629 s, and no other unit more than 111 s. `make
-equivalence` and `make gate` are described in `tools/README.rst`. The
-layout of `mbp_ftq` had stopped at extraction on a short between a macro's
-output pin and its supply rail, where the router dropped a via from an M5
-track just inside the macro's pin edge. `syn/macro_tracks.tcl` now blocks
-M5 over a strip inside every macro's pin edge, so every unit with macros
-was laid out again with it.
+Each row was measured by `make pnr-<unit>`. The flow repairs setup with 60 ps
+in hand (`SETUP_SLACK_MARGIN` in `syn/config.mk`), because the clock tree that
+the last repair sees after global routing is 40 to 65 ps later at the slow
+corner than extraction finds, so input paths lost that much after repair.
+The rows of `mbp_ftq`, `mbp_mpt`, `mbp_conf`, `mbp_fetch_gen` and `mbp_train`
+were laid out with that margin on this release's final RTL. The `mbp_tage` row
+is the run without it on the same netlist. The other rows are of the RTL before
+this release's training changes, without the margin, and were not run again.
+`make equivalence-<unit>` proved every routed netlist of the table equal to its
+RTL, `mbp_mpt` and `mbp_conf` among them, except `mbp_ftq`, whose check gave no
+answer after 3,337 s with a 10 GB memory budget (see *Known issues*). The
+clock-tree rows of `syn/clock_trees.tsv` were taken from these layouts, which
+ran with the rows before them. The last layout of `mbp_train` measured middles of 215 and 132 ps
+against its rows of 209 and 126 ps, and the rows were not changed. No script or patch of an ECO or a metal change
+exists for any unit. `make equivalence` and `make gate` are described in
+`tools/README.rst`.
 
 ## Known issues
 
@@ -237,7 +243,7 @@ Each line is a missed target, a failing test or a known weakness.
 
 | Issue | Reason |
 |---|---|
-| Leaving out training steps by prediction-time metadata lets counters drift. Instances in flight that recorded a saturated counter skip their strengthening steps while weakening steps apply, and a weak bimodal counter under a tagged provider that points the right way is never strengthened (ninth review, R9-8 and R9-9) | Measured with `make test` under the simulator on seed 1, against the same design without the rule, the true-path conditional mispredicts per thousand instructions moved from 34.082 to 34.163 (sort), 14.250 to 14.160 (hash probe), 34.942 to 35.263 (binary search), 3.361 to 3.372 (switch interpreter) and 5.553 to 5.462 (threaded interpreter). Indirect mispredicts rose from 9.87 to 11.33 per thousand instructions on the switch interpreter and from 1.03 to 1.10 on the threaded one, for a cause that was not found, since the rule does not touch virtual slots. The reference model counts the left-out steps that would have changed their row as it holds it (1,263 of 7,162 on sort, 1,114 of them bimodal steps under a tagged provider). |
+| Leaving out training steps by prediction-time metadata lets counters drift. An instance in flight that recorded a saturated counter skips its strengthening step while the weakening steps of other instances apply (ninth review, R9-8) | Measured with `make test` under the simulator on seed 1, against a copy of the design and the reference model without the rule, the true-path conditional mispredicts per thousand instructions are 34.733 against 33.980 (sort), 14.242 against 14.283 (hash probe), 35.411 against 35.074 (binary search), 3.262 against 3.273 (switch interpreter) and 5.336 against 5.535 (threaded interpreter). The indirect mispredicts are 10.13 against 10.98 (switch interpreter) and 1.10 against 1.03 (threaded interpreter). The rule does not touch virtual slots, so these follow the changed timing of training, which was not looked into further. The reference model counts the left-out steps that would have changed their row as it holds it (592 of 7,356 on sort, 407 of them bimodal steps under a tagged provider). |
 | The wrong-path buffer takes a start beat for the branch's own retirement by its last-retirement record, which can name an earlier instance at the same FTQ index only when the start beat comes more than 127 allocations late. It counts a waiting episode's end as a broken port rule only when the committing lane's PC is above the branch PC | A block's younger instructions have higher PCs than its branch, and a lane below the branch means that a back-end redirect cut the block before it. Only `wpb_unit` ends a waiting episode at a lane above the branch PC, and only `wpb_unit` reaches a record that the FTQ's enqueue report drops, because inside `mbp_top` the FTQ keeps the entry of the last retired instruction. |
 | The return stack rewinds at most five cycles. A walk that decides later restores with the FTQ restart's pointer-and-top rule, and that needs training to take the walk's banks, which it never does while a walk is announced | The bound rests on the walk timing and is checked by the assertions `RasAgeWithinHold` and `WalkLateOnlyStolen` in simulation, not by a proof. The proof `ras` assumes that rewind windows nest (`RewindReach_M`). The fetch generator's unit test never makes a wrong path return and then call below the top before a rewind, so the entries below the top are checked by `ras_unit` and the top-level reference model only. |
 | A tagged provider whose bimodal alternate is off the outcome still loses training updates under full load: 12.967% of the trained records refused, all by the bimodal queue, on a ring in which every block needs its bimodal step (`top_load_bimodal_alt_1`, `make test` under the simulator) | The refusals fall on the same eight of the ring's 60 conditional regions in every lap, and every block but the two jumps of a lap follows in the region after the one before. The requirement is missed. |
@@ -245,16 +251,15 @@ Each line is a missed target, a failing test or a known weakness.
 | The bimodal-provider class tests (`top_load_bimodal_*`) cannot run at full load | A bimodal provider's counter moves off its end only on an outcome that it mispredicts, so the stream that steps it mispredicts one visit in three (0.10 to 0.20 committed blocks per cycle). The refusals are measured at that load. |
 | `train_unit_loops` creates no operation in its second loop, so that loop's refusal figure of 0.000% checks nothing | Every step of that loop is left out by the metadata rule. The first loop makes 600 operations and refuses none. |
 | The coverage build misses two stimulus requirements on its own random stream: the loaded throughput run's longest eight-wide stretch (878 cycles against 1,000) and the dispatch storm's reset during a live episode (seed 2) (listed in `VERILATOR_KNOWN_FAIL`) | Each passes under the simulator. The reasons, as far as they were worked out, are in `dv/known_issues.mk`. The throughput miss follows this release's changed predictions and the storm's cause was not checked. The training unit's loop run, which missed the room in its aging count in that build, now carries the count past its wrap and passes `make test-verilator`, and the coverage build was not run again. |
-| The whole design misses 2.5 ns in synthesis by 142.9 ps and by 2 ps by the layout estimate, `make synth-mbp_top` (before the expected bank and the bimodal counter: -129.4 and +59 ps; Release 1.1: -179.5 and +53 ps) | The worst path runs from the retire port into the merge-point table's candidate registers (`u_mpt.cand_q`), and the worst between registers inside the main BTB (`u_btb.lookup_bank_q` to `u_btb.sample_valid_q`). A run one merge earlier, before the last steps of the bimodal-counter work and the branches merged with it, gave -277.6 ps from a walk's slot hit in TAGE into the folded history. The worst path of the run before the expected bank, through the lookup port's row compare into a tagged-table queue's read choice, is among the ten worst of neither run. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, and by more across the whole design. None of these paths was pipelined further. The whole design was not synthesized with each change alone, so the share of each is not known. |
-| `mbp_btb` (-109.2 ps), `mbp_tage` (-177.3 ps slow, -85.4 ps fast corner), `mbp_ftq` (-46.7 ps) and `mbp_mpt` (-8.7 ps) fail setup in layout, `make pnr-<unit>` | Every failing path starts or ends at a port: `vpc_lookup_i` into TAGE's walk usefulness row, the BTB's macro read register to `lookup_rsp_o`, `enq_offer_i` into the FTQ's `ftq_full_train` event flop, and `enq_i` into the merge-point table's per-entry slot records. `mbp_mpt` passed by 5.8 ps in the run before, and `mbp_ftq` carries 11,482 hold buffers on such paths. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor, so `make budgets` shares them below the logic's own delay: the BTB response through the fetch generator, VPC (twice) and training into TAGE's usefulness registers (seven segments, 1,918 ps of logic, scale 0.652), and the s3 lookup through the confidence unit, the merge-point table and back to the FTQ write (six segments, scale 0.777 before this release shortened the merge-point lookup from about 1,289 to about 1,003 ps; not derived again). A register on each chain is an RTL change that has not been planned. The clock-tree rows of `mbp_tage` (397/238 ps) and `mbp_ftq` (355/213 ps) in `syn/clock_trees.tsv` are above the middles their layouts measured (282/174 and 336/198) and were not updated. |
-| Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_btb` -92.0, `mbp_fetch_gen` -118.9, `mbp_train` -134.6 and `mbp_mpt` -6.2 on port paths, and `mbp_ftq` -146.1 between registers, `make synth-<unit>` | The port paths of `mbp_tage`, `mbp_btb` and `mbp_train` lie on the chains above. `mbp_fetch_gen` misses on its confidence and s3 restore outputs (`conf_s3_o`, `hist_restore_o`), and `mbp_train` on its starvation count, which compares the lookup's row. Both units moved by 60 to 140 ps between runs of RTL that differ only by the expected bank of the next lookup, by the bimodal counter in the metadata or by the form of one expression: the expected-bank output written as a mux gave -192.3 ps on `lookup_o` against +1.5 ps in the form kept, and a bank compare per queue entry gave -40.4 ps on a port and +90.9 ps between registers in `mbp_train` against -18.4 and +117.4 ps for the decoded bank vector kept. The layout estimates are -51 ps (`mbp_fetch_gen`) and +2 ps (`mbp_train`), and neither unit was laid out on this RTL, so their layout rows above are of the RTL before. `mbp_ftq` misses on its repair path from `u_repair.corr_q` to `u_repair.restart_pc_q`, which has a row of its own below. `mbp_mpt` misses on the same path on which it met by 6.6 ps in the run before, and meets the layout estimate (+1 ps). `mbp_conf` meets its budgets in synthesis. |
+| The whole design misses 2.5 ns in synthesis by 129.5 ps and meets it by 72 ps by the layout estimate, `make synth-mbp_top` (before this release's training changes: -129.4 and +59 ps; Release 1.1: -179.5 and +53 ps) | The worst path runs between registers from TAGE's VPC enable register (`u_tage.vpc_tage_en_q`) into the folded history registers of `u_hist`. The run one training-queue term earlier gave -40.1 ps, from the main BTB's lookup bank register through the expected-bank decode into a tagged-table queue's read choice, and earlier runs of this release gave -277.6 ps from a walk's slot hit in TAGE into the folded history and -142.9 ps from the retire port into the merge-point table's candidate registers. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, and by more across the whole design. None of these paths was pipelined further. |
+| `mbp_btb` (-109.2 ps) and `mbp_tage` (-130.5 ps, Release 1.1 -122.6 ps) fail setup at the slow corner in layout, `make pnr-<unit>` | Both failing paths start or end at a port on the chains of paths below. The slowdowns against Release 1.1 of `mbp_tage`, `mbp_ftq`, `mbp_mpt` and the synthesis of `mbp_fetch_gen` were traced to different synthesis results of nearly the same source (eight new configuration bits that these units do not read drew another netlist; four synthesis seeds of `mbp_tage` gave -216.8 to -124.5 ps), to the clock-tree rows of `mbp_tage` and `mbp_ftq` that were above their measured middles, and to the repair after global routing seeing a later clock tree than extraction. The M5 strip was not a cause: each netlist laid out without it was no better. The mends are the rows, the setup margin and timed rows for the bimodal bits that the fetch generator now reads; they bring `mbp_ftq` (+4.3 ps, 7,719 hold buffers against 6,683 in Release 1.1) and `mbp_mpt` (+17.8) back to passing, but `mbp_tage` misses Release 1.1's figure by 7.9 ps after two attempts, and its second run with the margin gave -216.1 ps. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor: the BTB response through the fetch generator, VPC and training into TAGE (scale 0.652), and the s3 lookup through the confidence unit and the merge-point table back to the FTQ write. A register on each chain is an RTL change that has not been planned. |
+| Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_btb` -92.0, `mbp_train` -77.8, `mbp_fetch_gen` -48.4, `mbp_ftq` -47.8 and `mbp_conf` -5.6, all on port paths, `make synth-<unit>` | The paths of `mbp_fetch_gen` (`btb_rsp_i` to `vpc_start_o`) and `mbp_train` (`lookup_i` and `vpc_lookup_i` to a tagged-table queue's read choice) lie on the first chain above and that of `mbp_conf` (`mpt_lookup_i` to `s3_o`) on the second. `mbp_tage` misses on its bimodal row output, `mbp_btb` on its training read data, and `mbp_ftq` on its pointer output `enq_ptr_o`, whose register also drives the write decode of every entry. Slack in synthesis moved by 60 to 140 ps between runs of RTL that differ only by the form of one expression: the expected-bank output written as a mux gave -192.3 ps on `lookup_o` against +1.5 ps in the form kept, and a bank compare per queue entry gave -40.4 ps on a port and +90.9 ps between registers in `mbp_train` against -18.4 and +117.4 ps for the decoded bank vector kept. The FTQ's repair path from `u_repair.corr_q` to `u_repair.restart_pc_q` missed by 146.1 ps in the run before the bimodal counter went into the metadata and meets now, with no change on it. Each of these units but `mbp_tage` and `mbp_btb` passes in layout. |
 | The budget table does not settle between derivations | A second derivation from units synthesized under the new table made the sum of negative layout estimates worse (-401 against -310 ps) and was not kept. |
 | The budget table was derived before this release's changes. Its event rows were moved up one bit by hand for event 24, the new bits copying the rows of `ftq_refuse_train`, and up four bits for events 25 to 28, its configuration rows up eight bits for `PF_EN` and `PF.DIST` (copying the rows of `TRAIN.STARVE`), the return-stack restore rows up three bits for the age field, and the rows of the FTQ's prefetch outputs, of the sixth event source's prefetch events, of the wrong-path buffer's enqueue report, of the commit-port metadata bits that training now reads and of the expected bank of the next lookup (`next_bank_o`, `next_bank_i`, which take the 1,316 ps of the lookup's bank because they share its remainder choice) are written by hand | `make budgets` needs a synthesis of every unit in one run, which was not repeated for this release, so no row on a net to or from the prefetch unit, and no row of those new reads and of the expected bank, is measured. The header of `syn/budgets.tsv` says which rows were edited and why. |
-| `mbp_ftq` needs 11,482 hold buffers in layout (6,683 in the run before, 17,458 on Release 1.0) | It has twelve register-file macros and a wide clock skew at the slow corner. |
+| `mbp_ftq` needs 7,719 hold buffers in layout, `make pnr-mbp_ftq` (6,683 on Release 1.1, 17,458 on Release 1.0) | It has twelve register-file macros and a wide clock skew at the slow corner. |
 | The walk of a block repeated from s1 meets ceil(k/2)+2 only counted from its repeated lookup | A block is repeated when its micro-BTB walk bit is stale (the BTB learned the indirect branch after the entry was written), when it is a remainder whose slots start a walk, or when `CTRL.VPC_EN` was set between its s1 and s2 cycles. Counted from the first lookup, each such walk decides two or more cycles late: `top_vpc_stale_bit` gives 37 repeats and 28 walks decided from them, none late from the repeated lookup and all 28 late from the first (`make test`, simulator). |
 | A block whose conditional slot 0 comes before an indirect slot 1 and whose micro-BTB entry has the walk bit set is held in s1 behind an older walk, also when its cached exit is the conditional slot | This costs bubbles on a micro-BTB hit outside dispatch code too. No test measures that cost alone. |
 | A dispatch branch that hits in the micro-BTB and walks still costs bubbles, against 0: 1.646 per dispatch on the switch interpreter and 1.111 on the threaded interpreter (`top_dispatch_bubbles_*`, runs given under *Measured results*) | Most of it is lookups repeated because the walk reads their bank pair, and the rest is the next dispatch block held in s1 while the walk runs. A walk that confirms the micro-BTB target costs nothing beyond those repeats (`top_bubbles_walked`). A lookup repeats only when its bank pair is the one that the walk reads, so the cost depends on where the handlers sit. These figures hold for the two traces and bound no other program, and no run has measured a bound. |
-| `top_storm_1` meets no redirect with a context flush in walk cycle 3 and fails on that required combination (known failure, `make test` under the simulator) | The reference model finds no mismatch. Seed 1 met the combination twice before the training queues planned away from the next lookup's bank, and seeds 2 and 3 meet it 12 and 8 times, so the changed training timing moves where the storm's events fall. No other cause was looked for. |
 | `ftq_refuse_train` stays above 1% of cycles on the switch interpreter (908 of 55,917, 1.62%) | Two thirds of those cycles are refusals during an open repair with free entries, whose blocks the restart removes anyway, and with VPC off every such cycle is one. Training holds prediction back in 230 cycles (0.41%, `ftq_full_train`), mostly while a VPC training walk holds the next walked block, because one training walk is in flight at a time. |
 | Other micro-BTB hits cost 0.503 bubbles each on the threaded interpreter and 0.072 on the switch interpreter, in the runs of the row above | Lookups repeated behind the walks' reads of their bank pair and the hold of blocks that may walk, so this cost also depends on where the handlers sit. `top_bubbles`, without walks, measures 0.000. |
 | The commit reader holds an offered block in 25.9% of the cycles of the training unit's full-load run, and 85.1% with a quarter of the blocks walked, `make test SELECT=train_unit` under the simulator | Every cycle offers a block, and allocation waits and walks of about 21 cycles hold the operation generator. Nothing is dropped in either run. |
@@ -276,11 +281,10 @@ Each line is a missed target, a failing test or a known weakness.
 | No top-level test withdraws a prefetch request because a VPC walk's override removed its entry | A request reaches the port in the fourth cycle after its entry's FTQ write at the earliest, and a walk that meets its latency bound removes entries at most two cycles old. Only a walk held behind an older walk could reach the case. The unit's own cover point `WithdrawnByWalk` is reached by `pf_unit`, the port checks and the reference model hold every withdrawal to its cycle, and the proof `pf` covers removals of any age. |
 | No top-level test reliably withdraws a prefetch request in the clear cycle of a context flush | `top_pf_walk_ready` reached it once under the simulator and never in the coverage build, so its top-level cover point failed the coverage target and was taken out. The unit's cover point `WithdrawnByFlush` is reached in the coverage run, and the port checks and the model hold such a withdrawal to its cycle. A directed sequence (a software flush while fetch and prefetch are both refused) was not written. |
 | The budget rows of the prefetch unit's ports, and of the FTQ and control-unit ports that face it, are written by hand | `make budgets` was not run with the prefetch unit in the top. The prefetch unit's inputs repeat their drivers' times (the FTQ pointers leave at 800 ps, the configuration bits at 425 to 499 ps), which `make lint` checks. `make synth-mbp_pf` (+163.0 ps) and `make pnr-mbp_pf` meet them. |
-| `mbp_ftq` misses 2.5 ns in synthesis by 146.1 ps (+7 ps by the layout estimate), `make synth-mbp_ftq`, on the repair path from `u_repair.corr_q` to `u_repair.restart_pc_q` | The path is the repair correction that the unit-boundary work must register. Its slack moved from +159.5 ps to -146.1 ps between runs whose only change was two pointer registers for the prefetch ports, so it follows the synthesis of that path more than the change. In layout the unit misses on a port path instead (`make pnr-mbp_ftq`, -46.7 ps). |
 | The prefetch tests run on one seed each, and the I-cache model's tags ignore the ASID | The tag model serves one program image, so a line is the same in every context. |
 | The prefetch figures come from `make test` under the simulator, not from the coverage run | They were read from the simulator runs of the integrated design. |
 | `make traces-deps` needs Python 3.8 to 3.12 | Spike comes from the PyPI package `spike` 0.0.5.dev20, which has wheels for those versions only. |
-| Equivalence is not proved for `mbp_ftq` and `mbp_mpt`, `make equivalence-<unit>` | Neither was checked on this release's layouts. On earlier releases, with a 10 GB memory and 3,000 s budget the checker reached 8,167 MB on the synthesized FTQ and stopped at its time budget with 7,457 points undecided, and the synthesized `mbp_mpt` was stopped at 3,961 s without an answer. Every other routed netlist of this release's layouts was proved equal to its RTL. |
+| Equivalence is not proved for `mbp_ftq`, `make equivalence-mbp_ftq` | The check of the routed netlist gave no answer after 3,337 s with a 10 GB memory budget, and its restart was ended by the machine's memory limit. Every other routed netlist, `mbp_mpt` (135 s) among them, was proved equal to its RTL. |
 | `gate_trace_sort` starts no VPC walk | The sort program has no indirect jump. `gate_trace_threaded_interp` runs 352 walks in its 3,000 records. |
 | The mutant table has 59 rows instead of 30 | Each unit drew its own share when its tests first passed, and the rows are kept. Five rows came from planted faults in the waiting-entry logic, five (m066 to m070) were written for the logic that Release 1.1 added, and four (m072 to m075) were drawn on the prefetch unit. Seven rows left when their lines were rewritten. Every row is killed or proved equivalent. |
 | The FTQ is proved at 8 entries, with its metadata, checkpoint and hint RAMs cut | The full depth is too large for the proof tools. A simulation checker covers 128 entries. |
