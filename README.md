@@ -153,7 +153,7 @@ walked blocks and the paired VPC training.
 | Demand-miss stall cycles, fetch blocks and instructions per cycle on the large-code interpreter (code five times the I-cache; I-cache model with 32 KiB, 8 ways, 20-cycle misses and 4 miss registers), prefetch off and on | none (figures) | off: 110,637 stall cycles, 0.177 blocks and 0.980 instructions per cycle over 145,699 cycles; on: 25,026 stall cycles, 0.432 and 2.354 over 60,656 cycles, with 12,174 requests taken, 5,804 fills started by prefetch, 5,020 prefetched lines used before eviction and 776 evicted unused (`make test`, simulator) | `top_trace_large_interp_pf_off`, `top_trace_large_interp_pf_on` |
 | Prefetch lowers the demand-miss stall cycles of the large-code interpreter | the test fails otherwise | 40,573 with prefetch off and 9,065 with it on over the first 60,000 records, 77.7% fewer (`make test`, simulator) | `top_pf_gain_large_interp` |
 | The same figures on the interpreter traces, prefetch off and on | none (figures) | switch: 221 and 100 stall cycles, 0.512 and 0.513 blocks, 1.762 and 1.765 instructions per cycle, 11 prefetched lines used; threaded: 247 and 70, 0.421 and 0.423, 2.080 and 2.089, 14 used. Their code fits the I-cache, so only the first misses remain (`make test`, simulator) | `top_trace_switch_interp_pf_off`, `_pf_on`, `top_trace_threaded_interp_pf_off`, `_pf_on` |
-| Line and branch coverage of the RTL | 90% | 99.7% of lines and 99.5% of branches, every cover point reached but for 12 listed in the report, in the coverage step of a fresh-clone `.ci/run` on this release's RTL; every test passed except the known failures (`top_dispatch_bubbles_*`, the `top_load_*` class tests listed below, and in this build `top_mp_overload_seed2`, `top_vpc_same_cycle` and `top_meet_vpc_write`). `top_storm_dispatch_2` and `top_mp_throughput_loaded`, listed as known failures of this build, passed | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.7% of lines (2,339 of 2,346) and 99.5% of branches (965 of 970), every cover point reached, with the 7 lines and 5 branches never reached listed in the report, in the coverage step of a fresh-clone `.ci/run` on this release's RTL; every test passed except the known failures (`top_dispatch_bubbles_*`, the `top_load_*` class tests listed below, and in this build `top_mp_overload_seed2`, `top_vpc_same_cycle` and `top_meet_vpc_write`). `top_storm_dispatch_2` and `top_mp_throughput_loaded`, listed as known failures of this build, passed | `make coverage` |
 | Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset` (128 fetch targets, 25 register reads); `gate_trace_sort` (28,007 retired records, 233 true-path mispredicts, 4,118 trained records) and `gate_trace_threaded_interp` (3,001 records, 358 VPC walks), with no reference-model mismatch, on this release's RTL | `make gate` |
 | Clock at the slow corner, whole design | 2.5 ns | -129.5 ps in synthesis (missed), +72 ps by the layout estimate (before this release's training changes: -129.4 and +59 ps; Release 1.1: -179.5 and +53 ps) | `make synth-mbp_top` |
 
@@ -275,6 +275,7 @@ Each line is a missed target, a failing test or a known weakness.
 | A tagged-table allocation that falls to a table whose queue refused the block's counter updates is lost without a `train_drop` of its own, so the measured drop rate can be lower than the training updates lost | The interface guide states the rule. Counting it would change the refusal net, which the reference model and `train_unit` count once per refused operation. How often it happens was not measured. |
 | `merge_found` counts inserts that a context flush keeps out of the merge-point table (those on `mp_insert` in the cycle before the clear cycle or in it) | The buffer counts an insert when it sends it, as the interface guide defines the event. |
 | No test sets up a register read while `rst_ni` is low | The control unit returns reset values for it (fifth review, R5-5), and `ctrl_unit` starts its first transfer after reset. |
+| `top_mp_throughput_loaded` (TAGE on) prints every summary line and event count of `top_mp_throughput` seed 1 (bimodal table alone), in both builds, so it adds no figure of its own | Only the reference model's table writes differ (7,031 against 4,431), so the tagged tables do train. Why the rotation program's predictions and timing come out the same was not looked into. |
 | `mp_throughput` keeps tuning plusargs and an overlapping-branch mode (`rotation=0`) that no registered test sets | Not removed, because the long tests that use it could not be rerun in time. |
 | No top-level test withdraws a prefetch request because a VPC walk's override removed its entry | A request reaches the port in the fourth cycle after its entry's FTQ write at the earliest, and a walk that meets its latency bound removes entries at most two cycles old. Only a walk held behind an older walk could reach the case. The unit's own cover point `WithdrawnByWalk` is reached by `pf_unit`, the port checks and the reference model hold every withdrawal to its cycle, and the proof `pf` covers removals of any age. |
 | No top-level test reliably withdraws a prefetch request in the clear cycle of a context flush | `top_pf_walk_ready` did not reach it under the simulator and reached it once in the coverage build of the final `.ci/run`, and an earlier coverage build never reached it, so its top-level cover point failed the coverage target and was taken out. The unit's cover point `WithdrawnByFlush` is reached in the coverage run, and the port checks and the model hold such a withdrawal to its cycle. A directed sequence (a software flush while fetch and prefetch are both refused) was not written. |
