@@ -1899,6 +1899,25 @@ module tb_train;
 
   int flop_recent[$];
 
+  // Find the lowest table 8 way of a set that holds the tag, or -1
+  function automatic int flop_way_of(input bank_t bank, input int set,
+                                     input logic [TageTagMaxWidth-1:0] tag);
+    for (int w = 0; w < TageWays; w++) begin
+      if (m_tag[FlopTable][bank][set][w].tag == tag) return w;
+    end
+    return -1;
+  endfunction
+
+  // Take a loop set with a way of usefulness 0 that does not hold the tag yet
+  function automatic bit flop_loop_usable(input bank_t bank, input int set,
+                                          input logic [TageTagMaxWidth-1:0] tag);
+    bit free_way = 1'b0;
+    for (int w = 0; w < TageWays; w++) begin
+      if (m_tuse[FlopTable][bank][set][w] == 0) free_way = 1'b1;
+    end
+    return tag != '0 && free_way && flop_way_of(bank, set, tag) < 0;
+  endfunction
+
   // Build a not-taken conditional with the given recorded provider. The bimodal counter is
   // recorded at 0 and the record hit the BTB, so the block creates neither a bimodal nor a BTB
   // operation.
@@ -1937,8 +1956,7 @@ module tb_train;
       set = int'(tage_set_of(region, hists[0], FlopTable));
       tag = tage_tag_of(region, hists[0], FlopOffset, FlopTable);
       if (set == flop_set || tag == '0 || set inside {flop_recent}) continue;
-      if (m_tag[FlopTable][bank][set][0].tag == tag || m_tag[FlopTable][bank][set][1].tag == tag)
-        continue;
+      if (flop_way_of(bank, set, tag) >= 0) continue;
       flop_recent.push_back(set);
       if (flop_recent.size() > 32) void'(flop_recent.pop_front());
       return region;
@@ -1970,6 +1988,7 @@ module tb_train;
     int unsigned ram_writes = 0;
     int unsigned younger = 0;
     int unsigned tries = 0;
+    bit loop_usable;
 
     // Set the limit with training idle
     lookup_mode = 0;
@@ -1997,21 +2016,16 @@ module tb_train;
       loop_bank = bank_of(loop_region, 1'b0);
       flop_set = int'(tage_set_of(loop_region, hists[0], FlopTable));
       flop_tag = tage_tag_of(loop_region, hists[0], FlopOffset, FlopTable);
+      loop_usable = flop_loop_usable(loop_bank, flop_set, flop_tag);
       tries++;
-    end while (tries < 1000 && (flop_tag == '0 || (m_tuse[FlopTable][loop_bank][flop_set][0] != 0 &&
-                                                   m_tuse[FlopTable][loop_bank][flop_set][1] != 0)
-                                || m_tag[FlopTable][loop_bank][flop_set][0].tag == flop_tag ||
-                                m_tag[FlopTable][loop_bank][flop_set][1].tag == flop_tag));
+    end while (tries < 1000 && !loop_usable);
     flop_recent.push_back(flop_set);
 
     // Allocate the entry from a wrong table 7 provider, then step its counter down to 0
     pending_blocks.push_back(make_flop_block(loop_region, FlopTable, 4, 1, 1));
     wait_idle($sformatf("%s allocation", name));
     for (int step = 0; step < 4; step++) begin
-      flop_way = -1;
-      for (int w = TageWays - 1; w >= 0; w--) begin
-        if (m_tag[FlopTable][loop_bank][flop_set][w].tag == flop_tag) flop_way = w;
-      end
+      flop_way = flop_way_of(loop_bank, flop_set, flop_tag);
       if (flop_way < 0 || m_tag[FlopTable][loop_bank][flop_set][flop_way].ctr == 0) break;
       pending_blocks.push_back(
           make_flop_block(
