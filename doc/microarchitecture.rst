@@ -392,29 +392,32 @@ checkpoint stored with the block, so training never reads the live history.
 A counter update looks for the entry by tag in the row as read at training
 time. If the entry was replaced since the prediction, the update is skipped.
 
-Steps that the prediction already shows to change nothing are left out. This
-applies only to a slot that was conditional when it was predicted, because
-only such a slot carries real metadata (its confidence is not ``ConfNone``).
-Record 2, a slot that a correction made conditional and every virtual slot
-of VPC training take every step as described above. With *T* the outcome:
+Steps that the prediction already shows to change nothing are left out. With
+*T* the outcome:
 
-- The bimodal step is taken only when the recorded bimodal counter
-  ``bim_ctr`` is not saturated toward *T* (not 3 when *T* is taken, not 0
-  when it is not), whichever component provided. s3 records it for every
-  slot in ``meta.bim_ctr``: the slot's 2-bit counter in the bimodal row that
-  the block's lookup read in its read cycle, whether or not s2 followed that
-  counter. With the bimodal table as provider it equals ``provider_ctr``. A
-  slot with zero TAGE metadata has ``bim_ctr`` zero.
+- s3 records in ``meta.bim_row`` the whole bimodal row that the block's lookup
+  read in its read cycle, for every block, whether or not s2 followed its
+  counters. The recorded counter of a record is the counter at its offset in
+  that row. Every conditional record of a committed block takes its bimodal
+  step only when its recorded counter is not saturated toward *T* (not 3
+  when *T* is taken, not 0 when it is not), whichever component provided.
+  This includes record 2 and a slot that a correction made conditional. With
+  the bimodal table as provider the recorded counter equals
+  ``provider_ctr``.
 - The provider's step in tagged table *t* is left out when ``provider_ctr`` is
   saturated toward *T* (7 taken, 0 not taken), ``provider_taken`` equals
   ``alt_taken`` (no usefulness change) and the final direction was right (no
-  allocation).
+  allocation). This applies only to a slot that was conditional when it was
+  predicted, because only such a slot carries real TAGE metadata (its
+  confidence is not ``ConfNone``).
 
+Every virtual slot of VPC training takes every step as described above.
 Allocations, the use-alternate counter and the aging count of step 5 are not
 affected, and step 5 still counts every trained conditional branch. This has
 a cost. An instance whose prediction saw a saturated counter does not train,
-even when another instance has changed the counter since. A created step
-still decides its write from the row as read.
+even when another instance has changed the counter since. A created tagged
+step still decides its write from the row as read. A committed block's
+bimodal steps are applied to its recorded row (*Training*).
 
 Return stack
 ------------
@@ -534,9 +537,9 @@ The FTQ has 128 entries and four pointers: enqueue (s3 writes), fetch (the
 fetch-target port reads), commit (retirement) and train (the commit reader).
 Each pointer carries a wrap bit. The block fields (``ftq_block_t``) and the
 per-record resolve information are flops. The metadata (``ftq_meta_t``) and
-checkpoints (``ckpt_t``) are in 1R1W RAMs. The metadata holds each slot's
-bimodal counter, TAGE prediction, confidence and merge-point decision, and
-the block's walk metadata (``meta.vpc``).
+checkpoints (``ckpt_t``) are in 1R1W RAMs. The metadata holds the bimodal
+row that the block's lookup read, each slot's TAGE prediction, confidence and
+merge-point decision, and the block's walk metadata (``meta.vpc``).
 
 The depth is the parameter ``Depth`` of ``mbp_ftq``, which defaults to
 ``FtqDepth``, and every pointer and index width follows from it. At a smaller
@@ -708,9 +711,11 @@ exit kind is ``ExitTaken``, and not taken otherwise.
    * - RAM
      - Operations per committed block
    * - Bimodal
-     - One read-modify-write of the block's row when a record of the block
-       trains as a conditional branch and its bimodal step is not left out
-       (*TAGE*, *Update*).
+     - One write of the block's row when a record of the block trains as a
+       conditional branch and its bimodal step is not left out (*TAGE*,
+       *Update*). The operation carries the recorded row with the block's
+       steps applied and reads only when it links behind an older operation
+       on the row.
    * - Tagged table *t*
      - One read-modify-write of the block's set per record whose provider is
        *t* and whose provider step is not left out, or which allocates in *t*.
@@ -752,7 +757,25 @@ write and the lookup has not.
 
 Every RAM has an eight-entry training queue.
 Operations on the same row merge into one read-modify-write. An operation that has read its row and waits to write
-forwards its data to later operations on that row. A training read of the row
+forwards its data to later operations on that row.
+
+A committed block's bimodal operation carries its row: ``meta.bim_row`` with
+each of the block's bimodal steps applied to its recorded counter. When no
+older operation on the row is in the queue, the operation enters holding that
+row, needs no read and waits only for its write, which writes the whole row.
+When an older operation on the row is in the queue, the new one links behind
+it like any other operation, and its steps are applied to the row that it
+takes over, so its recorded row is not used. The bimodal operations of VPC
+training carry no row and read theirs. A stream of committed blocks therefore
+needs one bimodal write per block and no bimodal read.
+
+This has a cost. A carried row overwrites every change that another operation
+made to the row after the block's lookup and before this operation entered
+the queue. That covers the other counters of the row, which belong to other
+branches of the region or of a region that maps to the same row, and a second
+instance of the same branch: when its operation does not meet the first one
+in the queue, both step the counter from the same recorded value, and the
+counter moves once. A training read of the row
 that the lookup reads in the same cycle shares the lookup's access. Otherwise
 training reads and writes only in banks the lookup does not use, one read and
 one write per table per cycle in different banks. An operation that has
@@ -805,9 +828,11 @@ accesses are cancelled by the real lookup. While each block follows in the regio
 before, which straight-line code and branches to the next region give, a
 planned access meets the next lookup only when every operation that can be
 chosen waits in that lookup's bank, so a queue with operations in other banks
-can read for one in every cycle. An operation that also writes needs a
-second bank in the same cycle, so a stream in which every operation writes
-is served at less than one per cycle. A lookup that repeats one region, as a
+can read for one in every cycle. An operation that reads and then writes
+needs a second bank in the same cycle, so a stream in which every operation
+reads and writes is served at less than one per cycle. A bimodal operation
+that carries its row needs only its write, so a stream of them is served at
+one per cycle while the lookup follows the expected bank. A lookup that repeats one region, as a
 loop inside one region does, is expected in the next region's bank. A read of
 another row in the repeated region's bank, or a write there with a RAM part,
 can then be chosen and cancelled in every cycle. Each such choice passes over
@@ -856,9 +881,10 @@ operation was refused. A block's own records give at most one operation per
 queue that can be refused (an allocation goes into an empty queue), and the
 operations of a VPC training walk are never refused, so each refusal names
 exactly one operation. The net drives nothing and serves the reference model. The prediction-time
-metadata decides only whether an operation is created (*TAGE*, *Update*).
-Whether a created operation writes is decided from the row as read, so two
-instances of one branch in flight that both create an operation both train.
+metadata decides whether an operation is created (*TAGE*, *Update*). Whether
+a created tagged-table or BTB operation writes is decided from the row as
+read, so two instances of one branch in flight that both create an operation
+both train. A bimodal operation that carries its row always writes.
 The generator registers the metadata with the block and leaves the steps out
 when it inserts the block's operations, one cycle after it accepts the
 block.
@@ -2223,6 +2249,15 @@ Deviations from the plan
        and a tagged-table bank 22 to 30, so the 36 macros take twice the area
        of the 18 ``fakeram7_256x32`` that the planned 256-row banks would
        use.
+   * - A committed block's bimodal operation writes the row that its own
+       lookup read, with the block's steps applied, unless an older
+       operation on the row is still queued
+     - The plan decides every write from the row as read at training. Under
+       full load every block with a bimodal step then needs a read and a
+       write in two banks that the lookup does not take in the same cycle,
+       which the single-port banks cannot give at one block per cycle, and
+       3% to 16% of the training updates were refused. The recorded row
+       takes one access per block. *Training* states what it costs.
    * - A third branch record per FTQ entry
      - A repair can make an unknown branch the exit of a block that already
        holds two not-taken slots, and all three must train once.
