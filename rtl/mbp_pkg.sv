@@ -592,11 +592,11 @@ package mbp_pkg;
   } ftq_block_t;
 
   typedef struct packed {
-    logic [NumSlots-1:0][BimCtrWidth-1:0] bim_ctr;  // each slot's bimodal counter as looked up
-    tage_pred_t [NumSlots-1:0]            tage;
-    conf_e [NumSlots-1:0]                 conf;
-    mp_meta_t [NumSlots-1:0]              mp;
-    vpc_meta_t                            vpc;
+    bim_row_t                  bim_row;  // bimodal row as the block's lookup read it
+    tage_pred_t [NumSlots-1:0] tage;
+    conf_e [NumSlots-1:0]      conf;
+    mp_meta_t [NumSlots-1:0]   mp;
+    vpc_meta_t                 vpc;
   } ftq_meta_t;
 
   typedef struct packed {
