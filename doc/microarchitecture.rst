@@ -401,8 +401,9 @@ Steps that the prediction already shows to change nothing are left out. With
   that row. Every conditional record of a committed block takes its bimodal
   step only when its recorded counter is not saturated toward *T* (not 3
   when *T* is taken, not 0 when it is not), whichever component provided.
-  This includes record 2 and a slot that a correction made conditional. With
-  the bimodal table as provider the recorded counter equals
+  This includes record 2 and a slot that a correction made conditional,
+  whose TAGE metadata is zero. For a slot that was conditional when it was
+  predicted with the bimodal table as provider, the recorded counter equals
   ``provider_ctr``.
 - The provider's step in tagged table *t* is left out when ``provider_ctr`` is
   saturated toward *T* (7 taken, 0 not taken), ``provider_taken`` equals
@@ -714,8 +715,8 @@ exit kind is ``ExitTaken``, and not taken otherwise.
      - One write of the block's row when a record of the block trains as a
        conditional branch and its bimodal step is not left out (*TAGE*,
        *Update*). The operation carries the recorded row with the block's
-       steps applied and reads only when it links behind an older operation
-       on the row.
+       steps applied, which it writes without a read when it gives up its
+       read under load.
    * - Tagged table *t*
      - One read-modify-write of the block's set per record whose provider is
        *t* and whose provider step is not left out, or which allocates in *t*.
@@ -759,23 +760,7 @@ Every RAM has an eight-entry training queue.
 Operations on the same row merge into one read-modify-write. An operation that has read its row and waits to write
 forwards its data to later operations on that row.
 
-A committed block's bimodal operation carries its row: ``meta.bim_row`` with
-each of the block's bimodal steps applied to its recorded counter. When no
-older operation on the row is in the queue, the operation enters holding that
-row, needs no read and waits only for its write, which writes the whole row.
-When an older operation on the row is in the queue, the new one links behind
-it like any other operation, and its steps are applied to the row that it
-takes over, so its recorded row is not used. The bimodal operations of VPC
-training carry no row and read theirs. A stream of committed blocks therefore
-needs one bimodal write per block and no bimodal read.
-
-This has a cost. A carried row overwrites every change that another operation
-made to the row after the block's lookup and before this operation entered
-the queue. That covers the other counters of the row, which belong to other
-branches of the region or of a region that maps to the same row, and a second
-instance of the same branch: when its operation does not meet the first one
-in the queue, both step the counter from the same recorded value, and the
-counter moves once. A training read of the row
+A training read of the row
 that the lookup reads in the same cycle shares the lookup's access. Otherwise
 training reads and writes only in banks the lookup does not use, one read and
 one write per table per cycle in different banks. An operation that has
@@ -830,9 +815,7 @@ planned access meets the next lookup only when every operation that can be
 chosen waits in that lookup's bank, so a queue with operations in other banks
 can read for one in every cycle. An operation that reads and then writes
 needs a second bank in the same cycle, so a stream in which every operation
-reads and writes is served at less than one per cycle. A bimodal operation
-that carries its row needs only its write, so a stream of them is served at
-one per cycle while the lookup follows the expected bank. A lookup that repeats one region, as a
+reads and writes is served at less than one per cycle. A lookup that repeats one region, as a
 loop inside one region does, is expected in the next region's bank. A read of
 another row in the repeated region's bank, or a write there with a RAM part,
 can then be chosen and cancelled in every cycle. Each such choice passes over
@@ -853,6 +836,37 @@ next cycle's write before its result is known, and the write is cancelled when
 the result changes nothing. A forward goes only in a cycle without a chosen
 read, and no read is chosen while a forward waits, so the forward goes in the
 next cycle, unless an operation at the limit takes it.
+
+A committed block's bimodal operation also carries a row of its own:
+``meta.bim_row`` with each of the block's bimodal steps applied to its
+recorded counter. It enters the queue like any other operation. When an older
+operation on its row is in the queue, it links behind it and applies its steps
+to the row that it takes over. An operation counts as in the queue until the
+cycle after its write, so one whose write goes out in the insertion cycle is
+taken over and its write is cancelled. Otherwise the new operation waits for
+its read, and its steps are applied to the row as read. While the bimodal
+queue holds four or more operations, its oldest operation that carries a row,
+waits for its read, links behind no other and has no read going out in the
+cycle gives up its read at the end of the cycle. It then holds its carried
+row and waits for its write from the next cycle, exactly as an operation that
+has read and applied, so it forwards to later operations on its row, counts
+toward ``TRAIN.STARVE`` and always writes. At most one operation gives up its
+read per cycle. The bimodal operations of VPC training carry no row and
+always read. Under full load, where each operation that reads and writes
+would need two banks in a cycle, the queue therefore fills to four entries and
+then serves most operations with a write alone, one per cycle while the
+lookup follows the expected bank. Under light load every operation reads.
+
+This has a cost under load. A carried row overwrites every change that another
+operation made to the row in or after the block's lookup cycle and before the
+operation gave up its read. That covers the other counters of the row, which
+belong to other branches of the region or of a region that maps to the same
+row, a VPC training walk's step on the row, and a second instance of the same
+branch, which then steps the counter from the same recorded value, so the
+counter moves once for both. No event counts these overwrites, and the
+figure of refused operations does not include them. Whether an operation
+reads or gives up its read depends on the queue's occupancy, so the reference
+model accepts either result for the first operation of each bimodal write.
 
 The banks that a VPC prediction walk
 reads in a cycle (``vpc_lookup``, lane 0 in its bank and lane 1 in that bank
@@ -1356,7 +1370,9 @@ the walk's slots use only the two banks of its pair. A block that trains
 conditionals before the slots are counted cannot move the wrap of the aging
 count across the slots, because the margin of 16 holds the block in the
 generator, the passing block and the eight slots. So every row is still
-written in commit order and aging falls where it would fall without it.
+written in commit order and aging falls where it would fall without it. A
+bimodal operation that later gives up its read under load can still write
+its carried row over a walk's step (*Training*).
 Every other block waits until the walk's last operation is queued.
 
 A walk's operations are never refused. Each waits until its queue has two
@@ -2061,7 +2077,8 @@ RAMs
    * - Tagged tables
      - 8 x 4 banks x 128 sets x 2 ways x 11 to 15 bits
      - 1RW macros (one ``fakeram7_128x64`` per bank)
-   * - FTQ metadata, checkpoints and finalised walk metadata
+   * - FTQ metadata (143 bits, three macros), checkpoints and finalised
+       walk metadata
      - 128 entries
      - 1R1W register-file macros (``fakeregfile_128x64``)
    * - Prefetch copy of line, second-line flag, ASID and privilege
@@ -2249,15 +2266,20 @@ Deviations from the plan
        and a tagged-table bank 22 to 30, so the 36 macros take twice the area
        of the 18 ``fakeram7_256x32`` that the planned 256-row banks would
        use.
-   * - A committed block's bimodal operation writes the row that its own
-       lookup read, with the block's steps applied, unless an older
-       operation on the row is still queued
+   * - A committed block's bimodal operation that waits for its read while
+       the bimodal queue holds four or more operations writes the row that
+       its own lookup read, with the block's steps applied, without a read
      - The plan decides every write from the row as read at training. Under
        full load every block with a bimodal step then needs a read and a
        write in two banks that the lookup does not take in the same cycle,
        which the single-port banks cannot give at one block per cycle, and
-       3% to 16% of the training updates were refused. The recorded row
-       takes one access per block. *Training* states what it costs.
+       3% to 16% of the trained records were refused (the customer's two
+       shared-counter rings, ``top_load_shared_rings_*`` on the previous
+       RTL). An operation that gives up its read under load takes one access.
+       The metadata grows by 28 bits to 143, which adds a third register-file
+       macro to the FTQ's metadata RAM, and the row travels from the s2 read
+       through an s3 register of 32 bits into the FTQ. *Training* states the
+       cost in training.
    * - A third branch record per FTQ entry
      - A repair can make an unknown branch the exit of a block that already
        holds two not-taken slots, and all three must train once.
@@ -2317,7 +2339,8 @@ Deviations from the plan
        training* waits behind it, not only later walks
      - The walk's reads then see exactly the writes of earlier blocks, and
        its writes land before those of later blocks, so every table write
-       follows commit order.
+       follows commit order. A bimodal row carried by a later block under
+       load is the exception that *Training* describes.
    * - A walk's usefulness changes are read-modify-writes of their sets in
        the BTB queue, so a walk reads nine sets, or sixteen when all eight
        slots are useful
