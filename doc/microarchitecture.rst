@@ -846,8 +846,9 @@ cycle after its write, so one whose write goes out in the insertion cycle is
 taken over and its write is cancelled. Otherwise the new operation waits for
 its read, and its steps are applied to the row as read. While the bimodal
 queue holds four or more operations, its oldest operation that carries a row,
-waits for its read, links behind no other and has no read going out in the
-cycle gives up its read at the end of the cycle. It then holds its carried
+waits for its read, links behind no other and has no read chosen for the
+cycle gives up its read at the end of the cycle. A read chosen for the cycle
+keeps the operation waiting even when the lookup cancels it. It then holds its carried
 row and waits for its write from the next cycle, exactly as an operation that
 has read and applied, so it forwards to later operations on its row, counts
 toward ``TRAIN.STARVE`` and always writes. At most one operation gives up its
