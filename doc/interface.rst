@@ -699,6 +699,14 @@ outcome is fixed as follows.
        repair squashes only the entries younger than its own.
    * - Training write and lookup of the same table row in one cycle
      - The lookup sees the value before the write.
+   * - Two committed blocks' bimodal steps on one bimodal row
+     - When the older block's operation is still queued as the younger one
+       enters, the row ends with both blocks' steps. Otherwise the younger
+       one reads the row after the older write, or, while the bimodal queue
+       holds four or more operations, writes the row that its own lookup
+       read with its own steps, which undoes the older write. Which of the
+       two happens is left to the queue's load (microarchitecture guide,
+       *Training*).
    * - Micro-BTB write and lookup of the same start PC
      - A write requested in cycle *w* (at s3, or in the decision cycle of an
        overriding walk) is not seen by a lookup in cycle *w* and is seen by
