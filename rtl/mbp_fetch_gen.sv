@@ -151,7 +151,7 @@ module mbp_fetch_gen
   blk_shape_t                 s3_s2_shape_q;
   ckpt_t                      s3_ckpt_q;
   ftq_rec_t    [NumSlots-1:0] s3_slot_q;
-  logic        [ BtbWays-1:0] s3_way_bim_low_q;
+  bim_row_t                   s3_bim_row_q;
   pc_t         [NumSlots-1:0] s3_slot_target_q;
   logic                       s3_third_valid_q;
   offset_t                    s3_third_offset_q;
@@ -231,7 +231,6 @@ module mbp_fetch_gen
   // ---------------------------------------------------------------------------
 
   ftq_rec_t    [NumSlots-1:0] s2_slot;
-  logic        [ BtbWays-1:0] s2_way_bim_low;
   pc_t         [NumSlots-1:0] s2_slot_target;
   logic                       s2_third_valid;
   offset_t                    s2_third_offset;
@@ -258,7 +257,6 @@ module mbp_fetch_gen
       .pred_hit_i    (s2_pred_hit_q),
       .pred_shape_i  (s2_pred_shape_q),
       .slot_o        (s2_slot),
-      .way_bim_low_o (s2_way_bim_low),
       .slot_target_o (s2_slot_target),
       .third_valid_o (s2_third_valid),
       .third_offset_o(s2_third_offset),
@@ -820,7 +818,6 @@ module mbp_fetch_gen
       s3_s2_shape_q     <= s2_shape;
       s3_ckpt_q         <= s2_ckpt_q;
       s3_slot_q         <= s2_slot;
-      s3_way_bim_low_q  <= s2_way_bim_low;
       s3_slot_target_q  <= s2_slot_target;
       s3_third_valid_q  <= s2_third_valid;
       s3_third_offset_q <= s2_third_offset;
@@ -828,6 +825,12 @@ module mbp_fetch_gen
       s3_walk_slot_q    <= s2_walk_slot;
       s3_walk_abort_q   <= s2_walk && hold_i;
     end
+  end
+
+  // Register the bimodal row without an enable, because it arrives late from the macro read.
+  // s3 holds a block only in the cycle after s2 acts, so the row always belongs to that block.
+  always_ff @(posedge clk_i) begin
+    s3_bim_row_q <= bim_row_i;
   end
 
   assign s3_tage_o = s3_tage;
@@ -897,15 +900,12 @@ module mbp_fetch_gen
       end
     end
 
-    // Keep predictions and decisions of conditional slots up to the exit. The bimodal counter
-    // comes from the slot registers, where s2 leaves its direction even when it follows a cached
-    // shape.
+    // Keep the bimodal row of every block, and the predictions and decisions of conditional
+    // slots up to the exit
+    ftq_enq_o.meta.bim_row = s3_bim_row_q;
     for (int k = 0; k < NumSlots; k++) begin
       ftq_enq_o.meta.conf[k] = ConfNone;
       if (ftq_enq_o.block.rec[k].valid && (s3_slot[k].btype == BrCond)) begin
-        ftq_enq_o.meta.bim_ctr[k] = {
-          s3_slot_q[k].pred_taken, s3_way_bim_low_q[s3_slot_q[k].btb_way]
-        };
         ftq_enq_o.meta.tage[k] = s3_tage[k];
         ftq_enq_o.meta.tage[k].taken = s3_slot[k].pred_taken;
         ftq_enq_o.meta.conf[k] = conf_s3_i[k].conf;

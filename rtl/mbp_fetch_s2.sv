@@ -18,7 +18,6 @@ module mbp_fetch_s2
     input blk_shape_t pred_shape_i, // shape s1 used
 
     output ftq_rec_t    [NumSlots-1:0] slot_o,          // pred_taken is the bimodal direction
-    output logic        [ BtbWays-1:0] way_bim_low_o,   // low bit of each way's bimodal counter
     output pc_t         [NumSlots-1:0] slot_target_o,
     output logic                       third_valid_o,
     output offset_t                    third_offset_o,
@@ -75,7 +74,6 @@ module mbp_fetch_s2
 
       // A cached shape holds the final TAGE outcome, which the bimodal counter would undo
       bim_taken[w] = (btb_set_i.way[w].btype != BrCond) || bim_row_i[btb_set_i.way[w].offset][1];
-      way_bim_low_o[w] = bim_row_i[btb_set_i.way[w].offset][0];
       if (pred_hit_i && (btb_set_i.way[w].btype == BrCond)) begin
         taken[w] = (pred_shape_i.exit_kind == ExitTaken)
             && (pred_shape_i.exit_offset == btb_set_i.way[w].offset);
