@@ -25,6 +25,8 @@ module mbp_train_queue
     input  logic                     ins_pair_i = 1'b0,     // take the pair's bank and row instead
     input  bank_t                    ins_pair_bank_i = '0,
     input  logic  [RowAddrWidth-1:0] ins_pair_row_i = '0,
+    input  logic                     ins_known_i = 1'b0,    // carries its row, needs no read
+    input  row_t                     ins_data_i = '0,
     output logic                     ins_drop_o,
     output logic                     full_o,
     output logic                     room_o,                // two or more entries free
@@ -292,6 +294,7 @@ module mbp_train_queue
   logic [IdxWidth-1:0] ins_idx;
   logic [   Depth-1:0] ins_tail;
   logic                ins_chained;
+  logic                ins_held;  // enters held with the row it carries
   logic [IdxWidth-1:0] ins_pred;
   logic                ins_pred_ready;
 
@@ -321,6 +324,7 @@ module mbp_train_queue
   end
 
   assign ins_chained = |ins_tail;
+  assign ins_held = ins_fire && ins_known_i && !ins_chained;
   assign ins_pred = encode(ins_tail);
   assign ins_pred_ready = |(ins_tail & pred_held);
 
@@ -534,7 +538,8 @@ module mbp_train_queue
     end
   end
 
-  assign new_cand = ins_fire && enable_i && !fw_held && !ins_chained && !hurry_write_new;
+  assign new_cand = ins_fire && enable_i && !fw_held && !ins_chained && !hurry_write_new &&
+      !ins_known_i;
 
   // Rate the bank of each row source and choose after, as for the entry compares
   logic main_next_stolen;
@@ -663,14 +668,20 @@ module mbp_train_queue
       if (ins_fire && ins_tail[i]) succ_d[i] = 1'b1;
     end
 
-    // Insert the new operation
+    // Insert the new operation. One that carries its row and has no predecessor holds the row
+    // at once and waits only for its write.
     if (ins_fire) begin
-      valid_d[ins_idx]    = 1'b1;
-      state_d[ins_idx]    = sel_new ? EntryInput : EntryWait;
-      bank_d[ins_idx]     = ins_bank;
-      addr_d[ins_idx]     = ins_row;
-      op_d[ins_idx]       = ins_op_i;
-      dirty_d[ins_idx]    = '0;
+      valid_d[ins_idx] = 1'b1;
+      state_d[ins_idx] = sel_new ? EntryInput : EntryWait;
+      bank_d[ins_idx]  = ins_bank;
+      addr_d[ins_idx]  = ins_row;
+      op_d[ins_idx]    = ins_op_i;
+      dirty_d[ins_idx] = '0;
+      if (ins_held) begin
+        state_d[ins_idx]          = EntryHeld;
+        data_d[ins_idx]           = ins_data_i;
+        dirty_d[ins_idx][PartRam] = 1'b1;
+      end
       chained_d[ins_idx]  = ins_chained && !sel_new;
       pred_d[ins_idx]     = ins_pred;
       succ_d[ins_idx]     = 1'b0;
@@ -806,6 +817,15 @@ module mbp_train_queue
                     wr_valid_o && (|(wr_parts_o & BankedParts)) && walk_banks_i[wr_bank_o], clk_i,
                     rst_ni)
   `MBP_ASSERT_NEVER(QueueDropNotFull, ins_drop_o && !(&valid_q), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(QueueKnownRead, ins_fire && ins_known_i && plan_new, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(QueueKnownForward, ins_held && sel_new, clk_i, rst_ni)
+  `MBP_ASSERT(QueueKnownHeld, ins_held |=> valid_q[$past(ins_idx)] && state_q[$past(ins_idx)
+                              ] == EntryHeld && dirty_q[$past(ins_idx)
+                              ] == NumParts'(1 << PartRam) && data_q[$past(ins_idx)] == $past
+                              (ins_data_i), clk_i, rst_ni)
+  `MBP_ASSERT(QueueKnownChained, ins_fire && ins_known_i && ins_chained |=> state_q[$past(ins_idx)
+                                 ] == ($past(sel_new) ? EntryInput : EntryWait) && dirty_q[$past
+                                 (ins_idx)] == '0, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(QueueInsertOverValid, ins_fire && valid_q[ins_idx], clk_i, rst_ni)
   `MBP_ASSERT_NEVER(QueueApplyState,
                     ain_valid_q && !(valid_q[ain_idx_q] && state_q[ain_idx_q] == EntryInput),
