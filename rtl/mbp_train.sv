@@ -145,6 +145,8 @@ module mbp_train
   logic                                                bim_ins_valid;
   logic            [BimRowWidth-1:0]                   bim_ins_row;
   bim_op_t                                             bim_ins_op;
+  logic                                                bim_ins_known;
+  bim_row_t                                            bim_ins_data;
   logic            [  NumTagged-1:0]                   tag_ins_valid;
   logic            [  NumTagged-1:0][TageSetWidth-1:0] tag_ins_row;
   tag_op_t         [  NumTagged-1:0]                   tag_ins_op;
@@ -221,6 +223,8 @@ module mbp_train
       .bim_ins_valid_o  (bim_ins_valid),
       .bim_ins_row_o    (bim_ins_row),
       .bim_ins_op_o     (bim_ins_op),
+      .bim_ins_known_o  (bim_ins_known),
+      .bim_ins_data_o   (bim_ins_data),
       .tag_ins_valid_o  (tag_ins_valid),
       .tag_ins_row_o    (tag_ins_row),
       .tag_ins_op_o     (tag_ins_op),
@@ -434,6 +438,8 @@ module mbp_train
       .ins_pair_i     (pair_bim.valid),
       .ins_pair_bank_i(pair_bim.bank),
       .ins_pair_row_i (pair_bim.row),
+      .ins_known_i    (bim_ins_known),
+      .ins_data_i     (bim_ins_data),
       .ins_drop_o     (queue_drop[1]),
       .full_o         (unused_bim_full),
       .room_o         (queue_room[1]),
@@ -738,6 +744,8 @@ module mbp_train
       TrainPairWithoutIssue,
       (pair_bim.valid && !bim_ins_valid) || (pair_tag.valid && (|(pair_tables & ~tag_ins_valid))),
       clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(TrainPairCarriesRow, bim_ins_valid && pair_bim.valid && bim_ins_known, clk_i,
+                    rst_ni)
   `MBP_ASSERT_NEVER(TrainStolenBankLooked,
                     steal_q.valid && lookup_i.valid && lookup_i.bank == steal_q.bank, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(

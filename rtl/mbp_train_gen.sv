@@ -23,18 +23,20 @@ module mbp_train_gen
     output logic                         commit_ready_o,
 
     // Operations, all in the block's bank
-    output bank_t                                       ins_bank_o,
-    output logic                                        btb_ins_valid_o,
-    output logic    [BtbSetWidth-1:0]                   btb_ins_row_o,
-    output btb_op_t                                     btb_ins_op_o,
-    output logic                                        bim_ins_valid_o,
-    output logic    [BimRowWidth-1:0]                   bim_ins_row_o,
-    output bim_op_t                                     bim_ins_op_o,
-    output logic    [  NumTagged-1:0]                   tag_ins_valid_o,
-    output logic    [  NumTagged-1:0][TageSetWidth-1:0] tag_ins_row_o,
-    output tag_op_t [  NumTagged-1:0]                   tag_ins_op_o,
-    input  logic    [  NumTagged-1:0]                   tag_drop_i,
-    input  logic    [  NumTagged-1:0]                   tag_empty_i,
+    output bank_t                                        ins_bank_o,
+    output logic                                         btb_ins_valid_o,
+    output logic     [BtbSetWidth-1:0]                   btb_ins_row_o,
+    output btb_op_t                                      btb_ins_op_o,
+    output logic                                         bim_ins_valid_o,
+    output logic     [BimRowWidth-1:0]                   bim_ins_row_o,
+    output bim_op_t                                      bim_ins_op_o,
+    output logic                                         bim_ins_known_o,  // carries its row
+    output bim_row_t                                     bim_ins_data_o,
+    output logic     [  NumTagged-1:0]                   tag_ins_valid_o,
+    output logic     [  NumTagged-1:0][TageSetWidth-1:0] tag_ins_row_o,
+    output tag_op_t  [  NumTagged-1:0]                   tag_ins_op_o,
+    input  logic     [  NumTagged-1:0]                   tag_drop_i,
+    input  logic     [  NumTagged-1:0]                   tag_empty_i,
 
     // BTB usefulness increment, held while the BTB queue holds the set
     input  logic           btb_set_busy_i,
@@ -237,7 +239,7 @@ module mbp_train_gen
   logic       [   NumRecords-1:0][RegionHalfwords-1:0] bim_rec_mask_q;
   logic       [    NumTagged-1:0]                      tag_pair_q;
   tage_pred_t [     NumSlots-1:0]                      pred_q;
-  logic       [     NumSlots-1:0][    BimCtrWidth-1:0] bim_ctr_q;
+  bim_row_t                                            bim_lookup_row_q;
   conf_e      [     NumSlots-1:0]                      conf_q;
   logic                                                vslot_q;
   logic       [     NumSlots-1:0]                      outcome_q;
@@ -422,7 +424,7 @@ module mbp_train_gen
       bim_op_q         <= bim_op;
       bim_rec_mask_q   <= bim_rec_mask;
       pred_q           <= commit_i.meta.tage;
-      bim_ctr_q        <= commit_i.meta.bim_ctr;
+      bim_lookup_row_q <= commit_i.meta.bim_row;
       conf_q           <= commit_i.meta.conf;
       vslot_q          <= vslot_i;
       outcome_q        <= outcome[NumSlots-1:0];
@@ -437,10 +439,10 @@ module mbp_train_gen
   end
 
   // Leave out steps that the prediction-time counters show to change nothing
-  // The counters and confidence are registered first, because the FTQ's metadata
-  // arrives too late to decide at the commit port. Only a slot that was conditional at
-  // prediction carries real metadata, so record 2, a slot that a correction made conditional
-  // and a VPC virtual slot train every step.
+  // The row and the TAGE metadata are registered first, because the FTQ's metadata arrives too
+  // late to decide at the commit port. The bimodal row is recorded for every block, so every
+  // conditional record checks its own counter. Only a slot that was conditional at prediction
+  // carries real TAGE metadata. A VPC virtual slot trains every step.
   logic    [NumRecords-1:0] bim_needed;
   logic    [  NumSlots-1:0] tag_needed;
   bim_op_t                  bim_kept;
@@ -448,16 +450,26 @@ module mbp_train_gen
 
   always_comb begin
     bim_needed = '1;
+    for (int unsigned r = 0; r < NumRecords; r++) begin
+      logic bim_saturated;
+      bim_saturated = 1'b0;
+      for (int unsigned h = 0; h < RegionHalfwords; h++) begin
+        if (bim_rec_mask_q[r][h] && bim_lookup_row_q[h] == {BimCtrWidth{bim_op_q.taken[h]}}) begin
+          bim_saturated = 1'b1;
+        end
+      end
+      if (!vslot_q) bim_needed[r] = !bim_saturated;
+    end
+  end
+
+  always_comb begin
     tag_needed = '1;
     for (int unsigned s = 0; s < NumSlots; s++) begin
       logic recorded;
-      logic bim_saturated;
       logic tag_saturated;
       recorded = !vslot_q && conf_q[s] != ConfNone;
-      bim_saturated = bim_ctr_q[s] == {BimCtrWidth{outcome_q[s]}};
       tag_saturated = pred_q[s].provider_ctr == {TageCtrWidth{outcome_q[s]}};
       if (recorded) begin
-        bim_needed[s] = !bim_saturated;
         tag_needed[s] = !tag_saturated || pred_q[s].provider_taken != pred_q[s].alt_taken ||
             mispredict_q[s];
       end
@@ -478,6 +490,18 @@ module mbp_train_gen
     end
   end
 
+  // Apply the kept steps to the recorded row, which the queue writes unless an older operation
+  // on the row is still queued. The operations of a VPC walk read their rows.
+  bim_row_t                carried_row;
+  logic     [NumParts-1:0] unused_carried_changed;
+
+  mbp_train_bim_apply u_carry (
+      .op_i     (bim_kept),
+      .row_i    (bim_lookup_row_q),
+      .row_o    (carried_row),
+      .changed_o(unused_carried_changed)
+  );
+
   // -------------------------------------------------------------------------
   // Outputs
   // -------------------------------------------------------------------------
@@ -490,6 +514,8 @@ module mbp_train_gen
   assign bim_ins_valid_o = issue && ((|bim_kept.mask) || bim_pair_q);
   assign bim_ins_row_o   = bim_row_q;
   assign bim_ins_op_o    = bim_kept;
+  assign bim_ins_known_o = !vslot_q && !bim_pair_q;
+  assign bim_ins_data_o  = carried_row;
   assign tag_ins_row_o   = tag_sets_q;
 
   // Insert provider updates first, the allocation once it is decided
