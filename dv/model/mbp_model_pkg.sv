@@ -442,14 +442,14 @@ package mbp_model_pkg;
   } ubtb_request_t;
 
   typedef struct packed {
-    ftq_block_t                           block;
-    tage_pred_t [NumSlots-1:0]            tage;
-    logic [NumSlots-1:0][BimCtrWidth-1:0] bim_ctr;
-    blk_shape_t                           shape;
-    logic                                 remainder;
-    offset_t                              remainder_start;
-    vpc_meta_t                            vpc;
-    logic                                 waiting;
+    ftq_block_t                block;
+    tage_pred_t [NumSlots-1:0] tage;
+    bim_row_t                  bim_row;
+    blk_shape_t                shape;
+    logic                      remainder;
+    offset_t                   remainder_start;
+    vpc_meta_t                 vpc;
+    logic                      waiting;
   } block_pred_t;
 
   // Enables of one block as the stages that use them read them
@@ -461,28 +461,28 @@ package mbp_model_pkg;
 
   // Model FTQ entry
   class model_entry;
-    longint unsigned                                    ptr;
-    longint unsigned                                    enq_cycle;
-    ftq_block_t                                         block;
-    ftq_block_t                                         block_sent;
-    tage_pred_t        [ NumSlots-1:0]                  tage;
-    logic              [ NumSlots-1:0][BimCtrWidth-1:0] bim_ctr;
-    vpc_meta_t                                          vpc;
-    hist_ckpt_t                                         hist;
-    longint unsigned                                    hist_count;
-    logic              [PathWidth-1:0]                  hist_path;
-    ras_ckpt_t                                          ras;
-    ftq_resolve_info_t                                  resolve      [NumRecords];
-    longint unsigned                                    repair_cycle;
-    bit                                                 repaired;
-    bit                                                 sent;
-    longint unsigned                                    sent_cycle;
-    stage_en_t                                          stage;
-    bit                                                 committed;
-    bit                                                 waiting;
-    longint unsigned                                    fin_cycle;
-    mp_meta_t          [ NumSlots-1:0]                  mpp_mp;
-    mp_hint_t          [ NumSlots-1:0]                  mpp_hint;
+    longint unsigned                   ptr;
+    longint unsigned                   enq_cycle;
+    ftq_block_t                        block;
+    ftq_block_t                        block_sent;
+    tage_pred_t        [ NumSlots-1:0] tage;
+    bim_row_t                          bim_row;
+    vpc_meta_t                         vpc;
+    hist_ckpt_t                        hist;
+    longint unsigned                   hist_count;
+    logic              [PathWidth-1:0] hist_path;
+    ras_ckpt_t                         ras;
+    ftq_resolve_info_t                 resolve      [NumRecords];
+    longint unsigned                   repair_cycle;
+    bit                                repaired;
+    bit                                sent;
+    longint unsigned                   sent_cycle;
+    stage_en_t                         stage;
+    bit                                committed;
+    bit                                waiting;
+    longint unsigned                   fin_cycle;
+    mp_meta_t          [ NumSlots-1:0] mpp_mp;
+    mp_hint_t          [ NumSlots-1:0] mpp_hint;
   endclass
 
   // Expected restart
@@ -525,8 +525,8 @@ package mbp_model_pkg;
     int unsigned                            key;
     longint unsigned                        block_ptr;
     longint unsigned                        cycle;
-    offset_t                                offsets     [$];
-    bit                                     takens      [$];
+    offset_t                                offsets      [$];
+    bit                                     takens       [$];
     logic             [TageTagMaxWidth-1:0] tag;
     logic                                   taken;
     logic                                   up;
@@ -538,13 +538,19 @@ package mbp_model_pkg;
     bit                                     virt;
     bit                                     keep_useful;
     bit                                     reuse;
-    int                                     walk_slot        = -1;
+    int                                     walk_slot         = -1;
     tage_useful_row_t                       sample;
     bit                                     sampled;
     bit                                     unchanged;
+    bit                                     carried;
+    bim_row_t                               row;
+    bit                                     merge_unsure;
 
     function string describe();
-      return $sformatf("%s ram %0d row %0h block %0d", kind.name(), ram, key, block_ptr);
+      string text;
+      text = $sformatf("%s ram %0d row %0h block %0d", kind.name(), ram, key, block_ptr);
+      if (carried) text = {text, $sformatf(" carrying %h", row)};
+      return text;
     endfunction
   endclass
 
@@ -697,6 +703,11 @@ package mbp_model_pkg;
     int unsigned stat_tag_filtered_live_table[NumTagged];
     int unsigned stat_tagged_alt;
     int unsigned stat_bim_filtered_tagged_alt;
+    int unsigned stat_bim_filtered_unpredicted;
+    int unsigned stat_bim_carried_writes;
+    int unsigned stat_bim_linked;
+    int unsigned stat_bim_unsure;
+    int unsigned stat_bim_unsure_skipped;
     int unsigned stat_bim_weak_tagged;
     int unsigned stat_writes;
     int unsigned stat_restarts;
@@ -835,7 +846,7 @@ package mbp_model_pkg;
           if (block_diff(
                   pred.block, enq.block, 1'b1
               ) == "" && tage_diff(
-                  pred.block, pred.tage, pred.bim_ctr, enq.meta.tage, enq.meta.bim_ctr
+                  pred.block, pred.tage, pred.bim_row, enq.meta.tage, enq.meta.bim_row
               ) == "") begin
             chosen = choices[i];
             break;
@@ -1105,9 +1116,10 @@ package mbp_model_pkg;
       int                            exit_slot;
       region_t                       region;
       logic        [BtbTagWidth-1:0] want_tag;
-      region   = snap.req.region;
-      want_tag = model_btb_tag(region);
-      r        = '0;
+      region    = snap.req.region;
+      want_tag  = model_btb_tag(region);
+      r         = '0;
+      r.bim_row = snap.bim;
 
       // Collect and order the hits
       for (int unsigned w = 0; w < BtbWays; w++) begin
@@ -1135,8 +1147,7 @@ package mbp_model_pkg;
         logic       taken;
         e = snap.btb.way[hit_way[s]];
         if (e.btype == BrCond) begin
-          r.tage[s]    = tage_predict(snap, e.offset);
-          r.bim_ctr[s] = snap.bim[e.offset];
+          r.tage[s] = tage_predict(snap, e.offset);
         end
         if (e.btype != BrCond) taken = 1'b1;
         else if (use_tage) taken = tage_dir_on() ? r.tage[s].taken : snap.bim[e.offset][1];
@@ -1684,7 +1695,7 @@ package mbp_model_pkg;
                "block %0d at %h: no lookup was issued for it", enq_ptr, enq.block.start_pc));
         pred.block = enq.block;
         pred.tage = enq.meta.tage;
-        pred.bim_ctr = enq.meta.bim_ctr;
+        pred.bim_row = enq.meta.bim_row;
         pred.vpc = enq.meta.vpc;
         pred.remainder = 1'b0;
       end else begin
@@ -1696,15 +1707,15 @@ package mbp_model_pkg;
         check_announced(snap, start, from_remainder, enq.block.start_pc);
         mismatches = errors[ChkEnq];
         compare_block(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, enq.block, 1'b1);
-        compare_tage(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, pred.block, pred.tage,
-                     pred.bim_ctr, enq.meta.tage, enq.meta.bim_ctr);
+        compare_tage(ChkEnq, $sformatf("block %0d", enq_ptr), pred.block, pred.tage, pred.bim_row,
+                     enq.meta.tage, enq.meta.bim_row);
         vpc_enq(snap, from_remainder, pred, enq);
 
         // Follow the unit's block after a mismatch so one fault is reported once
         if (errors[ChkEnq] != mismatches) begin
           pred.block     = enq.block;
           pred.tage      = enq.meta.tage;
-          pred.bim_ctr   = enq.meta.bim_ctr;
+          pred.bim_row   = enq.meta.bim_row;
           pred.remainder = 1'b0;
         end
       end
@@ -1716,7 +1727,7 @@ package mbp_model_pkg;
       entry.block      = pred.block;
       entry.block_sent = pred.block;
       entry.tage       = pred.tage;
-      entry.bim_ctr    = pred.bim_ctr;
+      entry.bim_row    = pred.bim_row;
       entry.vpc        = pred.vpc;
       entry.stage      = chosen;
       entry.waiting    = $isunknown(enq_wait) ? pred.waiting : enq_wait;
@@ -1794,36 +1805,28 @@ package mbp_model_pkg;
       return diff;
     endfunction
 
-    // Compare the TAGE metadata of each conditional slot, and the bimodal counter of each slot
-    // of the block as predicted, which is zero for a slot of another type. A repair can change
-    // a slot's type after its counter was recorded.
-    function void compare_tage(
-        check_e group, string name, ftq_block_t blk, ftq_block_t predicted,
-        tage_pred_t [NumSlots-1:0] want, logic [NumSlots-1:0][BimCtrWidth-1:0] want_bim,
-        tage_pred_t [NumSlots-1:0] seen, logic [NumSlots-1:0][BimCtrWidth-1:0] seen_bim);
+    // Compare the TAGE metadata of each conditional slot and the bimodal row of the block
+    function void compare_tage(check_e group, string name, ftq_block_t blk,
+                               tage_pred_t [NumSlots-1:0] want, bim_row_t want_bim,
+                               tage_pred_t [NumSlots-1:0] seen, bim_row_t seen_bim);
       for (int unsigned s = 0; s < NumSlots; s++) begin
         if (blk.rec[s].valid && blk.rec[s].btype == BrCond && want[s] != seen[s])
           report(group, $sformatf(
                  "%s slot %0d: expected TAGE %h, seen %h", name, s, want[s], seen[s]));
-        if (predicted.rec[s].valid && want_bim[s] != seen_bim[s])
-          report(group, $sformatf(
-                 "%s slot %0d: expected bim_ctr %0d, seen %0d", name, s, want_bim[s], seen_bim[s]));
       end
+      if (want_bim != seen_bim)
+        report(group, $sformatf("%s: expected bimodal row %h, seen %h", name, want_bim, seen_bim));
     endfunction
 
-    function string tage_diff(ftq_block_t blk, tage_pred_t [NumSlots-1:0] want,
-                              logic [NumSlots-1:0][BimCtrWidth-1:0] want_bim,
-                              tage_pred_t [NumSlots-1:0] seen,
-                              logic [NumSlots-1:0][BimCtrWidth-1:0] seen_bim);
+    function string tage_diff(ftq_block_t blk, tage_pred_t [NumSlots-1:0] want, bim_row_t want_bim,
+                              tage_pred_t [NumSlots-1:0] seen, bim_row_t seen_bim);
       string diff;
       diff = "";
       for (int unsigned s = 0; s < NumSlots; s++) begin
-        if (!blk.rec[s].valid) continue;
-        if (blk.rec[s].btype == BrCond && want[s] != seen[s])
+        if (blk.rec[s].valid && blk.rec[s].btype == BrCond && want[s] != seen[s])
           diff = {diff, $sformatf(" slot %0d %h/%h", s, want[s], seen[s])};
-        if (want_bim[s] != seen_bim[s])
-          diff = {diff, $sformatf(" slot %0d bim_ctr %0d/%0d", s, want_bim[s], seen_bim[s])};
       end
+      if (want_bim != seen_bim) diff = {diff, $sformatf(" bimodal row %h/%h", want_bim, seen_bim)};
       return diff;
     endfunction
 
@@ -2368,8 +2371,8 @@ package mbp_model_pkg;
                "commit reader: expected block %0d, seen %0d", ftq_idx_t'(entry.ptr), seen.idx));
       compare_block(ChkCommit, $sformatf("committed block %0d", entry.ptr), entry.block, seen.block,
                     1'b0);
-      compare_tage(ChkCommit, $sformatf("committed block %0d", entry.ptr), entry.block,
-                   entry.block_sent, entry.tage, entry.bim_ctr, seen.meta.tage, seen.meta.bim_ctr);
+      compare_tage(ChkCommit, $sformatf("committed block %0d", entry.ptr), entry.block, entry.tage,
+                   entry.bim_row, seen.meta.tage, seen.meta.bim_row);
       vpc_commit(entry, seen);
       if (seen.ckpt.hist != entry.hist || seen.ckpt.ras != entry.ras)
         report(ChkCommit, $sformatf(
@@ -2490,7 +2493,10 @@ package mbp_model_pkg;
       bank_t       bank;
       int unsigned btb_key;
       train_op     bim_op;
-      int          order   [$];
+      int          order       [$];
+      offset_t     left_offsets[$];
+      bit          left_takens [$];
+      bit          left_tagged [$];
       blk     = entry.block;
       region  = pc_region(blk.start_pc);
       bank    = model_bank(region, 1'b0);
@@ -2523,7 +2529,7 @@ package mbp_model_pkg;
         logic                         outcome;
         tage_pred_t                   p;
         logic       [BimCtrWidth-1:0] bim_ctr;
-        bit                           recorded;
+        bit                           predicted;
         bit                           bim_step_due;
         bit                           tag_update_due;
         i       = order[n];
@@ -2558,44 +2564,46 @@ package mbp_model_pkg;
 
         // Direction
         if (rec.btype != BrCond) continue;
-        outcome  = is_exit && blk.exit_kind == ExitTaken;
-        p        = (i < NumSlots) ? entry.tage[i] : '0;
-        bim_ctr  = (i < NumSlots) ? entry.bim_ctr[i] : '0;
-        recorded = i < NumSlots;
+        outcome   = is_exit && blk.exit_kind == ExitTaken;
+        p         = (i < NumSlots) ? entry.tage[i] : '0;
+        bim_ctr   = entry.bim_row[rec.offset];
+        predicted = i < NumSlots;
 
         // Train a slot that a correction made conditional with the direction the block used
         if (i < NumSlots && entry.block_sent.rec[i].btype != BrCond) begin
-          p        = '0;
-          p.taken  = entry.block_sent.rec[i].pred_taken;
-          recorded = 1'b0;
+          p         = '0;
+          p.taken   = entry.block_sent.rec[i].pred_taken;
+          predicted = 1'b0;
         end
-        if (recorded && p.provider != 0 && p.alt != 0) stat_tagged_alt++;
+        if (predicted && p.provider != 0 && p.alt != 0) stat_tagged_alt++;
 
         // Leave out a bimodal step whose recorded counter is saturated toward the outcome
-        bim_step_due = !(recorded && bim_ctr == (outcome ? 2'd3 : 2'd0));
+        bim_step_due = bim_ctr != (outcome ? 2'd3 : 2'd0);
 
-        // Step the bimodal counter
+        // Step the bimodal counter in the row that the block carries
         if (bim_step_due) begin
           if (bim_op == null) begin
             bim_op = new_op(OpBim, RamBim, (int'(bank) << 8) | model_bim_row(region), entry.ptr);
+            bim_op.carried = 1'b1;
+            bim_op.row = entry.bim_row;
             add_op(bim_op);
           end
           bim_op.offsets.push_back(rec.offset);
           bim_op.takens.push_back(outcome);
           if (p.provider != 0) stat_bim_under_tagged++;
-          if (recorded && p.provider != 0 && bim_ctr[1] == outcome) stat_bim_weak_tagged++;
+          if (p.provider != 0 && bim_ctr[1] == outcome) stat_bim_weak_tagged++;
         end else begin
           stat_bim_filtered++;
+          if (!predicted) stat_bim_filtered_unpredicted++;
           if (p.provider != 0) stat_bim_filtered_tagged++;
           if (p.provider != 0 && p.alt != 0) stat_bim_filtered_tagged_alt++;
-          if (filtered_bim_live(region, rec.offset, outcome)) begin
-            stat_bim_filtered_live++;
-            if (p.provider != 0) stat_bim_filtered_tagged_live++;
-          end
+          left_offsets.push_back(rec.offset);
+          left_takens.push_back(outcome);
+          left_tagged.push_back(p.provider != 0);
         end
 
         // Leave out a tagged update that is saturated, agreed and right
-        tag_update_due = !(recorded && p.provider_ctr == (outcome ? 3'd7 : 3'd0) &&
+        tag_update_due = !(predicted && p.provider_ctr == (outcome ? 3'd7 : 3'd0) &&
                            p.provider_taken == p.alt_taken && p.taken == outcome);
         if (p.provider != 0 && !tag_update_due) begin
           stat_tag_filtered++;
@@ -2633,11 +2641,21 @@ package mbp_model_pkg;
         age_count = age_count + 1'b1;
         if (age_count == 0) age_due++;
       end
+
+      // Count the left-out steps that the row as it will be written would still take
+      // This waits for the block's own bimodal operation, whose carried row holds the
+      // recorded counters of the left-out steps when it enters an empty queue.
+      foreach (left_offsets[j]) begin
+        if (filtered_bim_live(region, left_offsets[j], left_takens[j])) begin
+          stat_bim_filtered_live++;
+          if (left_tagged[j]) stat_bim_filtered_tagged_live++;
+        end
+      end
       vpc_train(entry);
       handing = null;
     endfunction
 
-    // A filtered step that the row, as training will read it, would still have changed
+    // A left-out step that the row, as training will write it, would still have changed
     function bit filtered_bim_live(region_t region, offset_t o, logic outcome);
       int unsigned key;
       row_bits_t   value;
@@ -2854,19 +2872,30 @@ package mbp_model_pkg;
       end
     endfunction
 
-    // A row with every pending operation applied
+    // A row with every pending operation applied as one write
+    // An operation that may already have gone with the last write changed nothing there
+    // and is passed over.
     function row_bits_t projected(int unsigned ram, int unsigned key);
       row_bits_t value;
       longint    id;
+      bit        first;
       value = get_row(ram, key);
       id    = (longint'(ram) << 32) | key;
+      first = 1'b1;
       if (pending.exists(id)) begin
-        foreach (pending[id].ops[i]) value = apply_op(pending[id].ops[i], value);
+        foreach (pending[id].ops[i]) begin
+          if (pending[id].ops[i].merge_unsure) continue;
+          value = apply_op(pending[id].ops[i], value, first);
+          first = 1'b0;
+        end
       end
       return value;
     endfunction
 
-    function row_bits_t apply_op(train_op op, row_bits_t value);
+    // Apply one operation to a row; first marks the oldest operation of a write
+    // A bimodal operation that carries its row starts from it only when it is the first of
+    // its write, because a later one has linked behind an older operation on the row.
+    function row_bits_t apply_op(train_op op, row_bits_t value, bit first = 1'b0);
       int unsigned b;
       int unsigned s;
       b = op.key >> 8;
@@ -2874,7 +2903,7 @@ package mbp_model_pkg;
       case (op.kind)
         OpBim: begin
           bim_row_t row;
-          row = value[$bits(bim_row_t)-1:0];
+          row = (op.carried && first) ? op.row : value[$bits(bim_row_t)-1:0];
           foreach (op.offsets[i]) row[op.offsets[i]] = bim_step(row[op.offsets[i]], op.takens[i]);
           return row_bits_t'(row);
         end
@@ -3020,9 +3049,11 @@ package mbp_model_pkg;
       row_bits_t               value;
       int                      matched;
       int                      chosen;
+      int                      passable;
+      int                      passed;
       op_queue                 row_ops;
-      row_bits_t               victims [$];
-      row_bits_t               samples [int][$];
+      row_bits_t               victims  [$];
+      row_bits_t               samples  [int][$];
       int                      tries;
       longint                  newest;
       bit                      sampled;
@@ -3072,24 +3103,44 @@ package mbp_model_pkg;
       tries = victims.size();
       foreach (samples[k]) if (samples[k].size() > tries) tries = samples[k].size();
 
-      // The write covers some prefix of the pending operations
+      // Find the leading bimodal operations that may have left the queue without a write
+      // of their own: one that changed nothing in the last write and may have gone with it,
+      // and an operation without a carried row that changes nothing, whose write the unit
+      // cancels. A carried row behind them can then have entered an empty queue.
+      passable = 0;
+      if (ram == RamBim) begin
+        while (passable < row_ops.ops.size()) begin
+          train_op op;
+          op = row_ops.ops[passable];
+          if (!op.merge_unsure && (op.carried || !rows_equal(ram, apply_op(op, prior), prior)))
+            break;
+          passable++;
+        end
+      end
+
+      // The write covers some prefix of the pending operations, tried with every such
+      // leading operation first and then without them
       matched = -1;
       chosen  = 0;
-      for (int v = 0; v < tries && matched < 0; v++) begin
-        victim_fixed  = sampled;
-        victim_useful = victims[(v<victims.size())?v : 0];
-        foreach (samples[k]) begin
-          row_ops.ops[k].sampled = 1'b1;
-          row_ops.ops[k].sample  = tage_useful_row_t'(samples[k][(v<samples[k].size())?v : 0]);
-        end
-        value = prior;
-        for (int k = 0; k < row_ops.ops.size(); k++) begin
-          value = apply_op(row_ops.ops[k], value);
-          zero_placed(row_ops.ops[k]);
-          if (rows_equal(ram, value, seen)) begin
-            matched = k;
-            chosen  = v;
-            break;
+      passed  = 0;
+      for (int first = 0; first <= passable && matched < 0; first++) begin
+        for (int v = 0; v < tries && matched < 0; v++) begin
+          victim_fixed  = sampled;
+          victim_useful = victims[(v<victims.size())?v : 0];
+          foreach (samples[k]) begin
+            row_ops.ops[k].sampled = 1'b1;
+            row_ops.ops[k].sample  = tage_useful_row_t'(samples[k][(v<samples[k].size())?v : 0]);
+          end
+          value = prior;
+          for (int k = first; k < row_ops.ops.size(); k++) begin
+            value = apply_op(row_ops.ops[k], value, k == first);
+            zero_placed(row_ops.ops[k]);
+            if (rows_equal(ram, value, seen)) begin
+              matched = k;
+              chosen  = v;
+              passed  = first;
+              break;
+            end
           end
         end
       end
@@ -3098,7 +3149,7 @@ package mbp_model_pkg;
         victim_fixed  = sampled;
         victim_useful = victims[0];
         foreach (samples[k]) row_ops.ops[k].sample = tage_useful_row_t'(samples[k][0]);
-        value = apply_op(row_ops.ops[0], prior);
+        value = apply_op(row_ops.ops[0], prior, 1'b1);
         report(ram_group(ram), $sformatf(
                "%s %s for %s (%0d pending): expected %s, seen %s, row before %s",
                what,
@@ -3126,9 +3177,18 @@ package mbp_model_pkg;
              op_key_text(
                  ram, key
              ),
-             matched + 1,
-             row_ops.ops[0].block_ptr
+             matched + 1 - passed,
+             row_ops.ops[passed].block_ptr
              ));
+
+      // Drop the operations that left before this write
+      for (int k = 0; k < passed; k++) begin
+        train_op op;
+        op = row_ops.ops.pop_front();
+        stat_bim_unsure_skipped++;
+        if (verbose) note($sformatf("%s left the queue before this write", op.describe()));
+      end
+      matched -= passed;
 
       // Replay the matched operations for their side effects
       victim_fixed  = sampled;
@@ -3136,12 +3196,14 @@ package mbp_model_pkg;
       value         = prior;
       placed        = '0;
       newest        = -1;
+      if (ram == RamBim && row_ops.ops[0].carried) stat_bim_carried_writes++;
       for (int k = 0; k <= matched; k++) begin
         train_op op;
         op = row_ops.ops.pop_front();
         if (longint'(op.block_ptr) > newest) newest = op.block_ptr;
         if (op.kind == OpTagCtr && op.useful_op != null) settle_useful(op.useful_op, value);
-        value = apply_op(op, value);
+        if (op.carried && k != 0) stat_bim_linked++;
+        value = apply_op(op, value, k == 0);
         zero_placed(op);
         if (op.kind == OpBtbEntry && op.way < BtbWays) begin
           if (placed[op.way]) stat_btb_replaced++;
@@ -3163,6 +3225,22 @@ package mbp_model_pkg;
       if (ram == RamBtb) begin
         quiet_since.delete(id);
         settle_btb(id);
+      end
+
+      // Mark the bimodal operations that change nothing in this write
+      // The write may have covered them too, so the next write is also tried without them.
+      if (ram == RamBim) begin
+        bit unchanged;
+        unchanged = 1'b1;
+        foreach (row_ops.ops[k]) begin
+          row_ops.ops[k].merge_unsure = 1'b0;
+          if (!unchanged) continue;
+          unchanged = rows_equal(ram, apply_op(row_ops.ops[k], seen), seen);
+          if (unchanged) begin
+            row_ops.ops[k].merge_unsure = 1'b1;
+            stat_bim_unsure++;
+          end
+        end
       end
     endfunction
 
@@ -3443,15 +3521,16 @@ package mbp_model_pkg;
     endfunction
 
     // Pending operations of a row leave it as it is
+    // A carried bimodal row is always written, so one that is still listed was lost, unless
+    // it changed nothing in the last write and went with it.
     function bit pending_cancel(longint id);
-      row_bits_t   value;
       row_bits_t   prior;
       int unsigned ram;
-      ram   = id >> 32;
+      ram = id >> 32;
+      foreach (pending[id].ops[i])
+      if (pending[id].ops[i].carried && !pending[id].ops[i].merge_unsure) return 1'b0;
       prior = get_row(ram, id & 32'hffff_ffff);
-      value = prior;
-      foreach (pending[id].ops[i]) value = apply_op(pending[id].ops[i], value);
-      return rows_equal(ram, value, prior);
+      return rows_equal(ram, projected(ram, id & 32'hffff_ffff), prior);
     endfunction
 
     // Every expected update happened, merged into no change, or was dropped
@@ -3463,8 +3542,7 @@ package mbp_model_pkg;
         if (pending[id].ops.size() == 0 || pending_cancel(id)) continue;
         ram   = id >> 32;
         prior = get_row(ram, id & 32'hffff_ffff);
-        value = prior;
-        foreach (pending[id].ops[i]) value = apply_op(pending[id].ops[i], value);
+        value = projected(ram, id & 32'hffff_ffff);
         report(ChkEnd, $sformatf(
                "update never written: %s and %0d later, row %s would become %s",
                pending[id].ops[0].describe(),
@@ -3516,9 +3594,12 @@ package mbp_model_pkg;
         $display("model: %0d training operations still pending", open_ops);
         $display("model: %0d tagged-table allocations into a way that held the tag", stat_tag_held);
         $display(
-            "model: %0d bimodal steps and %0d tagged updates left out by their metadata, of which %0d and %0d would have changed the row as read, %0d records with a tagged provider and a tagged alternate (%0d bimodal steps of them left out)",
+            "model: %0d bimodal steps and %0d tagged updates left out by their metadata, of which %0d and %0d would have changed the row as training writes or reads it, %0d records with a tagged provider and a tagged alternate (%0d bimodal steps of them left out), %0d bimodal steps left out of record 2 or a slot that a correction made conditional",
             stat_bim_filtered, stat_tag_filtered, stat_bim_filtered_live, stat_tag_filtered_live,
-            stat_tagged_alt, stat_bim_filtered_tagged_alt);
+            stat_tagged_alt, stat_bim_filtered_tagged_alt, stat_bim_filtered_unpredicted);
+        $display(
+            "model: %0d bimodal writes began with a carried row, %0d carried rows were not used because their operation followed an older one into the write, %0d operations changed nothing in the write before theirs, %0d operations that changed nothing were taken to have left the queue without a write of their own",
+            stat_bim_carried_writes, stat_bim_linked, stat_bim_unsure, stat_bim_unsure_skipped);
         begin
           string tables;
           tables = "";
