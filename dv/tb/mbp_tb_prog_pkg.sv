@@ -328,6 +328,35 @@ package mbp_tb_prog_pkg;
     program_walk(base, count);
   endfunction
 
+  // Two rings of 30 regions, at PC 0x400000 and 512 regions on at PC 0x402000, so that branch k
+  // of one ring shares its bimodal counter with branch k of the other. Region k holds six 32-bit
+  // instructions, a 32-bit conditional at halfword 12 to region k + 1 and a 32-bit instruction
+  // at halfword 14. Region 30 holds a 32-bit instruction and a jump to the other ring. The first
+  // ring's conditionals are always taken, the second's are taken twice and never again.
+  function automatic void build_shared_rings(input int count);
+    localparam int Regions = 30;
+    addr_t base[2];
+    base[0] = byte_address(pc_t'(47'h40_0000));
+    base[1] = byte_address(pc_t'(47'h40_2000));
+    program_begin(base[0], 32 * 1024);
+
+    // Write both rings
+    for (int r = 0; r < 2; r++) begin
+      for (int k = 0; k < Regions; k++) begin
+        cursor = base[r] + addr_t'(32 * k);
+        fill_addi_to(cursor + 24, 8);
+        cond_prefix[cursor]  = (r == 0) ? "" : "TT";
+        cond_pattern[cursor] = (r == 0) ? "T" : "N";
+        put32(enc_branch(0, 8, 0, cursor, base[r] + addr_t'(32 * (k + 1))));
+        put_addi(8);
+      end
+      cursor = base[r] + addr_t'(32 * Regions);
+      put_addi(8);
+      put32(enc_jal(0, cursor, base[1-r]));
+    end
+    program_walk(base[0], count);
+  endfunction
+
   // Footprint of a taken exit as the global history appends it, with the path history bit
   function automatic logic [2:0] exit_footprint(input addr_t branch, input addr_t target);
     pc_t b;

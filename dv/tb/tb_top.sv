@@ -1400,14 +1400,19 @@ module tb_top;
     commits_at = cycle;
   endtask
 
-  // Training refusals under full load on the ring of build_rvc_ring_skip, with every instruction
-  // executing in +execute cycles. The warm-up ends after 400 cycles without a repair, and the
-  // 3,000-cycle window is measured with EVENT[12], EVENT[11] and the retired branches.
-  task automatic test_full_load_skip();
+  // Training refusals under full load on the ring of build_rvc_ring_skip (full_load_skip) or the
+  // two rings of build_shared_rings (load_shared_rings). Every instruction executes in +execute
+  // cycles, or in +execute to +execute_max cycles at random. The warm-up ends after 400 cycles
+  // without a repair, and the 3,000-cycle window is measured with EVENT[12], EVENT[11] and the
+  // retired branches.
+  task automatic test_full_load_window();
     localparam int Window = 3000;
     localparam int Quiet = 400;
     localparam longint WarmLimit = 200000;
     int execute;
+    int execute_max;
+    longint refused[LoadQueues];
+    string queues;
     longint warm_start;
     longint quiet_from;
     longint repairs;
@@ -1434,20 +1439,35 @@ module tb_top;
     real committed_rate;
     real drop;
     if (!$value$plusargs("execute=%d", execute) || execute < 1) execute = 1;
+    if (!$value$plusargs("execute_max=%d", execute_max) || execute_max < execute)
+      execute_max = execute;
 
-    // Fetch always ready, decode in the cycle after the transfer, fixed execution time
+    // Keep fetch ready, decode in the cycle after the transfer, set the execution time
     u_icache.stall_percent = 0;
     u_icache.latency = 0;
     u_backend.execute_min = execute;
-    u_backend.execute_max = execute;
+    u_backend.execute_max = execute_max;
     u_backend.resolve_min = execute;
-    u_backend.resolve_max = execute;
+    u_backend.resolve_max = execute_max;
     u_backend.right_resolve_percent = 30;
-    build_rvc_ring_skip(48, 400000);
+    if (test_name == "load_shared_rings") build_shared_rings(150000);
+    else build_rvc_ring_skip(48, 400000);
     load_watch = 1'b1;
     start_program(1'b0);
-    $display("full_load_skip: ring of 48 regions from 400000, %0d-cycle execution, warming up",
-             execute);
+    if (test_name == "load_shared_rings")
+      $display(
+          "%s: rings of 30 regions at PC 400000 and 402000 with shared bimodal counters, %0d to %0d-cycle execution, warming up",
+          test_name,
+          execute,
+          execute_max
+      );
+    else
+      $display(
+          "%s: ring of 48 regions from 400000, %0d to %0d-cycle execution, warming up",
+          test_name,
+          execute,
+          execute_max
+      );
 
     // Warm up until no repair has come for 400 cycles
     warm_start = cycle;
@@ -1462,12 +1482,12 @@ module tb_top;
     end
     if (cycle - quiet_from < Quiet)
       tb_error($sformatf("warm-up: a repair in every 400 cycles for %0d cycles", WarmLimit));
-    $display("full_load_skip: warm-up ends in cycle %0d, %0d repairs, %0d instructions retired",
+    $display("%s: warm-up ends in cycle %0d, %0d repairs, %0d instructions retired", test_name,
              cycle, repairs, u_backend.retire_next);
 
     // CTRL must still hold its reset value
     apb_read(RegCtrl, ctrl);
-    $display("full_load_skip: CTRL %08h", ctrl);
+    $display("%s: CTRL %08h", test_name, ctrl);
     if (ctrl != 32'h0000_005f) tb_error($sformatf("CTRL reads %08h, reset value 0000005f", ctrl));
 
     // Open the window: counters first, then the testbench's own counts
@@ -1480,11 +1500,13 @@ module tb_top;
         u_monitor.events_of("be_redirect");
     tagged_alt = dut.u_model_check.model.stat_tagged_alt;
     net_refusals = 0;
+    refused = '{default: 0};
     fork
       read_load_counters(drops_before, commits_before, drops_read, commits_read);
       repeat (Window) begin
         @(posedge clk_i);
         net_refusals += $countones(dut.train_drop.valid);
+        for (int q = 0; q < LoadQueues; q++) if (dut.train_drop.valid[q]) refused[q]++;
       end
     join
 
@@ -1511,18 +1533,22 @@ module tb_top;
     fetched_rate = real'(fetched) / real'(Window);
     committed_rate = real'(commits) / real'(Window);
     drop = (branches == 0) ? 100.0 : 100.0 * real'(drops) / real'(branches);
+    queues = "";
+    for (int q = 0; q < LoadQueues; q++)
+      if (refused[q] != 0) queues = {queues, $sformatf(" %s %0d", load_queue_name(q), refused[q])};
     $display(
-        "full_load_skip: %0d cycles from cycle %0d, %0d blocks fetched (%.3f per cycle), EVENT[11] %0d committed (%.3f per cycle)",
-        Window, window_start, fetched, fetched_rate, commits, committed_rate);
+        "%s: %0d cycles from cycle %0d, %0d blocks fetched (%.3f per cycle), EVENT[11] %0d committed (%.3f per cycle)",
+        test_name, Window, window_start, fetched, fetched_rate, commits, committed_rate);
     $display(
-        "full_load_skip: %0d branches retired and trained (%0d records handed to training), EVENT[12] %0d refusals, %.3f%% per trained branch (target below 1%%), %0d on the train_drop net",
-        branches, records, drops, drop, net_refusals);
+        "%s: %0d branches retired and trained (%0d records handed to training), EVENT[12] %0d refusals, %.3f%% per trained branch (target below 1%%), %0d on the train_drop net",
+        test_name, branches, records, drops, drop, net_refusals);
+    $display("%s: train_drop refusals by queue:%s", test_name, (queues == "") ? " none" : queues);
     $display(
-        "full_load_skip: %0d repairs in the window (%0d mispredict, correction and redirect events), %0d with a tagged provider and a tagged alternate",
-        window_repairs, unit_repairs, tagged_alt);
+        "%s: %0d repairs in the window (%0d mispredict, correction and redirect events), %0d with a tagged provider and a tagged alternate",
+        test_name, window_repairs, unit_repairs, tagged_alt);
     $display(
-        "full_load_skip: since reset, %0d cycles with fetch ready low, %0d blocks not decoded in the cycle after their transfer",
-        load_ready_low, load_late_decodes);
+        "%s: since reset, %0d cycles with fetch ready low, %0d blocks not decoded in the cycle after their transfer",
+        test_name, load_ready_low, load_late_decodes);
 
     if (load_ready_low != 0 || load_late_decodes != 0)
       tb_error("the input left its terms: fetch not ready or a block decoded late");
@@ -1535,6 +1561,12 @@ module tb_top;
                committed_rate
                ));
     if (branches == 0) tb_error("no branch trained in the window");
+
+    // Require one branch per block on the shared rings, every block ending in a branch
+    if (test_name == "load_shared_rings" && (branches < Window - Window / 100 ||
+                                             branches > Window + Window / 100))
+      tb_error($sformatf(
+               "%0d branches trained in the window, %0d expected within 1%%", branches, Window));
     if (drop >= 1.0)
       tb_error($sformatf(
                "%.3f%% of the trained branches had an operation refused, target below 1%%", drop));
@@ -2938,7 +2970,8 @@ module tb_top;
       "bubbles": test_bubbles();
       "bubbles_cond": test_bubbles_cond();
       "full_load": test_full_load();
-      "full_load_skip": test_full_load_skip();
+      "full_load_skip": test_full_load_window();
+      "load_shared_rings": test_full_load_window();
       "load": test_load();
       "filter_in_flight": test_filter_in_flight();
       "dr01_mid_redirect": test_dr01();

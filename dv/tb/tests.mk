@@ -117,6 +117,38 @@ top_full_load_skip_exec4_FILES := dv/tb/tb.f
 top_full_load_skip_exec4_SEED := 1
 top_full_load_skip_exec4_ARGS := +test=full_load_skip +execute=4
 
+# Two rings whose conditionals share bimodal counters, one always taken and one not taken after
+# two visits, with one to four-cycle execution and one or two cycles at random
+TESTS += top_load_shared_rings_exec1
+top_load_shared_rings_exec1_TOP := tb_top
+top_load_shared_rings_exec1_FILES := dv/tb/tb.f
+top_load_shared_rings_exec1_SEED := 1
+top_load_shared_rings_exec1_ARGS := +test=load_shared_rings +execute=1
+
+TESTS += top_load_shared_rings_exec2
+top_load_shared_rings_exec2_TOP := tb_top
+top_load_shared_rings_exec2_FILES := dv/tb/tb.f
+top_load_shared_rings_exec2_SEED := 1
+top_load_shared_rings_exec2_ARGS := +test=load_shared_rings +execute=2
+
+TESTS += top_load_shared_rings_exec3
+top_load_shared_rings_exec3_TOP := tb_top
+top_load_shared_rings_exec3_FILES := dv/tb/tb.f
+top_load_shared_rings_exec3_SEED := 1
+top_load_shared_rings_exec3_ARGS := +test=load_shared_rings +execute=3
+
+TESTS += top_load_shared_rings_exec4
+top_load_shared_rings_exec4_TOP := tb_top
+top_load_shared_rings_exec4_FILES := dv/tb/tb.f
+top_load_shared_rings_exec4_SEED := 1
+top_load_shared_rings_exec4_ARGS := +test=load_shared_rings +execute=4
+
+TESTS += top_load_shared_rings_exec_random
+top_load_shared_rings_exec_random_TOP := tb_top
+top_load_shared_rings_exec_random_FILES := dv/tb/tb.f
+top_load_shared_rings_exec_random_SEED := 1
+top_load_shared_rings_exec_random_ARGS := +test=load_shared_rings +execute=1 +execute_max=2
+
 # Training operations that the recorded metadata leaves out while an older instance trains
 TESTS += top_filter_in_flight
 top_filter_in_flight_TOP := tb_top
