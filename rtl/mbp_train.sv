@@ -426,7 +426,8 @@ module mbp_train
       .op_t        (bim_op_t),
       .row_t       (bim_row_t),
       .RowAddrWidth(BimRowWidth),
-      .BankedParts (RamPartOnly)
+      .BankedParts (RamPartOnly),
+      .GiveUpLevel (BimGiveUpLevel)
   ) u_bim_queue (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),

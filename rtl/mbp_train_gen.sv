@@ -490,8 +490,8 @@ module mbp_train_gen
     end
   end
 
-  // Apply the kept steps to the recorded row, which the queue writes unless an older operation
-  // on the row is still queued. The operations of a VPC walk read their rows.
+  // Apply the kept steps to the recorded row, which the queue writes in place of a read while it
+  // is loaded. The operations of a VPC walk read their rows.
   bim_row_t                carried_row;
   logic     [NumParts-1:0] unused_carried_changed;
 

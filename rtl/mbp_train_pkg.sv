@@ -6,6 +6,7 @@ package mbp_train_pkg;
 
   // Update queues
   localparam int unsigned TrainQueueDepth = 8;
+  localparam int unsigned BimGiveUpLevel = 4;  // bimodal entries at which a carried row is written
   localparam int unsigned BtbQueueDepth = VpcSlots;  // holds every probe of one walk
   localparam int unsigned WaitWidth = 8;
   localparam int unsigned NumQueues = NumTagged + 2;

@@ -11,6 +11,7 @@ module mbp_train_queue
     parameter int unsigned RowAddrWidth = 7,
     parameter logic [NumParts-1:0] BankedParts = '1,
     parameter int unsigned Depth = TrainQueueDepth,
+    parameter int unsigned GiveUpLevel = 0,  // occupancy at which a carried row replaces the read
     localparam int unsigned IdxWidth = $clog2(Depth)
 ) (
     input logic clk_i,
@@ -25,7 +26,7 @@ module mbp_train_queue
     input  logic                     ins_pair_i = 1'b0,     // take the pair's bank and row instead
     input  bank_t                    ins_pair_bank_i = '0,
     input  logic  [RowAddrWidth-1:0] ins_pair_row_i = '0,
-    input  logic                     ins_known_i = 1'b0,    // carries its row, needs no read
+    input  logic                     ins_known_i = 1'b0,    // carries a row to use under load
     input  row_t                     ins_data_i = '0,
     output logic                     ins_drop_o,
     output logic                     full_o,
@@ -86,6 +87,8 @@ module mbp_train_queue
   row_t                                       data_d       [Depth];
   logic         [    NumParts-1:0]            dirty_q      [Depth];
   logic         [    NumParts-1:0]            dirty_d      [Depth];
+  logic         [       Depth-1:0]            carried_q;
+  logic         [       Depth-1:0]            carried_d;
   logic         [       Depth-1:0]            chained_q;
   logic         [       Depth-1:0]            chained_d;
   logic         [    IdxWidth-1:0]            pred_q       [Depth];
@@ -294,7 +297,6 @@ module mbp_train_queue
   logic [IdxWidth-1:0] ins_idx;
   logic [   Depth-1:0] ins_tail;
   logic                ins_chained;
-  logic                ins_held;  // enters held with the row it carries
   logic [IdxWidth-1:0] ins_pred;
   logic                ins_pred_ready;
 
@@ -324,7 +326,6 @@ module mbp_train_queue
   end
 
   assign ins_chained = |ins_tail;
-  assign ins_held = ins_fire && ins_known_i && !ins_chained;
   assign ins_pred = encode(ins_tail);
   assign ins_pred_ready = |(ins_tail & pred_held);
 
@@ -510,6 +511,29 @@ module mbp_train_queue
 
   assign read_free_banks = write_free_banks & ~write_banks;
 
+  // Under load the oldest waiting operation that carries a row takes it instead of its read. It
+  // is decided from registers alone, so an operation whose read was chosen for this cycle waits
+  // even when the lookup cancels that read.
+  logic [Depth-1:0] give_up_cand;
+  logic [Depth-1:0] give_up;
+  logic             loaded;
+
+  always_comb begin
+    int unsigned occupancy;
+    occupancy = 0;
+    for (int unsigned i = 0; i < Depth; i++) occupancy += int'(valid_q[i]);
+    loaded = GiveUpLevel != 0 && occupancy >= GiveUpLevel;
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      give_up_cand[i] = loaded && enable_i && waiting[i] && carried_q[i] &&
+          !(plan_valid_q && plan_sel_q[i]);
+    end
+  end
+
+  assign give_up = pick_oldest(give_up_cand, older_q);
+
   // Choose the next cycle's read in the same way, but away from the banks of held writes, which
   // lose to the read when both are chosen in one bank. No read is chosen while a forward is held
   // back, so the forward goes next.
@@ -529,7 +553,7 @@ module mbp_train_queue
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
-      plan_cand[i] = enable_i && !fw_held && waiting[i] &&
+      plan_cand[i] = enable_i && !fw_held && waiting[i] && !give_up[i] &&
           !(plan_valid_q && plan_sel_q[i] && !rd_kill) &&
           !hurry_write_near[i];
       plan_next_stolen[i] = steal_next_i.valid && steal_next_i.bank == bank_q[i] &&
@@ -538,8 +562,7 @@ module mbp_train_queue
     end
   end
 
-  assign new_cand = ins_fire && enable_i && !fw_held && !ins_chained && !hurry_write_new &&
-      !ins_known_i;
+  assign new_cand = ins_fire && enable_i && !fw_held && !ins_chained && !hurry_write_new;
 
   // Rate the bank of each row source and choose after, as for the entry compares
   logic main_next_stolen;
@@ -561,7 +584,7 @@ module mbp_train_queue
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
-      hurry_plan[i] = hurry_read[i] && !(read_planned[i] && !rd_kill);
+      hurry_plan[i] = hurry_read[i] && !give_up[i] && !(read_planned[i] && !rd_kill);
     end
   end
 
@@ -617,6 +640,7 @@ module mbp_train_queue
   // Next state of every entry
   always_comb begin
     valid_d   = valid_q;
+    carried_d = carried_q;
     chained_d = chained_q;
     succ_d    = succ_q;
     older_d   = older_q;
@@ -644,6 +668,13 @@ module mbp_train_queue
         dirty_d[i] = result_dirty;
       end
 
+      // Hold the carried row in place of the read
+      if (give_up[i]) begin
+        state_d[i]          = EntryHeld;
+        dirty_d[i]          = '0;
+        dirty_d[i][PartRam] = 1'b1;
+      end
+
       // Start the forward, or the read chosen in the cycle before
       if (sel_entry && fw_grant[i]) begin
         state_d[i]    = EntryInput;
@@ -668,20 +699,16 @@ module mbp_train_queue
       if (ins_fire && ins_tail[i]) succ_d[i] = 1'b1;
     end
 
-    // Insert the new operation. One that carries its row and has no predecessor holds the row
-    // at once and waits only for its write.
+    // Insert the new operation, with the row it carries in the data it has not read yet
     if (ins_fire) begin
-      valid_d[ins_idx] = 1'b1;
-      state_d[ins_idx] = sel_new ? EntryInput : EntryWait;
-      bank_d[ins_idx]  = ins_bank;
-      addr_d[ins_idx]  = ins_row;
-      op_d[ins_idx]    = ins_op_i;
-      dirty_d[ins_idx] = '0;
-      if (ins_held) begin
-        state_d[ins_idx]          = EntryHeld;
-        data_d[ins_idx]           = ins_data_i;
-        dirty_d[ins_idx][PartRam] = 1'b1;
-      end
+      valid_d[ins_idx]    = 1'b1;
+      state_d[ins_idx]    = sel_new ? EntryInput : EntryWait;
+      bank_d[ins_idx]     = ins_bank;
+      addr_d[ins_idx]     = ins_row;
+      op_d[ins_idx]       = ins_op_i;
+      data_d[ins_idx]     = ins_data_i;
+      carried_d[ins_idx]  = ins_known_i;
+      dirty_d[ins_idx]    = '0;
       chained_d[ins_idx]  = ins_chained && !sel_new;
       pred_d[ins_idx]     = ins_pred;
       succ_d[ins_idx]     = 1'b0;
@@ -711,6 +738,7 @@ module mbp_train_queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q       <= '0;
+      carried_q     <= '0;
       chained_q     <= '0;
       succ_q        <= '0;
       older_q       <= '0;
@@ -731,6 +759,7 @@ module mbp_train_queue
       end
     end else begin
       valid_q       <= valid_d;
+      carried_q     <= carried_d;
       chained_q     <= chained_d;
       succ_q        <= succ_d;
       older_q       <= older_d;
@@ -817,15 +846,9 @@ module mbp_train_queue
                     wr_valid_o && (|(wr_parts_o & BankedParts)) && walk_banks_i[wr_bank_o], clk_i,
                     rst_ni)
   `MBP_ASSERT_NEVER(QueueDropNotFull, ins_drop_o && !(&valid_q), clk_i, rst_ni)
-  `MBP_ASSERT_NEVER(QueueKnownRead, ins_fire && ins_known_i && plan_new, clk_i, rst_ni)
-  `MBP_ASSERT_NEVER(QueueKnownForward, ins_held && sel_new, clk_i, rst_ni)
-  `MBP_ASSERT(QueueKnownHeld, ins_held |=> valid_q[$past(ins_idx)] && state_q[$past(ins_idx)
-                              ] == EntryHeld && dirty_q[$past(ins_idx)
-                              ] == NumParts'(1 << PartRam) && data_q[$past(ins_idx)] == $past
-                              (ins_data_i), clk_i, rst_ni)
-  `MBP_ASSERT(QueueKnownChained, ins_fire && ins_known_i && ins_chained |=> state_q[$past(ins_idx)
-                                 ] == ($past(sel_new) ? EntryInput : EntryWait) && dirty_q[$past
-                                 (ins_idx)] == '0, clk_i, rst_ni)
+  `MBP_ASSERT(QueueOneGiveUp, $onehot0(give_up), clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(QueueGiveUpUnloaded, (|give_up) && !loaded, clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(QueueGiveUpPlanned, (|(give_up & plan_sel_d)) && plan_valid_d, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(QueueInsertOverValid, ins_fire && valid_q[ins_idx], clk_i, rst_ni)
   `MBP_ASSERT_NEVER(QueueApplyState,
                     ain_valid_q && !(valid_q[ain_idx_q] && state_q[ain_idx_q] == EntryInput),
@@ -836,6 +859,10 @@ module mbp_train_queue
                     }, clk_i, rst_ni)
 
   for (genvar i = 0; i < Depth; i++) begin : g_entry_checks
+    // A carried row given up for the read waits only for its write
+    `MBP_ASSERT(QueueGiveUpHeld,
+                give_up[i] |=> state_q[i] == EntryHeld && dirty_q[i] == NumParts'(1 << PartRam),
+                clk_i, rst_ni)
     // Every entry is applied exactly once and leaves only after that
     `MBP_ASSERT_NEVER(QueueFreeBeforeApply, valid_q[i] && !valid_d[i] && state_q[i] == EntryWait,
                       clk_i, rst_ni)
