@@ -793,6 +793,38 @@ module mbp_train_queue
   end
 
   `MBP_ASSERT(QueueLimitAhead, at_limit_d == limit_check, clk_i, rst_ni)
+
+  // Follow an operation that carries its row into its entry
+  logic                known_q;
+  logic                known_held_q;
+  logic                known_new_q;
+  logic [IdxWidth-1:0] known_idx_q;
+  row_t                known_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      known_q      <= 1'b0;
+      known_held_q <= 1'b0;
+      known_new_q  <= 1'b0;
+      known_idx_q  <= '0;
+    end else begin
+      known_q      <= ins_fire && ins_known_i;
+      known_held_q <= ins_held;
+      known_new_q  <= sel_new;
+      known_idx_q  <= ins_idx;
+    end
+  end
+
+  always_ff @(posedge clk_i) known_data_q <= ins_data_i;
+
+  `MBP_ASSERT_NEVER(
+      QueueKnownHeld,
+      known_held_q && !(valid_q[known_idx_q] && state_q[known_idx_q] == EntryHeld && dirty_q[known_idx_q] == NumParts'(1 << PartRam) && data_q[known_idx_q] == known_data_q),
+      clk_i, rst_ni)
+  `MBP_ASSERT_NEVER(
+      QueueKnownChained,
+      known_q && !known_held_q && !(valid_q[known_idx_q] && state_q[known_idx_q] == (known_new_q ? EntryInput : EntryWait) && dirty_q[known_idx_q] == '0),
+      clk_i, rst_ni)
 `endif
   `MBP_ASSERT(QueueOneForward, $onehot0(fw_grant), clk_i, rst_ni)
   `MBP_ASSERT(QueueOneOldest, $onehot0(oldest), clk_i, rst_ni)
@@ -819,13 +851,6 @@ module mbp_train_queue
   `MBP_ASSERT_NEVER(QueueDropNotFull, ins_drop_o && !(&valid_q), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(QueueKnownRead, ins_fire && ins_known_i && plan_new, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(QueueKnownForward, ins_held && sel_new, clk_i, rst_ni)
-  `MBP_ASSERT(QueueKnownHeld, ins_held |=> valid_q[$past(ins_idx)] && state_q[$past(ins_idx)
-                              ] == EntryHeld && dirty_q[$past(ins_idx)
-                              ] == NumParts'(1 << PartRam) && data_q[$past(ins_idx)] == $past
-                              (ins_data_i), clk_i, rst_ni)
-  `MBP_ASSERT(QueueKnownChained, ins_fire && ins_known_i && ins_chained |=> state_q[$past(ins_idx)
-                                 ] == ($past(sel_new) ? EntryInput : EntryWait) && dirty_q[$past
-                                 (ins_idx)] == '0, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(QueueInsertOverValid, ins_fire && valid_q[ins_idx], clk_i, rst_ni)
   `MBP_ASSERT_NEVER(QueueApplyState,
                     ain_valid_q && !(valid_q[ain_idx_q] && state_q[ain_idx_q] == EntryInput),
