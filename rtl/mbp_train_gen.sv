@@ -490,13 +490,15 @@ module mbp_train_gen
     end
   end
 
-  // Apply the kept steps to the recorded row, which the queue writes unless an older operation
-  // on the row is still queued. The operations of a VPC walk read their rows.
+  // Apply the block's steps to the recorded row, which the queue writes unless an older operation
+  // on the row is still queued. The operations of a VPC walk read their rows. Every step is
+  // applied, not only the kept ones, to keep the counter compares off this path. A step left out
+  // meets a counter saturated toward its outcome, which it leaves as it is.
   bim_row_t                carried_row;
   logic     [NumParts-1:0] unused_carried_changed;
 
   mbp_train_bim_apply u_carry (
-      .op_i     (bim_kept),
+      .op_i     (bim_op_q),
       .row_i    (bim_lookup_row_q),
       .row_o    (carried_row),
       .changed_o(unused_carried_changed)
