@@ -20,6 +20,7 @@ module mbp_train_queue_fv
     input logic  [RowAddrWidth-1:0] ins_row_i,
     input logic                     ins_mark_i,
     input logic                     ins_part_i,
+    input logic                     ins_known_i,
 
     input bank_t                    probe_bank_i,
     input logic  [RowAddrWidth-1:0] probe_row_i,
@@ -97,6 +98,14 @@ module mbp_train_queue_fv
 
   assign ins_op = '{mark: ins_mark_i, part: ins_part_i};
 
+  // An operation that carries its row carries its own change applied to an unmarked row
+  fv_row_t ins_data;
+
+  always_comb begin
+    ins_data = '0;
+    if (ins_mark_i) ins_data[ins_part_i] = 1'b1;
+  end
+
   mbp_train_queue #(
       .op_t        (fv_op_t),
       .row_t       (fv_row_t),
@@ -111,6 +120,8 @@ module mbp_train_queue_fv
       .ins_bank_i     (ins_bank_i),
       .ins_row_i      (ins_row_i),
       .ins_op_i       (ins_op),
+      .ins_known_i    (ins_known_i),
+      .ins_data_i     (ins_data),
       .ins_drop_o     (ins_drop),
       .full_o         (full),
       .room_o         (room),
@@ -155,6 +166,7 @@ module mbp_train_queue_fv
 
   // Follow the watched operation
   watch_e                    watch_q;
+  watch_e                    watch_first;
   bank_t                     watch_bank_q;
   logic   [RowAddrWidth-1:0] watch_row_q;
   logic                      watch_part_q;
@@ -171,6 +183,10 @@ module mbp_train_queue_fv
   assign marker_write = wr_valid && (|(wr_parts & wr_data));
   assign row_insert = ins_valid_i && ins_bank_i == watch_bank_q && ins_row_i == watch_row_q;
 
+  // An operation that carries its row and meets no older operation on it is applied as it enters
+  assign watch_first = ins_drop ? WatchDropped :
+      (ins_known_i && !u_queue.ins_chained) ? WatchApplied : WatchQueued;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       watch_q      <= WatchIdle;
@@ -183,7 +199,7 @@ module mbp_train_queue_fv
       case (watch_q)
         WatchIdle: begin
           if (watch_ins) begin
-            watch_q      <= ins_drop ? WatchDropped : WatchQueued;
+            watch_q      <= watch_first;
             watch_bank_q <= ins_bank_i;
             watch_row_q  <= ins_row_i;
             watch_part_q <= ins_part_i;
@@ -211,6 +227,7 @@ module mbp_train_queue_fv
     if (rst_ni) begin
       OneMarked_M : assume (!(watch_ins && watch_q != WatchIdle));
       RamUnmarked_M : assume (rd_data_i == '0);
+      KnownRamPart_M : assume (!ins_known_i || ins_part_i == 1'(PartRam));
     end
   end
 
