@@ -163,6 +163,23 @@ arbiter merged into a write that changed nothing stay on the model's list.
 At a context flush, and at the end of the test, the operations still listed
 for a row must together leave it unchanged.
 
+A committed block's bimodal operation carries the block's recorded row with
+its steps applied. When such an operation heads a write, it has either read
+the row or, while the bimodal queue held four or more operations, given up
+its read and written its carried row. The model does not follow the queue's
+occupancy, so it accepts both: the head's steps applied to the model's row,
+or its carried row. Every later operation of the write steps the value
+before it, because it linked behind the head. An operation that reads and
+changes nothing is released without a write, so the model also tries a
+carried row behind leading operations that leave the model's row unchanged
+as the head of the write, and drops those operations from the list. A
+carried row that is still listed at the end of the test must therefore have
+read and changed nothing, as for any other operation. The summary line
+counts the writes headed by a carried row that matched only the carried
+row, only the row as read, or either (the two are equal when nothing changed
+the row since the block's lookup), the carried rows that linked behind an
+older operation, and the operations taken to have left without a write.
+
 A provider's usefulness change belongs to the read-modify-write of its set.
 When the model retires the counter update, it takes the way from the row as
 that update read it. If the tag is no longer in that row, the usefulness
@@ -209,28 +226,25 @@ a way that still holds the zero tag of the initialization walk holds tag 0.
 The same rule applies to the allocations of a VPC training walk. The summary
 line gives the number of allocations that found their tag.
 
-For each conditional slot the model records the bimodal counter, the slot's
-2-bit counter in the bimodal row of the block's snapshot, whichever component
-provided. With a bimodal provider it therefore equals ``provider_ctr``. A slot
-of another type records zero. The ``enq`` group compares every slot of the
-written block with ``meta.bim_ctr``, and the ``commit`` group compares the
-slots of the block as it was predicted again when the block trains, so a
-repair that changes a slot's type later does not change the expected
-counter. A slot past the block's end is not compared, as for the rest of the
-TAGE metadata.
+For every block the model records the whole bimodal row of the block's
+snapshot. The ``enq`` group compares it with ``meta.bim_row`` at the FTQ
+write, and the ``commit`` group compares it again when the block trains. The
+recorded counter of a record is the counter at its offset in that row, so
+with a bimodal provider it equals ``provider_ctr``.
 
 The model creates a block's operations by the metadata rule of the
-microarchitecture guide (*TAGE*, *Update*). For a slot that was conditional
-when it was predicted, it leaves out the bimodal step when the recorded
-bimodal counter is saturated toward the outcome (3 taken, 0 not taken),
-whichever component provided. It leaves out a tagged provider's update when
-the recorded counter is saturated toward the outcome, the provider and
-alternate directions agreed and the final direction was right. Record 2 and
-a slot that a correction made conditional take every step. The summary
-lines give the bimodal steps and tagged updates left out, and how many of
-them would still have changed the row as training will read it (the model's
-row with the listed operations applied), by provider kind for the bimodal
-steps and by table for the tagged updates. They also count the trained
+microarchitecture guide (*TAGE*, *Update*). It leaves out the bimodal step of
+every conditional record whose recorded counter is saturated toward the
+outcome (3 taken, 0 not taken), whichever component provided. This includes
+record 2 and a slot that a correction made conditional. It leaves out a
+tagged provider's update when the recorded counter is saturated toward the
+outcome, the provider and alternate directions agreed and the final
+direction was right, but only for a slot that was conditional when it was
+predicted. The virtual slots of a VPC training walk take every step. The
+summary lines give the bimodal steps and tagged updates left out, and how
+many of them would still have changed the row as training will read it (the
+model's row with the listed operations applied), by provider kind for the
+bimodal steps and by table for the tagged updates. They also count the trained
 records whose provider and alternate were both tagged tables with the
 bimodal steps of those records that were left out, and the bimodal steps
 under a tagged provider with those whose recorded counter already pointed
@@ -583,7 +597,7 @@ reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
    * - ``enq``
      - Every FTQ write: start PC, context, end offset, straddle, exit, target,
        the three records, the TAGE metadata of each conditional slot, the
-       bimodal counter of each slot, and the return-stack checkpoint.
+       recorded bimodal row, and the return-stack checkpoint.
    * - ``hist``
      - The history checkpoint of every FTQ write against the model's queue,
        and the checkpoint of every committed block against the footprints of

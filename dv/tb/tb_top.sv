@@ -1594,7 +1594,7 @@ module tb_top;
     tag_live = dut.u_model_check.model.stat_tag_filtered_live;
     bim_live = dut.u_model_check.model.stat_bim_filtered_live;
     $display(
-        "filter_in_flight: %0d tagged updates and %0d bimodal steps left out that the row as training reads or writes it would still change, %0d mispredicts",
+        "filter_in_flight: %0d tagged updates and %0d bimodal steps left out that the row as training reads it would still change, %0d mispredicts",
         tag_live, bim_live, u_backend.path_mispredicts);
     if (tag_live == 0)
       tb_error("filter_in_flight: no left-out tagged update met a counter that had moved");
@@ -1606,7 +1606,7 @@ module tb_top;
     drain();
     bim_live = dut.u_model_check.model.stat_bim_filtered_live - bim_live;
     $display(
-        "filter_in_flight: %0d bimodal steps left out that the row as training writes it would still change, %0d mispredicts in all",
+        "filter_in_flight: %0d bimodal steps left out that the row as training reads it would still change, %0d mispredicts in all",
         bim_live, u_backend.path_mispredicts);
     if (bim_live == 0)
       tb_error("filter_in_flight: no left-out bimodal step met a counter that had moved");
