@@ -499,6 +499,7 @@ module tb_fetch_gen;
     enq.ckpt.ras.top = top;
     enq.meta.conf[0] = ConfNone;
     enq.meta.conf[1] = ConfNone;
+    enq.meta.bim_row = bim[bank][bim_row_of(region)];
 
     num_slots = (order.size() < NumSlots) ? order.size() : NumSlots;
     exit_slot = -1;
@@ -518,7 +519,6 @@ module tb_fetch_gen;
         enq.block.rec[k].btb_way = BtbWayWidth'(order[k]);
         if (e.btype == BrCond) begin
           conf_slot_t d;
-          enq.meta.bim_ctr[k] = bim_counter(region, e.offset);
           enq.meta.tage[k] = tage_model(region, model_hist, e.offset);
           enq.meta.tage[k].taken = dir[k];
           d = conf_stub(model_pc, model_hist, e.offset, enq.meta.tage[k]);
@@ -653,7 +653,7 @@ module tb_fetch_gen;
       if (got.block.rec !== want.block.rec) $display("      records differ");
       if (got.meta !== want.meta) begin
         $display("      metadata differs:%s%s%s%s%s",
-                 (got.meta.bim_ctr !== want.meta.bim_ctr) ? " bim_ctr" : "",
+                 (got.meta.bim_row !== want.meta.bim_row) ? " bim_row" : "",
                  (got.meta.tage !== want.meta.tage) ? " tage" : "",
                  (got.meta.vpc !== want.meta.vpc) ? " vpc" : "",
                  (got.meta.conf !== want.meta.conf) ? " conf" : "",
