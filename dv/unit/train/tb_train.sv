@@ -199,6 +199,10 @@ module tb_train;
   int               p_btb                 [int];
   int               p_buse                [int];
 
+  // Bimodal rows whose carried write is still owed, as the history step that the write must reach
+  int               owed_bim              [int];
+  int               bim_insert_key;
+
   bit               exp_alt               [        $];
   int unsigned      exp_age_block         [        $];
 
@@ -224,6 +228,12 @@ module tb_train;
   int unsigned      walk_cycles;
   int unsigned      held_cycles;
   int unsigned      pairs_seen;
+  int unsigned      bim_carried;
+  int unsigned      bim_linked;
+  int unsigned      bim_reads;
+  int unsigned      vpc_bim_ops;
+  int               vpc_bim_keys          [        $];
+  int unsigned      stale_percent;
   bit               vpc_active_q;
   bit               checks_off;
 
@@ -265,6 +275,7 @@ module tb_train;
     p_tuse.delete();
     p_btb.delete();
     p_buse.delete();
+    owed_bim.delete();
     exp_alt.delete();
     exp_age_block.delete();
     m_use_alt   = 8;
@@ -362,6 +373,16 @@ module tb_train;
     return xi;
   endfunction
 
+  // Whether an operation on the row sits in the bimodal queue in this cycle
+  function automatic bit bim_queued(input int bank, input int row);
+    for (int i = 0; i < mbp_train_pkg::TrainQueueDepth; i++) begin
+      if (dut.u_bim_queue.valid_q[i] && int'(dut.u_bim_queue.bank_q[i]) == bank &&
+          int'(dut.u_bim_queue.addr_q[i]) == row)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Apply one committed block in commit order, skipping the queues that dropped its operation
   function automatic void model_apply(input ftq_commit_t c, input logic [NumQueueSlots-1:0] drop);
     ftq_block_t blk = c.block;
@@ -400,12 +421,11 @@ module tb_train;
 
     // Leave out the steps that the recorded counters show to change nothing
     for (int r = 0; r < NumRecords; r++) begin
-      bim_needed[r] = 1'b1;
       tag_needed[r] = 1'b1;
+      bim_needed[r] = c.meta.bim_row[blk.rec[r].offset] != (outcome[r] ? 2'd3 : 2'd0);
       if (r < NumSlots && c.meta.conf[r] != ConfNone) begin
         tage_pred_t p = c.meta.tage[r];
         bit right = blk.rec[r].pred_taken == outcome[r];
-        bim_needed[r] = c.meta.bim_ctr[r] != (outcome[r] ? 2'd3 : 2'd0);
         tag_needed[r] = p.provider_ctr != (outcome[r] ? 7 : 0) ||
             p.provider_taken != p.alt_taken || !right;
       end
@@ -466,22 +486,36 @@ module tb_train;
       end
     end
 
-    // Bimodal
-    brow = m_bim[bank][bim_row_of(region)];
+    // Bimodal: the recorded row, or the row of an older operation that is still queued
     any_bim = 1'b0;
-    for (int r = 0; r < NumRecords; r++) begin
-      if (cond[r] && bim_needed[r]) begin
-        brow[blk.rec[r].offset] = sat_step(brow[blk.rec[r].offset], outcome[r], 3);
-        any_bim = 1'b1;
-      end
-    end
+    for (int r = 0; r < NumRecords; r++) if (cond[r] && bim_needed[r]) any_bim = 1'b1;
     if ((cond[0] || cond[1] || cond[2]) && !any_bim) ops_skipped++;
     if (any_bim) begin
       ops_total++;
       ops[1] = 1'b1;
-      if (!drop[1] && brow != m_bim[bank][bim_row_of(region)]) begin
-        set_bim(bank, bim_row_of(region), brow);
+    end
+    if (any_bim && !drop[1]) begin
+      int row = int'(bim_row_of(region));
+      int key = bank * BimRowsPerBank + row;
+      bit linked = bim_queued(bank, row);
+      if (owed_bim.exists(key) && !linked) begin
+        fail($sformatf(
+             "bimodal bank %0d row %0d: no queued operation holds an unwritten row", bank, row));
       end
+      brow = linked ? m_bim[bank][row] : c.meta.bim_row;
+      for (int r = 0; r < NumRecords; r++) begin
+        if (cond[r] && bim_needed[r])
+          brow[blk.rec[r].offset] = sat_step(brow[blk.rec[r].offset], outcome[r], 3);
+      end
+      if (linked) bim_linked++;
+      else bim_carried++;
+
+      // A linked step that changes nothing owes a write only when the older operation does
+      if (!linked || brow != m_bim[bank][row] || owed_bim.exists(key)) begin
+        set_bim(bank, row, brow);
+        owed_bim[key] = h_bim[key].size() - 1;
+      end
+      bim_insert_key = key;
     end
 
     // Tagged providers, uvec-alternate and usefulness
@@ -613,6 +647,8 @@ module tb_train;
       bim_row_t brow = m_bim[bank][bim_row_of(vregion)];
       brow[offset] = sat_step(brow[offset], outcome, 3);
       ops_total++;
+      vpc_bim_ops++;
+      vpc_bim_keys.push_back(bank * BimRowsPerBank + int'(bim_row_of(vregion)));
       if (brow != m_bim[bank][bim_row_of(vregion)]) set_bim(bank, bim_row_of(vregion), brow);
     end else begin
       int t = prov - 1;
@@ -757,6 +793,19 @@ module tb_train;
            p_bim[key]
            ));
     else p_bim[key] = found;
+  endfunction
+
+  // Settle the owed write of a row once a write reaches its step, unless a new operation on the
+  // row arrives in the same cycle and takes the write over
+  function automatic void settle_bim(input int b, input int r);
+    int key = b * BimRowsPerBank + r;
+    if (!owed_bim.exists(key) || key == bim_insert_key || !h_bim.exists(key)) return;
+    for (int i = owed_bim[key]; i < h_bim[key].size(); i++) begin
+      if (h_bim[key][i] == o_bim[b][r]) begin
+        owed_bim.delete(key);
+        return;
+      end
+    end
   endfunction
 
   function automatic void check_tag(input int t, input int b, input int s);
@@ -924,10 +973,9 @@ module tb_train;
     return predict_at(region, int'(bank_of(region, 1'b0)), hist, offset);
   endfunction
 
-  // Read the bimodal direction that s3 records beside the prediction
-  function automatic logic [BimCtrWidth-1:0] bim_counter(input region_t region,
-                                                         input offset_t offset);
-    return m_bim[bank_of(region, 1'b0)][bim_row_of(region)][offset];
+  // Bimodal row that a lookup of the region reads now
+  function automatic bim_row_t looked_up_row(input region_t region);
+    return m_bim[bank_of(region, 1'b0)][bim_row_of(region)];
   endfunction
 
   function automatic tage_pred_t predict_at(input region_t region, input int bank,
@@ -1000,12 +1048,10 @@ module tb_train;
     return c;
   endfunction
 
-  // Record the bimodal table as slot 0's provider, with the counter it holds now
+  // Record the bimodal table as slot 0's provider, with its recorded counter
   function automatic ftq_commit_t bimodal_provider(input ftq_commit_t c);
-    region_t region = region_of(c.block.start_pc);
-    int bank = int'(bank_of(region, 1'b0));
     c.meta.tage[0].provider = '0;
-    c.meta.tage[0].provider_ctr = {1'b0, m_bim[bank][bim_row_of(region)][c.block.rec[0].offset]};
+    c.meta.tage[0].provider_ctr = {1'b0, c.meta.bim_row[c.block.rec[0].offset]};
     return c;
   endfunction
 
@@ -1025,6 +1071,14 @@ module tb_train;
     c.ckpt.hist = hists[hi];
     c.idx = next_block_idx;
     next_block_idx++;
+    c.meta.bim_row = looked_up_row(g.region);
+
+    // Give the other counters of the row values that a stale lookup could have seen
+    if ($urandom_range(0, 99) < stale_percent) begin
+      for (int o = 0; o < RegionHalfwords; o++) begin
+        if (!(o inside {g.offset[0], g.offset[1]})) c.meta.bim_row[o] = BimCtrWidth'($urandom);
+      end
+    end
     for (int j = 0; j < g.count && !ended; j++) begin
       int way = btb_way_of(g.region, g.offset[j]);
       bit actual;
@@ -1045,7 +1099,6 @@ module tb_train;
         rec.btb_way = BtbWayWidth'(way);
         if (g.btype[j] == BrCond) begin
           c.meta.tage[slot] = predict(g.region, hists[hi], g.offset[j]);
-          c.meta.bim_ctr[slot] = bim_counter(g.region, g.offset[j]);
           pred = c.meta.tage[slot].taken;
         end else begin
           pred = 1'b1;
@@ -1058,7 +1111,6 @@ module tb_train;
           rec.pred_taken = 1'b0;
           c.block.rec[slot] = rec;
           c.meta.tage[slot] = '0;
-          c.meta.bim_ctr[slot] = '0;
           c.block.end_offset = g.offset[j];
           c.block.target = region_base(g.region) + pc_t'(g.offset[j]) + pc_t'(1);
           ended = 1'b1;
@@ -1099,10 +1151,7 @@ module tb_train;
         if (c.block.rec[r].offset > cut) begin
           c.block.rec[r] = '0;
           c.resolve[r]   = '0;
-          if (r < NumSlots) begin
-            c.meta.tage[r] = '0;
-            c.meta.bim_ctr[r] = '0;
-          end
+          if (r < NumSlots) c.meta.tage[r] = '0;
         end
       end
       c.block.exit_kind  = ExitIntr;
@@ -1130,6 +1179,7 @@ module tb_train;
     c.block.rec[RecCorr].btype = BrJump;
     c.resolve[RecCorr].mispredict = 1'b1;
     c.ckpt.hist = hists[0];
+    c.meta.bim_row = looked_up_row(region);
     return with_conf(c);
   endfunction
 
@@ -1149,7 +1199,7 @@ module tb_train;
     c.block.rec[0].offset = offset;
     c.block.rec[0].btype = BrCond;
     c.meta.tage[0] = predict(region, hists[0], offset);
-    c.meta.bim_ctr[0] = bim_counter(region, offset);
+    c.meta.bim_row = looked_up_row(region);
     c.block.rec[0].pred_taken = c.meta.tage[0].taken;
     c.resolve[0].mispredict = !c.meta.tage[0].taken;
     c.ckpt.hist = hists[0];
@@ -1171,6 +1221,7 @@ module tb_train;
     c.block.end_offset = 4'd15;
     c.block.target = region_base(region + region_t'(1));
     c.ckpt.hist = hists[0];
+    c.meta.bim_row = looked_up_row(region);
     foreach (offsets[j]) begin
       automatic int way = btb_way_of(region, offsets[j]);
       automatic ftq_rec_t rec = '0;
@@ -1181,7 +1232,6 @@ module tb_train;
         rec.btb_hit = 1'b1;
         rec.btb_way = BtbWayWidth'(way);
         c.meta.tage[slot] = predict(region, hists[0], offsets[j]);
-        c.meta.bim_ctr[slot] = bim_counter(region, offsets[j]);
         rec.pred_taken = c.meta.tage[slot].taken;
         c.block.rec[slot] = rec;
         if (rec.pred_taken != taken[j] || taken[j]) begin
@@ -1230,6 +1280,7 @@ module tb_train;
     c.block.rec[0].btb_way = way < 0 ? '0 : BtbWayWidth'(way);
     c.ckpt.hist = hists[hi];
     c.resolve[0].resolved = 1'b1;
+    c.meta.bim_row = looked_up_row(region);
     c.meta.vpc.valid = walk;
     for (int s = 0; s < VpcSlots; s++) begin
       tage_pred_t p = predict_at(
@@ -1258,7 +1309,6 @@ module tb_train;
       c.block.rec[0].btb_way = cond_way < 0 ? '0 : BtbWayWidth'(cond_way);
       c.meta.tage[0] = predict(region, hists[hi], cond_offset);
       c.meta.tage[0].taken = 1'b0;
-      c.meta.bim_ctr[0] = bim_counter(region, cond_offset);
     end
     // The predicted target is the winner's, or slot 0's when no slot won
     begin
@@ -1498,6 +1548,19 @@ module tb_train;
         fail($sformatf("refusal names block %0d, not %0d", train_drop.ftq_idx, issued_block.idx));
       end
 
+      // Check that an empty bimodal queue owes no write
+      bim_insert_key = -1;
+      if (dut.u_bim_queue.valid_q == '0 && owed_bim.size() != 0) begin
+        foreach (owed_bim[key]) begin
+          fail($sformatf(
+               "bimodal bank %0d row %0d: the queue emptied without writing the row",
+               key / BimRowsPerBank,
+               key % BimRowsPerBank
+               ));
+        end
+        owed_bim.delete();
+      end
+
       // Apply the block issued this cycle
       if (issue_next) begin
         model_apply(issued_block, drop);
@@ -1574,7 +1637,9 @@ module tb_train;
         bim_writes++;
         o_bim[bim_wr.bank][bim_wr.row] = bim_wr.data;
         if (!checks_off) check_bim(bim_wr.bank, bim_wr.row);
+        settle_bim(bim_wr.bank, bim_wr.row);
       end
+      if (bim_rd.valid) bim_reads++;
       for (int t = 0; t < NumTagged; t++) begin
         if (tag_wr[t].valid) begin
           o_tag[t][tag_wr[t].bank][tag_wr[t].set] = tag_wr[t].data;
@@ -1713,10 +1778,10 @@ module tb_train;
   // Build a conditional in slot 0 with the given outcome, metadata and confidence
   function automatic ftq_commit_t make_recorded_block(
       input region_t region, input offset_t offset, input bit taken, input tage_pred_t pred,
-      input logic [BimCtrWidth-1:0] bim_ctr, input conf_e conf);
+      input logic [BimCtrWidth-1:0] recorded_ctr, input conf_e conf);
     ftq_commit_t c = make_cond_block(region, offset);
     c.meta.tage[0] = pred;
-    c.meta.bim_ctr[0] = bim_ctr;
+    c.meta.bim_row[offset] = recorded_ctr;
     c.meta.conf[0] = conf;
     c.block.rec[0].pred_taken = pred.taken;
     c.resolve[0].mispredict = pred.taken != taken;
@@ -1731,16 +1796,24 @@ module tb_train;
 
   // Send one recorded block and check the bimodal and tagged operations it creates
   task automatic check_created(input string name, input region_t region, input bit taken,
-                               input tage_pred_t pred, input logic [BimCtrWidth-1:0] bim_ctr,
+                               input tage_pred_t pred, input logic [BimCtrWidth-1:0] recorded_ctr,
                                input conf_e conf, input int bim_expected, input int tag_expected);
+    check_created_block(name, make_recorded_block(region, 4'd5, taken, pred, recorded_ctr, conf),
+                        bim_expected, tag_expected);
+  endtask
+
+  task automatic check_created_block(input string name, input ftq_commit_t c,
+                                     input int bim_expected, input int tag_expected);
     int unsigned bim_start = bim_inserts;
     int unsigned tag_start = tag_inserts;
-    pending_blocks.push_back(make_recorded_block(region, 4'd5, taken, pred, bim_ctr, conf));
+    pending_blocks.push_back(c);
     wait_idle(name);
     $display("[%0d] recorded %s: %0d bimodal and %0d tagged operations (expected %0d and %0d)",
              cycle, name, bim_inserts - bim_start, tag_inserts - tag_start, bim_expected,
              tag_expected);
-    if (bim_inserts - bim_start != bim_expected || tag_inserts - tag_start != tag_expected) begin
+    // A negative tagged count leaves the allocation of a taken record 2 unchecked
+    if (bim_inserts - bim_start != bim_expected ||
+        (tag_expected >= 0 && tag_inserts - tag_start != tag_expected)) begin
       fail($sformatf(
            "recorded %s created %0d bimodal and %0d tagged operations, not %0d and %0d",
            name,
@@ -1750,6 +1823,342 @@ module tb_train;
            tag_expected
            ));
     end
+  endtask
+
+  // Build a block whose slot 0 conditional was rightly predicted by a saturated tagged provider,
+  // so that its only operation is the bimodal step from the given recorded row
+  function automatic ftq_commit_t make_step_block(input region_t region, input offset_t offset,
+                                                  input bim_row_t row, input bit taken);
+    tage_pred_t  p = '0;
+    ftq_commit_t c;
+    p.provider = ProviderWidth'(3);
+    p.alt = ProviderWidth'(1);
+    p.provider_ctr = taken ? 3'd7 : 3'd0;
+    p.provider_taken = taken;
+    p.alt_taken = taken;
+    p.taken = taken;
+    c = make_recorded_block(region, offset, taken, p, row[offset], ConfHigh);
+    c.meta.bim_row = row;
+    c.block.rec[0].btb_hit = 1'b1;
+    return c;
+  endfunction
+
+  // Build a block whose record 2 is a conditional that a correction added, taken
+  function automatic ftq_commit_t make_corrected_cond_block(
+      input region_t region, input offset_t offset, input logic [BimCtrWidth-1:0] recorded_ctr);
+    ftq_commit_t c = make_cond_block(region, offset);
+    c.block.rec[RecCorr] = c.block.rec[0];
+    c.block.rec[RecCorr].pred_taken = 1'b0;
+    c.block.rec[0] = '0;
+    c.meta.tage[0] = '0;
+    c.block.exit_rec = RecCorr;
+    c.resolve[0] = '0;
+    c.resolve[RecCorr].mispredict = 1'b1;
+    c.meta.bim_row[offset] = recorded_ctr;
+    return with_conf(c);
+  endfunction
+
+  // Region of bank b whose bimodal row is row
+  function automatic region_t region_at(input region_t base, input int b, input int row);
+    region_t region = base;
+    region[8:2] = BimRowWidth'(row);
+    region[1:0] = 2'(b) ^ region[3:2] ^ region[5:4];
+    return region;
+  endfunction
+
+  // Write a chosen row into the table through a carried-row block, with counter 0 stepped to 0
+  task automatic set_row(input region_t region, input bim_row_t row, input string name);
+    row[0] = 2'd1;
+    pending_blocks.push_back(make_step_block(region, 4'd0, row, 1'b0));
+    wait_idle(name);
+    if (o_bim[bank_of(region, 1'b0)][bim_row_of(region)] != looked_up_row(region))
+      fail($sformatf("%s: the row was not written as carried", name));
+  endtask
+
+  // One block per cycle under full lookup load, each with a bimodal step in its own row, the
+  // banks in turn: every operation enters holding its row and needs only its write
+  task automatic check_carried_stream(input int count);
+    region_t base = region_t'({$urandom(), $urandom()});
+    int unsigned carried_start;
+    int unsigned writes_start;
+    int unsigned reads = 0;
+    int unsigned refused = 0;
+    int unsigned held = 0;
+    int unsigned accepted = 0;
+    int unsigned first = 0;
+    int unsigned last = 0;
+    int unsigned waited = 0;
+
+    // Carry the aging count past its wrap first, because an aging step can hold a block
+    if (m_age_count + count >= (1 << AgeWidth)) begin
+      automatic region_t filler = region_t'({$urandom(), $urandom()});
+      automatic int fillers = (1 << AgeWidth) - m_age_count;
+      for (int k = 0; k < fillers; k++) pending_blocks.push_back(make_cond_block(filler, 4'd2));
+      wait_idle("carried stream aging");
+    end
+
+    lookup_mode = 4;
+    lookup_percent = 100;
+    next_region = base;
+    wait_idle("carried stream set-up");
+    carried_start = bim_carried;
+    writes_start  = bim_writes;
+    for (int k = 0; k < count; k++) begin
+      automatic bim_row_t row = {$urandom(), $urandom()};
+      automatic offset_t  offset = offset_t'(k);
+      row[offset] = k % 3 == 0 ? 2'd2 : 2'd1;
+      pending_blocks.push_back(
+          make_step_block(region_at(base, k % NumBanks, k % BimRowsPerBank), offset, row, 1'b0));
+    end
+    while (!(idle && pending_blocks.size() == 0 && !issue_next) && waited < IdleBound) begin
+      @(posedge clk);
+      waited++;
+      if (commit_valid && commit_ready) begin
+        if (accepted == 0) first = cycle;
+        last = cycle;
+        accepted++;
+      end
+      if (accepted != 0 && accepted < count && commit_valid && !commit_ready) held++;
+      if (accepted != 0 && bim_rd.valid) reads++;
+      if (train_drop.valid[1]) refused++;
+    end
+    lookup_mode = 0;
+    wait_idle("carried stream");
+    $display(
+        "[%0d] carried stream: %0d blocks accepted over %0d cycles, %0d bimodal writes, %0d reads, %0d refused",
+        cycle, accepted, last - first + 1, bim_writes - writes_start, reads, refused);
+    if (accepted != count || last - first + 1 != count || held != 0)
+      fail($sformatf(
+           "carried stream: %0d blocks took %0d cycles, %0d held", accepted, last - first + 1, held
+           ));
+    if (reads != 0) fail($sformatf("carried stream: %0d bimodal reads", reads));
+    if (refused != 0) fail($sformatf("carried stream: the bimodal queue refused %0d", refused));
+    if (bim_carried - carried_start != count || bim_writes - writes_start != count)
+      fail($sformatf(
+           "carried stream: %0d carried operations and %0d writes for %0d blocks",
+           bim_carried - carried_start,
+           bim_writes - writes_start,
+           count
+           ));
+    compare_all("carried stream");
+  endtask
+
+  // Two blocks of one row back to back: the second links behind the first, and one write holds
+  // both steps on the first block's recorded row
+  task automatic check_linked_pair();
+    region_t region = region_t'({$urandom(), $urandom()});
+    int bank = int'(bank_of(region, 1'b0));
+    int row = int'(bim_row_of(region));
+    bim_row_t first_row = {$urandom(), $urandom()};
+    bim_row_t second_row;
+    bim_row_t expected;
+    int unsigned linked_start = bim_linked;
+    int unsigned writes = 0;
+    int unsigned reads = 0;
+    int unsigned accepted_at[$];
+    bim_row_t written;
+    first_row[3] = 2'd1;
+    first_row[9] = 2'd2;
+    second_row = first_row;
+    second_row[12] = ~first_row[12];
+    expected = first_row;
+    expected[3] = 2'd0;
+    expected[9] = 2'd1;
+    lookup_mode = 0;
+    wait_idle("linked pair set-up");
+    pending_blocks.push_back(make_step_block(region, 4'd3, first_row, 1'b0));
+    pending_blocks.push_back(make_step_block(region, 4'd9, second_row, 1'b0));
+    while (!(idle && pending_blocks.size() == 0 && !issue_next)) begin
+      @(posedge clk);
+      if (commit_valid && commit_ready) accepted_at.push_back(cycle);
+      if (bim_wr.valid && int'(bim_wr.bank) == bank && int'(bim_wr.row) == row) begin
+        writes++;
+        written = bim_wr.data;
+      end
+      if (bim_rd.valid && int'(bim_rd.bank) == bank && int'(bim_rd.row) == row) reads++;
+    end
+    wait_idle("linked pair");
+    $display("[%0d] linked pair: %0d writes of the row, %0d reads, %0d linked", cycle, writes,
+             reads, bim_linked - linked_start);
+    if (accepted_at.size() != 2 || accepted_at[1] != accepted_at[0] + 1)
+      fail("linked pair: the blocks were not accepted back to back");
+    if (bim_linked - linked_start != 1) fail("linked pair: the second operation did not link");
+    if (writes != 1) fail($sformatf("linked pair: %0d writes, expected one", writes));
+    else if (written != expected)
+      fail($sformatf("linked pair: wrote %h, expected %h", written, expected));
+    compare_all("linked pair");
+  endtask
+
+  // A carried row written after another block changed the row: the change is lost, and a second
+  // instance of one branch that misses the first in the queue moves its counter only once
+  task automatic check_overwrite();
+    region_t region = region_t'({$urandom(), $urandom()});
+    int bank = int'(bank_of(region, 1'b0));
+    int row = int'(bim_row_of(region));
+    bim_row_t start_row = {$urandom(), $urandom()};
+    bim_row_t seen;
+    ftq_commit_t late;
+    ftq_commit_t again;
+    lookup_mode = 0;
+    wait_idle("overwrite set-up");
+    start_row[3] = 2'd1;
+    start_row[9] = 2'd1;
+    start_row[5] = 2'd2;
+    set_row(region, start_row, "overwrite set-up");
+    seen = looked_up_row(region);
+
+    // Record the late block's row before the other block trains
+    late = make_step_block(region, 4'd9, seen, 1'b0);
+    pending_blocks.push_back(make_step_block(region, 4'd3, seen, 1'b0));
+    wait_idle("overwrite: first block");
+    if (o_bim[bank][row][3] != 2'd0) fail("overwrite: the first block did not step its counter");
+    pending_blocks.push_back(late);
+    wait_idle("overwrite: late block");
+    if (o_bim[bank][row][3] != 2'd1 || o_bim[bank][row][9] != 2'd0)
+      fail($sformatf(
+           "overwrite: counters 3 and 9 are %0d and %0d, expected 1 and 0",
+           o_bim[bank][row][3],
+           o_bim[bank][row][9]
+           ));
+
+    // Two instances of the branch at offset 5 both step from 2
+    seen  = looked_up_row(region);
+    again = make_step_block(region, 4'd5, seen, 1'b0);
+    pending_blocks.push_back(make_step_block(region, 4'd5, seen, 1'b0));
+    wait_idle("overwrite: first instance");
+    pending_blocks.push_back(again);
+    wait_idle("overwrite: second instance");
+    if (o_bim[bank][row][5] != 2'd1)
+      fail($sformatf("overwrite: two instances left counter %0d, expected 1", o_bim[bank][row][5]));
+    compare_all("carried row overwrite");
+    $display("[%0d] carried row overwrite: the late row undid a change, two instances moved once",
+             cycle);
+  endtask
+
+  // A carried-row operation behind a VPC bimodal operation of the same row, and the reverse. The
+  // lookup holds the row's bank on another row, so that the first operation is still queued when
+  // the second arrives. The walk is predicted right on slot 0, so that it trains slot 0 alone and
+  // leaves room in the bimodal queue.
+  function automatic region_t bimodal_slot_region(input offset_t offset);
+    region_t region;
+    ftq_commit_t c;
+    int tries = 0;
+    do begin
+      region = region_t'({$urandom(), $urandom()});
+      c = make_vpc_block(region, offset, pc_t'({$urandom(), $urandom()}), 0, 1'b1);
+      next_block_idx--;
+      tries++;
+    end while (tries < 100 && c.meta.vpc.provider[0] != 0);
+    if (c.meta.vpc.provider[0] != 0)
+      fail("no region whose virtual slot 0 the bimodal table provides");
+    return region;
+  endfunction
+
+  task automatic check_vpc_and_carried(input int hammer_index);
+    region_t region;
+    int bank;
+    int row;
+    offset_t ox = 4'd7;
+    bim_row_t start_row;
+    bim_row_t seen;
+    ftq_commit_t walked;
+    ftq_commit_t carried;
+    region_info_t saved = regions[hammer_index];
+    int unsigned linked_start;
+    int unsigned vpc_start;
+    int unsigned writes = 0;
+    int key;
+    logic [BimCtrWidth-1:0] vpc_value;
+    pc_t target;
+
+    region = bimodal_slot_region(ox);
+    bank = int'(bank_of(region, 1'b0));
+    row = int'(bim_row_of(region));
+    start_row = {$urandom(), $urandom()};
+    start_row[ox] = 2'd1;
+    start_row[4] = 2'd1;
+    lookup_mode = 0;
+    wait_idle("VPC and carried set-up");
+    target = pc_t'({$urandom(), $urandom()});
+    pending_blocks.push_back(make_vpc_block(region, ox, target, 0, 1'b0));
+    set_row(region, start_row, "VPC and carried set-up");
+    seen = looked_up_row(region);
+    regions[hammer_index].region = region ^ region_t'(1 << 7);
+    hammer_region = hammer_index;
+    hammer_hist = 0;
+
+    // VPC operation first, then a block that recorded the row before the walk's step
+    key = bank * BimRowsPerBank + row;
+    linked_start = bim_linked;
+    vpc_start = vpc_bim_ops;
+    vpc_bim_keys.delete();
+    lookup_mode = 2;
+    lookup_percent = 100;
+    walked = make_vpc_block(region, ox, target, 0, 1'b1);
+    carried = make_step_block(region, 4'd4, seen, 1'b0);
+    pending_blocks.push_back(walked);
+    pending_blocks.push_back(carried);
+    while (!(idle && pending_blocks.size() == 0 && !issue_next)) begin
+      @(posedge clk);
+      if (bim_wr.valid && int'(bim_wr.bank) == bank && int'(bim_wr.row) == row) writes++;
+    end
+    lookup_mode = 0;
+    wait_idle("VPC then carried");
+    vpc_value = m_bim[bank][row][ox];
+    $display("[%0d] VPC then carried: %0d VPC bimodal steps, %0d linked, %0d writes of the row",
+             cycle, vpc_bim_ops - vpc_start, bim_linked - linked_start, writes);
+    if (!(key inside {vpc_bim_keys})) fail("VPC then carried: the walk took no step on the row");
+    if (bim_linked - linked_start != 1)
+      fail("VPC then carried: the carried operation did not link behind the walk's");
+    if (o_bim[bank][row][ox] == seen[ox] || o_bim[bank][row][ox] != vpc_value ||
+        o_bim[bank][row][4] != 2'd0)
+      fail($sformatf(
+           "VPC then carried: counters %0d and 4 are %0d and %0d",
+           ox,
+           o_bim[bank][row][ox],
+           o_bim[bank][row][4]
+           ));
+    compare_all("VPC then carried");
+
+    // Carried operation first, then the walk's step on the same row of a fresh region
+    region = bimodal_slot_region(ox);
+    bank = int'(bank_of(region, 1'b0));
+    row = int'(bim_row_of(region));
+    key = bank * BimRowsPerBank + row;
+    regions[hammer_index].region = region ^ region_t'(1 << 7);
+    start_row[ox] = 2'd2;
+    start_row[ox-1] = 2'd1;
+    set_row(region, start_row, "carried then VPC set-up");
+    seen = looked_up_row(region);
+    seen[ox] = 2'd1;
+    writes = 0;
+    vpc_start = vpc_bim_ops;
+    vpc_bim_keys.delete();
+    lookup_mode = 2;
+    walked = make_vpc_block(region, ox, pc_t'({$urandom(), $urandom()}), 0, 1'b1, 1'b1);
+    walked.meta.bim_row = seen;
+    pending_blocks.push_back(walked);
+    while (!(idle && pending_blocks.size() == 0 && !issue_next)) begin
+      @(posedge clk);
+      if (bim_wr.valid && int'(bim_wr.bank) == bank && int'(bim_wr.row) == row) writes++;
+    end
+    lookup_mode = 0;
+    wait_idle("carried then VPC");
+    $display("[%0d] carried then VPC: %0d VPC bimodal steps, %0d writes of the row", cycle,
+             vpc_bim_ops - vpc_start, writes);
+    if (!(key inside {vpc_bim_keys})) fail("carried then VPC: the walk took no step on the row");
+    if (o_bim[bank][row][ox-1] != 2'd0 || o_bim[bank][row][ox] == seen[ox] ||
+        o_bim[bank][row][ox] != m_bim[bank][row][ox])
+      fail($sformatf(
+           "carried then VPC: counters %0d and %0d are %0d and %0d",
+           ox - 1,
+           ox,
+           o_bim[bank][row][ox-1],
+           o_bim[bank][row][ox]
+           ));
+    compare_all("carried then VPC");
+    regions[hammer_index] = saved;
+    hammer_hist = -1;
   endtask
 
   // A loop in one region: the lookup reads one BTB set of bank a in every cycle, and the next
@@ -2168,6 +2577,7 @@ module tb_train;
     vpc_lookup_mode = 0;
     vpc_percent = 0;
     checks_off = 1'b0;
+    stale_percent = 20;
     for (int i = 0; i < 4; i++) vpc_regions[i] = region_t'({$urandom(), $urandom()});
     for (int i = 0; i < 12; i++) vpc_targets[i] = pc_t'({$urandom(), $urandom()});
     lookup_mode = 0;
@@ -2206,7 +2616,16 @@ module tb_train;
       check_created("bimodal 2, taken", region, 1'b1, p, 2'd2, ConfMed, 1, 0);
       p = '0;
       check_created("bimodal 0, not taken", region, 1'b0, p, 2'd0, ConfHigh, 0, 0);
-      check_created("not conditional at prediction", region, 1'b0, p, 2'd0, ConfNone, 1, 0);
+      check_created("not conditional at prediction, bimodal 0", region, 1'b0, p, 2'd0, ConfNone, 0,
+                    0);
+      check_created("not conditional at prediction, bimodal 1", region, 1'b0, p, 2'd1, ConfNone, 1,
+                    0);
+
+      // Record 2 from a correction, taken
+      check_created_block("record 2 at 3, taken", make_corrected_cond_block(region, 4'd7, 2'd3), 0,
+                          -1);
+      check_created_block("record 2 at 2, taken", make_corrected_cond_block(region, 4'd7, 2'd2), 1,
+                          -1);
 
       // Tagged provider in table 3 with the bimodal table as alternate
       p = '0;
@@ -2244,6 +2663,11 @@ module tb_train;
       compare_all("recorded counters");
     end
 
+    // Carried bimodal rows
+    check_carried_stream(120);
+    check_linked_pair();
+    check_overwrite();
+
     // Random traffic with half the cycles looking up
     lookup_mode = 1;
     lookup_percent = 50;
@@ -2255,6 +2679,7 @@ module tb_train;
       int bank;
       int row;
       ftq_commit_t c;
+      region_info_t spare;
       while (!(regions[ri].btype[0] == BrCond)) ri++;
       regions[ri].count = 1;
       bank = int'(bank_of(regions[ri].region, 1'b0));
@@ -2270,14 +2695,27 @@ module tb_train;
         pending_blocks.push_back(c);
         wait_idle("counter set-up");
       end
+      // Hold the bank with lookups of another row, so that the second instance meets the first
+      // in the queue. Apart, both would step from the recorded 2.
+      spare = regions[NumRegions-1];
+      regions[NumRegions-1].region = regions[ri].region ^ region_t'(1 << 7);
+      hammer_region = NumRegions - 1;
       for (int pair = 0; pair < 2; pair++) begin
         automatic ftq_commit_t first = make_block(ri, 0, 1);
         automatic ftq_commit_t second = make_block(ri, 0, pair == 0);
-        first  = bimodal_provider(first);
+        automatic int unsigned linked_start = bim_linked;
+        first = bimodal_provider(first);
         second = bimodal_provider(second);
+        lookup_mode = 2;
+        lookup_percent = 100;
         pending_blocks.push_back(first);
         pending_blocks.push_back(second);
         wait_idle("in-flight pair");
+        lookup_mode = 1;
+        lookup_percent = 50;
+        if (bim_linked - linked_start != 1)
+          fail($sformatf(
+               "in-flight pair %0d: the second instance did not link behind the first", pair));
         // From 2: taken then taken gives 3; taken then not taken gives 2
         if (o_bim[bank][row][regions[ri].offset[0]] != (pair == 0 ? 2'd3 : 2'd2)) begin
           fail($sformatf(
@@ -2292,6 +2730,7 @@ module tb_train;
           wait_idle("counter set-up");
         end
       end
+      regions[NumRegions-1] = spare;
       compare_all("in-flight pair");
       allow_odd_shapes = 1'b1;
     end
@@ -2325,12 +2764,7 @@ module tb_train;
                  (m_tuse[t][bank][set] != '0 || tx == ty || m_tag[t][bank][set][0].tag == tx ||
                   m_tag[t][bank][set][0].tag == ty || m_tag[t][bank][set][1].tag == tx ||
                   m_tag[t][bank][set][1].tag == ty));
-      tries = 0;
-      while (!dut.u_gen.age_room_o && tries < 300) begin
-        @(posedge clk);
-        tries++;
-      end
-      if (!dut.u_gen.age_room_o) fail("tag uniqueness: no room in the aging count");
+      wait_age_room(region ^ region_t'(1 << 7), "tag uniqueness");
 
       // Place Y in way 0 and make it useful, then place X in way 1
       pending_blocks.push_back(make_tag_block(region, oy, 0));
@@ -2691,6 +3125,7 @@ module tb_train;
     lookup_mode = 0;
     allow_odd_shapes = 1'b0;
     wait_idle("VPC set-up");
+    check_vpc_and_carried(2);
     begin
       automatic region_t vr = region_t'({$urandom(), $urandom()});
       automatic offset_t vo = 4'd6;
@@ -3024,6 +3459,10 @@ module tb_train;
     if (pairs_seen == 0) fail("no two virtual slots were handed over in one cycle");
     $display("[%0d] shared reads %0d, steals %0d, ages %0d, conditionals %0d, slot pairs %0d",
              cycle, shared_reads, steal_events, ages_seen, conds_trained, pairs_seen);
+    $display("[%0d] bimodal operations: %0d entered with their row, %0d linked, %0d reads", cycle,
+             bim_carried, bim_linked, bim_reads);
+    if (bim_carried == 0 || bim_linked == 0)
+      fail("the bimodal queue did not see both carried and linked operations");
     if (errors == 0) begin
       $display("PASS");
       $finish;
