@@ -21,7 +21,9 @@ return stack's held entry writes, and the training steps left out by
 prediction-time metadata. It added ten cases (R9). A tenth review read the
 bimodal step left out by the recorded bimodal counter (R10), and an eleventh
 the training queues' choice away from the bank of the next lookup (R11),
-both listed at the end. Each row gives
+and a twelfth the bimodal row that the FTQ records and that a bimodal
+operation writes in place of its read under load (R12), all listed at the
+end. Each row gives
 the failing case, its severity, the fix, and the test or run that covers it.
 Tests are run by ``make test`` unless the row says otherwise. Every test
 named in the last column passed in the last full run, except those that
@@ -1145,11 +1147,12 @@ first. Every test named in the last column passed on the RTL of this change.
        next lookup is expected to read (R11). A stream whose blocks follow
        through consecutive regions and whose operations mostly read without
        writing refuses nothing. Where every operation also writes, as with a
-       bimodal counter shared by two branches of opposite outcome, each
-       cycle needs a read and a write in two banks that neither the lookup
-       nor the other access takes, and the queue still refuses (R11-1).
+       bimodal counter shared by two branches of opposite outcome, the
+       bimodal queue fills to four operations and then writes carried rows
+       without reads (R12-1).
      - ``top_load_tagged_alt_1`` to ``_3``, ``top_load_mix_1``,
-       ``top_load_mix_2``; ``top_load_bimodal_alt_1`` (known failure)
+       ``top_load_mix_2``, ``top_load_bimodal_alt_1``,
+       ``top_load_shared_rings_*``
    * - R10-2
      - Leaving out the bimodal step by the recorded direction alone keeps a
        weak counter weak. A branch taken 95% of the time moves its counter
@@ -1212,11 +1215,12 @@ first. Every test named in the last column passed on the RTL of this change.
        once per cycle has no spare access at all, so each access lost to a
        lookup or to the other access of the cycle is an operation refused.
      - high
-     - None in this release. The bank of the real next fetch address is
-       known only late in the cycle, from the micro-BTB, and a second
-       training read per table would change the TAGE and BTB units. The
-       README lists the miss with its figures.
-     - ``top_load_bimodal_alt_1`` (known failure)
+     - The expected bank is unchanged. The bank of the real next fetch
+       address is known only late in the cycle, from the micro-BTB. The
+       bimodal queue, whose operations all read and write, no longer
+       refuses, because under load it writes carried rows without reads
+       (R12-1). The tagged-table and BTB queues still lose such accesses.
+     - ``top_load_bimodal_alt_1``, ``top_load_shared_rings_*``
    * - R11-2
      - In a loop within one region a younger access in the lookup's bank is
        chosen and cancelled in every cycle. The oldest operation, waiting in
@@ -1245,3 +1249,64 @@ first. Every test named in the last column passed on the RTL of this change.
        in that bank.
      - ``train_unit`` (expected bank), ``top_vpc_queue``,
        ``top_meet_walk_end``
+   * - R12-1
+     - A carried row written whenever no older operation on the row is
+       queued undoes writes made since the block's lookup. A block P and its
+       remainder Q in one region record the same row (a=2, b=2, c=1). P
+       trains a and b not taken and writes a=1, b=1, and Q, accepted a few
+       cycles later, writes its carried a=2, b=2, c=2 back. This repeats on
+       every visit, so s2 keeps predicting a taken and TAGE overrides at s3
+       each time. No event counts the loss.
+     - high
+     - A carried-row operation waits for its read like any other, and only
+       while the bimodal queue holds four or more operations does the oldest
+       one give up its read and write its carried row. Under light load every
+       operation reads. The overwrite under load remains and is stated as a
+       cost in the guide and the README.
+     - ``train_unit`` (the block and remainder case under light load, which
+       the deliberate test bug that gives every carried row up at once
+       fails), ``top_load_shared_rings_*``
+   * - R12-2
+     - A VPC training walk's bimodal step on the row of a dispatch block is
+       undone by the carried rows of the younger dispatch blocks looked up
+       before it, so the guide's statement that every table write follows
+       commit order no longer holds for what is written.
+     - medium
+     - With R12-1 the younger blocks read under light load. Under load the
+       overwrite remains, and both statements now name it.
+     - ``train_unit`` (a walk's operation and a carried row on one row, in
+       both orders)
+   * - R12-3
+     - Whether an operation arriving in the cycle of an older one's write
+       links behind it, whether a carried row forwards and hands over its
+       starvation count, and whether a linked operation whose steps change
+       nothing writes, were not stated, so a reference model could not be
+       exact.
+     - medium
+     - The guide states that an operation counts as queued until the cycle
+       after its write, that a given-up operation holds its row exactly as
+       one that has read and applied, and that any operation that reads and
+       changes nothing is released without a write. The interface guide
+       lists two bimodal steps on one row among the requests that meet, and
+       says which result depends on the queue's load. The reference model
+       accepts either result for the first operation of a bimodal write.
+     - ``top_dr08_two_instances``, ``checks_train_unit``, the training-queue
+       proofs
+   * - R12-4
+     - The guide said that with the bimodal table as provider the recorded
+       counter equals ``provider_ctr``, but record 2 and a corrected slot
+       train with the bimodal table as provider and zero TAGE metadata.
+     - low
+     - The statement is limited to slots that were conditional when they
+       were predicted, and the recorded counter always comes from
+       ``meta.bim_row``.
+     - ``train_unit`` (record 2 at counters 3 and 2, a corrected slot at
+       counter 1)
+   * - R12-5
+     - The costs of the recorded row were not all stated: the metadata grows
+       by 28 bits and the FTQ by a register-file macro, and the refusal
+       figure named no target.
+     - low
+     - The guide's RAM table and deviation row state both, and the README
+       gives the figures of ``make test`` and ``make pnr-mbp_ftq``.
+     - ``top_load_shared_rings_*``, ``make pnr-mbp_ftq``
