@@ -511,9 +511,10 @@ module mbp_train_queue
 
   assign read_free_banks = write_free_banks & ~write_banks;
 
-  // Under load the oldest waiting operation that carries a row takes it instead of its read. It
-  // is decided from registers alone, so an operation whose read was chosen for this cycle waits
-  // even when the lookup cancels that read.
+  // Under load an operation that carries a row takes it instead of its read, because each read
+  // also costs a write in another bank of the same cycle. It is decided from registers alone, so
+  // an operation whose read was chosen for this cycle waits even when the lookup cancels that
+  // read, and a new operation gives up in the cycle after it enters.
   logic [Depth-1:0] give_up_cand;
   logic [Depth-1:0] give_up;
   logic             loaded;
@@ -532,7 +533,7 @@ module mbp_train_queue
     end
   end
 
-  assign give_up = pick_oldest(give_up_cand, older_q);
+  assign give_up = give_up_cand;
 
   // Choose the next cycle's read in the same way, but away from the banks of held writes, which
   // lose to the read when both are chosen in one bank. No read is chosen while a forward is held
@@ -553,7 +554,7 @@ module mbp_train_queue
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
-      plan_cand[i] = enable_i && !fw_held && waiting[i] && !give_up[i] &&
+      plan_cand[i] = enable_i && !fw_held && waiting[i] && !(loaded && carried_q[i]) &&
           !(plan_valid_q && plan_sel_q[i] && !rd_kill) &&
           !hurry_write_near[i];
       plan_next_stolen[i] = steal_next_i.valid && steal_next_i.bank == bank_q[i] &&
@@ -562,7 +563,8 @@ module mbp_train_queue
     end
   end
 
-  assign new_cand = ins_fire && enable_i && !fw_held && !ins_chained && !hurry_write_new;
+  assign new_cand = ins_fire && enable_i && !fw_held && !ins_chained && !hurry_write_new &&
+      !(loaded && ins_known_i);
 
   // Rate the bank of each row source and choose after, as for the entry compares
   logic main_next_stolen;
@@ -584,7 +586,7 @@ module mbp_train_queue
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
-      hurry_plan[i] = hurry_read[i] && !give_up[i] && !(read_planned[i] && !rd_kill);
+      hurry_plan[i] = hurry_read[i] && !(loaded && carried_q[i]) && !(read_planned[i] && !rd_kill);
     end
   end
 
@@ -846,7 +848,6 @@ module mbp_train_queue
                     wr_valid_o && (|(wr_parts_o & BankedParts)) && walk_banks_i[wr_bank_o], clk_i,
                     rst_ni)
   `MBP_ASSERT_NEVER(QueueDropNotFull, ins_drop_o && !(&valid_q), clk_i, rst_ni)
-  `MBP_ASSERT(QueueOneGiveUp, $onehot0(give_up), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(QueueGiveUpUnloaded, (|give_up) && !loaded, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(QueueGiveUpPlanned, (|(give_up & plan_sel_d)) && plan_valid_d, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(QueueInsertOverValid, ins_fire && valid_q[ins_idx], clk_i, rst_ni)
