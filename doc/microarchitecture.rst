@@ -845,14 +845,15 @@ to the row that it takes over. An operation counts as in the queue until the
 cycle after its write, so one whose write goes out in the insertion cycle is
 taken over and its write is cancelled. Otherwise the new operation waits for
 its read, and its steps are applied to the row as read. While the bimodal
-queue holds four or more operations, its oldest operation that carries a row,
-waits for its read, links behind no other and has no read chosen for the
-cycle gives up its read at the end of the cycle. A read chosen for the cycle
-keeps the operation waiting even when the lookup cancels it. It then holds its carried
-row and waits for its write from the next cycle, exactly as an operation that
-has read and applied, so it forwards to later operations on its row, counts
-toward ``TRAIN.STARVE`` and always writes. At most one operation gives up its
-read per cycle. The bimodal operations of VPC training carry no row and
+queue holds four or more operations, no read is chosen for an operation that
+carries a row, and each one that waits for its read, links behind no other
+and has no read chosen for the cycle gives up its read at the end of the
+cycle. A read chosen for the cycle keeps the operation waiting even when the
+lookup cancels it, and a new operation gives up in the cycle after it enters
+at the earliest. An operation that has given up holds its carried row and
+waits for its write, exactly as an operation that has read and applied, so
+it forwards to later operations on its row, counts toward ``TRAIN.STARVE``
+and always writes. The bimodal operations of VPC training carry no row and
 always read. Under full load, where each operation that reads and writes
 would need two banks in a cycle, the queue therefore fills to four entries and
 then serves most operations with a write alone, one per cycle while the
@@ -899,7 +900,7 @@ exactly one operation. The net drives nothing and serves the reference model. Th
 metadata decides whether an operation is created (*TAGE*, *Update*). Whether
 a created tagged-table or BTB operation writes is decided from the row as
 read, so two instances of one branch in flight that both create an operation
-both train. A bimodal operation that carries its row always writes.
+both train. A bimodal operation that has given up its read always writes.
 The generator registers the metadata with the block and leaves the steps out
 when it inserts the block's operations, one cycle after it accepts the
 block.
@@ -2267,9 +2268,9 @@ Deviations from the plan
        and a tagged-table bank 22 to 30, so the 36 macros take twice the area
        of the 18 ``fakeram7_256x32`` that the planned 256-row banks would
        use.
-   * - A committed block's bimodal operation that waits for its read while
-       the bimodal queue holds four or more operations writes the row that
-       its own lookup read, with the block's steps applied, without a read
+   * - While the bimodal queue holds four or more operations, a committed
+       block's bimodal operation writes the row that its own lookup read,
+       with the block's steps applied, without a read
      - The plan decides every write from the row as read at training. Under
        full load every block with a bimodal step then needs a read and a
        write in two banks that the lookup does not take in the same cycle,
