@@ -2214,24 +2214,44 @@ same shared machine, and the ``pf`` proof alone in one
      - 48 s
    * - ``train_queue_safety``
      - ``mbp_train_queue``, 8 entries, 4 banks of 4 rows
-     - bounded, 8 cycles
+     - bounded, 8 cycles, Bitwuzla
      - no counterexample
-     - 42 s
+     - 15 s
    * - ``train_queue_progress_quiet``
      - ``mbp_train_queue``, 8 entries, 4 banks of 4 rows
-     - bounded, 12 cycles
+     - bounded, 12 cycles, Bitwuzla
      - no counterexample
-     - 25 s
+     - 117 s
    * - ``train_queue_progress``
      - ``mbp_train_queue``, 8 entries, 4 banks of 4 rows
-     - bounded, 10 cycles
+     - bounded, 10 cycles, Bitwuzla
      - no counterexample
-     - 48 s
+     - 32 s
    * - ``train_queue_progress_limit``
      - ``mbp_train_queue``, 8 entries, 4 banks of 4 rows
-     - bounded, 10 cycles
+     - bounded, 11 cycles, Bitwuzla
      - no counterexample
-     - 18 s
+     - 59 s
+   * - ``train_queue_safety_reach``
+     - as ``train_queue_safety``
+     - cover, same depth, Bitwuzla
+     - every cover point reached
+     - 27 s
+   * - ``train_queue_progress_reach``
+     - as ``train_queue_progress``
+     - cover, same depth, Bitwuzla
+     - every cover point reached
+     - 77 s
+   * - ``train_queue_progress_limit_reach``
+     - as ``train_queue_progress_limit``
+     - cover, same depth, Bitwuzla
+     - every cover point reached
+     - 107 s
+   * - ``train_queue_progress_quiet_reach``
+     - as ``train_queue_progress_quiet``
+     - cover, same depth, Bitwuzla
+     - every cover point reached
+     - 59 s
    * - ``ftq_safety``
      - ``mbp_ftq``, 8 entries, RAMs cut
      - k-induction, depth 10
@@ -2413,8 +2433,8 @@ harness follows that operation from its insert to its apply and its write.
    * - Property
      - Statement
    * - ``ApplyOnce_A``
-     - The watched operation is applied at most once, and never after it was
-       dropped.
+     - The watched operation is applied or gives up its read at most once,
+       never both, and never after it was dropped.
    * - ``DropOnlyFull_A``
      - An operation is dropped only when the queue is full.
    * - ``MarkerWriteOnce_A``
@@ -2430,6 +2450,49 @@ harness follows that operation from its insert to its apply and its write.
        the queue enabled, the watched operation is applied within the bound
        of its insert, and its change is written within the bound of its apply
        or of the last operation merged into its row.
+
+An operation can also carry a row, chosen by a free input in every task. The
+carried row is the row that its apply would give from the RAM's row, so the
+watched operation carries its marker and every other operation carries a row
+without one. Only operations whose change lies in the RAM part carry a row,
+as in the bimodal queue, because a give-up marks only that part dirty. When
+the watched operation gives up its read, the harness takes the give-up for
+its apply, and every property after the apply holds for it in the same way.
+``train_queue_safety`` sets the give-up level (``GiveUpLevel``) to two
+operations, so a give-up is reached at step 4 and its write and a later
+operation on the row fit into the eight cycles. The progress tasks use the
+bimodal queue's level of four, because with the banks left free no give-up
+came earlier than step 6 (step 8 at a ``TRAIN.STARVE`` of 2) in runs at
+lower levels either. ``train_queue_progress_limit`` is bounded at eleven
+cycles, so the write of a given-up row fits. Note that the write bound after
+a give-up is therefore checked only over the cycles left after step 6 or 8.
+A given-up row written later than ``WriteBound`` cycles would show only
+beyond the depth of every progress task, so that bound is not proved for the
+give-up. The tasks run with Bitwuzla, because with
+Yices ``train_queue_progress_quiet`` took 311 s once rows were carried, and
+65 s with Bitwuzla. The times in the proof table come from one run of the
+eight training queue tasks with ``make -j4 formal``, four at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``GiveUpRule_A``, ``GiveUpTaken_A``
+     - An operation gives up its read only when it is the oldest of those that
+       wait, link behind no other, carry a row and have no read chosen, while
+       the queue holds at least ``GiveUpLevel`` operations and is enabled, and
+       one of them gives up whenever there is one.
+   * - ``GiveUpHeld_A``
+     - An operation that gave up its read holds its row in the next cycle with
+       the RAM part dirty.
+
+Each task has a cover task of the same depth and assumptions
+(``train_queue_safety_reach`` and so on), which passes only when every cover
+point is reached: a give-up (``GiveUp_C``), a give-up of the watched
+operation (``WatchGiveUp_C``), the write of its carried row
+(``GiveUpWritten_C``) and, except in the quiet task, a later operation on its
+row that links behind it before that write (``GiveUpLinked_C``).
 
 The queue's own entry rules (``QueueTwoTails``, ``QueueBrokenChain``,
 ``QueueHeldIdle``, the apply-stage state) are repeated in the harness, with
@@ -2616,6 +2679,14 @@ copy of ``rtl/``, to see that it can fail (two bugs for ``ftq_safety``):
    * - ``train_queue_safety``
      - A clean apply frees the entry even when the result is dirty
      - counterexample in 4 cycles (``AppliedCarrier_A``)
+   * - ``train_queue_safety``
+     - A give-up leaves its entry with no part dirty
+     - counterexample at step 5 (``GiveUpHeld_A``, ``HeldIdle_A``,
+       ``HeldMarker_A``)
+   * - ``train_queue_safety``
+     - An operation linked behind another can give up its read, run with
+       ``GiveUpRule_A`` left out of the harness
+     - counterexample at step 5 (``SuccFollowed_A``, ``RowOrder_A``)
    * - ``ftq_safety``
      - A redirect that cuts a block squashes from the commit pointer before
        the cut

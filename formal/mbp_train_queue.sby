@@ -1,26 +1,31 @@
 # Training queue proofs
 
 [tasks]
-safety
-progress
-progress_limit
-progress_quiet
+safety check safety_setup
+progress check progress_setup
+progress_limit check limit_setup
+progress_quiet check quiet_setup
+safety_reach reach safety_setup
+progress_reach reach progress_setup
+progress_limit_reach reach limit_setup
+progress_quiet_reach reach quiet_setup
 
 [options]
-mode bmc
-safety: depth 8
-progress: depth 10
-progress_limit: depth 10
-progress_quiet: depth 12
+check: mode bmc
+reach: mode cover
+safety_setup: depth 8
+progress_setup: depth 10
+limit_setup: depth 11
+quiet_setup: depth 12
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-safety: read_slang --no-implicit-memories -DSYNTHESIS -I rtl rtl/mbp_pkg.sv rtl/mbp_train_pkg.sv rtl/mbp_train_queue.sv formal/mbp_train_queue_fv.sv --top mbp_train_queue_fv
-progress: read_slang --no-implicit-memories -DSYNTHESIS -I rtl rtl/mbp_pkg.sv rtl/mbp_train_pkg.sv rtl/mbp_train_queue.sv formal/mbp_train_queue_fv.sv --top mbp_train_queue_fv -G Fair=1 -G ApplyBound=4 -G WriteBound=4 -G StarveLimit=0
-progress_limit: read_slang --no-implicit-memories -DSYNTHESIS -I rtl rtl/mbp_pkg.sv rtl/mbp_train_pkg.sv rtl/mbp_train_queue.sv formal/mbp_train_queue_fv.sv --top mbp_train_queue_fv -G Fair=1 -G ApplyBound=6 -G WriteBound=6 -G StarveLimit=2
-progress_quiet: read_slang --no-implicit-memories -DSYNTHESIS -I rtl rtl/mbp_pkg.sv rtl/mbp_train_pkg.sv rtl/mbp_train_queue.sv formal/mbp_train_queue_fv.sv --top mbp_train_queue_fv -G Fair=1 -G ApplyBound=6 -G WriteBound=6 -G Quiet=1
+safety_setup: read_slang --no-implicit-memories -DSYNTHESIS -I rtl rtl/mbp_pkg.sv rtl/mbp_train_pkg.sv rtl/mbp_train_queue.sv formal/mbp_train_queue_fv.sv --top mbp_train_queue_fv -G GiveUpLevel=2
+progress_setup: read_slang --no-implicit-memories -DSYNTHESIS -I rtl rtl/mbp_pkg.sv rtl/mbp_train_pkg.sv rtl/mbp_train_queue.sv formal/mbp_train_queue_fv.sv --top mbp_train_queue_fv -G Fair=1 -G ApplyBound=4 -G WriteBound=4 -G StarveLimit=0 -G GiveUpLevel=4
+limit_setup: read_slang --no-implicit-memories -DSYNTHESIS -I rtl rtl/mbp_pkg.sv rtl/mbp_train_pkg.sv rtl/mbp_train_queue.sv formal/mbp_train_queue_fv.sv --top mbp_train_queue_fv -G Fair=1 -G ApplyBound=6 -G WriteBound=6 -G StarveLimit=2 -G GiveUpLevel=4
+quiet_setup: read_slang --no-implicit-memories -DSYNTHESIS -I rtl rtl/mbp_pkg.sv rtl/mbp_train_pkg.sv rtl/mbp_train_queue.sv formal/mbp_train_queue_fv.sv --top mbp_train_queue_fv -G Fair=1 -G ApplyBound=6 -G WriteBound=6 -G Quiet=1 -G GiveUpLevel=4
 prep -top mbp_train_queue_fv
 memory_map
 opt_clean

@@ -9,6 +9,7 @@ module mbp_train_queue_fv
     parameter bit Fair = 1'b0,
     parameter bit Quiet = 1'b0,
     parameter int unsigned StarveLimit = 256,
+    parameter int unsigned GiveUpLevel = 4,
     parameter int unsigned ApplyBound = 8,
     parameter int unsigned WriteBound = 8
 ) (
@@ -20,6 +21,7 @@ module mbp_train_queue_fv
     input logic  [RowAddrWidth-1:0] ins_row_i,
     input logic                     ins_mark_i,
     input logic                     ins_part_i,
+    input logic                     ins_known_i,
 
     input bank_t                    probe_bank_i,
     input logic  [RowAddrWidth-1:0] probe_row_i,
@@ -40,7 +42,9 @@ module mbp_train_queue_fv
   localparam int unsigned IdxWidth = $clog2(Depth);
 
   // The row holds one marker bit per part. Only the watched operation sets
-  // its marker, and every other operation leaves the row as it found it.
+  // its marker, and every other operation leaves the row as it found it. A
+  // carried row is the row that the operation's apply would give from the
+  // unmarked RAM row.
   typedef struct packed {
     logic mark;
     logic part;
@@ -73,6 +77,7 @@ module mbp_train_queue_fv
 
   // Queue under proof
   fv_op_t                         ins_op;
+  fv_row_t                        ins_data;
   logic                           ins_drop;
   logic                           full;
   logic                           room;
@@ -95,14 +100,16 @@ module mbp_train_queue_fv
   fv_row_t                        apply_row_out;
   logic        [    NumParts-1:0] apply_changed;
 
-  assign ins_op = '{mark: ins_mark_i, part: ins_part_i};
+  assign ins_op   = '{mark: ins_mark_i, part: ins_part_i};
+  assign ins_data = fv_row_t'(ins_mark_i) << ins_part_i;
 
   mbp_train_queue #(
       .op_t        (fv_op_t),
       .row_t       (fv_row_t),
       .RowAddrWidth(RowAddrWidth),
       .BankedParts (NumParts'(1 << PartRam)),
-      .Depth       (Depth)
+      .Depth       (Depth),
+      .GiveUpLevel (GiveUpLevel)
   ) u_queue (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -111,6 +118,8 @@ module mbp_train_queue_fv
       .ins_bank_i     (ins_bank_i),
       .ins_row_i      (ins_row_i),
       .ins_op_i       (ins_op),
+      .ins_known_i    (ins_known_i),
+      .ins_data_i     (ins_data),
       .ins_drop_o     (ins_drop),
       .full_o         (full),
       .room_o         (room),
@@ -158,26 +167,31 @@ module mbp_train_queue_fv
   bank_t                     watch_bank_q;
   logic   [RowAddrWidth-1:0] watch_row_q;
   logic                      watch_part_q;
+  logic                      watch_gave_up_q;
   logic   [    AgeWidth-1:0] age_q;
   logic                      watch_ins;
   logic                      watch_apply;
+  logic                      watch_give_up;
+  logic   [       Depth-1:0] marked;
   logic                      watch_row_write;
   logic                      marker_write;
   logic                      row_insert;
 
   assign watch_ins = ins_valid_i && ins_mark_i;
   assign watch_apply = apply_valid && apply_op.mark;
+  assign watch_give_up = |(u_queue.give_up & marked);
   assign watch_row_write = wr_valid && wr_bank == watch_bank_q && wr_row == watch_row_q;
   assign marker_write = wr_valid && (|(wr_parts & wr_data));
   assign row_insert = ins_valid_i && ins_bank_i == watch_bank_q && ins_row_i == watch_row_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      watch_q      <= WatchIdle;
-      watch_bank_q <= '0;
-      watch_row_q  <= '0;
-      watch_part_q <= 1'b0;
-      age_q        <= '0;
+      watch_q         <= WatchIdle;
+      watch_bank_q    <= '0;
+      watch_row_q     <= '0;
+      watch_part_q    <= 1'b0;
+      watch_gave_up_q <= 1'b0;
+      age_q           <= '0;
     end else begin
       if (age_q != '1) age_q <= age_q + AgeWidth'(1);
       case (watch_q)
@@ -190,10 +204,12 @@ module mbp_train_queue_fv
             age_q        <= '0;
           end
         end
+        // A given-up read holds the carried row, which stands for the apply
         WatchQueued: begin
-          if (watch_apply) begin
-            watch_q <= WatchApplied;
-            age_q   <= '0;
+          if (watch_apply || watch_give_up) begin
+            watch_q         <= WatchApplied;
+            watch_gave_up_q <= watch_give_up;
+            age_q           <= '0;
           end
         end
         WatchApplied: begin
@@ -206,11 +222,14 @@ module mbp_train_queue_fv
     end
   end
 
-  // Mark exactly one operation, and let the RAM never hold a marker
+  // Mark exactly one operation, and let the RAM never hold a marker. A carried
+  // row changes the RAM part alone, as the bimodal row does, because a give-up
+  // marks only that part dirty.
   always_comb begin
     if (rst_ni) begin
       OneMarked_M : assume (!(watch_ins && watch_q != WatchIdle));
       RamUnmarked_M : assume (rd_data_i == '0);
+      CarriedRam_M : assume (!(ins_valid_i && ins_known_i) || ins_part_i == 1'(PartRam));
     end
   end
 
@@ -241,9 +260,10 @@ module mbp_train_queue_fv
     end
   end
 
-  // Apply exactly once, never after a drop
+  // Apply or give up the read exactly once, never after a drop
   ApplyOnce_A :
-  assert property (@(posedge clk_i) !rst_ni || !watch_apply || watch_q == WatchQueued);
+  assert property (@(posedge clk_i) !rst_ni || !(watch_apply || watch_give_up) ||
+      (watch_q == WatchQueued && !(watch_apply && watch_give_up)));
 
   // Drop only when full
   DropOnlyFull_A :
@@ -266,7 +286,6 @@ module mbp_train_queue_fv
       watch_q == WatchApplied);
 
   // Check the queue's entry rules and where the watched change can be
-  logic [Depth-1:0] marked;
   logic [Depth-1:0] on_row;
   logic [Depth-1:0] carrier;
   logic             fw_marked;
@@ -364,6 +383,59 @@ module mbp_train_queue_fv
   assert property (@(posedge clk_i) !rst_ni || watch_q != WatchQueued || (|marked));
   AppliedCarrier_A :
   assert property (@(posedge clk_i) !rst_ni || watch_q != WatchApplied || (|carrier));
+
+  // Check the give-up against its rule: under load, the oldest waiting and
+  // unchained operation that carries a row and has no read chosen
+  logic        [Depth-1:0] give_up_cand;
+  logic        [Depth-1:0] gave_up_q;
+  int unsigned             occupancy;
+
+  always_comb begin
+    occupancy = 0;
+    for (int unsigned i = 0; i < Depth; i++) occupancy += int'(u_queue.valid_q[i]);
+  end
+
+  for (genvar i = 0; i < Depth; i++) begin : g_give_up
+    logic older_cand;
+
+    assign give_up_cand[i] = enable_i && occupancy >= GiveUpLevel && u_queue.valid_q[i] &&
+        u_queue.state_q[i] == EntryWait && !u_queue.chained_q[i] && u_queue.carried_q[i] &&
+        !(u_queue.plan_valid_q && u_queue.plan_sel_q[i]);
+
+    always_comb begin
+      older_cand = 1'b0;
+      for (int unsigned j = 0; j < Depth; j++) begin
+        if (j != i && give_up_cand[j] && u_queue.older_q[j][i]) older_cand = 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i) gave_up_q[i] <= rst_ni && u_queue.give_up[i];
+
+    GiveUpRule_A :
+    assert property (@(posedge clk_i) !rst_ni || !u_queue.give_up[i] ||
+        (give_up_cand[i] && !older_cand));
+    GiveUpHeld_A :
+    assert property (@(posedge clk_i) !rst_ni || !gave_up_q[i] || (u_queue.valid_q[i] &&
+        u_queue.state_q[i] == EntryHeld && u_queue.dirty_q[i] == NumParts'(1 << PartRam)));
+  end
+
+  GiveUpTaken_A :
+  assert property (@(posedge clk_i) !rst_ni || !(|give_up_cand) || (|u_queue.give_up));
+
+  // Reach the give-up in every task, for the watched operation up to its write
+  GiveUp_C :
+  cover property (@(posedge clk_i) rst_ni && (|u_queue.give_up));
+  WatchGiveUp_C :
+  cover property (@(posedge clk_i) rst_ni && watch_give_up);
+  GiveUpWritten_C :
+  cover property (@(posedge clk_i) rst_ni && watch_q == WatchApplied && watch_gave_up_q &&
+      marker_write);
+
+  if (!Quiet) begin : g_give_up_link
+    GiveUpLinked_C :
+    cover property (@(posedge clk_i) rst_ni && watch_q == WatchApplied && watch_gave_up_q &&
+        row_insert && !full);
+  end
 
   // Bound the wait for the apply and for the write
   if (Fair) begin : g_progress

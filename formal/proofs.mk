@@ -36,6 +36,22 @@ PROOFS += train_queue_progress_quiet
 train_queue_progress_quiet_FILE := formal/mbp_train_queue.sby
 train_queue_progress_quiet_TASK := progress_quiet
 
+PROOFS += train_queue_safety_reach
+train_queue_safety_reach_FILE := formal/mbp_train_queue.sby
+train_queue_safety_reach_TASK := safety_reach
+
+PROOFS += train_queue_progress_reach
+train_queue_progress_reach_FILE := formal/mbp_train_queue.sby
+train_queue_progress_reach_TASK := progress_reach
+
+PROOFS += train_queue_progress_limit_reach
+train_queue_progress_limit_reach_FILE := formal/mbp_train_queue.sby
+train_queue_progress_limit_reach_TASK := progress_limit_reach
+
+PROOFS += train_queue_progress_quiet_reach
+train_queue_progress_quiet_reach_FILE := formal/mbp_train_queue.sby
+train_queue_progress_quiet_reach_TASK := progress_quiet_reach
+
 PROOFS += ftq_safety
 ftq_safety_FILE := formal/mbp_ftq.sby
 ftq_safety_TASK := safety
