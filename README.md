@@ -287,7 +287,7 @@ Each line is a missed target, a failing test or a known weakness.
 | `gate_trace_sort` starts no VPC walk | The sort program has no indirect jump. `gate_trace_threaded_interp` runs 352 walks in its 3,000 records. |
 | The mutant table has 59 rows instead of 30 | Each unit drew its own share when its tests first passed, and the rows are kept. Five rows came from planted faults in the waiting-entry logic, five (m066 to m070) were written for the logic that Release 1.1 added, and four (m072 to m075) were drawn on the prefetch unit. Seven rows left when their lines were rewritten. Every row is killed or proved equivalent. |
 | The FTQ is proved at 8 entries, with its metadata, checkpoint and hint RAMs cut | The full depth is too large for the proof tools. A simulation checker covers 128 entries. |
-| Unit testbenches were written by the designers of their units | The top-level testbench, the reference model and the formal harnesses were written without reading the RTL bodies. |
+| Unit testbenches were written by the designers of their units | The top-level testbench, the reference model and the formal harnesses were written without reading the RTL bodies, except the training queue harness's give-up checks, which were written with the queue's RTL at hand. |
 | The merge-point lookup ORs the payloads of every hitting way of the set | It relies on a tag sitting in at most one valid way of a set, which the assertions `TagInTwoWays` and `OneWayHits` check and the tag-first insert keeps. If that rule broke, the lookup would return a mix of two entries instead of the higher way's. |
 | The reference model checks `vpc_active` only in cycles in which a block that may walk is looked up, infers the repeat flag from the lookups, and checks only that an `ftq_full_train` bit comes with an `ftq_refuse_train` bit | No net shows the repeat flag, the held s1 block or the FTQ's fullness in the refusal cycle. `ftq_unit` checks `ftq_full_train` cycle by cycle. |
 | The reference model does not count the usefulness 0 of an older ordinary BTB placement that is still queued when it works out a training walk's placement on the same set | Found by reasoning and never seen. A probe saw 14 such placements in a 12,000-record run of `top_vpc_shared_set` with no mismatch. The model's earlier fault of this kind (a pending usefulness increment of an older block left out of the victim choice) was found by `top_vpc_random` and fixed, and `top_vpc_shared_set` reproduces it. |
