@@ -2216,42 +2216,42 @@ same shared machine, and the ``pf`` proof alone in one
      - ``mbp_train_queue``, 8 entries, 4 banks of 4 rows
      - bounded, 8 cycles, Bitwuzla
      - no counterexample
-     - 15 s
+     - 14 s
    * - ``train_queue_progress_quiet``
      - ``mbp_train_queue``, 8 entries, 4 banks of 4 rows
      - bounded, 12 cycles, Bitwuzla
      - no counterexample
-     - 117 s
+     - 71 s
    * - ``train_queue_progress``
      - ``mbp_train_queue``, 8 entries, 4 banks of 4 rows
      - bounded, 10 cycles, Bitwuzla
      - no counterexample
-     - 32 s
+     - 25 s
    * - ``train_queue_progress_limit``
      - ``mbp_train_queue``, 8 entries, 4 banks of 4 rows
      - bounded, 11 cycles, Bitwuzla
      - no counterexample
-     - 59 s
+     - 38 s
    * - ``train_queue_safety_reach``
      - as ``train_queue_safety``
      - cover, same depth, Bitwuzla
      - every cover point reached
-     - 27 s
+     - 15 s
    * - ``train_queue_progress_reach``
      - as ``train_queue_progress``
      - cover, same depth, Bitwuzla
      - every cover point reached
-     - 77 s
+     - 42 s
    * - ``train_queue_progress_limit_reach``
      - as ``train_queue_progress_limit``
      - cover, same depth, Bitwuzla
      - every cover point reached
-     - 107 s
+     - 65 s
    * - ``train_queue_progress_quiet_reach``
      - as ``train_queue_progress_quiet``
      - cover, same depth, Bitwuzla
      - every cover point reached
-     - 59 s
+     - 31 s
    * - ``ftq_safety``
      - ``mbp_ftq``, 8 entries, RAMs cut
      - k-induction, depth 10
@@ -2454,7 +2454,9 @@ harness follows that operation from its insert to its apply and its write.
 An operation can also carry a row, chosen by a free input in every task. The
 carried row is the row that its apply would give from the RAM's row, so the
 watched operation carries its marker and every other operation carries a row
-without one. Only operations whose change lies in the RAM part carry a row,
+without one. An operation that carries no row drives any row on the data
+input, so a queue that used it would show. Only operations whose change
+lies in the RAM part carry a row,
 as in the bimodal queue, because a give-up marks only that part dirty. When
 the watched operation gives up its read, the harness takes the give-up for
 its apply, and every property after the apply holds for it in the same way.
@@ -2681,12 +2683,15 @@ copy of ``rtl/``, to see that it can fail (two bugs for ``ftq_safety``):
      - counterexample in 4 cycles (``AppliedCarrier_A``)
    * - ``train_queue_safety``
      - A give-up leaves its entry with no part dirty
-     - counterexample at step 5 (``GiveUpHeld_A``, ``HeldIdle_A``,
-       ``HeldMarker_A``)
+     - counterexample at step 5 (``GiveUpHeld_A``)
    * - ``train_queue_safety``
      - An operation linked behind another can give up its read, run with
        ``GiveUpRule_A`` left out of the harness
-     - counterexample at step 5 (``SuccFollowed_A``, ``RowOrder_A``)
+     - counterexample at step 5 (``GiveUpHeld_A``)
+   * - ``train_queue_safety``
+     - An operation that carries no row can give up its read, run with
+       ``GiveUpRule_A`` left out of the harness
+     - counterexample at step 5 (``HeldMarker_A``)
    * - ``ftq_safety``
      - A redirect that cuts a block squashes from the commit pointer before
        the cut

@@ -22,6 +22,7 @@ module mbp_train_queue_fv
     input logic                     ins_mark_i,
     input logic                     ins_part_i,
     input logic                     ins_known_i,
+    input logic  [    NumParts-1:0] ins_any_row_i,
 
     input bank_t                    probe_bank_i,
     input logic  [RowAddrWidth-1:0] probe_row_i,
@@ -44,7 +45,8 @@ module mbp_train_queue_fv
   // The row holds one marker bit per part. Only the watched operation sets
   // its marker, and every other operation leaves the row as it found it. A
   // carried row is the row that the operation's apply would give from the
-  // unmarked RAM row.
+  // unmarked RAM row. An operation without one drives any row, which the
+  // queue must never use.
   typedef struct packed {
     logic mark;
     logic part;
@@ -101,7 +103,7 @@ module mbp_train_queue_fv
   logic        [    NumParts-1:0] apply_changed;
 
   assign ins_op   = '{mark: ins_mark_i, part: ins_part_i};
-  assign ins_data = fv_row_t'(ins_mark_i) << ins_part_i;
+  assign ins_data = ins_known_i ? fv_row_t'(ins_mark_i) << ins_part_i : ins_any_row_i;
 
   mbp_train_queue #(
       .op_t        (fv_op_t),
