@@ -2471,8 +2471,9 @@ a give-up is therefore checked only over the cycles left after step 6 or 8.
 A given-up row written later than ``WriteBound`` cycles would show only
 beyond the depth of every progress task, so that bound is not proved for the
 give-up. The tasks run with Bitwuzla, because with
-Yices ``train_queue_progress_quiet`` took 311 s once rows were carried, and
-65 s with Bitwuzla. The times in the proof table come from one run of the
+Yices ``train_queue_progress_quiet`` took 311 s once rows were carried (at a
+give-up level of two), against 83 s with Bitwuzla, and at a level of four
+Yices had not finished after eight minutes. The times in the proof table come from one run of the
 eight training queue tasks with ``make -j4 formal``, four at a time.
 
 .. list-table::
