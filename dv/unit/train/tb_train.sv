@@ -199,9 +199,17 @@ module tb_train;
   int               p_btb                 [int];
   int               p_buse                [int];
 
-  // Bimodal rows whose carried write is still owed, as the history step that the write must reach
+  // Bimodal rows whose write is still owed, as the history step that the write must reach
   int               owed_bim              [int];
   int               bim_insert_key;
+
+  // Values that a row takes if its newest unlinked operation gives up its read, kept until a read
+  // or a write of the row tells the two outcomes apart
+  bim_row_t         g_bim                 [int]       [             $];
+  int               g_p                   [int];
+
+  // Rows with a VPC operation that entered unlinked and has not yet read
+  bit               vpc_unread            [int];
 
   bit               exp_alt               [        $];
   int unsigned      exp_age_block         [        $];
@@ -228,9 +236,11 @@ module tb_train;
   int unsigned      walk_cycles;
   int unsigned      held_cycles;
   int unsigned      pairs_seen;
-  int unsigned      bim_carried;
+  int unsigned      bim_heads;
   int unsigned      bim_linked;
   int unsigned      bim_reads;
+  int unsigned      bim_read_heads;
+  int unsigned      bim_gave_up;
   int unsigned      vpc_bim_ops;
   int               vpc_bim_keys          [        $];
   int unsigned      stale_percent;
@@ -276,6 +286,9 @@ module tb_train;
     p_btb.delete();
     p_buse.delete();
     owed_bim.delete();
+    g_bim.delete();
+    g_p.delete();
+    vpc_unread.delete();
     exp_alt.delete();
     exp_age_block.delete();
     m_use_alt   = 8;
@@ -373,14 +386,52 @@ module tb_train;
     return xi;
   endfunction
 
-  // Whether an operation on the row sits in the bimodal queue in this cycle
-  function automatic bit bim_queued(input int bank, input int row);
-    for (int i = 0; i < mbp_train_pkg::TrainQueueDepth; i++) begin
-      if (dut.u_bim_queue.valid_q[i] && int'(dut.u_bim_queue.bank_q[i]) == bank &&
-          int'(dut.u_bim_queue.addr_q[i]) == row)
-        return 1'b1;
+  // Whether the ports show an operation on the row in the bimodal queue: a write still owed, an
+  // unlinked operation that has neither read nor written, a VPC operation that has not read, or a
+  // write in this cycle, which the new operation takes over. An operation that read and released the row unchanged leaves no trace,
+  // so a new one behind it counts as unlinked.
+  function automatic bit bim_held(input int bank, input int row);
+    int key = bank * BimRowsPerBank + row;
+    return owed_bim.exists(
+        key
+    ) || g_bim.exists(
+        key
+    ) || vpc_unread.exists(
+        key
+    ) || (bim_wr.valid && int'(bim_wr.bank) == bank && int'(bim_wr.row) == row);
+  endfunction
+
+  // Step the give-up outcome of a row, which always writes
+  function automatic void step_given_up(input int key, input logic [RegionHalfwords-1:0] mask,
+                                        input logic [RegionHalfwords-1:0] taken);
+    bim_row_t value;
+    if (!g_bim.exists(key)) return;
+    value = g_bim[key][$];
+    for (int o = 0; o < RegionHalfwords; o++) begin
+      if (mask[o]) value[o] = sat_step(value[o], taken[o], 3);
     end
-    return 1'b0;
+    g_bim[key].push_back(value);
+  endfunction
+
+  // Keep the outcome in which the row's unlinked operation read
+  function automatic void keep_read(input int key);
+    if (!g_bim.exists(key)) return;
+    g_bim.delete(key);
+    g_p.delete(key);
+    bim_read_heads++;
+  endfunction
+
+  // Keep the outcome in which it gave up: its values replace the history, and the last is owed
+  function automatic void keep_given_up(input int key, input int found);
+    int b = key / BimRowsPerBank;
+    int r = key % BimRowsPerBank;
+    h_bim[key] = g_bim[key];
+    p_bim[key] = found;
+    m_bim[b][r] = g_bim[key][$];
+    owed_bim[key] = h_bim[key].size() - 1;
+    g_bim.delete(key);
+    g_p.delete(key);
+    bim_gave_up++;
   endfunction
 
   // Apply one committed block in commit order, skipping the queues that dropped its operation
@@ -486,7 +537,7 @@ module tb_train;
       end
     end
 
-    // Bimodal: the recorded row, or the row of an older operation that is still queued
+    // Bimodal: the row as read or taken over, or the carried row if the operation gives up
     any_bim = 1'b0;
     for (int r = 0; r < NumRecords; r++) if (cond[r] && bim_needed[r]) any_bim = 1'b1;
     if ((cond[0] || cond[1] || cond[2]) && !any_bim) ops_skipped++;
@@ -497,23 +548,37 @@ module tb_train;
     if (any_bim && !drop[1]) begin
       int row = int'(bim_row_of(region));
       int key = bank * BimRowsPerBank + row;
-      bit linked = bim_queued(bank, row);
-      if (owed_bim.exists(key) && !linked) begin
-        fail($sformatf(
-             "bimodal bank %0d row %0d: no queued operation holds an unwritten row", bank, row));
-      end
-      brow = linked ? m_bim[bank][row] : c.meta.bim_row;
+      bit linked = bim_held(bank, row);
+      bim_row_t carried = c.meta.bim_row;
+      logic [RegionHalfwords-1:0] mask = '0;
+      logic [RegionHalfwords-1:0] taken = '0;
+      brow = m_bim[bank][row];
       for (int r = 0; r < NumRecords; r++) begin
-        if (cond[r] && bim_needed[r])
+        if (cond[r] && bim_needed[r]) begin
           brow[blk.rec[r].offset] = sat_step(brow[blk.rec[r].offset], outcome[r], 3);
+          carried[blk.rec[r].offset] = sat_step(carried[blk.rec[r].offset], outcome[r], 3);
+          mask[blk.rec[r].offset] = 1'b1;
+          taken[blk.rec[r].offset] = outcome[r];
+        end
       end
       if (linked) bim_linked++;
-      else bim_carried++;
+      else bim_heads++;
+      step_given_up(key, mask, taken);
 
-      // A linked step that changes nothing owes a write only when the older operation does
-      if (!linked || brow != m_bim[bank][row] || owed_bim.exists(key)) begin
+      // A step that changes nothing owes a write only when an older operation does
+      if (brow != m_bim[bank][row] || owed_bim.exists(key)) begin
         set_bim(bank, row, brow);
         owed_bim[key] = h_bim[key].size() - 1;
+      end
+
+      // Open the give-up outcome of an unlinked operation
+      if (!linked) begin
+        if (!h_bim.exists(key)) begin
+          h_bim[key].push_back(m_bim[bank][row]);
+          p_bim[key] = 0;
+        end
+        g_bim[key] = '{carried};
+        g_p[key]   = 0;
       end
       bim_insert_key = key;
     end
@@ -649,6 +714,10 @@ module tb_train;
       ops_total++;
       vpc_bim_ops++;
       vpc_bim_keys.push_back(bank * BimRowsPerBank + int'(bim_row_of(vregion)));
+      if (!bim_held(bank, int'(bim_row_of(vregion))))
+        vpc_unread[bank*BimRowsPerBank+int'(bim_row_of(vregion))] = 1'b1;
+      step_given_up(bank * BimRowsPerBank + int'(bim_row_of(vregion)),
+                    RegionHalfwords'(1) << offset, RegionHalfwords'(outcome) << offset);
       if (brow != m_bim[bank][bim_row_of(vregion)]) set_bim(bank, bim_row_of(vregion), brow);
     end else begin
       int t = prov - 1;
@@ -773,6 +842,7 @@ module tb_train;
   function automatic void check_bim(input int b, input int r);
     int key = b * BimRowsPerBank + r;
     int found = -1;
+    int given_up = -1;
     if (!h_bim.exists(key)) begin
       if (o_bim[b][r] != m_bim[b][r])
         fail($sformatf("bimodal bank %0d row %0d unexpected write", b, r));
@@ -784,15 +854,36 @@ module tb_train;
         break;
       end
     end
-    if (found < 0)
+    if (g_bim.exists(key)) begin
+      for (int i = g_p[key]; i < g_bim[key].size(); i++) begin
+        if (g_bim[key][i] == o_bim[b][r]) begin
+          given_up = i;
+          break;
+        end
+      end
+    end
+
+    // Decide between the two outcomes where only one of them matches
+    if (found < 0 && given_up < 0)
       fail($sformatf(
-           "bimodal bank %0d row %0d wrote %h, expected one of the values after step %0d",
+           "bimodal bank %0d row %0d wrote %h, expected one of the values after step %0d%s",
            b,
            r,
            o_bim[b][r],
-           p_bim[key]
+           p_bim[key],
+           g_bim.exists(
+               key
+           ) ? $sformatf(
+               ", or the carried row %h", g_bim[key][g_p[key]]
+           ) : ""
            ));
-    else p_bim[key] = found;
+    else if (found < 0) keep_given_up(key, given_up);
+    else begin
+      p_bim[key] = found;
+      if (given_up < 0) keep_read(key);
+      else if (g_bim[key][$] == m_bim[b][r]) keep_read(key);
+      else g_p[key] = given_up;
+    end
   endfunction
 
   // Settle the owed write of a row once a write reaches its step, unless a new operation on the
@@ -1540,6 +1631,7 @@ module tb_train;
   always @(posedge clk) begin
     if (rst_n) begin
       automatic logic [NumQueueSlots-1:0] drop = train_drop.valid;
+      automatic bit inserted = issue_next;
 
       // Check that refusals come with the issued block and carry its FTQ index
       if (drop != '0 && !issue_next && !checks_off)
@@ -1548,18 +1640,7 @@ module tb_train;
         fail($sformatf("refusal names block %0d, not %0d", train_drop.ftq_idx, issued_block.idx));
       end
 
-      // Check that an empty bimodal queue owes no write
       bim_insert_key = -1;
-      if (dut.u_bim_queue.valid_q == '0 && owed_bim.size() != 0) begin
-        foreach (owed_bim[key]) begin
-          fail($sformatf(
-               "bimodal bank %0d row %0d: the queue emptied without writing the row",
-               key / BimRowsPerBank,
-               key % BimRowsPerBank
-               ));
-        end
-        owed_bim.delete();
-      end
 
       // Apply the block issued this cycle
       if (issue_next) begin
@@ -1638,8 +1719,42 @@ module tb_train;
         o_bim[bim_wr.bank][bim_wr.row] = bim_wr.data;
         if (!checks_off) check_bim(bim_wr.bank, bim_wr.row);
         settle_bim(bim_wr.bank, bim_wr.row);
+        vpc_unread.delete(int'(bim_wr.bank) * BimRowsPerBank + int'(bim_wr.row));
       end
-      if (bim_rd.valid) bim_reads++;
+
+      // Rule out the give-up outcome once the row is read
+      if (bim_rd.valid) begin
+        bim_reads++;
+        keep_read(int'(bim_rd.bank) * BimRowsPerBank + int'(bim_rd.row));
+        vpc_unread.delete(int'(bim_rd.bank) * BimRowsPerBank + int'(bim_rd.row));
+      end
+
+      // Check that idle training owes no bimodal write. An operation that gave up always writes,
+      // so a row that was neither read nor written took its steps behind an older operation.
+      if (idle && !inserted && !issue_next) begin
+        automatic int open_keys[$];
+        foreach (g_bim[key]) open_keys.push_back(key);
+
+        // Keep the outcome whose writes are complete where both matched every write so far
+        foreach (open_keys[i]) begin
+          automatic int key = open_keys[i];
+          if (owed_bim.exists(
+                  key
+              ) && o_bim[key/BimRowsPerBank][key%BimRowsPerBank] == g_bim[key][$]) begin
+            keep_given_up(key, g_bim[key].size() - 1);
+            owed_bim.delete(key);
+          end else keep_read(key);
+        end
+        foreach (owed_bim[key]) begin
+          fail($sformatf(
+               "bimodal bank %0d row %0d: training went idle without writing the row",
+               key / BimRowsPerBank,
+               key % BimRowsPerBank
+               ));
+        end
+        owed_bim.delete();
+        vpc_unread.delete();
+      end
       for (int t = 0; t < NumTagged; t++) begin
         if (tag_wr[t].valid) begin
           o_tag[t][tag_wr[t].bank][tag_wr[t].set] = tag_wr[t].data;
@@ -1866,22 +1981,44 @@ module tb_train;
     return region;
   endfunction
 
-  // Write a chosen row into the table through a carried-row block, with counter 0 stepped to 0
-  task automatic set_row(input region_t region, input bim_row_t row, input string name);
-    row[0] = 2'd1;
-    pending_blocks.push_back(make_step_block(region, 4'd0, row, 1'b0));
-    wait_idle(name);
-    if (o_bim[bank_of(region, 1'b0)][bim_row_of(region)] != looked_up_row(region))
-      fail($sformatf("%s: the row was not written as carried", name));
+  // Step the given counters of a region's row to their values, one block per step under light
+  // load, so that every operation reads
+  task automatic set_counters(input region_t region, input offset_t offsets[$],
+                              input logic [BimCtrWidth-1:0] values[$], input string name);
+    int bank = int'(bank_of(region, 1'b0));
+    int row = int'(bim_row_of(region));
+    lookup_mode = 0;
+    for (int step = 0; step < 3; step++) begin
+      foreach (offsets[i]) begin
+        automatic logic [BimCtrWidth-1:0] now = looked_up_row(region) [offsets[i]];
+        if (now == values[i]) continue;
+        pending_blocks.push_back(make_step_block(
+                                 region, offsets[i], looked_up_row(region), values[i] > now));
+        wait_idle(name);
+      end
+    end
+    foreach (offsets[i]) begin
+      if (o_bim[bank][row][offsets[i]] != values[i])
+        fail($sformatf(
+             "%s: counter %0d is %0d, not %0d",
+             name,
+             offsets[i],
+             o_bim[bank][row][offsets[i]],
+             values[i]
+             ));
+    end
   endtask
 
-  // One block per cycle under full lookup load, each with a bimodal step in its own row, the
-  // banks in turn: every operation enters holding its row and needs only its write
+  // One block per cycle under full lookup load, each with a taken bimodal step in its own row, the
+  // banks in turn, so that an operation that reads also writes. The first operations read, and
+  // once the queue holds four the rest give up.
   task automatic check_carried_stream(input int count);
     region_t base = region_t'({$urandom(), $urandom()});
-    int unsigned carried_start;
+    bit read_rows[int];
+    bit written_rows[int];
     int unsigned writes_start;
     int unsigned reads = 0;
+    int unsigned given_up = 0;
     int unsigned refused = 0;
     int unsigned held = 0;
     int unsigned accepted = 0;
@@ -1901,14 +2038,13 @@ module tb_train;
     lookup_percent = 100;
     next_region = base;
     wait_idle("carried stream set-up");
-    carried_start = bim_carried;
-    writes_start  = bim_writes;
+    writes_start = bim_writes;
     for (int k = 0; k < count; k++) begin
       automatic bim_row_t row = {$urandom(), $urandom()};
       automatic offset_t  offset = offset_t'(k);
       row[offset] = k % 3 == 0 ? 2'd2 : 2'd1;
       pending_blocks.push_back(
-          make_step_block(region_at(base, k % NumBanks, k % BimRowsPerBank), offset, row, 1'b0));
+          make_step_block(region_at(base, k % NumBanks, k % BimRowsPerBank), offset, row, 1'b1));
     end
     while (!(idle && pending_blocks.size() == 0 && !issue_next) && waited < IdleBound) begin
       @(posedge clk);
@@ -1919,37 +2055,49 @@ module tb_train;
         accepted++;
       end
       if (accepted != 0 && accepted < count && commit_valid && !commit_ready) held++;
-      if (accepted != 0 && bim_rd.valid) reads++;
+
+      // Sort each row by its first access: a read, or a write without one
+      if (accepted != 0 && bim_rd.valid) begin
+        automatic int key = int'(bim_rd.bank) * BimRowsPerBank + int'(bim_rd.row);
+        if (!read_rows.exists(key) && !written_rows.exists(key)) reads++;
+        read_rows[key] = 1'b1;
+      end
+      if (accepted != 0 && bim_wr.valid) begin
+        automatic int key = int'(bim_wr.bank) * BimRowsPerBank + int'(bim_wr.row);
+        if (!read_rows.exists(key) && !written_rows.exists(key)) given_up++;
+        written_rows[key] = 1'b1;
+      end
       if (train_drop.valid[1]) refused++;
     end
     lookup_mode = 0;
     wait_idle("carried stream");
     $display(
-        "[%0d] carried stream: %0d blocks accepted over %0d cycles, %0d bimodal writes, %0d reads, %0d refused",
-        cycle, accepted, last - first + 1, bim_writes - writes_start, reads, refused);
+        "[%0d] carried stream: %0d blocks accepted over %0d cycles, %0d bimodal writes, %0d operations read, %0d gave up, %0d refused",
+        cycle, accepted, last - first + 1, bim_writes - writes_start, reads, given_up, refused);
     if (accepted != count || last - first + 1 != count || held != 0)
       fail($sformatf(
            "carried stream: %0d blocks took %0d cycles, %0d held", accepted, last - first + 1, held
            ));
-    if (reads != 0) fail($sformatf("carried stream: %0d bimodal reads", reads));
     if (refused != 0) fail($sformatf("carried stream: the bimodal queue refused %0d", refused));
-    if (bim_carried - carried_start != count || bim_writes - writes_start != count)
+    if (reads + given_up != count)
       fail($sformatf(
-           "carried stream: %0d carried operations and %0d writes for %0d blocks",
-           bim_carried - carried_start,
-           bim_writes - writes_start,
+           "carried stream: %0d rows read and %0d written without a read for %0d blocks",
+           reads,
+           given_up,
            count
            ));
+    if (reads == 0 || given_up == 0)
+      fail("carried stream: expected reads before the queue filled and carried rows after");
     compare_all("carried stream");
   endtask
 
-  // Two blocks of one row back to back: the second links behind the first, and one write holds
-  // both steps on the first block's recorded row
+  // Two blocks of one row back to back under light load: the first reads, the second links
+  // behind it, and one write holds both steps on the row as read
   task automatic check_linked_pair();
     region_t region = region_t'({$urandom(), $urandom()});
     int bank = int'(bank_of(region, 1'b0));
     int row = int'(bim_row_of(region));
-    bim_row_t first_row = {$urandom(), $urandom()};
+    bim_row_t first_row;
     bim_row_t second_row;
     bim_row_t expected;
     int unsigned linked_start = bim_linked;
@@ -1957,15 +2105,16 @@ module tb_train;
     int unsigned reads = 0;
     int unsigned accepted_at[$];
     bim_row_t written;
-    first_row[3] = 2'd1;
-    first_row[9] = 2'd2;
-    second_row = first_row;
-    second_row[12] = ~first_row[12];
+    set_counters(region, '{4'd3, 4'd9}, '{2'd1, 2'd2}, "linked pair set-up");
+    first_row = looked_up_row(region);
     expected = first_row;
     expected[3] = 2'd0;
     expected[9] = 2'd1;
-    lookup_mode = 0;
-    wait_idle("linked pair set-up");
+
+    // Give both recorded rows other counters than the table, which a read must not keep
+    for (int o = 10; o < RegionHalfwords; o++) first_row[o] = ~first_row[o];
+    second_row = first_row;
+    second_row[12] = ~first_row[12];
     pending_blocks.push_back(make_step_block(region, 4'd3, first_row, 1'b0));
     pending_blocks.push_back(make_step_block(region, 4'd9, second_row, 1'b0));
     while (!(idle && pending_blocks.size() == 0 && !issue_next)) begin
@@ -1983,56 +2132,139 @@ module tb_train;
     if (accepted_at.size() != 2 || accepted_at[1] != accepted_at[0] + 1)
       fail("linked pair: the blocks were not accepted back to back");
     if (bim_linked - linked_start != 1) fail("linked pair: the second operation did not link");
+    if (reads != 1) fail($sformatf("linked pair: %0d reads of the row, expected one", reads));
     if (writes != 1) fail($sformatf("linked pair: %0d writes, expected one", writes));
     else if (written != expected)
       fail($sformatf("linked pair: wrote %h, expected %h", written, expected));
     compare_all("linked pair");
   endtask
 
-  // A carried row written after another block changed the row: the change is lost, and a second
-  // instance of one branch that misses the first in the queue moves its counter only once
-  task automatic check_overwrite();
+  // Build the block of branches a and b, both not taken, which ends before branch c
+  function automatic ftq_commit_t make_first_part(input region_t region, input bim_row_t row,
+                                                  input offset_t a, input offset_t b,
+                                                  input offset_t c);
+    ftq_commit_t block = make_step_block(region, a, row, 1'b0);
+    block.block.rec[1] = block.block.rec[0];
+    block.block.rec[1].offset = b;
+    block.meta.tage[1] = block.meta.tage[0];
+    block.meta.conf[1] = block.meta.conf[0];
+    block.block.end_offset = c - 1;
+    block.block.target = region_base(region) + pc_t'(c);
+    return block;
+  endfunction
+
+  // Fill the bimodal queue with five operations in one bank, which the lookup holds until they
+  // starve, and keep the lookup there. The held region's successor is in the same bank, so the
+  // next lookup is expected there too and an operation in the given region's bank is not passed
+  // over for the held ones.
+  task automatic load_bimodal_queue(input int hammer_index, input region_t away);
+    region_t held;
+    do begin
+      held = region_t'({$urandom(), $urandom()});
+    end while (bank_of(
+        held, 1'b0
+    ) != (bank_of(
+        away, 1'b0
+    ) ^ 2'd2) || bank_of(
+        held + 1'b1, 1'b0
+    ) != bank_of(
+        held, 1'b0
+    ));
+    regions[hammer_index].region = held;
+    hammer_region = hammer_index;
+    hammer_hist = 0;
+    lookup_mode = 2;
+    lookup_percent = 100;
+    for (int k = 1; k <= 5; k++) begin
+      automatic
+      region_t
+      region = region_at(
+          held, int'(bank_of(held, 1'b0)), (int'(bim_row_of(held)) + 2 * k) % BimRowsPerBank
+      );
+      automatic bim_row_t row = looked_up_row(region);
+      row[0] = 2'd2;
+      pending_blocks.push_back(make_step_block(region, 4'd0, row, 1'b0));
+    end
+    while (pending_blocks.size() != 0 || issue_next) @(posedge clk);
+  endtask
+
+  // A block P of branches a and b and its remainder Q from branch c, looked up back to back with
+  // one recorded row but trained apart. Q must read the row that P wrote, unless the queue holds
+  // four or more operations, when Q gives up its read and its carried row undoes P's steps.
+  // Back to back under load Q links behind P, so it can never give up.
+  task automatic check_block_and_remainder(input string name, input bit loaded, input bit apart,
+                                           input int hammer_index);
     region_t region = region_t'({$urandom(), $urandom()});
     int bank = int'(bank_of(region, 1'b0));
     int row = int'(bim_row_of(region));
-    bim_row_t start_row = {$urandom(), $urandom()};
-    bim_row_t seen;
-    ftq_commit_t late;
-    ftq_commit_t again;
+    region_info_t saved = regions[hammer_index];
+    bim_row_t recorded;
+    bim_row_t expected;
+    ftq_commit_t first;
+    ftq_commit_t second;
+    int unsigned first_reads = 0;
+    int unsigned second_reads = 0;
+    int unsigned second_writes = 0;
+    int unsigned waited = 0;
+    bit second_in = 1'b0;
+    bit second_sent = !apart;
+    set_counters(region, '{4'd2, 4'd6, 4'd12}, '{2'd2, 2'd2, 2'd1}, {name, " set-up"});
+    recorded = looked_up_row(region);
+    first = make_first_part(region, recorded, 4'd2, 4'd6, 4'd12);
+    second = make_step_block(region, 4'd12, recorded, 1'b1);
+    second.block.start_pc = region_base(region) + pc_t'(12);
+    expected = recorded;
+    expected[2] = loaded && apart ? 2'd2 : 2'd1;
+    expected[6] = loaded && apart ? 2'd2 : 2'd1;
+    expected[12] = 2'd2;
+    if (loaded) load_bimodal_queue(hammer_index, region);
+
+    // Send P, and Q either at once or a few cycles after P's write lands
+    pending_blocks.push_back(first);
+    if (!apart) pending_blocks.push_back(second);
+    while (!(second_in && idle && pending_blocks.size() == 0 && !issue_next) &&
+           waited < IdleBound) begin
+      @(posedge clk);
+      waited++;
+      if (commit_valid && commit_ready && commit.idx == second.idx) second_in = 1'b1;
+      if (bim_rd.valid && int'(bim_rd.bank) == bank && int'(bim_rd.row) == row) begin
+        if (second_in) second_reads++;
+        else first_reads++;
+      end
+      if (bim_wr.valid && int'(bim_wr.bank) == bank && int'(bim_wr.row) == row) begin
+        if (second_in) second_writes++;
+        else if (!second_sent) begin
+          repeat (2) @(posedge clk);
+          waited += 2;
+          pending_blocks.push_back(second);
+          second_sent = 1'b1;
+        end
+      end
+    end
     lookup_mode = 0;
-    wait_idle("overwrite set-up");
-    start_row[3] = 2'd1;
-    start_row[9] = 2'd1;
-    start_row[5] = 2'd2;
-    set_row(region, start_row, "overwrite set-up");
-    seen = looked_up_row(region);
-
-    // Record the late block's row before the other block trains
-    late = make_step_block(region, 4'd9, seen, 1'b0);
-    pending_blocks.push_back(make_step_block(region, 4'd3, seen, 1'b0));
-    wait_idle("overwrite: first block");
-    if (o_bim[bank][row][3] != 2'd0) fail("overwrite: the first block did not step its counter");
-    pending_blocks.push_back(late);
-    wait_idle("overwrite: late block");
-    if (o_bim[bank][row][3] != 2'd1 || o_bim[bank][row][9] != 2'd0)
+    regions[hammer_index] = saved;
+    hammer_hist = -1;
+    wait_idle(name);
+    $display("[%0d] %s: P read the row %0d times, Q %0d times and wrote it %0d times, row %h",
+             cycle, name, first_reads, second_reads, second_writes, o_bim[bank][row]);
+    if (!second_in) fail($sformatf("%s: Q was never accepted", name));
+    if (o_bim[bank][row] != expected)
       fail($sformatf(
-           "overwrite: counters 3 and 9 are %0d and %0d, expected 1 and 0",
-           o_bim[bank][row][3],
-           o_bim[bank][row][9]
+           "%s: counters a, b and c are %0d, %0d and %0d, expected %0d, %0d and %0d",
+           name,
+           o_bim[bank][row][2],
+           o_bim[bank][row][6],
+           o_bim[bank][row][12],
+           expected[2],
+           expected[6],
+           expected[12]
            ));
-
-    // Two instances of the branch at offset 5 both step from 2
-    seen  = looked_up_row(region);
-    again = make_step_block(region, 4'd5, seen, 1'b0);
-    pending_blocks.push_back(make_step_block(region, 4'd5, seen, 1'b0));
-    wait_idle("overwrite: first instance");
-    pending_blocks.push_back(again);
-    wait_idle("overwrite: second instance");
-    if (o_bim[bank][row][5] != 2'd1)
-      fail($sformatf("overwrite: two instances left counter %0d, expected 1", o_bim[bank][row][5]));
-    compare_all("carried row overwrite");
-    $display("[%0d] carried row overwrite: the late row undid a change, two instances moved once",
-             cycle);
+    if (!loaded && (first_reads != 1 || (apart && second_reads != 1)))
+      fail($sformatf("%s: expected P and Q to read the row under light load", name));
+    if (loaded && first_reads + second_reads != 0)
+      fail($sformatf("%s: a carried row was read under load", name));
+    if (second_writes == 0) fail($sformatf("%s: Q did not write the row", name));
+    compare_all(name);
   endtask
 
   // A carried-row operation behind a VPC bimodal operation of the same row, and the reverse. The
@@ -2081,7 +2313,7 @@ module tb_train;
     wait_idle("VPC and carried set-up");
     target = pc_t'({$urandom(), $urandom()});
     pending_blocks.push_back(make_vpc_block(region, ox, target, 0, 1'b0));
-    set_row(region, start_row, "VPC and carried set-up");
+    set_counters(region, '{ox, 4'd4}, '{2'd1, 2'd1}, "VPC and carried set-up");
     seen = looked_up_row(region);
     regions[hammer_index].region = region ^ region_t'(1 << 7);
     hammer_region = hammer_index;
@@ -2128,7 +2360,7 @@ module tb_train;
     regions[hammer_index].region = region ^ region_t'(1 << 7);
     start_row[ox] = 2'd2;
     start_row[ox-1] = 2'd1;
-    set_row(region, start_row, "carried then VPC set-up");
+    set_counters(region, '{ox, ox - 4'd1}, '{2'd2, 2'd1}, "carried then VPC set-up");
     seen = looked_up_row(region);
     seen[ox] = 2'd1;
     writes = 0;
@@ -2147,7 +2379,7 @@ module tb_train;
     $display("[%0d] carried then VPC: %0d VPC bimodal steps, %0d writes of the row", cycle,
              vpc_bim_ops - vpc_start, writes);
     if (!(key inside {vpc_bim_keys})) fail("carried then VPC: the walk took no step on the row");
-    if (o_bim[bank][row][ox-1] != 2'd0 || o_bim[bank][row][ox] == seen[ox] ||
+    if (o_bim[bank][row][ox-1] != 2'd0 || o_bim[bank][row][ox] == start_row[ox] ||
         o_bim[bank][row][ox] != m_bim[bank][row][ox])
       fail($sformatf(
            "carried then VPC: counters %0d and %0d are %0d and %0d",
@@ -2666,7 +2898,9 @@ module tb_train;
     // Carried bimodal rows
     check_carried_stream(120);
     check_linked_pair();
-    check_overwrite();
+    check_block_and_remainder("block and remainder", 1'b0, 1'b1, NumRegions - 1);
+    check_block_and_remainder("block and remainder under load", 1'b1, 1'b1, NumRegions - 1);
+    check_block_and_remainder("block and linked remainder under load", 1'b1, 1'b0, NumRegions - 1);
 
     // Random traffic with half the cycles looking up
     lookup_mode = 1;
@@ -3459,10 +3693,11 @@ module tb_train;
     if (pairs_seen == 0) fail("no two virtual slots were handed over in one cycle");
     $display("[%0d] shared reads %0d, steals %0d, ages %0d, conditionals %0d, slot pairs %0d",
              cycle, shared_reads, steal_events, ages_seen, conds_trained, pairs_seen);
-    $display("[%0d] bimodal operations: %0d entered with their row, %0d linked, %0d reads", cycle,
-             bim_carried, bim_linked, bim_reads);
-    if (bim_carried == 0 || bim_linked == 0)
-      fail("the bimodal queue did not see both carried and linked operations");
+    $display(
+        "[%0d] bimodal operations: %0d unlinked (%0d read, %0d gave up), %0d linked, %0d reads",
+        cycle, bim_heads, bim_read_heads, bim_gave_up, bim_linked, bim_reads);
+    if (bim_read_heads == 0 || bim_gave_up == 0 || bim_linked == 0)
+      fail("the bimodal queue did not see reads, given-up reads and linked operations");
     if (errors == 0) begin
       $display("PASS");
       $finish;
