@@ -2495,11 +2495,12 @@ eight training queue tasks with ``make -j4 formal``, four at a time.
 
    * - Property
      - Statement
-   * - ``GiveUpRule_A``, ``GiveUpTaken_A``
-     - An operation gives up its read only when it is the oldest of those that
-       wait, link behind no other, carry a row and have no read chosen, while
-       the queue holds at least ``GiveUpLevel`` operations and is enabled, and
-       one of them gives up whenever there is one.
+   * - ``GiveUpRule_A``, ``NoCarriedReadLoaded_A``,
+       ``NoNewCarriedReadLoaded_A``
+     - While the queue holds at least ``GiveUpLevel`` operations and is
+       enabled, exactly the operations that wait, link behind no other, carry
+       a row and have no read chosen give up their reads, and no read is
+       chosen for an operation that carries a row, a new one included.
    * - ``GiveUpHeld_A``
      - An operation that gave up its read holds its row in the next cycle with
        the RAM part dirty.

@@ -386,8 +386,9 @@ module mbp_train_queue_fv
   AppliedCarrier_A :
   assert property (@(posedge clk_i) !rst_ni || watch_q != WatchApplied || (|carrier));
 
-  // Check the give-up against its rule: under load, the oldest waiting and
-  // unchained operation that carries a row and has no read chosen
+  // Check the give-up against its rule: under load, every waiting and unchained
+  // operation that carries a row and has no read chosen, and no read chosen for
+  // such an operation
   logic        [Depth-1:0] give_up_cand;
   logic        [Depth-1:0] gave_up_q;
   int unsigned             occupancy;
@@ -398,31 +399,27 @@ module mbp_train_queue_fv
   end
 
   for (genvar i = 0; i < Depth; i++) begin : g_give_up
-    logic older_cand;
-
     assign give_up_cand[i] = enable_i && occupancy >= GiveUpLevel && u_queue.valid_q[i] &&
         u_queue.state_q[i] == EntryWait && !u_queue.chained_q[i] && u_queue.carried_q[i] &&
         !(u_queue.plan_valid_q && u_queue.plan_sel_q[i]);
 
-    always_comb begin
-      older_cand = 1'b0;
-      for (int unsigned j = 0; j < Depth; j++) begin
-        if (j != i && give_up_cand[j] && u_queue.older_q[j][i]) older_cand = 1'b1;
-      end
-    end
-
     always_ff @(posedge clk_i) gave_up_q[i] <= rst_ni && u_queue.give_up[i];
 
     GiveUpRule_A :
-    assert property (@(posedge clk_i) !rst_ni || !u_queue.give_up[i] ||
-        (give_up_cand[i] && !older_cand));
+    assert property (@(posedge clk_i) !rst_ni || u_queue.give_up[i] == give_up_cand[i]);
+    NoCarriedReadLoaded_A :
+    assert property (@(posedge clk_i) !rst_ni || !(occupancy >= GiveUpLevel &&
+        u_queue.carried_q[i] && u_queue.plan_valid_d && u_queue.plan_sel_d[i] &&
+        !u_queue.plan_new));
     GiveUpHeld_A :
     assert property (@(posedge clk_i) !rst_ni || !gave_up_q[i] || (u_queue.valid_q[i] &&
         u_queue.state_q[i] == EntryHeld && u_queue.dirty_q[i] == NumParts'(1 << PartRam)));
   end
 
-  GiveUpTaken_A :
-  assert property (@(posedge clk_i) !rst_ni || !(|give_up_cand) || (|u_queue.give_up));
+
+  NoNewCarriedReadLoaded_A :
+  assert property (@(posedge clk_i) !rst_ni || !(occupancy >= GiveUpLevel && ins_valid_i &&
+      ins_known_i && u_queue.plan_valid_d && u_queue.plan_new));
 
   // Reach the give-up in every task, for the watched operation up to its write
   GiveUp_C :
