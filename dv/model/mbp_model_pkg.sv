@@ -550,6 +550,7 @@ package mbp_model_pkg;
       string text;
       text = $sformatf("%s ram %0d row %0h block %0d", kind.name(), ram, key, block_ptr);
       if (carried) text = {text, $sformatf(" carrying %h", row)};
+      foreach (offsets[i]) text = {text, $sformatf(" %s@%0d", takens[i] ? "T" : "N", offsets[i])};
       return text;
     endfunction
   endclass
@@ -567,6 +568,11 @@ package mbp_model_pkg;
 
   // Handed-over blocks that a refusal may still name
   localparam int unsigned RefusalWindow = 16;
+
+  // Cycles from the hand-over of a block to the first bimodal write that must cover its
+  // operation: the operation enters its queue in the next cycle, and an operation that enters
+  // in a write's own cycle takes that write over.
+  localparam int unsigned BimQueuedBefore = 2;
 
   // Queued operations of one handed-over block, kept until a refusal could no longer name it
   class block_ops;
@@ -3051,6 +3057,8 @@ package mbp_model_pkg;
       int                      chosen;
       int                      passable;
       int                      passed;
+      int                      queued;
+      bit                      short;
       op_queue                 row_ops;
       row_bits_t               victims  [$];
       row_bits_t               samples  [int][$];
@@ -3118,32 +3126,60 @@ package mbp_model_pkg;
         end
       end
 
+      // Count the bimodal operations that were queued before the write's cycle
+      // Every operation on the row links behind the older ones, so the write must cover all
+      // of them. A training walk's operations enter later than their hand-over and are left
+      // out of the count.
+      queued = 0;
+      if (ram == RamBim) begin
+        foreach (row_ops.ops[k]) begin
+          if (row_ops.ops[k].walk_slot < 0 && row_ops.ops[k].cycle + BimQueuedBefore <= cycle)
+            queued = k + 1;
+        end
+      end
+
       // The write covers some prefix of the pending operations, tried with every such
-      // leading operation first and then without them
+      // leading operation first and then without them. A prefix that leaves out a queued
+      // operation is tried last.
       matched = -1;
       chosen  = 0;
       passed  = 0;
-      for (int first = 0; first <= passable && matched < 0; first++) begin
-        for (int v = 0; v < tries && matched < 0; v++) begin
-          victim_fixed  = sampled;
-          victim_useful = victims[(v<victims.size())?v : 0];
-          foreach (samples[k]) begin
-            row_ops.ops[k].sampled = 1'b1;
-            row_ops.ops[k].sample  = tage_useful_row_t'(samples[k][(v<samples[k].size())?v : 0]);
-          end
-          value = prior;
-          for (int k = first; k < row_ops.ops.size(); k++) begin
-            value = apply_op(row_ops.ops[k], value, k == first);
-            zero_placed(row_ops.ops[k]);
-            if (rows_equal(ram, value, seen)) begin
-              matched = k;
-              chosen  = v;
-              passed  = first;
-              break;
+      short   = 1'b0;
+      for (int pass = 0; pass < 2 && matched < 0; pass++) begin
+        for (int first = 0; first <= passable && matched < 0; first++) begin
+          for (int v = 0; v < tries && matched < 0; v++) begin
+            victim_fixed  = sampled;
+            victim_useful = victims[(v<victims.size())?v : 0];
+            foreach (samples[k]) begin
+              row_ops.ops[k].sampled = 1'b1;
+              row_ops.ops[k].sample  = tage_useful_row_t'(samples[k][(v<samples[k].size())?v : 0]);
+            end
+            value = prior;
+            for (int k = first; k < row_ops.ops.size(); k++) begin
+              value = apply_op(row_ops.ops[k], value, k == first);
+              zero_placed(row_ops.ops[k]);
+              if ((pass == 1 || k + 1 >= queued) && rows_equal(ram, value, seen)) begin
+                matched = k;
+                chosen  = v;
+                passed  = first;
+                short   = pass == 1;
+                break;
+              end
             end
           end
         end
       end
+      if (short)
+        report(ram_group(ram), $sformatf(
+               "%s %s covers %0d of the %0d operations that were queued before it, up to %s",
+               what,
+               op_key_text(
+                   ram, key
+               ),
+               matched + 1,
+               queued,
+               row_ops.ops[queued-1].describe()
+               ));
 
       if (matched < 0) begin
         victim_fixed  = sampled;
@@ -3172,13 +3208,16 @@ package mbp_model_pkg;
       end
       if (verbose)
         note($sformatf(
-             "%s %s covers %0d operation(s) from block %0d",
+             "%s %s covers %0d operation(s) from block %0d, row %s",
              what,
              op_key_text(
                  ram, key
              ),
              matched + 1 - passed,
-             row_ops.ops[passed].block_ptr
+             row_ops.ops[passed].block_ptr,
+             hex(
+                 seen
+             )
              ));
 
       // Drop the operations that left before this write
