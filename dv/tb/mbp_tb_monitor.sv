@@ -62,6 +62,19 @@ module mbp_tb_monitor
   int            watch_written = -1;
   int            watch_writes = 0;
   int            watch_skipped = 0;
+  int            watch_mismatches = 0;
+  int            watch_steps = 0;
+
+  // Bimodal operation of a committed block on the watched row: its hand-over cycle, the
+  // watched counter as its lookup read it, and the step it takes there
+  typedef struct packed {
+    longint     at;
+    logic [1:0] recorded;
+    logic       step;
+    logic       taken;
+  } watch_op_t;
+
+  watch_op_t watch_ops[$];
 
   function automatic void reset_state();
     lookups.delete();
@@ -203,23 +216,9 @@ module mbp_tb_monitor
                  r,
                  b.rec[r].offset
                  ));
-      if (b.rec[r].valid && watch_pc != '1 &&
-          block_start[idx] - (block_start[idx] & 31) + 2 * addr_t'(b.rec[r].offset) == watch_pc) begin
-        watch_trained++;
-
-        // Skip a step whose recorded bimodal counter is already saturated toward the outcome.
-        // This assumes that the watched branch was conditional when its slot was predicted,
-        // because zero metadata looks like a bimodal counter at 0.
-        if (r < NumSlots && c.meta.tage[r].provider == 0 &&
-            c.meta.tage[r].provider_ctr == ((b.exit_kind == ExitTaken && r == int'(b.exit_rec)) ?
-                                                3'd3 : 3'd0))
-          watch_skipped++;
-        else if (b.exit_kind == ExitTaken && r == int'(b.exit_rec)) begin
-          if (watch_model < 3) watch_model++;
-        end else if (watch_model > 0) watch_model--;
-      end
     end
     trained_records += count;
+    if (watch_pc != '1) watch_commit(c, block_start[idx]);
     if (count >= 3) three_record_blocks++;
 
     // Every retired taken, mispredicted or corrected branch is trained once
@@ -518,6 +517,100 @@ module mbp_tb_monitor
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Watched bimodal counter
+  // ---------------------------------------------------------------------------
+
+  function automatic logic watch_row(input addr_t pc, input bank_t bank, input logic [6:0] row);
+    addr_t region;
+    region = pc >> 5;
+    return bank == (region[1:0] ^ region[3:2] ^ region[5:4]) && row == region[8:2];
+  endfunction
+
+  function automatic logic [1:0] watch_step(input logic [1:0] value, input logic taken);
+    if (taken) return (value == 2'd3) ? value : value + 2'd1;
+    return (value == 2'd0) ? value : value - 2'd1;
+  endfunction
+
+  // Queue the block's bimodal operation when it shares the watched row
+  // A conditional record leaves out its step when its counter in meta.bim_row is saturated
+  // toward the outcome, and the block writes the row only when one of its records steps. The
+  // operation then carries the recorded row, which holds the watched counter too.
+  function automatic void watch_commit(input ftq_commit_t c, input addr_t start);
+    ftq_block_t b;
+    watch_op_t  op;
+    logic       writes;
+    bank_t      bank;
+    addr_t      region;
+    b      = c.block;
+    region = watch_pc >> 5;
+    bank   = region[1:0] ^ region[3:2] ^ region[5:4];
+    if (!watch_row(start, bank, region[8:2])) return;
+    op.at       = cycle;
+    op.recorded = c.meta.bim_row[watch_pc[4:1]];
+    op.step     = 1'b0;
+    op.taken    = 1'b0;
+    writes      = 1'b0;
+    for (int r = 0; r < NumRecords; r++) begin
+      logic taken;
+      logic due;
+      if (!b.rec[r].valid || b.rec[r].false_hit || b.rec[r].btype != BrCond) continue;
+      taken  = b.exit_kind == ExitTaken && r == int'(b.exit_rec);
+      due    = c.meta.bim_row[b.rec[r].offset] != (taken ? 2'd3 : 2'd0);
+      writes = writes | due;
+      if (b.rec[r].offset != watch_pc[4:1]) continue;
+      if (start - (start & 31) + 2 * addr_t'(b.rec[r].offset) == watch_pc) begin
+        watch_trained++;
+        if (!due) watch_skipped++;
+      end
+      op.step  = due;
+      op.taken = taken;
+    end
+    if (writes) watch_ops.push_back(op);
+  endfunction
+
+  // Check a write of the watched row against the operations queued before it
+  // An operation enters its queue in the cycle after its hand-over and takes over a write of
+  // its row in its entry cycle, so a write covers exactly the operations handed over two or more
+  // cycles before it. The oldest starts from its carried row and the others link behind it.
+  function automatic void watch_write(input bim_wr_t bim_wr);
+    logic [1:0] value;
+    int         covered;
+    if (!watch_row(watch_pc, bim_wr.bank, bim_wr.row)) return;
+    watch_written = bim_wr.data[watch_pc[4:1]];
+    watch_writes++;
+    covered = 0;
+    while (covered < watch_ops.size() && watch_ops[covered].at + 2 <= cycle) covered++;
+    if (covered == 0) begin
+      watch_mismatches++;
+      tb_error($sformatf(
+               "watched bimodal row written in cycle %0d with no operation queued before it", cycle
+               ));
+      return;
+    end
+    for (int i = 0; i < covered; i++) begin
+      watch_op_t op;
+      op = watch_ops.pop_front();
+      if (i == 0) value = op.recorded;
+      if (op.step) begin
+        value = watch_step(value, op.taken);
+        watch_steps++;
+      end
+    end
+    watch_model = value;
+    if (watch_written != int'(value)) begin
+      watch_mismatches++;
+      if (watch_mismatches <= 10)
+        tb_error($sformatf(
+                 "watched bimodal counter written %0d in cycle %0d, %0d from the %0d operations queued before it",
+                 watch_written,
+                 cycle,
+                 value,
+                 covered
+                 ));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Sampling
   // ---------------------------------------------------------------------------
 
@@ -525,7 +618,6 @@ module mbp_tb_monitor
                          input logic commit_ready, input ftq_commit_t commit, input events_t ev,
                          input event_counts_t counts, input bim_wr_t bim_wr);
     lookup_entry_t e;
-    addr_t region;
 
     if (lookup.valid) begin
       if (verbose)
@@ -620,13 +712,7 @@ module mbp_tb_monitor
     last_counts = counts;
 
     // Watched bimodal counter
-    if (bim_wr.valid && watch_pc != '1) begin
-      region = watch_pc >> 5;
-      if (bim_wr.bank == (region[1:0] ^ region[3:2] ^ region[5:4]) && bim_wr.row == region[8:2]) begin
-        watch_written = bim_wr.data[watch_pc[4:1]];
-        watch_writes++;
-      end
-    end
+    if (bim_wr.valid && watch_pc != '1) watch_write(bim_wr);
   endtask
 
   // Every block that completed has committed once

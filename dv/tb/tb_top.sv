@@ -1748,15 +1748,20 @@ module tb_top;
     run_until(15000, 200000);
     drain();
     $display(
-        "dr08: branch trained %0d times (%0d steps left out by their metadata), counter model %0d, last write %0d (%0d writes)",
-        u_monitor.watch_trained, u_monitor.watch_skipped, u_monitor.watch_model,
-        u_monitor.watch_written, u_monitor.watch_writes);
+        "dr08: branch trained %0d times (%0d steps left out by their metadata), %0d steps written in %0d writes, counter model %0d, last write %0d, %0d writes off the model, %0d operations never written",
+        u_monitor.watch_trained, u_monitor.watch_skipped, u_monitor.watch_steps,
+        u_monitor.watch_writes, u_monitor.watch_model, u_monitor.watch_written,
+        u_monitor.watch_mismatches, u_monitor.watch_ops.size());
     if (u_monitor.watch_trained < 100) tb_error("dr08: too few trainings of the branch");
-    if (u_monitor.watch_written != u_monitor.watch_model)
+    if (u_monitor.watch_mismatches != 0)
       tb_error($sformatf(
-               "dr08: bimodal counter last written %0d, training model gives %0d",
-               u_monitor.watch_written,
-               u_monitor.watch_model
+               "dr08: %0d writes of the bimodal counter differ from the training model",
+               u_monitor.watch_mismatches
+               ));
+    if (u_monitor.watch_ops.size() != 0)
+      tb_error($sformatf(
+               "dr08: %0d bimodal operations on the branch's row were never written",
+               u_monitor.watch_ops.size()
                ));
   endtask
 
