@@ -545,6 +545,8 @@ package mbp_model_pkg;
     bit                                     carried;
     bim_row_t                               row;
     bit                                     merge_unsure;
+    offset_t                                left_offsets [$];
+    bit                                     left_takens  [$];
 
     function string describe();
       string text;
@@ -712,6 +714,7 @@ package mbp_model_pkg;
     int unsigned stat_bim_filtered_unpredicted;
     int unsigned stat_bim_carried_writes;
     int unsigned stat_bim_linked;
+    int unsigned stat_bim_linked_left;
     int unsigned stat_bim_unsure;
     int unsigned stat_bim_unsure_skipped;
     int unsigned stat_bim_weak_tagged;
@@ -2657,6 +2660,10 @@ package mbp_model_pkg;
           if (left_tagged[j]) stat_bim_filtered_tagged_live++;
         end
       end
+      if (bim_op != null) begin
+        bim_op.left_offsets = left_offsets;
+        bim_op.left_takens  = left_takens;
+      end
       vpc_train(entry);
       handing = null;
     endfunction
@@ -3241,7 +3248,17 @@ package mbp_model_pkg;
         op = row_ops.ops.pop_front();
         if (longint'(op.block_ptr) > newest) newest = op.block_ptr;
         if (op.kind == OpTagCtr && op.useful_op != null) settle_useful(op.useful_op, value);
-        if (op.carried && k != 0) stat_bim_linked++;
+        if (op.carried && k != 0) begin
+          bim_row_t row;
+          stat_bim_linked++;
+          row = value[$bits(bim_row_t)-1:0];
+          foreach (op.left_offsets[j]) begin
+            if (row[op.left_offsets[j]] != (op.left_takens[j] ? 2'd3 : 2'd0)) begin
+              stat_bim_linked_left++;
+              break;
+            end
+          end
+        end
         value = apply_op(op, value, k == 0);
         zero_placed(op);
         if (op.kind == OpBtbEntry && op.way < BtbWays) begin
@@ -3637,8 +3654,9 @@ package mbp_model_pkg;
             stat_bim_filtered, stat_tag_filtered, stat_bim_filtered_live, stat_tag_filtered_live,
             stat_tagged_alt, stat_bim_filtered_tagged_alt, stat_bim_filtered_unpredicted);
         $display(
-            "model: %0d bimodal writes began with a carried row, %0d carried rows were not used because their operation followed an older one into the write, %0d operations changed nothing in the write before theirs, %0d operations that changed nothing were taken to have left the queue without a write of their own",
-            stat_bim_carried_writes, stat_bim_linked, stat_bim_unsure, stat_bim_unsure_skipped);
+            "model: %0d bimodal writes began with a carried row, %0d carried rows were not used because their operation followed an older one into the write (%0d of them with a left-out step that the row they took over would still take), %0d operations changed nothing in the write before theirs, %0d operations that changed nothing were taken to have left the queue without a write of their own",
+            stat_bim_carried_writes, stat_bim_linked, stat_bim_linked_left, stat_bim_unsure,
+            stat_bim_unsure_skipped);
         begin
           string tables;
           tables = "";
