@@ -507,6 +507,22 @@ package mbp_tb_prog_pkg;
     program_walk(ProgramBase, count);
   endfunction
 
+  // Two conditionals in one region, the first one mostly not taken, so that a block that leaves
+  // out the first one's bimodal step follows one that stepped it into the same write
+  function automatic void build_linked_left_out(input int count);
+    program_begin(ProgramBase, 64 * 1024);
+    cursor = region(0);
+    label["first"] = cursor;
+    cond_pattern[cursor] = "NNNNNNNT";
+    put32(enc_branch(0, 18, 0, cursor, cursor + 8));
+    put_addi(18);
+    label["second"] = cursor;
+    cond_pattern[cursor] = "TN";
+    put32(enc_branch(0, 18, 0, cursor, region(0)));
+    put32(enc_jal(0, cursor, region(0)));
+    program_walk(ProgramBase, count);
+  endfunction
+
   // A taken 32-bit jump at halfword 15 and a 32-bit instruction across a region edge
   function automatic void build_straddle(input int count);
     program_begin(ProgramBase, 64 * 1024);

@@ -1765,6 +1765,24 @@ module tb_top;
                ));
   endtask
 
+  // The model checks every bimodal write. A block whose first conditional left out its step
+  // and whose operation linked behind an older one must leave that counter as the older one
+  // wrote it.
+  task automatic test_linked_left_out();
+    int unsigned linked;
+    build_linked_left_out(20000);
+    start_program(1'b0);
+    $display("linked_left_out: two conditionals in one region, running 15000 instructions");
+    run_until(15000, 200000);
+    drain();
+    linked = dut.u_model_check.model.stat_bim_linked_left;
+    $display(
+        "linked_left_out: %0d linked bimodal operations with a left-out step that the row they took over would take, %0d linked in all",
+        linked, dut.u_model_check.model.stat_bim_linked);
+    if (linked == 0)
+      tb_error("linked_left_out: no linked operation met a left-out step on a moved counter");
+  endtask
+
   task automatic test_after_commit();
     build_dr01(30000);
     u_backend.hook_pc = region(2) - 4;
@@ -2952,6 +2970,7 @@ module tb_top;
       "dr04_fence": test_dr04();
       "dr07_ras_limit": test_dr07();
       "dr08_two_instances": test_dr08();
+      "linked_left_out": test_linked_left_out();
       "after_commit": test_after_commit();
       "redirect_first": test_redirect_first();
       "btb_merge": test_btb_merge();

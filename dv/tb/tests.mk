@@ -242,6 +242,12 @@ top_dr08_two_instances_FILES := dv/tb/tb.f
 top_dr08_two_instances_SEED := 1
 top_dr08_two_instances_ARGS := +test=dr08_two_instances
 
+TESTS += top_linked_left_out
+top_linked_left_out_TOP := tb_top
+top_linked_left_out_FILES := dv/tb/tb.f
+top_linked_left_out_SEED := 1
+top_linked_left_out_ARGS := +test=linked_left_out
+
 TESTS += top_after_commit
 top_after_commit_TOP := tb_top
 top_after_commit_FILES := dv/tb/tb.f
