@@ -163,6 +163,23 @@ arbiter merged into a write that changed nothing stay on the model's list.
 At a context flush, and at the end of the test, the operations still listed
 for a row must together leave it unchanged.
 
+A committed block's bimodal operation carries the row that its lookup read.
+The first operation of a bimodal write's prefix starts from its carried row,
+whatever the model's row was, and every later operation of the prefix steps
+the running value, because it linked behind an older operation on the row
+(microarchitecture guide, *Training*). A bimodal operation of VPC training
+carries no row and always steps the running value. An operation enters its
+queue in the cycle after its hand-over, and one that enters in the cycle of
+a write takes that write over, so a bimodal write must cover every operation
+that was handed over two or more cycles before it. The model tries such
+prefixes first and reports a write that leaves one out. Two cases remain
+open to the model, and it tries both outcomes. An operation that changes
+nothing in a write may have gone with it, and an operation without a carried
+row that changes nothing may have left without a write, because the unit
+cancels a write that changes nothing. In either case a younger carried row
+can then have entered an empty queue. A carried row is always written, so
+one still listed at the end of the test is reported.
+
 A provider's usefulness change belongs to the read-modify-write of its set.
 When the model retires the counter update, it takes the way from the row as
 that update read it. If the tag is no longer in that row, the usefulness
@@ -209,28 +226,26 @@ a way that still holds the zero tag of the initialization walk holds tag 0.
 The same rule applies to the allocations of a VPC training walk. The summary
 line gives the number of allocations that found their tag.
 
-For each conditional slot the model records the bimodal counter, the slot's
-2-bit counter in the bimodal row of the block's snapshot, whichever component
-provided. With a bimodal provider it therefore equals ``provider_ctr``. A slot
-of another type records zero. The ``enq`` group compares every slot of the
-written block with ``meta.bim_ctr``, and the ``commit`` group compares the
-slots of the block as it was predicted again when the block trains, so a
-repair that changes a slot's type later does not change the expected
-counter. A slot past the block's end is not compared, as for the rest of the
-TAGE metadata.
+For every block the model records the bimodal row of the block's snapshot.
+The ``enq`` group compares it with ``meta.bim_row`` at the FTQ write, and the
+``commit`` group compares it again when the block trains.
 
 The model creates a block's operations by the metadata rule of the
-microarchitecture guide (*TAGE*, *Update*). For a slot that was conditional
-when it was predicted, it leaves out the bimodal step when the recorded
-bimodal counter is saturated toward the outcome (3 taken, 0 not taken),
-whichever component provided. It leaves out a tagged provider's update when
-the recorded counter is saturated toward the outcome, the provider and
-alternate directions agreed and the final direction was right. Record 2 and
-a slot that a correction made conditional take every step. The summary
-lines give the bimodal steps and tagged updates left out, and how many of
-them would still have changed the row as training will read it (the model's
-row with the listed operations applied), by provider kind for the bimodal
-steps and by table for the tagged updates. They also count the trained
+microarchitecture guide (*TAGE*, *Update*). Every conditional record leaves
+out its bimodal step when its counter in the recorded row is saturated
+toward the outcome (3 taken, 0 not taken), whichever component provided.
+This includes record 2 and a slot that a correction made conditional. For a
+slot that was conditional when it was predicted, the model leaves out a
+tagged provider's update when the recorded counter is saturated toward the
+outcome, the provider and alternate directions agreed and the final
+direction was right. Every virtual slot of VPC training takes every step.
+The summary lines give the bimodal steps and tagged updates left out, and
+how many of them would still have changed the row as training will write or
+read it (the model's row with the listed operations applied as one write),
+by provider kind for the bimodal steps and by table for the tagged updates.
+They also count the bimodal steps left out of record 2 and corrected slots,
+the bimodal writes that began with a carried row, and the carried rows that
+were not used because their operation linked behind an older one. They also count the trained
 records whose provider and alternate were both tagged tables with the
 bimodal steps of those records that were left out, and the bimodal steps
 under a tagged provider with those whose recorded counter already pointed
@@ -1272,10 +1287,18 @@ the machine.
        mispredicts or is corrected.
    * - ``top_dr08_two_instances``
      - Two in-flight instances of one branch one step from saturation. The
-       testbench's counter of the watched branch leaves out the steps whose
-       recorded bimodal counter is saturated toward the outcome, and the
-       figure line counts them. It assumes that the branch was conditional
-       when it was predicted.
+       testbench follows the watched counter through the bimodal operations
+       of the blocks on its row. Each write must equal the counter from the
+       operations handed over two or more cycles before it: the oldest
+       starts from its recorded counter and the others step the running
+       value. The test fails on a write off that value and on an operation
+       never written.
+   * - ``top_linked_left_out``
+     - Two conditionals in one region, the first one mostly not taken. A
+       block that leaves out the first one's step links behind an older
+       block that stepped it, and the counter must keep the older block's
+       value. The model checks every write, and the test fails when no
+       such case is reached.
    * - ``top_after_commit``
      - Redirect right after a block committed
    * - ``top_redirect_first``
