@@ -163,22 +163,31 @@ arbiter merged into a write that changed nothing stay on the model's list.
 At a context flush, and at the end of the test, the operations still listed
 for a row must together leave it unchanged.
 
-A committed block's bimodal operation carries the row that its lookup read.
-The first operation of a bimodal write's prefix starts from its carried row,
-whatever the model's row was, and every later operation of the prefix steps
-the running value, because it linked behind an older operation on the row
-(microarchitecture guide, *Training*). A bimodal operation of VPC training
-carries no row and always steps the running value. An operation enters its
-queue in the cycle after its hand-over, and one that enters in the cycle of
-a write takes that write over, so a bimodal write must cover every operation
-that was handed over two or more cycles before it. The model tries such
-prefixes first and reports a write that leaves one out. Two cases remain
-open to the model, and it tries both outcomes. An operation that changes
-nothing in a write may have gone with it, and an operation without a carried
-row that changes nothing may have left without a write, because the unit
-cancels a write that changes nothing. In either case a younger carried row
-can then have entered an empty queue. A carried row is always written, so
-one still listed at the end of the test is reported.
+A committed block's bimodal operation carries the block's recorded row with
+its steps applied. When such an operation heads a write, it has either read
+the row or, while the bimodal queue held four or more operations, given up
+its read and written its carried row. The model does not follow the queue's
+occupancy, so it accepts both: the head's steps applied to the model's row,
+or its carried row. Every later operation of the write steps the value
+before it, because it linked behind the head. An operation that reads and
+changes nothing is released without a write, so the model also tries a
+carried row behind leading operations that leave the model's row unchanged
+as the head of the write, and drops those operations from the list. A
+carried row that is still listed at the end of the test must therefore have
+read and changed nothing, as for any other operation. The summary line
+counts the writes headed by a carried row that matched only the carried
+row, only the row as read, or either (the two are equal when nothing changed
+the row since the block's lookup), the carried rows that linked behind an
+older operation (with those that had a left-out step which the row they
+took over would still take), and the operations taken to have left without
+a write.
+
+An operation enters its queue in the cycle after its hand-over, and one that
+enters in the cycle of a write takes that write over, so a bimodal write
+must cover every operation of a committed block that was handed over two or
+more cycles before it. The model tries such prefixes first and reports a
+write that leaves one out. The operations of a VPC training walk enter their
+queue later than their block's hand-over and are not counted.
 
 A provider's usefulness change belongs to the read-modify-write of its set.
 When the model retires the counter update, it takes the way from the row as
@@ -226,26 +235,26 @@ a way that still holds the zero tag of the initialization walk holds tag 0.
 The same rule applies to the allocations of a VPC training walk. The summary
 line gives the number of allocations that found their tag.
 
-For every block the model records the bimodal row of the block's snapshot.
-The ``enq`` group compares it with ``meta.bim_row`` at the FTQ write, and the
-``commit`` group compares it again when the block trains.
+For every block the model records the whole bimodal row of the block's
+snapshot. The ``enq`` group compares it with ``meta.bim_row`` at the FTQ
+write, and the ``commit`` group compares it again when the block trains. The
+recorded counter of a record is the counter at its offset in that row, so
+with a bimodal provider it equals ``provider_ctr``.
 
 The model creates a block's operations by the metadata rule of the
-microarchitecture guide (*TAGE*, *Update*). Every conditional record leaves
-out its bimodal step when its counter in the recorded row is saturated
-toward the outcome (3 taken, 0 not taken), whichever component provided.
-This includes record 2 and a slot that a correction made conditional. For a
-slot that was conditional when it was predicted, the model leaves out a
+microarchitecture guide (*TAGE*, *Update*). It leaves out the bimodal step of
+every conditional record whose recorded counter is saturated toward the
+outcome (3 taken, 0 not taken), whichever component provided. This includes
+record 2 and a slot that a correction made conditional. It leaves out a
 tagged provider's update when the recorded counter is saturated toward the
 outcome, the provider and alternate directions agreed and the final
-direction was right. Every virtual slot of VPC training takes every step.
-The summary lines give the bimodal steps and tagged updates left out, and
-how many of them would still have changed the row as training will write or
-read it (the model's row with the listed operations applied as one write),
-by provider kind for the bimodal steps and by table for the tagged updates.
-They also count the bimodal steps left out of record 2 and corrected slots,
-the bimodal writes that began with a carried row, and the carried rows that
-were not used because their operation linked behind an older one. They also count the trained
+direction was right, but only for a slot that was conditional when it was
+predicted. The virtual slots of a VPC training walk take every step. The
+summary lines give the bimodal steps and tagged updates left out, and how
+many of them would still have changed the row as training will read it (the
+model's row with the listed operations applied), by provider kind for the
+bimodal steps and by table for the tagged updates. They also count the
+bimodal steps left out of record 2 and corrected slots, and the trained
 records whose provider and alternate were both tagged tables with the
 bimodal steps of those records that were left out, and the bimodal steps
 under a tagged provider with those whose recorded counter already pointed
@@ -598,7 +607,7 @@ reaches the testbench's ``PASS`` or ``FAIL`` line under both simulators.
    * - ``enq``
      - Every FTQ write: start PC, context, end offset, straddle, exit, target,
        the three records, the TAGE metadata of each conditional slot, the
-       bimodal counter of each slot, and the return-stack checkpoint.
+       recorded bimodal row, and the return-stack checkpoint.
    * - ``hist``
      - The history checkpoint of every FTQ write against the model's queue,
        and the checkpoint of every committed block against the footprints of

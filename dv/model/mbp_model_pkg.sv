@@ -525,8 +525,8 @@ package mbp_model_pkg;
     int unsigned                            key;
     longint unsigned                        block_ptr;
     longint unsigned                        cycle;
-    offset_t                                offsets      [$];
-    bit                                     takens       [$];
+    offset_t                                offsets     [$];
+    bit                                     takens      [$];
     logic             [TageTagMaxWidth-1:0] tag;
     logic                                   taken;
     logic                                   up;
@@ -538,15 +538,14 @@ package mbp_model_pkg;
     bit                                     virt;
     bit                                     keep_useful;
     bit                                     reuse;
-    int                                     walk_slot         = -1;
+    int                                     walk_slot        = -1;
     tage_useful_row_t                       sample;
     bit                                     sampled;
     bit                                     unchanged;
     bit                                     carried;
     bim_row_t                               row;
-    bit                                     merge_unsure;
-    offset_t                                left_offsets [$];
-    bit                                     left_takens  [$];
+    offset_t                                left_offsets[$];
+    bit                                     left_takens [$];
 
     function string describe();
       string text;
@@ -712,11 +711,12 @@ package mbp_model_pkg;
     int unsigned stat_tagged_alt;
     int unsigned stat_bim_filtered_tagged_alt;
     int unsigned stat_bim_filtered_unpredicted;
-    int unsigned stat_bim_carried_writes;
+    int unsigned stat_bim_write_carried;
+    int unsigned stat_bim_write_read;
+    int unsigned stat_bim_write_either;
     int unsigned stat_bim_linked;
     int unsigned stat_bim_linked_left;
-    int unsigned stat_bim_unsure;
-    int unsigned stat_bim_unsure_skipped;
+    int unsigned stat_bim_released;
     int unsigned stat_bim_weak_tagged;
     int unsigned stat_writes;
     int unsigned stat_restarts;
@@ -2651,9 +2651,7 @@ package mbp_model_pkg;
         if (age_count == 0) age_due++;
       end
 
-      // Count the left-out steps that the row as it will be written would still take
-      // This waits for the block's own bimodal operation, whose carried row holds the
-      // recorded counters of the left-out steps when it enters an empty queue.
+      // Count the left-out steps that the row as read would still take
       foreach (left_offsets[j]) begin
         if (filtered_bim_live(region, left_offsets[j], left_takens[j])) begin
           stat_bim_filtered_live++;
@@ -2668,7 +2666,7 @@ package mbp_model_pkg;
       handing = null;
     endfunction
 
-    // A left-out step that the row, as training will write it, would still have changed
+    // A left-out step that the row, as training will read it, would still have changed
     function bit filtered_bim_live(region_t region, offset_t o, logic outcome);
       int unsigned key;
       row_bits_t   value;
@@ -2885,30 +2883,21 @@ package mbp_model_pkg;
       end
     endfunction
 
-    // A row with every pending operation applied as one write
-    // An operation that may already have gone with the last write changed nothing there
-    // and is passed over.
+    // A row with every pending operation applied, each reading or taking over the row
     function row_bits_t projected(int unsigned ram, int unsigned key);
       row_bits_t value;
       longint    id;
-      bit        first;
       value = get_row(ram, key);
       id    = (longint'(ram) << 32) | key;
-      first = 1'b1;
-      if (pending.exists(id)) begin
-        foreach (pending[id].ops[i]) begin
-          if (pending[id].ops[i].merge_unsure) continue;
-          value = apply_op(pending[id].ops[i], value, first);
-          first = 1'b0;
-        end
-      end
+      if (pending.exists(id))
+        foreach (pending[id].ops[i]) value = apply_op(pending[id].ops[i], value);
       return value;
     endfunction
 
-    // Apply one operation to a row; first marks the oldest operation of a write
-    // A bimodal operation that carries its row starts from it only when it is the first of
-    // its write, because a later one has linked behind an older operation on the row.
-    function row_bits_t apply_op(train_op op, row_bits_t value, bit first = 1'b0);
+    // Apply one operation to a row
+    // With from_carried set, a bimodal operation that carries its row steps that row in
+    // place of the value, as it does when it gives up its read.
+    function row_bits_t apply_op(train_op op, row_bits_t value, bit from_carried = 1'b0);
       int unsigned b;
       int unsigned s;
       b = op.key >> 8;
@@ -2916,7 +2905,7 @@ package mbp_model_pkg;
       case (op.kind)
         OpBim: begin
           bim_row_t row;
-          row = (op.carried && first) ? op.row : value[$bits(bim_row_t)-1:0];
+          row = (op.carried && from_carried) ? op.row : value[$bits(bim_row_t)-1:0];
           foreach (op.offsets[i]) row[op.offsets[i]] = bim_step(row[op.offsets[i]], op.takens[i]);
           return row_bits_t'(row);
         end
@@ -3062,13 +3051,15 @@ package mbp_model_pkg;
       row_bits_t               value;
       int                      matched;
       int                      chosen;
-      int                      passable;
       int                      passed;
       int                      queued;
       bit                      short;
+      int                      starts     [$];
+      bit                      by_read;
+      bit                      by_carried;
       op_queue                 row_ops;
-      row_bits_t               victims  [$];
-      row_bits_t               samples  [int][$];
+      row_bits_t               victims    [$];
+      row_bits_t               samples    [int][$];
       int                      tries;
       longint                  newest;
       bit                      sampled;
@@ -3118,18 +3109,14 @@ package mbp_model_pkg;
       tries = victims.size();
       foreach (samples[k]) if (samples[k].size() > tries) tries = samples[k].size();
 
-      // Find the leading bimodal operations that may have left the queue without a write
-      // of their own: one that changed nothing in the last write and may have gone with it,
-      // and an operation without a carried row that changes nothing, whose write the unit
-      // cancels. A carried row behind them can then have entered an empty queue.
-      passable = 0;
+      // Find where the write can start
+      // A bimodal operation that reads and changes nothing is released without a write, so
+      // a carried row behind such operations can head a write of its own.
+      starts = '{0};
       if (ram == RamBim) begin
-        while (passable < row_ops.ops.size()) begin
-          train_op op;
-          op = row_ops.ops[passable];
-          if (!op.merge_unsure && (op.carried || !rows_equal(ram, apply_op(op, prior), prior)))
-            break;
-          passable++;
+        for (int k = 0; k + 1 < row_ops.ops.size(); k++) begin
+          if (!rows_equal(ram, apply_op(row_ops.ops[k], prior), prior)) break;
+          if (row_ops.ops[k+1].carried) starts.push_back(k + 1);
         end
       end
 
@@ -3145,34 +3132,43 @@ package mbp_model_pkg;
         end
       end
 
-      // The write covers some prefix of the pending operations, tried with every such
-      // leading operation first and then without them. A prefix that leaves out a queued
-      // operation is tried last.
-      matched = -1;
-      chosen  = 0;
-      passed  = 0;
-      short   = 1'b0;
+      // Match the write to a prefix from each start
+      // A carried row at the head either read the row or gave up its read under load, and
+      // the queue's load is not modelled, so both readings are tried. A prefix that leaves
+      // out a queued operation is tried last.
+      matched    = -1;
+      chosen     = 0;
+      passed     = 0;
+      by_read    = 1'b1;
+      by_carried = 1'b0;
+      short      = 1'b0;
       for (int pass = 0; pass < 2 && matched < 0; pass++) begin
-        for (int first = 0; first <= passable && matched < 0; first++) begin
+        int least;
+        least = (pass == 0) ? queued - 1 : -1;
+        foreach (starts[j]) begin
+          if (matched >= 0) break;
           for (int v = 0; v < tries && matched < 0; v++) begin
+            int read_end;
+            int carried_end;
             victim_fixed  = sampled;
             victim_useful = victims[(v<victims.size())?v : 0];
             foreach (samples[k]) begin
               row_ops.ops[k].sampled = 1'b1;
               row_ops.ops[k].sample  = tage_useful_row_t'(samples[k][(v<samples[k].size())?v : 0]);
             end
-            value = prior;
-            for (int k = first; k < row_ops.ops.size(); k++) begin
-              value = apply_op(row_ops.ops[k], value, k == first);
-              zero_placed(row_ops.ops[k]);
-              if ((pass == 1 || k + 1 >= queued) && rows_equal(ram, value, seen)) begin
-                matched = k;
-                chosen  = v;
-                passed  = first;
-                short   = pass == 1;
-                break;
-              end
-            end
+            read_end    = prefix_end(row_ops, starts[j], ram, prior, seen, 1'b0, least);
+            carried_end = -1;
+            if (row_ops.ops[starts[j]].carried)
+              carried_end = prefix_end(row_ops, starts[j], ram, prior, seen, 1'b1, least);
+            if (read_end < 0 && carried_end < 0) continue;
+            if (read_end < 0) matched = carried_end;
+            else if (carried_end < 0) matched = read_end;
+            else matched = (carried_end < read_end) ? carried_end : read_end;
+            by_read    = read_end == matched;
+            by_carried = carried_end == matched;
+            chosen     = v;
+            passed     = starts[j];
+            short      = pass == 1;
           end
         end
       end
@@ -3189,12 +3185,18 @@ package mbp_model_pkg;
                ));
 
       if (matched < 0) begin
+        string carried_text;
         victim_fixed  = sampled;
         victim_useful = victims[0];
         foreach (samples[k]) row_ops.ops[k].sample = tage_useful_row_t'(samples[k][0]);
-        value = apply_op(row_ops.ops[0], prior, 1'b1);
+        value = apply_op(row_ops.ops[0], prior);
+        carried_text = "";
+        if (row_ops.ops[0].carried)
+          carried_text = $sformatf(
+              " (or %s from the carried row)", hex(apply_op(row_ops.ops[0], prior, 1'b1))
+          );
         report(ram_group(ram), $sformatf(
-               "%s %s for %s (%0d pending): expected %s, seen %s, row before %s",
+               "%s %s for %s (%0d pending): expected %s%s, seen %s, row before %s",
                what,
                op_key_text(
                    ram, key
@@ -3204,6 +3206,7 @@ package mbp_model_pkg;
                hex(
                    value
                ),
+               carried_text,
                hex(
                    seen
                ),
@@ -3231,7 +3234,7 @@ package mbp_model_pkg;
       for (int k = 0; k < passed; k++) begin
         train_op op;
         op = row_ops.ops.pop_front();
-        stat_bim_unsure_skipped++;
+        stat_bim_released++;
         if (verbose) note($sformatf("%s left the queue before this write", op.describe()));
       end
       matched -= passed;
@@ -3242,7 +3245,11 @@ package mbp_model_pkg;
       value         = prior;
       placed        = '0;
       newest        = -1;
-      if (ram == RamBim && row_ops.ops[0].carried) stat_bim_carried_writes++;
+      if (ram == RamBim && row_ops.ops[0].carried) begin
+        if (by_read && by_carried) stat_bim_write_either++;
+        else if (by_carried) stat_bim_write_carried++;
+        else stat_bim_write_read++;
+      end
       for (int k = 0; k <= matched; k++) begin
         train_op op;
         op = row_ops.ops.pop_front();
@@ -3259,7 +3266,7 @@ package mbp_model_pkg;
             end
           end
         end
-        value = apply_op(op, value, k == 0);
+        value = apply_op(op, value, k == 0 && by_carried && !by_read);
         zero_placed(op);
         if (op.kind == OpBtbEntry && op.way < BtbWays) begin
           if (placed[op.way]) stat_btb_replaced++;
@@ -3282,22 +3289,19 @@ package mbp_model_pkg;
         quiet_since.delete(id);
         settle_btb(id);
       end
+    endfunction
 
-      // Mark the bimodal operations that change nothing in this write
-      // The write may have covered them too, so the next write is also tried without them.
-      if (ram == RamBim) begin
-        bit unchanged;
-        unchanged = 1'b1;
-        foreach (row_ops.ops[k]) begin
-          row_ops.ops[k].merge_unsure = 1'b0;
-          if (!unchanged) continue;
-          unchanged = rows_equal(ram, apply_op(row_ops.ops[k], seen), seen);
-          if (unchanged) begin
-            row_ops.ops[k].merge_unsure = 1'b1;
-            stat_bim_unsure++;
-          end
-        end
+    // Last operation of the prefix from first whose write gives seen, ending at least, or -1
+    function int prefix_end(op_queue row_ops, int first, int unsigned ram, row_bits_t prior,
+                            row_bits_t seen, bit from_carried, int least);
+      row_bits_t value;
+      value = prior;
+      for (int k = first; k < row_ops.ops.size(); k++) begin
+        value = apply_op(row_ops.ops[k], value, from_carried && k == first);
+        zero_placed(row_ops.ops[k]);
+        if (k >= least && rows_equal(ram, value, seen)) return k;
       end
+      return -1;
     endfunction
 
     // A placed entry starts with usefulness 0, or 1 for a new target of a training walk, which
@@ -3577,14 +3581,11 @@ package mbp_model_pkg;
     endfunction
 
     // Pending operations of a row leave it as it is
-    // A carried bimodal row is always written, so one that is still listed was lost, unless
-    // it changed nothing in the last write and went with it.
+    // A carried bimodal row that was never written read its row, so it must change nothing.
     function bit pending_cancel(longint id);
       row_bits_t   prior;
       int unsigned ram;
-      ram = id >> 32;
-      foreach (pending[id].ops[i])
-      if (pending[id].ops[i].carried && !pending[id].ops[i].merge_unsure) return 1'b0;
+      ram   = id >> 32;
       prior = get_row(ram, id & 32'hffff_ffff);
       return rows_equal(ram, projected(ram, id & 32'hffff_ffff), prior);
     endfunction
@@ -3650,13 +3651,13 @@ package mbp_model_pkg;
         $display("model: %0d training operations still pending", open_ops);
         $display("model: %0d tagged-table allocations into a way that held the tag", stat_tag_held);
         $display(
-            "model: %0d bimodal steps and %0d tagged updates left out by their metadata, of which %0d and %0d would have changed the row as training writes or reads it, %0d records with a tagged provider and a tagged alternate (%0d bimodal steps of them left out), %0d bimodal steps left out of record 2 or a slot that a correction made conditional",
+            "model: %0d bimodal steps and %0d tagged updates left out by their metadata, of which %0d and %0d would have changed the row as training reads it, %0d records with a tagged provider and a tagged alternate (%0d bimodal steps of them left out), %0d bimodal steps left out of record 2 or a slot that a correction made conditional",
             stat_bim_filtered, stat_tag_filtered, stat_bim_filtered_live, stat_tag_filtered_live,
             stat_tagged_alt, stat_bim_filtered_tagged_alt, stat_bim_filtered_unpredicted);
         $display(
-            "model: %0d bimodal writes began with a carried row, %0d carried rows were not used because their operation followed an older one into the write (%0d of them with a left-out step that the row they took over would still take), %0d operations changed nothing in the write before theirs, %0d operations that changed nothing were taken to have left the queue without a write of their own",
-            stat_bim_carried_writes, stat_bim_linked, stat_bim_linked_left, stat_bim_unsure,
-            stat_bim_unsure_skipped);
+            "model: bimodal writes headed by a carried row matched %0d as carried, %0d as read and %0d either way, %0d carried rows followed an older operation into its write (%0d of them with a left-out step that the row they took over would still take), %0d operations that changed nothing were taken to have left the queue without a write",
+            stat_bim_write_carried, stat_bim_write_read, stat_bim_write_either, stat_bim_linked,
+            stat_bim_linked_left, stat_bim_released);
         begin
           string tables;
           tables = "";

@@ -64,6 +64,7 @@ module mbp_tb_monitor
   int            watch_skipped = 0;
   int            watch_mismatches = 0;
   int            watch_steps = 0;
+  int            watch_carried = 0;
 
   // Bimodal operation of a committed block on the watched row: its hand-over cycle, the
   // watched counter as its lookup read it, and the step it takes there
@@ -571,9 +572,11 @@ module mbp_tb_monitor
   // Check a write of the watched row against the operations queued before it
   // An operation enters its queue in the cycle after its hand-over and takes over a write of
   // its row in its entry cycle, so a write covers exactly the operations handed over two or more
-  // cycles before it. The oldest starts from its carried row and the others link behind it.
+  // cycles before it. The oldest either read the row or, under load, gave up its read and
+  // writes its carried row, so both are accepted. The others link behind it.
   function automatic void watch_write(input bim_wr_t bim_wr);
-    logic [1:0] value;
+    logic [1:0] by_read;
+    logic [1:0] by_carried;
     int         covered;
     if (!watch_row(watch_pc, bim_wr.bank, bim_wr.row)) return;
     watch_written = bim_wr.data[watch_pc[4:1]];
@@ -585,29 +588,42 @@ module mbp_tb_monitor
       tb_error($sformatf(
                "watched bimodal row written in cycle %0d with no operation queued before it", cycle
                ));
+      watch_model = watch_written;
       return;
     end
+    by_read    = watch_model[1:0];
+    by_carried = watch_ops[0].recorded;
     for (int i = 0; i < covered; i++) begin
       watch_op_t op;
       op = watch_ops.pop_front();
-      if (i == 0) value = op.recorded;
-      if (op.step) begin
-        value = watch_step(value, op.taken);
-        watch_steps++;
-      end
+      if (!op.step) continue;
+      by_read    = watch_step(by_read, op.taken);
+      by_carried = watch_step(by_carried, op.taken);
+      watch_steps++;
     end
-    watch_model = value;
-    if (watch_written != int'(value)) begin
+    if (watch_written != int'(by_read) && watch_written != int'(by_carried)) begin
       watch_mismatches++;
       if (watch_mismatches <= 10)
         tb_error($sformatf(
-                 "watched bimodal counter written %0d in cycle %0d, %0d from the %0d operations queued before it",
+                 "watched bimodal counter written %0d in cycle %0d, %0d as read or %0d from the carried row by the %0d operations queued before it",
                  watch_written,
                  cycle,
-                 value,
+                 by_read,
+                 by_carried,
                  covered
                  ));
     end
+    if (watch_written == int'(by_carried) && watch_written != int'(by_read)) watch_carried++;
+    watch_model = watch_written;
+  endfunction
+
+  // Operations on the watched row that are still queued and would change the counter
+  // An operation that reads and changes nothing leaves without a write.
+  function automatic int watch_unwritten();
+    logic [1:0] value;
+    value = watch_model[1:0];
+    foreach (watch_ops[i]) if (watch_ops[i].step) value = watch_step(value, watch_ops[i].taken);
+    return (int'(value) != watch_model) ? watch_ops.size() : 0;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -1562,7 +1562,7 @@ module tb_top;
     tag_live = dut.u_model_check.model.stat_tag_filtered_live;
     bim_live = dut.u_model_check.model.stat_bim_filtered_live;
     $display(
-        "filter_in_flight: %0d tagged updates and %0d bimodal steps left out that the row as training reads or writes it would still change, %0d mispredicts",
+        "filter_in_flight: %0d tagged updates and %0d bimodal steps left out that the row as training reads it would still change, %0d mispredicts",
         tag_live, bim_live, u_backend.path_mispredicts);
     if (tag_live == 0)
       tb_error("filter_in_flight: no left-out tagged update met a counter that had moved");
@@ -1574,7 +1574,7 @@ module tb_top;
     drain();
     bim_live = dut.u_model_check.model.stat_bim_filtered_live - bim_live;
     $display(
-        "filter_in_flight: %0d bimodal steps left out that the row as training writes it would still change, %0d mispredicts in all",
+        "filter_in_flight: %0d bimodal steps left out that the row as training reads it would still change, %0d mispredicts in all",
         bim_live, u_backend.path_mispredicts);
     if (bim_live == 0)
       tb_error("filter_in_flight: no left-out bimodal step met a counter that had moved");
@@ -1748,20 +1748,20 @@ module tb_top;
     run_until(15000, 200000);
     drain();
     $display(
-        "dr08: branch trained %0d times (%0d steps left out by their metadata), %0d steps written in %0d writes, counter model %0d, last write %0d, %0d writes off the model, %0d operations never written",
+        "dr08: branch trained %0d times (%0d steps left out by their metadata), %0d steps written in %0d writes (%0d only from a carried row), counter %0d, %0d writes off the model, %0d operations never written",
         u_monitor.watch_trained, u_monitor.watch_skipped, u_monitor.watch_steps,
-        u_monitor.watch_writes, u_monitor.watch_model, u_monitor.watch_written,
-        u_monitor.watch_mismatches, u_monitor.watch_ops.size());
+        u_monitor.watch_writes, u_monitor.watch_carried, u_monitor.watch_written,
+        u_monitor.watch_mismatches, u_monitor.watch_unwritten());
     if (u_monitor.watch_trained < 100) tb_error("dr08: too few trainings of the branch");
     if (u_monitor.watch_mismatches != 0)
       tb_error($sformatf(
                "dr08: %0d writes of the bimodal counter differ from the training model",
                u_monitor.watch_mismatches
                ));
-    if (u_monitor.watch_ops.size() != 0)
+    if (u_monitor.watch_unwritten() != 0)
       tb_error($sformatf(
                "dr08: %0d bimodal operations on the branch's row were never written",
-               u_monitor.watch_ops.size()
+               u_monitor.watch_unwritten()
                ));
   endtask
 
