@@ -178,7 +178,16 @@ read and changed nothing, as for any other operation. The summary line
 counts the writes headed by a carried row that matched only the carried
 row, only the row as read, or either (the two are equal when nothing changed
 the row since the block's lookup), the carried rows that linked behind an
-older operation, and the operations taken to have left without a write.
+older operation (with those that had a left-out step which the row they
+took over would still take), and the operations taken to have left without
+a write.
+
+An operation enters its queue in the cycle after its hand-over, and one that
+enters in the cycle of a write takes that write over, so a bimodal write
+must cover every operation of a committed block that was handed over two or
+more cycles before it. The model tries such prefixes first and reports a
+write that leaves one out. The operations of a VPC training walk enter their
+queue later than their block's hand-over and are not counted.
 
 A provider's usefulness change belongs to the read-modify-write of its set.
 When the model retires the counter update, it takes the way from the row as
@@ -244,7 +253,8 @@ predicted. The virtual slots of a VPC training walk take every step. The
 summary lines give the bimodal steps and tagged updates left out, and how
 many of them would still have changed the row as training will read it (the
 model's row with the listed operations applied), by provider kind for the
-bimodal steps and by table for the tagged updates. They also count the trained
+bimodal steps and by table for the tagged updates. They also count the
+bimodal steps left out of record 2 and corrected slots, and the trained
 records whose provider and alternate were both tagged tables with the
 bimodal steps of those records that were left out, and the bimodal steps
 under a tagged provider with those whose recorded counter already pointed
@@ -1286,10 +1296,18 @@ the machine.
        mispredicts or is corrected.
    * - ``top_dr08_two_instances``
      - Two in-flight instances of one branch one step from saturation. The
-       testbench's counter of the watched branch leaves out the steps whose
-       recorded bimodal counter is saturated toward the outcome, and the
-       figure line counts them. It assumes that the branch was conditional
-       when it was predicted.
+       testbench follows the watched counter through the bimodal operations
+       of the blocks on its row. Each write must equal the counter from the
+       operations handed over two or more cycles before it: the oldest
+       starts from its recorded counter and the others step the running
+       value. The test fails on a write off that value and on an operation
+       never written.
+   * - ``top_linked_left_out``
+     - Two conditionals in one region, the first one mostly not taken. A
+       block that leaves out the first one's step links behind an older
+       block that stepped it, and the counter must keep the older block's
+       value. The model checks every write, and the test fails when no
+       such case is reached.
    * - ``top_after_commit``
      - Redirect right after a block committed
    * - ``top_redirect_first``

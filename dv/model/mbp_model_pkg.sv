@@ -544,11 +544,14 @@ package mbp_model_pkg;
     bit                                     unchanged;
     bit                                     carried;
     bim_row_t                               row;
+    offset_t                                left_offsets[$];
+    bit                                     left_takens [$];
 
     function string describe();
       string text;
       text = $sformatf("%s ram %0d row %0h block %0d", kind.name(), ram, key, block_ptr);
       if (carried) text = {text, $sformatf(" carrying %h", row)};
+      foreach (offsets[i]) text = {text, $sformatf(" %s@%0d", takens[i] ? "T" : "N", offsets[i])};
       return text;
     endfunction
   endclass
@@ -566,6 +569,11 @@ package mbp_model_pkg;
 
   // Handed-over blocks that a refusal may still name
   localparam int unsigned RefusalWindow = 16;
+
+  // Cycles from the hand-over of a block to the first bimodal write that must cover its
+  // operation: the operation enters its queue in the next cycle, and an operation that enters
+  // in a write's own cycle takes that write over.
+  localparam int unsigned BimQueuedBefore = 2;
 
   // Queued operations of one handed-over block, kept until a refusal could no longer name it
   class block_ops;
@@ -707,6 +715,7 @@ package mbp_model_pkg;
     int unsigned stat_bim_write_read;
     int unsigned stat_bim_write_either;
     int unsigned stat_bim_linked;
+    int unsigned stat_bim_linked_left;
     int unsigned stat_bim_released;
     int unsigned stat_bim_weak_tagged;
     int unsigned stat_writes;
@@ -2649,6 +2658,10 @@ package mbp_model_pkg;
           if (left_tagged[j]) stat_bim_filtered_tagged_live++;
         end
       end
+      if (bim_op != null) begin
+        bim_op.left_offsets = left_offsets;
+        bim_op.left_takens  = left_takens;
+      end
       vpc_train(entry);
       handing = null;
     endfunction
@@ -3039,6 +3052,8 @@ package mbp_model_pkg;
       int                      matched;
       int                      chosen;
       int                      passed;
+      int                      queued;
+      bit                      short;
       int                      starts     [$];
       bit                      by_read;
       bit                      by_carried;
@@ -3105,39 +3120,69 @@ package mbp_model_pkg;
         end
       end
 
+      // Count the bimodal operations that were queued before the write's cycle
+      // Every operation on the row links behind the older ones, so the write must cover all
+      // of them. A training walk's operations enter later than their hand-over and are left
+      // out of the count.
+      queued = 0;
+      if (ram == RamBim) begin
+        foreach (row_ops.ops[k]) begin
+          if (row_ops.ops[k].walk_slot < 0 && row_ops.ops[k].cycle + BimQueuedBefore <= cycle)
+            queued = k + 1;
+        end
+      end
+
       // Match the write to a prefix from each start
       // A carried row at the head either read the row or gave up its read under load, and
-      // the queue's load is not modelled, so both readings are tried.
+      // the queue's load is not modelled, so both readings are tried. A prefix that leaves
+      // out a queued operation is tried last.
       matched    = -1;
       chosen     = 0;
       passed     = 0;
       by_read    = 1'b1;
       by_carried = 1'b0;
-      foreach (starts[j]) begin
-        if (matched >= 0) break;
-        for (int v = 0; v < tries && matched < 0; v++) begin
-          int read_end;
-          int carried_end;
-          victim_fixed  = sampled;
-          victim_useful = victims[(v<victims.size())?v : 0];
-          foreach (samples[k]) begin
-            row_ops.ops[k].sampled = 1'b1;
-            row_ops.ops[k].sample  = tage_useful_row_t'(samples[k][(v<samples[k].size())?v : 0]);
+      short      = 1'b0;
+      for (int pass = 0; pass < 2 && matched < 0; pass++) begin
+        int least;
+        least = (pass == 0) ? queued - 1 : -1;
+        foreach (starts[j]) begin
+          if (matched >= 0) break;
+          for (int v = 0; v < tries && matched < 0; v++) begin
+            int read_end;
+            int carried_end;
+            victim_fixed  = sampled;
+            victim_useful = victims[(v<victims.size())?v : 0];
+            foreach (samples[k]) begin
+              row_ops.ops[k].sampled = 1'b1;
+              row_ops.ops[k].sample  = tage_useful_row_t'(samples[k][(v<samples[k].size())?v : 0]);
+            end
+            read_end    = prefix_end(row_ops, starts[j], ram, prior, seen, 1'b0, least);
+            carried_end = -1;
+            if (row_ops.ops[starts[j]].carried)
+              carried_end = prefix_end(row_ops, starts[j], ram, prior, seen, 1'b1, least);
+            if (read_end < 0 && carried_end < 0) continue;
+            if (read_end < 0) matched = carried_end;
+            else if (carried_end < 0) matched = read_end;
+            else matched = (carried_end < read_end) ? carried_end : read_end;
+            by_read    = read_end == matched;
+            by_carried = carried_end == matched;
+            chosen     = v;
+            passed     = starts[j];
+            short      = pass == 1;
           end
-          read_end    = prefix_end(row_ops, starts[j], ram, prior, seen, 1'b0);
-          carried_end = -1;
-          if (row_ops.ops[starts[j]].carried)
-            carried_end = prefix_end(row_ops, starts[j], ram, prior, seen, 1'b1);
-          if (read_end < 0 && carried_end < 0) continue;
-          if (read_end < 0) matched = carried_end;
-          else if (carried_end < 0) matched = read_end;
-          else matched = (carried_end < read_end) ? carried_end : read_end;
-          by_read    = read_end == matched;
-          by_carried = carried_end == matched;
-          chosen     = v;
-          passed     = starts[j];
         end
       end
+      if (short)
+        report(ram_group(ram), $sformatf(
+               "%s %s covers %0d of the %0d operations that were queued before it, up to %s",
+               what,
+               op_key_text(
+                   ram, key
+               ),
+               matched + 1,
+               queued,
+               row_ops.ops[queued-1].describe()
+               ));
 
       if (matched < 0) begin
         string carried_text;
@@ -3173,13 +3218,16 @@ package mbp_model_pkg;
       end
       if (verbose)
         note($sformatf(
-             "%s %s covers %0d operation(s) from block %0d",
+             "%s %s covers %0d operation(s) from block %0d, row %s",
              what,
              op_key_text(
                  ram, key
              ),
              matched + 1 - passed,
-             row_ops.ops[passed].block_ptr
+             row_ops.ops[passed].block_ptr,
+             hex(
+                 seen
+             )
              ));
 
       // Drop the operations that left before this write
@@ -3207,7 +3255,17 @@ package mbp_model_pkg;
         op = row_ops.ops.pop_front();
         if (longint'(op.block_ptr) > newest) newest = op.block_ptr;
         if (op.kind == OpTagCtr && op.useful_op != null) settle_useful(op.useful_op, value);
-        if (op.carried && k != 0) stat_bim_linked++;
+        if (op.carried && k != 0) begin
+          bim_row_t row;
+          stat_bim_linked++;
+          row = value[$bits(bim_row_t)-1:0];
+          foreach (op.left_offsets[j]) begin
+            if (row[op.left_offsets[j]] != (op.left_takens[j] ? 2'd3 : 2'd0)) begin
+              stat_bim_linked_left++;
+              break;
+            end
+          end
+        end
         value = apply_op(op, value, k == 0 && by_carried && !by_read);
         zero_placed(op);
         if (op.kind == OpBtbEntry && op.way < BtbWays) begin
@@ -3233,15 +3291,15 @@ package mbp_model_pkg;
       end
     endfunction
 
-    // Last operation of the prefix from first whose write gives seen, or -1
+    // Last operation of the prefix from first whose write gives seen, ending at least, or -1
     function int prefix_end(op_queue row_ops, int first, int unsigned ram, row_bits_t prior,
-                            row_bits_t seen, bit from_carried);
+                            row_bits_t seen, bit from_carried, int least);
       row_bits_t value;
       value = prior;
       for (int k = first; k < row_ops.ops.size(); k++) begin
         value = apply_op(row_ops.ops[k], value, from_carried && k == first);
         zero_placed(row_ops.ops[k]);
-        if (rows_equal(ram, value, seen)) return k;
+        if (k >= least && rows_equal(ram, value, seen)) return k;
       end
       return -1;
     endfunction
@@ -3597,9 +3655,9 @@ package mbp_model_pkg;
             stat_bim_filtered, stat_tag_filtered, stat_bim_filtered_live, stat_tag_filtered_live,
             stat_tagged_alt, stat_bim_filtered_tagged_alt, stat_bim_filtered_unpredicted);
         $display(
-            "model: bimodal writes headed by a carried row matched %0d as carried, %0d as read and %0d either way, %0d carried rows followed an older operation into its write, %0d operations that changed nothing were taken to have left the queue without a write",
+            "model: bimodal writes headed by a carried row matched %0d as carried, %0d as read and %0d either way, %0d carried rows followed an older operation into its write (%0d of them with a left-out step that the row they took over would still take), %0d operations that changed nothing were taken to have left the queue without a write",
             stat_bim_write_carried, stat_bim_write_read, stat_bim_write_either, stat_bim_linked,
-            stat_bim_released);
+            stat_bim_linked_left, stat_bim_released);
         begin
           string tables;
           tables = "";
