@@ -95,11 +95,20 @@ synth_estimate = sed -n \
   -e 's/.*\[FLOW-040\].* is met with \([0-9.]*\) ps to spare.*/\1/p' \
   -e 's/.*\[FLOW-040\].* is missed by \([0-9.]*\) ps.*/-\1/p' $(1) | head -n 1
 
+# Clock tree options of the router by unit
+# laypnr's tree builder spends skew on the data paths unless -max_skew bounds
+# it. In mbp_tage it clocked the macros about 200 ps ahead of the flip-flops,
+# which every output path from a flip-flop lost, so that tree is kept
+# balanced. These options replace the flow's own, so the leaf size that
+# CTS_CLUSTER_SIZE would give is among them.
+router_clock_tree_mbp_tage := -sink_clustering_enable -repair_clock_nets -sink_clustering_size 50 -max_skew 30
+
 # Place and route with the layout flow, the router standing in for OpenROAD
 # $(call place_and_route,DIR,CONFIG,DESIGN,NETLIST,TARGET)
 place_and_route = $(MAKE) --no-print-directory -C $(1) -f $$FLOW_HOME/Makefile \
   DESIGN_CONFIG=$(abspath $(2)) DESIGN_NAME=$(3) SYNTH_NETLIST_FILES=$(abspath $(4)) \
-  OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$$(nproc) $(5)
+  OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$$(nproc) \
+  $(if $(router_clock_tree_$(3)),CTS_ARGS='$(router_clock_tree_$(3))') $(5)
 
 # Constraint lines that synthesis could not apply, which it only warns about
 # $(call synth_constraint_errors,LOG)
