@@ -32,6 +32,12 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
+# Pack mbp_tage more tightly to shorten its clock tree. At 40 % its balanced
+# tree ran from 340 to 377 ps at the slow corner, and the fast-corner setup of
+# its latest inputs, whose delays carry the slow-corner latency, failed by 36 ps.
+ifeq ($(DESIGN_NAME),mbp_tage)
+export CORE_UTILIZATION ?= 55
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
