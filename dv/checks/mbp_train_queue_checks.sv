@@ -12,6 +12,7 @@ module mbp_train_queue_checks
     input logic                                   ins_valid_i,
     input logic                                   ins_drop_o,
     input logic                                   apply_valid_o,
+    input logic         [   Depth-1:0]            give_up,
     input logic         [   Depth-1:0]            valid_q,
     input entry_state_e                           state_q      [Depth],
     input logic         [   Depth-1:0]            chained_q,
@@ -20,6 +21,7 @@ module mbp_train_queue_checks
     input logic         [   Depth-1:0]            hurry_read,
     input logic         [   Depth-1:0][Depth-1:0] older_q,
     input logic         [   Depth-1:0]            hurry_write,
+    input logic                                   wr_valid_o,
     input logic                                   plan_valid_q,
     input logic         [IdxWidth-1:0]            plan_idx_q,
     input bank_t                                  plan_bank_q,
@@ -27,18 +29,21 @@ module mbp_train_queue_checks
     input logic         [IdxWidth-1:0]            wplan_idx_q
 );
 
-  // Count accepted and applied operations
+  // Count accepted, applied and given-up operations
   longint unsigned accepted_q;
   longint unsigned applied_q;
+  longint unsigned given_up_q;
   longint unsigned unapplied;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       accepted_q <= 0;
       applied_q  <= 0;
+      given_up_q <= 0;
     end else begin
       accepted_q <= accepted_q + longint'(ins_valid_i && !ins_drop_o);
       applied_q  <= applied_q + longint'(apply_valid_o);
+      given_up_q <= given_up_q + longint'($countones(give_up));
     end
   end
 
@@ -49,10 +54,50 @@ module mbp_train_queue_checks
     end
   end
 
-  // Hold every accepted operation until its one apply
+  // Hold every accepted operation until it is applied or gives up its read, exactly once. An
+  // operation that gave up holds its row without an apply, so a later apply of it breaks the count.
   ApplyOnce_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) accepted_q - applied_q == unapplied)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      accepted_q - applied_q - given_up_q == unapplied)
   else $error("assertion ApplyOnce_A failed");
+
+  // Give up only the read of a waiting operation that links behind no other, and write an
+  // operation that gave up exactly once before it leaves, unless a later one took it over
+  for (genvar i = 0; i < Depth; i++) begin : g_give_up
+    logic given_q;
+    logic taken_q;
+    logic wrote_q;
+    logic rewrote_q;
+    logic wrote_now;
+
+    assign wrote_now = wr_valid_o && wplan_valid_q && wplan_idx_q == IdxWidth'(i);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni || !valid_q[i]) begin
+        given_q   <= 1'b0;
+        taken_q   <= 1'b0;
+        wrote_q   <= 1'b0;
+        rewrote_q <= 1'b0;
+      end else begin
+        if (give_up[i]) given_q <= 1'b1;
+        if (given_q && succ_q[i]) taken_q <= 1'b1;
+        if (given_q && wrote_now) begin
+          wrote_q <= 1'b1;
+          if (wrote_q) rewrote_q <= 1'b1;
+        end
+      end
+    end
+
+    GiveUpWaiting_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) give_up[i] |->
+        valid_q[i] && state_q[i] == EntryWait && !chained_q[i])
+    else $error("assertion GiveUpWaiting_A failed for entry %0d", i);
+
+    GivenUpWrite_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_q[i] && given_q |->
+        (wrote_q || taken_q) && !rewrote_q)
+    else $error("assertion GivenUpWrite_A failed for entry %0d", i);
+  end
 
   // Note the hurried reads of the cycle before and their ages
   logic [Depth-1:0]            hurry_read_q;
