@@ -11,29 +11,18 @@ KNOWN_FAIL :=
 # requirement is missed.
 KNOWN_FAIL += top_dispatch_bubbles_threaded_interp top_dispatch_bubbles_switch_interp
 
-# Training refusals under full load with a tagged provider whose bimodal alternate is off the
-# outcome, one conditional per region, target below 1%: 12.967% refused (389 operations, all
-# by the bimodal queue) under the simulator (make test). Every block of the ring needs its
-# bimodal step, and the queue does not keep up with one operation per cycle, although each
-# block follows in the region after the one before except for two jumps a lap. The requirement
-# is missed.
-KNOWN_FAIL += top_load_bimodal_alt_1
-
-# The same class with two and three conditionals per region is reached in 47.9% and 46.7% of
-# the trained records, not more than the 50% that the tests require. A counter's two branches
-# must lie further apart than a block takes from lookup to training: with one conditional per
-# region, runs of 20, 24, 28 and 30 regions reached the class in 32.5%, 49.9%, 63.7% and 66.7%
-# of the records (make test with +regions, before the bimodal counter was recorded). With three
-# and four runs in the 64 blocks that the micro-BTB holds, one partner of each counter lies 20
-# or 13 blocks away. The stimulus misses its class. Refusals 3.267% and 4.306%, all by the
-# bimodal queue.
-KNOWN_FAIL += top_load_bimodal_alt_2 top_load_bimodal_alt_3
+# The tagged-provider class with a bimodal alternate off the outcome, three conditionals per
+# region, is reached in 30.9% of the trained records, not more than the 50% that the test
+# requires. A counter's two branches must lie further apart than a block takes from lookup to
+# training, and with four runs in the 64 blocks that the micro-BTB holds one partner of each
+# counter lies 13 blocks away. The stimulus misses its class. Nothing is refused.
+KNOWN_FAIL += top_load_bimodal_alt_3
 
 # Bimodal provider with a counter that steps: reached in 65% to 75% of the trained records, but
 # the stream cannot run at full load, because such a counter moves off its end only on an
 # outcome that it mispredicts. 0.60 to 0.65 blocks fetched and 0.10 to 0.20 committed per
-# cycle, about 200 repairs in the window, and 6.474%, 0.338% and 4.741% refused, all by the
-# bimodal queue.
+# cycle, about 200 repairs in the window, and 1.193% (7 of 587), 0.000% and 0.216% refused,
+# all by the bimodal queue, in bursts after repairs.
 KNOWN_FAIL += top_load_bimodal_1 top_load_bimodal_2 top_load_bimodal_3
 
 # The mix with three conditionals per region reaches 14.9% bimodal alternates off the outcome,
