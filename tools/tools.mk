@@ -99,7 +99,15 @@ synth_estimate = sed -n \
 # $(call place_and_route,DIR,CONFIG,DESIGN,NETLIST,TARGET)
 place_and_route = $(MAKE) --no-print-directory -C $(1) -f $$FLOW_HOME/Makefile \
   DESIGN_CONFIG=$(abspath $(2)) DESIGN_NAME=$(3) SYNTH_NETLIST_FILES=$(abspath $(4)) \
-  OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$$(nproc) $(5)
+  OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$$(nproc) $(call tree_skew_args,$(3)) $(5)
+
+# Bound the clock tree's skew for a build that sets CLOCK_SKEW_LIMIT_<build>
+# (ps). Left free, laypnr's tree builder spends skew on purpose, and the flow
+# replaces its own tree options when CTS_ARGS is set, so the flow's two
+# defaults are repeated here.
+# $(call tree_skew_args,DESIGN)
+tree_skew_args = $(if $(CLOCK_SKEW_LIMIT_$(1)), \
+  CTS_ARGS='-sink_clustering_enable -repair_clock_nets -max_skew $(CLOCK_SKEW_LIMIT_$(1))')
 
 # Constraint lines that synthesis could not apply, which it only warns about
 # $(call synth_constraint_errors,LOG)
