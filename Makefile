@@ -551,6 +551,12 @@ gate-netlists: $(addprefix synth-,$(GATE_UNITS))
 PNR_OUT := $(BUILD)/pnr
 PNR_BUILDS ?= $(basename $(notdir $(UNIT_FILE_LISTS)))
 
+# Keep the FTQ's clock tree balanced to 60 ps. Left free, the tree clocks the
+# registers about 260 ps behind the 13 macros, so the register outputs miss
+# their port budgets and the entry flops need 28,000 hold buffers against
+# the inputs.
+CLOCK_SKEW_LIMIT_mbp_ftq := 60
+
 pnr:
 	@failed=""; \
 	for build in $(PNR_BUILDS); do \
