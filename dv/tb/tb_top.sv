@@ -1562,7 +1562,7 @@ module tb_top;
     tag_live = dut.u_model_check.model.stat_tag_filtered_live;
     bim_live = dut.u_model_check.model.stat_bim_filtered_live;
     $display(
-        "filter_in_flight: %0d tagged updates and %0d bimodal steps left out that the row as read would still change, %0d mispredicts",
+        "filter_in_flight: %0d tagged updates and %0d bimodal steps left out that the row as training reads or writes it would still change, %0d mispredicts",
         tag_live, bim_live, u_backend.path_mispredicts);
     if (tag_live == 0)
       tb_error("filter_in_flight: no left-out tagged update met a counter that had moved");
@@ -1574,7 +1574,7 @@ module tb_top;
     drain();
     bim_live = dut.u_model_check.model.stat_bim_filtered_live - bim_live;
     $display(
-        "filter_in_flight: %0d bimodal steps left out that the row as read would still change, %0d mispredicts in all",
+        "filter_in_flight: %0d bimodal steps left out that the row as training writes it would still change, %0d mispredicts in all",
         bim_live, u_backend.path_mispredicts);
     if (bim_live == 0)
       tb_error("filter_in_flight: no left-out bimodal step met a counter that had moved");
@@ -1748,16 +1748,39 @@ module tb_top;
     run_until(15000, 200000);
     drain();
     $display(
-        "dr08: branch trained %0d times (%0d steps left out by their metadata), counter model %0d, last write %0d (%0d writes)",
-        u_monitor.watch_trained, u_monitor.watch_skipped, u_monitor.watch_model,
-        u_monitor.watch_written, u_monitor.watch_writes);
+        "dr08: branch trained %0d times (%0d steps left out by their metadata), %0d steps written in %0d writes, counter model %0d, last write %0d, %0d writes off the model, %0d operations never written",
+        u_monitor.watch_trained, u_monitor.watch_skipped, u_monitor.watch_steps,
+        u_monitor.watch_writes, u_monitor.watch_model, u_monitor.watch_written,
+        u_monitor.watch_mismatches, u_monitor.watch_ops.size());
     if (u_monitor.watch_trained < 100) tb_error("dr08: too few trainings of the branch");
-    if (u_monitor.watch_written != u_monitor.watch_model)
+    if (u_monitor.watch_mismatches != 0)
       tb_error($sformatf(
-               "dr08: bimodal counter last written %0d, training model gives %0d",
-               u_monitor.watch_written,
-               u_monitor.watch_model
+               "dr08: %0d writes of the bimodal counter differ from the training model",
+               u_monitor.watch_mismatches
                ));
+    if (u_monitor.watch_ops.size() != 0)
+      tb_error($sformatf(
+               "dr08: %0d bimodal operations on the branch's row were never written",
+               u_monitor.watch_ops.size()
+               ));
+  endtask
+
+  // The model checks every bimodal write. A block whose first conditional left out its step
+  // and whose operation linked behind an older one must leave that counter as the older one
+  // wrote it.
+  task automatic test_linked_left_out();
+    int unsigned linked;
+    build_linked_left_out(20000);
+    start_program(1'b0);
+    $display("linked_left_out: two conditionals in one region, running 15000 instructions");
+    run_until(15000, 200000);
+    drain();
+    linked = dut.u_model_check.model.stat_bim_linked_left;
+    $display(
+        "linked_left_out: %0d linked bimodal operations with a left-out step that the row they took over would take, %0d linked in all",
+        linked, dut.u_model_check.model.stat_bim_linked);
+    if (linked == 0)
+      tb_error("linked_left_out: no linked operation met a left-out step on a moved counter");
   endtask
 
   task automatic test_after_commit();
@@ -2947,6 +2970,7 @@ module tb_top;
       "dr04_fence": test_dr04();
       "dr07_ras_limit": test_dr07();
       "dr08_two_instances": test_dr08();
+      "linked_left_out": test_linked_left_out();
       "after_commit": test_after_commit();
       "redirect_first": test_redirect_first();
       "btb_merge": test_btb_merge();
