@@ -553,8 +553,7 @@ PNR_BUILDS ?= $(basename $(notdir $(UNIT_FILE_LISTS)))
 
 # Keep the FTQ's clock tree balanced to 60 ps. Left free, the tree clocks the
 # registers about 260 ps behind the 13 macros, so the register outputs miss
-# their port budgets and the entry flops need 28,000 hold buffers against
-# the inputs.
+# their port budgets and the input paths into the entry flops miss hold.
 CLOCK_SKEW_LIMIT_mbp_ftq := 60
 
 pnr:
