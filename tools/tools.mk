@@ -95,20 +95,21 @@ synth_estimate = sed -n \
   -e 's/.*\[FLOW-040\].* is met with \([0-9.]*\) ps to spare.*/\1/p' \
   -e 's/.*\[FLOW-040\].* is missed by \([0-9.]*\) ps.*/-\1/p' $(1) | head -n 1
 
-# Clock tree options of the router by unit
-# laypnr's tree builder spends skew on the data paths unless -max_skew bounds
-# it. In mbp_tage it clocked the macros about 200 ps ahead of the flip-flops,
-# which every output path from a flip-flop lost, so that tree is kept
-# balanced. These options replace the flow's own, so the leaf size that
-# CTS_CLUSTER_SIZE would give is among them.
-router_clock_tree_mbp_tage := -sink_clustering_enable -repair_clock_nets -sink_clustering_size 50 -max_skew 30
-
 # Place and route with the layout flow, the router standing in for OpenROAD
 # $(call place_and_route,DIR,CONFIG,DESIGN,NETLIST,TARGET)
 place_and_route = $(MAKE) --no-print-directory -C $(1) -f $$FLOW_HOME/Makefile \
   DESIGN_CONFIG=$(abspath $(2)) DESIGN_NAME=$(3) SYNTH_NETLIST_FILES=$(abspath $(4)) \
-  OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$$(nproc) \
-  $(if $(router_clock_tree_$(3)),CTS_ARGS='$(router_clock_tree_$(3))') $(5)
+  OPENROAD_EXE=$$(command -v laypnr) NUM_CORES=$$(nproc) $(call tree_skew_args,$(3)) $(5)
+
+# Bound the clock tree's skew for a build that sets CLOCK_SKEW_LIMIT_<build>
+# (ps), with leaves of CLOCK_LEAF_SIZE_<build> sinks where that is set. Left
+# free, laypnr's tree builder spends skew on purpose, and the flow replaces its
+# own tree options when CTS_ARGS is set, so the flow's two defaults are
+# repeated here.
+# $(call tree_skew_args,DESIGN)
+tree_skew_leaf = $(if $(CLOCK_LEAF_SIZE_$(1)), -sink_clustering_size $(CLOCK_LEAF_SIZE_$(1)))
+tree_skew_args = $(if $(CLOCK_SKEW_LIMIT_$(1)), \
+  CTS_ARGS='-sink_clustering_enable -repair_clock_nets -max_skew $(CLOCK_SKEW_LIMIT_$(1))$(call tree_skew_leaf,$(1))')
 
 # Constraint lines that synthesis could not apply, which it only warns about
 # $(call synth_constraint_errors,LOG)
