@@ -556,6 +556,12 @@ PNR_BUILDS ?= $(basename $(notdir $(UNIT_FILE_LISTS)))
 # their port budgets and the input paths into the entry flops miss hold.
 CLOCK_SKEW_LIMIT_mbp_ftq := 60
 
+# Keep the TAGE unit's clock tree balanced to 30 ps with leaves of 50 sinks.
+# Left free, the tree clocked its 36 macros about 200 ps ahead of its
+# registers, which every output path from a register lost.
+CLOCK_SKEW_LIMIT_mbp_tage := 30
+CLOCK_LEAF_SIZE_mbp_tage := 50
+
 pnr:
 	@failed=""; \
 	for build in $(PNR_BUILDS); do \
