@@ -13,6 +13,7 @@ bind mbp_train_queue mbp_train_queue_checks #(
     .state_q      (state_q),
     .chained_q    (chained_q),
     .succ_q       (succ_q),
+    .superseded   (superseded),
     .bank_q       (bank_q),
     .hurry_read   (hurry_read),
     .older_q      (older_q),

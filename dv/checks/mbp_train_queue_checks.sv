@@ -17,6 +17,7 @@ module mbp_train_queue_checks
     input entry_state_e                           state_q      [Depth],
     input logic         [   Depth-1:0]            chained_q,
     input logic         [   Depth-1:0]            succ_q,
+    input logic         [   Depth-1:0]            superseded,
     input bank_t                                  bank_q       [Depth],
     input logic         [   Depth-1:0]            hurry_read,
     input logic         [   Depth-1:0][Depth-1:0] older_q,
@@ -80,7 +81,7 @@ module mbp_train_queue_checks
         rewrote_q <= 1'b0;
       end else begin
         if (give_up[i]) given_q <= 1'b1;
-        if (given_q && succ_q[i]) taken_q <= 1'b1;
+        if (given_q && (succ_q[i] || superseded[i])) taken_q <= 1'b1;
         if (given_q && wrote_now) begin
           wrote_q <= 1'b1;
           if (wrote_q) rewrote_q <= 1'b1;

@@ -1167,7 +1167,9 @@ module tb_train;
     // Give the other counters of the row values that a stale lookup could have seen
     if ($urandom_range(0, 99) < stale_percent) begin
       for (int o = 0; o < RegionHalfwords; o++) begin
-        if (!(o inside {g.offset[0], g.offset[1]})) c.meta.bim_row[o] = BimCtrWidth'($urandom);
+        if (o != int'(g.offset[0]) && o != int'(g.offset[1])) begin
+          c.meta.bim_row[o] = BimCtrWidth'($urandom);
+        end
       end
     end
     for (int j = 0; j < g.count && !ended; j++) begin
