@@ -3297,6 +3297,9 @@ package mbp_model_pkg;
       row_bits_t value;
       value = prior;
       for (int k = first; k < row_ops.ops.size(); k++) begin
+        // A bimodal operation handed over in the write's cycle or the one before has not yet
+        // entered its queue, so it cannot be in the write
+        if (ram == RamBim && row_ops.ops[k].cycle + BimQueuedBefore > cycle) break;
         value = apply_op(row_ops.ops[k], value, from_carried && k == first);
         zero_placed(row_ops.ops[k]);
         if (k >= least && rows_equal(ram, value, seen)) return k;
