@@ -154,7 +154,7 @@ walked blocks and the paired VPC training.
 | Prefetch lowers the demand-miss stall cycles of the large-code interpreter | the test fails otherwise | 40,573 with prefetch off and 9,065 with it on over the first 60,000 records, 77.7% fewer (`make test`, simulator) | `top_pf_gain_large_interp` |
 | The same figures on the interpreter traces, prefetch off and on | none (figures) | switch: 221 and 100 stall cycles, 0.512 and 0.513 blocks, 1.762 and 1.765 instructions per cycle, 11 prefetched lines used; threaded: 247 and 70, 0.421 and 0.423, 2.080 and 2.089, 14 used. Their code fits the I-cache, so only the first misses remain (`make test`, simulator) | `top_trace_switch_interp_pf_off`, `_pf_on`, `top_trace_threaded_interp_pf_off`, `_pf_on` |
 | Line and branch coverage of the RTL | 90% | 99.7% of lines (2,339 of 2,346) and 99.5% of branches (965 of 970), every cover point reached, with the 7 lines and 5 branches never reached listed in the report, in the coverage step of a fresh-clone `.ci/run` on this release's RTL; every test passed except the known failures (`top_dispatch_bubbles_*`, the `top_load_*` class tests listed below, and in this build `top_mp_overload_seed2`, `top_vpc_same_cycle` and `top_meet_vpc_write`). `top_storm_dispatch_2` and `top_mp_throughput_loaded`, listed as known failures of this build, passed | `make coverage` |
-| Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset` (128 fetch targets, 25 register reads); `gate_trace_sort` (28,007 retired records, 233 true-path mispredicts, 4,118 trained records) and `gate_trace_threaded_interp` (3,001 records, 358 VPC walks), with no reference-model mismatch, on this release's RTL | `make gate` |
+| Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset` (128 fetch targets, 25 register reads); `gate_trace_sort` (28,007 retired records, 234 true-path mispredicts, 4,118 trained records) and `gate_trace_threaded_interp` (3,001 records, 357 VPC walks), with no reference-model mismatch, on this release's RTL | `make gate` |
 | Clock at the slow corner, whole design | 2.5 ns | -129.5 ps in synthesis (missed), +72 ps by the layout estimate (before this release's training changes: -129.4 and +59 ps; Release 1.1: -179.5 and +53 ps) | `make synth-mbp_top` |
 
 Unit timing at 2.5 ns at the slow corner. Each bit of a unit port has its own
@@ -180,15 +180,15 @@ crossing repeats its driver's times. Slack in synthesis moves by up to about
 
 | Build | Cells | Slack in synthesis | Layout estimate | Worst path in synthesis |
 |---|---|---|---|---|
-| `mbp_top` | 871,106 | -129.5 ps | +72 ps | `u_tage.vpc_tage_en_q` to the folded history registers of `u_hist`, between registers. The run one training-queue term earlier gave 874,610 cells, -40.1 and +31 ps, from `u_btb.lookup_bank_q` to a tagged-table queue's read choice. Before this release's training changes: 874,971 cells, -129.4 and +59 ps through the lookup row compare that the read choice no longer has |
-| `mbp_fetch_gen` | 42,567 | -48.4 ps | -22 ps | `btb_rsp_i` to `vpc_start_o`, a port path on the first chain of *Known issues*; worst between registers +212.7 ps. Before the timed rows of the bimodal row's low bits: -118.9 ps, `s3_slot_q` to `conf_s3_o`. Before this release's training changes: -89.1 ps on the same path |
-| `mbp_ftq` | 163,129 | -47.8 ps | +35 ps | `enq_ptr_q` to `enq_ptr_o`, a port path whose register also drives the write decode of every entry; worst between registers +190.8 ps. Before the bimodal counter in the metadata: 163,278 cells, -146.1 ps, `u_repair.corr_q` to `u_repair.restart_pc_q` |
+| `mbp_top` | 878,153 | -119.8 ps | +1 ps | `u_train.g_tag[5].u_queue.bank_q` to another tagged-table queue's read choice `plan_sel_q`, between registers |
+| `mbp_fetch_gen` | 42,397 | -46.5 ps | -33 ps | `s1_pc_q` to `vpc_s1_want_o`, and -39.5 ps from `btb_rsp_i` to `vpc_start_o`, port paths on the first chain of *Known issues*; worst between registers +402.3 ps |
+| `mbp_ftq` | 162,934 | -117.4 ps | +9 ps | `u_repair.corr_q` to `u_repair.restart_pc_q`, between registers (see *Known issues*) |
 | `mbp_btb` | 67,013 | -92.0 ps | -131 ps | `read_bank_q` to `train_rd_data_o` |
-| `mbp_tage` | 120,993 | -216.8 ps | -71 ps | `lookup_bank_q` to `bim_row_o`; worst between registers +927.2 ps. The last release gave -194.8 ps, `useful_wr_i` to the usefulness flops |
+| `mbp_tage` | 120,993 | -216.8 ps | -71 ps | `lookup_bank_q` to `bim_row_o`; worst between registers +927.2 ps |
 | `mbp_vpc` | 3,884 | +70.9 ps | +25 ps | `start_i` to `walk_read_o` |
-| `mbp_train` | 86,973 | -77.8 ps | -24 ps | `lookup_i` to a tagged-table queue's read choice `plan_sel_q`, and -67.7 ps from `vpc_lookup_i`, which lies on the first chain of *Known issues*; worst between registers +18.6 ps. Before this release's training changes: 86,605 cells, -5.2 ps and +153.2 ps |
-| `mbp_conf` | 57,778 | -5.6 ps | +4 ps | `mpt_lookup_i` to `s3_o`, on the second chain of *Known issues*; worst between registers +90.1 ps. The run before the FTQ port rows moved gave +5.2 ps on the same path |
-| `mbp_mpt` | 193,697 | +48.2 ps | +7 ps | `lookup_pc_i` to `lookup_o`; worst between registers +140.9 ps. The run before the FTQ port rows moved gave -6.2 ps on the same path |
+| `mbp_train` | 87,426 | -72.6 ps | -48 ps | `vpc_lookup_i` to a tagged-table queue's write choice, on the first chain of *Known issues*, and -53.5 ps from `lookup_i` to a read choice; worst between registers +40.5 ps |
+| `mbp_conf` | 57,788 | -122.9 ps | +9 ps | `cfg_i` to the latency table `blt_q`, a port path whose input rows are written by hand; worst between registers +107.8 ps. The estimate's latest path is `mpt_lookup_i` to `s3_o`, on the second chain of *Known issues* |
+| `mbp_mpt` | 194,916 | +17.9 ps | +12 ps | `previous_set_q` to the update list's entries, between registers; the estimate's latest path is `lookup_pc_i` to `lookup_o` |
 | `mbp_hist` | 7,614 | +58.4 ps | +2 ps | `restore_i` to the folded history |
 | `mbp_ras` | 8,338 | +23.0 ps | +2 ps | `restore_i` to the stack entries; worst between registers +507.0 ps. Before the held writes: 5,950 cells, +58.4 ps |
 | `mbp_ctrl` | 3,792 | +125.2 ps | +80 ps | `flush_state_q` to `flush_o`. Before the `PF` register and four counters: 3,308 cells, +123.4 ps |
@@ -208,32 +208,34 @@ that start or end at a port. Slack is in ps.
 | `mbp_ras` | 10,362 | 0 | 1,615 | +128.2 | +42.3 | +253.2 | +21.3 | 127 | passed |
 | `mbp_hist` | 9,348 | 0 | 1,233 | +134.0 | +32.6 | +192.4 | +28.0 | 103 | passed |
 | `mbp_wpb` | 136,691 | 0 | 17,906 | +73.0 | +48.6 | +177.7 | +16.1 | 6,016 | passed |
-| `mbp_train` | 100,613 | 0 | 12,673 | +43.5 | +44.6 | +212.6 | +16.8 | 1,807 | passed |
+| `mbp_train` | 101,166 | 0 | 12,775 | +36.4 | +51.4 | +202.9 | +19.2 | 2,033 | passed |
 | `mbp_vpc` | 6,948 | 0 | 835 | +61.3 | +11.2 | +128.0 | +26.2 | 620 | passed |
-| `mbp_conf` | 68,383 | 0 | 9,177 | +57.9 | +33.4 | +127.5 | +16.3 | 336 | passed |
-| `mbp_fetch_gen` | 53,762 | 0 | 6,835 | +11.1 | +36.1 | +131.3 | +14.3 | 1,143 | passed |
+| `mbp_conf` | 68,566 | 0 | 9,233 | +92.8 | +60.2 | +138.0 | +29.7 | 693 | passed |
+| `mbp_fetch_gen` | 53,271 | 0 | 6,764 | +31.1 | +25.4 | +132.4 | +10.2 | 1,236 | passed |
 | `mbp_pf` | 4,094 | 1 | 778 | +276.8 | +31.3 | +293.8 | +23.0 | 131 | passed |
-| `mbp_ftq` | 211,566 | 12 | 30,226 | +4.3 | +35.9 | +21.7 | +10.0 | 7,719 | passed |
-| `mbp_mpt` | 240,051 | 0 | 30,398 | +17.8 | +49.7 | +95.0 | +11.6 | 4,896 | passed |
-| `mbp_tage` | 153,175 | 36 | 32,911 | -130.5 | +22.6 | +11.9 | +29.4 | 7,190 | failed (setup, `vpc_pred_o`, on the chain of paths below; a second run with the setup margin gave -216.1) |
+| `mbp_ftq` | 213,099 | 13 | 30,778 | +19.5 | +48.4 | +60.6 | +16.6 | 9,347 | passed |
+| `mbp_mpt` | 242,358 | 0 | 30,731 | +59.5 | +56.2 | +113.3 | +16.4 | 5,041 | passed |
+| `mbp_tage` | 148,944 | 36 | 32,799 | -70.0 | +34.4 | +4.5 | +25.9 | 3,942 | failed (setup, `vpc_lookup_i` into a usefulness row register, on the first chain of *Known issues*) |
 | `mbp_btb` | 89,811 | 8 | 34,408 | -109.2 | +48.3 | +15.7 | +27.9 | 2,462 | failed (setup, a macro's read register to `lookup_rsp_o`) |
 
 Each row was measured by `make pnr-<unit>`. The flow repairs setup with 60 ps
 in hand (`SETUP_SLACK_MARGIN` in `syn/config.mk`), because the clock tree that
 the last repair sees after global routing is 40 to 65 ps later at the slow
 corner than extraction finds, so input paths lost that much after repair.
-The rows of `mbp_ftq`, `mbp_mpt`, `mbp_conf`, `mbp_fetch_gen` and `mbp_train`
-were laid out with that margin on this release's final RTL. The `mbp_tage` row
-is the run without it on the same netlist. The other rows are of the RTL before
-this release's training changes, without the margin, and were not run again.
+The clock trees of `mbp_ftq` and `mbp_tage` are bounded in skew (60 and 30 ps,
+`CLOCK_SKEW_LIMIT_<unit>` in the `Makefile`), because the free tree clocked
+their macros about 200 ps ahead of their registers, and `mbp_tage` is placed at
+55% utilization to shorten its tree. The rows of `mbp_ftq`, `mbp_tage`,
+`mbp_fetch_gen`, `mbp_train`, `mbp_conf` and `mbp_mpt` were laid out on this
+release's final RTL. `mbp_conf` and `mbp_mpt` were laid out again because their
+FTQ ports carry the 28 new metadata bits, which they do not read. The other rows are of an earlier RTL without the margin and were not run again.
 `make equivalence-<unit>` proved every routed netlist of the table equal to its
-RTL, `mbp_mpt` and `mbp_conf` among them, except `mbp_ftq`, whose check gave no
-answer after 3,337 s with a 10 GB memory budget (see *Known issues*). The
-clock-tree rows of `syn/clock_trees.tsv` were taken from these layouts, which
-ran with the rows before them. The last layout of `mbp_train` measured middles of 215 and 132 ps
-against its rows of 209 and 126 ps, and the rows were not changed. No script or patch of an ECO or a metal change
-exists for any unit. `make equivalence` and `make gate` are described in
-`tools/README.rst`.
+RTL, `mbp_ftq` in 2,011 s with a 10 GB memory budget. The clock-tree rows of
+`syn/clock_trees.tsv` were taken from earlier layouts. The last layouts
+measured middles of 275 and 164 ps for `mbp_tage` (rows 278 and 169) and 206
+and 126 ps for `mbp_train` (rows 209 and 126), and the rows were not changed.
+No script or patch of an ECO or a metal change exists for any unit. `make
+equivalence` and `make gate` are described in `tools/README.rst`.
 
 ## Known issues
 
@@ -241,20 +243,23 @@ Each line is a missed target, a failing test or a known weakness.
 
 | Issue | Reason |
 |---|---|
-| Leaving out training steps by prediction-time metadata lets counters drift. An instance in flight that recorded a saturated counter skips its strengthening step while the weakening steps of other instances apply (ninth review, R9-8) | Measured with `make test` under the simulator on seed 1, against a copy of the design and the reference model without the rule, the true-path conditional mispredicts per thousand instructions are 34.733 against 33.980 (sort), 14.242 against 14.283 (hash probe), 35.411 against 35.074 (binary search), 3.262 against 3.273 (switch interpreter) and 5.336 against 5.535 (threaded interpreter). The indirect mispredicts are 10.13 against 10.98 (switch interpreter) and 1.10 against 1.03 (threaded interpreter). The rule does not touch virtual slots, so these follow the changed timing of training, which was not looked into further. The reference model counts the left-out steps that would have changed their row as it holds it (592 of 7,356 on sort, 407 of them bimodal steps under a tagged provider). |
+| Leaving out training steps by prediction-time metadata lets counters drift. An instance in flight that recorded a saturated counter skips its strengthening step while the weakening steps of other instances apply (ninth review, R9-8) | Measured before the carried bimodal row, with `make test` under the simulator on seed 1, against a copy of the design and the reference model without the rule, the true-path conditional mispredicts per thousand instructions are 34.733 against 33.980 (sort), 14.242 against 14.283 (hash probe), 35.411 against 35.074 (binary search), 3.262 against 3.273 (switch interpreter) and 5.336 against 5.535 (threaded interpreter). The indirect mispredicts are 10.13 against 10.98 (switch interpreter) and 1.10 against 1.03 (threaded interpreter). The rule does not touch virtual slots, so these follow the changed timing of training, which was not looked into further. The reference model counts the left-out steps that would have changed their row as it holds it (592 of 7,356 on sort, 407 of them bimodal steps under a tagged provider). |
 | The wrong-path buffer takes a start beat for the branch's own retirement by its last-retirement record, which can name an earlier instance at the same FTQ index only when the start beat comes more than 127 allocations late. It counts a waiting episode's end as a broken port rule only when the committing lane's PC is above the branch PC | A block's younger instructions have higher PCs than its branch, and a lane below the branch means that a back-end redirect cut the block before it. Only `wpb_unit` ends a waiting episode at a lane above the branch PC, and only `wpb_unit` reaches a record that the FTQ's enqueue report drops, because inside `mbp_top` the FTQ keeps the entry of the last retired instruction. |
 | The return stack rewinds at most five cycles. A walk that decides later restores with the FTQ restart's pointer-and-top rule, and that needs training to take the walk's banks, which it never does while a walk is announced | The bound rests on the walk timing and is checked by the assertions `RasAgeWithinHold` and `WalkLateOnlyStolen` in simulation, not by a proof. The proof `ras` assumes that rewind windows nest (`RewindReach_M`). The fetch generator's unit test never makes a wrong path return and then call below the top before a rewind, so the entries below the top are checked by `ras_unit` and the top-level reference model only. |
-| A tagged provider whose bimodal alternate is off the outcome still loses training updates under full load: 12.967% of the trained records refused, all by the bimodal queue, on a ring in which every block needs its bimodal step (`top_load_bimodal_alt_1`, `make test` under the simulator) | The refusals fall on the same eight of the ring's 60 conditional regions in every lap, and every block but the two jumps of a lap follows in the region after the one before. The requirement is missed. |
-| The full-load class tests `top_load_bimodal_alt_2`, `_3` and `top_load_mix_3` miss the class that they require (47.9%, 46.7% and 14.9% of the trained records against more than 50%, 50% and at least 20%) | The two branches that share a bimodal counter must lie further apart than a block takes from lookup to training, and with two and three conditionals per region the runs that the micro-BTB's 64 entries hold leave some partners 13 to 21 blocks apart. The mix also loses eight of its ten taken branches of that class to a second tagged entry while they lower the use-alternate counter. |
-| The bimodal-provider class tests (`top_load_bimodal_*`) cannot run at full load | A bimodal provider's counter moves off its end only on an outcome that it mispredicts, so the stream that steps it mispredicts one visit in three (0.10 to 0.20 committed blocks per cycle). The refusals are measured at that load. |
+| The full-load class tests `top_load_bimodal_alt_3` and `top_load_mix_3` miss the class that they require (30.9% and 14.9% of the trained records against more than 50% and at least 20%) | The two branches that share a bimodal counter must lie further apart than a block takes from lookup to training, and with three conditionals per region the runs that the micro-BTB's 64 entries hold leave some partners 13 blocks apart. The mix also loses eight of its ten taken branches of that class to a second tagged entry while they lower the use-alternate counter. Neither refuses anything. |
+| The bimodal-provider class tests (`top_load_bimodal_*`) cannot run at full load, and `top_load_bimodal_1` refuses 1.193% (7 of 587 trained records) at that load | A bimodal provider's counter moves off its end only on an outcome that it mispredicts, so the stream that steps it mispredicts one visit in three (0.10 to 0.20 committed blocks per cycle). The refusals come in bursts after repairs, all from the bimodal queue. Why a burst fills the queue at that load was not looked into. |
+| Under load a bimodal operation writes the row that its block's lookup read, with its steps applied, without reading it, and so undoes every change that other operations made to the row since that lookup | The guide states the rule (*Training*) and the review found its cost (R12-1). It applies only while the bimodal queue holds four or more operations, and then overwrites the other counters of the row and a VPC training walk's step, and two instances of one branch step the counter once. No event counts these overwrites, and the refusal figures do not include them. How often the traces meet it was not measured. |
+| The reference model accepts either result, read or carried row, for the first operation of each bimodal write | It does not follow the queue's load, so an operation that gave up its read under light load would not be caught by the model. `train_unit` checks the choice from the read port, in the block-and-remainder case under light and heavy load, and the deliberate test bug that gives every carried row up at once fails it. |
+| The training unit testbench decides whether the bimodal queue was full from the queue's own valid bits | Every other bimodal expectation of that testbench is taken from the ports. |
+| The training-queue proofs check the give-up path only to bounded depth, safety at a load of two operations, and no bound on the write after a give-up | Each task has a cover twin that reaches a give-up, the watched operation's give-up and its write. The rule checks read the queue's own registers. |
 | `train_unit_loops` creates no operation in either loop, so their refusal figures of 0.000% check nothing | Every step of both loops is left out by the metadata rule (`make test` under the simulator, and the coverage build). |
 | In an earlier run the coverage build missed two stimulus requirements on its own random stream: the loaded throughput run's longest eight-wide stretch (878 cycles against 1,000) and the dispatch storm's reset during a live episode (seed 2) (listed in `VERILATOR_KNOWN_FAIL`) | Each passes under the simulator, and in the final `.ci/run` both passed in the coverage build too (a longest stretch of 1,276 cycles, and 2 of 2 aimed resets met a live episode), so they are reported there as unexpected passes. The reasons, as far as they were worked out, are in `dv/known_issues.mk`. The throughput miss follows this release's changed predictions and the storm's cause was not checked. The training unit's loop run, which missed the room in its aging count in that build, now carries the count past its wrap and passes `make test-verilator` and the coverage build. |
-| The whole design misses 2.5 ns in synthesis by 129.5 ps and meets it by 72 ps by the layout estimate, `make synth-mbp_top` (before this release's training changes: -129.4 and +59 ps; Release 1.1: -179.5 and +53 ps) | The worst path runs between registers from TAGE's VPC enable register (`u_tage.vpc_tage_en_q`) into the folded history registers of `u_hist`. The run one training-queue term earlier gave -40.1 ps, from the main BTB's lookup bank register through the expected-bank decode into a tagged-table queue's read choice, and earlier runs of this release gave -277.6 ps from a walk's slot hit in TAGE into the folded history and -142.9 ps from the retire port into the merge-point table's candidate registers. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, and by more across the whole design. None of these paths was pipelined further. |
-| `mbp_btb` (-109.2 ps) and `mbp_tage` (-130.5 ps, Release 1.1 -122.6 ps) fail setup at the slow corner in layout, `make pnr-<unit>` | Both failing paths start or end at a port on the chains of paths below. The slowdowns against Release 1.1 of `mbp_tage`, `mbp_ftq`, `mbp_mpt` and the synthesis of `mbp_fetch_gen` were traced to different synthesis results of nearly the same source (eight new configuration bits that these units do not read drew another netlist; four synthesis seeds of `mbp_tage` gave -216.8 to -124.5 ps), to the clock-tree rows of `mbp_tage` and `mbp_ftq` that were above their measured middles, and to the repair after global routing seeing a later clock tree than extraction. The M5 strip was not a cause: each netlist laid out without it was no better. The mends are the rows, the setup margin and timed rows for the bimodal bits that the fetch generator now reads; they bring `mbp_ftq` (+4.3 ps, 7,719 hold buffers against 6,683 in Release 1.1) and `mbp_mpt` (+17.8) back to passing, but `mbp_tage` misses Release 1.1's figure by 7.9 ps after two attempts, and its second run with the margin gave -216.1 ps. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor: the BTB response through the fetch generator, VPC and training into TAGE (scale 0.652), and the s3 lookup through the confidence unit and the merge-point table back to the FTQ write. A register on each chain is an RTL change that has not been planned. |
-| Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_btb` -92.0, `mbp_train` -77.8, `mbp_fetch_gen` -48.4, `mbp_ftq` -47.8 and `mbp_conf` -5.6, all on port paths, `make synth-<unit>` | The paths of `mbp_fetch_gen` (`btb_rsp_i` to `vpc_start_o`) and `mbp_train` (`lookup_i` and `vpc_lookup_i` to a tagged-table queue's read choice) lie on the first chain above and that of `mbp_conf` (`mpt_lookup_i` to `s3_o`) on the second. `mbp_tage` misses on its bimodal row output, `mbp_btb` on its training read data, and `mbp_ftq` on its pointer output `enq_ptr_o`, whose register also drives the write decode of every entry. Slack in synthesis moved by 60 to 140 ps between runs of RTL that differ only by the form of one expression: the expected-bank output written as a mux gave -192.3 ps on `lookup_o` against +1.5 ps in the form kept, and a bank compare per queue entry gave -40.4 ps on a port and +90.9 ps between registers in `mbp_train` against -18.4 and +117.4 ps for the decoded bank vector kept. The FTQ's repair path from `u_repair.corr_q` to `u_repair.restart_pc_q` missed by 146.1 ps in the run before the bimodal counter went into the metadata and meets now, with no change on it. Each of these units but `mbp_tage` and `mbp_btb` passes in layout. |
+| The whole design misses 2.5 ns in synthesis by 119.8 ps and meets it by 1 ps by the layout estimate, `make synth-mbp_top` | The worst path runs between registers from one tagged-table queue's bank register to another's read choice inside the training unit, whose own synthesis meets that path with +40.5 ps. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, and by more across the whole design. The path was not pipelined. |
+| `mbp_btb` (-109.2 ps) and `mbp_tage` (-70.0 ps) fail setup at the slow corner in layout, `make pnr-<unit>` | Both failing paths start or end at a port on the chains of paths below. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor: the BTB response through the fetch generator, VPC and training into TAGE (scale 0.652), and the s3 lookup through the confidence unit and the merge-point table back to the FTQ write. `mbp_tage` takes the walk's lookup late on the first chain and sends its prediction early on the same chain, so its clock tree is kept balanced to split the shortfall. A register on each chain is an RTL change that has not been planned. |
+| Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_conf` -122.9, `mbp_ftq` -117.4, `mbp_btb` -92.0, `mbp_train` -72.6 and `mbp_fetch_gen` -46.5, `make synth-<unit>` | The paths of `mbp_fetch_gen` (`s1_pc_q` to `vpc_s1_want_o`, `btb_rsp_i` to `vpc_start_o`) and `mbp_train` (`vpc_lookup_i` and `lookup_i` to a tagged-table queue's choices) lie on the first chain above. `mbp_conf` misses from a configuration input into its latency table, a path whose logic did not change. `mbp_tage` misses on its bimodal row output and `mbp_btb` on its training read data. `mbp_ftq` misses between registers, on its repair path from `u_repair.corr_q` to `u_repair.restart_pc_q`, whose logic did not change; the path has missed and met in turn with changes elsewhere in the unit, here the wider metadata RAM. Slack in synthesis moved by 60 to 140 ps between runs of RTL that differ only by the form of one expression. Each of these units but `mbp_tage` and `mbp_btb` passes in layout. |
 | The budget table does not settle between derivations | A second derivation from units synthesized under the new table made the sum of negative layout estimates worse (-401 against -310 ps) and was not kept. |
 | The budget table was derived before this release's changes. Its event rows were moved up one bit by hand for event 24, the new bits copying the rows of `ftq_refuse_train`, and up four bits for events 25 to 28, its configuration rows up eight bits for `PF_EN` and `PF.DIST` (copying the rows of `TRAIN.STARVE`), the return-stack restore rows up three bits for the age field, and the rows of the FTQ's prefetch outputs, of the sixth event source's prefetch events, of the wrong-path buffer's enqueue report, of the commit-port metadata bits that training now reads and of the expected bank of the next lookup (`next_bank_o`, `next_bank_i`, which take the 1,316 ps of the lookup's bank because they share its remainder choice) are written by hand | `make budgets` needs a synthesis of every unit in one run, which was not repeated for this release, so no row on a net to or from the prefetch unit, and no row of those new reads and of the expected bank, is measured. The header of `syn/budgets.tsv` says which rows were edited and why. |
-| `mbp_ftq` needs 7,719 hold buffers in layout, `make pnr-mbp_ftq` (6,683 on Release 1.1, 17,458 on Release 1.0) | It has twelve register-file macros and a wide clock skew at the slow corner. |
+| `mbp_ftq` needs 9,347 hold buffers in layout, `make pnr-mbp_ftq` | It has thirteen register-file macros. With a free clock tree it needed 31,344 and failed setup by 60.7 ps, so its tree is bounded to 60 ps of skew. |
 | The walk of a block repeated from s1 meets ceil(k/2)+2 only counted from its repeated lookup | A block is repeated when its micro-BTB walk bit is stale (the BTB learned the indirect branch after the entry was written), when it is a remainder whose slots start a walk, or when `CTRL.VPC_EN` was set between its s1 and s2 cycles. Counted from the first lookup, each such walk decides two or more cycles late: `top_vpc_stale_bit` gives 36 repeats and 30 walks decided from them, none late from the repeated lookup and all 30 late from the first (`make test`, simulator). |
 | A block whose conditional slot 0 comes before an indirect slot 1 and whose micro-BTB entry has the walk bit set is held in s1 behind an older walk, also when its cached exit is the conditional slot | This costs bubbles on a micro-BTB hit outside dispatch code too. No test measures that cost alone. |
 | A dispatch branch that hits in the micro-BTB and walks still costs bubbles, against 0: 1.646 per dispatch on the switch interpreter and 1.111 on the threaded interpreter (`top_dispatch_bubbles_*`, runs given under *Measured results*) | Most of it is lookups repeated because the walk reads their bank pair, and the rest is the next dispatch block held in s1 while the walk runs. A walk that confirms the micro-BTB target costs nothing beyond those repeats (`top_bubbles_walked`). A lookup repeats only when its bank pair is the one that the walk reads, so the cost depends on where the handlers sit. These figures hold for the two traces and bound no other program, and no run has measured a bound. |
@@ -283,8 +288,7 @@ Each line is a missed target, a failing test or a known weakness.
 | The prefetch tests run on one seed each, and the I-cache model's tags ignore the ASID | The tag model serves one program image, so a line is the same in every context. |
 | The prefetch figures come from `make test` under the simulator, not from the coverage run | They were read from the simulator runs of the integrated design. |
 | `make traces-deps` needs Python 3.8 to 3.12 | Spike comes from the PyPI package `spike` 0.0.5.dev20, which has wheels for those versions only. |
-| Equivalence is not proved for `mbp_ftq`, `make equivalence-mbp_ftq` | The check of the routed netlist gave no answer after 3,337 s with a 10 GB memory budget, and its restart was ended by the machine's memory limit. Every other routed netlist, `mbp_mpt` (135 s) among them, was proved equal to its RTL. |
-| `gate_trace_sort` starts no VPC walk | The sort program has no indirect jump. `gate_trace_threaded_interp` runs 352 walks in its 3,000 records. |
+| `gate_trace_sort` starts no VPC walk | The sort program has no indirect jump. `gate_trace_threaded_interp` runs 357 walks in its 3,000 records. |
 | The mutant table has 59 rows instead of 30 | Each unit drew its own share when its tests first passed, and the rows are kept. Five rows came from planted faults in the waiting-entry logic, five (m066 to m070) were written for the logic that Release 1.1 added, and four (m072 to m075) were drawn on the prefetch unit. Seven rows left when their lines were rewritten. Every row is killed or proved equivalent. |
 | The FTQ is proved at 8 entries, with its metadata, checkpoint and hint RAMs cut | The full depth is too large for the proof tools. A simulation checker covers 128 entries. |
 | Unit testbenches were written by the designers of their units | The top-level testbench, the reference model and the formal harnesses were written without reading the RTL bodies, except the training queue harness's give-up checks, which were written with the queue's RTL at hand. |
