@@ -1160,12 +1160,12 @@ first. Every test named in the last column passed on the RTL of this change.
        not-taken outcome turns s2 the wrong way and every block until the
        counter recovers pays an s3 override.
      - medium
-     - The metadata records the slot's whole bimodal counter
-       (``meta.bim_ctr``), and a bimodal step is left out only when that
-       counter is saturated toward the outcome, whichever component
-       provided.
+     - The metadata records the whole bimodal row that the block's lookup
+       read (``meta.bim_row``), and a bimodal step is left out only when the
+       record's counter in it is saturated toward the outcome, whichever
+       component provided.
      - ``train_unit`` (recorded counters, a weak counter on the outcome's
-       side), ``fetch_gen_unit`` (compares ``meta.bim_ctr``),
+       side), ``fetch_gen_unit`` (compares ``meta.bim_row``),
        ``top_full_load_skip_exec1``, ``top_full_load_skip_exec4``
    * - R10-3
      - The direction rule left out steps that change the counter, against
@@ -1181,7 +1181,7 @@ first. Every test named in the last column passed on the RTL of this change.
      - The row that the block's lookup read in its read cycle. A write still
        waiting in a training queue is not seen, and a repeated lookup records
        what its own read returned.
-     - ``top_dr08_two_instances`` (the model compares ``meta.bim_ctr`` at
+     - ``top_dr08_two_instances`` (the model compares ``meta.bim_row`` at
        every FTQ write)
    * - R10-5
      - "Whether or not s2 followed that counter" did not say what else s2
