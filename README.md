@@ -107,19 +107,12 @@ Every test runs with prefetch on unless its row says otherwise, because
 on. Figures from tests were read from the logs of the named tests in the
 coverage step (`make coverage`, every test under Verilator with every
 reference-model check on) of a fresh-clone `.ci/run` on this release's final
-RTL, except where a row names another run. This release changes the training
-rules, the return stack and the wrong-path buffer, which change predictions.
-Against the coverage run of Release 1.1, `top_straight`, `top_loops`,
-`top_dr11_branchy`, `top_bubbles` and the conditional bubble rows gave the same
-figures. Rows that name `make test` come from the simulator in the same
+RTL. Rows that name `make test` come from the simulator in the same
 `.ci/run`. `make test SELECT=...` runs the same tests
 under the simulator, whose random stream differs, so its figures differ
 slightly. The gate-level row comes from `make gate`, which `.ci/run` does not
-run. Tests that fail for a known reason are listed in
-`dv/known_issues.mk` and below. Figures marked "the last release" come from
-the coverage run of Release 1.0, and those marked "before the early FTQ
-write" from the coverage run of the design before the early FTQ write of
-walked blocks and the paired VPC training.
+run, and the clock row from the synthesis table below. Tests that fail for a
+known reason are listed in `dv/known_issues.mk` and below.
 
 | Figure | Target | Result | Test |
 |---|---|---|---|
@@ -132,30 +125,31 @@ walked blocks and the paired VPC training.
 | Merges found for loop exits whose start beat comes the cycle after the branch retired (loop 0x300000 to 0x300042) | every exit, merge 0x300002 at distance 3 with register vector bit 31 | 9 of 9 exits, none at distance 1, `make test` under the simulator | `top_mp_late_exit` |
 | Merges with start beats at random times in the allowed window | none (figures) | 2,474 episodes whose start beat came after the branch retired found a merge, and 239 started in the branch's retire cycle, `make test` under the simulator | `top_mp_late_start` |
 | Bubbles per walked indirect exit whose target the walk confirms, micro-BTB hit | 0 beyond lookup repeats | 0 beyond lookup repeats for every winning virtual slot (2, 0, 0, 0, 3, 0, 3 and 0 bubbles for slots 0 to 7, equal to the repeats) | `top_bubbles_walked` |
-| Bubbles per dispatch branch that hits in the micro-BTB and walks, interpreter traces | 0 | switch 1.646 over 2,873 dispatches (0.267 next block held in s1, 1.379 lookup repeats), from `make test` under the simulator; threaded 1.111 over 4,090 dispatches (0.081 held in s1, 0.004 waiting in s2, 1.026 lookup repeats), from `make test` under the simulator (missed) | `top_dispatch_bubbles_switch_interp`, `top_dispatch_bubbles_threaded_interp` |
+| Bubbles per dispatch branch that hits in the micro-BTB and walks, interpreter traces | 0 | switch 1.646 over 2,873 dispatches (0.267 next block held in s1, 1.379 lookup repeats), from `make test` under the simulator; threaded 1.115 over 4,090 dispatches (0.082 held in s1, 0.004 waiting in s2, 1.029 lookup repeats), from `make test` under the simulator (missed) | `top_dispatch_bubbles_switch_interp`, `top_dispatch_bubbles_threaded_interp` |
 | Indirect target in virtual slot *k*, heavy training, counted from the block's lookup | within ceil(k/2)+2 cycles | 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8, with and without a micro-BTB entry, no walk past the bound on seeds 1 to 4 | `top_vpc_latency` and its `_seed2` to `_seed4` runs |
-| The same, for dispatch blocks behind an older walk, and for an indirect slot 1 behind a conditional exit that the micro-BTB caches | within ceil(k/2)+2 cycles | no walk late: 16,911 walks with worst 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8 (5,599 late before the walk bit); about 700 walks per slot behind a cached conditional exit with the same worst cycles, and the same under heavy training (`make test`, simulator) | `top_vpc_queue` and its seeds, `top_vpc_cond_exit`, `top_vpc_cond_exit_heavy` |
+| The same, for dispatch blocks behind an older walk, and for an indirect slot 1 behind a conditional exit that the micro-BTB caches | within ceil(k/2)+2 cycles | no walk late: 16,929 walks with worst 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8; about 700 walks per slot behind a cached conditional exit with the same worst cycles, and the same under heavy training (`make test`, simulator) | `top_vpc_queue` and its seeds, `top_vpc_cond_exit`, `top_vpc_cond_exit_heavy` |
 | Training updates dropped, full lookup load, unit testbench | below 1% | 0.000% of 5,157 operations (3,019 steps left out by the metadata rule), and 0.000% of 12,712 with a quarter of the blocks trained through VPC, from `make test` under the simulator | `train_unit` |
 | Training updates dropped, interpreter traces, VPC on | below 1% | switch 0.000% of 12,227 trained records, threaded 0.000% of 5,996 | `top_trace_switch_interp`, `top_trace_threaded_interp` |
 | Training updates dropped, sort, hash probe, binary search, large-code interpreter | below 1% | 0.022% (4 of 17,902 trained records), 0.000%, 0.004% (1 of 25,123), 0.000%. Every program trace test fails at 1% | `top_trace_sort`, `top_trace_hash_probe`, `top_trace_binary_search`, `top_trace_large_interp_pf_on` |
-| Training updates dropped, full prediction load at the top level (one block predicted, fetched, committed and trained per cycle, eight retirements per cycle) | below 1% | ring of 40 regions with one taken conditional each: 0.000%; 24 regions with three not-taken conditionals: 0.000%; ring of 48 regions whose conditionals have a tagged provider and a tagged alternate: 0.000%; `make test` under the simulator. The coverage build gave 0.000% on the last ring in the same `.ci/run`, against 23.308% before the bimodal direction was recorded and the training queues planned away from the next lookup's bank | `top_full_load`, `top_full_load_not_taken`, `top_full_load_tagged_alt` |
-| Training updates dropped, full load by TAGE provider and alternate class (one, two and three conditionals per region, every exit taken to the next region or a jump) | below 1% | tagged provider with a disagreeing tagged alternate (97.6% to 99.1% of the trained records): 0.000%, 0.000% and 0.000%; tagged provider with a bimodal alternate off the outcome: 12.967% (58.0% of the records in that class, all refused by the bimodal queue, missed), and 3.267% and 4.306% with two and three conditionals, which reach the class in only 47.9% and 46.7% of the records; the two classes mixed: 0.000%, 0.000% and 0.000%; bimodal provider with a stepping counter (`CTRL.TAGE_EN` clear): 6.474%, 0.338% and 4.741% at 0.10 to 0.20 committed blocks per cycle, because that class mispredicts; `make test` under the simulator | `top_load_tagged_alt_*`, `top_load_bimodal_alt_*`, `top_load_mix_*`, `top_load_bimodal_*` |
-| Fetch blocks and instructions per cycle, interpreter traces | none (figures) | switch 0.521 and 1.816, threaded 0.425 and 2.088 (the last release: 0.488 and 1.649, 0.421 and 2.081; before the early FTQ write and paired training: 0.478 and 1.600, 0.421 and 2.036) | `top_trace_switch_interp`, `top_trace_threaded_interp` |
-| Indirect mispredicts per thousand instructions, VPC on | none (figures) | switch 9.75, threaded 1.09 (the last release: 11.65 and 1.36; before the early FTQ write: 12.44 and 1.94) | the same two |
-| Cycles in which the FTQ refuses a block (`ftq_refuse`), and those with a committed block waiting for training (`ftq_refuse_train`) | none (figures) | switch 755 and 633 of 50,877 cycles (1.24%), threaded 235 and 106 of 27,392 (0.39%); with VPC off 3,527 and 1,333 of 84,801, and 1,199 and 498 of 34,143 (before the early FTQ write: switch 1,144 and 1,044 of 56,716, threaded 235 and 116 of 27,151). Most of these cycles are refusals during an open repair with free entries (718 of 1,062 on the switch trace in an earlier simulator run, and every one with VPC off) | the same two |
-| Cycles in which training holds back prediction (`ftq_full_train`: the FTQ refuses a block while it is full and a committed block has not been accepted by training) | below 1% | switch 24 of 50,877 (0.05%), threaded 0 of 27,392, and 0 on both with VPC off | `top_trace_switch_interp`, `top_trace_threaded_interp`, `top_vpc_trace_*_off` |
+| Training updates dropped, full prediction load at the top level (one block predicted, fetched, committed and trained per cycle, eight retirements per cycle) | below 1% | ring of 40 regions with one taken conditional each: 0.000%; 24 regions with three not-taken conditionals: 0.000%; ring of 48 regions whose conditionals have a tagged provider and a tagged alternate: 0.000% | `top_full_load`, `top_full_load_not_taken`, `top_full_load_tagged_alt` |
+| Training updates dropped, full load by TAGE provider and alternate class (one, two and three conditionals per region, every exit taken to the next region or a jump) | below 1% | tagged provider with a disagreeing tagged alternate (97.6% to 99.1% of the trained records): 0.000%, 0.000% and 0.000%; tagged provider with a bimodal alternate off the outcome: 0.000%, 0.000% and 0.000%, with the class in 80.5% and 61.4% of the records for one and two conditionals, and in 30.9% for three, which misses the class (more than 50%); the two classes mixed: 0.000%, 0.000% and 0.000%; bimodal provider with a stepping counter (`CTRL.TAGE_EN` clear): 1.193% (7 of 587 trained records, missed), 0.000% and 0.216% at 0.10 to 0.20 committed blocks per cycle, because that class mispredicts; `make test` under the simulator | `top_load_tagged_alt_*`, `top_load_bimodal_alt_*`, `top_load_mix_*`, `top_load_bimodal_*` |
+| Training updates dropped, full load on two rings of 30 regions whose branch *k* shares a bimodal counter (ring A always taken, ring B taken twice and then never), execution latency 1, 2, 3 and 4 cycles, and 1 or 2 cycles at random | below 1% per trained record | 0 refusals (0.000%) for 3,001, 3,001, 3,000, 3,000 and 3,001 trained branches, at 1.000 blocks fetched and 1.000 committed per cycle in each test | `top_load_shared_rings_exec1` to `_exec4`, `top_load_shared_rings_exec_random` |
+| Fetch blocks and instructions per cycle, interpreter traces | none (figures) | switch 0.521 and 1.816, threaded 0.422 and 2.076 | `top_trace_switch_interp`, `top_trace_threaded_interp` |
+| Indirect mispredicts per thousand instructions, VPC on | none (figures) | switch 9.75, threaded 1.16 | the same two |
+| Cycles in which the FTQ refuses a block (`ftq_refuse`), and those with a committed block waiting for training (`ftq_refuse_train`) | none (figures) | switch 755 and 633 of 50,877 cycles (1.24%), threaded 242 and 118 of 27,549 (0.43%); with VPC off 3,527 and 1,333 of 84,801, and 1,199 and 498 of 34,143 | the same two |
+| Cycles in which training holds back prediction (`ftq_full_train`: the FTQ refuses a block while it is full and a committed block has not been accepted by training) | below 1% | switch 24 of 50,877 (0.05%), threaded 0 of 27,549, and 0 on both with VPC off | `top_trace_switch_interp`, `top_trace_threaded_interp`, `top_vpc_trace_*_off` |
 | Retirements per cycle through the wrong-path buffer, unit alone | eight, no backpressure | 8.00 over 260 probing cycles, every probe checked | `wpb_unit` |
 | Retirements per cycle through the update list, unit alone | eight, no backpressure | 8.00 with short and with long hammocks, over 10,000 cycles each | `mpt_unit` |
 | Eight retirements per cycle with an episode probing and the update list full, top level | 5,000 such cycles and a run of 1,000 eight-wide cycles | 7,968 and 7,970 such cycles, longest eight-wide runs 1,276 and 1,316, 7.93 retirements per cycle (seeds 1 and 2, TAGE off); with TAGE on 7,968, 1,276 and 7.93, and a longest run of 1,316 under the simulator, every summary line equal to seed 1's in both builds | `top_mp_throughput`, `top_mp_throughput_seed2`, `top_mp_throughput_loaded` |
 | Merges found, hints sent, hinted merge points right (sort, hash probe, binary search) | none (figures) | 1,087, 769, 3,176 merges; 5,529, 1,996, 3,771 hints; 83.4%, 86.3%, 98.2% right | the three traces |
 | Update-list drops, sort and binary search | none (figures) | 443 and 1,071 for 3,356 and 3,297 allocations, none for a full list | `top_trace_sort`, `top_trace_binary_search` |
-| Counted update-list events above one per cycle, top level | a debt of 255 pulses per event, paid one per cycle, would lose occurrences of each of the three; every counter equals the model | `update_drop` 1.57, `mp_conf_up` 1.67 and `mp_conf_down` 1.65 per cycle over about 640 cycles each, losses of 140, 201 and 185 occurrences (seed 1), every counter equal to the model, under the simulator | `top_mp_overload`, `top_mp_overload_seed2` |
-| Demand-miss stall cycles, fetch blocks and instructions per cycle on the large-code interpreter (code five times the I-cache; I-cache model with 32 KiB, 8 ways, 20-cycle misses and 4 miss registers), prefetch off and on | none (figures) | off: 110,637 stall cycles, 0.177 blocks and 0.980 instructions per cycle over 145,699 cycles; on: 25,026 stall cycles, 0.432 and 2.354 over 60,656 cycles, with 12,174 requests taken, 5,804 fills started by prefetch, 5,020 prefetched lines used before eviction and 776 evicted unused (`make test`, simulator) | `top_trace_large_interp_pf_off`, `top_trace_large_interp_pf_on` |
+| Counted update-list events above one per cycle, top level | a debt of 255 pulses per event, paid one per cycle, would lose occurrences of each of the three; every counter equals the model | `update_drop` 1.57, `mp_conf_up` 1.67 and `mp_conf_down` 1.65 per cycle over about 640 cycles each, losses of 140, 201 and 185 occurrences (seed 1), every counter equal to the model, `make test` under the simulator | `top_mp_overload`, `top_mp_overload_seed2` |
+| Demand-miss stall cycles, fetch blocks and instructions per cycle on the large-code interpreter (code five times the I-cache; I-cache model with 32 KiB, 8 ways, 20-cycle misses and 4 miss registers), prefetch off and on | none (figures) | off: 110,637 stall cycles, 0.177 blocks and 0.980 instructions per cycle over 145,699 cycles; on: 25,026 stall cycles, 0.432 and 2.354 over 60,656 cycles, with 12,174 prefetches taken, 5,804 fills started by prefetch, 5,020 prefetched lines used before eviction and 776 evicted unused (`make test`, simulator) | `top_trace_large_interp_pf_off`, `top_trace_large_interp_pf_on` |
 | Prefetch lowers the demand-miss stall cycles of the large-code interpreter | the test fails otherwise | 40,573 with prefetch off and 9,065 with it on over the first 60,000 records, 77.7% fewer (`make test`, simulator) | `top_pf_gain_large_interp` |
-| The same figures on the interpreter traces, prefetch off and on | none (figures) | switch: 221 and 100 stall cycles, 0.512 and 0.513 blocks, 1.762 and 1.765 instructions per cycle, 11 prefetched lines used; threaded: 247 and 70, 0.421 and 0.423, 2.080 and 2.089, 14 used. Their code fits the I-cache, so only the first misses remain (`make test`, simulator) | `top_trace_switch_interp_pf_off`, `_pf_on`, `top_trace_threaded_interp_pf_off`, `_pf_on` |
+| The same figures on the interpreter traces, prefetch off and on | none (figures) | switch: 221 and 100 stall cycles, 0.512 and 0.513 blocks, 1.762 and 1.765 instructions per cycle, 11 prefetched lines used; threaded: 247 and 70, 0.421 and 0.423, 2.080 and 2.090, 14 used. Their code fits the I-cache, so only the first misses remain (`make test`, simulator) | `top_trace_switch_interp_pf_off`, `_pf_on`, `top_trace_threaded_interp_pf_off`, `_pf_on` |
 | Line and branch coverage of the RTL | 90% | 99.7% of lines (2,339 of 2,346) and 99.5% of branches (965 of 970), every cover point reached, with the 7 lines and 5 branches never reached listed in the report, in the coverage step of a fresh-clone `.ci/run` on this release's RTL; every test passed except the known failures (`top_dispatch_bubbles_*`, the `top_load_*` class tests listed below, and in this build `top_mp_overload_seed2`, `top_vpc_same_cycle` and `top_meet_vpc_write`). `top_storm_dispatch_2` and `top_mp_throughput_loaded`, listed as known failures of this build, passed | `make coverage` |
 | Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset` (128 fetch targets, 25 register reads); `gate_trace_sort` (28,007 retired records, 234 true-path mispredicts, 4,118 trained records) and `gate_trace_threaded_interp` (3,001 records, 357 VPC walks), with no reference-model mismatch, on this release's RTL | `make gate` |
-| Clock at the slow corner, whole design | 2.5 ns | -129.5 ps in synthesis (missed), +72 ps by the layout estimate (before this release's training changes: -129.4 and +59 ps; Release 1.1: -179.5 and +53 ps) | `make synth-mbp_top` |
+| Clock at the slow corner, whole design | 2.5 ns | -119.8 ps in synthesis (missed), +1 ps by the layout estimate | `make synth-mbp_top` |
 
 Unit timing at 2.5 ns at the slow corner. Each bit of a unit port has its own
 input or output delay from the budget table `syn/budgets.tsv`, which `make
@@ -246,14 +240,14 @@ Each line is a missed target, a failing test or a known weakness.
 | Leaving out training steps by prediction-time metadata lets counters drift. An instance in flight that recorded a saturated counter skips its strengthening step while the weakening steps of other instances apply (ninth review, R9-8) | Measured before the carried bimodal row, with `make test` under the simulator on seed 1, against a copy of the design and the reference model without the rule, the true-path conditional mispredicts per thousand instructions are 34.733 against 33.980 (sort), 14.242 against 14.283 (hash probe), 35.411 against 35.074 (binary search), 3.262 against 3.273 (switch interpreter) and 5.336 against 5.535 (threaded interpreter). The indirect mispredicts are 10.13 against 10.98 (switch interpreter) and 1.10 against 1.03 (threaded interpreter). The rule does not touch virtual slots, so these follow the changed timing of training, which was not looked into further. The reference model counts the left-out steps that would have changed their row as it holds it (592 of 7,356 on sort, 407 of them bimodal steps under a tagged provider). |
 | The wrong-path buffer takes a start beat for the branch's own retirement by its last-retirement record, which can name an earlier instance at the same FTQ index only when the start beat comes more than 127 allocations late. It counts a waiting episode's end as a broken port rule only when the committing lane's PC is above the branch PC | A block's younger instructions have higher PCs than its branch, and a lane below the branch means that a back-end redirect cut the block before it. Only `wpb_unit` ends a waiting episode at a lane above the branch PC, and only `wpb_unit` reaches a record that the FTQ's enqueue report drops, because inside `mbp_top` the FTQ keeps the entry of the last retired instruction. |
 | The return stack rewinds at most five cycles. A walk that decides later restores with the FTQ restart's pointer-and-top rule, and that needs training to take the walk's banks, which it never does while a walk is announced | The bound rests on the walk timing and is checked by the assertions `RasAgeWithinHold` and `WalkLateOnlyStolen` in simulation, not by a proof. The proof `ras` assumes that rewind windows nest (`RewindReach_M`). The fetch generator's unit test never makes a wrong path return and then call below the top before a rewind, so the entries below the top are checked by `ras_unit` and the top-level reference model only. |
-| The full-load class tests `top_load_bimodal_alt_3` and `top_load_mix_3` miss the class that they require (30.9% and 14.9% of the trained records against more than 50% and at least 20%) | The two branches that share a bimodal counter must lie further apart than a block takes from lookup to training, and with three conditionals per region the runs that the micro-BTB's 64 entries hold leave some partners 13 blocks apart. The mix also loses eight of its ten taken branches of that class to a second tagged entry while they lower the use-alternate counter. Neither refuses anything. |
-| The bimodal-provider class tests (`top_load_bimodal_*`) cannot run at full load, and `top_load_bimodal_1` refuses 1.193% (7 of 587 trained records) at that load | A bimodal provider's counter moves off its end only on an outcome that it mispredicts, so the stream that steps it mispredicts one visit in three (0.10 to 0.20 committed blocks per cycle). The refusals come in bursts after repairs, all from the bimodal queue. Why a burst fills the queue at that load was not looked into. |
+| The full-load class tests `top_load_bimodal_alt_3` and `top_load_mix_3` miss the class that they require (30.9% and 14.9% of the trained records against more than 50% and at least 20%, `make test` under the simulator) | The two branches that share a bimodal counter must lie further apart than a block takes from lookup to training, and with three conditionals per region the runs that the micro-BTB's 64 entries hold leave some partners 13 blocks apart. The mix also loses eight of its ten taken branches of that class to a second tagged entry while they lower the use-alternate counter. Neither refuses anything. |
+| The bimodal-provider class tests (`top_load_bimodal_*`) cannot run at full load, and `top_load_bimodal_1` refuses 1.193% (7 of 587 trained records) at that load, `make test` under the simulator | A bimodal provider's counter moves off its end only on an outcome that it mispredicts, so the stream that steps it mispredicts one visit in three (0.10 to 0.20 committed blocks per cycle). The refusals come in bursts after repairs, all from the bimodal queue. Why a burst fills the queue at that load was not looked into. |
 | Under load a bimodal operation writes the row that its block's lookup read, with its steps applied, without reading it, and so undoes every change that other operations made to the row since that lookup | The guide states the rule (*Training*) and the review found its cost (R12-1). It applies only while the bimodal queue holds four or more operations, and then overwrites the other counters of the row and a VPC training walk's step, and two instances of one branch step the counter once. No event counts these overwrites, and the refusal figures do not include them. How often the traces meet it was not measured. |
 | The reference model accepts either result, read or carried row, for the first operation of each bimodal write | It does not follow the queue's load, so an operation that gave up its read under light load would not be caught by the model. `train_unit` checks the choice from the read port, in the block-and-remainder case under light and heavy load, and the deliberate test bug that gives every carried row up at once fails it. |
 | The training unit testbench decides whether the bimodal queue was full from the queue's own valid bits | Every other bimodal expectation of that testbench is taken from the ports. |
 | The training-queue proofs check the give-up path only to bounded depth, safety at a load of two operations, and no bound on the write after a give-up | Each task has a cover twin that reaches a give-up, the watched operation's give-up and its write. The rule checks read the queue's own registers. |
 | `train_unit_loops` creates no operation in either loop, so their refusal figures of 0.000% check nothing | Every step of both loops is left out by the metadata rule (`make test` under the simulator, and the coverage build). |
-| In an earlier run the coverage build missed two stimulus requirements on its own random stream: the loaded throughput run's longest eight-wide stretch (878 cycles against 1,000) and the dispatch storm's reset during a live episode (seed 2) (listed in `VERILATOR_KNOWN_FAIL`) | Each passes under the simulator, and in the final `.ci/run` both passed in the coverage build too (a longest stretch of 1,276 cycles, and 2 of 2 aimed resets met a live episode), so they are reported there as unexpected passes. The reasons, as far as they were worked out, are in `dv/known_issues.mk`. The throughput miss follows this release's changed predictions and the storm's cause was not checked. The training unit's loop run, which missed the room in its aging count in that build, now carries the count past its wrap and passes `make test-verilator` and the coverage build. |
+| `top_mp_throughput_loaded` and `top_storm_dispatch_2` are listed in `VERILATOR_KNOWN_FAIL`, because the coverage build's own random stream can miss their stimulus requirements: the longest eight-wide stretch (878 cycles against 1,000 in one such run) and the storm's reset during a live episode | Each passes under the simulator, and in the final `.ci/run` both passed in the coverage build too (a longest stretch of 1,276 cycles, and both resets aimed at an episode met one), so they are reported there as unexpected passes. The reasons, as far as they were worked out, are in `dv/known_issues.mk`. The throughput miss follows this release's changed predictions and the storm's cause was not checked. The training unit's loop run, which missed the room in its aging count in that build, now carries the count past its wrap and passes `make test-verilator` and the coverage build. |
 | The whole design misses 2.5 ns in synthesis by 119.8 ps and meets it by 1 ps by the layout estimate, `make synth-mbp_top` | The worst path runs between registers from one tagged-table queue's bank register to another's read choice inside the training unit, whose own synthesis meets that path with +40.5 ps. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, and by more across the whole design. The path was not pipelined. |
 | `mbp_btb` (-109.2 ps) and `mbp_tage` (-70.0 ps) fail setup at the slow corner in layout, `make pnr-<unit>` | Both failing paths start or end at a port on the chains of paths below. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor: the BTB response through the fetch generator, VPC and training into TAGE (scale 0.652), and the s3 lookup through the confidence unit and the merge-point table back to the FTQ write. `mbp_tage` takes the walk's lookup late on the first chain and sends its prediction early on the same chain, so its clock tree is kept balanced to split the shortfall. A register on each chain is an RTL change that has not been planned. |
 | Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_conf` -122.9, `mbp_ftq` -117.4, `mbp_btb` -92.0, `mbp_train` -72.6 and `mbp_fetch_gen` -46.5, `make synth-<unit>` | The paths of `mbp_fetch_gen` (`s1_pc_q` to `vpc_s1_want_o`, `btb_rsp_i` to `vpc_start_o`) and `mbp_train` (`vpc_lookup_i` and `lookup_i` to a tagged-table queue's choices) lie on the first chain above. `mbp_conf` misses from a configuration input into its latency table, a path whose logic did not change. `mbp_tage` misses on its bimodal row output and `mbp_btb` on its training read data. `mbp_ftq` misses between registers, on its repair path from `u_repair.corr_q` to `u_repair.restart_pc_q`, whose logic did not change; the path has missed and met in turn with changes elsewhere in the unit, here the wider metadata RAM. Slack in synthesis moved by 60 to 140 ps between runs of RTL that differ only by the form of one expression. Each of these units but `mbp_tage` and `mbp_btb` passes in layout. |
@@ -262,28 +256,28 @@ Each line is a missed target, a failing test or a known weakness.
 | `mbp_ftq` needs 9,347 hold buffers in layout, `make pnr-mbp_ftq` | It has thirteen register-file macros. With a free clock tree it needed 31,344 and failed setup by 60.7 ps, so its tree is bounded to 60 ps of skew. |
 | The walk of a block repeated from s1 meets ceil(k/2)+2 only counted from its repeated lookup | A block is repeated when its micro-BTB walk bit is stale (the BTB learned the indirect branch after the entry was written), when it is a remainder whose slots start a walk, or when `CTRL.VPC_EN` was set between its s1 and s2 cycles. Counted from the first lookup, each such walk decides two or more cycles late: `top_vpc_stale_bit` gives 36 repeats and 30 walks decided from them, none late from the repeated lookup and all 30 late from the first (`make test`, simulator). |
 | A block whose conditional slot 0 comes before an indirect slot 1 and whose micro-BTB entry has the walk bit set is held in s1 behind an older walk, also when its cached exit is the conditional slot | This costs bubbles on a micro-BTB hit outside dispatch code too. No test measures that cost alone. |
-| A dispatch branch that hits in the micro-BTB and walks still costs bubbles, against 0: 1.646 per dispatch on the switch interpreter and 1.111 on the threaded interpreter (`top_dispatch_bubbles_*`, runs given under *Measured results*) | Most of it is lookups repeated because the walk reads their bank pair, and the rest is the next dispatch block held in s1 while the walk runs. A walk that confirms the micro-BTB target costs nothing beyond those repeats (`top_bubbles_walked`). A lookup repeats only when its bank pair is the one that the walk reads, so the cost depends on where the handlers sit. These figures hold for the two traces and bound no other program, and no run has measured a bound. |
-| `ftq_refuse_train` stays above 1% of cycles on the switch interpreter (633 of 50,877, 1.24%, `make coverage`) | In an earlier simulator run two thirds of those cycles were refusals during an open repair with free entries, whose blocks the restart removes anyway, and with VPC off every such cycle is one. Training holds prediction back in 24 cycles (0.05%, `ftq_full_train`), mostly while a VPC training walk holds the next walked block, because one training walk is in flight at a time. |
-| Other micro-BTB hits cost 0.503 bubbles each on the threaded interpreter and 0.072 on the switch interpreter, in the runs of the row above | Lookups repeated behind the walks' reads of their bank pair and the hold of blocks that may walk, so this cost also depends on where the handlers sit. `top_bubbles`, without walks, measures 0.000. |
+| A dispatch branch that hits in the micro-BTB and walks still costs bubbles, against 0: 1.646 per dispatch on the switch interpreter and 1.115 on the threaded interpreter (`top_dispatch_bubbles_*`, runs given under *Measured results*) | Most of it is lookups repeated because the walk reads their bank pair, and the rest is the next dispatch block held in s1 while the walk runs. A walk that confirms the micro-BTB target costs nothing beyond those repeats (`top_bubbles_walked`). A lookup repeats only when its bank pair is the one that the walk reads, so the cost depends on where the handlers sit. These figures hold for the two traces and bound no other program, and no run has measured a bound. |
+| `ftq_refuse_train` stays above 1% of cycles on the switch interpreter (633 of 50,877, 1.24%, `make coverage`) | The count includes refusals during an open repair with free entries, whose blocks the restart removes anyway. No test splits the cycles by cause. Training holds prediction back in 24 cycles (0.05%, `ftq_full_train`), mostly while a VPC training walk holds the next walked block, because one training walk is in flight at a time. |
+| Other micro-BTB hits cost 0.500 bubbles each on the threaded interpreter and 0.072 on the switch interpreter, in the runs of the row above | Lookups repeated behind the walks' reads of their bank pair and the hold of blocks that may walk, so this cost also depends on where the handlers sit. `top_bubbles`, without walks, measures 0.000. |
 | The commit reader holds an offered block in 25.9% of the cycles of the training unit's full-load run, and 85.2% with a quarter of the blocks walked, `make test` under the simulator | Every cycle offers a block, and allocation waits and walks of about 21 cycles hold the operation generator. Nothing is dropped in either run. |
-| A correct VPC prediction no longer strengthens slots that were rightly predicted not taken | The skip saves training operations and lowers the threaded interpreter's indirect mispredicts from 4.23 to 1.37 per thousand instructions. On the switch interpreter it raises them (7.98 to 10.61 before the paired training, 9.22 to 8.89 after it), mostly through earlier slots that drift toward taken and win with their own target. Mispredicts still train every slot up to the winner. |
+| A correct VPC prediction does not strengthen slots that were rightly predicted not taken | The skip saves training operations. Against a copy of the design without it, the indirect mispredicts per thousand instructions fell from 4.23 to 1.37 on the threaded interpreter and from 9.22 to 8.89 on the switch interpreter, where earlier slots drift toward taken and win with their own target. These figures come from that comparison, not from the runs of *Measured results*. Mispredicts still train every slot up to the winner. |
 | An operation at the starvation limit whose bank a walk holds waits for the walk to leave the bank | No bank is announced during a walk. The other operations of its queue go ahead meanwhile. |
-| A lookup that repeats one region, as a loop inside one region does, is expected in the next region's bank, so a training read of another row of the repeated bank, or a write there, can be chosen as the oldest and cancelled in every cycle until `TRAIN.STARVE` takes the bank, which holds back the other reads or writes of its queue | The guide states it (*Training*). Before its region was changed, the training unit testbench's passed-over read showed it: served after 18 cycles with no read or forward of its queue ahead of it. How often the traces meet it was not measured. |
-| While no lookup is issued, the bank on the lookup port is expected, so during a walk, whose reads hold two banks, as few as one bank is free for training. The last choice, the oldest of all, can then take an access in a bank that the walk reads, which the walk is sure to cancel, ahead of one in the expected bank, which only a lookup that does come cancels | The choice order of the guide gives it, and the training unit testbench met it on the Verilator build's stream, with the idle lookup port's bank 0 expected (0 reads in free banks and 37 cancelled in 40 cycles), before the check was moved to another bank. Keeping walk banks out of the last choice was not tried. |
+| A lookup that repeats one region, as a loop inside one region does, is expected in the next region's bank, so a training read of another row of the repeated bank, or a write there, can be chosen as the oldest and cancelled in every cycle until `TRAIN.STARVE` takes the bank, which holds back the other reads or writes of its queue | The guide states it (*Training*). How often the traces meet it was not measured. |
+| While no lookup is issued, the bank on the lookup port is expected, so during a walk, whose reads hold two banks, as few as one bank is free for training. The last choice, the oldest of all, can then take an access in a bank that the walk reads, which the walk is sure to cancel, ahead of one in the expected bank, which only a lookup that does come cancels | The choice order of the guide gives it. The training unit testbench's check of a held bank runs in a bank that the idle lookup port does not expect, so no test measures the case. Keeping walk banks out of the last choice was not tried. |
 | A context flush drops a waiting FTQ entry in its clear cycle, not at its request | A walk that decides during the drain finalises its entry under `hold`, so the entry keeps the walk's target from before the flush. Nothing hangs, and the unit and the model agree (`top_vpc_flush_wait`). |
 | The bound of the assertion `WaitBounded` (32 cycles for a waiting FTQ entry) was chosen, not derived | A walk decides within 8 cycles of its start; the margin covers holds. |
 | `fetch_gen_unit` ties `ftq_squash_i` low | The end of a walk in a repair's squash cycle is covered only by the top-level tests (`top_vpc_repair_wait_slot2`, `_slot4`) and the assertion `DecideInSquash`. |
-| The tests for requests that meet (`top_meet_*`) run on seed 1 only | Further seeds were not registered for lack of time. The waiting-entry and walk-abort tests now run on three seeds each. |
+| The tests for requests that meet (`top_meet_*`) run on seed 1 only | Further seeds were not registered for lack of time. The waiting-entry and walk-abort tests run on at least three seeds each. |
 | A finalise write in a repair's squash cycle is not checked in the FTQ | A planted fault that drops the FTQ's squash term on the finalise write survived the five waiting-entry tests, `ftq_unit` and `checks_ftq_unit`. The fetch generator never sends a finalise in a squash cycle (assertion `DecideInSquash`), so only a unit-level test could reach it. The other five planted faults in the waiting-entry logic were caught and are mutant rows m061 to m065 (verification guide, *Mutants*). |
 | A fault that keeps the fetch generator's waiting mark through a repair squash is caught only by the assertion `WaitingWalkRuns` (`top_vpc_repair_wait_slot2`) | The reference model and the testbench's checks saw no difference in that run. The testbench's waiting-entry checks follow only the newest waiting entry, and the model and the assertion `TwoWaiting_A` cover a second one. |
 | When an enable bit changes between a block's lookup and its FTQ write, the reference model accepts each value the bit held in those cycles | No net shows the cycle in which a block was in s2. A unit that read the bit in the wrong one of those cycles would not be caught. On `top_meet_enables` no block needed a value other than that of the cycle after its lookup. |
 | A tagged-table allocation that falls to a table whose queue refused the block's counter updates is lost without a `train_drop` of its own, so the measured drop rate can be lower than the training updates lost | The interface guide states the rule. Counting it would change the refusal net, which the reference model and `train_unit` count once per refused operation. How often it happens was not measured. |
 | `merge_found` counts inserts that a context flush keeps out of the merge-point table (those on `mp_insert` in the cycle before the clear cycle or in it) | The buffer counts an insert when it sends it, as the interface guide defines the event. |
 | No test sets up a register read while `rst_ni` is low | The control unit returns reset values for it (fifth review, R5-5), and `ctrl_unit` starts its first transfer after reset. |
-| `top_mp_throughput_loaded` (TAGE on) prints every summary line and event count of `top_mp_throughput` seed 1 (bimodal table alone), in both builds, so it adds no figure of its own | Only the reference model's table writes differ (7,031 against 4,431), so the tagged tables do train. Why the rotation program's predictions and timing come out the same was not looked into. |
+| `top_mp_throughput_loaded` (TAGE on) prints every summary line and event count of `top_mp_throughput` seed 1 (bimodal table alone), in both builds, so it adds no figure of its own | Only the reference model's table writes differ (7,025 against 4,428 in the coverage build), so the tagged tables do train. Why the rotation program's predictions and timing come out the same was not looked into. |
 | `mp_throughput` keeps tuning plusargs and an overlapping-branch mode (`rotation=0`) that no registered test sets | Not removed, because the long tests that use it could not be rerun in time. |
 | No top-level test withdraws a prefetch request because a VPC walk's override removed its entry | A request reaches the port in the fourth cycle after its entry's FTQ write at the earliest, and a walk that meets its latency bound removes entries at most two cycles old. Only a walk held behind an older walk could reach the case. The unit's own cover point `WithdrawnByWalk` is reached by `pf_unit`, the port checks and the reference model hold every withdrawal to its cycle, and the proof `pf` covers removals of any age. |
-| No top-level test reliably withdraws a prefetch request in the clear cycle of a context flush | `top_pf_walk_ready` did not reach it under the simulator and reached it once in the coverage build of the final `.ci/run`, and an earlier coverage build never reached it, so its top-level cover point failed the coverage target and was taken out. The unit's cover point `WithdrawnByFlush` is reached in the coverage run, and the port checks and the model hold such a withdrawal to its cycle. A directed sequence (a software flush while fetch and prefetch are both refused) was not written. |
+| No top-level test reliably withdraws a prefetch request in the clear cycle of a context flush | `top_pf_walk_ready` reached it once in the coverage build of the final `.ci/run` and not under the simulator, so its top-level cover point, which the test does not reach on every random stream, was taken out. The unit's cover point `WithdrawnByFlush` is reached in the coverage run, and the port checks and the model hold such a withdrawal to its cycle. A directed sequence (a software flush while fetch and prefetch are both refused) was not written. |
 | The budget rows of the prefetch unit's ports, and of the FTQ and control-unit ports that face it, are written by hand | `make budgets` was not run with the prefetch unit in the top. The prefetch unit's inputs repeat their drivers' times (the FTQ pointers leave at 800 ps, the configuration bits at 425 to 499 ps), which `make lint` checks. `make synth-mbp_pf` (+163.0 ps) and `make pnr-mbp_pf` meet them. |
 | The prefetch tests run on one seed each, and the I-cache model's tags ignore the ASID | The tag model serves one program image, so a line is the same in every context. |
 | The prefetch figures come from `make test` under the simulator, not from the coverage run | They were read from the simulator runs of the integrated design. |
@@ -298,5 +292,5 @@ Each line is a missed target, a failing test or a known weakness.
 | `top_mp_overload_seed2` misses its floor for `mp_conf_down` in the Verilator coverage build (listed in `VERILATOR_KNOWN_FAIL`) | On that build's random stream the ring for wrong merges holds `mp_conf_down` at 1.30 per cycle, and a debt of 255 pulses reaches 212 and loses none. The other two events lose 147 and 195, and every counter matches the model. Under the simulator the seed loses 121, 200 and 182, and seed 1 passes in both builds. |
 | The round-robin rules of the micro-BTB write register (a replaced entry still hits in the apply cycle, a dropped write keeps its pointer step) have no directed test | `top_vpc_ubtb_write` uses fewer than 64 entries. `top_random_1` reaches the first rule and passes. |
 | A `CTRL.VPC_EN` change between a repeat and the repeated lookup, and the events of a repeated remainder, have no directed test | The assertions `RepeatTwice` and `StartAfterS1Read` run in every test, and `fetch_gen_unit_random` changes `CTRL.VPC_EN` with restarts. |
-| The storm tests reach no usefulness write in an aging cycle, and a start beat in a clear cycle only 0 or 1 times per run, and check no walk latency | Both counts are printed, not required. `top_storm_*` take up to 460 s under the simulator on a loaded machine. |
-| The reference model names no cause for a walk past ceil(k/2)+2 when `CTRL.VPC_EN` was set between the block's lookup and its s2 cycle | The guides allow it, because each stage reads the bit. `top_storm_dispatch_1` gives 20 such walks and checks no latency. |
+| The storm tests reach no usefulness write in an aging cycle, and a start beat in a clear cycle only 0 or 1 times per run, and check no walk latency | Both counts are printed, not required. In the final `.ci/run` `top_storm_*` took up to 80 s under the simulator and 183 s in the coverage build. |
+| The reference model names no cause for a walk past ceil(k/2)+2 when `CTRL.VPC_EN` was set between the block's lookup and its s2 cycle | The guides allow it, because each stage reads the bit. In the final `.ci/run` `top_storm_dispatch_1` printed no walk past the bound in either build. |
