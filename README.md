@@ -107,8 +107,9 @@ Every test runs with prefetch on unless its row says otherwise, because
 on. Figures from tests were read from the logs of the named tests in the
 coverage step (`make coverage`, every test under Verilator with every
 reference-model check on) of a fresh-clone `.ci/run` on this release's final
-RTL. Rows that name `make test` come from the simulator in the same
-`.ci/run`. `make test SELECT=...` runs the same tests
+RTL. The rows of `train_unit`, `train_unit_loops` and `top_vpc_cond_exit_heavy`
+and the coverage row come from a second such `.ci/run` on the final commit.
+Rows that name `make test` come from the simulator in the same `.ci/run`. `make test SELECT=...` runs the same tests
 under the simulator, whose random stream differs, so its figures differ
 slightly. The gate-level row comes from `make gate`, which `.ci/run` does not
 run, and the clock row from the synthesis table below. Tests that fail for a
@@ -127,8 +128,8 @@ known reason are listed in `dv/known_issues.mk` and below.
 | Bubbles per walked indirect exit whose target the walk confirms, micro-BTB hit | 0 beyond lookup repeats | 0 beyond lookup repeats for every winning virtual slot (2, 0, 0, 0, 3, 0, 3 and 0 bubbles for slots 0 to 7, equal to the repeats) | `top_bubbles_walked` |
 | Bubbles per dispatch branch that hits in the micro-BTB and walks, interpreter traces | 0 | switch 1.646 over 2,873 dispatches (0.267 next block held in s1, 1.379 lookup repeats), from `make test` under the simulator; threaded 1.115 over 4,090 dispatches (0.082 held in s1, 0.004 waiting in s2, 1.029 lookup repeats), from `make test` under the simulator (missed) | `top_dispatch_bubbles_switch_interp`, `top_dispatch_bubbles_threaded_interp` |
 | Indirect target in virtual slot *k*, heavy training, counted from the block's lookup | within ceil(k/2)+2 cycles | 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8, with and without a micro-BTB entry, no walk past the bound on seeds 1 to 4 | `top_vpc_latency` and its `_seed2` to `_seed4` runs |
-| The same, for dispatch blocks behind an older walk, and for an indirect slot 1 behind a conditional exit that the micro-BTB caches | within ceil(k/2)+2 cycles | no walk late: 16,929 walks with worst 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8; about 700 walks per slot behind a cached conditional exit with the same worst cycles, and the same under heavy training (`make test`, simulator) | `top_vpc_queue` and its seeds, `top_vpc_cond_exit`, `top_vpc_cond_exit_heavy` |
-| Training updates dropped, full lookup load, unit testbench | below 1% | 0.000% of 5,157 operations (3,019 steps left out by the metadata rule), and 0.000% of 12,712 with a quarter of the blocks trained through VPC, from `make test` under the simulator | `train_unit` |
+| The same, for dispatch blocks behind an older walk, and for an indirect slot 1 behind a conditional exit that the micro-BTB caches | within ceil(k/2)+2 cycles | no walk late: 16,929 walks with worst 3, 3, 4, 4, 5, 5, 6, 6 cycles for slots 1 to 8; about 700 walks per slot behind a cached conditional exit with the same worst cycles, and the same under heavy training | `top_vpc_queue` and its seeds, `top_vpc_cond_exit`, `top_vpc_cond_exit_heavy` |
+| Training updates dropped, full lookup load, unit testbench | below 1% | 0.000% of 5,058 operations (4,341 operations left out by the metadata rule), and 0.000% of 13,043 with a quarter of the blocks trained through VPC, from `make test` under the simulator | `train_unit` |
 | Training updates dropped, interpreter traces, VPC on | below 1% | switch 0.000% of 12,227 trained records, threaded 0.000% of 5,996 | `top_trace_switch_interp`, `top_trace_threaded_interp` |
 | Training updates dropped, sort, hash probe, binary search, large-code interpreter | below 1% | 0.022% (4 of 17,902 trained records), 0.000%, 0.004% (1 of 25,123), 0.000%. Every program trace test fails at 1% | `top_trace_sort`, `top_trace_hash_probe`, `top_trace_binary_search`, `top_trace_large_interp_pf_on` |
 | Training updates dropped, full prediction load at the top level (one block predicted, fetched, committed and trained per cycle, eight retirements per cycle) | below 1% | ring of 40 regions with one taken conditional each: 0.000%; 24 regions with three not-taken conditionals: 0.000%; ring of 48 regions whose conditionals have a tagged provider and a tagged alternate: 0.000% | `top_full_load`, `top_full_load_not_taken`, `top_full_load_tagged_alt` |
@@ -147,7 +148,7 @@ known reason are listed in `dv/known_issues.mk` and below.
 | Demand-miss stall cycles, fetch blocks and instructions per cycle on the large-code interpreter (code five times the I-cache; I-cache model with 32 KiB, 8 ways, 20-cycle misses and 4 miss registers), prefetch off and on | none (figures) | off: 110,637 stall cycles, 0.177 blocks and 0.980 instructions per cycle over 145,699 cycles; on: 25,026 stall cycles, 0.432 and 2.354 over 60,656 cycles, with 12,174 prefetches taken, 5,804 fills started by prefetch, 5,020 prefetched lines used before eviction and 776 evicted unused (`make test`, simulator) | `top_trace_large_interp_pf_off`, `top_trace_large_interp_pf_on` |
 | Prefetch lowers the demand-miss stall cycles of the large-code interpreter | the test fails otherwise | 40,573 with prefetch off and 9,065 with it on over the first 60,000 records, 77.7% fewer (`make test`, simulator) | `top_pf_gain_large_interp` |
 | The same figures on the interpreter traces, prefetch off and on | none (figures) | switch: 221 and 100 stall cycles, 0.512 and 0.513 blocks, 1.762 and 1.765 instructions per cycle, 11 prefetched lines used; threaded: 247 and 70, 0.421 and 0.423, 2.080 and 2.090, 14 used. Their code fits the I-cache, so only the first misses remain (`make test`, simulator) | `top_trace_switch_interp_pf_off`, `_pf_on`, `top_trace_threaded_interp_pf_off`, `_pf_on` |
-| Line and branch coverage of the RTL | 90% | 99.7% of lines (2,339 of 2,346) and 99.5% of branches (965 of 970), every cover point reached, with the 7 lines and 5 branches never reached listed in the report, in the coverage step of a fresh-clone `.ci/run` on this release's RTL; every test passed except the known failures (`top_dispatch_bubbles_*`, the `top_load_*` class tests listed below, and in this build `top_mp_overload_seed2`, `top_vpc_same_cycle` and `top_meet_vpc_write`). `top_storm_dispatch_2` and `top_mp_throughput_loaded`, listed as known failures of this build, passed | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 99.7% of lines (2,355 of 2,362) and 99.5% of branches (971 of 976), every cover point reached, with the 7 lines and 5 branches never reached listed in the report, in the coverage step of a fresh-clone `.ci/run` on this release's RTL; every test passed except the known failures (`top_dispatch_bubbles_*`, the `top_load_*` class tests listed below, and in this build `top_mp_overload_seed2`, `top_vpc_same_cycle` and `top_meet_vpc_write`). `top_storm_dispatch_2` and `top_mp_throughput_loaded`, listed as known failures of this build, passed | `make coverage` |
 | Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset` (128 fetch targets, 25 register reads); `gate_trace_sort` (28,007 retired records, 234 true-path mispredicts, 4,118 trained records) and `gate_trace_threaded_interp` (3,001 records, 357 VPC walks), with no reference-model mismatch, on this release's RTL | `make gate` |
 | Clock at the slow corner, whole design | 2.5 ns | -119.8 ps in synthesis (missed), +1 ps by the layout estimate | `make synth-mbp_top` |
 
@@ -246,8 +247,8 @@ Each line is a missed target, a failing test or a known weakness.
 | The reference model accepts either result, read or carried row, for the first operation of each bimodal write | It does not follow the queue's load, so an operation that gave up its read under light load would not be caught by the model. `train_unit` checks the choice from the read port, in the block-and-remainder case under light and heavy load, and the deliberate test bug that gives every carried row up at once fails it. |
 | The training unit testbench decides whether the bimodal queue was full from the queue's own valid bits | Every other bimodal expectation of that testbench is taken from the ports. |
 | The training-queue proofs check the give-up path only to bounded depth, safety at a load of two operations, and no bound on the write after a give-up | Each task has a cover twin that reaches a give-up, the watched operation's give-up and its write. The rule checks read the queue's own registers. |
-| `train_unit_loops` creates no operation in either loop, so their refusal figures of 0.000% check nothing | Every step of both loops is left out by the metadata rule (`make test` under the simulator, and the coverage build). |
-| `top_mp_throughput_loaded` and `top_storm_dispatch_2` are listed in `VERILATOR_KNOWN_FAIL`, because the coverage build's own random stream can miss their stimulus requirements: the longest eight-wide stretch (878 cycles against 1,000 in one such run) and the storm's reset during a live episode | Each passes under the simulator, and in the final `.ci/run` both passed in the coverage build too (a longest stretch of 1,276 cycles, and both resets aimed at an episode met one), so they are reported there as unexpected passes. The reasons, as far as they were worked out, are in `dv/known_issues.mk`. The throughput miss follows this release's changed predictions and the storm's cause was not checked. The training unit's loop run, which missed the room in its aging count in that build, now carries the count past its wrap and passes `make test-verilator` and the coverage build. |
+| `train_unit_loops` creates no operation in either loop under the simulator, so its refusal figures of 0.000% check nothing there | Every step of both loops is left out by the metadata rule (`make test`). In the coverage build the second loop creates 63 operations and refuses none. |
+| `top_mp_throughput_loaded` and `top_storm_dispatch_2` are listed in `VERILATOR_KNOWN_FAIL`, because the coverage build's own random stream can miss their stimulus requirements: the longest eight-wide stretch (878 cycles against 1,000 in one such run) and the storm's reset during a live episode | Each passes under the simulator, and in the final `.ci/run` both passed in the coverage build too (a longest stretch of 1,276 cycles, and both resets aimed at an episode met one), so they are reported there as unexpected passes. The reasons, as far as they were worked out, are in `dv/known_issues.mk`. The throughput miss follows this release's changed predictions and the storm's cause was not checked. |
 | The whole design misses 2.5 ns in synthesis by 119.8 ps and meets it by 1 ps by the layout estimate, `make synth-mbp_top` | The worst path runs between registers from one tagged-table queue's bank register to another's read choice inside the training unit, whose own synthesis meets that path with +40.5 ps. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, and by more across the whole design. The path was not pipelined. |
 | `mbp_btb` (-109.2 ps) and `mbp_tage` (-70.0 ps) fail setup at the slow corner in layout, `make pnr-<unit>` | Both failing paths start or end at a port on the chains of paths below. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor: the BTB response through the fetch generator, VPC and training into TAGE (scale 0.652), and the s3 lookup through the confidence unit and the merge-point table back to the FTQ write. `mbp_tage` takes the walk's lookup late on the first chain and sends its prediction early on the same chain, so its clock tree is kept balanced to split the shortfall. A register on each chain is an RTL change that has not been planned. |
 | Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_conf` -122.9, `mbp_ftq` -117.4, `mbp_btb` -92.0, `mbp_train` -72.6 and `mbp_fetch_gen` -46.5, `make synth-<unit>` | The paths of `mbp_fetch_gen` (`s1_pc_q` to `vpc_s1_want_o`, `btb_rsp_i` to `vpc_start_o`) and `mbp_train` (`vpc_lookup_i` and `lookup_i` to a tagged-table queue's choices) lie on the first chain above. `mbp_conf` misses from a configuration input into its latency table, a path whose logic did not change. `mbp_tage` misses on its bimodal row output and `mbp_btb` on its training read data. `mbp_ftq` misses between registers, on its repair path from `u_repair.corr_q` to `u_repair.restart_pc_q`, whose logic did not change; the path has missed and met in turn with changes elsewhere in the unit, here the wider metadata RAM. Slack in synthesis moved by 60 to 140 ps between runs of RTL that differ only by the form of one expression. Each of these units but `mbp_tage` and `mbp_btb` passes in layout. |
@@ -259,7 +260,7 @@ Each line is a missed target, a failing test or a known weakness.
 | A dispatch branch that hits in the micro-BTB and walks still costs bubbles, against 0: 1.646 per dispatch on the switch interpreter and 1.115 on the threaded interpreter (`top_dispatch_bubbles_*`, runs given under *Measured results*) | Most of it is lookups repeated because the walk reads their bank pair, and the rest is the next dispatch block held in s1 while the walk runs. A walk that confirms the micro-BTB target costs nothing beyond those repeats (`top_bubbles_walked`). A lookup repeats only when its bank pair is the one that the walk reads, so the cost depends on where the handlers sit. These figures hold for the two traces and bound no other program, and no run has measured a bound. |
 | `ftq_refuse_train` stays above 1% of cycles on the switch interpreter (633 of 50,877, 1.24%, `make coverage`) | The count includes refusals during an open repair with free entries, whose blocks the restart removes anyway. No test splits the cycles by cause. Training holds prediction back in 24 cycles (0.05%, `ftq_full_train`), mostly while a VPC training walk holds the next walked block, because one training walk is in flight at a time. |
 | Other micro-BTB hits cost 0.500 bubbles each on the threaded interpreter and 0.072 on the switch interpreter, in the runs of the row above | Lookups repeated behind the walks' reads of their bank pair and the hold of blocks that may walk, so this cost also depends on where the handlers sit. `top_bubbles`, without walks, measures 0.000. |
-| The commit reader holds an offered block in 25.9% of the cycles of the training unit's full-load run, and 85.2% with a quarter of the blocks walked, `make test` under the simulator | Every cycle offers a block, and allocation waits and walks of about 21 cycles hold the operation generator. Nothing is dropped in either run. |
+| The commit reader holds an offered block in 25.7% of the cycles of the training unit's full-load run, and 85.7% with a quarter of the blocks walked, `make test` under the simulator | Every cycle offers a block, and allocation waits and walks of about 21 cycles hold the operation generator. Nothing is dropped in either run. |
 | A correct VPC prediction does not strengthen slots that were rightly predicted not taken | The skip saves training operations. Against a copy of the design without it, the indirect mispredicts per thousand instructions fell from 4.23 to 1.37 on the threaded interpreter and from 9.22 to 8.89 on the switch interpreter, where earlier slots drift toward taken and win with their own target. These figures come from that comparison, not from the runs of *Measured results*. Mispredicts still train every slot up to the winner. |
 | An operation at the starvation limit whose bank a walk holds waits for the walk to leave the bank | No bank is announced during a walk. The other operations of its queue go ahead meanwhile. |
 | A lookup that repeats one region, as a loop inside one region does, is expected in the next region's bank, so a training read of another row of the repeated bank, or a write there, can be chosen as the oldest and cancelled in every cycle until `TRAIN.STARVE` takes the bank, which holds back the other reads or writes of its queue | The guide states it (*Training*). How often the traces meet it was not measured. |
