@@ -3160,10 +3160,9 @@ memory (6 GB by default) or ``EQUIVALENCE_WALL_S`` seconds (3,600). Set both
 on the make command line for a large unit, and start it only when the machine
 has that much memory free. A check that the machine ends for lack of memory
 starts again without the synthesis stages as hints, and a large unit then
-gets no answer. The table gives the last run of each unit. The RTL of
-``mbp_ctrl``, ``mbp_ras``, ``mbp_hist``, ``mbp_wpb``, ``mbp_btb``,
-``mbp_train`` and ``mbp_ftq`` is the same before and after the register-path
-fixes of the other five units.
+takes far longer or gets no answer. The table gives the last run of each unit, on the RTL of this
+release or, for a unit whose RTL this release did not change, of an earlier
+one. The run of ``mbp_ftq`` set a 10 GB memory budget.
 
 .. list-table::
    :header-rows: 1
@@ -3176,139 +3175,97 @@ fixes of the other five units.
      - Peak memory
    * - ``mbp_btb``
      - synthesized
-     - unchanged
+     - earlier
      - proved
      - 483 s
      - 1,598 MB
    * - ``mbp_btb``
      - routed
-     - unchanged
+     - earlier
      - proved
      - 59 s
      - 1,743 MB
    * - ``mbp_conf``
-     - synthesized
-     - with the fixes
-     - proved
-     - 515 s
-     - 2,171 MB
-   * - ``mbp_conf``
      - routed
-     - with the fixes
+     - this release
      - proved
-     - 151 s
-     - 1,966 MB
+     - 89 s
+     - 2,380 MB
    * - ``mbp_ctrl``
      - synthesized
-     - unchanged
+     - earlier
      - proved
      - 19 s
      - 299 MB
    * - ``mbp_ctrl``
      - routed
-     - unchanged
+     - earlier
      - proved
      - 28 s
      - 271 MB
    * - ``mbp_fetch_gen``
-     - synthesized
-     - before the fixes
-     - proved
-     - 261 s
-     - 1,142 MB
-   * - ``mbp_fetch_gen``
-     - synthesized
-     - with the fixes
-     - proved
-     - 224 s
-     - 1,198 MB
-   * - ``mbp_fetch_gen``
      - routed
-     - with the fixes
+     - this release
      - proved
-     - 139 s
-     - 1,157 MB
+     - 20 s
+     - 1,187 MB
    * - ``mbp_ftq``
-     - synthesized
-     - unchanged
-     - no answer at the 3,000 s budget, 7,457 of its points open
-     - 2,989 s
-     - 8,167 MB
+     - routed
+     - this release
+     - proved, after a restart without the synthesis stages as hints
+     - 2,011 s
+     - 8,798 MB
    * - ``mbp_hist``
      - routed
-     - unchanged
+     - earlier
      - proved
      - 184 s
      - 691 MB
    * - ``mbp_mpt``
-     - synthesized
-     - before the fixes
-     - no answer, stopped at 3,961 s of a 5,400 s budget
-     - 3,961 s
-     - 4.2 GB (sampled)
+     - routed
+     - this release
+     - proved
+     - 525 s
+     - 5,232 MB
    * - ``mbp_ras``
      - synthesized
-     - unchanged
+     - earlier
      - proved
      - 52 s
      - 528 MB
    * - ``mbp_ras``
      - routed
-     - unchanged
+     - earlier
      - proved
      - 103 s
      - 539 MB
    * - ``mbp_tage``
-     - synthesized
-     - before the fixes
-     - proved
-     - 234 s
-     - 3,123 MB
-   * - ``mbp_tage``
-     - synthesized
-     - with the fixes
-     - proved
-     - 413 s
-     - 3,047 MB
-   * - ``mbp_tage``
      - routed
-     - with the fixes
+     - this release
      - proved
-     - 105 s
-     - 2,979 MB
-   * - ``mbp_train``
-     - synthesized
-     - unchanged
-     - proved
-     - 819 s
-     - 1,706 MB
+     - 29 s
+     - 3,094 MB
    * - ``mbp_train``
      - routed
-     - unchanged
+     - this release
      - proved
-     - 65 s
-     - 1,580 MB
+     - 28 s
+     - 2,180 MB
    * - ``mbp_vpc``
      - synthesized
-     - before the fixes
-     - proved
-     - 24 s
-     - 297 MB
-   * - ``mbp_vpc``
-     - synthesized
-     - with the fixes
+     - earlier
      - proved
      - 6 s
      - 300 MB
    * - ``mbp_vpc``
      - routed
-     - with the fixes
+     - earlier
      - proved
      - 15 s
      - 289 MB
    * - ``mbp_wpb``
      - routed
-     - unchanged
+     - earlier
      - no answer, the stages left out at 3,200 s of 5,400 s and the run stopped at 4,270 s
      - 4,270 s
      - 2.9 GB (sampled)
