@@ -515,7 +515,6 @@ module mbp_train_queue
   // also costs a write in another bank of the same cycle. It is decided from registers alone, so
   // an operation whose read was chosen for this cycle waits even when the lookup cancels that
   // read, and a new operation gives up in the cycle after it enters.
-  logic [Depth-1:0] give_up_cand;
   logic [Depth-1:0] give_up;
   logic             loaded;
 
@@ -528,12 +527,10 @@ module mbp_train_queue
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
-      give_up_cand[i] = loaded && enable_i && waiting[i] && carried_q[i] &&
+      give_up[i] = loaded && enable_i && waiting[i] && carried_q[i] &&
           !(plan_valid_q && plan_sel_q[i]);
     end
   end
-
-  assign give_up = give_up_cand;
 
   // Choose the next cycle's read in the same way, but away from the banks of held writes, which
   // lose to the read when both are chosen in one bank. No read is chosen while a forward is held
