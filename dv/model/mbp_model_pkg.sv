@@ -3127,8 +3127,7 @@ package mbp_model_pkg;
       queued = 0;
       if (ram == RamBim) begin
         foreach (row_ops.ops[k]) begin
-          if (row_ops.ops[k].walk_slot < 0 && row_ops.ops[k].cycle + BimQueuedBefore <= cycle)
-            queued = k + 1;
+          if (row_ops.ops[k].walk_slot < 0 && bim_entered(row_ops.ops[k])) queued = k + 1;
         end
       end
 
@@ -3291,6 +3290,11 @@ package mbp_model_pkg;
       end
     endfunction
 
+    // Whether a bimodal operation has entered its queue by this cycle, so a write can hold it
+    function bit bim_entered(train_op op);
+      return op.cycle + BimQueuedBefore <= cycle;
+    endfunction
+
     // Last operation of the prefix from first whose write gives seen, ending at least, or -1
     function int prefix_end(op_queue row_ops, int first, int unsigned ram, row_bits_t prior,
                             row_bits_t seen, bit from_carried, int least);
@@ -3299,7 +3303,7 @@ package mbp_model_pkg;
       for (int k = first; k < row_ops.ops.size(); k++) begin
         // A bimodal operation handed over in the write's cycle or the one before has not yet
         // entered its queue, so it cannot be in the write
-        if (ram == RamBim && row_ops.ops[k].cycle + BimQueuedBefore > cycle) break;
+        if (ram == RamBim && !bim_entered(row_ops.ops[k])) break;
         value = apply_op(row_ops.ops[k], value, from_carried && k == first);
         zero_placed(row_ops.ops[k]);
         if (k >= least && rows_equal(ram, value, seen)) return k;
