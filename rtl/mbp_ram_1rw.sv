@@ -37,9 +37,14 @@ module mbp_ram_1rw #(
 
     assign rdata_o = rdata_q;
   end else begin : g_macro
+    // Copy the read flag for every slice of the word. A single flag reached the far slices of a
+    // wide word late through its buffer tree, and kept copies stay apart in synthesis.
+    localparam int unsigned SliceWidth = 32;
+    localparam int unsigned Slices = (Width + SliceWidth - 1) / SliceWidth;
+
     logic [PadWidth-1:0] wdata_pad;
     logic [PadWidth-1:0] rdata_pad;
-    logic                read_q;
+    logic [  Slices-1:0] read_q;
     logic [   Width-1:0] hold_q;
 
     always_comb begin
@@ -49,16 +54,22 @@ module mbp_ram_1rw #(
 
     // The macro output is undefined after a write or an idle cycle, so the
     // wrapper keeps the last read word itself.
+    (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) read_q <= 1'b0;
-      else read_q <= req_i && !we_i;
+      if (!rst_ni) read_q <= '0;
+      else read_q <= {Slices{req_i && !we_i}};
     end
 
-    always_ff @(posedge clk_i) begin
-      if (read_q) hold_q <= rdata_pad[Width-1:0];
-    end
+    for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
+      localparam int unsigned Low = slice * SliceWidth;
+      localparam int unsigned Bits = (Width - Low < SliceWidth) ? Width - Low : SliceWidth;
 
-    assign rdata_o = read_q ? rdata_pad[Width-1:0] : hold_q;
+      always_ff @(posedge clk_i) begin
+        if (read_q[slice]) hold_q[Low+:Bits] <= rdata_pad[Low+:Bits];
+      end
+
+      assign rdata_o[Low+:Bits] = read_q[slice] ? rdata_pad[Low+:Bits] : hold_q[Low+:Bits];
+    end
 
     for (genvar tile = 0; tile < Tiles; tile++) begin : g_tile
       if (Depth == 128) begin : g_128x64
