@@ -2206,7 +2206,9 @@ latency of a unit is the middle of its own tree, between its earliest and its
 latest register, at the slow corner for the maximum delays and at the fast
 corner for the minimum delays, as ``make pnr-<unit>`` measured it. These
 figures stand in ``syn/clock_trees.tsv``, which also says where a figure is
-an estimate because the unit has not been laid out yet. The top is
+an estimate because the unit has not been laid out yet. A layout whose tree
+middle lies more than 20 ps from its row at either corner fails sign-off,
+because its ports were timed against another tree. The top is
 synthesized only, with an ideal latency of 100 ps at the slow corner and
 60 ps at the fast corner.
 

@@ -6,6 +6,13 @@ import json
 import sys
 from pathlib import Path
 
+CLOCK_TREES = Path(__file__).resolve().parent / "clock_trees.tsv"
+
+# The constraints time a unit's ports against the tree latency that
+# clock_trees.tsv gives it, so that row must be the layout's own tree within
+# this much, or the port delays were not the ones the layout had.
+TREE_TOLERANCE_PS = 20
+
 HOLD_BUFFER_METRICS = {
     "4_1_cts.json": "cts__design__instance__count__hold_buffer",
     "5_1_grt.json": "globalroute__design__instance__count__hold_buffer",
@@ -55,6 +62,22 @@ def read_signoff(path, corners):
     return figures
 
 
+def read_tree_row(design, corners):
+    try:
+        lines = CLOCK_TREES.read_text().splitlines()
+    except OSError as error:
+        raise SignoffError(f"cannot read {CLOCK_TREES}: {error}") from None
+    for line in lines:
+        fields = line.split("\t")
+        if line.startswith("#") or fields[0] != design:
+            continue
+        try:
+            return {corner: float(value) for corner, value in zip(corners, fields[1:3], strict=True)}
+        except ValueError:
+            raise SignoffError(f"{CLOCK_TREES}: row of {design} has no latency for {corners}") from None
+    raise SignoffError(f"{CLOCK_TREES} has no row for {design}")
+
+
 def check(args):
     reports = args.work / "reports" / "asap7" / args.design / "base"
     logs = args.work / "logs" / "asap7" / args.design / "base"
@@ -71,6 +94,11 @@ def check(args):
 
     # Judge them
     failures = [name for name, value in figures.items() if name.endswith("slack") and value < 0]
+    for corner, assumed in read_tree_row(args.design, args.corners).items():
+        measured = figures[f"{corner} clock tree middle ps"]
+        if abs(measured - assumed) > TREE_TOLERANCE_PS:
+            print(f"pnr: {args.design} {corner} clock tree middle {measured} ps, constraints assumed {assumed:g} ps")
+            failures.append(f"{corner} clock tree latency")
     failures += [name for name in ("unrouted nets", "router DRC violations") if figures[name] > 0]
 
     # Record one row for the summary table
