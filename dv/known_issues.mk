@@ -3,12 +3,10 @@
 
 KNOWN_FAIL :=
 
-# Bubbles per walked micro-BTB hit, target 0: 1.482 on the switch interpreter
-# (0.314 with the next block held in s1 behind the walk, 0.000 waiting in s2,
-# 1.167 lookup repeats) and 1.108 on the threaded-code interpreter (0.080,
-# 0.004 and 1.024), both under the simulator. The lookups that repeat are those
-# in the walk's bank pair, so the figure follows where the handlers sit. The
-# requirement is missed.
+# Bubbles per walked micro-BTB hit on the interpreter traces miss their target
+# of 0. The lookups that repeat are those in the walk's bank pair, so the figure
+# follows where the handlers sit. The README gives the figures under *Measured
+# results* and *Known issues*.
 KNOWN_FAIL += top_dispatch_bubbles_threaded_interp top_dispatch_bubbles_switch_interp
 
 # The tagged-provider class with a bimodal alternate off the outcome, three conditionals per

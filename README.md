@@ -257,7 +257,7 @@ Each line is a missed target, a failing test or a known weakness.
 | `mbp_ftq` needs 9,347 hold buffers in layout, `make pnr-mbp_ftq` | It has thirteen register-file macros. With a free clock tree it needed 31,344 and failed setup by 60.7 ps, so its tree is bounded to 60 ps of skew. |
 | The walk of a block repeated from s1 meets ceil(k/2)+2 only counted from its repeated lookup | A block is repeated when its micro-BTB walk bit is stale (the BTB learned the indirect branch after the entry was written), when it is a remainder whose slots start a walk, or when `CTRL.VPC_EN` was set between its s1 and s2 cycles. Counted from the first lookup, each such walk decides two or more cycles late: `top_vpc_stale_bit` gives 36 repeats and 30 walks decided from them, none late from the repeated lookup and all 30 late from the first (`make test`, simulator). |
 | A block whose conditional slot 0 comes before an indirect slot 1 and whose micro-BTB entry has the walk bit set is held in s1 behind an older walk, also when its cached exit is the conditional slot | This costs bubbles on a micro-BTB hit outside dispatch code too. No test measures that cost alone. |
-| A dispatch branch that hits in the micro-BTB and walks still costs bubbles, against 0: 1.646 per dispatch on the switch interpreter and 1.115 on the threaded interpreter (`top_dispatch_bubbles_*`, runs given under *Measured results*) | Most of it is lookups repeated because the walk reads their bank pair, and the rest is the next dispatch block held in s1 while the walk runs. A walk that confirms the micro-BTB target costs nothing beyond those repeats (`top_bubbles_walked`). A lookup repeats only when its bank pair is the one that the walk reads, so the cost depends on where the handlers sit. These figures hold for the two traces and bound no other program, and no run has measured a bound. |
+| A dispatch branch that hits in the micro-BTB and walks still costs bubbles, against 0 (`top_dispatch_bubbles_*`, figures under *Measured results*) | Most of it is lookups repeated because the walk reads their bank pair, and the rest is the next dispatch block held in s1 while the walk runs. A walk that confirms the micro-BTB target costs nothing beyond those repeats (`top_bubbles_walked`). A lookup repeats only when its bank pair is the one that the walk reads, so the cost depends on where the handlers sit. These figures hold for the two traces and bound no other program, and no run has measured a bound. |
 | `ftq_refuse_train` stays above 1% of cycles on the switch interpreter (633 of 50,877, 1.24%, `make coverage`) | The count includes refusals during an open repair with free entries, whose blocks the restart removes anyway. No test splits the cycles by cause. Training holds prediction back in 24 cycles (0.05%, `ftq_full_train`), mostly while a VPC training walk holds the next walked block, because one training walk is in flight at a time. |
 | Other micro-BTB hits cost 0.500 bubbles each on the threaded interpreter and 0.072 on the switch interpreter, in the runs of the row above | Lookups repeated behind the walks' reads of their bank pair and the hold of blocks that may walk, so this cost also depends on where the handlers sit. `top_bubbles`, without walks, measures 0.000. |
 | The commit reader holds an offered block in 25.7% of the cycles of the training unit's full-load run, and 85.7% with a quarter of the blocks walked, `make test` under the simulator | Every cycle offers a block, and allocation waits and walks of about 21 cycles hold the operation generator. Nothing is dropped in either run. |
