@@ -71,18 +71,15 @@ module mbp_tage_table
   assign lookup_set = tage_set_of(lookup_i.region, lookup_i.hist, Table);
   assign lookup_tag_base = tag_t'(tage_tag_of(lookup_i.region, lookup_i.hist, '0, Table));
 
-  // Hash the virtual-branch sets and tags, lane 1 in the other bank of the pair
+  // Hash the virtual-branch sets, lane 1 in the other bank of the pair
   set_idx_t [1:0] vpc_set;
-  tag_t     [1:0] vpc_tag_base;
   bank_t    [1:0] vpc_bank;
 
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      region_t vregion;
-      vregion            = vpc_region(vpc_lookup_i.region, vpc_lookup_i.slot[lane]);
-      vpc_set[lane]      = tage_set_of(vregion, vpc_lookup_i.hist, Table);
-      vpc_tag_base[lane] = tag_t'(tage_tag_of(vregion, vpc_lookup_i.hist, '0, Table));
-      vpc_bank[lane]     = vpc_lookup_i.bank ^ bank_t'(lane);
+      vpc_set[lane] = tage_set_of(vpc_region(vpc_lookup_i.region, vpc_lookup_i.slot[lane]),
+                                  vpc_lookup_i.hist, Table);
+      vpc_bank[lane] = vpc_lookup_i.bank ^ bank_t'(lane);
     end
   end
 
@@ -101,11 +98,62 @@ module mbp_tage_table
 
   // Usefulness flops
   tage_useful_row_t [       NumBanks-1:0][TageSetsPerBank-1:0] useful_q;
+  tage_useful_row_t [       NumBanks-1:0][TageSetsPerBank-1:0] useful_next;
   logic                                                        useful_write;
   logic             [TageUsefulWidth-1:0]                      age_keep;
+  logic                                                        useful_write_q;
+  bank_t                                                       useful_wr_bank_q;
+  set_idx_t                                                    useful_wr_set_q;
+  logic             [       TageWays-1:0]                      useful_wr_mask_q;
+  tage_useful_row_t                                            useful_wr_data_q;
+  logic             [TageUsefulWidth-1:0]                      age_keep_q;
 
   assign useful_write = useful_wr_i.valid && !init_i;
   assign age_keep = age_i ? ~(TageUsefulWidth'(1) << age_plane_i) : '1;
+
+  // Hold each write and aging pulse for a cycle. The flops take them a cycle late, so that a
+  // walk can sample its row in the data cycle from a registered set and still see the row as of
+  // its read cycle. Readers in their own cycle read useful_next, which applies the held change.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      useful_write_q   <= 1'b0;
+      useful_wr_bank_q <= '0;
+      useful_wr_set_q  <= '0;
+      useful_wr_mask_q <= '0;
+      useful_wr_data_q <= '0;
+      age_keep_q       <= '1;
+    end else begin
+      useful_write_q <= useful_write;
+      age_keep_q     <= age_keep;
+      if (useful_write) begin
+        useful_wr_bank_q <= useful_wr_i.bank;
+        useful_wr_set_q  <= useful_wr_i.set;
+        useful_wr_mask_q <= useful_wr_i.mask;
+        useful_wr_data_q <= useful_wr_i.useful;
+      end
+    end
+  end
+
+  // Write masked usefulness, then clear the aged plane
+  always_comb begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      for (int set = 0; set < TageSetsPerBank; set++) begin
+        for (int way = 0; way < TageWays; way++) begin
+          if (useful_write_q && (useful_wr_bank_q == bank_t'(bank)) &&
+              (useful_wr_set_q == set_idx_t'(set)) && useful_wr_mask_q[way]) begin
+            useful_next[bank][set][way] = useful_wr_data_q[way] & age_keep_q;
+          end else begin
+            useful_next[bank][set][way] = useful_q[bank][set][way] & age_keep_q;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) useful_q <= '0;
+    else useful_q <= useful_next;
+  end
 
   // Banks
   row_word_t [NumBanks-1:0] bank_rdata;
@@ -153,24 +201,6 @@ module mbp_tage_table
         .wdata_i(wdata),
         .rdata_o(bank_rdata[bank])
     );
-
-    // Write masked usefulness, then clear the aged plane
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        useful_q[bank] <= '0;
-      end else begin
-        for (int set = 0; set < TageSetsPerBank; set++) begin
-          for (int way = 0; way < TageWays; way++) begin
-            if (useful_write && (useful_wr_i.bank == bank_t'(bank)) &&
-                (useful_wr_i.set == set_idx_t'(set)) && useful_wr_i.mask[way]) begin
-              useful_q[bank][set][way] <= useful_wr_i.useful[way] & age_keep;
-            end else if (age_i) begin
-              useful_q[bank][set][way] <= useful_q[bank][set][way] & age_keep;
-            end
-          end
-        end
-      end
-    end
   end
 
   // Register the s1 state that s2 needs. Usefulness is sampled with the RAM read, so a
@@ -190,7 +220,7 @@ module mbp_tage_table
       if (lookup_i.valid && !init_i) begin
         lookup_bank_q   <= lookup_i.bank;
         tag_base_q      <= lookup_tag_base;
-        lookup_useful_q <= useful_q[lookup_i.bank][lookup_set];
+        lookup_useful_q <= useful_next[lookup_i.bank][lookup_set];
       end
       if (rd_i.valid && !init_i) read_bank_q <= rd_i.bank;
     end
@@ -225,52 +255,83 @@ module mbp_tage_table
   assign ctr_o    = slot_ctr;
   assign useful_o = slot_useful;
 
-  // Register the walk reads, sampling usefulness with the RAM as for the lookup. The payload is
-  // taken in every cycle and qualified by the valid bit, because a slot-1 read beside a lookup
-  // is requested late in the cycle and must not gate the usefulness row.
-  logic             [1:0] vpc_valid_q;
-  bank_t            [1:0] vpc_bank_q;
-  tag_t             [1:0] vpc_tag_base_q;
-  tage_useful_row_t [1:0] vpc_useful_row_q;
+  tag_t vpc_fold_tag;
+
+  // Fold the two history parts of the tag, which arrive late
+  always_comb begin
+    hist_ckpt_t hist;
+    hist                  = '0;
+    hist.fold_tag0[Table] = vpc_lookup_i.hist.fold_tag0[Table];
+    hist.fold_tag1[Table] = vpc_lookup_i.hist.fold_tag1[Table];
+    vpc_fold_tag          = tag_t'(tage_tag_of('0, hist, '0, Table));
+  end
+
+  // Register the walk set and the fields of its tag. The rest of the tag hash and the
+  // usefulness row read then run in the data cycle beside the RAM read, and useful_q holds the
+  // row as of the read cycle there. The payload is taken in every cycle, because a slot-1 read
+  // beside a lookup is requested late in the cycle.
+  localparam int unsigned TagRegionLow = 10;
+
+  bank_t    [1:0]                   vpc_bank_q;
+  set_idx_t [1:0]                   vpc_set_q;
+  logic     [1:0][VpcSlotWidth-1:0] vpc_slot_q;
+  tag_t                             vpc_tag_region_q;
+  tag_t                             vpc_fold_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      vpc_valid_q      <= '0;
       vpc_bank_q       <= '0;
-      vpc_tag_base_q   <= '0;
-      vpc_useful_row_q <= '0;
+      vpc_set_q        <= '0;
+      vpc_slot_q       <= '0;
+      vpc_tag_region_q <= '0;
+      vpc_fold_tag_q   <= '0;
     end else begin
-      for (int lane = 0; lane < 2; lane++) begin
-        vpc_valid_q[lane]      <= vpc_lookup_i.valid[lane] && !init_i;
-        vpc_bank_q[lane]       <= vpc_bank[lane];
-        vpc_tag_base_q[lane]   <= vpc_tag_base[lane];
-        vpc_useful_row_q[lane] <= useful_q[vpc_bank[lane]][vpc_set[lane]];
-      end
+      vpc_bank_q       <= vpc_bank;
+      vpc_set_q        <= vpc_set;
+      vpc_slot_q       <= vpc_lookup_i.slot;
+      vpc_tag_region_q <= vpc_lookup_i.region[TagRegionLow+:TagWidth];
+      vpc_fold_tag_q   <= vpc_fold_tag;
+    end
+  end
+
+  // Hash the walk tags from the registered fields
+  tag_t [1:0] vpc_tag_base;
+
+  always_comb begin
+    region_t region;
+    region                         = '0;
+    region[TagRegionLow+:TagWidth] = vpc_tag_region_q;
+    for (int lane = 0; lane < 2; lane++) begin
+      vpc_tag_base[lane] =
+          tag_t'(tage_tag_of(vpc_region(region, vpc_slot_q[lane]), '0, '0, Table)) ^ vpc_fold_tag_q;
     end
   end
 
   // Compare the walk rows against the branch offset and hold the result a cycle
+  logic [1:0]                      vpc_valid_q;
   logic [1:0]                      vpc_hit_q;
   ctr_t [1:0]                      vpc_ctr_q;
   logic [1:0][TageUsefulWidth-1:0] vpc_useful_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      vpc_valid_q  <= '0;
       vpc_hit_q    <= '0;
       vpc_ctr_q    <= '0;
       vpc_useful_q <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
+        vpc_valid_q[lane] <= vpc_lookup_i.valid[lane] && !init_i;
         if (vpc_valid_q[lane]) begin
           vpc_hit_q[lane]    <= 1'b0;
           vpc_ctr_q[lane]    <= '0;
           vpc_useful_q[lane] <= '0;
           for (int way = TageWays - 1; way >= 0; way--) begin
-            if ((bank_rdata[vpc_bank_q[lane]][way].tag ^ vpc_tag_base_q[lane])
+            if ((bank_rdata[vpc_bank_q[lane]][way].tag ^ vpc_tag_base[lane])
                 == tag_t'(vpc_offset_i)) begin
               vpc_hit_q[lane]    <= 1'b1;
               vpc_ctr_q[lane]    <= bank_rdata[vpc_bank_q[lane]][way].ctr;
-              vpc_useful_q[lane] <= vpc_useful_row_q[lane][way];
+              vpc_useful_q[lane] <= useful_q[vpc_bank_q[lane]][vpc_set_q[lane]][way];
             end
           end
         end
@@ -305,7 +366,7 @@ module mbp_tage_table
     end
   end
 
-  assign useful_rd_data_o = useful_q[useful_rd_bank_q][useful_rd_set_q];
+  assign useful_rd_data_o = useful_next[useful_rd_bank_q][useful_rd_set_q];
 
   // Check port rules
   `MBP_ASSERT_NEVER(LookupWriteSameBank,
