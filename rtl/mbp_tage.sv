@@ -188,14 +188,14 @@ module mbp_tage
   end
 
   // Tagged tables
-  logic [NumTagged-1:0][NumSlots-1:0]                      table_hit;
-  ctr_t [NumTagged-1:0][NumSlots-1:0]                      table_ctr;
-  logic [NumTagged-1:0][NumSlots-1:0][TageUsefulWidth-1:0] table_useful;
-  logic [NumTagged-1:0][         1:0]                      vpc_table_hit;
-  ctr_t [NumTagged-1:0][         1:0]                      vpc_table_ctr;
-  logic [NumTagged-1:0][         1:0][TageUsefulWidth-1:0] vpc_table_useful;
-  logic                                                    age;
-  logic                                                    age_high_q;
+  logic [NumTagged-1:0][NumSlots-1:0]                                           table_hit;
+  ctr_t [NumTagged-1:0][NumSlots-1:0]                                           table_ctr;
+  logic [NumTagged-1:0][NumSlots-1:0][TageUsefulWidth-1:0]                      table_useful;
+  logic [NumTagged-1:0][         1:0][RegionHalfwords-1:0]                      vpc_table_hit;
+  ctr_t [NumTagged-1:0][         1:0][RegionHalfwords-1:0]                      vpc_table_ctr;
+  logic [NumTagged-1:0][         1:0][RegionHalfwords-1:0][TageUsefulWidth-1:0] vpc_table_useful;
+  logic                                                                         age;
+  logic                                                                         age_high_q;
 
   assign age = age_i && !init_busy_q;
 
@@ -213,7 +213,6 @@ module mbp_tage
         .ctr_o           (table_ctr[t]),
         .useful_o        (table_useful[t]),
         .vpc_lookup_i    (vpc_lookup_i),
-        .vpc_offset_i    (vpc_offset_i),
         .vpc_hit_o       (vpc_table_hit[t]),
         .vpc_ctr_o       (vpc_table_ctr[t]),
         .vpc_useful_o    (vpc_table_useful[t]),
@@ -302,52 +301,64 @@ module mbp_tage
 
   assign pred_o = s3_pred_q;
 
-  // Carry the walk reads through the data cycle, as the lookup
-  logic  [1:0]                  vpc_valid_q;
-  bank_t [1:0]                  vpc_bank_q;
-  logic  [1:0]                  vpc_use_alt_q;
-  logic  [1:0][BimCtrWidth-1:0] vpc_bim_ctr_q;
-  logic  [1:0]                  vpc_use_alt_sel_q;
-  logic  [1:0]                  vpc_tage_en_q;
+  // Carry the walk reads to the data cycle
+  logic  [1:0] vpc_valid_q;
+  bank_t [1:0] vpc_bank_q;
+  logic  [1:0] vpc_use_alt_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      vpc_valid_q       <= '0;
-      vpc_bank_q        <= '0;
-      vpc_use_alt_q     <= '0;
-      vpc_bim_ctr_q     <= '0;
-      vpc_use_alt_sel_q <= '0;
-      vpc_tage_en_q     <= '0;
+      vpc_valid_q   <= '0;
+      vpc_bank_q    <= '0;
+      vpc_use_alt_q <= '0;
     end else begin
       for (int lane = 0; lane < 2; lane++) begin
         // Take the payload in every cycle, so the late slot-1 read request gates no register
         vpc_valid_q[lane]   <= vpc_lookup_i.valid[lane] && !init_busy_q;
         vpc_bank_q[lane]    <= vpc_bank[lane];
         vpc_use_alt_q[lane] <= use_alt_q[UseAltWidth-1];
-        if (vpc_valid_q[lane]) begin
-          vpc_bim_ctr_q[lane]     <= bim_rdata[vpc_bank_q[lane]][vpc_offset_i];
-          vpc_use_alt_sel_q[lane] <= vpc_use_alt_q[lane];
-          vpc_tage_en_q[lane]     <= cfg_i.tage_en;
-        end
       end
     end
   end
 
-  // Select provider and alternate for each walk lane
+  // Select provider and alternate of each walk lane in the data cycle, so the prediction
+  // leaves a register. The branch offset arrives late in that cycle, so a prediction is
+  // selected for every offset beside the RAM read and the offset picks one.
+  tage_pred_t [1:0][RegionHalfwords-1:0] vpc_offset_pred;
+  tage_pred_t [1:0]                      vpc_pred;
+  tage_pred_t [1:0]                      vpc_pred_q;
+
   always_comb begin
     for (int lane = 0; lane < 2; lane++) begin
-      logic [NumTagged-1:0]                      hit;
-      ctr_t [NumTagged-1:0]                      ctr;
-      logic [NumTagged-1:0][TageUsefulWidth-1:0] useful;
-      for (int t = 0; t < NumTagged; t++) begin
-        hit[t]    = vpc_table_hit[t][lane];
-        ctr[t]    = vpc_table_ctr[t][lane];
-        useful[t] = vpc_table_useful[t][lane];
+      for (int offset = 0; offset < RegionHalfwords; offset++) begin
+        logic [  NumTagged-1:0]                      hit;
+        ctr_t [  NumTagged-1:0]                      ctr;
+        logic [  NumTagged-1:0][TageUsefulWidth-1:0] useful;
+        logic [BimCtrWidth-1:0]                      bim_ctr;
+        for (int t = 0; t < NumTagged; t++) begin
+          hit[t]    = vpc_table_hit[t][lane][offset];
+          ctr[t]    = vpc_table_ctr[t][lane][offset];
+          useful[t] = vpc_table_useful[t][lane][offset];
+        end
+        bim_ctr = bim_rdata[vpc_bank_q[lane]][offset];
+        vpc_offset_pred[lane][offset] =
+            select_pred(cfg_i.tage_en, hit, ctr, useful, bim_ctr, vpc_use_alt_q[lane]);
       end
-      vpc_pred_o[lane] = select_pred(vpc_tage_en_q[lane], hit, ctr, useful, vpc_bim_ctr_q[lane],
-                                     vpc_use_alt_sel_q[lane]);
+      vpc_pred[lane] = vpc_offset_pred[lane][vpc_offset_i];
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vpc_pred_q <= '0;
+    end else begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (vpc_valid_q[lane]) vpc_pred_q[lane] <= vpc_pred[lane];
+      end
+    end
+  end
+
+  assign vpc_pred_o = vpc_pred_q;
 
   // Check port rules
   `MBP_ASSERT_NEVER(LookupDuringInit, init_busy_q && lookup_i.valid, clk_i, rst_ni)

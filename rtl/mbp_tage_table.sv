@@ -22,15 +22,14 @@ module mbp_tage_table
     output logic        [NumSlots-1:0][   TageCtrWidth-1:0] ctr_o,
     output logic        [NumSlots-1:0][TageUsefulWidth-1:0] useful_o,
 
-    // Walk reads, with the branch offset for the tag compare in the data cycle
+    // Walk reads, with the hits for every branch offset in the data cycle
     // The ASID, privilege and read-time offset of a walk read play no part here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  vpc_lookup_t                            vpc_lookup_i,
+    input  vpc_lookup_t                                                 vpc_lookup_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  offset_t                                vpc_offset_i,
-    output logic        [1:0]                      vpc_hit_o,
-    output logic        [1:0][   TageCtrWidth-1:0] vpc_ctr_o,
-    output logic        [1:0][TageUsefulWidth-1:0] vpc_useful_o,
+    output logic        [1:0][RegionHalfwords-1:0]                      vpc_hit_o,
+    output logic        [1:0][RegionHalfwords-1:0][   TageCtrWidth-1:0] vpc_ctr_o,
+    output logic        [1:0][RegionHalfwords-1:0][TageUsefulWidth-1:0] vpc_useful_o,
 
     // Training
     input  tage_addr_t       rd_i,
@@ -307,41 +306,26 @@ module mbp_tage_table
     end
   end
 
-  // Compare the walk rows against the branch offset and hold the result a cycle
-  logic [1:0]                      vpc_valid_q;
-  logic [1:0]                      vpc_hit_q;
-  ctr_t [1:0]                      vpc_ctr_q;
-  logic [1:0][TageUsefulWidth-1:0] vpc_useful_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      vpc_valid_q  <= '0;
-      vpc_hit_q    <= '0;
-      vpc_ctr_q    <= '0;
-      vpc_useful_q <= '0;
-    end else begin
-      for (int lane = 0; lane < 2; lane++) begin
-        vpc_valid_q[lane] <= vpc_lookup_i.valid[lane] && !init_i;
-        if (vpc_valid_q[lane]) begin
-          vpc_hit_q[lane]    <= 1'b0;
-          vpc_ctr_q[lane]    <= '0;
-          vpc_useful_q[lane] <= '0;
-          for (int way = TageWays - 1; way >= 0; way--) begin
-            if ((bank_rdata[vpc_bank_q[lane]][way].tag ^ vpc_tag_base[lane])
-                == tag_t'(vpc_offset_i)) begin
-              vpc_hit_q[lane]    <= 1'b1;
-              vpc_ctr_q[lane]    <= bank_rdata[vpc_bank_q[lane]][way].ctr;
-              vpc_useful_q[lane] <= useful_q[vpc_bank_q[lane]][vpc_set_q[lane]][way];
-            end
+  // Compare the walk rows against every branch offset, lowest matching way
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      tage_useful_row_t useful_row;
+      useful_row = useful_q[vpc_bank_q[lane]][vpc_set_q[lane]];
+      for (int offset = 0; offset < RegionHalfwords; offset++) begin
+        vpc_hit_o[lane][offset]    = 1'b0;
+        vpc_ctr_o[lane][offset]    = '0;
+        vpc_useful_o[lane][offset] = '0;
+        for (int way = TageWays - 1; way >= 0; way--) begin
+          if ((bank_rdata[vpc_bank_q[lane]][way].tag ^ vpc_tag_base[lane]) ==
+              tag_t'(offset_t'(offset))) begin
+            vpc_hit_o[lane][offset]    = 1'b1;
+            vpc_ctr_o[lane][offset]    = bank_rdata[vpc_bank_q[lane]][way].ctr;
+            vpc_useful_o[lane][offset] = useful_row[way];
           end
         end
       end
     end
   end
-
-  assign vpc_hit_o    = vpc_hit_q;
-  assign vpc_ctr_o    = vpc_ctr_q;
-  assign vpc_useful_o = vpc_useful_q;
 
   // Return training reads with the tag zero-extended
   always_comb begin
