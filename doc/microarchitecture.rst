@@ -334,6 +334,14 @@ writes of that cycle, and carried to s2 with the RAM read. A usefulness
 change, aging pulse or use-alternate update in the lookup cycle therefore
 reaches the next lookup only.
 
+The usefulness flops take every write and aging pulse one cycle late, from
+registers that hold the change. A lookup samples them with the held change
+applied, and so does the training read port in the cycle after its read, so
+both see the values that they would see if the flops took the change at once.
+A walk read registers its set and samples the flops in its data cycle, when
+they hold the row as of its read cycle (*VPC indirect unit*, *Reads and
+timing*).
+
 Update
 ~~~~~~
 
@@ -1000,11 +1008,18 @@ The fields of a read (region, bank, history and slots) come from the walk's
 registers while a walk is in progress, from the s2 block when a walk starts,
 and from the s1 lookup otherwise. The slot-1 request depends on the
 micro-BTB hit and arrives late in the cycle, so it sets only the valid bit of
-lane 1. The tagged tables and the bimodal table take the fields and the
-usefulness row in every cycle and use them only behind the valid bit. The
-offset of a slot-1 read is the exit offset of the cached shape when the
-micro-BTB hit gives a taken exit, and zero otherwise. No table uses it,
-because the compare takes the offset of the indirect branch found at s2.
+lane 1. The tagged tables and the bimodal table take the fields in every cycle
+and use them only behind the valid bit. A tagged table hashes the set in the
+read cycle and registers it with the slot numbers, the region bits of the tag
+and the folded history part of the tag. In the data cycle it completes the tag
+hash and samples the usefulness row from the registered set, beside the RAM
+read. The branch offset of the tag compare arrives late in the data cycle, so
+the TAGE unit selects provider and alternate there for each of the 16 offsets
+of the region, and the offset chooses the prediction that is registered. The
+TAGE direction therefore leaves a register. The offset of a slot-1 read is the
+exit offset of the cached shape when the micro-BTB hit gives a taken exit,
+and zero otherwise. No table uses it, because the compare takes the offset of
+the indirect branch found at s2.
 
 .. list-table::
    :header-rows: 1
