@@ -50,9 +50,11 @@ module mbp_btb
   end
 
   // Valid and usefulness flops. They take every change one cycle late. A lookup or walk read
-  // samples them in its own cycle and takes the change still in flight from the delay
-  // registers, so the response leaves from a register. A training read samples them in the
-  // cycle after, through its registered address, because its address is late in the cycle.
+  // samples them in two steps, because the walk's set comes late in the read cycle: the read cycle
+  // takes the sixteen rows of the low set bits, with the change still in flight from the delay
+  // registers, and the cycle after picks one of them by the high set bits. A training read samples
+  // them in the cycle after, through its registered address, when they hold every change of its
+  // read cycle.
   way_valid_t     [NumBanks-1:0][BtbSetsPerBank-1:0] valid_q;
   way_useful_t    [NumBanks-1:0][BtbSetsPerBank-1:0] useful_q;
   logic                                              flush_q;
@@ -62,10 +64,21 @@ module mbp_btb
   way_valid_t                                        wr_way_valid_q;
   btb_useful_wr_t                                    useful_wr_q;
 
-  // Per-bank read data and the flop bits read with it
-  logic           [NumBanks-1:0][     WordWidth-1:0] bank_rdata;
-  way_valid_t     [NumBanks-1:0]                     sample_valid_q;
-  way_useful_t    [NumBanks-1:0]                     sample_useful_q;
+  // Split of the sample set between the read cycle and the cycle after
+  localparam int unsigned PickWidth = 4;
+  localparam int unsigned PickRows = 2 ** PickWidth;
+
+  // Per-bank macro words, read flags and the flop bits sampled with a lookup or walk read
+  logic         [NumBanks-1:0][WordWidth-1:0] macro_rdata;
+  logic         [NumBanks-1:0]                read;
+  logic         [NumBanks-1:0]                sampling;
+  btb_set_idx_t [NumBanks-1:0]                sample_set;
+  way_valid_t   [NumBanks-1:0][ PickRows-1:0] pick_valid_q;
+  way_useful_t  [NumBanks-1:0][ PickRows-1:0] pick_useful_q;
+  way_valid_t   [NumBanks-1:0]                held_valid_q;
+  way_useful_t  [NumBanks-1:0]                held_useful_q;
+  way_valid_t   [NumBanks-1:0]                sample_valid;
+  way_useful_t  [NumBanks-1:0]                sample_useful;
 
   // Delay the flop updates by a cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -87,17 +100,19 @@ module mbp_btb
   end
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    logic               lookup_hit;
-    logic         [1:0] vpc_hit;
-    logic               read_hit;
-    logic               write_hit;
-    logic               req;
-    btb_set_idx_t       addr;
-    logic               sample;
-    btb_set_idx_t       sample_addr;
-    way_valid_t         sample_valid;
-    way_useful_t        sample_useful;
-    way_useful_t        useful_next;
+    logic                        lookup_hit;
+    logic         [         1:0] vpc_hit;
+    logic                        read_hit;
+    logic                        write_hit;
+    logic                        req;
+    btb_set_idx_t                addr;
+    logic                        sample;
+    btb_set_idx_t                sample_addr;
+    way_valid_t   [PickRows-1:0] pick_valid;
+    way_useful_t  [PickRows-1:0] pick_useful;
+    logic         [PickRows-1:0] pick_q;
+    logic                        keep_q;
+    way_useful_t                 useful_next;
 
     assign lookup_hit = lookup_i.valid && (lookup_i.bank == bank_t'(bank));
     assign vpc_hit[0] = vpc_lookup_i.valid[0] && (vpc_bank[0] == bank_t'(bank));
@@ -117,6 +132,7 @@ module mbp_btb
 
     mbp_ram_1rw #(
         .Macro(1'b1),
+        .Hold (1'b0),
         .Depth(BtbSetsPerBank),
         .Width(WordWidth)
     ) u_ram (
@@ -126,10 +142,14 @@ module mbp_btb
         .we_i   (write_hit),
         .addr_i (addr),
         .wdata_i(train_wr_i.way),
-        .rdata_o(bank_rdata[bank])
+        .rdata_o(macro_rdata[bank])
     );
 
+    assign read[bank] = req && !write_hit;
+
     assign sample = lookup_hit || (|vpc_hit);
+    assign sampling[bank] = sample;
+    assign sample_set[bank] = sample_addr;
 
     // Select the sample address by bank, so the late slot-1 request only enables the sample. A
     // lane takes its bank unless a lookup shares that bank while the walk lanes are idle. Outside
@@ -151,32 +171,65 @@ module mbp_btb
 
     `MBP_ASSERT(SampleAtReadAddr, sample && !write_hit |-> sample_addr == addr, clk_i, rst_ni)
 
-    // Sample valid and usefulness with the flush or write that the flops take in this cycle
+    // Read the sixteen rows that the low set bits of the sample select, with the flush or write
+    // that the flops take in this cycle
     always_comb begin
-      if (flush_q) begin
-        sample_valid = '0;
-      end else if (wr_valid_q && (wr_bank_q == bank_t'(bank)) && (wr_set_q == sample_addr)) begin
-        sample_valid = wr_way_valid_q;
-      end else begin
-        sample_valid = valid_q[bank][sample_addr];
-      end
+      for (int row = 0; row < PickRows; row++) begin
+        btb_set_idx_t set;
 
-      if (useful_wr_q.valid && (useful_wr_q.bank == bank_t'(bank)) &&
-          (useful_wr_q.set == sample_addr)) begin
-        sample_useful = useful_next;
-      end else begin
-        sample_useful = useful_q[bank][sample_addr];
+        set = {PickWidth'(row), sample_addr[BtbSetWidth-PickWidth-1:0]};
+        if (flush_q) begin
+          pick_valid[row] = '0;
+        end else if (wr_valid_q && (wr_bank_q == bank_t'(bank)) && (wr_set_q == set)) begin
+          pick_valid[row] = wr_way_valid_q;
+        end else begin
+          pick_valid[row] = valid_q[bank][set];
+        end
+
+        if (useful_wr_q.valid && (useful_wr_q.bank == bank_t'(bank)) && (useful_wr_q.set == set)) begin
+          pick_useful[row] = useful_next;
+        end else begin
+          pick_useful[row] = useful_q[bank][set];
+        end
       end
     end
 
-    // Hold the sample until the next lookup or walk read of the bank
+    // Register the rows and a one-hot pick of the high set bits
+    always_ff @(posedge clk_i) begin
+      pick_valid_q[bank]  <= pick_valid;
+      pick_useful_q[bank] <= pick_useful;
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        sample_valid_q[bank]  <= '0;
-        sample_useful_q[bank] <= '0;
-      end else if (sample) begin
-        sample_valid_q[bank]  <= sample_valid;
-        sample_useful_q[bank] <= sample_useful;
+        pick_q <= '0;
+        keep_q <= 1'b1;
+      end else begin
+        for (int row = 0; row < PickRows; row++) begin
+          pick_q[row] <= sample && (sample_addr[BtbSetWidth-1-:PickWidth] == PickWidth'(row));
+        end
+        keep_q <= !sample;
+      end
+    end
+
+    // Pick the sampled row in the cycle after the read, then hold it until the next lookup or walk
+    // read of the bank
+    always_comb begin
+      sample_valid[bank]  = keep_q ? held_valid_q[bank] : '0;
+      sample_useful[bank] = keep_q ? held_useful_q[bank] : '0;
+      for (int row = 0; row < PickRows; row++) begin
+        sample_valid[bank] |= pick_q[row] ? pick_valid_q[bank][row] : '0;
+        sample_useful[bank] |= pick_q[row] ? pick_useful_q[bank][row] : '0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_valid_q[bank]  <= '0;
+        held_useful_q[bank] <= '0;
+      end else begin
+        held_valid_q[bank]  <= sample_valid[bank];
+        held_useful_q[bank] <= sample_useful[bank];
       end
     end
 
@@ -256,7 +309,7 @@ module mbp_btb
 
     `MBP_ASSERT(SampleAsRead,
                 ref_sampled_q |->
-                {sample_valid_q[bank], sample_useful_q[bank]} ==
+                {sample_valid[bank], sample_useful[bank]} ==
                 {ref_sample_valid_q, ref_sample_useful_q},
                 clk_i, rst_ni)
     `MBP_ASSERT(TrainReadAsRead,
@@ -291,20 +344,133 @@ module mbp_btb
     end
   end
 
+  // Readers of the macro words: the lookup, the two walk lanes and training
+  localparam int unsigned Readers = 4;
+  localparam int unsigned SliceWidth = 32;
+  localparam int unsigned Slices = (WordWidth + SliceWidth - 1) / SliceWidth;
+
+  bank_t [Readers-1:0]                reader_bank;
+  logic  [Readers-1:0][WordWidth-1:0] reader_way;
+
+  assign reader_bank[0] = lookup_i.valid ? lookup_i.bank : lookup_bank_q;
+  assign reader_bank[1] = vpc_lookup_i.valid[0] ? vpc_bank[0] : vpc_bank_q[0];
+  assign reader_bank[2] = vpc_lookup_i.valid[1] ? vpc_bank[1] : vpc_bank_q[1];
+  assign reader_bank[3] = train_rd_i.valid ? train_rd_i.bank : read_bank_q;
+
+  // A bank's word is the macro output in the cycle after a read of the bank and the held word
+  // after any other cycle. Each reader chooses between the eight in one AND-OR level, with selects
+  // registered a cycle ahead. The lookup's selects are copied for every 32-bit slice and the
+  // training read's for every two, so none waits for a buffer tree of the whole word. The walk
+  // lanes have time for one copy.
+  logic [NumBanks-1:0][   Slices-1:0] read_q;
+  logic [NumBanks-1:0][WordWidth-1:0] hold_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= '0;
+    end else begin
+      for (int bank = 0; bank < NumBanks; bank++) read_q[bank] <= {Slices{read[bank]}};
+    end
+  end
+
+  // Keep the word of every bank read in the cycle before
+  for (genvar slice = 0; slice < Slices; slice++) begin : g_hold
+    localparam int unsigned Low = slice * SliceWidth;
+    localparam int unsigned Bits = (WordWidth - Low < SliceWidth) ? WordWidth - Low : SliceWidth;
+
+    for (genvar bank = 0; bank < NumBanks; bank++) begin : g_word
+      always_ff @(posedge clk_i) begin
+        if (read_q[bank][slice]) hold_q[bank][Low+:Bits] <= macro_rdata[bank][Low+:Bits];
+      end
+    end
+  end
+
+  for (genvar reader = 0; reader < Readers; reader++) begin : g_reader
+    localparam int unsigned Copies = (reader == 0) ? Slices : (reader == 3) ? (Slices + 1) / 2 : 1;
+
+    logic [Copies-1:0][NumBanks-1:0] live_q;
+    logic [Copies-1:0][NumBanks-1:0] held_q;
+
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        live_q <= '0;
+        held_q <= {Copies{NumBanks'(1)}};
+      end else begin
+        for (int copy = 0; copy < Copies; copy++) begin
+          for (int bank = 0; bank < NumBanks; bank++) begin
+            live_q[copy][bank] <= (reader_bank[reader] == bank_t'(bank)) && read[bank];
+            held_q[copy][bank] <= (reader_bank[reader] == bank_t'(bank)) && !read[bank];
+          end
+        end
+      end
+    end
+
+    for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
+      localparam int unsigned Low = slice * SliceWidth;
+      localparam int unsigned Bits = (WordWidth - Low < SliceWidth) ? WordWidth - Low : SliceWidth;
+      localparam int unsigned Copy = slice * Copies / Slices;
+
+      always_comb begin
+        reader_way[reader][Low+:Bits] = '0;
+        for (int bank = 0; bank < NumBanks; bank++) begin
+          reader_way[reader][Low+:Bits] |=
+              ({Bits{live_q[Copy][bank]}} & macro_rdata[bank][Low+:Bits]) |
+              ({Bits{held_q[Copy][bank]}} & hold_q[bank][Low+:Bits]);
+        end
+      end
+    end
+  end
+
+  // Pick the lookup's flop bits in one AND-OR level as well, with the bank folded into the selects
+  logic        [NumBanks-1:0][PickRows-1:0] lookup_pick_q;
+  logic        [NumBanks-1:0]               lookup_keep_q;
+  way_valid_t                               lookup_valid;
+  way_useful_t                              lookup_useful;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_pick_q <= '0;
+      lookup_keep_q <= NumBanks'(1);
+    end else begin
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        for (int row = 0; row < PickRows; row++) begin
+          lookup_pick_q[bank][row] <= (reader_bank[0] == bank_t'(bank)) && sampling[bank] &&
+              (sample_set[bank][BtbSetWidth-1-:PickWidth] == PickWidth'(row));
+        end
+        lookup_keep_q[bank] <= (reader_bank[0] == bank_t'(bank)) && !sampling[bank];
+      end
+    end
+  end
+
+  always_comb begin
+    lookup_valid  = '0;
+    lookup_useful = '0;
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      lookup_valid |= lookup_keep_q[bank] ? held_valid_q[bank] : '0;
+      lookup_useful |= lookup_keep_q[bank] ? held_useful_q[bank] : '0;
+      for (int row = 0; row < PickRows; row++) begin
+        lookup_valid |= lookup_pick_q[bank][row] ? pick_valid_q[bank][row] : '0;
+        lookup_useful |= lookup_pick_q[bank][row] ? pick_useful_q[bank][row] : '0;
+      end
+    end
+  end
+
   // Return whole sets
-  assign lookup_rsp_o.way = bank_rdata[lookup_bank_q];
-  assign lookup_rsp_o.valid = sample_valid_q[lookup_bank_q];
-  assign lookup_rsp_o.useful = sample_useful_q[lookup_bank_q];
+  assign lookup_rsp_o.way = reader_way[0];
+  assign lookup_rsp_o.valid = lookup_valid;
+  assign lookup_rsp_o.useful = lookup_useful;
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_vpc_rsp
-    assign vpc_rsp_o[lane].way = bank_rdata[vpc_bank_q[lane]];
-    assign vpc_rsp_o[lane].valid = sample_valid_q[vpc_bank_q[lane]];
-    assign vpc_rsp_o[lane].useful = sample_useful_q[vpc_bank_q[lane]];
+    assign vpc_rsp_o[lane].way = reader_way[lane+1];
+    assign vpc_rsp_o[lane].valid = sample_valid[vpc_bank_q[lane]];
+    assign vpc_rsp_o[lane].useful = sample_useful[vpc_bank_q[lane]];
   end
 
   // A training read takes the flops in the cycle after, when they hold every change of its read
   // cycle
-  assign train_rd_data_o.way = bank_rdata[read_bank_q];
+  assign train_rd_data_o.way = reader_way[3];
   assign train_rd_data_o.valid = valid_q[read_bank_q][read_set_q];
   assign train_rd_data_o.useful = useful_q[read_bank_q][read_set_q];
 
