@@ -238,14 +238,24 @@ An entry holds tag, ASID (16 bits), privilege (2 bits), offset, type, RVC bit
 and target (47 bits), 93 bits in all. Valid bits and 2-bit usefulness
 counters are flops, so a context flush clears the valid bits in one cycle.
 These flops take every write and flush one cycle late. A lookup or walk read
-samples them in its own cycle, together with the write or flush still held in
-the delay registers, and the response leaves from that sample register. A
-training read, whose address comes late in the cycle, reads them through a
-registered address in the cycle after the read, when they hold every change of
-the read cycle. Every reader therefore sees the state of its read cycle, as
-the macro does. The sampled bits of a lookup or walk response hold until the
-next lookup or walk read of the bank, and those of a training read are valid
-in the cycle after the read only.
+samples them in two steps, because a walk's set is known only late in the
+read cycle. The read cycle registers the 16 rows that the low four set bits
+select, together with the write or flush still held in the delay registers,
+and the cycle after picks one of them by the high four set bits. A training
+read, whose address also comes late, reads them through a registered address
+in the cycle after the read, when they hold every change of the read cycle.
+Every reader therefore sees the state of its read cycle, as the macro does.
+The sampled bits of a lookup or walk response hold until the next lookup or
+walk read of the bank, and those of a training read are valid in the cycle
+after the read only.
+
+The BTB takes the raw macro words from its RAM wrappers and keeps the last
+word read from each bank itself. Each reader (the lookup, the two walk lanes
+and training) chooses among the four macro words and the four held words in
+one AND-OR level, with one-hot selects that are registered a cycle ahead. The
+lookup's selects are copied for every 32-bit slice of the word and those of
+training for every two slices. The lookup's valid and usefulness bits are
+picked in the same way, with the bank folded into the selects.
 The macros have no write mask, so every write is a read-modify-write of the
 whole set.
 
@@ -2110,7 +2120,10 @@ tiled across the word. Another depth with ``Macro`` set fails the wrapper's
 Read data appears in the cycle after the read and holds until the next read.
 A macro output is undefined after a write or an idle cycle, so the wrapper
 keeps the last word read in a register and selects it in every cycle that
-follows no read. A 1R1W read of an address written in the same cycle returns
+follows no read. The read flag that selects it is copied for every 32-bit
+slice of the word. A wrapper with ``Hold`` cleared passes the raw macro word
+instead, and its caller must keep the word itself, as the main BTB does (see
+*Main BTB*). A 1R1W read of an address written in the same cycle returns
 the old word.
 
 Timing budgets
