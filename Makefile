@@ -562,6 +562,13 @@ CLOCK_SKEW_LIMIT_mbp_ftq := 60
 CLOCK_SKEW_LIMIT_mbp_tage := 30
 CLOCK_LEAF_SIZE_mbp_tage := 50
 
+# Keep the main BTB's clock tree balanced in the same way. Left free, it
+# clocked the eight macros at 190 to 280 ps and registers up to 424 ps, so the
+# bank selects of the lookup response left their registers 120 ps behind the
+# macro data.
+CLOCK_SKEW_LIMIT_mbp_btb := 30
+CLOCK_LEAF_SIZE_mbp_btb := 50
+
 pnr:
 	@failed=""; \
 	for build in $(PNR_BUILDS); do \

@@ -38,6 +38,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 ifeq ($(DESIGN_NAME),mbp_tage)
 export CORE_UTILIZATION ?= 55
 endif
+# Pack mbp_btb in the same way, so that its balanced tree stays near its row.
+ifeq ($(DESIGN_NAME),mbp_btb)
+export CORE_UTILIZATION ?= 55
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
