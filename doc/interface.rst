@@ -700,13 +700,14 @@ outcome is fixed as follows.
    * - Training write and lookup of the same table row in one cycle
      - The lookup sees the value before the write.
    * - Two committed blocks' bimodal steps on one bimodal row
-     - When the older block's operation is still queued as the younger one
-       enters, the row ends with both blocks' steps. Otherwise the younger
-       one reads the row after the older write, or, while the bimodal queue
-       holds four or more operations, writes the row that its own lookup
-       read with its own steps, which undoes the older write. Which of the
-       two happens is left to the queue's load (microarchitecture guide,
-       *Training*).
+     - The row ends with both blocks' steps, applied in commit order, and
+       keeps every other write made to it in between, a VPC training walk's
+       included. The younger operation takes the row from the older one
+       when that one is still queued as it enters. Otherwise it reads the
+       row, or, while the bimodal queue holds four or more operations, takes
+       it from the training unit's last 32 bimodal writes. An operation whose
+       block was looked up more than 32 bimodal writes before it entered
+       always reads (microarchitecture guide, *Training*).
    * - Micro-BTB write and lookup of the same start PC
      - A write requested in cycle *w* (at s3, or in the decision cycle of an
        overriding walk) is not seen by a lookup in cycle *w* and is seen by

@@ -418,7 +418,8 @@ affected, and step 5 still counts every trained conditional branch. This has
 a cost. An instance whose prediction saw a saturated counter does not train,
 even when another instance has changed the counter since. A created tagged
 step still decides its write from the row as read. A committed block's
-bimodal steps are applied to its recorded row (*Training*).
+bimodal steps are applied to its row as it stands when the operation
+enters its queue (*Training*).
 
 Return stack
 ------------
@@ -539,7 +540,8 @@ fetch-target port reads), commit (retirement) and train (the commit reader).
 Each pointer carries a wrap bit. The block fields (``ftq_block_t``) and the
 per-record resolve information are flops. The metadata (``ftq_meta_t``) and
 checkpoints (``ckpt_t``) are in 1R1W RAMs. The metadata holds the bimodal
-row that the block's lookup read, each slot's TAGE prediction, confidence and
+row that the block's lookup read and the training unit's bimodal write count
+of that cycle, each slot's TAGE prediction, confidence and
 merge-point decision, and the block's walk metadata (``meta.vpc``).
 
 The depth is the parameter ``Depth`` of ``mbp_ftq``, which defaults to
@@ -714,9 +716,9 @@ exit kind is ``ExitTaken``, and not taken otherwise.
    * - Bimodal
      - One write of the block's row when a record of the block trains as a
        conditional branch and its bimodal step is not left out (*TAGE*,
-       *Update*). The operation carries the recorded row with the block's
-       steps applied, which it writes without a read when it gives up its
-       read under load.
+       *Update*). The operation carries its row as it stands, with the
+       block's steps applied, which it writes without a read when it gives
+       up its read under load.
    * - Tagged table *t*
      - One read-modify-write of the block's set per record whose provider is
        *t* and whose provider step is not left out, or which allocates in *t*.
@@ -837,38 +839,59 @@ the result changes nothing. A forward goes only in a cycle without a chosen
 read, and no read is chosen while a forward waits, so the forward goes in the
 next cycle, unless an operation at the limit takes it.
 
-A committed block's bimodal operation also carries a row of its own:
-``meta.bim_row`` with each of the block's bimodal steps applied to its
-recorded counter. It enters the queue like any other operation. When an older
-operation on its row is in the queue, it links behind it and applies its steps
-to the row that it takes over. An operation counts as in the queue until the
-cycle after its write, so one whose write goes out in the insertion cycle is
-taken over and its write is cancelled. Otherwise the new operation waits for
-its read, and its steps are applied to the row as read. While the bimodal
-queue holds four or more operations, no read is chosen for an operation that
-carries a row, and each one that waits for its read, links behind no other
-and has no read chosen for the cycle gives up its read at the end of the
-cycle. A read chosen for the cycle keeps the operation waiting even when the
-lookup cancels it, and a new operation gives up in the cycle after it enters
-at the earliest. An operation that has given up holds its carried row and
-waits for its write, exactly as an operation that has read and applied, so
-it forwards to later operations on its row, counts toward ``TRAIN.STARVE``
-and always writes. The bimodal operations of VPC training carry no row and
-always read. Under full load, where each operation that reads and writes
-would need two banks in a cycle, the queue therefore fills to four entries and
-then serves most operations with a write alone, one per cycle while the
-lookup follows the expected bank. Under light load every operation reads.
+The training unit counts the bimodal RAM writes that it issues in a 12-bit
+register (the write count) and keeps its last 32 bimodal writes in flops,
+each with its bank, row and written row. Both take a write at the end of the
+cycle that issues it. The fetch generator samples the count in every cycle,
+and the value of its lookup cycle travels with the block's bimodal row
+through s2 and s3 into the FTQ metadata (``meta.bim_count``). A lookup reads
+the row before any write of its own cycle, and no training write reaches the
+lookup's bank in that cycle anyway, so ``meta.bim_row`` holds exactly the
+writes numbered below ``meta.bim_count``. s2 and s3 never hold a block, a
+repeated block records its repeated lookup and a remainder its own lookup.
 
-This has a cost under load. A carried row overwrites every change that another
-operation made to the row in or after the block's lookup cycle and before the
-operation gave up its read. That covers the other counters of the row, which
-belong to other branches of the region or of a region that maps to the same
-row, a VPC training walk's step on the row, and a second instance of the same
-branch, which then steps the counter from the same recorded value, so the
-counter moves once for both. No event counts these overwrites, and the
-figure of refused operations does not include them. Whether an operation
-reads or gives up its read depends on the queue's occupancy, so the reference
-model accepts either result for the first operation of each bimodal write.
+A committed block's bimodal operation carries a row of its own, decided in
+the cycle in which the generator inserts it. The number of bimodal writes
+since the block's lookup is *k* = count - ``meta.bim_count`` (modulo 4,096).
+When *k* is 32 or less, the row as it stands is the written row of the
+newest of the *k* newest history entries on the operation's bank and row,
+or ``meta.bim_row`` when none of them matches. The operation carries that row
+with its kept steps applied (*TAGE*, *Update*). When *k* is above 32, the
+operation carries no row and always reads, as the bimodal operations of VPC
+training do. At most 1,178 bimodal writes can come between a lookup and its
+block's insertion: the eight operations queued at the lookup, and one
+operation of the block's own and eight of a VPC training walk for each of the
+130 older blocks that the FTQ, the VPC training unit and the generator can
+hold. The count therefore never wraps in that time. The assertion
+``BimCountBound`` checks *k* against that bound at every insertion.
+
+The operation enters the queue like any other. When an older operation on
+its row is in the queue, it links behind it and applies its steps to the row
+that it takes over. An operation counts as in the queue until the cycle after
+its write, so one whose write goes out in the insertion cycle is taken over
+and its write is cancelled. Otherwise the new operation waits for its read,
+and its steps are applied to the row as read. Such an operation meets no
+write of its row until its own write, because every older operation on the
+row wrote before the insertion cycle and every younger one links behind it.
+Its carried row therefore stays the row as it stands while it waits.
+
+While the bimodal queue holds four or more operations, no read is chosen for
+an operation that carries a row, and each one that waits for its read, links
+behind no other and has no read chosen for the cycle gives up its read at
+the end of the cycle. A read chosen for the cycle keeps the operation waiting
+even when the lookup cancels it, and a new operation gives up in the cycle
+after it enters at the earliest. An operation that has given up holds its
+carried row and waits for its write, exactly as an operation that has read
+and applied, so it forwards to later operations on its row, counts toward
+``TRAIN.STARVE`` and always writes. Under full load, where each operation
+that reads and writes would need two banks in a cycle, the queue therefore
+fills to four entries and then serves most operations with a write alone,
+one per cycle while the lookup follows the expected bank. Under light load
+every operation reads. Either way every bimodal write holds the row as it
+stands with the operation's steps, so the result does not depend on the
+queue's load. Only an operation whose block was looked up more than 32
+bimodal writes before its insertion still needs a read under load, and it is
+refused when the queue is full.
 
 The banks that a VPC prediction walk
 reads in a cycle (``vpc_lookup``, lane 0 in its bank and lane 1 in that bank
@@ -1372,9 +1395,7 @@ the walk's slots use only the two banks of its pair. A block that trains
 conditionals before the slots are counted cannot move the wrap of the aging
 count across the slots, because the margin of 16 holds the block in the
 generator, the passing block and the eight slots. So every row is still
-written in commit order and aging falls where it would fall without it. A
-bimodal operation that later gives up its read under load can still write
-its carried row over a walk's step (*Training*).
+written in commit order and aging falls where it would fall without it.
 Every other block waits until the walk's last operation is queued.
 
 A walk's operations are never refused. Each waits until its queue has two
@@ -2079,7 +2100,7 @@ RAMs
    * - Tagged tables
      - 8 x 4 banks x 128 sets x 2 ways x 11 to 15 bits
      - 1RW macros (one ``fakeram7_128x64`` per bank)
-   * - FTQ metadata (143 bits, three macros), checkpoints and finalised
+   * - FTQ metadata (155 bits, three macros), checkpoints and finalised
        walk metadata
      - 128 entries
      - 1R1W register-file macros (``fakeregfile_128x64``)
@@ -2271,8 +2292,10 @@ Deviations from the plan
        of the 18 ``fakeram7_256x32`` that the planned 256-row banks would
        use.
    * - While the bimodal queue holds four or more operations, a committed
-       block's bimodal operation writes the row that its own lookup read,
-       with the block's steps applied, without a read
+       block's bimodal operation writes its row as it stands, with the
+       block's steps applied, without a read. The row comes from the
+       training unit's last 32 bimodal writes or from the row that the
+       block's lookup read
      - The plan decides every write from the row as read at training. Under
        full load every block with a bimodal step then needs a read and a
        write in two banks that the lookup does not take in the same cycle,
@@ -2280,10 +2303,11 @@ Deviations from the plan
        3% to 16% of the trained records were refused (the customer's two
        shared-counter rings, ``top_load_shared_rings_*`` on the previous
        RTL). An operation that gives up its read under load takes one access.
-       The metadata grows by 28 bits to 143, which adds a third register-file
-       macro to the FTQ's metadata RAM, and the row travels from the s2 read
-       through an s3 register of 32 bits into the FTQ. *Training* states the
-       cost in training.
+       The metadata grows by 28 bits of row and 12 bits of write count to
+       155, which adds a third register-file macro to the FTQ's metadata RAM.
+       The row travels from the s2 read through an s3 register into the FTQ,
+       and the count from the training unit through an s2 and an s3
+       register. The history takes 1,312 flops in the training unit.
    * - A third branch record per FTQ entry
      - A repair can make an unknown branch the exit of a block that already
        holds two not-taken slots, and all three must train once.
@@ -2343,8 +2367,7 @@ Deviations from the plan
        training* waits behind it, not only later walks
      - The walk's reads then see exactly the writes of earlier blocks, and
        its writes land before those of later blocks, so every table write
-       follows commit order. A bimodal row carried by a later block under
-       load is the exception that *Training* describes.
+       follows commit order.
    * - A walk's usefulness changes are read-modify-writes of their sets in
        the BTB queue, so a walk reads nine sets, or sixteen when all eight
        slots are useful
