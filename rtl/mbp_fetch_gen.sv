@@ -26,6 +26,7 @@ module mbp_fetch_gen
     input  btb_set_t                   btb_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  bim_row_t                   bim_row_i,
+    input  bim_count_t                 bim_count_i,
     output tage_slots_t                tage_slots_o,
     input  tage_pred_t  [NumSlots-1:0] tage_pred_i,
 
@@ -152,6 +153,8 @@ module mbp_fetch_gen
   ckpt_t                      s3_ckpt_q;
   ftq_rec_t    [NumSlots-1:0] s3_slot_q;
   bim_row_t                   s3_bim_row_q;
+  bim_count_t                 s2_bim_count_q;
+  bim_count_t                 s3_bim_count_q;
   pc_t         [NumSlots-1:0] s3_slot_target_q;
   logic                       s3_third_valid_q;
   offset_t                    s3_third_offset_q;
@@ -833,6 +836,14 @@ module mbp_fetch_gen
     s3_bim_row_q <= bim_row_i;
   end
 
+  // Sample the training unit's bimodal write count in every cycle. s2 holds a block only in the
+  // cycle after its lookup, so the count that reaches s3 is the one of the lookup cycle, which
+  // counts exactly the writes that the lookup's read saw.
+  always_ff @(posedge clk_i) begin
+    s2_bim_count_q <= bim_count_i;
+    s3_bim_count_q <= s2_bim_count_q;
+  end
+
   assign s3_tage_o = s3_tage;
 
   // ---------------------------------------------------------------------------
@@ -902,7 +913,8 @@ module mbp_fetch_gen
 
     // Keep the bimodal row of every block, and the predictions and decisions of conditional
     // slots up to the exit
-    ftq_enq_o.meta.bim_row = s3_bim_row_q;
+    ftq_enq_o.meta.bim_row   = s3_bim_row_q;
+    ftq_enq_o.meta.bim_count = s3_bim_count_q;
     for (int k = 0; k < NumSlots; k++) begin
       ftq_enq_o.meta.conf[k] = ConfNone;
       if (ftq_enq_o.block.rec[k].valid && (s3_slot[k].btype == BrCond)) begin

@@ -43,6 +43,7 @@ package mbp_pkg;
   localparam int unsigned BimRowsPerBank = 128;
   localparam int unsigned BimRowWidth = 7;
   localparam int unsigned BimCtrWidth = 2;
+  localparam int unsigned BimCountWidth = 12;  // bimodal training writes, counted modulo
 
   // Tagged tables
   localparam int unsigned NumTagged = 8;
@@ -489,6 +490,7 @@ package mbp_pkg;
   // ---------------------------------------------------------------------------
 
   typedef logic [RegionHalfwords-1:0][BimCtrWidth-1:0] bim_row_t;
+  typedef logic [BimCountWidth-1:0] bim_count_t;
 
   typedef struct packed {
     logic                   valid;
@@ -592,7 +594,8 @@ package mbp_pkg;
   } ftq_block_t;
 
   typedef struct packed {
-    bim_row_t                  bim_row;  // bimodal row as the block's lookup read it
+    bim_row_t                  bim_row;    // bimodal row as the block's lookup read it
+    bim_count_t                bim_count;  // bimodal training writes before that read
     tage_pred_t [NumSlots-1:0] tage;
     conf_e [NumSlots-1:0]      conf;
     mp_meta_t [NumSlots-1:0]   mp;

@@ -59,6 +59,7 @@ module mbp_top
   bank_t                                   next_bank;
   btb_set_t                                btb_lookup_rsp;
   bim_row_t                                bim_lookup_row;
+  bim_count_t                              bim_count;
   tage_slots_t                             tage_slots;
   tage_pred_t       [        NumSlots-1:0] tage_pred;
   hist_ckpt_t                              hist_ckpt;
@@ -160,6 +161,7 @@ module mbp_top
       .next_bank_o    (next_bank),
       .btb_rsp_i      (btb_lookup_rsp),
       .bim_row_i      (bim_lookup_row),
+      .bim_count_i    (bim_count),
       .tage_slots_o   (tage_slots),
       .tage_pred_i    (tage_pred),
       .hist_ckpt_i    (hist_ckpt),
@@ -324,6 +326,7 @@ module mbp_top
       .bim_rd_o        (bim_train_rd),
       .bim_rd_data_i   (bim_train_rd_data),
       .bim_wr_o        (bim_train_wr),
+      .bim_count_o     (bim_count),
       .tag_rd_o        (tag_train_rd),
       .tag_rd_data_i   (tag_train_rd_data),
       .tag_wr_o        (tag_train_wr),

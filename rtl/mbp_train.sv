@@ -35,8 +35,9 @@ module mbp_train
 
     // Bimodal table
     output bim_addr_t bim_rd_o,
-    input  bim_row_t  bim_rd_data_i,
-    output bim_wr_t   bim_wr_o,
+    input bim_row_t bim_rd_data_i,
+    output bim_wr_t bim_wr_o,
+    output bim_count_t bim_count_o,
 
     // Tagged tables
     output tage_addr_t       [NumTagged-1:0] tag_rd_o,
@@ -117,57 +118,62 @@ module mbp_train
   // Operation generator
   // -------------------------------------------------------------------------
 
-  logic            [  NumTagged+1:0]                   queue_room;
-  logic            [  NumQueues-1:0]                   queue_drop;
-  logic                                                gen_valid;
-  ftq_commit_t                                         gen_commit;
-  logic                                                gen_vparity;
-  logic                                                gen_vslot;
-  logic            [ NumRecords-1:0]                   gen_btb_skip;
-  logic                                                gen_ready;
-  logic                                                walk_busy;
-  logic                                                walk_new_target;
-  logic                                                walk_ins_valid;
-  bank_t                                               walk_ins_bank;
-  logic            [BtbSetWidth-1:0]                   walk_ins_row;
-  btb_op_t                                             walk_ins_op;
-  logic                                                walk_ins_ready;
-  logic                                                unused_btb_full;
-  logic                                                btb_apply_valid;
-  logic                                                btb_wr_granted;
-  logic                                                unused_btb_try;
-  btb_op_t                                             btb_apply_op;
-  btb_set_t                                            btb_apply_in;
-  bank_t                                               ins_bank;
-  logic                                                btb_ins_valid;
-  logic            [BtbSetWidth-1:0]                   btb_ins_row;
-  btb_op_t                                             btb_ins_op;
-  logic                                                bim_ins_valid;
-  logic            [BimRowWidth-1:0]                   bim_ins_row;
-  bim_op_t                                             bim_ins_op;
-  logic                                                bim_ins_known;
-  bim_row_t                                            bim_ins_data;
-  logic            [  NumTagged-1:0]                   tag_ins_valid;
-  logic            [  NumTagged-1:0][TageSetWidth-1:0] tag_ins_row;
-  tag_op_t         [  NumTagged-1:0]                   tag_ins_op;
-  logic            [  NumTagged-1:0]                   tag_empty;
-  logic            [  NumTagged-1:0]                   tag_drop;
-  tage_addr_t      [  NumTagged-1:0]                   gen_useful_rd;
-  logic            [  NumTagged-1:0]                   gen_useful_sample;
-  tage_useful_wr_t [  NumTagged-1:0]                   gen_useful_wr;
-  logic                                                gen_busy;
-  logic                                                age_room;
-  ftq_idx_t                                            gen_block_idx;
-  logic                                                unused_bim_probe;
-  logic                                                btb_set_busy;
-  logic                                                btb_useful_busy;
-  btb_useful_wr_t                                      btb_inc;
-  logic            [    NumTagged:0]                   gen_pair_queues;
-  bim_addr_t                                           pair_bim;
-  bim_op_t                                             pair_bim_op;
-  logic            [  NumTagged-1:0]                   pair_tables;
-  tage_addr_t                                          pair_tag;
-  tag_op_t                                             pair_tag_op;
+  logic            [   NumTagged+1:0]                   queue_room;
+  logic            [   NumQueues-1:0]                   queue_drop;
+  logic                                                 gen_valid;
+  ftq_commit_t                                          gen_commit;
+  logic                                                 gen_vparity;
+  logic                                                 gen_vslot;
+  logic            [  NumRecords-1:0]                   gen_btb_skip;
+  logic                                                 gen_ready;
+  logic                                                 walk_busy;
+  logic                                                 walk_new_target;
+  logic                                                 walk_ins_valid;
+  bank_t                                                walk_ins_bank;
+  logic            [ BtbSetWidth-1:0]                   walk_ins_row;
+  btb_op_t                                              walk_ins_op;
+  logic                                                 walk_ins_ready;
+  logic                                                 unused_btb_full;
+  logic                                                 btb_apply_valid;
+  logic                                                 btb_wr_granted;
+  logic                                                 unused_btb_try;
+  btb_op_t                                              btb_apply_op;
+  btb_set_t                                             btb_apply_in;
+  bank_t                                                ins_bank;
+  logic                                                 btb_ins_valid;
+  logic            [ BtbSetWidth-1:0]                   btb_ins_row;
+  btb_op_t                                              btb_ins_op;
+  logic                                                 bim_ins_valid;
+  logic            [ BimRowWidth-1:0]                   bim_ins_row;
+  bim_op_t                                              bim_ins_op;
+  logic                                                 bim_ins_known;
+  logic                                                 bim_ins_carries;
+  bim_row_t                                             bim_ins_recorded;
+  logic            [BimHistDepth-1:0]                   bim_ins_recent;
+  logic                                                 bim_ins_near;
+  bim_count_t                                           bim_count;
+  bim_row_t                                             bim_ins_data;
+  logic            [   NumTagged-1:0]                   tag_ins_valid;
+  logic            [   NumTagged-1:0][TageSetWidth-1:0] tag_ins_row;
+  tag_op_t         [   NumTagged-1:0]                   tag_ins_op;
+  logic            [   NumTagged-1:0]                   tag_empty;
+  logic            [   NumTagged-1:0]                   tag_drop;
+  tage_addr_t      [   NumTagged-1:0]                   gen_useful_rd;
+  logic            [   NumTagged-1:0]                   gen_useful_sample;
+  tage_useful_wr_t [   NumTagged-1:0]                   gen_useful_wr;
+  logic                                                 gen_busy;
+  logic                                                 age_room;
+  ftq_idx_t                                             gen_block_idx;
+  logic                                                 unused_bim_probe;
+  logic                                                 btb_set_busy;
+  logic                                                 btb_useful_busy;
+  btb_useful_wr_t                                       btb_inc;
+  logic            [     NumTagged:0]                   gen_pair_queues;
+  bim_addr_t                                            pair_bim;
+  bim_op_t                                              pair_bim_op;
+  logic            [   NumTagged-1:0]                   pair_tables;
+  tage_addr_t                                           pair_tag;
+  tag_op_t                                              pair_tag_op;
 
   mbp_train_vpc u_vpc (
       .clk_i          (clk_i),
@@ -223,8 +229,12 @@ module mbp_train
       .bim_ins_valid_o  (bim_ins_valid),
       .bim_ins_row_o    (bim_ins_row),
       .bim_ins_op_o     (bim_ins_op),
-      .bim_ins_known_o  (bim_ins_known),
-      .bim_ins_data_o   (bim_ins_data),
+      .bim_ins_known_o  (bim_ins_carries),
+      .bim_ins_data_o   (bim_ins_recorded),
+      .bim_ins_recent_o (bim_ins_recent),
+      .bim_ins_near_o   (bim_ins_near),
+      .bim_count_i      (bim_count),
+      .bim_counted_i    (bim_wr_o.valid),
       .tag_ins_valid_o  (tag_ins_valid),
       .tag_ins_row_o    (tag_ins_row),
       .tag_ins_op_o     (tag_ins_op),
@@ -483,6 +493,35 @@ module mbp_train
   );
 
   assign bim_wr_o.valid = bim_wr_valid && bim_wr_parts[PartRam];
+
+  // Take the row as it stands from the writes since the block's lookup. An operation carries it
+  // with its steps applied only while every one of those writes is still in the history, and
+  // reads otherwise. No other write of the row can follow before the operation's own, because
+  // an older operation on the row would still be queued and a younger one links behind it.
+  bim_row_t                bim_current;
+  logic     [NumParts-1:0] unused_carried_changed;
+
+  mbp_train_bim_history u_bim_history (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .wr_i           (bim_wr_o),
+      .count_o        (bim_count),
+      .find_bank_i    (ins_bank),
+      .find_row_i     (bim_ins_row),
+      .find_recent_i  (bim_ins_recent),
+      .find_recorded_i(bim_ins_recorded),
+      .find_row_o     (bim_current)
+  );
+
+  mbp_train_bim_apply u_carry (
+      .op_i     (bim_ins_op),
+      .row_i    (bim_current),
+      .row_o    (bim_ins_data),
+      .changed_o(unused_carried_changed)
+  );
+
+  assign bim_ins_known = bim_ins_carries && bim_ins_near;
+  assign bim_count_o   = bim_count;
 
   // Tagged tables
   for (genvar t = 0; t < NumTagged; t++) begin : g_tag
@@ -747,6 +786,9 @@ module mbp_train
       clk_i, rst_ni)
   `MBP_ASSERT_NEVER(TrainPairCarriesRow, bim_ins_valid && pair_bim.valid && bim_ins_known, clk_i,
                     rst_ni)
+  `MBP_COVER(BimRowFromHistory, bim_ins_valid && bim_ins_known && bim_current != bim_ins_recorded,
+             clk_i, rst_ni)
+  `MBP_COVER(BimHistoryPassed, bim_ins_valid && bim_ins_carries && !bim_ins_known, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(TrainStolenBankLooked,
                     steal_q.valid && lookup_i.valid && lookup_i.bank == steal_q.bank, clk_i, rst_ni)
   `MBP_ASSERT_NEVER(

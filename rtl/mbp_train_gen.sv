@@ -23,20 +23,24 @@ module mbp_train_gen
     output logic                         commit_ready_o,
 
     // Operations, all in the block's bank
-    output bank_t                                        ins_bank_o,
-    output logic                                         btb_ins_valid_o,
-    output logic     [BtbSetWidth-1:0]                   btb_ins_row_o,
-    output btb_op_t                                      btb_ins_op_o,
-    output logic                                         bim_ins_valid_o,
-    output logic     [BimRowWidth-1:0]                   bim_ins_row_o,
-    output bim_op_t                                      bim_ins_op_o,
-    output logic                                         bim_ins_known_o,  // carries its row
-    output bim_row_t                                     bim_ins_data_o,
-    output logic     [  NumTagged-1:0]                   tag_ins_valid_o,
-    output logic     [  NumTagged-1:0][TageSetWidth-1:0] tag_ins_row_o,
-    output tag_op_t  [  NumTagged-1:0]                   tag_ins_op_o,
-    input  logic     [  NumTagged-1:0]                   tag_drop_i,
-    input  logic     [  NumTagged-1:0]                   tag_empty_i,
+    output bank_t ins_bank_o,
+    output logic btb_ins_valid_o,
+    output logic [BtbSetWidth-1:0] btb_ins_row_o,
+    output btb_op_t btb_ins_op_o,
+    output logic bim_ins_valid_o,
+    output logic [BimRowWidth-1:0] bim_ins_row_o,
+    output bim_op_t bim_ins_op_o,
+    output logic bim_ins_known_o,  // carries its row
+    output bim_row_t bim_ins_data_o,  // as the lookup read it
+    output logic [BimHistDepth-1:0] bim_ins_recent_o,  // history entries since the lookup
+    output logic bim_ins_near_o,  // every write since is held
+    input bim_count_t bim_count_i,
+    input logic bim_counted_i,  // a write counts now
+    output logic [NumTagged-1:0] tag_ins_valid_o,
+    output logic [NumTagged-1:0][TageSetWidth-1:0] tag_ins_row_o,
+    output tag_op_t [NumTagged-1:0] tag_ins_op_o,
+    input logic [NumTagged-1:0] tag_drop_i,
+    input logic [NumTagged-1:0] tag_empty_i,
 
     // BTB usefulness increment, held while the BTB queue holds the set
     input  logic           btb_set_busy_i,
@@ -240,6 +244,8 @@ module mbp_train_gen
   logic       [    NumTagged-1:0]                      tag_pair_q;
   tage_pred_t [     NumSlots-1:0]                      pred_q;
   bim_row_t                                            bim_lookup_row_q;
+  logic       [ BimHistDepth-1:0]                      bim_recent_q;
+  logic                                                bim_near_q;
   conf_e      [     NumSlots-1:0]                      conf_q;
   logic                                                vslot_q;
   logic       [     NumSlots-1:0]                      outcome_q;
@@ -413,6 +419,24 @@ module mbp_train_gen
     end
   end
 
+  // Mark the history entries that will hold the writes made since the block's lookup when its
+  // operation is inserted, in the next cycle. A write of this cycle shifts the history once more,
+  // so both marks are formed from the count and the late write only chooses between them.
+  bim_count_t                    bim_since;
+  logic       [BimHistDepth-1:0] bim_recent;
+  logic                          bim_near;
+
+  assign bim_since = bim_count_i - commit_i.meta.bim_count;
+
+  always_comb begin
+    for (int unsigned i = 0; i < BimHistDepth; i++) begin
+      bim_recent[i] = bim_counted_i ? bim_since >= bim_count_t'(i) : bim_since > bim_count_t'(i);
+    end
+  end
+
+  assign bim_near = bim_counted_i ? bim_since < bim_count_t'(BimHistDepth) :
+      bim_since <= bim_count_t'(BimHistDepth);
+
   always_ff @(posedge clk_i) begin
     if (accept) begin
       block_idx_q      <= commit_i.idx;
@@ -425,6 +449,8 @@ module mbp_train_gen
       bim_rec_mask_q   <= bim_rec_mask;
       pred_q           <= commit_i.meta.tage;
       bim_lookup_row_q <= commit_i.meta.bim_row;
+      bim_recent_q     <= bim_recent;
+      bim_near_q       <= bim_near;
       conf_q           <= commit_i.meta.conf;
       vslot_q          <= vslot_i;
       outcome_q        <= outcome[NumSlots-1:0];
@@ -490,35 +516,23 @@ module mbp_train_gen
     end
   end
 
-  // Apply the block's steps to the recorded row, which the queue writes in place of a read while
-  // it is loaded. The operations of a VPC walk read their rows. Every step is applied, not only
-  // the kept ones, to keep the counter compares off this path. A step left out meets a counter
-  // saturated toward its outcome, which it leaves as it is.
-  bim_row_t                carried_row;
-  logic     [NumParts-1:0] unused_carried_changed;
-
-  mbp_train_bim_apply u_carry (
-      .op_i     (bim_op_q),
-      .row_i    (bim_lookup_row_q),
-      .row_o    (carried_row),
-      .changed_o(unused_carried_changed)
-  );
-
   // -------------------------------------------------------------------------
   // Outputs
   // -------------------------------------------------------------------------
 
-  assign block_idx_o     = block_idx_q;
-  assign ins_bank_o      = bank_q;
-  assign btb_ins_valid_o = issue && btb_valid_q;
-  assign btb_ins_row_o   = btb_set_q;
-  assign btb_ins_op_o    = btb_op_q;
-  assign bim_ins_valid_o = issue && ((|bim_kept.mask) || bim_pair_q);
-  assign bim_ins_row_o   = bim_row_q;
-  assign bim_ins_op_o    = bim_kept;
-  assign bim_ins_known_o = !vslot_q && !bim_pair_q;
-  assign bim_ins_data_o  = carried_row;
-  assign tag_ins_row_o   = tag_sets_q;
+  assign block_idx_o      = block_idx_q;
+  assign ins_bank_o       = bank_q;
+  assign btb_ins_valid_o  = issue && btb_valid_q;
+  assign btb_ins_row_o    = btb_set_q;
+  assign btb_ins_op_o     = btb_op_q;
+  assign bim_ins_valid_o  = issue && ((|bim_kept.mask) || bim_pair_q);
+  assign bim_ins_row_o    = bim_row_q;
+  assign bim_ins_op_o     = bim_kept;
+  assign bim_ins_known_o  = !vslot_q && !bim_pair_q;
+  assign bim_ins_data_o   = bim_lookup_row_q;
+  assign bim_ins_recent_o = bim_recent_q;
+  assign bim_ins_near_o   = bim_near_q;
+  assign tag_ins_row_o    = tag_sets_q;
 
   // Insert provider updates first, the allocation once it is decided
   always_comb begin
@@ -570,6 +584,17 @@ module mbp_train_gen
   assign age_o               = age_fire;
 
   // Checks
+`ifndef SYNTHESIS
+  bim_count_t since_q;
+
+  always_ff @(posedge clk_i) begin
+    if (accept) since_q <= bim_since + bim_count_t'(bim_counted_i);
+  end
+
+  `MBP_ASSERT_NEVER(BimCountBound,
+                    bim_ins_valid_o && bim_ins_known_o && since_q > bim_count_t'(BimCountMax),
+                    clk_i, rst_ni)
+`endif
   `MBP_ASSERT_NEVER(GenAllocQueueBusy, decide && (|(alloc_table & ~tag_empty_i)), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(GenAllocRefused, decide && (|(tag_drop_i & alloc_table)), clk_i, rst_ni)
   `MBP_ASSERT_NEVER(GenIssueWithoutBlock, !blk_valid_q && issue_q, clk_i, rst_ni)

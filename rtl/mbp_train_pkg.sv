@@ -7,6 +7,12 @@ package mbp_train_pkg;
   // Update queues
   localparam int unsigned TrainQueueDepth = 8;
   localparam int unsigned BimGiveUpLevel = 4;  // bimodal entries at which a carried row is written
+  localparam int unsigned BimHistDepth = 32;  // bimodal writes kept for carried rows
+
+  // Bimodal writes possible between a lookup and its block's insertion: the queue at the lookup,
+  // and for each older block in the FTQ, the VPC training unit or the generator, its own operation
+  // and those of a walk
+  localparam int unsigned BimCountMax = TrainQueueDepth + (FtqDepth + 2) * (1 + VpcSlots);
   localparam int unsigned BtbQueueDepth = VpcSlots;  // holds every probe of one walk
   localparam int unsigned WaitWidth = 8;
   localparam int unsigned NumQueues = NumTagged + 2;

@@ -32,6 +32,7 @@ module tb_fetch_gen;
   bank_t                        next_bank;
   btb_set_t                     btb_rsp;
   bim_row_t                     bim_row;
+  bim_count_t                   bim_count;
   tage_slots_t                  tage_slots;
   tage_pred_t    [NumSlots-1:0] tage_pred;
   hist_ckpt_t                   hist_ckpt;
@@ -78,6 +79,7 @@ module tb_fetch_gen;
       .next_bank_o    (next_bank),
       .btb_rsp_i      (btb_rsp),
       .bim_row_i      (bim_row),
+      .bim_count_i    (bim_count),
       .tage_slots_o   (tage_slots),
       .tage_pred_i    (tage_pred),
       .hist_ckpt_i    (hist_ckpt),
@@ -305,6 +307,21 @@ module tb_fetch_gen;
     bim_row <= row;
   end
 
+  // Drive a bimodal write count that names the looked-up block, and junk in other cycles, so the
+  // metadata shows that s3 keeps the count of the lookup cycle
+  function automatic bim_count_t count_of(input region_t region, input offset_t offset);
+    return bim_count_t'(region * 37) ^ bim_count_t'(offset);
+  endfunction
+
+  always_comb begin
+    if (lookup.valid) bim_count = count_of(lookup.region, lookup.start_offset);
+    else bim_count = bim_count_t'(junk_count);
+  end
+
+  int unsigned junk_count;
+
+  always @(posedge clk) junk_count <= $urandom;
+
   always @(posedge clk) begin
     tage_pred_t [NumSlots-1:0] pred;
     for (int k = 0; k < NumSlots; k++) begin
@@ -500,6 +517,7 @@ module tb_fetch_gen;
     enq.meta.conf[0] = ConfNone;
     enq.meta.conf[1] = ConfNone;
     enq.meta.bim_row = bim[bank][bim_row_of(region)];
+    enq.meta.bim_count = count_of(region, offset_of(model_pc));
 
     num_slots = (order.size() < NumSlots) ? order.size() : NumSlots;
     exit_slot = -1;
@@ -652,8 +670,9 @@ module tb_fetch_gen;
                want.block.straddle);
       if (got.block.rec !== want.block.rec) $display("      records differ");
       if (got.meta !== want.meta) begin
-        $display("      metadata differs:%s%s%s%s%s",
+        $display("      metadata differs:%s%s%s%s%s%s",
                  (got.meta.bim_row !== want.meta.bim_row) ? " bim_row" : "",
+                 (got.meta.bim_count !== want.meta.bim_count) ? " bim_count" : "",
                  (got.meta.tage !== want.meta.tage) ? " tage" : "",
                  (got.meta.vpc !== want.meta.vpc) ? " vpc" : "",
                  (got.meta.conf !== want.meta.conf) ? " conf" : "",

@@ -4,6 +4,7 @@
 
 module tb_train;
   import mbp_pkg::*;
+  import mbp_train_pkg::BimHistDepth;
 
   // Aging every 128 trained conditionals keeps the plane clears in reach of a short run
   localparam int unsigned AgeWidth = 7;
@@ -42,6 +43,7 @@ module tb_train;
   bim_addr_t                             bim_rd;
   bim_row_t                              bim_rd_data;
   bim_wr_t                               bim_wr;
+  bim_count_t                            bim_count;
   tage_addr_t       [     NumTagged-1:0] tag_rd;
   tage_row_t        [     NumTagged-1:0] tag_rd_data;
   tage_wr_t         [     NumTagged-1:0] tag_wr;
@@ -80,6 +82,7 @@ module tb_train;
       .bim_rd_o        (bim_rd),
       .bim_rd_data_i   (bim_rd_data),
       .bim_wr_o        (bim_wr),
+      .bim_count_o     (bim_count),
       .tag_rd_o        (tag_rd),
       .tag_rd_data_i   (tag_rd_data),
       .tag_wr_o        (tag_wr),
@@ -203,13 +206,13 @@ module tb_train;
   int               owed_bim              [int];
   int               bim_insert_key;
 
-  // Values that a row takes if its newest unlinked operation gives up its read, kept until a read
-  // or a write of the row tells the two outcomes apart
-  bim_row_t         g_bim                 [int]       [             $];
-  int               g_p                   [int];
+  // Rows with an operation that entered unlinked and has neither read nor written
+  bit               bim_unread            [int];
 
-  // Rows with a VPC operation that entered unlinked and has not yet read
-  bit               vpc_unread            [int];
+  // Every bimodal write since reset in order, so that a block can record the row of an earlier
+  // lookup with that lookup's count
+  int               bim_log_key           [        $];
+  bim_row_t         bim_log_data          [        $];
 
   bit               exp_alt               [        $];
   int unsigned      exp_age_block         [        $];
@@ -239,8 +242,9 @@ module tb_train;
   int unsigned      bim_heads;
   int unsigned      bim_linked;
   int unsigned      bim_reads;
-  int unsigned      bim_read_heads;
   int unsigned      bim_gave_up;
+  int unsigned      bim_history_rows;
+  int unsigned      bim_history_passed;
   int unsigned      vpc_bim_ops;
   int               vpc_bim_keys          [        $];
   int unsigned      stale_percent;
@@ -286,9 +290,9 @@ module tb_train;
     p_btb.delete();
     p_buse.delete();
     owed_bim.delete();
-    g_bim.delete();
-    g_p.delete();
-    vpc_unread.delete();
+    bim_unread.delete();
+    bim_log_key.delete();
+    bim_log_data.delete();
     exp_alt.delete();
     exp_age_block.delete();
     m_use_alt   = 8;
@@ -394,44 +398,16 @@ module tb_train;
     int key = bank * BimRowsPerBank + row;
     return owed_bim.exists(
         key
-    ) || g_bim.exists(
-        key
-    ) || vpc_unread.exists(
+    ) || bim_unread.exists(
         key
     ) || (bim_wr.valid && int'(bim_wr.bank) == bank && int'(bim_wr.row) == row);
   endfunction
 
-  // Step the give-up outcome of a row, which always writes
-  function automatic void step_given_up(input int key, input logic [RegionHalfwords-1:0] mask,
-                                        input logic [RegionHalfwords-1:0] taken);
-    bim_row_t value;
-    if (!g_bim.exists(key)) return;
-    value = g_bim[key][$];
-    for (int o = 0; o < RegionHalfwords; o++) begin
-      if (mask[o]) value[o] = sat_step(value[o], taken[o], 3);
-    end
-    g_bim[key].push_back(value);
-  endfunction
-
-  // Keep the outcome in which the row's unlinked operation read
-  function automatic void keep_read(input int key);
-    if (!g_bim.exists(key)) return;
-    g_bim.delete(key);
-    g_p.delete(key);
-    bim_read_heads++;
-  endfunction
-
-  // Keep the outcome in which it gave up: its values replace the history, and the last is owed
-  function automatic void keep_given_up(input int key, input int found);
-    int b = key / BimRowsPerBank;
-    int r = key % BimRowsPerBank;
-    h_bim[key] = g_bim[key];
-    p_bim[key] = found;
-    m_bim[b][r] = g_bim[key][$];
-    owed_bim[key] = h_bim[key].size() - 1;
-    g_bim.delete(key);
-    g_p.delete(key);
-    bim_gave_up++;
+  // Row that a lookup read when the bimodal write count stood at the given value
+  function automatic bim_row_t row_at_count(input int bank, input int row, input int count);
+    int key = bank * BimRowsPerBank + row;
+    for (int i = count - 1; i >= 0; i--) if (bim_log_key[i] == key) return bim_log_data[i];
+    return '0;
   endfunction
 
   // Apply one committed block in commit order, skipping the queues that dropped its operation
@@ -537,7 +513,7 @@ module tb_train;
       end
     end
 
-    // Bimodal: the row as read or taken over, or the carried row if the operation gives up
+    // Bimodal: the row as it stands with the block's steps, whether read, taken over or carried
     any_bim = 1'b0;
     for (int r = 0; r < NumRecords; r++) if (cond[r] && bim_needed[r]) any_bim = 1'b1;
     if ((cond[0] || cond[1] || cond[2]) && !any_bim) ops_skipped++;
@@ -549,21 +525,14 @@ module tb_train;
       int row = int'(bim_row_of(region));
       int key = bank * BimRowsPerBank + row;
       bit linked = bim_held(bank, row);
-      bim_row_t carried = c.meta.bim_row;
-      logic [RegionHalfwords-1:0] mask = '0;
-      logic [RegionHalfwords-1:0] taken = '0;
       brow = m_bim[bank][row];
       for (int r = 0; r < NumRecords; r++) begin
         if (cond[r] && bim_needed[r]) begin
           brow[blk.rec[r].offset] = sat_step(brow[blk.rec[r].offset], outcome[r], 3);
-          carried[blk.rec[r].offset] = sat_step(carried[blk.rec[r].offset], outcome[r], 3);
-          mask[blk.rec[r].offset] = 1'b1;
-          taken[blk.rec[r].offset] = outcome[r];
         end
       end
       if (linked) bim_linked++;
       else bim_heads++;
-      step_given_up(key, mask, taken);
 
       // A step that changes nothing owes a write only when an older operation does
       if (brow != m_bim[bank][row] || owed_bim.exists(key)) begin
@@ -571,15 +540,7 @@ module tb_train;
         owed_bim[key] = h_bim[key].size() - 1;
       end
 
-      // Open the give-up outcome of an unlinked operation
-      if (!linked) begin
-        if (!h_bim.exists(key)) begin
-          h_bim[key].push_back(m_bim[bank][row]);
-          p_bim[key] = 0;
-        end
-        g_bim[key] = '{carried};
-        g_p[key]   = 0;
-      end
+      if (!linked) bim_unread[key] = 1'b1;
       bim_insert_key = key;
     end
 
@@ -715,9 +676,7 @@ module tb_train;
       vpc_bim_ops++;
       vpc_bim_keys.push_back(bank * BimRowsPerBank + int'(bim_row_of(vregion)));
       if (!bim_held(bank, int'(bim_row_of(vregion))))
-        vpc_unread[bank*BimRowsPerBank+int'(bim_row_of(vregion))] = 1'b1;
-      step_given_up(bank * BimRowsPerBank + int'(bim_row_of(vregion)),
-                    RegionHalfwords'(1) << offset, RegionHalfwords'(outcome) << offset);
+        bim_unread[bank*BimRowsPerBank+int'(bim_row_of(vregion))] = 1'b1;
       if (brow != m_bim[bank][bim_row_of(vregion)]) set_bim(bank, bim_row_of(vregion), brow);
     end else begin
       int t = prov - 1;
@@ -842,7 +801,6 @@ module tb_train;
   function automatic void check_bim(input int b, input int r);
     int key = b * BimRowsPerBank + r;
     int found = -1;
-    int given_up = -1;
     if (!h_bim.exists(key)) begin
       if (o_bim[b][r] != m_bim[b][r])
         fail($sformatf("bimodal bank %0d row %0d unexpected write", b, r));
@@ -854,36 +812,15 @@ module tb_train;
         break;
       end
     end
-    if (g_bim.exists(key)) begin
-      for (int i = g_p[key]; i < g_bim[key].size(); i++) begin
-        if (g_bim[key][i] == o_bim[b][r]) begin
-          given_up = i;
-          break;
-        end
-      end
-    end
-
-    // Decide between the two outcomes where only one of them matches
-    if (found < 0 && given_up < 0)
+    if (found < 0)
       fail($sformatf(
-           "bimodal bank %0d row %0d wrote %h, expected one of the values after step %0d%s",
+           "bimodal bank %0d row %0d wrote %h, expected one of the values after step %0d",
            b,
            r,
            o_bim[b][r],
-           p_bim[key],
-           g_bim.exists(
-               key
-           ) ? $sformatf(
-               ", or the carried row %h", g_bim[key][g_p[key]]
-           ) : ""
+           p_bim[key]
            ));
-    else if (found < 0) keep_given_up(key, given_up);
-    else begin
-      p_bim[key] = found;
-      if (given_up < 0) keep_read(key);
-      else if (g_bim[key][$] == m_bim[b][r]) keep_read(key);
-      else g_p[key] = given_up;
-    end
+    else p_bim[key] = found;
   endfunction
 
   // Settle the owed write of a row once a write reaches its step, unless a new operation on the
@@ -1069,6 +1006,15 @@ module tb_train;
     return m_bim[bank_of(region, 1'b0)][bim_row_of(region)];
   endfunction
 
+  // Record the write count of a lookup that read the block's row now. A row that no lookup read
+  // gets a count from before the history, so the operation reads the row instead of carrying it.
+  function automatic ftq_commit_t counted(input ftq_commit_t c);
+    region_t region = region_of(c.block.start_pc);
+    if (c.meta.bim_row == looked_up_row(region)) c.meta.bim_count = bim_count;
+    else c.meta.bim_count = bim_count - bim_count_t'(BimHistDepth + 1);
+    return c;
+  endfunction
+
   function automatic tage_pred_t predict_at(input region_t region, input int bank,
                                             input hist_ckpt_t hist, input offset_t offset);
     tage_pred_t p = '0;
@@ -1162,15 +1108,16 @@ module tb_train;
     c.ckpt.hist = hists[hi];
     c.idx = next_block_idx;
     next_block_idx++;
-    c.meta.bim_row = looked_up_row(g.region);
+    c.meta.bim_row   = looked_up_row(g.region);
+    c.meta.bim_count = bim_count;
 
-    // Give the other counters of the row values that a stale lookup could have seen
-    if ($urandom_range(0, 99) < stale_percent) begin
-      for (int o = 0; o < RegionHalfwords; o++) begin
-        if (o != int'(g.offset[0]) && o != int'(g.offset[1])) begin
-          c.meta.bim_row[o] = BimCtrWidth'($urandom);
-        end
-      end
+    // Give some blocks the row of an earlier lookup, 2 to 48 bimodal writes back, as the RAM
+    // held it then
+    if ($urandom_range(0, 99) < stale_percent && bim_log_key.size() > 2) begin
+      int back = $urandom_range(2, 48);
+      int at = bim_log_key.size() > back ? bim_log_key.size() - back : 0;
+      c.meta.bim_row = row_at_count(int'(bank_of(g.region, 1'b0)), int'(bim_row_of(g.region)), at);
+      c.meta.bim_count = bim_count_t'(at);
     end
     for (int j = 0; j < g.count && !ended; j++) begin
       int way = btb_way_of(g.region, g.offset[j]);
@@ -1273,6 +1220,7 @@ module tb_train;
     c.resolve[RecCorr].mispredict = 1'b1;
     c.ckpt.hist = hists[0];
     c.meta.bim_row = looked_up_row(region);
+    c.meta.bim_count = bim_count;
     return with_conf(c);
   endfunction
 
@@ -1293,6 +1241,7 @@ module tb_train;
     c.block.rec[0].btype = BrCond;
     c.meta.tage[0] = predict(region, hists[0], offset);
     c.meta.bim_row = looked_up_row(region);
+    c.meta.bim_count = bim_count;
     c.block.rec[0].pred_taken = c.meta.tage[0].taken;
     c.resolve[0].mispredict = !c.meta.tage[0].taken;
     c.ckpt.hist = hists[0];
@@ -1315,6 +1264,7 @@ module tb_train;
     c.block.target = region_base(region + region_t'(1));
     c.ckpt.hist = hists[0];
     c.meta.bim_row = looked_up_row(region);
+    c.meta.bim_count = bim_count;
     foreach (offsets[j]) begin
       automatic int way = btb_way_of(region, offsets[j]);
       automatic ftq_rec_t rec = '0;
@@ -1374,6 +1324,7 @@ module tb_train;
     c.ckpt.hist = hists[hi];
     c.resolve[0].resolved = 1'b1;
     c.meta.bim_row = looked_up_row(region);
+    c.meta.bim_count = bim_count;
     c.meta.vpc.valid = walk;
     for (int s = 0; s < VpcSlots; s++) begin
       tage_pred_t p = predict_at(
@@ -1716,37 +1667,38 @@ module tb_train;
       vpc_active_q = vpc_active;
 
       // Follow every write into the observed tables
+      // Count the bimodal writes as the unit does, and log each one
+      if (bim_count != bim_count_t'(bim_log_key.size()))
+        fail($sformatf("bimodal write count %0d after %0d writes", bim_count, bim_log_key.size()));
+      if (bim_wr.valid) begin
+        bim_log_key.push_back(int'(bim_wr.bank) * BimRowsPerBank + int'(bim_wr.row));
+        bim_log_data.push_back(bim_wr.data);
+      end
+
+      // Count carried rows taken from the history, and operations whose writes since the lookup
+      // passed it and which must read
+      if (dut.bim_ins_valid && dut.bim_ins_carries && !train_drop.valid[1]) begin
+        if (!dut.bim_ins_near) bim_history_passed++;
+        else if (dut.bim_current != dut.bim_ins_recorded) bim_history_rows++;
+      end
+      bim_gave_up += $countones(dut.u_bim_queue.give_up);
+
       if (bim_wr.valid) begin
         bim_writes++;
         o_bim[bim_wr.bank][bim_wr.row] = bim_wr.data;
         if (!checks_off) check_bim(bim_wr.bank, bim_wr.row);
         settle_bim(bim_wr.bank, bim_wr.row);
-        vpc_unread.delete(int'(bim_wr.bank) * BimRowsPerBank + int'(bim_wr.row));
+        bim_unread.delete(int'(bim_wr.bank) * BimRowsPerBank + int'(bim_wr.row));
       end
 
-      // Rule out the give-up outcome once the row is read
       if (bim_rd.valid) begin
         bim_reads++;
-        keep_read(int'(bim_rd.bank) * BimRowsPerBank + int'(bim_rd.row));
-        vpc_unread.delete(int'(bim_rd.bank) * BimRowsPerBank + int'(bim_rd.row));
+        bim_unread.delete(int'(bim_rd.bank) * BimRowsPerBank + int'(bim_rd.row));
       end
 
       // Check that idle training owes no bimodal write. An operation that gave up always writes,
       // so a row that was neither read nor written took its steps behind an older operation.
       if (idle && !inserted && !issue_next) begin
-        automatic int open_keys[$];
-        foreach (g_bim[key]) open_keys.push_back(key);
-
-        // Keep the outcome whose writes are complete where both matched every write so far
-        foreach (open_keys[i]) begin
-          automatic int key = open_keys[i];
-          if (owed_bim.exists(
-                  key
-              ) && o_bim[key/BimRowsPerBank][key%BimRowsPerBank] == g_bim[key][$]) begin
-            keep_given_up(key, g_bim[key].size() - 1);
-            owed_bim.delete(key);
-          end else keep_read(key);
-        end
         foreach (owed_bim[key]) begin
           fail($sformatf(
                "bimodal bank %0d row %0d: training went idle without writing the row",
@@ -1755,7 +1707,7 @@ module tb_train;
                ));
         end
         owed_bim.delete();
-        vpc_unread.delete();
+        bim_unread.delete();
       end
       for (int t = 0; t < NumTagged; t++) begin
         if (tag_wr[t].valid) begin
@@ -1899,6 +1851,7 @@ module tb_train;
     ftq_commit_t c = make_cond_block(region, offset);
     c.meta.tage[0] = pred;
     c.meta.bim_row[offset] = recorded_ctr;
+    c = counted(c);
     c.meta.conf[0] = conf;
     c.block.rec[0].pred_taken = pred.taken;
     c.resolve[0].mispredict = pred.taken != taken;
@@ -1956,6 +1909,7 @@ module tb_train;
     p.taken = taken;
     c = make_recorded_block(region, offset, taken, p, row[offset], ConfHigh);
     c.meta.bim_row = row;
+    c = counted(c);
     c.block.rec[0].btb_hit = 1'b1;
     return c;
   endfunction
@@ -1972,7 +1926,7 @@ module tb_train;
     c.resolve[0] = '0;
     c.resolve[RecCorr].mispredict = 1'b1;
     c.meta.bim_row[offset] = recorded_ctr;
-    return with_conf(c);
+    return with_conf(counted(c));
   endfunction
 
   // Region of bank b whose bimodal row is row
@@ -2014,7 +1968,23 @@ module tb_train;
   // One block per cycle under full lookup load, each with a taken bimodal step in its own row, the
   // banks in turn, so that an operation that reads also writes. The first operations read, and
   // once the queue holds four the rest give up.
+  // Keep four blocks of the stream waiting, each built when it is queued, so that its lookup comes
+  // a few blocks ahead of its training as in the pipeline
+  function automatic void make_stream_blocks(input region_t base, inout int made, input int count);
+    while (pending_blocks.size() < 4 && made < count) begin
+      automatic region_t  region = region_at(base, made % NumBanks, made % BimRowsPerBank);
+      automatic bim_row_t row = looked_up_row(region);
+      automatic offset_t  offset = offset_t'(made);
+
+      // Pick a counter that the taken step still moves
+      for (int o = 0; o < RegionHalfwords && row[offset] == 2'd3; o++) offset++;
+      pending_blocks.push_back(make_step_block(region, offset, row, 1'b1));
+      made++;
+    end
+  endfunction
+
   task automatic check_carried_stream(input int count);
+    int made = 0;
     region_t base = region_t'({$urandom(), $urandom()});
     bit read_rows[int];
     bit written_rows[int];
@@ -2041,16 +2011,11 @@ module tb_train;
     next_region = base;
     wait_idle("carried stream set-up");
     writes_start = bim_writes;
-    for (int k = 0; k < count; k++) begin
-      automatic bim_row_t row = {$urandom(), $urandom()};
-      automatic offset_t  offset = offset_t'(k);
-      row[offset] = k % 3 == 0 ? 2'd2 : 2'd1;
-      pending_blocks.push_back(
-          make_step_block(region_at(base, k % NumBanks, k % BimRowsPerBank), offset, row, 1'b1));
-    end
+    make_stream_blocks(base, made, count);
     while (!(idle && pending_blocks.size() == 0 && !issue_next) && waited < IdleBound) begin
       @(posedge clk);
       waited++;
+      make_stream_blocks(base, made, count);
       if (commit_valid && commit_ready) begin
         if (accepted == 0) first = cycle;
         last = cycle;
@@ -2191,9 +2156,9 @@ module tb_train;
   endtask
 
   // A block P of branches a and b and its remainder Q from branch c, looked up back to back with
-  // one recorded row but trained apart. Q must read the row that P wrote, unless the queue holds
-  // four or more operations, when Q gives up its read and its carried row undoes P's steps.
-  // Back to back under load Q links behind P, so it can never give up.
+  // one recorded row but trained apart. Q must read the row that P wrote, or, while the queue
+  // holds four or more operations, give up its read and take P's write from the history. Back to
+  // back under load Q links behind P, so it can never give up. The row ends with every step.
   task automatic check_block_and_remainder(input string name, input bit loaded, input bit apart,
                                            input int hammer_index);
     region_t region = region_t'({$urandom(), $urandom()});
@@ -2216,8 +2181,8 @@ module tb_train;
     second = make_step_block(region, 4'd12, recorded, 1'b1);
     second.block.start_pc = region_base(region) + pc_t'(12);
     expected = recorded;
-    expected[2] = loaded && apart ? 2'd2 : 2'd1;
-    expected[6] = loaded && apart ? 2'd2 : 2'd1;
+    expected[2] = 2'd1;
+    expected[6] = 2'd1;
     expected[12] = 2'd2;
     if (loaded) load_bimodal_queue(hammer_index, region);
 
@@ -2266,6 +2231,92 @@ module tb_train;
     if (loaded && first_reads + second_reads != 0)
       fail($sformatf("%s: a carried row was read under load", name));
     if (second_writes == 0) fail($sformatf("%s: Q did not write the row", name));
+    compare_all(name);
+  endtask
+
+  // A younger block E looked up before an older block F wrote the same row, and trained under
+  // load. Within the history E gives up its read and takes F's write from it. With more than
+  // BimHistDepth other writes in between, E reads the row even under load. The row ends with both
+  // steps either way.
+  task automatic check_history(input string name, input bit beyond, input int hammer_index);
+    region_t region = region_t'({$urandom(), $urandom()});
+    int bank = int'(bank_of(region, 1'b0));
+    int row = int'(bim_row_of(region));
+    region_info_t saved = regions[hammer_index];
+    bim_row_t recorded;
+    bim_row_t expected;
+    ftq_commit_t older;
+    ftq_commit_t younger;
+    int unsigned rows_start;
+    int unsigned passed_start;
+    int unsigned writes_start;
+    int unsigned reads = 0;
+    int unsigned writes = 0;
+    int unsigned waited = 0;
+    bit younger_in = 1'b0;
+    set_counters(region, '{4'd3, 4'd9}, '{2'd2, 2'd2}, {name, " set-up"});
+    recorded = looked_up_row(region);
+    younger = make_step_block(region, 4'd3, recorded, 1'b0);
+    older = make_step_block(region, 4'd9, recorded, 1'b0);
+    expected = recorded;
+    expected[3] = 2'd1;
+    expected[9] = 2'd1;
+
+    // Train F first, then pass the history with writes of other rows
+    pending_blocks.push_back(older);
+    wait_idle({name, " older block"});
+    writes_start = bim_writes;
+    if (beyond) begin
+      for (int k = 0; k < BimHistDepth + 8; k++) begin
+        automatic
+        region_t
+        other = region_at(
+            region ^ region_t'(1 << 12), k % NumBanks, (row + 1 + k) % BimRowsPerBank
+        );
+        automatic bim_row_t other_row = looked_up_row(other);
+        automatic offset_t offset = offset_t'(k);
+        for (int o = 0; o < RegionHalfwords && other_row[offset] == 2'd3; o++) offset++;
+        pending_blocks.push_back(make_step_block(other, offset, other_row, 1'b1));
+      end
+      wait_idle({name, " other rows"});
+    end
+    $display("[%0d] %s: %0d bimodal writes after the older block's", cycle, name,
+             bim_writes - writes_start);
+
+    // Send E behind a loaded bimodal queue
+    rows_start   = bim_history_rows;
+    passed_start = bim_history_passed;
+    load_bimodal_queue(hammer_index, region);
+    pending_blocks.push_back(younger);
+    while (!(younger_in && idle && pending_blocks.size() == 0 && !issue_next) &&
+           waited < IdleBound) begin
+      @(posedge clk);
+      waited++;
+      if (commit_valid && commit_ready && commit.idx == younger.idx) younger_in = 1'b1;
+      if (younger_in && bim_rd.valid && int'(bim_rd.bank) == bank && int'(bim_rd.row) == row)
+        reads++;
+      if (younger_in && bim_wr.valid && int'(bim_wr.bank) == bank && int'(bim_wr.row) == row)
+        writes++;
+    end
+    lookup_mode = 0;
+    regions[hammer_index] = saved;
+    hammer_hist = -1;
+    wait_idle(name);
+    $display("[%0d] %s: E read the row %0d times and wrote it %0d times, row %h", cycle, name,
+             reads, writes, o_bim[bank][row]);
+    if (!younger_in) fail($sformatf("%s: E was never accepted", name));
+    if (o_bim[bank][row] != expected)
+      fail($sformatf(
+           "%s: counters 3 and 9 are %0d and %0d, expected 1 and 1",
+           name,
+           o_bim[bank][row][3],
+           o_bim[bank][row][9]
+           ));
+    if (writes != 1) fail($sformatf("%s: E wrote the row %0d times", name, writes));
+    if (!beyond && (reads != 0 || bim_history_rows == rows_start))
+      fail($sformatf("%s: E did not take its row from the history", name));
+    if (beyond && (reads != 1 || bim_history_passed == passed_start))
+      fail($sformatf("%s: E did not read the row past the history", name));
     compare_all(name);
   endtask
 
@@ -2371,6 +2422,7 @@ module tb_train;
     lookup_mode = 2;
     walked = make_vpc_block(region, ox, pc_t'({$urandom(), $urandom()}), 0, 1'b1, 1'b1);
     walked.meta.bim_row = seen;
+    walked = counted(walked);
     pending_blocks.push_back(walked);
     while (!(idle && pending_blocks.size() == 0 && !issue_next)) begin
       @(posedge clk);
@@ -2903,6 +2955,8 @@ module tb_train;
     check_block_and_remainder("block and remainder", 1'b0, 1'b1, NumRegions - 1);
     check_block_and_remainder("block and remainder under load", 1'b1, 1'b1, NumRegions - 1);
     check_block_and_remainder("block and linked remainder under load", 1'b1, 1'b0, NumRegions - 1);
+    check_history("row written since the lookup", 1'b0, NumRegions - 1);
+    check_history("row written past the history", 1'b1, NumRegions - 1);
 
     // Random traffic with half the cycles looking up
     lookup_mode = 1;
@@ -3696,10 +3750,14 @@ module tb_train;
     $display("[%0d] shared reads %0d, steals %0d, ages %0d, conditionals %0d, slot pairs %0d",
              cycle, shared_reads, steal_events, ages_seen, conds_trained, pairs_seen);
     $display(
-        "[%0d] bimodal operations: %0d unlinked (%0d read, %0d gave up), %0d linked, %0d reads",
-        cycle, bim_heads, bim_read_heads, bim_gave_up, bim_linked, bim_reads);
-    if (bim_read_heads == 0 || bim_gave_up == 0 || bim_linked == 0)
+        "[%0d] bimodal operations: %0d unlinked, %0d linked, %0d reads, %0d gave up their reads",
+        cycle, bim_heads, bim_linked, bim_reads, bim_gave_up);
+    $display("[%0d] carried rows taken from the history %0d, operations past the history %0d",
+             cycle, bim_history_rows, bim_history_passed);
+    if (bim_reads == 0 || bim_gave_up == 0 || bim_linked == 0)
       fail("the bimodal queue did not see reads, given-up reads and linked operations");
+    if (bim_history_rows == 0 || bim_history_passed == 0)
+      fail("no carried row came from the history, or none passed it");
     if (errors == 0) begin
       $display("PASS");
       $finish;
