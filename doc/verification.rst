@@ -1890,7 +1890,17 @@ the machine.
        and only the bimodal step with 2 or 1, and a provider at 0 (not
        taken) creates none with a counter of 0 and only the bimodal step
        with 2. The full-load and loop runs print
-       the operations left out. A loop program whose
+       the operations left out. Every bimodal write must hold the row as
+       it stands with the operation's steps. Each block records the
+       bimodal write count of its lookup. A fifth of the blocks of the
+       random runs record the row and count of a lookup 2 to 48 writes
+       back, taken from a log of the write port, and a block whose
+       recorded row no lookup could have read records a count from before
+       the history, so that it reads. Two directed cases train a block
+       under load on a row that an older block wrote after the younger
+       block's lookup. Within the history it must not read the row and
+       must take the older write from the history, and past the history
+       it must read. Both must leave both steps in the row. A loop program whose
        run creates no operation counts as 0% refused, so the drop check of
        that run cannot fail. The testbench sends ``next_bank`` as the bank
        of the region after each lookup, as the fetch generator does. The

@@ -11,12 +11,12 @@ KNOWN_FAIL :=
 # requirement is missed.
 KNOWN_FAIL += top_dispatch_bubbles_threaded_interp top_dispatch_bubbles_switch_interp
 
-# The tagged-provider class with a bimodal alternate off the outcome, three conditionals per
-# region, is reached in 30.9% of the trained records, not more than the 50% that the test
-# requires. A counter's two branches must lie further apart than a block takes from lookup to
-# training, and with four runs in the 64 blocks that the micro-BTB holds one partner of each
-# counter lies 13 blocks away. The stimulus misses its class. Nothing is refused.
-KNOWN_FAIL += top_load_bimodal_alt_3
+# The tagged-provider class with a bimodal alternate off the outcome, two conditionals per
+# region, is reached in 48.1% of the trained records, not more than the 50% that the test
+# requires. It reached 61.4% while a carried bimodal row undid the partner branch's step on the
+# shared counter, and three conditionals per region now reach 58.7% (30.9% before) and pass.
+# The stimulus misses its class. Nothing is refused.
+KNOWN_FAIL += top_load_bimodal_alt_2
 
 # Bimodal provider with a counter that steps: reached in 65% to 75% of the trained records, but
 # the stream cannot run at full load, because such a counter moves off its end only on an
