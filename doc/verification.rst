@@ -2294,6 +2294,16 @@ same shared machine, and the ``pf`` proof alone in one
      - cover, same depth, Bitwuzla
      - every cover point reached
      - 31 s
+   * - ``train_queue_kept``
+     - ``mbp_train_queue``, 8 entries, 4 banks of 4 rows, give-up level 1
+     - bounded, 10 cycles, Bitwuzla
+     - no counterexample
+     - 33 s
+   * - ``train_queue_kept_reach``
+     - as ``train_queue_kept``
+     - cover, same depth, Bitwuzla
+     - every cover point reached
+     - 21 s
    * - ``ftq_safety``
      - ``mbp_ftq``, 8 entries, RAMs cut
      - k-induction, depth 10
@@ -2494,9 +2504,11 @@ harness follows that operation from its insert to its apply and its write.
        or of the last operation merged into its row.
 
 An operation can also carry a row, chosen by a free input in every task. The
-carried row is the row that its apply would give from the RAM's row, so the
+carried row is the row as it stands with the operation's change, so the
 watched operation carries its marker and every other operation carries a row
-without one. An operation that carries no row drives any row on the data
+without one. Once the watched change has been written, the row holds it in a
+second bit per part (the landed bit), which every later read of the row
+returns and every later carried row of the row holds. An operation that carries no row drives any row on the data
 input, so a queue that used it would show. Only operations whose change
 lies in the RAM part carry a row,
 as in the bimodal queue, because a give-up marks only that part dirty. When
@@ -2516,7 +2528,9 @@ give-up. The tasks run with Bitwuzla, because with
 Yices ``train_queue_progress_quiet`` took 311 s once rows were carried (at a
 give-up level of two), against 83 s with Bitwuzla, and at a level of four
 Yices had not finished after eight minutes. The times in the proof table come from one run of the
-eight training queue tasks with ``make -j4 formal``, four at a time.
+eight training queue tasks with ``make -j4 formal``, four at a time, and those
+of the two ``train_queue_kept`` tasks from a run of all ten with ``make -j3
+formal``.
 
 .. list-table::
    :header-rows: 1
@@ -2532,6 +2546,10 @@ eight training queue tasks with ``make -j4 formal``, four at a time.
    * - ``GiveUpHeld_A``
      - An operation that gave up its read holds its row in the next cycle with
        the RAM part dirty.
+   * - ``KeptChange_A``
+     - Once the watched change has been written, no later write of its row
+       leaves it out. A harness whose carried rows leave the landed bit out,
+       as the rule of the previous release did, fails it at step 9.
 
 Each task has a cover task of the same depth and assumptions
 (``train_queue_safety_reach`` and so on), which passes only when every cover
@@ -2539,6 +2557,13 @@ point is reached: a give-up (``GiveUp_C``), a give-up of the watched
 operation (``WatchGiveUp_C``), the write of its carried row
 (``GiveUpWritten_C``) and, except in the quiet task, a later operation on its
 row that links behind it before that write (``GiveUpLinked_C``).
+``train_queue_kept`` sets the give-up level to one, so that every operation
+that carries a row gives it up, and runs to ten cycles, where a second
+operation on the watched row can enter after the watched write, give up its
+read and write. Its cover task reaches a write of the row after the change
+landed (``KeptWrite_C``) and one by an operation that gave up its read
+(``KeptGiveUpWrite_C``), both at step 9, in place of the four cover points
+above.
 
 The queue's own entry rules (``QueueTwoTails``, ``QueueBrokenChain``,
 ``QueueHeldIdle``, the apply-stage state) are repeated in the harness, with

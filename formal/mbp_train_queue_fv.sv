@@ -10,6 +10,7 @@ module mbp_train_queue_fv
     parameter bit Quiet = 1'b0,
     parameter int unsigned StarveLimit = 256,
     parameter int unsigned GiveUpLevel = 4,
+    parameter bit Kept = 1'b0,
     parameter int unsigned ApplyBound = 8,
     parameter int unsigned WriteBound = 8
 ) (
@@ -42,17 +43,23 @@ module mbp_train_queue_fv
   localparam int unsigned AgeWidth = 8;
   localparam int unsigned IdxWidth = $clog2(Depth);
 
-  // The row holds one marker bit per part. Only the watched operation sets
-  // its marker, and every other operation leaves the row as it found it. A
-  // carried row is the row that the operation's apply would give from the
-  // unmarked RAM row. An operation without one drives any row, which the
-  // queue must never use.
+  // The row holds one marker bit per part, and above them one bit per part
+  // that shows the watched change once its write has reached the RAM. Only
+  // the watched operation sets its marker, and every other operation leaves
+  // the row as it found it. A carried row is the row as it stands with the
+  // operation's change, so after the watched write it holds the landed bit.
+  // An operation without a carried row drives any row, which the queue must
+  // never use.
   typedef struct packed {
     logic mark;
     logic part;
   } fv_op_t;
 
-  typedef logic [NumParts-1:0] fv_row_t;
+  typedef logic [2*NumParts-1:0] fv_row_t;
+
+  function automatic logic [NumParts-1:0] marks(input fv_row_t row);
+    return row[NumParts-1:0];
+  endfunction
 
   typedef enum logic [2:0] {
     WatchIdle,
@@ -102,8 +109,11 @@ module mbp_train_queue_fv
   fv_row_t                        apply_row_out;
   logic        [    NumParts-1:0] apply_changed;
 
-  assign ins_op   = '{mark: ins_mark_i, part: ins_part_i};
-  assign ins_data = ins_known_i ? fv_row_t'(ins_mark_i) << ins_part_i : ins_any_row_i;
+  assign ins_op = '{mark: ins_mark_i, part: ins_part_i};
+  logic    landed_q;
+  logic    rd_landed_q;
+  fv_row_t landed_row;
+  fv_row_t rd_data;
 
   mbp_train_queue #(
       .op_t        (fv_op_t),
@@ -142,7 +152,7 @@ module mbp_train_queue_fv
       .rd_try_o       (rd_try),
       .rd_bank_o      (rd_bank),
       .rd_row_o       (rd_row),
-      .rd_data_i      (rd_data_i),
+      .rd_data_i      (rd_data),
       .wr_valid_o     (wr_valid),
       .wr_bank_o      (wr_bank),
       .wr_row_o       (wr_row),
@@ -161,7 +171,7 @@ module mbp_train_queue_fv
   always_comb begin
     apply_row_out = apply_row_in;
     if (apply_op.mark) apply_row_out[apply_op.part] = 1'b1;
-    apply_changed = changed_i | (apply_row_out ^ apply_row_in);
+    apply_changed = changed_i | marks(apply_row_out ^ apply_row_in);
   end
 
   // Follow the watched operation
@@ -183,8 +193,25 @@ module mbp_train_queue_fv
   assign watch_apply = apply_valid && apply_op.mark;
   assign watch_give_up = |(u_queue.give_up & marked);
   assign watch_row_write = wr_valid && wr_bank == watch_bank_q && wr_row == watch_row_q;
-  assign marker_write = wr_valid && (|(wr_parts & wr_data));
+  assign marker_write = wr_valid && (|(wr_parts & marks(wr_data)));
   assign row_insert = ins_valid_i && ins_bank_i == watch_bank_q && ins_row_i == watch_row_q;
+
+  // Give a carried row of the watched row the change once it has landed, and
+  // return the change with every later RAM read of that row
+  assign landed_row = fv_row_t'(1) << (NumParts + 32'(watch_part_q));
+  assign ins_data = ins_known_i ? (fv_row_t'(ins_mark_i) << ins_part_i) |
+      (landed_q && row_insert ? landed_row : '0) : {ins_any_row_i, ins_any_row_i};
+  assign rd_data = {rd_landed_q ? landed_row[2*NumParts-1:NumParts] : NumParts'(0), rd_data_i};
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      landed_q    <= 1'b0;
+      rd_landed_q <= 1'b0;
+    end else begin
+      if (marker_write) landed_q <= 1'b1;
+      rd_landed_q <= landed_q && rd_valid && rd_bank == watch_bank_q && rd_row == watch_row_q;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -282,10 +309,16 @@ module mbp_train_queue_fv
   assert property (@(posedge clk_i) !rst_ni || !(watch_q == WatchApplied && watch_row_write) ||
       marker_write);
 
+  // Never write the watched row without the change once it has landed
+  KeptChange_A :
+  assert property (@(posedge clk_i) !rst_ni || !(landed_q && watch_row_write &&
+      wr_parts[watch_part_q]) || wr_data[NumParts+32'(watch_part_q)]);
+
   // Keep the marker in the apply stage only for the watched operation
   ApplyInputUnmarked_A :
-  assert property (@(posedge clk_i) !rst_ni || !apply_valid || !(|apply_row_in) ||
-      watch_q == WatchApplied);
+  assert property (@(posedge clk_i) !rst_ni || !apply_valid || !(|marks(
+      apply_row_in
+  )) || watch_q == WatchApplied);
 
   // Check the queue's entry rules and where the watched change can be
   logic [Depth-1:0] on_row;
@@ -334,10 +367,10 @@ module mbp_train_queue_fv
     assert property (@(posedge clk_i) !rst_ni || !marked[i] ||
         (on_row[i] && ((watch_q == WatchQueued && !held) || (watch_q == WatchApplied && held))));
     HeldMarker_A :
-    assert property (@(posedge clk_i) !rst_ni || !(u_queue.valid_q[i] && held &&
-        (|u_queue.data_q[i])) || (on_row[i] && watch_q == WatchApplied &&
-        u_queue.data_q[i][watch_part_q] && !u_queue.data_q[i][!watch_part_q] &&
-        u_queue.dirty_q[i][watch_part_q]));
+    assert property (@(posedge clk_i) !rst_ni || !(u_queue.valid_q[i] && held && (|marks(
+        u_queue.data_q[i]
+    ))) || (on_row[i] && watch_q == WatchApplied && u_queue.data_q[i][watch_part_q] &&
+            !u_queue.data_q[i][!watch_part_q] && u_queue.dirty_q[i][watch_part_q]));
     RowCarried_A :
     assert property (@(posedge clk_i) !rst_ni || watch_q != WatchApplied ||
         !on_row[i] || (waits ? u_queue.chained_q[i] : held ? (u_queue.data_q[i][watch_part_q] &&
@@ -379,8 +412,10 @@ module mbp_train_queue_fv
       (u_queue.valid_q[u_queue.ain_idx_q] && u_queue.state_q[u_queue.ain_idx_q] == EntryInput));
   ForwardMarker_A :
   assert property (@(posedge clk_i) !rst_ni || !u_queue.ain_valid_q ||
-      u_queue.ain_ram_q || !(|u_queue.ain_data_q) || (watch_q == WatchApplied &&
-      on_row[u_queue.ain_idx_q] && fw_marked && !u_queue.ain_data_q[!watch_part_q]));
+      u_queue.ain_ram_q || !(|marks(
+      u_queue.ain_data_q
+  )) || (watch_q == WatchApplied && on_row[u_queue.ain_idx_q] && fw_marked &&
+         !u_queue.ain_data_q[!watch_part_q]));
   QueuedOwner_A :
   assert property (@(posedge clk_i) !rst_ni || watch_q != WatchQueued || (|marked));
   AppliedCarrier_A :
@@ -416,24 +451,40 @@ module mbp_train_queue_fv
         u_queue.state_q[i] == EntryHeld && u_queue.dirty_q[i] == NumParts'(1 << PartRam)));
   end
 
-
   NoNewCarriedReadLoaded_A :
   assert property (@(posedge clk_i) !rst_ni || !(occupancy >= GiveUpLevel && ins_valid_i &&
       ins_known_i && u_queue.plan_valid_d && u_queue.plan_new));
 
   // Reach the give-up in every task, for the watched operation up to its write
-  GiveUp_C :
-  cover property (@(posedge clk_i) rst_ni && (|u_queue.give_up));
-  WatchGiveUp_C :
-  cover property (@(posedge clk_i) rst_ni && watch_give_up);
-  GiveUpWritten_C :
-  cover property (@(posedge clk_i) rst_ni && watch_q == WatchApplied && watch_gave_up_q &&
-      marker_write);
-
-  if (!Quiet) begin : g_give_up_link
-    GiveUpLinked_C :
+  if (!Kept) begin : g_give_up_reach
+    GiveUp_C :
+    cover property (@(posedge clk_i) rst_ni && (|u_queue.give_up));
+    WatchGiveUp_C :
+    cover property (@(posedge clk_i) rst_ni && watch_give_up);
+    GiveUpWritten_C :
     cover property (@(posedge clk_i) rst_ni && watch_q == WatchApplied && watch_gave_up_q &&
-        row_insert && !full);
+        marker_write);
+
+    if (!Quiet) begin : g_give_up_link
+      GiveUpLinked_C :
+      cover property (@(posedge clk_i) rst_ni && watch_q == WatchApplied && watch_gave_up_q &&
+          row_insert && !full);
+    end
+  end
+
+  // Reach a write of the watched row after its change landed, also by a give-up
+  if (Kept) begin : g_kept_reach
+    logic kept_give_up_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) kept_give_up_q <= 1'b0;
+      else if (landed_q && (|(u_queue.give_up & on_row))) kept_give_up_q <= 1'b1;
+    end
+
+    KeptWrite_C :
+    cover property (@(posedge clk_i) rst_ni && landed_q && watch_row_write);
+    KeptGiveUpWrite_C :
+    cover property (@(posedge clk_i) rst_ni && kept_give_up_q && watch_row_write);
   end
 
   // Bound the wait for the apply and for the write

@@ -52,6 +52,14 @@ PROOFS += train_queue_progress_quiet_reach
 train_queue_progress_quiet_reach_FILE := formal/mbp_train_queue.sby
 train_queue_progress_quiet_reach_TASK := progress_quiet_reach
 
+PROOFS += train_queue_kept
+train_queue_kept_FILE := formal/mbp_train_queue.sby
+train_queue_kept_TASK := kept
+
+PROOFS += train_queue_kept_reach
+train_queue_kept_reach_FILE := formal/mbp_train_queue.sby
+train_queue_kept_reach_TASK := kept_reach
+
 PROOFS += ftq_safety
 ftq_safety_FILE := formal/mbp_ftq.sby
 ftq_safety_TASK := safety
