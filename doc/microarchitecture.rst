@@ -863,7 +863,11 @@ block's insertion: the eight operations queued at the lookup, and one
 operation of the block's own and eight of a VPC training walk for each of the
 130 older blocks that the FTQ, the VPC training unit and the generator can
 hold. The count therefore never wraps in that time. The assertion
-``BimCountBound`` checks *k* against that bound at every insertion.
+``BimCountBound`` checks *k* against that bound at every insertion. The
+generator marks the history entries that will hold writes since the lookup
+in the cycle in which it accepts the block, from the count and the write of
+that cycle, which shifts the history once more. The search in the insertion
+cycle then starts from registers.
 
 The operation enters the queue like any other. When an older operation on
 its row is in the queue, it links behind it and applies its steps to the row
