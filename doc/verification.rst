@@ -163,24 +163,15 @@ arbiter merged into a write that changed nothing stay on the model's list.
 At a context flush, and at the end of the test, the operations still listed
 for a row must together leave it unchanged.
 
-A committed block's bimodal operation carries the block's recorded row with
-its steps applied. When such an operation heads a write, it has either read
-the row or, while the bimodal queue held four or more operations, given up
-its read and written its carried row. The model does not follow the queue's
-occupancy, so it accepts both: the head's steps applied to the model's row,
-or its carried row. Every later operation of the write steps the value
-before it, because it linked behind the head. An operation that reads and
-changes nothing is released without a write, so the model also tries a
-carried row behind leading operations that leave the model's row unchanged
-as the head of the write, and drops those operations from the list. A
-carried row that is still listed at the end of the test must therefore have
-read and changed nothing, as for any other operation. The summary line
-counts the writes headed by a carried row that matched only the carried
-row, only the row as read, or either (the two are equal when nothing changed
-the row since the block's lookup), the carried rows that linked behind an
-older operation (with those that had a left-out step which the row they
-took over would still take), and the operations taken to have left without
-a write.
+A committed block's bimodal operation is checked like the operations on the
+other RAMs. Its steps apply to the model's row as it stands when the write
+reaches the RAM, and every later operation of the write steps the value
+before it, because it linked behind the first. The model has exactly one
+result for each bimodal write, so a write that brings back counters from the
+block's lookup over a change made since is a ``bim`` mismatch. The summary
+line counts the bimodal writes checked, and the operations of committed
+blocks that linked behind an older operation (with those that had a left-out
+step which the row they took over would still take).
 
 An operation enters its queue in the cycle after its hand-over, and one that
 enters in the cycle of a write takes that write over, so a bimodal write

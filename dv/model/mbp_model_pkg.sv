@@ -542,15 +542,12 @@ package mbp_model_pkg;
     tage_useful_row_t                       sample;
     bit                                     sampled;
     bit                                     unchanged;
-    bit                                     carried;
-    bim_row_t                               row;
     offset_t                                left_offsets[$];
     bit                                     left_takens [$];
 
     function string describe();
       string text;
       text = $sformatf("%s ram %0d row %0h block %0d", kind.name(), ram, key, block_ptr);
-      if (carried) text = {text, $sformatf(" carrying %h", row)};
       foreach (offsets[i]) text = {text, $sformatf(" %s@%0d", takens[i] ? "T" : "N", offsets[i])};
       return text;
     endfunction
@@ -711,12 +708,9 @@ package mbp_model_pkg;
     int unsigned stat_tagged_alt;
     int unsigned stat_bim_filtered_tagged_alt;
     int unsigned stat_bim_filtered_unpredicted;
-    int unsigned stat_bim_write_carried;
-    int unsigned stat_bim_write_read;
-    int unsigned stat_bim_write_either;
+    int unsigned stat_bim_writes;
     int unsigned stat_bim_linked;
     int unsigned stat_bim_linked_left;
-    int unsigned stat_bim_released;
     int unsigned stat_bim_weak_tagged;
     int unsigned stat_writes;
     int unsigned stat_restarts;
@@ -2589,12 +2583,10 @@ package mbp_model_pkg;
         // Leave out a bimodal step whose recorded counter is saturated toward the outcome
         bim_step_due = bim_ctr != (outcome ? 2'd3 : 2'd0);
 
-        // Step the bimodal counter in the row that the block carries
+        // Step the bimodal counter in the row as it stands
         if (bim_step_due) begin
           if (bim_op == null) begin
             bim_op = new_op(OpBim, RamBim, (int'(bank) << 8) | model_bim_row(region), entry.ptr);
-            bim_op.carried = 1'b1;
-            bim_op.row = entry.bim_row;
             add_op(bim_op);
           end
           bim_op.offsets.push_back(rec.offset);
@@ -2895,9 +2887,7 @@ package mbp_model_pkg;
     endfunction
 
     // Apply one operation to a row
-    // With from_carried set, a bimodal operation that carries its row steps that row in
-    // place of the value, as it does when it gives up its read.
-    function row_bits_t apply_op(train_op op, row_bits_t value, bit from_carried = 1'b0);
+    function row_bits_t apply_op(train_op op, row_bits_t value);
       int unsigned b;
       int unsigned s;
       b = op.key >> 8;
@@ -2905,7 +2895,7 @@ package mbp_model_pkg;
       case (op.kind)
         OpBim: begin
           bim_row_t row;
-          row = (op.carried && from_carried) ? op.row : value[$bits(bim_row_t)-1:0];
+          row = value[$bits(bim_row_t)-1:0];
           foreach (op.offsets[i]) row[op.offsets[i]] = bim_step(row[op.offsets[i]], op.takens[i]);
           return row_bits_t'(row);
         end
@@ -3051,12 +3041,8 @@ package mbp_model_pkg;
       row_bits_t               value;
       int                      matched;
       int                      chosen;
-      int                      passed;
       int                      queued;
       bit                      short;
-      int                      starts     [$];
-      bit                      by_read;
-      bit                      by_carried;
       op_queue                 row_ops;
       row_bits_t               victims    [$];
       row_bits_t               samples    [int][$];
@@ -3109,17 +3095,6 @@ package mbp_model_pkg;
       tries = victims.size();
       foreach (samples[k]) if (samples[k].size() > tries) tries = samples[k].size();
 
-      // Find where the write can start
-      // A bimodal operation that reads and changes nothing is released without a write, so
-      // a carried row behind such operations can head a write of its own.
-      starts = '{0};
-      if (ram == RamBim) begin
-        for (int k = 0; k + 1 < row_ops.ops.size(); k++) begin
-          if (!rows_equal(ram, apply_op(row_ops.ops[k], prior), prior)) break;
-          if (row_ops.ops[k+1].carried) starts.push_back(k + 1);
-        end
-      end
-
       // Count the bimodal operations that were queued before the write's cycle
       // Every operation on the row links behind the older ones, so the write must cover all
       // of them. A training walk's operations enter later than their hand-over and are left
@@ -3131,44 +3106,26 @@ package mbp_model_pkg;
         end
       end
 
-      // Match the write to a prefix from each start
-      // A carried row at the head either read the row or gave up its read under load, and
-      // the queue's load is not modelled, so both readings are tried. A prefix that leaves
-      // out a queued operation is tried last.
-      matched    = -1;
-      chosen     = 0;
-      passed     = 0;
-      by_read    = 1'b1;
-      by_carried = 1'b0;
-      short      = 1'b0;
+      // Match the write to a prefix of the row's operations
+      // Every write, bimodal ones included, starts from the model's row as it stands. A prefix
+      // that leaves out a queued operation is tried last.
+      matched = -1;
+      chosen  = 0;
+      short   = 1'b0;
       for (int pass = 0; pass < 2 && matched < 0; pass++) begin
         int least;
         least = (pass == 0) ? queued - 1 : -1;
-        foreach (starts[j]) begin
-          if (matched >= 0) break;
-          for (int v = 0; v < tries && matched < 0; v++) begin
-            int read_end;
-            int carried_end;
-            victim_fixed  = sampled;
-            victim_useful = victims[(v<victims.size())?v : 0];
-            foreach (samples[k]) begin
-              row_ops.ops[k].sampled = 1'b1;
-              row_ops.ops[k].sample  = tage_useful_row_t'(samples[k][(v<samples[k].size())?v : 0]);
-            end
-            read_end    = prefix_end(row_ops, starts[j], ram, prior, seen, 1'b0, least);
-            carried_end = -1;
-            if (row_ops.ops[starts[j]].carried)
-              carried_end = prefix_end(row_ops, starts[j], ram, prior, seen, 1'b1, least);
-            if (read_end < 0 && carried_end < 0) continue;
-            if (read_end < 0) matched = carried_end;
-            else if (carried_end < 0) matched = read_end;
-            else matched = (carried_end < read_end) ? carried_end : read_end;
-            by_read    = read_end == matched;
-            by_carried = carried_end == matched;
-            chosen     = v;
-            passed     = starts[j];
-            short      = pass == 1;
+        for (int v = 0; v < tries && matched < 0; v++) begin
+          victim_fixed  = sampled;
+          victim_useful = victims[(v<victims.size())?v : 0];
+          foreach (samples[k]) begin
+            row_ops.ops[k].sampled = 1'b1;
+            row_ops.ops[k].sample  = tage_useful_row_t'(samples[k][(v<samples[k].size())?v : 0]);
           end
+          matched = prefix_end(row_ops, ram, prior, seen, least);
+          if (matched < 0) continue;
+          chosen = v;
+          short  = pass == 1;
         end
       end
       if (short)
@@ -3184,18 +3141,12 @@ package mbp_model_pkg;
                ));
 
       if (matched < 0) begin
-        string carried_text;
         victim_fixed  = sampled;
         victim_useful = victims[0];
         foreach (samples[k]) row_ops.ops[k].sample = tage_useful_row_t'(samples[k][0]);
         value = apply_op(row_ops.ops[0], prior);
-        carried_text = "";
-        if (row_ops.ops[0].carried)
-          carried_text = $sformatf(
-              " (or %s from the carried row)", hex(apply_op(row_ops.ops[0], prior, 1'b1))
-          );
         report(ram_group(ram), $sformatf(
-               "%s %s for %s (%0d pending): expected %s%s, seen %s, row before %s",
+               "%s %s for %s (%0d pending): expected %s, seen %s, row before %s",
                what,
                op_key_text(
                    ram, key
@@ -3205,7 +3156,6 @@ package mbp_model_pkg;
                hex(
                    value
                ),
-               carried_text,
                hex(
                    seen
                ),
@@ -3222,21 +3172,12 @@ package mbp_model_pkg;
              op_key_text(
                  ram, key
              ),
-             matched + 1 - passed,
-             row_ops.ops[passed].block_ptr,
+             matched + 1,
+             row_ops.ops[0].block_ptr,
              hex(
                  seen
              )
              ));
-
-      // Drop the operations that left before this write
-      for (int k = 0; k < passed; k++) begin
-        train_op op;
-        op = row_ops.ops.pop_front();
-        stat_bim_released++;
-        if (verbose) note($sformatf("%s left the queue before this write", op.describe()));
-      end
-      matched -= passed;
 
       // Replay the matched operations for their side effects
       victim_fixed  = sampled;
@@ -3244,17 +3185,13 @@ package mbp_model_pkg;
       value         = prior;
       placed        = '0;
       newest        = -1;
-      if (ram == RamBim && row_ops.ops[0].carried) begin
-        if (by_read && by_carried) stat_bim_write_either++;
-        else if (by_carried) stat_bim_write_carried++;
-        else stat_bim_write_read++;
-      end
+      if (ram == RamBim) stat_bim_writes++;
       for (int k = 0; k <= matched; k++) begin
         train_op op;
         op = row_ops.ops.pop_front();
         if (longint'(op.block_ptr) > newest) newest = op.block_ptr;
         if (op.kind == OpTagCtr && op.useful_op != null) settle_useful(op.useful_op, value);
-        if (op.carried && k != 0) begin
+        if (op.kind == OpBim && op.walk_slot < 0 && k != 0) begin
           bim_row_t row;
           stat_bim_linked++;
           row = value[$bits(bim_row_t)-1:0];
@@ -3265,7 +3202,7 @@ package mbp_model_pkg;
             end
           end
         end
-        value = apply_op(op, value, k == 0 && by_carried && !by_read);
+        value = apply_op(op, value);
         zero_placed(op);
         if (op.kind == OpBtbEntry && op.way < BtbWays) begin
           if (placed[op.way]) stat_btb_replaced++;
@@ -3295,16 +3232,16 @@ package mbp_model_pkg;
       return op.cycle + BimQueuedBefore <= cycle;
     endfunction
 
-    // Last operation of the prefix from first whose write gives seen, ending at least, or -1
-    function int prefix_end(op_queue row_ops, int first, int unsigned ram, row_bits_t prior,
-                            row_bits_t seen, bit from_carried, int least);
+    // Last operation of the prefix whose write gives seen, ending at least, or -1
+    function int prefix_end(op_queue row_ops, int unsigned ram, row_bits_t prior, row_bits_t seen,
+                            int least);
       row_bits_t value;
       value = prior;
-      for (int k = first; k < row_ops.ops.size(); k++) begin
+      for (int k = 0; k < row_ops.ops.size(); k++) begin
         // A bimodal operation handed over in the write's cycle or the one before has not yet
         // entered its queue, so it cannot be in the write
         if (ram == RamBim && !bim_entered(row_ops.ops[k])) break;
-        value = apply_op(row_ops.ops[k], value, from_carried && k == first);
+        value = apply_op(row_ops.ops[k], value);
         zero_placed(row_ops.ops[k]);
         if (k >= least && rows_equal(ram, value, seen)) return k;
       end
@@ -3588,7 +3525,6 @@ package mbp_model_pkg;
     endfunction
 
     // Pending operations of a row leave it as it is
-    // A carried bimodal row that was never written read its row, so it must change nothing.
     function bit pending_cancel(longint id);
       row_bits_t   prior;
       int unsigned ram;
@@ -3662,9 +3598,8 @@ package mbp_model_pkg;
             stat_bim_filtered, stat_tag_filtered, stat_bim_filtered_live, stat_tag_filtered_live,
             stat_tagged_alt, stat_bim_filtered_tagged_alt, stat_bim_filtered_unpredicted);
         $display(
-            "model: bimodal writes headed by a carried row matched %0d as carried, %0d as read and %0d either way, %0d carried rows followed an older operation into its write (%0d of them with a left-out step that the row they took over would still take), %0d operations that changed nothing were taken to have left the queue without a write",
-            stat_bim_write_carried, stat_bim_write_read, stat_bim_write_either, stat_bim_linked,
-            stat_bim_linked_left, stat_bim_released);
+            "model: %0d bimodal writes checked against the row as it stands, %0d bimodal operations of committed blocks followed an older operation into its write (%0d of them with a left-out step that the row they took over would still take)",
+            stat_bim_writes, stat_bim_linked, stat_bim_linked_left);
         begin
           string tables;
           tables = "";
