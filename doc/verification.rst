@@ -1288,11 +1288,10 @@ the machine.
    * - ``top_dr08_two_instances``
      - Two in-flight instances of one branch one step from saturation. The
        testbench follows the watched counter through the bimodal operations
-       of the blocks on its row. Each write must equal the counter from the
-       operations handed over two or more cycles before it: the oldest
-       starts from its recorded counter and the others step the running
-       value. The test fails on a write off that value and on an operation
-       never written.
+       of the blocks on its row. Each write must equal the counter as it
+       stands, stepped by the operations handed over two or more cycles
+       before it. The test fails on a write off that value and on an
+       operation never written.
    * - ``top_linked_left_out``
      - Two conditionals in one region, the first one mostly not taken. A
        block that leaves out the first one's step links behind an older

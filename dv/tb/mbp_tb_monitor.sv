@@ -64,13 +64,11 @@ module mbp_tb_monitor
   int            watch_skipped = 0;
   int            watch_mismatches = 0;
   int            watch_steps = 0;
-  int            watch_carried = 0;
 
-  // Bimodal operation of a committed block on the watched row: its hand-over cycle, the
-  // watched counter as its lookup read it, and the step it takes there
+  // Bimodal operation of a committed block on the watched row: its hand-over cycle and the
+  // step it takes there
   typedef struct packed {
     longint     at;
-    logic [1:0] recorded;
     logic       step;
     logic       taken;
   } watch_op_t;
@@ -534,8 +532,7 @@ module mbp_tb_monitor
 
   // Queue the block's bimodal operation when it shares the watched row
   // A conditional record leaves out its step when its counter in meta.bim_row is saturated
-  // toward the outcome, and the block writes the row only when one of its records steps. The
-  // operation then carries the recorded row, which holds the watched counter too.
+  // toward the outcome, and the block writes the row only when one of its records steps.
   function automatic void watch_commit(input ftq_commit_t c, input addr_t start);
     ftq_block_t b;
     watch_op_t  op;
@@ -546,11 +543,10 @@ module mbp_tb_monitor
     region = watch_pc >> 5;
     bank   = region[1:0] ^ region[3:2] ^ region[5:4];
     if (!watch_row(start, bank, region[8:2])) return;
-    op.at       = cycle;
-    op.recorded = c.meta.bim_row[watch_pc[4:1]];
-    op.step     = 1'b0;
-    op.taken    = 1'b0;
-    writes      = 1'b0;
+    op.at    = cycle;
+    op.step  = 1'b0;
+    op.taken = 1'b0;
+    writes   = 1'b0;
     for (int r = 0; r < NumRecords; r++) begin
       logic taken;
       logic due;
@@ -572,11 +568,9 @@ module mbp_tb_monitor
   // Check a write of the watched row against the operations queued before it
   // An operation enters its queue in the cycle after its hand-over and takes over a write of
   // its row in its entry cycle, so a write covers exactly the operations handed over two or more
-  // cycles before it. The oldest either read the row or, under load, gave up its read and
-  // writes its carried row, so both are accepted. The others link behind it.
+  // cycles before it. Their steps apply to the counter as it stands.
   function automatic void watch_write(input bim_wr_t bim_wr);
     logic [1:0] by_read;
-    logic [1:0] by_carried;
     int         covered;
     if (!watch_row(watch_pc, bim_wr.bank, bim_wr.row)) return;
     watch_written = bim_wr.data[watch_pc[4:1]];
@@ -591,29 +585,25 @@ module mbp_tb_monitor
       watch_model = watch_written;
       return;
     end
-    by_read    = watch_model[1:0];
-    by_carried = watch_ops[0].recorded;
+    by_read = watch_model[1:0];
     for (int i = 0; i < covered; i++) begin
       watch_op_t op;
       op = watch_ops.pop_front();
       if (!op.step) continue;
-      by_read    = watch_step(by_read, op.taken);
-      by_carried = watch_step(by_carried, op.taken);
+      by_read = watch_step(by_read, op.taken);
       watch_steps++;
     end
-    if (watch_written != int'(by_read) && watch_written != int'(by_carried)) begin
+    if (watch_written != int'(by_read)) begin
       watch_mismatches++;
       if (watch_mismatches <= 10)
         tb_error($sformatf(
-                 "watched bimodal counter written %0d in cycle %0d, %0d as read or %0d from the carried row by the %0d operations queued before it",
+                 "watched bimodal counter written %0d in cycle %0d, %0d by the %0d operations queued before it",
                  watch_written,
                  cycle,
                  by_read,
-                 by_carried,
                  covered
                  ));
     end
-    if (watch_written == int'(by_carried) && watch_written != int'(by_read)) watch_carried++;
     watch_model = watch_written;
   endfunction
 
