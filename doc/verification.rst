@@ -169,9 +169,10 @@ reaches the RAM, and every later operation of the write steps the value
 before it, because it linked behind the first. The model has exactly one
 result for each bimodal write, so a write that brings back counters from the
 block's lookup over a change made since is a ``bim`` mismatch. The summary
-line counts the bimodal writes checked, and the operations of committed
-blocks that linked behind an older operation (with those that had a left-out
-step which the row they took over would still take).
+line counts the bimodal writes checked with those on a row that changed after
+the lookup of their first block, and the operations of committed blocks that
+linked behind an older operation (with those that had a left-out step which
+the row they took over would still take).
 
 An operation enters its queue in the cycle after its hand-over, and one that
 enters in the cycle of a write takes that write over, so a bimodal write

@@ -542,6 +542,7 @@ package mbp_model_pkg;
     tage_useful_row_t                       sample;
     bit                                     sampled;
     bit                                     unchanged;
+    bim_row_t                               lookup_row;
     offset_t                                left_offsets[$];
     bit                                     left_takens [$];
 
@@ -709,6 +710,7 @@ package mbp_model_pkg;
     int unsigned stat_bim_filtered_tagged_alt;
     int unsigned stat_bim_filtered_unpredicted;
     int unsigned stat_bim_writes;
+    int unsigned stat_bim_moved;
     int unsigned stat_bim_linked;
     int unsigned stat_bim_linked_left;
     int unsigned stat_bim_weak_tagged;
@@ -2587,6 +2589,7 @@ package mbp_model_pkg;
         if (bim_step_due) begin
           if (bim_op == null) begin
             bim_op = new_op(OpBim, RamBim, (int'(bank) << 8) | model_bim_row(region), entry.ptr);
+            bim_op.lookup_row = entry.bim_row;
             add_op(bim_op);
           end
           bim_op.offsets.push_back(rec.offset);
@@ -3185,7 +3188,13 @@ package mbp_model_pkg;
       value         = prior;
       placed        = '0;
       newest        = -1;
-      if (ram == RamBim) stat_bim_writes++;
+      // Count the bimodal writes on a row that changed after the first block's lookup
+      if (ram == RamBim) begin
+        stat_bim_writes++;
+        if (row_ops.ops[0].walk_slot < 0 &&
+            bim_row_t'(prior[$bits(bim_row_t)-1:0]) != row_ops.ops[0].lookup_row)
+          stat_bim_moved++;
+      end
       for (int k = 0; k <= matched; k++) begin
         train_op op;
         op = row_ops.ops.pop_front();
@@ -3598,8 +3607,8 @@ package mbp_model_pkg;
             stat_bim_filtered, stat_tag_filtered, stat_bim_filtered_live, stat_tag_filtered_live,
             stat_tagged_alt, stat_bim_filtered_tagged_alt, stat_bim_filtered_unpredicted);
         $display(
-            "model: %0d bimodal writes checked against the row as it stands, %0d bimodal operations of committed blocks followed an older operation into its write (%0d of them with a left-out step that the row they took over would still take)",
-            stat_bim_writes, stat_bim_linked, stat_bim_linked_left);
+            "model: %0d bimodal writes checked against the row as it stands (%0d on a row that changed after the lookup of their first block), %0d bimodal operations of committed blocks followed an older operation into its write (%0d of them with a left-out step that the row they took over would still take)",
+            stat_bim_writes, stat_bim_moved, stat_bim_linked, stat_bim_linked_left);
         begin
           string tables;
           tables = "";
