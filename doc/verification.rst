@@ -1198,6 +1198,27 @@ the machine.
        branches, when the window has a repair, when fewer than 0.99 blocks per
        cycle are fetched or committed, or when fetch was not ready or a block
        was decoded late in any cycle after reset.
+   * - ``top_load_shared_rings_exec1`` to ``_exec4``,
+       ``top_load_shared_rings_exec_random``,
+       ``top_load_shared_rings_12_exec1``, ``_12_exec2``,
+       ``top_load_shared_rings_12_exec_random``
+     - The load and refusal rules of ``top_full_load_skip_exec1`` on two
+       rings of 32-bit code at 0x400000 and 0x402000 (PC), 512 regions
+       apart, so that conditional *k* of one ring shares its bimodal counter
+       with conditional *k* of the other (halfword 12 of the same row and
+       bank). Each ring has 30 regions, or 12 in the ``_12`` tests, with the
+       conditional at halfword 12 to the next region, and ends in a region
+       that jumps to the other ring. The first ring's conditionals are always
+       taken, and the second's are taken on their first two visits and never
+       again. Every instruction executes in one to four cycles
+       (``_exec1`` to ``_exec4``) or one or two at random
+       (``_exec_random``). The test also fails when the window does not
+       train one branch per cycle within 1%, holds no bimodal write, or has
+       a bimodal write that differs from the model. With 12 regions a
+       branch's partner trains between the branch's lookup and its bimodal
+       write, so the write must keep the partner's step. The ``_12`` tests
+       also fail when no bimodal write of the window meets a row that changed
+       after its block's lookup.
    * - ``top_load_tagged_alt_1`` to ``_3``
      - Training refusals under full load for one TAGE provider and
        alternate class, with one, two and three conditionals per region.

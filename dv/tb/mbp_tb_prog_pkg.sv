@@ -328,13 +328,13 @@ package mbp_tb_prog_pkg;
     program_walk(base, count);
   endfunction
 
-  // Two rings of 30 regions, at PC 0x400000 and 512 regions on at PC 0x402000, so that branch k
-  // of one ring shares its bimodal counter with branch k of the other. Region k holds six 32-bit
-  // instructions, a 32-bit conditional at halfword 12 to region k + 1 and a 32-bit instruction
-  // at halfword 14. Region 30 holds a 32-bit instruction and a jump to the other ring. The first
-  // ring's conditionals are always taken, the second's are taken twice and never again.
-  function automatic void build_shared_rings(input int count);
-    localparam int Regions = 30;
+  // Two rings of as many conditional regions as regions gives, at PC 0x400000 and 512 regions
+  // on at PC 0x402000, so that branch k of one ring shares its bimodal counter with branch k of the
+  // other. Region k holds six 32-bit instructions, a 32-bit conditional at halfword 12 to region
+  // k + 1 and a 32-bit instruction at halfword 14. The region after the last holds a 32-bit
+  // instruction and a jump to the other ring. The first ring's conditionals are always taken,
+  // the second's are taken twice and never again.
+  function automatic void build_shared_rings(input int count, input int regions = 30);
     addr_t base[2];
     base[0] = byte_address(pc_t'(47'h40_0000));
     base[1] = byte_address(pc_t'(47'h40_2000));
@@ -342,7 +342,7 @@ package mbp_tb_prog_pkg;
 
     // Write both rings
     for (int r = 0; r < 2; r++) begin
-      for (int k = 0; k < Regions; k++) begin
+      for (int k = 0; k < regions; k++) begin
         cursor = base[r] + addr_t'(32 * k);
         fill_addi_to(cursor + 24, 8);
         cond_prefix[cursor]  = (r == 0) ? "" : "TT";
@@ -350,7 +350,7 @@ package mbp_tb_prog_pkg;
         put32(enc_branch(0, 8, 0, cursor, base[r] + addr_t'(32 * (k + 1))));
         put_addi(8);
       end
-      cursor = base[r] + addr_t'(32 * Regions);
+      cursor = base[r] + addr_t'(32 * regions);
       put_addi(8);
       put32(enc_jal(0, cursor, base[1-r]));
     end

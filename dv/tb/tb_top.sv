@@ -1401,16 +1401,18 @@ module tb_top;
   endtask
 
   // Training refusals under full load on the ring of build_rvc_ring_skip (full_load_skip) or the
-  // two rings of build_shared_rings (load_shared_rings). Every instruction executes in +execute
-  // cycles, or in +execute to +execute_max cycles at random. The warm-up ends after 400 cycles
-  // without a repair, and the 3,000-cycle window is measured with EVENT[12], EVENT[11] and the
-  // retired branches.
+  // two rings of build_shared_rings (load_shared_rings) with +pairs branch pairs, 30 by default.
+  // +require_moved fails a window in which no bimodal write met a row that another write changed
+  // after the block's lookup. Every instruction executes in +execute cycles, or in +execute to +execute_max cycles at
+  // random. The warm-up ends after 400 cycles without a repair, and the 3,000-cycle window is
+  // measured with EVENT[12], EVENT[11] and the retired branches.
   task automatic test_full_load_window();
     localparam int Window = 3000;
     localparam int Quiet = 400;
     localparam longint WarmLimit = 200000;
     int execute;
     int execute_max;
+    int pairs;
     longint refused[LoadQueues];
     string queues;
     longint warm_start;
@@ -1433,6 +1435,9 @@ module tb_top;
     longint window_repairs;
     longint unit_repairs;
     longint tagged_alt;
+    longint bim_writes;
+    longint bim_moved;
+    longint bim_errors;
     longint drops;
     longint commits;
     real fetched_rate;
@@ -1441,6 +1446,7 @@ module tb_top;
     if (!$value$plusargs("execute=%d", execute) || execute < 1) execute = 1;
     if (!$value$plusargs("execute_max=%d", execute_max) || execute_max < execute)
       execute_max = execute;
+    if (!$value$plusargs("pairs=%d", pairs) || pairs < 1) pairs = 30;
 
     // Keep fetch ready, decode in the cycle after the transfer, set the execution time
     u_icache.stall_percent = 0;
@@ -1450,14 +1456,15 @@ module tb_top;
     u_backend.resolve_min = execute;
     u_backend.resolve_max = execute_max;
     u_backend.right_resolve_percent = 30;
-    if (test_name == "load_shared_rings") build_shared_rings(150000);
+    if (test_name == "load_shared_rings") build_shared_rings(150000, pairs);
     else build_rvc_ring_skip(48, 400000);
     load_watch = 1'b1;
     start_program(1'b0);
     if (test_name == "load_shared_rings")
       $display(
-          "%s: rings of 30 regions at PC 400000 and 402000 with shared bimodal counters, %0d to %0d-cycle execution, warming up",
+          "%s: rings of %0d regions at PC 400000 and 402000 with shared bimodal counters, %0d to %0d-cycle execution, warming up",
           test_name,
+          pairs,
           execute,
           execute_max
       );
@@ -1499,6 +1506,9 @@ module tb_top;
     unit_repairs = u_monitor.events_of("mispredict") + u_monitor.events_of("correction") +
         u_monitor.events_of("be_redirect");
     tagged_alt = dut.u_model_check.model.stat_tagged_alt;
+    bim_writes = dut.u_model_check.model.stat_bim_writes;
+    bim_moved = dut.u_model_check.model.stat_bim_moved;
+    bim_errors = dut.u_model_check.model.errors[mbp_model_pkg::ChkBim];
     net_refusals = 0;
     refused = '{default: 0};
     fork
@@ -1518,6 +1528,9 @@ module tb_top;
     unit_repairs = u_monitor.events_of("mispredict") + u_monitor.events_of("correction") +
         u_monitor.events_of("be_redirect") - unit_repairs;
     tagged_alt = dut.u_model_check.model.stat_tagged_alt - tagged_alt;
+    bim_writes = dut.u_model_check.model.stat_bim_writes - bim_writes;
+    bim_moved = dut.u_model_check.model.stat_bim_moved - bim_moved;
+    bim_errors = dut.u_model_check.model.errors[mbp_model_pkg::ChkBim] - bim_errors;
     drops_span = drops_read;
     commits_span = commits_read;
     read_load_counters(drops_after, commits_after, drops_read, commits_read);
@@ -1547,6 +1560,9 @@ module tb_top;
         "%s: %0d repairs in the window (%0d mispredict, correction and redirect events), %0d with a tagged provider and a tagged alternate",
         test_name, window_repairs, unit_repairs, tagged_alt);
     $display(
+        "%s: %0d bimodal writes checked by the model against the row as it stands, %0d of them on a row changed after the lookup, %0d off the model",
+        test_name, bim_writes, bim_moved, bim_errors);
+    $display(
         "%s: since reset, %0d cycles with fetch ready low, %0d blocks not decoded in the cycle after their transfer",
         test_name, load_ready_low, load_late_decodes);
 
@@ -1561,6 +1577,14 @@ module tb_top;
                committed_rate
                ));
     if (branches == 0) tb_error("no branch trained in the window");
+
+    // Require bimodal writes on the shared rings, so the model's row check has work
+    if (test_name == "load_shared_rings" && bim_writes == 0)
+      tb_error("no bimodal write in the window");
+    if ($test$plusargs("require_moved") && bim_moved == 0)
+      tb_error("no bimodal write in the window met a row changed after its block's lookup");
+    if (bim_errors != 0)
+      tb_error($sformatf("%0d bimodal writes in the window differ from the model", bim_errors));
 
     // Require one branch per block on the shared rings, every block ending in a branch
     if (test_name == "load_shared_rings" && (branches < Window - Window / 100 ||

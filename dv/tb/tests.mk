@@ -149,6 +149,26 @@ top_load_shared_rings_exec_random_FILES := dv/tb/tb.f
 top_load_shared_rings_exec_random_SEED := 1
 top_load_shared_rings_exec_random_ARGS := +test=load_shared_rings +execute=1 +execute_max=2
 
+# The same rings with 12 branch pairs, so that a branch's partner in the other ring trains
+# between the branch's lookup and its own bimodal write
+TESTS += top_load_shared_rings_12_exec1
+top_load_shared_rings_12_exec1_TOP := tb_top
+top_load_shared_rings_12_exec1_FILES := dv/tb/tb.f
+top_load_shared_rings_12_exec1_SEED := 1
+top_load_shared_rings_12_exec1_ARGS := +test=load_shared_rings +pairs=12 +require_moved +execute=1
+
+TESTS += top_load_shared_rings_12_exec2
+top_load_shared_rings_12_exec2_TOP := tb_top
+top_load_shared_rings_12_exec2_FILES := dv/tb/tb.f
+top_load_shared_rings_12_exec2_SEED := 1
+top_load_shared_rings_12_exec2_ARGS := +test=load_shared_rings +pairs=12 +require_moved +execute=2
+
+TESTS += top_load_shared_rings_12_exec_random
+top_load_shared_rings_12_exec_random_TOP := tb_top
+top_load_shared_rings_12_exec_random_FILES := dv/tb/tb.f
+top_load_shared_rings_12_exec_random_SEED := 1
+top_load_shared_rings_12_exec_random_ARGS := +test=load_shared_rings +pairs=12 +require_moved +execute=1 +execute_max=2
+
 # Training operations that the recorded metadata leaves out while an older instance trains
 TESTS += top_filter_in_flight
 top_filter_in_flight_TOP := tb_top

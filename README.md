@@ -244,7 +244,7 @@ Each line is a missed target, a failing test or a known weakness.
 | The full-load class tests `top_load_bimodal_alt_3` and `top_load_mix_3` miss the class that they require (30.9% and 14.9% of the trained records against more than 50% and at least 20%, `make test` under the simulator) | The two branches that share a bimodal counter must lie further apart than a block takes from lookup to training, and with three conditionals per region the runs that the micro-BTB's 64 entries hold leave some partners 13 blocks apart. The mix also loses eight of its ten taken branches of that class to a second tagged entry while they lower the use-alternate counter. Neither refuses anything. |
 | The bimodal-provider class tests (`top_load_bimodal_*`) cannot run at full load, and `top_load_bimodal_1` refuses 1.193% (7 of 587 trained records) at that load, `make test` under the simulator | A bimodal provider's counter moves off its end only on an outcome that it mispredicts, so the stream that steps it mispredicts one visit in three (0.10 to 0.20 committed blocks per cycle). The refusals come in bursts after repairs, all from the bimodal queue. Why a burst fills the queue at that load was not looked into. |
 | Under load a bimodal operation writes the row that its block's lookup read, with its steps applied, without reading it, and so undoes every change that other operations made to the row since that lookup | The guide states the rule (*Training*) and the review found its cost (R12-1). It applies only while the bimodal queue holds four or more operations, and then overwrites the other counters of the row and a VPC training walk's step, and two instances of one branch step the counter once. No event counts these overwrites, and the refusal figures do not include them. How often the traces meet it was not measured. |
-| The reference model accepts either result, read or carried row, for the first operation of each bimodal write | It does not follow the queue's load, so an operation that gave up its read under light load would not be caught by the model. `train_unit` checks the choice from the read port, in the block-and-remainder case under light and heavy load, and the deliberate test bug that gives every carried row up at once fails it. |
+| The reference model and the testbench's watched counter take every bimodal write to be the row as it stands with the steps of the operations that the write serves, so this RTL fails them wherever a carried row overwrites a change (the row above) | Under the simulator (`make test`, seed 1) `top_load_shared_rings_12_exec1` fails on 693 of the 1,782 bimodal writes of its window, and `_12_exec2` on writes of its warm-up only. `_12_exec_random` passes on this RTL: every one of the 2,770 bimodal writes of its window meets a row that changed after the lookup, and every one was read. `top_load_bimodal_alt_1`, `_2`, `top_vpc_cond_exit_heavy`, `top_trace_switch_interp` and `top_trace_sort` fail on such writes too. None of them is listed in `dv/known_issues.mk`, because the training change that drops the overwrite is under way. |
 | The training unit testbench decides whether the bimodal queue was full from the queue's own valid bits | Every other bimodal expectation of that testbench is taken from the ports. |
 | The training-queue proofs check the give-up path only to bounded depth, safety at a load of two operations, and no bound on the write after a give-up | Each task has a cover twin that reaches a give-up, the watched operation's give-up and its write. The rule checks read the queue's own registers. |
 | `train_unit_loops` creates no operation in either loop under the simulator, so its refusal figures of 0.000% check nothing there | Every step of both loops is left out by the metadata rule (`make test`). In the coverage build the second loop creates 63 operations and refuses none. |
