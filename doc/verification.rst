@@ -163,24 +163,16 @@ arbiter merged into a write that changed nothing stay on the model's list.
 At a context flush, and at the end of the test, the operations still listed
 for a row must together leave it unchanged.
 
-A committed block's bimodal operation carries the block's recorded row with
-its steps applied. When such an operation heads a write, it has either read
-the row or, while the bimodal queue held four or more operations, given up
-its read and written its carried row. The model does not follow the queue's
-occupancy, so it accepts both: the head's steps applied to the model's row,
-or its carried row. Every later operation of the write steps the value
-before it, because it linked behind the head. An operation that reads and
-changes nothing is released without a write, so the model also tries a
-carried row behind leading operations that leave the model's row unchanged
-as the head of the write, and drops those operations from the list. A
-carried row that is still listed at the end of the test must therefore have
-read and changed nothing, as for any other operation. The summary line
-counts the writes headed by a carried row that matched only the carried
-row, only the row as read, or either (the two are equal when nothing changed
-the row since the block's lookup), the carried rows that linked behind an
-older operation (with those that had a left-out step which the row they
-took over would still take), and the operations taken to have left without
-a write.
+A committed block's bimodal operation is checked like the operations on the
+other RAMs. Its steps apply to the model's row as it stands when the write
+reaches the RAM, and every later operation of the write steps the value
+before it, because it linked behind the first. The model has exactly one
+result for each bimodal write, so a write that brings back counters from the
+block's lookup over a change made since is a ``bim`` mismatch. The summary
+line counts the bimodal writes checked with those on a row that changed after
+the lookup of their first block, and the operations of committed blocks that
+linked behind an older operation (with those that had a left-out step which
+the row they took over would still take).
 
 An operation enters its queue in the cycle after its hand-over, and one that
 enters in the cycle of a write takes that write over, so a bimodal write
@@ -1206,6 +1198,27 @@ the machine.
        branches, when the window has a repair, when fewer than 0.99 blocks per
        cycle are fetched or committed, or when fetch was not ready or a block
        was decoded late in any cycle after reset.
+   * - ``top_load_shared_rings_exec1`` to ``_exec4``,
+       ``top_load_shared_rings_exec_random``,
+       ``top_load_shared_rings_12_exec1``, ``_12_exec2``,
+       ``top_load_shared_rings_12_exec_random``
+     - The load and refusal rules of ``top_full_load_skip_exec1`` on two
+       rings of 32-bit code at 0x400000 and 0x402000 (PC), 512 regions
+       apart, so that conditional *k* of one ring shares its bimodal counter
+       with conditional *k* of the other (halfword 12 of the same row and
+       bank). Each ring has 30 regions, or 12 in the ``_12`` tests, with the
+       conditional at halfword 12 to the next region, and ends in a region
+       that jumps to the other ring. The first ring's conditionals are always
+       taken, and the second's are taken on their first two visits and never
+       again. Every instruction executes in one to four cycles
+       (``_exec1`` to ``_exec4``) or one or two at random
+       (``_exec_random``). The test also fails when the window does not
+       train one branch per cycle within 1%, holds no bimodal write, or has
+       a bimodal write that differs from the model. With 12 regions a
+       branch's partner trains between the branch's lookup and its bimodal
+       write, so the write must keep the partner's step. The ``_12`` tests
+       also fail when no bimodal write of the window meets a row that changed
+       after its block's lookup.
    * - ``top_load_tagged_alt_1`` to ``_3``
      - Training refusals under full load for one TAGE provider and
        alternate class, with one, two and three conditionals per region.
@@ -1297,11 +1310,10 @@ the machine.
    * - ``top_dr08_two_instances``
      - Two in-flight instances of one branch one step from saturation. The
        testbench follows the watched counter through the bimodal operations
-       of the blocks on its row. Each write must equal the counter from the
-       operations handed over two or more cycles before it: the oldest
-       starts from its recorded counter and the others step the running
-       value. The test fails on a write off that value and on an operation
-       never written.
+       of the blocks on its row. Each write must equal the counter as it
+       stands, stepped by the operations handed over two or more cycles
+       before it. The test fails on a write off that value and on an
+       operation never written.
    * - ``top_linked_left_out``
      - Two conditionals in one region, the first one mostly not taken. A
        block that leaves out the first one's step links behind an older
