@@ -3047,8 +3047,8 @@ package mbp_model_pkg;
       int                      queued;
       bit                      short;
       op_queue                 row_ops;
-      row_bits_t               victims    [$];
-      row_bits_t               samples    [int][$];
+      row_bits_t               victims [$];
+      row_bits_t               samples [int][$];
       int                      tries;
       longint                  newest;
       bit                      sampled;
@@ -3191,8 +3191,9 @@ package mbp_model_pkg;
       // Count the bimodal writes on a row that changed after the first block's lookup
       if (ram == RamBim) begin
         stat_bim_writes++;
-        if (row_ops.ops[0].walk_slot < 0 &&
-            bim_row_t'(prior[$bits(bim_row_t)-1:0]) != row_ops.ops[0].lookup_row)
+        if (row_ops.ops[0].walk_slot < 0 && bim_row_t'(prior[$bits(
+                bim_row_t
+            )-1:0]) != row_ops.ops[0].lookup_row)
           stat_bim_moved++;
       end
       for (int k = 0; k <= matched; k++) begin

@@ -68,9 +68,9 @@ module mbp_tb_monitor
   // Bimodal operation of a committed block on the watched row: its hand-over cycle and the
   // step it takes there
   typedef struct packed {
-    longint     at;
-    logic       step;
-    logic       taken;
+    longint at;
+    logic   step;
+    logic   taken;
   } watch_op_t;
 
   watch_op_t watch_ops[$];

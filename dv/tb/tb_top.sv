@@ -1806,8 +1806,8 @@ module tb_top;
     $display(
         "dr08: branch trained %0d times (%0d steps left out by their metadata), %0d steps written in %0d writes, counter %0d, %0d writes off the model, %0d operations never written",
         u_monitor.watch_trained, u_monitor.watch_skipped, u_monitor.watch_steps,
-        u_monitor.watch_writes, u_monitor.watch_written,
-        u_monitor.watch_mismatches, u_monitor.watch_unwritten());
+        u_monitor.watch_writes, u_monitor.watch_written, u_monitor.watch_mismatches,
+        u_monitor.watch_unwritten());
     if (u_monitor.watch_trained < 100) tb_error("dr08: too few trainings of the branch");
     if (u_monitor.watch_mismatches != 0)
       tb_error($sformatf(
