@@ -22,8 +22,9 @@ prediction-time metadata. It added ten cases (R9). A tenth review read the
 bimodal step left out by the recorded bimodal counter (R10), and an eleventh
 the training queues' choice away from the bank of the next lookup (R11),
 and a twelfth the bimodal row that the FTQ records and that a bimodal
-operation writes in place of its read under load (R12), all listed at the
-end. Each row gives
+operation writes in place of its read under load (R12), and a thirteenth
+the row that such an operation now takes from the training unit's last
+bimodal writes (R13), all listed at the end. Each row gives
 the failing case, its severity, the fix, and the test or run that covers it.
 Tests are run by ``make test`` unless the row says otherwise. Every test
 named in the last column passed in the last full run, except those that
@@ -1310,3 +1311,31 @@ first. Every test named in the last column passed on the RTL of this change.
      - The guide's RAM table and deviation row state both, and the README
        gives the figures of ``make test`` and ``make pnr-mbp_ftq``.
      - ``top_load_shared_rings_*``, ``make pnr-mbp_ftq``
+   * - R13-1
+     - The history holds the last 32 bimodal writes, about 32 cycles at full
+       load. With a back end that takes 40 cycles from fetch to retire, each
+       block enters the queue more than 32 writes after its lookup, so every
+       operation must read and write, and the queue refuses as it did before
+       the carried row.
+     - high
+     - None in this release. The rule stands, the guide states the limit,
+       and the README lists it as a known issue. A copy of the bimodal table
+       for training alone, or a last-write count per row, would remove it.
+     - No test runs a back end that deep at full load.
+       ``top_load_shared_rings_*`` and ``top_load_shared_rings_12_*`` (one to
+       four execution cycles) refuse nothing, and ``train_unit`` checks the
+       read past the history.
+   * - R13-2
+     - The interface guide promised both blocks' steps on a shared row, but a
+       step that the recorded counter leaves out and a refused operation
+       change nothing.
+     - medium
+     - The interface guide states both exceptions.
+     - ``top_dr08_two_instances``, ``top_load_shared_rings_12_exec1``
+   * - R13-3
+     - The guide's *Update* said the steps apply to the row as it stands at
+       insertion, but an operation linked behind an older queued one on the
+       same row takes that one's result.
+     - low
+     - The sentence now says after every older operation on the row.
+     - ``train_unit``, ``top_vpc_cond_exit_heavy``

@@ -700,9 +700,11 @@ outcome is fixed as follows.
    * - Training write and lookup of the same table row in one cycle
      - The lookup sees the value before the write.
    * - Two committed blocks' bimodal steps on one bimodal row
-     - The row ends with both blocks' steps, applied in commit order, and
-       keeps every other write made to it in between, a VPC training walk's
-       included. The younger operation takes the row from the older one
+     - The row ends with both blocks' kept steps, applied in commit order,
+       and keeps every other write made to it in between, a VPC training
+       walk's included. A step that the recorded counter leaves out
+       (microarchitecture guide, *TAGE*, *Update*) and an operation that is
+       refused (``train_drop``) change nothing. The younger operation takes the row from the older one
        when that one is still queued as it enters. Otherwise it reads the
        row, or, while the bimodal queue holds four or more operations, takes
        it from the training unit's last 32 bimodal writes. An operation whose

@@ -436,8 +436,8 @@ affected, and step 5 still counts every trained conditional branch. This has
 a cost. An instance whose prediction saw a saturated counter does not train,
 even when another instance has changed the counter since. A created tagged
 step still decides its write from the row as read. A committed block's
-bimodal steps are applied to its row as it stands when the operation
-enters its queue (*Training*).
+bimodal steps are applied to its row as it stands after every older
+operation on that row (*Training*).
 
 Return stack
 ------------
