@@ -133,8 +133,9 @@ known reason are listed in `dv/known_issues.mk` and below.
 | Training updates dropped, interpreter traces, VPC on | below 1% | switch 0.000% of 12,227 trained records, threaded 0.000% of 5,996 | `top_trace_switch_interp`, `top_trace_threaded_interp` |
 | Training updates dropped, sort, hash probe, binary search, large-code interpreter | below 1% | 0.022% (4 of 17,902 trained records), 0.000%, 0.004% (1 of 25,123), 0.000%. Every program trace test fails at 1% | `top_trace_sort`, `top_trace_hash_probe`, `top_trace_binary_search`, `top_trace_large_interp_pf_on` |
 | Training updates dropped, full prediction load at the top level (one block predicted, fetched, committed and trained per cycle, eight retirements per cycle) | below 1% | ring of 40 regions with one taken conditional each: 0.000%; 24 regions with three not-taken conditionals: 0.000%; ring of 48 regions whose conditionals have a tagged provider and a tagged alternate: 0.000% | `top_full_load`, `top_full_load_not_taken`, `top_full_load_tagged_alt` |
-| Training updates dropped, full load by TAGE provider and alternate class (one, two and three conditionals per region, every exit taken to the next region or a jump) | below 1% | tagged provider with a disagreeing tagged alternate (97.6% to 99.1% of the trained records): 0.000%, 0.000% and 0.000%; tagged provider with a bimodal alternate off the outcome: 0.000%, 0.000% and 0.000%, with the class in 80.5% and 61.4% of the records for one and two conditionals, and in 30.9% for three, which misses the class (more than 50%); the two classes mixed: 0.000%, 0.000% and 0.000%; bimodal provider with a stepping counter (`CTRL.TAGE_EN` clear): 1.193% (7 of 587 trained records, missed), 0.000% and 0.216% at 0.10 to 0.20 committed blocks per cycle, because that class mispredicts; `make test` under the simulator | `top_load_tagged_alt_*`, `top_load_bimodal_alt_*`, `top_load_mix_*`, `top_load_bimodal_*` |
+| Training updates dropped, full load by TAGE provider and alternate class (one, two and three conditionals per region, every exit taken to the next region or a jump) | below 1% | tagged provider with a disagreeing tagged alternate (97.6% to 99.1% of the trained records): 0.000%, 0.000% and 0.000%; tagged provider with a bimodal alternate off the outcome: 0.000%, 0.000% and 0.000%, with the class in 80.5% and 58.7% of the records for one and three conditionals, and in 48.1% for two, which misses the class (more than 50%); the two classes mixed: 0.000%, 0.000% and 0.000%; bimodal provider with a stepping counter (`CTRL.TAGE_EN` clear): 1.193% (7 of 587 trained records, missed), 0.000% and 0.216% at 0.10 to 0.20 committed blocks per cycle, because that class mispredicts; `make test` under the simulator | `top_load_tagged_alt_*`, `top_load_bimodal_alt_*`, `top_load_mix_*`, `top_load_bimodal_*` |
 | Training updates dropped, full load on two rings of 30 regions whose branch *k* shares a bimodal counter (ring A always taken, ring B taken twice and then never), execution latency 1, 2, 3 and 4 cycles, and 1 or 2 cycles at random | below 1% per trained record | 0 refusals (0.000%) for 3,001, 3,001, 3,000, 3,000 and 3,001 trained branches, at 1.000 blocks fetched and 1.000 committed per cycle in each test | `top_load_shared_rings_exec1` to `_exec4`, `top_load_shared_rings_exec_random` |
+| The same program with 12 pairs, where a partner's step lands between a block's lookup and its training: every bimodal write equal to the row as it stands with its operations' steps, execution latency 1, 2, and 1 or 2 cycles at random | below 1% per trained record, no write off the model | 0 refusals (0.000%) for 3,002, 3,002 and 3,001 trained branches at 1.000 blocks fetched and committed per cycle; 2,770 bimodal writes in each window, every one on a row changed since its lookup and every one equal to the model, `make test` under the simulator | `top_load_shared_rings_12_exec1`, `_12_exec2`, `_12_exec_random` |
 | Fetch blocks and instructions per cycle, interpreter traces | none (figures) | switch 0.521 and 1.816, threaded 0.422 and 2.076 | `top_trace_switch_interp`, `top_trace_threaded_interp` |
 | Indirect mispredicts per thousand instructions, VPC on | none (figures) | switch 9.75, threaded 1.16 | the same two |
 | Cycles in which the FTQ refuses a block (`ftq_refuse`), and those with a committed block waiting for training (`ftq_refuse_train`) | none (figures) | switch 755 and 633 of 50,877 cycles (1.24%), threaded 242 and 118 of 27,549 (0.43%); with VPC off 3,527 and 1,333 of 84,801, and 1,199 and 498 of 34,143 | the same two |
@@ -241,10 +242,9 @@ Each line is a missed target, a failing test or a known weakness.
 | Leaving out training steps by prediction-time metadata lets counters drift. An instance in flight that recorded a saturated counter skips its strengthening step while the weakening steps of other instances apply (ninth review, R9-8) | Measured before the carried bimodal row, with `make test` under the simulator on seed 1, against a copy of the design and the reference model without the rule, the true-path conditional mispredicts per thousand instructions are 34.733 against 33.980 (sort), 14.242 against 14.283 (hash probe), 35.411 against 35.074 (binary search), 3.262 against 3.273 (switch interpreter) and 5.336 against 5.535 (threaded interpreter). The indirect mispredicts are 10.13 against 10.98 (switch interpreter) and 1.10 against 1.03 (threaded interpreter). The rule does not touch virtual slots, so these follow the changed timing of training, which was not looked into further. The reference model counts the left-out steps that would have changed their row as it holds it (592 of 7,356 on sort, 407 of them bimodal steps under a tagged provider). |
 | The wrong-path buffer takes a start beat for the branch's own retirement by its last-retirement record, which can name an earlier instance at the same FTQ index only when the start beat comes more than 127 allocations late. It counts a waiting episode's end as a broken port rule only when the committing lane's PC is above the branch PC | A block's younger instructions have higher PCs than its branch, and a lane below the branch means that a back-end redirect cut the block before it. Only `wpb_unit` ends a waiting episode at a lane above the branch PC, and only `wpb_unit` reaches a record that the FTQ's enqueue report drops, because inside `mbp_top` the FTQ keeps the entry of the last retired instruction. |
 | The return stack rewinds at most five cycles. A walk that decides later restores with the FTQ restart's pointer-and-top rule, and that needs training to take the walk's banks, which it never does while a walk is announced | The bound rests on the walk timing and is checked by the assertions `RasAgeWithinHold` and `WalkLateOnlyStolen` in simulation, not by a proof. The proof `ras` assumes that rewind windows nest (`RewindReach_M`). The fetch generator's unit test never makes a wrong path return and then call below the top before a rewind, so the entries below the top are checked by `ras_unit` and the top-level reference model only. |
-| The full-load class tests `top_load_bimodal_alt_3` and `top_load_mix_3` miss the class that they require (30.9% and 14.9% of the trained records against more than 50% and at least 20%, `make test` under the simulator) | The two branches that share a bimodal counter must lie further apart than a block takes from lookup to training, and with three conditionals per region the runs that the micro-BTB's 64 entries hold leave some partners 13 blocks apart. The mix also loses eight of its ten taken branches of that class to a second tagged entry while they lower the use-alternate counter. Neither refuses anything. |
+| The full-load class tests `top_load_bimodal_alt_2` and `top_load_mix_3` miss the class that they require (48.1% and 14.9% of the trained records against more than 50% and at least 20%, `make test` under the simulator) | The two branches that share a bimodal counter must lie further apart than a block takes from lookup to training. Since every bimodal write takes the row as it stands, the partner's steps are no longer undone, so fewer alternates end off the outcome with two conditionals per region (48.1%, was 61.4%) and more with three (58.7%, was 30.9%, now met). The mix also loses eight of its ten taken branches of that class to a second tagged entry while they lower the use-alternate counter. Neither refuses anything. |
 | The bimodal-provider class tests (`top_load_bimodal_*`) cannot run at full load, and `top_load_bimodal_1` refuses 1.193% (7 of 587 trained records) at that load, `make test` under the simulator | A bimodal provider's counter moves off its end only on an outcome that it mispredicts, so the stream that steps it mispredicts one visit in three (0.10 to 0.20 committed blocks per cycle). The refusals come in bursts after repairs, all from the bimodal queue. Why a burst fills the queue at that load was not looked into. |
-| Under load a bimodal operation writes the row that its block's lookup read, with its steps applied, without reading it, and so undoes every change that other operations made to the row since that lookup | The guide states the rule (*Training*) and the review found its cost (R12-1). It applies only while the bimodal queue holds four or more operations, and then overwrites the other counters of the row and a VPC training walk's step, and two instances of one branch step the counter once. No event counts these overwrites, and the refusal figures do not include them. How often the traces meet it was not measured. |
-| The reference model and the testbench's watched counter take every bimodal write to be the row as it stands with the steps of the operations that the write serves, so this RTL fails them wherever a carried row overwrites a change (the row above) | Under the simulator (`make test`, seed 1) `top_load_shared_rings_12_exec1` fails on 693 of the 1,782 bimodal writes of its window, and `_12_exec2` on writes of its warm-up only. `_12_exec_random` passes on this RTL: every one of the 2,770 bimodal writes of its window meets a row that changed after the lookup, and every one was read. `top_load_bimodal_alt_1`, `_2`, `top_vpc_cond_exit_heavy`, `top_trace_switch_interp` and `top_trace_sort` fail on such writes too. None of them is listed in `dv/known_issues.mk`, because the training change that drops the overwrite is under way. |
+| An operation whose block was looked up more than 32 bimodal writes before it entered the bimodal queue must read its row, and under load it can then be refused. At full load the history covers about 32 cycles, so a back end that takes longer than that from fetch to retire would make every such operation read (thirteenth review, R13-1) | The shared-ring, full-load and class tests (one to four execution cycles) refuse nothing. No test runs a deeper back end at full load, and no event counts the reads forced past the history. A copy of the bimodal table for training, or a last-write count per row, would remove the limit and was not built. |
 | The training unit testbench decides whether the bimodal queue was full from the queue's own valid bits | Every other bimodal expectation of that testbench is taken from the ports. |
 | The training-queue proofs check the give-up path only to bounded depth, safety at a load of two operations, and no bound on the write after a give-up | Each task has a cover twin that reaches a give-up, the watched operation's give-up and its write. The rule checks read the queue's own registers. |
 | `train_unit_loops` creates no operation in either loop under the simulator, so its refusal figures of 0.000% check nothing there | Every step of both loops is left out by the metadata rule (`make test`). In the coverage build the second loop creates 63 operations and refuses none. |
@@ -284,7 +284,7 @@ Each line is a missed target, a failing test or a known weakness.
 | The prefetch figures come from `make test` under the simulator, not from the coverage run | They were read from the simulator runs of the integrated design. |
 | `make traces-deps` needs Python 3.8 to 3.12 | Spike comes from the PyPI package `spike` 0.0.5.dev20, which has wheels for those versions only. |
 | `gate_trace_sort` starts no VPC walk | The sort program has no indirect jump. `gate_trace_threaded_interp` runs 357 walks in its 3,000 records. |
-| The mutant table has 59 rows instead of 30 | Each unit drew its own share when its tests first passed, and the rows are kept. Five rows came from planted faults in the waiting-entry logic, five (m066 to m070) were written for the logic that Release 1.1 added, and four (m072 to m075) were drawn on the prefetch unit. Seven rows left when their lines were rewritten. Every row is killed or proved equivalent. |
+| The mutant table has 62 rows instead of 30 | Each unit drew its own share when its tests first passed, and the rows are kept. Five rows came from planted faults in the waiting-entry logic, five (m066 to m070) were written for the logic that Release 1.1 added, four (m072 to m075) were drawn on the prefetch unit, and three (m076 to m078) were written for the carried bimodal row. Seven rows left when their lines were rewritten. Every row is killed or proved equivalent. |
 | The FTQ is proved at 8 entries, with its metadata, checkpoint and hint RAMs cut | The full depth is too large for the proof tools. A simulation checker covers 128 entries. |
 | Unit testbenches were written by the designers of their units | The top-level testbench, the reference model and the formal harnesses were written without reading the RTL bodies, except the training queue harness's give-up checks, which were written with the queue's RTL at hand. |
 | The merge-point lookup ORs the payloads of every hitting way of the set | It relies on a tag sitting in at most one valid way of a set, which the assertions `TagInTwoWays` and `OneWayHits` check and the tag-first insert keeps. If that rule broke, the lookup would return a mix of two entries instead of the higher way's. |
