@@ -150,7 +150,7 @@ known reason are listed in `dv/known_issues.mk` and below.
 | Prefetch lowers the demand-miss stall cycles of the large-code interpreter | the test fails otherwise | 40,573 with prefetch off and 9,065 with it on over the first 60,000 records, 77.7% fewer (`make test`, simulator) | `top_pf_gain_large_interp` |
 | The same figures on the interpreter traces, prefetch off and on | none (figures) | switch: 221 and 100 stall cycles, 0.512 and 0.513 blocks, 1.762 and 1.765 instructions per cycle, 11 prefetched lines used; threaded: 247 and 70, 0.421 and 0.423, 2.080 and 2.090, 14 used. Their code fits the I-cache, so only the first misses remain (`make test`, simulator) | `top_trace_switch_interp_pf_off`, `_pf_on`, `top_trace_threaded_interp_pf_off`, `_pf_on` |
 | Line and branch coverage of the RTL | 90% | 99.7% of lines (2,355 of 2,362) and 99.5% of branches (971 of 976), every cover point reached, with the 7 lines and 5 branches never reached listed in the report, in the coverage step of a fresh-clone `.ci/run` on this release's RTL; every test passed except the known failures (`top_dispatch_bubbles_*`, the `top_load_*` class tests listed below, and in this build `top_mp_overload_seed2`, `top_vpc_same_cycle` and `top_meet_vpc_write`). `top_storm_dispatch_2` and `top_mp_throughput_loaded`, listed as known failures of this build, passed | `make coverage` |
-| Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset` (128 fetch targets, 25 register reads); `gate_trace_sort` (28,007 retired records, 234 true-path mispredicts, 4,118 trained records) and `gate_trace_threaded_interp` (3,001 records, 357 VPC walks), with no reference-model mismatch, on this release's RTL | `make gate` |
+| Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset` (128 fetch targets, 25 register reads); `gate_trace_sort` (28,007 retired records, 234 true-path mispredicts, 4,118 trained records) and `gate_trace_threaded_interp` (3,001 records, 357 VPC walks), with no reference-model mismatch, on the previous release's RTL and not run again on this one | `make gate` |
 | Clock at the slow corner, whole design | 2.5 ns | -119.8 ps in synthesis (missed), +1 ps by the layout estimate | `make synth-mbp_top` |
 
 Unit timing at 2.5 ns at the slow corner. Each bit of a unit port has its own
@@ -177,14 +177,14 @@ crossing repeats its driver's times. Slack in synthesis moves by up to about
 | Build | Cells | Slack in synthesis | Layout estimate | Worst path in synthesis |
 |---|---|---|---|---|
 | `mbp_top` | 878,153 | -119.8 ps | +1 ps | `u_train.g_tag[5].u_queue.bank_q` to another tagged-table queue's read choice `plan_sel_q`, between registers |
-| `mbp_fetch_gen` | 42,397 | -46.5 ps | -33 ps | `s1_pc_q` to `vpc_s1_want_o`, and -39.5 ps from `btb_rsp_i` to `vpc_start_o`, port paths on the first chain of *Known issues*; worst between registers +402.3 ps |
-| `mbp_ftq` | 162,934 | -117.4 ps | +9 ps | `u_repair.corr_q` to `u_repair.restart_pc_q`, between registers (see *Known issues*) |
-| `mbp_btb` | 67,013 | -92.0 ps | -131 ps | `read_bank_q` to `train_rd_data_o` |
-| `mbp_tage` | 120,993 | -216.8 ps | -71 ps | `lookup_bank_q` to `bim_row_o`; worst between registers +927.2 ps |
+| `mbp_fetch_gen` | 42,454 | -104.8 ps | -19 ps | `s1_pc_q` to `vpc_s1_want_o`, a port path on the first chain of *Known issues* whose logic did not change (-46.5 ps in the last release) |
+| `mbp_ftq` | 162,992 | -69.5 ps | +9 ps | `enq_ptr_q` to `enq_ptr_o`, a register to its port, whose row is written by hand (see *Known issues*) |
+| `mbp_btb` | 72,830 | +17.8 ps | +18 ps | `train_wr_i` to a reader's registered live select |
+| `mbp_tage` | 121,200 | +30.5 ps | +7 ps | a held usefulness write to `useful_rd_data_o` |
 | `mbp_vpc` | 3,884 | +70.9 ps | +25 ps | `start_i` to `walk_read_o` |
-| `mbp_train` | 87,426 | -72.6 ps | -48 ps | `vpc_lookup_i` to a tagged-table queue's write choice, on the first chain of *Known issues*, and -53.5 ps from `lookup_i` to a read choice; worst between registers +40.5 ps |
-| `mbp_conf` | 57,788 | -122.9 ps | +9 ps | `cfg_i` to the latency table `blt_q`, a port path whose input rows are written by hand; worst between registers +107.8 ps. The estimate's latest path is `mpt_lookup_i` to `s3_o`, on the second chain of *Known issues* |
-| `mbp_mpt` | 194,916 | +17.9 ps | +12 ps | `previous_set_q` to the update list's entries, between registers; the estimate's latest path is `lookup_pc_i` to `lookup_o` |
+| `mbp_train` | 92,905 | -22.5 ps | -8 ps | `vpc_lookup_i` to a tagged-table queue's read choice, on the first chain of *Known issues* |
+| `mbp_conf` | 57,806 | +7.5 ps | +23 ps | `mpt_lookup_i` to `s3_o`, on the second chain of *Known issues* |
+| `mbp_mpt` | 193,965 | -66.4 ps | 0 ps | `lookup_pc_i` to `lookup_o`, on the second chain of *Known issues*, logic unchanged (+17.9 ps in the last release) |
 | `mbp_hist` | 7,614 | +58.4 ps | +2 ps | `restore_i` to the folded history |
 | `mbp_ras` | 8,338 | +23.0 ps | +2 ps | `restore_i` to the stack entries; worst between registers +507.0 ps. Before the held writes: 5,950 cells, +58.4 ps |
 | `mbp_ctrl` | 3,792 | +125.2 ps | +80 ps | `flush_state_q` to `flush_o`. Before the `PF` register and four counters: 3,308 cells, +123.4 ps |
@@ -195,8 +195,9 @@ The whole design is past 40,000 cells, so it is laid out unit by unit with
 `make pnr-<unit>` from one config (`syn/config.mk`) and the same SDC. Every
 row was measured on this release's RTL under the current budget table and
 layout settings. Every unit routed every net with no router DRC violation.
-Eleven units pass at both corners, and two fail setup at the slow corner on paths
-that start or end at a port. Slack is in ps.
+Eleven units pass at both corners. `mbp_btb` fails setup at the slow corner on
+a path from its macros to a port, and `mbp_btb` and `mbp_ftq` fail the check
+that their clock trees match their rows. Slack is in ps.
 
 | Unit | Cells | Macros | Area um2 | WC setup | WC hold | BC setup | BC hold | Hold buffers | Result |
 |---|---|---|---|---|---|---|---|---|---|
@@ -204,32 +205,34 @@ that start or end at a port. Slack is in ps.
 | `mbp_ras` | 10,362 | 0 | 1,615 | +128.2 | +42.3 | +253.2 | +21.3 | 127 | passed |
 | `mbp_hist` | 9,348 | 0 | 1,233 | +134.0 | +32.6 | +192.4 | +28.0 | 103 | passed |
 | `mbp_wpb` | 136,691 | 0 | 17,906 | +73.0 | +48.6 | +177.7 | +16.1 | 6,016 | passed |
-| `mbp_train` | 101,166 | 0 | 12,775 | +36.4 | +51.4 | +202.9 | +19.2 | 2,033 | passed |
+| `mbp_train` | 107,279 | 0 | 13,611 | +36.0 | +45.9 | +208.8 | +15.9 | 1,815 | passed |
 | `mbp_vpc` | 6,948 | 0 | 835 | +61.3 | +11.2 | +128.0 | +26.2 | 620 | passed |
-| `mbp_conf` | 68,566 | 0 | 9,233 | +92.8 | +60.2 | +138.0 | +29.7 | 693 | passed |
-| `mbp_fetch_gen` | 53,271 | 0 | 6,764 | +31.1 | +25.4 | +132.4 | +10.2 | 1,236 | passed |
+| `mbp_conf` | 68,831 | 0 | 9,217 | +96.3 | +52.8 | +138.9 | +26.6 | 602 | passed |
+| `mbp_fetch_gen` | 53,453 | 0 | 6,787 | +8.3 | +31.5 | +132.4 | +15.0 | 1,328 | passed |
 | `mbp_pf` | 4,094 | 1 | 778 | +276.8 | +31.3 | +293.8 | +23.0 | 131 | passed |
-| `mbp_ftq` | 213,099 | 13 | 30,778 | +19.5 | +48.4 | +60.6 | +16.6 | 9,347 | passed |
-| `mbp_mpt` | 242,358 | 0 | 30,731 | +59.5 | +56.2 | +113.3 | +16.4 | 5,041 | passed |
-| `mbp_tage` | 148,944 | 36 | 32,799 | -70.0 | +34.4 | +4.5 | +25.9 | 3,942 | failed (setup, `vpc_lookup_i` into a usefulness row register, on the first chain of *Known issues*) |
-| `mbp_btb` | 89,811 | 8 | 34,408 | -109.2 | +48.3 | +15.7 | +27.9 | 2,462 | failed (setup, a macro's read register to `lookup_rsp_o`) |
+| `mbp_ftq` | 211,988 | 13 | 31,097 | +12.3 | +45.2 | +62.5 | +21.0 | 10,999 | failed (clock tree middles 319 and 192 ps against rows of 294 and 175, every slack met) |
+| `mbp_mpt` | 238,576 | 0 | 30,690 | +13.6 | +52.1 | +96.7 | +16.3 | 4,716 | passed |
+| `mbp_tage` | 148,908 | 36 | 31,918 | +8.7 | +39.0 | +16.8 | +20.1 | 4,192 | passed |
+| `mbp_btb` | 99,763 | 8 | 35,659 | -53.9 | +70.7 | +37.2 | +33.5 | 6,240 | failed (setup, a macro's data to `lookup_rsp_o`, and clock tree middles 300 and 191 ps against rows of 262 and 157) |
 
 Each row was measured by `make pnr-<unit>`. The flow repairs setup with 60 ps
 in hand (`SETUP_SLACK_MARGIN` in `syn/config.mk`), because the clock tree that
 the last repair sees after global routing is 40 to 65 ps later at the slow
 corner than extraction finds, so input paths lost that much after repair.
-The clock trees of `mbp_ftq` and `mbp_tage` are bounded in skew (60 and 30 ps,
-`CLOCK_SKEW_LIMIT_<unit>` in the `Makefile`), because the free tree clocked
-their macros about 200 ps ahead of their registers, and `mbp_tage` is placed at
-55% utilization to shorten its tree. The rows of `mbp_ftq`, `mbp_tage`,
-`mbp_fetch_gen`, `mbp_train`, `mbp_conf` and `mbp_mpt` were laid out on this
-release's final RTL. `mbp_conf` and `mbp_mpt` were laid out again because their
-FTQ ports carry the 28 new metadata bits, which they do not read. The other rows are of an earlier RTL without the margin and were not run again.
-`make equivalence-<unit>` proved every routed netlist of the table equal to its
-RTL, `mbp_ftq` in 2,011 s with a 10 GB memory budget. The clock-tree rows of
-`syn/clock_trees.tsv` were taken from earlier layouts. The last layouts
-measured middles of 275 and 164 ps for `mbp_tage` (rows 278 and 169) and 206
-and 126 ps for `mbp_train` (rows 209 and 126), and the rows were not changed.
+The clock trees of `mbp_ftq`, `mbp_tage` and `mbp_btb` are bounded in skew
+(60, 30 and 30 ps, `CLOCK_SKEW_LIMIT_<unit>` in the `Makefile`), because the
+free tree clocked their macros about 200 ps ahead of their registers, and
+`mbp_tage` and `mbp_btb` are placed at 55% utilization to shorten their trees.
+The rows of `mbp_btb`, `mbp_tage`, `mbp_train`, `mbp_ftq`, `mbp_fetch_gen`,
+`mbp_conf` and `mbp_mpt` were laid out on this release's final RTL, `mbp_conf`
+and `mbp_mpt` because their FTQ ports carry the twelve new metadata bits. The
+other rows are of an earlier RTL and were not run again. On the final layouts
+`make equivalence-<unit>` proved `mbp_tage`, `mbp_train`, `mbp_fetch_gen` and
+`mbp_conf` equal to their RTL. It was not run on the final layouts of
+`mbp_btb`, `mbp_ftq` and `mbp_mpt`, and the rows of the other units were proved
+on their earlier layouts. The clock-tree row of `mbp_train` was moved to the
+231 and 138 ps that a layout of this release measured, and its final layout
+measured 216 and 134 ps. `make gate` was not run on this release's RTL.
 No script or patch of an ECO or a metal change exists for any unit. `make
 equivalence` and `make gate` are described in `tools/README.rst`.
 
@@ -250,11 +253,11 @@ Each line is a missed target, a failing test or a known weakness.
 | `train_unit_loops` creates no operation in either loop under the simulator, so its refusal figures of 0.000% check nothing there | Every step of both loops is left out by the metadata rule (`make test`). In the coverage build the second loop creates 63 operations and refuses none. |
 | `top_mp_throughput_loaded` and `top_storm_dispatch_2` are listed in `VERILATOR_KNOWN_FAIL`, because the coverage build's own random stream can miss their stimulus requirements: the longest eight-wide stretch (878 cycles against 1,000 in one such run) and the storm's reset during a live episode | Each passes under the simulator, and in the final `.ci/run` both passed in the coverage build too (a longest stretch of 1,276 cycles, and both resets aimed at an episode met one), so they are reported there as unexpected passes. The reasons, as far as they were worked out, are in `dv/known_issues.mk`. The throughput miss follows this release's changed predictions and the storm's cause was not checked. |
 | The whole design misses 2.5 ns in synthesis by 119.8 ps and meets it by 1 ps by the layout estimate, `make synth-mbp_top` | The worst path runs between registers from one tagged-table queue's bank register to another's read choice inside the training unit, whose own synthesis meets that path with +40.5 ps. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, and by more across the whole design. The path was not pipelined. |
-| `mbp_btb` (-109.2 ps) and `mbp_tage` (-70.0 ps) fail setup at the slow corner in layout, `make pnr-<unit>` | Both failing paths start or end at a port on the chains of paths below. Two chains of paths cross several units in one cycle and exceed the period once each segment keeps its floor: the BTB response through the fetch generator, VPC and training into TAGE (scale 0.652), and the s3 lookup through the confidence unit and the merge-point table back to the FTQ write. `mbp_tage` takes the walk's lookup late on the first chain and sends its prediction early on the same chain, so its clock tree is kept balanced to split the shortfall. A register on each chain is an RTL change that has not been planned. |
-| Units miss their budgets in synthesis: `mbp_tage` -216.8 ps, `mbp_conf` -122.9, `mbp_ftq` -117.4, `mbp_btb` -92.0, `mbp_train` -72.6 and `mbp_fetch_gen` -46.5, `make synth-<unit>` | The paths of `mbp_fetch_gen` (`s1_pc_q` to `vpc_s1_want_o`, `btb_rsp_i` to `vpc_start_o`) and `mbp_train` (`vpc_lookup_i` and `lookup_i` to a tagged-table queue's choices) lie on the first chain above. `mbp_conf` misses from a configuration input into its latency table, a path whose logic did not change. `mbp_tage` misses on its bimodal row output and `mbp_btb` on its training read data. `mbp_ftq` misses between registers, on its repair path from `u_repair.corr_q` to `u_repair.restart_pc_q`, whose logic did not change; the path has missed and met in turn with changes elsewhere in the unit, here the wider metadata RAM. Slack in synthesis moved by 60 to 140 ps between runs of RTL that differ only by the form of one expression. Each of these units but `mbp_tage` and `mbp_btb` passes in layout. |
+| `mbp_btb` fails setup at the slow corner in layout by 53.9 ps, and its clock tree middles (300 and 191 ps) lie outside the 20 ps window of its rows (262 and 157 ps), `make pnr-mbp_btb`, so `make pnr` fails | The last release failed by 165.6 ps in the same flow. The read path now takes the raw macro words and picks each reader's word in one AND-OR level with registered one-hot selects, the walk's flop sample is split over two cycles, and the tree is balanced to 30 ps at 55% utilization. The remaining paths run from a macro's data to the way bits of `lookup_rsp_o` (about 156 ps after the macro's output) and from the valid selects to its valid bits. A layout one RTL step earlier gave -50.9 ps with middles of 281 and 167 ps, inside the window. This was the second attempt at this unit's layout in this release. The clock-tree rows were not changed. |
+| Units miss their budgets in synthesis: `mbp_fetch_gen` -104.8 ps, `mbp_ftq` -69.5, `mbp_mpt` -66.4 and `mbp_train` -22.5, `make synth-<unit>` | The paths of `mbp_fetch_gen` (`s1_pc_q` to `vpc_s1_want_o`) and `mbp_train` (`vpc_lookup_i` to a tagged-table queue's choice) lie on the first chain above, and that of `mbp_mpt` (`lookup_pc_i` to `lookup_o`) on the second. `mbp_ftq` misses from `enq_ptr_q` to its port, whose row is written by hand. The logic of the `mbp_fetch_gen` and `mbp_mpt` paths did not change, and both met or nearly met in the last release, so slack in synthesis still moves by 60 to 140 ps between runs of nearly the same RTL. Every one of these units passes setup in layout. |
 | The budget table does not settle between derivations | A second derivation from units synthesized under the new table made the sum of negative layout estimates worse (-401 against -310 ps) and was not kept. |
 | The budget table was derived before this release's changes. Its event rows were moved up one bit by hand for event 24, the new bits copying the rows of `ftq_refuse_train`, and up four bits for events 25 to 28, its configuration rows up eight bits for `PF_EN` and `PF.DIST` (copying the rows of `TRAIN.STARVE`), the return-stack restore rows up three bits for the age field, and the rows of the FTQ's prefetch outputs, of the sixth event source's prefetch events, of the wrong-path buffer's enqueue report, of the commit-port metadata bits that training now reads and of the expected bank of the next lookup (`next_bank_o`, `next_bank_i`, which take the 1,316 ps of the lookup's bank because they share its remainder choice) are written by hand | `make budgets` needs a synthesis of every unit in one run, which was not repeated for this release, so no row on a net to or from the prefetch unit, and no row of those new reads and of the expected bank, is measured. The header of `syn/budgets.tsv` says which rows were edited and why. |
-| `mbp_ftq` needs 9,347 hold buffers in layout, `make pnr-mbp_ftq` | It has thirteen register-file macros. With a free clock tree it needed 31,344 and failed setup by 60.7 ps, so its tree is bounded to 60 ps of skew. |
+| `mbp_ftq` needs 10,999 hold buffers in layout and its clock tree middles (319 and 192 ps) lie 25 and 17 ps from its rows (294 and 175 ps), so it fails the tree check at the slow corner with every slack met, `make pnr-mbp_ftq` | It has thirteen register-file macros, and its ports carry the twelve metadata bits of the bimodal write count. With a free clock tree it needed 31,344 hold buffers and failed setup by 60.7 ps, so its tree is bounded to 60 ps of skew. It was not laid out again with a measured row. |
 | The walk of a block repeated from s1 meets ceil(k/2)+2 only counted from its repeated lookup | A block is repeated when its micro-BTB walk bit is stale (the BTB learned the indirect branch after the entry was written), when it is a remainder whose slots start a walk, or when `CTRL.VPC_EN` was set between its s1 and s2 cycles. Counted from the first lookup, each such walk decides two or more cycles late: `top_vpc_stale_bit` gives 36 repeats and 30 walks decided from them, none late from the repeated lookup and all 30 late from the first (`make test`, simulator). |
 | A block whose conditional slot 0 comes before an indirect slot 1 and whose micro-BTB entry has the walk bit set is held in s1 behind an older walk, also when its cached exit is the conditional slot | This costs bubbles on a micro-BTB hit outside dispatch code too. No test measures that cost alone. |
 | A dispatch branch that hits in the micro-BTB and walks still costs bubbles, against 0 (`top_dispatch_bubbles_*`, figures under *Measured results*) | Most of it is lookups repeated because the walk reads their bank pair, and the rest is the next dispatch block held in s1 while the walk runs. A walk that confirms the micro-BTB target costs nothing beyond those repeats (`top_bubbles_walked`). A lookup repeats only when its bank pair is the one that the walk reads, so the cost depends on where the handlers sit. These figures hold for the two traces and bound no other program, and no run has measured a bound. |
