@@ -151,7 +151,7 @@ known reason are listed in `dv/known_issues.mk` and below.
 | The same figures on the interpreter traces, prefetch off and on | none (figures) | switch: 221 and 100 stall cycles, 0.512 and 0.513 blocks, 1.762 and 1.765 instructions per cycle, 11 prefetched lines used; threaded: 247 and 70, 0.421 and 0.423, 2.080 and 2.090, 14 used. Their code fits the I-cache, so only the first misses remain (`make test`, simulator) | `top_trace_switch_interp_pf_off`, `_pf_on`, `top_trace_threaded_interp_pf_off`, `_pf_on` |
 | Line and branch coverage of the RTL | 90% | 99.7% of lines (2,355 of 2,362) and 99.5% of branches (971 of 976), every cover point reached, with the 7 lines and 5 branches never reached listed in the report, in the coverage step of a fresh-clone `.ci/run` on this release's RTL; every test passed except the known failures (`top_dispatch_bubbles_*`, the `top_load_*` class tests listed below, and in this build `top_mp_overload_seed2`, `top_vpc_same_cycle` and `top_meet_vpc_write`). `top_storm_dispatch_2` and `top_mp_throughput_loaded`, listed as known failures of this build, passed | `make coverage` |
 | Gate-level tests on the unit netlists under the top's wiring | pass | `gate_reset` (128 fetch targets, 25 register reads); `gate_trace_sort` (28,007 retired records, 234 true-path mispredicts, 4,118 trained records) and `gate_trace_threaded_interp` (3,001 records, 357 VPC walks), with no reference-model mismatch, on the previous release's RTL and not run again on this one | `make gate` |
-| Clock at the slow corner, whole design | 2.5 ns | -119.8 ps in synthesis (missed), +1 ps by the layout estimate | `make synth-mbp_top` |
+| Clock at the slow corner, whole design | 2.5 ns | -164.7 ps in synthesis (missed), +38 ps by the layout estimate | `make synth-mbp_top` |
 
 Unit timing at 2.5 ns at the slow corner. Each bit of a unit port has its own
 input or output delay from the budget table `syn/budgets.tsv`, which `make
@@ -176,7 +176,7 @@ crossing repeats its driver's times. Slack in synthesis moves by up to about
 
 | Build | Cells | Slack in synthesis | Layout estimate | Worst path in synthesis |
 |---|---|---|---|---|
-| `mbp_top` | 878,153 | -119.8 ps | +1 ps | `u_train.g_tag[5].u_queue.bank_q` to another tagged-table queue's read choice `plan_sel_q`, between registers |
+| `mbp_top` | 855,331 | -164.7 ps | +38 ps | `u_tage.g_table[7].u_table.lookup_bank_q` through the TAGE lookup response to a tagged-table or bimodal queue's choice in `u_train` (`wplan_idx_q`, `plan_sel_q`), every one of the ten worst paths |
 | `mbp_fetch_gen` | 42,454 | -104.8 ps | -19 ps | `s1_pc_q` to `vpc_s1_want_o`, a port path on the first chain of *Known issues* whose logic did not change (-46.5 ps in the last release) |
 | `mbp_ftq` | 162,992 | -69.5 ps | +9 ps | `enq_ptr_q` to `enq_ptr_o`, a register to its port, whose row is written by hand (see *Known issues*) |
 | `mbp_btb` | 72,830 | +17.8 ps | +18 ps | `train_wr_i` to a reader's registered live select |
@@ -252,7 +252,7 @@ Each line is a missed target, a failing test or a known weakness.
 | The training-queue proofs check the give-up path only to bounded depth, safety at a load of two operations, and no bound on the write after a give-up | Each task has a cover twin that reaches a give-up, the watched operation's give-up and its write. The rule checks read the queue's own registers. |
 | `train_unit_loops` creates no operation in either loop under the simulator, so its refusal figures of 0.000% check nothing there | Every step of both loops is left out by the metadata rule (`make test`). In the coverage build the second loop creates 63 operations and refuses none. |
 | `top_mp_throughput_loaded` and `top_storm_dispatch_2` are listed in `VERILATOR_KNOWN_FAIL`, because the coverage build's own random stream can miss their stimulus requirements: the longest eight-wide stretch (878 cycles against 1,000 in one such run) and the storm's reset during a live episode | Each passes under the simulator, and in the final `.ci/run` both passed in the coverage build too (a longest stretch of 1,276 cycles, and both resets aimed at an episode met one), so they are reported there as unexpected passes. The reasons, as far as they were worked out, are in `dv/known_issues.mk`. The throughput miss follows this release's changed predictions and the storm's cause was not checked. |
-| The whole design misses 2.5 ns in synthesis by 119.8 ps and meets it by 1 ps by the layout estimate, `make synth-mbp_top` | The worst path runs between registers from one tagged-table queue's bank register to another's read choice inside the training unit, whose own synthesis meets that path with +40.5 ps. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL, and by more across the whole design. The path was not pipelined. |
+| The whole design misses 2.5 ns in synthesis by 164.7 ps and meets it by 38 ps by the layout estimate, `make synth-mbp_top` | Every one of the ten worst paths starts at a TAGE table's lookup bank register and ends at a training queue's read or write choice, a path that crosses from TAGE into training through the lookup response. The last release gave -119.8 ps, and the copied read flags of the RAM wrapper made it -180.3 ps through the main BTB. With the BTB's new read path and before the training change, the same synthesis gave -118.8 ps with no BTB path among its worst. The path into the training queues' choices was not pipelined. Slack in synthesis moves by up to about 100 ps between runs of nearly the same RTL. |
 | `mbp_btb` fails setup at the slow corner in layout by 53.9 ps, and its clock tree middles (300 and 191 ps) lie outside the 20 ps window of its rows (262 and 157 ps), `make pnr-mbp_btb`, so `make pnr` fails | The last release failed by 165.6 ps in the same flow. The read path now takes the raw macro words and picks each reader's word in one AND-OR level with registered one-hot selects, the walk's flop sample is split over two cycles, and the tree is balanced to 30 ps at 55% utilization. The remaining paths run from a macro's data to the way bits of `lookup_rsp_o` (about 156 ps after the macro's output) and from the valid selects to its valid bits. A layout one RTL step earlier gave -50.9 ps with middles of 281 and 167 ps, inside the window. This was the second attempt at this unit's layout in this release. The clock-tree rows were not changed. |
 | Units miss their budgets in synthesis: `mbp_fetch_gen` -104.8 ps, `mbp_ftq` -69.5, `mbp_mpt` -66.4 and `mbp_train` -22.5, `make synth-<unit>` | The paths of `mbp_fetch_gen` (`s1_pc_q` to `vpc_s1_want_o`) and `mbp_train` (`vpc_lookup_i` to a tagged-table queue's choice) lie on the first chain above, and that of `mbp_mpt` (`lookup_pc_i` to `lookup_o`) on the second. `mbp_ftq` misses from `enq_ptr_q` to its port, whose row is written by hand. The logic of the `mbp_fetch_gen` and `mbp_mpt` paths did not change, and both met or nearly met in the last release, so slack in synthesis still moves by 60 to 140 ps between runs of nearly the same RTL. Every one of these units passes setup in layout. |
 | The budget table does not settle between derivations | A second derivation from units synthesized under the new table made the sum of negative layout estimates worse (-401 against -310 ps) and was not kept. |
