@@ -54,6 +54,7 @@ package mbp_pkg;
   localparam int unsigned TageCtrWidth = 3;
   localparam int unsigned TageUsefulWidth = 2;
   localparam int unsigned TageTagMaxWidth = 12;
+  localparam int unsigned TageTagRegionLow = 10;  // lowest region bit of a tagged-table tag
   localparam int unsigned UseAltWidth = 4;
   localparam int unsigned AgePeriodWidth = 18;
 
@@ -998,7 +999,7 @@ package mbp_pkg;
     logic [TageTagMaxWidth-1:0] tag;
     logic [TageTagMaxWidth-1:0] mask;
     mask = TageTagMaxWidth'((1 << tage_tag_width(t)) - 1);
-    tag  = region[21:10] ^ hist.fold_tag0[t] ^ {hist.fold_tag1[t], 1'b0} ^ {8'd0, offset};
+    tag  = region[TageTagRegionLow+:TageTagMaxWidth] ^ hist.fold_tag0[t] ^ {hist.fold_tag1[t], 1'b0} ^ {8'd0, offset};
     return tag & mask;
   endfunction
 

@@ -269,8 +269,6 @@ module mbp_tage_table
   // usefulness row read then run in the data cycle beside the RAM read, and useful_q holds the
   // row as of the read cycle there. The payload is taken in every cycle, because a slot-1 read
   // beside a lookup is requested late in the cycle.
-  localparam int unsigned TagRegionLow = 10;
-
   bank_t    [1:0]                   vpc_bank_q;
   set_idx_t [1:0]                   vpc_set_q;
   logic     [1:0][VpcSlotWidth-1:0] vpc_slot_q;
@@ -288,7 +286,7 @@ module mbp_tage_table
       vpc_bank_q       <= vpc_bank;
       vpc_set_q        <= vpc_set;
       vpc_slot_q       <= vpc_lookup_i.slot;
-      vpc_tag_region_q <= vpc_lookup_i.region[TagRegionLow+:TagWidth];
+      vpc_tag_region_q <= vpc_lookup_i.region[TageTagRegionLow+:TagWidth];
       vpc_fold_tag_q   <= vpc_fold_tag;
     end
   end
@@ -298,8 +296,8 @@ module mbp_tage_table
 
   always_comb begin
     region_t region;
-    region                         = '0;
-    region[TagRegionLow+:TagWidth] = vpc_tag_region_q;
+    region                             = '0;
+    region[TageTagRegionLow+:TagWidth] = vpc_tag_region_q;
     for (int lane = 0; lane < 2; lane++) begin
       vpc_tag_base[lane] =
           tag_t'(tage_tag_of(vpc_region(region, vpc_slot_q[lane]), '0, '0, Table)) ^ vpc_fold_tag_q;
